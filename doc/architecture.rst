@@ -1,0 +1,205 @@
+Careen-SW microarchitecture
+===========================
+
+Careen-SW runs on one clock, ``clk_i``, at 450 MHz and moves one 512-bit beat per cycle on every
+link. Acquisition streams reach memory over reserved-bandwidth circuits, host and processing
+accesses share what the circuits leave through deficit-weighted round robin, and control messages
+travel on their own 64-bit network. The ports and the behaviour seen at them are specified in
+"Careen-SW interface specification". This document describes how the units are built and how they
+connect.
+
+Units
+-----
+
+======================  =========  ==========================================================
+Unit                    Instances  Contents
+======================  =========  ==========================================================
+crn_acq_in              8          link FIFOs per lane and control class, credit return,
+                                   preemption reassembly, 256-beat segment buffer, descriptor
+                                   queue, ring addressing, trigger capture, barrier capture
+crn_circuit             1          circuit table with active and pending entries, admission,
+                                   four 64-slot memory-port calendars
+crn_xbar                1          four memory-port schedulers (circuit credit buckets, DWRR
+                                   with a shared ledger), twelve virtual output queues, shared
+                                   write buffer of four 512-beat banks
+crn_mem_br              4          circuit burst formation, AXI4 manager, write data staging,
+                                   write acknowledge tracking and age timers per circuit
+crn_req_br              3          AXI4 subordinate, address routing, burst splitting, write
+                                   hazard check, reorder buffer, write response merging
+crn_tracker             1          64 memory tags, module request tags, completion routing,
+                                   timers
+crn_ctl_net             1          control virtual queues and arbiters, token buckets, trigger
+                                   broadcast pipeline
+crn_order               1          stop and flush barriers, acknowledged floors, completions
+crn_contain             1          protocol checkers, error log, error interrupt
+crn_regs                1          AXI4-Lite registers, stream controls and status
+======================  =========  ==========================================================
+
+Shared definitions sit in ``crn_pkg``. Every unit takes ``parameter crn_pkg::crn_cfg_t Cfg``.
+``CrnCfgFull`` is the shipped configuration and ``CrnCfgReduced`` the one used for formal runs and
+layout of reduced size. AXI request and response structs are type parameters of the units that
+carry them.
+
+Clock and reset
+---------------
+
+``rst_ni`` is asynchronous, active low and resets every control flop. Wide data registers and RAM
+contents are not reset, and no logic depends on them before they are written. Each port also has
+a synchronous clear from ``crn_contain`` that returns the logic behind the port to its reset state
+while the rest of the switch runs. A unit under clear accepts no transfer and returns no credit.
+
+Wrappers
+--------
+
+``crn_ram_1r1w`` (``Depth``, ``Width``) has one write port (``we_i``, ``waddr_i``, ``wdata_i``)
+and one read port (``re_i``, ``raddr_i``, ``rdata_o``) with one cycle of read latency. A read and
+a write of the same address in one cycle are not allowed. For synthesis it is tiled from the
+ASAP7 1R1W register-file macros, in simulation it uses its own model.
+
+``crn_fifo`` (``Width``, ``Depth``, ``Ram``) has a push side (``push_valid_i``, ``push_ready_o``,
+``push_data_i``), a pop side (``pop_valid_o``, ``pop_ready_i``, ``pop_data_o``), a synchronous
+``clear_i`` and ``count_o``. ``push_ready_o`` does not depend on ``pop_ready_i``. The flop version
+is used up to 4,096 bits, the RAM version above.
+
+Unit interfaces
+---------------
+
+All channels use valid and ready unless marked as pulses. A pulse is a one-cycle strobe that the
+receiver must always take. ``[A]`` is the number of acquisition ports, ``[M]`` memory ports,
+``[R]`` requesters (0 host, 1 pe0, 2 pe1), ``[C]`` circuit contexts per memory port (two). Types
+are those of ``crn_pkg``. Index ``s`` of an acquisition port is also its stream number.
+
+crn_acq_in (parameter ``Stream``)::
+
+  link_valid_i, link_data_i[511:0], link_side_i (crn_acq_side_t)   flit in, no ready
+  link_credit_o (crn_acq_credit_t)                                   credit pulses out
+  resp_valid_o, resp_msg_o (crn_ctl_msg_t), resp_ready_i             response class to crn_ctl_net
+  event_valid_o[3], event_msg_o[3], event_ready_i[3]                 event classes host, pe0, pe1
+  barrier_valid_o, barrier_o (crn_barrier_t), barrier_ready_i        every barrier to crn_order
+  pace_req_o[4], pace_grant_i[4]                                     paced credits: barrier, event host, pe0, pe1
+  trig_valid_i, trig_ts_i[63:0]                                      trigger, same cycle as the link
+  entry_next_i (crn_circ_entry_t), entry_pending_i, entry_apply_o    configuration hand-over (apply is a pulse)
+  arm_i, stop_i, flush_i                                             register controls (pulses)
+  desc_valid_o, desc_o (crn_desc_t)                                  head descriptor
+  issue_i, issue_beats_i[4:0]                                        burst issued from the head (pulse)
+  backlog_o[8:0]                                                     beats stored and not issued
+  wdat_valid_o, wdat_data_o[511:0], wdat_last_o, wdat_port_o[1:0],   beats of issued bursts, in issue order
+  wdat_ready_i
+  port_busy_o[M]                                                     descriptors queued for that port
+  accepted_seq_o[63:0], issued_seq_o[63:0]
+  stop_done_i, done_error_i                                          stop barrier completed (pulse)
+  state_o (crn_stream_state_e), trig_rec_o (crn_trig_rec_t)
+  stat_discard_o[31:0]                                               beats discarded while idle or stopped
+
+crn_circuit::
+
+  commit_i[A], commit_entry_i[A] (crn_circ_entry_t)                 commit from crn_regs (pulse)
+  commit_busy_o[A], commit_done_o[A], commit_reject_o[A] (crn_reject_e)
+  entry_next_o[A], entry_pending_o[A], entry_apply_i[A]              to and from crn_acq_in
+  acq_port_busy_i[A][M], ack_i[M][C] (crn_ack_state_t)              retiring contexts
+  ctx_o[M][C] (crn_circ_ctx_t)                                       contexts of each memory port
+  cal_valid_o[M], cal_ctx_o[M]                                       calendar slot of this cycle
+
+crn_xbar::
+
+  ctx_i[M][C], cal_valid_i[M], cal_ctx_i[M]
+  circ_ready_i[M][C], circ_len_i[M][C][4:0], circ_backlog_i[M][C][8:0]   formed circuit bursts
+  grant_valid_o[M], grant_o[M] (crn_grant_t), grant_ready_i[M]       scheduler grant to crn_mem_br
+  wb_valid_o[M], wb_o[M] (crn_w_t), wb_ready_i[M]                    requester write data to crn_mem_br
+  voq_valid_i[R], voq_port_i[R][1:0], voq_cmd_i[R] (crn_mem_cmd_t), voq_ready_o[R]
+  wdat_valid_i[R], wdat_port_i[R][1:0], wdat_i[R] (crn_w_t), wdat_ready_o[R]
+  sw_cfg_i (crn_sw_cfg_t)
+
+A requester pushes every beat of a write burst on ``wdat`` before it pushes the burst's command on
+``voq``. The bank pairs data and commands in order per requester and port, and a command becomes
+schedulable only when all of its data is stored.
+
+crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
+
+  mem_req_o, mem_rsp_i                                               AXI4 manager
+  desc_valid_i[A], desc_i[A] (crn_desc_t), backlog_i[A][8:0]
+  issue_o[A], issue_beats_o[A][4:0]                                  burst issued (pulse)
+  ctx_i[C]
+  circ_ready_o[C], circ_len_o[C][4:0], circ_backlog_o[C][8:0]
+  grant_valid_i, grant_i (crn_grant_t), grant_ready_o
+  cdat_valid_i[A], cdat_data_i[A][511:0], cdat_last_i[A], cdat_port_i[A][1:0], cdat_ready_o[A]
+  wb_valid_i, wb_i (crn_w_t), wb_ready_o
+  rd_valid_o, rd_o (crn_mem_r_t)                                     requester read beats to crn_tracker (pulse)
+  wr_rsp_valid_o, wr_rsp_o (crn_mem_b_t)                             requester write responses (pulse)
+  ack_o[C] (crn_ack_state_t)
+  sw_cfg_i
+
+crn_req_br (parameter ``Requester``, types ``sub_req_t``, ``sub_rsp_t``)::
+
+  sub_req_i, sub_rsp_o                                               AXI4 subordinate
+  tag_req_o, tag_write_o, tag_port_o[1:0], tag_slot_o[4:0]           tag request and what it maps to
+  tag_gnt_i, tag_id_i[5:0]                                           tag granted (pulse)
+  rob_valid_i[M], rob_slot_i[M][4:0], rob_beat_i[M][3:0],            read beats from crn_tracker (pulses)
+  rob_data_i[M][511:0], rob_resp_i[M][1:0]
+  bresp_valid_i[M], bresp_tag_i[M][5:0], bresp_resp_i[M][1:0]        write responses (pulses)
+  voq_valid_o, voq_port_o[1:0], voq_cmd_o (crn_mem_cmd_t), voq_ready_i
+  wdat_valid_o, wdat_port_o[1:0], wdat_o (crn_w_t), wdat_ready_i
+  sw_cfg_i
+
+crn_tracker::
+
+  tag_req_i[R], tag_write_i[R], tag_port_i[R], tag_slot_i[R]
+  tag_gnt_o[R], tag_id_o[R][5:0]
+  rd_valid_i[M], rd_i[M] (crn_mem_r_t)
+  rob_valid_o[R][M], rob_slot_o[R][M], rob_beat_o[R][M], rob_data_o[R][M], rob_resp_o[R][M]
+  wr_rsp_valid_i[M], wr_rsp_i[M] (crn_mem_b_t)
+  bresp_valid_o[R][M], bresp_tag_o[R][M], bresp_resp_o[R][M]
+  mod_open_i, mod_port_i[2:0], mod_tag_o[1:0], mod_ready_o           module request tag
+  mod_close_i, mod_close_tag_i[1:0]                                  response arrived (pulse)
+  mod_timeout_o, mod_timeout_tag_o[1:0]                              (pulse)
+  tag_busy_o[63:0], tag_owner_o[63:0][1:0]                           state kept for containment
+  err_valid_o, err_o (crn_err_t)                                     memory response timeout (pulse)
+  sw_cfg_i
+
+crn_ctl_net::
+
+  resp_valid_i[A], resp_msg_i[A], resp_ready_o[A]
+  event_valid_i[A][3], event_msg_i[A][3], event_ready_o[A][3]
+  pace_req_i[A][4], pace_grant_o[A][4]
+  host_req_valid_i, host_req_msg_i, host_req_ready_o                 from crn_regs, destination in the message
+  order_valid_i, order_msg_i, order_ready_o
+  contain_valid_i, contain_msg_i, contain_ready_o
+  acq_ctl_valid_o[A], acq_ctl_o[A] (crn_acq_ctl_t), acq_ctl_credit_i[A]
+  pe_ctl_valid_o[2], pe_ctl_msg_o[2], pe_ctl_ready_i[2]              to the processing egress
+  host_rsp_valid_o, host_rsp_msg_o                                   responses to crn_regs (pulse)
+  host_event_valid_o, host_event_msg_o, host_event_ready_i
+  trig_valid_i, trig_event_i[63:0]
+  acq_trig_valid_o, acq_trig_ts_o[63:0]                              to every crn_acq_in
+  sw_cfg_i
+
+crn_order::
+
+  barrier_valid_i[A], barrier_i[A], barrier_ready_o[A]
+  issued_seq_i[A], ctx_i[M][C], ack_i[M][C]
+  stop_done_o[A], flush_done_o[A], done_error_o[A]                  (pulses)
+  msg_valid_o, msg_o (crn_ctl_msg_t), msg_ready_i                    completions to modules
+
+crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
+
+  reg_req_i, reg_rsp_o, irq_o[2:0]
+  commit_o[A], commit_entry_o[A], commit_busy_i[A], commit_done_i[A], commit_reject_i[A]
+  arm_o[A], stop_o[A], flush_o[A]
+  state_i[A], trig_rec_i[A], accepted_seq_i[A], stat_discard_i[A]
+  stop_done_i[A], flush_done_i[A], done_error_i[A]
+  host_req_valid_o, host_req_msg_o, host_req_ready_i
+  host_rsp_valid_i, host_rsp_msg_i
+  host_event_valid_i, host_event_msg_i, host_event_ready_o
+  mod_open_o, mod_port_o, mod_tag_i, mod_ready_i, mod_close_o, mod_close_tag_o
+  mod_timeout_i, mod_timeout_tag_i
+  errlog_valid_i, errlog_i[63:0], errlog_pop_o, err_irq_i
+  sw_cfg_o (crn_sw_cfg_t)
+
+crn_contain::
+
+  taps of every external port of crn_switch (inputs only)
+  err_valid_i[E], err_i[E] (crn_err_t)                               reports from crn_tracker and crn_mem_br
+  ack_i[M][C]                                                        circuit timeouts
+  tag_busy_i, tag_owner_i
+  errlog_valid_o, errlog_o[63:0], errlog_pop_i, err_irq_o
+  port_clear_o[15], port_rst_no[14]
+  sw_cfg_i
