@@ -69,6 +69,12 @@ receiver must always take. ``[A]`` is the number of acquisition ports, ``[M]`` m
 ``[R]`` requesters (0 host, 1 pe0, 2 pe1), ``[C]`` circuit contexts per memory port (two). Types
 are those of ``crn_pkg``. Index ``s`` of an acquisition port is also its stream number.
 
+Every array in these lists is a packed array with the port index outermost and the element width
+last, for example ``crn_desc_t [A-1:0] desc_i``, ``logic [M-1:0][C-1:0][4:0] circ_len_i`` and
+``logic [A-1:0][511:0] cdat_data_i``. A field written ``name[3]`` is ``[2:0]``. Parameters of
+instances are ``Cfg`` everywhere, plus ``Stream``, ``Port`` or ``Requester`` (``int unsigned``)
+where listed.
+
 crn_acq_in (parameter ``Stream``)::
 
   link_valid_i, link_data_i[511:0], link_side_i (crn_acq_side_t)   flit in, no ready
