@@ -197,14 +197,15 @@ crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
   host_event_valid_i, host_event_msg_i, host_event_ready_o
   mod_open_o, mod_port_o, mod_tag_i, mod_ready_i, mod_close_o, mod_close_tag_o
   mod_timeout_i, mod_timeout_tag_i
+  err_valid_o, err_o (crn_err_t)                                     module timeout: port and register index (pulse)
   errlog_valid_i, errlog_i[63:0], errlog_pop_o, err_irq_i
   sw_cfg_o (crn_sw_cfg_t)
 
 crn_contain::
 
   taps of every external port of crn_switch (inputs only)
-  err_valid_i[E], err_i[E] (crn_err_t)                               reports from crn_tracker and crn_mem_br
-  ack_i[M][C]                                                        circuit timeouts
+  err_valid_i[2], err_i[2] (crn_err_t)                               memory tag timeouts (crn_tracker), module timeouts (crn_regs)
+  ctx_i[M][C], ack_i[M][C]                                           circuit timeouts, logged when ack_i.timeout rises
   tag_busy_i, tag_owner_i
   errlog_valid_o, errlog_o[63:0], errlog_pop_i, err_irq_o
   port_clear_o[15], port_rst_no[14]
