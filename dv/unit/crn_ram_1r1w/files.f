@@ -1,0 +1,5 @@
+rtl/crn_ram_1r1w.sv
+-v rtl/macro/fakeregfile_128x64.sv
+-v rtl/macro/fakeregfile_64x64.sv
+-v rtl/macro/fakeregfile_32x46.sv
+dv/unit/crn_ram_1r1w/tb_crn_ram_1r1w.sv
