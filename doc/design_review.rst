@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed before design work began, and again later by reading it against the
+requirements. Each finding below gives the failing case, its severity, the fix now in the design
+and the test or run that covers it. A row whose test has not landed says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - Segment slots freed only when all 64 beats are read strand up to 63 beats, so a 1 us stall
+       that starts with a few beats across a segment boundary drops a segment.
+     - critical
+     - One 256-beat circular buffer freed beat by beat. A segment is admitted when its first beat
+       finds space, and a segment cut short by a full buffer is discarded whole.
+     - not landed (top-level stall_phase)
+   * - R2
+     - One control credit pool per acquisition link lets an event for a congested engine block a
+       register response and a flush until a healthy port times out.
+     - critical
+     - Separately credited classes (response, barrier, events per destination). Responses are
+       exempt from the token bucket and their credit comes with the request.
+     - not landed (top-level modreg under event load)
+   * - R3
+     - Moving a running stream to another memory port strands its backlog on the old port or
+       completes a flush early.
+     - critical
+     - Descriptors carry their port, the old context keeps its slots until its last write is
+       acknowledged, and a barrier waits for every port holding the stream's writes.
+     - not landed (shadow move under stall with flush and stop)
+   * - R4
+     - Barriers compared on ring positions complete at once after a stall longer than one lap.
+     - major
+     - Free-running sequence numbers for accepted, issued and acknowledged beats. Barriers compare
+       those.
+     - not landed (top-level flush_lap), protocol model run (make model)
+   * - R5
+     - Circuit writes had no response timer, so a lost write response hangs a stop forever.
+     - major
+     - An age timer on each circuit context's oldest unacknowledged burst reports a memory
+       response timeout, and the pending barrier completes with an error.
+     - not landed (top-level no_bresp)
+   * - R6
+     - Admission double-counted a change that keeps a stream on its port, rejecting any
+       reconfiguration at full load.
+     - major
+     - A same-port change counts once, with the larger slot count.
+     - not landed (circuit unit test, shadow reconfiguration at full load)
+   * - R7
+     - Two same-ID writes to one address become different memory IDs and the memory may complete
+       them in either order.
+     - major
+     - A write waits while an earlier unacknowledged write of the same requester and AXI ID
+       overlaps it.
+     - not landed (top-level same_id_wr, request bridge unit test)
+   * - R8
+     - Eight reorder slots per memory port limited a ring readout from one port to half rate.
+     - major
+     - Every reorder bank holds all 32 slots of its requester.
+     - not landed (top-level readout)
+   * - R9
+     - Fixed tag reservations capped two busy requesters at 48 tags.
+     - major
+     - No reservation, 32 tags per requester at most.
+     - not landed (top-level tags, tracker unit test)
+   * - R10
+     - Independent DWRR rounds on the four memory ports add their errors and miss the 5% share.
+     - major
+     - One deficit ledger per requester shared by the four schedulers.
+     - not landed (top-level dwrr, scheduler unit test)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - S1
+     - Sequence numbers only as wide as the buffer plus the writes in flight wrap during a long
+       gap, so a flush issued after a 6 us stall looks already acknowledged and completes with
+       stored beats unwritten. Long post-trigger counts alias the same way.
+     - critical
+     - Accepted, issued, acknowledged and covered sequence numbers are 64 bits and never wrap.
+     - not landed (top-level long stall with flush), protocol model run with a narrow counter
+   * - S2
+     - A module's register response to the host queues behind an event for the host that waits for
+       software, and software waits for the register read, so the read times out and a healthy
+       module is contained.
+     - critical
+     - Responses and host events from a module travel in separate queues to the register block.
+       Responses are always accepted, so they never wait behind an event.
+     - not landed (top-level modreg with the host event store full)
+   * - S3
+     - Discarding a partial segment already sent to a processing engine leaves the processing
+       reader ahead of the write position.
+     - major
+     - The processing reader takes only completely stored segments, plus the last partial one after
+       a stop, and the engine gets a gap event per dropped segment. Written into the specification;
+       the processing egress is not built.
+     - not built
+   * - S4
+     - The trigger mark is only a flag, so the trigger record can pair one trigger's beat with
+       another trigger's timestamp.
+     - major
+     - The module numbers its triggers from reset and sends the number modulo 16 with the mark.
+       The stream keeps the last 16 timestamps under the same number and records the matching one.
+     - not landed (acquisition unit test with overlapping triggers)
+   * - S5
+     - Round-robin grants of freed tags hold the host to half the bursts at weights 4:2:1, below its
+       share, when three requesters saturate.
+     - major
+     - A freed tag goes to the waiting requester that holds the fewest tags.
+     - not landed (tracker unit test, top-level dwrr)
+   * - S6
+     - A requester served alone on one port builds debt in the shared ledger that starves it on
+       another port.
+     - major
+     - Charge the ledger only for bursts served while another requester is backlogged at that port,
+       limit the debt to one quantum, and serve a head that has waited a fixed number of rounds.
+     - not landed (scheduler unit test)
