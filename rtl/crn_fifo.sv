@@ -69,7 +69,14 @@ module crn_fifo #(
     end
 
     assign pop_valid_o = (count_q != '0);
-    assign pop_data_o  = data_q[read_ptr_q];
+
+    // and-or select, never reads past the last slot of an odd depth
+    always_comb begin
+      pop_data_o = '0;
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        pop_data_o |= data_q[slot] & {Width{read_ptr_q == PtrBits'(slot)}};
+      end
+    end
 
   end else begin : gen_ram
     // Entries leave the RAM through a two-entry prefetch buffer, which hides the read
