@@ -1,0 +1,4 @@
++define+CRN_RAM_MACRO
+rtl/crn_pkg.sv
+rtl/crn_ram_1r1w.sv
+rtl/crn_fifo.sv
