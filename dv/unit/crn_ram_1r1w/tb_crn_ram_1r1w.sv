@@ -48,6 +48,7 @@ module tb_crn_ram_1r1w_case #(
   int unsigned reads_after_write;
   int unsigned held_cycles;
   int unsigned held_over_write;
+  int unsigned reads_after_reset;
 
   function automatic logic [Width-1:0] random_data();
     logic [Width-1:0] value = '0;
@@ -84,6 +85,7 @@ module tb_crn_ram_1r1w_case #(
     bit expected_known;
     bit last_we;
     bit last_re;
+    bit force_access;
 
     errors_o = 0;
     done_o = 1'b0;
@@ -97,6 +99,7 @@ module tb_crn_ram_1r1w_case #(
     expected_known = 1'b0;
     last_we = 1'b0;
     last_re = 1'b0;
+    force_access = 1'b0;
     resets_done = 0;
     reset_left = 0;
     write_percent = 50;
@@ -132,7 +135,10 @@ module tb_crn_ram_1r1w_case #(
         reset_left = $urandom_range(1, 3);
       end else if (reset_left != 0) begin
         reset_left--;
-        if (reset_left == 0) local_rst_n = 1'b1;
+        if (reset_left == 0) begin
+          local_rst_n  = 1'b1;
+          force_access = 1'b1;
+        end
       end
 
       if (!rst_ni || !local_rst_n) begin
@@ -155,6 +161,16 @@ module tb_crn_ram_1r1w_case #(
         else re = 1'b0;
       end
 
+      // first cycle after a reset reads the word written last before it
+      if (force_access) begin
+        re = 1'b1;
+        raddr = last_waddr;
+        we = Depth > 1;
+        waddr = AddrBits'((32'(last_waddr) + 1) % Depth);
+        force_access = 1'b0;
+        reads_after_reset++;
+      end
+
       // model
       if (re) begin
         expected = model[raddr];
@@ -175,6 +191,7 @@ module tb_crn_ram_1r1w_case #(
     re = 1'b0;
 
     if (checked_reads < Cycles / 10) report("too few reads checked");
+    if (reads_after_reset < Resets) report("no read in the first cycle after a reset");
     if (reads_after_write < Cycles / 100) report("too few reads right after a write");
     if (held_cycles < Cycles / 20 || held_over_write < Cycles / 100) begin
       report("read data was not checked while held");
