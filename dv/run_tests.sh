@@ -1,12 +1,5 @@
 #!/usr/bin/env bash
-# Runs every unit test and top-level test in parallel, then prints one summary.
-#
-#   dv/unit/NAME/files.f, top tb_NAME, seeds in dv/unit/NAME/seeds (default 1)
-#   dv/top/tests.list, top tb_top with dv/top/files.f and +test=NAME
-#   seed and test lines: [NAME] SEED [random-init] [+plusarg|+define+MACRO ..]
-#   dv/known_issues.list: NAME REASON, where NAME is a test or unit name or a run id
-#
-# The simulator command comes from the environment (SIM, SIM_FLAGS), as make sets it.
+# usage: make test, which sets SIM, BUILD_DIR and JOBS
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -79,7 +72,7 @@ is_number() {
   [[ $1 =~ ^[0-9]+$ ]]
 }
 
-# unit tests
+# unit tests, seeds lines: SEED [random-init] [+ARG ..]
 for dir in dv/unit/*/; do
   [ -d "$dir" ] || continue
   name=$(basename "$dir")
@@ -98,7 +91,7 @@ for dir in dv/unit/*/; do
   done <<< "$lines"
 done
 
-# top-level tests
+# top-level tests, lines: NAME SEED [random-init] [+ARG ..]
 if [ -f "$top_list" ]; then
   [ -f dv/top/files.f ] || fail_setup "dv/top/files.f is missing"
   while read -r name seed words; do
@@ -110,6 +103,7 @@ else
   notes+=("no top-level tests: $top_list does not exist")
 fi
 
+# known issues, lines: NAME REASON, where NAME is a test, a unit or a run
 if [ -f "$known_list" ]; then
   while read -r name reason; do
     [ -n "$reason" ] || fail_setup "$known_list: '$name' has no reason"
