@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # usage: elab.sh --top TOP [--macro FILE..] [+define+NAME..] SOURCES | -f LIST
-# Fails on a latch, a combinational loop, an undriven or a multiply driven net.
 set -euo pipefail
 
 syn=${SYN_EXE:-gatesyn}
