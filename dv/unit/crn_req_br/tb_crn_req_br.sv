@@ -1,0 +1,1083 @@
+module tb_crn_req_br;
+  import crn_pkg::*;
+
+  localparam crn_cfg_t Cfg = CrnCfgFull;
+  localparam int Ports = int'(Cfg.mem_ports);
+  localparam int Requester = 1;
+  localparam int Ids = 1 << SubIdBits;
+  localparam int Tags = int'(Cfg.mem_tags);
+  localparam int MaxTags = int'(Cfg.req_max_tags);
+  localparam int Slots = int'(Cfg.rob_slots);
+  localparam longint unsigned WindowBase = 64'h00_0800_0000;
+  localparam longint unsigned WindowPages = 16;
+  localparam longint unsigned ReadoutBase = 64'h00_0100_0000;
+  localparam longint unsigned PageBytes = 4096;
+  localparam int ReadoutBursts = 256;
+  localparam int ReadoutPort = 1;
+  localparam int ReadoutLatency = 200;
+  localparam longint unsigned CycleLimit = 600_000;
+  localparam int StallLimit = 8_000;
+
+  // clock, reset, dut
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = !clk;
+
+  crn_sub_req_t sub_req;
+  crn_sub_rsp_t sub_rsp;
+  logic tag_req;
+  logic tag_write;
+  logic [1:0] tag_port;
+  logic [4:0] tag_slot;
+  logic tag_gnt;
+  logic [5:0] tag_id;
+  logic [Ports-1:0] rob_valid;
+  logic [Ports-1:0][4:0] rob_slot;
+  logic [Ports-1:0][3:0] rob_beat;
+  logic [Ports-1:0][DataBits-1:0] rob_data;
+  logic [Ports-1:0][1:0] rob_resp;
+  logic [Ports-1:0] bresp_valid;
+  logic [Ports-1:0][5:0] bresp_tag;
+  logic [Ports-1:0][1:0] bresp_resp;
+  logic voq_valid;
+  logic [1:0] voq_port;
+  crn_mem_cmd_t voq_cmd;
+  logic voq_ready;
+  logic wdat_valid;
+  logic [1:0] wdat_port;
+  crn_w_t wdat;
+  logic wdat_ready;
+  crn_sw_cfg_t sw_cfg;
+
+  crn_req_br #(
+      .Cfg      (Cfg),
+      .Requester(Requester)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .sub_req_i    (sub_req),
+      .sub_rsp_o    (sub_rsp),
+      .tag_req_o    (tag_req),
+      .tag_write_o  (tag_write),
+      .tag_port_o   (tag_port),
+      .tag_slot_o   (tag_slot),
+      .tag_gnt_i    (tag_gnt),
+      .tag_id_i     (tag_id),
+      .rob_valid_i  (rob_valid),
+      .rob_slot_i   (rob_slot),
+      .rob_beat_i   (rob_beat),
+      .rob_data_i   (rob_data),
+      .rob_resp_i   (rob_resp),
+      .bresp_valid_i(bresp_valid),
+      .bresp_tag_i  (bresp_tag),
+      .bresp_resp_i (bresp_resp),
+      .voq_valid_o  (voq_valid),
+      .voq_port_o   (voq_port),
+      .voq_cmd_o    (voq_cmd),
+      .voq_ready_i  (voq_ready),
+      .wdat_valid_o (wdat_valid),
+      .wdat_port_o  (wdat_port),
+      .wdat_o       (wdat),
+      .wdat_ready_i (wdat_ready),
+      .sw_cfg_i     (sw_cfg)
+  );
+
+  // random numbers, the same sequence in every simulator
+  longint unsigned rng_q;
+
+  function automatic int unsigned rnd(int unsigned n);
+    rng_q ^= rng_q << 13;
+    rng_q ^= rng_q >> 7;
+    rng_q ^= rng_q << 17;
+    return (n == 0) ? 0 : 32'(rng_q % 64'(n));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  function automatic logic [DataBits-1:0] rnd_data();
+    logic [DataBits-1:0] d;
+    for (int w = 0; w < DataBits / 32; w++) begin
+      d[w*32+:32] = rnd(32'hffff_ffff) ^ (rnd(2) << 31);
+    end
+    return d;
+  endfunction
+
+  // knobs of the current phase
+  int unsigned p_aw = 80;
+  int unsigned p_w = 80;
+  int unsigned p_ar = 80;
+  int unsigned p_r_ready = 70;
+  int unsigned p_b_ready = 70;
+  int unsigned p_grant = 60;
+  int unsigned p_voq_ready = 70;
+  int unsigned p_wdat_ready = 70;
+  int unsigned p_beat = 80;
+  int unsigned p_bresp = 70;
+  int unsigned lat_min = 2;
+  int unsigned lat_max = 60;
+  int unsigned tag_cap = MaxTags;
+  bit beats_in_order = 1'b0;
+  bit gen_enable = 1'b0;
+  int unsigned gen_rate = 40;
+  int unsigned max_outstanding = 48;
+
+  longint unsigned cycle = 0;
+  longint unsigned last_progress = 0;
+  int unsigned seed;
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  // reference model of the memory seen through AXI4, byte by byte
+  byte unsigned ref_mem[longint unsigned];
+  bit unknown[longint unsigned];
+  bit poison[longint unsigned];
+
+  function automatic byte unsigned init_byte(longint unsigned addr);
+    longint unsigned h;
+    h = addr * 64'h9e37_79b9_7f4a_7c15;
+    return 8'(h >> 56);
+  endfunction
+
+  function automatic byte unsigned ref_byte(longint unsigned addr);
+    return ref_mem.exists(addr) ? ref_mem[addr] : init_byte(addr);
+  endfunction
+
+  function automatic bit poisoned(longint unsigned beat);
+    return poison.exists(beat);
+  endfunction
+
+  // address and byte lanes of transfer n, after the AXI4 specification's formulas
+  function automatic void transfer(input longint unsigned start, input int len, input int size,
+                                   input int burst, input int n, output longint unsigned addr,
+                                   output int lo, output int hi);
+    longint unsigned bytes;
+    longint unsigned aligned;
+    longint unsigned wrap_bytes;
+    longint unsigned boundary;
+    bytes   = 64'd1 << size;
+    aligned = (start / bytes) * bytes;
+    if (burst == int'(BurstFixed)) begin
+      addr = start;
+    end else if (burst == int'(BurstIncr)) begin
+      addr = (n == 0) ? start : aligned + longint'(n) * bytes;
+    end else begin
+      wrap_bytes = bytes * longint'(len + 1);
+      boundary = (start / wrap_bytes) * wrap_bytes;
+      addr = start + longint'(n) * bytes;
+      if (addr >= boundary + wrap_bytes) addr -= wrap_bytes;
+    end
+    lo = int'(addr % 64);
+    hi = int'((((addr / bytes) * bytes) + bytes - 1) % 64);
+  endfunction
+
+  function automatic logic [1:0] expected_error(longint unsigned start, int len, int size,
+                                                int burst);
+    longint unsigned bytes;
+    longint unsigned aligned;
+    longint unsigned last;
+    if (size > 6 || burst == 3) return RespSlverr;
+    bytes   = 64'd1 << size;
+    aligned = (start / bytes) * bytes;
+    if (burst == int'(BurstWrap)) begin
+      if (!(len == 1 || len == 3 || len == 7 || len == 15) || start % bytes != 0) return RespSlverr;
+    end
+    if (burst == int'(BurstIncr)) begin
+      last = aligned + longint'(len + 1) * bytes - 1;
+      if ((last >> 12) != (start >> 12)) return RespSlverr;
+    end
+    if ((start >> 12) >= longint'(sw_cfg.mem_top_pages)) return RespDecerr;
+    return RespOkay;
+  endfunction
+
+  // one AXI4 burst of the master
+  class burst_c;
+    bit write;
+    int id;
+    longint unsigned addr;
+    int len;
+    int size;
+    int burst;
+    logic [1:0] err;
+    logic [1:0] exp_b;
+    longint unsigned beats[$];
+    logic [DataBits-1:0] data[$];
+    logic [StrbBits-1:0] strb[$];
+    logic [DataBits-1:0] exp_data[$];
+    logic [StrbBits-1:0] exp_mask[$];
+    logic [1:0] exp_resp[$];
+    int done;
+    bit first_after_reset;
+  endclass
+
+  typedef struct {
+    logic [DataBits-1:0] data;
+    logic [StrbBits-1:0] strb;
+    logic last;
+  } w_beat_t;
+
+  burst_c aw_q[$];
+  burst_c ar_q[$];
+  w_beat_t w_q[$];
+  burst_c w_owner[$];
+  burst_c exp_r[Ids][$];
+  burst_c exp_b[Ids][$];
+  burst_c open_writes[$];
+  int outstanding = 0;
+  int wr_count[longint unsigned];
+  int wr_owner[longint unsigned];
+  int rd_count[longint unsigned];
+
+  // coverage of the kinds of burst that completed
+  int cov_kind[string];
+
+  function automatic void tally(string kind);
+    if (cov_kind.exists(kind)) cov_kind[kind]++;
+    else cov_kind[kind] = 1;
+  endfunction
+
+  function automatic string kind_of(burst_c b);
+    string s;
+    s = b.write ? "wr" : "rd";
+    if (b.err == RespSlverr) return {s, "_slverr_local"};
+    if (b.err == RespDecerr) return {s, "_decerr"};
+    case (b.burst)
+      int'(BurstFixed): s = {s, "_fixed"};
+      int'(BurstIncr): s = {s, "_incr"};
+      default: s = {s, "_wrap"};
+    endcase
+    if (b.size < 6) s = {s, "_narrow"};
+    if (b.addr % (64'd1 << b.size) != 0) s = {s, "_unaligned"};
+    return s;
+  endfunction
+
+  function automatic bit fits(burst_c b);
+    foreach (b.beats[i]) begin
+      longint unsigned beat = b.beats[i];
+      if (b.write) begin
+        if (rd_count.exists(beat) && rd_count[beat] > 0) return 1'b0;
+        if (wr_count.exists(beat) && wr_count[beat] > 0 && wr_owner[beat] != b.id) return 1'b0;
+      end else if (wr_count.exists(beat) && wr_count[beat] > 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void hold_beats(burst_c b, int delta);
+    foreach (b.beats[i]) begin
+      longint unsigned beat = b.beats[i];
+      if (b.write) begin
+        if (!wr_count.exists(beat)) wr_count[beat] = 0;
+        wr_count[beat] += delta;
+        wr_owner[beat] = b.id;
+      end else begin
+        if (!rd_count.exists(beat)) rd_count[beat] = 0;
+        rd_count[beat] += delta;
+      end
+    end
+  endfunction
+
+  function automatic burst_c new_burst(bit write, int id, longint unsigned addr, int len, int size,
+                                       int burst);
+    burst_c b;
+    longint unsigned a;
+    int lo;
+    int hi;
+    b = new;
+    b.write = write;
+    b.id = id;
+    b.addr = addr;
+    b.len = len;
+    b.size = size;
+    b.burst = burst;
+    b.err = expected_error(addr, len, size, burst);
+    b.done = 0;
+    b.first_after_reset = 1'b0;
+    if (b.err == RespOkay) begin
+      for (int n = 0; n <= len; n++) begin
+        transfer(addr, len, size, burst, n, a, lo, hi);
+        if (b.beats.size() == 0 || b.beats[$] != a / 64) b.beats.push_back(a / 64);
+      end
+    end
+    return b;
+  endfunction
+
+  // a burst is committed: the reference changes now, the expectations are queued
+  function automatic void commit(burst_c b);
+    longint unsigned a;
+    longint unsigned beat;
+    int lo;
+    int hi;
+    hold_beats(b, 1);
+    outstanding++;
+    if (b.write) begin
+      b.exp_b = b.err;
+      for (int n = 0; n <= b.len; n++) begin
+        logic [DataBits-1:0] d;
+        logic [StrbBits-1:0] s;
+        d = rnd_data();
+        s = '0;
+        if (b.err == RespOkay) begin
+          transfer(b.addr, b.len, b.size, b.burst, n, a, lo, hi);
+          beat = a / 64;
+          for (int l = lo; l <= hi; l++) begin
+            s[l] = chance(85);
+          end
+          if (poisoned(beat)) begin
+            b.exp_b = RespSlverr;
+          end else begin
+            for (int l = lo; l <= hi; l++) begin
+              if (s[l]) begin
+                ref_mem[beat*64+l] = d[l*8+:8];
+                if (unknown.exists(beat * 64 + l)) unknown.delete(beat * 64 + l);
+              end
+            end
+          end
+        end else begin
+          s = {StrbBits{1'b1}};
+        end
+        b.data.push_back(d);
+        b.strb.push_back(s);
+        w_q.push_back('{data: d, strb: s, last: n == b.len});
+        w_owner.push_back(b);
+      end
+      aw_q.push_back(b);
+      exp_b[b.id].push_back(b);
+      open_writes.push_back(b);
+    end else begin
+      for (int n = 0; n <= b.len; n++) begin
+        logic [DataBits-1:0] d;
+        logic [StrbBits-1:0] m;
+        logic [1:0] r;
+        d = '0;
+        m = '0;
+        r = b.err;
+        if (b.err != RespOkay) begin
+          m = {StrbBits{1'b1}};
+        end else begin
+          transfer(b.addr, b.len, b.size, b.burst, n, a, lo, hi);
+          beat = a / 64;
+          if (poisoned(beat)) begin
+            r = RespSlverr;
+          end else begin
+            for (int l = lo; l <= hi; l++) begin
+              if (!unknown.exists(beat * 64 + l)) begin
+                d[l*8+:8] = ref_byte(beat * 64 + l);
+                m[l] = 1'b1;
+              end
+            end
+          end
+        end
+        b.exp_data.push_back(d);
+        b.exp_mask.push_back(m);
+        b.exp_resp.push_back(r);
+      end
+      ar_q.push_back(b);
+      exp_r[b.id].push_back(b);
+    end
+  endfunction
+
+  function automatic void retire(burst_c b);
+    hold_beats(b, -1);
+    outstanding--;
+    last_progress = cycle;
+    tally(kind_of(b));
+    if (b.first_after_reset) tally(b.write ? "wr_first_after_reset" : "rd_first_after_reset");
+    if (b.write) begin
+      foreach (open_writes[i]) begin
+        if (open_writes[i] == b) begin
+          open_writes.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // random bursts over a 64 KiB window whose top two pages lie above the memory top
+  function automatic burst_c random_burst(bit write);
+    int id;
+    int burst;
+    int size;
+    int len;
+    longint unsigned addr;
+    longint unsigned bytes;
+    longint unsigned offset;
+    id = chance(70) ? int'(rnd(8)) : int'(rnd(Ids));
+    case (rnd(
+        100
+    )) inside
+      [0 : 54]:  burst = int'(BurstIncr);
+      [55 : 79]: burst = int'(BurstWrap);
+      [80 : 97]: burst = int'(BurstFixed);
+      default:   burst = 3;
+    endcase
+    size = chance(50) ? 6 : int'(rnd(7));
+    if (chance(1)) size = 7;
+    bytes = 64'd1 << size;
+    addr  = WindowBase + rnd(32'(WindowPages * PageBytes));
+    if (burst == int'(BurstWrap)) begin
+      int lens[4] = '{1, 3, 7, 15};
+      len = lens[rnd(4)];
+      if (chance(3)) len = 2 + int'(rnd(12));
+      if (!chance(3)) addr = (addr / bytes) * bytes;
+    end else if (burst == int'(BurstIncr)) begin
+      len = chance(40) ? int'(rnd(16)) : int'(rnd(256));
+      if (chance(50)) addr = (addr / bytes) * bytes;
+      offset = ((addr / bytes) * bytes) % PageBytes;
+      if (offset + longint'(len + 1) * bytes > PageBytes && !chance(4)) begin
+        len = int'((PageBytes - offset) / bytes) - 1;
+      end
+    end else begin
+      len = chance(90) ? int'(rnd(16)) : int'(rnd(48));
+      if (chance(50)) addr = (addr / bytes) * bytes;
+    end
+    return new_burst(write, id, addr, len, size, burst);
+  endfunction
+
+  function automatic void generate_one();
+    burst_c b;
+    bit write;
+    write = chance(50);
+    for (int t = 0; t < 4; t++) begin
+      b = random_burst(write);
+      if (b.err != RespOkay || fits(b)) begin
+        commit(b);
+        return;
+      end
+    end
+  endfunction
+
+  // master channels
+  bit aw_fired = 1'b0;
+  bit w_fired = 1'b0;
+  bit ar_fired = 1'b0;
+  bit force_valid = 1'b0;
+
+  function automatic void drive_master();
+    if (aw_fired) sub_req.aw_valid = 1'b0;
+    if (w_fired) sub_req.w_valid = 1'b0;
+    if (ar_fired) sub_req.ar_valid = 1'b0;
+    aw_fired = 1'b0;
+    w_fired  = 1'b0;
+    ar_fired = 1'b0;
+    if (!sub_req.aw_valid && aw_q.size() > 0 && (force_valid || chance(p_aw))) begin
+      sub_req.aw_valid = 1'b1;
+      sub_req.aw = '{
+          id: SubIdBits'(aw_q[0].id),
+          addr: AddrBits'(aw_q[0].addr),
+          len: 8'(aw_q[0].len),
+          size: 3'(aw_q[0].size),
+          burst: 2'(aw_q[0].burst),
+          lock: 1'(rnd(2)),
+          cache: 4'(rnd(16)),
+          prot: 3'(rnd(8)),
+          qos: 4'(rnd(16))
+      };
+    end
+    if (!sub_req.w_valid && w_q.size() > 0 && (force_valid || chance(p_w))) begin
+      sub_req.w_valid = 1'b1;
+      sub_req.w = '{data: w_q[0].data, strb: w_q[0].strb, last: w_q[0].last};
+    end
+    if (!sub_req.ar_valid && ar_q.size() > 0 && (force_valid || chance(p_ar))) begin
+      sub_req.ar_valid = 1'b1;
+      sub_req.ar = '{
+          id: SubIdBits'(ar_q[0].id),
+          addr: AddrBits'(ar_q[0].addr),
+          len: 8'(ar_q[0].len),
+          size: 3'(ar_q[0].size),
+          burst: 2'(ar_q[0].burst),
+          lock: 1'(rnd(2)),
+          cache: 4'(rnd(16)),
+          prot: 3'(rnd(8)),
+          qos: 4'(rnd(16))
+      };
+    end
+    sub_req.r_ready = chance(p_r_ready);
+    sub_req.b_ready = chance(p_b_ready);
+  endfunction
+
+  // readout measurement
+  bit measure = 1'b0;
+  longint unsigned r_first = 0;
+  longint unsigned r_last = 0;
+  int r_beats = 0;
+
+  function automatic void check_master();
+    burst_c b;
+    if (sub_req.aw_valid && sub_rsp.aw_ready) begin
+      aw_fired = 1'b1;
+      void'(aw_q.pop_front());
+      last_progress = cycle;
+    end
+    if (sub_req.w_valid && sub_rsp.w_ready) begin
+      w_fired = 1'b1;
+      void'(w_q.pop_front());
+      b = w_owner.pop_front();
+      b.done++;
+      last_progress = cycle;
+    end
+    if (sub_req.ar_valid && sub_rsp.ar_ready) begin
+      ar_fired = 1'b1;
+      void'(ar_q.pop_front());
+      last_progress = cycle;
+    end
+    if (sub_rsp.r_valid && sub_req.r_ready) begin
+      int id = int'(sub_rsp.r.id);
+      if (exp_r[id].size() == 0) begin
+        fail($sformatf("R beat for id %0d with no read outstanding", id));
+      end else begin
+        b = exp_r[id][0];
+        if (((sub_rsp.r.data ^ b.exp_data[b.done]) & mask_bits(b.exp_mask[b.done])) != '0) begin
+          fail($sformatf("R data of id %0d addr %h beat %0d differs", id, b.addr, b.done));
+        end
+        if (sub_rsp.r.resp != b.exp_resp[b.done]) begin
+          fail($sformatf(
+               "R resp of id %0d addr %h beat %0d is %0d, expected %0d",
+               id,
+               b.addr,
+               b.done,
+               sub_rsp.r.resp,
+               b.exp_resp[b.done]
+               ));
+        end
+        if (sub_rsp.r.last != (b.done == b.len)) begin
+          fail($sformatf("RLAST of id %0d addr %h wrong on beat %0d", id, b.addr, b.done));
+        end
+        b.done++;
+        if (b.done > b.len) begin
+          void'(exp_r[id].pop_front());
+          retire(b);
+        end
+      end
+      if (measure) begin
+        if (r_beats == 0) r_first = cycle;
+        r_last = cycle;
+        r_beats++;
+      end
+      last_progress = cycle;
+    end
+    if (sub_rsp.b_valid && sub_req.b_ready) begin
+      int id = int'(sub_rsp.b.id);
+      if (exp_b[id].size() == 0) begin
+        fail($sformatf("B for id %0d with no write outstanding", id));
+      end else begin
+        b = exp_b[id].pop_front();
+        if (b.done != b.len + 1) fail("B before all W beats were sent");
+        if (sub_rsp.b.resp != b.exp_b) begin
+          fail($sformatf(
+               "B resp of id %0d addr %h is %0d, expected %0d", id, b.addr, sub_rsp.b.resp, b.exp_b
+               ));
+        end
+        retire(b);
+      end
+    end
+  endfunction
+
+  function automatic logic [DataBits-1:0] mask_bits(logic [StrbBits-1:0] m);
+    logic [DataBits-1:0] bits;
+    for (int l = 0; l < StrbBits; l++) bits[l*8+:8] = {8{m[l]}};
+    return bits;
+  endfunction
+
+  // tracker, virtual output queues and memory, as one model
+  typedef struct {
+    bit write;
+    int port;
+    int slot;
+  } tag_t;
+
+  class mem_op_c;
+    bit write;
+    int port;
+    int tag;
+    longint unsigned addr;
+    int len;
+    longint unsigned due;
+    int next_beat;
+    logic [1:0] resp;
+    logic [DataBits-1:0] data[$];
+    logic [StrbBits-1:0] strb[$];
+  endclass
+
+  bit tag_busy[Tags];
+  tag_t tag_info[Tags];
+  int tags_held = 0;
+  w_beat_t wdat_q[Ports][$];
+  mem_op_c pending_ops[$];
+  mem_op_c read_ops[Ports][$];
+  mem_op_c b_ops[Ports][$];
+  logic [DataBits-1:0] mem_image[longint unsigned];
+  int port_reads[Ports];
+  int max_port_reads[Ports];
+
+  function automatic longint unsigned global_beat(int port, longint unsigned local_addr);
+    longint unsigned g;
+    g = ((local_addr >> 12) << 14) | (longint'(port) << 12) | (local_addr & 64'hfff);
+    return g / 64;
+  endfunction
+
+  function automatic logic [DataBits-1:0] mem_read(int port, longint unsigned local_beat);
+    longint unsigned key;
+    longint unsigned g;
+    logic [DataBits-1:0] d;
+    key = (longint'(port) << 40) | local_beat;
+    if (mem_image.exists(key)) return mem_image[key];
+    g = global_beat(port, local_beat * 64);
+    for (int l = 0; l < StrbBits; l++) d[l*8+:8] = init_byte(g * 64 + l);
+    return d;
+  endfunction
+
+  function automatic void mem_write(int port, longint unsigned local_beat,
+                                    logic [DataBits-1:0] data, logic [StrbBits-1:0] strb);
+    logic [DataBits-1:0] d;
+    d = mem_read(port, local_beat);
+    for (int l = 0; l < StrbBits; l++) if (strb[l]) d[l*8+:8] = data[l*8+:8];
+    mem_image[(longint'(port)<<40)|local_beat] = d;
+  endfunction
+
+  function automatic int latency();
+    return int'(lat_min + rnd(lat_max - lat_min + 1));
+  endfunction
+
+  function automatic void drive_memory();
+    tag_gnt = 1'b0;
+    tag_id = '0;
+    rob_valid = '0;
+    bresp_valid = '0;
+    voq_ready = chance(p_voq_ready);
+    wdat_ready = chance(p_wdat_ready);
+
+    // tag grant
+    if (tag_req && tags_held < int'(tag_cap) && chance(p_grant)) begin
+      int free[$];
+      for (int t = 0; t < Tags; t++) if (!tag_busy[t]) free.push_back(t);
+      if (free.size() > 0) begin
+        int t = free[rnd(free.size())];
+        tag_gnt = 1'b1;
+        tag_id = 6'(t);
+        tag_busy[t] = 1'b1;
+        tag_info[t] = '{write: tag_write, port: int'(tag_port), slot: int'(tag_slot)};
+        tags_held++;
+        if (!tag_write) begin
+          for (int u = 0; u < Tags; u++) begin
+            if (u != t && tag_busy[u] && !tag_info[u].write && tag_info[u].slot == int'(tag_slot))
+              fail($sformatf("slot %0d requested while tag %0d holds it", tag_slot, u));
+          end
+        end
+      end
+    end
+
+    // memory execution
+    for (int i = 0; i < pending_ops.size(); i++) begin
+      mem_op_c op = pending_ops[i];
+      if (op.due <= cycle) begin
+        pending_ops.delete(i);
+        i--;
+        if (op.write) begin
+          op.resp = RespOkay;
+          for (int k = 0; k <= op.len; k++) begin
+            longint unsigned local_beat = op.addr / 64 + longint'(k);
+            if (poisoned(global_beat(op.port, local_beat * 64))) begin
+              op.resp = RespSlverr;
+            end else begin
+              mem_write(op.port, local_beat, op.data[k], op.strb[k]);
+            end
+          end
+          op.due = cycle + rnd(lat_max);
+          b_ops[op.port].push_back(op);
+        end else begin
+          read_ops[op.port].push_back(op);
+        end
+      end
+    end
+
+    // read beats, interleaved across tags on every port
+    for (int m = 0; m < Ports; m++) begin
+      if (read_ops[m].size() > 0 && chance(p_beat)) begin
+        int i = beats_in_order ? 0 : int'(rnd(read_ops[m].size()));
+        mem_op_c op = read_ops[m][i];
+        longint unsigned local_beat = op.addr / 64 + longint'(op.next_beat);
+        rob_valid[m] = 1'b1;
+        rob_slot[m]  = 5'(tag_info[op.tag].slot);
+        rob_beat[m]  = 4'(op.next_beat);
+        rob_data[m]  = mem_read(m, local_beat);
+        rob_resp[m]  = poisoned(global_beat(m, local_beat * 64)) ? RespSlverr : RespOkay;
+        if (rob_resp[m] != RespOkay) rob_data[m] = rnd_data();
+        op.next_beat++;
+        if (op.next_beat > op.len) begin
+          read_ops[m].delete(i);
+          tag_busy[op.tag] = 1'b0;
+          tags_held--;
+          port_reads[m]--;
+        end
+      end
+    end
+
+    // write responses, out of order across tags
+    for (int m = 0; m < Ports; m++) begin
+      int ready[$];
+      for (int i = 0; i < b_ops[m].size(); i++) if (b_ops[m][i].due <= cycle) ready.push_back(i);
+      if (ready.size() > 0 && chance(p_bresp)) begin
+        int i = ready[rnd(ready.size())];
+        mem_op_c op = b_ops[m][i];
+        b_ops[m].delete(i);
+        bresp_valid[m] = 1'b1;
+        bresp_tag[m] = 6'(op.tag);
+        bresp_resp[m] = op.resp;
+        tag_busy[op.tag] = 1'b0;
+        tags_held--;
+      end
+    end
+  endfunction
+
+  function automatic void check_memory();
+    if (wdat_valid && wdat_ready) begin
+      wdat_q[wdat_port].push_back('{data: wdat.data, strb: wdat.strb, last: wdat.last});
+    end
+    if (voq_valid && voq_ready) begin
+      mem_op_c op;
+      int t = int'(voq_cmd.tag);
+      op = new;
+      op.write = voq_cmd.write;
+      op.port = int'(voq_port);
+      op.tag = t;
+      op.addr = longint'(voq_cmd.addr);
+      op.len = int'(voq_cmd.len);
+      op.due = cycle + latency();
+      op.next_beat = 0;
+      if (voq_cmd.requester != ReqBits'(Requester)) fail("command of another requester");
+      if (!tag_busy[t] || tag_info[t].write != voq_cmd.write || tag_info[t].port != op.port) begin
+        fail($sformatf("command with tag %0d that was not granted for it", t));
+      end
+      if (voq_cmd.addr[5:0] != '0 || (op.addr % PageBytes) / 64 + longint'(op.len) >= 64) begin
+        fail($sformatf("memory burst at %h len %0d not aligned or crossing 4 KiB", op.addr, op.len
+             ));
+      end
+      if ((global_beat(op.port, op.addr) >> 6) >= longint'(sw_cfg.mem_top_pages)) begin
+        fail("memory access at or above the memory top");
+      end
+      if (op.write) begin
+        if (wdat_q[op.port].size() < op.len + 1) begin
+          fail($sformatf("write command on port %0d before its %0d data beats", op.port, op.len + 1
+               ));
+        end else begin
+          for (int k = 0; k <= op.len; k++) begin
+            w_beat_t w = wdat_q[op.port].pop_front();
+            if (w.last != (k == op.len)) fail("write data last flag out of place");
+            op.data.push_back(w.data);
+            op.strb.push_back(w.strb);
+          end
+        end
+      end else begin
+        port_reads[op.port]++;
+        if (port_reads[op.port] > max_port_reads[op.port]) begin
+          max_port_reads[op.port] = port_reads[op.port];
+        end
+      end
+      pending_ops.push_back(op);
+    end
+  endfunction
+
+  // every cycle: drive for the coming edge, then account for its handshakes
+  function automatic void reset_models();
+    foreach (open_writes[i]) begin
+      burst_c b = open_writes[i];
+      longint unsigned a;
+      int lo;
+      int hi;
+      if (b.err == RespOkay) begin
+        for (int n = 0; n <= b.len; n++) begin
+          transfer(b.addr, b.len, b.size, b.burst, n, a, lo, hi);
+          for (int l = lo; l <= hi; l++) unknown[(a/64)*64+l] = 1'b1;
+        end
+      end
+    end
+    open_writes.delete();
+    aw_q.delete();
+    ar_q.delete();
+    w_q.delete();
+    w_owner.delete();
+    for (int i = 0; i < Ids; i++) begin
+      exp_r[i].delete();
+      exp_b[i].delete();
+    end
+    wr_count.delete();
+    wr_owner.delete();
+    rd_count.delete();
+    outstanding = 0;
+    for (int t = 0; t < Tags; t++) tag_busy[t] = 1'b0;
+    tags_held = 0;
+    for (int m = 0; m < Ports; m++) begin
+      wdat_q[m].delete();
+      read_ops[m].delete();
+      b_ops[m].delete();
+      port_reads[m] = 0;
+    end
+    pending_ops.delete();
+    sub_req  = '0;
+    aw_fired = 1'b0;
+    w_fired  = 1'b0;
+    ar_fired = 1'b0;
+  endfunction
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    if (cycle > CycleLimit) $fatal(1, "cycle limit reached");
+    if (outstanding > 0 && cycle - last_progress > StallLimit) begin
+      $fatal(1, "no progress for %0d cycles with %0d bursts outstanding", StallLimit, outstanding);
+    end
+    if (!rst_n) begin
+      if (sub_rsp.aw_ready || sub_rsp.ar_ready || sub_rsp.w_ready || sub_rsp.b_valid ||
+          sub_rsp.r_valid || tag_req || voq_valid || wdat_valid) begin
+        fail("a ready or valid output is high in reset");
+      end
+      return;
+    end
+    if (gen_enable && outstanding < max_outstanding && chance(gen_rate)) generate_one();
+    drive_master();
+    drive_memory();
+    check_master();
+    check_memory();
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic drain();
+    longint unsigned start = cycle;
+    while (outstanding > 0 || aw_q.size() > 0 || ar_q.size() > 0 || w_q.size() > 0) begin
+      step();
+    end
+    // the memory side settles
+    repeat (20) step();
+    if (tags_held != 0) fail($sformatf("%0d tags still held after drain", tags_held));
+    for (int m = 0; m < Ports; m++) begin
+      if (wdat_q[m].size() != 0)
+        fail($sformatf("%0d unused data beats on port %0d", wdat_q[m].size(), m));
+    end
+    if (pending_ops.size() != 0) fail("memory operations left after drain");
+    $display("drained in %0d cycles", cycle - start);
+  endtask
+
+  task automatic pulse_reset(bit first_access);
+    burst_c b;
+    rst_n = 1'b0;
+    reset_models();
+    rob_valid = '0;
+    bresp_valid = '0;
+    tag_gnt = 1'b0;
+    repeat (3) step();
+    @(negedge clk);
+    cycle++;
+    rst_n = 1'b1;
+    if (first_access) begin
+      // a read and a write offered in the first cycle after reset
+      b = new_burst(1'b1, 5, WindowBase + 64'h40, 3, 6, int'(BurstIncr));
+      b.first_after_reset = 1'b1;
+      commit(b);
+      b = new_burst(1'b0, 6, WindowBase + 64'h1000, 7, 6, int'(BurstIncr));
+      b.first_after_reset = 1'b1;
+      commit(b);
+      force_valid = 1'b1;
+    end
+    drive_master();
+    drive_memory();
+    check_master();
+    check_memory();
+    force_valid = 1'b0;
+  endtask
+
+  // phases
+  task automatic random_phase(int cycles);
+    p_aw = 30 + rnd(70);
+    p_w = 30 + rnd(70);
+    p_ar = 30 + rnd(70);
+    p_r_ready = 30 + rnd(70);
+    p_b_ready = 30 + rnd(70);
+    p_grant = 20 + rnd(80);
+    p_voq_ready = 30 + rnd(70);
+    p_wdat_ready = 30 + rnd(70);
+    p_beat = 30 + rnd(70);
+    p_bresp = 30 + rnd(70);
+    lat_min = 1 + rnd(10);
+    lat_max = lat_min + rnd(120);
+    tag_cap = chance(30) ? 1 + rnd(MaxTags) : MaxTags;
+    gen_enable = 1'b1;
+    run(cycles);
+    gen_enable = 1'b0;
+    drain();
+  endtask
+
+  task automatic same_id_phase(int rounds);
+    p_aw = 90;
+    p_w = 90;
+    p_ar = 90;
+    p_r_ready = 80;
+    p_b_ready = 80;
+    p_grant = 80;
+    p_voq_ready = 90;
+    p_wdat_ready = 90;
+    p_beat = 90;
+    p_bresp = 90;
+    lat_min = 1;
+    lat_max = 150;
+    tag_cap = MaxTags;
+    for (int r = 0; r < rounds; r++) begin
+      int id = int'(rnd(Ids));
+      longint unsigned page = WindowBase + longint'(rnd(14)) * PageBytes;
+      longint unsigned target = page + longint'(4 + rnd(52)) * 64;
+      int writes = 3 + int'(rnd(6));
+      for (int k = 0; k < writes; k++) begin
+        burst_c b;
+        case (rnd(
+            3
+        ))
+          0:
+          b = new_burst(1'b1, id, target - longint'(rnd(4)) * 64, int'(rnd(4)) + 3, 6,
+                        int'(BurstIncr));
+          1:
+          b = new_burst(1'b1, id, target + rnd(64), int'(rnd(8)), int'(rnd(3)), int'(BurstFixed));
+          default: b = new_burst(1'b1, id, target + rnd(16), int'(rnd(16)), 2, int'(BurstIncr));
+        endcase
+        if (!fits(b)) fail("same-id write refused by the generator");
+        commit(b);
+      end
+      drain();
+      begin
+        burst_c b = new_burst(1'b0, id, target - 4 * 64, 7, 6, int'(BurstIncr));
+        commit(b);
+        drain();
+      end
+      tally("same_id_round");
+    end
+  endtask
+
+  task automatic readout_phase();
+    p_aw = 100;
+    p_w = 100;
+    p_ar = 100;
+    p_r_ready = 100;
+    p_b_ready = 100;
+    p_grant = 100;
+    p_voq_ready = 100;
+    p_wdat_ready = 100;
+    p_beat = 100;
+    p_bresp = 100;
+    lat_min = ReadoutLatency;
+    lat_max = ReadoutLatency;
+    tag_cap = MaxTags;
+    beats_in_order = 1'b1;
+    for (int m = 0; m < Ports; m++) max_port_reads[m] = 0;
+    for (int k = 0; k < ReadoutBursts; k++) begin
+      longint unsigned addr;
+      addr = ReadoutBase + longint'(k / 4) * 4 * PageBytes + longint'(ReadoutPort) * PageBytes +
+          longint'(k % 4) * 1024;
+      commit(new_burst(1'b0, 3, addr, 15, 6, int'(BurstIncr)));
+    end
+    measure = 1'b1;
+    r_beats = 0;
+    drain();
+    measure = 1'b0;
+    beats_in_order = 1'b0;
+    begin
+      real rate = real'(r_beats) / real'(r_last - r_first + 1);
+      $display(
+          "readout: %0d bursts of 16 beats on port %0d, %0d read bursts outstanding at most, %0.4f beats per cycle (make test)",
+          ReadoutBursts, ReadoutPort, max_port_reads[ReadoutPort], rate);
+      if (max_port_reads[ReadoutPort] != Slots) begin
+        fail($sformatf(
+             "readout reached %0d outstanding read bursts, not %0d",
+             max_port_reads[ReadoutPort],
+             Slots
+             ));
+      end
+      // full read rate is one beat per cycle, checked to within 1%
+      if (rate < 0.99) fail("readout below the full read rate");
+    end
+  endtask
+
+  initial begin
+    // a falling edge of the reset, whatever state the design starts in
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = $get_initial_random_seed();
+    rng_q = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9);
+    if (rng_q == 0) rng_q = 1;
+    sw_cfg = '0;
+    sw_cfg.mem_top_pages = 29'(WindowBase / PageBytes + WindowPages - 2);
+    for (int i = 0; i < 40; i++) begin
+      poison[WindowBase/64+rnd(32'(WindowPages*PageBytes/64))] = 1'b1;
+    end
+    sub_req = '0;
+    tag_gnt = 1'b0;
+    tag_id = '0;
+    rob_valid = '0;
+    rob_slot = '0;
+    rob_beat = '0;
+    rob_data = '0;
+    rob_resp = '0;
+    bresp_valid = '0;
+    bresp_tag = '0;
+    bresp_resp = '0;
+    voq_ready = 1'b0;
+    wdat_ready = 1'b0;
+    run(5);
+    pulse_reset(1'b1);
+
+    for (int p = 0; p < 6; p++) random_phase(3000);
+    same_id_phase(12);
+
+    // reset in mid-traffic, then an access in the first cycle after it
+    p_grant = 70;
+    gen_enable = 1'b1;
+    run(1500 + rnd(1000));
+    gen_enable = 1'b0;
+    pulse_reset(1'b1);
+    random_phase(2000);
+
+    readout_phase();
+
+    foreach (cov_kind[k]) $display("covered %s: %0d", k, cov_kind[k]);
+    begin
+      string need[$];
+      need = '{
+          "rd_incr",
+          "rd_incr_narrow",
+          "rd_incr_narrow_unaligned",
+          "rd_wrap",
+          "rd_wrap_narrow",
+          "rd_fixed",
+          "rd_fixed_narrow",
+          "rd_slverr_local",
+          "rd_decerr",
+          "wr_incr",
+          "wr_incr_narrow",
+          "wr_incr_narrow_unaligned",
+          "wr_wrap",
+          "wr_wrap_narrow",
+          "wr_fixed",
+          "wr_fixed_narrow",
+          "wr_slverr_local",
+          "wr_decerr",
+          "rd_first_after_reset",
+          "wr_first_after_reset",
+          "same_id_round"
+      };
+      foreach (need[i]) if (!cov_kind.exists(need[i])) fail({"never exercised: ", need[i]});
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED crn_req_br seed=%0d", seed);
+    $finish;
+  end
+
+endmodule
