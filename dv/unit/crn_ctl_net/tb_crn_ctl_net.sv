@@ -1,0 +1,777 @@
+module tb_crn_ctl_net;
+  import crn_pkg::*;
+
+`ifdef CRN_CFG_REDUCED
+  localparam crn_cfg_t Cfg = CrnCfgReduced;
+`else
+  localparam crn_cfg_t Cfg = CrnCfgFull;
+`endif
+  localparam int unsigned Acq = Cfg.acq_ports;
+  localparam int unsigned Pe = Cfg.pe_ports;
+  localparam int unsigned EventClasses = 1 + Pe;
+  localparam int unsigned PacedClasses = 2 + Pe;
+  localparam int unsigned Sources = 3;
+  localparam int unsigned Dests = Acq + Pe;
+  localparam int unsigned ClassHost = 0;
+
+  // figures of the specification
+  localparam int unsigned TrigLatency = 8;
+  localparam int unsigned QueueDepth = Cfg.ctl_queue_depth;
+  localparam int unsigned DefaultInterval = 20;
+  localparam int unsigned DefaultDepth = 4;
+
+  // a message to a destination with credit leaves within this many cycles of acceptance:
+  // one cycle into its queue, a full queue ahead of it served in round robin among
+  // three queues, and the output register
+  localparam int unsigned PairBound = 2 + Sources * QueueDepth;
+  localparam longint WatchdogCycles = 100000;
+  localparam int unsigned HistSize = 16;
+
+  logic clk;
+  logic rst_n;
+
+  logic [Acq-1:0] resp_valid;
+  crn_ctl_msg_t [Acq-1:0] resp_msg;
+  logic [Acq-1:0] resp_ready;
+  logic [Acq-1:0][EventClasses-1:0] event_valid;
+  crn_ctl_msg_t [Acq-1:0][EventClasses-1:0] event_msg;
+  logic [Acq-1:0][EventClasses-1:0] event_ready;
+  logic [Acq-1:0][PacedClasses-1:0] pace_req;
+  logic [Acq-1:0][PacedClasses-1:0] pace_grant;
+  logic [Sources-1:0] in_valid;
+  crn_ctl_msg_t [Sources-1:0] in_msg;
+  logic [Sources-1:0] in_ready;
+  logic [Acq-1:0] acq_ctl_valid;
+  crn_acq_ctl_t [Acq-1:0] acq_ctl;
+  logic [Acq-1:0] acq_ctl_credit;
+  logic [Pe-1:0] pe_ctl_valid;
+  crn_ctl_msg_t [Pe-1:0] pe_ctl_msg;
+  logic [Pe-1:0] pe_ctl_ready;
+  logic host_rsp_valid;
+  crn_ctl_msg_t host_rsp_msg;
+  logic host_event_valid;
+  crn_ctl_msg_t host_event_msg;
+  logic host_event_ready;
+  logic trig_valid;
+  logic [63:0] trig_event;
+  logic acq_trig_valid;
+  logic [63:0] acq_trig_ts;
+  crn_sw_cfg_t sw_cfg;
+
+  crn_ctl_net #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .resp_valid_i      (resp_valid),
+      .resp_msg_i        (resp_msg),
+      .resp_ready_o      (resp_ready),
+      .event_valid_i     (event_valid),
+      .event_msg_i       (event_msg),
+      .event_ready_o     (event_ready),
+      .pace_req_i        (pace_req),
+      .pace_grant_o      (pace_grant),
+      .host_req_valid_i  (in_valid[0]),
+      .host_req_msg_i    (in_msg[0]),
+      .host_req_ready_o  (in_ready[0]),
+      .order_valid_i     (in_valid[1]),
+      .order_msg_i       (in_msg[1]),
+      .order_ready_o     (in_ready[1]),
+      .contain_valid_i   (in_valid[2]),
+      .contain_msg_i     (in_msg[2]),
+      .contain_ready_o   (in_ready[2]),
+      .acq_ctl_valid_o   (acq_ctl_valid),
+      .acq_ctl_o         (acq_ctl),
+      .acq_ctl_credit_i  (acq_ctl_credit),
+      .pe_ctl_valid_o    (pe_ctl_valid),
+      .pe_ctl_msg_o      (pe_ctl_msg),
+      .pe_ctl_ready_i    (pe_ctl_ready),
+      .host_rsp_valid_o  (host_rsp_valid),
+      .host_rsp_msg_o    (host_rsp_msg),
+      .host_event_valid_o(host_event_valid),
+      .host_event_msg_o  (host_event_msg),
+      .host_event_ready_i(host_event_ready),
+      .trig_valid_i      (trig_valid),
+      .trig_event_i      (trig_event),
+      .acq_trig_valid_o  (acq_trig_valid),
+      .acq_trig_ts_o     (acq_trig_ts),
+      .sw_cfg_i          (sw_cfg)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // run state
+  int unsigned seed;
+  int errors;
+  longint cycle;
+  longint since_reset;
+  longint serial;
+  int unsigned interval;
+  int unsigned depth;
+
+  // stimulus knobs
+  int trig_percent;
+  int trig_burst_left;
+  int src_percent[Sources];
+  int resp_percent;
+  int event_percent;
+  int pace_percent;
+  int credit_percent;
+  int pe_ready_percent[Pe];
+  int host_event_ready_percent;
+  int stalled_link;
+  bit check_pairs;
+  bit check_event_wait;
+  int fill_left[Sources];
+  int fill_dest[Sources];
+
+  // source models
+  bit src_held[Sources];
+  crn_ctl_msg_t src_msg[Sources];
+  bit resp_held[Acq];
+  crn_ctl_msg_t resp_cur[Acq];
+  bit event_held[Acq][EventClasses];
+  crn_ctl_msg_t event_cur[Acq][EventClasses];
+  int event_wait[Acq][EventClasses];
+  int owed[Acq][PacedClasses];
+
+  // module models of the control links
+  int mod_depth[Acq];
+  int mod_used[Acq];
+  int mod_return[Acq];
+  int mod_delay[Acq];
+  int switch_credits[Acq];
+
+  // scoreboards
+  crn_ctl_msg_t pair_expect[Sources][Dests][$];
+  longint pair_time[Sources][Dests][$];
+  int occupancy[Sources][Dests];
+  crn_ctl_msg_t event_expect[Acq][EventClasses][$];
+  bit rsp_pending;
+  crn_ctl_msg_t rsp_expect;
+  bit hist_valid[HistSize];
+  logic [63:0] hist_data[HistSize];
+
+  // bucket models
+  int tokens[Acq];
+  int host_tokens;
+  int pace_wait[Acq][PacedClasses];
+
+  // measurements
+  longint triggers_seen;
+  longint words_delivered;
+  longint pace_grants[Acq];
+  longint host_accepts;
+  longint rsp_delivered;
+  longint max_pair_latency;
+  longint last_latency[Dests];
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic int dest_index(logic [NodeBits-1:0] node);
+    if (node < NodeBits'(Acq)) return int'(node);
+    if (node == NodePe0) return Acq;
+    if (node == NodePe1) return Acq + 1;
+    return -1;
+  endfunction
+
+  function automatic logic [NodeBits-1:0] dest_node(int d);
+    return (d < Acq) ? NodeBits'(d) : NodeBits'(NodePe0) + NodeBits'(d - Acq);
+  endfunction
+
+  function automatic crn_ctl_msg_t new_msg(logic [NodeBits-1:0] src, logic [NodeBits-1:0] dst);
+    crn_ctl_msg_t m;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: m.opcode = OpRegRead;
+      1: m.opcode = OpRegWrite;
+      2: m.opcode = OpStopDone;
+      default: m.opcode = OpEvent;
+    endcase
+    m.src = src;
+    m.dst = dst;
+    m.tag = MsgTagBits'($urandom);
+    m.payload = PayloadBits'(serial);
+    serial++;
+    return m;
+  endfunction
+
+  function automatic int pick_dest();
+    int d;
+    do begin
+      d = $urandom_range(0, Dests - 1);
+    end while (d == stalled_link || (pe_ready_percent[0] == 0 && d == Acq));
+    return d;
+  endfunction
+
+  function automatic void clear_models();
+    for (int x = 0; x < Sources; x++) begin
+      src_held[x]  = 1'b0;
+      fill_left[x] = 0;
+      fill_dest[x] = 0;
+      for (int d = 0; d < Dests; d++) begin
+        pair_expect[x][d].delete();
+        pair_time[x][d].delete();
+        occupancy[x][d] = 0;
+      end
+    end
+    for (int s = 0; s < Acq; s++) begin
+      resp_held[s] = 1'b0;
+      for (int c = 0; c < EventClasses; c++) begin
+        event_held[s][c] = 1'b0;
+        event_expect[s][c].delete();
+        event_wait[s][c] = 0;
+      end
+      for (int k = 0; k < PacedClasses; k++) begin
+        owed[s][k] = 0;
+        pace_wait[s][k] = 0;
+      end
+      mod_depth[s] = $urandom_range(1, 8);
+      mod_used[s] = 0;
+      mod_return[s] = mod_depth[s];
+      mod_delay[s] = $urandom_range(0, 20);
+      switch_credits[s] = 0;
+      tokens[s] = depth;
+    end
+    host_tokens = depth;
+    rsp_pending = 1'b0;
+    for (int h = 0; h < HistSize; h++) begin
+      hist_valid[h] = 1'b0;
+    end
+    trig_burst_left = 0;
+    since_reset = 0;
+  endfunction
+
+  function automatic void drive_idle();
+    resp_valid = '0;
+    resp_msg = '0;
+    event_valid = '0;
+    event_msg = '0;
+    pace_req = '0;
+    in_valid = '0;
+    in_msg = '0;
+    acq_ctl_credit = '0;
+    pe_ctl_ready = '0;
+    host_event_ready = 1'b0;
+    trig_valid = 1'b0;
+    trig_event = '0;
+  endfunction
+
+  // one cycle of stimulus, driven on the falling edge
+  task automatic step();
+    @(negedge clk);
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+
+    // trigger input, with back to back bursts
+    if (trig_burst_left == 0 && $urandom_range(0, 99) < trig_percent) begin
+      trig_burst_left = ($urandom_range(0, 3) == 0) ? $urandom_range(2, 12) : 1;
+    end
+    trig_valid = (trig_burst_left != 0);
+    trig_event = {$urandom, $urandom};
+    if (trig_burst_left != 0) trig_burst_left--;
+
+    // registers, ordering and containment sources
+    for (int x = 0; x < Sources; x++) begin
+      if (!src_held[x]) begin
+        if (fill_left[x] != 0) begin
+          src_msg[x]  = new_msg(NodeBits'(NodeHost) + NodeBits'(x), dest_node(fill_dest[x]));
+          src_held[x] = 1'b1;
+          fill_left[x]--;
+        end else if ($urandom_range(0, 99) < src_percent[x]) begin
+          src_msg[x]  = new_msg(NodeBits'(NodeHost) + NodeBits'(x), dest_node(pick_dest()));
+          src_held[x] = 1'b1;
+        end
+      end
+      in_valid[x] = src_held[x];
+      in_msg[x]   = src_msg[x];
+    end
+
+    // acquisition class queues
+    for (int s = 0; s < Acq; s++) begin
+      if (!resp_held[s] && $urandom_range(0, 99) < resp_percent) begin
+        resp_cur[s] = new_msg(NodeBits'(s), NodeBits'(NodeHost));
+        resp_cur[s].opcode = OpRegReadResp;
+        resp_held[s] = 1'b1;
+      end
+      resp_valid[s] = resp_held[s];
+      resp_msg[s]   = resp_cur[s];
+      for (int c = 0; c < EventClasses; c++) begin
+        if (!event_held[s][c] && $urandom_range(0, 99) < event_percent) begin
+          event_cur[s][c] = new_msg(
+              NodeBits'(s),
+              (c == ClassHost) ? NodeBits'(NodeHost) : NodeBits'(NodePe0) + NodeBits'(c - 1)
+          );
+          event_cur[s][c].opcode = OpEvent;
+          event_held[s][c] = 1'b1;
+        end
+        event_valid[s][c] = event_held[s][c];
+        event_msg[s][c]   = event_cur[s][c];
+      end
+      for (int k = 0; k < PacedClasses; k++) begin
+        if ($urandom_range(0, 99) < pace_percent) owed[s][k]++;
+        pace_req[s][k] = (owed[s][k] != 0);
+      end
+    end
+
+    // modules take words and return credits
+    for (int a = 0; a < Acq; a++) begin
+      if (mod_used[a] != 0 && a != stalled_link && $urandom_range(0, 99) < credit_percent) begin
+        mod_used[a]--;
+        mod_return[a]++;
+      end
+      if (mod_delay[a] != 0) begin
+        mod_delay[a]--;
+        acq_ctl_credit[a] = 1'b0;
+      end else begin
+        acq_ctl_credit[a] = (mod_return[a] != 0) && (a != stalled_link) &&
+            ($urandom_range(0, 99) < credit_percent);
+        if (acq_ctl_credit[a]) mod_return[a]--;
+      end
+    end
+
+    for (int q = 0; q < Pe; q++) begin
+      pe_ctl_ready[q] = ($urandom_range(0, 99) < pe_ready_percent[q]);
+    end
+    host_event_ready = ($urandom_range(0, 99) < host_event_ready_percent);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  // reset in the middle of whatever runs; the first cycle after it carries a trigger and a
+  // host request, which must both come through
+  task automatic reset_now(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    drive_idle();
+    repeat (cycles) @(negedge clk);
+    clear_models();
+    rst_n = 1'b1;
+    trig_valid = 1'b1;
+    trig_event = {$urandom, $urandom};
+    src_msg[0] = new_msg(NodeBits'(NodeHost), NodeBits'(0));
+    src_held[0] = 1'b1;
+    in_valid[0] = 1'b1;
+    in_msg[0] = src_msg[0];
+  endtask
+
+  // monitor: reads every signal as it was in the cycle that this edge ends
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (acq_ctl_valid != '0 || pe_ctl_valid != '0 || host_rsp_valid || host_event_valid ||
+          acq_trig_valid) begin
+        fail("valid output during reset");
+      end
+    end else begin
+      check_trigger();
+      check_links();
+      check_host_rsp();
+      check_events();
+      check_sources();
+      check_pacing();
+      since_reset++;
+    end
+    cycle++;
+  end
+
+  function automatic void check_trigger();
+    int unsigned slot;
+    bit expect_valid;
+    logic [63:0] expect_data;
+    slot = int'((since_reset + HistSize - TrigLatency) % HistSize);
+    expect_valid = (since_reset >= TrigLatency) && hist_valid[slot];
+    expect_data = hist_data[slot];
+    for (int a = 0; a < Acq; a++) begin
+      if (expect_valid) begin
+        if (!(acq_ctl_valid[a] && acq_ctl[a].trig && acq_ctl[a].data == expect_data)) begin
+          fail($sformatf("link %0d: trigger word missing or wrong", a));
+        end
+      end else if (acq_ctl_valid[a] && acq_ctl[a].trig) begin
+        fail($sformatf("link %0d: trigger word without a trigger", a));
+      end
+    end
+    if (acq_trig_valid != expect_valid || (expect_valid && acq_trig_ts != expect_data)) begin
+      fail("trigger timestamp output wrong");
+    end
+    if (expect_valid) triggers_seen++;
+    slot = int'(since_reset % HistSize);
+    hist_valid[slot] = trig_valid;
+    hist_data[slot] = trig_event;
+  endfunction
+
+  function automatic void check_links();
+    for (int a = 0; a < Acq; a++) begin
+      if (acq_ctl_credit[a]) switch_credits[a]++;
+      if (acq_ctl_valid[a] && !acq_ctl[a].trig) begin
+        crn_ctl_msg_t m;
+        int x;
+        longint latency;
+        m = acq_ctl[a].data;
+        x = int'(m.src) - int'(NodeHost);
+        switch_credits[a]--;
+        mod_used[a]++;
+        words_delivered++;
+        if (switch_credits[a] < 0) fail($sformatf("link %0d: message word without a credit", a));
+        if (mod_used[a] > mod_depth[a]) fail($sformatf("link %0d: module queue overrun", a));
+        if (m.dst != NodeBits'(a)) begin
+          fail($sformatf("link %0d: message for node %0d", a, m.dst));
+        end else if (x < 0 || x >= Sources || pair_expect[x][a].size() == 0) begin
+          fail($sformatf("link %0d: unexpected message from node %0d", a, m.src));
+        end else begin
+          if (pair_expect[x][a][0] != m) begin
+            fail($sformatf("link %0d: source %0d out of order", a, x));
+          end
+          latency = since_reset - pair_time[x][a][0];
+          last_latency[a] = latency;
+          if (latency > max_pair_latency) max_pair_latency = latency;
+          if (check_pairs && a != stalled_link && latency > PairBound) begin
+            fail($sformatf("link %0d: source %0d held %0d cycles", a, x, latency));
+          end
+          void'(pair_expect[x][a].pop_front());
+          void'(pair_time[x][a].pop_front());
+          occupancy[x][a]--;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_host_rsp();
+    logic [Acq-1:0] taken;
+    if (host_rsp_valid != rsp_pending || (rsp_pending && host_rsp_msg != rsp_expect)) begin
+      fail("host response not delivered the cycle after it was taken");
+    end
+    if (host_rsp_valid) rsp_delivered++;
+    taken = resp_valid & resp_ready;
+    if (!$onehot0(taken)) fail("two responses taken in one cycle");
+    if (resp_valid != '0 && taken == '0) fail("a waiting response was not taken");
+    rsp_pending = 1'b0;
+    for (int s = 0; s < Acq; s++) begin
+      if (taken[s]) begin
+        rsp_pending  = 1'b1;
+        rsp_expect   = resp_msg[s];
+        resp_held[s] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void deliver_event(int s, int c, crn_ctl_msg_t m, string where);
+    if (s < 0 || s >= Acq || event_expect[s][c].size() == 0) begin
+      fail($sformatf("%s: unexpected event from node %0d", where, s));
+    end else begin
+      if (event_expect[s][c][0] != m) fail($sformatf("%s: events of %0d out of order", where, s));
+      void'(event_expect[s][c].pop_front());
+    end
+  endfunction
+
+  function automatic void check_events();
+    for (int s = 0; s < Acq; s++) begin
+      for (int c = 0; c < EventClasses; c++) begin
+        if (event_ready[s][c] && !event_valid[s][c]) fail("event ready without valid");
+        if (event_valid[s][c] && event_ready[s][c]) begin
+          event_expect[s][c].push_back(event_msg[s][c]);
+          event_held[s][c] = 1'b0;
+          event_wait[s][c] = 0;
+        end else if (event_valid[s][c]) begin
+          event_wait[s][c]++;
+          // with the egress free, a class waits at most one round of the other ports
+          if (check_event_wait && c == ClassHost && event_wait[s][c] > Acq + 1) begin
+            fail($sformatf("host event of port %0d held back", s));
+          end
+        end else begin
+          event_wait[s][c] = 0;
+        end
+      end
+    end
+    if (host_event_valid && host_event_ready) begin
+      deliver_event(int'(host_event_msg.src), ClassHost, host_event_msg, "host event");
+    end
+    for (int q = 0; q < Pe; q++) begin
+      if (pe_ctl_valid[q] && pe_ctl_ready[q]) begin
+        crn_ctl_msg_t m;
+        int x;
+        m = pe_ctl_msg[q];
+        x = int'(m.src) - int'(NodeHost);
+        if (m.src < NodeBits'(Acq)) begin
+          deliver_event(int'(m.src), 1 + q, m, $sformatf("pe%0d", q));
+        end else if (x < 0 || x >= Sources || pair_expect[x][Acq+q].size() == 0) begin
+          fail($sformatf("pe%0d: unexpected message from node %0d", q, m.src));
+        end else begin
+          if (pair_expect[x][Acq+q][0] != m)
+            fail($sformatf("pe%0d: source %0d out of order", q, x));
+          void'(pair_expect[x][Acq+q].pop_front());
+          void'(pair_time[x][Acq+q].pop_front());
+          occupancy[x][Acq+q]--;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_sources();
+    for (int x = 0; x < Sources; x++) begin
+      int d;
+      if (!in_valid[x]) continue;
+      d = dest_index(in_msg[x].dst);
+      if (d < 0) begin
+        fail("testbench sent to an unknown node");
+        continue;
+      end
+      if (in_ready[x]) begin
+        if (x == 0) begin
+          if (host_tokens == 0) fail("host request taken with an empty bucket");
+          host_accepts++;
+        end
+        pair_expect[x][d].push_back(in_msg[x]);
+        pair_time[x][d].push_back(since_reset);
+        occupancy[x][d]++;
+        src_held[x] = 1'b0;
+      end else if ((x != 0 || host_tokens != 0) && occupancy[x][d] < int'(QueueDepth)) begin
+        fail($sformatf("source %0d refused with room in its queue for %0d", x, d));
+      end
+    end
+  endfunction
+
+  function automatic void check_pacing();
+    bit tick;
+    tick = (since_reset % interval) == longint'(interval - 1);
+    for (int s = 0; s < Acq; s++) begin
+      int spent;
+      spent = 0;
+      if (!$onehot0(pace_grant[s])) fail($sformatf("port %0d: two paced grants", s));
+      if ((pace_grant[s] & ~pace_req[s]) != '0)
+        fail($sformatf("port %0d: grant without request", s));
+      if (tokens[s] == 0 && pace_grant[s] != '0) fail($sformatf("port %0d: grant past bucket", s));
+      if (tokens[s] != 0 && pace_req[s] != '0 && pace_grant[s] == '0) begin
+        fail($sformatf("port %0d: token and request but no grant", s));
+      end
+      for (int k = 0; k < PacedClasses; k++) begin
+        if (pace_grant[s][k]) begin
+          owed[s][k]--;
+          spent = 1;
+          pace_grants[s]++;
+          pace_wait[s][k] = 0;
+        end else if (pace_req[s][k] && pace_grant[s] != '0) begin
+          pace_wait[s][k]++;
+          if (pace_wait[s][k] >= PacedClasses) begin
+            fail($sformatf("port %0d: paced class %0d passed over", s, k));
+          end
+        end else if (!pace_req[s][k]) begin
+          pace_wait[s][k] = 0;
+        end
+      end
+      tokens[s] = tokens[s] - spent + int'(tick);
+      if (tokens[s] > int'(depth)) tokens[s] = depth;
+    end
+    host_tokens = host_tokens - int'(in_valid[0] && in_ready[0]) + int'(tick);
+    if (host_tokens > int'(depth)) host_tokens = depth;
+  endfunction
+
+  function automatic bit drained();
+    for (int x = 0; x < Sources; x++) begin
+      if (src_held[x]) return 1'b0;
+      for (int d = 0; d < Dests; d++) begin
+        if (pair_expect[x][d].size() != 0) return 1'b0;
+      end
+    end
+    for (int s = 0; s < Acq; s++) begin
+      if (resp_held[s]) return 1'b0;
+      for (int c = 0; c < EventClasses; c++) begin
+        if (event_held[s][c] || event_expect[s][c].size() != 0) return 1'b0;
+      end
+    end
+    return !rsp_pending;
+  endfunction
+
+  function automatic void traffic(int src, int resp, int events, int pace, int credit, int ready,
+                                  int trig);
+    for (int x = 0; x < Sources; x++) src_percent[x] = src;
+    resp_percent   = resp;
+    event_percent  = events;
+    pace_percent   = pace;
+    credit_percent = credit;
+    for (int q = 0; q < Pe; q++) pe_ready_percent[q] = ready;
+    host_event_ready_percent = ready;
+    trig_percent = trig;
+  endfunction
+
+  initial begin
+    longint grants_before;
+    longint rsp_before;
+    longint start;
+    int refused;
+    int waited;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+
+    // the bucket settings: defaults for seed 1, drawn otherwise (0 acts as 1 for both)
+    if (seed == 1) begin
+      interval = DefaultInterval;
+      depth = DefaultDepth;
+    end else begin
+      interval = $urandom_range(0, 40);
+      depth = $urandom_range(0, 15);
+    end
+    sw_cfg = '0;
+    sw_cfg.bucket_interval = 8'(interval);
+    sw_cfg.bucket_depth = 4'(depth);
+    if (interval == 0) interval = 1;
+    if (depth == 0) depth = 1;
+    $display("tb_crn_ctl_net: seed %0d, bucket interval %0d depth %0d", seed, interval, depth);
+
+    errors = 0;
+    cycle = 0;
+    serial = 0;
+    stalled_link = -1;
+    check_pairs = 1'b0;
+    check_event_wait = 1'b0;
+    triggers_seen = 0;
+    words_delivered = 0;
+    host_accepts = 0;
+    rsp_delivered = 0;
+    max_pair_latency = 0;
+    for (int s = 0; s < Acq; s++) pace_grants[s] = 0;
+    // the reset falls after time 0, so that it is an edge whatever state the design starts in
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    drive_idle();
+    clear_models();
+    traffic(0, 0, 0, 0, 0, 0, 0);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // random load with triggers and backpressure everywhere
+    traffic(40, 30, 20, 10, 60, 60, 4);
+    run(3000);
+
+    // reset in mid-traffic, then the same load again
+    reset_now($urandom_range(1, 5));
+    run(3000);
+
+    // a stalled link and a stalled engine hold back only their own pairs
+    traffic(0, 30, 20, 10, 100, 100, 0);
+    run(40);
+    for (int a = 0; a < Acq; a++) begin
+      mod_return[a] += 8 - mod_depth[a];
+      mod_depth[a] = 8;
+    end
+    stalled_link = $urandom_range(0, Acq - 1);
+    pe_ready_percent[0] = 0;
+    check_pairs = 1'b1;
+    check_event_wait = 1'b1;
+    run(2 * PairBound);
+    // ordering fills the stalled link's queue and is then refused; containment fills the
+    // engine's queue and carries on to other nodes
+    fill_dest[1] = stalled_link;
+    fill_left[1] = int'(QueueDepth) + switch_credits[stalled_link] + 1;
+    fill_dest[2] = Acq;
+    fill_left[2] = QueueDepth;
+    run(60);
+    if (occupancy[1][stalled_link] != int'(QueueDepth) || fill_left[1] != 0 || !src_held[1]) begin
+      fail("stalled link queue did not fill");
+    end
+    src_percent[2] = 50;
+    run(500);
+    if (!src_held[1] || occupancy[1][stalled_link] != int'(QueueDepth)) begin
+      fail("message for a full queue was taken");
+    end
+
+    // the host request queue for the stalled link fills; a request for it is refused
+    // (and withdrawn) while requests for other nodes pass
+    src_percent[0] = 0;
+    for (int n = 0; n < int'(QueueDepth); n++) begin
+      while (src_held[0]) step();
+      fill_dest[0] = stalled_link;
+      fill_left[0] = 1;
+      step();
+    end
+    while (src_held[0]) step();
+    run(interval * depth);
+    refused = 0;
+    src_msg[0] = new_msg(NodeBits'(NodeHost), NodeBits'(stalled_link));
+    src_held[0] = 1'b1;
+    repeat (2 * interval + 4) begin
+      step();
+      if (src_held[0]) refused++;
+    end
+    if (refused != 2 * int'(interval) + 4) fail("host request for a full queue was taken");
+    src_msg[0] = new_msg(NodeBits'(NodeHost), NodeBits'((stalled_link + 1) % Acq));
+    waited = 0;
+    while (src_held[0]) begin
+      step();
+      waited++;
+      if (waited > int'(interval) + 2) begin
+        fail("host request for a free queue held back");
+        break;
+      end
+    end
+    src_percent[0] = 40;
+    run(500);
+    check_pairs = 1'b0;
+    check_event_wait = 1'b0;
+
+    // release the stall; everything queued must come out in order
+    stalled_link = -1;
+    traffic(30, 30, 20, 10, 80, 80, 3);
+    run(1000);
+
+    // pacing at the cap, with responses arriving every cycle
+    traffic(20, 100, 10, 100, 80, 80, 2);
+    run(20);
+    grants_before = pace_grants[0];
+    rsp_before = rsp_delivered;
+    start = cycle;
+    run(20 * interval + 100);
+    // a response waited in every cycle, so one came out in every cycle
+    if (rsp_delivered - rsp_before < cycle - start - 1) begin
+      fail($sformatf(
+           "responses held back: %0d in %0d cycles", rsp_delivered - rsp_before, cycle - start));
+    end
+    $display("tb_crn_ctl_net: port 0 paced grants %0d in %0d cycles, one token per %0d cycles",
+             pace_grants[0] - grants_before, cycle - start, interval);
+
+    // drain
+    traffic(0, 0, 0, 0, 100, 100, 0);
+    for (int s = 0; s < Acq; s++) begin
+      for (int k = 0; k < PacedClasses; k++) owed[s][k] = 0;
+    end
+    waited = 0;
+    while (!drained()) begin
+      step();
+      waited++;
+      if (waited > 2000) begin
+        fail("traffic did not drain");
+        break;
+      end
+    end
+    run(20);
+
+    // an uncontended request reaches its link two cycles after it was taken
+    for (int a = 0; a < Acq; a++) begin
+      src_msg[0]  = new_msg(NodeBits'(NodeHost), NodeBits'(a));
+      src_held[0] = 1'b1;
+      while (src_held[0]) step();
+      run(4);
+      if (last_latency[a] != 2)
+        fail($sformatf("link %0d: request took %0d cycles", a, last_latency[a]));
+    end
+
+    $display("tb_crn_ctl_net: %0d triggers, %0d message words, %0d host requests, %0d responses",
+             triggers_seen, words_delivered, host_accepts, rsp_delivered);
+    $display("tb_crn_ctl_net: longest queue-to-link time %0d cycles", max_pair_latency);
+    if (triggers_seen == 0 || words_delivered == 0 || host_accepts == 0 || rsp_delivered == 0) begin
+      fail("a traffic class never ran");
+    end
+    if (errors != 0) $fatal(1, "tb_crn_ctl_net: %0d errors", errors);
+    $display("TEST PASSED crn_ctl_net seed=%0d", seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/crn_pkg.sv
+rtl/crn_ram_1r1w.sv
+rtl/crn_fifo.sv
+rtl/crn_regs_stream.sv
+rtl/crn_regs.sv
+dv/unit/crn_regs/tb_crn_regs.sv

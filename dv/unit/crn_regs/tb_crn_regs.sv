@@ -1,0 +1,1354 @@
+module tb_crn_regs;
+  import crn_pkg::*;
+
+  localparam crn_cfg_t Cfg = CrnCfgFull;
+  localparam int unsigned Acq = Cfg.acq_ports;
+  localparam int unsigned ModTags = Cfg.mod_tags;
+  localparam int unsigned EventDepth = Cfg.event_fifo_depth;
+  localparam int unsigned ErrlogDepth = Cfg.errlog_depth;
+  localparam longint WatchdogCycles = 200000;
+
+  // register map of the specification
+  typedef enum int {
+    Ro,
+    Rw,
+    W1c,
+    Wo
+  } access_e;
+
+  typedef struct {
+    string name;
+    logic [31:0] offset;
+    access_e access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } reg_t;
+
+  localparam logic [31:0] StreamBase = 32'h1000;
+  localparam logic [31:0] StreamStride = 32'h100;
+  localparam logic [31:0] WindowBase = 32'h1_0000;
+  localparam logic [31:0] WindowStride = 32'h1000;
+
+  reg_t switch_regs[$];
+  reg_t stream_regs[$];
+
+  function automatic void build_map();
+    switch_regs = '{
+        '{"ID", 32'h000, Ro, 32'h4352_4e53, 32'h0},
+        '{"VERSION", 32'h004, Ro, 32'h0001_0000, 32'h0},
+        '{"PORTS", 32'h008, Ro, 32'h0000_3248, 32'h0},
+        '{"MEM_TOP", 32'h010, Rw, 32'h1000_0000, 32'h1fff_ffff},
+        '{"WEIGHTS", 32'h018, Rw, 32'h0001_0204, 32'h00ff_ffff},
+        '{"QUOTA", 32'h01c, Rw, 32'h1004_0200, 32'h3fff_ffff},
+        '{"MEM_TIMEOUT", 32'h020, Rw, 32'h0000_4000, 32'h000f_ffff},
+        '{"MOD_TIMEOUT", 32'h024, Rw, 32'h0000_1000, 32'h000f_ffff},
+        '{"BUCKET", 32'h028, Rw, 32'h0000_0414, 32'h0000_0fff},
+        '{"IRQ_STATUS", 32'h040, W1c, 32'h0, 32'h1},
+        '{"IRQ_ENABLE", 32'h044, Rw, 32'h0, 32'h7},
+        '{"ERRLOG_COUNT", 32'h050, Ro, 32'h0, 32'h0},
+        '{"ERRLOG_ENTRY", 32'h054, Ro, 32'h0, 32'h0},
+        '{"ERRLOG_TIME", 32'h058, Ro, 32'h0, 32'h0},
+        '{"EVENT_COUNT", 32'h060, Ro, 32'h0, 32'h0},
+        '{"EVENT_LO", 32'h064, Ro, 32'h0, 32'h0},
+        '{"EVENT_HI", 32'h068, Ro, 32'h0, 32'h0},
+        '{"STREAM_DONE", 32'h070, W1c, 32'h0, 32'h00ff_ffff}
+    };
+    stream_regs = '{
+        '{"CFG", 32'h00, Rw, 32'h0, 32'h0000_1f1f},
+        '{"RING_BASE_LO", 32'h04, Rw, 32'h0, 32'hffff_ffff},
+        '{"RING_BASE_HI", 32'h08, Rw, 32'h0, 32'h0000_003f},
+        '{"RING_SIZE_LO", 32'h0c, Rw, 32'h0, 32'hffff_ffff},
+        '{"RING_SIZE_HI", 32'h10, Rw, 32'h0, 32'h0000_003f},
+        '{"POST_COUNT", 32'h14, Rw, 32'h0, 32'hffff_ffff},
+        '{"COMMIT", 32'h18, Wo, 32'h0, 32'h0},
+        '{"COMMIT_STATUS", 32'h1c, Ro, 32'h0, 32'h0},
+        '{"CONTROL", 32'h20, Wo, 32'h0, 32'h0},
+        '{"STATUS", 32'h24, Ro, 32'h0, 32'h0},
+        '{"TRIG_TS_LO", 32'h28, Ro, 32'h0, 32'h0},
+        '{"TRIG_TS_HI", 32'h2c, Ro, 32'h0, 32'h0},
+        '{"TRIG_ADDR_LO", 32'h30, Ro, 32'h0, 32'h0},
+        '{"TRIG_ADDR_HI", 32'h34, Ro, 32'h0, 32'h0},
+        '{"LAST_ADDR_LO", 32'h38, Ro, 32'h0, 32'h0},
+        '{"LAST_ADDR_HI", 32'h3c, Ro, 32'h0, 32'h0},
+        '{"GAP_COUNT", 32'h40, Ro, 32'h0, 32'h0},
+        '{"DROP_COUNT", 32'h44, Ro, 32'h0, 32'h0},
+        '{"ACCEPTED_LO", 32'h48, Ro, 32'h0, 32'h0},
+        '{"ACCEPTED_HI", 32'h4c, Ro, 32'h0, 32'h0},
+        '{"DISCARD_COUNT", 32'h50, Ro, 32'h0, 32'h0}
+    };
+  endfunction
+
+  logic clk;
+  logic rst_n;
+  crn_lite_req_t reg_req;
+  crn_lite_rsp_t reg_rsp;
+  logic [2:0] irq;
+  logic [Acq-1:0] commit;
+  crn_circ_entry_t [Acq-1:0] commit_entry;
+  logic [Acq-1:0] commit_busy;
+  logic [Acq-1:0] commit_done;
+  crn_reject_e [Acq-1:0] commit_reject;
+  logic [Acq-1:0] arm;
+  logic [Acq-1:0] stop;
+  logic [Acq-1:0] flush;
+  crn_stream_state_e [Acq-1:0] state;
+  crn_trig_rec_t [Acq-1:0] trig_rec;
+  logic [Acq-1:0][63:0] accepted_seq;
+  logic [Acq-1:0][31:0] stat_discard;
+  logic [Acq-1:0] stop_done;
+  logic [Acq-1:0] flush_done;
+  logic [Acq-1:0] done_error;
+  logic host_req_valid;
+  crn_ctl_msg_t host_req_msg;
+  logic host_req_ready;
+  logic host_rsp_valid;
+  crn_ctl_msg_t host_rsp_msg;
+  logic host_event_valid;
+  crn_ctl_msg_t host_event_msg;
+  logic host_event_ready;
+  logic mod_open;
+  logic [2:0] mod_port;
+  logic [1:0] mod_tag;
+  logic mod_ready;
+  logic mod_close;
+  logic [1:0] mod_close_tag;
+  logic mod_timeout;
+  logic [1:0] mod_timeout_tag;
+  logic err_valid;
+  crn_err_t err;
+  logic errlog_valid;
+  logic [63:0] errlog;
+  logic errlog_pop;
+  logic err_irq;
+  crn_sw_cfg_t sw_cfg;
+
+  crn_regs #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .reg_req_i         (reg_req),
+      .reg_rsp_o         (reg_rsp),
+      .irq_o             (irq),
+      .commit_o          (commit),
+      .commit_entry_o    (commit_entry),
+      .commit_busy_i     (commit_busy),
+      .commit_done_i     (commit_done),
+      .commit_reject_i   (commit_reject),
+      .arm_o             (arm),
+      .stop_o            (stop),
+      .flush_o           (flush),
+      .state_i           (state),
+      .trig_rec_i        (trig_rec),
+      .accepted_seq_i    (accepted_seq),
+      .stat_discard_i    (stat_discard),
+      .stop_done_i       (stop_done),
+      .flush_done_i      (flush_done),
+      .done_error_i      (done_error),
+      .host_req_valid_o  (host_req_valid),
+      .host_req_msg_o    (host_req_msg),
+      .host_req_ready_i  (host_req_ready),
+      .host_rsp_valid_i  (host_rsp_valid),
+      .host_rsp_msg_i    (host_rsp_msg),
+      .host_event_valid_i(host_event_valid),
+      .host_event_msg_i  (host_event_msg),
+      .host_event_ready_o(host_event_ready),
+      .mod_open_o        (mod_open),
+      .mod_port_o        (mod_port),
+      .mod_tag_i         (mod_tag),
+      .mod_ready_i       (mod_ready),
+      .mod_close_o       (mod_close),
+      .mod_close_tag_o   (mod_close_tag),
+      .mod_timeout_i     (mod_timeout),
+      .mod_timeout_tag_i (mod_timeout_tag),
+      .err_valid_o       (err_valid),
+      .err_o             (err),
+      .errlog_valid_i    (errlog_valid),
+      .errlog_i          (errlog),
+      .errlog_pop_o      (errlog_pop),
+      .err_irq_i         (err_irq),
+      .sw_cfg_o          (sw_cfg)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned seed;
+  int errors;
+  longint cycle;
+  bit aborted;
+  longint reset_at;
+  crn_reject_e last_reason[Acq];
+  bit err_seen;
+  crn_err_t err_seen_value;
+  longint measured_out;
+  longint measured_back;
+  bit measure;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // counted on the falling edge, so that every process reads one value at the rising edge
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // register port master
+  int ready_percent;
+  bit no_delay;
+  int ar_waited;
+  int aw_waited;
+  longint ar_accept_cycle;
+  longint r_valid_cycle;
+
+  task automatic lite_write(logic [31:0] addr, logic [31:0] data, logic [3:0] strb,
+                            output logic [1:0] resp);
+    int aw_wait;
+    int w_wait;
+    int b_wait;
+    bit aw_done;
+    bit w_done;
+    aw_wait = no_delay ? 0 : $urandom_range(0, 3);
+    w_wait = no_delay ? 0 : $urandom_range(0, 3);
+    aw_waited = 0;
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    resp = 2'bxx;
+    while (!(aw_done && w_done)) begin
+      @(negedge clk);
+      if (!rst_n) begin
+        aborted = 1'b1;
+        return;
+      end
+      reg_req.aw_valid = !aw_done && (aw_wait == 0);
+      reg_req.aw_addr  = addr;
+      reg_req.aw_prot  = 3'b000;
+      reg_req.w_valid  = !w_done && (w_wait == 0);
+      reg_req.w_data   = data;
+      reg_req.w_strb   = strb;
+      if (aw_wait != 0) aw_wait--;
+      if (w_wait != 0) w_wait--;
+      @(posedge clk);
+      if (reg_req.aw_valid && reg_rsp.aw_ready) aw_done = 1'b1;
+      else if (reg_req.aw_valid) aw_waited++;
+      if (reg_req.w_valid && reg_rsp.w_ready) w_done = 1'b1;
+    end
+    @(negedge clk);
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid = 1'b0;
+    b_wait = 0;
+    forever begin
+      if (!rst_n) begin
+        aborted = 1'b1;
+        reg_req.b_ready = 1'b0;
+        return;
+      end
+      reg_req.b_ready = ($urandom_range(0, 99) < ready_percent);
+      @(posedge clk);
+      if (reg_rsp.b_valid && reg_req.b_ready) begin
+        resp = reg_rsp.b_resp;
+        break;
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    reg_req.b_ready = 1'b0;
+  endtask
+
+  task automatic lite_read(logic [31:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    int ar_wait;
+    bit ar_done;
+    ar_wait = no_delay ? 0 : $urandom_range(0, 2);
+    ar_waited = 0;
+    ar_done = 1'b0;
+    data = 'x;
+    resp = 2'bxx;
+    while (!ar_done) begin
+      @(negedge clk);
+      if (!rst_n) begin
+        aborted = 1'b1;
+        return;
+      end
+      reg_req.ar_valid = (ar_wait == 0);
+      reg_req.ar_addr  = addr;
+      reg_req.ar_prot  = 3'b000;
+      if (ar_wait != 0) ar_wait--;
+      @(posedge clk);
+      if (reg_req.ar_valid && reg_rsp.ar_ready) begin
+        ar_done = 1'b1;
+        ar_accept_cycle = cycle;
+      end else if (reg_req.ar_valid) begin
+        ar_waited++;
+      end
+    end
+    read_response(data, resp);
+  endtask
+
+  task automatic read_response(output logic [31:0] data, output logic [1:0] resp);
+    bit seen;
+    seen = 1'b0;
+    @(negedge clk);
+    reg_req.ar_valid = 1'b0;
+    forever begin
+      if (!rst_n) begin
+        aborted = 1'b1;
+        reg_req.r_ready = 1'b0;
+        return;
+      end
+      reg_req.r_ready = ($urandom_range(0, 99) < ready_percent);
+      @(posedge clk);
+      if (reg_rsp.r_valid && !seen) begin
+        seen = 1'b1;
+        r_valid_cycle = cycle;
+      end
+      if (reg_rsp.r_valid && reg_req.r_ready) begin
+        data = reg_rsp.r_data;
+        resp = reg_rsp.r_resp;
+        break;
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    reg_req.r_ready = 1'b0;
+  endtask
+
+  task automatic expect_read(logic [31:0] addr, logic [31:0] value, logic [1:0] want, string what);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    lite_read(addr, data, resp);
+    if (resp !== want) begin
+      fail($sformatf("%s: read of %h answered %0d, expected %0d", what, addr, resp, want));
+    end else if (want == RespOkay && data !== value) begin
+      fail($sformatf("%s: read of %h gave %h, expected %h", what, addr, data, value));
+    end
+  endtask
+
+  task automatic expect_write(logic [31:0] addr, logic [31:0] value, logic [3:0] strb,
+                              logic [1:0] want, string what);
+    logic [1:0] resp;
+    lite_write(addr, value, strb, resp);
+    if (resp !== want) begin
+      fail($sformatf("%s: write of %h answered %0d, expected %0d", what, addr, resp, want));
+    end
+  endtask
+
+  // tag tracker model
+  bit tag_busy[ModTags];
+  int tag_port[ModTags];
+  longint tag_age[ModTags];
+  int open_percent;
+  longint opens;
+  longint closes;
+  longint timeouts;
+  int open_tag;
+  int open_port;
+  int last_freed;
+  bit reuse_tag;
+
+  initial begin
+    int unsigned local_seed;
+    int free[$];
+    if (!$value$plusargs("seed=%d", local_seed)) local_seed = 1;
+    process::self().srandom(local_seed * 7 + 1);
+    mod_ready = 1'b0;
+    mod_tag = '0;
+    mod_timeout = 1'b0;
+    mod_timeout_tag = '0;
+    forever begin
+      @(negedge clk);
+      free.delete();
+      for (int t = 0; t < int'(ModTags); t++) if (!tag_busy[t]) free.push_back(t);
+      mod_ready = rst_n && mod_open && free.size() != 0 && ($urandom_range(0, 99) < open_percent);
+      mod_tag   = (free.size() != 0) ? 2'(free[$urandom_range(0, free.size()-1)]) : 2'(0);
+      if (!tag_busy[last_freed] && (reuse_tag || $urandom_range(0, 1) == 0)) begin
+        mod_tag = 2'(last_freed);
+      end
+      mod_timeout = 1'b0;
+      for (int t = 0; t < int'(ModTags); t++) begin
+        if (rst_n && tag_busy[t] && sw_cfg.mod_timeout != 0 && tag_age[t] >= sw_cfg.mod_timeout) begin
+          mod_timeout = 1'b1;
+          mod_timeout_tag = 2'(t);
+          break;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < int'(ModTags); t++) tag_busy[t] = 1'b0;
+    end else begin
+      for (int t = 0; t < int'(ModTags); t++) if (tag_busy[t]) tag_age[t]++;
+      if (mod_timeout) begin
+        tag_busy[mod_timeout_tag] = 1'b0;
+        last_freed = mod_timeout_tag;
+        timeouts++;
+      end
+      if (mod_close) begin
+        if (!tag_busy[mod_close_tag])
+          fail($sformatf("close of tag %0d, which is not open", mod_close_tag));
+        if (mod_close_tag != 2'(open_tag)) fail("close of another tag than the access's");
+        tag_busy[mod_close_tag] = 1'b0;
+        last_freed = mod_close_tag;
+        closes++;
+      end
+      if (mod_open && mod_ready) begin
+        tag_busy[mod_tag] = 1'b1;
+        tag_port[mod_tag] = mod_port;
+        tag_age[mod_tag] = 0;
+        open_tag = mod_tag;
+        open_port = mod_port;
+        opens++;
+      end
+    end
+  end
+
+  // network and module model
+  typedef enum int {
+    ModNormal,
+    ModError,
+    ModMute,
+    ModLate
+  } mod_mode_e;
+
+  mod_mode_e mod_mode;
+  int net_ready_percent;
+  int stray_percent;
+  logic [31:0] mod_mem[int];
+  crn_ctl_msg_t rsp_queue[$];
+  longint rsp_due[$];
+  longint requests;
+  longint request_cycle;
+  longint response_cycle;
+  logic [5:0] live_tag;
+  int live_port;
+  bit live;
+  bit late_held;
+  crn_ctl_msg_t late_rsp;
+
+  function automatic logic [31:0] mod_value(int port, int index);
+    int key;
+    key = port * 1024 + index;
+    if (!mod_mem.exists(key)) mod_mem[key] = 32'hc0de_0000 ^ (32'(port) << 20) ^ 32'(index * 977);
+    return mod_mem[key];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_queue.delete();
+      rsp_due.delete();
+      live = 1'b0;
+      late_held = 1'b0;
+    end else begin
+      if (host_rsp_valid && live && host_rsp_msg.tag == live_tag) begin
+        response_cycle = cycle;
+      end
+      if (host_req_valid && host_req_ready) begin
+        crn_ctl_msg_t m;
+        crn_ctl_msg_t r;
+        int index;
+        int port;
+        m = host_req_msg;
+        requests++;
+        request_cycle = cycle;
+        port = int'(m.dst);
+        index = int'(m.payload[41:32]);
+        if (m.src != NodeBits'(NodeHost)) fail("request source is not the host");
+        if (m.dst >= NodeBits'(Acq)) fail("request to a node that is no module");
+        if (!tag_busy[m.tag[1:0]] || tag_port[m.tag[1:0]] != port) begin
+          fail("request carries a tag that is not open for its module");
+        end
+        if (m.payload[43:42] != 2'b00) fail("request payload bits 43:42 set");
+        r = '0;
+        r.src = m.dst;
+        r.dst = NodeBits'(NodeHost);
+        r.tag = m.tag;
+        if (m.opcode == OpRegWrite) begin
+          r.opcode = OpRegWriteResp;
+          if (mod_mode == ModNormal || mod_mode == ModLate)
+            mod_mem[port*1024+index] = m.payload[31:0];
+        end else if (m.opcode == OpRegRead) begin
+          r.opcode = OpRegReadResp;
+          if (m.payload[31:0] != 0) fail("read request with data");
+          r.payload[31:0] = mod_value(port, index);
+        end else begin
+          fail("request opcode is neither read nor write");
+        end
+        r.payload[PayloadErrorBit] = (mod_mode == ModError);
+        live_tag = m.tag;
+        live_port = port;
+        live = 1'b1;
+        if (late_held) begin
+          // the late answer of a timed-out access arrives while this one waits
+          rsp_queue.push_back(late_rsp);
+          rsp_due.push_back(cycle + 1);
+          late_held = 1'b0;
+        end
+        if (mod_mode == ModLate) begin
+          late_rsp  = r;
+          late_held = 1'b1;
+        end else if (mod_mode != ModMute) begin
+          rsp_queue.push_back(r);
+          rsp_due.push_back(cycle + $urandom_range(2, 12));
+        end
+      end
+    end
+  end
+
+  initial begin
+    int unsigned local_seed;
+    if (!$value$plusargs("seed=%d", local_seed)) local_seed = 1;
+    process::self().srandom(local_seed * 7 + 2);
+    host_req_ready = 1'b0;
+    host_rsp_valid = 1'b0;
+    host_rsp_msg   = '0;
+    forever begin
+      @(negedge clk);
+      host_req_ready = rst_n && ($urandom_range(0, 99) < net_ready_percent);
+      host_rsp_valid = 1'b0;
+      if (!rst_n) continue;
+      if (rsp_queue.size() != 0 && rsp_due[0] <= cycle) begin
+        host_rsp_valid = 1'b1;
+        host_rsp_msg   = rsp_queue.pop_front();
+        void'(rsp_due.pop_front());
+      end else if ($urandom_range(0, 99) < stray_percent) begin
+        // a response that belongs to no open access
+        host_rsp_valid = 1'b1;
+        host_rsp_msg = '0;
+        host_rsp_msg.opcode = OpRegReadResp;
+        host_rsp_msg.src = NodeBits'($urandom_range(0, Acq - 1));
+        host_rsp_msg.dst = NodeBits'(NodeHost);
+        host_rsp_msg.payload = {$urandom, $urandom};
+        host_rsp_msg.payload[PayloadErrorBit] = 1'b0;
+        if (live && $urandom_range(0, 1) == 0) begin
+          // the waiting access's tag from another module
+          host_rsp_msg.tag = live_tag;
+          host_rsp_msg.src = NodeBits'((live_port + $urandom_range(1, Acq - 1)) % Acq);
+        end else begin
+          do begin
+            host_rsp_msg.tag = 6'($urandom);
+          end while (live && host_rsp_msg.tag == live_tag);
+        end
+      end
+    end
+  end
+
+  // host event source
+  bit event_enable;
+  bit event_held;
+  crn_ctl_msg_t event_expect[$];
+  longint event_pushes;
+
+  initial begin
+    int unsigned local_seed;
+    if (!$value$plusargs("seed=%d", local_seed)) local_seed = 1;
+    process::self().srandom(local_seed * 7 + 3);
+    host_event_valid = 1'b0;
+    host_event_msg   = '0;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        event_held = 1'b0;
+      end else if (!event_held && event_enable && $urandom_range(0, 3) == 0) begin
+        host_event_msg = {$urandom, $urandom};
+        event_held = 1'b1;
+      end
+      host_event_valid = event_held;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_expect.delete();
+    end else if (host_event_valid && host_event_ready) begin
+      event_expect.push_back(host_event_msg);
+      event_held = 1'b0;
+      event_pushes++;
+    end
+  end
+
+  // error log model
+  bit errlog_enable;
+  int errlog_percent;
+  logic [63:0] errlog_q[$];
+  longint errlog_pushes;
+
+  initial begin
+    int unsigned local_seed;
+    if (!$value$plusargs("seed=%d", local_seed)) local_seed = 1;
+    process::self().srandom(local_seed * 7 + 4);
+    err_irq = 1'b0;
+    forever begin
+      @(negedge clk);
+      err_irq = 1'b0;
+      if (rst_n && errlog_enable && errlog_q.size() < int'(ErrlogDepth) && $urandom_range(
+              0, 99
+          ) < errlog_percent) begin
+        errlog_q.push_back(
+            {32'(cycle), 4'($urandom_range(1, 8)), 4'($urandom_range(0, 14)), 24'($urandom)});
+        err_irq = 1'b1;
+        errlog_pushes++;
+      end
+      errlog_valid = (errlog_q.size() != 0);
+      errlog = errlog_valid ? errlog_q[0] : 64'h0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      errlog_q.delete();
+    end else if (errlog_pop) begin
+      if (errlog_q.size() == 0) fail("error log popped while empty");
+      else void'(errlog_q.pop_front());
+    end
+  end
+
+  // pulses from the block
+  int commit_seen[$];
+  crn_circ_entry_t commit_entry_seen[$];
+  logic [2:0] control_seen[Acq];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < Acq; s++) begin
+        if (commit[s]) begin
+          commit_seen.push_back(s);
+          commit_entry_seen.push_back(commit_entry[s]);
+        end
+        control_seen[s] |= {flush[s], stop[s], arm[s]};
+      end
+    end
+    if (!rst_n && (reg_rsp.aw_ready || reg_rsp.w_ready || reg_rsp.ar_ready || reg_rsp.b_valid ||
+                   reg_rsp.r_valid || host_req_valid || mod_open || irq != '0)) begin
+      fail("ready or valid output during reset");
+    end
+  end
+
+  // helpers
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic logic [31:0] stream_addr(int s, logic [31:0] offset);
+    return StreamBase + StreamStride * s + offset;
+  endfunction
+
+  function automatic logic [31:0] window_addr(int p, int index);
+    return WindowBase + WindowStride * p + 4 * index;
+  endfunction
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic drive_inputs_idle();
+    commit_busy = '0;
+    commit_done = '0;
+    for (int s = 0; s < Acq; s++) begin
+      commit_reject[s] = RejNone;
+      state[s] = StIdle;
+    end
+    trig_rec = '0;
+    accepted_seq = '0;
+    stat_discard = '0;
+    stop_done = '0;
+    flush_done = '0;
+    done_error = '0;
+  endtask
+
+  task automatic check_reset_values(string when);
+    foreach (switch_regs[i]) begin
+      expect_read(switch_regs[i].offset, switch_regs[i].reset, RespOkay, {
+                  when, " ", switch_regs[i].name});
+    end
+    for (int s = 0; s < Acq; s++) begin
+      foreach (stream_regs[i]) begin
+        expect_read(stream_addr(s, stream_regs[i].offset), stream_regs[i].reset, RespOkay,
+                    $sformatf("%s stream %0d %s", when, s, stream_regs[i].name));
+      end
+    end
+    if (sw_cfg.weight[0] != 8'd4 || sw_cfg.weight[1] != 8'd2 || sw_cfg.weight[2] != 8'd1 ||
+        sw_cfg.quota[0] != 10'd512 || sw_cfg.quota[1] != 10'd256 || sw_cfg.quota[2] != 10'd256 ||
+        sw_cfg.mem_timeout != 20'h4000 || sw_cfg.mod_timeout != 20'h1000 ||
+        sw_cfg.bucket_interval != 8'd20 || sw_cfg.bucket_depth != 4'd4 ||
+        sw_cfg.mem_top_pages != 29'h1000_0000) begin
+      fail({when, ": switch settings output not at reset values"});
+    end
+  endtask
+
+  // an access in the first cycle after reset; reset is released just after a rising edge,
+  // and the port raises its readies at the next one
+  task automatic reset_release_with_access(bit write);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    aborted  = 1'b0;
+    no_delay = 1'b1;
+    if (write) begin
+      lite_write(32'h044, 32'h5, 4'hf, resp);
+      if (resp !== RespOkay) fail("write in the first cycle after reset refused");
+      if (aw_waited > 1) fail("first write after reset not taken at the second edge");
+      no_delay = 1'b0;
+      expect_read(32'h044, 32'h5, RespOkay, "IRQ_ENABLE written first after reset");
+      expect_write(32'h044, 32'h0, 4'hf, RespOkay, "IRQ_ENABLE");
+    end else begin
+      lite_read(32'h000, data, resp);
+      if (resp !== RespOkay || data !== 32'h4352_4e53) fail("read in the first cycle after reset");
+      if (ar_waited > 1) fail("first read after reset not taken at the second edge");
+    end
+    no_delay = 1'b0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    reg_req = '0;
+    drive_inputs_idle();
+    for (int s = 0; s < Acq; s++) control_seen[s] = '0;
+    commit_seen.delete();
+    commit_entry_seen.delete();
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // test sections
+  task automatic test_access_types();
+    logic [31:0] value;
+    logic [31:0] expect_value;
+    logic [ 3:0] strb;
+    // switch settings: every RW register with full and partial strobes
+    foreach (switch_regs[i]) begin
+      if (switch_regs[i].access == Rw) begin
+        value = $urandom;
+        expect_write(switch_regs[i].offset, value, 4'hf, RespOkay, switch_regs[i].name);
+        expect_value = value & switch_regs[i].mask;
+        expect_read(switch_regs[i].offset, expect_value, RespOkay, switch_regs[i].name);
+        strb  = 4'($urandom_range(1, 14));
+        value = $urandom;
+        expect_write(switch_regs[i].offset, value, strb, RespOkay, switch_regs[i].name);
+        expect_value = ((expect_value & ~strobe_mask(strb)) | (value & strobe_mask(strb))) &
+            switch_regs[i].mask;
+        expect_read(switch_regs[i].offset, expect_value, RespOkay, {switch_regs[i].name, " strobed"
+                    });
+        expect_write(switch_regs[i].offset, switch_regs[i].reset, 4'hf, RespOkay,
+                     switch_regs[i].name);
+      end else if (switch_regs[i].access == Ro) begin
+        expect_write(switch_regs[i].offset, $urandom, 4'hf, RespOkay, switch_regs[i].name);
+      end
+    end
+    // RO writes were ignored
+    foreach (switch_regs[i]) begin
+      if (switch_regs[i].access == Ro) begin
+        expect_read(switch_regs[i].offset, switch_regs[i].reset, RespOkay, {
+                    switch_regs[i].name, " after write"});
+      end
+    end
+    // the switch settings reach their output
+    expect_write(32'h018, 32'h00_07_03_05, 4'hf, RespOkay, "WEIGHTS");
+    expect_write(32'h01c, {2'b0, 10'd100, 10'd200, 10'd300}, 4'hf, RespOkay, "QUOTA");
+    expect_write(32'h020, 32'h1234, 4'hf, RespOkay, "MEM_TIMEOUT");
+    expect_write(32'h028, 32'h0709, 4'hf, RespOkay, "BUCKET");
+    expect_write(32'h010, 32'h0abc_def0, 4'hf, RespOkay, "MEM_TOP");
+    idle(2);
+    if (sw_cfg.weight[0] != 8'd5 || sw_cfg.weight[1] != 8'd3 || sw_cfg.weight[2] != 8'd7 ||
+        sw_cfg.quota[0] != 10'd300 || sw_cfg.quota[1] != 10'd200 || sw_cfg.quota[2] != 10'd100 ||
+        sw_cfg.mem_timeout != 20'h1234 || sw_cfg.bucket_interval != 8'd9 ||
+        sw_cfg.bucket_depth != 4'd7 || sw_cfg.mem_top_pages != 29'h0abc_def0) begin
+      fail("switch settings output does not follow the registers");
+    end
+    // stream registers
+    for (int s = 0; s < Acq; s++) begin
+      foreach (stream_regs[i]) begin
+        if (stream_regs[i].access == Rw) begin
+          value = $urandom;
+          strb  = ($urandom_range(0, 1) == 0) ? 4'hf : 4'($urandom_range(1, 14));
+          expect_write(stream_addr(s, stream_regs[i].offset), value, strb, RespOkay,
+                       stream_regs[i].name);
+          expect_read(stream_addr(s, stream_regs[i].offset), value & strobe_mask(strb
+                      ) & stream_regs[i].mask, RespOkay, $sformatf(
+                      "stream %0d %s", s, stream_regs[i].name));
+          expect_write(stream_addr(s, stream_regs[i].offset), 32'h0, 4'hf, RespOkay,
+                       stream_regs[i].name);
+        end else if (stream_regs[i].access == Ro) begin
+          expect_write(stream_addr(s, stream_regs[i].offset), $urandom, 4'hf, RespOkay,
+                       stream_regs[i].name);
+          expect_read(stream_addr(s, stream_regs[i].offset), 32'h0, RespOkay, $sformatf(
+                      "stream %0d %s after write", s, stream_regs[i].name));
+        end else begin
+          expect_read(stream_addr(s, stream_regs[i].offset), 32'h0, RespOkay, $sformatf(
+                      "stream %0d %s", s, stream_regs[i].name));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_unmapped();
+    logic [31:0] holes[$];
+    holes = '{
+        32'h00c,
+        32'h014,
+        32'h02c,
+        32'h03c,
+        32'h048,
+        32'h05c,
+        32'h06c,
+        32'h074,
+        32'hffc,
+        stream_addr(0, 32'h54),
+        stream_addr(Acq - 1, 32'hfc),
+        StreamBase + StreamStride * Acq,
+        32'h2000,
+        32'hf000,
+        WindowBase + WindowStride * Acq,
+        32'h2_0000,
+        32'h8000_0000
+    };
+    foreach (holes[i]) begin
+      expect_read(holes[i], 32'h0, RespSlverr, "unmapped");
+      expect_write(holes[i], $urandom, 4'hf, RespSlverr, "unmapped");
+    end
+  endtask
+
+  task automatic test_streams();
+    logic [31:0] cfg_word;
+    logic [63:0] base;
+    logic [63:0] size;
+    logic [31:0] post;
+    crn_circ_entry_t got;
+    int s;
+    for (int n = 0; n < 2 * int'(Acq); n++) begin
+      s = (n < int'(Acq)) ? n : $urandom_range(0, Acq - 1);
+      cfg_word = $urandom;
+      base = {$urandom, $urandom};
+      size = {$urandom, $urandom};
+      post = $urandom;
+      expect_write(stream_addr(s, 32'h00), cfg_word, 4'hf, RespOkay, "CFG");
+      expect_write(stream_addr(s, 32'h04), base[31:0], 4'hf, RespOkay, "RING_BASE_LO");
+      expect_write(stream_addr(s, 32'h08), base[63:32], 4'hf, RespOkay, "RING_BASE_HI");
+      expect_write(stream_addr(s, 32'h0c), size[31:0], 4'hf, RespOkay, "RING_SIZE_LO");
+      expect_write(stream_addr(s, 32'h10), size[63:32], 4'hf, RespOkay, "RING_SIZE_HI");
+      expect_write(stream_addr(s, 32'h14), post, 4'hf, RespOkay, "POST_COUNT");
+      if (commit_seen.size() != 0) fail("commit without a write to COMMIT");
+      expect_write(stream_addr(s, 32'h18), 32'h1, 4'hf, RespOkay, "COMMIT");
+      idle(2);
+      if (commit_seen.size() != 1 || commit_seen[0] != s) begin
+        fail($sformatf("stream %0d: commit pulse missing or on another stream", s));
+      end else begin
+        got = commit_entry_seen[0];
+        if (got.enable != cfg_word[0] || got.mem_port != cfg_word[2:1] ||
+            got.pe_enable != cfg_word[3] || got.pe_port != cfg_word[4] ||
+            got.slots != cfg_word[12:8] || got.ring_base != {base[37:32], base[31:0]} ||
+            got.ring_size != {size[37:32], size[31:0]} || got.post_count != post) begin
+          fail($sformatf("stream %0d: committed entry differs from the staging registers", s));
+        end
+      end
+      commit_seen.delete();
+      commit_entry_seen.delete();
+      // a write of 0 commits nothing
+      expect_write(stream_addr(s, 32'h18), 32'h0, 4'hf, RespOkay, "COMMIT");
+      idle(2);
+      if (commit_seen.size() != 0) fail("COMMIT written with 0 committed");
+    end
+
+    // commit outcome
+    for (int n = 0; n < 6; n++) begin
+      crn_reject_e reason;
+      s = $urandom_range(0, Acq - 1);
+      reason = crn_reject_e'($urandom_range(0, 5));
+      @(negedge clk);
+      commit_busy[s] = 1'b1;
+      expect_read(stream_addr(s, 32'h1c), 32'h1 | (reason_bits(s) << 2) | (rejected_bit(s) << 1),
+                  RespOkay, "COMMIT_STATUS pending");
+      @(negedge clk);
+      commit_busy[s]   = 1'b0;
+      commit_done[s]   = 1'b1;
+      commit_reject[s] = reason;
+      @(negedge clk);
+      commit_done[s]   = 1'b0;
+      commit_reject[s] = RejNone;
+      last_reason[s]   = reason;
+      expect_read(stream_addr(s, 32'h1c), {27'b0, 3'(reason), reason != RejNone, 1'b0}, RespOkay,
+                  "COMMIT_STATUS done");
+    end
+
+    // controls
+    for (int n = 0; n < 3 * int'(Acq); n++) begin
+      logic [2:0] bits;
+      s = $urandom_range(0, Acq - 1);
+      bits = 3'($urandom_range(1, 7));
+      for (int t = 0; t < Acq; t++) control_seen[t] = '0;
+      expect_write(stream_addr(s, 32'h20), {29'b0, bits}, 4'hf, RespOkay, "CONTROL");
+      idle(2);
+      for (int t = 0; t < Acq; t++) begin
+        if (control_seen[t] != ((t == s) ? bits : 3'b000)) begin
+          fail($sformatf("CONTROL of stream %0d: pulses %b on stream %0d", s, control_seen[t], t));
+        end
+      end
+    end
+
+    // status and counters
+    for (int n = 0; n < 3; n++) begin
+      for (int t = 0; t < Acq; t++) begin
+        state[t] = crn_stream_state_e'($urandom_range(0, 4));
+        trig_rec[t] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        accepted_seq[t] = {$urandom, $urandom};
+        stat_discard[t] = $urandom;
+      end
+      s = $urandom_range(0, Acq - 1);
+      expect_read(stream_addr(s, 32'h24), {27'b0, trig_rec[s].marked, trig_rec[s].done, 3'(state[s])
+                  }, RespOkay, "STATUS");
+      expect_read(stream_addr(s, 32'h28), trig_rec[s].timestamp[31:0], RespOkay, "TRIG_TS_LO");
+      expect_read(stream_addr(s, 32'h2c), trig_rec[s].timestamp[63:32], RespOkay, "TRIG_TS_HI");
+      expect_read(stream_addr(s, 32'h30), trig_rec[s].trig_addr[31:0], RespOkay, "TRIG_ADDR_LO");
+      expect_read(stream_addr(s, 32'h34), 32'(trig_rec[s].trig_addr[37:32]), RespOkay,
+                  "TRIG_ADDR_HI");
+      expect_read(stream_addr(s, 32'h38), trig_rec[s].last_addr[31:0], RespOkay, "LAST_ADDR_LO");
+      expect_read(stream_addr(s, 32'h3c), 32'(trig_rec[s].last_addr[37:32]), RespOkay,
+                  "LAST_ADDR_HI");
+      expect_read(stream_addr(s, 32'h40), trig_rec[s].gap_count, RespOkay, "GAP_COUNT");
+      expect_read(stream_addr(s, 32'h44), trig_rec[s].drop_count, RespOkay, "DROP_COUNT");
+      expect_read(stream_addr(s, 32'h48), accepted_seq[s][31:0], RespOkay, "ACCEPTED_LO");
+      expect_read(stream_addr(s, 32'h4c), accepted_seq[s][63:32], RespOkay, "ACCEPTED_HI");
+      expect_read(stream_addr(s, 32'h50), stat_discard[s], RespOkay, "DISCARD_COUNT");
+    end
+    drive_inputs_idle();
+  endtask
+
+
+  function automatic logic [31:0] reason_bits(int s);
+    return 32'(last_reason[s]);
+  endfunction
+
+  function automatic logic [31:0] rejected_bit(int s);
+    return 32'(last_reason[s] != RejNone);
+  endfunction
+
+  task automatic test_stream_done();
+    logic [31:0] expect_done;
+    expect_done = '0;
+    for (int n = 0; n < 10; n++) begin
+      int s;
+      s = $urandom_range(0, Acq - 1);
+      @(negedge clk);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: begin
+          stop_done[s]   = 1'b1;
+          expect_done[s] = 1'b1;
+        end
+        1: begin
+          flush_done[s] = 1'b1;
+          expect_done[8+s] = 1'b1;
+        end
+        2: begin
+          stop_done[s] = 1'b1;
+          done_error[s] = 1'b1;
+          expect_done[s] = 1'b1;
+          expect_done[16+s] = 1'b1;
+        end
+        default: begin
+          flush_done[s] = 1'b1;
+          done_error[s] = 1'b1;
+          expect_done[8+s] = 1'b1;
+          expect_done[16+s] = 1'b1;
+        end
+      endcase
+      @(negedge clk);
+      stop_done  = '0;
+      flush_done = '0;
+      done_error = '0;
+      expect_read(32'h070, expect_done, RespOkay, "STREAM_DONE");
+      expect_read(32'h040, {30'b0, expect_done != 0, 1'b0}, RespOkay, "IRQ_STATUS stream bit");
+      if ($urandom_range(0, 2) == 0) begin
+        logic [31:0] clear;
+        clear = $urandom & expect_done;
+        expect_write(32'h070, clear, 4'hf, RespOkay, "STREAM_DONE clear");
+        expect_done &= ~clear;
+      end
+    end
+    expect_write(32'h044, 32'h2, 4'hf, RespOkay, "IRQ_ENABLE");
+    idle(2);
+    if (irq != {1'b0, expect_done != 0, 1'b0}) fail("irq_o[1] does not follow STREAM_DONE");
+    expect_write(32'h070, 32'hffff_ffff, 4'hf, RespOkay, "STREAM_DONE clear all");
+    expect_read(32'h070, 32'h0, RespOkay, "STREAM_DONE cleared");
+    idle(2);
+    if (irq != 3'b000) fail("irq_o[1] stays after STREAM_DONE cleared");
+    expect_write(32'h044, 32'h0, 4'hf, RespOkay, "IRQ_ENABLE");
+  endtask
+
+  task automatic test_events();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [1:0] resp;
+    int count;
+    // fill the queue until it pushes back
+    event_enable = 1'b1;
+    idle(8 * EventDepth);
+    event_enable = 1'b0;
+    idle(2);
+    if (event_expect.size() != int'(EventDepth)) begin
+      fail($sformatf("event queue took %0d events, expected %0d", event_expect.size(), EventDepth));
+    end
+    if (host_event_ready) fail("event queue ready while full");
+    expect_read(32'h060, EventDepth, RespOkay, "EVENT_COUNT full");
+    expect_read(32'h040, 32'h4, RespOkay, "IRQ_STATUS event bit");
+    expect_write(32'h044, 32'h4, 4'hf, RespOkay, "IRQ_ENABLE");
+    idle(2);
+    if (irq != 3'b100) fail("irq_o[2] not raised for a waiting event");
+    count = event_expect.size();
+    event_enable = 1'b1;
+    while (count != 0) begin
+      lite_read(32'h064, lo, resp);
+      if (resp !== RespOkay || lo !== event_expect[0][31:0]) fail("EVENT_LO wrong");
+      lite_read(32'h064, lo, resp);
+      if (resp !== RespOkay || lo !== event_expect[0][31:0]) fail("EVENT_LO read popped");
+      lite_read(32'h068, hi, resp);
+      if (resp !== RespOkay || hi !== event_expect[0][63:32]) fail("EVENT_HI wrong");
+      void'(event_expect.pop_front());
+      if ($urandom_range(0, 3) == 0) event_enable = 1'b0;
+      count = event_expect.size();
+    end
+    event_enable = 1'b0;
+    idle(4);
+    while (event_expect.size() != 0) begin
+      expect_read(32'h060, event_expect.size(), RespOkay, "EVENT_COUNT");
+      expect_read(32'h068, event_expect[0][63:32], RespOkay, "EVENT_HI");
+      void'(event_expect.pop_front());
+    end
+    expect_read(32'h060, 32'h0, RespOkay, "EVENT_COUNT empty");
+    expect_read(32'h068, 32'h0, RespOkay, "EVENT_HI empty");
+    expect_read(32'h040, 32'h0, RespOkay, "IRQ_STATUS without events");
+    idle(2);
+    if (irq != 3'b000) fail("irq_o[2] stays with no event");
+    expect_write(32'h044, 32'h0, 4'hf, RespOkay, "IRQ_ENABLE");
+  endtask
+
+  task automatic test_errlog();
+    logic [31:0] head_time;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    errlog_enable = 1'b1;
+    idle(300);
+    errlog_enable = 1'b0;
+    idle(2);
+    if (errlog_q.size() != int'(ErrlogDepth)) fail("error log model did not fill");
+    expect_read(32'h040, 32'h1, RespOkay, "IRQ_STATUS error bit");
+    expect_write(32'h044, 32'h1, 4'hf, RespOkay, "IRQ_ENABLE");
+    idle(2);
+    if (irq != 3'b001) fail("irq_o[0] not raised for a logged error");
+    expect_write(32'h040, 32'h1, 4'hf, RespOkay, "IRQ_STATUS clear");
+    expect_read(32'h040, 32'h0, RespOkay, "IRQ_STATUS cleared");
+    idle(2);
+    if (irq != 3'b000) fail("irq_o[0] stays after clear");
+    // pops while entries keep arriving, so that some land in the same cycle
+    for (int n = 0; n < int'(ErrlogDepth) / 2; n++) begin
+      expect_read(32'h058, errlog_q[0][63:32], RespOkay, "ERRLOG_TIME");
+    end
+    errlog_percent = 20;
+    errlog_enable  = 1'b1;
+    for (int n = 0; n < 40; n++) begin
+      head_time = errlog_q[0][63:32];
+      lite_read(32'h058, data, resp);
+      if (resp !== RespOkay || data !== head_time) fail("ERRLOG_TIME wrong under new entries");
+    end
+    errlog_enable  = 1'b0;
+    errlog_percent = 10;
+    idle(2);
+    while (errlog_q.size() != 0) begin
+      expect_read(32'h050, errlog_q.size(), RespOkay, "ERRLOG_COUNT");
+      expect_read(32'h054, errlog_q[0][31:0], RespOkay, "ERRLOG_ENTRY");
+      head_time = errlog_q[0][63:32];
+      lite_read(32'h058, data, resp);
+      if (resp !== RespOkay || data !== head_time) fail("ERRLOG_TIME wrong");
+      if ($urandom_range(0, 2) == 0) begin
+        errlog_enable = 1'b1;
+        idle($urandom_range(1, 20));
+        errlog_enable = 1'b0;
+        idle(2);
+      end
+    end
+    expect_read(32'h050, 32'h0, RespOkay, "ERRLOG_COUNT empty");
+    expect_read(32'h058, 32'h0, RespOkay, "ERRLOG_TIME empty");
+    expect_read(32'h040, 32'h1, RespOkay, "IRQ_STATUS error bit again");
+    expect_write(32'h040, 32'h1, 4'hf, RespOkay, "IRQ_STATUS clear");
+    expect_write(32'h044, 32'h0, 4'hf, RespOkay, "IRQ_ENABLE");
+  endtask
+
+
+  task automatic window_read(int p, int index, logic [1:0] want);
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [31:0] expect_value;
+    longint requests_before;
+    requests_before = requests;
+    expect_value = mod_value(p, index);
+    lite_read(window_addr(p, index), data, resp);
+    if (aborted) return;
+    if (resp !== want)
+      fail($sformatf("window %0d index %0d: response %0d, expected %0d", p, index, resp, want));
+    else if (want == RespOkay && data !== expect_value) begin
+      fail($sformatf("window %0d index %0d: read %h, expected %h", p, index, data, expect_value));
+    end
+    if (requests != requests_before + ((mod_mode == ModMute && net_ready_percent == 0) ? 0 : 1)) begin
+      fail("window read sent a wrong number of requests");
+    end
+    if (want == RespOkay && measure) begin
+      // the block's own cycles given in the specification's round-trip table
+      if (request_cycle - ar_accept_cycle != 3 || r_valid_cycle - response_cycle != 1) begin
+        fail($sformatf(
+             "module read took %0d cycles out and %0d back in the register block",
+             request_cycle - ar_accept_cycle,
+             r_valid_cycle - response_cycle
+             ));
+      end
+      measured_out  = request_cycle - ar_accept_cycle;
+      measured_back = r_valid_cycle - response_cycle;
+    end
+  endtask
+
+  task automatic window_write(int p, int index, logic [31:0] value, logic [3:0] strb,
+                              logic [1:0] want);
+    logic [1:0] resp;
+    longint requests_before;
+    requests_before = requests;
+    lite_write(window_addr(p, index), value, strb, resp);
+    if (aborted) return;
+    if (resp !== want)
+      fail($sformatf("window %0d index %0d: write response %0d, expected %0d", p, index, resp, want
+           ));
+    if (strb != 4'hf && requests != requests_before) fail("partial window write sent a request");
+  endtask
+
+  task automatic test_windows();
+    int p;
+    int index;
+    logic [31:0] value;
+    mod_mode = ModNormal;
+    expect_write(32'h024, 32'd200, 4'hf, RespOkay, "MOD_TIMEOUT");
+    // the block's own cycles in a read, with every other party answering at once
+    measure = 1'b1;
+    open_percent = 100;
+    net_ready_percent = 100;
+    for (int n = 0; n < 8; n++)
+      window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespOkay);
+    measure = 1'b0;
+    open_percent = 70;
+    net_ready_percent = 70;
+
+    // round trips with random delays, stray responses on the network
+    stray_percent = 5;
+    for (int n = 0; n < 60; n++) begin
+      p = $urandom_range(0, Acq - 1);
+      index = $urandom_range(0, 1023);
+      if ($urandom_range(0, 1) == 0) begin
+        window_read(p, index, RespOkay);
+      end else begin
+        value = $urandom;
+        window_write(p, index, value, 4'hf, RespOkay);
+        if (mod_value(p, index) != value) fail("window write did not reach the module");
+        window_read(p, index, RespOkay);
+      end
+    end
+    stray_percent = 0;
+    if (opens != closes + timeouts) fail("tags opened and freed do not match");
+
+    // partial strobes
+    for (int n = 0; n < 4; n++) begin
+      longint opened;
+      opened = opens;
+      window_write($urandom_range(0, Acq - 1), $urandom_range(0, 1023), $urandom, 4'($urandom_range(
+                   0, 14)), RespSlverr);
+      if (opens != opened) fail("partial window write opened a tag");
+    end
+
+    // error responses
+    mod_mode = ModError;
+    window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespSlverr);
+    window_write($urandom_range(0, Acq - 1), $urandom_range(0, 1023), $urandom, 4'hf, RespSlverr);
+
+    // no response: timeout, with the error reported, then a late response that is dropped
+    for (int n = 0; n < 4; n++) begin
+      longint timed;
+      mod_mode = (n < 2) ? ModMute : ModLate;
+      p = $urandom_range(0, Acq - 1);
+      index = $urandom_range(0, 1023);
+      timed = timeouts;
+      err_seen = 1'b0;
+      if (n % 2 == 0) window_read(p, index, RespSlverr);
+      else window_write(p, index, $urandom, 4'hf, RespSlverr);
+      if (timeouts != timed + 1) fail("access ended without the tag timing out");
+      if (!err_seen || err_seen_value.cause != ErrModuleTimeout ||
+          err_seen_value.port != PortIdBits'(p) || err_seen_value.info != ErrInfoBits'(index)) begin
+        fail("module timeout not reported with its port and index");
+      end
+      // the next access reuses the tag on the same module, and a late answer arrives while
+      // it waits
+      mod_mode  = ModNormal;
+      reuse_tag = 1'b1;
+      window_read(p, (index + 1) % 1024, RespOkay);
+      reuse_tag = 1'b0;
+      idle(int'(sw_cfg.mod_timeout) + 20);
+      window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespOkay);
+    end
+
+    // the network holds the request until the tag times out: withdrawn, SLVERR
+    mod_mode = ModMute;
+    net_ready_percent = 0;
+    window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespSlverr);
+    idle(3);
+    if (host_req_valid) fail("request still offered after its timeout");
+    net_ready_percent = 70;
+    mod_mode = ModNormal;
+    window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespOkay);
+  endtask
+
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      err_seen = 1'b1;
+      err_seen_value = err;
+    end
+  end
+
+  // mixed accesses against the models, with backpressure everywhere
+  task automatic test_mixed(int count);
+    logic [31:0] rw_model[int];
+    foreach (switch_regs[i]) begin
+      if (switch_regs[i].access == Rw) begin
+        rw_model[int'(switch_regs[i].offset)] = switch_regs[i].reset;
+        expect_write(switch_regs[i].offset, switch_regs[i].reset, 4'hf, RespOkay,
+                     switch_regs[i].name);
+      end
+    end
+    rw_model[int'(32'h024)] = 32'd200;
+    expect_write(32'h024, 32'd200, 4'hf, RespOkay, "MOD_TIMEOUT");
+    for (int n = 0; n < count; n++) begin
+      int pick;
+      pick = $urandom_range(0, 9);
+      ready_percent = $urandom_range(30, 100);
+      net_ready_percent = $urandom_range(30, 100);
+      open_percent = $urandom_range(30, 100);
+      if (pick < 4) begin
+        window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespOkay);
+      end else if (pick < 6) begin
+        int p;
+        int index;
+        logic [31:0] value;
+        p = $urandom_range(0, Acq - 1);
+        index = $urandom_range(0, 1023);
+        value = $urandom;
+        window_write(p, index, value, 4'hf, RespOkay);
+        if (mod_value(p, index) != value) fail("window write did not reach the module");
+      end else begin
+        int i;
+        logic [31:0] value;
+        i = $urandom_range(3, 8);
+        if (switch_regs[i].offset == 32'h024) continue;
+        value = $urandom;
+        expect_write(switch_regs[i].offset, value, 4'hf, RespOkay, switch_regs[i].name);
+        rw_model[int'(switch_regs[i].offset)] = value & switch_regs[i].mask;
+        expect_read(switch_regs[i].offset, rw_model[int'(switch_regs[i].offset)], RespOkay,
+                    switch_regs[i].name);
+      end
+    end
+    ready_percent = 100;
+    net_ready_percent = 70;
+    open_percent = 70;
+    foreach (rw_model[offset]) begin
+      expect_write(32'(offset), switch_regs[0].reset, 4'h0, RespOkay, "no strobes");
+      expect_read(32'(offset), rw_model[offset], RespOkay, "after a write without strobes");
+    end
+  endtask
+
+  // reset while a module access waits for its response
+  task automatic test_reset_mid_access();
+    mod_mode = ModMute;
+    expect_write(32'h024, 32'd0, 4'hf, RespOkay, "MOD_TIMEOUT off");
+    reset_at = cycle + 40;
+    window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespSlverr);
+    if (!aborted) fail("access finished although the module never answered");
+    reg_req = '0;
+    while (rst_n) @(negedge clk);
+    repeat (3) @(negedge clk);
+    mod_mode = ModNormal;
+    reset_release_with_access(1'b0);
+    check_reset_values("after reset in mid-access");
+  endtask
+
+
+  initial begin
+    reset_at = -1;
+    forever begin
+      @(negedge clk);
+      if (cycle == reset_at) begin
+        rst_n = 1'b0;
+        reset_at = -1;
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    build_map();
+    errors = 0;
+    cycle = 0;
+    aborted = 1'b0;
+    ready_percent = 100;
+    net_ready_percent = 70;
+    open_percent = 70;
+    stray_percent = 0;
+    mod_mode = ModNormal;
+    event_enable = 1'b0;
+    errlog_enable = 1'b0;
+    errlog_percent = 10;
+    measured_out = -1;
+    measured_back = -1;
+    measure = 1'b0;
+    no_delay = 1'b0;
+    reuse_tag = 1'b0;
+    last_freed = 0;
+    for (int s = 0; s < Acq; s++) last_reason[s] = RejNone;
+    // the reset falls after time 0, so that it is an edge whatever state the design starts in
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    reg_req = '0;
+    errlog_valid = 1'b0;
+    errlog = '0;
+    drive_inputs_idle();
+    apply_reset(4);
+
+    // a read in the first cycle after reset, then every reset value
+    reset_release_with_access(1'b0);
+    check_reset_values("after reset");
+    // the same with a write first
+    apply_reset(3);
+    reset_release_with_access(1'b1);
+
+    test_access_types();
+    test_unmapped();
+    test_streams();
+    test_stream_done();
+    test_events();
+    test_errlog();
+    test_windows();
+    ready_percent = 60;
+    test_mixed(150);
+    ready_percent = 100;
+    test_reset_mid_access();
+
+    $display("tb_crn_regs: %0d module requests, %0d tags opened, %0d timeouts, %0d events",
+             requests, opens, timeouts, event_pushes);
+    $display("tb_crn_regs: register block cycles in a module read: %0d out, %0d back",
+             measured_out, measured_back);
+    if (measured_out < 0) fail("module read cycles were not measured");
+    if (errors != 0) $fatal(1, "tb_crn_regs: %0d errors", errors);
+    $display("TEST PASSED crn_regs seed=%0d", seed);
+    $finish;
+  end
+
+endmodule
