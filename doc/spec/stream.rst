@@ -1,0 +1,217 @@
+Acquisition link
+----------------
+
+Each acquisition port receives the flits of its link into one FIFO per lane and class. A flit is
+checked in the cycle after it arrives and is then either written to its FIFO or dropped. A
+dropped flit changes no state of the port: the packet framing, the sequence numbers and the
+stream all stay as they were.
+
+===============  =======  ============================================================
+Lane or class    Entries  Entry
+===============  =======  ============================================================
+bulk             8        one 512-bit beat with its mark and trigger number
+response         4        one control message
+barrier          2        one control message and its place among the bulk beats
+event to host    4        one control message
+event to pe0     4        one control message
+event to pe1     4        one control message
+===============  =======  ============================================================
+
+Credits
+~~~~~~~
+
+The switch returns one credit pulse for every entry it frees, at most one pulse per cycle on each
+field of ``acq_credit_o``. Bulk credits are returned unpaced, the first in the cycle after its
+beat leaves the FIFO.
+The credits of the barrier and event classes are paced by the module's token bucket: a freed
+entry makes the credit owed, and one owed credit is returned in the cycle after the control
+network grants a token for it. Pacing delays only the credit. The message itself is passed on as
+soon as its destination takes it. The response class has no credit pulses, because the switch
+grants one response credit with every request it sends to the module.
+
+After reset the module holds no credits. The full count of each credited lane and class is then
+returned as one pulse per cycle, the first in the cycle that begins at the first rising edge of
+``clk_i`` after ``rst_ni`` rises (bulk in that cycle and the seven after it, barrier in that
+cycle and the next, each event class in that cycle and the three after it). No owed credit is
+returned, and no token is requested, while a class is still being advertised.
+
+Checks
+~~~~~~
+
+A flit on a credited lane or class that holds no credit is a credit overflow. It is dropped and
+uses no credit. A response that finds the response FIFO full is dropped too. A response without
+an outstanding request, which the protocol checker reports as a credit overflow of the response
+class, is passed on while the FIFO has room. A flit that breaks one of the rules below is malformed and is dropped as well.
+If it arrived on a credited lane or class that held a credit, that credit is used and then
+returned like the credit of a freed entry, so the module and the switch keep the same count. A
+control flit whose class is above 4 uses no credit.
+
+====  =======================================================================================
+Rule  Malformed flit
+====  =======================================================================================
+1     control flit with ``cls`` above 4
+2     control flit with ``first`` clear, ``last`` clear or ``mark`` set
+3     bulk beat with ``cls`` other than 0
+4     bulk beat with ``first`` set while a packet is open
+5     bulk beat with ``first`` clear while no packet is open
+6     bulk beat that would be the 65th beat of its packet
+7     barrier-class message whose opcode is not OpStop or OpFlush
+8     response-class message whose opcode is not OpRegReadResp or OpRegWriteResp
+9     event-class message whose opcode is not OpEvent
+====  =======================================================================================
+
+A packet is open from its first beat until the beat with ``last`` set. A control flit may arrive
+between any two beats of a packet, including before its last beat. It goes to its class FIFO,
+and the packet continues with its next bulk beat. Packets do not matter further on: every bulk
+beat is one beat of the stream.
+
+The port keeps running after a protocol break. The break is reported by the protocol checker,
+and containment, which will clear and reset the port, is not built yet. Note that after a
+dropped beat of rule 6 the packet stays open, so the module's next first beat breaks rule 4.
+
+Stream path
+-----------
+
+Every bulk beat that leaves the bulk FIFO is handled by the stream of its port. What happens to
+it depends on the stream state. Accepted beats are numbered with the 64-bit sequence number
+``ACCEPTED``, which starts at 0 at reset and never restarts. Discarded beats are counted in
+``DISCARD_COUNT``, a 32-bit count that wraps.
+
+===========  ================================================================================
+State        Bulk beat
+===========  ================================================================================
+Idle         discarded
+Armed        accepted. The first marked beat is the trigger beat and moves the stream to
+             Triggered
+Triggered    accepted. The post-trigger count runs
+Stopping     discarded. Left for Stopped when the stop that entered Stopping completes
+Stopped      discarded
+===========  ================================================================================
+
+An arm is taken in Idle and Stopped while the configuration in force has ``enable`` set, and is
+ignored otherwise. It moves the stream to Armed, starts the ring at its base and clears the
+trigger record. A stop taken in Armed or Triggered moves the stream to Stopping. A stop or flush
+in any other state is still placed and completed, but changes no state.
+
+Ring addressing
+~~~~~~~~~~~~~~~
+
+The ring base, ring size and post-trigger count are taken from the configuration in force when
+the stream is armed, and hold until the next arm. The base is 4 KiB aligned and the size a
+nonzero multiple of 4 KiB. The first beat accepted after an arm is written at the base, and each
+accepted beat moves the position on by 64 bytes, from ``base + size - 64`` back to ``base``. A
+segment is the 64 beats of one 4 KiB-aligned piece of the ring, so every arm starts a segment
+and a wrap falls on a segment boundary. A beat dropped with its segment still takes its place
+in the ring and its sequence number.
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+A change accepted by the circuit table is applied by the stream at the next segment boundary,
+that is while the next beat to be accepted would be the first beat of a segment, or at once in
+Idle and Stopped. A stream in Stopping applies it only if stopped on a boundary. The memory port
+of a change applies to the segments started after it, and the ring settings to the next arm.
+Two changes are never applied in consecutive cycles.
+
+Segments and gap records
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Accepted beats are held in the port's segment buffer of 256 beats until they are written to
+memory, and each entry is freed as its beat is read out for its memory write. A segment is
+admitted when its first beat finds one free entry. If the buffer is full when a later beat of an
+admitted segment arrives, the segment is cut short: its stored beats are given up, and this beat
+and the rest of the segment are dropped. None of its beats has been written by then, because at
+least 192 older beats are still in the buffer ahead of them. A segment whose first beat finds no
+free entry is dropped whole. A stream stopped part way through a segment writes the beats it
+accepted. The stream writes every accepted beat exactly once, at its ring address and in
+sequence order, unless the beat is covered by a gap record. The beats of one segment are either
+all written or all covered by gap records.
+
+A gap record describes one run of dropped beats and is written as one beat at the ring address of
+its first beat. Its fields (``crn_gap_record_t``) are:
+
+==========  ======  =====================================================================
+Field       Bits    Value
+==========  ======  =====================================================================
+stream      7:0     stream number
+zero        31:8    0
+magic       63:32   0x43524e47
+first_seq   127:64  sequence number of the first dropped beat
+beats       191:128 number of dropped beats
+addr        255:192 port-local ring address of the first dropped beat
+reserved    511:256 0
+==========  ======  =====================================================================
+
+A run grows while beats keep being dropped, and it ends at the admission of a segment, at a
+barrier (stop or flush, from any source), at an applied configuration change and at the stop.
+A segment cut short joins the run before it if nothing but the admission of this segment ended
+that run and its gap record has not yet been issued to memory. Otherwise it starts a run of its
+own at its first beat. A run that begins after a barrier inside a dropped segment starts at the
+first beat after the barrier. While a run is open, its gap record is not written, so a barrier
+placed after dropped beats completes once the run has ended and its record is acknowledged. A
+run and each data segment belong to the memory port in force when they began.
+
+The port holds up to 16 queued segments and runs. A beat that would begin a new one while the
+queue is full waits in the bulk FIFO, and the link is held back by its credits until the memory
+writes catch up.
+
+Trigger and trigger record
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Triggers are numbered from 0 at reset, in the order of the trigger words sent to the module, and
+every port keeps the timestamps of the last 16. A marked beat carries in ``trig_id`` the trigger
+number modulo 16 of the trigger it marks. In Armed, the first accepted marked beat becomes the
+trigger beat, whether it is written or dropped with its segment. Marks in any other state are
+ignored. A trigger beat with sequence number M stops the stream after its last covered beat
+M + ``POST_COUNT``, by a stop barrier of the post-trigger source whose covered count is
+M + 1 + ``POST_COUNT``. A post-trigger count of 0 stops the stream right after the trigger beat.
+
+==============  ========================================================================
+Record field    Value
+==============  ========================================================================
+TRIG_TS         timestamp of the trigger that the trigger beat marks
+TRIG_ADDR       ring address of the trigger beat
+LAST_ADDR       ring address of the last beat accepted before the stop that entered
+                Stopping (the beat numbered covered - 1). 0 if no beat was accepted after
+                the arm
+GAP_COUNT       gap records begun since the arm
+DROP_COUNT      beats dropped since the arm
+STATUS.4        a trigger beat was seen since the arm
+STATUS.3        the stop that entered Stopping has completed; the record is final
+==============  ========================================================================
+
+Every field is cleared by the arm. A stop that completes with an error still makes the record
+final. The error is reported in ``STREAM_DONE``.
+
+Barriers
+~~~~~~~~
+
+Every stop and flush becomes a barrier with a covered count, the number of beats accepted at
+the barrier's place in the stream. A barrier completes when the memory has acknowledged every
+covered write and gap record.
+
+================================  ==========================================================
+Source                            Place
+================================  ==========================================================
+barrier class of the link         after every bulk beat received on the link before the
+                                  barrier flit, including beats still in the bulk FIFO
+stop or flush from a register     after every beat accepted before the cycle in which the
+                                  control reaches the stream
+post-trigger count                after beat M + ``POST_COUNT``
+================================  ==========================================================
+
+A stop also moves a running stream to Stopping at that place, so every later beat is
+discarded. Barriers leave the stream in the order of their places. Barriers with the same
+covered count may leave in any order. A barrier from the link carries the tag of its message,
+the others carry tag 0. A register stop or flush that arrives while another of the same kind is
+still waiting to be placed is merged into it. An arm that arrives in the same cycle as a stop or
+flush, or while one waits, is taken after it. Stop completions return in the order of the stops,
+so a completion of a stop placed before the current Stopping does not end it.
+
+Not yet built
+~~~~~~~~~~~~~
+
+The processing reader will take only completely stored segments, plus the last partial segment
+after a stop, and the processing engine will get a gap event for every dropped segment. The
+port clear of containment will return the receiver and the stream to their reset state and
+advertise the credits again in the same way as after reset.

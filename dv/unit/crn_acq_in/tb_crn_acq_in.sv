@@ -1,0 +1,1821 @@
+module tb_crn_acq_in;
+
+  import crn_pkg::*;
+
+  localparam crn_cfg_t Cfg = CrnCfgFull;
+  localparam int unsigned StreamId = 3;
+  localparam int unsigned BulkCredits = Cfg.bulk_credits;
+  localparam int unsigned RespCredits = Cfg.resp_credits;
+  localparam int unsigned BufBeats = Cfg.seg_buf_beats;
+  localparam int unsigned PacedClasses = 4;
+  localparam int unsigned EventClasses = 3;
+  localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned PhaseWatchdog = 200_000;
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned MaxOutstanding = 48;
+
+  int unsigned paced_depth[PacedClasses] = '{
+      Cfg.barrier_credits,
+      Cfg.event_credits,
+      Cfg.event_credits,
+      Cfg.event_credits
+  };
+
+  // dut
+  logic clk;
+  logic rst_n;
+  logic link_valid;
+  logic [DataBits-1:0] link_data;
+  crn_acq_side_t link_side;
+  crn_acq_credit_t link_credit;
+  logic resp_valid;
+  crn_ctl_msg_t resp_msg;
+  logic resp_ready;
+  logic [EventClasses-1:0] event_valid;
+  crn_ctl_msg_t [EventClasses-1:0] event_msg;
+  logic [EventClasses-1:0] event_ready;
+  logic barrier_valid;
+  crn_barrier_t barrier;
+  logic barrier_ready;
+  logic [PacedClasses-1:0] pace_req;
+  logic [PacedClasses-1:0] pace_grant;
+  logic trig_valid;
+  logic [63:0] trig_ts;
+  crn_circ_entry_t entry_next;
+  logic entry_pending;
+  logic entry_apply;
+  logic arm;
+  logic stop;
+  logic flush;
+  logic desc_valid;
+  crn_desc_t desc;
+  logic issue;
+  logic [4:0] issue_beats;
+  logic [8:0] backlog;
+  logic wdat_valid;
+  logic [DataBits-1:0] wdat_data;
+  logic wdat_last;
+  logic [MemPortBits-1:0] wdat_port;
+  logic wdat_ready;
+  logic [Cfg.mem_ports-1:0] port_busy;
+  logic [SeqBits-1:0] accepted_seq;
+  logic [SeqBits-1:0] issued_seq;
+  logic stop_done;
+  logic done_error;
+  crn_stream_state_e state;
+  crn_trig_rec_t trig_rec;
+  logic [31:0] stat_discard;
+
+  crn_acq_in #(
+      .Cfg   (Cfg),
+      .Stream(StreamId)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .link_valid_i   (link_valid),
+      .link_data_i    (link_data),
+      .link_side_i    (link_side),
+      .link_credit_o  (link_credit),
+      .resp_valid_o   (resp_valid),
+      .resp_msg_o     (resp_msg),
+      .resp_ready_i   (resp_ready),
+      .event_valid_o  (event_valid),
+      .event_msg_o    (event_msg),
+      .event_ready_i  (event_ready),
+      .barrier_valid_o(barrier_valid),
+      .barrier_o      (barrier),
+      .barrier_ready_i(barrier_ready),
+      .pace_req_o     (pace_req),
+      .pace_grant_i   (pace_grant),
+      .trig_valid_i   (trig_valid),
+      .trig_ts_i      (trig_ts),
+      .entry_next_i   (entry_next),
+      .entry_pending_i(entry_pending),
+      .entry_apply_o  (entry_apply),
+      .arm_i          (arm),
+      .stop_i         (stop),
+      .flush_i        (flush),
+      .desc_valid_o   (desc_valid),
+      .desc_o         (desc),
+      .issue_i        (issue),
+      .issue_beats_i  (issue_beats),
+      .backlog_o      (backlog),
+      .wdat_valid_o   (wdat_valid),
+      .wdat_data_o    (wdat_data),
+      .wdat_last_o    (wdat_last),
+      .wdat_port_o    (wdat_port),
+      .wdat_ready_i   (wdat_ready),
+      .port_busy_o    (port_busy),
+      .accepted_seq_o (accepted_seq),
+      .issued_seq_o   (issued_seq),
+      .stop_done_i    (stop_done),
+      .done_error_i   (done_error),
+      .state_o        (state),
+      .trig_rec_o     (trig_rec),
+      .stat_discard_o (stat_discard)
+  );
+
+  // common
+
+  int unsigned errors;
+  longint unsigned cycle;
+  longint unsigned epoch_start;
+  int unsigned seed;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("tb_crn_acq_in cycle %0d: %s", cycle, what);
+    if (errors >= MaxErrors) $fatal(1, "tb_crn_acq_in: stopped after %0d errors", errors);
+  endfunction
+
+  // own generator, so a seed gives the same run in every simulator
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[63:32];
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + (rand32() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rand32() % 100) < percent;
+  endfunction
+
+  function automatic logic [DataBits-1:0] beat_pattern(longint unsigned uid);
+    logic [DataBits-1:0] value;
+    longint unsigned mix;
+    mix = uid * 64'h9e37_79b9_7f4a_7c15 + 64'h1234_5678;
+    value[63:0] = uid;
+    value[127:64] = ~uid;
+    for (int unsigned word = 2; word < DataBits / 64; word++) begin
+      mix = mix ^ (mix >> 29);
+      mix = mix * 64'hbf58_476d_1ce4_e5b9 + longint'(word);
+      value[word*64+:64] = mix;
+    end
+    return value;
+  endfunction
+
+  // knobs set by the phase sequence
+  int unsigned k_bulk_percent;
+  int unsigned k_ctl_percent;
+  int unsigned k_max_packet;
+  bit k_bulk_on;
+  bit k_ctl_on;
+  bit k_bar_flits_on;
+  bit k_random_marks;
+  int unsigned k_error_percent;
+  int unsigned k_issue_percent;
+  int unsigned k_wready_percent;
+  int unsigned k_long_stall_percent;
+  int unsigned k_long_stall_min;
+  int unsigned k_long_stall_max;
+  int unsigned k_short_stall_percent;
+  int unsigned k_bready_percent;
+  int unsigned k_grant_percent;
+  int unsigned k_resp_ready_percent;
+  int unsigned k_event_ready_percent;
+  int unsigned k_trig_gap;
+  bit k_wait_bursts;
+  bit k_hold_done;
+  int unsigned k_done_delay_min;
+
+  // record of the link since the last reset, in link order
+  typedef struct {
+    longint unsigned uid;
+    bit mark;
+    logic [63:0] ts;
+  } sent_beat_t;
+
+  typedef struct {
+    int unsigned pos;
+    longint unsigned cyc;
+    bit stop;
+    logic [MsgTagBits-1:0] tag;
+  } mod_bar_t;
+
+  typedef struct {
+    int unsigned pos;
+    longint unsigned cyc;
+    bit enable;
+    logic [MemPortBits-1:0] port;
+    logic [LocalAddrBits-1:0] base;
+    logic [LocalAddrBits-1:0] size;
+    logic [31:0] post;
+  } arm_rec_t;
+
+  typedef struct {
+    bit stop;
+    longint unsigned cyc;
+    int unsigned lo;
+    int unsigned hi;
+  } reg_bar_t;
+
+  typedef struct {
+    logic [MemPortBits-1:0] port;
+    int unsigned lo;
+    int unsigned hi;
+  } apply_rec_t;
+
+  sent_beat_t sent[$];
+  mod_bar_t mod_bars[$];
+  arm_rec_t arms[$];
+  reg_bar_t reg_bars[$];
+  apply_rec_t run_applies[$];
+  int unsigned bulk_pulses_seen;
+  int unsigned sent_hist[$];
+  int unsigned wdat_hist[$];
+
+  // observed at the dut outputs
+  typedef struct {
+    logic [LocalAddrBits-1:0] addr;
+    longint unsigned uid;
+    logic [MemPortBits-1:0] port;
+  } write_t;
+
+  typedef struct {
+    longint unsigned seq;
+    longint unsigned end_seq;
+    logic [LocalAddrBits-1:0] addr;
+    logic [MemPortBits-1:0] port;
+  } gap_t;
+
+  typedef struct {
+    int unsigned cyc;
+    int unsigned period;
+    int unsigned from_count;
+    int unsigned to_count;
+  } drop_event_t;
+
+  write_t writes[longint unsigned];
+  gap_t obs_gaps[$];
+  longint unsigned obs_gap_issue[longint unsigned];
+  crn_barrier_t obs_bars[$];
+  crn_barrier_t obs_reg_bars[$];
+  drop_event_t drop_events[$];
+  int unsigned drop_period_now;
+  int unsigned drop_last;
+
+  // ---------------------------------------------------------------------------------------------
+  // link driver; the flit for the next cycle is built here and driven by the clocked block
+
+  int unsigned bulk_cr;
+  int unsigned paced_cr[PacedClasses];
+  int unsigned resp_out;
+  bit pkt_open;
+  int unsigned pkt_left;
+  int unsigned pkt_beats;
+  longint unsigned uid_next;
+  int unsigned mark_plan[$];
+  int unsigned mark_plan_trig[$];
+  mod_bar_t bar_plan[$];
+  int unsigned bad_bulk_returns;
+  int unsigned flits_malformed;
+  int unsigned flits_overflow;
+  int unsigned ctl_in_packet;
+  int unsigned ctl_before_last;
+  int unsigned stop_in_packet;
+  int unsigned mid_drops_checked;
+  int unsigned first_drops_checked;
+  int unsigned merged_gaps;
+  int unsigned reg_stops_running;
+  bit overlong_packet;
+  crn_ctl_msg_t exp_resp[$];
+  crn_ctl_msg_t exp_event[EventClasses][$];
+  logic [63:0] trig_table[$];
+  int unsigned trig_wait;
+
+  logic next_valid;
+  logic [DataBits-1:0] next_data;
+  crn_acq_side_t next_side;
+
+  function automatic crn_ctl_msg_t make_msg(crn_opcode_e opcode);
+    crn_ctl_msg_t msg;
+    msg.opcode = opcode;
+    msg.src = NodeBits'(StreamId);
+    msg.dst = NodeHost;
+    msg.tag = MsgTagBits'(rand32());
+    msg.payload = {PayloadBits'(uid_next), 12'(rand32())};
+    uid_next++;
+    return msg;
+  endfunction
+
+  function automatic void put_flit(logic [DataBits-1:0] data, crn_acq_side_t side);
+    next_valid = 1'b1;
+    next_data  = data;
+    next_side  = side;
+  endfunction
+
+  function automatic crn_acq_side_t ctl_side(int unsigned cls);
+    crn_acq_side_t side;
+    side = '0;
+    side.ctl = 1'b1;
+    side.cls = crn_ctl_class_e'(cls);
+    side.first = 1'b1;
+    side.last = 1'b1;
+    return side;
+  endfunction
+
+  function automatic bit barrier_flit_ready();
+    return bar_plan.size() != 0 && bar_plan[0].pos <= sent.size() && paced_cr[0] != 0;
+  endfunction
+
+  // one control flit of a class that holds a credit
+  function automatic bit send_ctl_flit(bit barriers_allowed);
+    crn_ctl_msg_t msg;
+    int unsigned  cls;
+    int unsigned  tries;
+    for (tries = 0; tries < 6; tries++) begin
+      cls = pick(0, 4);
+      if (cls == 0 && resp_out < RespCredits) break;
+      if (cls == 1 && barriers_allowed && barrier_flit_ready()) break;
+      if (cls >= 2 && paced_cr[cls-1] != 0) break;
+    end
+    if (tries == 6) return 1'b0;
+    if (cls == 0) begin
+      msg = make_msg(chance(50) ? OpRegReadResp : OpRegWriteResp);
+      resp_out++;
+      exp_resp.push_back(msg);
+    end else if (cls == 1) begin
+      msg = make_msg(bar_plan[0].stop ? OpStop : OpFlush);
+      msg.tag = bar_plan[0].tag;
+      paced_cr[0]--;
+      mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: bar_plan[0].stop,
+                         tag: bar_plan[0].tag});
+      void'(bar_plan.pop_front());
+    end else begin
+      msg = make_msg(OpEvent);
+      paced_cr[cls-1]--;
+      exp_event[cls-2].push_back(msg);
+    end
+    if (pkt_open) ctl_in_packet++;
+    if (pkt_open && pkt_left == 1) ctl_before_last++;
+    if (pkt_open && cls == 1 && msg.opcode == OpStop) stop_in_packet++;
+    put_flit({{(DataBits - MsgBits) {1'b1}}, msg}, ctl_side(cls));
+    return 1'b1;
+  endfunction
+
+  function automatic bit send_bulk_beat();
+    crn_acq_side_t side;
+    sent_beat_t beat;
+    if (bulk_cr == 0) return 1'b0;
+    side = '0;
+    if (!pkt_open) begin
+      pkt_left   = overlong_packet ? 65 : pick(1, (pick(0, 3) == 0) ? 64 : k_max_packet);
+      pkt_beats  = 0;
+      side.first = 1'b1;
+    end
+    pkt_beats++;
+    pkt_left--;
+    side.last = (pkt_left == 0);
+    pkt_open  = !side.last;
+    bulk_cr--;
+    if (overlong_packet && pkt_beats == 65) begin
+      // the 65th beat of a packet is malformed and dropped; the credit comes back
+      overlong_packet = 1'b0;
+      bad_bulk_returns++;
+      flits_malformed++;
+      put_flit(beat_pattern(uid_next++), side);
+      return 1'b1;
+    end
+    beat.uid  = uid_next++;
+    beat.mark = 1'b0;
+    beat.ts   = '0;
+    if (mark_plan.size() != 0 && mark_plan[0] == sent.size()) begin
+      beat.mark = 1'b1;
+      side.mark = 1'b1;
+      side.trig_id = TrigIdBits'(mark_plan_trig[0]);
+      beat.ts = trig_table[mark_plan_trig[0]];
+      void'(mark_plan.pop_front());
+      void'(mark_plan_trig.pop_front());
+    end else if (k_random_marks && trig_table.size() != 0 && chance(2)) begin
+      side.mark = 1'b1;
+      side.trig_id = TrigIdBits'(trig_table.size() - 1);
+      beat.mark = 1'b1;
+      beat.ts = trig_table[trig_table.size()-1];
+    end
+    sent.push_back(beat);
+    put_flit(beat_pattern(beat.uid), side);
+    return 1'b1;
+  endfunction
+
+  // a flit the receiver must drop without a trace
+  function automatic bit send_bad_flit();
+    crn_acq_side_t side;
+    crn_ctl_msg_t  msg;
+    int unsigned   kind;
+    kind = pick(0, 9);
+    if (bulk_cr == 0 && chance(50)) kind = 0;
+    else if (paced_cr[2] == 0 && chance(50)) kind = 1;
+    msg  = make_msg(OpEvent);
+    side = '0;
+    case (kind)
+      0: begin
+        // bulk beat without a credit, framed as the next beat would be
+        if (bulk_cr != 0) return 1'b0;
+        side.first = !pkt_open;
+        side.last  = 1'b1;
+        flits_overflow++;
+        put_flit(beat_pattern(uid_next++), side);
+        return 1'b1;
+      end
+      1: begin
+        // event without a credit
+        if (paced_cr[2] != 0) return 1'b0;
+        side = ctl_side(ClsEventPe0);
+        flits_overflow++;
+      end
+      2: begin
+        side = ctl_side(pick(5, 7));
+        flits_malformed++;
+      end
+      3: begin
+        // broken control framing on a class with a credit, which comes back
+        if (paced_cr[1] == 0) return 1'b0;
+        side = ctl_side(ClsEventHost);
+        case (pick(
+            0, 2
+        ))
+          0: side.first = 1'b0;
+          1: side.last = 1'b0;
+          default: side.mark = 1'b1;
+        endcase
+        paced_cr[1]--;
+        flits_malformed++;
+      end
+      4: begin
+        if (paced_cr[3] == 0) return 1'b0;
+        side = ctl_side(ClsEventPe1);
+        msg.opcode = chance(50) ? OpFlush : OpRegReadResp;
+        paced_cr[3]--;
+        flits_malformed++;
+      end
+      5: begin
+        if (paced_cr[0] == 0) return 1'b0;
+        side = ctl_side(ClsBarrier);
+        msg.opcode = chance(50) ? OpEvent : OpStopDone;
+        paced_cr[0]--;
+        flits_malformed++;
+      end
+      6: begin
+        if (resp_out >= RespCredits) return 1'b0;
+        side = ctl_side(ClsResp);
+        msg.opcode = chance(50) ? OpEvent : OpRegRead;
+        flits_malformed++;
+      end
+      7: begin
+        // bulk lane with a control class
+        if (bulk_cr == 0) return 1'b0;
+        side.cls   = crn_ctl_class_e'(pick(1, 7));
+        side.first = !pkt_open;
+        side.last  = 1'b1;
+      end
+      8: begin
+        // first beat inside an open packet
+        if (bulk_cr == 0 || !pkt_open) return 1'b0;
+        side.first = 1'b1;
+        side.last  = 1'b1;
+      end
+      default: begin
+        // continuation beat with no packet open
+        if (bulk_cr == 0 || pkt_open) return 1'b0;
+        side.first = 1'b0;
+        side.last  = 1'b1;
+      end
+    endcase
+    if (kind >= 7) begin
+      bulk_cr--;
+      bad_bulk_returns++;
+      flits_malformed++;
+      put_flit(beat_pattern(uid_next++), side);
+      return 1'b1;
+    end
+    put_flit({{(DataBits - MsgBits) {1'b0}}, msg}, side);
+    return 1'b1;
+  endfunction
+
+  function automatic void build_flit();
+    bit done;
+    next_valid = 1'b0;
+    next_side = '0;
+    done = 1'b0;
+    if (k_error_percent != 0 && chance(k_error_percent)) done = send_bad_flit();
+    if (!done && k_bar_flits_on && barrier_flit_ready() && chance(50)) done = send_ctl_flit(1'b1);
+    if (!done && k_ctl_on && chance(k_ctl_percent)) done = send_ctl_flit(k_bar_flits_on);
+    if (!done && (k_bulk_on || pkt_open) && chance(k_bulk_percent)) done = send_bulk_beat();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // credits seen at the link, pacing checked cycle by cycle
+
+  int since_reset;
+  bit [PacedClasses-1:0] take_prev;
+
+  function automatic void check_credits();
+    logic [PacedClasses-1:0] pulse;
+    pulse = {
+      link_credit.event_pe1, link_credit.event_pe0, link_credit.event_host, link_credit.barrier
+    };
+    if (since_reset == 0 && link_credit != '0) fail("credit returned before reset ended");
+    if (since_reset >= 1 && since_reset <= int'(BulkCredits) && !link_credit.bulk)
+      fail($sformatf("bulk credit not advertised in cycle %0d after reset", since_reset));
+    if (link_credit.bulk) begin
+      bulk_cr++;
+      bulk_pulses_seen++;
+      if (bulk_cr > BulkCredits) fail("bulk credits returned beyond the credit count");
+    end
+    for (int unsigned index = 0; index < PacedClasses; index++) begin
+      bit advert;
+      bit expected;
+      advert   = (since_reset >= 1) && (since_reset <= int'(paced_depth[index]));
+      expected = advert || take_prev[index];
+      if (pulse[index] !== expected)
+        fail($sformatf(
+             "paced class %0d credit pulse %0b, expected %0b", index, pulse[index], expected));
+      if (pulse[index]) begin
+        paced_cr[index]++;
+        if (paced_cr[index] > paced_depth[index])
+          fail($sformatf("paced class %0d credits returned beyond its count", index));
+      end
+      if (pace_grant[index] && !pace_req[index]) fail("testbench granted without a request");
+      if (pace_req[index] && advert) fail("pacing requested during the advertisement");
+    end
+    take_prev = pace_req & pace_grant;
+  endfunction
+
+  // control classes out, in order and exactly as sent
+  function automatic void check_ctl_out();
+    if (resp_valid && resp_ready) begin
+      if (exp_resp.size() == 0) fail("response delivered that was never sent");
+      else begin
+        if (resp_msg !== exp_resp[0])
+          fail($sformatf("response %h, expected %h", resp_msg, exp_resp[0]));
+        void'(exp_resp.pop_front());
+      end
+      if (resp_out == 0) fail("response count underflow");
+      else resp_out--;
+    end
+    for (int unsigned index = 0; index < EventClasses; index++) begin
+      if (event_valid[index] && event_ready[index]) begin
+        if (exp_event[index].size() == 0) fail($sformatf("event %0d never sent", index));
+        else begin
+          if (event_msg[index] !== exp_event[index][0])
+            fail($sformatf(
+                 "event class %0d message %h, expected %h",
+                 index,
+                 event_msg[index],
+                 exp_event[index][0]
+                 ));
+          void'(exp_event[index].pop_front());
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // memory reader, issuing like the memory bridge: at most 16 beats, never across 4 KiB
+
+  typedef struct {
+    longint unsigned seq;
+    logic [LocalAddrBits-1:0] addr;
+    logic [MemPortBits-1:0] port;
+    bit last;
+  } out_beat_t;
+
+  out_beat_t out_q[$];
+  longint unsigned tb_issued;
+  int unsigned stall_left;
+  int unsigned wdat_count;
+  int unsigned long_stalls;
+  int unsigned bursts_issued;
+  int unsigned gaps_issued;
+  int unsigned gaps_total;
+
+  // issue_i describes the head shown in the same cycle, so it is decided mid-cycle
+  always @(negedge clk) begin
+    issue <= 1'b0;
+    issue_beats <= '0;
+    if (rst_n && cycle != 0 && stall_left == 0 && desc_valid && out_q.size() < MaxOutstanding &&
+        chance(
+            k_issue_percent
+        )) begin
+      if (desc.seq != tb_issued)
+        fail($sformatf("head descriptor seq %0d, issued so far %0d", desc.seq, tb_issued));
+      if (desc.gap) begin
+        if (desc.closed) begin
+          issue <= 1'b1;
+          issue_beats <= 5'd1;
+          obs_gaps.push_back('{seq: desc.seq, end_seq: desc.end_seq, addr: desc.addr,
+                             port: desc.port});
+          obs_gap_issue[desc.seq] = cycle + 1;
+          if (desc.end_seq <= desc.seq) fail("empty gap descriptor");
+          tb_issued = desc.end_seq;
+          gaps_issued++;
+        end
+      end else begin
+        longint unsigned avail;
+        int unsigned to_boundary;
+        int unsigned len_max;
+        int unsigned len;
+        avail = desc.end_seq - desc.seq;
+        to_boundary = 64 - int'(desc.addr[11:6]);
+        len_max = MaxBurstBeats;
+        if (avail < len_max) len_max = int'(avail);
+        if (to_boundary < len_max) len_max = to_boundary;
+        if (desc.addr[5:0] != '0) fail("descriptor address not beat aligned");
+        if (len_max != 0 &&
+            !(k_wait_bursts && len_max < MaxBurstBeats && !desc.closed && avail < to_boundary &&
+              chance(
+                80
+            ))) begin
+          len = chance(70) ? len_max : pick(1, len_max);
+          issue <= 1'b1;
+          issue_beats <= 5'(len);
+          for (int unsigned beat = 0; beat < len; beat++) begin
+            out_q.push_back('{seq: desc.seq + beat, addr: desc.addr + LocalAddrBits'(64 * beat),
+                            port: desc.port, last: (beat == len - 1)});
+          end
+          tb_issued += len;
+          bursts_issued++;
+        end
+      end
+    end
+  end
+
+  function automatic void check_wdat();
+    out_beat_t expect_beat;
+    if (!(wdat_valid && wdat_ready)) return;
+    wdat_count++;
+    if (out_q.size() == 0) begin
+      fail("write data beat that was never issued");
+      return;
+    end
+    expect_beat = out_q.pop_front();
+    if (wdat_last !== expect_beat.last) fail("wdat_last does not mark the burst end");
+    if (wdat_port !== expect_beat.port) fail("wdat_port differs from the descriptor port");
+    if (wdat_data !== beat_pattern(wdat_data[63:0]))
+      fail($sformatf("write data of seq %0d corrupted", expect_beat.seq));
+    if (writes.exists(expect_beat.seq)) fail($sformatf("seq %0d written twice", expect_beat.seq));
+    writes[expect_beat.seq] = '{
+        addr: expect_beat.addr,
+        uid: wdat_data[63:0],
+        port: expect_beat.port
+    };
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // barrier consumer and completions, in the manner of the ordering unit
+
+  crn_barrier_t ord_q[$];
+  int unsigned ord_delay;
+
+  function automatic longint unsigned acked_position();
+    return (out_q.size() != 0) ? out_q[0].seq : tb_issued;
+  endfunction
+
+  function automatic void check_barrier_out();
+    if (barrier_valid && barrier_ready) begin
+      obs_bars.push_back(barrier);
+      ord_q.push_back(barrier);
+      if (barrier.source == BarRegister) obs_reg_bars.push_back(barrier);
+      if (barrier.covered > accepted_seq) fail("barrier covers beats not yet accepted");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // requests from the phase sequence
+
+  bit req_arm;
+  bit req_stop;
+  bit req_flush;
+  bit req_entry;
+  bit req_trig;
+  crn_circ_entry_t req_entry_value;
+  bit entry_running;
+  longint unsigned pending_cycle;
+  longint unsigned apply_seen_cycle;
+  crn_circ_entry_t entry_in_force;
+  int unsigned applies_seen;
+
+  function automatic int unsigned processed_floor();
+    int floor_value;
+    floor_value = int'(bulk_pulses_seen) - int'(BulkCredits) - int'(bad_bulk_returns);
+    return (floor_value < 0) ? 0 : floor_value;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // per-cycle testbench: sample what the cycle showed, then drive the next cycle
+
+  always @(posedge clk) begin
+    cycle++;
+    since_reset = rst_n ? since_reset + 1 : -1;
+    sent_hist.push_back(sent.size());
+    wdat_hist.push_back(wdat_count);
+
+    if (!rst_n) begin
+      if (link_credit != '0) fail("credit returned in reset");
+      if (resp_valid || event_valid != '0 || barrier_valid || desc_valid || wdat_valid ||
+          pace_req != '0)
+        fail("valid output in reset");
+    end else begin
+      check_credits();
+      check_ctl_out();
+      check_wdat();
+      check_barrier_out();
+
+      // drop count timeline, cleared at each arm
+      if (trig_rec.drop_count != drop_last) begin
+        if (trig_rec.drop_count > drop_last)
+          drop_events.push_back('{cyc: int'(cycle - epoch_start), period: drop_period_now,
+                                from_count: drop_last, to_count: trig_rec.drop_count});
+        else if (trig_rec.drop_count != 0) fail("drop count went backwards");
+        drop_last = trig_rec.drop_count;
+      end
+      if (arm && state inside {StIdle, StStopped}) begin
+        drop_last = 0;
+        drop_period_now++;
+      end
+
+      if (desc_valid && !port_busy[desc.port]) fail("port_busy clear for the head's port");
+      if (desc_valid && desc.end_seq < desc.seq) fail("head descriptor ends before it starts");
+      if (issued_seq != tb_issued && !issue)
+        fail($sformatf("issued_seq %0d, testbench issued %0d", issued_seq, tb_issued));
+
+      if (entry_apply) begin
+        if (!entry_pending) fail("entry applied with nothing pending");
+        apply_seen_cycle = cycle;
+        applies_seen++;
+        entry_in_force = entry_next;
+        if (entry_running && run_applies.size() != 0)
+          run_applies[run_applies.size()-1].hi = sent.size();
+      end
+      if (trig_valid) trig_table.push_back(trig_ts);
+    end
+
+    if (!rst_n) begin
+      link_valid <= 1'b0;
+      link_side <= '0;
+      resp_ready <= 1'b0;
+      event_ready <= '0;
+      barrier_ready <= 1'b0;
+      pace_grant <= '0;
+      wdat_ready <= 1'b0;
+      stop_done <= 1'b0;
+      arm <= 1'b0;
+      stop <= 1'b0;
+      flush <= 1'b0;
+      trig_valid <= 1'b0;
+    end else begin
+      build_flit();
+      link_valid <= next_valid;
+      link_side  <= next_side;
+      if (next_valid) link_data <= next_data;
+
+      resp_ready <= chance(k_resp_ready_percent);
+      for (int unsigned index = 0; index < EventClasses; index++)
+      event_ready[index] <= chance(k_event_ready_percent);
+      barrier_ready <= chance(k_bready_percent);
+      // a grant only where the request cannot have dropped since it was seen
+      for (int unsigned index = 0; index < PacedClasses; index++)
+      pace_grant[index] <= pace_req[index] && !take_prev[index] && chance(k_grant_percent);
+
+      // memory stalls
+      if (stall_left != 0) begin
+        stall_left--;
+      end else if (k_long_stall_percent != 0 && chance(k_long_stall_percent)) begin
+        stall_left = pick(k_long_stall_min, k_long_stall_max);
+        long_stalls++;
+      end else if (k_short_stall_percent != 0 && chance(k_short_stall_percent)) begin
+        stall_left = pick(1, 40);
+      end
+      wdat_ready <= (stall_left == 0) && chance(k_wready_percent);
+
+      // completions in barrier order
+      stop_done  <= 1'b0;
+      if (ord_q.size() != 0 && acked_position() >= ord_q[0].covered && !k_hold_done) begin
+        if (ord_delay != 0) ord_delay--;
+        else begin
+          if (!ord_q[0].flush) stop_done <= 1'b1;
+          void'(ord_q.pop_front());
+          ord_delay = pick(k_done_delay_min, k_done_delay_min + 12);
+        end
+      end
+
+      // triggers
+      trig_valid <= 1'b0;
+      if (req_trig) begin
+        trig_valid <= 1'b1;
+        trig_ts <= {rand32(), rand32()};
+        req_trig = 1'b0;
+      end else if (k_trig_gap != 0) begin
+        if (trig_wait != 0) trig_wait--;
+        else begin
+          trig_valid <= 1'b1;
+          trig_ts <= {rand32(), rand32()};
+          trig_wait = pick(k_trig_gap, 2 * k_trig_gap);
+        end
+      end
+
+      // register controls
+      arm   <= 1'b0;
+      stop  <= 1'b0;
+      flush <= 1'b0;
+      if (req_arm) begin
+        arm <= 1'b1;
+        req_arm = 1'b0;
+        arms.push_back('{pos: sent.size(), cyc: cycle, enable: entry_in_force.enable,
+                       port: entry_in_force.mem_port, base: entry_in_force.ring_base,
+                       size: entry_in_force.ring_size, post: entry_in_force.post_count});
+      end
+      if (req_stop || req_flush) begin
+        stop  <= req_stop;
+        flush <= req_flush;
+        reg_bars.push_back('{stop: req_stop, cyc: cycle, lo: processed_floor(), hi: sent.size()
+                           });
+        req_stop  = 1'b0;
+        req_flush = 1'b0;
+      end
+    end
+  end
+
+  // configuration hand-over, pending until applied
+  always @(posedge clk) begin
+    if (!rst_n) begin
+    end else if (entry_apply) begin
+      entry_pending <= 1'b0;
+    end else if (req_entry && !entry_pending) begin
+      entry_pending <= 1'b1;
+      entry_next <= req_entry_value;
+      pending_cycle = cycle;
+      req_entry = 1'b0;
+      if (entry_running)
+        run_applies.push_back('{port: req_entry_value.mem_port, lo: processed_floor(), hi: ~0});
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // reference model, walked in link order at the end of each phase
+
+  typedef enum int {
+    FateStored,
+    FateDropped,
+    FateDiscarded
+  } fate_e;
+
+  crn_stream_state_e m_state;
+  longint unsigned m_acc;
+  int unsigned m_cursor;
+  int unsigned m_arm_index;
+  int unsigned m_mod_index;
+  int unsigned m_reg_index;
+  int unsigned m_apply_index;
+  int unsigned m_period;
+  logic [MemPortBits-1:0] m_port;
+  logic [LocalAddrBits-1:0] m_base;
+  logic [LocalAddrBits-1:0] m_size;
+  logic [31:0] m_post;
+  longint unsigned m_offset;
+  longint unsigned m_post_left;
+  fate_e m_seg_fate;
+  bit m_have_gap;
+  gap_t m_gap;
+  crn_trig_rec_t m_rec;
+  longint unsigned m_discard;
+  bit m_stopping;
+  fate_e m_fate[$];
+  int unsigned m_drop_offsets[$];
+  int unsigned m_drop_period[$];
+  longint unsigned m_drop_seqs[$];
+  crn_barrier_t exp_bars[$];
+  gap_t exp_gaps[$];
+  bit m_prev_pending;
+  gap_t m_prev_gap;
+  bit m_cut_seg;
+  longint unsigned m_cut_at;
+  longint unsigned m_cut_cycle;
+  longint unsigned m_seg_start_seq;
+  logic [LocalAddrBits-1:0] m_seg_start_addr;
+  int unsigned merged_cuts;
+
+  // segments cut short part way, found from the drop count steps: start seq to cut seq, and the
+  // cycle of the cut; that a cut was legal is checked with the drop events
+  longint unsigned cut_seq[longint unsigned];
+  longint unsigned cut_cycle[longint unsigned];
+
+  function automatic void find_cuts();
+    longint unsigned dropped[$];
+    cut_seq.delete();
+    cut_cycle.delete();
+    foreach (obs_gaps[index])
+    for (longint unsigned seq = obs_gaps[index].seq; seq < obs_gaps[index].end_seq; seq++)
+    dropped.push_back(seq);
+    foreach (drop_events[index]) begin
+      drop_event_t drop_event;
+      drop_event = drop_events[index];
+      if (drop_event.to_count > dropped.size()) begin
+        fail("drop count beyond the beats in gap records");
+        continue;
+      end
+      if (drop_event.to_count - drop_event.from_count < 2) continue;
+      if (dropped[drop_event.to_count-1] - dropped[drop_event.from_count] !=
+          drop_event.to_count - drop_event.from_count - 1)
+        fail("beats dropped by one cut are not contiguous");
+      cut_seq[dropped[drop_event.from_count]]   = dropped[drop_event.to_count-1];
+      cut_cycle[dropped[drop_event.from_count]] = epoch_start + drop_event.cyc - 1;
+    end
+  endfunction
+
+  function automatic void m_reset();
+    m_state = StIdle;
+    m_acc = 0;
+    m_cursor = 0;
+    m_arm_index = 0;
+    m_mod_index = 0;
+    m_reg_index = 0;
+    m_apply_index = 0;
+    m_period = 0;
+    m_port = '0;
+    m_base = '0;
+    m_size = '0;
+    m_post = '0;
+    m_offset = 0;
+    m_post_left = 0;
+    m_seg_fate = FateStored;
+    m_have_gap = 1'b0;
+    m_prev_pending = 1'b0;
+    m_cut_seg = 1'b0;
+    m_rec = '0;
+    m_discard = 0;
+    m_stopping = 1'b0;
+    m_fate.delete();
+    m_drop_offsets.delete();
+    m_drop_period.delete();
+    m_drop_seqs.delete();
+    exp_bars.delete();
+    exp_gaps.delete();
+  endfunction
+
+  function automatic bit m_running();
+    return (m_state == StArmed) || (m_state == StTriggered);
+  endfunction
+
+  function automatic logic [LocalAddrBits-1:0] m_addr();
+    return m_base + LocalAddrBits'(m_offset * 64);
+  endfunction
+
+  // a gap closed by the admission of the next segment stays open to a merge until that segment
+  // completes, a barrier or change intervenes, or the gap is issued
+  function automatic void m_finish_prev();
+    if (m_prev_pending) exp_gaps.push_back(m_prev_gap);
+    m_prev_pending = 1'b0;
+  endfunction
+
+  function automatic void m_close_gap();
+    m_finish_prev();
+    if (m_have_gap) exp_gaps.push_back(m_gap);
+    m_have_gap = 1'b0;
+  endfunction
+
+  function automatic void m_admit();
+    m_finish_prev();
+    if (m_have_gap) begin
+      m_prev_gap = m_gap;
+      m_prev_pending = 1'b1;
+      m_have_gap = 1'b0;
+    end
+  endfunction
+
+  function automatic void m_cut();
+    if (m_prev_pending && obs_gap_issue.exists(
+            m_prev_gap.seq
+        ) && obs_gap_issue[m_prev_gap.seq] > m_cut_cycle) begin
+      m_gap = m_prev_gap;
+      m_prev_pending = 1'b0;
+      merged_cuts++;
+    end else begin
+      m_finish_prev();
+      m_gap = '{seq: m_seg_start_seq, end_seq: 0, addr: m_seg_start_addr, port: m_port};
+      m_rec.gap_count++;
+    end
+    m_gap.end_seq = m_acc + 1;
+    m_have_gap = 1'b1;
+  endfunction
+
+  function automatic void m_emit(bit stop_kind, crn_barrier_src_e source,
+                                 logic [MsgTagBits-1:0] tag);
+    crn_barrier_t entry;
+    entry.flush = !stop_kind;
+    entry.source = source;
+    entry.tag = tag;
+    entry.covered = m_acc;
+    exp_bars.push_back(entry);
+    m_close_gap();
+    if (stop_kind && m_running()) begin
+      m_state = StStopping;
+      m_stopping = 1'b1;
+    end
+  endfunction
+
+  function automatic void m_arm(arm_rec_t rec);
+    if (!(m_state inside {StIdle, StStopped}) || !rec.enable) return;
+    m_state = StArmed;
+    m_port = rec.port;
+    m_base = rec.base;
+    m_size = rec.size;
+    m_post = rec.post;
+    m_offset = 0;
+    m_rec = '0;
+    m_stopping = 1'b0;
+    m_close_gap();
+    m_period++;
+  endfunction
+
+  // events at link position pos, before the beat at pos: the post-trigger stop first, the
+  // rest in the order they reached the stream
+  function automatic void m_events(int unsigned pos);
+    forever begin
+      longint unsigned best_cycle;
+      int unsigned best;
+      best = 0;
+      best_cycle = ~64'd0;
+      if (m_state == StTriggered && m_post_left == 0) begin
+        m_emit(1'b1, BarPostTrigger, '0);
+        continue;
+      end
+      if (m_mod_index < mod_bars.size() && mod_bars[m_mod_index].pos == pos &&
+          mod_bars[m_mod_index].cyc < best_cycle) begin
+        best = 1;
+        best_cycle = mod_bars[m_mod_index].cyc;
+      end
+      if (m_arm_index < arms.size() && arms[m_arm_index].pos == pos &&
+          arms[m_arm_index].cyc < best_cycle) begin
+        best = 2;
+        best_cycle = arms[m_arm_index].cyc;
+      end
+      if (m_reg_index < reg_bars.size() && m_reg_index < obs_reg_bars.size() &&
+          reg_bars[m_reg_index].cyc < best_cycle) begin
+        reg_bar_t rec;
+        longint unsigned covered;
+        rec = reg_bars[m_reg_index];
+        covered = obs_reg_bars[m_reg_index].covered;
+        if (covered < m_acc || (covered > m_acc && pos >= rec.hi && !m_running())) begin
+          fail($sformatf(
+               "register barrier covered %0d, model reached %0d at link position %0d",
+               covered,
+               m_acc,
+               pos
+               ));
+          m_reg_index++;
+          continue;
+        end
+        if (covered == m_acc && pos >= rec.lo) begin
+          best = 3;
+          best_cycle = rec.cyc;
+        end
+      end
+      if (best == 0) break;
+      if (best == 1) begin
+        m_emit(mod_bars[m_mod_index].stop, BarModule, mod_bars[m_mod_index].tag);
+        m_mod_index++;
+      end else if (best == 2) begin
+        m_arm(arms[m_arm_index]);
+        m_arm_index++;
+      end else begin
+        if (pos > reg_bars[m_reg_index].hi)
+          fail($sformatf(
+               "register barrier at link position %0d, later than its pulse (%0d)",
+               pos,
+               reg_bars[m_reg_index].hi
+               ));
+        if (obs_reg_bars[m_reg_index].flush == reg_bars[m_reg_index].stop)
+          fail("register barrier kind differs from its pulse");
+        if (reg_bars[m_reg_index].stop && m_running()) reg_stops_running++;
+        m_emit(reg_bars[m_reg_index].stop, BarRegister, '0);
+        m_reg_index++;
+      end
+    end
+  endfunction
+
+  function automatic void m_beat(int unsigned pos);
+    sent_beat_t beat;
+    fate_e fate;
+    logic [LocalAddrBits-1:0] addr;
+    bit seg_start;
+    beat = sent[pos];
+    if (!m_running()) begin
+      m_discard++;
+      m_fate.push_back(FateDiscarded);
+      return;
+    end
+    addr = m_addr();
+    seg_start = (m_offset % 64) == 0;
+
+    // a change while running lands on a segment boundary: where the port changed, or at the
+    // latest on the first boundary after it was applied
+    if (seg_start && m_apply_index < run_applies.size() &&
+        pos >= run_applies[m_apply_index].lo) begin
+      bit observed_new;
+      observed_new = writes.exists(m_acc) &&
+          (writes[m_acc].port == run_applies[m_apply_index].port);
+      if (observed_new || pos >= run_applies[m_apply_index].hi) begin
+        if (observed_new && pos > run_applies[m_apply_index].hi)
+          fail($sformatf(
+               "port change placed at link position %0d, after it was applied (%0d)",
+               pos,
+               run_applies[m_apply_index].hi
+               ));
+        m_port = run_applies[m_apply_index].port;
+        m_close_gap();
+        m_apply_index++;
+      end
+    end
+
+    // the fate is read from the outputs and checked against the rules
+    if (writes.exists(m_acc)) begin
+      fate = FateStored;
+      if (writes[m_acc].uid != beat.uid)
+        fail($sformatf(
+             "seq %0d carries beat %0d, expected beat %0d", m_acc, writes[m_acc].uid, beat.uid));
+      if (writes[m_acc].addr != addr)
+        fail($sformatf("seq %0d written at %h, ring address %h", m_acc, writes[m_acc].addr, addr));
+      if (writes[m_acc].port != m_port)
+        fail($sformatf(
+             "seq %0d written to port %0d, expected %0d", m_acc, writes[m_acc].port, m_port));
+      writes.delete(m_acc);
+    end else begin
+      fate = FateDropped;
+    end
+    if (!seg_start && fate != m_seg_fate)
+      fail($sformatf(
+           "segment split: seq %0d %s, earlier beats of its segment %s",
+           m_acc,
+           fate.name(),
+           m_seg_fate.name()
+           ));
+    m_seg_fate = fate;
+
+    // gap descriptors as the stream builds them: a segment cut short was stored up to its cut
+    if (seg_start) begin
+      m_cut_seg = cut_seq.exists(m_acc);
+      if (m_cut_seg) begin
+        m_cut_at = cut_seq[m_acc];
+        m_cut_cycle = cut_cycle[m_acc];
+        m_seg_start_seq = m_acc;
+        m_seg_start_addr = addr;
+      end
+    end else if (cut_seq.exists(m_acc)) begin
+      fail($sformatf("segment cut short from seq %0d, which is not a segment start", m_acc));
+    end
+    if (fate == FateStored || (m_cut_seg && m_acc < m_cut_at)) begin
+      if (seg_start) m_admit();
+      if (fate == FateStored && m_offset % 64 == 63) m_finish_prev();
+    end else if (m_cut_seg && m_acc == m_cut_at) begin
+      m_cut();
+    end else begin
+      m_finish_prev();
+      if (!m_have_gap) begin
+        m_gap = '{seq: m_acc, end_seq: m_acc + 1, addr: addr, port: m_port};
+        m_have_gap = 1'b1;
+        m_rec.gap_count++;
+      end else begin
+        m_gap.end_seq = m_acc + 1;
+      end
+    end
+    if (fate == FateDropped) begin
+      m_rec.drop_count++;
+      m_drop_seqs.push_back(m_acc);
+      m_drop_offsets.push_back(int'(m_offset));
+      m_drop_period.push_back(m_period);
+    end
+
+    if (m_state == StArmed && beat.mark) begin
+      m_state = StTriggered;
+      m_rec.marked = 1'b1;
+      m_rec.timestamp = beat.ts;
+      m_rec.trig_addr = addr;
+      m_post_left = m_post;
+    end else if (m_state == StTriggered) begin
+      m_post_left--;
+    end
+    m_rec.last_addr = addr;
+    m_fate.push_back(fate);
+    m_acc++;
+    m_offset++;
+    if (m_offset * 64 == m_size) m_offset = 0;
+  endfunction
+
+  function automatic void m_walk();
+    forever begin
+      m_events(m_cursor);
+      if (m_cursor == sent.size()) break;
+      m_beat(m_cursor);
+      m_cursor++;
+    end
+  endfunction
+
+  // barriers with the same covered count may leave in any order
+  function automatic bit bar_before(crn_barrier_t a, crn_barrier_t b);
+    if (a.covered != b.covered) return a.covered < b.covered;
+    return {a.source, a.flush, a.tag} < {b.source, b.flush, b.tag};
+  endfunction
+
+  function automatic void sort_bars(ref crn_barrier_t list[$]);
+    for (int unsigned outer = 1; outer < list.size(); outer++) begin
+      for (
+          int unsigned inner = outer; inner > 0 && bar_before(list[inner], list[inner-1]); inner--
+      ) begin
+        crn_barrier_t held;
+        held = list[inner];
+        list[inner] = list[inner-1];
+        list[inner-1] = held;
+      end
+    end
+  endfunction
+
+  // a segment may be dropped only where the buffer can have been full: at most the beats sent
+  // and stored so far, less those already written out, were in it
+  function automatic void check_drop_events();
+    int unsigned stored_before[$];
+    int unsigned count;
+    int unsigned period_first [int unsigned];
+    count = 0;
+    stored_before.push_back(0);
+    foreach (m_fate[pos]) begin
+      if (m_fate[pos] == FateStored) count++;
+      stored_before.push_back(count);
+    end
+    foreach (m_drop_period[index])
+    if (!period_first.exists(m_drop_period[index])) period_first[m_drop_period[index]] = index;
+    foreach (drop_events[event_index]) begin
+      drop_event_t drop_event;
+      int unsigned first_index;
+      int unsigned rolled;
+      int unsigned sent_then;
+      int unsigned wdat_then;
+      longint bound;
+      drop_event = drop_events[event_index];
+      if (!period_first.exists(drop_event.period)) begin
+        fail("drop count moved where the model drops nothing");
+        continue;
+      end
+      first_index = period_first[drop_event.period] + drop_event.from_count;
+      if (first_index >= m_drop_seqs.size() ||
+          first_index + drop_event.to_count - drop_event.from_count > m_drop_seqs.size()) begin
+        fail("drop count exceeds the dropped beats");
+        continue;
+      end
+      rolled = drop_event.to_count - drop_event.from_count - 1;
+      if (rolled == 0 && m_drop_offsets[first_index] % 64 != 0) continue;
+      if (drop_event.cyc < 3) begin
+        fail("drop in the first cycles after reset");
+        continue;
+      end
+      if (rolled != 0) mid_drops_checked++;
+      else first_drops_checked++;
+      sent_then = sent_hist[drop_event.cyc-2];
+      wdat_then = wdat_hist[drop_event.cyc-3];
+      if (sent_then > m_fate.size()) sent_then = m_fate.size();
+      bound = longint'(stored_before[sent_then]) + rolled - wdat_then;
+      if (bound < BufBeats)
+        fail($sformatf(
+             "segment dropped at seq %0d while at most %0d beats were buffered",
+             m_drop_seqs[first_index],
+             bound
+             ));
+    end
+    drop_events.delete();
+  endfunction
+
+  function automatic void check_phase(string name, bit expect_drops, bit expect_no_drops);
+    crn_barrier_t got[$];
+    crn_barrier_t want[$];
+    crn_stream_state_e want_state;
+    find_cuts();
+    m_cut_seg = 1'b0;
+    m_walk();
+    m_close_gap();
+    if (m_reg_index != reg_bars.size())
+      fail($sformatf("%s: %0d register barriers never placed", name, reg_bars.size() - m_reg_index
+           ));
+    if (m_mod_index != mod_bars.size())
+      fail($sformatf("%s: %0d module barriers never placed", name, mod_bars.size() - m_mod_index));
+    if (writes.size() != 0) begin
+      longint unsigned first_seq;
+      void'(writes.first(first_seq));
+      fail($sformatf(
+           "%s: %0d writes of no accepted beat, first seq %0d", name, writes.size(), first_seq));
+      writes.delete();
+    end
+
+    // barriers
+    got  = obs_bars;
+    want = exp_bars;
+    sort_bars(got);
+    sort_bars(want);
+    if (got.size() != want.size())
+      fail($sformatf("%s: %0d barriers, model %0d", name, got.size(), want.size()));
+    for (int unsigned index = 0; index < got.size() && index < want.size(); index++)
+    if (got[index] !== want[index])
+      fail($sformatf("%s: barrier %0d is %p, model %p", name, index, got[index], want[index]));
+    obs_bars.delete();
+    exp_bars.delete();
+
+    // gap records
+    if (obs_gaps.size() != exp_gaps.size())
+      fail($sformatf("%s: %0d gap records, model %0d", name, obs_gaps.size(), exp_gaps.size()));
+    for (int unsigned index = 0; index < obs_gaps.size() && index < exp_gaps.size(); index++)
+    if (obs_gaps[index] != exp_gaps[index])
+      fail($sformatf("%s: gap record %p, model %p", name, obs_gaps[index], exp_gaps[index]));
+    if (expect_drops && obs_gaps.size() == 0) fail($sformatf("%s: stalls forced no drop", name));
+    foreach (obs_gaps[index]) if (obs_gaps[index].end_seq - obs_gaps[index].seq > 64) merged_gaps++;
+    if (expect_no_drops && obs_gaps.size() != 0)
+      fail($sformatf("%s: %0d gap records where the reader kept up", name, obs_gaps.size()));
+    gaps_total += obs_gaps.size();
+    $display("tb_crn_acq_in: %s: %0d beats sent, accepted %0d, %0d gap records, %0d barriers",
+             name, sent.size(), m_acc, obs_gaps.size(), got.size());
+    obs_gaps.delete();
+    exp_gaps.delete();
+
+    check_drop_events();
+
+    // counters and record
+    if (accepted_seq != m_acc)
+      fail($sformatf("%s: accepted %0d, model %0d", name, accepted_seq, m_acc));
+    if (issued_seq != m_acc) fail($sformatf("%s: issued %0d, model %0d", name, issued_seq, m_acc));
+    if (stat_discard != 32'(m_discard))
+      fail($sformatf("%s: discard count %0d, model %0d", name, stat_discard, m_discard));
+    want_state = (m_state == StStopping) ? StStopped : m_state;
+    if (state != want_state)
+      fail($sformatf("%s: state %s, model %s", name, state.name(), want_state.name()));
+    m_rec.done = m_stopping;
+    if (trig_rec !== m_rec)
+      fail($sformatf("%s: trigger record %p, model %p", name, trig_rec, m_rec));
+    if (backlog != 0) fail($sformatf("%s: backlog %0d at rest", name, backlog));
+    if (port_busy != '0) fail($sformatf("%s: port_busy %b at rest", name, port_busy));
+    m_state = want_state;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // phase sequence
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic quiet_link();
+    k_bulk_on = 1'b0;
+    k_bar_flits_on = 1'b0;
+    while (pkt_open) @(posedge clk);
+    while (bulk_cr != BulkCredits) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  function automatic crn_circ_entry_t make_entry(int unsigned port, longint unsigned base,
+                                                 longint unsigned size, int unsigned post);
+    crn_circ_entry_t value;
+    value = '0;
+    value.enable = 1'b1;
+    value.mem_port = MemPortBits'(port);
+    value.ring_base = LocalAddrBits'(base);
+    value.ring_size = LocalAddrBits'(size);
+    value.post_count = post;
+    value.slots = 5'd27;
+    return value;
+  endfunction
+
+  task automatic set_entry(crn_circ_entry_t value, bit running);
+    int unsigned applied;
+    applied = applies_seen;
+    entry_running = running;
+    req_entry_value = value;
+    req_entry = 1'b1;
+    if (!running) begin
+      while (applies_seen == applied) @(posedge clk);
+      if (apply_seen_cycle > pending_cycle + 2) fail("entry not applied at once while stopped");
+    end
+  endtask
+
+  task automatic do_arm();
+    req_arm = 1'b1;
+    wait_cycles(3);
+  endtask
+
+  task automatic register_barrier(bit stop_kind);
+    int unsigned seen;
+    seen = obs_reg_bars.size();
+    if (stop_kind) req_stop = 1'b1;
+    else req_flush = 1'b1;
+    while (obs_reg_bars.size() == seen) @(posedge clk);
+  endtask
+
+  task automatic traffic(int unsigned beats);
+    int unsigned target;
+    target = sent.size() + beats;
+    k_bulk_on = 1'b1;
+    k_bar_flits_on = 1'b1;
+    while (sent.size() < target) @(posedge clk);
+  endtask
+
+  task automatic settle(string name);
+    longint unsigned start;
+    start = cycle;
+    quiet_link();
+    k_bar_flits_on = 1'b1;
+    k_error_percent = 0;
+    k_long_stall_percent = 0;
+    k_short_stall_percent = 0;
+    k_trig_gap = 0;
+    k_wait_bursts = 1'b0;
+    while (bar_plan.size() != 0) begin
+      if (bar_plan[0].pos > sent.size()) begin
+        fail($sformatf("%s: planned barrier beyond the traffic", name));
+        bar_plan.delete();
+      end
+      @(posedge clk);
+    end
+    k_ctl_on = 1'b0;
+    while (!(ord_q.size() == 0 && !barrier_valid && !desc_valid && out_q.size() == 0 &&
+             exp_resp.size() == 0 && exp_event[0].size() == 0 && exp_event[1].size() == 0 &&
+             exp_event[2].size() == 0 && state != StStopping)) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s did not drain", name);
+    end
+    wait_cycles(40);
+    for (int unsigned index = 0; index < PacedClasses; index++)
+      if (paced_cr[index] != paced_depth[index])
+        fail($sformatf("%s: paced class %0d holds %0d credits at rest", name, index, paced_cr[index]
+             ));
+    if (bulk_cr != BulkCredits) fail($sformatf("%s: bulk credits %0d at rest", name, bulk_cr));
+  endtask
+
+  task automatic default_knobs();
+    k_bulk_percent = 100;
+    k_ctl_percent = 15;
+    k_max_packet = 64;
+    k_bulk_on = 1'b0;
+    k_ctl_on = 1'b1;
+    k_bar_flits_on = 1'b1;
+    k_random_marks = 1'b0;
+    k_error_percent = 0;
+    k_issue_percent = 80;
+    k_wready_percent = 90;
+    k_long_stall_percent = 0;
+    k_long_stall_min = 300;
+    k_long_stall_max = 700;
+    k_short_stall_percent = 0;
+    k_bready_percent = 70;
+    k_grant_percent = 30;
+    k_resp_ready_percent = 70;
+    k_event_ready_percent = 60;
+    k_trig_gap = 0;
+    k_wait_bursts = 1'b1;
+    k_hold_done = 1'b0;
+    k_done_delay_min = 0;
+  endtask
+
+  // a trigger now, then a few more, and a mark of the first on the beat sent the given number
+  // of beats from now
+  task automatic plan_mark(int unsigned distance);
+    int unsigned seen_before;
+    int unsigned marked;
+    int unsigned later;
+    seen_before = trig_table.size();
+    req_trig = 1'b1;
+    while (trig_table.size() == seen_before) @(posedge clk);
+    marked = trig_table.size() - 1;
+    later  = chance(50) ? pick(1, 14) : 0;
+    for (int unsigned index = 0; index < later; index++) begin
+      seen_before = trig_table.size();
+      req_trig = 1'b1;
+      while (trig_table.size() == seen_before) @(posedge clk);
+    end
+    mark_plan.push_back(sent.size() + distance);
+    mark_plan_trig.push_back(marked);
+  endtask
+
+  // reset for hold cycles; the first cycle after it carries an entry, an arm and a trigger
+  task automatic epoch_reset(int unsigned hold, crn_circ_entry_t first_entry);
+    rst_n <= 1'b0;
+    wait_cycles(hold);
+    sent.delete();
+    mod_bars.delete();
+    arms.delete();
+    reg_bars.delete();
+    run_applies.delete();
+    writes.delete();
+    obs_gaps.delete();
+    obs_gap_issue.delete();
+    obs_bars.delete();
+    obs_reg_bars.delete();
+    drop_events.delete();
+    drop_period_now = 0;
+    drop_last = 0;
+    sent_hist.delete();
+    wdat_hist.delete();
+    bulk_pulses_seen = 0;
+    bulk_cr = 0;
+    foreach (paced_cr[index]) paced_cr[index] = 0;
+    take_prev = '0;
+    resp_out = 0;
+    pkt_open = 1'b0;
+    pkt_left = 0;
+    overlong_packet = 1'b0;
+    mark_plan.delete();
+    mark_plan_trig.delete();
+    bar_plan.delete();
+    bad_bulk_returns = 0;
+    exp_resp.delete();
+    foreach (exp_event[index]) exp_event[index].delete();
+    trig_table.delete();
+    out_q.delete();
+    tb_issued  = 0;
+    stall_left = 0;
+    wdat_count = 0;
+    ord_q.delete();
+    ord_delay = 0;
+    req_arm = 1'b0;
+    req_stop = 1'b0;
+    req_flush = 1'b0;
+    req_entry = 1'b0;
+    req_trig = 1'b0;
+    entry_in_force = '0;
+    m_reset();
+    @(negedge clk);
+    epoch_start = cycle;
+    rst_n <= 1'b1;
+    entry_pending <= 1'b1;
+    entry_next <= first_entry;
+    pending_cycle = cycle;
+    entry_running = 1'b0;
+    arm <= 1'b1;
+    trig_valid <= 1'b1;
+    trig_ts <= {rand32(), rand32()};
+    arms.push_back('{pos: 0, cyc: cycle, enable: first_entry.enable, port: first_entry.mem_port,
+                   base: first_entry.ring_base, size: first_entry.ring_size,
+                   post: first_entry.post_count});
+    @(posedge clk);
+    @(negedge clk);
+    if (applies_seen == 0 || apply_seen_cycle != epoch_start + 1)
+      fail("entry not applied in the first cycle after reset");
+    if (trig_table.size() != 1) fail("trigger of the first cycle after reset not seen");
+    if (state != StArmed) fail("arm of the first cycle after reset not taken");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // the run
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15);
+    void'(rand32());
+    cycle = 0;
+    errors = 0;
+    uid_next = 1;
+    applies_seen = 0;
+    clk = 1'b0;
+    // high first, so that the first reset is a falling edge the flops see
+    rst_n = 1'b1;
+    link_valid = 1'b0;
+    link_side = '0;
+    link_data = '0;
+    entry_next = '0;
+    entry_pending = 1'b0;
+    issue = 1'b0;
+    issue_beats = '0;
+    done_error = 1'b0;
+    trig_ts = '0;
+    default_knobs();
+    run_phases();
+    $display(
+        "tb_crn_acq_in: %0d bursts, %0d gap records, %0d long stalls, %0d control flits inside packets, %0d malformed and %0d overflow flits",
+        bursts_issued, gaps_total, long_stalls, ctl_in_packet, flits_malformed, flits_overflow);
+    $display(
+        "tb_crn_acq_in: %0d control flits before a packet's last beat, %0d stops inside packets, %0d merged gaps, drops checked: %0d cut short, %0d at a first beat",
+        ctl_before_last, stop_in_packet, merged_gaps, mid_drops_checked, first_drops_checked);
+    // every scenario must have been reached, or the run proves nothing about it
+    if (flits_overflow == 0) fail("no overflow flit was sent");
+    if (flits_malformed == 0) fail("no malformed flit was sent");
+    if (ctl_before_last == 0) fail("no control flit before a packet's last beat");
+    if (stop_in_packet == 0) fail("no stop inside a packet");
+    if (mid_drops_checked == 0) fail("no segment cut short by a full buffer");
+    if (first_drops_checked == 0) fail("no segment dropped at its first beat");
+    if (merged_gaps == 0) fail("no gap record over more than one segment");
+    if (reg_stops_running == 0) fail("no register stop of a running stream");
+    $display("tb_crn_acq_in: %0d cut segments merged into the gap before them", merged_cuts);
+    if (merged_cuts == 0) fail("no cut segment merged into the gap before it");
+    if (errors == 0) $display("TEST PASSED crn_acq_in seed=%0d", seed);
+    else $fatal(1, "tb_crn_acq_in: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    forever #1 clk = ~clk;
+  end
+
+  initial begin
+    wait (cycle > Watchdog);
+    $fatal(1, "tb_crn_acq_in: cycle watchdog expired at cycle %0d", cycle);
+  end
+
+  task automatic run_phases();
+    int unsigned accepted_now;
+
+    // phase 1: arm in the first cycle after reset, full rate, reader keeps up, post-trigger stop
+    default_knobs();
+    epoch_reset(5, make_entry(1, 64'h40_0000, 16 * 4096, 300));
+    traffic(700);
+    plan_mark(40);
+    traffic(1200);
+    settle("full rate, post-trigger stop");
+    check_phase("full rate, post-trigger stop", 1'b0, 1'b1);
+
+    // phase 2: module flushes between beats of packets, register flushes, module stop
+    default_knobs();
+    k_bulk_percent = 70;
+    k_short_stall_percent = 3;
+    k_issue_percent = 60;
+    k_random_marks = 1'b1;
+    k_trig_gap = 150;
+    set_entry(make_entry(2, 64'h80_0000, 8 * 4096, 3000), 1'b0);
+    do_arm();
+    for (int unsigned index = 0; index < 6; index++)
+      bar_plan.push_back('{pos: sent.size() + 100 + index * 150, cyc: 0, stop: 1'b0,
+                         tag: MsgTagBits'(index + 1)});
+    traffic(500);
+    quiet_link();
+    register_barrier(1'b0);
+    traffic(600);
+    register_barrier(1'b0);
+    traffic(300);
+    bar_plan.push_back('{pos: sent.size() + 37, cyc: 0, stop: 1'b1, tag: 6'h2a});
+    traffic(400);
+    settle("module and register barriers");
+    check_phase("module and register barriers", 1'b0, 1'b0);
+
+    // stops while stopped leave the state alone
+    k_ctl_on = 1'b1;
+    k_done_delay_min = 6;
+    req_stop = 1'b1;
+    repeat (40) begin
+      @(posedge clk);
+      if (state != StStopped) fail("stop while stopped changed the state");
+    end
+    bar_plan.push_back('{pos: sent.size(), cyc: 0, stop: 1'b1, tag: 6'h05});
+    k_bar_flits_on = 1'b1;
+    repeat (60) begin
+      @(posedge clk);
+      if (state != StStopped) fail("module stop while stopped changed the state");
+    end
+    settle("stops while stopped");
+    check_phase("stops while stopped", 1'b0, 1'b0);
+
+    // a stop still open when the stream is armed again does not end the next acquisition
+    k_ctl_on = 1'b1;
+    k_hold_done = 1'b1;
+    register_barrier(1'b1);
+    do_arm();
+    traffic(200);
+    quiet_link();
+    register_barrier(1'b1);
+    if (state != StStopping) fail("register stop did not stop the stream");
+    k_hold_done = 1'b0;
+    while (!stop_done) @(posedge clk);
+    wait_cycles(2);
+    if (state != StStopping) fail("completion of an older stop ended the acquisition");
+    settle("stop open across an arm");
+    check_phase("stop open across an arm", 1'b0, 1'b0);
+
+    // phase 3: long stalls force segment drops on a two-segment ring, trigger on its last beat
+    default_knobs();
+    k_long_stall_percent = 1;
+    k_issue_percent = 90;
+    k_max_packet = 16;
+    set_entry(make_entry(0, 64'h100_0000, 2 * 4096, 200), 1'b0);
+    do_arm();
+    for (int unsigned index = 0; index < 14; index++)
+      bar_plan.push_back('{pos: sent.size() + 150 + index * 290, cyc: 0, stop: 1'b0,
+                         tag: MsgTagBits'(index + 40)});
+    traffic(1000);
+    register_barrier(1'b0);
+    traffic(1000);
+    quiet_link();
+    accepted_now = sent.size() - arms[arms.size()-1].pos;
+    plan_mark(127 - (accepted_now % 128) + 3 * 128);
+    traffic(2500);
+    settle("segment drops and ring wrap");
+    check_phase("segment drops and ring wrap", 1'b1, 1'b0);
+    if (trig_rec.trig_addr != 38'h100_0000 + 127 * 64)
+      fail("trigger beat not on the ring's last beat");
+
+    // phase 3b: reader held from arming; four segments fill the buffer exactly, the rest of the
+    // beats are dropped from a first beat on, in one gap
+    default_knobs();
+    k_issue_percent = 0;
+    k_ctl_percent   = 5;
+    set_entry(make_entry(3, 64'h180_0000, 8 * 4096, 100000), 1'b0);
+    do_arm();
+    bar_plan.push_back('{pos: sent.size() + BufBeats + 100, cyc: 0, stop: 1'b0, tag: 6'h33});
+    traffic(BufBeats + 3 * 64 + 10);
+    quiet_link();
+    register_barrier(1'b1);
+    accepted_now = sent.size() - arms[arms.size()-1].pos;
+    if (trig_rec.drop_count != accepted_now - BufBeats || trig_rec.gap_count != 2)
+      fail($sformatf(
+           "held reader: %0d beats dropped in %0d gaps, expected %0d in two",
+           trig_rec.drop_count,
+           trig_rec.gap_count,
+           accepted_now - BufBeats
+           ));
+    k_issue_percent = 80;
+    settle("reader held from arming");
+    check_phase("reader held from arming", 1'b1, 1'b0);
+
+    // phase 4: port change at a segment boundary while running, register stop in traffic
+    default_knobs();
+    k_bulk_percent = 90;
+    set_entry(make_entry(3, 64'h200_0000, 32 * 4096, 100000), 1'b0);
+    do_arm();
+    traffic(300);
+    set_entry(make_entry(1, 64'h200_0000, 32 * 4096, 100000), 1'b1);
+    traffic(600);
+    register_barrier(1'b0);
+    traffic(200);
+    register_barrier(1'b1);
+    traffic(200);
+    settle("port change and register stop");
+    check_phase("port change and register stop", 1'b0, 1'b1);
+
+    // phase 5: malformed and overflow flits mixed into traffic, post count 0
+    default_knobs();
+    k_error_percent = 4;
+    k_short_stall_percent = 2;
+    set_entry(make_entry(2, 64'h300_0000, 4 * 4096, 0), 1'b0);
+    do_arm();
+    traffic(300);
+    // barriers held back stall the bulk lane, events held back use up their class: overflows
+    k_bready_percent = 0;
+    k_event_ready_percent = 0;
+    for (int unsigned index = 0; index < 6; index++)
+      bar_plan.push_back('{pos: sent.size() + 10 + 3 * index, cyc: 0, stop: 1'b0,
+                         tag: MsgTagBits'(index + 20)});
+    k_error_percent = 10;
+    wait_cycles(300);
+    k_bready_percent = 70;
+    k_event_ready_percent = 60;
+    k_error_percent = 4;
+    traffic(500);
+    plan_mark(10);
+    traffic(200);
+    settle("malformed and overflow flits");
+    check_phase("malformed and overflow flits", 1'b0, 1'b0);
+
+    // phase 6: module stop right after long stalls, armed twice
+    default_knobs();
+    k_long_stall_percent = 1;
+    set_entry(make_entry(0, 64'h400_0000, 4 * 4096, 5000), 1'b0);
+    for (int unsigned round = 0; round < 2; round++) begin
+      k_long_stall_percent = 1;
+      k_ctl_on = 1'b1;
+      do_arm();
+      traffic(1500);
+      bar_plan.push_back('{pos: sent.size() + 20, cyc: 0, stop: 1'b1, tag: 6'h11});
+      traffic(100);
+      settle("module stop after stalls");
+      check_phase("module stop after stalls", 1'b0, 1'b0);
+    end
+
+    // phase 7: a packet of 65 beats, then reset in mid-traffic and a short acquisition
+    default_knobs();
+    set_entry(make_entry(1, 64'h500_0000, 4 * 4096, 100000), 1'b0);
+    do_arm();
+    traffic(200);
+    quiet_link();
+    overlong_packet = 1'b1;
+    k_bulk_on = 1'b1;
+    while (overlong_packet) @(posedge clk);
+    quiet_link();
+    k_wait_bursts = 1'b0;
+    wait_cycles(100);
+    if (backlog != 0) fail("reader left beats unissued");
+    register_barrier(1'b1);
+    settle("packet of 65 beats");
+    check_phase("packet of 65 beats", 1'b0, 1'b1);
+    set_entry(make_entry(1, 64'h500_0000, 4 * 4096, 50), 1'b0);
+    do_arm();
+    k_long_stall_percent = 1;
+    traffic(pick(300, 900));
+    wait_cycles(pick(0, 40));
+    default_knobs();
+    epoch_reset(pick(1, 4), make_entry(2, 64'h600_0000, 4 * 4096, 20));
+    traffic(300);
+    plan_mark(5);
+    traffic(100);
+    settle("after reset in traffic");
+    check_phase("after reset in traffic", 1'b0, 1'b1);
+  endtask
+
+endmodule

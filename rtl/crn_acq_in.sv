@@ -1,0 +1,238 @@
+module crn_acq_in #(
+    parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
+    parameter int unsigned Stream = 0,
+    localparam int unsigned EventClasses = 3,
+    localparam int unsigned PacedClasses = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                                             link_valid_i,
+    input  logic                     [crn_pkg::DataBits-1:0] link_data_i,
+    input  crn_pkg::crn_acq_side_t                           link_side_i,
+    output crn_pkg::crn_acq_credit_t                         link_credit_o,
+
+    output logic                  resp_valid_o,
+    output crn_pkg::crn_ctl_msg_t resp_msg_o,
+    input  logic                  resp_ready_i,
+
+    output logic                  [EventClasses-1:0] event_valid_o,
+    output crn_pkg::crn_ctl_msg_t [EventClasses-1:0] event_msg_o,
+    input  logic                  [EventClasses-1:0] event_ready_i,
+
+    output logic                  barrier_valid_o,
+    output crn_pkg::crn_barrier_t barrier_o,
+    input  logic                  barrier_ready_i,
+
+    output logic [PacedClasses-1:0] pace_req_o,
+    input  logic [PacedClasses-1:0] pace_grant_i,
+
+    input logic                        trig_valid_i,
+    input logic [crn_pkg::MsgBits-1:0] trig_ts_i,
+
+    input  crn_pkg::crn_circ_entry_t entry_next_i,
+    input  logic                     entry_pending_i,
+    output logic                     entry_apply_o,
+
+    input logic arm_i,
+    input logic stop_i,
+    input logic flush_i,
+
+    output logic                     desc_valid_o,
+    output crn_pkg::crn_desc_t       desc_o,
+    input  logic                     issue_i,
+    input  logic               [4:0] issue_beats_i,
+    output logic               [8:0] backlog_o,
+
+    output logic                            wdat_valid_o,
+    output logic [   crn_pkg::DataBits-1:0] wdat_data_o,
+    output logic                            wdat_last_o,
+    output logic [crn_pkg::MemPortBits-1:0] wdat_port_o,
+    input  logic                            wdat_ready_i,
+
+    output logic [Cfg.mem_ports-1:0] port_busy_o,
+
+    output logic [crn_pkg::SeqBits-1:0] accepted_seq_o,
+    output logic [crn_pkg::SeqBits-1:0] issued_seq_o,
+
+    input logic stop_done_i,
+    input logic done_error_i,
+
+    output crn_pkg::crn_stream_state_e        state_o,
+    output crn_pkg::crn_trig_rec_t            trig_rec_o,
+    output logic                       [31:0] stat_discard_o
+);
+
+  import crn_pkg::*;
+
+  localparam int unsigned BeatAddrBits = LocalAddrBits - 6;
+
+  // an error completion ends the stop all the same; crn_regs reports the error
+  logic unused_done_error;
+  assign unused_done_error = done_error_i;
+
+  // link receiver to stream stage
+  logic bulk_valid;
+  logic [DataBits-1:0] bulk_data;
+  logic bulk_mark;
+  logic [TrigIdBits-1:0] bulk_trig_id;
+  logic bulk_ready;
+  logic bar_due;
+  logic bar_stop;
+  logic [MsgTagBits-1:0] bar_tag;
+  logic bar_pop;
+
+  crn_acq_in_link #(
+      .Cfg(Cfg)
+  ) u_link (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_valid_i  (link_valid_i),
+      .link_data_i   (link_data_i),
+      .link_side_i   (link_side_i),
+      .link_credit_o (link_credit_o),
+      .resp_valid_o  (resp_valid_o),
+      .resp_msg_o    (resp_msg_o),
+      .resp_ready_i  (resp_ready_i),
+      .event_valid_o (event_valid_o),
+      .event_msg_o   (event_msg_o),
+      .event_ready_i (event_ready_i),
+      .pace_req_o    (pace_req_o),
+      .pace_grant_i  (pace_grant_i),
+      .bulk_valid_o  (bulk_valid),
+      .bulk_data_o   (bulk_data),
+      .bulk_mark_o   (bulk_mark),
+      .bulk_trig_id_o(bulk_trig_id),
+      .bulk_ready_i  (bulk_ready),
+      .bar_due_o     (bar_due),
+      .bar_stop_o    (bar_stop),
+      .bar_tag_o     (bar_tag),
+      .bar_pop_i     (bar_pop)
+  );
+
+  // stream stage to segment buffer and descriptor queue
+  logic wr;
+  logic wr_first;
+  logic [DataBits-1:0] wr_data;
+  logic [MemPortBits-1:0] wr_port;
+  logic rollback;
+  logic space;
+  logic push;
+  logic push_gap;
+  logic [SeqBits-1:0] push_seq;
+  logic [MemPortBits-1:0] push_port;
+  logic [BeatAddrBits-1:0] push_addr;
+  logic to_gap;
+  logic to_gap_merge;
+  logic close_tail;
+  logic close_gap;
+  logic desc_full;
+  logic tail_open_gap;
+  logic tail_open_data;
+  logic data_issue;
+
+  crn_acq_in_stream u_stream (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bulk_valid_i    (bulk_valid),
+      .bulk_data_i     (bulk_data),
+      .bulk_mark_i     (bulk_mark),
+      .bulk_trig_id_i  (bulk_trig_id),
+      .bulk_ready_o    (bulk_ready),
+      .bar_due_i       (bar_due),
+      .bar_stop_i      (bar_stop),
+      .bar_tag_i       (bar_tag),
+      .bar_pop_o       (bar_pop),
+      .barrier_valid_o (barrier_valid_o),
+      .barrier_o       (barrier_o),
+      .barrier_ready_i (barrier_ready_i),
+      .trig_valid_i    (trig_valid_i),
+      .trig_ts_i       (trig_ts_i),
+      .entry_next_i    (entry_next_i),
+      .entry_pending_i (entry_pending_i),
+      .entry_apply_o   (entry_apply_o),
+      .arm_i           (arm_i),
+      .stop_i          (stop_i),
+      .flush_i         (flush_i),
+      .stop_done_i     (stop_done_i),
+      .state_o         (state_o),
+      .trig_rec_o      (trig_rec_o),
+      .stat_discard_o  (stat_discard_o),
+      .accepted_seq_o  (accepted_seq_o),
+      .wr_o            (wr),
+      .wr_first_o      (wr_first),
+      .wr_data_o       (wr_data),
+      .wr_port_o       (wr_port),
+      .rollback_o      (rollback),
+      .space_i         (space),
+      .push_o          (push),
+      .push_gap_o      (push_gap),
+      .push_seq_o      (push_seq),
+      .push_port_o     (push_port),
+      .push_addr_o     (push_addr),
+      .to_gap_o        (to_gap),
+      .to_gap_merge_i  (to_gap_merge),
+      .close_tail_o    (close_tail),
+      .close_gap_o     (close_gap),
+      .desc_full_i     (desc_full),
+      .tail_open_gap_i (tail_open_gap),
+      .tail_open_data_i(tail_open_data)
+  );
+
+  crn_acq_in_desc #(
+      .Cfg(Cfg)
+  ) u_desc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (push),
+      .push_gap_i      (push_gap),
+      .push_seq_i      (push_seq),
+      .push_port_i     (push_port),
+      .push_addr_i     (push_addr),
+      .to_gap_i        (to_gap),
+      .to_gap_merge_o  (to_gap_merge),
+      .close_tail_i    (close_tail),
+      .close_gap_i     (close_gap),
+      .accepted_i      (accepted_seq_o),
+      .full_o          (desc_full),
+      .tail_open_gap_o (tail_open_gap),
+      .tail_open_data_o(tail_open_data),
+      .desc_valid_o    (desc_valid_o),
+      .desc_o          (desc_o),
+      .issue_i         (issue_i),
+      .issue_beats_i   (issue_beats_i),
+      .data_issue_o    (data_issue),
+      .issued_seq_o    (issued_seq_o),
+      .port_busy_o     (port_busy_o)
+  );
+
+  crn_acq_in_segbuf #(
+      .Cfg(Cfg)
+  ) u_segbuf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_i         (wr),
+      .wr_first_i   (wr_first),
+      .wr_data_i    (wr_data),
+      .wr_port_i    (wr_port),
+      .rollback_i   (rollback),
+      .space_o      (space),
+      .issue_i      (data_issue),
+      .issue_beats_i(issue_beats_i),
+      .backlog_o    (backlog_o),
+      .wdat_valid_o (wdat_valid_o),
+      .wdat_data_o  (wdat_data_o),
+      .wdat_last_o  (wdat_last_o),
+      .wdat_port_o  (wdat_port_o),
+      .wdat_ready_i (wdat_ready_i)
+  );
+
+`ifndef SYNTHESIS
+  stream_in_range :
+  assert property (@(posedge clk_i) Stream < Cfg.acq_ports);
+  backlog_matches_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_o && !desc_o.gap |-> 64'(desc_o.end_seq - desc_o.seq) <= 64'(backlog_o));
+`endif
+
+endmodule

@@ -1,0 +1,438 @@
+module crn_acq_in_stream #(
+    localparam int unsigned BeatAddrBits = crn_pkg::LocalAddrBits - 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                           bulk_valid_i,
+    input  logic [  crn_pkg::DataBits-1:0] bulk_data_i,
+    input  logic                           bulk_mark_i,
+    input  logic [crn_pkg::TrigIdBits-1:0] bulk_trig_id_i,
+    output logic                           bulk_ready_o,
+
+    input  logic                           bar_due_i,
+    input  logic                           bar_stop_i,
+    input  logic [crn_pkg::MsgTagBits-1:0] bar_tag_i,
+    output logic                           bar_pop_o,
+
+    output logic                  barrier_valid_o,
+    output crn_pkg::crn_barrier_t barrier_o,
+    input  logic                  barrier_ready_i,
+
+    input logic                        trig_valid_i,
+    input logic [crn_pkg::MsgBits-1:0] trig_ts_i,
+
+    input  crn_pkg::crn_circ_entry_t entry_next_i,
+    input  logic                     entry_pending_i,
+    output logic                     entry_apply_o,
+
+    input logic arm_i,
+    input logic stop_i,
+    input logic flush_i,
+    input logic stop_done_i,
+
+    output crn_pkg::crn_stream_state_e                        state_o,
+    output crn_pkg::crn_trig_rec_t                            trig_rec_o,
+    output logic                       [                31:0] stat_discard_o,
+    output logic                       [crn_pkg::SeqBits-1:0] accepted_seq_o,
+
+    output logic                            wr_o,
+    output logic                            wr_first_o,
+    output logic [   crn_pkg::DataBits-1:0] wr_data_o,
+    output logic [crn_pkg::MemPortBits-1:0] wr_port_o,
+    output logic                            rollback_o,
+    input  logic                            space_i,
+
+    output logic                            push_o,
+    output logic                            push_gap_o,
+    output logic [    crn_pkg::SeqBits-1:0] push_seq_o,
+    output logic [crn_pkg::MemPortBits-1:0] push_port_o,
+    output logic [        BeatAddrBits-1:0] push_addr_o,
+    output logic                            to_gap_o,
+    input  logic                            to_gap_merge_i,
+    output logic                            close_tail_o,
+    output logic                            close_gap_o,
+    input  logic                            desc_full_i,
+    input  logic                            tail_open_gap_i,
+    input  logic                            tail_open_data_i
+);
+
+  import crn_pkg::*;
+
+  localparam int unsigned SegBeatBits = $clog2(SegmentBeats);
+  localparam int unsigned SegAddrBits = LocalAddrBits - SegBeatBits - 6;
+  localparam int unsigned TrigSlots = 1 << TrigIdBits;
+  localparam int unsigned BarrierBits = $bits(crn_barrier_t);
+  localparam int unsigned BarrierDepth = 4;
+  localparam int unsigned StopCountBits = 8;
+  localparam int unsigned DropStepBits = SegBeatBits + 1;
+  localparam logic [SegBeatBits-1:0] SegLastBeat = '1;
+
+  crn_stream_state_e state_q;
+  logic running;
+  logic idle_or_stopped;
+
+  assign running = (state_q == StArmed) || (state_q == StTriggered);
+  assign idle_or_stopped = (state_q == StIdle) || (state_q == StStopped);
+
+  // configuration in force and the ring taken at arming
+  logic enable_q;
+  logic [MemPortBits-1:0] mem_port_q;
+  logic [SegAddrBits-1:0] base_q;
+  logic [SegAddrBits-1:0] size_q;
+  logic [31:0] post_q;
+  logic [SegAddrBits-1:0] next_base;
+  logic [SegAddrBits-1:0] next_size;
+  logic enable_eff;
+  logic [SegAddrBits-1:0] base_eff;
+  logic [SegAddrBits-1:0] size_eff;
+  logic [31:0] post_eff;
+  logic apply_hold_q;
+  logic [SegAddrBits-1:0] ring_base_q;
+  logic [SegAddrBits-1:0] ring_last_q;
+  logic [31:0] post_count_q;
+
+  // ring position of the next beat: segment within the ring, beat within the segment
+  logic [SegAddrBits-1:0] seg_index_q;
+  logic [SegAddrBits-1:0] seg_addr_q;
+  logic [SegBeatBits-1:0] beat_q;
+  logic at_boundary;
+  logic [BeatAddrBits-1:0] beat_addr;
+
+  assign at_boundary = (beat_q == '0);
+  assign beat_addr   = {seg_addr_q, beat_q};
+
+  // barriers: register pulses wait here while the barrier fifo is full
+  logic stop_pending_q;
+  logic flush_pending_q;
+  logic arm_pending_q;
+  logic [31:0] post_left_q;
+  logic stop_want;
+  logic flush_want;
+  logic arm_want;
+  logic auto_due;
+  logic bar_any;
+  logic sel_auto;
+  logic sel_module;
+  logic sel_flush;
+  logic sel_stop;
+  logic bar_fifo_ready;
+  logic bar_push;
+  logic push_stop;
+  logic stop_enter;
+  crn_barrier_t bar_entry;
+  logic [2:0] bar_count;
+
+  assign stop_want = stop_pending_q || stop_i;
+  assign flush_want = flush_pending_q || flush_i;
+  assign arm_want = arm_pending_q || arm_i;
+  assign auto_due = (state_q == StTriggered) && (post_left_q == '0);
+  assign bar_any = auto_due || bar_due_i || flush_want || stop_want;
+
+  // one barrier per cycle, all due ones share the same covered count
+  assign sel_auto = auto_due;
+  assign sel_module = !auto_due && bar_due_i;
+  assign sel_flush = !auto_due && !bar_due_i && flush_want;
+  assign sel_stop = !auto_due && !bar_due_i && !flush_want && stop_want;
+
+  assign bar_push = bar_any && bar_fifo_ready;
+  assign push_stop = bar_push && (sel_auto || sel_stop || (sel_module && bar_stop_i));
+  assign stop_enter = push_stop && running;
+  assign bar_pop_o = bar_push && sel_module;
+
+  assign bar_entry.flush = !push_stop;
+  assign bar_entry.source = sel_auto ? BarPostTrigger : sel_module ? BarModule : BarRegister;
+  assign bar_entry.tag = sel_module ? bar_tag_i : '0;
+  assign bar_entry.covered = accepted_seq_o;
+
+  crn_fifo #(
+      .Width(BarrierBits),
+      .Depth(BarrierDepth),
+      .Ram  (1'b0)
+  ) u_barrier (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(bar_push),
+      .push_ready_o(bar_fifo_ready),
+      .push_data_i (bar_entry),
+      .pop_valid_o (barrier_valid_o),
+      .pop_ready_i (barrier_ready_i),
+      .pop_data_o  (barrier_o),
+      .count_o     (bar_count)
+  );
+
+  // configuration hand-over at a segment boundary, and never twice in a row
+  logic apply;
+  logic arm_take;
+
+  assign apply = entry_pending_i && !apply_hold_q && (idle_or_stopped || at_boundary);
+  assign entry_apply_o = apply;
+  assign enable_eff = apply ? entry_next_i.enable : enable_q;
+  assign next_base = entry_next_i.ring_base[LocalAddrBits-1-:SegAddrBits];
+  assign next_size = entry_next_i.ring_size[LocalAddrBits-1-:SegAddrBits];
+  assign base_eff = apply ? next_base : base_q;
+  assign size_eff = apply ? next_size : size_q;
+  assign post_eff = apply ? entry_next_i.post_count : post_q;
+
+  // slots and the processing copy belong to other units; ring bits below 4 KiB are zero
+  logic unused_entry;
+  assign unused_entry = ^{entry_next_i.pe_enable, entry_next_i.pe_port, entry_next_i.slots,
+                          entry_next_i.ring_base[LocalAddrBits-SegAddrBits-1:0],
+                          entry_next_i.ring_size[LocalAddrBits-SegAddrBits-1:0]};
+
+  // an arm waits behind barriers seen with it
+  assign arm_take = arm_want && !bar_any && idle_or_stopped && enable_eff;
+
+  // bulk beat decisions
+  logic first;
+  logic need_entry;
+  logic stall;
+  logic take;
+  logic accept;
+  logic store;
+  logic seg_store_q;
+  logic mid_drop;
+  logic drop;
+  logic new_gap;
+  logic admit;
+
+  assign first = at_boundary;
+  assign need_entry = first ? (space_i || !tail_open_gap_i) : (!seg_store_q && !tail_open_gap_i);
+  assign stall = bar_any || apply || arm_want || (running && need_entry && desc_full_i);
+  assign take = bulk_valid_i && !stall;
+  assign bulk_ready_o = !stall;
+
+  assign accept = take && running;
+  assign admit = accept && first && space_i;
+  assign store = accept && space_i && (first || seg_store_q);
+  assign mid_drop = accept && !first && seg_store_q && !space_i;
+  assign drop = accept && !store;
+  assign new_gap = drop && !mid_drop && !tail_open_gap_i;
+
+  assign wr_o = store;
+  assign wr_first_o = admit;
+  assign wr_data_o = bulk_data_i;
+  assign wr_port_o = mem_port_q;
+  assign rollback_o = mid_drop;
+
+  assign push_o = admit || new_gap;
+  assign push_gap_o = new_gap;
+  assign push_seq_o = accepted_seq_o;
+  assign push_port_o = mem_port_q;
+  assign push_addr_o = beat_addr;
+  assign to_gap_o = mid_drop;
+  assign close_tail_o = stop_enter || (store && (beat_q == SegLastBeat));
+  assign close_gap_o = bar_push || apply;
+
+  // trigger timestamps by trigger number modulo 16
+  logic [MsgBits-1:0] trig_ts_q[TrigSlots];
+  logic [TrigIdBits-1:0] trig_count_q;
+  logic mark_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_count_q <= '0;
+    end else if (trig_valid_i) begin
+      trig_count_q <= trig_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (trig_valid_i) begin
+      trig_ts_q[trig_count_q] <= trig_ts_i;
+    end
+  end
+
+  assign mark_hit = accept && (state_q == StArmed) && bulk_mark_i;
+
+  // stop completions arrive in stop order; skip those of stops placed before ours
+  logic [StopCountBits-1:0] stops_out_q;
+  logic [StopCountBits-1:0] stops_skip_q;
+  logic stop_final;
+
+  assign stop_final = stop_done_i && (stops_skip_q == '0) && (state_q == StStopping);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stops_out_q  <= '0;
+      stops_skip_q <= '0;
+    end else begin
+      stops_out_q <= stops_out_q + StopCountBits'(push_stop) - StopCountBits'(stop_done_i);
+      if (stop_enter) begin
+        stops_skip_q <= stops_out_q - StopCountBits'(stop_done_i);
+      end else if (stop_done_i && (stops_skip_q != '0)) begin
+        stops_skip_q <= stops_skip_q - 1'b1;
+      end
+    end
+  end
+
+  // state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+    end else if (arm_take) begin
+      state_q <= StArmed;
+    end else if (stop_enter) begin
+      state_q <= StStopping;
+    end else if (stop_final) begin
+      state_q <= StStopped;
+    end else if (mark_hit) begin
+      state_q <= StTriggered;
+    end
+  end
+
+  assign state_o = state_q;
+
+  // pending register controls
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_pending_q  <= 1'b0;
+      flush_pending_q <= 1'b0;
+      arm_pending_q   <= 1'b0;
+    end else begin
+      stop_pending_q  <= stop_want && !(bar_push && sel_stop);
+      flush_pending_q <= flush_want && !(bar_push && sel_flush);
+      arm_pending_q   <= arm_want && bar_any;
+    end
+  end
+
+  // configuration registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      mem_port_q <= '0;
+      base_q <= '0;
+      size_q <= '0;
+      post_q <= '0;
+      apply_hold_q <= 1'b0;
+      ring_base_q <= '0;
+      ring_last_q <= '0;
+      post_count_q <= '0;
+    end else begin
+      apply_hold_q <= apply;
+      if (apply) begin
+        enable_q <= entry_next_i.enable;
+        mem_port_q <= entry_next_i.mem_port;
+        base_q <= next_base;
+        size_q <= next_size;
+        post_q <= entry_next_i.post_count;
+      end
+      if (arm_take) begin
+        ring_base_q  <= base_eff;
+        ring_last_q  <= size_eff - 1'b1;
+        post_count_q <= post_eff;
+      end
+    end
+  end
+
+  // ring position and segment state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_index_q <= '0;
+      seg_addr_q <= '0;
+      beat_q <= '0;
+      seg_store_q <= 1'b0;
+    end else if (arm_take) begin
+      seg_index_q <= '0;
+      seg_addr_q <= base_eff;
+      beat_q <= '0;
+      seg_store_q <= 1'b0;
+    end else if (accept) begin
+      beat_q <= beat_q + 1'b1;
+      seg_store_q <= store;
+      if (beat_q == SegLastBeat) begin
+        if (seg_index_q == ring_last_q) begin
+          seg_index_q <= '0;
+          seg_addr_q  <= ring_base_q;
+        end else begin
+          seg_index_q <= seg_index_q + 1'b1;
+          seg_addr_q  <= seg_addr_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // sequence numbers, post-trigger count, discard count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_seq_o <= '0;
+      post_left_q <= '0;
+      stat_discard_o <= '0;
+    end else begin
+      if (accept) begin
+        accepted_seq_o <= accepted_seq_o + 1'b1;
+      end
+      if (mark_hit) begin
+        post_left_q <= post_count_q;
+      end else if (accept && (state_q == StTriggered)) begin
+        post_left_q <= post_left_q - 1'b1;
+      end
+      if (take && !running) begin
+        stat_discard_o <= stat_discard_o + 1'b1;
+      end
+    end
+  end
+
+  // trigger record
+  logic [DropStepBits-1:0] drop_step;
+
+  assign drop_step = mid_drop ? DropStepBits'(beat_q) + 1'b1 : DropStepBits'(drop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_rec_o <= '0;
+    end else if (arm_take) begin
+      trig_rec_o <= '0;
+    end else begin
+      if (mark_hit) begin
+        trig_rec_o.marked <= 1'b1;
+        trig_rec_o.timestamp <= trig_ts_q[bulk_trig_id_i];
+        trig_rec_o.trig_addr <= {beat_addr, 6'b0};
+      end
+      if (accept) begin
+        trig_rec_o.last_addr <= {beat_addr, 6'b0};
+      end
+      if ((mid_drop && !to_gap_merge_i) || new_gap) begin
+        trig_rec_o.gap_count <= trig_rec_o.gap_count + 1'b1;
+      end
+      if (drop) begin
+        trig_rec_o.drop_count <= trig_rec_o.drop_count + 32'(drop_step);
+      end
+      if (stop_final) begin
+        trig_rec_o.done <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q inside {StIdle, StArmed,
+                                                                          StTriggered, StStopping,
+                                                                          StStopped});
+  no_beat_past_barrier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !bar_any);
+  segment_keeps_its_descriptor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running && seg_store_q && !at_boundary |-> tail_open_data_i);
+  post_count_not_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && (state_q == StTriggered) |-> post_left_q != '0);
+  stop_done_has_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_done_i |-> stops_out_q != '0);
+  stops_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&stops_out_q));
+  barrier_fifo_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bar_count) <= BarrierDepth);
+  barrier_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      barrier_valid_o && !barrier_ready_i |=> barrier_valid_o && $stable(
+      barrier_o
+  ));
+  controls_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {arm_i, stop_i, flush_i, stop_done_i, trig_valid_i, entry_pending_i}
+  ));
+`endif
+
+endmodule
