@@ -467,6 +467,17 @@ module crn_req_br #(
       tag_req_o && !tag_gnt_i |=> tag_req_o && $stable(
       {tag_write_o, tag_port_o, tag_slot_o}
   ));
+  tag_turns_alternate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_gnt_i && rreq_valid_q && wreq_valid |=> tag_req_o && tag_write_o != $past(
+      tag_write_o
+  ));
+  voq_turns_alternate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      voq_valid_o && voq_ready_i && rcmd_valid && wcmd_valid |=> !rcmd_valid || !wcmd_valid ||
+      voq_write != $past(
+      voq_write
+  ));
   grant_only_on_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_gnt_i |-> tag_req_o);
   read_grant_has_room :

@@ -1,7 +1,11 @@
 module tb_crn_req_br;
   import crn_pkg::*;
 
+`ifdef CRN_REQ_BR_REDUCED
+  localparam crn_cfg_t Cfg = CrnCfgReduced;
+`else
   localparam crn_cfg_t Cfg = CrnCfgFull;
+`endif
   localparam int Ports = int'(Cfg.mem_ports);
   localparam int Requester = 1;
   localparam int Ids = 1 << SubIdBits;
@@ -14,7 +18,8 @@ module tb_crn_req_br;
   localparam longint unsigned PageBytes = 4096;
   localparam int ReadoutBursts = 256;
   localparam int ReadoutPort = 1;
-  localparam int ReadoutLatency = 200;
+  // the latency that the reorder slots cover at one beat per cycle, 200 cycles with 32 slots
+  localparam int ReadoutLatency = Slots * 16 * 200 / 512;
   localparam longint unsigned CycleLimit = 600_000;
   localparam int StallLimit = 8_000;
 
@@ -346,7 +351,8 @@ module tb_crn_req_br;
         end
         b.data.push_back(d);
         b.strb.push_back(s);
-        w_q.push_back('{data: d, strb: s, last: n == b.len});
+        // the bridge ignores WLAST, so it is sometimes wrong
+        w_q.push_back('{data: d, strb: s, last: (n == b.len) ^ chance(2)});
         w_owner.push_back(b);
       end
       aw_q.push_back(b);
@@ -509,6 +515,9 @@ module tb_crn_req_br;
   longint unsigned r_first = 0;
   longint unsigned r_last = 0;
   int r_beats = 0;
+  longint unsigned w_first = 0;
+  longint unsigned w_last = 0;
+  int w_beats = 0;
 
   function automatic void check_master();
     burst_c b;
@@ -522,6 +531,11 @@ module tb_crn_req_br;
       void'(w_q.pop_front());
       b = w_owner.pop_front();
       b.done++;
+      if (measure) begin
+        if (w_beats == 0) w_first = cycle;
+        w_last = cycle;
+        w_beats++;
+      end
       last_progress = cycle;
     end
     if (sub_req.ar_valid && sub_rsp.ar_ready) begin
@@ -648,32 +662,13 @@ module tb_crn_req_br;
   endfunction
 
   function automatic void drive_memory();
+    int freed_now[$];
     tag_gnt = 1'b0;
     tag_id = '0;
     rob_valid = '0;
     bresp_valid = '0;
     voq_ready = chance(p_voq_ready);
     wdat_ready = chance(p_wdat_ready);
-
-    // tag grant
-    if (tag_req && tags_held < int'(tag_cap) && chance(p_grant)) begin
-      int free[$];
-      for (int t = 0; t < Tags; t++) if (!tag_busy[t]) free.push_back(t);
-      if (free.size() > 0) begin
-        int t = free[rnd(free.size())];
-        tag_gnt = 1'b1;
-        tag_id = 6'(t);
-        tag_busy[t] = 1'b1;
-        tag_info[t] = '{write: tag_write, port: int'(tag_port), slot: int'(tag_slot)};
-        tags_held++;
-        if (!tag_write) begin
-          for (int u = 0; u < Tags; u++) begin
-            if (u != t && tag_busy[u] && !tag_info[u].write && tag_info[u].slot == int'(tag_slot))
-              fail($sformatf("slot %0d requested while tag %0d holds it", tag_slot, u));
-          end
-        end
-      end
-    end
 
     // memory execution
     for (int i = 0; i < pending_ops.size(); i++) begin
@@ -714,6 +709,7 @@ module tb_crn_req_br;
         op.next_beat++;
         if (op.next_beat > op.len) begin
           read_ops[m].delete(i);
+          freed_now.push_back(op.tag);
           tag_busy[op.tag] = 1'b0;
           tags_held--;
           port_reads[m]--;
@@ -730,10 +726,33 @@ module tb_crn_req_br;
         mem_op_c op = b_ops[m][i];
         b_ops[m].delete(i);
         bresp_valid[m] = 1'b1;
-        bresp_tag[m] = 6'(op.tag);
-        bresp_resp[m] = op.resp;
+        bresp_tag[m]   = 6'(op.tag);
+        bresp_resp[m]  = op.resp;
+        freed_now.push_back(op.tag);
         tag_busy[op.tag] = 1'b0;
         tags_held--;
+      end
+    end
+
+    // tag grant
+    if (tag_req && tags_held < int'(tag_cap) && chance(p_grant)) begin
+      int free[$];
+      for (int t = 0; t < Tags; t++) if (!tag_busy[t]) free.push_back(t);
+      if (free.size() > 0) begin
+        int t = free[rnd(free.size())];
+        // a tag released in this cycle goes out again at once
+        if (freed_now.size() > 0 && chance(50)) t = freed_now[rnd(freed_now.size())];
+        tag_gnt = 1'b1;
+        tag_id = 6'(t);
+        tag_busy[t] = 1'b1;
+        tag_info[t] = '{write: tag_write, port: int'(tag_port), slot: int'(tag_slot)};
+        tags_held++;
+        if (!tag_write) begin
+          for (int u = 0; u < Tags; u++) begin
+            if (u != t && tag_busy[u] && !tag_info[u].write && tag_info[u].slot == int'(tag_slot))
+              fail($sformatf("slot %0d requested while tag %0d holds it", tag_slot, u));
+          end
+        end
       end
     end
   endfunction
@@ -898,7 +917,7 @@ module tb_crn_req_br;
   endtask
 
   // phases
-  task automatic random_phase(int cycles);
+  task automatic random_phase(int cycles, bit reset_inside);
     p_aw = 30 + rnd(70);
     p_w = 30 + rnd(70);
     p_ar = 30 + rnd(70);
@@ -912,8 +931,16 @@ module tb_crn_req_br;
     lat_min = 1 + rnd(10);
     lat_max = lat_min + rnd(120);
     tag_cap = chance(30) ? 1 + rnd(MaxTags) : MaxTags;
+    max_outstanding = 8 + rnd(120);
     gen_enable = 1'b1;
-    run(cycles);
+    if (reset_inside) begin
+      // reset in mid-traffic, then an access in the first cycle after it
+      run(int'(rnd(cycles)));
+      pulse_reset(1'b1);
+      run(cycles / 2);
+    end else begin
+      run(cycles);
+    end
     gen_enable = 1'b0;
     drain();
   endtask
@@ -1006,6 +1033,36 @@ module tb_crn_req_br;
     end
   endtask
 
+  task automatic write_stream_phase();
+    p_aw = 100;
+    p_w = 100;
+    p_ar = 100;
+    p_r_ready = 100;
+    p_b_ready = 100;
+    p_grant = 100;
+    p_voq_ready = 100;
+    p_wdat_ready = 100;
+    p_beat = 100;
+    p_bresp = 100;
+    lat_min = ReadoutLatency / 2;
+    lat_max = ReadoutLatency / 2;
+    tag_cap = MaxTags;
+    for (int k = 0; k < ReadoutBursts; k++) begin
+      commit(new_burst(1'b1, 9, ReadoutBase + longint'(k) * 1024, 15, 6, int'(BurstIncr)));
+    end
+    measure = 1'b1;
+    w_beats = 0;
+    drain();
+    measure = 1'b0;
+    begin
+      real rate = real'(w_beats) / real'(w_last - w_first + 1);
+      $display(
+          "write stream: %0d bursts of 16 beats over all ports, %0.4f W beats per cycle (make test)",
+          ReadoutBursts, rate);
+      if (rate < 0.99) fail("write stream below one beat per cycle");
+    end
+  endtask
+
   initial begin
     // a falling edge of the reset, whatever state the design starts in
     rst_n = 1'b1;
@@ -1034,18 +1091,12 @@ module tb_crn_req_br;
     run(5);
     pulse_reset(1'b1);
 
-    for (int p = 0; p < 6; p++) random_phase(3000);
+    for (int p = 0; p < 6; p++) random_phase(3000, p == 2 || p == 4);
     same_id_phase(12);
-
-    // reset in mid-traffic, then an access in the first cycle after it
-    p_grant = 70;
-    gen_enable = 1'b1;
-    run(1500 + rnd(1000));
-    gen_enable = 1'b0;
-    pulse_reset(1'b1);
-    random_phase(2000);
+    random_phase(2000, 1'b1);
 
     readout_phase();
+    write_stream_phase();
 
     foreach (cov_kind[k]) $display("covered %s: %0d", k, cov_kind[k]);
     begin
