@@ -352,7 +352,7 @@ module crn_req_br #(
       .b_resp_o     (sub_rsp_o.b.resp)
   );
 
-  // tag requests: the side on the port keeps it until granted, then the other side goes first
+  // tag requests, the other side goes next after a grant
   logic owner_write_q;
   logic pick_write;
 
@@ -408,7 +408,7 @@ module crn_req_br #(
       .count_o     (rcmd_count)
   );
 
-  // virtual output queue: reads and writes alternate, a choice holds until taken
+  // virtual output queue, reads and writes alternate
   logic voq_lock_q;
   logic voq_lock_write_q;
   logic voq_prefer_write_q;

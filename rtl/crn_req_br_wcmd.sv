@@ -242,7 +242,9 @@ module crn_req_br_wcmd #(
     end
   end
 
-  // table update, a new entry wins over the release of its tag's previous use
+  // table update
+  // The tracker can grant a tag again in the cycle its write response is released here, so a
+  // new entry wins over the release.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;

@@ -112,7 +112,9 @@ module crn_req_br_wdata #(
     end
   end
 
-  // output queue; a skipped chunk leaves a marker so done pulses stay in order
+  // output queue
+  // A chunk of an error burst writes nothing but still leaves a marker here, so that the done
+  // pulses keep chunk order.
   assign out_push = w_fire && (skip_q ? chunk_done : beat_done);
   assign out_in = '{
           skip: skip_q,

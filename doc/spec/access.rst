@@ -145,7 +145,9 @@ Figure                                                              Result      
 ==================================================================  ===================  ==========
 read bursts outstanding on one memory port, 16-beat ring readout    32                   make test
 R rate of that readout at 200 cycles of memory latency              1.0 beat per cycle   make test
+W rate of a stream of 16-beat writes over all four ports            1.0 beat per cycle   make test
 ==================================================================  ===================  ==========
 
-Both figures come from the requester bridge's unit test, whose memory model serves the bursts of one
-port in order for this run.
+The figures come from the requester bridge's unit test, with every ready held high. Its memory
+model serves the bursts of one port in order for these runs, and the test fails below 0.99 beats
+per cycle.
