@@ -60,6 +60,9 @@ Rule  Malformed flit
 9     event-class message whose opcode is not OpEvent
 ====  =======================================================================================
 
+A control message on the link in cycle t is offered to the control network in cycle t + 2 when
+its class FIFO holds nothing older.
+
 A packet is open from its first beat until the beat with ``last`` set. A control flit may arrive
 between any two beats of a packet, including before its last beat. It goes to its class FIFO,
 and the packet continues with its next bulk beat. Packets do not matter further on: every bulk

@@ -283,8 +283,14 @@ module tb_crn_acq_in;
   int unsigned first_drops_checked;
   int unsigned merged_gaps;
   int unsigned reg_stops_running;
+  int unsigned queue_full_holds;
+  int unsigned hold_cycles;
+  int unsigned bulk_overflows;
+  int unsigned event_overflows;
+  int unsigned bulk_zero_cycles;
   bit overlong_packet;
   crn_ctl_msg_t exp_resp[$];
+  longint unsigned exp_resp_cycle[$];
   crn_ctl_msg_t exp_event[EventClasses][$];
   logic [63:0] trig_table[$];
   int unsigned trig_wait;
@@ -340,6 +346,7 @@ module tb_crn_acq_in;
       msg = make_msg(chance(50) ? OpRegReadResp : OpRegWriteResp);
       resp_out++;
       exp_resp.push_back(msg);
+      exp_resp_cycle.push_back(cycle);
     end else if (cls == 1) begin
       msg = make_msg(bar_plan[0].stop ? OpStop : OpFlush);
       msg.tag = bar_plan[0].tag;
@@ -411,6 +418,12 @@ module tb_crn_acq_in;
     kind = pick(0, 9);
     if (bulk_cr == 0 && chance(50)) kind = 0;
     else if (paced_cr[2] == 0 && chance(50)) kind = 1;
+    // an overflow only where no credit can be on its way: the lane is held by the testbench
+    if (kind == 0 && !(bulk_zero_cycles >= 8 && hold_cycles >= 8 && k_bready_percent == 0))
+      return 1'b0;
+    if (kind == 1 && !(paced_cr[2] == 0 && hold_cycles >= 8 && k_event_ready_percent == 0 &&
+                       !pace_req[2] && !take_prev[2]))
+      return 1'b0;
     msg  = make_msg(OpEvent);
     side = '0;
     case (kind)
@@ -420,6 +433,7 @@ module tb_crn_acq_in;
         side.first = !pkt_open;
         side.last  = 1'b1;
         flits_overflow++;
+        bulk_overflows++;
         put_flit(beat_pattern(uid_next++), side);
         return 1'b1;
       end
@@ -428,6 +442,7 @@ module tb_crn_acq_in;
         if (paced_cr[2] != 0) return 1'b0;
         side = ctl_side(ClsEventPe0);
         flits_overflow++;
+        event_overflows++;
       end
       2: begin
         side = ctl_side(pick(5, 7));
@@ -549,12 +564,18 @@ module tb_crn_acq_in;
 
   // control classes out, in order and exactly as sent
   function automatic void check_ctl_out();
+    // a response on the link in cycle t is offered in cycle t + 2, sampled one edge later
+    if (exp_resp.size() != 0 && cycle >= exp_resp_cycle[0] + 3 && !resp_valid)
+      fail("response not offered two cycles after its flit");
+    if (resp_valid && (exp_resp.size() == 0 || cycle < exp_resp_cycle[0] + 3))
+      fail("response offered before its flit could reach the class fifo");
     if (resp_valid && resp_ready) begin
       if (exp_resp.size() == 0) fail("response delivered that was never sent");
       else begin
         if (resp_msg !== exp_resp[0])
           fail($sformatf("response %h, expected %h", resp_msg, exp_resp[0]));
         void'(exp_resp.pop_front());
+        void'(exp_resp_cycle.pop_front());
       end
       if (resp_out == 0) fail("response count underflow");
       else resp_out--;
@@ -775,6 +796,8 @@ module tb_crn_acq_in;
       link_side  <= next_side;
       if (next_valid) link_data <= next_data;
 
+      hold_cycles = (k_bready_percent == 0 || k_event_ready_percent == 0) ? hold_cycles + 1 : 0;
+      bulk_zero_cycles = (bulk_cr == 0) ? bulk_zero_cycles + 1 : 0;
       resp_ready <= chance(k_resp_ready_percent);
       for (int unsigned index = 0; index < EventClasses; index++)
       event_ready[index] <= chance(k_event_ready_percent);
@@ -1529,6 +1552,7 @@ module tb_crn_acq_in;
     bar_plan.delete();
     bad_bulk_returns = 0;
     exp_resp.delete();
+    exp_resp_cycle.delete();
     foreach (exp_event[index]) exp_event[index].delete();
     trig_table.delete();
     out_q.delete();
@@ -1597,7 +1621,8 @@ module tb_crn_acq_in;
         "tb_crn_acq_in: %0d control flits before a packet's last beat, %0d stops inside packets, %0d merged gaps, drops checked: %0d cut short, %0d at a first beat",
         ctl_before_last, stop_in_packet, merged_gaps, mid_drops_checked, first_drops_checked);
     // every scenario must have been reached, or the run proves nothing about it
-    if (flits_overflow == 0) fail("no overflow flit was sent");
+    if (bulk_overflows == 0) fail("no bulk beat was sent without a credit");
+    if (event_overflows == 0) fail("no event was sent without a credit");
     if (flits_malformed == 0) fail("no malformed flit was sent");
     if (ctl_before_last == 0) fail("no control flit before a packet's last beat");
     if (stop_in_packet == 0) fail("no stop inside a packet");
@@ -1734,6 +1759,40 @@ module tb_crn_acq_in;
     settle("reader held from arming");
     check_phase("reader held from arming", 1'b1, 1'b0);
 
+    // phase 3c: flushes inside a drop run with the reader held fill the descriptor queue, and
+    // the link is then held back by its credits until the reader runs again
+    default_knobs();
+    k_issue_percent = 0;
+    k_ctl_percent = 5;
+    k_grant_percent = 100;
+    k_bready_percent = 100;
+    set_entry(make_entry(2, 64'h1c0_0000, 8 * 4096, 100000), 1'b0);
+    do_arm();
+    for (int unsigned index = 0; index < 20; index++)
+      bar_plan.push_back('{pos: sent.size() + BufBeats + 10 + 3 * index, cyc: 0, stop: 1'b0,
+                         tag: MsgTagBits'(index)});
+    k_bulk_on = 1'b1;
+    k_bar_flits_on = 1'b1;
+    begin
+      int unsigned held;
+      int unsigned waited;
+      held   = 0;
+      waited = 0;
+      while (held < 100 && waited < 5000) begin
+        @(posedge clk);
+        held = (bulk_cr == 0) ? held + 1 : 0;
+        waited++;
+      end
+      if (held < 100) fail("a full descriptor queue did not hold the link");
+      else queue_full_holds++;
+    end
+    k_issue_percent = 80;
+    traffic(200);
+    quiet_link();
+    register_barrier(1'b1);
+    settle("descriptor queue full");
+    check_phase("descriptor queue full", 1'b1, 1'b0);
+
     // phase 4: port change at a segment boundary while running, register stop in traffic
     default_knobs();
     k_bulk_percent = 90;
@@ -1764,6 +1823,8 @@ module tb_crn_acq_in;
                          tag: MsgTagBits'(index + 20)});
     k_error_percent = 10;
     wait_cycles(300);
+    k_error_percent = 0;
+    wait_cycles(4);
     k_bready_percent = 70;
     k_event_ready_percent = 60;
     k_error_percent = 4;
