@@ -287,7 +287,7 @@ module crn_ctl_net
         link_valid_q[a] <= trig_fire || link_send[a];
         link_trig_q[a]  <= trig_fire;
         if (acq_ctl_credit_i[a] && !link_send[a]) begin
-          // the count saturates; a module may hold no more credits than it can count
+          // the count saturates, so a module must not advertise more than it holds
           if (credit_q[a] != '1) begin
             credit_q[a] <= credit_q[a] + 1'b1;
           end

@@ -9,7 +9,7 @@ module crn_ctl_net_bucket #(
     output logic                 ok_o
 );
 
-  // tokens spent and not yet refilled; zero is a full bucket
+  // tokens spent and not yet refilled, so zero is a full bucket
   logic [DepthBits-1:0] debt_q;
   logic [DepthBits-1:0] depth;
   logic refill;

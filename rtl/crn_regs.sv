@@ -241,7 +241,7 @@ module crn_regs
   logic [Acq-1:0] stream_read_hit;
   logic [Acq-1:0] stream_write_hit;
 
-  // channel capture; readiness is registered so that nothing is ready during reset
+  // channel capture, with registered readies so that nothing is ready during reset
   assign aw_take = reg_req_i.aw_valid && aw_ready_q;
   assign w_take  = reg_req_i.w_valid && w_ready_q;
   assign ar_take = reg_req_i.ar_valid && ar_ready_q;

@@ -346,8 +346,8 @@ module tb_crn_ctl_net;
     repeat (cycles) step();
   endtask
 
-  // reset in the middle of whatever runs; the first cycle after it carries a trigger and a
-  // host request, which must both come through
+  // reset in the middle of whatever runs. The first cycle after it carries a trigger and a
+  // host request, which must both come through.
   task automatic reset_now(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -667,8 +667,8 @@ module tb_crn_ctl_net;
     check_pairs = 1'b1;
     check_event_wait = 1'b1;
     run(2 * PairBound);
-    // ordering fills the stalled link's queue and is then refused; containment fills the
-    // engine's queue and carries on to other nodes
+    // ordering fills the stalled link's queue and is then refused, while containment fills
+    // the engine's queue and carries on to other nodes
     fill_dest[1] = stalled_link;
     fill_left[1] = int'(QueueDepth) + switch_credits[stalled_link] + 1;
     fill_dest[2] = Acq;
@@ -683,7 +683,7 @@ module tb_crn_ctl_net;
       fail("message for a full queue was taken");
     end
 
-    // the host request queue for the stalled link fills; a request for it is refused
+    // the host request queue for the stalled link fills, and a request for it is refused
     // (and withdrawn) while requests for other nodes pass
     src_percent[0] = 0;
     for (int n = 0; n < int'(QueueDepth); n++) begin
@@ -717,7 +717,7 @@ module tb_crn_ctl_net;
     check_pairs = 1'b0;
     check_event_wait = 1'b0;
 
-    // release the stall; everything queued must come out in order
+    // release the stall, and everything queued comes out in order
     stalled_link = -1;
     traffic(30, 30, 20, 10, 80, 80, 3);
     run(1000);

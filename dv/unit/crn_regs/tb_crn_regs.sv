@@ -679,8 +679,8 @@ module tb_crn_regs;
     end
   endtask
 
-  // an access in the first cycle after reset; reset is released just after a rising edge,
-  // and the port raises its readies at the next one
+  // an access in the first cycle after reset. Reset is released just after a rising edge,
+  // and the port raises its readies at the next one.
   task automatic reset_release_with_access(bit write);
     logic [31:0] data;
     logic [ 1:0] resp;
