@@ -203,12 +203,13 @@ module tb_crn_regs;
   int aw_waited;
   longint ar_accept_cycle;
   longint r_valid_cycle;
+  longint wr_accept_cycle;
+  longint b_valid_cycle;
 
   task automatic lite_write(logic [31:0] addr, logic [31:0] data, logic [3:0] strb,
                             output logic [1:0] resp);
     int aw_wait;
     int w_wait;
-    int b_wait;
     bit aw_done;
     bit w_done;
     aw_wait = no_delay ? 0 : $urandom_range(0, 3);
@@ -235,11 +236,12 @@ module tb_crn_regs;
       if (reg_req.aw_valid && reg_rsp.aw_ready) aw_done = 1'b1;
       else if (reg_req.aw_valid) aw_waited++;
       if (reg_req.w_valid && reg_rsp.w_ready) w_done = 1'b1;
+      wr_accept_cycle = cycle;
     end
     @(negedge clk);
     reg_req.aw_valid = 1'b0;
     reg_req.w_valid = 1'b0;
-    b_wait = 0;
+    b_valid_cycle = -1;
     forever begin
       if (!rst_n) begin
         aborted = 1'b1;
@@ -248,6 +250,7 @@ module tb_crn_regs;
       end
       reg_req.b_ready = ($urandom_range(0, 99) < ready_percent);
       @(posedge clk);
+      if (reg_rsp.b_valid && b_valid_cycle < 0) b_valid_cycle = cycle;
       if (reg_rsp.b_valid && reg_req.b_ready) begin
         resp = reg_rsp.b_resp;
         break;
@@ -319,6 +322,15 @@ module tb_crn_regs;
     logic [31:0] data;
     logic [ 1:0] resp;
     lite_read(addr, data, resp);
+    // switch and stream registers answer in the second cycle after the handshake
+    if (r_valid_cycle - ar_accept_cycle != 2) begin
+      fail($sformatf(
+           "%s: read of %h answered %0d cycles after its address",
+           what,
+           addr,
+           r_valid_cycle - ar_accept_cycle
+           ));
+    end
     if (resp !== want) begin
       fail($sformatf("%s: read of %h answered %0d, expected %0d", what, addr, resp, want));
     end else if (want == RespOkay && data !== value) begin
@@ -330,6 +342,14 @@ module tb_crn_regs;
                               logic [1:0] want, string what);
     logic [1:0] resp;
     lite_write(addr, value, strb, resp);
+    if (b_valid_cycle - wr_accept_cycle != 2) begin
+      fail($sformatf(
+           "%s: write of %h answered %0d cycles after its data",
+           what,
+           addr,
+           b_valid_cycle - wr_accept_cycle
+           ));
+    end
     if (resp !== want) begin
       fail($sformatf("%s: write of %h answered %0d, expected %0d", what, addr, resp, want));
     end
