@@ -67,7 +67,7 @@ module crn_acq_in #(
 
   localparam int unsigned BeatAddrBits = LocalAddrBits - 6;
 
-  // an error completion ends the stop all the same; crn_regs reports the error
+  // a stop ends the same way with an error, which crn_regs reports
   logic unused_done_error;
   assign unused_done_error = done_error_i;
 

@@ -72,7 +72,7 @@ module crn_acq_in_desc #(
   assign tail_open_gap_o = !empty && gap_q[tail] && !tail_closed_q;
   assign tail_open_data_o = !empty && !gap_q[tail] && !tail_closed_q;
 
-  // head view; descriptors tile the sequence space, so the next start is this end
+  // head view, where the next descriptor's start is this one's end
   assign head_gap = gap_q[head_q];
   assign head_closed = !head_is_tail || tail_closed_q;
   assign head_end = head_is_tail ? accepted_i : seq_q[head_next];

@@ -31,7 +31,7 @@ module crn_acq_in_segbuf #(
   localparam int unsigned PtrBits = IndexBits + 1;
   localparam logic [PtrBits-1:0] Full = PtrBits'(Beats);
 
-  // read latency hidden by a skid fifo; a read is started only when its beat has room
+  // read latency hidden by a skid fifo, a read starting only when its beat has room
   localparam int unsigned SkidDepth = 3;
   localparam int unsigned SkidCountBits = $clog2(SkidDepth + 1);
   localparam int unsigned SkidWidth = DataBits + 1 + MemPortBits;

@@ -102,7 +102,7 @@ module crn_acq_in_stream #(
   assign at_boundary = (beat_q == '0);
   assign beat_addr   = {seg_addr_q, beat_q};
 
-  // barriers: register pulses wait here while the barrier fifo is full
+  // register pulses wait here while the barrier fifo is full
   logic stop_pending_q;
   logic flush_pending_q;
   logic arm_pending_q;
@@ -175,7 +175,7 @@ module crn_acq_in_stream #(
   assign size_eff = apply ? next_size : size_q;
   assign post_eff = apply ? entry_next_i.post_count : post_q;
 
-  // slots and the processing copy belong to other units; ring bits below 4 KiB are zero
+  // slots and the processing copy belong to other units, ring bits below 4 KiB are zero
   logic unused_entry;
   assign unused_entry = ^{entry_next_i.pe_enable, entry_next_i.pe_port, entry_next_i.slots,
                           entry_next_i.ring_base[LocalAddrBits-SegAddrBits-1:0],
@@ -246,7 +246,7 @@ module crn_acq_in_stream #(
 
   assign mark_hit = accept && (state_q == StArmed) && bulk_mark_i;
 
-  // stop completions arrive in stop order; skip those of stops placed before ours
+  // stop completions arrive in stop order, and those of older stops are skipped
   logic [StopCountBits-1:0] stops_out_q;
   logic [StopCountBits-1:0] stops_skip_q;
   logic stop_final;
