@@ -1071,6 +1071,7 @@ module tb_crn_regs;
     errlog_percent = 20;
     errlog_enable  = 1'b1;
     for (int n = 0; n < 40; n++) begin
+      while (errlog_q.size() == 0) idle(1);
       head_time = errlog_q[0][63:32];
       lite_read(32'h058, data, resp);
       if (resp !== RespOkay || data !== head_time) fail("ERRLOG_TIME wrong under new entries");
