@@ -1,0 +1,876 @@
+module tb_crn_tracker;
+  import crn_pkg::*;
+
+  localparam crn_cfg_t Cfg = CrnCfgFull;
+  localparam int Tags = Cfg.mem_tags;
+  localparam int Reqs = Cfg.req_ports;
+  localparam int Ports = Cfg.mem_ports;
+  localparam int Cap = Cfg.req_max_tags;
+  localparam int ModTags = Cfg.mod_tags;
+  localparam int SlotBits = 5;
+  localparam int BeatBits = 4;
+  localparam int ModTagBits = 2;
+  localparam int MemTimeout = 600;
+  localparam int ModTimeout = 40;
+  localparam int MaxErrors = 20;
+  localparam int WatchdogCycles = 120000;
+
+  // requester and memory behaviour
+  typedef enum int {
+    ReqIdle,
+    ReqRandom,
+    ReqSaturate
+  } req_mode_e;
+
+  typedef enum int {
+    MemNormal,
+    MemHold
+  } mem_mode_e;
+
+  typedef struct {
+    bit busy;
+    int owner;
+    bit write;
+    int port;
+    int slot;
+    int beat;
+    longint grant_cycle;
+    longint free_cycle;
+    bit reported;
+    // memory side
+    int len;
+    int sent;
+    bit final_sent;
+    longint ready_cycle;
+    bit stuck;
+    bit release_now;
+  } tag_s;
+
+  typedef struct {
+    bit valid;
+    logic [SlotBits-1:0] slot;
+    logic [BeatBits-1:0] beat;
+    logic [DataBits-1:0] data;
+    logic [1:0] resp;
+  } rob_exp_s;
+
+  typedef struct {
+    bit valid;
+    logic [TagBits-1:0] tag;
+    logic [1:0] resp;
+  } bresp_exp_s;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int unsigned seed;
+
+  // dut ports
+  logic [Reqs-1:0] tag_req;
+  logic [Reqs-1:0] tag_write;
+  logic [Reqs-1:0][MemPortBits-1:0] tag_port;
+  logic [Reqs-1:0][SlotBits-1:0] tag_slot;
+  logic [Reqs-1:0] tag_gnt;
+  logic [Reqs-1:0][TagBits-1:0] tag_id;
+  logic [Ports-1:0] rd_valid;
+  crn_mem_r_t [Ports-1:0] rd;
+  logic [Reqs-1:0][Ports-1:0] rob_valid;
+  logic [Reqs-1:0][Ports-1:0][SlotBits-1:0] rob_slot;
+  logic [Reqs-1:0][Ports-1:0][BeatBits-1:0] rob_beat;
+  logic [Reqs-1:0][Ports-1:0][DataBits-1:0] rob_data;
+  logic [Reqs-1:0][Ports-1:0][1:0] rob_resp;
+  logic [Ports-1:0] wr_rsp_valid;
+  crn_mem_b_t [Ports-1:0] wr_rsp;
+  logic [Reqs-1:0][Ports-1:0] bresp_valid;
+  logic [Reqs-1:0][Ports-1:0][TagBits-1:0] bresp_tag;
+  logic [Reqs-1:0][Ports-1:0][1:0] bresp_resp;
+  logic mod_open;
+  logic [2:0] mod_port;
+  logic [ModTagBits-1:0] mod_tag;
+  logic mod_ready;
+  logic mod_close;
+  logic [ModTagBits-1:0] mod_close_tag;
+  logic mod_timeout;
+  logic [ModTagBits-1:0] mod_timeout_tag;
+  logic [Tags-1:0] tag_busy;
+  logic [Tags-1:0][ReqBits-1:0] tag_owner;
+  logic err_valid;
+  crn_err_t err;
+  crn_sw_cfg_t sw_cfg;
+
+  crn_tracker #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .tag_req_i        (tag_req),
+      .tag_write_i      (tag_write),
+      .tag_port_i       (tag_port),
+      .tag_slot_i       (tag_slot),
+      .tag_gnt_o        (tag_gnt),
+      .tag_id_o         (tag_id),
+      .rd_valid_i       (rd_valid),
+      .rd_i             (rd),
+      .rob_valid_o      (rob_valid),
+      .rob_slot_o       (rob_slot),
+      .rob_beat_o       (rob_beat),
+      .rob_data_o       (rob_data),
+      .rob_resp_o       (rob_resp),
+      .wr_rsp_valid_i   (wr_rsp_valid),
+      .wr_rsp_i         (wr_rsp),
+      .bresp_valid_o    (bresp_valid),
+      .bresp_tag_o      (bresp_tag),
+      .bresp_resp_o     (bresp_resp),
+      .mod_open_i       (mod_open),
+      .mod_port_i       (mod_port),
+      .mod_tag_o        (mod_tag),
+      .mod_ready_o      (mod_ready),
+      .mod_close_i      (mod_close),
+      .mod_close_tag_i  (mod_close_tag),
+      .mod_timeout_o    (mod_timeout),
+      .mod_timeout_tag_o(mod_timeout_tag),
+      .tag_busy_o       (tag_busy),
+      .tag_owner_o      (tag_owner),
+      .err_valid_o      (err_valid),
+      .err_o            (err),
+      .sw_cfg_i         (sw_cfg)
+  );
+
+  // scoreboard state
+  tag_s tags[Tags];
+  int held[Reqs];
+  req_mode_e req_mode[Reqs];
+  int req_percent[Reqs];
+  mem_mode_e mem_mode;
+  int stuck_percent;
+  int junk_percent;
+  int mod_percent;
+  bit req_taken[Reqs];
+  int rr_next;
+  // timer scan model
+  longint since_reset;
+  bit scan_valid;
+  int scan_tag;
+  bit err_expected;
+  int err_expected_tag;
+  bit mod_taken;
+  bit stale_mode;
+  longint timer_on_cycle;
+
+  // response input stage as the scoreboard sees it
+  logic [Ports-1:0] seen_rd_valid;
+  crn_mem_r_t [Ports-1:0] seen_rd;
+  logic [Ports-1:0] seen_wr_valid;
+  crn_mem_b_t [Ports-1:0] seen_wr;
+  rob_exp_s rob_exp[Reqs][Ports];
+  bresp_exp_s bresp_exp[Reqs][Ports];
+
+  // module tags
+  bit mod_busy[ModTags];
+  longint mod_open_cycle[ModTags];
+  longint mod_close_plan[ModTags];
+  int mod_next;
+  bit mod_exp_valid;
+  int mod_exp_tag;
+
+  // statistics
+  int unsigned n_grants;
+  int unsigned n_multi_grants;
+  int unsigned n_beats;
+  int unsigned n_bresps;
+  int unsigned n_junk;
+  int unsigned n_timeouts;
+  int unsigned n_late;
+  int unsigned n_mod_opens;
+  int unsigned n_mod_timeouts;
+  int unsigned n_resets;
+  int unsigned fair_frees;
+
+  task automatic fail(string what);
+    errors++;
+    $error("tb_crn_tracker cycle %0d: %s", cycle, what);
+    if (errors >= MaxErrors) $fatal(1, "tb_crn_tracker: stopped after %0d errors", errors);
+  endtask
+
+  function automatic logic [DataBits-1:0] random_data();
+    logic [DataBits-1:0] value;
+    for (int i = 0; i < DataBits / 32; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic int free_tags();
+    int count = 0;
+    for (int t = 0; t < Tags; t++) if (!tags[t].busy) count++;
+    return count;
+  endfunction
+
+  function automatic int busy_tags();
+    return Tags - free_tags();
+  endfunction
+
+  task automatic clear_model();
+    for (int t = 0; t < Tags; t++) begin
+      tags[t] = '{default: 0};
+      tags[t].free_cycle = -10;
+    end
+    for (int r = 0; r < Reqs; r++) begin
+      held[r] = 0;
+      req_taken[r] = 0;
+      for (int m = 0; m < Ports; m++) begin
+        rob_exp[r][m]   = '{default: 0};
+        bresp_exp[r][m] = '{default: 0};
+      end
+    end
+    seen_rd_valid = '0;
+    seen_wr_valid = '0;
+    rr_next = 0;
+    since_reset = 0;
+    scan_valid = 0;
+    scan_tag = 0;
+    err_expected = 0;
+    err_expected_tag = 0;
+    for (int k = 0; k < ModTags; k++) begin
+      mod_busy[k] = 0;
+      mod_open_cycle[k] = 0;
+      mod_close_plan[k] = 0;
+    end
+    mod_next = 0;
+    mod_taken = 0;
+    mod_exp_valid = 0;
+    mod_exp_tag = 0;
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // stimulus, driven on the falling edge
+
+  function automatic int pick_response(int m, bit write);
+    int candidates[$];
+    int chosen;
+    longint oldest;
+    for (int t = 0; t < Tags; t++) begin
+      if (tags[t].busy && tags[t].port == m && tags[t].write == write && !tags[t].final_sent &&
+          cycle >= tags[t].ready_cycle && (!tags[t].stuck || tags[t].release_now) &&
+          (mem_mode == MemNormal || tags[t].release_now)) begin
+        candidates.push_back(t);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    // mostly one of the older bursts, so no burst waits long
+    candidates.sort() with (tags[item].grant_cycle);
+    chosen = candidates[$urandom_range(0, (candidates.size()>4)?3 : candidates.size()-1)];
+    return chosen;
+  endfunction
+
+  function automatic int pick_junk_target(int m, bit want_other_port);
+    int candidates[$];
+    for (int t = 0; t < Tags; t++) begin
+      if (tags[t].busy && !tags[t].final_sent && ((tags[t].port != m) == want_other_port)) begin
+        candidates.push_back(t);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  task automatic drive_requests();
+    for (int r = 0; r < Reqs; r++) begin
+      if (!tag_req[r] || req_taken[r]) begin
+        bit want;
+        case (req_mode[r])
+          ReqSaturate: want = 1;
+          ReqRandom: want = ($urandom_range(0, 99) < req_percent[r]);
+          default: want = 0;
+        endcase
+        tag_req[r]   = want;
+        tag_write[r] = $urandom_range(0, 2) == 0;
+        tag_port[r]  = MemPortBits'($urandom_range(0, Ports - 1));
+        tag_slot[r]  = SlotBits'($urandom);
+        req_taken[r] = 0;
+      end
+    end
+  endtask
+
+  task automatic drive_memory();
+    for (int m = 0; m < Ports; m++) begin
+      int t;
+      if (stale_mode) begin
+        // responses for tags that are all free
+        rd_valid[m] = 1'b1;
+        rd[m].id = MemIdBits'($urandom_range(0, Tags - 1));
+        rd[m].last = 1'($urandom);
+        wr_rsp_valid[m] = 1'b1;
+        wr_rsp[m].id = MemIdBits'($urandom_range(0, Tags - 1));
+        n_junk += 2;
+        continue;
+      end
+      // read channel
+      rd_valid[m] = 1'b0;
+      rd[m].id = MemIdBits'($urandom);
+      rd[m].data = random_data();
+      rd[m].resp = 2'($urandom);
+      rd[m].last = 1'($urandom);
+      t = ($urandom_range(0, 99) < 70) ? pick_response(m, 1'b0) : -1;
+      if (t >= 0) begin
+        rd_valid[m] = 1'b1;
+        rd[m].id = MemIdBits'(t);
+        tags[t].sent++;
+        rd[m].last = (tags[t].sent == tags[t].len);
+        if (rd[m].last) tags[t].final_sent = 1;
+      end else if ($urandom_range(0, 99) < junk_percent) begin
+        int kind = $urandom_range(0, 2);
+        rd_valid[m] = 1'b1;
+        n_junk++;
+        if (kind == 0) begin
+          rd[m].id = MemIdBits'({$urandom_range(1, 3), 6'($urandom)});
+        end else begin
+          // a busy tag of another port, or a write tag of this port
+          t = pick_junk_target(m, kind == 1);
+          if (t < 0 || (kind == 2 && !tags[t].write)) begin
+            rd[m].id = MemIdBits'({2'b01, 6'($urandom)});
+          end else begin
+            rd[m].id = MemIdBits'(t);
+          end
+        end
+      end
+      // write response channel
+      wr_rsp_valid[m] = 1'b0;
+      wr_rsp[m].id = MemIdBits'($urandom);
+      wr_rsp[m].resp = 2'($urandom);
+      t = ($urandom_range(0, 99) < 50) ? pick_response(m, 1'b1) : -1;
+      if (t >= 0) begin
+        wr_rsp_valid[m] = 1'b1;
+        wr_rsp[m].id = MemIdBits'(t);
+        tags[t].final_sent = 1;
+      end else if ($urandom_range(0, 99) < junk_percent) begin
+        int kind = $urandom_range(0, 2);
+        wr_rsp_valid[m] = 1'b1;
+        n_junk++;
+        if (kind == 0) begin
+          wr_rsp[m].id = MemIdBits'({$urandom_range(1, 3), 6'($urandom)});
+        end else begin
+          t = pick_junk_target(m, kind == 1);
+          if (t < 0 || (kind == 2 && tags[t].write)) begin
+            wr_rsp[m].id = MemIdBits'({2'b01, 6'($urandom)});
+          end else begin
+            wr_rsp[m].id = MemIdBits'(t);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_module_tags();
+    if (mod_taken) mod_open = 1'b0;
+    mod_taken = 0;
+    if (!mod_open && $urandom_range(0, 99) < mod_percent) begin
+      mod_open = 1'b1;
+      mod_port = 3'($urandom);
+    end
+    mod_close = 1'b0;
+    mod_close_tag = ModTagBits'($urandom);
+    for (int k = 0; k < ModTags; k++) begin
+      if (mod_busy[k] && cycle >= mod_close_plan[k] && !mod_close) begin
+        mod_close = 1'b1;
+        mod_close_tag = ModTagBits'(k);
+      end
+    end
+    // a late or stray close, which must be ignored
+    if (!mod_close && $urandom_range(0, 99) < 3) mod_close = 1'b1;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      tag_req <= '0;
+      rd_valid <= '0;
+      wr_rsp_valid <= '0;
+      mod_open <= 1'b0;
+      mod_close <= 1'b0;
+    end else begin
+      drive_requests();
+      drive_memory();
+      drive_module_tags();
+    end
+  end
+
+  // scoreboard, on the rising edge
+
+  task automatic check_outputs();
+    for (int r = 0; r < Reqs; r++) begin
+      for (int m = 0; m < Ports; m++) begin
+        if (rob_valid[r][m] !== rob_exp[r][m].valid) begin
+          fail($sformatf(
+               "rob_valid[%0d][%0d] is %b, expected %b", r, m, rob_valid[r][m], rob_exp[r][m].valid
+               ));
+        end else if (rob_exp[r][m].valid) begin
+          if (rob_slot[r][m] !== rob_exp[r][m].slot || rob_beat[r][m] !== rob_exp[r][m].beat ||
+              rob_data[r][m] !== rob_exp[r][m].data || rob_resp[r][m] !== rob_exp[r][m].resp) begin
+            fail($sformatf(
+                 "read beat to %0d port %0d: slot %0d beat %0d resp %0d, expected %0d %0d %0d",
+                 r,
+                 m,
+                 rob_slot[r][m],
+                 rob_beat[r][m],
+                 rob_resp[r][m],
+                 rob_exp[r][m].slot,
+                 rob_exp[r][m].beat,
+                 rob_exp[r][m].resp
+                 ));
+          end
+        end
+        if (bresp_valid[r][m] !== bresp_exp[r][m].valid) begin
+          fail($sformatf(
+               "bresp_valid[%0d][%0d] is %b, expected %b",
+               r,
+               m,
+               bresp_valid[r][m],
+               bresp_exp[r][m].valid
+               ));
+        end else if (bresp_exp[r][m].valid) begin
+          if (bresp_tag[r][m] !== bresp_exp[r][m].tag || bresp_resp[r][m] !== bresp_exp[r][m].resp) begin
+            fail($sformatf(
+                 "write response to %0d port %0d: tag %0d resp %0d, expected %0d %0d",
+                 r,
+                 m,
+                 bresp_tag[r][m],
+                 bresp_resp[r][m],
+                 bresp_exp[r][m].tag,
+                 bresp_exp[r][m].resp
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // responses seen last cycle meet the tag table now
+  task automatic lookup(ref int frees[$]);
+    for (int r = 0; r < Reqs; r++) begin
+      for (int m = 0; m < Ports; m++) begin
+        rob_exp[r][m].valid   = 0;
+        bresp_exp[r][m].valid = 0;
+      end
+    end
+    for (int m = 0; m < Ports; m++) begin
+      if (seen_rd_valid[m]) begin
+        int t = int'(seen_rd[m].id[TagBits-1:0]);
+        if (seen_rd[m].id[7:6] == 2'b00 && tags[t].busy && !tags[t].write && tags[t].port == m) begin
+          int r = tags[t].owner;
+          rob_exp[r][m].valid = 1;
+          rob_exp[r][m].slot  = SlotBits'(tags[t].slot);
+          rob_exp[r][m].beat  = BeatBits'(tags[t].beat);
+          rob_exp[r][m].data  = seen_rd[m].data;
+          rob_exp[r][m].resp  = seen_rd[m].resp;
+          tags[t].beat++;
+          n_beats++;
+          if (seen_rd[m].last) frees.push_back(t);
+        end
+      end
+      if (seen_wr_valid[m]) begin
+        int t = int'(seen_wr[m].id[TagBits-1:0]);
+        if (seen_wr[m].id[7:6] == 2'b00 && tags[t].busy && tags[t].write && tags[t].port == m) begin
+          int r = tags[t].owner;
+          bresp_exp[r][m].valid = 1;
+          bresp_exp[r][m].tag   = TagBits'(t);
+          bresp_exp[r][m].resp  = seen_wr[m].resp;
+          n_bresps++;
+          frees.push_back(t);
+        end
+      end
+    end
+  endtask
+
+  // grants of this cycle against the table of this cycle: the granted requesters are the
+  // first ones in the order of fewest held tags, ties from the round-robin pointer on
+  task automatic check_grants();
+    int order[$];
+    int granted = 0;
+    bit used[Tags];
+    for (int t = 0; t < Tags; t++) used[t] = 0;
+    for (int r = 0; r < Reqs; r++) begin
+      if (tag_req[r] && held[r] < Cap) order.push_back(r);
+    end
+    order.sort() with (held[item] * Reqs + ((item - rr_next + Reqs) % Reqs));
+    for (int r = 0; r < Reqs; r++) begin
+      if (tag_gnt[r] === 1'b1) begin
+        int t = int'(tag_id[r]);
+        granted++;
+        if (t >= Tags || tags[t].busy || used[t]) fail($sformatf("tag %0d granted while busy", t));
+        used[t] = 1;
+      end else if (tag_gnt[r] !== 1'b0) begin
+        fail($sformatf("tag_gnt[%0d] unknown", r));
+      end
+    end
+    if (granted > order.size() || granted > free_tags()) begin
+      fail($sformatf("%0d grants for %0d waiting requesters", granted, order.size()));
+    end else begin
+      for (int i = 0; i < order.size(); i++) begin
+        if ((tag_gnt[order[i]] === 1'b1) != (i < granted)) begin
+          fail($sformatf(
+               "requester %0d (%0d held) granted %b out of order",
+               order[i],
+               held[order[i]],
+               tag_gnt[order[i]]
+               ));
+        end
+      end
+      if (granted > 0) rr_next = (order[granted-1] + 1) % Reqs;
+    end
+    if (order.size() > 0 && free_tags() > 0 && granted == 0) begin
+      fail("a requester waits with a tag free and nothing was granted");
+    end
+    if (granted > 1) n_multi_grants++;
+  endtask
+
+  task automatic apply(ref int frees[$]);
+    foreach (frees[i]) begin
+      int t = frees[i];
+      tags[t].busy = 0;
+      tags[t].free_cycle = cycle;
+      held[tags[t].owner]--;
+      if (tags[t].reported) n_late++;
+    end
+    for (int r = 0; r < Reqs; r++) begin
+      if (tag_gnt[r] === 1'b1) begin
+        int t = int'(tag_id[r]);
+        tags[t] = '{default: 0};
+        tags[t].busy = 1;
+        tags[t].owner = r;
+        tags[t].write = tag_write[r];
+        tags[t].port = int'(tag_port[r]);
+        tags[t].slot = int'(tag_slot[r]);
+        tags[t].grant_cycle = cycle;
+        tags[t].len = tag_write[r] ? 1 : $urandom_range(1, 16);
+        tags[t].ready_cycle = cycle + 2 + longint'($urandom_range(0, 40));
+        tags[t].stuck = $urandom_range(0, 999) < stuck_percent * 10;
+        held[r]++;
+        req_taken[r] = 1;
+        n_grants++;
+      end
+    end
+  endtask
+
+  // The scan reads tag n mod Tags in the n-th cycle after reset, and a tag read in cycle n
+  // whose age is at least the limit in cycle n+1 is reported in cycle n+2.
+  task automatic check_timers();
+    int limit = int'(sw_cfg.mem_timeout);
+    bit hit;
+    if (err_valid !== err_expected) begin
+      fail($sformatf(
+           "err_valid_o is %b, expected %b (tag %0d)", err_valid, err_expected, err_expected_tag));
+    end else if (err_expected) begin
+      int t = err_expected_tag;
+      n_timeouts++;
+      if (err.cause != ErrMemTimeout || int'(err.info) != t ||
+          err.port != PortMem0 + PortIdBits'(tags[t].port)) begin
+        fail($sformatf(
+             "error report cause %0d port %0d info %0d, expected tag %0d",
+             err.cause,
+             err.port,
+             err.info,
+             t
+             ));
+      end
+    end
+    hit = scan_valid && tags[scan_tag].busy && limit != 0 &&
+        cycle - tags[scan_tag].grant_cycle >= longint'(limit);
+    err_expected = hit;
+    err_expected_tag = scan_tag;
+    if (hit) tags[scan_tag].reported = 1;
+    scan_tag   = int'(since_reset % longint'(Tags));
+    scan_valid = tags[scan_tag].busy && !tags[scan_tag].reported;
+    since_reset++;
+    // the specified bound follows from the scan
+    if (limit != 0) begin
+      for (int t = 0; t < Tags; t++) begin
+        longint start = tags[t].grant_cycle + longint'(limit);
+        if (start < timer_on_cycle) start = timer_on_cycle;
+        if (tags[t].busy && !tags[t].reported && cycle > start + longint'(Tags)) begin
+          fail($sformatf(
+               "tag %0d busy for %0d cycles without a timeout", t, cycle - tags[t].grant_cycle));
+          tags[t].reported = 1;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_module_tags();
+    int limit = int'(sw_cfg.mod_timeout);
+    bit any_free = 0;
+    int pick = -1;
+    bit closed[ModTags];
+    int fire = -1;
+    // timeout pulse predicted last cycle
+    if (mod_timeout !== mod_exp_valid || (mod_exp_valid && int'(mod_timeout_tag) != mod_exp_tag)) begin
+      fail($sformatf(
+           "mod_timeout %b tag %0d, expected %b tag %0d",
+           mod_timeout,
+           mod_timeout_tag,
+           mod_exp_valid,
+           mod_exp_tag
+           ));
+    end
+    if (mod_timeout === 1'b1) n_mod_timeouts++;
+    // open handshake
+    for (int i = 0; i < ModTags; i++) begin
+      int k = (mod_next + i) % ModTags;
+      if (!mod_busy[k] && pick < 0) pick = k;
+    end
+    any_free = pick >= 0;
+    if (mod_ready !== any_free)
+      fail($sformatf("mod_ready_o %b with a free tag %b", mod_ready, any_free));
+    // close and expiry of this cycle
+    for (int k = 0; k < ModTags; k++)
+      closed[k] = mod_close && int'(mod_close_tag) == k && mod_busy[k];
+    for (int k = ModTags - 1; k >= 0; k--) begin
+      if (mod_busy[k] && !closed[k] && limit != 0 && cycle - mod_open_cycle[k] >= longint'(limit))
+        fire = k;
+    end
+    for (int k = 0; k < ModTags; k++) if (closed[k]) mod_busy[k] = 0;
+    mod_exp_valid = fire >= 0;
+    mod_exp_tag   = (fire >= 0) ? fire : 0;
+    if (fire >= 0) mod_busy[fire] = 0;
+    if (mod_open && mod_ready) begin
+      if (int'(mod_tag) != pick)
+        fail($sformatf("module tag %0d opened, expected %0d", mod_tag, pick));
+      mod_busy[pick] = 1;
+      mod_open_cycle[pick] = cycle;
+      mod_close_plan[pick] = cycle + longint'($urandom_range(1, ModTimeout + 8));
+      mod_next = (pick + 1) % ModTags;
+      n_mod_opens++;
+      mod_taken = 1;
+    end
+  endtask
+
+  task automatic check_table();
+    for (int t = 0; t < Tags; t++) begin
+      if (tag_busy[t] !== tags[t].busy) fail($sformatf("tag_busy_o[%0d] is %b", t, tag_busy[t]));
+      if (tags[t].busy && int'(tag_owner[t]) != tags[t].owner) begin
+        fail($sformatf("tag_owner_o[%0d] is %0d, expected %0d", t, tag_owner[t], tags[t].owner));
+      end
+    end
+    for (int r = 0; r < Reqs; r++) begin
+      if (held[r] > Cap) fail($sformatf("requester %0d holds %0d tags", r, held[r]));
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_model();
+    end else begin
+      int frees[$];
+      frees.delete();
+      cycle++;
+      check_outputs();
+      check_table();
+      lookup(frees);
+      check_grants();
+      check_timers();
+      apply(frees);
+      check_module_tags();
+      seen_rd_valid = rd_valid;
+      seen_rd = rd;
+      seen_wr_valid = wr_rsp_valid;
+      seen_wr = wr_rsp;
+    end
+  end
+
+  // outputs stay quiet while the reset is applied
+  always @(posedge clk) begin
+    if (!rst_n && (rob_valid != '0 || bresp_valid != '0 || err_valid || mod_timeout || tag_busy != '0))
+      fail("output active during reset");
+  end
+
+  // test sequence
+
+  task automatic set_modes(req_mode_e m0, req_mode_e m1, req_mode_e m2);
+    req_mode[0] = m0;
+    req_mode[1] = m1;
+    req_mode[2] = m2;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    #2 rst_n = 1'b0;
+    n_resets++;
+    // released just after a rising edge, so the next edge is the first one out of reset
+    repeat (cycles) @(posedge clk);
+    #2 rst_n = 1'b1;
+  endtask
+
+  task automatic release_all();
+    for (int t = 0; t < Tags; t++) tags[t].release_now = 1;
+  endtask
+
+  task automatic drain(int limit_cycles);
+    int waited = 0;
+    set_modes(ReqIdle, ReqIdle, ReqIdle);
+    mem_mode = MemNormal;
+    while (busy_tags() != 0 && waited < limit_cycles) begin
+      release_all();
+      @(posedge clk);
+      waited++;
+    end
+    if (busy_tags() != 0) fail($sformatf("%0d tags still busy after draining", busy_tags()));
+  endtask
+
+  // two requesters fill all tags, a third arrives and is served within three frees
+  task automatic fairness_phase();
+    int waited;
+    int frees_before;
+    int held_before;
+    set_modes(ReqSaturate, ReqSaturate, ReqIdle);
+    mem_mode = MemHold;
+    stuck_percent = 0;
+    junk_percent = 0;
+    waited = 0;
+    while ((held[0] < Cap || held[1] < Cap) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (held[0] != Cap || held[1] != Cap) begin
+      fail($sformatf("two busy requesters reached %0d and %0d tags", held[0], held[1]));
+    end
+    repeat (20) @(posedge clk);
+    if (held[0] != Cap || held[1] != Cap || busy_tags() != Tags) fail("cap not held");
+    req_mode[2] = ReqSaturate;
+    repeat (5) @(posedge clk);
+    if (held[2] != 0) fail("third requester granted with no tag free");
+    frees_before = 0;
+    held_before  = held[2];
+    while (held[2] == held_before && frees_before < 10) begin
+      int candidates[$];
+      int t;
+      for (int i = 0; i < Tags; i++)
+      if (tags[i].busy && tags[i].owner != 2) candidates.push_back(i);
+      t = candidates[$urandom_range(0, candidates.size()-1)];
+      tags[t].release_now = 1;
+      tags[t].ready_cycle = 0;
+      waited = 0;
+      while (tags[t].busy && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      frees_before++;
+      repeat (3) @(posedge clk);
+    end
+    fair_frees = frees_before;
+    if (held[2] == held_before || frees_before > 3) begin
+      fail($sformatf("third requester waited %0d frees for a tag", frees_before));
+    end
+    // everyone saturating, tags turning over
+    mem_mode = MemNormal;
+    repeat (3000) @(posedge clk);
+    drain(3000);
+  endtask
+
+  task automatic random_phase(int cycles, int resets);
+    int chunk = cycles / (resets + 1);
+    set_modes(ReqRandom, ReqRandom, ReqRandom);
+    mem_mode = MemNormal;
+    stuck_percent = 2;
+    junk_percent = 10;
+    mod_percent = 20;
+    for (int i = 0; i <= resets; i++) begin
+      for (int r = 0; r < Reqs; r++) req_percent[r] = $urandom_range(10, 100);
+      repeat (chunk) @(posedge clk);
+      if (i < resets) apply_reset($urandom_range(1, 3));
+    end
+  endtask
+
+  // timers off with stuck tags, then on again
+  task automatic timer_off_phase();
+    sw_cfg.mem_timeout = '0;
+    stuck_percent = 20;
+    set_modes(ReqRandom, ReqRandom, ReqRandom);
+    repeat (2000) @(posedge clk);
+    stuck_percent = 0;
+    set_modes(ReqIdle, ReqIdle, ReqIdle);
+    repeat (50) @(posedge clk);
+    @(negedge clk);
+    sw_cfg.mem_timeout = 20'(MemTimeout);
+    timer_on_cycle = cycle + 1;
+    repeat (MemTimeout + 2 * Tags) @(posedge clk);
+    drain(3000);
+  endtask
+
+  // responses for tags that are all free
+  task automatic stale_phase();
+    set_modes(ReqIdle, ReqIdle, ReqIdle);
+    drain(3000);
+    stale_mode = 1;
+    repeat (200) @(posedge clk);
+    stale_mode = 0;
+    repeat (5) @(posedge clk);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    errors = 0;
+    cycle = 0;
+    timer_on_cycle = 0;
+    tag_req = '0;
+    tag_write = '0;
+    tag_port = '0;
+    tag_slot = '0;
+    rd_valid = '0;
+    rd = '0;
+    wr_rsp_valid = '0;
+    wr_rsp = '0;
+    mod_open = 1'b0;
+    mod_port = '0;
+    mod_close = 1'b0;
+    mod_close_tag = '0;
+    sw_cfg = '0;
+    sw_cfg.mem_timeout = 20'(MemTimeout);
+    sw_cfg.mod_timeout = 20'(ModTimeout);
+    set_modes(ReqIdle, ReqIdle, ReqIdle);
+    mem_mode = MemNormal;
+    stuck_percent = 0;
+    junk_percent = 0;
+    mod_percent = 0;
+    for (int r = 0; r < Reqs; r++) req_percent[r] = 50;
+    stale_mode = 0;
+    // a falling edge, so the asynchronous reset acts before the first clock edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    fairness_phase();
+    random_phase(24000, 3);
+    timer_off_phase();
+    stale_phase();
+    random_phase(6000, 1);
+    drain(4000);
+    mod_percent = 0;
+    repeat (ModTimeout + 20) @(posedge clk);
+
+    $display(
+        "tb_crn_tracker: %0d grants (%0d cycles with several), %0d read beats, %0d write responses",
+        n_grants, n_multi_grants, n_beats, n_bresps);
+    $display("tb_crn_tracker: %0d stray responses, %0d timeouts, %0d late completions, %0d resets",
+             n_junk, n_timeouts, n_late, n_resets);
+    $display(
+        "tb_crn_tracker: %0d module opens, %0d module timeouts, third requester served after %0d frees",
+        n_mod_opens, n_mod_timeouts, fair_frees);
+    if (n_timeouts == 0 || n_late == 0 || n_mod_timeouts == 0 || n_multi_grants == 0 || n_junk == 0) begin
+      fail("a scenario was not reached");
+    end
+    if (errors != 0) $fatal(1, "tb_crn_tracker: %0d errors", errors);
+    $display("TEST PASSED crn_tracker seed=%0d", seed);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "tb_crn_tracker: watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+endmodule
