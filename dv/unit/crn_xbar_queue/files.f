@@ -1,0 +1,9 @@
+rtl/crn_pkg.sv
+rtl/crn_ram_1r1w.sv
+rtl/crn_fifo.sv
+-v rtl/macro/fakeregfile_128x64.sv
+-v rtl/macro/fakeregfile_64x64.sv
+-v rtl/macro/fakeregfile_32x46.sv
+rtl/crn_xbar_queue_bank.sv
+rtl/crn_xbar_queue.sv
+dv/unit/crn_xbar_queue/tb_crn_xbar_queue.sv
