@@ -536,6 +536,11 @@ module tb_crn_xbar_queue;
     end
     for (int m = 0; m < Ports; m++) begin
       bit active = one_port ? (m == 0) : (m < Reqs);
+      if (active) begin
+        $display("tb_crn_xbar_queue: %s, port %0d streamed %0d beats in %0d cycles",
+                 one_port ? "three requesters to one bank" : "one requester a bank", m,
+                 port_beats[m] - start[m], window);
+      end
       if (active && port_beats[m] - start[m] < window * 97 / 100) begin
         fail($sformatf(
              "port %0d streamed %0d beats in %0d cycles", m, port_beats[m] - start[m], window));

@@ -1,0 +1,251 @@
+Tags, completion routing and timeouts
+=====================================
+
+Every memory burst of the host and the processing engines carries a memory tag, and the tracker
+(``crn_tracker``) owns the tags. A burst's memory ID is ``{2'b00, tag}``. IDs with bit 7 set carry
+circuit writes, which the memory bridges handle themselves, so they never reach the tracker. The
+tracker hands out tags to the three requester bridges, records what each tag stands for, steers
+read beats and write responses back to the requester that owns the tag, and times every busy tag.
+It also hands out the module request tags of the register block.
+
+There are ``mem_tags`` memory tags (64) and a requester holds at most ``req_max_tags`` of them
+(32). No tag is reserved for any requester.
+
+Tag requests
+------------
+
+A requester asks for a tag by raising ``tag_req_i`` with ``tag_write_i``, the memory port on
+``tag_port_i`` and, for a read, the reorder slot on ``tag_slot_i``. The request and its fields stay
+unchanged until ``tag_gnt_o`` is high. ``tag_gnt_o`` is high in the cycle the tag is given, together
+with the tag on ``tag_id_o``, and the requester may raise its next request in the next cycle. The
+tag is busy from the cycle after the grant, and the tracker records its owner, kind (read or write),
+memory port and slot.
+
+A requester is waiting when its request is up and it holds fewer than 32 tags. In every cycle the
+waiting requesters are put in order: fewer tags held comes first, and requesters that hold the same
+number follow in round-robin order, starting from the requester after the last one served. The
+grants of a cycle go to the first requesters in this order, at most one per requester, and the
+round-robin pointer then moves past the last requester granted. At least one tag is granted in
+every cycle in which a requester waits and a tag is free. More than one is granted only when the
+free tags lie in enough of the four groups of tag numbers 0-15, 16-31, 32-47 and 48-63, because
+each group offers one free tag per cycle. Which free tag a requester gets is not specified.
+
+Two busy requesters can therefore hold 32 tags each. A third requester that starts while all 64
+tags are held holds fewer than either of them, so it gets the first tag that is freed. A waiting
+requester is passed over only in favour of requesters that hold fewer tags, so it is served at the
+latest when its own outstanding bursts have completed. When all three saturate, every free tag goes
+to the one that holds the fewest, and each holds about a third of the tags. Plain round robin of
+freed tags was not used, because with three saturating requesters it held the host to half of its
+4:2:1 share of the bursts (finding S5 of "Design review").
+
+Completion routing
+------------------
+
+Read beats arrive on ``rd_valid_i[m]`` and ``rd_i[m]``, write responses on ``wr_rsp_valid_i[m]`` and
+``wr_rsp_i[m]``, on all four memory ports in the same cycle if they come so. Each is looked up by
+its ID in the cycle after it arrives, and the result leaves in the cycle after that.
+
+==============================  =======================================================================
+Response in cycle c             Outcome
+==============================  =======================================================================
+read beat, busy read tag of     ``rob_valid_o[r][m]`` in cycle c+2 for owner r, with the tag's slot on
+port m                          ``rob_slot_o``, the beat's data and response, and its index in the burst
+                                on ``rob_beat_o`` (0 for the first beat). A beat with ``last`` set frees
+                                the tag, which can be granted again from cycle c+2
+write response, busy write tag  ``bresp_valid_o[r][m]`` in cycle c+2 for owner r, with the tag on
+of port m                       ``bresp_tag_o`` and the response on ``bresp_resp_o``. The tag is freed and
+                                can be granted again from cycle c+2
+any other response              dropped with no effect on any tag
+==============================  =======================================================================
+
+A response is dropped when bit 7 or bit 6 of its ID is set, when the tag is not busy, when the tag
+is busy with the other kind, or when the tag was issued to another memory port. The protocol
+checker of the containment unit reports such responses (see "Errors and containment"). The beat
+index counts the beats that reached the tag since its grant, so it follows the memory's ``RLAST``,
+not the burst length. For each requester and memory port at most one read beat and one write
+response are delivered per cycle, and they are always taken.
+
+Memory tag timers
+-----------------
+
+Every busy tag is timed from its grant. With ``L`` the value of ``sw_cfg_i.mem_timeout`` (register
+``MEM_TIMEOUT``), a tag still busy ``L`` cycles after its grant is reported once as a memory timeout.
+``L`` = 0 disables the timers.
+
+The timers share one cycle counter and a scan that reads one tag per cycle in increasing order,
+wrapping after the last tag. In the n-th cycle after reset (n = 0 in the cycle that ends at the
+first rising edge with ``rst_ni`` high) the scan reads tag n mod 64. A tag read in cycle n that is
+busy and not yet reported, still busy in cycle n+1, and was granted in cycle g with n+1-g >= ``L``,
+is reported in cycle n+2. The resolution is therefore one scan of 64 cycles: a tag granted in cycle
+g is reported in a cycle from g+L+1 to g+L+64. A change of ``MEM_TIMEOUT`` applies from the cycle it
+is seen, to the tags already busy as well, so after a change in cycle s a tag that has reached the
+new limit is reported by cycle s+64. Ages are kept in 21 bits, one more than the register, so a tag
+that reaches the limit is always seen before its age wraps.
+
+The report is a one-cycle pulse on ``err_valid_o`` with ``err_o`` = {cause 4 (memory timeout), port
+11 + m for the tag's memory port m, detail = the tag, which equals the memory ID}. The tracker
+reports at most one timeout per cycle. A reported tag stays busy and owned, so it is not granted
+again. If its response arrives later, the response is delivered and frees the tag as usual. The
+containment sequence, not built yet, will decide what happens to such tags.
+
+``tag_busy_o[t]`` is high while tag t is busy, from the cycle after its grant up to the cycle in
+which its final response is looked up (c+1 for a response in cycle c). ``tag_owner_o[t]`` gives its
+owner while it is busy.
+
+Module request tags
+-------------------
+
+The register block opens a module request tag for every access to a module register window. There
+are ``mod_tags`` module tags (4).
+
+================================  ==================================================================
+Signal                            Meaning
+================================  ==================================================================
+``mod_open_i``, ``mod_ready_o``   open a tag, valid and ready. ``mod_ready_o`` is high while a tag is
+                                  free, and the tag opened in a handshake is on ``mod_tag_o``
+``mod_port_i``                    module port of the request. The tracker does not use it, since the
+                                  register block reports module timeouts itself
+``mod_close_i``                   pulse: the response for tag ``mod_close_tag_i`` arrived, and the tag
+                                  is free from the next cycle. A close of a tag that is not open is
+                                  ignored
+``mod_timeout_o``                 pulse: tag ``mod_timeout_tag_o`` timed out and is free from this cycle
+================================  ==================================================================
+
+The tag opened is the first free tag at or after the one following the tag opened last, so a tag
+that was just closed or timed out is handed out again as late as possible. This lowers the chance
+that a late response after a timeout matches a new request, although the register block must still
+drop it by its own bookkeeping.
+
+With ``L`` the value of ``sw_cfg_i.mod_timeout`` (register ``MOD_TIMEOUT``), a tag opened in cycle o
+that is still open after cycle o+L, with no close in any cycle up to o+L, expires. The expiry is
+reported on ``mod_timeout_o`` in cycle o+L+1, and a close in that cycle or later is ignored. When
+several tags expire together the lowest tag is reported first and the others one per cycle after
+it, each still open until its pulse. ``L`` = 0 disables the module timers, and an open tag then
+waits for its close.
+
+Tracker reset
+-------------
+
+Reset frees every memory and module tag, puts both round-robin pointers at requester 0 and tag 0,
+and restarts the scan at tag 0. Responses that are in the tracker's pipeline are dropped, and a
+response that arrives after the reset for a tag granted before it finds the tag free and is
+dropped. A request that is up in the first cycle after the reset is granted in that cycle.
+
+Shared write buffer and quotas
+==============================
+
+Host and engine bursts wait in the crossbar (``crn_xbar``) until a memory-port scheduler grants them.
+Its queue part (``crn_xbar_queue``) holds twelve virtual output queues of burst commands, one per
+requester and memory port, and the shared write buffer, which stores the write data of those bursts.
+The buffer has one bank per memory port, ``wbuf_bank_beats`` beats each (512, so 128 KiB in all). A
+write burst becomes schedulable only when all of its data is in the bank of its memory port, and
+its data leaves the bank in the order in which the schedulers grant the bursts.
+
+Burst commands
+--------------
+
+A requester pushes a command (``crn_mem_cmd_t``) on ``voq_valid_i``, ``voq_cmd_i`` and
+``voq_ready_o``, with its memory port on ``voq_port_i``. Each queue holds ``req_max_tags``
+commands (32), as many as the requester can have tags, so ``voq_ready_o`` only falls when a
+requester pushes commands without tags. ``voq_ready_o`` is that of the queue named by
+``voq_port_i``. The command's ``requester`` field must be the requester's own number.
+
+Every queue is in order. ``head_valid_o[m][r]`` and ``head_cmd_o[m][r]`` show the oldest command of
+requester r for port m, and ``pop_i[m][r]`` removes it in the cycle the scheduler grants it. At most
+one head of a port is popped per cycle, and only a valid head.
+
+================  ========================================================================================
+Head              Valid
+================  ========================================================================================
+read              from the cycle after it was pushed or after the head before it was popped
+write             as for a read, and once every beat of the burst is stored in the bank and fewer than 8
+                  popped write bursts of the port wait to start streaming
+================  ========================================================================================
+
+A valid head stays valid until it is popped. The one exception is a write head while 8 popped
+write bursts of its port wait to start, which comes after the pop of another write of the same port
+and ends as the bank streams.
+
+Write data
+----------
+
+Write data arrives on ``wdat_valid_i``, ``wdat_i`` (``crn_w_t``) and ``wdat_ready_o``, with the
+memory port on ``wdat_port_i``. A requester pushes every beat of a burst before it pushes the
+burst's command, and ``last`` marks the burst's final beat. The bank pairs data bursts and write
+commands in order for each requester and port, so the n-th data burst of requester r for port m
+belongs to its n-th write command for port m, and that command's ``len`` must match the beats.
+A requester must not hold back a command whose data it has pushed, because the buffer may wait for
+that command's data to leave.
+
+Every requester has an input stage of two beats, so ``wdat_ready_o`` depends only on how full that
+stage is. Each bank writes one beat per cycle. When several requesters have a beat for the same
+bank, the bank takes them in round-robin order, so three requesters writing into one bank get a
+third of its beats each. A beat that its bank cannot take holds the beats behind it in the input
+stage, whichever bank they are for.
+
+Cells and quotas
+----------------
+
+A bank is managed in cells of ``wbuf_cell_beats`` beats (4), 128 cells per bank. The beats of one
+requester for one bank fill its cells in arrival order, so consecutive bursts share cells and no
+beat of a cell is wasted. A cell is given back once its last beat has been read out for
+streaming. A requester therefore holds at most one partly filled cell per bank when its data has
+left, and that cell stays held until the requester's next beats fill it.
+
+The quota of requester r is ``sw_cfg_i.quota[r]`` beats per bank (register ``QUOTA``). It is
+counted in whole cells held, the partly filled and partly read ones included. A requester takes a
+new cell only while it holds fewer cells than its limit:
+
+=================================  =======================================================================
+Quota value q                      Limit in cells per bank
+=================================  =======================================================================
+0                                  no quota, all 128 cells
+1 to 19                            5 cells (20 beats)
+20 to 511                          q / 4, rounded down
+512 and more                       all 128 cells
+=================================  =======================================================================
+
+Five cells are the most that one burst of 16 beats can touch when it starts in the last beat of a
+cell, so a quota can never stop a burst half stored with no way forward. A requester also waits
+when the bank has no free cell. While a requester waits for a cell, its beat for that bank stays in
+its input stage, the stage fills, and ``wdat_ready_o`` falls. It has then taken at most two beats
+beyond its quota. The other requesters, and the requester's own beats for other banks that are
+already stored, are not held back. A quota change applies at once, and a requester above its new
+limit takes no new cell until it is below.
+
+Quotas isolate the requesters only when the limits of the three add up to 128 cells or less. The
+reset value of ``QUOTA`` (512, 256 and 256 beats) does not, so with it one requester can fill a
+bank and hold the others back until the bank drains. Each bank has more cells than three
+requesters can hold in partly stored bursts (3 x 5), so the buffer always makes progress as long as
+the schedulers pop the stored writes and ``wb_ready_i`` rises.
+
+Streaming
+---------
+
+When a write head is popped, the bank streams its beats on ``wb_valid_o[m]``, ``wb_o[m]`` and
+``wb_ready_i[m]``, one beat per cycle while ``wb_ready_i[m]`` is high. Bursts leave in the order in
+which they were popped, back to back, and the read latency of the bank is hidden by a three-beat
+output buffer. The ``last`` flag of each beat is set from the command's length.
+
+Write buffer reset
+------------------
+
+Reset empties every queue and the input stages, returns every cell to its bank and puts the
+round-robin pointers at requester 0. Data and commands taken before the reset are lost. The first
+push after the reset is taken normally.
+
+Measured
+--------
+
+==========================================================  ======================  ==========
+Figure                                                      Result                  Measured by
+==========================================================  ======================  ==========
+``wb`` rate, three requesters writing into one bank         1.0 beat per cycle      make test
+``wb`` rate, one requester per bank on three banks at once  1.0 beat per cycle      make test
+share of one bank, three requesters writing into it         a third each            make test
+beats taken beyond the quota before ``wdat_ready_o`` falls  2                       make test
+==========================================================  ======================  ==========
+
+The figures come from the unit test of ``crn_xbar_queue`` with 16-beat write bursts, every ready
+high and pops paced at one burst per 16 cycles, as the memory-port scheduler does. The test fails
+below 0.97 beats per cycle over 2,000 cycles, and outside 30% to 37% for each requester's share.
