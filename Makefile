@@ -31,7 +31,7 @@ SIM_SOURCES := $(RTL_PKGS) $(RTL_MODULES)
 SYN_SOURCES := $(MACRO_DEFINE) $(RTL_PKGS) $(RTL_MODULES)
 endif
 
-.PHONY: all lint elab test model check-tools clean
+.PHONY: all lint elab test mutants synth model check-tools clean
 
 all: lint elab test
 
@@ -59,6 +59,27 @@ elab:
 
 test:
 	@SIM="$(SIM)" BUILD_DIR="$(BUILD_DIR)" JOBS="$(JOBS)" dv/run_tests.sh
+
+mutants:
+	@SIM="$(SIM)" BUILD_DIR="$(BUILD_DIR)" JOBS="$(JOBS)" dv/mutants/run.sh
+
+# one unit at the slow corner, macros' libraries last
+UNIT ?= crn_switch
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SYN_CELL_LIBS := $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS := $(patsubst rtl/macro/%.sv,$(SYN_LIB_DIR)/%.lib,$(MACRO_MODELS))
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC ?= $(firstword $(wildcard syn/$(UNIT).sdc) syn/crn_switch.sdc)
+SYN_OUT ?= $(BUILD_DIR)/synth/$(UNIT)-$(basename $(notdir $(SYN_SDC)))
+
+synth:
+	@$(SYNTH) --top $(UNIT) --sdc $(SYN_SDC) --out $(SYN_OUT) \
+	  $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+	  $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
+	  $(SYN_SOURCES)
 
 model:
 	@test -n "$(MODELS)" || { echo "model: no model in model/"; exit 1; }

@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# usage: make mutants (sets SIM, BUILD_DIR and JOBS)
+# Applies every row of dv/mutants/table.tsv to its own copy of the sources and runs the row's test
+# there. A row is killed when the test fails its checks, its assertions or its cycle watchdog. A
+# mutant that does not build, or whose line is gone, is an error of the table, not a kill. Rows in
+# dv/mutants/waived.list (one line "ID reason") may survive.
+set -euo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+: "${SIM:?SIM is not set, run make mutants}"
+read -r sim_exe sim_rest <<< "$SIM"
+SIM="$(realpath "$sim_exe") $sim_rest"
+out=${BUILD_DIR:-build}/mutants
+jobs=${JOBS:-$(nproc)}
+time_limit=${TEST_TIMEOUT:-600}
+table=dv/mutants/table.tsv
+waived=dv/mutants/waived.list
+[ -f "$table" ] || { echo "mutants: no table" >&2; exit 2; }
+rm -rf "$out"
+mkdir -p "$out"
+
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$out/$id
+  mkdir -p "$dir/src"
+  cp -r rtl dv sw "$dir/src/"
+  if ! python3 dv/mutants/apply.py "$dir/src/$file" "$line" "$old" "$new"; then
+    echo "gone" > "$dir/result"
+    return
+  fi
+  local kind name seed files top
+  IFS=: read -r kind name seed <<< "$test"
+  if [ "$kind" = unit ]; then
+    files=dv/unit/$name/files.f
+    top=tb_$name
+    set -- +seed="$seed"
+  else
+    files=dv/top/files.f
+    top=tb_top
+    set -- +test="$name" +seed="$seed"
+  fi
+  grep -v '\.c$' "$dir/src/$files" > "$dir/src/build.f"
+  if ! (cd "$dir/src" && slang -q -f build.f --top "$top" > "$dir/build.log" 2>&1); then
+    echo "no-build" > "$dir/result"
+    return
+  fi
+  local status=0
+  (cd "$dir/src" && timeout "$time_limit" $SIM -f "$files" --top "$top" --seed "$seed" "$@") \
+    > "$dir/sim.log" 2>&1 || status=$?
+  if [ "$status" = 124 ]; then
+    echo "timeout" > "$dir/result"
+  elif [ "$status" != 0 ] || ! grep -q "TEST PASSED" "$dir/sim.log"; then
+    echo "killed" > "$dir/result"
+  else
+    echo "survived" > "$dir/result"
+  fi
+}
+export -f run_row
+export out time_limit SIM
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _
+
+killed=0
+failed=0
+while IFS=$'\t' read -r id file line class old new test; do
+  result=$(cat "$out/$id/result" 2> /dev/null || echo "not-run")
+  waiver=$(awk -v id="$id" '$1 == id {sub(/^[^ ]+ /, ""); print}' "$waived" 2> /dev/null || true)
+  case "$result" in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if [ -n "$waiver" ]; then
+        echo "$id survived, waived: $waiver"
+      else
+        echo "$id survived: $file:$line ($test)"
+        failed=$((failed + 1))
+      fi
+      ;;
+    *)
+      echo "$id $result: $file:$line ($test)"
+      failed=$((failed + 1))
+      ;;
+  esac
+done < <(tail -n +2 "$table")
+echo "mutants: $killed killed, $failed not killed"
+[ "$failed" = 0 ]
