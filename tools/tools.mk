@@ -16,3 +16,6 @@ ELAB := tools/elab.sh
 # router and equivalence checking
 PNR := $(PNR_EXE)
 EQ := $(EQ_EXE)
+
+# synthesis of one unit: $(SYNTH) --top TOP --sdc FILE --out DIR [--lib FILE..] [--dont-use PATTERN..] SOURCES
+SYNTH := tools/synth.sh
