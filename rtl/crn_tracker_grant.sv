@@ -143,7 +143,8 @@ module crn_tracker_grant
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(freed_i[r]) <= 32'(held_q[r]) + 32'(gnt_o[r]));
     granted_tag_free :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o[r] |-> !busy_i[tag_o[r]]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o[r] |->
+        (busy_i & (Tags'(1) << tag_o[r])) == '0);
     for (genvar s = r + 1; s < Reqs; s++) begin : gen_pair
       granted_tags_distinct :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -110,9 +110,11 @@ module crn_tracker_mod
   end
 
   open_takes_free_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) open |-> !busy_q[pick]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open |->
+      (busy_q & (ModTags'(1) << pick)) == '0);
   timeout_frees_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |-> !busy_q[timeout_tag_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |->
+      (busy_q & (ModTags'(1) << timeout_tag_o)) == '0);
   ready_means_free_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o == !(&busy_q));
   pointer_in_range :

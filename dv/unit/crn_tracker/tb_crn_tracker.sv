@@ -1,7 +1,12 @@
 module tb_crn_tracker;
   import crn_pkg::*;
 
+  // the reduced sizes of the formal runs and layout, or the shipped ones
+`ifdef CRN_TB_REDUCED
+  localparam crn_cfg_t Cfg = CrnCfgReduced;
+`else
   localparam crn_cfg_t Cfg = CrnCfgFull;
+`endif
   localparam int Tags = Cfg.mem_tags;
   localparam int Reqs = Cfg.req_ports;
   localparam int Ports = Cfg.mem_ports;
@@ -145,6 +150,8 @@ module tb_crn_tracker;
   mem_mode_e mem_mode;
   int stuck_percent;
   int junk_percent;
+  int read_percent;
+  int write_percent;
   int mod_percent;
   bit req_taken[Reqs];
   int rr_next;
@@ -185,6 +192,7 @@ module tb_crn_tracker;
   int unsigned n_mod_opens;
   int unsigned n_mod_timeouts;
   int unsigned n_resets;
+  int unsigned n_full_rate;
   int unsigned fair_frees;
 
   task automatic fail(string what);
@@ -314,7 +322,7 @@ module tb_crn_tracker;
       rd[m].data = random_data();
       rd[m].resp = 2'($urandom);
       rd[m].last = 1'($urandom);
-      t = ($urandom_range(0, 99) < 70) ? pick_response(m, 1'b0) : -1;
+      t = ($urandom_range(0, 99) < read_percent) ? pick_response(m, 1'b0) : -1;
       if (t >= 0) begin
         rd_valid[m] = 1'b1;
         rd[m].id = MemIdBits'(t);
@@ -341,7 +349,7 @@ module tb_crn_tracker;
       wr_rsp_valid[m] = 1'b0;
       wr_rsp[m].id = MemIdBits'($urandom);
       wr_rsp[m].resp = 2'($urandom);
-      t = ($urandom_range(0, 99) < 50) ? pick_response(m, 1'b1) : -1;
+      t = ($urandom_range(0, 99) < write_percent) ? pick_response(m, 1'b1) : -1;
       if (t >= 0) begin
         wr_rsp_valid[m] = 1'b1;
         wr_rsp[m].id = MemIdBits'(t);
@@ -672,6 +680,7 @@ module tb_crn_tracker;
       check_timers();
       apply(frees);
       check_module_tags();
+      if (rd_valid == '1 && !stale_mode) n_full_rate++;
       seen_rd_valid = rd_valid;
       seen_rd = rd;
       seen_wr_valid = wr_rsp_valid;
@@ -762,9 +771,13 @@ module tb_crn_tracker;
     if (held[2] == held_before || frees_before > 3) begin
       fail($sformatf("third requester waited %0d frees for a tag", frees_before));
     end
-    // everyone saturating, tags turning over
+    // everyone saturating, tags turning over, responses on every port every cycle they can
     mem_mode = MemNormal;
+    read_percent = 100;
+    write_percent = 100;
     repeat (3000) @(posedge clk);
+    read_percent  = 70;
+    write_percent = 50;
     drain(3000);
   endtask
 
@@ -834,6 +847,8 @@ module tb_crn_tracker;
     stuck_percent = 0;
     junk_percent = 0;
     mod_percent = 0;
+    read_percent = 70;
+    write_percent = 50;
     for (int r = 0; r < Reqs; r++) req_percent[r] = 50;
     stale_mode = 0;
     // a falling edge, so the asynchronous reset acts before the first clock edge
@@ -859,7 +874,9 @@ module tb_crn_tracker;
     $display(
         "tb_crn_tracker: %0d module opens, %0d module timeouts, third requester served after %0d frees",
         n_mod_opens, n_mod_timeouts, fair_frees);
-    if (n_timeouts == 0 || n_late == 0 || n_mod_timeouts == 0 || n_multi_grants == 0 || n_junk == 0) begin
+    $display("tb_crn_tracker: %0d cycles with read beats on all %0d ports", n_full_rate, Ports);
+    if (n_timeouts == 0 || n_late == 0 || n_mod_timeouts == 0 || n_multi_grants == 0 || n_junk == 0 ||
+        n_full_rate == 0) begin
       fail("a scenario was not reached");
     end
     if (errors != 0) $fatal(1, "tb_crn_tracker: %0d errors", errors);

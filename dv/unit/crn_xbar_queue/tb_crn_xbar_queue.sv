@@ -1,13 +1,20 @@
 module tb_crn_xbar_queue;
   import crn_pkg::*;
 
+  // the reduced sizes of the formal runs and layout, or the shipped ones
+`ifdef CRN_TB_REDUCED
+  localparam crn_cfg_t Cfg = CrnCfgReduced;
+`else
   localparam crn_cfg_t Cfg = CrnCfgFull;
+`endif
   localparam int Reqs = Cfg.req_ports;
   localparam int Ports = Cfg.mem_ports;
   localparam int CellBeats = Cfg.wbuf_cell_beats;
   localparam int Cells = Cfg.wbuf_bank_beats / CellBeats;
   localparam int MinCells = (MaxBurstBeats + 2 * CellBeats - 2) / CellBeats;
   localparam int InputBeats = 2;
+  localparam bit Large = Cells >= 64;
+  localparam int OtherQuota = Large ? 200 : CellBeats * ((Cells - 6) / 2);
   localparam int FrontLimit = 4000;
   localparam int MaxErrors = 20;
   localparam int WatchdogCycles = 150000;
@@ -472,8 +479,9 @@ module tb_crn_xbar_queue;
     cap = limit_cells(quota);
     if (!others && cap > Cells - others_held) cap = Cells - others_held;
     sw_cfg.quota[0] = 10'(quota);
-    sw_cfg.quota[1] = others ? 10'd200 : 10'd0;
-    sw_cfg.quota[2] = others ? 10'd200 : 10'd0;
+    // the three limits fit the bank, so requester 0 is held by its quota alone
+    sw_cfg.quota[1] = others ? 10'(OtherQuota) : 10'd0;
+    sw_cfg.quota[2] = others ? 10'(OtherQuota) : 10'd0;
     start_accepted  = accepted[0];
     for (int r = 0; r < Reqs; r++) start_other[r] = req_accepted_port[r][1];
     hold[0][1] = 1;
@@ -600,8 +608,9 @@ module tb_crn_xbar_queue;
     random_phase(12000, 2);
     rate_phase(1);
     rate_phase(0);
-    quota_phase(64, 1);
-    quota_phase(30, 1);
+    // a multiple of the cell, one rounded down, one below the five-cell floor
+    quota_phase(Large ? 64 : 24, 1);
+    quota_phase(Large ? 30 : 22, 1);
     quota_phase(8, 1);
     quota_phase(1000, 0);
     quota_phase(0, 0);
