@@ -1,0 +1,137 @@
+Careen-SW timing
+================
+
+Each unit is synthesized on its own at the slow corner of ASAP7 against one clock, ``clk_i``, at
+2222 ps (450 MHz). The results below are estimates of synthesis. Layout and sign-off timing at both
+corners are a separate step of the release.
+
+Set-up
+------
+
+``make synth UNIT=<module>`` synthesizes one module as the top, with its default parameters
+(``CrnCfgFull``, stream, port and requester 0). ``UNIT`` defaults to ``crn_switch``. The design is
+read as the synthesis build (``CRN_RAM_MACRO`` defined), so every array above 4,096 bits becomes
+register-file macros. The results go to ``build/synth/<unit>-<constraints>/``, where
+``summary.txt`` holds cells, registers, area, slack, the ends of the latest path and the run time.
+The target fails when synthesis fails, when its result cannot be read, or when the clock is
+missed.
+
+The standard cells are the regular-threshold NLDM libraries at the SS corner. The macros'
+Liberty files are passed last and exist at the platform's one corner only, so macro timing is not
+that of the slow corner. The cells that the platform bars (the weakest drive strengths, scan
+flops and clock gates) are not used, and every register keeps the polarity of the RTL so that
+equivalence checking can pair them.
+
+``syn/crn_switch.sdc`` holds the clock and the port delays. Every input arrives, and every output
+is needed, 30% of the period from the clock edge, so a path from an input port to an output port
+has 40% of the period. ``syn/crn_margin.sdc`` adds a setup uncertainty of 100 ps to the same
+constraints. ``SYN_SDC`` selects it, and a file ``syn/<unit>.sdc`` is used by default where one
+exists.
+
+Reading the slack
+-----------------
+
+The slack is that of the estimate of the layout (wires, clock tree and buffers at the ports).
+Synthesis spends the time that a path does not need on smaller cells, so a unit that meets the
+clock shows a slack near zero whatever its logic depth, and the latest path of such a build is
+only one of many near that figure. Margin is therefore measured by a second build under
+``syn/crn_margin.sdc``. A slack of zero or more there means that the unit meets 2222 ps with at
+least 100 ps to spare.
+
+The build folder also holds a timing report with ideal clocks and wire loads by fan-out alone,
+before buffers are added. It shows long delays on nets of high fan-out that layout repairs, and its
+slack is not used here.
+
+Results
+-------
+
+Runs on the committed design of each unit. The run time is that of the first build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 9 9 8 10 32 6 12
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack (ps)
+     - Slack, 100 ps held back (ps)
+     - Latest path
+     - Run time (s)
+     - Make target
+   * - crn_acq_in
+     - 43,526
+     - 11,783
+     - 11
+     - 55
+     - ``u_segbuf.read_ptr_q[2]`` to ``u_stream.trig_rec_o[31]``
+     - 11
+     - ``make synth UNIT=crn_acq_in``
+   * - crn_xbar_queue
+     - 144,962
+     - 37,382
+     - 18
+     - 8
+     - ``gen_port[3].u_bank.free_q[126]`` to ``gen_port[3].u_bank.ram_waddr_q[2]``
+     - 43
+     - ``make synth UNIT=crn_xbar_queue``
+   * - crn_req_br
+     - 61,083
+     - 12,318
+     - 41
+     - 12
+     - ``u_wr_split.u_ax_fifo.gen_flops.read_ptr_q`` to ``u_wr_split.gen_seg_q[4]``
+     - 18
+     - ``make synth UNIT=crn_req_br``
+   * - crn_tracker
+     - 32,090
+     - 6,825
+     - 30
+     - 2
+     - ``scan_ptr_q[1]`` to ``err_q[1]``
+     - 16
+     - ``make synth UNIT=crn_tracker``
+   * - crn_ctl_net
+     - 33,405
+     - 9,392
+     - 22
+     - 5
+     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[4]``
+     - 5
+     - ``make synth UNIT=crn_ctl_net``
+   * - crn_regs
+     - 10,517
+     - 2,427
+     - 391
+     - 238
+     - ``ar_addr_q[8]`` to ``errlog_pop_o``
+     - 3
+     - ``make synth UNIT=crn_regs``
+   * - crn_fifo
+     - 1,015
+     - 263
+     - 643
+     - 543
+     - ``clear_i`` to ``gen_flops.data_q[1][57]``
+     - 1
+     - ``make synth UNIT=crn_fifo``
+   * - crn_ram_1r1w
+     - 542
+     - 1
+     - 558
+     - 458
+     - ``gen_macro.read_row_q`` to ``rdata_o[198]``
+     - 1
+     - ``make synth UNIT=crn_ram_1r1w``
+
+The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
+unit above meets the clock, also with 100 ps held back. ``crn_fifo`` and ``crn_ram_1r1w`` are
+measured at their default parameters (a flop FIFO of 4 by 64 bits and a RAM of 256 by 512 bits
+in sixteen macros).
+
+Not yet measured
+----------------
+
+``crn_circuit``, ``crn_xbar``, ``crn_xbar_sched``, ``crn_order``, ``crn_contain`` and the top,
+``crn_switch``, are not yet in the repository. ``crn_mem_br`` holds its port list only, so
+synthesis finds no logic to time and the target fails for it.
