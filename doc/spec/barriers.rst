@@ -1,0 +1,176 @@
+Stop and flush barriers
+-----------------------
+
+A stop or flush becomes a barrier of its stream. The stream path places it among the bulk beats
+and gives it a covered count, the number of beats accepted at its place (see the stream path
+section). The ordering unit (crn_order) keeps the barriers of each stream in a queue, in the order
+of their places, and completes the head barrier once every covered write and gap record has been
+acknowledged by the memory.
+
+Acknowledged floor
+~~~~~~~~~~~~~~~~~~
+
+The memory bridge keeps, for every stream, a circuit context on each memory port that holds
+writes of the stream. A context records the sequence number one past its last formed burst
+(issued) and the sequence number one past its last acknowledged burst (acknowledged). A context
+holds writes while the two differ. The acknowledged floor of a stream is
+
+  floor = min(issued count of the stream, acknowledged position of every context that holds writes)
+
+where the issued count is the number of beats of the stream, data or dropped, that have been
+formed into bursts. A barrier with covered count C completes when floor >= C. The comparison is
+made on the 64-bit sequence numbers, which never wrap.
+
+A burst counts as issued, and its context holds it, from the cycle in which it is formed from the
+head descriptor, not from the cycle in which its AW is sent. The issued count and the contexts are
+sampled in the same cycle for the floor. A stream moved to another memory port keeps its context
+on the old port until the last write there is acknowledged, so a barrier placed after the move
+also waits for the old port.
+
+A write response with SLVERR or DECERR acknowledges its burst. Every barrier that covers a beat of
+that burst then completes with an error.
+
+Completion
+~~~~~~~~~~
+
+===========================================  ==============================================
+Condition at the head barrier                Completion
+===========================================  ==============================================
+floor >= covered count, no error recorded    success
+memory response timeout on a port that       error, at once, together with every later
+holds writes of the stream                   barrier of the stream already queued
+error response on a covered write            error, when floor >= covered count
+acquisition port of the stream contained     error, at once, for every queued barrier
+stream torn down (no circuit)                error, at once
+===========================================  ==============================================
+
+A barrier never completes with success while a covered write or gap record is unacknowledged. A
+barrier of a stream that has been torn down by a memory port failure completes with an error until
+the stream is armed again.
+
+Each completion sends ``OpStopDone`` or ``OpFlushDone`` to the module of the stream with the tag of
+the barrier (0 for a register or post-trigger barrier) and the error flag in payload bit 0, and
+sets the stream's bit of ``STREAM_DONE`` (stop, flush, and error). Completions of one stream
+leave in the order of the barriers' places. Completions of different streams have no order. A
+stop completion also ends the stream's Stopping state and makes its trigger record final.
+
+Containment
+~~~~~~~~~~~
+
+A memory response timeout on a port tears down every stream that holds writes on it. Writes
+already sent on another port are still acknowledged there, but the stream accepts no further
+beats. The containment of an acquisition port acts as a stop at the fence. The beats already in
+the bulk FIFO are taken by the stream, the descriptors already queued are written, an open gap
+run is closed with its gap record, and the barriers of the stream complete with an error.
+
+Decisions from model checking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following rules were fixed by the models described below. Each counterexample is a directed
+test of the stream and barrier tests.
+
+=====  ==========================================================  ===================================
+Rule   Failing case without it                                     Counterexample
+=====  ==========================================================  ===================================
+B1     A flush placed after beats dropped with their segment,      a run of dropped beats stays open
+       with no later bulk traffic, never completes, because the    and the flush waits on it forever
+       gap run stays open until a later segment is admitted.
+       Every barrier ends the open gap run at its place.
+B2     A flush placed inside an admitted segment that is cut       the flush after beat 4 of an
+       short later covers beats that become part of a gap run.     admitted segment, then beat 5
+       The run is opened after the barrier passed, so B1 does      finds the buffer full
+       not end it. A segment cut short after a barrier inside
+       it ends its run at the cut, and the rest of the segment
+       begins a new run.
+B3     A segment cut short could hold a beat that was already      formed bursts not limited, buffer
+       formed into a burst. At most buffer - segment (192)         full of formed but unread beats
+       beats of a stream may be formed and not yet read from
+       the segment buffer.
+B4     A context that records a burst only when its AW is sent     a flush placed after beat 0
+       shows no writes while the issued count already covers       completes while the burst of beat 0
+       the burst, so the floor jumps past it.                      waits for its AW
+B5     Sequence numbers wide enough for the buffer plus the        see below
+       writes in flight alias during a long gap, because
+       dropped beats advance the count without bound.
+B6     After a move, the new port's W data could read beats        W data of the two ports read in
+       ahead of beats still owed to the old port. The segment      formation order
+       buffer is read in formation order, across ports.
+=====  ==========================================================  ===================================
+
+Gap runs ended by barriers (B1 and B2) are not bounded by the segment buffer. With two barriers
+in flight the message model needs four descriptor entries for five beats. The acquisition port
+holds the link back when its descriptor queue is full (see the stream path section).
+
+Model checking
+~~~~~~~~~~~~~~
+
+The barrier ordering was checked with two Murphi models in ``model/`` before the ordering unit was
+written. ``make model`` builds each model with rumur, compiles it with ``-O2 -mcx16`` and runs it.
+Deadlock detection runs in rumur's ``stuck`` mode, because both models have quiescent states that
+are not errors.
+
+=============  ====================================================================================
+Model          Contents
+=============  ====================================================================================
+stream_msg.m   Messages of one stream: module, link receiver with bulk framing, bulk lane and
+               barrier class with credits, preemption of a packet by a barrier flit, arming,
+               segment admission, segments cut short, whole-segment drop, gap runs and merging,
+               stops, flushes and the post-trigger stop, descriptor queue in ring order, bursts to
+               two memory ports with writes and acknowledgements in any interleaving, a move to the
+               other port with writes pending, the barrier queue and floor, a memory response
+               timeout and a link protocol break. A message that a state does not expect fails an
+               assertion.
+write_pipe.m   The write pipeline cycle by cycle: descriptor queue, burst formation with the
+               formed-beat limit, AW dispatch on an egress grant, W beats from the segment buffer,
+               write responses in order, circuit contexts with issued and acknowledged positions,
+               age timers, the registered floor and barrier completion, a move, and stream
+               teardown on a timeout. Each memory port stalls, accepts, or accepts and responds in
+               any cycle.
+=============  ====================================================================================
+
+Both models check that every accepted beat is written exactly once, in sequence order, or is
+covered by exactly one gap record, that the segment buffer returns the right beat, and that no
+barrier completes with success ahead of an unacknowledged covered write. stream_msg.m also checks
+that completions leave in order and that credits are conserved per lane and class, and finds any
+state from
+which nothing can move (a run first decides whether the module will break the link, so that this
+escape does not hide a stuck state). write_pipe.m checks, as liveness properties, that from every
+reachable state every flush can still complete and every stored beat can still be written. It
+also checks that, while no beat has been dropped, the accepted count stays within the buffer plus
+the writes in flight of the floor.
+
+==============  =============================================================  ============  ========
+Model           Size                                                           States        Run time
+==============  =============================================================  ============  ========
+stream_msg.m    5 beats, segments of 2 beats, buffer of 2 beats, packets of     7,474,086     92 s
+                1 or 2 beats, bursts of up to 2 beats, 2 bulk credits, 1
+                barrier credit, 2 module barriers and the post-trigger stop
+                (count 1), barrier queue of 2, 2 memory ports with 2 writes
+                in flight each, 1 move, 1 timeout, 1 link break
+write_pipe.m    8 beats, segments of 2 beats, buffer of 4 beats, bursts of up   246,694       70 s
+                to 2 beats, formed-beat limit 2, per port 1 formed burst, 1
+                burst in W and 1 awaiting its response, age limit 4 cycles,
+                2 flushes, barrier queue of 2, 2 memory ports, 1 move
+==============  =============================================================  ============  ========
+
+The run times were measured with the commands of ``make model`` on a shared build machine. Both
+models report no error. Setting ``BARRIER_CLOSES_GAP`` to false in stream_msg.m reproduces B1 as a
+deadlock in about one second.
+
+Narrow sequence numbers. With ``SEQ_NARROW`` set, write_pipe.m compares sequence numbers modulo
+16, which covers the 8 beats of buffer and writes in flight of the model, and runs 11 beats with an
+age limit of 12 cycles and no move. The model then fails in 13 cycles: a first flush completes at
+once, memory port 0 stalls from the start, beat 0 is formed and holds the floor at 0, beats 1 to 3
+fill the buffer, beats 4 to 8 are dropped with their segments, and a flush placed after beat 8
+(covered count 9) completes two cycles after it arrives, because (0 - 9) mod 16 = 7 reads as
+"floor not behind". The design therefore uses 64-bit sequence numbers. The matching test places
+a flush after a stall long enough to drop more segments than the ring holds and checks that it
+completes only after the stalled write is acknowledged.
+
+What the models leave out: barriers from a register (placed like a link barrier between two
+beats), the event and response classes, the processing reader, several streams on one port and
+the calendars, ring addresses and wrap (every position is a sequence number), re-arming after a
+stop, beat data (a beat is identified by its sequence number), error responses from memory, and
+the containment sequence after the port clear. In stream_msg.m the bulk credit returns as its entry
+is freed, and only the barrier class models the return path. write_pipe.m has no link protocol
+break and no stop.
