@@ -213,7 +213,7 @@ Offset   Name             Access  Reset       Fields
 0x008    PORTS            RO      00003248    3:0 acquisition ports, 7:4 memory ports, 11:8 processing ports, 15:12 requesters
 0x010    MEM_TOP          RW      10000000    28:0 first page (4 KiB) number that gets DECERR
 0x018    WEIGHTS          RW      00010204    7:0 host, 15:8 pe0, 23:16 pe1 DWRR weight (0 acts as 1)
-0x01c    QUOTA            RW      10040200    9:0 host, 19:10 pe0, 29:20 pe1 write buffer quota in beats per bank
+0x01c    QUOTA            RW      08020100    9:0 host, 19:10 pe0, 29:20 pe1 write buffer quota in beats per bank
 0x020    MEM_TIMEOUT      RW      00004000    19:0 memory response timeout in cycles, 0 disables
 0x024    MOD_TIMEOUT      RW      00001000    19:0 module response timeout in cycles, 0 disables
 0x028    BUCKET           RW      00000414    7:0 cycles per control token, 11:8 bucket depth
@@ -230,7 +230,9 @@ Offset   Name             Access  Reset       Fields
 
 ``irq_o[i]`` is ``IRQ_STATUS[i] & IRQ_ENABLE[i]``. Bit 0 of ``IRQ_STATUS`` is set when an entry is
 logged, bit 1 while any bit of ``STREAM_DONE`` is set, bit 2 while ``EVENT_COUNT`` is not zero. The
-default QUOTA gives the host 512 beats and each engine 256 beats per bank.
+default QUOTA gives the host 256 beats and each engine 128 beats of every 512-beat bank, so the
+three quotas together never exceed a bank and a requester that stops draining cannot take space
+from the others.
 
 Stream registers, at ``0x1000 + 0x100 * s``:
 

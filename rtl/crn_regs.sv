@@ -123,7 +123,7 @@ module crn_regs
   localparam int unsigned BucketBits = IntervalBits + DepthBits;
   localparam logic [MemTopBits-1:0] MemTopReset = 29'h1000_0000;
   localparam logic [3*WeightBits-1:0] WeightsReset = 24'h01_02_04;
-  localparam logic [3*QuotaBits-1:0] QuotaReset = 30'h1004_0200;
+  localparam logic [3*QuotaBits-1:0] QuotaReset = 30'h0802_0100;
   localparam logic [TimeoutBits-1:0] MemTimeoutReset = 20'h0_4000;
   localparam logic [TimeoutBits-1:0] ModTimeoutReset = 20'h0_1000;
   localparam logic [BucketBits-1:0] BucketReset = 12'h414;

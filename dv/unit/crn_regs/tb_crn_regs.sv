@@ -39,7 +39,7 @@ module tb_crn_regs;
         '{"PORTS", 32'h008, Ro, 32'h0000_3248, 32'h0},
         '{"MEM_TOP", 32'h010, Rw, 32'h1000_0000, 32'h1fff_ffff},
         '{"WEIGHTS", 32'h018, Rw, 32'h0001_0204, 32'h00ff_ffff},
-        '{"QUOTA", 32'h01c, Rw, 32'h1004_0200, 32'h3fff_ffff},
+        '{"QUOTA", 32'h01c, Rw, 32'h0802_0100, 32'h3fff_ffff},
         '{"MEM_TIMEOUT", 32'h020, Rw, 32'h0000_4000, 32'h000f_ffff},
         '{"MOD_TIMEOUT", 32'h024, Rw, 32'h0000_1000, 32'h000f_ffff},
         '{"BUCKET", 32'h028, Rw, 32'h0000_0414, 32'h0000_0fff},
@@ -691,7 +691,7 @@ module tb_crn_regs;
       end
     end
     if (sw_cfg.weight[0] != 8'd4 || sw_cfg.weight[1] != 8'd2 || sw_cfg.weight[2] != 8'd1 ||
-        sw_cfg.quota[0] != 10'd512 || sw_cfg.quota[1] != 10'd256 || sw_cfg.quota[2] != 10'd256 ||
+        sw_cfg.quota[0] != 10'd256 || sw_cfg.quota[1] != 10'd128 || sw_cfg.quota[2] != 10'd128 ||
         sw_cfg.mem_timeout != 20'h4000 || sw_cfg.mod_timeout != 20'h1000 ||
         sw_cfg.bucket_interval != 8'd20 || sw_cfg.bucket_depth != 4'd4 ||
         sw_cfg.mem_top_pages != 29'h1000_0000) begin
