@@ -1,0 +1,3 @@
+rtl/crn_pkg.sv
+rtl/crn_order.sv
+dv/unit/crn_order/tb_crn_order.sv

@@ -1,0 +1,709 @@
+module tb_crn_order;
+  import crn_pkg::*;
+
+`ifdef CRN_TB_REDUCED
+  localparam crn_cfg_t Cfg = CrnCfgReduced;
+`else
+  localparam crn_cfg_t Cfg = CrnCfgFull;
+`endif
+  localparam int Streams = Cfg.acq_ports;
+  localparam int Ports = Cfg.mem_ports;
+  localparam int Ctxs = Cfg.port_max_circuits;
+  localparam int Slots = Ports * Ctxs;
+  localparam int Depth = 4;
+  localparam int RunCycles = 30000;
+  localparam int WatchdogCycles = 60000;
+  localparam int MaxErrors = 20;
+  // cycles the unit may take to see a change of its inputs
+  localparam int SeeCycles = 4;
+  // cycles a head barrier may wait once it can complete
+  localparam int DueCycles = 6;
+
+  typedef longint unsigned seq_t;
+
+  typedef struct {
+    bit flush;
+    crn_barrier_src_e source;
+    logic [MsgTagBits-1:0] tag;
+    seq_t covered;
+    longint push_cycle;
+  } bar_s;
+
+  typedef struct {
+    crn_opcode_e opcode;
+    logic [MsgTagBits-1:0] tag;
+    bit error;
+  } msg_s;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int unsigned seed;
+
+  logic [Streams-1:0] barrier_valid;
+  crn_barrier_t [Streams-1:0] barrier;
+  logic [Streams-1:0] barrier_ready;
+  logic [Streams-1:0][SeqBits-1:0] issued_seq;
+  crn_circ_ctx_t [Ports-1:0][Ctxs-1:0] ctx;
+  crn_ack_state_t [Ports-1:0][Ctxs-1:0] ack;
+  logic [Streams-1:0] arm;
+  logic [Streams-1:0] stop_done;
+  logic [Streams-1:0] flush_done;
+  logic [Streams-1:0] done_error;
+  logic msg_valid;
+  crn_ctl_msg_t msg;
+  logic msg_ready;
+
+  crn_order #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .barrier_valid_i(barrier_valid),
+      .barrier_i      (barrier),
+      .barrier_ready_o(barrier_ready),
+      .issued_seq_i   (issued_seq),
+      .ctx_i          (ctx),
+      .ack_i          (ack),
+      .arm_i          (arm),
+      .stop_done_o    (stop_done),
+      .flush_done_o   (flush_done),
+      .done_error_o   (done_error),
+      .msg_valid_o    (msg_valid),
+      .msg_o          (msg),
+      .msg_ready_i    (msg_ready)
+  );
+
+  // environment: streams, their bursts and the circuit contexts that hold them
+  seq_t accepted[Streams];
+  seq_t issued[Streams];
+  int home[Streams];
+  bit slot_valid[Slots];
+  int slot_stream[Slots];
+  bit slot_timeout[Slots];
+  bit slot_stalled[Slots];
+  longint slot_stall_end[Slots];
+  seq_t gap_from[Streams][$];
+  seq_t gap_to[Streams][$];
+  seq_t burst_start[Slots][$];
+  longint burst_due[Slots][$];
+
+  // reference model
+  bar_s queue[Streams][$];
+  msg_s expected[Streams][$];
+  int held[Streams];
+  bit lost[Streams];
+  longint lost_cycle[Streams];
+  longint arm_cycle[Streams];
+  longint timeout_cycle[Streams];
+  int contain_recent[Streams];
+  longint head_cycle[Streams];
+  longint due_cycle[Streams];
+  bit offer[Streams];
+  bar_s offer_bar[Streams];
+
+  // traffic mix
+  int accept_percent;
+  int barrier_percent;
+  int issue_percent;
+  int ready_percent;
+  int stall_percent;
+  int timeout_percent;
+  int move_percent;
+  int contain_percent;
+  int arm_percent;
+  int jump_percent;
+  int active_streams;
+
+  // statistics
+  int unsigned n_done;
+  int unsigned n_error;
+  int unsigned n_msgs;
+  int unsigned n_moves;
+  int unsigned n_timeouts;
+  int unsigned n_contains;
+  int unsigned n_jumps;
+  int unsigned n_full;
+  int unsigned n_resets;
+  int unsigned n_long_waits;
+
+  task automatic fail(string what);
+    errors++;
+    $error("tb_crn_order cycle %0d: %s", cycle, what);
+    if (errors >= MaxErrors) $fatal(1, "tb_crn_order: stopped after %0d errors", errors);
+  endtask
+
+  function automatic seq_t rand_seq();
+    return {$urandom, $urandom};
+  endfunction
+
+  // the acknowledged floor as the specification defines it
+  function automatic seq_t floor_of(int stream);
+    seq_t floor = issued[stream];
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_stream[slot] == stream && burst_start[slot].size() != 0 &&
+          burst_start[slot][0] < floor) begin
+        floor = burst_start[slot][0];
+      end
+    end
+    return floor;
+  endfunction
+
+  function automatic bit contain_waiting(int stream, longint until_cycle);
+    for (int i = 0; i < queue[stream].size(); i++) begin
+      if (queue[stream][i].source == BarContain && queue[stream][i].push_cycle <= until_cycle)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int slot_of(int stream);
+    int found = -1;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_stream[slot] == stream && !slot_timeout[slot]) found = slot;
+    end
+    if (home[stream] >= 0 && slot_valid[home[stream]]) found = home[stream];
+    return found;
+  endfunction
+
+  function automatic int slots_held(int stream);
+    int count = 0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_stream[slot] == stream) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic env_reset();
+    for (int stream = 0; stream < Streams; stream++) begin
+      // a few streams start far up the sequence space, past bit 63 too
+      case ($urandom_range(
+          0, 3
+      ))
+        0: accepted[stream] = 0;
+        1: accepted[stream] = rand_seq() & 64'h7fff_ffff_ffff_0000;
+        2: accepted[stream] = 64'h7fff_ffff_ffff_fff0;
+        default: accepted[stream] = 64'hff00_0000_0000_0000 | seq_t'($urandom);
+      endcase
+      issued[stream] = accepted[stream];
+      gap_from[stream].delete();
+      gap_to[stream].delete();
+      queue[stream].delete();
+      expected[stream].delete();
+      held[stream] = 0;
+      lost[stream] = 0;
+      lost_cycle[stream] = 0;
+      arm_cycle[stream] = -1000;
+      timeout_cycle[stream] = -1000;
+      contain_recent[stream] = 0;
+      head_cycle[stream] = cycle;
+      due_cycle[stream] = -1;
+      offer[stream] = 0;
+      home[stream] = -1;
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_valid[slot]   = 0;
+      slot_stream[slot]  = 0;
+      slot_timeout[slot] = 0;
+      slot_stalled[slot] = 0;
+      burst_start[slot].delete();
+      burst_due[slot].delete();
+    end
+    // one context per active stream, the rest are free for moves
+    for (int stream = 0; stream < active_streams; stream++) begin
+      slot_valid[stream] = 1;
+      slot_stream[stream] = stream;
+      home[stream] = stream;
+    end
+  endtask
+
+  // a long run of beats dropped with their segments
+  task automatic jump(int stream, seq_t beats);
+    gap_from[stream].push_back(accepted[stream]);
+    accepted[stream] += beats;
+    gap_to[stream].push_back(accepted[stream]);
+    n_jumps++;
+  endtask
+
+  // drive the inputs for the coming cycle
+  task automatic drive();
+    for (int stream = 0; stream < Streams; stream++) begin
+      issued_seq[stream] = issued[stream];
+      barrier_valid[stream] = offer[stream];
+      barrier[stream] = '0;
+      if (offer[stream]) begin
+        barrier[stream].flush = offer_bar[stream].flush;
+        barrier[stream].source = offer_bar[stream].source;
+        barrier[stream].tag = offer_bar[stream].tag;
+        barrier[stream].covered = offer_bar[stream].covered;
+      end
+    end
+    for (int port = 0; port < Ports; port++) begin
+      for (int c = 0; c < Ctxs; c++) begin
+        int slot = port * Ctxs + c;
+        ctx[port][c] = '0;
+        ack[port][c] = '0;
+        ctx[port][c].valid = slot_valid[slot];
+        ctx[port][c].stream = StreamBits'(slot_stream[slot]);
+        ctx[port][c].slots = 5'd27;
+        ack[port][c].pending = burst_start[slot].size() != 0;
+        ack[port][c].oldest = burst_start[slot].size() != 0 ? burst_start[slot][0] : '0;
+        ack[port][c].timeout = slot_timeout[slot];
+      end
+    end
+    msg_ready = $urandom_range(0, 99) < ready_percent;
+  endtask
+
+  // one cycle of stimulus, in the state after the clock edge
+  task automatic stimulus(bit quiet);
+    arm = '0;
+    for (int stream = 0; stream < active_streams; stream++) begin
+      int slot;
+
+      // beats accepted, and now and then a long run of dropped beats
+      if (!quiet && home[stream] >= 0 && $urandom_range(0, 99) < accept_percent) begin
+        accepted[stream] += $urandom_range(1, 4);
+      end
+      if (!quiet && home[stream] >= 0 && $urandom_range(0, 999) < jump_percent) begin
+        jump(stream, 64'h1_0000_0000 + $urandom_range(0, 300));
+      end
+
+      // a barrier at the current place
+      if (!offer[stream] && !quiet && $urandom_range(0, 99) < barrier_percent) begin
+        offer[stream] = 1;
+        offer_bar[stream].flush = $urandom_range(0, 1);
+        offer_bar[stream].covered = accepted[stream];
+        offer_bar[stream].tag = '0;
+        case ($urandom_range(
+            0, 9
+        ))
+          0, 1: offer_bar[stream].source = BarRegister;
+          2: offer_bar[stream].source = BarPostTrigger;
+          default: begin
+            offer_bar[stream].source = BarModule;
+            offer_bar[stream].tag = MsgTagBits'($urandom);
+          end
+        endcase
+        if ($urandom_range(0, 999) < contain_percent) begin
+          offer_bar[stream].source = BarContain;
+          offer_bar[stream].flush = 0;
+          offer_bar[stream].tag = '0;
+        end
+      end
+
+      // a burst formed from the head descriptor: issued count and context move together
+      slot = slot_of(stream);
+      if (slot >= 0 && issued[stream] < accepted[stream] && burst_start[slot].size() < 16 &&
+          $urandom_range(
+              0, 99
+          ) < issue_percent) begin
+        seq_t len = accepted[stream] - issued[stream];
+        if (len > 16) len = $urandom_range(1, 16);
+        // a run of dropped beats goes out as one gap record
+        if (gap_from[stream].size() != 0 && gap_from[stream][0] == issued[stream]) begin
+          len = gap_to[stream][0] - issued[stream];
+          void'(gap_from[stream].pop_front());
+          void'(gap_to[stream].pop_front());
+        end else if (gap_from[stream].size() != 0 && issued[stream] + len > gap_from[stream][0]) begin
+          len = gap_from[stream][0] - issued[stream];
+        end
+        burst_start[slot].push_back(issued[stream]);
+        burst_due[slot].push_back(cycle + $urandom_range(4, 60));
+        issued[stream] += len;
+      end
+
+      // the stream moves to a free context
+      if (!quiet && slot >= 0 && slots_held(
+              stream
+          ) == 1 && $urandom_range(
+              0, 999
+          ) < move_percent) begin
+        for (int free = 0; free < Slots; free++) begin
+          if (!slot_valid[free] && home[stream] == slot) begin
+            slot_valid[free] = 1;
+            slot_stream[free] = stream;
+            slot_timeout[free] = 0;
+            home[stream] = free;
+            n_moves++;
+          end
+        end
+      end
+
+
+    end
+
+    // write responses, stalls, timeouts and retiring contexts
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_stalled[slot] && cycle >= slot_stall_end[slot]) slot_stalled[slot] = 0;
+      if (!quiet && !slot_stalled[slot] && $urandom_range(0, 999) < stall_percent) begin
+        slot_stalled[slot]   = 1;
+        slot_stall_end[slot] = cycle + $urandom_range(50, 700);
+      end
+      if (slot_valid[slot] && !slot_timeout[slot] && !slot_stalled[slot] &&
+          burst_start[slot].size() != 0 && burst_due[slot][0] <= cycle) begin
+        void'(burst_start[slot].pop_front());
+        void'(burst_due[slot].pop_front());
+      end
+      if (!quiet && slot_valid[slot] && !slot_timeout[slot] && burst_start[slot].size() != 0 &&
+          $urandom_range(
+              0, 9999
+          ) < timeout_percent) begin
+        timeout_cycle[slot_stream[slot]] = cycle;
+        slot_timeout[slot] = 1;
+        n_timeouts++;
+      end
+      // a timed-out context is cleared by its port's containment after a while
+      if (slot_timeout[slot] && $urandom_range(0, 199) == 0) begin
+        timeout_cycle[slot_stream[slot]] = cycle;
+        slot_timeout[slot] = 0;
+        burst_start[slot].delete();
+        burst_due[slot].delete();
+        if (home[slot_stream[slot]] == slot) home[slot_stream[slot]] = -1;
+        slot_valid[slot] = 0;
+      end
+      // an old context retires once its writes are acknowledged
+      if (slot_valid[slot] && !slot_timeout[slot] && home[slot_stream[slot]] != slot &&
+          burst_start[slot].size() == 0) begin
+        slot_valid[slot] = 0;
+      end
+    end
+
+    for (int stream = 0; stream < active_streams; stream++) begin
+      // an arm is kept clear of a timeout the unit may not have seen yet
+      if (!quiet && $urandom_range(0, 999) < arm_percent && cycle - timeout_cycle[stream] > 8) begin
+        arm[stream] = 1;
+      end
+    end
+
+    // a stream without a context gets one back when it is armed and a context is free
+    for (int stream = 0; stream < active_streams; stream++) begin
+      if (home[stream] < 0 && (arm[stream] || !lost[stream])) begin
+        for (int free = 0; free < Slots; free++) begin
+          if (!slot_valid[free] && home[stream] < 0) begin
+            slot_valid[free] = 1;
+            slot_stream[free] = stream;
+            home[stream] = free;
+          end
+        end
+      end
+    end
+  endtask
+
+  // check what the unit did in the cycle that ends now
+  task automatic check();
+    for (int stream = 0; stream < Streams; stream++) begin
+      bit   done = stop_done[stream] || flush_done[stream];
+      seq_t floor = floor_of(stream);
+
+      if (done_error[stream] && !done)
+        fail($sformatf("stream %0d: error without completion", stream));
+      if (stop_done[stream] && flush_done[stream])
+        fail($sformatf("stream %0d: two completions", stream));
+
+      if (done) begin
+        if (queue[stream].size() == 0) begin
+          fail($sformatf("stream %0d: completion with no barrier waiting", stream));
+        end else begin
+          bar_s head = queue[stream][0];
+          bit   contained = contain_waiting(stream, cycle - 1);
+          bit   lost_now = lost[stream] || (cycle - arm_cycle[stream] <= SeeCycles);
+          if (flush_done[stream] != head.flush) begin
+            fail($sformatf(
+                 "stream %0d: %s completion for a %s",
+                 stream,
+                 flush_done[stream] ? "flush" : "stop",
+                 head.flush ? "flush" : "stop"
+                 ));
+          end
+          if (done_error[stream]) begin
+            if (!contained && !lost_now) begin
+              fail($sformatf(
+                   "stream %0d: error completion of barrier %0h, floor %0h",
+                   stream,
+                   head.covered,
+                   floor
+                   ));
+            end
+            n_error++;
+          end else begin
+            if (floor < head.covered) begin
+              fail($sformatf(
+                   "stream %0d: barrier %0h completed ahead of floor %0h",
+                   stream,
+                   head.covered,
+                   floor
+                   ));
+            end
+            if (lost[stream] && cycle - lost_cycle[stream] > SeeCycles) begin
+              fail($sformatf("stream %0d: success after writes were lost", stream));
+            end
+            if (contain_waiting(stream, cycle - SeeCycles)) begin
+              fail($sformatf("stream %0d: success while the port is contained", stream));
+            end
+          end
+          if (head.source != BarContain) begin
+            expected[stream].push_back('{opcode: head.flush ? OpFlushDone : OpStopDone,
+                                       tag: head.tag, error: done_error[stream]});
+          end else begin
+            held[stream]--;
+            contain_recent[stream] = 3 * Depth;
+          end
+          void'(queue[stream].pop_front());
+          head_cycle[stream] = cycle;
+          due_cycle[stream]  = -1;
+          n_done++;
+        end
+      end
+
+      // the head barrier completes soon once it can
+      if (queue[stream].size() != 0) begin
+        bar_s head = queue[stream][0];
+        bit   can = floor >= head.covered || lost[stream] || contain_waiting(stream, cycle);
+        if (head.covered > floor && head.covered - floor > 64'h1_0000_0000) n_long_waits++;
+        if (!can) begin
+          due_cycle[stream] = -1;
+        end else if (due_cycle[stream] < 0) begin
+          due_cycle[stream] = cycle > head_cycle[stream] ? cycle : head_cycle[stream];
+        end else if (cycle - due_cycle[stream] > DueCycles) begin
+          fail($sformatf(
+               "stream %0d: barrier %0h not completed %0d cycles after it could",
+               stream,
+               head.covered,
+               cycle - due_cycle[stream]
+               ));
+          due_cycle[stream] = cycle;
+        end
+      end
+
+      // barrier hand-over; a message in the output register has left the queue already, and a
+      // completed containment barrier leaves it a little later than its completion
+      begin
+        int unsent = held[stream] - int'(msg_valid && msg.dst == NodeBits'(stream));
+        int slack = contain_recent[stream] != 0 ? Depth : 0;
+        if (barrier_ready[stream] && unsent > Depth - 1) begin
+          fail($sformatf("stream %0d: ready with %0d barriers held", stream, unsent));
+        end
+        if (!barrier_ready[stream] && unsent + slack < Depth) begin
+          fail($sformatf("stream %0d: not ready with %0d barriers held", stream, unsent));
+        end
+        if (contain_recent[stream] != 0) contain_recent[stream]--;
+      end
+      if (!barrier_ready[stream] && offer[stream]) n_full++;
+      if (barrier_valid[stream] && barrier_ready[stream]) begin
+        bar_s entry = offer_bar[stream];
+        entry.push_cycle = cycle;
+        if (queue[stream].size() == 0) head_cycle[stream] = cycle + 1;
+        if (entry.source == BarContain) n_contains++;
+        queue[stream].push_back(entry);
+        held[stream]++;
+        offer[stream] = 0;
+      end
+    end
+
+    // completion messages
+    if (msg_valid && msg_ready) begin
+      int stream = int'(msg.dst);
+      if (msg.src != NodeOrder || stream >= Streams) begin
+        fail($sformatf("message from node %0d to node %0d", msg.src, msg.dst));
+      end else if (expected[stream].size() == 0) begin
+        fail($sformatf("stream %0d: message with no completion", stream));
+      end else begin
+        msg_s want = expected[stream].pop_front();
+        if (msg.opcode != want.opcode || msg.tag != want.tag || msg.payload != PayloadBits'(want.error)) begin
+          fail($sformatf(
+               "stream %0d: message %s tag %0d payload %0h, expected %s tag %0d error %0d",
+               stream,
+               msg.opcode.name(),
+               msg.tag,
+               msg.payload,
+               want.opcode.name(),
+               want.tag,
+               want.error
+               ));
+        end
+        held[stream]--;
+        n_msgs++;
+      end
+    end
+
+    // lost writes as the unit sees them
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_timeout[slot] && !lost[slot_stream[slot]]) begin
+        lost[slot_stream[slot]] = 1;
+        lost_cycle[slot_stream[slot]] = cycle;
+      end
+    end
+    for (int stream = 0; stream < Streams; stream++) begin
+      bit timed_out = 0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (slot_valid[slot] && slot_timeout[slot] && slot_stream[slot] == stream) timed_out = 1;
+      end
+      if (arm[stream] && !timed_out) begin
+        lost[stream] = 0;
+        arm_cycle[stream] = cycle;
+      end
+    end
+  endtask
+
+  function automatic bit drained();
+    for (int stream = 0; stream < Streams; stream++) begin
+      if (queue[stream].size() != 0 || expected[stream].size() != 0 || offer[stream]) return 0;
+    end
+    return !msg_valid;
+  endfunction
+
+  task automatic set_mix(int phase);
+    accept_percent = 40;
+    barrier_percent = 6;
+    issue_percent = 50;
+    ready_percent = 80;
+    stall_percent = 2;
+    timeout_percent = 0;
+    move_percent = 4;
+    contain_percent = 0;
+    arm_percent = 2;
+    jump_percent = 2;
+    case (phase % 5)
+      1: begin
+        ready_percent   = 10;
+        barrier_percent = 30;
+      end
+      2: begin
+        timeout_percent = 40;
+        contain_percent = 30;
+        arm_percent = 8;
+      end
+      3: begin
+        stall_percent = 20;
+        jump_percent  = 20;
+        issue_percent = 90;
+      end
+      4: begin
+        ready_percent = 100;
+        barrier_percent = 15;
+        move_percent = 20;
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    clk = 0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    errors = 0;
+    cycle = 0;
+    active_streams = Streams > 6 ? 6 : Streams - 1;
+    set_mix(0);
+    rst_n = 0;
+    env_reset();
+    drive();
+    arm = '0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+
+    // a barrier in the first cycle after reset, on every stream
+    for (int stream = 0; stream < active_streams; stream++) begin
+      offer[stream] = 1;
+      offer_bar[stream] = '{
+          flush: 1,
+          source: BarRegister,
+          tag: '0,
+          covered: accepted[stream],
+          push_cycle: 0
+      };
+    end
+    drive();
+
+    for (int phase = 0; cycle < RunCycles; phase++) begin
+      set_mix(phase);
+      repeat (RunCycles / 10) begin
+        @(posedge clk);
+        cycle++;
+        check();
+        @(negedge clk);
+        if (cycle == 40) begin
+          // a long gap: an old write held while the count runs 2^32 beats past it
+          slot_stalled[home[0]]   = 1;
+          slot_stall_end[home[0]] = cycle + 1500;
+          jump(0, 64'h1_0000_0011);
+          stimulus(0);
+        end else if (phase == 6 && cycle % 1000 == 0) begin
+          // reset in mid-traffic, and a barrier in its first cycle after
+          rst_n = 0;
+          env_reset();
+          drive();
+          repeat (2) @(negedge clk);
+          rst_n = 1;
+          n_resets++;
+          for (int stream = 0; stream < active_streams; stream++) begin
+            offer[stream] = 1;
+            offer_bar[stream] = '{
+                flush: 0,
+                source: BarModule,
+                tag: MsgTagBits'(stream),
+                covered: accepted[stream],
+                push_cycle: 0
+            };
+          end
+        end else begin
+          stimulus(0);
+        end
+        drive();
+      end
+    end
+
+    // drain
+    ready_percent = 100;
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_stalled[slot] = 0;
+    end
+    while (!drained()) begin
+      if (cycle == RunCycles + 5000) begin
+        for (int stream = 0; stream < Streams; stream++) begin
+          $display(
+              "stream %0d: %0d queued, %0d messages, offer %0d ready %0d, floor %0h issued %0h accepted %0d home %0d lost %0d",
+              stream, queue[stream].size(), expected[stream].size(), offer[stream],
+              barrier_ready[stream], floor_of(stream), issued[stream], accepted[stream],
+              home[stream], lost[stream]);
+          if (queue[stream].size() != 0) $display("  head %0h", queue[stream][0].covered);
+        end
+      end
+      @(posedge clk);
+      cycle++;
+      check();
+      @(negedge clk);
+      stimulus(1);
+      drive();
+    end
+    repeat (10) begin
+      @(posedge clk);
+      cycle++;
+      check();
+    end
+
+    $display(
+        "tb_crn_order: %0d completions (%0d with error), %0d messages, %0d moves, %0d timeouts, %0d containments, %0d jumps, %0d cycles waiting past a gap, %0d cycles with the queue full, %0d resets",
+        n_done, n_error, n_msgs, n_moves, n_timeouts, n_contains, n_jumps, n_long_waits, n_full,
+        n_resets);
+    if (n_done < 500 || n_error == 0 || n_moves == 0 || n_timeouts == 0 || n_full == 0 ||
+        n_jumps == 0 || n_long_waits == 0 || n_resets == 0) begin
+      fail("traffic did not reach every case");
+    end
+    if (errors != 0) $fatal(1, "tb_crn_order: %0d errors", errors);
+    $display("TEST PASSED crn_order seed=%0d", seed);
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "tb_crn_order: watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

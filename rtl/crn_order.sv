@@ -1,0 +1,345 @@
+module crn_order #(
+    parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
+    localparam int unsigned Streams = Cfg.acq_ports,
+    localparam int unsigned Ports = Cfg.mem_ports,
+    localparam int unsigned Ctxs = Cfg.port_max_circuits
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                  [Streams-1:0] barrier_valid_i,
+    input  crn_pkg::crn_barrier_t [Streams-1:0] barrier_i,
+    output logic                  [Streams-1:0] barrier_ready_o,
+
+    input logic                    [Streams-1:0][crn_pkg::SeqBits-1:0] issued_seq_i,
+    input crn_pkg::crn_circ_ctx_t  [  Ports-1:0][            Ctxs-1:0] ctx_i,
+    input crn_pkg::crn_ack_state_t [  Ports-1:0][            Ctxs-1:0] ack_i,
+    input logic                    [Streams-1:0]                       arm_i,
+
+    output logic [Streams-1:0] stop_done_o,
+    output logic [Streams-1:0] flush_done_o,
+    output logic [Streams-1:0] done_error_o,
+
+    output logic                  msg_valid_o,
+    output crn_pkg::crn_ctl_msg_t msg_o,
+    input  logic                  msg_ready_i
+);
+
+  import crn_pkg::*;
+
+  localparam int unsigned Depth = 4;
+  localparam int unsigned PtrBits = $clog2(Depth);
+  localparam int unsigned CountBits = $clog2(Depth + 1);
+  localparam int unsigned Slots = Ports * Ctxs;
+
+  typedef struct packed {
+    logic flush;
+    crn_barrier_src_e source;
+    logic [MsgTagBits-1:0] tag;
+    logic error;
+  } entry_t;
+
+  // input samples, all taken in the same cycle so the floor sees one snapshot
+  logic [Streams-1:0][SeqBits-1:0] issued_q;
+  logic [Slots-1:0] slot_valid_q;
+  logic [Slots-1:0][StreamBits-1:0] slot_stream_q;
+  logic [Slots-1:0] slot_pending_q;
+  logic [Slots-1:0][SeqBits-1:0] slot_oldest_q;
+  logic [Slots-1:0] slot_timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      slot_valid_q <= '0;
+      slot_stream_q <= '0;
+      slot_pending_q <= '0;
+      slot_oldest_q <= '0;
+      slot_timeout_q <= '0;
+    end else begin
+      issued_q <= issued_seq_i;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        for (int unsigned ctx = 0; ctx < Ctxs; ctx++) begin
+          slot_valid_q[port*Ctxs+ctx]   <= ctx_i[port][ctx].valid;
+          slot_stream_q[port*Ctxs+ctx]  <= ctx_i[port][ctx].stream;
+          slot_pending_q[port*Ctxs+ctx] <= ack_i[port][ctx].pending;
+          slot_oldest_q[port*Ctxs+ctx]  <= ack_i[port][ctx].oldest;
+          slot_timeout_q[port*Ctxs+ctx] <= ack_i[port][ctx].timeout;
+        end
+      end
+    end
+  end
+
+  // barrier queues
+  entry_t [Streams-1:0][Depth-1:0] entry_q;
+  logic [Streams-1:0][Depth-1:0][SeqBits-1:0] covered_q;
+  logic [Streams-1:0][PtrBits-1:0] tail_q;
+  logic [Streams-1:0][PtrBits-1:0] eval_q;
+  logic [Streams-1:0][PtrBits-1:0] send_q;
+  logic [Streams-1:0][CountBits-1:0] held_q;
+  logic [Streams-1:0][CountBits-1:0] waiting_q;
+  logic [Streams-1:0][CountBits-1:0] contain_q;
+  logic [Streams-1:0] lost_q;
+
+  logic [Streams-1:0] push;
+  logic [Streams-1:0] complete;
+  logic [Streams-1:0] complete_error;
+  logic [Streams-1:0] retire;
+  logic [Streams-1:0] timeout_seen;
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      barrier_ready_o[stream] = (held_q[stream] != CountBits'(Depth));
+    end
+  end
+
+  assign push = barrier_valid_i & barrier_ready_o;
+
+  // covered count of each stream's head barrier, kept apart for timing
+  logic [Streams-1:0][SeqBits-1:0] head_covered_q;
+  logic [Streams-1:0] head_fresh_q;
+
+  // floor terms against the head barrier
+  logic [Streams-1:0] issued_ok_q;
+  logic [Slots-1:0] slot_ok_q;
+  logic [Slots-1:0] slot_valid_d_q;
+  logic [Slots-1:0][StreamBits-1:0] slot_stream_d_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_ok_q <= '0;
+      slot_ok_q <= '0;
+      slot_valid_d_q <= '0;
+      slot_stream_d_q <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        issued_ok_q[stream] <= (issued_q[stream] >= head_covered_q[stream]);
+      end
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        slot_ok_q[slot] <= !slot_pending_q[slot] ||
+            (slot_oldest_q[slot] >= head_covered_q[slot_stream_q[slot]]);
+      end
+      slot_valid_d_q  <= slot_valid_q;
+      slot_stream_d_q <= slot_stream_q;
+    end
+  end
+
+  always_comb begin
+    timeout_seen = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (slot_valid_q[slot] && slot_timeout_q[slot]) begin
+        timeout_seen[slot_stream_q[slot]] = 1'b1;
+      end
+    end
+  end
+
+  // completion
+  logic [Streams-1:0] floor_ok;
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      floor_ok[stream] = issued_ok_q[stream] && !head_fresh_q[stream];
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (slot_valid_d_q[slot] && (slot_stream_d_q[slot] == StreamBits'(stream)) &&
+            !slot_ok_q[slot]) begin
+          floor_ok[stream] = 1'b0;
+        end
+      end
+      complete_error[stream] = lost_q[stream] || (contain_q[stream] != '0);
+      complete[stream] = (waiting_q[stream] != '0) && (complete_error[stream] || floor_ok[stream]);
+    end
+  end
+
+  // completion messages
+  logic [StreamBits-1:0] rr_q;
+  logic msg_load;
+  logic [StreamBits-1:0] msg_stream;
+  logic msg_found;
+  logic [Streams-1:0] sendable;
+  logic [Streams-1:0] silent;
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      sendable[stream] = (held_q[stream] != waiting_q[stream]) &&
+          (entry_q[stream][send_q[stream]].source != BarContain);
+      silent[stream] = (held_q[stream] != waiting_q[stream]) &&
+          (entry_q[stream][send_q[stream]].source == BarContain);
+    end
+  end
+
+  // round robin from the stream after the last one sent
+  always_comb begin
+    int unsigned index;
+    msg_found  = 1'b0;
+    msg_stream = '0;
+    for (int unsigned step = 1; step <= Streams; step++) begin
+      index = int'(rr_q) + step;
+      if (index >= Streams) begin
+        index = index - Streams;
+      end
+      if (!msg_found && sendable[index]) begin
+        msg_found  = 1'b1;
+        msg_stream = StreamBits'(index);
+      end
+    end
+  end
+
+  assign msg_load = msg_found && (!msg_valid_o || msg_ready_i);
+
+  always_comb begin
+    retire = silent;
+    if (msg_load) begin
+      retire[msg_stream] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_valid_o <= 1'b0;
+      msg_o <= '0;
+      rr_q <= '0;
+    end else if (msg_load) begin
+      msg_valid_o <= 1'b1;
+      msg_o.opcode <= entry_q[msg_stream][send_q[msg_stream]].flush ? OpFlushDone : OpStopDone;
+      msg_o.src <= NodeOrder;
+      msg_o.dst <= NodeBits'(msg_stream);
+      msg_o.tag <= entry_q[msg_stream][send_q[msg_stream]].tag;
+      msg_o.payload <= PayloadBits'(entry_q[msg_stream][send_q[msg_stream]].error);
+      rr_q <= msg_stream;
+    end else if (msg_ready_i) begin
+      msg_valid_o <= 1'b0;
+    end
+  end
+
+  // queue state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      tail_q <= '0;
+      eval_q <= '0;
+      send_q <= '0;
+      held_q <= '0;
+      waiting_q <= '0;
+      contain_q <= '0;
+      lost_q <= '0;
+      head_fresh_q <= '0;
+      stop_done_o <= '0;
+      flush_done_o <= '0;
+      done_error_o <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        if (push[stream]) begin
+          entry_q[stream][tail_q[stream]].flush <= barrier_i[stream].flush;
+          entry_q[stream][tail_q[stream]].source <= barrier_i[stream].source;
+          entry_q[stream][tail_q[stream]].tag <= barrier_i[stream].tag;
+          entry_q[stream][tail_q[stream]].error <= 1'b0;
+          tail_q[stream] <= tail_q[stream] + 1'b1;
+        end
+        if (complete[stream]) begin
+          entry_q[stream][eval_q[stream]].error <= complete_error[stream];
+          eval_q[stream] <= eval_q[stream] + 1'b1;
+        end
+        if (retire[stream]) begin
+          send_q[stream] <= send_q[stream] + 1'b1;
+        end
+
+        held_q[stream] <= held_q[stream] + CountBits'(push[stream]) - CountBits'(retire[stream]);
+        waiting_q[stream] <= waiting_q[stream] + CountBits'(push[stream]) -
+            CountBits'(complete[stream]);
+        contain_q[stream] <= contain_q[stream] +
+            CountBits'(push[stream] && (barrier_i[stream].source == BarContain)) -
+            CountBits'(complete[stream] &&
+                       (entry_q[stream][eval_q[stream]].source == BarContain));
+
+        // a timeout of a port holding writes loses them until the stream is armed again
+        if (timeout_seen[stream]) begin
+          lost_q[stream] <= 1'b1;
+        end else if (arm_i[stream]) begin
+          lost_q[stream] <= 1'b0;
+        end
+
+        head_fresh_q[stream] <= complete[stream] || (push[stream] && (waiting_q[stream] == '0));
+
+        stop_done_o[stream]  <= complete[stream] && !entry_q[stream][eval_q[stream]].flush;
+        flush_done_o[stream] <= complete[stream] && entry_q[stream][eval_q[stream]].flush;
+        done_error_o[stream] <= complete[stream] && complete_error[stream];
+      end
+    end
+  end
+
+  // covered counts
+  logic [Streams-1:0][PtrBits-1:0] head_next;
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      head_next[stream] = complete[stream] ? eval_q[stream] + 1'b1 : eval_q[stream];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      if (push[stream]) begin
+        covered_q[stream][tail_q[stream]] <= barrier_i[stream].covered;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_covered_q <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        if (push[stream] && (tail_q[stream] == head_next[stream])) begin
+          head_covered_q[stream] <= barrier_i[stream].covered;
+        end else begin
+          head_covered_q[stream] <= covered_q[stream][head_next[stream]];
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar stream = 0; stream < Streams; stream++) begin : gen_sva
+    queue_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (held_q[stream] <= CountBits'(Depth)) && (waiting_q[stream] <= held_q[stream]));
+
+    no_push_when_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push[stream] |-> (held_q[stream] != CountBits'(Depth)));
+
+    contain_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) contain_q[stream] <= waiting_q[stream]);
+
+    head_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (waiting_q[stream] != '0) |-> (head_covered_q[stream] == covered_q[stream][eval_q[stream]]));
+
+    // the stream places its barriers in order of their covered counts
+    covered_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push[stream] && (held_q[stream] != '0) |->
+        barrier_i[stream].covered >= covered_q[stream][tail_q[stream]-1'b1]);
+
+    one_pulse :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(stop_done_o[stream] && flush_done_o[stream]) &&
+        (!done_error_o[stream] || stop_done_o[stream] || flush_done_o[stream]));
+  end
+
+  msg_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(
+      msg_o
+  ));
+
+  msg_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      msg_valid_o |-> (msg_o.src == NodeOrder) && (32'(msg_o.dst) < Streams));
+
+  inputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {barrier_valid_i, arm_i, msg_ready_i}
+  ));
+`endif
+
+endmodule
