@@ -167,18 +167,24 @@ module crn_order #(
   end
 
   // round robin from the stream after the last one sent
+  logic [Streams-1:0] after_last;
+
   always_comb begin
-    int unsigned index;
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      after_last[stream] = sendable[stream] && (StreamBits'(stream) > rr_q);
+    end
     msg_found  = 1'b0;
     msg_stream = '0;
-    for (int unsigned step = 1; step <= Streams; step++) begin
-      index = int'(rr_q) + step;
-      if (index >= Streams) begin
-        index = index - Streams;
-      end
-      if (!msg_found && sendable[index]) begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      if (!msg_found && after_last[stream]) begin
         msg_found  = 1'b1;
-        msg_stream = StreamBits'(index);
+        msg_stream = StreamBits'(stream);
+      end
+    end
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      if (!msg_found && sendable[stream]) begin
+        msg_found  = 1'b1;
+        msg_stream = StreamBits'(stream);
       end
     end
   end
