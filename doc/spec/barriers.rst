@@ -27,8 +27,8 @@ sampled in the same cycle for the floor. A stream moved to another memory port k
 on the old port until the last write there is acknowledged, so a barrier placed after the move
 also waits for the old port.
 
-A write response with SLVERR or DECERR acknowledges its burst. Every barrier that covers a beat of
-that burst then completes with an error.
+A write response with SLVERR or DECERR acknowledges its burst like OKAY. The barriers that cover
+it complete with success. Marking them with an error is not built yet.
 
 Completion
 ~~~~~~~~~~
@@ -37,22 +37,37 @@ Completion
 Condition at the head barrier                Completion
 ===========================================  ==============================================
 floor >= covered count, no error recorded    success
-memory response timeout on a port that       error, at once, together with every later
-holds writes of the stream                   barrier of the stream already queued
-error response on a covered write            error, when floor >= covered count
-acquisition port of the stream contained     error, at once, for every queued barrier
-stream torn down (no circuit)                error, at once
+memory response timeout on a context of      error, at once, and so for every later
+the stream                                   barrier until the stream is armed again
+containment barrier of the acquisition       error, at once, for every barrier queued
+port queued at or behind it                  before it and for the containment barrier
 ===========================================  ==============================================
 
 A barrier never completes with success while a covered write or gap record is unacknowledged. A
-barrier of a stream that has been torn down by a memory port failure completes with an error until
-the stream is armed again.
+memory response timeout seen on any context of the stream marks the stream's writes as lost. The
+mark stays after the port is cleared, because the floor would otherwise pass the lost writes, and
+it is removed by the next arm of the stream taken while no context of the stream shows a timeout.
+
+The ordering unit holds up to four barriers per stream, from their hand-over until their
+completion message has left. While the queue of a stream is full, the stream's next barrier waits
+in the acquisition port, and the module's barrier credits are held with it. The head barrier is
+checked against the floor in every cycle. A barrier whose covered writes are all acknowledged
+completes within 16 cycles of the write response of the last of them, once every earlier barrier
+of the stream has completed. Barriers of one stream complete at most one every two cycles.
+
+The containment barrier is placed by the acquisition port at the fence of its containment (source
+``BarContain`` of ``crn_barrier_t``). It completes as a stop with an error, ends Stopping, and sends
+no message, because the module is being reset.
 
 Each completion sends ``OpStopDone`` or ``OpFlushDone`` to the module of the stream with the tag of
 the barrier (0 for a register or post-trigger barrier) and the error flag in payload bit 0, and
 sets the stream's bit of ``STREAM_DONE`` (stop, flush, and error). Completions of one stream
-leave in the order of the barriers' places. Completions of different streams have no order. A
-stop completion also ends the stream's Stopping state and makes its trigger record final.
+leave in the order of the barriers' places. Completions of different streams have no order. The
+messages of the streams are offered in round robin, one at a time, and an offered message waits
+until the control network takes it, so a module that withholds its control-link credits delays
+the completion messages of the other streams once its own queue in the network is full. The
+``STREAM_DONE`` bits and the end of Stopping do not wait for the message. A stop completion also
+ends the stream's Stopping state and makes its trigger record final.
 
 Containment
 ~~~~~~~~~~~
@@ -61,7 +76,9 @@ A memory response timeout on a port tears down every stream that holds writes on
 already sent on another port are still acknowledged there, but the stream accepts no further
 beats. The containment of an acquisition port acts as a stop at the fence. The beats already in
 the bulk FIFO are taken by the stream, the descriptors already queued are written, an open gap
-run is closed with its gap record, and the barriers of the stream complete with an error.
+run is closed with its gap record, and the barriers of the stream complete with an error. Both
+sequences belong to containment, which is not built yet. The ordering unit already completes
+barriers with an error on a memory timeout and on a containment barrier.
 
 Decisions from model checking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
