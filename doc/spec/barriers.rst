@@ -53,7 +53,7 @@ completion message has left. While the queue of a stream is full, the stream's n
 in the acquisition port, and the module's barrier credits are held with it. The head barrier is
 checked against the floor in every cycle. A barrier whose covered writes are all acknowledged
 completes within 16 cycles of the write response of the last of them, once every earlier barrier
-of the stream has completed. Barriers of one stream complete at most one every two cycles.
+of the stream has completed.
 
 The containment barrier is placed by the acquisition port at the fence of its containment (source
 ``BarContain`` of ``crn_barrier_t``). It completes as a stop with an error, ends Stopping, and sends
