@@ -3,7 +3,9 @@ module crn_mem_br #(
     parameter int unsigned Port = 0,
     parameter type mem_req_t = crn_pkg::crn_mem_req_t,
     parameter type mem_rsp_t = crn_pkg::crn_mem_rsp_t,
-    localparam int unsigned Ctxs = Cfg.port_max_circuits
+    localparam int unsigned Ctxs = Cfg.port_max_circuits,
+    localparam int unsigned LenBits = 5,
+    localparam int unsigned BacklogBits = 9
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -11,41 +13,619 @@ module crn_mem_br #(
     output mem_req_t mem_req_o,
     input  mem_rsp_t mem_rsp_i,
 
-    input logic               [Cfg.acq_ports-1:0]      desc_valid_i,
-    input crn_pkg::crn_desc_t [Cfg.acq_ports-1:0]      desc_i,
-    input logic               [Cfg.acq_ports-1:0][8:0] backlog_i,
+    input logic               [Cfg.acq_ports-1:0]                  desc_valid_i,
+    input crn_pkg::crn_desc_t [Cfg.acq_ports-1:0]                  desc_i,
+    input logic               [Cfg.acq_ports-1:0][BacklogBits-1:0] backlog_i,
 
-    output logic [Cfg.acq_ports-1:0]      issue_o,
-    output logic [Cfg.acq_ports-1:0][4:0] issue_beats_o,
+    output logic [Cfg.acq_ports-1:0]              issue_o,
+    output logic [Cfg.acq_ports-1:0][LenBits-1:0] issue_beats_o,
 
     input crn_pkg::crn_circ_ctx_t [Ctxs-1:0] ctx_i,
 
-    output logic [Ctxs-1:0]      circ_ready_o,
-    output logic [Ctxs-1:0][4:0] circ_len_o,
-    output logic [Ctxs-1:0][8:0] circ_backlog_o,
+    output logic [Ctxs-1:0]                  circ_ready_o,
+    output logic [Ctxs-1:0][    LenBits-1:0] circ_len_o,
+    output logic [Ctxs-1:0][BacklogBits-1:0] circ_backlog_o,
 
     input  logic                grant_valid_i,
     input  crn_pkg::crn_grant_t grant_i,
     output logic                grant_ready_o,
 
-    input  logic [Cfg.acq_ports-1:0]                                 cdat_valid_i,
-    input  logic [Cfg.acq_ports-1:0][           crn_pkg::DataBits-1:0] cdat_data_i,
-    input  logic [Cfg.acq_ports-1:0]                                 cdat_last_i,
-    input  logic [Cfg.acq_ports-1:0][crn_pkg::MemPortBits-1:0]       cdat_port_i,
-    output logic [Cfg.acq_ports-1:0]                                 cdat_ready_o,
+    input  logic [Cfg.acq_ports-1:0]                           cdat_valid_i,
+    input  logic [Cfg.acq_ports-1:0][   crn_pkg::DataBits-1:0] cdat_data_i,
+    input  logic [Cfg.acq_ports-1:0]                           cdat_last_i,
+    input  logic [Cfg.acq_ports-1:0][crn_pkg::MemPortBits-1:0] cdat_port_i,
+    output logic [Cfg.acq_ports-1:0]                           cdat_ready_o,
 
     input  logic            wb_valid_i,
     input  crn_pkg::crn_w_t wb_i,
     output logic            wb_ready_o,
 
-    output logic                 rd_valid_o,
-    output crn_pkg::crn_mem_r_t  rd_o,
-    output logic                 wr_rsp_valid_o,
-    output crn_pkg::crn_mem_b_t  wr_rsp_o,
+    output logic                rd_valid_o,
+    output crn_pkg::crn_mem_r_t rd_o,
+    output logic                wr_rsp_valid_o,
+    output crn_pkg::crn_mem_b_t wr_rsp_o,
 
     output crn_pkg::crn_ack_state_t [Ctxs-1:0] ack_o,
 
     input crn_pkg::crn_sw_cfg_t sw_cfg_i
 );
+
+  import crn_pkg::*;
+
+  localparam int unsigned Streams = Cfg.acq_ports;
+  localparam int unsigned CtxBits = (Ctxs > 1) ? $clog2(Ctxs) : 1;
+  localparam int unsigned AxDepth = 8;
+  localparam int unsigned WDepth = 8;
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned AxCountBits = $clog2(AxDepth + 1);
+  localparam int unsigned WCountBits = $clog2(WDepth + 1);
+  localparam int unsigned CircuitBit = MemIdBits - 1;
+  localparam logic [2:0] SizeBeat = 3'($clog2(BeatBytes));
+  localparam logic [3:0] CacheNormal = 4'b0010;
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned PageBits = 12;
+
+  typedef enum logic [1:0] {
+    WData = 2'd0,
+    WGap  = 2'd1,
+    WReq  = 2'd2
+  } w_kind_e;
+
+  typedef struct packed {
+    logic [MemIdBits-1:0] id;
+    logic [LocalAddrBits-1:0] addr;
+    logic [BurstLenBits-1:0] len;
+  } ax_entry_t;
+
+  typedef struct packed {
+    w_kind_e kind;
+    logic [CtxBits-1:0] ctx;
+    logic [StreamBits-1:0] stream;
+    logic [LenBits-1:0] len;
+    logic [SeqBits-1:0] seq;
+    logic [SeqBits-1:0] beats;
+    logic [LocalAddrBits-1:0] addr;
+  } w_entry_t;
+
+  // ready outside reset
+  logic ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // write responses, registered
+  logic b_valid_q;
+  crn_mem_b_t b_q;
+  logic ack_valid;
+  logic [StreamBits-1:0] ack_stream;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_q <= '0;
+    end else begin
+      b_valid_q <= mem_rsp_i.b_valid && ready_q;
+      if (mem_rsp_i.b_valid && ready_q) begin
+        b_q.id   <= mem_rsp_i.b.id;
+        b_q.resp <= mem_rsp_i.b.resp;
+      end
+    end
+  end
+
+  assign wr_rsp_valid_o = b_valid_q && !b_q.id[CircuitBit];
+  assign wr_rsp_o = b_q;
+  assign ack_valid = b_valid_q && b_q.id[CircuitBit] && (b_q.id[CircuitBit-1:StreamBits] == '0);
+  assign ack_stream = b_q.id[StreamBits-1:0];
+
+  // read beats, registered; circuit IDs never read
+  logic r_valid_q;
+  crn_mem_r_t r_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= mem_rsp_i.r_valid && ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_rsp_i.r_valid && ready_q) begin
+      r_q.id   <= mem_rsp_i.r.id;
+      r_q.data <= mem_rsp_i.r.data;
+      r_q.resp <= mem_rsp_i.r.resp;
+      r_q.last <= mem_rsp_i.r.last;
+    end
+  end
+
+  assign rd_valid_o = r_valid_q && !r_q.id[CircuitBit];
+  assign rd_o = r_q;
+
+  // queues toward the memory
+  logic issue_valid_q;
+  logic issue_circuit_q;
+  logic [CtxBits-1:0] issue_ctx_q;
+  logic issue_write_q;
+  logic issue_gap_q;
+  logic [LenBits-1:0] issue_len_q;
+  logic [StreamBits-1:0] issue_stream_q;
+  logic [TagBits-1:0] issue_tag_q;
+  logic [SeqBits-1:0] issue_seq_q;
+  logic [SeqBits-1:0] issue_beats_q;
+  logic [LocalAddrBits-1:0] issue_addr_q;
+
+  logic aw_push;
+  logic aw_push_ready;
+  ax_entry_t aw_push_entry;
+  logic aw_valid;
+  ax_entry_t aw_entry;
+  logic [AxCountBits-1:0] aw_count;
+  logic ar_push;
+  logic ar_push_ready;
+  ax_entry_t ar_push_entry;
+  logic ar_valid;
+  ax_entry_t ar_entry;
+  logic [AxCountBits-1:0] ar_count;
+  logic wq_push;
+  logic wq_push_ready;
+  w_entry_t wq_push_entry;
+  logic wq_valid;
+  logic wq_pop;
+  w_entry_t wq_head;
+  logic [WCountBits-1:0] wq_count;
+
+  // a grant waits for room in every queue, counting the one in the issue stage
+  logic grant_fire;
+
+  assign grant_ready_o = ready_q &&
+      ((32'(aw_count) + 32'(issue_valid_q)) < AxDepth) &&
+      ((32'(ar_count) + 32'(issue_valid_q)) < AxDepth) &&
+      ((32'(wq_count) + 32'(issue_valid_q)) < WDepth);
+  assign grant_fire = grant_valid_i && grant_ready_o;
+
+  // circuit contexts
+  logic [Ctxs-1:0] ctx_grant;
+  logic [Ctxs-1:0] ctx_issue;
+  logic [Ctxs-1:0] ctx_sent;
+  logic [Ctxs-1:0] ctx_match;
+  logic [Ctxs-1:0] ctx_take;
+  logic [Ctxs-1:0] ctx_gap;
+  logic [Ctxs-1:0][StreamBits-1:0] ctx_stream;
+  logic [Ctxs-1:0][SeqBits-1:0] ctx_seq;
+  logic [Ctxs-1:0][SeqBits-1:0] ctx_beats;
+  logic [Ctxs-1:0][LocalAddrBits-1:0] ctx_addr;
+
+  for (genvar c = 0; c < Ctxs; c++) begin : gen_ctx
+    assign ctx_grant[c] = grant_fire && grant_i.circuit && (grant_i.ctx == 1'(c));
+    assign ctx_issue[c] = issue_valid_q && issue_circuit_q && (issue_ctx_q == CtxBits'(c));
+
+    crn_mem_br_ctx #(
+        .Cfg (Cfg),
+        .Port(Port)
+    ) u_ctx (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .ctx_i         (ctx_i[c]),
+        .desc_valid_i  (desc_valid_i),
+        .desc_i        (desc_i),
+        .backlog_i     (backlog_i),
+        .hold_i        (!grant_ready_o),
+        .ready_o       (circ_ready_o[c]),
+        .len_o         (circ_len_o[c]),
+        .backlog_o     (circ_backlog_o[c]),
+        .gap_o         (ctx_gap[c]),
+        .stream_o      (ctx_stream[c]),
+        .seq_o         (ctx_seq[c]),
+        .beats_o       (ctx_beats[c]),
+        .addr_o        (ctx_addr[c]),
+        .grant_i       (ctx_grant[c]),
+        .issue_i       (ctx_issue[c]),
+        .issue_gap_i   (issue_gap_q),
+        .issue_len_i   (issue_len_q),
+        .issue_stream_i(issue_stream_q),
+        .issue_seq_i   (issue_seq_q),
+        .sent_i        (ctx_sent[c]),
+        .ack_valid_i   (ack_valid),
+        .ack_stream_i  (ack_stream),
+        .ack_match_o   (ctx_match[c]),
+        .ack_take_i    (ctx_take[c]),
+        .sw_cfg_i      (sw_cfg_i),
+        .ack_o         (ack_o[c])
+    );
+  end
+
+  // one context per stream, so a response matches at most one
+  always_comb begin
+    ctx_take = '0;
+    for (int unsigned c = 0; c < Ctxs; c++) begin
+      if (ctx_match[c] && (ctx_take == '0)) begin
+        ctx_take[c] = 1'b1;
+      end
+    end
+  end
+
+  // issue stage
+  logic [CtxBits-1:0] grant_ctx;
+
+  assign grant_ctx = CtxBits'(grant_i.ctx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_circuit_q <= 1'b0;
+      issue_ctx_q <= '0;
+      issue_write_q <= 1'b0;
+      issue_gap_q <= 1'b0;
+      issue_len_q <= '0;
+      issue_stream_q <= '0;
+      issue_tag_q <= '0;
+    end else begin
+      issue_valid_q <= grant_fire;
+      if (grant_fire) begin
+        issue_circuit_q <= grant_i.circuit;
+        issue_ctx_q <= grant_ctx;
+        if (grant_i.circuit) begin
+          issue_write_q <= 1'b1;
+          issue_gap_q <= ctx_gap[grant_ctx];
+          issue_len_q <= circ_len_o[grant_ctx];
+          issue_stream_q <= ctx_stream[grant_ctx];
+          issue_tag_q <= '0;
+        end else begin
+          issue_write_q <= grant_i.cmd.write;
+          issue_gap_q <= 1'b0;
+          issue_len_q <= LenBits'(grant_i.cmd.len) + 1'b1;
+          issue_stream_q <= '0;
+          issue_tag_q <= grant_i.cmd.tag;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_fire) begin
+      if (grant_i.circuit) begin
+        issue_seq_q   <= ctx_seq[grant_ctx];
+        issue_beats_q <= ctx_beats[grant_ctx];
+        issue_addr_q  <= ctx_addr[grant_ctx];
+      end else begin
+        issue_seq_q   <= '0;
+        issue_beats_q <= '0;
+        issue_addr_q  <= grant_i.cmd.addr;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Streams; s++) begin : gen_issue
+    assign issue_o[s] = issue_valid_q && issue_circuit_q && (issue_stream_q == StreamBits'(s));
+    assign issue_beats_o[s] = issue_o[s] ? issue_len_q : '0;
+  end
+
+  // queue entries
+  logic [MemIdBits-1:0] issue_id;
+
+  assign issue_id = issue_circuit_q ?
+      ((MemIdBits'(1) << CircuitBit) | MemIdBits'(issue_stream_q)) : MemIdBits'(issue_tag_q);
+
+  always_comb begin
+    aw_push_entry = '{id: issue_id, addr: issue_addr_q, len: BurstLenBits'(issue_len_q - 1'b1)};
+    ar_push_entry = aw_push_entry;
+    wq_push_entry = '{
+        kind: issue_circuit_q ? (issue_gap_q ? WGap : WData) : WReq,
+        ctx: issue_ctx_q,
+        stream: issue_stream_q,
+        len: issue_len_q,
+        seq: issue_seq_q,
+        beats: issue_beats_q,
+        addr: issue_addr_q
+    };
+  end
+
+  assign aw_push = issue_valid_q && issue_write_q;
+  assign ar_push = issue_valid_q && !issue_write_q;
+  assign wq_push = aw_push;
+
+  crn_fifo #(
+      .Width($bits(ax_entry_t)),
+      .Depth(AxDepth),
+      .Ram  (1'b0)
+  ) u_aw (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(aw_push),
+      .push_ready_o(aw_push_ready),
+      .push_data_i (aw_push_entry),
+      .pop_valid_o (aw_valid),
+      .pop_ready_i (mem_rsp_i.aw_ready),
+      .pop_data_o  (aw_entry),
+      .count_o     (aw_count)
+  );
+
+  crn_fifo #(
+      .Width($bits(ax_entry_t)),
+      .Depth(AxDepth),
+      .Ram  (1'b0)
+  ) u_ar (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(ar_push),
+      .push_ready_o(ar_push_ready),
+      .push_data_i (ar_push_entry),
+      .pop_valid_o (ar_valid),
+      .pop_ready_i (mem_rsp_i.ar_ready),
+      .pop_data_o  (ar_entry),
+      .count_o     (ar_count)
+  );
+
+  crn_fifo #(
+      .Width($bits(w_entry_t)),
+      .Depth(WDepth),
+      .Ram  (1'b0)
+  ) u_wq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(wq_push),
+      .push_ready_o(wq_push_ready),
+      .push_data_i (wq_push_entry),
+      .pop_valid_o (wq_valid),
+      .pop_ready_i (wq_pop),
+      .pop_data_o  (wq_head),
+      .count_o     (wq_count)
+  );
+
+  // write data source of the burst at the head, one beat per cycle
+  logic [LenBits-1:0] w_beat_q;
+  logic w_last;
+  logic w_source_valid;
+  logic w_push;
+  logic w_out_ready;
+  crn_w_t w_push_beat;
+  crn_gap_record_t record;
+  logic [$bits(crn_w_t)-1:0] w_out_data;
+  logic w_out_valid;
+  logic [$clog2(OutDepth+1)-1:0] w_out_count;
+
+  assign w_last = (w_beat_q == (wq_head.len - 1'b1));
+
+  always_comb begin
+    record = '0;
+    record.stream = 8'(wq_head.stream);
+    record.magic = GapMagic;
+    record.first_seq = wq_head.seq;
+    record.beats = wq_head.beats;
+    record.addr = 64'(wq_head.addr);
+  end
+
+  always_comb begin
+    w_source_valid = 1'b0;
+    w_push_beat = '{data: '0, strb: '1, last: w_last};
+    cdat_ready_o = '0;
+    wb_ready_o = 1'b0;
+    unique case (wq_head.kind)
+      WData: begin
+        for (int unsigned s = 0; s < Streams; s++) begin
+          if (wq_head.stream == StreamBits'(s)) begin
+            w_source_valid   = cdat_valid_i[s] && (cdat_port_i[s] == MemPortBits'(Port));
+            w_push_beat.data = cdat_data_i[s];
+            cdat_ready_o[s]  = wq_valid && w_out_ready && (cdat_port_i[s] == MemPortBits'(Port));
+          end
+        end
+      end
+      WGap: begin
+        w_source_valid   = 1'b1;
+        w_push_beat.data = record;
+      end
+      default: begin
+        w_source_valid = wb_valid_i;
+        w_push_beat.data = wb_i.data;
+        w_push_beat.strb = wb_i.strb;
+        wb_ready_o = wq_valid && w_out_ready;
+      end
+    endcase
+  end
+
+  assign w_push = wq_valid && w_source_valid && w_out_ready;
+  assign wq_pop = w_push && w_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= '0;
+    end else if (w_push) begin
+      w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < Ctxs; c++) begin : gen_sent
+    assign ctx_sent[c] = w_push && (wq_head.kind == WData) && (wq_head.ctx == CtxBits'(c));
+  end
+
+  crn_fifo #(
+      .Width($bits(crn_w_t)),
+      .Depth(OutDepth),
+      .Ram  (1'b0)
+  ) u_w_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(w_push),
+      .push_ready_o(w_out_ready),
+      .push_data_i (w_push_beat),
+      .pop_valid_o (w_out_valid),
+      .pop_ready_i (mem_rsp_i.w_ready),
+      .pop_data_o  (w_out_data),
+      .count_o     (w_out_count)
+  );
+
+  // memory manager
+  always_comb begin
+    mem_req_o = '0;
+    mem_req_o.aw.id = aw_entry.id;
+    mem_req_o.aw.addr = AddrBits'(aw_entry.addr);
+    mem_req_o.aw.len = 8'(aw_entry.len);
+    mem_req_o.aw.size = SizeBeat;
+    mem_req_o.aw.burst = BurstIncr;
+    mem_req_o.aw.cache = CacheNormal;
+    mem_req_o.aw_valid = aw_valid;
+    mem_req_o.w = w_out_data;
+    mem_req_o.w_valid = w_out_valid;
+    mem_req_o.b_ready = ready_q;
+    mem_req_o.ar.id = ar_entry.id;
+    mem_req_o.ar.addr = AddrBits'(ar_entry.addr);
+    mem_req_o.ar.len = 8'(ar_entry.len);
+    mem_req_o.ar.size = SizeBeat;
+    mem_req_o.ar.burst = BurstIncr;
+    mem_req_o.ar.cache = CacheNormal;
+    mem_req_o.ar_valid = ar_valid;
+    mem_req_o.r_ready = ready_q;
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cdat_last_i, wb_i.last, grant_i.cmd.requester, w_out_count};
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Port < Cfg.mem_ports)
+    else $fatal(1, "memory port out of range");
+    assert (Ctxs == 2)
+    else $fatal(1, "two circuit contexts per memory port expected");
+    assert (Streams <= (1 << StreamBits))
+    else $fatal(1, "stream number too narrow");
+  end
+
+  // handshakes on the five channels
+  aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_o.aw_valid && !mem_rsp_i.aw_ready |=> mem_req_o.aw_valid && $stable(
+      mem_req_o.aw
+  ));
+  w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_o.w_valid && !mem_rsp_i.w_ready |=> mem_req_o.w_valid && $stable(
+      mem_req_o.w
+  ));
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_o.ar_valid && !mem_rsp_i.ar_ready |=> mem_req_o.ar_valid && $stable(
+      mem_req_o.ar
+  ));
+  r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rsp_i.r_valid && !mem_req_o.r_ready |=> mem_rsp_i.r_valid && $stable(
+      mem_rsp_i.r
+  ));
+  b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rsp_i.b_valid && !mem_req_o.b_ready |=> mem_rsp_i.b_valid && $stable(
+      mem_rsp_i.b
+  ));
+  grant_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_i && !grant_ready_o |=> grant_valid_i && $stable(
+      grant_i
+  ));
+  wb_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_valid_i && !wb_ready_o |=> wb_valid_i && $stable(
+      wb_i
+  ));
+
+  // queues never overflow
+  aw_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_push |-> aw_push_ready);
+  ar_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> ar_push_ready);
+  wq_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_push |-> wq_push_ready);
+
+  // a circuit grant takes the burst on show, and the issue matches the head descriptor
+  grant_needs_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_fire && grant_i.circuit |-> circ_ready_o[grant_ctx]);
+  one_context_per_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_i[0].valid && ctx_i[1].valid |-> ctx_i[0].stream != ctx_i[1].stream);
+  one_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ctx_match));
+  wb_last_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_valid_i && wb_ready_o |-> wb_i.last == w_last);
+  cdat_last_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_push && (wq_head.kind == WData) |-> cdat_last_i[wq_head.stream] == w_last);
+
+  for (genvar s = 0; s < Streams; s++) begin : gen_issue_sva
+    issue_for_this_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_o[s] |-> desc_valid_i[s] && (desc_i[s].port == MemPortBits'(Port)) &&
+        (desc_i[s].seq == issue_seq_q) && (desc_i[s].gap == issue_gap_q));
+    issue_gap_closed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_o[s] && issue_gap_q |-> desc_i[s].closed && (issue_len_q == 1) &&
+        (desc_i[s].end_seq - desc_i[s].seq == issue_beats_q) && (desc_i[s].addr == issue_addr_q));
+    issue_data_within :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_o[s] && !issue_gap_q |-> (issue_len_q != '0) &&
+        (64'(issue_len_q) <= desc_i[s].end_seq - desc_i[s].seq) &&
+        (desc_i[s].addr == issue_addr_q) &&
+        (32'(issue_addr_q[PageBits-1:BeatShift]) + 32'(issue_len_q) <= SegmentBeats));
+  end
+
+  // every W burst carries AW len + 1 beats, in AW order
+  localparam int unsigned CheckDepth = 64;
+  logic [CheckDepth-1:0][8:0] aw_len_log;
+  logic [CheckDepth-1:0][8:0] w_len_log;
+  int unsigned aw_log_head;
+  int unsigned aw_log_tail;
+  int unsigned w_log_head;
+  int unsigned w_log_tail;
+  int unsigned w_count_now;
+  logic log_pair;
+
+  assign log_pair = (aw_log_head != aw_log_tail) && (w_log_head != w_log_tail);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_log_head <= 0;
+      aw_log_tail <= 0;
+      w_log_head  <= 0;
+      w_log_tail  <= 0;
+      w_count_now <= 0;
+    end else begin
+      if (mem_req_o.aw_valid && mem_rsp_i.aw_ready) begin
+        aw_len_log[aw_log_tail%CheckDepth] <= 9'(mem_req_o.aw.len) + 1'b1;
+        aw_log_tail <= aw_log_tail + 1;
+      end
+      if (mem_req_o.w_valid && mem_rsp_i.w_ready) begin
+        if (mem_req_o.w.last) begin
+          w_len_log[w_log_tail%CheckDepth] <= 9'(w_count_now + 1);
+          w_log_tail <= w_log_tail + 1;
+          w_count_now <= 0;
+        end else begin
+          w_count_now <= w_count_now + 1;
+        end
+      end
+      if (log_pair) begin
+        aw_log_head <= aw_log_head + 1;
+        w_log_head  <= w_log_head + 1;
+      end
+    end
+  end
+
+  w_beats_match_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_pair |-> aw_len_log[aw_log_head%CheckDepth] == w_len_log[w_log_head%CheckDepth]);
+  w_burst_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_count_now < MaxBurstBeats);
+  check_log_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (aw_log_tail - aw_log_head < CheckDepth) && (w_log_tail - w_log_head < CheckDepth));
+`endif
 
 endmodule

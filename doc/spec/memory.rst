@@ -1,0 +1,217 @@
+Memory manager ports
+====================
+
+Each memory port is driven by one instance of ``crn_mem_br``, an AXI4 manager with 512-bit data,
+40-bit addresses and 8-bit IDs. It writes the bursts of up to two stream circuits, which it forms
+itself from the head descriptors of the streams, and it carries out the requester bursts that the
+port scheduler grants. It also keeps the write acknowledge state of each circuit context, which
+the ordering unit uses to complete barriers, and times the oldest unacknowledged write of each
+context.
+
+AXI4 requests
+-------------
+
+=========  ==========================================================================================
+Field      Value
+=========  ==========================================================================================
+ID         ``{1'b1, 4'b0, s}`` for a circuit write of stream s, ``{2'b00, tag}`` for a requester burst
+ADDR       port-local byte address, zero-extended to 40 bits, always 64-byte aligned
+LEN        beats minus one, 0 to 15. No burst crosses a 4 KiB boundary
+SIZE       6 (64 bytes)
+BURST      INCR
+CACHE      ``4'b0010`` (normal, non-cacheable, non-bufferable)
+LOCK       0
+PROT, QOS  0
+WSTRB      all ones for circuit writes and gap records, the requester's strobes otherwise
+=========  ==========================================================================================
+
+AW and AR requests each leave in the order of their grants. The W bursts follow the order of the AW
+requests, and a W burst can start before its AW request has been accepted. W beats can leave at one
+per cycle with no gap between bursts. ``RREADY`` and ``BREADY`` are high in every cycle outside
+reset. Circuit IDs are never used for reads.
+
+What the memory must do
+-----------------------
+
+The memory must follow the AXI4 rules for a subordinate. In particular it returns a write response
+only after the AW request and the last W beat of that burst, and it returns the write responses of
+one ID in the order of their AW requests. Responses of different IDs may come in any order, and R
+beats of different IDs may interleave. The memory may hold back any channel for any time. It must
+answer every request, because a circuit write that is never answered stops its stream's barriers
+and is reported as a memory timeout.
+
+Circuit bursts
+--------------
+
+A memory port has two circuit contexts (``ctx_i``), each with a stream number. The head descriptor
+of stream s (``desc_valid_i[s]``, ``desc_i[s]``) belongs to the context of stream s when
+``desc_i[s].port`` is this port. The bridge registers the head descriptor and the backlog of the
+context's stream every cycle, and forms the next burst from the registered copy.
+
+A data descriptor gives a burst of L beats from sequence number ``desc.seq`` at address
+``desc.addr``, where L is the least of 16, ``desc.end_seq - desc.seq``, the beats left to the next
+4 KiB boundary of ``desc.addr``, and the context's room. L must be at least 1, so a burst can end at
+the last beat received. A data descriptor must lie within one 64-beat segment, which is what the
+stream unit produces. A gap descriptor gives a one-beat write of its gap record once it is closed,
+and never while it is open.
+
+The room of a context is its share of the stream's segment buffer: the beats it has issued and not
+yet sent on W may not exceed ``(seg_buf_beats - 64) / mem_ports``, which is 48 beats with
+``CrnCfgFull`` and 16 with ``CrnCfgReduced``. Because every port keeps within its share, at most
+``seg_buf_beats - 64`` beats of a stream are ever issued and unread, however many ports hold its
+writes. When the segment buffer is full, therefore, at least 64 older beats are still waiting to be
+issued, so a segment that the stream unit cuts short has never been issued, and a gap that such a
+segment rejoins has never been issued either. Up to 16 bursts of a context may be outstanding. A
+context with 16 bursts outstanding shows no burst.
+
+============================  ======================================================================
+Output                        Meaning
+============================  ======================================================================
+``circ_ready_o[c]``           a burst is formed and context c is valid with the stream it was
+                              formed for
+``circ_len_o[c]``             L of that burst (1 for a gap record)
+``circ_backlog_o[c]``         ``backlog_i`` of the context's stream, one cycle late
+============================  ======================================================================
+
+In cycle t the burst shown describes the head descriptor of cycle t-2. While ``grant_ready_o`` is
+low the shown bursts are held, so a burst offered by the scheduler stays ready and keeps its length
+until it is taken. After a grant of context c in cycle g, context c shows no burst in cycles g+1
+to g+3, and the burst shown from cycle g+4 on is formed from the descriptor that followed the
+issue.
+
+Grants and issue
+----------------
+
+A grant is taken in a cycle in which ``grant_valid_i`` and ``grant_ready_o`` are both high.
+``grant_ready_o`` is low in reset and when the AW, AR or W request queue (eight bursts each) has no
+room for one more burst beyond the one being issued. It does not depend on ``grant_valid_i``.
+
+A circuit grant of context c in cycle g issues the burst shown in cycle g. In cycle g+1
+``issue_o[s]`` is high for the context's stream, with ``issue_beats_o[s]`` = L (1 for a gap, whose
+descriptor the stream unit then removes whole), and the AW request and the W burst are queued. The
+burst is outstanding for ``ack_o`` from cycle g+2, the cycle in which the stream's issued sequence
+number has moved on. A requester grant queues an AR request for a read, or an AW request and a W
+burst fed from ``wb_*`` for a write, in cycle g+1. Only circuit grants pulse ``issue_o``, and every
+other element of ``issue_beats_o`` is 0.
+
+Write data
+----------
+
+The W queue holds the source of every queued write burst in grant order, and the burst at its head
+supplies one beat per cycle.
+
+==================  ===============================================================================
+Burst               Beats
+==================  ===============================================================================
+circuit data        the beats of ``cdat_*_i[s]``. A beat is taken with ``cdat_ready_o[s]`` only
+                    while the head burst is one of stream s and ``cdat_port_i[s]`` is this port, so a
+                    beat for another port is left to that port's bridge
+gap record          one beat built by the bridge with the fields of "Segments and gap records" in
+                    "Stream path": stream s, the magic number, ``first_seq`` = ``desc.seq``,
+                    ``beats`` = ``desc.end_seq - desc.seq``, ``addr`` = ``desc.addr``, and zero
+                    elsewhere. It is written at ``desc.addr``
+requester write     the beats of ``wb_*_i`` with their strobes. ``wb_ready_o`` is high only while
+                    the head burst is a requester write
+==================  ===============================================================================
+
+``WLAST`` is set on the last beat of each burst as counted from its length. ``cdat_last_i`` and
+``wb_i.last`` are checked against that count by assertions only.
+
+Responses
+---------
+
+Read beats and write responses are registered on arrival, so each takes effect one cycle after its
+handshake on the memory port.
+
+===============================================  ====================================================
+Response in cycle t                              Outcome
+===============================================  ====================================================
+R beat with ID bit 7 clear                       ``rd_valid_o`` and ``rd_o`` in cycle t+1
+R beat with ID bit 7 set                         dropped
+B with ID bit 7 clear                            ``wr_rsp_valid_o`` and ``wr_rsp_o`` in cycle t+1
+B with ID ``{1'b1, 4'b0, s}``, a context holds   the oldest outstanding burst of that context is
+outstanding bursts of stream s                   acknowledged, and leaves ``ack_o`` in cycle t+2
+any other B with ID bit 7 set                    dropped, no state changes
+===============================================  ====================================================
+
+A circuit write that gets SLVERR or DECERR is acknowledged like one that gets OKAY. The bridge does
+not report it further, because ``crn_ack_state_t`` has no field for it, and a barrier that covers
+the write completes without error. The response can be seen on the memory port, where the
+protocol checker does not count it as a protocol break. The dropped responses are reported by the
+protocol checker as unknown ID or unexpected B (see "Errors and containment").
+
+Acknowledge state
+-----------------
+
+``ack_o[c]`` (``crn_ack_state_t``) describes the bursts that context c has issued and that have not
+been acknowledged. A context keeps the stream of the bursts it holds, and a write response is
+matched against that stream, not against ``ctx_i``.
+
+============  ==========================================================================================
+Field         Value
+============  ==========================================================================================
+pending       at least one burst is outstanding. A burst counts from the cycle after its ``issue_o``
+              pulse up to the cycle after the handshake of its write response
+oldest        first sequence number of the oldest outstanding burst (for a gap record, its
+              ``first_seq``). 0 while pending is clear
+timeout       set when the oldest outstanding burst has waited too long, as below, and held until
+              the global reset
+============  ==========================================================================================
+
+With ``T = MEM_TIMEOUT`` (``sw_cfg_i.mem_timeout``) not zero, a burst issued in cycle i (``issue_o``
+high in cycle i) whose write response is not taken by the end of cycle i+T times out, and
+``timeout`` is set from cycle i+T+3. Equivalently, ``timeout`` rises in the cycle after any cycle x
+in which ``pending`` is set with an ``oldest`` burst issued in cycle x-T-2 or earlier. ``T`` = 0
+disables the timer. Ages are counted modulo 2^21 cycles. If ``MEM_TIMEOUT`` is changed from 0 to a
+limit while a burst has been outstanding for more than 2^21 cycles, that burst can be timed up to
+2^21 cycles late. The containment unit logs a circuit write timeout in the cycle ``timeout`` rises.
+
+The ordering unit takes a stream's acknowledged floor as the lesser of its issued sequence number
+and the ``oldest`` of every pending context of that stream, on every port. ``pending`` is set in the
+same cycle as the issued sequence number moves past the burst, so the floor never passes an
+unacknowledged write.
+
+Reset
+-----
+
+While ``rst_ni`` is low, ``grant_ready_o``, ``circ_ready_o``, ``issue_o``, ``cdat_ready_o``,
+``wb_ready_o``, ``rd_valid_o``, ``wr_rsp_valid_o``, every valid on the memory port, ``RREADY`` and
+``BREADY`` are low, and ``ack_o`` shows nothing pending and no timeout. From the first rising edge
+after ``rst_ni`` rises the bridge takes a grant, an R beat or a B in the first cycle. Bursts queued
+or outstanding at the reset are forgotten, and responses to them that arrive later are dropped or
+passed on as in the response table.
+
+Ordering
+--------
+
+================================================  ===============================================
+Requests that meet                                Outcome
+================================================  ===============================================
+two bursts of one stream                          AW and W in issue order, one memory ID
+circuit and requester bursts on one port          AW, AR and W each in grant order
+a W beat and its AW request                       no order
+write responses of different IDs                  no order, taken as they come
+a circuit write and a host read of its address    no order
+================================================  ===============================================
+
+Verification
+------------
+
+The unit test ``dv/unit/crn_mem_br`` drives the bridge with models of the stream units
+(descriptors with segment admission, cut-short segments, gap merging and moves between ports, and
+the write data stream), of the scheduler (random grants held until taken), of the write buffer, and
+of a memory with random latency, reordering across IDs, interleaved reads, long stalls of every
+channel, error responses, stray IDs and a response that never comes. It checks every AW, AR and W
+beat against bursts computed from the descriptors and the grants, every routed response, the
+acknowledge state in every cycle, the exact timeout cycle across a sweep of limits, and that every
+accepted beat of the port is written once or covered by exactly one gap record.
+
+==========================================================  ====================  ==========
+Figure                                                      Result                Measured by
+==========================================================  ====================  ==========
+W rate of a stream of 16-beat requester writes              1.0 beat per cycle    make test
+==========================================================  ====================  ==========
+
+Every ready of the memory model is held high for that run, and the test fails below 0.99 beats per
+cycle. The 4 KiB limit of a data burst cannot be seen at the ports, because a data descriptor never
+crosses a segment, so the unit test cannot tell it apart from its removal.

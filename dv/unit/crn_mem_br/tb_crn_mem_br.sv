@@ -1,0 +1,1575 @@
+module tb_crn_mem_br;
+  import crn_pkg::*;
+
+`ifdef CRN_MEM_BR_REDUCED
+  localparam crn_cfg_t Cfg = CrnCfgReduced;
+`else
+  localparam crn_cfg_t Cfg = CrnCfgFull;
+`endif
+  localparam int Streams = int'(Cfg.acq_ports);
+  localparam int Ctxs = int'(Cfg.port_max_circuits);
+  localparam int Ports = int'(Cfg.mem_ports);
+  localparam int Port = 1;
+  localparam int OtherPort = 2;
+  localparam int Tags = int'(Cfg.mem_tags);
+  localparam int SegBeats = 64;
+  localparam int BufBeats = int'(Cfg.seg_buf_beats);
+  localparam int DescDepth = 16;
+  // the share of a segment buffer that one port may hold formed and unsent
+  localparam int UnsentLimit = (BufBeats - SegBeats) / Ports;
+  localparam int StreamA = (Streams > 2) ? 2 : 0;
+  localparam int StreamB = (Streams > 5) ? 5 : 1;
+  localparam int StreamC = (Streams > 6) ? 6 : StreamB;
+  localparam int StreamOff = (Streams > 3) ? 3 : -1;
+  localparam longint unsigned CycleLimit = 400_000;
+  localparam int StallLimit = 3_000;
+
+  // clock, reset, dut
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = !clk;
+
+  crn_mem_req_t mem_req;
+  crn_mem_rsp_t mem_rsp;
+  logic [Streams-1:0] desc_valid;
+  crn_desc_t [Streams-1:0] desc;
+  logic [Streams-1:0][8:0] backlog;
+  logic [Streams-1:0] issue;
+  logic [Streams-1:0][4:0] issue_beats;
+  crn_circ_ctx_t [Ctxs-1:0] ctx;
+  logic [Ctxs-1:0] circ_ready;
+  logic [Ctxs-1:0][4:0] circ_len;
+  logic [Ctxs-1:0][8:0] circ_backlog;
+  logic grant_valid;
+  crn_grant_t grant;
+  logic grant_ready;
+  logic [Streams-1:0] cdat_valid;
+  logic [Streams-1:0][DataBits-1:0] cdat_data;
+  logic [Streams-1:0] cdat_last;
+  logic [Streams-1:0][MemPortBits-1:0] cdat_port;
+  logic [Streams-1:0] cdat_ready;
+  logic wb_valid;
+  crn_w_t wb;
+  logic wb_ready;
+  logic rd_valid;
+  crn_mem_r_t rd;
+  logic wr_rsp_valid;
+  crn_mem_b_t wr_rsp;
+  crn_ack_state_t [Ctxs-1:0] ack;
+  crn_sw_cfg_t sw_cfg;
+
+  crn_mem_br #(
+      .Cfg (Cfg),
+      .Port(Port)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .mem_req_o     (mem_req),
+      .mem_rsp_i     (mem_rsp),
+      .desc_valid_i  (desc_valid),
+      .desc_i        (desc),
+      .backlog_i     (backlog),
+      .issue_o       (issue),
+      .issue_beats_o (issue_beats),
+      .ctx_i         (ctx),
+      .circ_ready_o  (circ_ready),
+      .circ_len_o    (circ_len),
+      .circ_backlog_o(circ_backlog),
+      .grant_valid_i (grant_valid),
+      .grant_i       (grant),
+      .grant_ready_o (grant_ready),
+      .cdat_valid_i  (cdat_valid),
+      .cdat_data_i   (cdat_data),
+      .cdat_last_i   (cdat_last),
+      .cdat_port_i   (cdat_port),
+      .cdat_ready_o  (cdat_ready),
+      .wb_valid_i    (wb_valid),
+      .wb_i          (wb),
+      .wb_ready_o    (wb_ready),
+      .rd_valid_o    (rd_valid),
+      .rd_o          (rd),
+      .wr_rsp_valid_o(wr_rsp_valid),
+      .wr_rsp_o      (wr_rsp),
+      .ack_o         (ack),
+      .sw_cfg_i      (sw_cfg)
+  );
+
+  // random numbers, the same sequence in every simulator
+  longint unsigned rng_q;
+
+  function automatic int unsigned rnd(int unsigned n);
+    rng_q ^= rng_q << 13;
+    rng_q ^= rng_q >> 7;
+    rng_q ^= rng_q << 17;
+    return (n == 0) ? 0 : 32'(rng_q % 64'(n));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  function automatic logic [DataBits-1:0] rnd_data();
+    logic [DataBits-1:0] d;
+    for (int w = 0; w < DataBits / 32; w++) d[w*32+:32] = rnd(32'hffff_ffff) ^ (rnd(2) << 31);
+    return d;
+  endfunction
+
+  longint unsigned cycle = 0;
+  longint unsigned last_progress = 0;
+  int unsigned seed;
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  int cov[string];
+
+  function automatic void tally(string name);
+    if (cov.exists(name)) cov[name]++;
+    else cov[name] = 1;
+  endfunction
+
+  // knobs of the current phase
+  int unsigned p_aw = 80;
+  int unsigned p_w = 80;
+  int unsigned p_ar = 80;
+  int unsigned p_b = 70;
+  int unsigned p_r = 70;
+  int unsigned p_berr = 0;
+  int unsigned p_bogus = 0;
+  int unsigned p_grant = 70;
+  int unsigned p_req = 30;
+  int unsigned p_wb = 80;
+  int unsigned p_cdat = 80;
+  int unsigned p_other = 50;
+  int unsigned p_barrier = 0;
+  int unsigned p_write = 50;
+  bit full_bursts = 1'b0;
+  bit cdat_jitter = 1'b1;
+  int unsigned lat_min = 4;
+  int unsigned lat_max = 60;
+  int unsigned stall_every = 0;
+  int unsigned stall_min = 0;
+  int unsigned stall_max = 0;
+  bit sched_wait = 1'b0;
+  bit req_enable = 1'b1;
+  longint unsigned stall_until = 0;
+  longint unsigned next_stall = 0;
+  bit never_answer[int];
+
+  // expected data of one stream beat, and the gap record after the specification's table
+  function automatic logic [DataBits-1:0] beat_data(int s, longint unsigned seq);
+    logic [DataBits-1:0] d;
+    longint unsigned h;
+    h = (longint'(s) << 56) ^ seq ^ 64'h1234_5678_9abc_def1;
+    for (int w = 0; w < DataBits / 64; w++) begin
+      h = h * 64'h9e37_79b9_7f4a_7c15 + 64'd1442695040888963407;
+      d[w*64+:64] = h ^ (h >> 29);
+    end
+    return d;
+  endfunction
+
+  function automatic logic [DataBits-1:0] gap_record(int s, longint unsigned first,
+                                                     longint unsigned beats, longint unsigned addr);
+    logic [DataBits-1:0] d;
+    d = '0;
+    d[7:0] = 8'(s);
+    d[63:32] = 32'h4352_4e47;
+    d[127:64] = first;
+    d[191:128] = beats;
+    d[255:192] = addr;
+    return d;
+  endfunction
+
+  // stream unit model: head descriptor, segment buffer and its write data stream
+  class desc_c;
+    bit gap;
+    bit closed;
+    longint unsigned start;
+    longint unsigned addr;
+    int port;
+    int stored;
+  endclass
+
+  typedef struct {
+    longint unsigned seq;
+    int port;
+    bit last;
+    longint unsigned avail;
+  } wbeat_t;
+
+  class stream_c;
+    int id;
+    bit active;
+    int rate;
+    int port;
+    longint unsigned base;
+    longint unsigned size;
+    longint unsigned arm_seq;
+    longint unsigned accepted;
+    longint unsigned issued;
+    desc_c descs[$];
+    bit seg_drop;
+    bit merge_ok;
+    int held;
+    int unissued;
+    wbeat_t wq[$];
+    int unsent[Ports];
+    longint unsigned check_from;
+    int seq_port[longint unsigned];
+    int written[longint unsigned];
+  endclass
+
+  stream_c streams[Streams];
+
+  function automatic longint unsigned ring_addr(stream_c st, longint unsigned seq);
+    return st.base + (((seq - st.arm_seq) * 64) % st.size);
+  endfunction
+
+  function automatic longint unsigned end_of(stream_c st, int i);
+    return (i == st.descs.size() - 1) ? st.accepted : st.descs[i+1].start;
+  endfunction
+
+  function automatic bit closed_at(stream_c st, int i);
+    return (i != st.descs.size() - 1) || st.descs[i].closed;
+  endfunction
+
+  function automatic longint unsigned head_addr(stream_c st);
+    desc_c d = st.descs[0];
+    return d.gap ? d.addr : d.addr + (st.issued - d.start) * 64;
+  endfunction
+
+  function automatic void retire(stream_c st);
+    while (st.descs.size() > 0 && !st.descs[0].gap && closed_at(
+        st, 0
+    ) && st.issued == end_of(
+        st, 0
+    )) begin
+      void'(st.descs.pop_front());
+      if (st.descs.size() < 2) st.merge_ok = 1'b0;
+    end
+  endfunction
+
+  function automatic void reset_stream(stream_c st);
+    st.active   = 1'b0;
+    st.arm_seq  = 0;
+    st.accepted = 0;
+    st.issued   = 0;
+    st.descs.delete();
+    st.seg_drop = 1'b0;
+    st.merge_ok = 1'b0;
+    st.held = 0;
+    st.unissued = 0;
+    st.wq.delete();
+    for (int p = 0; p < Ports; p++) st.unsent[p] = 0;
+    st.check_from = 0;
+    st.seq_port.delete();
+    st.written.delete();
+  endfunction
+
+  function automatic desc_c new_desc(stream_c st, bit gap, longint unsigned seq);
+    desc_c d = new;
+    d.gap = gap;
+    d.closed = 1'b0;
+    d.start = seq;
+    d.addr = ring_addr(st, seq);
+    d.port = st.port;
+    d.stored = 0;
+    st.descs.push_back(d);
+    return d;
+  endfunction
+
+  // one beat arrives; returns 0 when the descriptor queue has no room for it
+  function automatic bit arrive(stream_c st);
+    longint unsigned seq = st.accepted;
+    longint unsigned offset = (seq - st.arm_seq) % 64'(SegBeats);
+    desc_c tail = (st.descs.size() > 0) ? st.descs[$] : null;
+    bit open_gap = (tail != null) && tail.gap && !tail.closed;
+    bit open_data = (tail != null) && !tail.gap && !tail.closed;
+    desc_c d;
+    if (offset == 0) begin
+      if (st.held < BufBeats) begin
+        if (st.descs.size() == DescDepth) return 1'b0;
+        if (open_gap) tail.closed = 1'b1;
+        st.merge_ok = open_gap;
+        d = new_desc(st, 1'b0, seq);
+        d.stored = 1;
+        st.held++;
+        st.unissued++;
+        st.seg_drop = 1'b0;
+        tally("segment_admitted");
+      end else begin
+        if (!open_gap && st.descs.size() == DescDepth) return 1'b0;
+        st.seg_drop = 1'b1;
+        st.merge_ok = 1'b0;
+        if (!open_gap) void'(new_desc(st, 1'b1, seq));
+        tally("segment_dropped");
+      end
+    end else if (st.seg_drop) begin
+      if (!open_gap) begin
+        if (st.descs.size() == DescDepth) return 1'b0;
+        void'(new_desc(st, 1'b1, seq));
+      end
+    end else begin
+      if (!open_data) fail("stream model: a segment continues without its descriptor");
+      if (st.held < BufBeats) begin
+        tail.stored++;
+        st.held++;
+        st.unissued++;
+        if (offset == 64'(SegBeats - 1)) begin
+          tail.closed = 1'b1;
+          st.merge_ok = 1'b0;
+        end
+      end else begin
+        // buffer full part way through a segment: it is cut short
+        if (st.issued > tail.start) begin
+          fail($sformatf(
+               "stream %0d: segment at %0d cut short after %0d of its beats were issued",
+               st.id,
+               tail.start,
+               st.issued - tail.start
+               ));
+        end
+        st.held -= tail.stored;
+        st.unissued -= tail.stored;
+        if (st.merge_ok && st.descs.size() >= 2) begin
+          void'(st.descs.pop_back());
+          st.descs[$].closed = 1'b0;
+          tally("cut_merged");
+        end else begin
+          tail.gap = 1'b1;
+          tail.stored = 0;
+          tally("cut_short");
+        end
+        st.merge_ok = 1'b0;
+        st.seg_drop = 1'b1;
+      end
+    end
+    st.seq_port[seq] = st.descs[$].port;
+    st.accepted++;
+    return 1'b1;
+  endfunction
+
+  // a configuration change ends a run, and its port applies to the segments begun after it
+  function automatic void move_port(stream_c st, int port);
+    if (st.descs.size() > 0 && st.descs[$].gap) st.descs[$].closed = 1'b1;
+    st.merge_ok = 1'b0;
+    st.port = port;
+  endfunction
+
+  function automatic void close_tail(stream_c st);
+    if (st.descs.size() > 0) st.descs[$].closed = 1'b1;
+    st.merge_ok = 1'b0;
+  endfunction
+
+  function automatic void stop_stream(stream_c st);
+    close_tail(st);
+    st.active = 1'b0;
+  endfunction
+
+  function automatic void arm_stream(stream_c st, int rate);
+    st.active = 1'b1;
+    st.rate = rate;
+    st.arm_seq = st.accepted;
+    st.seg_drop = 1'b0;
+  endfunction
+
+  // context configuration
+  crn_circ_ctx_t ctx_cfg[Ctxs];
+
+  function automatic int ctx_of(int s);
+    for (int c = 0; c < Ctxs; c++) if (ctx_cfg[c].valid && int'(ctx_cfg[c].stream) == s) return c;
+    return -1;
+  endfunction
+
+  // acknowledge reference, per context: first sequence number and issue cycle of each burst
+  typedef struct {
+    longint unsigned seq;
+    longint unsigned issued_at;
+  } out_t;
+
+  out_t ref_out[Ctxs][$];
+  int ref_owner[Ctxs];
+  bit exp_timeout[Ctxs];
+  bit b_circuit_prev;
+  int b_stream_prev;
+
+  // memory model
+  class wr_c;
+    int id;
+    bit circuit;
+    int stream;
+    bit gap;
+    longint unsigned seq;
+    longint unsigned gap_beats;
+    longint unsigned addr;
+    int len;
+    logic [DataBits-1:0] data[$];
+    logic [StrbBits-1:0] strb[$];
+    int got;
+    bit aw_done;
+    bit w_done;
+    int tag;
+  endclass
+
+  class rd_op_c;
+    int id;
+    longint unsigned addr;
+    int len;
+    int next_beat;
+    longint unsigned due;
+  endclass
+
+  typedef struct {
+    int id;
+    logic [1:0] resp;
+    longint unsigned due;
+  } b_t;
+
+  typedef struct {
+    longint unsigned at;
+    crn_mem_r_t r;
+  } exp_rd_t;
+
+  typedef struct {
+    longint unsigned at;
+    crn_mem_b_t b;
+  } exp_b_t;
+
+  wr_c exp_aw[$];
+  wr_c exp_w[$];
+  rd_op_c exp_ar[$];
+  rd_op_c reads[$];
+  b_t b_by_id[int][$];
+  exp_rd_t exp_rd[$];
+  exp_b_t exp_wrsp[$];
+  bit tag_busy[Tags];
+  int tags_held = 0;
+  int writes_open = 0;
+
+  // write buffer model
+  typedef struct {
+    logic [DataBits-1:0] data;
+    logic [StrbBits-1:0] strb;
+    bit last;
+    longint unsigned avail;
+  } wb_beat_t;
+
+  wb_beat_t wb_q[$];
+
+  // scheduler model
+  bit offer = 1'b0;
+  crn_grant_t offer_grant;
+  logic [4:0] offer_len;
+  int sched_wait_left = 0;
+  bit grant_prev = 1'b0;
+  crn_grant_t grant_prev_g;
+  logic [4:0] grant_prev_len;
+  logic [Streams-1:0][8:0] backlog_prev;
+  crn_circ_ctx_t ctx_prev[Ctxs];
+
+  // measurement
+  bit measure = 1'b0;
+  longint unsigned w_beats = 0;
+  longint unsigned w_first = 0;
+  longint unsigned w_last = 0;
+
+  function automatic int latency();
+    return int'(lat_min + rnd(lat_max - lat_min + 1));
+  endfunction
+
+  function automatic bit stalled();
+    return cycle < stall_until;
+  endfunction
+
+  function automatic int free_tag();
+    int free[$];
+    for (int t = 0; t < Tags; t++) if (!tag_busy[t]) free.push_back(t);
+    if (free.size() == 0) return -1;
+    return free[rnd(free.size())];
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // drive the inputs of this cycle
+
+  function automatic void drive_streams();
+    for (int s = 0; s < Streams; s++) begin
+      stream_c st = streams[s];
+      desc_valid[s] = 1'b0;
+      desc[s] = '0;
+      desc[s].seq = 64'(rnd(32'hffff_ffff));
+      backlog[s] = 9'(st.unissued);
+      cdat_valid[s] = 1'b0;
+      cdat_data[s] = '0;
+      cdat_last[s] = 1'b0;
+      cdat_port[s] = MemPortBits'(rnd(Ports));
+      if (st.descs.size() > 0) begin
+        desc_c d = st.descs[0];
+        desc_valid[s] = 1'b1;
+        desc[s].gap = d.gap;
+        desc[s].closed = closed_at(st, 0);
+        desc[s].port = MemPortBits'(d.port);
+        desc[s].seq = st.issued;
+        desc[s].end_seq = end_of(st, 0);
+        desc[s].addr = LocalAddrBits'(head_addr(st));
+      end
+      if (st.wq.size() > 0 && st.wq[0].avail <= cycle) begin
+        cdat_valid[s] = 1'b1;
+        cdat_data[s]  = beat_data(s, st.wq[0].seq);
+        cdat_last[s]  = st.wq[0].last;
+        cdat_port[s]  = MemPortBits'(st.wq[0].port);
+      end
+    end
+  endfunction
+
+  function automatic void drive_memory();
+    bit stall = stalled();
+    mem_rsp.aw_ready = !stall && chance(p_aw);
+    mem_rsp.w_ready = !stall && chance(p_w);
+    mem_rsp.ar_ready = !stall && chance(p_ar);
+    mem_rsp.b_valid = 1'b0;
+    mem_rsp.b = '0;
+    mem_rsp.r_valid = 1'b0;
+    mem_rsp.r = '0;
+    if (stall) return;
+
+    // write responses, in order per ID and in any order across IDs
+    if (chance(p_b)) begin
+      int ids[$];
+      foreach (b_by_id[id]) begin
+        if (b_by_id[id].size() > 0 && b_by_id[id][0].due <= cycle && !never_answer.exists(id)) begin
+          ids.push_back(id);
+        end
+      end
+      if (ids.size() > 0) begin
+        int id = ids[rnd(ids.size())];
+        mem_rsp.b_valid = 1'b1;
+        mem_rsp.b.id = MemIdBits'(id);
+        mem_rsp.b.resp = b_by_id[id][0].resp;
+      end
+    end
+    if (!mem_rsp.b_valid && chance(p_bogus)) begin
+      // a circuit ID with nothing outstanding, or an ID outside the circuit space
+      int s = int'(rnd(8));
+      if (chance(50)) begin
+        mem_rsp.b_valid = 1'b1;
+        mem_rsp.b.id = 8'h88 | MemIdBits'(rnd(8)) | (MemIdBits'(rnd(8)) << 4);
+        mem_rsp.b.resp = 2'(rnd(4));
+        tally("b_unknown_circuit_id");
+      end else if (!owes(s) && !issue_pending(s)) begin
+        if (!b_by_id.exists(128 + s) || b_by_id[128+s].size() == 0) begin
+          mem_rsp.b_valid = 1'b1;
+          mem_rsp.b.id = 8'h80 | MemIdBits'(s);
+          mem_rsp.b.resp = 2'(rnd(4));
+          tally("b_unexpected_circuit");
+        end
+      end
+    end
+
+    // read beats, interleaved across IDs
+    if (chance(p_r)) begin
+      int due[$];
+      foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
+      if (due.size() > 0) begin
+        int i = due[rnd(due.size())];
+        rd_op_c op = reads[i];
+        mem_rsp.r_valid = 1'b1;
+        mem_rsp.r.id = MemIdBits'(op.id);
+        mem_rsp.r.data = rnd_data();
+        mem_rsp.r.resp = chance(5) ? RespSlverr : RespOkay;
+        mem_rsp.r.last = (op.next_beat == op.len);
+      end else if (chance(p_bogus)) begin
+        mem_rsp.r_valid = 1'b1;
+        mem_rsp.r.id = 8'h80 | MemIdBits'(rnd(128));
+        mem_rsp.r.data = rnd_data();
+        mem_rsp.r.last = 1'(rnd(2));
+        tally("r_circuit_id");
+      end
+    end
+  endfunction
+
+  function automatic bit owes(int s);
+    for (int c = 0; c < Ctxs; c++) if (ref_out[c].size() > 0 && ref_owner[c] == s) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit issue_pending(int s);
+    int c = ctx_of(s);
+    if (grant_prev && grant_prev_g.circuit && c >= 0 && int'(grant_prev_g.ctx) == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void drive_wb();
+    wb_valid = 1'b0;
+    wb = '0;
+    wb.data = rnd_data();
+    if (wb_q.size() > 0 && wb_q[0].avail <= cycle) begin
+      wb_valid = 1'b1;
+      wb.data  = wb_q[0].data;
+      wb.strb  = wb_q[0].strb;
+      wb.last  = wb_q[0].last;
+    end
+  endfunction
+
+  function automatic void drive_ctx();
+    for (int c = 0; c < Ctxs; c++) ctx[c] = ctx_cfg[c];
+  endfunction
+
+  function automatic crn_mem_cmd_t new_cmd();
+    crn_mem_cmd_t cmd;
+    int len = full_bursts ? 15 : int'(rnd(16));
+    int offset = int'(rnd(32'(SegBeats - len)));
+    cmd = '0;
+    cmd.write = chance(p_write);
+    cmd.requester = ReqBits'(rnd(3));
+    cmd.tag = TagBits'(free_tag());
+    cmd.addr = LocalAddrBits'(((64'(rnd(256)) + 64'd64) << 12) | (64'(offset) << 6));
+    cmd.len = BurstLenBits'(len);
+    return cmd;
+  endfunction
+
+  // the scheduler offers a burst and holds it until it is taken
+  function automatic void drive_grant();
+    if (offer && offer_grant.circuit) begin
+      int c = int'(offer_grant.ctx);
+      if (!circ_ready[c] || circ_len[c] != offer_len) begin
+        fail($sformatf("context %0d withdrew or changed its burst while offered", c));
+      end
+      tally("offer_waited");
+    end
+    if (!offer && sched_wait_left == 0 && chance(p_grant)) begin
+      int choice[$];
+      for (int c = 0; c < Ctxs; c++) if (ctx_cfg[c].valid && circ_ready[c]) choice.push_back(c);
+      if (req_enable && tags_held < Tags - 2 && free_tag() >= 0 && chance(p_req)) begin
+        choice.push_back(-1);
+      end
+      if (choice.size() > 0) begin
+        int pick = choice[rnd(choice.size())];
+        offer = 1'b1;
+        offer_grant = '0;
+        if (pick >= 0) begin
+          offer_grant.circuit = 1'b1;
+          offer_grant.ctx = 1'(pick);
+          offer_grant.cmd = new_cmd();
+          offer_len = circ_len[pick];
+        end else begin
+          offer_grant.cmd = new_cmd();
+          offer_len = 5'(offer_grant.cmd.len) + 5'd1;
+          tag_busy[offer_grant.cmd.tag] = 1'b1;
+          tags_held++;
+        end
+      end
+    end
+    grant_valid = offer;
+    grant = offer ? offer_grant : crn_grant_t'({$bits(crn_grant_t) {1'b0}});
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // checks and model updates at the end of the cycle
+
+  function automatic void check_ack();
+    for (int c = 0; c < Ctxs; c++) begin
+      bit pending = ref_out[c].size() > 0;
+      longint unsigned oldest = pending ? ref_out[c][0].seq : 0;
+      if (ack[c].pending !== pending || ack[c].oldest !== oldest ||
+          ack[c].timeout !== exp_timeout[c]) begin
+        fail($sformatf(
+             "context %0d: ack pending %0b oldest %0d timeout %0b, expected %0b %0d %0b",
+             c,
+             ack[c].pending,
+             ack[c].oldest,
+             ack[c].timeout,
+             pending,
+             oldest,
+             exp_timeout[c]
+             ));
+      end
+    end
+  endfunction
+
+  function automatic void check_backlog();
+    for (int c = 0; c < Ctxs; c++) begin
+      if (ctx_prev[c].valid && int'(ctx_prev[c].stream) < Streams) begin
+        if (circ_backlog[c] !== backlog_prev[ctx_prev[c].stream]) begin
+          fail($sformatf(
+               "context %0d backlog %0d, expected %0d",
+               c,
+               circ_backlog[c],
+               backlog_prev[ctx_prev[c].stream]
+               ));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_routing();
+    if (exp_rd.size() > 0 && exp_rd[0].at == cycle) begin
+      exp_rd_t e = exp_rd.pop_front();
+      if (!rd_valid || rd !== e.r) fail($sformatf("read beat of ID %0d not passed on", e.r.id));
+    end else if (rd_valid) begin
+      fail($sformatf("unexpected read beat to the tracker, ID %0d", rd.id));
+    end
+    if (exp_wrsp.size() > 0 && exp_wrsp[0].at == cycle) begin
+      exp_b_t e = exp_wrsp.pop_front();
+      if (!wr_rsp_valid || wr_rsp !== e.b) begin
+        fail($sformatf("write response of ID %0d not passed on", e.b.id));
+      end
+    end else if (wr_rsp_valid) begin
+      fail($sformatf("unexpected write response to the tracker, ID %0d", wr_rsp.id));
+    end
+  endfunction
+
+  function automatic void expect_write(wr_c w);
+    exp_aw.push_back(w);
+    exp_w.push_back(w);
+    writes_open++;
+  endfunction
+
+  // the bridge issued a burst of stream s: check it against the head descriptor
+  function automatic void dut_issue(int s, int beats);
+    stream_c st = streams[s];
+    desc_c d;
+    wr_c w;
+    int c = ctx_of(s);
+    if (st.descs.size() == 0) begin
+      fail($sformatf("issue for stream %0d without a descriptor", s));
+      return;
+    end
+    d = st.descs[0];
+    if (d.port != Port) fail($sformatf("issue for a descriptor of port %0d", d.port));
+    if (c < 0) fail($sformatf("issue for stream %0d without a context", s));
+    w = new;
+    w.id = 128 + s;
+    w.circuit = 1'b1;
+    w.stream = s;
+    w.gap = d.gap;
+    w.seq = st.issued;
+    w.got = 0;
+    w.aw_done = 1'b0;
+    w.w_done = 1'b0;
+    if (d.gap) begin
+      longint unsigned last = end_of(st, 0);
+      if (!closed_at(st, 0)) fail("gap issued while open");
+      if (beats != 1) fail($sformatf("gap issued with %0d beats", beats));
+      w.addr = d.addr;
+      w.len = 0;
+      w.gap_beats = last - d.start;
+      w.data.push_back(gap_record(s, d.start, last - d.start, d.addr));
+      w.strb.push_back('1);
+      st.issued = last;
+      void'(st.descs.pop_front());
+      st.merge_ok = 1'b0;
+      tally("gap_issued");
+    end else begin
+      longint unsigned addr = head_addr(st);
+      longint unsigned avail = end_of(st, 0) - st.issued;
+      longint unsigned left = 64 - ((addr >> 6) % 64);
+      longint unsigned n = longint'(beats);
+      if (n == 0 || n > 16 || n > avail || n > left) begin
+        fail($sformatf(
+             "data burst of %0d beats with %0d available and %0d to 4 KiB", beats, avail, left));
+      end
+      w.addr = addr;
+      w.len  = beats - 1;
+      for (int i = 0; i < beats; i++) begin
+        wbeat_t b;
+        w.data.push_back(beat_data(s, st.issued + longint'(i)));
+        w.strb.push_back('1);
+        b.seq   = st.issued + longint'(i);
+        b.port  = Port;
+        b.last  = (i == beats - 1);
+        b.avail = cycle + 64'd2 + (cdat_jitter ? 64'(rnd(3)) : 64'd0);
+        if (st.wq.size() > 0 && st.wq[$].avail > b.avail) b.avail = st.wq[$].avail;
+        if (cdat_jitter && chance(20)) b.avail += 64'(rnd(6));
+        st.wq.push_back(b);
+      end
+      st.unsent[Port] += beats;
+      if (st.unsent[Port] > UnsentLimit) begin
+        fail($sformatf(
+             "stream %0d: %0d beats formed and unsent, above %0d", s, st.unsent[Port], UnsentLimit
+             ));
+      end
+      st.issued += n;
+      st.unissued -= beats;
+      if (n < 16 && n < left) tally("short_burst");
+      if (n == left && n < 16) tally("burst_to_4k");
+      tally("data_issued");
+    end
+    expect_write(w);
+    if (c >= 0) begin
+      if (ref_out[c].size() == 0) ref_owner[c] = s;
+      ref_out[c].push_back('{seq: w.seq, issued_at: cycle});
+    end
+    retire(st);
+  endfunction
+
+  function automatic void check_issue();
+    int want = -1;
+    logic [4:0] want_len = '0;
+    if (grant_prev && grant_prev_g.circuit) begin
+      want = int'(ctx_cfg[grant_prev_g.ctx].stream);
+      want_len = grant_prev_len;
+    end
+    for (int s = 0; s < Streams; s++) begin
+      if (issue[s] !== (s == want)) begin
+        fail($sformatf("issue of stream %0d is %0b, expected %0b", s, issue[s], s == want));
+      end else if (issue[s]) begin
+        if (issue_beats[s] !== want_len) begin
+          fail($sformatf("issue of %0d beats for a grant of %0d", issue_beats[s], want_len));
+        end
+        dut_issue(s, int'(issue_beats[s]));
+      end
+    end
+    if (grant_prev && !grant_prev_g.circuit) begin
+      crn_mem_cmd_t cmd = grant_prev_g.cmd;
+      if (cmd.write) begin
+        wr_c w = new;
+        w.id = int'(cmd.tag);
+        w.circuit = 1'b0;
+        w.addr = longint'(cmd.addr);
+        w.len = int'(cmd.len);
+        w.got = 0;
+        w.aw_done = 1'b0;
+        w.w_done = 1'b0;
+        w.tag = int'(cmd.tag);
+        for (int i = 0; i <= w.len; i++) begin
+          wb_beat_t b;
+          b.data  = rnd_data();
+          b.strb  = chance(50) ? '1 : StrbBits'({rnd(32'hffff_ffff), rnd(32'hffff_ffff)});
+          b.last  = (i == w.len);
+          b.avail = (wb_q.size() > 0) ? wb_q[$].avail : cycle + 64'(rnd(3));
+          if (chance(100 - p_wb)) b.avail += 64'(rnd(4));
+          wb_q.push_back(b);
+          w.data.push_back(b.data);
+          w.strb.push_back(b.strb);
+        end
+        expect_write(w);
+      end else begin
+        rd_op_c op = new;
+        op.id = int'(cmd.tag);
+        op.addr = longint'(cmd.addr);
+        op.len = int'(cmd.len);
+        op.next_beat = 0;
+        exp_ar.push_back(op);
+      end
+    end
+  endfunction
+
+  function automatic void stream_updates();
+    for (int s = 0; s < Streams; s++) begin
+      stream_c st = streams[s];
+
+      // write data handshakes, of this bridge or of the bridge of another port
+      if (cdat_valid[s]) begin
+        bit take = 1'b0;
+        if (cdat_ready[s]) begin
+          if (int'(cdat_port[s]) != Port)
+            fail($sformatf("stream %0d: beat of another port taken", s));
+          take = 1'b1;
+          last_progress = cycle;
+        end else if (int'(cdat_port[s]) != Port && chance(p_other)) begin
+          take = 1'b1;
+        end
+        if (take) begin
+          wbeat_t b = st.wq.pop_front();
+          st.unsent[b.port]--;
+          st.held--;
+        end else if (int'(cdat_port[s]) != Port && exp_w.size() > 0 && exp_w[0].circuit &&
+                     exp_w[0].stream == s && !exp_w[0].gap) begin
+          tally("wait_behind_other_port");
+        end
+      end
+
+      // the bridge of another port issues that port's descriptors
+      if (st.descs.size() > 0 && st.descs[0].port != Port && chance(p_other)) begin
+        desc_c d = st.descs[0];
+        if (d.gap) begin
+          if (closed_at(st, 0)) begin
+            st.issued = end_of(st, 0);
+            void'(st.descs.pop_front());
+            st.merge_ok = 1'b0;
+          end
+        end else begin
+          longint unsigned addr = head_addr(st);
+          longint unsigned len = end_of(st, 0) - st.issued;
+          longint unsigned left = 64 - ((addr >> 6) % 64);
+          int free_beats = UnsentLimit - st.unsent[OtherPort];
+          longint unsigned room = longint'(free_beats);
+          if (len > 16) len = 16;
+          if (left < len) len = left;
+          if (room < len) len = room;
+          for (longint unsigned i = 0; i < len; i++) begin
+            wbeat_t b;
+            b.seq   = st.issued + longint'(i);
+            b.port  = d.port;
+            b.last  = (i == len - 1);
+            b.avail = (st.wq.size() > 0) ? st.wq[$].avail : cycle + 2;
+            st.wq.push_back(b);
+          end
+          st.unsent[OtherPort] += int'(len);
+          st.issued += len;
+          st.unissued -= int'(len);
+        end
+        retire(st);
+      end
+
+      // arrivals and barriers
+      if (st.active && chance(st.rate)) begin
+        void'(arrive(st));
+      end
+      if (p_barrier != 0 && chance(
+              p_barrier
+          ) && st.descs.size() > 0 && st.descs[$].gap && !st.descs[$].closed) begin
+        st.descs[$].closed = 1'b1;
+        st.merge_ok = 1'b0;
+        tally("barrier_closed_gap");
+      end
+      retire(st);
+    end
+  endfunction
+
+  function automatic void finish_write(wr_c w);
+    b_t b;
+    if (w.circuit) begin
+      stream_c st = streams[w.stream];
+      if (w.gap) begin
+        for (longint unsigned q = w.seq; q < w.seq + w.gap_beats; q++) begin
+          st.written[q] = st.written.exists(q) ? st.written[q] + 1 : 1;
+        end
+      end else begin
+        for (int i = 0; i <= w.len; i++) begin
+          longint unsigned q = w.seq + longint'(i);
+          st.written[q] = st.written.exists(q) ? st.written[q] + 1 : 1;
+        end
+      end
+    end
+    b.id   = w.id;
+    b.due  = cycle + longint'(latency());
+    b.resp = RespOkay;
+    if (chance(p_berr)) begin
+      b.resp = chance(50) ? RespSlverr : RespDecerr;
+      tally(w.circuit ? "circuit_error_response" : "requester_error_response");
+    end
+    b_by_id[w.id].push_back(b);
+  endfunction
+
+  function automatic void memory_updates();
+    // addresses in grant order
+    if (mem_req.aw_valid && mem_rsp.aw_ready) begin
+      last_progress = cycle;
+      if (exp_aw.size() == 0) begin
+        fail("AW without a grant");
+      end else begin
+        wr_c w = exp_aw.pop_front();
+        if (int'(mem_req.aw.id) != w.id || longint'(mem_req.aw.addr) != w.addr ||
+            int'(mem_req.aw.len) != w.len || mem_req.aw.size != 3'd6 ||
+            mem_req.aw.burst != BurstIncr || mem_req.aw.lock != 1'b0) begin
+          fail($sformatf(
+               "AW id %0h addr %0h len %0d, expected id %0h addr %0h len %0d",
+               mem_req.aw.id,
+               mem_req.aw.addr,
+               mem_req.aw.len,
+               w.id,
+               w.addr,
+               w.len
+               ));
+        end
+        w.aw_done = 1'b1;
+        if (w.w_done) finish_write(w);
+      end
+    end
+    if (mem_req.w_valid && mem_rsp.w_ready) begin
+      last_progress = cycle;
+      if (measure) begin
+        if (w_beats == 0) w_first = cycle;
+        w_beats++;
+        w_last = cycle;
+      end
+      if (exp_w.size() == 0) begin
+        fail("W beat without a burst");
+      end else begin
+        wr_c w = exp_w[0];
+        if (mem_req.w.data !== w.data[w.got] || mem_req.w.strb !== w.strb[w.got] ||
+            mem_req.w.last !== (w.got == w.len)) begin
+          fail($sformatf(
+               "W beat %0d of ID %0h (%s) wrong",
+               w.got,
+               w.id,
+               w.circuit ? (w.gap ? "gap record" : "stream data") : "requester"
+               ));
+        end
+        w.got++;
+        if (w.got > w.len) begin
+          void'(exp_w.pop_front());
+          w.w_done = 1'b1;
+          if (w.aw_done) finish_write(w);
+        end
+      end
+    end
+    if (mem_req.ar_valid && mem_rsp.ar_ready) begin
+      last_progress = cycle;
+      if (exp_ar.size() == 0) begin
+        fail("AR without a grant");
+      end else begin
+        rd_op_c op = exp_ar.pop_front();
+        if (int'(mem_req.ar.id) != op.id || longint'(mem_req.ar.addr) != op.addr ||
+            int'(mem_req.ar.len) != op.len || mem_req.ar.size != 3'd6 ||
+            mem_req.ar.burst != BurstIncr) begin
+          fail($sformatf(
+               "AR id %0h addr %0h len %0d, expected id %0h addr %0h len %0d",
+               mem_req.ar.id,
+               mem_req.ar.addr,
+               mem_req.ar.len,
+               op.id,
+               op.addr,
+               op.len
+               ));
+        end
+        op.due = cycle + longint'(latency());
+        reads.push_back(op);
+      end
+    end
+
+    // responses, always taken outside reset
+    if (mem_rsp.r_valid) begin
+      if (!mem_req.r_ready) fail("RREADY low outside reset");
+      last_progress = cycle;
+      if (!mem_rsp.r.id[7]) begin
+        exp_rd.push_back('{at: cycle + 1, r: mem_rsp.r});
+        foreach (reads[i]) begin
+          if (reads[i].id == int'(mem_rsp.r.id)) begin
+            reads[i].next_beat++;
+            if (mem_rsp.r.last) begin
+              tag_busy[reads[i].id] = 1'b0;
+              tags_held--;
+              reads.delete(i);
+              tally("read_done");
+            end
+            break;
+          end
+        end
+      end
+    end
+    b_circuit_prev = 1'b0;
+    if (mem_rsp.b_valid) begin
+      int id = int'(mem_rsp.b.id);
+      if (!mem_req.b_ready) fail("BREADY low outside reset");
+      last_progress = cycle;
+      if (b_by_id.exists(
+              id
+          ) && b_by_id[id].size() > 0 && b_by_id[id][0].due <= cycle &&
+              b_by_id[id][0].resp == mem_rsp.b.resp && !never_answer.exists(
+              id
+          )) begin
+        void'(b_by_id[id].pop_front());
+        writes_open--;
+        if (id < 128) begin
+          tag_busy[id] = 1'b0;
+          tags_held--;
+        end
+      end
+      if (id < 128) begin
+        exp_wrsp.push_back('{at: cycle + 1, b: mem_rsp.b});
+      end else if ((id & 32'h78) == 0) begin
+        b_circuit_prev = 1'b1;
+        b_stream_prev  = id & 7;
+      end
+    end
+  endfunction
+
+  // acknowledge reference: responses of the last cycle leave, issues of this cycle join
+  function automatic void ack_updates(bit [Streams-1:0] issued_now);
+    int timeout = int'(sw_cfg.mem_timeout);
+    for (int c = 0; c < Ctxs; c++) begin
+      if (timeout != 0 && ref_out[c].size() > 0 &&
+          ref_out[c][0].issued_at + longint'(timeout) + 2 <= cycle) begin
+        if (!exp_timeout[c]) tally("timeout");
+        exp_timeout[c] = 1'b1;
+      end
+    end
+    if (b_circuit_prev) begin
+      for (int c = 0; c < Ctxs; c++) begin
+        if (ref_out[c].size() > 0 && ref_owner[c] == b_stream_prev) begin
+          void'(ref_out[c].pop_front());
+          tally("circuit_ack");
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void observe();
+    check_ack();
+    check_backlog();
+    check_routing();
+    ack_updates(issue);
+    check_issue();
+
+    // grant handshake, issued in the next cycle
+    grant_prev = 1'b0;
+    if (sched_wait_left > 0) sched_wait_left--;
+    if (offer && grant_ready) begin
+      grant_prev = 1'b1;
+      grant_prev_g = offer_grant;
+      grant_prev_len = offer_len;
+      offer = 1'b0;
+      if (sched_wait) sched_wait_left = int'(offer_len) - 1;
+      if (offer_grant.circuit) tally("circuit_grant");
+      else tally(offer_grant.cmd.write ? "write_grant" : "read_grant");
+    end else if (offer) begin
+      tally("grant_held");
+    end
+
+    // write buffer
+    if (wb_valid && wb_ready) void'(wb_q.pop_front());
+    else if (wb_ready && !wb_valid && exp_w.size() > 0 && !exp_w[0].circuit) tally("wb_wait");
+
+    stream_updates();
+    memory_updates();
+
+    for (int s = 0; s < Streams; s++) backlog_prev[s] = backlog[s];
+    for (int c = 0; c < Ctxs; c++) ctx_prev[c] = ctx_cfg[c];
+  endfunction
+
+  function automatic void check_reset_outputs();
+    if (grant_ready || circ_ready != '0 || issue != '0 || cdat_ready != '0 || wb_ready ||
+        rd_valid || wr_rsp_valid || mem_req.aw_valid || mem_req.w_valid || mem_req.ar_valid ||
+        mem_req.r_ready || mem_req.b_ready) begin
+      fail("a ready or valid output is high in reset");
+    end
+    for (int c = 0; c < Ctxs; c++) begin
+      if (ack[c].pending || ack[c].timeout) fail("acknowledge state set in reset");
+    end
+  endfunction
+
+  function automatic void drive_idle();
+    desc_valid = '0;
+    desc = '0;
+    backlog = '0;
+    cdat_valid = '0;
+    cdat_data = '0;
+    cdat_last = '0;
+    cdat_port = '0;
+    wb_valid = 1'b0;
+    wb = '0;
+    grant_valid = 1'b0;
+    grant = '0;
+    mem_rsp = '0;
+    for (int c = 0; c < Ctxs; c++) ctx[c] = '0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // cycle and phases
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    if (cycle > CycleLimit) $fatal(1, "cycle limit reached");
+    if (rst_n && work_left() && cycle - last_progress > longint'(StallLimit) && !stalled() &&
+        never_answer.size() == 0) begin
+      $fatal(1, "no progress for %0d cycles", StallLimit);
+    end
+    if (!rst_n) begin
+      drive_idle();
+      #1;
+      check_reset_outputs();
+      backlog_prev = '0;
+      for (int c = 0; c < Ctxs; c++) ctx_prev[c] = '0;
+      return;
+    end
+    if (stall_every != 0 && cycle >= next_stall) begin
+      stall_until = cycle + 64'(stall_min) + 64'(rnd(stall_max - stall_min + 1));
+      next_stall  = stall_until + 64'(stall_every / 2) + 64'(rnd(stall_every));
+      tally("memory_stall");
+    end
+    drive_ctx();
+    drive_streams();
+    drive_memory();
+    drive_wb();
+    #1;
+    drive_grant();
+    #1;
+    observe();
+  endtask
+
+  function automatic bit work_left();
+    if (exp_aw.size() > 0 || exp_w.size() > 0 || exp_ar.size() > 0 || reads.size() > 0) return 1;
+    if (writes_open > 0) return 1;
+    for (int s = 0; s < Streams; s++) begin
+      if (streams[s].descs.size() > 0 || streams[s].wq.size() > 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  // stop the streams and the requesters, and wait until everything is written and answered
+  task automatic drain();
+    longint unsigned start = cycle;
+    bit busy;
+    req_enable  = 1'b0;
+    stall_every = 0;
+    for (int s = 0; s < Streams; s++) stop_stream(streams[s]);
+    do begin
+      step();
+      busy = offer || grant_prev || work_left() || tags_held > 0;
+      for (int c = 0; c < Ctxs; c++) if (ref_out[c].size() > 0) busy = 1'b1;
+    end while (busy);
+    repeat (4) step();
+    check_written();
+    $display("drained in %0d cycles at cycle %0d", cycle - start, cycle);
+  endtask
+
+  // every accepted beat of this port written exactly once, as data or inside a gap record
+  function automatic void check_written();
+    for (int s = 0; s < Streams; s++) begin
+      stream_c st = streams[s];
+      int checked = 0;
+      for (longint unsigned q = st.check_from; q < st.accepted; q++) begin
+        if (st.seq_port.exists(q) && st.seq_port[q] == Port) begin
+          int n = st.written.exists(q) ? st.written[q] : 0;
+          if (n != 1) begin
+            fail($sformatf("stream %0d beat %0d written %0d times", s, q, n));
+            break;
+          end
+          checked++;
+        end
+      end
+      if (checked > 0)
+        $display("stream %0d: %0d beats written or covered by gap records", s, checked);
+      st.check_from = st.accepted;
+      st.seq_port.delete();
+      st.written.delete();
+    end
+  endfunction
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    for (int s = 0; s < Streams; s++) reset_stream(streams[s]);
+    exp_aw.delete();
+    exp_w.delete();
+    exp_ar.delete();
+    reads.delete();
+    b_by_id.delete();
+    exp_rd.delete();
+    exp_wrsp.delete();
+    wb_q.delete();
+    for (int t = 0; t < Tags; t++) tag_busy[t] = 1'b0;
+    tags_held   = 0;
+    writes_open = 0;
+    for (int c = 0; c < Ctxs; c++) begin
+      ref_out[c].delete();
+      exp_timeout[c] = 1'b0;
+    end
+    b_circuit_prev = 1'b0;
+    offer = 1'b0;
+    grant_prev = 1'b0;
+    sched_wait_left = 0;
+    never_answer.delete();
+    stall_until = 0;
+    run(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void set_ctx(int c, bit valid, int s);
+    ctx_cfg[c] = '0;
+    ctx_cfg[c].valid = valid;
+    ctx_cfg[c].stream = StreamBits'(s);
+    ctx_cfg[c].slots = 5'd27;
+  endfunction
+
+  function automatic void setup_streams();
+    for (int s = 0; s < Streams; s++) begin
+      stream_c st = streams[s];
+      st.port = Port;
+      st.base = (64'(s) + 64'd1) << 20;
+      st.size = 64'd4096 * (64'd2 + 64'(s % 3));
+    end
+  endfunction
+
+  // first cycle after reset: a grant and a read beat are taken at once
+  task automatic first_cycle_access();
+    @(negedge clk);
+    cycle++;
+    drive_ctx();
+    drive_streams();
+    drive_memory();
+    drive_wb();
+    mem_rsp.r_valid = 1'b1;
+    mem_rsp.r.id = 8'h05;
+    mem_rsp.r.data = rnd_data();
+    mem_rsp.r.last = 1'b1;
+    offer = 1'b1;
+    offer_grant = '0;
+    offer_grant.cmd = new_cmd();
+    offer_grant.cmd.write = 1'b0;
+    offer_len = 5'(offer_grant.cmd.len) + 5'd1;
+    tag_busy[offer_grant.cmd.tag] = 1'b1;
+    tags_held++;
+    #1;
+    drive_grant();
+    #1;
+    if (!grant_ready || !mem_req.r_ready || !mem_req.b_ready) fail("not ready after reset");
+    else tally("first_cycle_access");
+    observe();
+  endtask
+
+  task automatic basic_phase(int cycles);
+    $display("phase: circuits and requesters, cycle %0d", cycle);
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b1, StreamB);
+    arm_stream(streams[StreamA], 42);
+    arm_stream(streams[StreamB], 42);
+    req_enable = 1'b1;
+    run(cycles);
+    drain();
+  endtask
+
+  task automatic stall_phase(int cycles);
+    $display("phase: memory stalls and dropped segments, cycle %0d", cycle);
+    p_aw = 90;
+    p_w = 90;
+    p_b = 90;
+    stall_every = 1500;
+    stall_min = 200;
+    stall_max = 1200;
+    next_stall = cycle + 200;
+    p_barrier = 1;
+    arm_stream(streams[StreamA], 60);
+    arm_stream(streams[StreamB], 45);
+    req_enable = 1'b1;
+    run(cycles);
+    p_barrier = 0;
+    drain();
+    p_aw = 80;
+    p_w  = 80;
+    p_b  = 70;
+  endtask
+
+  task automatic move_phase(int cycles);
+    $display("phase: stream moved to another port and back, cycle %0d", cycle);
+    arm_stream(streams[StreamA], 45);
+    arm_stream(streams[StreamB], 40);
+    for (int k = 0; k < cycles / 200; k++) begin
+      move_port(streams[StreamA], (k % 2 == 0) ? OtherPort : Port);
+      run(200);
+    end
+    move_port(streams[StreamA], Port);
+    drain();
+  endtask
+
+  task automatic error_phase(int cycles);
+    $display("phase: error responses and stray IDs, cycle %0d", cycle);
+    p_berr  = 20;
+    p_bogus = 5;
+    arm_stream(streams[StreamA], 40);
+    arm_stream(streams[StreamB], 40);
+    req_enable = 1'b1;
+    run(cycles);
+    drain();
+    p_berr  = 0;
+    p_bogus = 0;
+  endtask
+
+  task automatic reassign_phase(int cycles);
+    $display("phase: context handed to another stream, cycle %0d", cycle);
+    set_ctx(1, 1'b0, StreamB);
+    run(10);
+    set_ctx(1, 1'b1, StreamC);
+    arm_stream(streams[StreamA], 40);
+    arm_stream(streams[StreamC], 40);
+    if (StreamOff >= 0) begin
+      // a stream without a context here, writing through another port only
+      move_port(streams[StreamOff], OtherPort);
+      arm_stream(streams[StreamOff], 30);
+    end
+    req_enable = 1'b1;
+    sched_wait = 1'b1;
+    run(cycles);
+    sched_wait = 1'b0;
+    drain();
+    if (StreamOff >= 0) streams[StreamOff].port = Port;
+    set_ctx(1, 1'b1, StreamB);
+  endtask
+
+  // each context takes the stream that the other one had, so a stale owner meets a live one
+  task automatic swap_phase(int cycles);
+    $display("phase: contexts swap streams, cycle %0d", cycle);
+    set_ctx(0, 1'b0, StreamA);
+    set_ctx(1, 1'b0, StreamB);
+    run(10);
+    set_ctx(0, 1'b1, StreamB);
+    set_ctx(1, 1'b1, StreamA);
+    arm_stream(streams[StreamA], 40);
+    req_enable = 1'b1;
+    run(cycles / 4);
+    arm_stream(streams[StreamB], 40);
+    run(cycles);
+    drain();
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b1, StreamB);
+  endtask
+
+  // responses that arrive just before, at and after the timeout, one limit after another
+  task automatic timeout_edge_phase();
+    int rose = 0;
+    $display("phase: timeout limit swept across the response time, cycle %0d", cycle);
+    p_aw = 100;
+    p_w = 100;
+    p_b = 100;
+    lat_min = 10;
+    lat_max = 10;
+    cdat_jitter = 1'b0;
+    req_enable = 1'b0;
+    sched_wait = 1'b1;
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b0, StreamB);
+    for (int limit = 12; limit <= 32; limit++) begin
+      sw_cfg.mem_timeout = 20'(limit);
+      p_grant = 5 + rnd(40);
+      arm_stream(streams[StreamA], 30 + int'(rnd(30)));
+      run(400);
+      if (exp_timeout[0]) rose++;
+      apply_reset(2);
+      setup_streams();
+    end
+    $display("timeout rose in %0d of 21 limits", rose);
+    if (rose == 0 || rose == 21) fail("timeout sweep did not reach the response time");
+    else tally("timeout_edge");
+    p_aw = 80;
+    p_w = 80;
+    p_b = 70;
+    p_grant = 70;
+    lat_min = 4;
+    lat_max = 60;
+    cdat_jitter = 1'b1;
+    sched_wait = 1'b0;
+    sw_cfg.mem_timeout = 20'd0;
+  endtask
+
+  // a memory that never answers one circuit, then a reset in mid-traffic
+  task automatic timeout_phase(int cycles);
+    $display("phase: circuit write timeout and reset, cycle %0d", cycle);
+    sw_cfg.mem_timeout = 20'(150 + rnd(200));
+    arm_stream(streams[StreamA], 40);
+    arm_stream(streams[StreamB], 40);
+    req_enable = 1'b1;
+    run(cycles / 4);
+    never_answer[128+StreamA] = 1'b1;
+    run(cycles);
+    if (!exp_timeout[ctx_of(StreamA)]) fail("no timeout expected after a withheld response");
+    if (exp_timeout[ctx_of(StreamB)]) fail("timeout of a context that was answered");
+    apply_reset(3 + int'(rnd(4)));
+    tally("reset_in_traffic");
+    setup_streams();
+    first_cycle_access();
+  endtask
+
+  task automatic throughput_phase();
+    longint unsigned beats = 0;
+    $display("phase: write stream at full rate, cycle %0d", cycle);
+    p_aw = 100;
+    p_w = 100;
+    p_ar = 100;
+    p_b = 100;
+    p_wb = 100;
+    p_grant = 100;
+    p_req = 100;
+    p_write = 100;
+    full_bursts = 1'b1;
+    lat_min = 30;
+    lat_max = 30;
+    set_ctx(0, 1'b0, StreamA);
+    set_ctx(1, 1'b0, StreamB);
+    measure = 1'b1;
+    w_beats = 0;
+    req_enable = 1'b1;
+    run(1500);
+    measure = 1'b0;
+    drain();
+    begin
+      real rate = real'(w_beats) / real'(w_last - w_first + 1);
+      $display("write stream: %0d W beats, %0.4f beats per cycle (make test)", w_beats, rate);
+      if (rate < 0.99) fail("W channel below one beat per cycle");
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = $get_initial_random_seed();
+    rng_q = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9);
+    if (rng_q == 0) rng_q = 1;
+    for (int s = 0; s < Streams; s++) begin
+      streams[s] = new;
+      streams[s].id = s;
+      streams[s].rate = 40;
+    end
+    for (int c = 0; c < Ctxs; c++) set_ctx(c, 1'b0, 0);
+    sw_cfg = '0;
+    sw_cfg.mem_timeout = 20'd0;
+    drive_idle();
+    apply_reset(4);
+    setup_streams();
+    first_cycle_access();
+
+    basic_phase(3000);
+    stall_phase(9000);
+    move_phase(3000);
+    error_phase(3000);
+    reassign_phase(3000);
+    swap_phase(2000);
+    timeout_edge_phase();
+    timeout_phase(1200);
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b1, StreamB);
+    sw_cfg.mem_timeout = 20'd0;
+    basic_phase(2000);
+    throughput_phase();
+
+    foreach (cov[k]) $display("covered %s: %0d", k, cov[k]);
+    begin
+      string need[$];
+      need = '{
+          "segment_admitted",
+          "segment_dropped",
+          "cut_short",
+          "cut_merged",
+          "barrier_closed_gap",
+          "gap_issued",
+          "data_issued",
+          "short_burst",
+          "burst_to_4k",
+          "circuit_grant",
+          "write_grant",
+          "read_grant",
+          "grant_held",
+          "offer_waited",
+          "wait_behind_other_port",
+          "circuit_ack",
+          "circuit_error_response",
+          "requester_error_response",
+          "b_unexpected_circuit",
+          "b_unknown_circuit_id",
+          "r_circuit_id",
+          "read_done",
+          "timeout",
+          "timeout_edge",
+          "memory_stall",
+          "reset_in_traffic",
+          "first_cycle_access"
+      };
+      foreach (need[i]) if (!cov.exists(need[i])) fail({"never exercised: ", need[i]});
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED crn_mem_br seed=%0d", seed);
+    $finish;
+  end
+
+endmodule

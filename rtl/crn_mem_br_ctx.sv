@@ -1,0 +1,319 @@
+module crn_mem_br_ctx #(
+    parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
+    parameter int unsigned Port = 0,
+    localparam int unsigned LenBits = 5,
+    localparam int unsigned BacklogBits = 9
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input crn_pkg::crn_circ_ctx_t                                      ctx_i,
+    input logic                   [Cfg.acq_ports-1:0]                  desc_valid_i,
+    input crn_pkg::crn_desc_t     [Cfg.acq_ports-1:0]                  desc_i,
+    input logic                   [Cfg.acq_ports-1:0][BacklogBits-1:0] backlog_i,
+
+    input  logic                              hold_i,
+    output logic                              ready_o,
+    output logic [               LenBits-1:0] len_o,
+    output logic [           BacklogBits-1:0] backlog_o,
+    output logic                              gap_o,
+    output logic [   crn_pkg::StreamBits-1:0] stream_o,
+    output logic [      crn_pkg::SeqBits-1:0] seq_o,
+    output logic [      crn_pkg::SeqBits-1:0] beats_o,
+    output logic [crn_pkg::LocalAddrBits-1:0] addr_o,
+    input  logic                              grant_i,
+
+    input logic                           issue_i,
+    input logic                           issue_gap_i,
+    input logic [            LenBits-1:0] issue_len_i,
+    input logic [crn_pkg::StreamBits-1:0] issue_stream_i,
+    input logic [   crn_pkg::SeqBits-1:0] issue_seq_i,
+    input logic                           sent_i,
+
+    input  logic                           ack_valid_i,
+    input  logic [crn_pkg::StreamBits-1:0] ack_stream_i,
+    output logic                           ack_match_o,
+    input  logic                           ack_take_i,
+
+    input  crn_pkg::crn_sw_cfg_t    sw_cfg_i,
+    output crn_pkg::crn_ack_state_t ack_o
+);
+
+  import crn_pkg::*;
+
+  // ages are counted one bit wider than the limit, so every limit is reached before a wrap
+  localparam int unsigned TimeoutBits = $bits(sw_cfg_i.mem_timeout);
+  localparam int unsigned AgeBits = TimeoutBits + 1;
+
+  localparam int unsigned Streams = Cfg.acq_ports;
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned OffsetBits = $clog2(SegmentBeats);
+  localparam int unsigned FormBits = 8;
+  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
+  localparam int unsigned OutWidth = SeqBits + AgeBits;
+  localparam int unsigned SettleCycles = 2;
+  localparam int unsigned SettleBits = 2;
+
+  // Formed beats not yet handed to W stay in the segment buffer. Each port keeps its share of
+  // the buffer less one segment, so that a segment cut short has never been issued.
+  localparam int unsigned UnsentLimit = (Cfg.seg_buf_beats - SegmentBeats) / Cfg.mem_ports;
+  localparam int unsigned UnsentBits = FormBits;
+
+  // input register
+  logic in_valid_q;
+  crn_desc_t in_desc_q;
+  logic [BacklogBits-1:0] in_backlog_q;
+  logic [StreamBits-1:0] in_stream_q;
+
+  logic select_valid;
+  crn_desc_t select_desc;
+  logic [BacklogBits-1:0] select_backlog;
+
+  always_comb begin
+    select_valid = 1'b0;
+    select_desc = '0;
+    select_backlog = '0;
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      if (ctx_i.stream == StreamBits'(stream)) begin
+        select_valid = desc_valid_i[stream];
+        select_desc = desc_i[stream];
+        select_backlog = backlog_i[stream];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q   <= 1'b0;
+      in_stream_q  <= '0;
+      in_backlog_q <= '0;
+    end else begin
+      in_valid_q   <= ctx_i.valid && select_valid && (select_desc.port == MemPortBits'(Port));
+      in_stream_q  <= ctx_i.stream;
+      in_backlog_q <= select_backlog;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_desc_q <= select_desc;
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{ctx_i.retiring, ctx_i.slots, in_desc_q.port, sw_cfg_i.weight,
+                           sw_cfg_i.quota, sw_cfg_i.mod_timeout, sw_cfg_i.bucket_interval,
+                           sw_cfg_i.bucket_depth, sw_cfg_i.mem_top_pages};
+
+  // cycle counter for the age
+  logic [AgeBits-1:0] now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // outstanding bursts: first sequence number and issue time
+  logic out_push_ready;
+  logic out_valid;
+  logic [SeqBits-1:0] out_seq;
+  logic [AgeBits-1:0] out_time;
+  logic [OutCountBits-1:0] out_count;
+
+  crn_fifo #(
+      .Width(OutWidth),
+      .Depth(OutDepth),
+      .Ram  (1'b0)
+  ) u_outstanding (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(issue_i),
+      .push_ready_o(out_push_ready),
+      .push_data_i ({issue_seq_i, now_q}),
+      .pop_valid_o (out_valid),
+      .pop_ready_i (ack_take_i),
+      .pop_data_o  ({out_seq, out_time}),
+      .count_o     (out_count)
+  );
+
+  // beats formed and not yet sent
+  logic [UnsentBits-1:0] unsent_q;
+  logic [UnsentBits-1:0] unsent_add;
+
+  assign unsent_add = (issue_i && !issue_gap_i) ? UnsentBits'(issue_len_i) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsent_q <= '0;
+    end else begin
+      unsent_q <= unsent_q + unsent_add - UnsentBits'(sent_i);
+    end
+  end
+
+  // burst formation
+  logic [OffsetBits:0] remain;
+  logic [FormBits-1:0] avail;
+  logic [FormBits-1:0] left;
+  logic [FormBits-1:0] room;
+  logic [FormBits-1:0] form_len;
+  logic form_ok;
+
+  // a data descriptor never spans more than one segment
+  assign remain = in_desc_q.end_seq[OffsetBits:0] - in_desc_q.seq[OffsetBits:0];
+  assign avail = FormBits'(remain);
+  assign left = FormBits'(SegmentBeats) -
+      FormBits'(in_desc_q.addr[BeatShift+OffsetBits-1:BeatShift]);
+  assign room = FormBits'(UnsentLimit) - unsent_q;
+
+  always_comb begin
+    form_len = FormBits'(MaxBurstBeats);
+    if (avail < form_len) begin
+      form_len = avail;
+    end
+    if (left < form_len) begin
+      form_len = left;
+    end
+    if (room < form_len) begin
+      form_len = room;
+    end
+    if (in_desc_q.gap) begin
+      form_len = FormBits'(1);
+    end
+    form_ok = in_valid_q && (out_count != OutCountBits'(OutDepth)) &&
+        (in_desc_q.gap ? in_desc_q.closed : (form_len != '0));
+  end
+
+  // A granted context shows no burst until the descriptor update of its issue has come back
+  // through the input register. The burst is held while the scheduler's offer waits.
+  logic [SettleBits-1:0] settle_q;
+  logic fresh_q;
+  logic burst_ok_q;
+  logic burst_gap_q;
+  logic [LenBits-1:0] burst_len_q;
+  logic [StreamBits-1:0] burst_stream_q;
+  logic [SeqBits-1:0] burst_seq_q;
+  logic [SeqBits-1:0] burst_beats_q;
+  logic [LocalAddrBits-1:0] burst_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+      fresh_q <= 1'b0;
+      burst_ok_q <= 1'b0;
+      burst_gap_q <= 1'b0;
+      burst_len_q <= '0;
+      burst_stream_q <= '0;
+    end else begin
+      if (grant_i) begin
+        settle_q <= SettleBits'(SettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+
+      if (grant_i) begin
+        fresh_q <= 1'b0;
+      end else if (!hold_i) begin
+        fresh_q <= (settle_q == '0);
+      end
+
+      if (!hold_i) begin
+        burst_ok_q <= form_ok;
+        burst_gap_q <= in_desc_q.gap;
+        burst_len_q <= LenBits'(form_len);
+        burst_stream_q <= in_stream_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!hold_i) begin
+      burst_seq_q   <= in_desc_q.seq;
+      burst_beats_q <= in_desc_q.end_seq - in_desc_q.seq;
+      burst_addr_q  <= in_desc_q.addr;
+    end
+  end
+
+  assign ready_o = burst_ok_q && fresh_q && ctx_i.valid && (ctx_i.stream == burst_stream_q);
+  assign len_o = burst_len_q;
+  assign backlog_o = in_backlog_q;
+  assign gap_o = burst_gap_q;
+  assign stream_o = burst_stream_q;
+  assign seq_o = burst_seq_q;
+  assign beats_o = burst_beats_q;
+  assign addr_o = burst_addr_q;
+
+  // owner of the outstanding bursts, for write responses
+  logic [StreamBits-1:0] owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= '0;
+    end else if (issue_i) begin
+      owner_q <= issue_stream_i;
+    end
+  end
+
+  assign ack_match_o = ack_valid_i && out_valid && (owner_q == ack_stream_i);
+
+  // age of the oldest burst, modulo the width of the cycle counter
+  logic [AgeBits-1:0] age_q;
+  logic age_valid_q;
+  logic timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+      age_valid_q <= 1'b0;
+      timeout_q <= 1'b0;
+    end else begin
+      age_q <= now_q - out_time;
+      age_valid_q <= out_valid && !ack_take_i;
+      if (age_valid_q && (sw_cfg_i.mem_timeout != '0) &&
+          (age_q > AgeBits'(sw_cfg_i.mem_timeout))) begin
+        timeout_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ack_o.pending = out_valid;
+  assign ack_o.oldest  = out_valid ? out_seq : '0;
+  assign ack_o.timeout = timeout_q;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (UnsentLimit >= MaxBurstBeats)
+    else $fatal(1, "segment buffer share below one burst");
+  end
+
+  outstanding_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> out_push_ready);
+  ack_needs_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_take_i |-> ack_match_o);
+  one_owner_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_i && out_valid |-> issue_stream_i == owner_q);
+  unsent_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(unsent_q) <= UnsentLimit);
+  sent_needs_unsent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_i |-> unsent_q != '0);
+  issue_after_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |=> issue_i);
+  grant_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> ready_o);
+  burst_within_limits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o |-> (len_o != '0) && (32'(len_o) <= MaxBurstBeats) && (!gap_o || len_o == 1));
+  held_while_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |=> $stable(
+      {burst_ok_q, burst_len_q, burst_gap_q, burst_seq_q}
+  ));
+  known_controls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {hold_i, grant_i, issue_i, sent_i, ack_take_i, ready_o}
+  ));
+`endif
+
+endmodule
