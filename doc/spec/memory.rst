@@ -73,6 +73,10 @@ Output                        Meaning
 ``circ_backlog_o[c]``         ``backlog_i`` of the context's stream, one cycle late
 ============================  ======================================================================
 
+Two conditions of the neighbouring units are relied on. The stream unit shows the head
+descriptor that follows an issue in the cycle after the ``issue_o`` pulse, and the circuit table
+never gives one stream both contexts of a port. Assertions check both.
+
 In cycle t the burst shown describes the head descriptor of cycle t-2. While ``grant_ready_o`` is
 low the shown bursts are held, so a burst offered by the scheduler stays ready and keeps its length
 until it is taken. After a grant of context c in cycle g, context c shows no burst in cycles g+1
