@@ -182,6 +182,7 @@ crn_order::
 
   barrier_valid_i[A], barrier_i[A], barrier_ready_o[A]
   issued_seq_i[A], ctx_i[M][C], ack_i[M][C]
+  arm_i[A]                                                           arming clears a lost-write mark (pulse)
   stop_done_o[A], flush_done_o[A], done_error_o[A]                  (pulses)
   msg_valid_o, msg_o (crn_ctl_msg_t), msg_ready_i                    completions to modules
 

@@ -28,19 +28,22 @@ run_row() {
     echo "gone" > "$dir/result"
     return
   fi
-  local kind name seed files top
+  local kind name seed files top dut
   IFS=: read -r kind name seed <<< "$test"
   if [ "$kind" = unit ]; then
     files=dv/unit/$name/files.f
     top=tb_$name
+    dut=$name
     set -- +seed="$seed"
   else
     files=dv/top/files.f
     top=tb_top
+    dut=crn_switch
     set -- +test="$name" +seed="$seed"
   fi
-  grep -v '\.c$' "$dir/src/$files" > "$dir/src/build.f"
-  if ! (cd "$dir/src" && slang -q -f build.f --top "$top" > "$dir/build.log" 2>&1); then
+  # the mutated design must still build, whatever the testbench needs
+  grep -E '^(-v )?rtl/' "$dir/src/$files" > "$dir/src/build.f"
+  if ! (cd "$dir/src" && slang -q -f build.f --top "$dut" > "$dir/build.log" 2>&1); then
     echo "no-build" > "$dir/result"
     return
   fi
