@@ -1,0 +1,896 @@
+module tb_crn_circuit_case
+  import crn_pkg::*;
+#(
+    parameter crn_cfg_t Cfg = CrnCfgFull,
+    parameter int unsigned CaseId = 0,
+    parameter bit Directed = 1'b1,
+    parameter int unsigned RandomCycles = 60000
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic done_o,
+    output int   errors_o
+);
+
+  localparam int unsigned Streams = Cfg.acq_ports;
+  localparam int unsigned Ports = Cfg.mem_ports;
+  localparam int unsigned Contexts = Cfg.port_max_circuits;
+  localparam int unsigned CalSlots = Cfg.cal_slots;
+  localparam int unsigned RebuildCycles = 65;
+  localparam int unsigned RetireCycles = 4;
+  localparam int unsigned DecideLimit = Streams + 1;
+  localparam int unsigned MaxErrors = 20;
+  localparam longint unsigned LocalSpace = 64'd1 << LocalAddrBits;
+
+  typedef enum int {
+    MFree,
+    MReserved,
+    MLive,
+    MRetiring
+  } model_state_e;
+
+  // design under test
+  logic local_rst_n;
+  logic dut_rst_n;
+  logic [Streams-1:0] commit;
+  crn_circ_entry_t [Streams-1:0] commit_entry;
+  logic [Streams-1:0] commit_busy;
+  logic [Streams-1:0] commit_done;
+  crn_reject_e [Streams-1:0] commit_reject;
+  crn_circ_entry_t [Streams-1:0] entry_next;
+  logic [Streams-1:0] entry_pending;
+  logic [Streams-1:0] entry_apply;
+  logic [Streams-1:0][Ports-1:0] port_busy;
+  crn_ack_state_t [Ports-1:0][Contexts-1:0] ack;
+  crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx;
+  logic [Ports-1:0] cal_valid;
+  logic [Ports-1:0] cal_ctx;
+
+  assign dut_rst_n = rst_ni && local_rst_n;
+
+  crn_circuit #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk_i),
+      .rst_ni         (dut_rst_n),
+      .commit_i       (commit),
+      .commit_entry_i (commit_entry),
+      .commit_busy_o  (commit_busy),
+      .commit_done_o  (commit_done),
+      .commit_reject_o(commit_reject),
+      .entry_next_o   (entry_next),
+      .entry_pending_o(entry_pending),
+      .entry_apply_i  (entry_apply),
+      .acq_port_busy_i(port_busy),
+      .ack_i          (ack),
+      .ctx_o          (ctx),
+      .cal_valid_o    (cal_valid),
+      .cal_ctx_o      (cal_ctx)
+  );
+
+  // reference model, cycle by cycle
+  model_state_e m_state[Ports][Contexts];
+  int unsigned m_stream[Ports][Contexts];
+  int unsigned m_slots[Ports][Contexts];
+  int unsigned m_reserved[Ports][Contexts];
+  int unsigned m_hold[Ports][Contexts];
+  bit m_request[Streams];
+  crn_circ_entry_t m_request_entry[Streams];
+  int unsigned m_request_age[Streams];
+  bit m_pending[Streams];
+  crn_circ_entry_t m_next[Streams];
+  int unsigned m_last_pick;
+  bit m_done[Streams];
+  crn_reject_e m_reason[Streams];
+  longint unsigned m_cycle;
+  int unsigned m_first[Ports];
+  int unsigned m_second[Ports];
+  int unsigned m_since[Ports];
+  int unsigned m_active_first[Ports];
+  int unsigned m_active_second[Ports];
+
+  // stimulus settings and requests from the directed steps
+  bit random_commits;
+  int unsigned commit_permille;
+  int unsigned apply_delay_max;
+  int unsigned busy_permille;
+  int unsigned ack_permille;
+  bit hold_busy[Streams][Ports];
+  bit hold_ack[Ports][Contexts];
+  bit want_commit[Streams];
+  bit release_with_commit;
+  crn_circ_entry_t want_entry[Streams];
+  int unsigned apply_wait[Streams];
+  bit apply_hold[Streams];
+
+  // results seen
+  int unsigned results[Streams];
+  crn_reject_e result_reason[Streams];
+  int unsigned reason_count[8];
+  int unsigned retirements;
+  int unsigned swaps;
+  int unsigned moves;
+
+  function automatic void fail(input string what);
+    errors_o++;
+    $error("circuit case %0d cycle %0d: %s", CaseId, m_cycle, what);
+    if (errors_o >= MaxErrors) $fatal(1, "crn_circuit: stopped after %0d errors", errors_o);
+  endfunction
+
+  function automatic bit range_ok(input crn_circ_entry_t entry);
+    return (entry.slots >= 1) && (entry.slots <= Cfg.circ_max_slots);
+  endfunction
+
+  function automatic bit ring_ok(input crn_circ_entry_t entry);
+    longint unsigned base;
+    longint unsigned size;
+    base = longint'(entry.ring_base);
+    size = longint'(entry.ring_size);
+    return (base % 4096 == 0) && (size % 4096 == 0) && (size != 0) && (base + size <= LocalSpace);
+  endfunction
+
+  // admission as the specification states it
+  function automatic crn_reject_e admit(input int unsigned s, input crn_circ_entry_t entry);
+    int unsigned p;
+    int unsigned others;
+    int unsigned other_slots;
+    int unsigned own;
+    bit own_live;
+    bit own_retiring;
+    if (!entry.enable) return RejNone;
+    if (!range_ok(entry)) return RejSlotRange;
+    if (!ring_ok(entry)) return RejRing;
+    p = entry.mem_port;
+    others = 0;
+    other_slots = 0;
+    own = 0;
+    own_live = 0;
+    own_retiring = 0;
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (m_state[p][c] == MFree) continue;
+      if (m_stream[p][c] == s) begin
+        if (m_state[p][c] == MRetiring) own_retiring = 1;
+        if (m_state[p][c] == MLive) begin
+          own_live = 1;
+          own = m_slots[p][c];
+        end
+      end else begin
+        others++;
+        other_slots += m_reserved[p][c];
+      end
+    end
+    if (own_retiring) return RejBusy;
+    if (others + 1 > Cfg.port_max_circuits) return RejPortCircuits;
+    if (other_slots + (own_live && own > entry.slots ? own : entry.slots) > Cfg.port_max_slots) begin
+      return RejPortSlots;
+    end
+    return RejNone;
+  endfunction
+
+  // calendar slot owner as the specification states it, by division
+  function automatic int owner(input int unsigned first, input int unsigned second,
+                               input int unsigned slot);
+    int unsigned free_slots;
+    int unsigned k;
+    free_slots = CalSlots - first;
+    k = 0;
+    for (int unsigned i = 0; i <= slot; i++) begin
+      bit own_first;
+      own_first = ((i + 1) * first / CalSlots) != (i * first / CalSlots);
+      if (i == slot) begin
+        if (own_first) return 0;
+        if (((k + 1) * second / free_slots) != (k * second / free_slots)) return 1;
+        return -1;
+      end
+      if (!own_first) k++;
+    end
+    return -1;
+  endfunction
+
+  function automatic void model_reset();
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        m_state[m][c] = MFree;
+        m_stream[m][c] = 0;
+        m_slots[m][c] = 0;
+        m_reserved[m][c] = 0;
+        m_hold[m][c] = 0;
+      end
+      m_first[m] = 0;
+      m_second[m] = 0;
+      m_since[m] = 0;
+      m_active_first[m] = 0;
+      m_active_second[m] = 0;
+    end
+    for (int unsigned s = 0; s < Streams; s++) begin
+      m_request[s] = 0;
+      m_pending[s] = 0;
+      m_next[s] = '0;
+      m_done[s] = 0;
+      m_reason[s] = RejNone;
+      apply_wait[s] = 0;
+    end
+    m_last_pick = Streams - 1;
+    m_cycle = 0;
+  endfunction
+
+  // compare the design with the model in this cycle
+  task automatic check_outputs();
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (commit_done[s] != m_done[s]) begin
+        fail($sformatf("stream %0d: done %0b, model %0b", s, commit_done[s], m_done[s]));
+      end else if (m_done[s]) begin
+        if (commit_reject[s] != m_reason[s]) begin
+          fail($sformatf("stream %0d: reason %0d, model %0d", s, commit_reject[s], m_reason[s]));
+        end
+        results[s]++;
+        result_reason[s] = commit_reject[s];
+        reason_count[commit_reject[s]]++;
+      end
+      if (commit_busy[s] != (m_request[s] || m_pending[s])) begin
+        fail($sformatf("stream %0d: busy %0b", s, commit_busy[s]));
+      end
+      if (entry_pending[s] != m_pending[s]) begin
+        fail($sformatf("stream %0d: pending %0b", s, entry_pending[s]));
+      end else if (m_pending[s] && (entry_next[s] != m_next[s])) begin
+        fail($sformatf("stream %0d: pending entry differs", s));
+      end
+    end
+    for (int unsigned m = 0; m < Ports; m++) begin
+      int expect_owner;
+      int unsigned slot;
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        bit valid;
+        valid = (m_state[m][c] == MLive) || (m_state[m][c] == MRetiring);
+        if ((ctx[m][c].valid != valid) ||
+            (valid && ((ctx[m][c].retiring != (m_state[m][c] == MRetiring)) ||
+                       (ctx[m][c].stream != StreamBits'(m_stream[m][c])) ||
+                       (ctx[m][c].slots != 5'(m_slots[m][c]))))) begin
+          fail($sformatf(
+               "port %0d context %0d: %0b/%0b/%0d/%0d, model %s/%0d/%0d",
+               m,
+               c,
+               ctx[m][c].valid,
+               ctx[m][c].retiring,
+               ctx[m][c].stream,
+               ctx[m][c].slots,
+               m_state[m][c].name(),
+               m_stream[m][c],
+               m_slots[m][c]
+               ));
+        end
+      end
+      slot = m_cycle % CalSlots;
+      expect_owner = owner(m_active_first[m], m_active_second[m], slot);
+      if (expect_owner >= 0) begin
+        if ((m_state[m][expect_owner] != MLive) && (m_state[m][expect_owner] != MRetiring)) begin
+          expect_owner = -1;
+        end
+      end
+      if (cal_valid[m] != (expect_owner >= 0)) begin
+        fail($sformatf(
+             "port %0d slot %0d: calendar valid %0b, model owner %0d (%0d, %0d)",
+             m,
+             slot,
+             cal_valid[m],
+             expect_owner,
+             m_active_first[m],
+             m_active_second[m]
+             ));
+      end else if (cal_valid[m] && (cal_ctx[m] != 1'(expect_owner))) begin
+        fail($sformatf(
+             "port %0d slot %0d: calendar names context %0d, model %0d",
+             m,
+             slot,
+             cal_ctx[m],
+             expect_owner
+             ));
+      end
+    end
+  endtask
+
+  // the model's next cycle from this cycle's inputs
+  task automatic model_step();
+    model_state_e next_state[Ports][Contexts];
+    bit busy_now[Streams];
+    bit pending_now[Streams];
+    int unsigned next_slots[Ports][Contexts];
+    int unsigned next_reserved[Ports][Contexts];
+    int unsigned next_stream[Ports][Contexts];
+    int pick;
+
+    for (int unsigned s = 0; s < Streams; s++) begin
+      busy_now[s] = m_request[s] || m_pending[s];
+      pending_now[s] = m_pending[s];
+    end
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        next_state[m][c] = m_state[m][c];
+        next_slots[m][c] = m_slots[m][c];
+        next_reserved[m][c] = m_reserved[m][c];
+        next_stream[m][c] = m_stream[m][c];
+      end
+    end
+
+    // retirement after four quiet cycles
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        bit quiet;
+        quiet = !port_busy[m_stream[m][c]][m] && !ack[m][c].pending;
+        if ((m_state[m][c] == MRetiring) && quiet) begin
+          if (m_hold[m][c] == RetireCycles - 1) begin
+            next_state[m][c] = MFree;
+            m_hold[m][c] = 0;
+            retirements++;
+          end else begin
+            m_hold[m][c]++;
+          end
+        end else begin
+          m_hold[m][c] = 0;
+        end
+      end
+    end
+
+    // hand-over
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (!(entry_apply[s] && pending_now[s])) continue;
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          if (m_stream[m][c] != s) continue;
+          if (m_state[m][c] == MReserved) begin
+            next_state[m][c] = MLive;
+            next_slots[m][c] = m_next[s].slots;
+          end else if (m_state[m][c] == MLive) begin
+            if (m_next[s].enable && (m_next[s].mem_port == m)) begin
+              next_slots[m][c] = m_next[s].slots;
+              next_reserved[m][c] = m_next[s].slots;
+            end else begin
+              next_state[m][c] = MRetiring;
+              moves++;
+            end
+          end
+        end
+      end
+    end
+
+    // one waiting commit decided, round robin, a stream committing again waits
+    pick = -1;
+    for (int unsigned step = 1; step <= Streams; step++) begin
+      int unsigned s;
+      s = (m_last_pick + step) % Streams;
+      if ((pick < 0) && m_request[s] && !commit[s]) pick = s;
+    end
+
+    for (int unsigned s = 0; s < Streams; s++) m_done[s] = 0;
+
+    if (pick >= 0) begin
+      crn_circ_entry_t entry;
+      crn_reject_e reason;
+      entry = m_request_entry[pick];
+      reason = admit(pick, entry);
+      m_last_pick = pick;
+      m_done[pick] = 1;
+      m_reason[pick] = reason;
+      if (reason == RejNone) begin
+        m_pending[pick] = 1;
+        m_next[pick] = entry;
+        if (entry.enable) begin
+          int unsigned p;
+          bit own_found;
+          p = entry.mem_port;
+          own_found = 0;
+          for (int unsigned c = 0; c < Contexts; c++) begin
+            if ((m_state[p][c] == MLive) && (m_stream[p][c] == pick)) begin
+              own_found = 1;
+              next_reserved[p][c] = (m_slots[p][c] > entry.slots) ? m_slots[p][c] : entry.slots;
+            end
+          end
+          if (!own_found) begin
+            int free_context;
+            free_context = -1;
+            for (int unsigned c = 0; c < Contexts; c++) begin
+              if ((free_context < 0) && (m_state[p][c] == MFree)) free_context = c;
+            end
+            if (free_context < 0) begin
+              fail("model found no free context after admission");
+            end else begin
+              next_state[p][free_context] = MReserved;
+              next_stream[p][free_context] = pick;
+              next_slots[p][free_context] = 0;
+              next_reserved[p][free_context] = entry.slots;
+            end
+          end
+        end
+      end
+    end
+
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (m_request[s] && (pick != s)) begin
+        m_request_age[s]++;
+        if (m_request_age[s] > DecideLimit) fail($sformatf("stream %0d: commit not decided", s));
+      end
+      if (pick == s) m_request[s] = 0;
+      if (entry_apply[s] && pending_now[s]) m_pending[s] = 0;
+      if (commit[s]) begin
+        if (busy_now[s]) begin
+          m_done[s]   = 1;
+          m_reason[s] = RejBusy;
+        end else begin
+          m_request[s] = 1;
+          m_request_entry[s] = commit_entry[s];
+          m_request_age[s] = 0;
+        end
+      end
+    end
+
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        m_state[m][c] = next_state[m][c];
+        m_slots[m][c] = next_slots[m][c];
+        m_reserved[m][c] = next_reserved[m][c];
+        m_stream[m][c] = next_stream[m][c];
+      end
+    end
+
+    // calendars follow the live slot counts once they have held for the rebuild time
+    m_cycle++;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      int unsigned first;
+      int unsigned second;
+      if ((m_cycle - m_since[m] >= RebuildCycles) &&
+          ((m_active_first[m] != m_first[m]) || (m_active_second[m] != m_second[m]))) begin
+        m_active_first[m]  = m_first[m];
+        m_active_second[m] = m_second[m];
+        swaps++;
+      end
+      first  = ((m_state[m][0] == MLive) || (m_state[m][0] == MRetiring)) ? m_slots[m][0] : 0;
+      second = ((m_state[m][1] == MLive) || (m_state[m][1] == MRetiring)) ? m_slots[m][1] : 0;
+      if ((first != m_first[m]) || (second != m_second[m])) begin
+        m_first[m]  = first;
+        m_second[m] = second;
+        m_since[m]  = m_cycle;
+      end
+    end
+  endtask
+
+  function automatic crn_circ_entry_t random_entry(input int unsigned s);
+    crn_circ_entry_t entry;
+    int unsigned kind;
+    entry = '0;
+    entry.enable = $urandom_range(0, 9) != 0;
+    entry.mem_port = MemPortBits'($urandom_range(0, Ports - 1));
+    entry.pe_enable = 1'($urandom_range(0, 1));
+    entry.pe_port = 1'($urandom_range(0, 1));
+    entry.post_count = $urandom();
+    kind = $urandom_range(0, 19);
+    entry.slots = (kind == 0) ? 5'd0 : (kind == 1) ? 5'($urandom_range(28, 31)) : (kind < 8) ?
+        5'($urandom_range(20, 27)) : 5'($urandom_range(1, 27));
+    entry.ring_base = LocalAddrBits'({$urandom(), $urandom()}) & ~LocalAddrBits'(12'hfff);
+    entry.ring_size = LocalAddrBits'($urandom_range(1, 4096)) << 12;
+    case ($urandom_range(
+        0, 24
+    ))
+      0: entry.ring_base[$urandom_range(0, 11)] = 1'b1;
+      1: entry.ring_size[$urandom_range(0, 11)] = 1'b1;
+      2: entry.ring_size = '0;
+      3: begin
+        entry.ring_base = ~LocalAddrBits'(12'hfff);
+        entry.ring_size = LocalAddrBits'(2) << 12;
+      end
+      4: begin
+        entry.ring_base = ~LocalAddrBits'(12'hfff);
+        entry.ring_size = LocalAddrBits'(1) << 12;
+      end
+      default: ;
+    endcase
+    return entry;
+  endfunction
+
+  // checks and model on the edge, then the next cycle's inputs
+  always @(posedge clk_i) begin
+    if (!dut_rst_n) begin
+      model_reset();
+      commit <= '0;
+      commit_entry <= '0;
+      entry_apply <= '0;
+      port_busy <= '0;
+      ack <= '0;
+      if (release_with_commit) begin
+        local_rst_n <= 1'b1;
+        release_with_commit = 1'b0;
+        commit[Streams-1] <= 1'b1;
+        commit_entry[Streams-1] <= want_entry[Streams-1];
+      end
+    end else begin
+      check_outputs();
+      model_step();
+
+      for (int unsigned s = 0; s < Streams; s++) begin
+        logic do_commit;
+        crn_circ_entry_t entry;
+        logic do_apply;
+        do_commit = 1'b0;
+        entry = '0;
+        if (want_commit[s]) begin
+          do_commit = 1'b1;
+          entry = want_entry[s];
+          want_commit[s] = 1'b0;
+        end else if (random_commits && ($urandom_range(0, 999) < commit_permille)) begin
+          do_commit = 1'b1;
+          entry = random_entry(s);
+        end
+        commit[s] <= do_commit;
+        commit_entry[s] <= do_commit ? entry : crn_circ_entry_t'({$urandom(), $urandom()});
+
+        // the stream takes a pending entry at a later segment boundary
+        do_apply = 1'b0;
+        if (m_pending[s] && !apply_hold[s]) begin
+          if (apply_wait[s] == 0) begin
+            do_apply = 1'b1;
+            apply_wait[s] = $urandom_range(0, apply_delay_max);
+          end else begin
+            apply_wait[s]--;
+          end
+        end
+        entry_apply[s] <= do_apply;
+
+        for (int unsigned m = 0; m < Ports; m++) begin
+          if (hold_busy[s][m]) port_busy[s][m] <= 1'b1;
+          else if ($urandom_range(0, 999) < busy_permille) port_busy[s][m] <= !port_busy[s][m];
+          else if (busy_permille == 0) port_busy[s][m] <= 1'b0;
+        end
+      end
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          ack[m][c].oldest  <= {$urandom(), $urandom()};
+          ack[m][c].timeout <= 1'b0;
+          if (hold_ack[m][c]) ack[m][c].pending <= 1'b1;
+          else if ($urandom_range(0, 999) < ack_permille) ack[m][c].pending <= !ack[m][c].pending;
+          else if (ack_permille == 0) ack[m][c].pending <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // directed steps
+  function automatic crn_circ_entry_t make_entry(input bit enable, input int unsigned port,
+                                                 input int unsigned slots,
+                                                 input longint unsigned base);
+    crn_circ_entry_t entry;
+    entry = '0;
+    entry.enable = enable;
+    entry.mem_port = MemPortBits'(port);
+    entry.slots = 5'(slots);
+    entry.ring_base = LocalAddrBits'(base);
+    entry.ring_size = LocalAddrBits'(64'h10_0000);
+    entry.post_count = 32'd1000;
+    return entry;
+  endfunction
+
+  task automatic commit_expect(input int unsigned s, input crn_circ_entry_t entry,
+                               input crn_reject_e expect_reason);
+    int unsigned seen_before;
+    int unsigned waited;
+    seen_before = results[s];
+    want_entry[s] = entry;
+    want_commit[s] = 1'b1;
+    waited = 0;
+    while (results[s] == seen_before) begin
+      @(posedge clk_i);
+      waited++;
+      if (waited > 100) begin
+        fail($sformatf("stream %0d: no decision", s));
+        return;
+      end
+    end
+    if (result_reason[s] != expect_reason) begin
+      fail($sformatf(
+           "stream %0d: directed commit got reason %0d, expected %0d",
+           s,
+           result_reason[s],
+           expect_reason
+           ));
+    end
+  endtask
+
+  task automatic wait_applied(input int unsigned s);
+    int unsigned waited;
+    waited = 0;
+    while (m_pending[s]) begin
+      @(posedge clk_i);
+      waited++;
+      if (waited > 1000) begin
+        fail($sformatf("stream %0d: change never applied", s));
+        return;
+      end
+    end
+  endtask
+
+  task automatic quiet_inputs();
+    random_commits = 1'b0;
+    busy_permille = 0;
+    ack_permille = 0;
+    apply_delay_max = 3;
+    for (int unsigned s = 0; s < Streams; s++) begin
+      apply_hold[s] = 1'b0;
+      for (int unsigned m = 0; m < Ports; m++) hold_busy[s][m] = 1'b0;
+    end
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) hold_ack[m][c] = 1'b0;
+    end
+  endtask
+
+  task automatic local_reset();
+    local_rst_n <= 1'b0;
+    repeat (2) @(posedge clk_i);
+    local_rst_n <= 1'b1;
+    @(posedge clk_i);
+  endtask
+
+  bit ctx_found;
+  task automatic find_ctx(input int unsigned s, input int unsigned m, output int unsigned c);
+    ctx_found = 0;
+    c = 0;
+    for (int unsigned k = 0; k < Contexts; k++) begin
+      if ((m_state[m][k] != MFree) && (m_stream[m][k] == s)) begin
+        ctx_found = 1;
+        c = k;
+      end
+    end
+  endtask
+
+  task automatic directed();
+    int unsigned c;
+    int unsigned slots;
+    int unsigned second;
+    slots  = Cfg.circ_max_slots;
+    second = (Cfg.port_max_slots - slots < slots) ? Cfg.port_max_slots - slots : slots;
+
+    // a full port 0, and a change of one of its circuits at full load
+    commit_expect(0, make_entry(1, 0, slots, 64'h0), RejNone);
+    commit_expect(1, make_entry(1, 0, second, 64'h100_0000), RejNone);
+    wait_applied(0);
+    wait_applied(1);
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+    commit_expect(0, make_entry(1, 0, slots, 64'h200_0000), RejNone);
+    wait_applied(0);
+
+    // oversubscription and bad entries leave the active entries alone
+    commit_expect(2, make_entry(1, 0, 1, 64'h300_0000), RejPortCircuits);
+    commit_expect(0, make_entry(1, 0, slots + 1, 64'h0), RejSlotRange);
+    commit_expect(0, make_entry(1, 0, 0, 64'h0), RejSlotRange);
+    commit_expect(2, make_entry(1, 1, 10, 64'h1234), RejRing);
+    commit_expect(2, make_entry(1, 1, 10, ~64'h0 << 12 & (LocalSpace - 1)), RejRing);
+
+    // a commit while the previous change is pending
+    apply_hold[3] = 1'b1;
+    commit_expect(3, make_entry(1, 1, 5, 64'h0), RejNone);
+    commit_expect(3, make_entry(1, 1, 6, 64'h0), RejBusy);
+    apply_hold[3] = 1'b0;
+    wait_applied(3);
+
+    // a port short of slots, where the configuration allows it
+    if (2 * Cfg.circ_max_slots > Cfg.port_max_slots) begin
+      commit_expect(4, make_entry(1, 2, slots, 64'h0), RejNone);
+      commit_expect(5, make_entry(1, 2, Cfg.port_max_slots - slots + 1, 64'h0), RejPortSlots);
+      commit_expect(5, make_entry(1, 2, Cfg.port_max_slots - slots, 64'h0), RejNone);
+      wait_applied(4);
+      wait_applied(5);
+      // same port counts the larger of old and new
+      commit_expect(5, make_entry(1, 2, Cfg.port_max_slots - slots + 1, 64'h0), RejPortSlots);
+      apply_hold[4] = 1'b1;
+      commit_expect(4, make_entry(1, 2, slots - 1, 64'h0), RejNone);
+      commit_expect(5, make_entry(1, 2, Cfg.port_max_slots - slots + 1, 64'h0), RejPortSlots);
+      apply_hold[4] = 1'b0;
+      wait_applied(4);
+      commit_expect(5, make_entry(1, 2, Cfg.port_max_slots - slots + 1, 64'h0), RejNone);
+      wait_applied(5);
+    end
+
+    // a move keeps the old context until the stream's writes there are done
+    hold_busy[0][0] = 1'b1;
+    commit_expect(0, make_entry(1, 3, 12, 64'h0), RejNone);
+    wait_applied(0);
+    repeat (5) @(posedge clk_i);
+    find_ctx(0, 0, c);
+    if (!ctx_found || (m_state[0][c] != MRetiring)) fail("moved stream has no retiring context");
+    hold_ack[0][c] = 1'b1;
+    commit_expect(0, make_entry(1, 0, 12, 64'h0), RejBusy);
+    commit_expect(6, make_entry(1, 0, 3, 64'h0), RejPortCircuits);
+    hold_busy[0][0] = 1'b0;
+    repeat (20) @(posedge clk_i);
+    find_ctx(0, 0, c);
+    if (!ctx_found || (m_state[0][c] != MRetiring)) fail("context retired with a write pending");
+    hold_ack[0][c] = 1'b0;
+    repeat (RetireCycles + 2) @(posedge clk_i);
+    find_ctx(0, 0, c);
+    if (ctx_found) fail("context not retired");
+    commit_expect(6, make_entry(1, 0, 3, 64'h0), RejNone);
+    wait_applied(6);
+
+    // disabling frees the port once the stream is quiet there
+    hold_busy[1][0] = 1'b1;
+    commit_expect(1, make_entry(0, 0, 0, 64'h0), RejNone);
+    wait_applied(1);
+    commit_expect(7, make_entry(1, 0, 2, 64'h0), RejPortCircuits);
+    hold_busy[1][0] = 1'b0;
+    repeat (RetireCycles + 2) @(posedge clk_i);
+    commit_expect(7, make_entry(1, 0, 2, 64'h0), RejNone);
+    wait_applied(7);
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+
+    // every stream commits in the same cycle
+    for (int unsigned s = 0; s < Streams; s++) begin
+      want_entry[s]  = make_entry(1, s % Ports, 1 + s, 64'h0);
+      want_commit[s] = 1'b1;
+    end
+    repeat (Streams + 4) @(posedge clk_i);
+    for (int unsigned s = 0; s < Streams; s++) wait_applied(s);
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed * 1000 + CaseId);
+    errors_o = 0;
+    done_o = 1'b0;
+    retirements = 0;
+    swaps = 0;
+    moves = 0;
+    for (int unsigned i = 0; i < 8; i++) reason_count[i] = 0;
+    for (int unsigned s = 0; s < Streams; s++) begin
+      results[s] = 0;
+      want_commit[s] = 1'b0;
+    end
+    release_with_commit = 1'b0;
+    commit_permille = 0;
+    quiet_inputs();
+    local_rst_n = 1'b1;
+    @(posedge rst_ni);
+    @(posedge clk_i);
+
+    if (Directed) directed();
+
+    // random commits, hand-overs and retirements, with resets under traffic
+    for (int unsigned phase = 0; phase < 6; phase++) begin
+      random_commits = 1'b1;
+      commit_permille = $urandom_range(2, 40);
+      apply_delay_max = $urandom_range(0, 80);
+      busy_permille = $urandom_range(0, 60);
+      ack_permille = $urandom_range(0, 60);
+      repeat (RandomCycles / 6) @(posedge clk_i);
+      if (phase % 2 == 1) local_reset();
+    end
+    quiet_inputs();
+    repeat (200) @(posedge clk_i);
+
+    // a commit in the first cycle after a reset
+    local_rst_n <= 1'b0;
+    repeat (2) @(posedge clk_i);
+    want_entry[Streams-1] = make_entry(1, 1, 9, 64'h0);
+    results[Streams-1] = 0;
+    release_with_commit = 1'b1;
+    repeat (RebuildCycles + 80) @(posedge clk_i);
+    if (results[Streams-1] == 0) fail("commit in the first cycle after reset was not decided");
+    if (result_reason[Streams-1] != RejNone) fail("commit after reset was rejected");
+
+    // every reason the configuration can give
+    for (int unsigned i = 0; i < 6; i++) begin
+      bit possible;
+      possible = 1'b1;
+      if ((i == RejPortSlots) && (2 * Cfg.circ_max_slots <= Cfg.port_max_slots)) possible = 0;
+      if ((i == RejPortCircuits) && (Streams <= Cfg.port_max_circuits)) possible = 0;
+      if (possible && (reason_count[i] == 0)) fail($sformatf("reason %0d never seen", i));
+    end
+    if (2 * Cfg.circ_max_slots <= Cfg.port_max_slots && reason_count[RejPortSlots] != 0) begin
+      fail("a port ran short of slots where two circuits always fit");
+    end
+    if (retirements == 0 || swaps == 0 || moves == 0) fail("no retirement, swap or move seen");
+    $display(
+        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps",
+        CaseId, reason_count[0], reason_count[1], reason_count[2], reason_count[3],
+        reason_count[4], reason_count[5], moves, retirements, swaps);
+    done_o = 1'b1;
+  end
+
+endmodule
+
+module tb_crn_circuit;
+  import crn_pkg::*;
+
+  // a configuration whose ports are short of slots, so that every reason can occur
+  localparam crn_cfg_t CfgTight = '{
+      acq_ports: 8,
+      mem_ports: 4,
+      pe_ports: 2,
+      req_ports: 3,
+      seg_buf_beats: 256,
+      bulk_credits: 8,
+      resp_credits: 4,
+      barrier_credits: 2,
+      event_credits: 4,
+      cal_slots: 64,
+      circ_max_slots: 27,
+      port_max_slots: 40,
+      port_max_circuits: 2,
+      bucket_beats: 256,
+      mem_tags: 64,
+      req_max_tags: 32,
+      rob_slots: 32,
+      wbuf_bank_beats: 512,
+      wbuf_cell_beats: 4,
+      ctl_queue_depth: 4,
+      event_fifo_depth: 16,
+      errlog_depth: 16,
+      trig_stages: 8,
+      timer_bits: 20,
+      mod_tags: 4
+  };
+  localparam int unsigned WatchdogCycles = 300000;
+
+  logic clk;
+  logic rst_n;
+  logic [2:0] done;
+  int errors[3];
+  int unsigned seed;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  tb_crn_circuit_case #(
+      .Cfg(CrnCfgFull),
+      .CaseId(0)
+  ) case_full (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[0]),
+      .errors_o(errors[0])
+  );
+
+  tb_crn_circuit_case #(
+      .Cfg(CfgTight),
+      .CaseId(1)
+  ) case_tight (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[1]),
+      .errors_o(errors[1])
+  );
+
+  tb_crn_circuit_case #(
+      .Cfg(CrnCfgReduced),
+      .CaseId(2),
+      .Directed(1'b0)
+  ) case_reduced (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[2]),
+      .errors_o(errors[2])
+  );
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    wait (done == '1);
+    if (errors[0] + errors[1] + errors[2] != 0) begin
+      $fatal(1, "crn_circuit: %0d errors", errors[0] + errors[1] + errors[2]);
+    end
+    $display("TEST PASSED crn_circuit seed=%0d", seed);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "crn_circuit: watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

@@ -1,0 +1,773 @@
+module tb_crn_xbar_sched;
+  import crn_pkg::*;
+
+`ifdef CRN_CFG_REDUCED
+  localparam crn_cfg_t Cfg = CrnCfgReduced;
+`else
+  localparam crn_cfg_t Cfg = CrnCfgFull;
+`endif
+  localparam int unsigned Ports = Cfg.mem_ports;
+  localparam int unsigned Contexts = Cfg.port_max_circuits;
+  localparam int unsigned Reqs = Cfg.req_ports;
+  localparam int unsigned LenBits = 5;
+  localparam int unsigned CalSlots = Cfg.cal_slots;
+  localparam int unsigned BucketMax = Cfg.bucket_beats;
+  localparam int unsigned Window = 10000;
+  localparam real ShareTolerance = 0.05;
+  localparam real StopTolerance = 0.02;
+  localparam int unsigned DebtCycles = 450000;
+  localparam int unsigned Warmup = 3000;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned RefreshPeriod = 3600;
+  localparam int unsigned RefreshCycles = 100;
+  localparam int unsigned BacklogLimit = 256;
+  localparam int unsigned HeadWaitLimit = 20000;
+  localparam int unsigned WatchdogCycles = 1200000;
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned AgeRounds = 16;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int errors;
+  int unsigned seed;
+
+  // design under test: four schedulers and the ledger, wired as in the crossbar
+  crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx;
+  logic [Ports-1:0] cal_valid;
+  logic [Ports-1:0] cal_ctx;
+  logic [Ports-1:0][Contexts-1:0] circ_ready;
+  logic [Ports-1:0][Contexts-1:0][LenBits-1:0] circ_len;
+  logic [Ports-1:0][Contexts-1:0][8:0] circ_backlog;
+  logic [Ports-1:0][Reqs-1:0] head_valid;
+  crn_mem_cmd_t [Ports-1:0][Reqs-1:0] head_cmd;
+  logic [Ports-1:0][Reqs-1:0] pop;
+  logic [Ports-1:0] grant_valid;
+  crn_grant_t [Ports-1:0] grant;
+  logic [Ports-1:0] grant_ready;
+  logic [Reqs-1:0] credit;
+  logic [Reqs-1:0] positive;
+  logic round;
+  logic [Ports-1:0] charge_valid;
+  logic [Ports-1:0] charge_credit;
+  logic [Ports-1:0][ReqBits-1:0] charge_req;
+  logic [Ports-1:0][LenBits-1:0] charge_len;
+  logic [Ports-1:0][Reqs-1:0] backlog;
+  logic [Ports-1:0] stalled;
+  crn_sw_cfg_t sw_cfg;
+
+  for (genvar m = 0; m < Ports; m++) begin : gen_dut
+    crn_xbar_sched #(
+        .Cfg(Cfg)
+    ) u_sched (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .ctx_i          (ctx[m]),
+        .cal_valid_i    (cal_valid[m]),
+        .cal_ctx_i      (cal_ctx[m]),
+        .circ_ready_i   (circ_ready[m]),
+        .circ_len_i     (circ_len[m]),
+        .circ_backlog_i (circ_backlog[m]),
+        .head_valid_i   (head_valid[m]),
+        .head_cmd_i     (head_cmd[m]),
+        .pop_o          (pop[m]),
+        .grant_valid_o  (grant_valid[m]),
+        .grant_o        (grant[m]),
+        .grant_ready_i  (grant_ready[m]),
+        .credit_i       (credit),
+        .positive_i     (positive),
+        .round_i        (round),
+        .charge_valid_o (charge_valid[m]),
+        .charge_credit_o(charge_credit[m]),
+        .charge_req_o   (charge_req[m]),
+        .charge_len_o   (charge_len[m]),
+        .backlog_o      (backlog[m]),
+        .stalled_o      (stalled[m])
+    );
+  end
+
+  crn_xbar_ledger #(
+      .Cfg(Cfg)
+  ) u_ledger (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .sw_cfg_i       (sw_cfg),
+      .charge_valid_i (charge_valid),
+      .charge_credit_i(charge_credit),
+      .charge_req_i   (charge_req),
+      .charge_len_i   (charge_len),
+      .backlog_i      (backlog),
+      .stalled_i      (stalled),
+      .credit_o       (credit),
+      .positive_o     (positive),
+      .round_o        (round)
+  );
+
+  // scenario settings
+  int unsigned weight[Reqs];
+  bit active[Ports][Reqs];
+  int unsigned load_percent[Ports][Reqs];
+  bit ctx_on[Ports][Contexts];
+  int unsigned ctx_slots[Ports][Contexts];
+  int unsigned rate_num[Ports][Contexts];
+  int unsigned rate_den[Ports][Contexts];
+  bit eager;
+  bit random_len;
+  bit refresh;
+  int unsigned random_stall_permille;
+  int unsigned head_gap;
+
+  // models
+  bit cal_member[Ports][Contexts];
+  bit cal_own[Ports][CalSlots];
+  bit cal_second[Ports][CalSlots];
+  int unsigned cal_ptr[Ports];
+  int unsigned bucket[Ports][Contexts];
+  int unsigned wait_left[Ports];
+  bit offer_out[Ports];
+  crn_grant_t last_grant[Ports];
+  bit tie_pref[Ports];
+  int unsigned backlog_beats[Ports][Contexts];
+  int unsigned arrive_acc[Ports][Contexts];
+  int unsigned burst_pos[Ports][Contexts];
+  int unsigned circ_age[Ports][Contexts];
+  crn_mem_cmd_t voq[Ports][Reqs][$];
+  int unsigned gap_left[Ports][Reqs];
+  longint unsigned head_since[Ports][Reqs];
+  int unsigned stall_left[Ports];
+  int unsigned refresh_phase[Ports];
+  logic [TagBits-1:0] next_tag[Reqs];
+
+  // measurements
+  longint unsigned req_beats[Ports][Reqs];
+  longint unsigned circ_beats[Ports][Contexts];
+  longint unsigned max_head_wait[Reqs];
+  int unsigned head_rounds[Ports][Reqs];
+  int unsigned aged_grants;
+  int unsigned max_backlog;
+  int unsigned rounds;
+  int unsigned decisions_both;
+  int unsigned stall_cycles;
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("tb_crn_xbar_sched cycle %0d: %s", cycle, what);
+    if (errors >= MaxErrors) $fatal(1, "tb_crn_xbar_sched: stopped after %0d errors", errors);
+  endfunction
+
+  // even spread: the first context over all slots, the second over the free ones
+  function automatic void build_calendar(input int unsigned m);
+    int unsigned first;
+    int unsigned second;
+    int unsigned free_slots;
+    int unsigned k;
+    first = cal_member[m][0] ? ctx_slots[m][0] : 0;
+    second = cal_member[m][1] ? ctx_slots[m][1] : 0;
+    free_slots = CalSlots - first;
+    k = 0;
+    for (int unsigned i = 0; i < CalSlots; i++) begin
+      bit own_first;
+      own_first = ((i + 1) * first / CalSlots) != (i * first / CalSlots);
+      cal_own[m][i] = own_first;
+      cal_second[m][i] = 1'b0;
+      if (!own_first) begin
+        if (((k + 1) * second / free_slots) != (k * second / free_slots)) begin
+          cal_own[m][i] = 1'b1;
+          cal_second[m][i] = 1'b1;
+        end
+        k++;
+      end
+    end
+  endfunction
+
+  function automatic crn_mem_cmd_t new_cmd(input int unsigned r);
+    crn_mem_cmd_t cmd;
+    cmd.write = 1'($urandom_range(0, 1));
+    cmd.requester = ReqBits'(r);
+    cmd.tag = next_tag[r];
+    next_tag[r] = next_tag[r] + 1'b1;
+    cmd.addr = {$urandom(), $urandom()};
+    if (random_len && ($urandom_range(0, 3) == 0)) begin
+      cmd.len = BurstLenBits'($urandom_range(0, 15));
+    end else begin
+      cmd.len = 4'hf;
+    end
+    return cmd;
+  endfunction
+
+  function automatic int unsigned weight_of(input int unsigned r);
+    return (weight[r] == 0) ? 1 : weight[r];
+  endfunction
+
+  function automatic bit circuit_eligible(input int unsigned m, input int unsigned c);
+    return ctx[m][c].valid && circ_ready[m][c] && (circ_len[m][c] != 0) &&
+        (bucket[m][c] >= circ_len[m][c]);
+  endfunction
+
+  function automatic void reset_models();
+    for (int unsigned m = 0; m < Ports; m++) begin
+      cal_ptr[m] = 0;
+      wait_left[m] = 0;
+      offer_out[m] = 1'b0;
+      tie_pref[m] = 1'b0;
+      stall_left[m] = 0;
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        bucket[m][c] = 0;
+        backlog_beats[m][c] = 0;
+        arrive_acc[m][c] = $urandom_range(0, 11);
+        burst_pos[m][c] = $urandom_range(0, 63);
+        circ_age[m][c] = 0;
+      end
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        head_rounds[m][r] = 0;
+        voq[m][r].delete();
+        gap_left[m][r]   = 0;
+        head_since[m][r] = cycle;
+      end
+    end
+  endfunction
+
+  // checks on the values of this cycle, then the models step to the next one
+  bit traffic_seeded = 1'b0;
+  always @(posedge clk) begin
+    if (!traffic_seeded) begin
+      process::self().srandom(seed + 7919);
+      traffic_seeded = 1'b1;
+    end
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      reset_models();
+      for (int unsigned m = 0; m < Ports; m++) begin
+        cal_valid[m] <= 1'b0;
+        cal_ctx[m] <= 1'b0;
+        grant_ready[m] <= 1'b1;
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          ctx[m][c] <= '0;
+          circ_ready[m][c] <= 1'b0;
+          circ_len[m][c] <= '0;
+          circ_backlog[m][c] <= '0;
+        end
+        for (int unsigned r = 0; r < Reqs; r++) begin
+          head_valid[m][r] <= 1'b0;
+          head_cmd[m][r]   <= '0;
+        end
+      end
+    end else begin
+      if (round) rounds++;
+      for (int unsigned m = 0; m < Ports; m++) begin
+        check_port(m);
+        step_port(m);
+      end
+    end
+  end
+
+  task automatic check_port(input int unsigned m);
+    bit handshake;
+    bit deciding;
+    bit eligible[Contexts];
+    bit any_head;
+    int unsigned len;
+
+    handshake = grant_valid[m] && grant_ready[m];
+    deciding  = grant_valid[m] && !offer_out[m];
+    any_head  = 1'b0;
+    for (int unsigned r = 0; r < Reqs; r++) any_head |= head_valid[m][r];
+    for (int unsigned c = 0; c < Contexts; c++) eligible[c] = circuit_eligible(m, c);
+
+    // an offer is held until taken
+    if (offer_out[m] && (!grant_valid[m] || (grant[m] != last_grant[m]))) begin
+      fail($sformatf("port %0d: grant changed while not taken", m));
+    end
+
+    // one burst at a time, and never idle with work to do
+    if (deciding && (wait_left[m] != 0)) begin
+      fail($sformatf("port %0d: grant %0d cycles early", m, wait_left[m]));
+    end
+    if (!offer_out[m] && (wait_left[m] == 0) && !grant_valid[m] &&
+        (eligible[0] || eligible[1] || any_head)) begin
+      fail($sformatf("port %0d: idle with an eligible circuit or a queued burst", m));
+    end
+
+    // a head that waited the fixed number of rounds goes first among the requesters
+    if (deciding && !grant[m].circuit) begin
+      bit any_aged;
+      int unsigned r;
+      any_aged = 1'b0;
+      for (int unsigned q = 0; q < Reqs; q++) begin
+        any_aged |= head_valid[m][q] && (head_rounds[m][q] >= AgeRounds);
+      end
+      r = grant[m].cmd.requester;
+      if (any_aged) begin
+        aged_grants++;
+        if ((r >= Reqs) || (head_rounds[m][r] < AgeRounds)) begin
+          fail($sformatf(
+               "port %0d: requester %0d granted over a head aged %0d rounds", m, r, AgeRounds));
+        end
+      end
+    end
+    for (int unsigned q = 0; q < Reqs; q++) begin
+      if (!head_valid[m][q] || pop[m][q]) head_rounds[m][q] = 0;
+      else if (round) head_rounds[m][q]++;
+    end
+
+    // circuit priority, larger backlog first, ties alternate
+    if (deciding) begin
+      if (grant[m].circuit) begin
+        int unsigned c;
+        c = grant[m].ctx;
+        if (!eligible[c]) begin
+          fail($sformatf("port %0d: context %0d granted without credit or burst", m, c));
+        end else if (eligible[1-c]) begin
+          int unsigned expect_ctx;
+          decisions_both++;
+          if (circ_backlog[m][0] > circ_backlog[m][1]) expect_ctx = 0;
+          else if (circ_backlog[m][1] > circ_backlog[m][0]) expect_ctx = 1;
+          else begin
+            expect_ctx  = tie_pref[m];
+            tie_pref[m] = !tie_pref[m];
+          end
+          if (c != expect_ctx) begin
+            fail($sformatf("port %0d: context %0d granted ahead of context %0d", m, c, expect_ctx));
+          end
+        end
+      end else if (eligible[0] || eligible[1]) begin
+        fail($sformatf("port %0d: requester granted while a circuit was eligible", m));
+      end
+    end
+
+    if (!handshake) begin
+      if (pop[m] != '0) fail($sformatf("port %0d: pop without a grant", m));
+    end else if (grant[m].circuit) begin
+      int unsigned c;
+      c   = grant[m].ctx;
+      len = circ_len[m][c];
+      if (pop[m] != '0) fail($sformatf("port %0d: pop with a circuit grant", m));
+      if (bucket[m][c] < len) fail($sformatf("port %0d: bucket %0d short of %0d", m, c, len));
+      circ_beats[m][c] += len;
+    end else begin
+      int unsigned r;
+      len = grant[m].cmd.len + 1;
+      r   = grant[m].cmd.requester;
+      if ((r >= Reqs) || (pop[m] != (1 << r))) begin
+        fail($sformatf("port %0d: pop %b does not match requester %0d", m, pop[m], r));
+      end else if (!head_valid[m][r] || (voq[m][r].size() == 0) ||
+                   (grant[m].cmd != voq[m][r][0])) begin
+        fail($sformatf("port %0d: granted command is not the head of requester %0d", m, r));
+      end else begin
+        longint unsigned waited;
+        void'(voq[m][r].pop_front());
+        waited = cycle - head_since[m][r];
+        if (waited > max_head_wait[r]) max_head_wait[r] = waited;
+        req_beats[m][r] += len;
+      end
+    end
+
+    // bucket reference
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (!ctx[m][c].valid) begin
+        bucket[m][c] = 0;
+      end else begin
+        if (cal_valid[m] && (cal_ctx[m] == 1'(c)) && (bucket[m][c] < BucketMax)) bucket[m][c]++;
+        if (handshake && grant[m].circuit && (grant[m].ctx == 1'(c))) begin
+          bucket[m][c] = (bucket[m][c] > circ_len[m][c]) ? bucket[m][c] - circ_len[m][c] : 0;
+        end
+      end
+    end
+
+    if (handshake) wait_left[m] = len - 1;
+    else if (wait_left[m] != 0) wait_left[m]--;
+    offer_out[m]  = grant_valid[m] && !grant_ready[m];
+    last_grant[m] = grant[m];
+  endtask
+
+  task automatic step_port(input int unsigned m);
+    bit stall;
+
+    // calendar of the next cycle, rebuilt when a context starts or ends
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      bit member;
+      member = ctx_on[m][c] || (backlog_beats[m][c] != 0);
+      if (member != cal_member[m][c]) begin
+        cal_member[m][c] = member;
+        build_calendar(m);
+      end
+    end
+    cal_ptr[m] = (cal_ptr[m] + 1) % CalSlots;
+    cal_valid[m] <= cal_own[m][cal_ptr[m]] && cal_member[m][cal_second[m][cal_ptr[m]]];
+    cal_ctx[m]   <= cal_second[m][cal_ptr[m]];
+
+    // circuits: arrivals and burst formation as the memory bridge does it
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      bit held;
+      int unsigned len;
+      held = grant_valid[m] && !grant_ready[m] && grant[m].circuit && (grant[m].ctx == 1'(c));
+      if (grant_valid[m] && grant_ready[m] && grant[m].circuit && (grant[m].ctx == 1'(c))) begin
+        backlog_beats[m][c] -= circ_len[m][c];
+        burst_pos[m][c] = (burst_pos[m][c] + circ_len[m][c]) % 64;
+        circ_age[m][c]  = 0;
+      end
+      if (ctx_on[m][c]) begin
+        arrive_acc[m][c] += rate_num[m][c];
+        if (arrive_acc[m][c] >= rate_den[m][c]) begin
+          arrive_acc[m][c] -= rate_den[m][c];
+          backlog_beats[m][c]++;
+        end
+      end
+      if (backlog_beats[m][c] > max_backlog) max_backlog = backlog_beats[m][c];
+      if (backlog_beats[m][c] != 0) circ_age[m][c]++;
+      ctx[m][c].valid <= ctx_on[m][c] || (backlog_beats[m][c] != 0);
+      ctx[m][c].retiring <= !ctx_on[m][c];
+      ctx[m][c].stream <= StreamBits'(2 * m + c);
+      ctx[m][c].slots <= 5'(ctx_slots[m][c]);
+      circ_backlog[m][c] <= 9'((backlog_beats[m][c] > 511) ? 511 : backlog_beats[m][c]);
+      if (!held) begin
+        len = backlog_beats[m][c];
+        if (len > 16) len = 16;
+        if (len > 64 - burst_pos[m][c]) len = 64 - burst_pos[m][c];
+        if (!eager && (len < 16) && (len != 64 - burst_pos[m][c]) && (circ_age[m][c] < 40)) begin
+          len = 0;
+        end
+        circ_ready[m][c] <= (len != 0);
+        circ_len[m][c]   <= LenBits'(len);
+      end
+    end
+
+    // requester queues
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      bit popped;
+      popped = grant_valid[m] && grant_ready[m] && !grant[m].circuit &&
+          (grant[m].cmd.requester == ReqBits'(r));
+      if (popped) gap_left[m][r] = head_gap;
+      if (active[m][r] && (voq[m][r].size() < QueueDepth) && ($urandom_range(
+              1, 100
+          ) <= load_percent[m][r])) begin
+        voq[m][r].push_back(new_cmd(r));
+      end
+      if (gap_left[m][r] != 0) begin
+        gap_left[m][r]--;
+        head_valid[m][r] <= 1'b0;
+      end else begin
+        if (!head_valid[m][r] || popped) head_since[m][r] = cycle + 1;
+        head_valid[m][r] <= (voq[m][r].size() != 0);
+        head_cmd[m][r]   <= (voq[m][r].size() != 0) ? voq[m][r][0] : '0;
+      end
+    end
+
+    // memory stalls seen as grant ready low
+    stall = 1'b0;
+    if (refresh && (((cycle + refresh_phase[m]) % RefreshPeriod) < RefreshCycles)) stall = 1'b1;
+    if (stall_left[m] != 0) begin
+      stall_left[m]--;
+      stall = 1'b1;
+    end else if ($urandom_range(0, 999) < random_stall_permille) begin
+      stall_left[m] = $urandom_range(1, 40);
+    end
+    if (stall) stall_cycles++;
+    grant_ready[m] <= !stall;
+  endtask
+
+  // scenario helpers
+  task automatic clear_counts();
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned r = 0; r < Reqs; r++) req_beats[m][r] = 0;
+      for (int unsigned c = 0; c < Contexts; c++) circ_beats[m][c] = 0;
+    end
+  endtask
+
+  task automatic base_settings();
+    sw_cfg = '0;
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      weight[r] = 1;
+      max_head_wait[r] = 0;
+    end
+    for (int unsigned m = 0; m < Ports; m++) begin
+      refresh_phase[m] = m * 900;
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        active[m][r] = 1'b0;
+        load_percent[m][r] = 100;
+      end
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        ctx_on[m][c] = 1'b0;
+        ctx_slots[m][c] = 27;
+        rate_num[m][c] = 5;
+        rate_den[m][c] = 12;
+      end
+    end
+    eager = 1'b0;
+    random_len = 1'b0;
+    refresh = 1'b0;
+    random_stall_permille = 0;
+    head_gap = 0;
+    max_backlog = 0;
+    rounds = 0;
+    clear_counts();
+  endtask
+
+  task automatic apply_settings();
+    for (int unsigned r = 0; r < Reqs; r++) sw_cfg.weight[r] = 8'(weight[r]);
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        cal_member[m][c] = ctx_on[m][c] || (backlog_beats[m][c] != 0);
+      end
+      build_calendar(m);
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic full_circuits();
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) ctx_on[m][c] = 1'b1;
+    end
+  endtask
+
+  // share of each listed requester in the beats of the listed ports
+  task automatic check_shares(input string name, input int unsigned window_index,
+                              input bit use_port[Ports], input bit use_req[Reqs]);
+    longint unsigned beats[Reqs];
+    longint unsigned total;
+    int unsigned weight_sum;
+    string line;
+    total = 0;
+    weight_sum = 0;
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      beats[r] = 0;
+      for (int unsigned m = 0; m < Ports; m++) if (use_port[m]) beats[r] += req_beats[m][r];
+      if (use_req[r]) begin
+        total += beats[r];
+        weight_sum += weight_of(r);
+      end
+    end
+    line = $sformatf("%s window %0d: %0d beats", name, window_index, total);
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      real ideal;
+      real got;
+      real error;
+      if (!use_req[r]) continue;
+      ideal = real'(weight_of(r)) / real'(weight_sum);
+      got   = (total == 0) ? 0.0 : real'(beats[r]) / real'(total);
+      error = (got - ideal) / ideal;
+      line  = {line, $sformatf(", r%0d %0d (%.2f%%)", r, beats[r], 100.0 * error)};
+      if ((error > ShareTolerance) || (error < -ShareTolerance)) begin
+        fail($sformatf(
+             "%s window %0d: requester %0d got %.4f of the leftover, share %.4f",
+             name,
+             window_index,
+             r,
+             got,
+             ideal
+             ));
+      end
+    end
+    $display("%s", line);
+  endtask
+
+  task automatic check_circuits(input string name);
+    if (max_backlog > BacklogLimit) begin
+      fail($sformatf("%s: circuit backlog reached %0d beats", name, max_backlog));
+    end
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      if (max_head_wait[r] > HeadWaitLimit) begin
+        fail($sformatf("%s: a head of requester %0d waited %0d cycles", name, r, max_head_wait[r]));
+      end
+    end
+  endtask
+
+  task automatic run_weighted(input string name, input bit circuits, input bit stalls,
+                              input int unsigned windows);
+    bit all_ports[Ports];
+    bit all_reqs [ Reqs];
+    base_settings();
+    weight[0] = 4;
+    weight[1] = 2;
+    weight[2] = 1;
+    if (circuits) full_circuits();
+    refresh = stalls;
+    random_len = 1'b1;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      all_ports[m] = 1'b1;
+      for (int unsigned r = 0; r < Reqs; r++) active[m][r] = 1'b1;
+    end
+    for (int unsigned r = 0; r < Reqs; r++) all_reqs[r] = 1'b1;
+    apply_settings();
+    reset_dut();
+    repeat (Warmup) @(posedge clk);
+    for (int unsigned w = 0; w < windows; w++) begin
+      clear_counts();
+      repeat (Window) @(posedge clk);
+      check_shares(name, w, all_ports, all_reqs);
+    end
+    check_circuits(name);
+    $display("%s: %0d rounds, backlog peak %0d, head wait peaks %0d %0d %0d", name, rounds,
+             max_backlog, max_head_wait[0], max_head_wait[1], max_head_wait[2]);
+  endtask
+
+  // a requester that stops sending leaves the others' throughput and their ratio in place
+  task automatic run_stop(input int unsigned windows);
+    bit all_ports[Ports];
+    bit rest[Reqs];
+    longint unsigned served_before[Reqs];
+    longint unsigned served_after[Reqs];
+    real ratio_before;
+    real ratio_after;
+    base_settings();
+    weight[0] = 4;
+    weight[1] = 2;
+    weight[2] = 1;
+    full_circuits();
+    random_len = 1'b1;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      all_ports[m] = 1'b1;
+      for (int unsigned r = 0; r < Reqs; r++) active[m][r] = 1'b1;
+    end
+    rest[0] = 1'b1;
+    rest[1] = 1'b0;
+    rest[2] = 1'b1;
+    apply_settings();
+    reset_dut();
+    repeat (Warmup) @(posedge clk);
+    clear_counts();
+    repeat (windows * Window) @(posedge clk);
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      served_before[r] = 0;
+      for (int unsigned m = 0; m < Ports; m++) served_before[r] += req_beats[m][r];
+    end
+    for (int unsigned m = 0; m < Ports; m++) active[m][1] = 1'b0;
+    repeat (Warmup) @(posedge clk);
+    for (int unsigned w = 0; w < windows; w++) begin
+      clear_counts();
+      repeat (Window) @(posedge clk);
+      check_shares("stop", w, all_ports, rest);
+    end
+    clear_counts();
+    repeat (windows * Window) @(posedge clk);
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      served_after[r] = 0;
+      for (int unsigned m = 0; m < Ports; m++) served_after[r] += req_beats[m][r];
+    end
+    for (int unsigned r = 0; r < Reqs; r += 2) begin
+      if (real'(served_after[r]) < (1.0 - StopTolerance) * real'(served_before[r])) begin
+        fail($sformatf(
+             "stop: requester %0d fell from %0d to %0d beats", r, served_before[r], served_after[r]
+             ));
+      end
+    end
+    ratio_before = real'(served_before[0]) / real'(served_before[0] + served_before[2]);
+    ratio_after  = real'(served_after[0]) / real'(served_after[0] + served_after[2]);
+    $display("stop: host %0d -> %0d, pe1 %0d -> %0d beats, host share of the two %.4f -> %.4f",
+             served_before[0], served_after[0], served_before[2], served_after[2], ratio_before,
+             ratio_after);
+    if ((ratio_after - ratio_before > StopTolerance * ratio_before) ||
+        (ratio_before - ratio_after > StopTolerance * ratio_before)) begin
+      fail("stop: the remaining requesters' ratio moved by 2% or more");
+    end
+    check_circuits("stop");
+  endtask
+
+  // a requester served alone on one port must not starve on another
+  task automatic run_debt(input int unsigned windows);
+    bit port0[Ports];
+    bit pair [ Reqs];
+    base_settings();
+    weight[0] = 4;
+    weight[1] = 2;
+    weight[2] = 1;
+    full_circuits();
+    for (int unsigned m = 0; m < Ports; m++) port0[m] = (m == 0);
+    pair[0] = 1'b1;
+    pair[1] = 1'b0;
+    pair[2] = 1'b1;
+    active[0][0] = 1'b1;
+    active[1][2] = 1'b1;
+    apply_settings();
+    reset_dut();
+    repeat (DebtCycles) @(posedge clk);
+    if (req_beats[1][2] == 0) fail("debt: pe1 was not served on port 1");
+    active[0][2] = 1'b1;
+    repeat (Warmup) @(posedge clk);
+    for (int unsigned w = 0; w < windows; w++) begin
+      clear_counts();
+      repeat (Window) @(posedge clk);
+      check_shares("debt", w, port0, pair);
+    end
+    check_circuits("debt");
+  endtask
+
+  // random traffic, weights, circuits, stalls and resets; protocol checks only
+  task automatic run_random(input int unsigned phases);
+    base_settings();
+    for (int unsigned phase = 0; phase < phases; phase++) begin
+      for (int unsigned r = 0; r < Reqs; r++) weight[r] = $urandom_range(0, 6);
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned r = 0; r < Reqs; r++) begin
+          active[m][r] = $urandom_range(0, 2) != 0;
+          load_percent[m][r] = $urandom_range(5, 100);
+        end
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          ctx_on[m][c] = $urandom_range(0, 2) != 0;
+          ctx_slots[m][c] = $urandom_range(1, 27);
+          rate_num[m][c] = $urandom_range(1, 6);
+          rate_den[m][c] = 12;
+        end
+      end
+      eager = 1'($urandom_range(0, 1));
+      random_len = 1'b1;
+      refresh = 1'($urandom_range(0, 1));
+      random_stall_permille = $urandom_range(0, 20);
+      head_gap = $urandom_range(0, 2);
+      apply_settings();
+      if (phase == 0 || ($urandom_range(0, 2) == 0)) reset_dut();
+      repeat ($urandom_range(2000, 6000)) @(posedge clk);
+    end
+    // reset under traffic, then traffic in the first cycle after it
+    for (int unsigned m = 0; m < Ports; m++)
+      for (int unsigned r = 0; r < Reqs; r++) active[m][r] = 1;
+    repeat (500) @(posedge clk);
+    reset_dut();
+    repeat (2000) @(posedge clk);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    errors = 0;
+    cycle  = 0;
+    for (int unsigned r = 0; r < Reqs; r++) next_tag[r] = '0;
+    base_settings();
+    apply_settings();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+
+    run_weighted("weights", 1'b0, 1'b0, 3);
+    run_weighted("weights, circuits", 1'b1, 1'b0, 4);
+    run_weighted("weights, circuits, refresh", 1'b1, 1'b1, 4);
+    run_stop(3);
+    run_debt(4);
+    run_random(12);
+
+    $display("refill rounds %0d, decisions between two eligible circuits %0d, aged grants %0d",
+             rounds, decisions_both, aged_grants);
+    $display("stall cycles %0d", stall_cycles);
+    if (decisions_both == 0) fail("no decision between two eligible circuits was seen");
+    if (aged_grants == 0) fail("no aged head was seen");
+    if (errors != 0) $fatal(1, "tb_crn_xbar_sched: %0d errors", errors);
+    $display("TEST PASSED crn_xbar_sched seed=%0d", seed);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "tb_crn_xbar_sched: watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

@@ -1,0 +1,379 @@
+module crn_circuit
+  import crn_pkg::*;
+#(
+    parameter crn_cfg_t Cfg = CrnCfgFull,
+    localparam int unsigned Streams = Cfg.acq_ports,
+    localparam int unsigned Ports = Cfg.mem_ports,
+    localparam int unsigned Contexts = Cfg.port_max_circuits
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // commits from the register block
+    input  logic            [Streams-1:0] commit_i,
+    input  crn_circ_entry_t [Streams-1:0] commit_entry_i,
+    output logic            [Streams-1:0] commit_busy_o,
+    output logic            [Streams-1:0] commit_done_o,
+    output crn_reject_e     [Streams-1:0] commit_reject_o,
+
+    // hand-over to the streams
+    output crn_circ_entry_t [Streams-1:0] entry_next_o,
+    output logic            [Streams-1:0] entry_pending_o,
+    input  logic            [Streams-1:0] entry_apply_i,
+
+    // retiring contexts
+    input logic           [Streams-1:0][   Ports-1:0] acq_port_busy_i,
+    input crn_ack_state_t [  Ports-1:0][Contexts-1:0] ack_i,
+
+    // contexts and calendars
+    output crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx_o,
+    output logic          [Ports-1:0]               cal_valid_o,
+    output logic          [Ports-1:0]               cal_ctx_o
+);
+
+  localparam int unsigned PickBits = (Streams > 1) ? $clog2(Streams) : 1;
+  localparam int unsigned LoadBits = 8;
+  localparam int unsigned RetireHold = 4;
+  localparam int unsigned HoldBits = $clog2(RetireHold);
+  localparam int unsigned RingAlignBits = 12;
+  localparam logic [LoadBits-1:0] MaxSlots = LoadBits'(Cfg.port_max_slots);
+  localparam logic [LoadBits-1:0] MaxCircuits = LoadBits'(Cfg.port_max_circuits);
+  localparam logic [4:0] CircMaxSlots = 5'(Cfg.circ_max_slots);
+
+  typedef enum logic [1:0] {
+    CtxFree     = 2'd0,
+    CtxReserved = 2'd1,
+    CtxLive     = 2'd2,
+    CtxRetiring = 2'd3
+  } ctx_state_e;
+
+  typedef struct packed {
+    ctx_state_e state;
+    logic [StreamBits-1:0] stream;
+    logic [4:0] slots;
+    logic [4:0] reserved;
+  } ctx_entry_t;
+
+  // commit requests waiting for admission
+  logic [Streams-1:0] request_q;
+  crn_circ_entry_t [Streams-1:0] request_entry_q;
+  logic [Streams-1:0] request_range_ok_q;
+  logic [Streams-1:0] request_ring_ok_q;
+
+  logic [Streams-1:0] pending_q;
+  crn_circ_entry_t [Streams-1:0] next_q;
+  logic [Streams-1:0] done_q;
+  crn_reject_e [Streams-1:0] reject_q;
+  logic [PickBits-1:0] last_pick_q;
+
+  ctx_entry_t [Ports-1:0][Contexts-1:0] ctx_q;
+  ctx_entry_t [Ports-1:0][Contexts-1:0] ctx_d;
+  logic [Ports-1:0][Contexts-1:0][HoldBits-1:0] hold_q;
+  logic [Ports-1:0][Contexts-1:0][HoldBits-1:0] hold_d;
+
+  logic [Streams-1:0] range_ok;
+  logic [Streams-1:0] ring_ok;
+  logic [Streams-1:0] busy_reject;
+
+  logic pick_valid;
+  logic [PickBits-1:0] pick;
+  crn_circ_entry_t pick_entry;
+  logic [MemPortBits-1:0] pick_port;
+
+  logic own_live;
+  logic own_retiring;
+  logic [Contexts-1:0] own_index;
+  logic [4:0] own_slots;
+  logic [LoadBits-1:0] other_circuits;
+  logic [LoadBits-1:0] other_slots;
+  logic [LoadBits-1:0] new_slots;
+  logic free_found;
+  logic [Contexts-1:0] free_index;
+  crn_reject_e decision;
+  logic accept;
+
+  // entry checks, taken with the commit
+  for (genvar s = 0; s < Streams; s++) begin : gen_checks
+    logic [LocalAddrBits:0] ring_end;
+    assign ring_end = {1'b0, commit_entry_i[s].ring_base} + {1'b0, commit_entry_i[s].ring_size};
+    assign range_ok[s] = (commit_entry_i[s].slots != '0) &&
+        (commit_entry_i[s].slots <= CircMaxSlots);
+    assign ring_ok[s] = (commit_entry_i[s].ring_base[RingAlignBits-1:0] == '0) &&
+        (commit_entry_i[s].ring_size[RingAlignBits-1:0] == '0) &&
+        (commit_entry_i[s].ring_size != '0) &&
+        (!ring_end[LocalAddrBits] || (ring_end[LocalAddrBits-1:0] == '0));
+    assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s]);
+  end
+
+  // round-robin pick among waiting commits, skipping a stream refused this cycle
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = last_pick_q;
+    for (int unsigned step = 1; step <= Streams; step++) begin
+      logic [PickBits:0] candidate;
+      candidate = {1'b0, last_pick_q} + (PickBits + 1)'(step);
+      if (candidate >= (PickBits + 1)'(Streams)) begin
+        candidate = candidate - (PickBits + 1)'(Streams);
+      end
+      if (!pick_valid && request_q[candidate[PickBits-1:0]] && !commit_i[candidate[PickBits-1:0]]) begin
+        pick_valid = 1'b1;
+        pick = candidate[PickBits-1:0];
+      end
+    end
+  end
+
+  assign pick_entry = request_entry_q[pick];
+  assign pick_port  = pick_entry.mem_port;
+
+  // port load without the picked stream
+  always_comb begin
+    own_live = 1'b0;
+    own_retiring = 1'b0;
+    own_index = '0;
+    own_slots = '0;
+    other_circuits = '0;
+    other_slots = '0;
+    free_found = 1'b0;
+    free_index = '0;
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      ctx_entry_t entry;
+      entry = ctx_q[pick_port][c];
+      if (entry.state == CtxFree) begin
+        if (!free_found) begin
+          free_found = 1'b1;
+          free_index = Contexts'(c);
+        end
+      end else if (entry.stream == StreamBits'(pick)) begin
+        if (entry.state == CtxLive) begin
+          own_live  = 1'b1;
+          own_index = Contexts'(c);
+          own_slots = entry.slots;
+        end else begin
+          own_retiring = 1'b1;
+        end
+      end else begin
+        other_circuits = other_circuits + 1'b1;
+        other_slots = other_slots + LoadBits'(entry.reserved);
+      end
+    end
+    new_slots = LoadBits'(pick_entry.slots);
+    if (own_live && (own_slots > pick_entry.slots)) begin
+      new_slots = LoadBits'(own_slots);
+    end
+  end
+
+  // admission decision
+  always_comb begin
+    decision = RejNone;
+    if (pick_entry.enable) begin
+      if (!request_range_ok_q[pick]) begin
+        decision = RejSlotRange;
+      end else if (!request_ring_ok_q[pick]) begin
+        decision = RejRing;
+      end else if (own_retiring) begin
+        decision = RejBusy;
+      end else if ((other_circuits + 1'b1) > MaxCircuits) begin
+        decision = RejPortCircuits;
+      end else if ((other_slots + new_slots) > MaxSlots) begin
+        decision = RejPortSlots;
+      end
+    end
+    accept = pick_valid && (decision == RejNone);
+  end
+
+  // context table: admission, apply and retirement
+  always_comb begin
+    ctx_d  = ctx_q;
+    hold_d = hold_q;
+
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        logic [StreamBits-1:0] stream;
+        logic idle;
+        stream = ctx_q[m][c].stream;
+        idle = !acq_port_busy_i[stream][m] && !ack_i[m][c].pending;
+        hold_d[m][c] = '0;
+        if ((ctx_q[m][c].state == CtxRetiring) && idle) begin
+          if (hold_q[m][c] == HoldBits'(RetireHold - 1)) begin
+            ctx_d[m][c].state = CtxFree;
+          end else begin
+            hold_d[m][c] = hold_q[m][c] + 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (entry_apply_i[s] && pending_q[s]) begin
+        for (int unsigned m = 0; m < Ports; m++) begin
+          for (int unsigned c = 0; c < Contexts; c++) begin
+            if (ctx_q[m][c].stream == StreamBits'(s)) begin
+              if (ctx_q[m][c].state == CtxReserved) begin
+                ctx_d[m][c].state = CtxLive;
+                ctx_d[m][c].slots = next_q[s].slots;
+              end else if (ctx_q[m][c].state == CtxLive) begin
+                if (next_q[s].enable && (next_q[s].mem_port == MemPortBits'(m))) begin
+                  ctx_d[m][c].slots = next_q[s].slots;
+                  ctx_d[m][c].reserved = next_q[s].slots;
+                end else begin
+                  ctx_d[m][c].state = CtxRetiring;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    if (accept && pick_entry.enable) begin
+      if (own_live) begin
+        ctx_d[pick_port][own_index].reserved = new_slots[4:0];
+      end else begin
+        ctx_d[pick_port][free_index].state = CtxReserved;
+        ctx_d[pick_port][free_index].stream = StreamBits'(pick);
+        ctx_d[pick_port][free_index].slots = '0;
+        ctx_d[pick_port][free_index].reserved = pick_entry.slots;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q  <= '0;
+      hold_q <= '0;
+    end else begin
+      ctx_q  <= ctx_d;
+      hold_q <= hold_d;
+    end
+  end
+
+  // commit requests, decisions and pending entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q <= '0;
+      request_entry_q <= '0;
+      request_range_ok_q <= '0;
+      request_ring_ok_q <= '0;
+      pending_q <= '0;
+      next_q <= '0;
+      done_q <= '0;
+      reject_q <= {Streams{RejNone}};
+      last_pick_q <= PickBits'(Streams - 1);
+    end else begin
+      for (int unsigned s = 0; s < Streams; s++) begin
+        done_q[s] <= 1'b0;
+        if (busy_reject[s]) begin
+          done_q[s]   <= 1'b1;
+          reject_q[s] <= RejBusy;
+        end else if (commit_i[s]) begin
+          request_q[s] <= 1'b1;
+          request_entry_q[s] <= commit_entry_i[s];
+          request_range_ok_q[s] <= range_ok[s];
+          request_ring_ok_q[s] <= ring_ok[s];
+        end
+        if (entry_apply_i[s] && pending_q[s]) begin
+          pending_q[s] <= 1'b0;
+        end
+      end
+      if (pick_valid) begin
+        last_pick_q <= pick;
+        request_q[pick] <= 1'b0;
+        done_q[pick] <= 1'b1;
+        reject_q[pick] <= decision;
+        if (accept) begin
+          pending_q[pick] <= 1'b1;
+          next_q[pick] <= pick_entry;
+        end
+      end
+    end
+  end
+
+  assign commit_busy_o = request_q | pending_q;
+  assign commit_done_o = done_q;
+  assign commit_reject_o = reject_q;
+  assign entry_next_o = next_q;
+  assign entry_pending_o = pending_q;
+
+  // contexts and calendars
+  for (genvar m = 0; m < Ports; m++) begin : gen_port
+    logic [Contexts-1:0] live;
+    logic [Contexts-1:0][4:0] slots;
+
+    for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
+      assign live[c] = (ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring);
+      assign slots[c] = ctx_q[m][c].slots;
+      assign ctx_o[m][c].valid = live[c];
+      assign ctx_o[m][c].retiring = (ctx_q[m][c].state == CtxRetiring);
+      assign ctx_o[m][c].stream = ctx_q[m][c].stream;
+      assign ctx_o[m][c].slots = ctx_q[m][c].slots;
+    end
+
+    crn_circuit_cal #(
+        .Cfg(Cfg)
+    ) u_cal (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .ctx_valid_i(live),
+        .ctx_slots_i(slots),
+        .cal_valid_o(cal_valid_o[m]),
+        .cal_ctx_o  (cal_ctx_o[m])
+    );
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Contexts == 2)
+    else $fatal(1, "two circuit contexts per memory port expected");
+    assert (Streams <= (1 << StreamBits))
+    else $fatal(1, "stream number too narrow");
+  end
+
+  logic [Ports-1:0][LoadBits-1:0] port_reserved;
+  logic [Streams-1:0][3:0] stream_live;
+  logic [Streams-1:0][3:0] stream_reserved;
+  always_comb begin
+    port_reserved = '0;
+    stream_live = '0;
+    stream_reserved = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (ctx_q[m][c].state != CtxFree) begin
+          port_reserved[m] = port_reserved[m] + LoadBits'(ctx_q[m][c].reserved);
+        end
+        if (ctx_q[m][c].state == CtxLive) begin
+          stream_live[ctx_q[m][c].stream] = stream_live[ctx_q[m][c].stream] + 1'b1;
+        end
+        if (ctx_q[m][c].state == CtxReserved) begin
+          stream_reserved[ctx_q[m][c].stream] = stream_reserved[ctx_q[m][c].stream] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar m = 0; m < Ports; m++) begin : gen_port_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni) port_reserved[m] <= MaxSlots);
+    for (genvar c = 0; c < Contexts; c++) begin : gen_ctx_sva
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       (ctx_q[m][c].state != CtxFree) |-> (ctx_q[m][c].slots <= ctx_q[m][c].reserved));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       (ctx_q[m][c].state != CtxFree) |-> (ctx_q[m][c].reserved <= CircMaxSlots));
+    end
+    // a stream holds at most one context on a port
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (ctx_q[m][0].state != CtxFree) && (ctx_q[m][1].state != CtxFree) |->
+                     (ctx_q[m][0].stream != ctx_q[m][1].stream));
+  end
+
+  for (genvar s = 0; s < Streams; s++) begin : gen_stream_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stream_live[s] <= 4'd1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (stream_reserved[s] != '0) |-> pending_q[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_q[s] && pending_q[s]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) entry_apply_i[s] |-> pending_q[s]);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && pick_entry.enable && !own_live |-> free_found);
+`endif
+
+endmodule

@@ -1,0 +1,126 @@
+module crn_xbar
+  import crn_pkg::*;
+#(
+    parameter crn_cfg_t Cfg = CrnCfgFull,
+    localparam int unsigned Ports = Cfg.mem_ports,
+    localparam int unsigned Contexts = Cfg.port_max_circuits,
+    localparam int unsigned Reqs = Cfg.req_ports
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // circuits
+    input crn_circ_ctx_t [Ports-1:0][Contexts-1:0]      ctx_i,
+    input logic          [Ports-1:0]                    cal_valid_i,
+    input logic          [Ports-1:0]                    cal_ctx_i,
+    input logic          [Ports-1:0][Contexts-1:0]      circ_ready_i,
+    input logic          [Ports-1:0][Contexts-1:0][4:0] circ_len_i,
+    input logic          [Ports-1:0][Contexts-1:0][8:0] circ_backlog_i,
+
+    // grants and requester write data to the memory bridges
+    output logic       [Ports-1:0] grant_valid_o,
+    output crn_grant_t [Ports-1:0] grant_o,
+    input  logic       [Ports-1:0] grant_ready_i,
+    output logic       [Ports-1:0] wb_valid_o,
+    output crn_w_t     [Ports-1:0] wb_o,
+    input  logic       [Ports-1:0] wb_ready_i,
+
+    // requester bursts and write data
+    input  logic         [Reqs-1:0]                  voq_valid_i,
+    input  logic         [Reqs-1:0][MemPortBits-1:0] voq_port_i,
+    input  crn_mem_cmd_t [Reqs-1:0]                  voq_cmd_i,
+    output logic         [Reqs-1:0]                  voq_ready_o,
+    input  logic         [Reqs-1:0]                  wdat_valid_i,
+    input  logic         [Reqs-1:0][MemPortBits-1:0] wdat_port_i,
+    input  crn_w_t       [Reqs-1:0]                  wdat_i,
+    output logic         [Reqs-1:0]                  wdat_ready_o,
+
+    input crn_sw_cfg_t sw_cfg_i
+);
+
+  localparam int unsigned LenBits = 5;
+
+  logic [Ports-1:0][Reqs-1:0] head_valid;
+  crn_mem_cmd_t [Ports-1:0][Reqs-1:0] head_cmd;
+  logic [Ports-1:0][Reqs-1:0] pop;
+
+  logic [Reqs-1:0] credit;
+  logic [Reqs-1:0] positive;
+  logic round;
+  logic [Ports-1:0] charge_valid;
+  logic [Ports-1:0] charge_credit;
+  logic [Ports-1:0][ReqBits-1:0] charge_req;
+  logic [Ports-1:0][LenBits-1:0] charge_len;
+  logic [Ports-1:0][Reqs-1:0] backlog;
+  logic [Ports-1:0] stalled;
+
+  crn_xbar_queue #(
+      .Cfg(Cfg)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .voq_valid_i (voq_valid_i),
+      .voq_port_i  (voq_port_i),
+      .voq_cmd_i   (voq_cmd_i),
+      .voq_ready_o (voq_ready_o),
+      .wdat_valid_i(wdat_valid_i),
+      .wdat_port_i (wdat_port_i),
+      .wdat_i      (wdat_i),
+      .wdat_ready_o(wdat_ready_o),
+      .head_valid_o(head_valid),
+      .head_cmd_o  (head_cmd),
+      .pop_i       (pop),
+      .wb_valid_o  (wb_valid_o),
+      .wb_o        (wb_o),
+      .wb_ready_i  (wb_ready_i),
+      .sw_cfg_i    (sw_cfg_i)
+  );
+
+  for (genvar m = 0; m < Ports; m++) begin : gen_port
+    crn_xbar_sched #(
+        .Cfg(Cfg)
+    ) u_sched (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .ctx_i          (ctx_i[m]),
+        .cal_valid_i    (cal_valid_i[m]),
+        .cal_ctx_i      (cal_ctx_i[m]),
+        .circ_ready_i   (circ_ready_i[m]),
+        .circ_len_i     (circ_len_i[m]),
+        .circ_backlog_i (circ_backlog_i[m]),
+        .head_valid_i   (head_valid[m]),
+        .head_cmd_i     (head_cmd[m]),
+        .pop_o          (pop[m]),
+        .grant_valid_o  (grant_valid_o[m]),
+        .grant_o        (grant_o[m]),
+        .grant_ready_i  (grant_ready_i[m]),
+        .credit_i       (credit),
+        .positive_i     (positive),
+        .round_i        (round),
+        .charge_valid_o (charge_valid[m]),
+        .charge_credit_o(charge_credit[m]),
+        .charge_req_o   (charge_req[m]),
+        .charge_len_o   (charge_len[m]),
+        .backlog_o      (backlog[m]),
+        .stalled_o      (stalled[m])
+    );
+  end
+
+  crn_xbar_ledger #(
+      .Cfg(Cfg)
+  ) u_ledger (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sw_cfg_i       (sw_cfg_i),
+      .charge_valid_i (charge_valid),
+      .charge_credit_i(charge_credit),
+      .charge_req_i   (charge_req),
+      .charge_len_i   (charge_len),
+      .backlog_i      (backlog),
+      .stalled_i      (stalled),
+      .credit_o       (credit),
+      .positive_o     (positive),
+      .round_o        (round)
+  );
+
+endmodule
