@@ -1,5 +1,3 @@
--- one acquisition stream, its link classes and two memory ports, at message level
-
 const
   N_BEATS: 5;
   SEG: 2;
@@ -108,6 +106,7 @@ var
 
   -- ghost
   fate: array [beat_t] of fate_t;
+  rested: boolean;
 
 function accepting(): boolean;
 begin
@@ -313,6 +312,7 @@ begin
   for s: beat_t do
     fate[s] := F_NONE;
   endfor;
+  rested := false;
 end;
 endruleset;
 
@@ -648,7 +648,7 @@ begin
   r_bar := 0;
 end;
 
--- quiescent end state; without this rule the state would count as a deadlock
+-- quiescent end state; it flips a ghost bit so that no deadlock mode counts it
 rule "idle"
   !m_reset & m_sent = N_BEATS & m_bars = N_MBAR &
   bulk_n = 0 & bar_n = 0 & bq_n = 0 & r_bar = 0 &
@@ -667,6 +667,7 @@ begin
       assert fate[s] = F_NONE "beat beyond the accepted count has a fate";
     endif;
   endfor;
+  rested := !rested;
 end;
 
 invariant "bulk credits conserved"

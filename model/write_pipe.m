@@ -1,7 +1,3 @@
--- the circuit write pipeline of one stream, cycle by cycle: descriptor queue,
--- burst formation, egress dispatch, AW and W, write response, acknowledged
--- sequence numbers and barrier completion
-
 const
   -- true truncates every sequence comparison to NARROW_BITS bits
   SEQ_NARROW: false;
@@ -87,6 +83,7 @@ type
 var
   S: pipe_t;
   fate: array [beat_t] of fate_t;
+  rested: boolean;
 
 -- sequence comparisons as the logic makes them
 function ge(a: seq_t; b: seq_t): boolean;
@@ -262,6 +259,7 @@ begin
   for s: beat_t do
     fate[s] := F_NONE;
   endfor;
+  rested := false;
 end;
 
 ruleset lk: link_t; m0: mem_t; m1: mem_t do
@@ -491,6 +489,16 @@ ruleset lk: link_t; m0: mem_t; m1: mem_t do
     endif;
   endrule;
 endruleset;
+
+-- end of the input; a ghost bit flips so that a quiescent state with nothing
+-- left to complete does not count as a deadlock
+rule "rest"
+  S.bq_n = 0 & !S.tr_v & S.nbar = N_FLUSH & (S.acc = N_BEATS | S.stream_err) &
+  (S.moved | SEQ_NARROW)
+==>
+begin
+  rested := !rested;
+end;
 
 invariant "formed beats stay within the limit"
   S.unread <= FORM_LIMIT;

@@ -123,8 +123,8 @@ Model checking
 
 The barrier ordering was checked with two Murphi models in ``model/`` before the ordering unit was
 written. ``make model`` builds each model with rumur, compiles it with ``-O2 -mcx16`` and runs it.
-Deadlock detection runs in rumur's ``stuck`` mode, because both models have quiescent states that
-are not errors.
+The quiescent end state of each model flips a ghost bit, so that it is not taken for a deadlock,
+while a state from which nothing can move still is.
 
 =============  ====================================================================================
 Model          Contents
@@ -159,12 +159,12 @@ the writes in flight of the floor.
 ==============  =============================================================  ============  ========
 Model           Size                                                           States        Run time
 ==============  =============================================================  ============  ========
-stream_msg.m    5 beats, segments of 2 beats, buffer of 2 beats, packets of     7,474,086     92 s
+stream_msg.m    5 beats, segments of 2 beats, buffer of 2 beats, packets of     7,482,887     42 s
                 1 or 2 beats, bursts of up to 2 beats, 2 bulk credits, 1
                 barrier credit, 2 module barriers and the post-trigger stop
                 (count 1), barrier queue of 2, 2 memory ports with 2 writes
                 in flight each, 1 move, 1 timeout, 1 link break
-write_pipe.m    8 beats, segments of 2 beats, buffer of 4 beats, bursts of up   246,694       70 s
+write_pipe.m    8 beats, segments of 2 beats, buffer of 4 beats, bursts of up   252,194       55 s
                 to 2 beats, formed-beat limit 2, per port 1 formed burst, 1
                 burst in W and 1 awaiting its response, age limit 4 cycles,
                 2 flushes, barrier queue of 2, 2 memory ports, 1 move
