@@ -1,0 +1,609 @@
+module crn_switch
+  import crn_pkg::*;
+#(
+    parameter crn_cfg_t Cfg = CrnCfgFull,
+    parameter type sub_req_t = crn_sub_req_t,
+    parameter type sub_rsp_t = crn_sub_rsp_t,
+    parameter type mem_req_t = crn_mem_req_t,
+    parameter type mem_rsp_t = crn_mem_rsp_t,
+    parameter type lite_req_t = crn_lite_req_t,
+    parameter type lite_rsp_t = crn_lite_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic            [Cfg.acq_ports-1:0]         acq_valid_i,
+    input  logic            [Cfg.acq_ports-1:0][DataBits-1:0] acq_data_i,
+    input  crn_acq_side_t   [Cfg.acq_ports-1:0]         acq_side_i,
+    output crn_acq_credit_t [Cfg.acq_ports-1:0]         acq_credit_o,
+
+    output logic         [Cfg.acq_ports-1:0] acq_ctl_valid_o,
+    output crn_acq_ctl_t [Cfg.acq_ports-1:0] acq_ctl_o,
+    input  logic         [Cfg.acq_ports-1:0] acq_ctl_credit_i,
+
+    output logic           [Cfg.pe_ports-1:0]               pe_valid_o,
+    output logic           [Cfg.pe_ports-1:0][DataBits-1:0] pe_data_o,
+    output crn_pe_side_t   [Cfg.pe_ports-1:0]               pe_side_o,
+    input  crn_pe_credit_t [Cfg.pe_ports-1:0]               pe_credit_i,
+
+    input  sub_req_t                    host_req_i,
+    output sub_rsp_t                    host_rsp_o,
+    input  sub_req_t [Cfg.pe_ports-1:0] pe_req_i,
+    output sub_rsp_t [Cfg.pe_ports-1:0] pe_rsp_o,
+
+    input  lite_req_t       reg_req_i,
+    output lite_rsp_t       reg_rsp_o,
+    output logic      [2:0] irq_o,
+
+    output mem_req_t [Cfg.mem_ports-1:0] mem_req_o,
+    input  mem_rsp_t [Cfg.mem_ports-1:0] mem_rsp_i,
+
+    input logic                trig_valid_i,
+    input logic [MsgBits-1:0]  trig_event_i,
+
+    output logic [13:0] port_rst_no
+);
+
+  localparam int unsigned NumAcq = Cfg.acq_ports;
+  localparam int unsigned NumMem = Cfg.mem_ports;
+  localparam int unsigned NumPe = Cfg.pe_ports;
+  localparam int unsigned NumReq = Cfg.req_ports;
+  localparam int unsigned NumCtx = Cfg.port_max_circuits;
+  localparam int unsigned NumPaced = 4;
+  localparam int unsigned NumEvents = 3;
+  localparam int unsigned ModTagBits = $clog2(Cfg.mod_tags);
+  localparam int unsigned SlotBits = $clog2(Cfg.rob_slots);
+  localparam int unsigned NumErr = 2;
+
+  // switch settings
+  crn_sw_cfg_t sw_cfg;
+
+  // stream side
+  logic            [NumAcq-1:0]                              resp_valid;
+  crn_ctl_msg_t    [NumAcq-1:0]                              resp_msg;
+  logic            [NumAcq-1:0]                              resp_ready;
+  logic            [NumAcq-1:0][NumEvents-1:0]               event_valid;
+  crn_ctl_msg_t    [NumAcq-1:0][NumEvents-1:0]               event_msg;
+  logic            [NumAcq-1:0][NumEvents-1:0]               event_ready;
+  logic            [NumAcq-1:0][NumPaced-1:0]                pace_req;
+  logic            [NumAcq-1:0][NumPaced-1:0]                pace_grant;
+  logic            [NumAcq-1:0]                              barrier_valid;
+  crn_barrier_t    [NumAcq-1:0]                              barrier;
+  logic            [NumAcq-1:0]                              barrier_ready;
+  crn_circ_entry_t [NumAcq-1:0]                              entry_next;
+  logic            [NumAcq-1:0]                              entry_pending;
+  logic            [NumAcq-1:0]                              entry_apply;
+  logic            [NumAcq-1:0]                              arm;
+  logic            [NumAcq-1:0]                              stop;
+  logic            [NumAcq-1:0]                              flush;
+  logic            [NumAcq-1:0]                              desc_valid;
+  crn_desc_t       [NumAcq-1:0]                              desc;
+  logic            [NumAcq-1:0]                              issue;
+  logic            [NumAcq-1:0][4:0]                         issue_beats;
+  logic            [NumAcq-1:0][8:0]                         backlog;
+  logic            [NumAcq-1:0]                              wdat_valid;
+  logic            [NumAcq-1:0][DataBits-1:0]                wdat_data;
+  logic            [NumAcq-1:0]                              wdat_last;
+  logic            [NumAcq-1:0][MemPortBits-1:0]             wdat_port;
+  logic            [NumAcq-1:0]                              wdat_ready;
+  logic            [NumAcq-1:0][NumMem-1:0]                  port_busy;
+  logic            [NumAcq-1:0][SeqBits-1:0]                 accepted_seq;
+  logic            [NumAcq-1:0][SeqBits-1:0]                 issued_seq;
+  logic            [NumAcq-1:0]                              stop_done;
+  logic            [NumAcq-1:0]                              flush_done;
+  logic            [NumAcq-1:0]                              done_error;
+  crn_stream_state_e [NumAcq-1:0]                            state;
+  crn_trig_rec_t   [NumAcq-1:0]                              trig_rec;
+  logic            [NumAcq-1:0][31:0]                        stat_discard;
+  logic                                                      acq_trig_valid;
+  logic            [MsgBits-1:0]                             acq_trig_ts;
+
+  // circuits and memory ports
+  logic            [NumAcq-1:0]                              commit;
+  crn_circ_entry_t [NumAcq-1:0]                              commit_entry;
+  logic            [NumAcq-1:0]                              commit_busy;
+  logic            [NumAcq-1:0]                              commit_done;
+  crn_reject_e     [NumAcq-1:0]                              commit_reject;
+  crn_circ_ctx_t   [NumMem-1:0][NumCtx-1:0]                  ctx;
+  logic            [NumMem-1:0]                              cal_valid;
+  logic            [NumMem-1:0]                              cal_ctx;
+  crn_ack_state_t  [NumMem-1:0][NumCtx-1:0]                  ack;
+  logic            [NumMem-1:0][NumCtx-1:0]                  circ_ready;
+  logic            [NumMem-1:0][NumCtx-1:0][4:0]             circ_len;
+  logic            [NumMem-1:0][NumCtx-1:0][8:0]             circ_backlog;
+  logic            [NumMem-1:0]                              grant_valid;
+  crn_grant_t      [NumMem-1:0]                              grant;
+  logic            [NumMem-1:0]                              grant_ready;
+  logic            [NumMem-1:0]                              wb_valid;
+  crn_w_t          [NumMem-1:0]                              wb;
+  logic            [NumMem-1:0]                              wb_ready;
+  logic            [NumMem-1:0][NumAcq-1:0]                  mem_issue;
+  logic            [NumMem-1:0][NumAcq-1:0][4:0]             mem_issue_beats;
+  logic            [NumMem-1:0][NumAcq-1:0]                  cdat_ready;
+  logic            [NumMem-1:0]                              rd_valid;
+  crn_mem_r_t      [NumMem-1:0]                              rd;
+  logic            [NumMem-1:0]                              wr_rsp_valid;
+  crn_mem_b_t      [NumMem-1:0]                              wr_rsp;
+
+  // requesters
+  sub_req_t        [NumReq-1:0]                              sub_req;
+  sub_rsp_t        [NumReq-1:0]                              sub_rsp;
+  logic            [NumReq-1:0]                              tag_req;
+  logic            [NumReq-1:0]                              tag_write;
+  logic            [NumReq-1:0][MemPortBits-1:0]             tag_port;
+  logic            [NumReq-1:0][SlotBits-1:0]                tag_slot;
+  logic            [NumReq-1:0]                              tag_gnt;
+  logic            [NumReq-1:0][TagBits-1:0]                 tag_id;
+  logic            [NumReq-1:0][NumMem-1:0]                  rob_valid;
+  logic            [NumReq-1:0][NumMem-1:0][SlotBits-1:0]    rob_slot;
+  logic            [NumReq-1:0][NumMem-1:0][BurstLenBits-1:0] rob_beat;
+  logic            [NumReq-1:0][NumMem-1:0][DataBits-1:0]    rob_data;
+  logic            [NumReq-1:0][NumMem-1:0][1:0]             rob_resp;
+  logic            [NumReq-1:0][NumMem-1:0]                  bresp_valid;
+  logic            [NumReq-1:0][NumMem-1:0][TagBits-1:0]     bresp_tag;
+  logic            [NumReq-1:0][NumMem-1:0][1:0]             bresp_resp;
+  logic            [NumReq-1:0]                              voq_valid;
+  logic            [NumReq-1:0][MemPortBits-1:0]             voq_port;
+  crn_mem_cmd_t    [NumReq-1:0]                              voq_cmd;
+  logic            [NumReq-1:0]                              voq_ready;
+  logic            [NumReq-1:0]                              req_wdat_valid;
+  logic            [NumReq-1:0][MemPortBits-1:0]             req_wdat_port;
+  crn_w_t          [NumReq-1:0]                              req_wdat;
+  logic            [NumReq-1:0]                              req_wdat_ready;
+  // read by the containment sequence, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [Cfg.mem_tags-1:0]                        tag_busy;
+  logic            [Cfg.mem_tags-1:0][ReqBits-1:0]           tag_owner;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // control side
+  logic                                                      host_req_valid;
+  crn_ctl_msg_t                                              host_req_msg;
+  logic                                                      host_req_ready;
+  logic                                                      host_rsp_valid;
+  crn_ctl_msg_t                                              host_rsp_msg;
+  logic                                                      host_event_valid;
+  crn_ctl_msg_t                                              host_event_msg;
+  logic                                                      host_event_ready;
+  logic                                                      order_valid;
+  crn_ctl_msg_t                                              order_msg;
+  logic                                                      order_ready;
+  logic                                                      contain_valid;
+  crn_ctl_msg_t                                              contain_msg;
+  // port recovery notices and the processing egress are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      contain_ready;
+  logic            [NumPe-1:0]                               pe_ctl_valid;
+  crn_ctl_msg_t    [NumPe-1:0]                               pe_ctl_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [NumPe-1:0]                               pe_ctl_ready;
+  logic                                                      mod_open;
+  logic            [StreamBits-1:0]                          mod_port;
+  logic            [ModTagBits-1:0]                          mod_tag;
+  logic                                                      mod_ready;
+  logic                                                      mod_close;
+  logic            [ModTagBits-1:0]                          mod_close_tag;
+  logic                                                      mod_timeout;
+  logic            [ModTagBits-1:0]                          mod_timeout_tag;
+  logic            [NumErr-1:0]                              err_valid;
+  crn_err_t        [NumErr-1:0]                              err;
+  logic                                                      errlog_valid;
+  logic            [63:0]                                    errlog;
+  logic                                                      errlog_pop;
+  logic                                                      err_irq;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [14:0]                                    port_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
+
+  // acquisition ports
+  for (genvar s = 0; s < NumAcq; s++) begin : g_acq
+    logic [NumMem-1:0] issue_by_port;
+    logic [NumMem-1:0][4:0] beats_by_port;
+    logic [NumMem-1:0] ready_by_port;
+
+    for (genvar m = 0; m < NumMem; m++) begin : g_port
+      assign issue_by_port[m] = mem_issue[m][s];
+      assign beats_by_port[m] = mem_issue[m][s] ? mem_issue_beats[m][s] : '0;
+      assign ready_by_port[m] = cdat_ready[m][s];
+    end
+
+    // only the port of the head descriptor issues, so the or is a select
+    always_comb begin
+      issue[s] = |issue_by_port;
+      issue_beats[s] = '0;
+      for (int m = 0; m < NumMem; m++) issue_beats[s] |= beats_by_port[m];
+    end
+
+    assign wdat_ready[s]  = |ready_by_port;
+    assign acq_msg_tap[s] = acq_data_i[s][MsgBits-1:0];
+
+    crn_acq_in #(
+        .Cfg   (Cfg),
+        .Stream(s)
+    ) u_acq_in (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .link_valid_i   (acq_valid_i[s]),
+        .link_data_i    (acq_data_i[s]),
+        .link_side_i    (acq_side_i[s]),
+        .link_credit_o  (acq_credit_o[s]),
+        .resp_valid_o   (resp_valid[s]),
+        .resp_msg_o     (resp_msg[s]),
+        .resp_ready_i   (resp_ready[s]),
+        .event_valid_o  (event_valid[s]),
+        .event_msg_o    (event_msg[s]),
+        .event_ready_i  (event_ready[s]),
+        .barrier_valid_o(barrier_valid[s]),
+        .barrier_o      (barrier[s]),
+        .barrier_ready_i(barrier_ready[s]),
+        .pace_req_o     (pace_req[s]),
+        .pace_grant_i   (pace_grant[s]),
+        .trig_valid_i   (acq_trig_valid),
+        .trig_ts_i      (acq_trig_ts),
+        .entry_next_i   (entry_next[s]),
+        .entry_pending_i(entry_pending[s]),
+        .entry_apply_o  (entry_apply[s]),
+        .arm_i          (arm[s]),
+        .stop_i         (stop[s]),
+        .flush_i        (flush[s]),
+        .desc_valid_o   (desc_valid[s]),
+        .desc_o         (desc[s]),
+        .issue_i        (issue[s]),
+        .issue_beats_i  (issue_beats[s]),
+        .backlog_o      (backlog[s]),
+        .wdat_valid_o   (wdat_valid[s]),
+        .wdat_data_o    (wdat_data[s]),
+        .wdat_last_o    (wdat_last[s]),
+        .wdat_port_o    (wdat_port[s]),
+        .wdat_ready_i   (wdat_ready[s]),
+        .port_busy_o    (port_busy[s]),
+        .accepted_seq_o (accepted_seq[s]),
+        .issued_seq_o   (issued_seq[s]),
+        .stop_done_i    (stop_done[s]),
+        .done_error_i   (done_error[s]),
+        .state_o        (state[s]),
+        .trig_rec_o     (trig_rec[s]),
+        .stat_discard_o (stat_discard[s])
+    );
+  end
+
+  // circuit table and calendars
+  crn_circuit #(
+      .Cfg(Cfg)
+  ) u_circuit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .commit_i       (commit),
+      .commit_entry_i (commit_entry),
+      .commit_busy_o  (commit_busy),
+      .commit_done_o  (commit_done),
+      .commit_reject_o(commit_reject),
+      .entry_next_o   (entry_next),
+      .entry_pending_o(entry_pending),
+      .entry_apply_i  (entry_apply),
+      .acq_port_busy_i(port_busy),
+      .ack_i          (ack),
+      .ctx_o          (ctx),
+      .cal_valid_o    (cal_valid),
+      .cal_ctx_o      (cal_ctx)
+  );
+
+  // egress scheduling, queues and write buffer
+  crn_xbar #(
+      .Cfg(Cfg)
+  ) u_xbar (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_i         (ctx),
+      .cal_valid_i   (cal_valid),
+      .cal_ctx_i     (cal_ctx),
+      .circ_ready_i  (circ_ready),
+      .circ_len_i    (circ_len),
+      .circ_backlog_i(circ_backlog),
+      .grant_valid_o (grant_valid),
+      .grant_o       (grant),
+      .grant_ready_i (grant_ready),
+      .wb_valid_o    (wb_valid),
+      .wb_o          (wb),
+      .wb_ready_i    (wb_ready),
+      .voq_valid_i   (voq_valid),
+      .voq_port_i    (voq_port),
+      .voq_cmd_i     (voq_cmd),
+      .voq_ready_o   (voq_ready),
+      .wdat_valid_i  (req_wdat_valid),
+      .wdat_port_i   (req_wdat_port),
+      .wdat_i        (req_wdat),
+      .wdat_ready_o  (req_wdat_ready),
+      .sw_cfg_i      (sw_cfg)
+  );
+
+  // memory ports
+  for (genvar m = 0; m < NumMem; m++) begin : g_mem
+    crn_mem_br #(
+        .Cfg      (Cfg),
+        .Port     (m),
+        .mem_req_t(mem_req_t),
+        .mem_rsp_t(mem_rsp_t)
+    ) u_mem_br (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .mem_req_o     (mem_req_o[m]),
+        .mem_rsp_i     (mem_rsp_i[m]),
+        .desc_valid_i  (desc_valid),
+        .desc_i        (desc),
+        .backlog_i     (backlog),
+        .issue_o       (mem_issue[m]),
+        .issue_beats_o (mem_issue_beats[m]),
+        .ctx_i         (ctx[m]),
+        .circ_ready_o  (circ_ready[m]),
+        .circ_len_o    (circ_len[m]),
+        .circ_backlog_o(circ_backlog[m]),
+        .grant_valid_i (grant_valid[m]),
+        .grant_i       (grant[m]),
+        .grant_ready_o (grant_ready[m]),
+        .cdat_valid_i  (wdat_valid),
+        .cdat_data_i   (wdat_data),
+        .cdat_last_i   (wdat_last),
+        .cdat_port_i   (wdat_port),
+        .cdat_ready_o  (cdat_ready[m]),
+        .wb_valid_i    (wb_valid[m]),
+        .wb_i          (wb[m]),
+        .wb_ready_o    (wb_ready[m]),
+        .rd_valid_o    (rd_valid[m]),
+        .rd_o          (rd[m]),
+        .wr_rsp_valid_o(wr_rsp_valid[m]),
+        .wr_rsp_o      (wr_rsp[m]),
+        .ack_o         (ack[m]),
+        .sw_cfg_i      (sw_cfg)
+    );
+  end
+
+  // host and processing access
+  assign sub_req[0] = host_req_i;
+  assign host_rsp_o = sub_rsp[0];
+
+  for (genvar q = 0; q < NumPe; q++) begin : g_pe_sub
+    assign sub_req[1+q] = pe_req_i[q];
+    assign pe_rsp_o[q]  = sub_rsp[1+q];
+  end
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_req
+    crn_req_br #(
+        .Cfg      (Cfg),
+        .Requester(r),
+        .sub_req_t(sub_req_t),
+        .sub_rsp_t(sub_rsp_t)
+    ) u_req_br (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .sub_req_i   (sub_req[r]),
+        .sub_rsp_o   (sub_rsp[r]),
+        .tag_req_o   (tag_req[r]),
+        .tag_write_o (tag_write[r]),
+        .tag_port_o  (tag_port[r]),
+        .tag_slot_o  (tag_slot[r]),
+        .tag_gnt_i   (tag_gnt[r]),
+        .tag_id_i    (tag_id[r]),
+        .rob_valid_i (rob_valid[r]),
+        .rob_slot_i  (rob_slot[r]),
+        .rob_beat_i  (rob_beat[r]),
+        .rob_data_i  (rob_data[r]),
+        .rob_resp_i  (rob_resp[r]),
+        .bresp_valid_i(bresp_valid[r]),
+        .bresp_tag_i (bresp_tag[r]),
+        .bresp_resp_i(bresp_resp[r]),
+        .voq_valid_o (voq_valid[r]),
+        .voq_port_o  (voq_port[r]),
+        .voq_cmd_o   (voq_cmd[r]),
+        .voq_ready_i (voq_ready[r]),
+        .wdat_valid_o(req_wdat_valid[r]),
+        .wdat_port_o (req_wdat_port[r]),
+        .wdat_o      (req_wdat[r]),
+        .wdat_ready_i(req_wdat_ready[r]),
+        .sw_cfg_i    (sw_cfg)
+    );
+  end
+
+  // tags and completions
+  crn_tracker #(
+      .Cfg(Cfg)
+  ) u_tracker (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tag_req_i        (tag_req),
+      .tag_write_i      (tag_write),
+      .tag_port_i       (tag_port),
+      .tag_slot_i       (tag_slot),
+      .tag_gnt_o        (tag_gnt),
+      .tag_id_o         (tag_id),
+      .rd_valid_i       (rd_valid),
+      .rd_i             (rd),
+      .rob_valid_o      (rob_valid),
+      .rob_slot_o       (rob_slot),
+      .rob_beat_o       (rob_beat),
+      .rob_data_o       (rob_data),
+      .rob_resp_o       (rob_resp),
+      .wr_rsp_valid_i   (wr_rsp_valid),
+      .wr_rsp_i         (wr_rsp),
+      .bresp_valid_o    (bresp_valid),
+      .bresp_tag_o      (bresp_tag),
+      .bresp_resp_o     (bresp_resp),
+      .mod_open_i       (mod_open),
+      .mod_port_i       (mod_port),
+      .mod_tag_o        (mod_tag),
+      .mod_ready_o      (mod_ready),
+      .mod_close_i      (mod_close),
+      .mod_close_tag_i  (mod_close_tag),
+      .mod_timeout_o    (mod_timeout),
+      .mod_timeout_tag_o(mod_timeout_tag),
+      .tag_busy_o       (tag_busy),
+      .tag_owner_o      (tag_owner),
+      .err_valid_o      (err_valid[0]),
+      .err_o            (err[0]),
+      .sw_cfg_i         (sw_cfg)
+  );
+
+  // control network
+  assign pe_ctl_ready = '0;
+
+  crn_ctl_net #(
+      .Cfg(Cfg)
+  ) u_ctl_net (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .resp_valid_i      (resp_valid),
+      .resp_msg_i        (resp_msg),
+      .resp_ready_o      (resp_ready),
+      .event_valid_i     (event_valid),
+      .event_msg_i       (event_msg),
+      .event_ready_o     (event_ready),
+      .pace_req_i        (pace_req),
+      .pace_grant_o      (pace_grant),
+      .host_req_valid_i  (host_req_valid),
+      .host_req_msg_i    (host_req_msg),
+      .host_req_ready_o  (host_req_ready),
+      .order_valid_i     (order_valid),
+      .order_msg_i       (order_msg),
+      .order_ready_o     (order_ready),
+      .contain_valid_i   (contain_valid),
+      .contain_msg_i     (contain_msg),
+      .contain_ready_o   (contain_ready),
+      .acq_ctl_valid_o   (acq_ctl_valid_o),
+      .acq_ctl_o         (acq_ctl_o),
+      .acq_ctl_credit_i  (acq_ctl_credit_i),
+      .pe_ctl_valid_o    (pe_ctl_valid),
+      .pe_ctl_msg_o      (pe_ctl_msg),
+      .pe_ctl_ready_i    (pe_ctl_ready),
+      .host_rsp_valid_o  (host_rsp_valid),
+      .host_rsp_msg_o    (host_rsp_msg),
+      .host_event_valid_o(host_event_valid),
+      .host_event_msg_o  (host_event_msg),
+      .host_event_ready_i(host_event_ready),
+      .trig_valid_i      (trig_valid_i),
+      .trig_event_i      (trig_event_i),
+      .acq_trig_valid_o  (acq_trig_valid),
+      .acq_trig_ts_o     (acq_trig_ts),
+      .sw_cfg_i          (sw_cfg)
+  );
+
+  // barriers
+  crn_order #(
+      .Cfg(Cfg)
+  ) u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .barrier_valid_i(barrier_valid),
+      .barrier_i      (barrier),
+      .barrier_ready_o(barrier_ready),
+      .issued_seq_i   (issued_seq),
+      .ctx_i          (ctx),
+      .ack_i          (ack),
+      .arm_i          (arm),
+      .stop_done_o    (stop_done),
+      .flush_done_o   (flush_done),
+      .done_error_o   (done_error),
+      .msg_valid_o    (order_valid),
+      .msg_o          (order_msg),
+      .msg_ready_i    (order_ready)
+  );
+
+  // registers
+  crn_regs #(
+      .Cfg       (Cfg),
+      .lite_req_t(lite_req_t),
+      .lite_rsp_t(lite_rsp_t)
+  ) u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .reg_req_i         (reg_req_i),
+      .reg_rsp_o         (reg_rsp_o),
+      .irq_o             (irq_o),
+      .commit_o          (commit),
+      .commit_entry_o    (commit_entry),
+      .commit_busy_i     (commit_busy),
+      .commit_done_i     (commit_done),
+      .commit_reject_i   (commit_reject),
+      .arm_o             (arm),
+      .stop_o            (stop),
+      .flush_o           (flush),
+      .state_i           (state),
+      .trig_rec_i        (trig_rec),
+      .accepted_seq_i    (accepted_seq),
+      .stat_discard_i    (stat_discard),
+      .stop_done_i       (stop_done),
+      .flush_done_i      (flush_done),
+      .done_error_i      (done_error),
+      .host_req_valid_o  (host_req_valid),
+      .host_req_msg_o    (host_req_msg),
+      .host_req_ready_i  (host_req_ready),
+      .host_rsp_valid_i  (host_rsp_valid),
+      .host_rsp_msg_i    (host_rsp_msg),
+      .host_event_valid_i(host_event_valid),
+      .host_event_msg_i  (host_event_msg),
+      .host_event_ready_o(host_event_ready),
+      .mod_open_o        (mod_open),
+      .mod_port_o        (mod_port),
+      .mod_tag_i         (mod_tag),
+      .mod_ready_i       (mod_ready),
+      .mod_close_o       (mod_close),
+      .mod_close_tag_o   (mod_close_tag),
+      .mod_timeout_i     (mod_timeout),
+      .mod_timeout_tag_i (mod_timeout_tag),
+      .err_valid_o       (err_valid[1]),
+      .err_o             (err[1]),
+      .errlog_valid_i    (errlog_valid),
+      .errlog_i          (errlog),
+      .errlog_pop_o      (errlog_pop),
+      .err_irq_i         (err_irq),
+      .sw_cfg_o          (sw_cfg)
+  );
+
+  // protocol checkers and error log
+  crn_contain #(
+      .Cfg      (Cfg),
+      .sub_req_t(sub_req_t),
+      .sub_rsp_t(sub_rsp_t),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_contain (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .acq_valid_i    (acq_valid_i),
+      .acq_side_i     (acq_side_i),
+      .acq_data_i     (acq_msg_tap),
+      .acq_credit_i   (acq_credit_o),
+      .acq_ctl_valid_i(acq_ctl_valid_o),
+      .acq_ctl_i      (acq_ctl_o),
+      .pe_credit_i    (pe_credit_i),
+      .pe_valid_i     (pe_valid_o),
+      .pe_side_i      (pe_side_o),
+      .host_req_i     (host_req_i),
+      .host_rsp_i     (host_rsp_o),
+      .pe_req_i       (pe_req_i),
+      .pe_rsp_i       (pe_rsp_o),
+      .mem_req_i      (mem_req_o),
+      .mem_rsp_i      (mem_rsp_i),
+      .err_valid_i    (err_valid),
+      .err_i          (err),
+      .ctx_i          (ctx),
+      .ack_i          (ack),
+      .errlog_valid_o (errlog_valid),
+      .errlog_o       (errlog),
+      .errlog_pop_i   (errlog_pop),
+      .err_irq_o      (err_irq),
+      .port_clear_o   (port_clear),
+      .port_rst_no    (port_rst_no),
+      .sw_cfg_i       (sw_cfg)
+  );
+
+  // the containment unit sends no message until port recovery is built
+  assign contain_valid = 1'b0;
+  assign contain_msg   = '0;
+
+  // processing egress not built
+  assign pe_valid_o = '0;
+  assign pe_data_o  = '0;
+  assign pe_side_o  = '0;
+
+endmodule
