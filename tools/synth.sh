@@ -31,11 +31,12 @@ pending=""
 add_word() {
   local word=$1
   if [ -n "$pending" ]; then
-    case "$pending" in
+    local option=$pending
+    pending=""
+    case "$option" in
       -f) add_list "$word" ;;
       -v) library_files+=("$word") ;;
     esac
-    pending=""
     return
   fi
   case "$word" in
