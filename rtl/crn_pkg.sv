@@ -317,8 +317,7 @@ package crn_pkg;
     ErrMemUnknownId    = 4'd5,
     ErrMemBadRlast     = 4'd6,
     ErrMemUnexpectedB  = 4'd7,
-    ErrAxiProtocol     = 4'd8,
-    ErrPeCreditOverflow = 4'd9
+    ErrAxiProtocol     = 4'd8
   } crn_err_cause_e;
 
   localparam logic [PortIdBits-1:0] PortAcq0 = 4'd0;
