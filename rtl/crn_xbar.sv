@@ -44,7 +44,7 @@ module crn_xbar
   crn_mem_cmd_t [Ports-1:0][Reqs-1:0] head_cmd;
   logic [Ports-1:0][Reqs-1:0] pop;
 
-  logic [Reqs-1:0] credit;
+  logic [Ports-1:0][Reqs-1:0] credit;
   logic [Reqs-1:0] positive;
   logic round;
   logic [Ports-1:0] charge_valid;
@@ -53,6 +53,7 @@ module crn_xbar
   logic [Ports-1:0][LenBits-1:0] charge_len;
   logic [Ports-1:0][Reqs-1:0] backlog;
   logic [Ports-1:0] stalled;
+  logic [Ports-1:0] free;
 
   crn_xbar_queue #(
       .Cfg(Cfg)
@@ -94,7 +95,7 @@ module crn_xbar
         .grant_valid_o  (grant_valid_o[m]),
         .grant_o        (grant_o[m]),
         .grant_ready_i  (grant_ready_i[m]),
-        .credit_i       (credit),
+        .credit_i       (credit[m]),
         .positive_i     (positive),
         .round_i        (round),
         .charge_valid_o (charge_valid[m]),
@@ -102,7 +103,8 @@ module crn_xbar
         .charge_req_o   (charge_req[m]),
         .charge_len_o   (charge_len[m]),
         .backlog_o      (backlog[m]),
-        .stalled_o      (stalled[m])
+        .stalled_o      (stalled[m]),
+        .free_o         (free[m])
     );
   end
 
@@ -118,6 +120,7 @@ module crn_xbar
       .charge_len_i   (charge_len),
       .backlog_i      (backlog),
       .stalled_i      (stalled),
+      .free_i         (free),
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round)

@@ -22,10 +22,11 @@ module crn_xbar_ledger
     // queue state seen by each scheduler
     input logic [Ports-1:0][Reqs-1:0] backlog_i,
     input logic [Ports-1:0]           stalled_i,
+    input logic [Ports-1:0]           free_i,
 
-    output logic [Reqs-1:0] credit_o,
-    output logic [Reqs-1:0] positive_o,
-    output logic            round_o
+    output logic [Ports-1:0][Reqs-1:0] credit_o,
+    output logic [ Reqs-1:0]           positive_o,
+    output logic                       round_o
 );
 
   localparam int unsigned WeightBits = 8;
@@ -34,11 +35,17 @@ module crn_xbar_ledger
   localparam int unsigned SumBits = LenBits + $clog2(Ports);
   localparam int unsigned MaxBurst = 16;
   localparam int unsigned InflightMax = Ports * (MaxBurst + 1);
+  localparam int unsigned PortBits = (Ports > 1) ? $clog2(Ports) : 1;
 
   typedef logic signed [CreditBits-1:0] credit_t;
   typedef logic signed [CreditBits:0] wide_t;
 
   credit_t credit_q[Reqs];
+  logic [Reqs-1:0] positive_refill;
+  logic [Reqs-1:0] last_now;
+  logic [Reqs-1:0] last_refill;
+  logic [Reqs-1:0] last_burst;
+  logic [PortBits-1:0] turn_q;
 
   wide_t quantum[Reqs];
   wide_t debt_max[Reqs];
@@ -61,7 +68,12 @@ module crn_xbar_ledger
     assign weight = (sw_cfg_i.weight[r] == '0) ? WeightBits'(1) : sw_cfg_i.weight[r];
     assign quantum[r] = wide_t'({weight, {QuantumShift{1'b0}}});
     assign debt_max[r] = (quantum[r] > wide_t'(InflightMax)) ? quantum[r] : wide_t'(InflightMax);
+    // credit as it stands and as a refill would leave it, compared beside the refill decision
     assign positive[r] = (credit_q[r] > credit_t'(0));
+    assign positive_refill[r] = (wide_t'(credit_q[r]) > -quantum[r]);
+    assign last_now[r] = (credit_q[r] <= credit_t'(MaxBurst));
+    assign last_refill[r] = (wide_t'(credit_q[r]) <= wide_t'(MaxBurst) - quantum[r]) ||
+        (quantum[r] <= wide_t'(MaxBurst));
   end
 
   // a round ends when no port with two requesters waiting has one with credit left
@@ -128,6 +140,14 @@ module crn_xbar_ledger
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      turn_q <= '0;
+    end else begin
+      turn_q <= (turn_q == PortBits'(Ports - 1)) ? '0 : turn_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int unsigned r = 0; r < Reqs; r++) begin
         credit_q[r] <= '0;
       end
@@ -138,12 +158,36 @@ module crn_xbar_ledger
     end
   end
 
-  // A refill counts in the cycle it is decided. A requester with at most one burst of credit
-  // left shows no credit while a charge on credit is on its way, which keeps two ports from
-  // spending the same last burst.
+  // A refill counts in the cycle it is decided. A requester's last burst of credit is shown
+  // to one of the ports free to take it in this cycle, taking turns, and to none while a charge
+  // on credit is on its way, which keeps two ports from spending the same last burst where they
+  // have another choice.
   for (genvar r = 0; r < Reqs; r++) begin : gen_out
-    assign positive_o[r] = (base[r] > wide_t'(0));
-    assign credit_o[r]   = positive_o[r] && !(inflight[r] && (base[r] <= wide_t'(MaxBurst)));
+    logic [PortBits-1:0] holder;
+    assign last_burst[r] = refill ? last_refill[r] : last_now[r];
+    assign positive_o[r] = refill ? positive_refill[r] : positive[r];
+    always_comb begin
+      logic found;
+      found  = 1'b0;
+      holder = turn_q;
+      for (int unsigned step = 0; step < Ports; step++) begin
+        logic [PortBits:0] index;
+        index = {1'b0, turn_q} + (PortBits + 1)'(step);
+        if (index >= (PortBits + 1)'(Ports)) begin
+          index = index - (PortBits + 1)'(Ports);
+        end
+        for (int unsigned m = 0; m < Ports; m++) begin
+          if (!found && (index == (PortBits + 1)'(m)) && free_i[m] && backlog_i[m][r]) begin
+            found  = 1'b1;
+            holder = PortBits'(m);
+          end
+        end
+      end
+    end
+    for (genvar m = 0; m < Ports; m++) begin : gen_port
+      assign credit_o[m][r] = positive_o[r] &&
+          !(last_burst[r] && (inflight[r] || (holder != PortBits'(m))));
+    end
   end
   assign round_o = refill;
 
@@ -157,6 +201,11 @@ module crn_xbar_ledger
     assert property (@(posedge clk_i) disable iff (!rst_ni) (charged[r] != bounded[r]) |-> $changed(
         sw_cfg_i.weight[r]
     ));
+    // the compared flags agree with the credit after a refill
+    flags_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (positive_o[r] == (base[r] > wide_t'(0))) &&
+                     (last_burst[r] == (base[r] <= wide_t'(MaxBurst))));
   end
 `endif
 

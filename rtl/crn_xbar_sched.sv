@@ -37,7 +37,8 @@ module crn_xbar_sched
     output logic [ReqBits-1:0] charge_req_o,
     output logic [LenBits-1:0] charge_len_o,
     output logic [   Reqs-1:0] backlog_o,
-    output logic               stalled_o
+    output logic               stalled_o,
+    output logic               free_o
 );
 
   localparam int unsigned BucketBits = $clog2(Cfg.bucket_beats + 1);
@@ -300,6 +301,7 @@ module crn_xbar_sched
   end
 
   assign stalled_o = (stall_q == StallBits'(StallCycles));
+  assign free_o = can_offer;
   assign backlog_o = backlogged;
   assign charge_valid_o = charge_valid_q;
   assign charge_credit_o = charge_credit_q;

@@ -45,7 +45,7 @@ module tb_crn_xbar_sched;
   logic [Ports-1:0] grant_valid;
   crn_grant_t [Ports-1:0] grant;
   logic [Ports-1:0] grant_ready;
-  logic [Reqs-1:0] credit;
+  logic [Ports-1:0][Reqs-1:0] credit;
   logic [Reqs-1:0] positive;
   logic round;
   logic [Ports-1:0] charge_valid;
@@ -54,6 +54,7 @@ module tb_crn_xbar_sched;
   logic [Ports-1:0][LenBits-1:0] charge_len;
   logic [Ports-1:0][Reqs-1:0] backlog;
   logic [Ports-1:0] stalled;
+  logic [Ports-1:0] free;
   crn_sw_cfg_t sw_cfg;
 
   for (genvar m = 0; m < Ports; m++) begin : gen_dut
@@ -578,7 +579,7 @@ module tb_crn_xbar_sched;
   endtask
 
   task automatic run_weighted(input string name, input bit circuits, input bit stalls,
-                              input int unsigned windows);
+                              input bit together, input int unsigned windows);
     bit all_ports[Ports];
     bit all_reqs [ Reqs];
     base_settings();
@@ -587,6 +588,9 @@ module tb_crn_xbar_sched;
     weight[2] = 1;
     if (circuits) full_circuits();
     refresh = stalls;
+    if (together) begin
+      for (int unsigned m = 0; m < Ports; m++) refresh_phase[m] = 0;
+    end
     random_len = 1'b1;
     for (int unsigned m = 0; m < Ports; m++) begin
       all_ports[m] = 1'b1;
@@ -747,9 +751,10 @@ module tb_crn_xbar_sched;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
 
-    run_weighted("weights", 1'b0, 1'b0, 3);
-    run_weighted("weights, circuits", 1'b1, 1'b0, 4);
-    run_weighted("weights, circuits, refresh", 1'b1, 1'b1, 4);
+    run_weighted("weights", 1'b0, 1'b0, 1'b0, 3);
+    run_weighted("weights, circuits", 1'b1, 1'b0, 1'b0, 4);
+    run_weighted("weights, circuits, refresh", 1'b1, 1'b1, 1'b0, 4);
+    run_weighted("weights, circuits, refresh together", 1'b1, 1'b1, 1'b1, 4);
     run_stop(3);
     run_debt(4);
     run_random(12);
