@@ -1,0 +1,266 @@
+Circuit configuration and admission
+===================================
+
+The circuit table (``crn_circuit``) holds the configuration of every stream's circuit and the two
+circuit contexts of every memory port. A stream's entry (``crn_circ_entry_t``) is committed by the
+register block, checked by admission against the resources of its memory port, and handed to the
+stream unit, which takes it at its next segment boundary. The contexts follow the hand-over, and
+each memory port's calendar follows its contexts.
+
+Commits
+-------
+
+A commit is a one-cycle pulse on ``commit_i[s]`` with the entry on ``commit_entry_i[s]``.
+``commit_busy_o[s]`` rises in the cycle after the commit. It falls in the cycle in which
+``commit_done_o[s]`` shows a rejection, or, for an accepted commit, in the cycle after the stream
+takes the entry. A commit made while ``commit_busy_o[s]`` is high is rejected with ``RejBusy`` in
+the next cycle and leaves the earlier change as it was.
+
+Any other commit waits for admission. One waiting commit is decided per cycle, in round-robin order
+of stream number starting after the stream decided last. A stream whose ``commit_i`` is high in a
+cycle is passed over in that cycle. ``commit_done_o[s]`` is high for one cycle when the decision is
+made, 2 to ``acq_ports`` + 1 cycles after the commit unless the stream commits again meanwhile, and ``commit_reject_o[s]`` gives its reason
+(``RejNone`` for an accepted commit) from that cycle until the stream's next decision. A rejected
+commit leaves the stream's entry, contexts and calendars untouched.
+
+Admission
+---------
+
+An entry with ``enable`` = 0 takes no port resources and is always accepted. For an enabled entry
+the checks below are made in order, and the first that fails gives the reason.
+
+=====  ===========================================================================  ====================
+Order  Condition for acceptance                                                     Reason if not met
+=====  ===========================================================================  ====================
+1      ``slots`` from 1 to ``circ_max_slots`` (27)                                  ``RejSlotRange`` (1)
+2      ``ring_base[11:0]`` and ``ring_size[11:0]`` are 0, ``ring_size`` is not 0,    ``RejRing`` (4)
+       and ``ring_base + ring_size`` is at most 2^38, the size of the port-local
+       address space
+3      the stream has no retiring context on the target port                        ``RejBusy`` (5)
+4      the contexts of other streams on the target port, plus one, are at most      ``RejPortCircuits`` (2)
+       ``port_max_circuits`` (2)
+5      the reserved slots of the other streams' contexts on the target port, plus   ``RejPortSlots`` (3)
+       the stream's own count, are at most ``port_max_slots`` (54)
+=====  ===========================================================================  ====================
+
+The stream's own count is the larger of its current and its new slot count when it already has a
+live context on the target port, and the new slot count otherwise. Every context in use counts its
+reserved slots: a live context its slot count, or the larger of the old and new counts while a
+change on the same port waits for hand-over, a retiring context its slot count until it is freed,
+and a context reserved for an accepted move or enable its new slot count. A change that keeps a
+stream on a full port is therefore accepted (finding R6 of "Design review"). With ``CrnCfgFull``
+two circuits of at most 27 slots always fit in 54, so ``RejPortSlots`` cannot occur. It occurs
+with configurations that give a port fewer slots.
+
+Hand-over
+---------
+
+From the cycle ``commit_done_o[s]`` shows an acceptance, ``entry_pending_o[s]`` is high and
+``entry_next_o[s]`` holds the entry. An enabled entry that moves the stream to another port, or
+enables it, reserves at once the lowest-numbered free context of the target port, which admission
+counts but ``ctx_o`` does not show yet. An entry that keeps the stream on its port raises the
+reserved count of the stream's context to the larger of the two slot counts.
+
+The stream unit takes the entry with a pulse on ``entry_apply_i[s]`` at its next segment boundary,
+or at once when the stream is idle. In the next cycle ``entry_pending_o[s]`` and
+``commit_busy_o[s]`` are low and the contexts have changed:
+
+==============================================  =================================================
+Change                                          Contexts in the cycle after the hand-over
+==============================================  =================================================
+same port, new slot count                       the live context has the new slot count
+move to another port                            the reserved context is live, the old context is
+                                                retiring
+enable                                          the reserved context is live
+disable                                         the old context is retiring
+==============================================  =================================================
+
+``entry_next_o[s]`` keeps the entry after the hand-over, so it shows the stream's active entry
+until the next acceptance. After reset no stream holds a context, nothing is pending and
+``entry_next_o`` is all zero, a disabled entry. A pulse on ``entry_apply_i[s]`` while nothing is
+pending is not allowed.
+
+Retirement
+----------
+
+A retiring context keeps its slot count, its calendar slots, its admission count and its credit
+bucket, so the old port can write out the stream's backlog there (finding R3 of "Design
+review"). Context ``c`` of port ``m``, retiring for stream ``s``, is freed once
+``acq_port_busy_i[s][m]`` and ``ack_i[m][c].pending`` have both been low for four consecutive
+cycles, and it is free from the cycle after the fourth. The four cycles cover the gap between the
+stream unit removing a descriptor and the memory bridge showing its burst as pending, which
+"Memory manager ports" gives as two cycles. A unit that drives these inputs must show a burst
+still in flight as pending no later than three cycles after the stream's port busy flag falls.
+
+While its context on a port is retiring, a stream cannot be committed to that port again
+(``RejBusy``), but it can be committed to any other port or disabled. A stream never holds two
+contexts of one port. The table has no clear input. A circuit is torn down by committing a
+disabled entry.
+
+Contexts
+--------
+
+=============  ==================================================================================
+Field          Meaning of ``ctx_o[m][c]``
+=============  ==================================================================================
+valid          the context is live or retiring
+retiring       the context is retiring
+stream         the stream that owns the context, meaningful only while valid
+slots          the live slot count, meaningful only while valid
+=============  ==================================================================================
+
+Calendars and egress scheduling
+===============================
+
+Each memory port has one scheduler (``crn_xbar_sched``) in the crossbar. It grants the port to the
+circuits by their calendar slots and to the host and the processing engines by deficit-weighted
+round robin. The four schedulers share one deficit ledger per requester (``crn_xbar_ledger``).
+
+Calendars
+---------
+
+A memory port's calendar has 64 slots. In the n-th cycle after reset (n = 0 in the cycle that ends
+at the first rising edge with ``rst_ni`` high) every port is at slot n mod 64.
+``cal_valid_o[m]`` is high when the slot is owned by a context of port m that is valid in that
+cycle, and ``cal_ctx_o[m]`` then names the context. Free slots show ``cal_valid_o[m]`` low.
+
+With ``n0`` and ``n1`` the slot counts of contexts 0 and 1 (0 for a context that is not valid),
+context 0 owns slot ``i`` when ``floor((i+1) * n0 / 64) > floor(i * n0 / 64)``. Context 1 owns the
+k-th slot (counted from 0) that context 0 leaves free when
+``floor((k+1) * n1 / F) > floor(k * n1 / F)``, with ``F = 64 - n0``. Each context therefore owns
+exactly its slot count, spread evenly. With two circuits of 27 slots, context 0 owns slots 2, 4,
+7, 9 and so on, context 1 owns slots 1, 3, 6, 8 and so on, and successive slots of either context
+are 2 or 3 apart.
+
+A calendar is built without a divide by two accumulator walks, one slot per cycle, into a shadow
+copy, which then replaces the calendar in use. When ``n0`` or ``n1`` changes in cycle t and both
+then hold through cycle t+64, the new calendar is in use from cycle t+65. A further change during
+the build starts it again, and the previous calendar stays in use until a build completes.
+
+Circuit credit
+--------------
+
+Each context has a credit bucket. It gains one beat at the end of every cycle in which
+``cal_valid_i`` names the context, up to ``bucket_beats`` (256), loses the burst length when a
+burst of the context is granted, and is cleared while the context is not valid. A circuit is
+eligible when its context is valid, ``circ_ready_i`` is high, ``circ_len_i`` is at least 1 and the
+bucket holds at least ``circ_len_i`` beats. A slot whose context is not eligible goes to the
+requesters.
+
+Grants
+------
+
+A scheduler offers one burst at a time on ``grant_valid_o`` and ``grant_o``, and an offer stays
+unchanged until ``grant_ready_i`` is high. After a grant of L beats taken in cycle g the next offer
+comes in cycle g+L at the earliest, so every burst costs the port its length in cycles, read or
+write. A scheduler offers a burst in every cycle in which it is free and has an eligible circuit
+or a requester head, so it never leaves the port idle with work waiting.
+
+Eligible circuits go first. When both are eligible, the one with the larger ``circ_backlog_i`` goes
+first, and equal backlogs alternate, starting with context 0 after reset. A circuit grant has
+``grant_o.circuit`` = 1 and ``grant_o.ctx`` = c, and costs ``circ_len_i[c]`` beats. A requester
+grant has ``grant_o.circuit`` = 0 and the head command in ``grant_o.cmd``, costs ``cmd.len + 1``
+beats, and pops the head with ``pop_o`` in the cycle the grant is taken.
+
+The scheduler relies on two conditions of its neighbours, and assertions check both. The queue
+keeps a head valid and unchanged until it is popped. The memory bridge keeps ``circ_ready_i`` and
+``circ_len_i`` of an offered context unchanged until the grant is taken, and the circuit table
+keeps that context valid.
+
+Requester arbitration
+---------------------
+
+Each requester r has a quantum of ``16 * weight`` beats (``WEIGHTS``, where a weight of 0 acts as
+1) and a signed credit in the shared ledger, 0 after reset. A requester is backlogged at a port
+while its head there is valid and for 4 cycles after a pop there, which covers the queue replacing
+its head. A port is contended while at least two requesters are backlogged there and it is not
+stalled, and it is stalled once ``grant_ready_i`` has been low for 16 consecutive cycles.
+
+A round ends in a cycle in which at least one port is contended and no contended port has a
+backlogged requester with positive credit. Every credit then becomes the lesser of credit plus
+quantum and the quantum, and the new credit already counts for the choices of that cycle.
+
+A requester shows credit at a port when its credit is positive. A requester with 16 beats of
+credit or less shows it to one port only, the first port from a pointer that advances by one port
+every cycle among the ports free to offer in that cycle where the requester is backlogged, and to
+no port while a charge on its credit is on its way. Two ports therefore spend the same last burst
+of credit only when one of them has no other choice.
+
+When a port offers a requester burst it takes the first of these that exists:
+
+#. a head that has waited 16 rounds, starting after the requester it served last;
+#. a requester that shows credit, starting with the one it served last, which keeps the port on
+   one requester while its credit lasts (in the cycle a round ends, starting after it);
+#. a requester with positive credit, in the same order;
+#. any backlogged head, starting after the requester it served last.
+
+A burst is charged to its requester's credit when it is first offered, and only if another
+requester is backlogged at that port at that time. A burst of a requester with positive credit is
+charged in full. A burst of a requester without credit is charged down to one quantum of debt at
+most, and not at all when the credit is already below that. A requester served alone on a port is
+therefore never charged there, and its debt from bursts served without credit is limited to one
+quantum (finding S6 of "Design review"). A head that has waited 16 rounds goes first, which bounds
+the wait of every head on a port that offers requester bursts.
+
+A charge reaches the ledger two cycles after the offer. It is registered at the port and summed
+over the four ports into the credit register in the next cycle. Bursts offered on credit on
+several ports within those two cycles are all charged in full, which can take a credit at most
+4 * 17 = 68 beats below zero. A credit therefore stays between ``-max(Q, 68)`` and ``Q``, where
+``Q`` is the quantum, and a change of weight brings it back into those bounds at once. The ledger
+holds 14-bit credits, and assertions check that no sum wraps and that the bounds hold without
+clamping while the weights stay unchanged.
+
+Because the four ports share the ledger, a requester's share is kept over all ports together, so
+the error of a window stays near one burst in total and not one burst per port (finding R10 of
+"Design review").
+
+Measured results
+----------------
+
+The unit test of the schedulers (``dv/unit/crn_xbar_sched``, run by ``make test`` with seed 1, seed
+2 from a random initial state, and seed 3 with ``CrnCfgReduced``) drives the four schedulers and
+the ledger with models of the queues, the memory bridges and the calendars. A requester burst is
+16 beats, or in the weights and stop cases with probability one in four a random length of 1 to
+16. A circuit at 96 Gb/s receives 5 beats every 12 cycles. The share error is (measured share - w / sum of w) / (w / sum of w), for
+the data beats granted to each requester in each 10,000-cycle window. The target is within 5%
+(Careen-SW requirements, measured targets).
+
+==================================  ============================================================  ============
+Case                                Traffic                                                       Worst window
+==================================  ============================================================  ============
+weights                             host, pe0 and pe1 saturate all four ports at 4:2:1, no        0.34%
+                                    circuits, 3 windows
+weights, circuits                   the same with two 96 Gb/s circuits of 27 slots on every       3.12%
+                                    port, 4 windows
+weights, circuits, refresh          the same with ``grant_ready_i`` low for 100 cycles every      2.29%
+                                    3,600 cycles, 900 cycles apart from port to port
+weights, circuits, refresh          the same with the stalls on all ports at once                 2.29%
+together
+stop                                the circuits case, then pe0 stops, 3 windows of host and      1.09%
+                                    pe1 at 4:1
+debt                                two full circuits on every port, host saturates port 0,       3.85%
+                                    pe1 alone saturates port 1 for 450,000 cycles (1 ms), then
+                                    pe1 also reads port 0, 4 windows of pe1 at one fifth of
+                                    port 0's leftover bandwidth
+==================================  ============================================================  ============
+
+In the stop case a requester that stops sending must not lower another's throughput by 2% or
+more, and the ratio of the two that remain must move by less than 2%, measured over three windows
+before and three after. The host and pe1 each gained about 40% as pe0's share fell free, and the
+host's part of the two moved from 0.8002 to 0.8007 (seed 1). In the debt case pe1 receives about
+21 bursts per window on port 0, so one burst is 4.8% of its share. A copy of the scheduler that
+charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwidth in that case.
+
+The test also checks, in every cycle, that no burst is offered early or withdrawn, that a port
+never idles with work waiting, that circuits go first and only with the credit of a bucket
+reference model, that the backlog rule and the alternation between two eligible circuits hold,
+that every grant pops the head it names, and that a head aged 16 rounds is served first. Circuit
+backlogs stayed below 70 beats and the longest wait of a head was about 3,200 cycles. A sweep of
+seeds 1 to 100 under Verilator, run by hand and not part of ``make test``, passed every check,
+with a worst window of 4.21% (weights, circuits, refresh).
+
+The unit test of the circuit table (``dv/unit/crn_circuit``, seeds 1 and 2, and seed 3 from a random
+initial state) compares the table cycle by cycle with a reference model of the rules above,
+including every context field and every calendar slot, in ``CrnCfgFull``, ``CrnCfgReduced`` and a
+configuration with 40 slots per port, with random commits, hand-overs, stream busy flags and
+acknowledge states, resets under traffic and a commit in the first cycle after reset.
