@@ -46,6 +46,7 @@ module crn_acq_in_desc #(
   logic [PtrBits-1:0] head_q;
   logic [CountBits-1:0] count_q;
   logic tail_closed_q;
+  logic tail_barrier_q;
   logic merge_ok_q;
   logic [SeqBits-1:0] issued_q;
 
@@ -116,6 +117,12 @@ module crn_acq_in_desc #(
 
   assign issued_seq_o = issued_q;
 
+  // a barrier inside the open segment ends its gap run at a later cut, so the barrier can complete
+  logic tail_close;
+
+  assign tail_close = close_tail_i || (close_gap_i && tail_open_gap_o) ||
+      (to_gap_i && tail_barrier_q);
+
   // queue pointers and flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,6 +131,7 @@ module crn_acq_in_desc #(
       valid_q <= '0;
       gap_q <= '0;
       tail_closed_q <= 1'b0;
+      tail_barrier_q <= 1'b0;
       merge_ok_q <= 1'b0;
     end else begin
       count_q <= count_q + CountBits'(push_i) - CountBits'(pop) - CountBits'(merge);
@@ -135,8 +143,13 @@ module crn_acq_in_desc #(
         valid_q[next_slot] <= 1'b1;
         gap_q[next_slot] <= push_gap_i;
         tail_closed_q <= 1'b0;
-      end else if (close_tail_i || (close_gap_i && tail_open_gap_o)) begin
+      end else if (tail_close) begin
         tail_closed_q <= 1'b1;
+      end
+      if (push_i) begin
+        tail_barrier_q <= 1'b0;
+      end else if (close_gap_i && tail_open_data_o) begin
+        tail_barrier_q <= 1'b1;
       end
       if (merge) begin
         valid_q[tail] <= 1'b0;
@@ -185,6 +198,8 @@ module crn_acq_in_desc #(
       merge |-> gap_q[tail-1'b1] && valid_q[tail-1'b1] && !(pop && count_q == CountBits'(2)));
   to_gap_needs_open_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) to_gap_i |-> tail_open_data_o);
+  no_merge_past_barrier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) to_gap_i && tail_barrier_q |-> !merge);
 
   // the beats of a segment given up part way were never issued
   dropped_segment_not_issued :

@@ -39,9 +39,7 @@ Checks
 ~~~~~~
 
 A flit on a credited lane or class that holds no credit is a credit overflow. It is dropped and
-uses no credit. A response that finds the response FIFO full is dropped too. A response without
-an outstanding request, which the protocol checker reports as a credit overflow of the response
-class, is passed on while the FIFO has room. A flit that breaks one of the rules below is malformed and is dropped as well.
+uses no credit. A flit that breaks one of the rules below is malformed and is dropped as well.
 If it arrived on a credited lane or class that held a credit, that credit is used and then
 returned like the credit of a freed entry, so the module and the switch keep the same count. A
 control flit whose class is above 4 uses no credit.
@@ -59,6 +57,14 @@ Rule  Malformed flit
 8     response-class message whose opcode is not OpRegReadResp or OpRegWriteResp
 9     event-class message whose opcode is not OpEvent
 ====  =======================================================================================
+
+The port keeps no count of response credits, because the requests that grant them leave on the
+control link, which the port does not see. It takes every well-formed response while the
+response FIFO has room and drops a response that finds the FIFO full. A response without an
+outstanding request is therefore passed on while the FIFO has room, and only the protocol
+checker, which counts the requests, reports it as a credit overflow of the response class. The
+FIFO holds as many responses as there are module tags, so a module that keeps to its credits
+can find it full only after a request to it has timed out.
 
 A control message on the link in cycle t is offered to the control network in cycle t + 2 when
 its class FIFO holds nothing older.
@@ -149,10 +155,13 @@ A run grows while beats keep being dropped, and it ends at the admission of a se
 barrier (stop or flush, from any source), at an applied configuration change and at the stop.
 A segment cut short joins the run before it if nothing but the admission of this segment ended
 that run and its gap record has not yet been issued to memory. Otherwise it starts a run of its
-own at its first beat. A run that begins after a barrier inside a dropped segment starts at the
-first beat after the barrier. While a run is open, its gap record is not written, so a barrier
-placed after dropped beats completes once the run has ended and its record is acknowledged. A
-run and each data segment belong to the memory port in force when they began.
+own at its first beat. If a barrier was placed inside the segment before the cut, that run ends
+at the cut. Its gap record covers the segment from its first beat up to and including the beat
+that found the buffer full, and the rest of the segment begins a new run. A run that begins after
+a barrier inside a dropped segment starts at the first beat after the barrier. While a run is
+open, its gap record is not written, so a barrier placed after dropped beats completes once the
+run has ended and its record is acknowledged. A run and each data segment belong to the memory
+port in force when they began.
 
 The port holds up to 16 queued segments and runs. A beat that would begin a new one while the
 queue is full waits in the bulk FIFO, and the link is held back by its credits until the memory

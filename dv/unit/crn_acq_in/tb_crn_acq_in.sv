@@ -184,6 +184,10 @@ module tb_crn_acq_in;
   bit k_hold_done;
   int unsigned k_done_delay_min;
 
+  // directed steps: no bulk beat past bulk_stop_at, no issue at or past issue_limit
+  int unsigned bulk_stop_at;
+  longint unsigned issue_limit;
+
   // record of the link since the last reset, in link order
   typedef struct {
     longint unsigned uid;
@@ -265,6 +269,8 @@ module tb_crn_acq_in;
 
   int unsigned bulk_cr;
   int unsigned paced_cr[PacedClasses];
+  int since_reset;
+  bit [PacedClasses-1:0] take_prev;
   int unsigned resp_out;
   bit pkt_open;
   int unsigned pkt_left;
@@ -298,6 +304,10 @@ module tb_crn_acq_in;
   logic next_valid;
   logic [DataBits-1:0] next_data;
   crn_acq_side_t next_side;
+
+  // response flits of a directed step, each with whether it must come out
+  crn_ctl_msg_t dir_resp[$];
+  bit dir_resp_kept[$];
 
   function automatic crn_ctl_msg_t make_msg(crn_opcode_e opcode);
     crn_ctl_msg_t msg;
@@ -369,7 +379,7 @@ module tb_crn_acq_in;
   function automatic bit send_bulk_beat();
     crn_acq_side_t side;
     sent_beat_t beat;
-    if (bulk_cr == 0) return 1'b0;
+    if (bulk_cr == 0 || sent.size() >= bulk_stop_at) return 1'b0;
     side = '0;
     if (!pkt_open) begin
       pkt_left   = overlong_packet ? 65 : pick(1, (pick(0, 3) == 0) ? 64 : k_max_packet);
@@ -518,6 +528,17 @@ module tb_crn_acq_in;
     next_valid = 1'b0;
     next_side = '0;
     done = 1'b0;
+    if (dir_resp.size() != 0) begin
+      if (dir_resp_kept[0]) begin
+        resp_out++;
+        exp_resp.push_back(dir_resp[0]);
+        exp_resp_cycle.push_back(cycle);
+      end
+      put_flit({{(DataBits - MsgBits) {1'b1}}, dir_resp[0]}, ctl_side(ClsResp));
+      void'(dir_resp.pop_front());
+      void'(dir_resp_kept.pop_front());
+      return;
+    end
     if (k_error_percent != 0 && chance(k_error_percent)) done = send_bad_flit();
     if (!done && k_bar_flits_on && barrier_flit_ready() && chance(50)) done = send_ctl_flit(1'b1);
     if (!done && k_ctl_on && chance(k_ctl_percent)) done = send_ctl_flit(k_bar_flits_on);
@@ -526,9 +547,6 @@ module tb_crn_acq_in;
 
   // ---------------------------------------------------------------------------------------------
   // credits seen at the link, pacing checked cycle by cycle
-
-  int since_reset;
-  bit [PacedClasses-1:0] take_prev;
 
   function automatic void check_credits();
     logic [PacedClasses-1:0] pulse;
@@ -627,7 +645,7 @@ module tb_crn_acq_in;
       if (desc.seq != tb_issued)
         fail($sformatf("head descriptor seq %0d, issued so far %0d", desc.seq, tb_issued));
       if (desc.gap) begin
-        if (desc.closed) begin
+        if (desc.closed && desc.seq < issue_limit) begin
           issue <= 1'b1;
           issue_beats <= 5'd1;
           obs_gaps.push_back('{seq: desc.seq, end_seq: desc.end_seq, addr: desc.addr,
@@ -647,6 +665,8 @@ module tb_crn_acq_in;
         len_max = MaxBurstBeats;
         if (avail < len_max) len_max = int'(avail);
         if (to_boundary < len_max) len_max = to_boundary;
+        if (desc.seq >= issue_limit) len_max = 0;
+        else if (issue_limit - desc.seq < len_max) len_max = int'(issue_limit - desc.seq);
         if (desc.addr[5:0] != '0) fail("descriptor address not beat aligned");
         if (len_max != 0 &&
             !(k_wait_bursts && len_max < MaxBurstBeats && !desc.closed && avail < to_boundary &&
@@ -693,6 +713,7 @@ module tb_crn_acq_in;
 
   crn_barrier_t ord_q[$];
   int unsigned ord_delay;
+  int unsigned flushes_done;
 
   function automatic longint unsigned acked_position();
     return (out_q.size() != 0) ? out_q[0].seq : tb_issued;
@@ -823,6 +844,7 @@ module tb_crn_acq_in;
         if (ord_delay != 0) ord_delay--;
         else begin
           if (!ord_q[0].flush) stop_done <= 1'b1;
+          else flushes_done++;
           void'(ord_q.pop_front());
           ord_delay = pick(k_done_delay_min, k_done_delay_min + 12);
         end
@@ -923,6 +945,8 @@ module tb_crn_acq_in;
   longint unsigned m_seg_start_seq;
   logic [LocalAddrBits-1:0] m_seg_start_addr;
   int unsigned merged_cuts;
+  bit m_seg_bar;
+  int unsigned barrier_cuts;
 
   // segments cut short part way, found from the drop count steps: start seq to cut seq, and the
   // cycle of the cut; that a cut was legal is checked with the drop events
@@ -971,6 +995,7 @@ module tb_crn_acq_in;
     m_have_gap = 1'b0;
     m_prev_pending = 1'b0;
     m_cut_seg = 1'b0;
+    m_seg_bar = 1'b0;
     m_rec = '0;
     m_discard = 0;
     m_stopping = 1'b0;
@@ -1026,6 +1051,12 @@ module tb_crn_acq_in;
     end
     m_gap.end_seq = m_acc + 1;
     m_have_gap = 1'b1;
+
+    // a barrier placed inside the segment ends its run at the cut
+    if (m_seg_bar) begin
+      m_close_gap();
+      barrier_cuts++;
+    end
   endfunction
 
   function automatic void m_emit(bit stop_kind, crn_barrier_src_e source,
@@ -1036,6 +1067,7 @@ module tb_crn_acq_in;
     entry.tag = tag;
     entry.covered = m_acc;
     exp_bars.push_back(entry);
+    if (m_running() && m_offset % 64 != 0 && m_cut_seg && m_acc <= m_cut_at) m_seg_bar = 1'b1;
     m_close_gap();
     if (stop_kind && m_running()) begin
       m_state = StStopping;
@@ -1053,6 +1085,7 @@ module tb_crn_acq_in;
     m_offset = 0;
     m_rec = '0;
     m_stopping = 1'b0;
+    m_seg_bar = 1'b0;
     m_close_gap();
     m_period++;
   endfunction
@@ -1183,6 +1216,7 @@ module tb_crn_acq_in;
 
     // gap descriptors as the stream builds them: a segment cut short was stored up to its cut
     if (seg_start) begin
+      m_seg_bar = 1'b0;
       m_cut_seg = cut_seq.exists(m_acc);
       if (m_cut_seg) begin
         m_cut_at = cut_seq[m_acc];
@@ -1392,6 +1426,7 @@ module tb_crn_acq_in;
   task automatic quiet_link();
     k_bulk_on = 1'b0;
     k_bar_flits_on = 1'b0;
+    bulk_stop_at = '1;
     while (pkt_open) @(posedge clk);
     while (bulk_cr != BulkCredits) @(posedge clk);
     wait_cycles(4);
@@ -1429,10 +1464,15 @@ module tb_crn_acq_in;
 
   task automatic register_barrier(bit stop_kind);
     int unsigned seen;
-    seen = obs_reg_bars.size();
+    longint unsigned start;
+    seen  = obs_reg_bars.size();
+    start = cycle;
     if (stop_kind) req_stop = 1'b1;
     else req_flush = 1'b1;
-    while (obs_reg_bars.size() == seen) @(posedge clk);
+    while (obs_reg_bars.size() == seen) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: register barrier not placed");
+    end
   endtask
 
   task automatic traffic(int unsigned beats);
@@ -1498,6 +1538,8 @@ module tb_crn_acq_in;
     k_wait_bursts = 1'b1;
     k_hold_done = 1'b0;
     k_done_delay_min = 0;
+    bulk_stop_at = '1;
+    issue_limit = '1;
   endtask
 
   // a trigger now, then a few more, and a mark of the first on the beat sent the given number
@@ -1561,11 +1603,13 @@ module tb_crn_acq_in;
     wdat_count = 0;
     ord_q.delete();
     ord_delay = 0;
-    req_arm = 1'b0;
-    req_stop = 1'b0;
+    req_arm   = 1'b0;
+    req_stop  = 1'b0;
     req_flush = 1'b0;
     req_entry = 1'b0;
-    req_trig = 1'b0;
+    req_trig  = 1'b0;
+    dir_resp.delete();
+    dir_resp_kept.delete();
     entry_in_force = '0;
     m_reset();
     @(negedge clk);
@@ -1587,6 +1631,370 @@ module tb_crn_acq_in;
       fail("entry not applied in the first cycle after reset");
     if (trig_table.size() != 1) fail("trigger of the first cycle after reset not seen");
     if (state != StArmed) fail("arm of the first cycle after reset not taken");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // directed steps
+
+  // send bulk beats until pos beats were sent since the last reset and the stream took them all
+  task automatic beats_to(int unsigned pos);
+    longint unsigned start;
+    start = cycle;
+    bulk_stop_at = pos;
+    k_bulk_on = 1'b1;
+    while (sent.size() < pos || bulk_cr != BulkCredits) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: beats to %0d not taken", pos);
+    end
+    k_bulk_on = 1'b0;
+    wait_cycles(4);
+  endtask
+
+  // a module barrier flit at the current link position, returned as the stream placed it
+  task automatic module_barrier(bit stop_kind, logic [MsgTagBits-1:0] tag,
+                                output crn_barrier_t got);
+    int unsigned seen;
+    longint unsigned start;
+    seen  = obs_bars.size();
+    start = cycle;
+    bar_plan.push_back('{pos: sent.size(), cyc: 0, stop: stop_kind, tag: tag});
+    k_bar_flits_on = 1'b1;
+    while (obs_bars.size() == seen) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: module barrier not placed");
+    end
+    got = obs_bars[obs_bars.size()-1];
+  endtask
+
+  task automatic wait_flushes(int unsigned count, int unsigned limit, output bit done);
+    longint unsigned start;
+    start = cycle;
+    while (flushes_done < count && cycle - start < limit) @(posedge clk);
+    done = (flushes_done >= count);
+  endtask
+
+  task automatic trigger_now(output int unsigned number);
+    int unsigned seen;
+    seen = trig_table.size();
+    req_trig = 1'b1;
+    while (trig_table.size() == seen) @(posedge clk);
+    number = trig_table.size() - 1;
+  endtask
+
+  function automatic void directed_result(string name, int unsigned errors_before);
+    if (errors == errors_before) $display("tb_crn_acq_in: directed %s: passed", name);
+    else $display("tb_crn_acq_in: directed %s: FAILED, %0d errors", name, errors - errors_before);
+  endfunction
+
+  // B2: a flush after beat 4 of an admitted segment, then beat 10 finds the buffer full, and no
+  // later traffic; the gap record of the cut ends the run, so the flush completes
+  task automatic directed_flush_in_cut_segment();
+    string name;
+    int unsigned errors_before;
+    longint unsigned base;
+    int unsigned arm_pos;
+    int unsigned flushes_before;
+    crn_barrier_t flush_bar;
+    bit done;
+    bit found;
+    name = "B2 flush inside a segment cut short";
+    errors_before = errors;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    k_wait_bursts = 1'b0;
+    k_issue_percent = 100;
+    k_wready_percent = 100;
+    set_entry(make_entry(1, 64'h700_0000, 16 * 4096, 100000), 1'b0);
+    base = m_acc;
+    issue_limit = base + 10;
+    do_arm();
+    arm_pos = arms[arms.size()-1].pos;
+
+    // ten beats written, so the fifth segment is admitted with ten entries free
+    beats_to(arm_pos + 20);
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (tb_issued < base + 10 || out_q.size() != 0) begin
+        @(posedge clk);
+        if (cycle - start > 1000) $fatal(1, "tb_crn_acq_in: %s: reader did not write", name);
+      end
+    end
+    beats_to(arm_pos + 4 * 64 + 5);
+    flushes_before = flushes_done;
+    module_barrier(1'b0, 6'h15, flush_bar);
+    if (flush_bar.covered != base + 4 * 64 + 5)
+      fail($sformatf(
+           "%s: flush covers %0d, expected %0d", name, flush_bar.covered, base + 4 * 64 + 5));
+    beats_to(arm_pos + 4 * 64 + 16);
+    if (trig_rec.drop_count != 16)
+      fail($sformatf("%s: %0d beats dropped, expected 16", name, trig_rec.drop_count));
+
+    // no traffic from here on; the reader runs again
+    issue_limit = '1;
+    wait_flushes(flushes_before + 1, 4000, done);
+    if (!done) begin
+      fail($sformatf("%s: flush covering %0d never completed", name, flush_bar.covered));
+      register_barrier(1'b0);
+    end
+    found = 1'b0;
+    foreach (obs_gaps[index])
+      if (obs_gaps[index].seq == base + 4 * 64) begin
+        found = 1'b1;
+        if (obs_gaps[index].end_seq != base + 4 * 64 + 11)
+          fail($sformatf(
+               "%s: gap record of the cut segment ends at %0d, expected %0d",
+               name,
+               obs_gaps[index].end_seq,
+               base + 4 * 64 + 11
+               ));
+      end
+    if (!found) fail($sformatf("%s: no gap record starts at the cut segment", name));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b1, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // B1: beats dropped with their segments, then a flush and no later traffic
+  task automatic directed_flush_after_drops();
+    string name;
+    int unsigned errors_before;
+    longint unsigned base;
+    int unsigned arm_pos;
+    int unsigned flushes_before;
+    crn_barrier_t flush_bar;
+    bit done;
+    bit found;
+    name = "B1 flush after dropped beats";
+    errors_before = errors;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    k_wait_bursts = 1'b0;
+    k_issue_percent = 100;
+    set_entry(make_entry(3, 64'h740_0000, 16 * 4096, 100000), 1'b0);
+    base = m_acc;
+    issue_limit = base;
+    do_arm();
+    arm_pos = arms[arms.size()-1].pos;
+    beats_to(arm_pos + 4 * 64 + 70);
+    flushes_before = flushes_done;
+    module_barrier(1'b0, 6'h2b, flush_bar);
+    if (flush_bar.covered != base + 4 * 64 + 70)
+      fail($sformatf(
+           "%s: flush covers %0d, expected %0d", name, flush_bar.covered, base + 4 * 64 + 70));
+    issue_limit = '1;
+    wait_flushes(flushes_before + 1, 4000, done);
+    if (!done) begin
+      fail($sformatf("%s: flush covering %0d never completed", name, flush_bar.covered));
+      register_barrier(1'b0);
+    end
+    found = 1'b0;
+    foreach (obs_gaps[index])
+      if (obs_gaps[index].seq == base + 4 * 64) begin
+        found = 1'b1;
+        if (obs_gaps[index].end_seq != base + 4 * 64 + 70)
+          fail($sformatf(
+               "%s: gap record ends at %0d, expected %0d",
+               name,
+               obs_gaps[index].end_seq,
+               base + 4 * 64 + 70
+               ));
+      end
+    if (!found) fail($sformatf("%s: no gap record of the dropped beats was issued", name));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b1, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // S1: a memory stall of thousands of cycles at full rate drops over a thousand beats into one
+  // merged gap; a flush then covers every accepted beat
+  task automatic directed_long_stall();
+    string name;
+    int unsigned errors_before;
+    longint unsigned base;
+    int unsigned arm_pos;
+    int unsigned flushes_before;
+    int unsigned beats;
+    crn_barrier_t flush_bar;
+    bit done;
+    bit found;
+    name = "S1 sequence numbers over a long stall";
+    errors_before = errors;
+    beats = 3000;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    k_wait_bursts = 1'b0;
+    set_entry(make_entry(0, 64'h780_0000, 8 * 4096, 100000), 1'b0);
+    base = m_acc;
+    do_arm();
+    arm_pos = arms[arms.size()-1].pos;
+    stall_left = 8000;
+    beats_to(arm_pos + beats);
+    flushes_before = flushes_done;
+    register_barrier(1'b0);
+    flush_bar = obs_reg_bars[obs_reg_bars.size()-1];
+    if (stall_left == 0) fail($sformatf("%s: the stall ended before the flush", name));
+    if (flush_bar.covered != base + beats)
+      fail($sformatf("%s: flush covers %0d, expected %0d", name, flush_bar.covered, base + beats));
+    if (trig_rec.drop_count != beats - BufBeats || trig_rec.gap_count != 1)
+      fail($sformatf(
+           "%s: %0d beats dropped in %0d gaps, expected %0d in one",
+           name,
+           trig_rec.drop_count,
+           trig_rec.gap_count,
+           beats - BufBeats
+           ));
+    wait_flushes(flushes_before + 1, 12000, done);
+    if (!done) fail($sformatf("%s: flush covering %0d never completed", name, flush_bar.covered));
+    found = 1'b0;
+    foreach (obs_gaps[index])
+      if (obs_gaps[index].seq == base + BufBeats) begin
+        found = 1'b1;
+        if (obs_gaps[index].end_seq != base + beats)
+          fail($sformatf(
+               "%s: gap record ends at %0d, expected %0d",
+               name,
+               obs_gaps[index].end_seq,
+               base + beats
+               ));
+        if (obs_gaps[index].addr != LocalAddrBits'(64'h780_0000 + BufBeats * 64))
+          fail($sformatf("%s: gap record at %h", name, obs_gaps[index].addr));
+      end
+    if (!found) fail($sformatf("%s: no gap record from the first dropped beat", name));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b1, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // S4: the mark names a trigger that is not the latest one, also across an arm
+  task automatic check_record(string name, int unsigned trigger, logic [LocalAddrBits-1:0] addr);
+    if (!trig_rec.marked) fail($sformatf("%s: no trigger beat recorded", name));
+    if (trig_rec.timestamp != trig_table[trigger])
+      fail($sformatf(
+           "%s: timestamp %h, trigger %0d has %h",
+           name,
+           trig_rec.timestamp,
+           trigger,
+           trig_table[trigger]
+           ));
+    if (trig_rec.trig_addr != addr)
+      fail($sformatf("%s: trigger beat at %h, expected %h", name, trig_rec.trig_addr, addr));
+  endtask
+
+  task automatic directed_trigger_pairing();
+    string name;
+    int unsigned errors_before;
+    int unsigned arm_pos;
+    int unsigned first;
+    int unsigned later;
+    name = "S4 trigger pairing";
+    errors_before = errors;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    set_entry(make_entry(2, 64'h7c0_0000, 4 * 4096, 30), 1'b0);
+
+    // a later trigger arrives before the marked beat of the first
+    do_arm();
+    arm_pos = arms[arms.size()-1].pos;
+    beats_to(arm_pos + 40);
+    trigger_now(first);
+    trigger_now(later);
+    trigger_now(later);
+    mark_plan.push_back(sent.size());
+    mark_plan_trig.push_back(first);
+    beats_to(arm_pos + 100);
+    check_record({name, ", later trigger first"}, first, LocalAddrBits'(64'h7c0_0000 + 40 * 64));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+
+    // a trigger one cycle before the arm, marked on the first beat after it
+    @(negedge clk);
+    req_trig = 1'b1;
+    @(negedge clk);
+    req_arm = 1'b1;
+    @(negedge clk);
+    first = trig_table.size() - 1;
+    wait_cycles(3);
+    if (state != StArmed) fail($sformatf("%s: arm after a trigger not taken", name));
+    arm_pos = arms[arms.size()-1].pos;
+    mark_plan.push_back(sent.size());
+    mark_plan_trig.push_back(first);
+    beats_to(arm_pos + 50);
+    check_record({name, ", trigger before the arm"}, first, LocalAddrBits'(64'h7c0_0000));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+
+    // a trigger in the cycle of the arm
+    @(negedge clk);
+    req_trig = 1'b1;
+    req_arm  = 1'b1;
+    @(negedge clk);
+    first = trig_table.size() - 1;
+    wait_cycles(3);
+    arm_pos = arms[arms.size()-1].pos;
+    mark_plan.push_back(sent.size() + 3);
+    mark_plan_trig.push_back(first);
+    beats_to(arm_pos + 50);
+    check_record({name, ", trigger with the arm"}, first, LocalAddrBits'(64'h7c0_0000 + 3 * 64));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // S4 after a reset: more than 16 triggers before the mark, so the trigger numbers wrap
+  task automatic directed_trigger_wrap();
+    string name;
+    int unsigned errors_before;
+    int unsigned number;
+    name = "S4 trigger numbers wrap";
+    errors_before = errors;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    epoch_reset(3, make_entry(1, 64'h7d0_0000, 4 * 4096, 10));
+    beats_to(20);
+    for (int unsigned index = 0; index < 21; index++) trigger_now(number);
+    if (number != 21) fail($sformatf("%s: trigger %0d is the last, expected 21", name, number));
+    if (trig_table[18] == trig_table[2]) fail($sformatf("%s: triggers 2 and 18 alike", name));
+    mark_plan.push_back(sent.size());
+    mark_plan_trig.push_back(18);
+    beats_to(60);
+    check_record(name, 18, LocalAddrBits'(64'h7d0_0000 + 20 * 64));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // responses that find their fifo full are dropped; the rest leave in order
+  task automatic directed_response_fifo_full();
+    string name;
+    int unsigned errors_before;
+    name = "response fifo full";
+    errors_before = errors;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    k_resp_ready_percent = 0;
+    wait_cycles(4);
+    if (resp_valid) fail($sformatf("%s: response fifo not empty at the start", name));
+    for (int unsigned index = 0; index < RespCredits + 2; index++) begin
+      dir_resp.push_back(make_msg(chance(50) ? OpRegReadResp : OpRegWriteResp));
+      dir_resp_kept.push_back(index < RespCredits);
+    end
+    while (dir_resp.size() != 0) @(posedge clk);
+    wait_cycles(10);
+    k_resp_ready_percent = 100;
+    wait_cycles(10);
+    if (exp_resp.size() != 0)
+      fail($sformatf("%s: %0d responses not delivered", name, exp_resp.size()));
+
+    // and the fifo takes responses again once drained
+    dir_resp.push_back(make_msg(OpRegReadResp));
+    dir_resp_kept.push_back(1'b1);
+    wait_cycles(10);
+    if (exp_resp.size() != 0) fail($sformatf("%s: response after the drain lost", name));
+    directed_result(name, errors_before);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1630,7 +2038,9 @@ module tb_crn_acq_in;
     if (first_drops_checked == 0) fail("no segment dropped at its first beat");
     if (merged_gaps == 0) fail("no gap record over more than one segment");
     if (reg_stops_running == 0) fail("no register stop of a running stream");
-    $display("tb_crn_acq_in: %0d cut segments merged into the gap before them", merged_cuts);
+    $display(
+        "tb_crn_acq_in: %0d cut segments merged into the gap before them, %0d ended by a barrier inside them",
+        merged_cuts, barrier_cuts);
     if (merged_cuts == 0) fail("no cut segment merged into the gap before it");
     if (errors == 0) $display("TEST PASSED crn_acq_in seed=%0d", seed);
     else $fatal(1, "tb_crn_acq_in: %0d errors", errors);
@@ -1849,6 +2259,13 @@ module tb_crn_acq_in;
       check_phase("module stop after stalls", 1'b0, 1'b0);
     end
 
+    // directed steps of the design review and the barrier rules
+    directed_flush_in_cut_segment();
+    directed_flush_after_drops();
+    directed_long_stall();
+    directed_trigger_pairing();
+    directed_response_fifo_full();
+
     // phase 7: a packet of 65 beats, then reset in mid-traffic and a short acquisition
     default_knobs();
     set_entry(make_entry(1, 64'h500_0000, 4 * 4096, 100000), 1'b0);
@@ -1877,6 +2294,7 @@ module tb_crn_acq_in;
     traffic(100);
     settle("after reset in traffic");
     check_phase("after reset in traffic", 1'b0, 1'b1);
+    directed_trigger_wrap();
   endtask
 
 endmodule
