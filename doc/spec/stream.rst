@@ -154,14 +154,14 @@ reserved    511:256 0
 A run grows while beats keep being dropped, and it ends at the admission of a segment, at a
 barrier (stop or flush, from any source), at an applied configuration change and at the stop.
 A segment cut short joins the run before it if nothing but the admission of this segment ended
-that run and its gap record has not yet been issued to memory. Otherwise it starts a run of its
-own at its first beat. If a barrier was placed inside the segment before the cut, that run ends
-at the cut. Its gap record covers the segment from its first beat up to and including the beat
-that found the buffer full, and the rest of the segment begins a new run. A run that begins after
-a barrier inside a dropped segment starts at the first beat after the barrier. While a run is
-open, its gap record is not written, so a barrier placed after dropped beats completes once the
-run has ended and its record is acknowledged. A run and each data segment belong to the memory
-port in force when they began.
+that run, its gap record has not yet been issued to memory and no barrier was placed inside the
+segment. Otherwise it starts a run of its own at its first beat. If a barrier was placed inside
+the segment, that run ends at the cut. Its gap record covers the segment from its first beat up
+to and including the beat that found the buffer full, and the rest of the segment begins a new
+run. A run that begins after a barrier inside a dropped segment starts at the first beat after
+the barrier. While a run is open, its gap record is not written, so a barrier placed after
+dropped beats completes once the run has ended and its record is acknowledged. A run and each
+data segment belong to the memory port in force when they began.
 
 The port holds up to 16 queued segments and runs. A beat that would begin a new one while the
 queue is full waits in the bulk FIFO, and the link is held back by its credits until the memory
