@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh UNIT COUNT TEST
-# Draws COUNT lines of rtl/UNIT.sv and rtl/UNIT_*.sv with shuf, half from control logic and half
-# from the rest, and appends one row per line to dv/mutants/table.tsv. Rows already drawn stay.
+# usage: dv/mutants/draw.sh UNIT COUNT TEST [CONTROL]
+# Draws COUNT lines of rtl/UNIT.sv and rtl/UNIT_*.sv with shuf, CONTROL of them (default half) from
+# control logic and the rest from the other lines, and appends one row per line to
+# dv/mutants/table.tsv. Rows already drawn stay.
 set -euo pipefail
 unit=$1
 count=$2
 test=$3
+control=${4:-$((count / 2))}
 root=$(git rev-parse --show-toplevel)
 cd "$root"
 table=dv/mutants/table.tsv
@@ -23,10 +25,9 @@ for file in rtl/"$unit".sv rtl/"$unit"_*.sv; do
   python3 dv/mutants/operators.py list "$file" >> "$candidates"
 done
 
-half=$((count / 2))
 for class in control data; do
-  want=$half
-  [ "$class" = data ] && want=$((count - half))
+  want=$control
+  [ "$class" = data ] && want=$((count - control))
   awk -F'\t' -v c="$class" '$3 == c' "$candidates" |
     shuf --random-source=<(random_source) -n "$want" |
     while IFS=$'\t' read -r file line _; do
