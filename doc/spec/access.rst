@@ -1,5 +1,5 @@
 Host and processing memory access
-=================================
+---------------------------------
 
 The host and the two processing engines each reach the four memory ports through an AXI4
 subordinate with 512-bit data and 40-bit global byte addresses. The ID width is that of the
@@ -8,7 +8,7 @@ cut into memory bursts, and answered on R or B in AXI4 order for its ID. One ins
 ``crn_req_br`` serves each requester.
 
 Address map
------------
+~~~~~~~~~~~
 
 Global address bits 13:12 select the memory port, so consecutive 4 KiB pages go to ports 0, 1, 2, 3
 in turn. The port-local address is the global address with those two bits removed,
@@ -17,7 +17,7 @@ above ``MEM_TOP`` is answered with DECERR and makes no memory access. A legal bu
 page, so the whole burst is on one memory port and is checked once, at its start address.
 
 Bursts
-------
+~~~~~~
 
 INCR, WRAP and FIXED bursts of every size from 1 to 64 bytes are carried out, narrow and
 unaligned, with byte strobes. ``AxLOCK``, ``AxCACHE``, ``AxPROT`` and ``AxQOS`` are not used. An
@@ -30,7 +30,7 @@ The bridge waits for a burst's AW before it takes the burst's W beats. W beats t
 their AW are held by the master.
 
 Memory bursts
--------------
+~~~~~~~~~~~~~
 
 Every AXI burst becomes memory bursts of full 64-byte beats, INCR, at most 16 beats long and never
 crossing a 4 KiB boundary, with one strobe per byte. Transfers that fall in the same 64-byte beat are
@@ -57,7 +57,7 @@ single memory port. Returning read beats are written into the reorder bank of th
 the rate they arrive, on all four ports at once.
 
 Read data
----------
+~~~~~~~~~
 
 Read data returns in request order for each AXI ID. Bursts of different IDs can pass each other, and
 their beats can interleave at the boundaries of memory bursts. A memory burst is returned only once
@@ -66,7 +66,7 @@ the other lanes are not specified. ``RRESP`` of each beat is the response of the
 holds it, so a memory SLVERR or DECERR is forwarded beat by beat.
 
 Write responses
----------------
+~~~~~~~~~~~~~~~
 
 A write burst gets one B response when every one of its memory bursts has been acknowledged. The
 response is the highest of the memory responses by code (DECERR, then SLVERR, then OKAY). B
@@ -74,7 +74,7 @@ responses of one AXI ID come in request order. The order between IDs is free. Th
 returns them in acceptance order.
 
 Ordering
---------
+~~~~~~~~
 
 ==========================================================  =============================================
 Requests that meet                                          Outcome
@@ -95,7 +95,7 @@ one ID to different addresses are not held back. The two memory bursts of a WRAP
 is not beat aligned share a beat, so the second waits for the first.
 
 Errors
-------
+~~~~~~
 
 =====================================================  ===========  =====================================
 Case                                                   Response     Memory access
@@ -115,7 +115,7 @@ that breaks an AXI4 rule is also reported by the protocol checker. The SLVERR ro
 over DECERR. A FIXED burst of more than 16 beats breaks an AXI4 rule but is carried out normally.
 
 Interfaces to the tracker and the crossbar
-------------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tag_req_o`` asks for a memory tag for the next memory burst, with ``tag_write_o``, the memory port
 on ``tag_port_o`` and, for a read, the reorder slot on ``tag_slot_o`` (0 for a write). The request
@@ -129,7 +129,7 @@ memory burst is pushed on ``wdat`` before its command is pushed on ``voq``, with
 ``rob_*_i`` and write responses on ``bresp_*_i`` are always taken.
 
 Reset
------
+~~~~~
 
 While ``rst_ni`` is low, every ready and valid output of the bridge is low. The AW and AR ready
 outputs rise at the first rising clock edge after ``rst_ni`` rises. A burst offered in the first
@@ -138,7 +138,7 @@ ends every outstanding burst without a response. Memory writes that were in flig
 have reached the memory, and a later access sees the memory as the memory left it.
 
 Measured
---------
+~~~~~~~~
 
 ==================================================================  ===================  ==========
 Figure                                                              Result               Measured by

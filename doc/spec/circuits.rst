@@ -1,5 +1,5 @@
 Circuit configuration and admission
-===================================
+-----------------------------------
 
 The circuit table (``crn_circuit``) holds the configuration of every stream's circuit and the two
 circuit contexts of every memory port. A stream's entry (``crn_circ_entry_t``) is committed by the
@@ -8,7 +8,7 @@ stream unit, which takes it at its next segment boundary. The contexts follow th
 each memory port's calendar follows its contexts.
 
 Commits
--------
+~~~~~~~
 
 A commit is a one-cycle pulse on ``commit_i[s]`` with the entry on ``commit_entry_i[s]``.
 ``commit_busy_o[s]`` rises in the cycle after the commit. It falls in the cycle in which
@@ -24,7 +24,7 @@ made, 2 to ``acq_ports`` + 1 cycles after the commit unless the stream commits a
 commit leaves the stream's entry, contexts and calendars untouched.
 
 Admission
----------
+~~~~~~~~~
 
 An entry with ``enable`` = 0 takes no port resources and is always accepted. For an enabled entry
 the checks below are made in order, and the first that fails gives the reason.
@@ -53,7 +53,7 @@ two circuits of at most 27 slots always fit in 54, so ``RejPortSlots`` cannot oc
 with configurations that give a port fewer slots.
 
 Hand-over
----------
+~~~~~~~~~
 
 From the cycle ``commit_done_o[s]`` shows an acceptance, ``entry_pending_o[s]`` is high and
 ``entry_next_o[s]`` holds the entry. An enabled entry that moves the stream to another port, or
@@ -81,7 +81,7 @@ until the next acceptance. After reset no stream holds a context, nothing is pen
 pending is not allowed.
 
 Retirement
-----------
+~~~~~~~~~~
 
 A retiring context keeps its slot count, its calendar slots, its admission count and its credit
 bucket, so the old port can write out the stream's backlog there (finding R3 of "Design
@@ -98,7 +98,7 @@ contexts of one port. The table has no clear input. A circuit is torn down by co
 disabled entry.
 
 Contexts
---------
+~~~~~~~~
 
 =============  ==================================================================================
 Field          Meaning of ``ctx_o[m][c]``
@@ -110,14 +110,14 @@ slots          the live slot count, meaningful only while valid
 =============  ==================================================================================
 
 Calendars and egress scheduling
-===============================
+-------------------------------
 
 Each memory port has one scheduler (``crn_xbar_sched``) in the crossbar. It grants the port to the
 circuits by their calendar slots and to the host and the processing engines by deficit-weighted
 round robin. The four schedulers share one deficit ledger per requester (``crn_xbar_ledger``).
 
 Calendars
----------
+~~~~~~~~~
 
 A memory port's calendar has 64 slots. In the n-th cycle after reset (n = 0 in the cycle that ends
 at the first rising edge with ``rst_ni`` high) every port is at slot n mod 64.
@@ -138,7 +138,7 @@ then hold through cycle t+64, the new calendar is in use from cycle t+65. A furt
 the build starts it again, and the previous calendar stays in use until a build completes.
 
 Circuit credit
---------------
+~~~~~~~~~~~~~~
 
 Each context has a credit bucket. It gains one beat at the end of every cycle in which
 ``cal_valid_i`` names the context, up to ``bucket_beats`` (256), loses the burst length when a
@@ -148,7 +148,7 @@ bucket holds at least ``circ_len_i`` beats. A slot whose context is not eligible
 requesters.
 
 Grants
-------
+~~~~~~
 
 A scheduler offers one burst at a time on ``grant_valid_o`` and ``grant_o``, and an offer stays
 unchanged until ``grant_ready_i`` is high. After a grant of L beats taken in cycle g the next offer
@@ -168,7 +168,7 @@ keeps a head valid and unchanged until it is popped. The memory bridge keeps ``c
 keeps that context valid.
 
 Requester arbitration
----------------------
+~~~~~~~~~~~~~~~~~~~~~
 
 Each requester r has a quantum of ``16 * weight`` beats (``WEIGHTS``, where a weight of 0 acts as
 1) and a signed credit in the shared ledger, 0 after reset. A requester is backlogged at a port
@@ -215,7 +215,7 @@ the error of a window stays near one burst in total and not one burst per port (
 "Design review").
 
 Measured results
-----------------
+~~~~~~~~~~~~~~~~
 
 The unit test of the schedulers (``dv/unit/crn_xbar_sched``, run by ``make test`` with seed 1, seed
 2 from a random initial state, and seed 3 with ``CrnCfgReduced``) drives the four schedulers and

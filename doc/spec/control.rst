@@ -1,5 +1,5 @@
 Control network
-===============
+---------------
 
 Control messages travel on a 64-bit network of their own, between the acquisition modules, the
 processing engines, the register block (crn_regs), the ordering unit (crn_order) and the
@@ -8,7 +8,7 @@ message has one source, one class and one destination, and messages that share a
 delivered in the order in which they were sent. Messages that differ in any of them have no order.
 
 Sources and destinations
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 ===============================  ======================  ======================================  ==============
 Source and class                 Destination             Queue                                   Paced
@@ -33,7 +33,7 @@ therefore holds back only the messages addressed to it. A message addressed to a
 accepted and dropped. The sources never send one, and an assertion checks this.
 
 Delivery
---------
+~~~~~~~~
 
 ==========================  ==========================================  ============================
 Destination                 Candidates, served in round robin           Condition to send
@@ -56,7 +56,7 @@ credit, and each message word sent uses one. Trigger words use none. The count s
 so a module may advertise at most 255 receive entries.
 
 Token buckets
--------------
+~~~~~~~~~~~~~
 
 Each acquisition port has a token bucket, and so does the host. A timer shared by all buckets
 adds one token to every bucket each ``BUCKET[7:0]`` cycles, and a bucket holds at most
@@ -76,7 +76,7 @@ are never paced, because the request that caused each one was already charged. T
 containment units are not paced either.
 
 Trigger broadcast
------------------
+~~~~~~~~~~~~~~~~~
 
 A trigger sampled on ``trig_valid_i`` in cycle t appears in cycle t+8 on every acquisition control
 link as a word with ``trig`` set and the 64-bit ``trig_event_i`` as its data, and in the same
@@ -90,7 +90,7 @@ link's output register in a trigger cycle stays in its queue, keeps its credit a
 next cycle without a trigger. A run of triggers holds messages back for as long as it lasts.
 
 Module register access
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 An AXI4-Lite access to the window of module p becomes one control request. crn_regs takes the
 address (and, for a write, the data) and then:
@@ -139,7 +139,7 @@ is module time. A host that sends requests faster than its bucket refills also w
 tokens. Bulk traffic shares no queue, arbiter or credit with any of these steps.
 
 Register port behaviour
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The register port serves one access at a time, and reads and writes take turns when both wait.
 A switch or stream register answers in the second cycle after the address handshake (after the

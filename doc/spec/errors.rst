@@ -1,5 +1,5 @@
 Errors and containment
-======================
+----------------------
 
 The containment unit (``crn_contain``) watches the ports of the switch and checks the protocol that
 each device must keep. It sees the acquisition links, the processing links, the three AXI4
@@ -13,7 +13,7 @@ yet. Until it is, a protocol break is logged and signalled, ``port_rst_no`` stay
 keeps running. The rule it will follow is given at the end of this section.
 
 Error log
----------
+~~~~~~~~~
 
 The log holds ``errlog_depth`` entries (16). The register block shows the oldest entry in
 ``ERRLOG_ENTRY`` (bits 31:0) and ``ERRLOG_TIME`` (bits 63:32), and reading ``ERRLOG_TIME``
@@ -59,7 +59,7 @@ entry written. An entry counts the errors dropped before the cycle in which it i
 drop in the same cycle goes into the entry after it.
 
 Causes
-------
+~~~~~~
 
 =====  ====================  ===========  ==============================================================
 Cause  Name                  Ports        Detail (bits 15:0)
@@ -81,7 +81,7 @@ The memory and module timeouts are measured by the tracker, the memory bridges a
 block. A circuit write timeout is logged once, in the cycle its timeout flag rises.
 
 Acquisition link checks
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The checker keeps its own count of the credits that the module holds on each lane and class. Every
 count is 0 after reset. A credit pulse on ``acq_credit_o`` adds one, and so does every module
@@ -118,7 +118,7 @@ packet that reaches 64 beats without ``last`` therefore stays open, and every la
 port breaks rule 6 or 8 until the port is reset.
 
 Processing link checks
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 An engine advertises at most 16 credits per lane. The checker counts the credits that the switch
 holds on each lane, from 0 after reset, adding one per pulse on ``pe_credit_i`` and taking one per
@@ -128,7 +128,7 @@ and 6 for the control lane. The processing egress is not built, so no flit is se
 that returns more than 16 pulses on a lane is reported once per extra pulse.
 
 AXI4 subordinate checks
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The checks apply to what the host and the engines drive on their subordinates. An address is checked
 in the cycle of its handshake, a W beat in the cycle of its handshake, and the valid and payload
@@ -163,7 +163,7 @@ that neither limit is passed. Write data whose address never comes, write strobe
 lanes of a narrow transfer, and the channels driven by the switch are not checked.
 
 Memory port checks
-------------------
+~~~~~~~~~~~~~~~~~~
 
 The checks apply to what the memory controller returns. The switch uses memory IDs below
 ``mem_tags`` (64) for tags and ``0x80 + s`` for the circuit writes of stream s. It issues at most one
@@ -186,7 +186,7 @@ handshake until its B. Every R beat and every B that breaks no rule is taken as 
 claims to be.
 
 Containment sequence
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 This sequence is not built. When it is built, a protocol break or timeout on port p starts it, and
 the other fourteen ports keep running throughout.

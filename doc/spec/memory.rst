@@ -1,5 +1,5 @@
 Memory manager ports
-====================
+--------------------
 
 Each memory port is driven by one instance of ``crn_mem_br``, an AXI4 manager with 512-bit data,
 40-bit addresses and 8-bit IDs. It writes the bursts of up to two stream circuits, which it forms
@@ -9,7 +9,7 @@ the ordering unit uses to complete barriers, and times the oldest unacknowledged
 context.
 
 AXI4 requests
--------------
+~~~~~~~~~~~~~
 
 =========  ==========================================================================================
 Field      Value
@@ -31,7 +31,7 @@ per cycle with no gap between bursts. ``RREADY`` and ``BREADY`` are high in ever
 reset. Circuit IDs are never used for reads.
 
 What the memory must do
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The memory must follow the AXI4 rules for a subordinate. In particular it returns a write response
 only after the AW request and the last W beat of that burst, and it returns the write responses of
@@ -41,7 +41,7 @@ answer every request, because a circuit write that is never answered stops its s
 and is reported as a memory timeout.
 
 Circuit bursts
---------------
+~~~~~~~~~~~~~~
 
 A memory port has two circuit contexts (``ctx_i``), each with a stream number. The head descriptor
 of stream s (``desc_valid_i[s]``, ``desc_i[s]``) belongs to the context of stream s when
@@ -84,7 +84,7 @@ to g+3, and the burst shown from cycle g+4 on is formed from the descriptor that
 issue.
 
 Grants and issue
-----------------
+~~~~~~~~~~~~~~~~
 
 A grant is taken in a cycle in which ``grant_valid_i`` and ``grant_ready_o`` are both high.
 ``grant_ready_o`` is low in reset and when the AW, AR or W request queue (eight bursts each) has no
@@ -99,7 +99,7 @@ burst fed from ``wb_*`` for a write, in cycle g+1. Only circuit grants pulse ``i
 other element of ``issue_beats_o`` is 0.
 
 Write data
-----------
+~~~~~~~~~~
 
 The W queue holds the source of every queued write burst in grant order, and the burst at its head
 supplies one beat per cycle.
@@ -122,7 +122,7 @@ requester write     the beats of ``wb_*_i`` with their strobes. ``wb_ready_o`` i
 ``wb_i.last`` are checked against that count by assertions only.
 
 Responses
----------
+~~~~~~~~~
 
 Read beats and write responses are registered on arrival, so each takes effect one cycle after its
 handshake on the memory port.
@@ -145,7 +145,7 @@ protocol checker does not count it as a protocol break. The dropped responses ar
 protocol checker as unknown ID or unexpected B (see "Errors and containment").
 
 Acknowledge state
------------------
+~~~~~~~~~~~~~~~~~
 
 ``ack_o[c]`` (``crn_ack_state_t``) describes the bursts that context c has issued and that have not
 been acknowledged. A context keeps the stream of the bursts it holds, and a write response is
@@ -176,7 +176,7 @@ same cycle as the issued sequence number moves past the burst, so the floor neve
 unacknowledged write.
 
 Reset
------
+~~~~~
 
 While ``rst_ni`` is low, ``grant_ready_o``, ``circ_ready_o``, ``issue_o``, ``cdat_ready_o``,
 ``wb_ready_o``, ``rd_valid_o``, ``wr_rsp_valid_o``, every valid on the memory port, ``RREADY`` and
@@ -186,7 +186,7 @@ or outstanding at the reset are forgotten, and responses to them that arrive lat
 passed on as in the response table.
 
 Ordering
---------
+~~~~~~~~
 
 ================================================  ===============================================
 Requests that meet                                Outcome
@@ -199,7 +199,7 @@ a circuit write and a host read of its address    no order
 ================================================  ===============================================
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The unit test ``dv/unit/crn_mem_br`` drives the bridge with models of the stream units
 (descriptors with segment admission, cut-short segments, gap merging and moves between ports, and

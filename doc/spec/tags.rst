@@ -1,5 +1,5 @@
 Tags, completion routing and timeouts
-=====================================
+-------------------------------------
 
 Every memory burst of the host and the processing engines carries a memory tag, and the tracker
 (``crn_tracker``) owns the tags. A burst's memory ID is ``{2'b00, tag}``. IDs with bit 7 set carry
@@ -12,7 +12,7 @@ There are ``mem_tags`` memory tags (64) and a requester holds at most ``req_max_
 (32). No tag is reserved for any requester.
 
 Tag requests
-------------
+~~~~~~~~~~~~
 
 A requester asks for a tag by raising ``tag_req_i`` with ``tag_write_i``, the memory port on
 ``tag_port_i`` and, for a read, the reorder slot on ``tag_slot_i``. The request and its fields stay
@@ -39,7 +39,7 @@ freed tags was not used, because with three saturating requesters it held the ho
 4:2:1 share of the bursts (finding S5 of "Design review").
 
 Completion routing
-------------------
+~~~~~~~~~~~~~~~~~~
 
 Read beats arrive on ``rd_valid_i[m]`` and ``rd_i[m]``, write responses on ``wr_rsp_valid_i[m]`` and
 ``wr_rsp_i[m]``, on all four memory ports in the same cycle if they come so. Each is looked up by
@@ -66,7 +66,7 @@ not the burst length. For each requester and memory port at most one read beat a
 response are delivered per cycle, and they are always taken.
 
 Memory tag timers
------------------
+~~~~~~~~~~~~~~~~~
 
 Every busy tag is timed from its grant. With ``L`` the value of ``sw_cfg_i.mem_timeout`` (register
 ``MEM_TIMEOUT``), a tag still busy ``L`` cycles after its grant is reported once as a memory timeout.
@@ -93,7 +93,7 @@ which its final response is looked up (c+1 for a response in cycle c). ``tag_own
 owner while it is busy.
 
 Module request tags
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 The register block opens a module request tag for every access to a module register window. There
 are ``mod_tags`` module tags (4).
@@ -124,7 +124,7 @@ it, each still open until its pulse. ``L`` = 0 disables the module timers, and a
 waits for its close.
 
 Tracker reset
--------------
+~~~~~~~~~~~~~
 
 Reset frees every memory and module tag, puts both round-robin pointers at requester 0 and tag 0,
 and restarts the scan at tag 0. Responses that are in the tracker's pipeline are dropped, and a
@@ -132,7 +132,7 @@ response that arrives after the reset for a tag granted before it finds the tag 
 dropped. A request that is up in the first cycle after the reset is granted in that cycle.
 
 Shared write buffer and quotas
-==============================
+------------------------------
 
 Host and engine bursts wait in the crossbar (``crn_xbar``) until a memory-port scheduler grants them.
 Its queue part (``crn_xbar_queue``) holds twelve virtual output queues of burst commands, one per
@@ -142,7 +142,7 @@ write burst becomes schedulable only when all of its data is in the bank of its 
 its data leaves the bank in the order in which the schedulers grant the bursts.
 
 Burst commands
---------------
+~~~~~~~~~~~~~~
 
 A requester pushes a command (``crn_mem_cmd_t``) on ``voq_valid_i``, ``voq_cmd_i`` and
 ``voq_ready_o``, with its memory port on ``voq_port_i``. Each queue holds ``req_max_tags``
@@ -167,7 +167,7 @@ write bursts of its port wait to start, which comes after the pop of another wri
 and ends as the bank streams.
 
 Write data
-----------
+~~~~~~~~~~
 
 Write data arrives on ``wdat_valid_i``, ``wdat_i`` (``crn_w_t``) and ``wdat_ready_o``, with the
 memory port on ``wdat_port_i``. A requester pushes every beat of a burst before it pushes the
@@ -184,7 +184,7 @@ third of its beats each. A beat that its bank cannot take holds the beats behind
 stage, whichever bank they are for.
 
 Cells and quotas
-----------------
+~~~~~~~~~~~~~~~~
 
 A bank is managed in cells of ``wbuf_cell_beats`` beats (4), 128 cells per bank. The beats of one
 requester for one bank fill its cells in arrival order, so consecutive bursts share cells and no
@@ -220,7 +220,7 @@ requesters can hold in partly stored bursts (3 x 5), so the buffer always makes 
 the schedulers pop the stored writes and ``wb_ready_i`` rises.
 
 Streaming
----------
+~~~~~~~~~
 
 When a write head is popped, the bank streams its beats on ``wb_valid_o[m]``, ``wb_o[m]`` and
 ``wb_ready_i[m]``, one beat per cycle while ``wb_ready_i[m]`` is high. Bursts leave in the order in
@@ -228,14 +228,14 @@ which they were popped, back to back, and the read latency of the bank is hidden
 output buffer. The ``last`` flag of each beat is set from the command's length.
 
 Write buffer reset
-------------------
+~~~~~~~~~~~~~~~~~~
 
 Reset empties every queue and the input stages, returns every cell to its bank and puts the
 round-robin pointers at requester 0. Data and commands taken before the reset are lost. The first
 push after the reset is taken normally.
 
 Measured
---------
+~~~~~~~~
 
 ==========================================================  ======================  ==========
 Figure                                                      Result                  Measured by
