@@ -254,7 +254,10 @@ charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwid
 The test also checks, in every cycle, that no burst is offered early or withdrawn, that a port
 never idles with work waiting, that circuits go first and only with the credit of a bucket
 reference model, that the backlog rule and the alternation between two eligible circuits hold,
-that every grant pops the head it names, and that a head aged 16 rounds is served first. Circuit
+that every grant pops the head it names, and that a head aged 16 rounds is served first. Beside
+the schedulers it runs ``crn_xbar`` with its queue under random requester bursts, circuit bursts
+and ready on both sides, and checks that every burst is granted once on its port, in queue order
+per requester, with its write data on ``wb`` in grant order. Circuit
 backlogs stayed below 70 beats and the longest wait of a head was about 3,200 cycles. A sweep of
 seeds 1 to 100 under Verilator, run by hand and not part of ``make test``, passed every check,
 with a worst window of 4.21% (weights, circuits, refresh).

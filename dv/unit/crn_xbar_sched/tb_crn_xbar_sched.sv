@@ -1,3 +1,268 @@
+// the crossbar with its queue: every burst granted once, in queue order, with its write data
+module tb_crn_xbar_wrap
+  import crn_pkg::*;
+#(
+    parameter crn_cfg_t Cfg = CrnCfgFull,
+    parameter int unsigned Cycles = 20000
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic done_o,
+    output int   errors_o
+);
+
+  localparam int unsigned Ports = Cfg.mem_ports;
+  localparam int unsigned Contexts = Cfg.port_max_circuits;
+  localparam int unsigned Reqs = Cfg.req_ports;
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned DrainCycles = 20000;
+
+  crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx;
+  logic [Ports-1:0] cal_valid;
+  logic [Ports-1:0] cal_ctx;
+  logic [Ports-1:0][Contexts-1:0] circ_ready;
+  logic [Ports-1:0][Contexts-1:0][4:0] circ_len;
+  logic [Ports-1:0][Contexts-1:0][8:0] circ_backlog;
+  logic [Ports-1:0] grant_valid;
+  crn_grant_t [Ports-1:0] grant;
+  logic [Ports-1:0] grant_ready;
+  logic [Ports-1:0] wb_valid;
+  crn_w_t [Ports-1:0] wb;
+  logic [Ports-1:0] wb_ready;
+  logic [Reqs-1:0] voq_valid;
+  logic [Reqs-1:0][MemPortBits-1:0] voq_port;
+  crn_mem_cmd_t [Reqs-1:0] voq_cmd;
+  logic [Reqs-1:0] voq_ready;
+  logic [Reqs-1:0] wdat_valid;
+  logic [Reqs-1:0][MemPortBits-1:0] wdat_port;
+  crn_w_t [Reqs-1:0] wdat;
+  logic [Reqs-1:0] wdat_ready;
+  crn_sw_cfg_t sw_cfg;
+
+  crn_xbar #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_i         (ctx),
+      .cal_valid_i   (cal_valid),
+      .cal_ctx_i     (cal_ctx),
+      .circ_ready_i  (circ_ready),
+      .circ_len_i    (circ_len),
+      .circ_backlog_i(circ_backlog),
+      .grant_valid_o (grant_valid),
+      .grant_o       (grant),
+      .grant_ready_i (grant_ready),
+      .wb_valid_o    (wb_valid),
+      .wb_o          (wb),
+      .wb_ready_i    (wb_ready),
+      .voq_valid_i   (voq_valid),
+      .voq_port_i    (voq_port),
+      .voq_cmd_i     (voq_cmd),
+      .voq_ready_o   (voq_ready),
+      .wdat_valid_i  (wdat_valid),
+      .wdat_port_i   (wdat_port),
+      .wdat_i        (wdat),
+      .wdat_ready_o  (wdat_ready),
+      .sw_cfg_i      (sw_cfg)
+  );
+
+  typedef struct packed {
+    logic write;
+    logic [MemPortBits-1:0] port;
+    crn_mem_cmd_t cmd;
+  } burst_t;
+
+  bit generate_on;
+  longint unsigned cycle;
+  burst_t plan[Reqs][$];
+  int unsigned beats_sent[Reqs];
+  crn_mem_cmd_t expect_cmd[Ports][Reqs][$];
+  logic [DataBits-1:0] expect_data[Ports][$];
+  logic [TagBits-1:0] next_tag[Reqs];
+  int unsigned circ_backlog_beats[Ports][Contexts];
+  int unsigned granted[Reqs];
+  int unsigned granted_circuit;
+  int unsigned data_checked;
+
+  function automatic void fail(input string what);
+    errors_o++;
+    $error("crossbar cycle %0d: %s", cycle, what);
+    if (errors_o >= MaxErrors) $fatal(1, "crn_xbar: stopped after %0d errors", errors_o);
+  endfunction
+
+  function automatic logic [DataBits-1:0] beat_data(input int unsigned r, input crn_mem_cmd_t cmd,
+                                                    input int unsigned index);
+    return {cmd.addr, 8'(r), cmd.tag, 8'(index), cmd.addr ^ LocalAddrBits'(index)};
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cycle <= 0;
+      voq_valid <= '0;
+      wdat_valid <= '0;
+      grant_ready <= '0;
+      wb_ready <= '0;
+      cal_valid <= '0;
+      cal_ctx <= '0;
+      circ_ready <= '0;
+      circ_len <= '0;
+      circ_backlog <= '0;
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          ctx[m][c] <= '0;
+          circ_backlog_beats[m][c] = 0;
+        end
+      end
+    end else begin
+      cycle <= cycle + 1;
+
+      // grants: circuits with credit, requester heads in queue order, write data in grant order
+      for (int unsigned m = 0; m < Ports; m++) begin
+        if (grant_valid[m] && grant_ready[m]) begin
+          if (grant[m].circuit) begin
+            int unsigned c;
+            c = grant[m].ctx;
+            if (!ctx[m][c].valid || !circ_ready[m][c])
+              fail($sformatf("port %0d: idle circuit granted", m));
+            circ_backlog_beats[m][c] -= circ_len[m][c];
+            granted_circuit++;
+          end else begin
+            int unsigned r;
+            r = grant[m].cmd.requester;
+            if ((r >= Reqs) || (expect_cmd[m][r].size() == 0)) begin
+              fail($sformatf("port %0d: grant of a burst never queued", m));
+            end else if (grant[m].cmd != expect_cmd[m][r][0]) begin
+              fail($sformatf("port %0d: requester %0d granted out of queue order", m, r));
+            end else begin
+              crn_mem_cmd_t cmd;
+              cmd = expect_cmd[m][r].pop_front();
+              granted[r]++;
+              if (cmd.write) begin
+                for (int unsigned i = 0; i <= cmd.len; i++) begin
+                  expect_data[m].push_back(beat_data(r, cmd, i));
+                end
+              end
+            end
+          end
+        end
+        if (wb_valid[m] && wb_ready[m]) begin
+          if (expect_data[m].size() == 0) begin
+            fail($sformatf("port %0d: write data before its grant", m));
+          end else if (wb[m].data != expect_data[m].pop_front()) begin
+            fail($sformatf("port %0d: write data out of grant order", m));
+          end else begin
+            data_checked++;
+          end
+        end
+        grant_ready[m] <= $urandom_range(0, 9) != 0;
+        wb_ready[m] <= $urandom_range(0, 4) != 0;
+
+        // one circuit per port, with a calendar slot every fourth cycle
+        ctx[m][0].valid <= 1'b1;
+        ctx[m][0].stream <= StreamBits'(m);
+        ctx[m][0].slots <= 5'd16;
+        cal_valid[m] <= (cycle % 4 == 0);
+        cal_ctx[m] <= 1'b0;
+        if (generate_on && ($urandom_range(0, 9) == 0)) circ_backlog_beats[m][0]++;
+        if (!(grant_valid[m] && !grant_ready[m] && grant[m].circuit)) begin
+          int unsigned len;
+          len = (circ_backlog_beats[m][0] > 16) ? 16 : circ_backlog_beats[m][0];
+          circ_ready[m][0] <= (len != 0);
+          circ_len[m][0]   <= 5'(len);
+        end
+        circ_backlog[m][0] <= 9'(circ_backlog_beats[m][0]);
+      end
+
+      // requesters: the beats of a write, then its command, each held until taken
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        bit held;
+        held = (wdat_valid[r] && !wdat_ready[r]) || (voq_valid[r] && !voq_ready[r]);
+        if (wdat_valid[r] && wdat_ready[r]) beats_sent[r]++;
+        if (voq_valid[r] && voq_ready[r]) begin
+          burst_t done_burst;
+          done_burst = plan[r].pop_front();
+          expect_cmd[done_burst.port][r].push_back(done_burst.cmd);
+          beats_sent[r] = 0;
+        end
+        if (generate_on && (plan[r].size() == 0) && ($urandom_range(0, 3) == 0)) begin
+          burst_t burst;
+          burst.write = 1'($urandom_range(0, 1));
+          burst.port = MemPortBits'($urandom_range(0, Ports - 1));
+          burst.cmd.write = burst.write;
+          burst.cmd.requester = ReqBits'(r);
+          burst.cmd.tag = next_tag[r];
+          next_tag[r] = next_tag[r] + 1'b1;
+          burst.cmd.addr = LocalAddrBits'({$urandom(), $urandom()}) & ~LocalAddrBits'(6'h3f);
+          burst.cmd.len = BurstLenBits'($urandom_range(0, 15));
+          plan[r].push_back(burst);
+        end
+        if (!held) begin
+          wdat_valid[r] <= 1'b0;
+          voq_valid[r]  <= 1'b0;
+          if (plan[r].size() != 0) begin
+            burst_t burst;
+            burst = plan[r][0];
+            if (burst.write && (beats_sent[r] <= burst.cmd.len)) begin
+              wdat_valid[r] <= 1'b1;
+              wdat_port[r]  <= burst.port;
+              wdat[r].data  <= beat_data(r, burst.cmd, beats_sent[r]);
+              wdat[r].strb  <= '1;
+              wdat[r].last  <= (beats_sent[r] == burst.cmd.len);
+            end else begin
+              voq_valid[r] <= 1'b1;
+              voq_port[r]  <= burst.port;
+              voq_cmd[r]   <= burst.cmd;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    bit drained;
+    errors_o = 0;
+    done_o = 1'b0;
+    granted_circuit = 0;
+    data_checked = 0;
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      next_tag[r] = '0;
+      beats_sent[r] = 0;
+      granted[r] = 0;
+    end
+    sw_cfg = '0;
+    sw_cfg.weight[0] = 8'd4;
+    sw_cfg.weight[1] = 8'd2;
+    sw_cfg.weight[2] = 8'd1;
+    sw_cfg.quota[0] = 10'd512;
+    sw_cfg.quota[1] = 10'd256;
+    sw_cfg.quota[2] = 10'd256;
+    generate_on = 1'b1;
+    @(posedge rst_ni);
+    repeat (Cycles) @(posedge clk_i);
+    generate_on = 1'b0;
+    drained = 1'b0;
+    for (int unsigned i = 0; i < DrainCycles && !drained; i++) begin
+      @(posedge clk_i);
+      drained = 1'b1;
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        if (plan[r].size() != 0) drained = 1'b0;
+        for (int unsigned m = 0; m < Ports; m++) if (expect_cmd[m][r].size() != 0) drained = 1'b0;
+      end
+      for (int unsigned m = 0; m < Ports; m++) if (expect_data[m].size() != 0) drained = 1'b0;
+    end
+    if (!drained) fail("bursts or write data left after the drain");
+    if (granted_circuit == 0 || data_checked == 0) fail("no circuit grant or no write data seen");
+    for (int unsigned r = 0; r < Reqs; r++)
+    if (granted[r] == 0) fail("a requester was never granted");
+    $display("crossbar: %0d %0d %0d requester bursts, %0d circuit bursts, %0d write beats checked",
+             granted[0], granted[1], granted[2], granted_circuit, data_checked);
+    done_o = 1'b1;
+  end
+
+endmodule
+
 module tb_crn_xbar_sched;
   import crn_pkg::*;
 
@@ -86,6 +351,19 @@ module tb_crn_xbar_sched;
         .stalled_o      (stalled[m])
     );
   end
+
+  logic wrap_rst_n;
+  logic wrap_done;
+  int   wrap_errors;
+
+  tb_crn_xbar_wrap #(
+      .Cfg(Cfg)
+  ) u_wrap (
+      .clk_i   (clk),
+      .rst_ni  (wrap_rst_n),
+      .done_o  (wrap_done),
+      .errors_o(wrap_errors)
+  );
 
   crn_xbar_ledger #(
       .Cfg(Cfg)
@@ -749,7 +1027,9 @@ module tb_crn_xbar_sched;
     base_settings();
     apply_settings();
     rst_n = 1'b0;
+    wrap_rst_n = 1'b0;
     repeat (3) @(posedge clk);
+    wrap_rst_n <= 1'b1;
 
     run_weighted("weights", 1'b0, 1'b0, 1'b0, 3);
     run_weighted("weights, circuits", 1'b1, 1'b0, 1'b0, 4);
@@ -758,6 +1038,8 @@ module tb_crn_xbar_sched;
     run_stop(3);
     run_debt(4);
     run_random(12);
+    wait (wrap_done);
+    errors += wrap_errors;
 
     $display("refill rounds %0d, decisions between two eligible circuits %0d, aged grants %0d",
              rounds, decisions_both, aged_grants);
