@@ -414,7 +414,8 @@ module crn_mem_br #(
           if (wq_head.stream == StreamBits'(s)) begin
             w_source_valid   = cdat_valid_i[s] && (cdat_port_i[s] == MemPortBits'(Port));
             w_push_beat.data = cdat_data_i[s];
-            cdat_ready_o[s]  = wq_valid && w_out_ready && (cdat_port_i[s] == MemPortBits'(Port));
+            cdat_ready_o[s]  = wq_valid && w_out_ready && cdat_valid_i[s] &&
+                (cdat_port_i[s] == MemPortBits'(Port));
           end
         end
       end

@@ -121,7 +121,8 @@ module crn_xbar_queue
       );
     end
 
-    assign voq_ready_o[r] = voq_room[r][voq_port_i[r]];
+    // the port field is only defined while valid, so ready is masked with it
+    assign voq_ready_o[r] = voq_valid_i[r] && voq_room[r][voq_port_i[r]];
 
     // write data input stage
     assign in_push_data[r].port = wdat_port_i[r];

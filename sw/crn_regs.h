@@ -111,8 +111,10 @@ static inline uint32_t crn_module_reg(uint32_t port, uint32_t index)
 #define CRN_ERRLOG_CAUSE_MASK 0xfu
 #define CRN_ERRLOG_PORT_SHIFT 24u
 #define CRN_ERRLOG_PORT_MASK 0xfu
+#define CRN_ERRLOG_DROPPED_SHIFT 16u
+#define CRN_ERRLOG_DROPPED_MASK 0xffu
 #define CRN_ERRLOG_DETAIL_SHIFT 0u
-#define CRN_ERRLOG_DETAIL_MASK 0xffffffu
+#define CRN_ERRLOG_DETAIL_MASK 0xffffu
 
 /* STREAM_DONE, one bit per stream in each group */
 #define CRN_STREAM_DONE_STOP(s) (1u << (0u + (uint32_t)(s)))

@@ -139,17 +139,17 @@ all written or all covered by gap records.
 A gap record describes one run of dropped beats and is written as one beat at the ring address of
 its first beat. Its fields (``crn_gap_record_t``) are:
 
-==========  ======  =====================================================================
-Field       Bits    Value
-==========  ======  =====================================================================
-stream      7:0     stream number
-zero        31:8    0
-magic       63:32   0x43524e47
-first_seq   127:64  sequence number of the first dropped beat
-beats       191:128 number of dropped beats
-addr        255:192 port-local ring address of the first dropped beat
-reserved    511:256 0
-==========  ======  =====================================================================
+==========  =======  =====================================================================
+Field       Bits     Value
+==========  =======  =====================================================================
+stream      7:0      stream number
+zero        31:8     0
+magic       63:32    0x43524e47
+first_seq   127:64   sequence number of the first dropped beat
+beats       191:128  number of dropped beats
+addr        255:192  port-local ring address of the first dropped beat
+reserved    511:256  0
+==========  =======  =====================================================================
 
 A run grows while beats keep being dropped, and it ends at the admission of a segment, at a
 barrier (stop or flush, from any source), at an applied configuration change and at the stop.

@@ -214,8 +214,8 @@ already stored, are not held back. A quota change applies at once, and a request
 limit takes no new cell until it is below.
 
 Quotas isolate the requesters only when the limits of the three add up to 128 cells or less. The
-reset value of ``QUOTA`` (512, 256 and 256 beats) does not, so with it one requester can fill a
-bank and hold the others back until the bank drains. Each bank has more cells than three
+reset value of ``QUOTA`` (256, 128 and 128 beats) adds up to exactly one bank. With larger limits
+one requester can fill a bank and hold the others back until the bank drains. Each bank has more cells than three
 requesters can hold in partly stored bursts (3 x 5), so the buffer always makes progress as long as
 the schedulers pop the stored writes and ``wb_ready_i`` rises.
 
