@@ -45,7 +45,7 @@ slack is not used here.
 Results
 -------
 
-Runs on the committed design of each unit. The run time is that of the first build.
+Runs on the committed design. The run time is that of the build at 2222 ps.
 
 .. list-table::
    :header-rows: 1
@@ -60,28 +60,60 @@ Runs on the committed design of each unit. The run time is that of the first bui
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 43,526
-     - 11,783
-     - 11
-     - 55
-     - ``u_segbuf.read_ptr_q[2]`` to ``u_stream.trig_rec_o[31]``
-     - 11
+     - 43,585
+     - 11,784
+     - 12
+     - 43
+     - ``u_desc.head_q[0]`` to ``u_stream.trig_rec_o[31]``
+     - 7
      - ``make synth UNIT=crn_acq_in``
+   * - crn_circuit
+     - 16,344
+     - 3,293
+     - 1
+     - 10
+     - ``commit_entry_i[155]`` to ``request_ring_ok_q[1]``
+     - 5
+     - ``make synth UNIT=crn_circuit``
+   * - crn_xbar
+     - 151,063
+     - 37,902
+     - 32
+     - 28
+     - ``sw_cfg_i[120]`` to ``grant_o[14]``
+     - 28
+     - ``make synth UNIT=crn_xbar``
+   * - crn_xbar_sched
+     - 713
+     - 119
+     - 27
+     - 60
+     - ``round_i`` to ``grant_o[0]``
+     - 1
+     - ``make synth UNIT=crn_xbar_sched``
    * - crn_xbar_queue
      - 144,962
      - 37,382
      - 18
      - 8
      - ``gen_port[3].u_bank.free_q[126]`` to ``gen_port[3].u_bank.ram_waddr_q[2]``
-     - 43
+     - 32
      - ``make synth UNIT=crn_xbar_queue``
+   * - crn_mem_br
+     - 29,540
+     - 7,669
+     - 3
+     - 121
+     - ``gen_ctx[0].u_ctx.in_desc_q[38]`` to ``gen_ctx[0].u_ctx.burst_beats_q[63]``
+     - 7
+     - ``make synth UNIT=crn_mem_br``
    * - crn_req_br
      - 61,083
      - 12,318
      - 41
      - 12
      - ``u_wr_split.u_ax_fifo.gen_flops.read_ptr_q`` to ``u_wr_split.gen_seg_q[4]``
-     - 18
+     - 12
      - ``make synth UNIT=crn_req_br``
    * - crn_tracker
      - 32,090
@@ -89,7 +121,7 @@ Runs on the committed design of each unit. The run time is that of the first bui
      - 30
      - 2
      - ``scan_ptr_q[1]`` to ``err_q[1]``
-     - 16
+     - 11
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
      - 33,405
@@ -97,15 +129,31 @@ Runs on the committed design of each unit. The run time is that of the first bui
      - 22
      - 5
      - ``pe_ctl_ready_i[0]`` to ``event_ready_o[4]``
-     - 5
+     - 4
      - ``make synth UNIT=crn_ctl_net``
+   * - crn_order
+     - 15,847
+     - 4,173
+     - 3
+     - 7
+     - ``slot_stream_q[18]`` to ``slot_ok_q[6]``
+     - 3
+     - ``make synth UNIT=crn_order``
+   * - crn_contain
+     - 39,041
+     - 8,919
+     - 16
+     - 4
+     - ``u_log.last_q[5]`` to ``u_log.slot_q[870]``
+     - 17
+     - ``make synth UNIT=crn_contain``
    * - crn_regs
      - 10,517
      - 2,427
      - 391
      - 238
      - ``ar_addr_q[8]`` to ``errlog_pop_o``
-     - 3
+     - 2
      - ``make synth UNIT=crn_regs``
    * - crn_fifo
      - 1,015
@@ -113,7 +161,7 @@ Runs on the committed design of each unit. The run time is that of the first bui
      - 643
      - 543
      - ``clear_i`` to ``gen_flops.data_q[1][57]``
-     - 1
+     - 0
      - ``make synth UNIT=crn_fifo``
    * - crn_ram_1r1w
      - 542
@@ -123,15 +171,56 @@ Runs on the committed design of each unit. The run time is that of the first bui
      - ``gen_macro.read_row_q`` to ``rdata_o[198]``
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
+   * - crn_switch
+     - 846,606
+     - 210,276
+     - -78
+     - -137
+     - ``u_regs.gen_stream[5].u_stream.ring_size_q[0]`` to ``u_circuit.request_ring_ok_q[5]``
+     - 137
+     - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit above meets the clock, also with 100 ps held back. ``crn_fifo`` and ``crn_ram_1r1w`` are
-measured at their default parameters (a flop FIFO of 4 by 64 bits and a RAM of 256 by 512 bits
-in sixteen macros).
+unit meets the clock on its own, also with 100 ps held back, and the whole design misses it.
+``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
+64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
+memory and under five minutes of processor time for one build.
 
-Not yet measured
-----------------
+Known issues
+------------
 
-``crn_circuit``, ``crn_xbar``, ``crn_xbar_sched``, ``crn_order``, ``crn_contain`` and the top,
-``crn_switch``, are not yet in the repository. ``crn_mem_br`` holds its port list only, so
-synthesis finds no logic to time and the target fails for it.
+The whole design misses 2222 ps by 78 ps. The estimate lists its four latest paths between
+registers, and all four miss the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 38 12
+
+   * - Unit
+     - Start
+     - End
+     - Slack (ps)
+   * - crn_circuit
+     - ``u_regs.gen_stream[5].u_stream.ring_size_q[0]``
+     - ``u_circuit.request_ring_ok_q[5]``
+     - -78
+   * - crn_circuit
+     - ``u_regs.gen_stream[4].u_stream.ring_size_q[0]``
+     - ``u_circuit.request_ring_ok_q[4]``
+     - -72
+   * - crn_mem_br
+     - ``g_mem[1].u_mem_br.gen_ctx[0].u_ctx.in_desc_q[39]``
+     - ``g_mem[1].u_mem_br.gen_ctx[0].u_ctx.burst_beats_q[63]``
+     - -56
+   * - crn_circuit
+     - ``u_regs.gen_stream[2].u_stream.ring_size_q[0]``
+     - ``u_circuit.request_ring_ok_q[2]``
+     - -53
+
+The paths into ``crn_circuit`` go through the sum of ring base and ring size that checks that a
+ring ends inside the port's address space. The sum is 39 bits wide and is built as one ripple
+chain of 38 full adders, which takes the whole cycle. ``crn_circuit`` on its own meets the clock,
+because its inputs then arrive 30% into the period and synthesis builds a faster adder. The low
+12 bits of both operands must be zero for the ring to pass at all, so the sum needs only the bits
+above them. The path in ``crn_mem_br`` is the 64-bit difference of the end and start sequence
+numbers of a descriptor, loaded into the burst's beat count. Both fixes belong in those units.
