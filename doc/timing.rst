@@ -22,9 +22,9 @@ that of the slow corner. The cells that the platform bars (the weakest drive str
 flops and clock gates) are not used, and every register keeps the polarity of the RTL so that
 equivalence checking can pair them.
 
-``syn/crn_switch.sdc`` holds the clock and the port delays. Every input arrives, and every output
-is needed, 30% of the period from the clock edge, so a path from an input port to an output port
-has 40% of the period. ``syn/crn_margin.sdc`` adds a setup uncertainty of 100 ps to the same
+``syn/crn_switch.sdc`` holds the clock and the port delays. Inputs arrive 30% of the period after
+the clock edge and outputs are needed 30% of the period before the next one, so a path from an
+input port to an output port has 40% of the period. ``syn/crn_margin.sdc`` adds a setup uncertainty of 100 ps to the same
 constraints. ``SYN_SDC`` selects it, and a file ``syn/<unit>.sdc`` is used by default where one
 exists.
 
