@@ -2,15 +2,17 @@
 # usage: make mutants (sets SIM, BUILD_DIR and JOBS)
 # Applies every row of dv/mutants/table.tsv to its own copy of the sources and runs the row's test
 # there. A row is killed when the test fails its checks, its assertions or its cycle watchdog. A
-# mutant that does not build, or whose line is gone, is an error of the table, not a kill. Rows in
-# dv/mutants/waived.list (one line "ID reason") may survive.
+# mutant that does not build, or whose line is gone, is an error of the table, not a kill. A row
+# that survives passes only when dv/mutants/equiv/ID/ID.eqy proves it equivalent (the block of the
+# changed statement, taken out at the unit's sizes) or dv/mutants/waived.list (one line "ID reason")
+# waives it.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 : "${SIM:?SIM is not set, run make mutants}"
 read -r sim_exe sim_rest <<< "$SIM"
 SIM="$(realpath "$sim_exe") $sim_rest"
-out=${BUILD_DIR:-build}/mutants
+out=$(realpath -m "${BUILD_DIR:-build}/mutants")
 jobs=${JOBS:-$(nproc)}
 time_limit=${TEST_TIMEOUT:-600}
 table=dv/mutants/table.tsv
@@ -66,6 +68,7 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; d
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _
 
 killed=0
+equivalent=0
 failed=0
 while IFS=$'\t' read -r id file line class old new test; do
   result=$(cat "$out/$id/result" 2> /dev/null || echo "not-run")
@@ -73,7 +76,13 @@ while IFS=$'\t' read -r id file line class old new test; do
   case "$result" in
     killed) killed=$((killed + 1)) ;;
     survived)
-      if [ -n "$waiver" ]; then
+      proof=dv/mutants/equiv/$id
+      if [ -f "$proof/$id.eqy" ] &&
+        (cd "$proof" && rm -rf "$out/eqy-$id" && eqy -d "$out/eqy-$id" -f "$id.eqy" > "$out/$id/eqy.log" 2>&1) &&
+        grep -q "DONE (PASS" "$out/$id/eqy.log"; then
+        echo "$id survived, proved equivalent"
+        equivalent=$((equivalent + 1))
+      elif [ -n "$waiver" ]; then
         echo "$id survived, waived: $waiver"
       else
         echo "$id survived: $file:$line ($test)"
@@ -86,5 +95,5 @@ while IFS=$'\t' read -r id file line class old new test; do
       ;;
   esac
 done < <(tail -n +2 "$table")
-echo "mutants: $killed killed, $failed not killed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $failed not killed"
 [ "$failed" = 0 ]
