@@ -132,14 +132,15 @@ module crn_tracker
   crn_tracker_grant #(
       .Cfg(Cfg)
   ) u_grant (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .busy_i (busy_q),
-      .req_i  (tag_req_i),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .busy_i(busy_q),
+      .req_i(tag_req_i),
       .freed_i(freed),
-      .gnt_o  (gnt),
-      .tag_o  (gnt_tag),
-      .held_o (held)
+      .weight_i(sw_cfg_i.weight),
+      .gnt_o(gnt),
+      .tag_o(gnt_tag),
+      .held_o(held)
   );
 
   assign tag_gnt_o = gnt;

@@ -5,7 +5,8 @@ module crn_tracker_grant
     localparam int unsigned Tags = Cfg.mem_tags,
     localparam int unsigned Reqs = Cfg.req_ports,
     localparam int unsigned HeldBits = $clog2(Cfg.req_max_tags + 1),
-    localparam int unsigned FreedBits = $clog2(2 * Cfg.mem_ports + 1)
+    localparam int unsigned FreedBits = $clog2(2 * Cfg.mem_ports + 1),
+    localparam int unsigned WeightBits = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,6 +14,7 @@ module crn_tracker_grant
     input logic [Tags-1:0] busy_i,
     input logic [Reqs-1:0] req_i,
     input logic [Reqs-1:0][FreedBits-1:0] freed_i,
+    input logic [Reqs-1:0][WeightBits-1:0] weight_i,
 
     output logic [Reqs-1:0] gnt_o,
     output logic [Reqs-1:0][TagBits-1:0] tag_o,
@@ -25,6 +27,7 @@ module crn_tracker_grant
   localparam int unsigned RankBits = $clog2(Groups + 1);
   localparam int unsigned ReqIdxBits = (Reqs > 1) ? $clog2(Reqs) : 1;
   localparam logic [HeldBits-1:0] HeldMax = HeldBits'(Cfg.req_max_tags);
+  localparam int unsigned ProductBits = HeldBits + WeightBits;
 
   logic [Groups-1:0] cand_valid;
   logic [Groups-1:0][TagBits-1:0] cand_tag;
@@ -39,6 +42,10 @@ module crn_tracker_grant
   logic [Reqs-1:0] eligible;
   logic [Reqs-1:0][RankBits-1:0] rank;
   logic [Reqs-1:0] later_served;
+  logic [Reqs-1:0][WeightBits-1:0] weight;
+  logic [Reqs-1:0][Reqs-1:0][ProductBits-1:0] product;
+  logic [Reqs-1:0][Reqs-1:0] lighter_q;
+  logic [Reqs-1:0][Reqs-1:0] level_q;
 
   // one free candidate per group, lowest index first
   always_comb begin
@@ -63,7 +70,35 @@ module crn_tracker_grant
     end
   end
 
-  // order of service: fewest held tags first, ties in round-robin order from next_q
+  // held / weight compared as held[s] * weight[r] against held[r] * weight[s], weight 0 acting as 1
+  always_comb begin
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      weight[r] = (weight_i[r] == '0) ? WeightBits'(1) : weight_i[r];
+    end
+    for (int unsigned s = 0; s < Reqs; s++) begin
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        product[s][r] = ProductBits'(held_q[s]) * ProductBits'(weight[r]);
+      end
+    end
+  end
+
+  // The ratios are registered to keep the multipliers out of the grant path, so the order of a
+  // cycle follows the held counts and weights of the cycle before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lighter_q <= '0;
+      level_q   <= '1;
+    end else begin
+      for (int unsigned s = 0; s < Reqs; s++) begin
+        for (int unsigned r = 0; r < Reqs; r++) begin
+          lighter_q[s][r] <= product[s][r] < product[r][s];
+          level_q[s][r]   <= product[s][r] == product[r][s];
+        end
+      end
+    end
+  end
+
+  // order of service: smallest ratio first, ties in round-robin order from next_q
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
       eligible[r] = req_i[r] && (held_q[r] < HeldMax);
@@ -75,8 +110,8 @@ module crn_tracker_grant
     end
     for (int unsigned r = 0; r < Reqs; r++) begin
       for (int unsigned s = 0; s < Reqs; s++) begin
-        ahead[s][r] = (s != r) && ((held_q[s] < held_q[r]) ||
-                                   ((held_q[s] == held_q[r]) && (distance[s] < distance[r])));
+        ahead[s][r] = (s != r) && (lighter_q[s][r] ||
+                                   (level_q[s][r] && (distance[s] < distance[r])));
       end
     end
     for (int unsigned r = 0; r < Reqs; r++) begin
@@ -146,6 +181,10 @@ module crn_tracker_grant
     assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o[r] |->
         (busy_i & (Tags'(1) << tag_o[r])) == '0);
     for (genvar s = r + 1; s < Reqs; s++) begin : gen_pair
+      order_total :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+          {lighter_q[r][s], lighter_q[s][r], level_q[r][s]}
+      ) && (level_q[r][s] == level_q[s][r]));
       granted_tags_distinct :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           gnt_o[r] && gnt_o[s] |-> tag_o[r] != tag_o[s]);

@@ -22,21 +22,35 @@ tag is busy from the cycle after the grant, and the tracker records its owner, k
 memory port and slot.
 
 A requester is waiting when its request is up and it holds fewer than 32 tags. In every cycle the
-waiting requesters are put in order: fewer tags held comes first, and requesters that hold the same
-number follow in round-robin order, starting from the requester after the last one served. The
-grants of a cycle go to the first requesters in this order, at most one per requester, and the
-round-robin pointer then moves past the last requester granted. At least one tag is granted in
-every cycle in which a requester waits and a tag is free. More than one is granted only when the
-free tags lie in enough of the four groups of tag numbers 0-15, 16-31, 32-47 and 48-63, because
-each group offers one free tag per cycle. Which free tag a requester gets is not specified.
+waiting requesters are put in order of the ratio of tags held to weight, smallest first, where the
+weight of requester r is ``sw_cfg_i.weight[r]`` (register ``WEIGHTS``) and a weight of 0 acts as 1.
+Requester a comes before requester b when ``held[a] * weight[b] < held[b] * weight[a]``, and
+requesters with equal ratios follow in round-robin order, starting from the requester after the last
+one served. The held counts and weights of this comparison are those of the cycle before, because
+the products are registered to keep them out of the grant path. The grants of a cycle go to the
+first requesters in this order, at most one per requester, and the round-robin pointer then moves
+past the last requester granted. At least one tag is granted in every cycle in which a requester
+waits and a tag is free. More than one is granted only when the free tags lie in enough of the four
+groups of tag numbers 0-15, 16-31, 32-47 and 48-63, because each group offers one free tag per
+cycle. Which free tag a requester gets is not specified.
 
-Two busy requesters can therefore hold 32 tags each. A third requester that starts while all 64
-tags are held holds fewer than either of them, so it gets the first tag that is freed. A waiting
-requester is passed over only in favour of requesters that hold fewer tags, so it is served at the
-latest when its own outstanding bursts have completed. When all three saturate, every free tag goes
-to the one that holds the fewest, and each holds about a third of the tags. Plain round robin of
-freed tags was not used, because with three saturating requesters it held the host to half of its
-4:2:1 share of the bursts (finding S5 of "Design review").
+When all three requesters saturate, the tags split in proportion to the weights, and a requester
+whose part would pass 32 stays at 32 while the others share the rest in proportion. At weights 4:2:1
+the host holds 32 tags, pe0 about 21 and pe1 about 11. Equal weights give the same order as fewest
+held tags first. Two busy requesters can hold 32 tags each, whatever their weights. A third
+requester that starts while all 64 tags are held has a ratio of 0, so it gets the first tag that is
+freed. A waiting requester is passed over only in favour of requesters with a smaller ratio, so it
+is served at the latest when its own outstanding bursts have completed. Plain round robin of freed
+tags was not used, because with three saturating requesters it held the host to half of its 4:2:1
+share of the bursts (finding S5 of "Design review"). Fewest held tags first, without the weights,
+was not used either, because it gave each requester about 21 tags, too few for the host to keep a
+burst waiting at every memory port, and the schedulers can only apply the weights between
+requesters that wait there.
+
+The unit test of the tracker (``dv/unit/crn_tracker``, run by ``make test``) checks the order of
+every grant against a model of this rule, with weights of 0 to 8 changed during traffic, and checks
+that the mean held counts of three saturating requesters at 4:2:1 lie within ``mem_tags / 16`` of
+the split above (seed 1: 31.5, 20.9 and 10.9).
 
 Completion routing
 ~~~~~~~~~~~~~~~~~~

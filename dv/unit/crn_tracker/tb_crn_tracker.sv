@@ -155,6 +155,9 @@ module tb_crn_tracker;
   int mod_percent;
   bit req_taken[Reqs];
   int rr_next;
+  // held counts and weights of the cycle before, which order the requesters
+  int order_held[Reqs];
+  int order_weight[Reqs];
   // timer scan model
   longint since_reset;
   bit scan_valid;
@@ -194,6 +197,8 @@ module tb_crn_tracker;
   int unsigned n_resets;
   int unsigned n_full_rate;
   int unsigned fair_frees;
+  int unsigned weighted_frees;
+  real held_mean[Reqs];
 
   task automatic fail(string what);
     errors++;
@@ -233,6 +238,10 @@ module tb_crn_tracker;
     seen_rd_valid = '0;
     seen_wr_valid = '0;
     rr_next = 0;
+    for (int r = 0; r < Reqs; r++) begin
+      order_held[r]   = 0;
+      order_weight[r] = 1;
+    end
     since_reset = 0;
     scan_valid = 0;
     scan_tag = 0;
@@ -493,7 +502,19 @@ module tb_crn_tracker;
   endtask
 
   // grants of this cycle against the table of this cycle: the granted requesters are the
-  // first ones in the order of fewest held tags, ties from the round-robin pointer on
+  // first ones in the order of smallest held / weight ratio, taken from the held counts and
+  // weights of the cycle before, ties from the round-robin pointer on
+  function automatic int weight_of(int r);
+    return (sw_cfg.weight[r] == 0) ? 1 : int'(sw_cfg.weight[r]);
+  endfunction
+
+  function automatic bit served_before(int a, int b);
+    int left = order_held[a] * order_weight[b];
+    int right = order_held[b] * order_weight[a];
+    if (left != right) return left < right;
+    return ((a - rr_next + Reqs) % Reqs) < ((b - rr_next + Reqs) % Reqs);
+  endfunction
+
   task automatic check_grants();
     int order[$];
     int granted = 0;
@@ -502,7 +523,13 @@ module tb_crn_tracker;
     for (int r = 0; r < Reqs; r++) begin
       if (tag_req[r] && held[r] < Cap) order.push_back(r);
     end
-    order.sort() with (held[item] * Reqs + ((item - rr_next + Reqs) % Reqs));
+    for (int i = 1; i < order.size(); i++) begin
+      for (int j = i; j > 0 && served_before(order[j], order[j-1]); j--) begin
+        int swap = order[j];
+        order[j]   = order[j-1];
+        order[j-1] = swap;
+      end
+    end
     for (int r = 0; r < Reqs; r++) begin
       if (tag_gnt[r] === 1'b1) begin
         int t = int'(tag_id[r]);
@@ -677,6 +704,10 @@ module tb_crn_tracker;
       check_table();
       lookup(frees);
       check_grants();
+      for (int r = 0; r < Reqs; r++) begin
+        order_held[r]   = held[r];
+        order_weight[r] = weight_of(r);
+      end
       check_timers();
       apply(frees);
       check_module_tags();
@@ -727,28 +758,10 @@ module tb_crn_tracker;
     if (busy_tags() != 0) fail($sformatf("%0d tags still busy after draining", busy_tags()));
   endtask
 
-  // two requesters fill all tags, a third arrives and is served within three frees
-  task automatic fairness_phase();
+  // frees tags of the first two requesters one at a time until the third one is granted
+  task automatic serve_third(output int frees_before);
     int waited;
-    int frees_before;
     int held_before;
-    set_modes(ReqSaturate, ReqSaturate, ReqIdle);
-    mem_mode = MemHold;
-    stuck_percent = 0;
-    junk_percent = 0;
-    waited = 0;
-    while ((held[0] < Cap || held[1] < Cap) && waited < 400) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (held[0] != Cap || held[1] != Cap) begin
-      fail($sformatf("two busy requesters reached %0d and %0d tags", held[0], held[1]));
-    end
-    repeat (20) @(posedge clk);
-    if (held[0] != Cap || held[1] != Cap || busy_tags() != Tags) fail("cap not held");
-    req_mode[2] = ReqSaturate;
-    repeat (5) @(posedge clk);
-    if (held[2] != 0) fail("third requester granted with no tag free");
     frees_before = 0;
     held_before  = held[2];
     while (held[2] == held_before && frees_before < 10) begin
@@ -767,15 +780,124 @@ module tb_crn_tracker;
       frees_before++;
       repeat (3) @(posedge clk);
     end
-    fair_frees = frees_before;
     if (held[2] == held_before || frees_before > 3) begin
       fail($sformatf("third requester waited %0d frees for a tag", frees_before));
     end
+  endtask
+
+  // two requesters fill all tags, a third arrives and is served within three frees
+  task automatic fairness_phase();
+    int waited;
+    int frees_before;
+    set_modes(ReqSaturate, ReqSaturate, ReqIdle);
+    mem_mode = MemHold;
+    stuck_percent = 0;
+    junk_percent = 0;
+    waited = 0;
+    while ((held[0] < Cap || held[1] < Cap) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (held[0] != Cap || held[1] != Cap) begin
+      fail($sformatf("two busy requesters reached %0d and %0d tags", held[0], held[1]));
+    end
+    repeat (20) @(posedge clk);
+    if (held[0] != Cap || held[1] != Cap || busy_tags() != Tags) fail("cap not held");
+    req_mode[2] = ReqSaturate;
+    repeat (5) @(posedge clk);
+    if (held[2] != 0) fail("third requester granted with no tag free");
+    serve_third(frees_before);
+    fair_frees = frees_before;
     // everyone saturating, tags turning over, responses on every port every cycle they can
     mem_mode = MemNormal;
     read_percent = 100;
     write_percent = 100;
     repeat (3000) @(posedge clk);
+    read_percent  = 70;
+    write_percent = 50;
+    drain(3000);
+  endtask
+
+  // tags a requester holds when all three saturate: the tags split in proportion to the
+  // weights, with a requester whose part exceeds the cap held at the cap
+  function automatic void weighted_split(output real part[Reqs]);
+    bit capped[Reqs];
+    real left = real'(Tags);
+    bit changed = 1;
+    for (int r = 0; r < Reqs; r++) capped[r] = 0;
+    while (changed) begin
+      int sum = 0;
+      changed = 0;
+      for (int r = 0; r < Reqs; r++) if (!capped[r]) sum += weight_of(r);
+      for (int r = 0; r < Reqs; r++) begin
+        if (capped[r]) part[r] = real'(Cap);
+        else part[r] = left * real'(weight_of(r)) / real'(sum);
+      end
+      for (int r = 0; r < Reqs; r++) begin
+        if (!capped[r] && part[r] > real'(Cap)) begin
+          capped[r] = 1;
+          left -= real'(Cap);
+          changed = 1;
+        end
+      end
+    end
+  endfunction
+
+  // weights 4:2:1: the cap still holds two busy requesters, a third is still served within
+  // three frees, and with all three saturating the tags split by weight
+  task automatic weighted_phase();
+    int waited;
+    int frees_before;
+    real part[Reqs];
+    longint sum[Reqs];
+    int samples;
+    @(negedge clk);
+    sw_cfg.weight[0] = 8'd4;
+    sw_cfg.weight[1] = 8'd2;
+    sw_cfg.weight[2] = 8'd1;
+    set_modes(ReqSaturate, ReqSaturate, ReqIdle);
+    mem_mode = MemHold;
+    stuck_percent = 0;
+    junk_percent = 0;
+    waited = 0;
+    while ((held[0] < Cap || held[1] < Cap) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (held[0] != Cap || held[1] != Cap) begin
+      fail($sformatf("two weighted requesters reached %0d and %0d tags", held[0], held[1]));
+    end
+    req_mode[2] = ReqSaturate;
+    repeat (5) @(posedge clk);
+    if (held[2] != 0) fail("third weighted requester granted with no tag free");
+    serve_third(frees_before);
+    weighted_frees = frees_before;
+    mem_mode = MemNormal;
+    read_percent = 100;
+    write_percent = 100;
+    repeat (500) @(posedge clk);
+    for (int r = 0; r < Reqs; r++) sum[r] = 0;
+    samples = 0;
+    repeat (4000) begin
+      @(posedge clk);
+      for (int r = 0; r < Reqs; r++) sum[r] += held[r];
+      samples++;
+    end
+    weighted_split(part);
+    for (int r = 0; r < Reqs; r++) begin
+      held_mean[r] = real'(sum[r]) / real'(samples);
+      if (held_mean[r] < part[r] - real'(Tags) / 16.0 || held_mean[r] > part[r] + real'(Tags) / 16.0) begin
+        fail($sformatf(
+             "requester %0d held %.2f tags on average at weight %0d, expected %.2f",
+             r,
+             held_mean[r],
+             weight_of(
+                 r
+             ),
+             part[r]
+             ));
+      end
+    end
     read_percent  = 70;
     write_percent = 50;
     drain(3000);
@@ -789,7 +911,11 @@ module tb_crn_tracker;
     junk_percent = 10;
     mod_percent = 20;
     for (int i = 0; i <= resets; i++) begin
-      for (int r = 0; r < Reqs; r++) req_percent[r] = $urandom_range(10, 100);
+      @(negedge clk);
+      for (int r = 0; r < Reqs; r++) begin
+        req_percent[r]   = $urandom_range(10, 100);
+        sw_cfg.weight[r] = 8'($urandom_range(0, 8));
+      end
       repeat (chunk) @(posedge clk);
       if (i < resets) apply_reset($urandom_range(1, 3));
     end
@@ -858,6 +984,7 @@ module tb_crn_tracker;
     #2 rst_n = 1'b1;
 
     fairness_phase();
+    weighted_phase();
     random_phase(24000, 3);
     timer_off_phase();
     stale_phase();
@@ -875,6 +1002,9 @@ module tb_crn_tracker;
         "tb_crn_tracker: %0d module opens, %0d module timeouts, third requester served after %0d frees",
         n_mod_opens, n_mod_timeouts, fair_frees);
     $display("tb_crn_tracker: %0d cycles with read beats on all %0d ports", n_full_rate, Ports);
+    $display(
+        "tb_crn_tracker: at weights 4:2:1 the third requester was served after %0d frees, mean held %.2f %.2f %.2f",
+        weighted_frees, held_mean[0], held_mean[1], held_mean[2]);
     if (n_timeouts == 0 || n_late == 0 || n_mod_timeouts == 0 || n_multi_grants == 0 || n_junk == 0 ||
         n_full_rate == 0) begin
       fail("a scenario was not reached");
