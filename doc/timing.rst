@@ -76,12 +76,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 5
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 151,063
+     - 150,925
      - 37,902
-     - 32
-     - 28
-     - ``sw_cfg_i[120]`` to ``grant_o[14]``
-     - 28
+     - 29
+     - 29
+     - ``u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[35]``
+     - 39
      - ``make synth UNIT=crn_xbar``
    * - crn_xbar_sched
      - 713
@@ -92,20 +92,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_xbar_sched``
    * - crn_xbar_queue
-     - 144,962
+     - 144,463
      - 37,382
-     - 18
-     - 8
-     - ``gen_port[3].u_bank.free_q[126]`` to ``gen_port[3].u_bank.ram_waddr_q[2]``
-     - 32
+     - 10
+     - 2
+     - ``sw_cfg_i[109]`` to ``gen_port[2].u_bank.held_q[7]``
+     - 27
      - ``make synth UNIT=crn_xbar_queue``
    * - crn_mem_br
-     - 29,540
+     - 29,735
      - 7,669
      - 3
-     - 121
-     - ``gen_ctx[0].u_ctx.in_desc_q[38]`` to ``gen_ctx[0].u_ctx.burst_beats_q[63]``
-     - 7
+     - 15
+     - ``gen_ctx[1].u_ctx.in_desc_q[102]`` to ``gen_ctx[1].u_ctx.burst_beats_q[62]``
+     - 5
      - ``make synth UNIT=crn_mem_br``
    * - crn_req_br
      - 61,083
@@ -172,12 +172,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 846,606
+     - 846,593
      - 210,276
-     - -78
-     - -137
-     - ``u_regs.gen_stream[5].u_stream.ring_size_q[0]`` to ``u_circuit.request_ring_ok_q[5]``
-     - 137
+     - -93
+     - -165
+     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.in_desc_q[102]`` to ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.burst_beats_q[63]``
+     - 179
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
@@ -189,7 +189,7 @@ memory and under five minutes of processor time for one build.
 Known issues
 ------------
 
-The whole design misses 2222 ps by 78 ps. The estimate lists its four latest paths between
+The whole design misses 2222 ps by 93 ps. The estimate lists its four latest paths between
 registers, and all four miss the clock.
 
 .. list-table::
@@ -200,27 +200,27 @@ registers, and all four miss the clock.
      - Start
      - End
      - Slack (ps)
+   * - crn_mem_br
+     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.in_desc_q[102]``
+     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.burst_beats_q[63]``
+     - -93
    * - crn_circuit
      - ``u_regs.gen_stream[5].u_stream.ring_size_q[0]``
      - ``u_circuit.request_ring_ok_q[5]``
-     - -78
+     - -73
    * - crn_circuit
-     - ``u_regs.gen_stream[4].u_stream.ring_size_q[0]``
-     - ``u_circuit.request_ring_ok_q[4]``
-     - -72
+     - ``u_regs.gen_stream[7].u_stream.ring_size_q[0]``
+     - ``u_circuit.request_ring_ok_q[7]``
+     - -71
    * - crn_mem_br
-     - ``g_mem[1].u_mem_br.gen_ctx[0].u_ctx.in_desc_q[39]``
-     - ``g_mem[1].u_mem_br.gen_ctx[0].u_ctx.burst_beats_q[63]``
-     - -56
-   * - crn_circuit
-     - ``u_regs.gen_stream[2].u_stream.ring_size_q[0]``
-     - ``u_circuit.request_ring_ok_q[2]``
-     - -53
+     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.in_desc_q[102]``
+     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.burst_beats_q[62]``
+     - -67
 
-The paths into ``crn_circuit`` go through the sum of ring base and ring size that checks that a
-ring ends inside the port's address space. The sum is 39 bits wide and is built as one ripple
-chain of 38 full adders, which takes the whole cycle. ``crn_circuit`` on its own meets the clock,
-because its inputs then arrive 30% into the period and synthesis builds a faster adder. The low
-12 bits of both operands must be zero for the ring to pass at all, so the sum needs only the bits
-above them. The path in ``crn_mem_br`` is the 64-bit difference of the end and start sequence
-numbers of a descriptor, loaded into the burst's beat count. Both fixes belong in those units.
+The path in ``crn_mem_br`` is the 64-bit difference of the end and start sequence numbers of a
+descriptor, loaded into the burst's beat count. The paths into ``crn_circuit`` go through the sum
+of ring base and ring size that checks that a ring ends inside the port's address space. Both
+units meet the clock when they are synthesized on their own. In the whole design synthesis builds
+these sums for less area, the 39-bit ring sum as one ripple chain of 38 full adders, and they
+miss. The low 12 bits of both ring operands must be zero for the ring to pass at all, so the sum
+needs only the bits above them. Both fixes belong in those units.
