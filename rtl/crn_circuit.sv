@@ -94,14 +94,17 @@ module crn_circuit
 
   // entry checks, taken with the commit
   for (genvar s = 0; s < Streams; s++) begin : gen_checks
-    logic [LocalAddrBits:0] ring_end;
-    assign ring_end = {1'b0, commit_entry_i[s].ring_base} + {1'b0, commit_entry_i[s].ring_size};
+    // the low bits of an accepted base and size are zero, so the end is added above them only
+    logic [LocalAddrBits-RingAlignBits:0] ring_end;
+    assign ring_end = {1'b0, commit_entry_i[s].ring_base[LocalAddrBits-1:RingAlignBits]} +
+        {1'b0, commit_entry_i[s].ring_size[LocalAddrBits-1:RingAlignBits]};
     assign range_ok[s] = (commit_entry_i[s].slots != '0) &&
         (commit_entry_i[s].slots <= CircMaxSlots);
     assign ring_ok[s] = (commit_entry_i[s].ring_base[RingAlignBits-1:0] == '0) &&
         (commit_entry_i[s].ring_size[RingAlignBits-1:0] == '0) &&
         (commit_entry_i[s].ring_size != '0) &&
-        (!ring_end[LocalAddrBits] || (ring_end[LocalAddrBits-1:0] == '0));
+        (!ring_end[LocalAddrBits-RingAlignBits] ||
+         (ring_end[LocalAddrBits-RingAlignBits-1:0] == '0));
     assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s]);
   end
 

@@ -196,6 +196,18 @@ module crn_mem_br_ctx #(
   logic [StreamBits-1:0] burst_stream_q;
   logic [SeqBits-1:0] burst_seq_q;
   logic [SeqBits-1:0] burst_beats_q;
+
+  // 64-bit difference as two halves, the upper one computed for both borrows
+  localparam int unsigned HalfBits = SeqBits / 2;
+  logic [  HalfBits:0] low_diff;
+  logic [HalfBits-1:0] high_diff;
+  logic [HalfBits-1:0] high_diff_borrow;
+  logic [ SeqBits-1:0] beats_diff;
+
+  assign low_diff = {1'b0, in_desc_q.end_seq[HalfBits-1:0]} - {1'b0, in_desc_q.seq[HalfBits-1:0]};
+  assign high_diff = in_desc_q.end_seq[SeqBits-1:HalfBits] - in_desc_q.seq[SeqBits-1:HalfBits];
+  assign high_diff_borrow = in_desc_q.end_seq[SeqBits-1:HalfBits] + ~in_desc_q.seq[SeqBits-1:HalfBits];
+  assign beats_diff = {low_diff[HalfBits] ? high_diff_borrow : high_diff, low_diff[HalfBits-1:0]};
   logic [LocalAddrBits-1:0] burst_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,7 +243,7 @@ module crn_mem_br_ctx #(
   always_ff @(posedge clk_i) begin
     if (!hold_i) begin
       burst_seq_q   <= in_desc_q.seq;
-      burst_beats_q <= in_desc_q.end_seq - in_desc_q.seq;
+      burst_beats_q <= beats_diff;
       burst_addr_q  <= in_desc_q.addr;
     end
   end
