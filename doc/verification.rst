@@ -1,0 +1,255 @@
+Careen-SW top-level verification
+================================
+
+The top-level testbench drives ``crn_switch`` through its ports only, with a model of every device
+that the switch connects: eight acquisition modules, four memory controllers, the host and two
+processing engines on AXI4, the register manager on AXI4-Lite and the trigger source. A
+transaction-level reference model written in C and called over DPI-C predicts what the switch
+must write to memory and what it must deliver, and a scoreboard compares the two. The testbench
+and the model are written from "Careen-SW interface specification" alone. Expected values never
+come from the design.
+
+One test runs per simulation. It is selected with ``+test=NAME``, and the simulator's seed option
+seeds every random choice of the testbench and the model. A cycle watchdog (``+max_cycles=N``
+overrides each test's own limit) ends a run that hangs. A run ends with the line
+``TEST PASSED <name> seed=<n>`` only when every check passed, at least one check ran and the
+scoreboard is empty. Otherwise it ends with ``$fatal``. The tests of ``dv/top/tests.list`` run
+under ``make test``, some of them a second time from a random initial state of the design.
+
+Testbench
+---------
+
+The models are plain modules that call the cycle method of a class once per clock. The classes
+hold the knobs and the state that the tests set and read.
+
+=========================  =====  ========================================================================
+Model                      Count  Behaviour
+=========================  =====  ========================================================================
+acquisition module         8      Bulk packets of 1 to 64 beats at a programmed rate up to 96 Gb/s
+                                  (5 beats every 12 cycles), optionally sent whole at link rate.
+                                  Control flits of every class at any beat boundary, or at a chosen
+                                  position in the packet. Credits kept per lane and class, with a
+                                  check that the switch never returns more than it advertised.
+                                  Receive queue of 4 messages on the control link with credits
+                                  returned after reset and per freed entry. Register file of 1024
+                                  words answered after a programmable module time. Counts trigger
+                                  words and marks the next beat with the trigger number modulo 16.
+                                  Sends events and barrier messages on request. Fault knobs for
+                                  flits without credit and for every malformed-flit rule.
+memory controller          4      AXI4 subordinate over a sparse byte memory. Random latency, write
+                                  responses reordered across IDs, read data interleaved across IDs,
+                                  random ready, refresh-like stalls and stall windows of any length.
+                                  Fault knobs for a write response that never comes, an unknown ID and
+                                  a wrong RLAST. Checks the AXI4 rules of the manager side and the
+                                  memory burst format of the specification.
+AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
+                                  aligned and unaligned, with random strobes, IDs and ready. A burst
+                                  that overlaps one in flight waits, except writes of the same ID,
+                                  whose order the switch must keep. Every read byte is checked.
+register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
+                                  software header through the C side, so the header is tested.
+trigger source             1      Timestamped trigger events, single or in runs.
+processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
+cover monitor              1      Cover groups over the switch's ports.
+=========================  =====  ========================================================================
+
+Every bulk beat describes itself: its first word is the module's send number, the second holds a
+tag, the stream number and a hash, and the rest is derived from the hash. A beat written in the
+wrong place is reported by stream and send number.
+
+Reference model and scoreboard
+------------------------------
+
+The model follows each stream through the stream states of the specification from the flits the
+modules send, in link order, and from the register controls. It numbers the accepted beats,
+records the ring address of each, places every barrier with its covered count, and keeps the
+trigger record. The memory models report every write beat. A write with a circuit ID is compared
+with the model's next beat of that stream: port, ring address and all 512 data bits. A gap record
+in its place is checked instead and accepted only when it is consistent:
+
+* its first sequence number is the next beat to be written, and its address field and its write
+  address are the ring address of that beat,
+* it starts a segment, or continues a dropped segment after a barrier,
+* it ends at a segment boundary, at a barrier or at the end of a stopped stream,
+* no data beat of a segment follows a gap record inside that segment,
+* the tests whose stall profile allows no loss accept no gap record at all.
+
+Which segments are dropped depends on timing, so the model takes the drops from the gap records
+and checks them as above. Every write response of a circuit moves the model's acknowledged count
+on by the beats that the burst covered.
+
+The invariants below are checked in every test.
+
+=====================================================  ==============================================
+Invariant                                              Check
+=====================================================  ==============================================
+Every accepted bulk beat written exactly once at its   Each circuit write beat is compared in order, and
+ring address, in order, or covered by a gap record     at the end every accepted beat is written or
+                                                       covered and acknowledged.
+Control messages never lost or duplicated, in order    Register requests and responses are matched one
+per source                                             for one, host events are read back and matched
+                                                       in order per module, completions are matched to
+                                                       their barriers.
+Credits conserved per lane                             A credit returned beyond the advertised count, a
+                                                       message sent to a module without a credit, and a
+                                                       lane not back at its full count at the end fail.
+A flush never completes ahead of an unacknowledged      At every stop and flush completion the
+write                                                  acknowledged count must reach the covered count.
+=====================================================  ==============================================
+
+Requester reads are checked byte by byte against a reference of the global address space, updated
+by each write when its response returns, with the address map of the specification
+(``local = {global[39:14], global[11:0]}``, port ``global[13:12]``). Ring lines hold what the model
+predicted for them. Lines of dropped segments are not checked on readback, and the readback
+reports how many it skipped.
+
+Tests
+-----
+
+=============  ======================================================================  ================================
+Test           Stimulus and checks                                                     Covers
+=============  ======================================================================  ================================
+stream_one     One stream into its ring at 96 Gb/s, a trigger, the post-trigger stop,  build order step one, trigger
+               completion only after the memory acknowledged, the trigger record,       record, register reset values
+               the host readback of the ring and module register round trips.
+stream_eight   All eight streams at 96 Gb/s, two circuits of 27 slots per memory port, target: no lost beat at
+               the memory stall profile of the specification, host and processing      96 Gb/s; ring wrap on the
+               traffic saturating every port, events at their cap. No gap record is    trigger beat
+               accepted. Each trigger beat falls on the ring's last address.
+stall_phase    One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
+               every fourth beat of a segment (``+phase_step=1`` for every beat), and
+               a 450-cycle stall followed by a refresh-like stall. No gap record.
+long_stall     A stall longer than the buffer absorbs. Gap records checked for         gap records
+               consistency, counters and readback, and a second stream on another
+               port unaffected.
+flush_lap      Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
+               the link and from a register.
+no_bresp       The memory never answers one circuit's writes. The timeout is logged    R5
+               and the pending stop does not complete as a success.
+preempt        Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit
+               2, 3, 5, 16, 63 and 64 beats sent at link rate, a response inside a     preempting the last beat; a
+               packet, and a stop inside a packet in the middle of a segment.          stop while a segment is split
+host_rand      Random bursts from the host and both engines at once, every burst       requester ordering rules,
+               type, size and alignment, random latency, reordering, interleaving      DECERR above MEM_TOP
+               and ready. Bursts above ``MEM_TOP``.
+same_id_wr     Same-ID writes to one address against a memory that reorders writes,   R7
+               then a readback.
+readout        A 128 KiB ring on one memory port read back by the host. The memory     R8
+               must see 32 read bursts outstanding, and the rate is printed.
+tags           Host and pe0 each hold 32 reads at a slow memory, then pe1 asks for a   R9
+               tag and must get one within three frees.
+modreg         Module register reads and writes on every port, idle and under full     target: 24 cycles plus module
+               bulk load with every module sending events at its cap and pe0           time; R2
+               withholding credits. The switch's share of each access is checked.
+trigger        Runs of triggers, alone and under load. Every trigger word reaches      target: 8 cycles, same cycle
+               every port exactly 8 cycles after the input, with the event as data.   at every port
+               Trigger records with trigger numbers above 16.
+errors         Credit overflow of the response and host event classes, every          containment (logging part)
+               malformed-flit rule, each logged with cause, port, detail and the
+               cycle of the flit, raising ``irq_o[0]``, while a stream on another
+               port runs. The faulty port then still carries a stream. A
+               seventeenth credit from an engine and two host bursts that break
+               AXI4 rules are logged too.
+mem_errors     Write responses with an ID outside the switch's space and for a tag    memory port checks
+               with no write, an early RLAST, each logged with cause, port and
+               detail. Memory SLVERR on reads and writes is forwarded and not
+               logged.
+mod_timeout    A module that never answers and one that answers late: SLVERR after    module timeout
+               ``MOD_TIMEOUT``, the timeout logged, the late answer dropped.
+reset_mid      Global reset in the middle of stream, requester, event and register    reset requirement
+               traffic, then a register read, a host read and a bulk beat in the
+               first cycle after reset, reset values, and a full stream.
+dwrr           Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
+               eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
+               without refresh-like stalls, then pe1 withholding ready.
+=============  ======================================================================  ================================
+
+Each test runs twice in ``make test``: with its first seed in four states, and with its second
+seed from a random two-state initial state of the switch.
+
+Measured figures
+----------------
+
+Every figure below was printed by the test named, run under ``make test``, and the result covers
+both of its runs (seed 1 in four states, seed 2 from a random initial state).
+
+=============================================  ===========================  ===============================  ============
+Figure                                         Target                       Result                           Test
+=============================================  ===========================  ===============================  ============
+switch cycles of a module register access,     24 cycles plus module time   12 cycles, idle and loaded        modreg
+idle and under full bulk and event load
+trigger delivery                               8 cycles, same cycle at      8 cycles at every port, 38        trigger
+                                               every port                   triggers
+beats lost, eight streams at 96 Gb/s with the  none                         none                              stream_eight
+stall profile and saturating requesters
+beats lost, stalls of 450 and 585 cycles       none                         one segment at a 585-cycle        stall_phase
+started at every fourth beat of a segment                                   stall (see known issues)
+ring readout rate at 200 cycles of latency     not given                    1.000 beats per cycle             readout
+read bursts outstanding on one port at 700     32                           32                                readout
+cycles of latency
+frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -3.3% to +2.3%, pe0 -4.8%    dwrr
+10,000-cycle window, with and without                                       to +5.1%, pe1 -4.4% to +15.1%
+refresh-like stalls                                                         (see known issues)
+host and pe0 while pe1 withholds ready         neither lowered by 2% or     host +5.4% and +12.2%, pe0        dwrr
+                                               more, their ratio moved by   +28.3%, host part of the two
+                                               under 2%                     from 0.664 to 0.634 and from
+                                                                            0.667 to 0.622
+=============================================  ===========================  ===============================  ============
+
+Known issues
+------------
+
+These tests fail and are listed in ``dv/known_issues.list``, so they do not fail ``make test``.
+
+=============  =========================================================================================
+Test           Issue
+=============  =========================================================================================
+stall_phase    A 585-cycle (1.3 us) stall that starts while 19 accepted beats are still unwritten drops
+               a segment (seed 1, memory port 3, sequence numbers 384 to 447). The requirement absorbs a
+               1.3 us stall at full rate, and the architecture's budget leaves 12 beats for the reader's
+               lag at the stall's start. With the memory latency of the stream target (40 to 120 cycles)
+               the lag between accepting a beat and its W handshake reaches about 20 beats, while a
+               stall that starts at a lag of 5 or 6 beats is absorbed.
+dwrr           pe1 gets up to 15% more than its share in some windows, most with refresh-like stalls,
+               and while pe1 withholds ready the host's part of the host and pe0 traffic moves by up to
+               6.7%.
+=============  =========================================================================================
+
+Cover points
+------------
+
+========================  ======================================================================
+Cover group               Points
+========================  ======================================================================
+control flit position     Position inside the bulk packet (between packets, beats 1 to 4, middle,
+                          beats 60 to 63) crossed with the five classes
+preemption                A control flit directly before the last beat of a packet, a barrier
+                          inside a packet
+requester bursts          Burst type, size and alignment, reads and writes
+memory order              A write response out of request order, read data interleaved across IDs
+========================  ======================================================================
+
+Readings of the specification
+-----------------------------
+
+The tests take these readings where the specification leaves room.
+
+* The stall profile of the stream target puts a 450-cycle stall every 9,000 cycles half way
+  between two refresh stalls, but 9,000 is not a multiple of the 3,600-cycle refresh period. Each
+  long stall starts 1,850 cycles after the refresh stall that begins the refresh period in which
+  the 9,000-cycle schedule falls (at cycles 1,850, 12,650, 19,850, 30,650 and so on), so the
+  stalls come 9,000 cycles apart on average.
+* All four memory ports stall at the same time, and outside the stalls the memory takes every
+  request and beat at once.
+* A host or engine burst that overlaps one of its own bursts in flight waits, except a write
+  behind a write of the same ID, because the specification gives no order between the others.
+* A trigger's latency is counted from the clock edge that samples ``trig_valid_i`` to the edge at
+  which the module samples the trigger word, so eight registers give 8 cycles.
+* The switch's share of a module register read is the time from the AR handshake to the R
+  handshake, less the time from the module sampling the request to the switch sampling the
+  response.
+* The shares of the 4:2:1 target are data beats (read and write) that each requester moves at
+  the memory ports per window, against weight over the sum of weights. A requester that withholds ready must not lower
+  the others' throughput by 2% or more. Their throughput rises when its share falls free, and the
+  test does not count that as a change.

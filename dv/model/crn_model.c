@@ -1,0 +1,618 @@
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "crn_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+enum { StIdle = 0, StArmed = 1, StTriggered = 2, StStopping = 3, StStopped = 4 };
+enum { BarModule = 0, BarRegister = 1, BarPostTrigger = 2 };
+enum {
+  QAccepted = 0,
+  QWritten = 1,
+  QAcked = 2,
+  QState = 3,
+  QTrigSeen = 4,
+  QTrigAddr = 5,
+  QLastAddr = 6,
+  QGapCount = 7,
+  QDropCount = 8,
+  QDiscard = 9,
+  QTrigTs = 10,
+  QBarriers = 11,
+  QArmSeq = 12,
+  QTrigSeq = 13,
+  QTotalGaps = 14,
+  QStaleLines = 15
+};
+
+typedef struct {
+  uint64_t tx;
+  uint64_t addr;
+  int port;
+  int seg_off;
+} beat_t;
+
+typedef struct {
+  int flush;
+  int source;
+  int tag;
+  uint64_t covered;
+  int done_msg;
+  int done_reg;
+} barrier_t;
+
+typedef struct {
+  int cfg_valid;
+  int port;
+  uint64_t base;
+  uint64_t size;
+  uint32_t post;
+  int state;
+  uint64_t seq;
+  uint64_t arm_seq;
+  int trig_seen;
+  uint64_t trig_seq;
+  uint64_t trig_ts;
+  uint64_t post_end;
+  uint64_t discard;
+  uint64_t gap_count;
+  uint64_t drop_count;
+  uint64_t total_gaps;
+  int allow_gaps;
+  int expect_error;
+  int last_was_gap;
+  beat_t *beats;
+  uint64_t beat_cap;
+  uint64_t wr_seq;
+  uint64_t acked;
+  uint64_t issued_acks;
+  barrier_t *bars;
+  int bar_count;
+  int bar_cap;
+} stream_t;
+
+static stream_t streams[CRN_STREAMS];
+static crn_map_t mem_map;
+static crn_map_t ref_map;
+static uint64_t model_seed;
+static uint64_t trig_hist[4096];
+static int trig_hist_valid[4096];
+static uint64_t stale_lines;
+static char err_buf[1024];
+
+static int fail(const char *fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(err_buf, sizeof err_buf, fmt, ap);
+  va_end(ap);
+  return 1;
+}
+
+const char *crn_model_error(void) { return err_buf; }
+
+uint64_t crn_mix(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ull;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
+  return x ^ (x >> 31);
+}
+
+/* line maps */
+
+crn_line_t *crn_map_get(crn_map_t *map, uint64_t key, int create) {
+  if (map->slots == NULL) {
+    if (!create) return NULL;
+    map->size = 1024;
+    map->slots = (crn_line_t *)calloc(map->size, sizeof(crn_line_t));
+  }
+  if (create && 2 * (map->count + 1) > map->size) {
+    crn_line_t *old = map->slots;
+    uint64_t old_size = map->size;
+    map->size *= 2;
+    map->slots = (crn_line_t *)calloc(map->size, sizeof(crn_line_t));
+    map->count = 0;
+    for (uint64_t i = 0; i < old_size; i++) {
+      if (!old[i].used) continue;
+      crn_line_t *slot = crn_map_get(map, old[i].key, 1);
+      memcpy(slot, &old[i], sizeof(crn_line_t));
+    }
+    free(old);
+  }
+  uint64_t idx = crn_mix(key) & (map->size - 1);
+  while (map->slots[idx].used) {
+    if (map->slots[idx].key == key) return &map->slots[idx];
+    idx = (idx + 1) & (map->size - 1);
+  }
+  if (!create) return NULL;
+  map->slots[idx].used = 1;
+  map->slots[idx].key = key;
+  map->slots[idx].known = 0;
+  map->slots[idx].stale = 0;
+  map->count++;
+  return &map->slots[idx];
+}
+
+static uint64_t line_key(int port, uint64_t line) { return ((uint64_t)port << 48) | line; }
+
+/* unwritten memory reads as a pattern of port and line */
+void crn_pattern_line(int port, uint64_t line, uint8_t *out) {
+  for (int w = 0; w < 8; w++) {
+    uint64_t v = crn_mix(model_seed ^ crn_mix(line_key(port, line) * 8 + w) ^ 0x6d656d00ull);
+    memcpy(out + 8 * w, &v, 8);
+  }
+}
+
+static void to_bytes(const svBitVecVal *data, uint8_t *out) {
+  for (int i = 0; i < 16; i++) {
+    uint32_t v = data[i];
+    out[4 * i] = v & 0xff;
+    out[4 * i + 1] = (v >> 8) & 0xff;
+    out[4 * i + 2] = (v >> 16) & 0xff;
+    out[4 * i + 3] = (v >> 24) & 0xff;
+  }
+}
+
+static void from_bytes(const uint8_t *in, svBitVecVal *data) {
+  for (int i = 0; i < 16; i++) {
+    data[i] = (uint32_t)in[4 * i] | ((uint32_t)in[4 * i + 1] << 8) | ((uint32_t)in[4 * i + 2] << 16) |
+              ((uint32_t)in[4 * i + 3] << 24);
+  }
+}
+
+static uint64_t strb_mask(const svBitVecVal *strb) { return (uint64_t)strb[0] | ((uint64_t)strb[1] << 32); }
+
+static uint64_t word64(const uint8_t *bytes, int index) {
+  uint64_t v;
+  memcpy(&v, bytes + 8 * index, 8);
+  return v;
+}
+
+void crn_model_init(int seed) {
+  model_seed = crn_mix((uint64_t)(uint32_t)seed);
+  memset(streams, 0, sizeof streams);
+  memset(trig_hist_valid, 0, sizeof trig_hist_valid);
+  stale_lines = 0;
+}
+
+/* every beat carries its stream, its send number and a hash of both */
+static void beat_bytes(int stream, uint64_t tx, uint8_t *out) {
+  uint64_t words[8];
+  uint64_t h = crn_mix(model_seed ^ ((uint64_t)stream << 56) ^ tx);
+  words[0] = tx;
+  words[1] = (0xb7ull << 56) | ((uint64_t)(stream & 0xff) << 48) | (h & 0xffffffffffffull);
+  for (int w = 2; w < 8; w++) words[w] = crn_mix(h + (uint64_t)w);
+  memcpy(out, words, 64);
+}
+
+void crn_model_beat_data(int stream, long long tx, svBitVecVal *data) {
+  uint8_t bytes[64];
+  beat_bytes(stream, (uint64_t)tx, bytes);
+  from_bytes(bytes, data);
+}
+
+int crn_model_beat_decode(const svBitVecVal *data, int *stream, long long *tx) {
+  uint8_t bytes[64], again[64];
+  to_bytes(data, bytes);
+  uint64_t w1 = word64(bytes, 1);
+  if ((w1 >> 56) != 0xb7) return 0;
+  *stream = (int)((w1 >> 48) & 0xff);
+  *tx = (long long)word64(bytes, 0);
+  beat_bytes(*stream, (uint64_t)*tx, again);
+  return memcmp(bytes, again, 64) == 0;
+}
+
+static void describe(const uint8_t *bytes, char *out, size_t len) {
+  uint64_t w1 = word64(bytes, 1);
+  uint8_t again[64];
+  if ((w1 >> 56) == 0xb7) {
+    int s = (int)((w1 >> 48) & 0xff);
+    uint64_t tx = word64(bytes, 0);
+    beat_bytes(s, tx, again);
+    snprintf(out, len, "beat of stream %d send number %llu%s", s, (unsigned long long)tx,
+             memcmp(bytes, again, 64) ? " (corrupted)" : "");
+  } else if ((uint32_t)(word64(bytes, 0) >> 32) == CRN_GAP_MAGIC) {
+    snprintf(out, len, "gap record of stream %d first %llu beats %llu", (int)(word64(bytes, 0) & 0xff),
+             (unsigned long long)word64(bytes, 1), (unsigned long long)word64(bytes, 2));
+  } else {
+    snprintf(out, len, "unknown data %016llx %016llx", (unsigned long long)word64(bytes, 1),
+             (unsigned long long)word64(bytes, 0));
+  }
+}
+
+/* stream model */
+
+static uint64_t ring_addr(const stream_t *st, uint64_t seq) {
+  uint64_t lines = st->size / CRN_LINE_BYTES;
+  return st->base + ((seq - st->arm_seq) % lines) * CRN_LINE_BYTES;
+}
+
+void crn_model_configure(int s, int port, long long base, long long size, int post) {
+  stream_t *st = &streams[s];
+  st->cfg_valid = 1;
+  st->port = port;
+  st->base = (uint64_t)base;
+  st->size = (uint64_t)size;
+  st->post = (uint32_t)post;
+}
+
+void crn_model_allow_gaps(int s, int allow) { streams[s].allow_gaps = allow; }
+
+void crn_model_expect_error(int s, int on) { streams[s].expect_error = on; }
+
+/* global reset: streams lose their state, memory keeps its contents */
+void crn_model_reset(void) {
+  for (int s = 0; s < CRN_STREAMS; s++) {
+    free(streams[s].beats);
+    free(streams[s].bars);
+  }
+  memset(streams, 0, sizeof streams);
+}
+
+/* a line whose contents can no longer be predicted, such as one written when a reset hit */
+void crn_ref_stale(int port, long long local) {
+  crn_line_t *l = crn_map_get(&ref_map, line_key(port, (uint64_t)local / 64), 1);
+  l->known = 0;
+  l->stale = 1;
+}
+
+void crn_model_arm(int s) {
+  stream_t *st = &streams[s];
+  st->state = StArmed;
+  st->arm_seq = st->seq;
+  st->trig_seen = 0;
+  st->gap_count = 0;
+  st->drop_count = 0;
+}
+
+static void add_barrier(stream_t *st, int flush, int source, int tag, uint64_t covered) {
+  if (st->bar_count == st->bar_cap) {
+    st->bar_cap = st->bar_cap ? 2 * st->bar_cap : 16;
+    st->bars = (barrier_t *)realloc(st->bars, (size_t)st->bar_cap * sizeof(barrier_t));
+  }
+  barrier_t *b = &st->bars[st->bar_count++];
+  b->flush = flush;
+  b->source = source;
+  b->tag = tag;
+  b->covered = covered;
+  b->done_msg = 0;
+  b->done_reg = 0;
+}
+
+/* returns 1 when the beat is accepted */
+int crn_model_bulk(int s, long long tx, int mark, int trig_num) {
+  stream_t *st = &streams[s];
+  if (st->state != StArmed && st->state != StTriggered) {
+    st->discard++;
+    return 0;
+  }
+  if (st->seq >= st->beat_cap) {
+    st->beat_cap = st->beat_cap ? 2 * st->beat_cap : 4096;
+    st->beats = (beat_t *)realloc(st->beats, st->beat_cap * sizeof(beat_t));
+  }
+  beat_t *b = &st->beats[st->seq];
+  b->tx = (uint64_t)tx;
+  b->addr = ring_addr(st, st->seq);
+  b->port = st->port;
+  b->seg_off = (int)((st->seq - st->arm_seq) % CRN_SEG_BEATS);
+  st->seq++;
+  if (mark && !st->trig_seen) {
+    st->trig_seen = 1;
+    st->trig_seq = st->seq - 1;
+    st->trig_ts = (trig_num >= 0 && trig_num < 4096 && trig_hist_valid[trig_num]) ? trig_hist[trig_num] : 0;
+    st->post_end = st->seq + st->post;
+    st->state = StTriggered;
+  }
+  if (st->state == StTriggered && st->seq == st->post_end) {
+    st->state = StStopping;
+    add_barrier(st, 0, BarPostTrigger, 0, st->seq);
+  }
+  return 1;
+}
+
+void crn_model_barrier(int s, int flush, int source, int tag) {
+  stream_t *st = &streams[s];
+  if (!flush && (st->state == StArmed || st->state == StTriggered)) st->state = StStopping;
+  add_barrier(st, flush, source, tag, st->seq);
+}
+
+void crn_model_trigger(int n, long long ts) {
+  if (n >= 0 && n < 4096) {
+    trig_hist[n] = (uint64_t)ts;
+    trig_hist_valid[n] = 1;
+  }
+}
+
+static void ref_store(int port, uint64_t line, const uint8_t *bytes) {
+  crn_line_t *l = crn_map_get(&ref_map, line_key(port, line), 1);
+  memcpy(l->data, bytes, 64);
+  l->known = ~0ull;
+  l->stale = 0;
+}
+
+static void ref_stale(int port, uint64_t line) {
+  crn_line_t *l = crn_map_get(&ref_map, line_key(port, line), 1);
+  l->known = 0;
+  l->stale = 1;
+  stale_lines++;
+}
+
+static int is_barrier_place(const stream_t *st, uint64_t seq) {
+  for (int i = 0; i < st->bar_count; i++)
+    if (st->bars[i].covered == seq) return 1;
+  return 0;
+}
+
+/* a barrier placed strictly inside the segment that holds sequence number seq, which is beat off of it */
+static int barrier_in_segment(const stream_t *st, uint64_t seq, int off) {
+  uint64_t start = seq - (uint64_t)off;
+  for (int i = 0; i < st->bar_count; i++)
+    if (st->bars[i].covered > start && st->bars[i].covered < start + CRN_SEG_BEATS) return 1;
+  return 0;
+}
+
+/* a circuit write beat seen at memory port `port` with memory ID `id` */
+int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal *data, const svBitVecVal *strb,
+                            int *covered) {
+  uint8_t bytes[64];
+  char seen[160];
+  int s = id & 7;
+  stream_t *st = &streams[s];
+  *covered = 0;
+  to_bytes(data, bytes);
+  describe(bytes, seen, sizeof seen);
+  if ((id & 0x78) != 0) return fail("circuit write with memory ID %02x has bits 6:3 set", id);
+  if (!st->cfg_valid) return fail("circuit write of unconfigured stream %d at %llx: %s", s, addr, seen);
+  if (strb_mask(strb) != ~0ull)
+    return fail("circuit write of stream %d at %llx has strobes %016llx", s, addr,
+                (unsigned long long)strb_mask(strb));
+  if (st->wr_seq >= st->seq)
+    return fail("circuit write of stream %d at port %d address %llx with no accepted beat left to write (%llu "
+                "accepted): %s",
+                s, port, addr, (unsigned long long)st->seq, seen);
+  beat_t *exp = &st->beats[st->wr_seq];
+  uint64_t w0 = word64(bytes, 0);
+  if ((uint32_t)(w0 >> 32) == CRN_GAP_MAGIC && (w0 & 0xffffffffull) == (uint64_t)s) {
+    uint64_t first = word64(bytes, 1);
+    uint64_t beats = word64(bytes, 2);
+    uint64_t gaddr = word64(bytes, 3);
+    if (!st->allow_gaps)
+      return fail("stream %d wrote a gap record (first %llu, %llu beats) where no beat may be dropped", s,
+                  (unsigned long long)first, (unsigned long long)beats);
+    if (first != st->wr_seq)
+      return fail("stream %d gap record first sequence %llu, expected %llu", s, (unsigned long long)first,
+                  (unsigned long long)st->wr_seq);
+    if (port != exp->port || (uint64_t)addr != exp->addr || gaddr != exp->addr)
+      return fail("stream %d gap record written at port %d address %llx with address field %llx, expected port %d "
+                  "address %llx",
+                  s, port, addr, (unsigned long long)gaddr, exp->port, (unsigned long long)exp->addr);
+    if (beats == 0 || st->wr_seq + beats > st->seq)
+      return fail("stream %d gap record of %llu beats from %llu, only %llu accepted", s, (unsigned long long)beats,
+                  (unsigned long long)first, (unsigned long long)st->seq);
+    uint64_t end = st->wr_seq + beats;
+    /* a dropped segment splits into several records only around a barrier placed inside it */
+    if (exp->seg_off != 0 && !(st->last_was_gap && barrier_in_segment(st, first, exp->seg_off)))
+      return fail("stream %d gap record from %llu starts inside a segment (beat %d) that holds no barrier", s,
+                  (unsigned long long)first, exp->seg_off);
+    if (!(end < st->seq && st->beats[end].seg_off == 0) && !is_barrier_place(st, end) &&
+        !(end == st->seq && (st->state == StStopping || st->state == StStopped)) &&
+        !(end < st->seq && barrier_in_segment(st, end, st->beats[end].seg_off)))
+      return fail("stream %d gap record from %llu of %llu beats ends inside a segment that holds no barrier", s,
+                  (unsigned long long)first, (unsigned long long)beats);
+    for (int w = 4; w < 8; w++)
+      if (word64(bytes, w) != 0) return fail("stream %d gap record reserved word %d not zero", s, w);
+    uint64_t lines = st->size / CRN_LINE_BYTES;
+    uint64_t marks = beats < lines ? beats : lines;
+    ref_store(port, (uint64_t)addr / 64, bytes);
+    for (uint64_t k = 1; k < marks; k++) ref_stale(port, st->beats[st->wr_seq + k].addr / 64);
+    st->wr_seq += beats;
+    st->last_was_gap = 1;
+    st->gap_count++;
+    st->drop_count += beats;
+    st->total_gaps++;
+    *covered = (int)beats;
+    return 0;
+  }
+  uint8_t want[64];
+  beat_bytes(s, exp->tx, want);
+  if (st->last_was_gap && exp->seg_off != 0)
+    return fail("stream %d sequence %llu written after a gap record inside the same segment", s,
+                (unsigned long long)st->wr_seq);
+  if (port != exp->port || (uint64_t)addr != exp->addr || memcmp(bytes, want, 64) != 0)
+    return fail("stream %d sequence %llu: expected send number %llu at port %d address %llx, seen %s at port %d "
+                "address %llx",
+                s, (unsigned long long)st->wr_seq, (unsigned long long)exp->tx, exp->port,
+                (unsigned long long)exp->addr, seen, port, addr);
+  ref_store(port, (uint64_t)addr / 64, bytes);
+  st->wr_seq++;
+  st->last_was_gap = 0;
+  *covered = 1;
+  return 0;
+}
+
+void crn_model_circuit_ack(int s, int covered) { streams[s].acked += (uint64_t)covered; }
+
+/* a completion seen for stream s; path 0 is a message to the module, 1 the register bit */
+int crn_model_completion(int s, int flush, int tag, int error, int path) {
+  stream_t *st = &streams[s];
+  const char *kind = flush ? "flush" : "stop";
+  int i;
+  barrier_t *b;
+  if (path) {
+    /* the register bit is sticky: take the newest barrier of the kind and every older one with it */
+    for (i = st->bar_count - 1; i >= 0; i--)
+      if (st->bars[i].flush == flush && !st->bars[i].done_reg) break;
+    if (i < 0) return fail("stream %d %s completion bit with no barrier pending", s, kind);
+    for (int j = 0; j < i; j++)
+      if (st->bars[j].flush == flush) st->bars[j].done_reg = 1;
+    b = &st->bars[i];
+  } else {
+    for (i = 0; i < st->bar_count; i++)
+      if (!st->bars[i].done_msg) break;
+    if (i >= st->bar_count) return fail("stream %d %s completion with no barrier pending", s, kind);
+    b = &st->bars[i];
+    /* barriers with the same covered count may complete in any order */
+    for (int j = i; j < st->bar_count && st->bars[j].covered == st->bars[i].covered; j++) {
+      barrier_t *c = &st->bars[j];
+      if (!c->done_msg && c->flush == flush && c->tag == tag) {
+        b = c;
+        break;
+      }
+    }
+    if (b->flush != flush || b->tag != tag)
+      return fail("stream %d %s completion message tag %d, oldest pending barrier is %s tag %d", s, kind, tag,
+                  b->flush ? "flush" : "stop", b->tag);
+  }
+  if (path) b->done_reg = 1;
+  else b->done_msg = 1;
+  if (!flush) st->state = StStopped;
+  if (error && st->expect_error) return 0;
+  if (error) return fail("stream %d %s completed with error", s, kind);
+  if (st->acked < b->covered)
+    return fail("stream %d %s completed with %llu beats acknowledged, %llu covered", s, kind,
+                (unsigned long long)st->acked, (unsigned long long)b->covered);
+  return 0;
+}
+
+/* covered sequence of the oldest barrier not yet seen on a path, -1 if none */
+long long crn_model_pending_covered(int s, int path) {
+  stream_t *st = &streams[s];
+  for (int i = 0; i < st->bar_count; i++)
+    if (path ? !st->bars[i].done_reg && !st->bars[i].done_msg : !st->bars[i].done_msg)
+      return (long long)st->bars[i].covered;
+  return -1;
+}
+
+/* barriers whose completion was seen on neither path */
+static int open_barriers(const stream_t *st) {
+  int n = 0;
+  for (int i = 0; i < st->bar_count; i++) n += !st->bars[i].done_msg && !st->bars[i].done_reg;
+  return n;
+}
+
+long long crn_model_query(int s, int what) {
+  stream_t *st = &streams[s];
+  switch (what) {
+    case QAccepted: return (long long)st->seq;
+    case QWritten: return (long long)st->wr_seq;
+    case QAcked: return (long long)st->acked;
+    case QState: return st->state;
+    case QTrigSeen: return st->trig_seen;
+    case QTrigAddr: return st->trig_seen ? (long long)st->beats[st->trig_seq].addr : 0;
+    case QLastAddr: return st->seq > st->arm_seq ? (long long)st->beats[st->seq - 1].addr : 0;
+    case QGapCount: return (long long)st->gap_count;
+    case QDropCount: return (long long)st->drop_count;
+    case QDiscard: return (long long)st->discard;
+    case QTrigTs: return (long long)st->trig_ts;
+    case QBarriers: return open_barriers(st);
+    case QArmSeq: return (long long)st->arm_seq;
+    case QTrigSeq: return (long long)st->trig_seq;
+    case QTotalGaps: return (long long)st->total_gaps;
+    case QStaleLines: return (long long)stale_lines;
+    default: return -1;
+  }
+}
+
+/* memory model storage, one sparse byte memory per port */
+
+void crn_mem_write(int port, long long line, const svBitVecVal *data, const svBitVecVal *strb) {
+  uint8_t bytes[64];
+  uint64_t mask = strb_mask(strb);
+  crn_line_t *l = crn_map_get(&mem_map, line_key(port, (uint64_t)line), 1);
+  if (l->known == 0) {
+    crn_pattern_line(port, (uint64_t)line, l->data);
+    l->known = ~0ull;
+  }
+  to_bytes(data, bytes);
+  for (int b = 0; b < 64; b++)
+    if ((mask >> b) & 1) l->data[b] = bytes[b];
+}
+
+void crn_mem_read(int port, long long line, svBitVecVal *data) {
+  uint8_t bytes[64];
+  crn_line_t *l = crn_map_get(&mem_map, line_key(port, (uint64_t)line), 0);
+  if (l) {
+    from_bytes(l->data, data);
+  } else {
+    crn_pattern_line(port, (uint64_t)line, bytes);
+    from_bytes(bytes, data);
+  }
+}
+
+/* a requester write must never land on a ring line of a configured stream */
+int crn_model_requester_write(int port, long long addr) {
+  for (int s = 0; s < CRN_STREAMS; s++) {
+    stream_t *st = &streams[s];
+    if (!st->cfg_valid || st->port != port) continue;
+    if ((uint64_t)addr >= st->base && (uint64_t)addr < st->base + st->size)
+      return fail("requester write at port %d address %llx lands in the ring of stream %d", port, addr, s);
+  }
+  return 0;
+}
+
+/* reference view of the global address space seen by host and engines */
+
+int crn_ref_port(long long gaddr) { return (int)(((uint64_t)gaddr >> 12) & 3); }
+
+long long crn_ref_local(long long gaddr) {
+  uint64_t g = (uint64_t)gaddr;
+  return (long long)(((g >> 14) << 12) | (g & 0xfff));
+}
+
+long long crn_ref_global(int port, long long local) {
+  uint64_t l = (uint64_t)local;
+  return (long long)(((l >> 12) << 14) | ((uint64_t)port << 12) | (l & 0xfff));
+}
+
+void crn_ref_write(long long gaddr, const svBitVecVal *data, const svBitVecVal *strb) {
+  uint8_t bytes[64];
+  int port = crn_ref_port(gaddr);
+  uint64_t line = (uint64_t)crn_ref_local(gaddr) / 64;
+  uint64_t mask = strb_mask(strb);
+  crn_line_t *l = crn_map_get(&ref_map, line_key(port, line), 1);
+  if (l->known == 0 && !l->stale) {
+    crn_pattern_line(port, line, l->data);
+    l->known = ~0ull;
+  }
+  to_bytes(data, bytes);
+  for (int b = 0; b < 64; b++)
+    if ((mask >> b) & 1) {
+      l->data[b] = bytes[b];
+      l->known |= 1ull << b;
+    }
+}
+
+/* expected line at a global address; known gives the bytes that can be checked */
+void crn_ref_read(long long gaddr, svBitVecVal *data, svBitVecVal *known) {
+  uint8_t bytes[64];
+  int port = crn_ref_port(gaddr);
+  uint64_t line = (uint64_t)crn_ref_local(gaddr) / 64;
+  crn_line_t *l = crn_map_get(&ref_map, line_key(port, line), 0);
+  uint64_t mask = ~0ull;
+  if (l) {
+    memcpy(bytes, l->data, 64);
+    mask = l->known;
+  } else {
+    crn_pattern_line(port, line, bytes);
+  }
+  from_bytes(bytes, data);
+  known[0] = (uint32_t)mask;
+  known[1] = (uint32_t)(mask >> 32);
+}
+
+/* module register file contents before any write */
+int crn_model_modreg_init(int port, int index) {
+  return (int)(uint32_t)crn_mix(model_seed ^ 0x6d6f6400ull ^ ((uint64_t)port << 16) ^ (uint64_t)index);
+}
+
+/* a random 64-bit word for stimulus */
+long long crn_model_hash(long long a, long long b) { return (long long)crn_mix(model_seed ^ crn_mix((uint64_t)a) ^ (uint64_t)b); }
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,112 @@
+module crn_tb_lite (
+    input logic clk_i,
+    input logic rst_ni,
+    output crn_pkg::crn_lite_req_t req_o,
+    input crn_pkg::crn_lite_rsp_t rsp_i
+);
+  import crn_pkg::*;
+  import crn_tb_pkg::*;
+
+  int skew_max = 2;
+  int ready_pct = 80;
+  longint unsigned last_latency = 0;
+  longint unsigned accesses = 0;
+  bit busy = 0;
+  int next_ticket = 0;
+  int serving = 0;
+
+  initial req_o = '0;
+
+  // accesses are served in the order they were asked for
+  task automatic lock();
+    int ticket = next_ticket++;
+    while (serving != ticket || busy) @(posedge clk_i);
+    busy = 1;
+  endtask
+
+  function automatic void unlock();
+    busy = 0;
+    serving++;
+  endfunction
+
+  task automatic write(input logic [31:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                       input logic [3:0] strb = 4'hf);
+    int aw_delay = $urandom_range(skew_max);
+    int w_delay = $urandom_range(skew_max);
+    bit aw_done = 0;
+    bit w_done = 0;
+    longint unsigned start;
+    lock();
+    req_o.aw_addr <= addr;
+    req_o.aw_prot <= '0;
+    req_o.w_data  <= data;
+    req_o.w_strb  <= strb;
+    req_o.b_ready <= 1'b0;
+    if (aw_delay == 0) req_o.aw_valid <= 1'b1;
+    if (w_delay == 0) req_o.w_valid <= 1'b1;
+    start = cycle;
+    while (!aw_done || !w_done) begin
+      @(posedge clk_i);
+      if (req_o.aw_valid && rsp_i.aw_ready) begin
+        aw_done = 1;
+        req_o.aw_valid <= 1'b0;
+      end
+      if (req_o.w_valid && rsp_i.w_ready) begin
+        w_done = 1;
+        req_o.w_valid <= 1'b0;
+      end
+      if (aw_delay > 0 && --aw_delay == 0) req_o.aw_valid <= 1'b1;
+      if (w_delay > 0 && --w_delay == 0) req_o.w_valid <= 1'b1;
+    end
+    req_o.b_ready <= 1'b1;
+    do @(posedge clk_i); while (!(rsp_i.b_valid && req_o.b_ready));
+    resp = rsp_i.b_resp;
+    req_o.b_ready <= 1'b0;
+    last_latency = cycle - start;
+    accesses++;
+    unlock();
+  endtask
+
+  task automatic read(input logic [31:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    longint unsigned accepted = 0;
+    lock();
+    req_o.ar_addr  <= addr;
+    req_o.ar_prot  <= '0;
+    req_o.ar_valid <= 1'b1;
+    req_o.r_ready  <= 1'b0;
+    do @(posedge clk_i); while (!rsp_i.ar_ready);
+    accepted = cycle;
+    req_o.ar_valid <= 1'b0;
+    req_o.r_ready  <= 1'b1;
+    do begin
+      @(posedge clk_i);
+      if (!(rsp_i.r_valid && req_o.r_ready)) req_o.r_ready <= $urandom_range(99) < ready_pct;
+    end while (!(rsp_i.r_valid && req_o.r_ready));
+    data = rsp_i.r_data;
+    resp = rsp_i.r_resp;
+    req_o.r_ready <= 1'b0;
+    last_latency = cycle - accepted;
+    accesses++;
+    unlock();
+  endtask
+
+  // ready and valid of the subordinate must not drop without a handshake
+  logic r_valid_q;
+  logic b_valid_q;
+  logic r_ready_q;
+  logic b_ready_q;
+  crn_lite_rsp_t rsp_q;
+  always @(posedge clk_i) begin
+    if (rst_ni && r_valid_q && !r_ready_q)
+      tb_check(rsp_i.r_valid && rsp_i.r_data == rsp_q.r_data && rsp_i.r_resp == rsp_q.r_resp,
+               "register R changed before ready");
+    if (rst_ni && b_valid_q && !b_ready_q)
+      tb_check(rsp_i.b_valid && rsp_i.b_resp == rsp_q.b_resp, "register B changed before ready");
+    r_valid_q <= rsp_i.r_valid && rst_ni;
+    b_valid_q <= rsp_i.b_valid && rst_ni;
+    r_ready_q <= req_o.r_ready;
+    b_ready_q <= req_o.b_ready;
+    rsp_q <= rsp_i;
+  end
+
+endmodule

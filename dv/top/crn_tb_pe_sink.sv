@@ -1,0 +1,31 @@
+module crn_tb_pe_sink #(
+    parameter int unsigned Port = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+    input logic [511:0] data_i,
+    input crn_pkg::crn_pe_side_t side_i,
+    output crn_pkg::crn_pe_credit_t credit_o
+);
+  import crn_tb_pkg::*;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_o <= '0;
+      pe_h[Port].bulk_left = pe_h[Port].bulk_credits;
+      pe_h[Port].ctl_left  = pe_h[Port].ctl_credits;
+    end else begin
+      if (valid_i) begin
+        pe_h[Port].flits++;
+        if (pe_h[Port].flits == 1)
+          tb_fail($sformatf("pe %0d: flit on the processing link, which must stay idle", Port));
+      end
+      credit_o.bulk <= !pe_h[Port].withhold && pe_h[Port].bulk_left > 0;
+      credit_o.ctl  <= !pe_h[Port].withhold && pe_h[Port].ctl_left > 0;
+      if (!pe_h[Port].withhold && pe_h[Port].bulk_left > 0) pe_h[Port].bulk_left--;
+      if (!pe_h[Port].withhold && pe_h[Port].ctl_left > 0) pe_h[Port].ctl_left--;
+    end
+  end
+
+endmodule

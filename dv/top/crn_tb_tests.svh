@@ -1,0 +1,1278 @@
+// every credited lane and class is advertised in full within eight cycles of reset
+task automatic wait_link_credits();
+  longint unsigned start = cycle;
+  bit ready;
+  do begin
+    @(posedge clk);
+    ready = 1;
+    for (int p = 0; p < A; p++)
+    if (acq_h[p].bulk_cr != 8 || acq_h[p].barrier_cr != 2 || acq_h[p].event_cr[0] != 4 ||
+            acq_h[p].event_cr[1] != 4 || acq_h[p].event_cr[2] != 4)
+      ready = 0;
+  end while (!ready && cycle - start < 200);
+  tb_check(ready, "link credits not advertised within 200 cycles of reset");
+  tb_check(cycle - start <= 10, $sformatf(
+           "link credits advertised %0d cycles after reset, expected 9", cycle - start));
+  for (int p = 0; p < A; p++) check_credits_at_end[p] = 1;
+endtask
+
+task automatic check_reset_values();
+  reg_expect(ra(RegId), 32'h4352_4e53, "ID");
+  reg_expect(ra(RegVersion), 32'h0001_0000, "VERSION");
+  reg_expect(ra(RegPorts), 32'h0000_3248, "PORTS");
+  reg_expect(ra(RegMemTop), 32'h1000_0000, "MEM_TOP");
+  reg_expect(ra(RegWeights), 32'h0001_0204, "WEIGHTS");
+  reg_expect(ra(RegQuota), 32'h0802_0100, "QUOTA");
+  reg_expect(ra(RegMemTimeout), 32'h0000_4000, "MEM_TIMEOUT");
+  reg_expect(ra(RegModTimeout), 32'h0000_1000, "MOD_TIMEOUT");
+  reg_expect(ra(RegBucket), 32'h0000_0414, "BUCKET");
+  reg_expect(ra(RegIrqStatus), 32'h0, "IRQ_STATUS");
+  reg_expect(ra(RegIrqEnable), 32'h0, "IRQ_ENABLE");
+  reg_expect(ra(RegErrlogCount), 32'h0, "ERRLOG_COUNT");
+  reg_expect(ra(RegEventCount), 32'h0, "EVENT_COUNT");
+  reg_expect(ra(RegStreamDone), 32'h0, "STREAM_DONE");
+  for (int s = 0; s < A; s++) begin
+    reg_expect(stream_reg(RegStrCfg, s), 32'h0, $sformatf("stream %0d CFG", s));
+    reg_expect(stream_reg(RegStrStatus, s), 32'h0, $sformatf("stream %0d STATUS", s));
+    reg_expect(stream_reg(RegStrAcceptedLo, s), 32'h0, $sformatf("stream %0d ACCEPTED_LO", s));
+  end
+endtask
+
+task automatic wait_irq(int index, longint unsigned timeout);
+  longint unsigned start = cycle;
+  while (!irq[index] && cycle - start < timeout) @(posedge clk);
+  tb_check(irq[index], $sformatf("irq_o[%0d] not raised within %0d cycles", index, timeout));
+endtask
+
+// trigger words must reach every port exactly 8 cycles after the trigger input
+task automatic check_trigger_delivery(int first, int count);
+  for (int n = first; n < first + count; n++) begin
+    for (int p = 0; p < A; p++) begin
+      if (acq_h[p].trig_cycle.size() <= n) begin
+        tb_fail($sformatf(
+                "acq %0d received %0d trigger words, expected %0d",
+                p,
+                acq_h[p].trig_cycle.size(),
+                first + count
+                ));
+        return;
+      end
+      tb_check(acq_h[p].trig_cycle[n] - u_trig.fired_at[n] == 8, $sformatf(
+               "trigger %0d reached acq %0d after %0d cycles, expected 8",
+               n,
+               p,
+               acq_h[p].trig_cycle[n] - u_trig.fired_at[n]
+               ));
+      tb_check(acq_h[p].trig_word[n] == u_trig.fired_ts[n], $sformatf(
+               "trigger %0d word at acq %0d is %h, expected the event %h",
+               n,
+               p,
+               acq_h[p].trig_word[n],
+               u_trig.fired_ts[n]
+               ));
+    end
+  end
+endtask
+
+task automatic test_stream_one();
+  int port = $urandom_range(M - 1);
+  longint unsigned base = 64'h0010_0000 + 64'($urandom_range(255)) * 4096;
+  longint unsigned size = 64 * 1024;
+  int post = 600 + $urandom_range(200);
+  longint unsigned latency;
+  longint unsigned module_time;
+  logic [31:0] value;
+  set_max_cycles(80000);
+  reset_dut();
+  wait_link_credits();
+  check_reset_values();
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, base, size, post);
+  reg_write(ra(RegIrqEnable), 32'h2);
+  stream_arm(0);
+  acq_h[0].mark_on_trigger = 1;
+  start_bulk(0, -1);
+  wait_bulk_sent(0, 1500 + $urandom_range(100));
+  u_trig.fire(1);
+  wait_irq(1, 20000);
+  wait_stream_done(0, 0);
+  stop_bulk(0);
+  wait_quiet();
+  check_trigger_delivery(0, 1);
+  check_stream_record(0);
+  check_discards(0);
+  reg_expect(ra(RegIrqStatus), 32'h0, "IRQ_STATUS after clearing STREAM_DONE", 32'h2);
+  readback_ring(0);
+  value = $urandom;
+  module_access(0, 1, 5, value, latency, module_time);
+  module_access(0, 0, 5, 0, latency, module_time);
+  module_access(0, 0, 700, 0, latency, module_time);
+  $display(
+      "stream_one: port %0d, ring %h size %h, %0d beats accepted, trigger at %h, module read %0d cycles",
+      port, base, size, crn_model_query(0, QAccepted), crn_model_query(0, QTrigAddr), latency);
+endtask
+
+// regions of the requesters, 4 GiB apart in global addresses and 1 GiB apart on every port
+function automatic longint unsigned region_of(int requester);
+  return 64'h1_0000_0000 * longint'(requester + 1);
+endfunction
+
+function automatic void requester_traffic(int r, longint budget, bit narrow, int write_pct = 50,
+                                          longint unsigned size = 64'h4_0000);
+  axi_h[r].region_base = region_of(r);
+  axi_h[r].region_size = size;
+  axi_h[r].allow_narrow = narrow;
+  axi_h[r].allow_unaligned = narrow;
+  axi_h[r].allow_fixed = narrow;
+  axi_h[r].allow_wrap = narrow;
+  axi_h[r].max_len = narrow ? 63 : 15;
+  axi_h[r].write_pct = write_pct;
+  axi_h[r].rand_budget = budget;
+  axi_h[r].rand_on = 1;
+endfunction
+
+function automatic void stop_requesters();
+  for (int r = 0; r < 3; r++) axi_h[r].rand_budget = 0;
+endfunction
+
+// memory stall profile of the stream target, from cycle `from` for `length` cycles
+function automatic void target_stalls(int m, longint unsigned from, longint unsigned length);
+  mem_h[m].refresh_period = 3600;
+  mem_h[m].refresh_len = 100;
+  mem_h[m].refresh_offset = int'((3600 - from % 3600) % 3600);
+  mem_h[m].lat_min = 40;
+  mem_h[m].lat_max = 120;
+  mem_h[m].reorder = 1;
+  mem_h[m].aw_ready_pct = 100;
+  mem_h[m].w_ready_pct = 100;
+  mem_h[m].ar_ready_pct = 100;
+  for (longint unsigned t = 1800; t + 450 < length; t += 9000)
+  mem_h[m].add_stall(from + (t / 3600) * 3600 + 1850, 450);
+endfunction
+
+function automatic void no_stalls();
+  for (int m = 0; m < M; m++) begin
+    mem_h[m].refresh_period = 0;
+    mem_h[m].stalls.delete();
+  end
+endfunction
+
+// host events are read back in order per source and matched to what each module sent
+bit drain_stop = 0;
+
+task automatic drain_host_events();
+  logic [31:0] count;
+  logic [31:0] low;
+  logic [31:0] high;
+  crn_ctl_msg_t msg;
+  while (!drain_stop) begin
+    reg_read(ra(RegEventCount), count);
+    if (count == 0) begin
+      repeat (40) @(posedge clk);
+      continue;
+    end
+    reg_read(ra(RegEventLo), low);
+    reg_read(ra(RegEventHi), high);
+    msg = {high, low};
+    events_read++;
+    if (msg.src >= A || acq_h[msg.src].event_sent[0].size() == 0) begin
+      tb_fail($sformatf("host event %016h from no module that sent one", msg));
+    end else begin
+      logic [63:0] sent = acq_h[msg.src].event_sent[0].pop_front();
+      tb_check(msg == sent, $sformatf(
+               "host event %016h, expected %016h from module %0d", msg, sent, msg.src));
+    end
+  end
+endtask
+
+task automatic start_event_drain();
+  drain_stop = 0;
+  fork
+    drain_host_events();
+  join_none
+endtask
+
+task automatic stop_event_drain();
+  longint unsigned start = cycle;
+  bit empty;
+  do begin
+    empty = 1;
+    for (int p = 0; p < A; p++)
+    if (acq_h[p].event_left[0] > 0 || acq_h[p].event_sent[0].size() > 0) empty = 0;
+    if (!empty) repeat (50) @(posedge clk);
+  end while (!empty && cycle - start < 50000);
+  tb_check(empty, "host events not all delivered");
+  drain_stop = 1;
+  repeat (100) @(posedge clk);
+endtask
+
+function automatic void stream_start(int s, longint budget = -1);
+  acq_h[s].arm_tx = acq_h[s].tx;
+  acq_h[s].rate_num = 5;
+  acq_h[s].rate_den = 12;
+  acq_h[s].bulk_budget = budget;
+  acq_h[s].bulk_on = 1;
+endfunction
+
+// error log: pop the head entry and compare cause and port
+task automatic expect_errlog(int cause, int port, string what, int detail = -1,
+                             longint error_cycle = -1);
+  logic [31:0] count;
+  logic [31:0] entry;
+  logic [31:0] time_value;
+  longint unsigned start = cycle;
+  do begin
+    reg_read(ra(RegErrlogCount), count);
+    if (count == 0) repeat (20) @(posedge clk);
+  end while (count == 0 && cycle - start < 40000);
+  if (count == 0) begin
+    tb_fail($sformatf("%s: nothing logged", what));
+    return;
+  end
+  reg_read(ra(RegErrlogEntry), entry);
+  reg_read(ra(RegErrlogTime), time_value);
+  tb_check(entry[31:28] == 4'(cause) && entry[27:24] == 4'(port), $sformatf(
+           "%s: logged cause %0d port %0d detail %h, expected cause %0d port %0d",
+           what,
+           entry[31:28],
+           entry[27:24],
+           entry[15:0],
+           cause,
+           port
+           ));
+  tb_check(entry[23:16] == 0, $sformatf(
+           "%s: %0d errors dropped before this entry", what, entry[23:16]));
+  if (detail >= 0)
+    tb_check(entry[15:0] == 16'(detail), $sformatf(
+             "%s: logged detail %h, expected %h", what, entry[15:0], detail));
+  if (error_cycle >= 0)
+    tb_check(time_value == 32'(error_cycle), $sformatf(
+             "%s: logged at cycle %0d, the flit was in cycle %0d", what, time_value, error_cycle));
+endtask
+
+task automatic expect_errlog_empty(string what);
+  reg_expect(ra(RegErrlogCount), 32'h0, $sformatf("ERRLOG_COUNT %s", what));
+endtask
+
+// streams 2p and 2p+1 on memory port p, rings of `size` bytes
+task automatic setup_eight(longint unsigned size, int post);
+  for (int s = 0; s < A; s++) begin
+    crn_model_allow_gaps(s, 0);
+    stream_config(s, s / 2, 64'h0100_0000 * longint'(s % 2 + 1) + 64'h10_0000 * longint'(s), size,
+                  post);
+  end
+  for (int s = 0; s < A; s++) stream_arm(s);
+endtask
+
+task automatic wait_all_done(int mask, bit flush, longint unsigned timeout);
+  logic [31:0] done;
+  longint unsigned start = cycle;
+  int seen = 0;
+  while ((seen & mask) != mask && cycle - start < timeout) begin
+    reg_read(ra(RegStreamDone), done);
+    for (int s = 0; s < A; s++) begin
+      int bit_index = flush ? 8 + s : s;
+      if (mask[s] && !seen[s] && done[bit_index]) begin
+        seen[s] = 1'b1;
+        tb_check(!done[16+s], $sformatf("stream %0d completed with error", s));
+        if (crn_model_completion(s, flush, 0, done[16+s], 1) != 0) tb_fail(crn_model_error());
+        reg_write(ra(RegStreamDone), 32'(1) << bit_index);
+      end
+    end
+    if ((seen & mask) != mask) repeat (30) @(posedge clk);
+  end
+  tb_check((seen & mask) == mask, $sformatf(
+           "streams %b of %b completed within %0d cycles", seen, mask, timeout));
+endtask
+
+task automatic test_stream_eight();
+  longint unsigned run = 36000;
+  longint unsigned start;
+  longint unsigned beats0[3];
+  longint unsigned circuit0;
+  void'($value$plusargs("run=%d", run));
+  set_max_cycles(run + 60000);
+  reset_dut();
+  wait_link_credits();
+  setup_eight(32 * 1024, 900);
+  for (int s = 0; s < A; s++) begin
+    acq_h[s].mark_on_trigger = 1;
+    acq_h[s].mark_modulo = 512;
+    acq_h[s].mark_phase = 511;
+    acq_h[s].backlog_limit = 64;
+    acq_h[s].event_left[0] = 1 << 30;
+    stream_start(s);
+  end
+  start = cycle;
+  for (int m = 0; m < M; m++) target_stalls(m, start, run + 20000);
+  for (int r = 0; r < 3; r++) requester_traffic(r, -1, 0);
+  start_event_drain();
+  for (int r = 0; r < 3; r++) beats0[r] = axi_h[r].rd_beats + axi_h[r].wr_beats;
+  repeat (run) @(posedge clk);
+  u_trig.fire(1);
+  wait_all_done(8'hff, 0, 20000);
+  for (int r = 0; r < 3; r++)
+    $display(
+        "stream_eight: requester %0d moved %0d beats in %0d cycles",
+        r,
+        axi_h[r].rd_beats + axi_h[r].wr_beats - beats0[r],
+        cycle - start
+    );
+  circuit0 = 0;
+  for (int m = 0; m < M; m++) circuit0 += mem_h[m].circuit_beats;
+  $display(
+      "stream_eight: %0d circuit beats written, %0d stall cycles on port 0, largest module backlog %0d",
+      circuit0, mem_h[0].stall_cycles, acq_h[0].max_backlog);
+  stop_requesters();
+  for (int s = 0; s < A; s++) begin
+    acq_h[s].event_left[0] = 0;
+    stop_bulk(s);
+  end
+  stop_event_drain();
+  no_stalls();
+  wait_quiet();
+  for (int s = 0; s < A; s++) begin
+    check_stream_record(s);
+    tb_check(crn_model_query(s, QTrigAddr) == longint'(rings[s].base + rings[s].size - 64),
+             $sformatf("stream %0d trigger beat not on the ring's last address", s));
+  end
+  readback_ring(0);
+  readback_ring(7, 1);
+endtask
+
+// stalls of 1 us and 1.3 us started at many phases of a segment, one circuit per memory port
+task automatic test_stall_phase();
+  int step = 4;
+  int phase[M];
+  int length[M];
+  int round[M];
+  int rounds;
+  void'($value$plusargs("phase_step=%d", step));
+  rounds = 2 * (64 / step) / M + 1;
+  set_max_cycles(longint'(rounds) * 2200 + 40000);
+  reset_dut();
+  wait_link_credits();
+  for (int s = 0; s < M; s++) begin
+    crn_model_allow_gaps(s, 0);
+    stream_config(s, s, 64'h0200_0000 + 64'h10_0000 * longint'(s), 64 * 1024, 0);
+  end
+  for (int s = 0; s < M; s++) begin
+    stream_arm(s);
+    acq_h[s].backlog_limit = 64;
+    stream_start(s);
+  end
+  // the memory takes every request at once outside the stalls
+  memory_mood(40, 120, 100, 1, 1);
+  for (int m = 0; m < M; m++) round[m] = 0;
+  repeat (300) @(posedge clk);
+  // each port walks its own share of the phases, 450 and 585 cycles alternately
+  for (int r = 0; r < rounds; r++) begin
+    for (int m = 0; m < M; m++) begin
+      int index = r * M + m;
+      phase[m]  = (index / 2 * step) % 64;
+      length[m] = index % 2 == 0 ? 450 : 585;
+    end
+    for (int m = 0; m < M; m++) begin
+      longint unsigned limit = cycle + 400;
+      while ((acq_h[m].tx - acq_h[m].arm_tx) % 64 != longint'(phase[m]) && cycle < limit)
+      @(posedge clk);
+      mem_h[m].add_stall(cycle + 1, length[m]);
+      $display("stall_phase: port %0d stalls %0d cycles at cycle %0d, phase %0d, backlog %0d", m,
+               length[m], cycle, phase[m], backlog[m]);
+      peak_backlog[m] = 0;
+      // the last round also follows a 1 us stall with a refresh-like one
+      if (r == rounds - 1) mem_h[m].add_stall(cycle + 1 + 450 + 30, 100);
+    end
+    repeat (2000) @(posedge clk);
+    for (int m = 0; m < M; m++)
+    $display("stall_phase: port %0d peak backlog %0d", m, peak_backlog[m]);
+  end
+  for (int s = 0; s < M; s++) stop_bulk(s);
+  while (!links_quiet()) @(posedge clk);
+  repeat (20) @(posedge clk);
+  for (int s = 0; s < M; s++) begin
+    reg_write(stream_reg(RegStrControl, s), 32'h2);
+    crn_model_barrier(s, 0, BarSrcRegister, 0);
+  end
+  wait_all_done(8'h0f, 0, 20000);
+  wait_quiet();
+  for (int s = 0; s < M; s++)
+    $display(
+        "stall_phase: stream %0d accepted %0d beats, largest module backlog %0d",
+        s,
+        crn_model_query(
+            s, QAccepted
+        ),
+        acq_h[s].max_backlog
+    );
+endtask
+
+// a stall the buffer cannot absorb drops whole segments and writes gap records
+task automatic test_long_stall();
+  int port = $urandom_range(M - 1);
+  int length = 1400 + $urandom_range(1200);
+  logic [31:0] value;
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 1);
+  crn_model_allow_gaps(1, 0);
+  stream_config(0, port, 64'h0300_0000, 32 * 1024, 0);
+  stream_config(1, (port + 1) % M, 64'h0300_0000, 32 * 1024, 0);
+  stream_arm(0);
+  stream_arm(1);
+  stream_start(0);
+  stream_start(1);
+  repeat (2000) @(posedge clk);
+  mem_h[port].add_stall(cycle + 1, length);
+  repeat (length + 4000) @(posedge clk);
+  stop_bulk(0);
+  stop_bulk(1);
+  wait_quiet();
+  for (int s = 0; s < 2; s++) begin
+    reg_write(stream_reg(RegStrControl, s), 32'h2);
+    crn_model_barrier(s, 0, BarSrcRegister, 0);
+  end
+  wait_all_done(8'h03, 0, 20000);
+  wait_quiet();
+  tb_check(crn_model_query(0, QGapCount) > 0, $sformatf("a %0d-cycle stall dropped nothing", length
+           ));
+  check_stream_record(0, 0);
+  check_stream_record(1, 0);
+  $display("long_stall: %0d-cycle stall on port %0d, %0d gap records, %0d beats dropped of %0d",
+           length, port, crn_model_query(0, QGapCount), crn_model_query(0, QDropCount),
+           crn_model_query(0, QAccepted));
+  readback_ring(0);
+endtask
+
+// a flush covering a full lap of a small ring must wait for every write of the lap
+task automatic test_flush_lap();
+  int port = $urandom_range(M - 1);
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, 64'h0400_0000, 8 * 1024, 0);
+  stream_arm(0);
+  stream_start(0);
+  repeat (500) @(posedge clk);
+  for (int k = 0; k < 3; k++) begin
+    mem_h[port].add_stall(cycle + 1, 520);
+    repeat (460 + 20 * k) @(posedge clk);
+    acq_h[0].send_barrier(1);
+    repeat (2500) @(posedge clk);
+  end
+  // a register flush with the link quiet, after another lap of stall
+  stop_bulk(0);
+  repeat (200) @(posedge clk);
+  acq_h[0].bulk_budget = 200;
+  mem_h[port].add_stall(cycle + 1, 600);
+  repeat (560) @(posedge clk);
+  reg_write(ra(RegStreamDone), 32'hffff_ffff);
+  reg_write(stream_reg(RegStrControl, 0), 32'h4);
+  crn_model_barrier(0, 1, BarSrcRegister, 0);
+  wait_stream_done(0, 1, 20000);
+  stop_bulk(0);
+  acq_h[0].send_barrier(0);
+  wait_quiet();
+  reg_expect(ra(RegStreamDone), 32'h0000_0001, "STREAM_DONE after the stop", 32'h0001_0101);
+  $display("flush_lap: port %0d, %0d beats accepted", port, crn_model_query(0, QAccepted));
+endtask
+
+// a circuit whose write responses never come back times out; its stop is no success
+task automatic test_no_bresp();
+  int port = $urandom_range(M - 1);
+  logic [31:0] done;
+  set_max_cycles(80000);
+  reset_dut();
+  wait_link_credits();
+  reg_write(ra(RegMemTimeout), 32'd3000);
+  reg_write(ra(RegIrqEnable), 32'h1);
+  crn_model_allow_gaps(0, 1);
+  crn_model_expect_error(0, 1);
+  stream_config(0, port, 64'h0500_0000, 64 * 1024, 0);
+  stream_arm(0);
+  mem_h[port].drop_b_id = 8'h80;
+  stream_start(0, 600);
+  wait_bulk_sent(0, 600);
+  repeat (50) @(posedge clk);
+  acq_h[0].send_barrier(0);
+  wait_irq(0, 20000);
+  expect_errlog(4, 11 + port, "circuit write response timeout", 8'h80);
+  // the pending stop completes at once, with an error
+  begin
+    longint unsigned start = cycle;
+    do begin
+      reg_read(ra(RegStreamDone), done);
+      if (!done[0]) repeat (20) @(posedge clk);
+    end while (!done[0] && cycle - start < 5000);
+  end
+  tb_check(
+      done[0] && done[16], $sformatf(
+      "stop of stream 0 after a memory timeout: STREAM_DONE %h, expected stop and error set", done
+      ));
+  $display("no_bresp: port %0d, %0d write responses held, STREAM_DONE %h", port,
+           mem_h[port].b_held[8'h80], done);
+  settle_check[0] = 0;
+  mem_quiet_check[port] = 0;
+endtask
+
+// control flits at every beat position of bulk packets, before the last beat included
+task automatic test_preempt();
+  int lengths[$] = '{1, 2, 3, 5, 16, 63, 64};
+  int s = $urandom_range(A - 1);
+  int port = $urandom_range(M - 1);
+  longint unsigned latency;
+  longint unsigned module_time;
+  set_max_cycles(200000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(s, 0);
+  stream_config(s, port, 64'h0600_0000, 64 * 1024, 0);
+  stream_arm(s);
+  acq_h[s].whole_packets = 1;
+  acq_h[s].arm_tx = acq_h[s].tx;
+  start_event_drain();
+  for (int li = 0; li < lengths.size(); li++) begin
+    acq_h[s].pkt_min = lengths[li];
+    acq_h[s].pkt_max = lengths[li];
+    start_bulk(s, -1);
+    for (int k = 0; k < lengths[li]; k++) begin
+      int kind = $urandom_range(2);
+      acq_h[s].ctl_pos = k;
+      if (kind == 0) acq_h[s].send_barrier(1);
+      else if (kind == 1)
+        acq_h[s].send_ctl(make_msg(OpEvent, s, NodeHost, 0, 44'(k)), ClsEventHost);
+      else begin
+        acq_h[s].send_ctl(make_msg(OpEvent, s, NodeHost, 0, 44'(1000 + k)), ClsEventHost);
+      end
+      while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
+    end
+    // a register read whose response lands inside a packet
+    acq_h[s].ctl_pos = -1;
+    module_access(s, 0, li, 0, latency, module_time);
+    stop_bulk(s);
+    while (acq_h[s].in_pkt) @(posedge clk);
+  end
+  // a stop in the middle of a segment that a control flit splits
+  acq_h[s].pkt_min = 40;
+  acq_h[s].pkt_max = 40;
+  start_bulk(s, -1);
+  wait_bulk_sent(s, acq_h[s].bulk_sent + 100);
+  acq_h[s].ctl_pos = 20;
+  acq_h[s].send_ctl(make_msg(OpEvent, s, NodeHost, 0, 44'hfff), ClsEventHost);
+  while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
+  acq_h[s].ctl_pos = 30;
+  acq_h[s].send_barrier(0);
+  while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
+  acq_h[s].ctl_pos = -1;
+  repeat (200) @(posedge clk);
+  stop_bulk(s);
+  stop_event_drain();
+  wait_quiet();
+  check_discards(s);
+  $display("preempt: stream %0d on port %0d, %0d beats accepted, %0d control flits", s, port,
+           crn_model_query(s, QAccepted), acq_h[s].ctl_sent);
+endtask
+
+task automatic wait_requesters(longint unsigned timeout);
+  longint unsigned start = cycle;
+  bit busy;
+  do begin
+    @(posedge clk);
+    busy = 0;
+    for (int r = 0; r < 3; r++) if (!axi_h[r].idle()) busy = 1;
+  end while (busy && cycle - start < timeout);
+  tb_check(!busy, $sformatf("requesters still busy after %0d cycles", timeout));
+endtask
+
+function automatic void memory_mood(int lat_min, int lat_max, int ready_pct, bit reorder,
+                                    bit interleave);
+  for (int m = 0; m < M; m++) begin
+    mem_h[m].lat_min = lat_min;
+    mem_h[m].lat_max = lat_max;
+    mem_h[m].aw_ready_pct = ready_pct;
+    mem_h[m].w_ready_pct = ready_pct;
+    mem_h[m].ar_ready_pct = ready_pct;
+    mem_h[m].reorder = reorder;
+    mem_h[m].interleave = interleave;
+  end
+endfunction
+
+// random bursts of every type, size and alignment from all three requesters at once
+task automatic test_host_rand();
+  longint budget = 1500;
+  longint unsigned top_pages = 64'h0080_0000;
+  void'($value$plusargs("bursts=%d", budget));
+  set_max_cycles(budget * 120 + 50000);
+  reset_dut();
+  wait_link_credits();
+  reg_write(ra(RegMemTop), 32'(top_pages));
+  memory_mood(10, 200, 70, 1, 1);
+  for (int r = 0; r < 3; r++) begin
+    axi_h[r].mem_top_pages = top_pages;
+    axi_h[r].id_min = 0;
+    axi_h[r].id_max = 7;
+    axi_h[r].b_ready_pct = 70;
+    axi_h[r].r_ready_pct = 70;
+    axi_h[r].w_valid_pct = 80;
+    requester_traffic(r, budget, 1);
+  end
+  wait_requesters(budget * 120);
+  // a few bursts above MEM_TOP get DECERR
+  for (int r = 0; r < 3; r++) begin
+    axi_h[r].push_cmd(1, 1, top_pages * 4096 + 64'h40 * longint'(r), 3, 6, BurstIncr);
+    axi_h[r].push_cmd(0, 2, top_pages * 4096 + 64'h1000 * longint'(r), 7, 6, BurstIncr);
+  end
+  wait_requesters(20000);
+  for (int r = 0; r < 3; r++)
+    $display(
+        "host_rand: requester %0d finished %0d reads and %0d writes, %0d beats checked",
+        r,
+        axi_h[r].rd_bursts_done,
+        axi_h[r].wr_bursts_done,
+        axi_h[r].lines_checked
+    );
+endtask
+
+// same-ID writes to one address against a reordering memory, read back
+task automatic test_same_id_wr();
+  int pairs = 60;
+  longint unsigned addr;
+  set_max_cycles(200000);
+  reset_dut();
+  wait_link_credits();
+  memory_mood(5, 400, 90, 1, 1);
+  for (int k = 0; k < pairs; k++) begin
+    int r = k % 3;
+    int id = $urandom_range(7);
+    addr = region_of(r) + 64'h1000 * longint'($urandom_range(63)) +
+        64'h40 * longint'($urandom_range(60));
+    axi_h[r].push_cmd(1, id, addr, $urandom_range(3), 6, BurstIncr);
+    axi_h[r].push_cmd(1, id, addr, 0, 6, BurstIncr, k % 2);
+    if (k % 4 == 0) axi_h[r].push_cmd(1, id, addr + 8, 0, 3, BurstIncr);
+    if (k % 5 == 0) wait_requesters(20000);
+  end
+  wait_requesters(50000);
+  for (int r = 0; r < 3; r++)
+    for (int k = 0; k < 64; k++)
+      axi_h[r].push_cmd(0, k % 8, region_of(r) + 64'h400 * longint'(k), 15, 6, BurstIncr);
+  wait_requesters(50000);
+endtask
+
+// one ring on one memory port read back by the host: the rate at 200 cycles of latency, and 32 bursts
+// outstanding at a latency that needs more than 32
+task automatic readout_pass(int port, int latency, output real rate, output int outstanding);
+  longint unsigned first_beat;
+  longint unsigned beats;
+  memory_mood(latency, latency, 100, 1, 0);
+  axi_h[0].r_ready_pct = 100;
+  axi_h[0].max_rd = 64;
+  mem_h[port].max_reads_outstanding = 0;
+  beats = axi_h[0].rd_beats;
+  fork
+    readback_ring(0);
+    begin
+      while (axi_h[0].rd_beats == beats) @(posedge clk);
+      first_beat = cycle;
+    end
+  join
+  rate = real'(axi_h[0].rd_beats - beats - 1) / real'(cycle - first_beat);
+  outstanding = mem_h[port].max_reads_outstanding;
+  $display(
+      "readout: port %0d at %0d cycles of latency, %0d beats, %.3f beats per cycle after the first, %0d bursts outstanding at most",
+      port, latency, axi_h[0].rd_beats - beats, rate, outstanding);
+endtask
+
+task automatic test_readout();
+  int  port = $urandom_range(M - 1);
+  real rate;
+  int  outstanding;
+  set_max_cycles(150000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, 64'h0700_0000, 128 * 1024, 0);
+  stream_arm(0);
+  stream_start(0, 2048);
+  wait_bulk_sent(0, 2048);
+  stop_bulk(0);
+  wait_quiet();
+  acq_h[0].send_barrier(0);
+  wait_quiet();
+  readout_pass(port, 200, rate, outstanding);
+  tb_check(rate >= 0.95, $sformatf(
+           "readout at 200 cycles of latency ran at %.3f beats per cycle", rate));
+  readout_pass(port, 700, rate, outstanding);
+  tb_check(
+      outstanding == 32, $sformatf(
+      "readout at 700 cycles of latency reached %0d bursts outstanding, expected 32", outstanding));
+endtask
+
+// two requesters at 32 bursts each, then a third gets a tag within three frees
+task automatic test_tags();
+  longint unsigned asked;
+  longint unsigned frees_before;
+  longint unsigned frees = 0;
+  int held[4] = '{0, 0, 0, 0};
+  bit got = 0;
+  set_max_cycles(150000);
+  reset_dut();
+  wait_link_credits();
+  // host and pe0 read from memory port 0 only, so tags free one at a time
+  // a port's scheduler spends 16 cycles on each read, so 64 reads take over 1,000 cycles to issue
+  memory_mood(1600, 1700, 100, 0, 0);
+  for (int r = 0; r < 2; r++) begin
+    axi_h[r].max_rd = 64;
+    axi_h[r].r_ready_pct = 100;
+    for (int k = 0; k < 48; k++)
+    axi_h[r].push_cmd(0, k % 4, region_of(r) + 64'h4000 * longint'(k), 15, 6, BurstIncr);
+  end
+  repeat (1400) @(posedge clk);
+  for (int o = 0; o < 4; o++) held[o] = reads_by_owner[o];
+  tb_check(held[1] == 32 && held[2] == 32, $sformatf(
+           "host and pe0 hold %0d and %0d memory reads, expected 32 each", held[1], held[2]));
+  mem_h[1].log_ar = 1;
+  mem_h[1].ar_log_addr.delete();
+  frees_before = mem_h[0].r_bursts_done;
+  axi_h[2].push_cmd(0, 0, region_of(2) + 64'h1000, 15, 6, BurstIncr);
+  while (axi_h[2].rd_out.size() == 0) @(posedge clk);
+  asked = cycle;
+  while (!got && cycle - asked < 8000) begin
+    @(posedge clk);
+    frees = mem_h[0].r_bursts_done - frees_before;
+    got   = mem_h[1].ar_log_addr.size() > 0;
+  end
+  tb_check(got, "pe1 read never reached memory");
+  tb_check(frees <= 3, $sformatf("pe1 got its tag after %0d frees, the target is three", frees));
+  tb_check(frees <= 1, $sformatf(
+           "pe1 got its tag after %0d frees, the specification gives it the first", frees));
+  $display("tags: host and pe0 held %0d and %0d reads, pe1 waited %0d frees (%0d cycles)", held[1],
+           held[2], frees, cycle - asked);
+  wait_requesters(80000);
+endtask
+
+// module register access latency, alone and under full bulk and event load
+task automatic modreg_round(string label, int rounds, ref longint unsigned worst);
+  longint unsigned latency;
+  longint unsigned module_time;
+  for (int k = 0; k < rounds; k++) begin
+    int p = $urandom_range(A - 1);
+    int index = $urandom_range(1023);
+    bit write = $urandom_range(1);
+    acq_h[p].mod_time = $urandom_range(40, 1);
+    module_access(p, write, index, $urandom, latency, module_time);
+    tb_check(latency - module_time <= 24, $sformatf(
+             "%s: module %0d register %0d took %0d cycles with %0d of module time, more than 24 in the switch",
+             label,
+             p,
+             index,
+             latency,
+             module_time
+             ));
+    if (latency - module_time > worst) worst = latency - module_time;
+  end
+endtask
+
+task automatic test_modreg();
+  longint unsigned worst_idle = 0;
+  longint unsigned worst_load = 0;
+  set_max_cycles(120000);
+  reset_dut();
+  wait_link_credits();
+  for (int p = 0; p < A; p++) begin
+    longint unsigned latency;
+    longint unsigned module_time;
+    module_access(p, 1, p, 32'hc0de_0000 | p, latency, module_time);
+    module_access(p, 0, p, 0, latency, module_time);
+  end
+  modreg_round("idle", 40, worst_idle);
+  // full bulk load, every module sending events at its cap, pe0 withholding credits
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) begin
+    acq_h[s].event_left[0] = 1 << 30;
+    acq_h[s].event_left[1] = 1 << 30;
+    stream_start(s);
+  end
+  pe_h[0].withhold = 1;
+  start_event_drain();
+  repeat (500) @(posedge clk);
+  modreg_round("loaded", 120, worst_load);
+  for (int s = 0; s < A; s++) begin
+    acq_h[s].event_left[0] = 0;
+    acq_h[s].event_left[1] = 0;
+    stop_bulk(s);
+  end
+  stop_event_drain();
+  host_events_drained = 1;
+  $display(
+      "modreg: switch share of a module register access %0d cycles idle, %0d cycles under load (target 24)",
+      worst_idle, worst_load);
+  for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
+endtask
+
+// triggers back to back and under load: exactly 8 cycles, same cycle at every port
+task automatic test_trigger();
+  int total;
+  set_max_cycles(80000);
+  reset_dut();
+  wait_link_credits();
+  u_trig.fire(20, 0);
+  repeat (60) @(posedge clk);
+  check_trigger_delivery(0, 20);
+  setup_eight(64 * 1024, 300);
+  for (int s = 0; s < A; s++) begin
+    acq_h[s].event_left[0] = 1 << 30;
+    stream_start(s);
+  end
+  start_event_drain();
+  repeat (300) @(posedge clk);
+  // stream s marks a beat with trigger 20 + s
+  for (int k = 0; k < A; k++) begin
+    int seen = acq_h[k].trig_count;
+    acq_h[k].mark_on_trigger = 1;
+    u_trig.fire(1, 0);
+    while (acq_h[k].trig_count == seen) @(posedge clk);
+    acq_h[k].mark_on_trigger = 0;
+    repeat ($urandom_range(30)) @(posedge clk);
+  end
+  u_trig.fire(10, 3);
+  repeat (200) @(posedge clk);
+  total = u_trig.count;
+  check_trigger_delivery(0, total);
+  wait_all_done(8'hff, 0, 20000);
+  for (int s = 0; s < A; s++) begin
+    acq_h[s].event_left[0] = 0;
+    stop_bulk(s);
+  end
+  stop_event_drain();
+  wait_quiet();
+  for (int s = 0; s < A; s++) check_stream_record(s);
+  $display("trigger: %0d triggers delivered to %0d ports", total, A);
+endtask
+
+// credit overflow and malformed flits on one port are logged with cause and port
+longint raw_at = 0;
+
+task automatic raw_flit(int p, bit ctl, crn_ctl_class_e cls, bit first, bit last, bit mark,
+                        logic [63:0] msg, bit use_credit = 1);
+  crn_acq_side_t side = '0;
+  logic [511:0] data = '0;
+  side.ctl   = ctl;
+  side.cls   = cls;
+  side.first = first;
+  side.last  = last;
+  side.mark  = mark;
+  data[63:0] = msg;
+  if (!ctl) crn_model_beat_data(p, 64'hdead_0000 + longint'(cycle), data);
+  acq_h[p].send_raw(side, data, use_credit);
+  while (acq_h[p].raw_q.size() > 0) @(posedge clk);
+  raw_at = longint'(acq_h[p].last_raw_cycle + 1 - reset_edge_cycle);
+  repeat (4) @(posedge clk);
+endtask
+
+task automatic test_errors();
+  int p = $urandom_range(A - 1);
+  int q = (p + 1) % A;
+  longint unsigned latency;
+  longint unsigned module_time;
+  logic [63:0] event_msg;
+  set_max_cycles(120000);
+  reset_dut();
+  wait_link_credits();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  // a healthy stream on another port keeps running through all of it
+  crn_model_allow_gaps(q, 0);
+  stream_config(q, q / 2, 64'h0800_0000, 64 * 1024, 0);
+  stream_arm(q);
+  stream_start(q);
+  expect_errlog_empty("before any fault");
+
+  // response with no request outstanding
+  raw_flit(p, 1, ClsResp, 1, 1, 0, make_msg(OpRegReadResp, p, NodeHost, 3, '0), 0);
+  wait_irq(0, 2000);
+  expect_errlog(1, p, "response without request", 5, raw_at);
+  reg_write(ra(RegIrqStatus), 32'h1);
+
+  // host events pile up unread until the module has no credit left, then one more
+  for (int k = 0; k < 40 && acq_h[p].event_cr[0] > 0; k++) begin
+    acq_h[p].event_left[0] = 1;
+    repeat (30) @(posedge clk);
+  end
+  repeat (200) @(posedge clk);
+  if (acq_h[p].event_cr[0] == 0) begin
+    event_msg = make_msg(OpEvent, p, NodeHost, 0, 44'hbad);
+    raw_flit(p, 1, ClsEventHost, 1, 1, 0, event_msg, 0);
+    expect_errlog(1, p, "event credit overflow", 2, raw_at);
+    tb_check(acq_h[p].event_cr[0] == 0, "a credit came back for an event sent without one");
+  end else begin
+    tb_fail($sformatf(
+            "acq %0d still holds %0d host event credits with the event queue unread",
+            p,
+            acq_h[p].event_cr[0]
+            ));
+  end
+  start_event_drain();
+  stop_event_drain();
+
+  // malformed flits, each dropped and logged with its rule; a credit it held comes back
+  raw_flit(p, 1, crn_ctl_class_e'(5), 1, 1, 0, make_msg(OpEvent, p, NodeHost, 0, '0), 0);
+  expect_errlog(2, p, "control flit of class 5", 2, raw_at);
+  raw_flit(p, 1, ClsEventHost, 0, 1, 0, make_msg(OpEvent, p, NodeHost, 0, '0));
+  expect_errlog(2, p, "control flit without first", 3, raw_at);
+  raw_flit(p, 1, ClsEventHost, 1, 0, 0, make_msg(OpEvent, p, NodeHost, 0, '0));
+  expect_errlog(2, p, "control flit without last", 4, raw_at);
+  raw_flit(p, 1, ClsBarrier, 1, 1, 1, make_msg(OpFlush, p, NodeOrder, 0, '0));
+  expect_errlog(2, p, "control flit with a mark", 5, raw_at);
+  raw_flit(p, 0, ClsBarrier, 1, 1, 0, '0);
+  expect_errlog(2, p, "bulk beat with a class", 1, raw_at);
+  raw_flit(p, 0, ClsResp, 1, 0, 0, '0);
+  raw_flit(p, 0, ClsResp, 1, 1, 0, '0);
+  expect_errlog(2, p, "bulk beat with first inside a packet", 6, raw_at);
+  raw_flit(p, 0, ClsResp, 0, 1, 0, '0);
+  raw_flit(p, 0, ClsResp, 0, 1, 0, '0);
+  expect_errlog(2, p, "bulk beat without first outside a packet", 7, raw_at);
+  raw_flit(p, 1, ClsBarrier, 1, 1, 0, make_msg(OpEvent, p, NodeOrder, 0, '0));
+  expect_errlog(2, p, "event opcode on the barrier class", 9, raw_at);
+  raw_flit(p, 1, ClsEventHost, 1, 1, 0, make_msg(OpFlush, p, NodeHost, 0, '0));
+  expect_errlog(2, p, "flush opcode on an event class", 9, raw_at);
+  // a response with a wrong opcode to a real request: malformed, dropped, then the access times out
+  reg_write(ra(RegModTimeout), 32'd300);
+  acq_h[p].mod_resp_opcode = OpEvent;
+  module_access(p, 0, 33, 0, latency, module_time, RespSlverr);
+  acq_h[p].mod_resp_opcode = 0;
+  expect_errlog(2, p, "event opcode on the response class", 9);
+  expect_errlog(3, p, "module timeout after a malformed response", 33);
+  tb_check(irq[0], "irq_o[0] low with errors logged");
+  expect_errlog_empty("after the malformed flits were read");
+
+  // an engine returning a seventeenth bulk credit, and host bursts that break AXI4 rules
+  pe_h[1].bulk_credits = 17;
+  pe_h[1].ctl_credits = 0;
+  pe_h[1].bulk_left = 17;
+  pe_h[1].withhold = 0;
+  repeat (40) @(posedge clk);
+  expect_errlog(1, 9, "seventeenth bulk credit from pe1", 0);
+  axi_h[0].push_cmd(1, 5, region_of(0) + 64'hfc0, 1, 6, BurstIncr, 1, RespSlverr);
+  wait_requesters(5000);
+  expect_errlog(8, 10, "host write crossing 4 KiB", 1);
+  axi_h[0].push_cmd(0, 6, region_of(0) + 64'h100, 2, 6, BurstWrap, 1, RespSlverr);
+  wait_requesters(5000);
+  expect_errlog(8, 10, "host WRAP read of 3 beats", 2 << 8 | 2);
+  expect_errlog_empty("after the engine and host faults");
+
+  // the faulty port still answers and carries a stream
+  module_access(p, 1, 9, 32'h1234_5678, latency, module_time);
+  module_access(p, 0, 9, 0, latency, module_time);
+  crn_model_allow_gaps(p, 0);
+  stream_config(p, p / 2, 64'h0900_0000, 64 * 1024, 0);
+  stream_arm(p);
+  stream_start(p, 700);
+  wait_bulk_sent(p, 700);
+  repeat (2000) @(posedge clk);
+  acq_h[p].send_barrier(0);
+  stop_bulk(q);
+  acq_h[q].send_barrier(0);
+  wait_quiet();
+
+  // last: the 65th beat is dropped and the packet stays open, so the next first beat breaks rule 4
+  for (int k = 0; k < 65; k++) raw_flit(p, 0, ClsResp, k == 0, k == 64, 0, '0);
+  expect_errlog(2, p, "packet of 65 beats", 8, raw_at);
+  raw_flit(p, 0, ClsResp, 1, 1, 0, '0);
+  expect_errlog(2, p, "first beat after a packet of 65 beats", 6, raw_at);
+  expect_errlog_empty("after every fault was read");
+  $display("errors: faults on acquisition port %0d, stream %0d ran throughout", p, q);
+endtask
+
+// a module that never answers gets SLVERR after MOD_TIMEOUT; a late answer is dropped
+task automatic test_mod_timeout();
+  int p = $urandom_range(A - 1);
+  longint unsigned latency;
+  longint unsigned module_time;
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  reg_write(ra(RegModTimeout), 32'd300);
+  acq_h[p].mod_resp_drop = 1;
+  module_access(p, 0, 17, 0, latency, module_time, RespSlverr);
+  tb_check(latency >= 300 && latency <= 300 + 40, $sformatf(
+           "SLVERR after %0d cycles with MOD_TIMEOUT 300", latency));
+  expect_errlog(3, p, "module timeout", 17);
+  acq_h[p].mod_resp_drop  = 0;
+  acq_h[p].mod_resp_extra = 500;
+  module_access(p, 1, 18, 32'h55, latency, module_time, RespSlverr);
+  expect_errlog(3, p, "module timeout of a late answer", 18);
+  repeat (600) @(posedge clk);
+  expect_errlog_empty("after the late answer");
+  acq_h[p].mod_resp_extra = 0;
+  module_access(p, 0, 18, 0, latency, module_time);
+  acq_h[p].mod_resp_error = 1;
+  module_access(p, 0, 18, 0, latency, module_time, RespSlverr);
+  acq_h[p].mod_resp_error = 0;
+  module_access(p, 0, 19, 0, latency, module_time);
+  $display("mod_timeout: module %0d, SLVERR after MOD_TIMEOUT", p);
+endtask
+
+// global reset in mid-traffic, then accesses in the first cycle after it
+task automatic test_reset_mid();
+  logic [31:0] data;
+  logic [1:0] resp;
+  longint unsigned released;
+  set_max_cycles(120000);
+  reset_dut();
+  wait_link_credits();
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) begin
+    acq_h[s].event_left[0] = 1 << 30;
+    stream_start(s);
+  end
+  for (int r = 0; r < 3; r++) requester_traffic(r, -1, 1);
+  repeat (3000 + $urandom_range(500)) @(posedge clk);
+  // whatever was in flight is lost to the reset: outstanding writes leave their lines unknown
+  for (int r = 0; r < 3; r++) begin
+    axi_h[r].rand_budget = 0;
+    foreach (axi_h[r].wr_out[i])
+    for (longint unsigned a = axi_h[r].wr_out[i].lo / 64 * 64; a < axi_h[r].wr_out[i].hi; a += 64)
+    crn_ref_stale(crn_ref_port(a), crn_ref_local(a));
+    axi_h[r].aw_pend.delete();
+    axi_h[r].ar_pend.delete();
+  end
+  for (int s = 0; s < A; s++) begin
+    acq_h[s].bulk_on = 0;
+    acq_h[s].event_left[0] = 0;
+    acq_h[s].event_sent[0].delete();
+    for (longint unsigned a = 0; a < rings[s].size; a += 64)
+    crn_ref_stale(rings[s].port, rings[s].base + a);
+    rings[s].used = 0;
+  end
+  rst_n = 1'b0;
+  for (int o = 0; o < 4; o++) reads_by_owner[o] = 0;
+  crn_model_reset();
+  repeat (5) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b1;
+  released = cycle;
+  fork
+    begin
+      @(posedge clk);
+      u_lite.read(ra(RegId), data, resp);
+      tb_check(resp == RespOkay && data == 32'h4352_4e53, $sformatf(
+               "first register read after reset: %h resp %0d", data, resp));
+    end
+    begin
+      @(posedge clk);
+      axi_h[0].push_cmd(0, 0, region_of(0), 15, 6, BurstIncr);
+    end
+    begin
+      @(posedge clk);
+      acq_h[0].bulk_budget = 1;
+      acq_h[0].bulk_on = 1;
+    end
+  join
+  wait_link_credits();
+  check_reset_values();
+  wait_requesters(20000);
+  // everything works again
+  crn_model_allow_gaps(1, 0);
+  stream_config(1, 0, 64'h0a00_0000, 64 * 1024, 100);
+  stream_arm(1);
+  acq_h[1].mark_on_trigger = 1;
+  stream_start(1);
+  repeat (500) @(posedge clk);
+  u_trig.fire(1);
+  wait_all_done(8'h02, 0, 20000);
+  stop_bulk(1);
+  for (int r = 0; r < 3; r++) requester_traffic(r, 200, 1);
+  wait_requesters(40000);
+  wait_quiet();
+  check_stream_record(1);
+  readback_ring(1);
+  $display("reset_mid: reset released at cycle %0d, register read in %0d cycles", released,
+           u_lite.last_latency);
+endtask
+
+// shares of the leftover memory bandwidth at weights 4:2:1 over 10,000-cycle windows
+task automatic dwrr_windows(string label, int windows, output longint unsigned beats[3]);
+  longint unsigned start[3];
+  longint unsigned got[3];
+  longint unsigned total;
+  real share;
+  real expected;
+  int weight[3] = '{4, 2, 1};
+  for (int r = 0; r < 3; r++) beats[r] = 0;
+  for (int w = 0; w < windows; w++) begin
+    for (int r = 0; r < 3; r++) start[r] = beats_by_owner[r+1];
+    repeat (10000) @(posedge clk);
+    total = 0;
+    for (int r = 0; r < 3; r++) begin
+      got[r] = beats_by_owner[r+1] - start[r];
+      total += got[r];
+      beats[r] += got[r];
+    end
+    for (int r = 0; r < 3; r++) begin
+      share = real'(got[r]) / real'(total);
+      expected = real'(weight[r]) / 7.0;
+      $display("dwrr %s window %0d: requester %0d %0d beats, share %.4f, target %.4f, error %.2f%%",
+               label, w, r, got[r], share, expected, 100.0 * (share - expected) / expected);
+      tb_check(share >= expected * 0.95 && share <= expected * 1.05, $sformatf(
+               "dwrr %s window %0d: requester %0d share %.4f outside 5%% of %.4f",
+               label,
+               w,
+               r,
+               share,
+               expected
+               ));
+    end
+  end
+endtask
+
+task automatic test_dwrr();
+  int windows = 3;
+  longint unsigned base_beats[3];
+  longint unsigned stall_beats[3];
+  longint unsigned held_beats[3];
+  void'($value$plusargs("windows=%d", windows));
+  set_max_cycles(longint'(windows) * 3 * 10000 + 60000);
+  reset_dut();
+  wait_link_credits();
+  // circuits take 27 slots each on every port, the requesters share what is left
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_start(s);
+  memory_mood(40, 120, 100, 1, 1);
+  for (int r = 0; r < 3; r++) begin
+    axi_h[r].max_rd = 32;
+    axi_h[r].max_wr = 32;
+    axi_h[r].b_ready_pct = 100;
+    axi_h[r].r_ready_pct = 100;
+    axi_h[r].w_valid_pct = 100;
+    requester_traffic(r, -1, 0, 50, 64'h100_0000);
+    axi_h[r].sequential = 1;
+    if ($test$plusargs("full_bursts")) axi_h[r].fixed_len = 15;
+  end
+  repeat (3000) @(posedge clk);
+  dwrr_windows("plain", windows, base_beats);
+  for (int m = 0; m < M; m++) begin
+    mem_h[m].refresh_period = 3600;
+    mem_h[m].refresh_len = 100;
+  end
+  dwrr_windows("refresh", windows, stall_beats);
+  for (int m = 0; m < M; m++) mem_h[m].refresh_period = 0;
+  // pe1 stops taking read data and write responses
+  axi_h[2].r_ready_pct = 0;
+  axi_h[2].b_ready_pct = 0;
+  repeat (3000) @(posedge clk);
+  begin
+    longint unsigned start[2];
+    for (int r = 0; r < 2; r++) start[r] = beats_by_owner[r+1];
+    repeat (10000 * windows) @(posedge clk);
+    for (int r = 0; r < 2; r++) begin
+      real change;
+      held_beats[r] = beats_by_owner[r+1] - start[r];
+      change = 100.0 * (real'(held_beats[r]) - real'(base_beats[r])) / real'(base_beats[r]);
+      $display(
+          "dwrr: requester %0d moved %0d beats with pe1 withholding ready, %0d without, change %.2f%%",
+          r, held_beats[r], base_beats[r], change);
+      tb_check(change > -2.0, $sformatf(
+               "requester %0d lost %.2f%% while pe1 withheld ready", r, -change));
+    end
+    // the two that remain keep their 4:2 ratio
+    begin
+      real ratio_before = real'(base_beats[0]) / real'(base_beats[0] + base_beats[1]);
+      real ratio_after = real'(held_beats[0]) / real'(held_beats[0] + held_beats[1]);
+      $display("dwrr: host part of host and pe0 %.4f before, %.4f while pe1 withheld ready",
+               ratio_before, ratio_after);
+      tb_check(ratio_after > ratio_before * 0.98 && ratio_after < ratio_before * 1.02, $sformatf(
+               "host part of host and pe0 moved from %.4f to %.4f while pe1 withheld ready",
+               ratio_before,
+               ratio_after
+               ));
+    end
+  end
+  axi_h[2].r_ready_pct = 100;
+  axi_h[2].b_ready_pct = 100;
+  stop_requesters();
+  for (int s = 0; s < A; s++) stop_bulk(s);
+  wait_requesters(40000);
+  for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
+endtask
+
+// memory responses that break the protocol are logged; SLVERR from memory is forwarded
+task automatic test_mem_errors();
+  int m = $urandom_range(M - 1);
+  logic [31:0] count;
+  logic [31:0] entry;
+  logic [31:0] time_value;
+  longint unsigned addr = region_of(0) + 64'h1000 * longint'(m);
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  mem_h[m].spurious_b_id = 8'h7e;
+  mem_h[m].unknown_id_count = 1;
+  expect_errlog(5, 11 + m, "write response with an ID outside the switch's space", 16'h17e);
+  mem_h[m].spurious_b_id = 8'h3f;
+  mem_h[m].unknown_id_count = 1;
+  expect_errlog(7, 11 + m, "write response for a tag with no write", 16'h3f);
+  // memory errors are forwarded, not logged
+  mem_h[m].slverr_reads = 1;
+  axi_h[0].push_cmd(0, 1, addr, 3, 6, BurstIncr, 1, RespSlverr);
+  wait_requesters(5000);
+  mem_h[m].slverr_reads  = 0;
+  mem_h[m].slverr_writes = 1;
+  axi_h[0].push_cmd(1, 2, addr, 20, 6, BurstIncr, 1, RespSlverr);
+  wait_requesters(5000);
+  mem_h[m].slverr_writes = 0;
+  expect_errlog_empty("after memory SLVERR");
+  // an early RLAST ends the burst, and the rest of its beats come with an ID the switch no longer expects
+  mem_h[m].bad_rlast_count = 1;
+  axi_h[0].push_cmd(0, 3, addr + 64'h400, 3, 6, BurstIncr);
+  repeat (1000) @(posedge clk);
+  reg_read(ra(RegErrlogCount), count);
+  tb_check(count == 4, $sformatf(
+           "early RLAST on a 4-beat read logged %0d entries, expected 4", count));
+  for (int k = 0; k < 4 && k < count; k++) begin
+    reg_read(ra(RegErrlogEntry), entry);
+    reg_read(ra(RegErrlogTime), time_value);
+    if (k == 0)
+      tb_check(
+          entry[31:28] == 6 && entry[27:24] == 11 + m && entry[8], $sformatf(
+          "early RLAST logged as %h, expected cause 6, port %0d, detail bit 8 set", entry, 11 + m));
+    else
+      tb_check(entry[31:28] == 5 && entry[27:24] == 11 + m && !entry[8], $sformatf(
+               "beat after an early RLAST logged as %h, expected cause 5, port %0d, detail bit 8 clear",
+               entry,
+               11 + m
+               ));
+  end
+  // what the host gets for that burst is left to containment, which is not built
+  $display("mem_errors: host read with an early RLAST ended with %0d of its beats outstanding",
+           axi_h[0].rd_out.size());
+  axi_h[0].rd_out.delete();
+  axi_h[0].rd_outstanding = 0;
+  axi_h[0].push_cmd(0, 4, addr + 64'h800, 7, 6, BurstIncr);
+  wait_requesters(5000);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "stream_one": test_stream_one();
+    "stream_eight": test_stream_eight();
+    "stall_phase": test_stall_phase();
+    "long_stall": test_long_stall();
+    "flush_lap": test_flush_lap();
+    "no_bresp": test_no_bresp();
+    "preempt": test_preempt();
+    "host_rand": test_host_rand();
+    "same_id_wr": test_same_id_wr();
+    "readout": test_readout();
+    "tags": test_tags();
+    "modreg": test_modreg();
+    "trigger": test_trigger();
+    "errors": test_errors();
+    "mod_timeout": test_mod_timeout();
+    "reset_mid": test_reset_mid();
+    "dwrr": test_dwrr();
+    "mem_errors": test_mem_errors();
+    default: $fatal(1, "unknown test '%s'", name);
+  endcase
+endtask

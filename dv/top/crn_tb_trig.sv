@@ -1,0 +1,50 @@
+module crn_tb_trig (
+    input logic clk_i,
+    input logic rst_ni,
+    output logic trig_valid_o,
+    output logic [63:0] trig_event_o
+);
+  import crn_tb_pkg::*;
+
+  int count = 0;
+  longint unsigned fired_at[$];
+  logic [63:0] fired_ts[$];
+  int pending = 0;
+  int spacing = 0;
+  int wait_left = 0;
+  longint unsigned ts_base = 64'h0000_1234_0000_0000;
+
+  // request n triggers, at least `gap` cycles apart (0 is back to back)
+  function automatic void fire(int n, int gap = 0);
+    pending += n;
+    spacing = gap;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_valid_o <= 1'b0;
+      trig_event_o <= '0;
+      count = 0;
+      pending = 0;
+      wait_left = 0;
+      fired_at.delete();
+      fired_ts.delete();
+    end else if (pending > 0 && wait_left == 0) begin
+      logic [63:0] ts;
+      ts = ts_base + cycle * 4 + 64'(crn_model_hash(count, 77) & 3);
+      trig_valid_o <= 1'b1;
+      trig_event_o <= ts;
+      crn_model_trigger(count, ts);
+      fired_at.push_back(cycle + 1);
+      fired_ts.push_back(ts);
+      count++;
+      pending--;
+      wait_left = spacing;
+    end else begin
+      trig_valid_o <= 1'b0;
+      trig_event_o <= '0;
+      if (wait_left > 0) wait_left--;
+    end
+  end
+
+endmodule

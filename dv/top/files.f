@@ -1,0 +1,13 @@
+-f rtl/crn_switch.f
++incdir+dv/top
+dv/top/crn_tb_pkg.sv
+dv/top/crn_tb_acq.sv
+dv/top/crn_tb_mem.sv
+dv/top/crn_tb_axi.sv
+dv/top/crn_tb_lite.sv
+dv/top/crn_tb_trig.sv
+dv/top/crn_tb_pe_sink.sv
+dv/top/crn_tb_cover.sv
+dv/top/tb_top.sv
+dv/model/crn_model.c
+dv/model/crn_model_regs.c
