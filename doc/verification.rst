@@ -129,6 +129,12 @@ no_bresp       The memory never answers one circuit's writes. The timeout is log
 preempt        Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit
                2, 3, 5, 16, 63 and 64 beats sent at link rate, a response inside a     preempting the last beat; a
                packet, and a stop inside a packet in the middle of a segment.          stop while a segment is split
+reconfig       Shadow changes of running streams: a new slot count and ring on a full  R3, R6; corner case: shadow
+               port (accepted, the ring taken at the next arm), commits rejected for   reconfiguration while a stream
+               a third circuit, a slot count of 28 and a ring not 4 KiB aligned, and   runs
+               a move of a running stream to another port while the old port stalls,
+               with flushes and a stop during the move. COMMIT_STATUS must show the
+               change pending when read right after the commit.
 host_rand      Random bursts from the host and both engines at once, every burst       requester ordering rules,
                type, size and alignment, random latency, reordering, interleaving      DECERR above MEM_TOP
                and ready. Bursts above ``MEM_TOP``.
@@ -211,6 +217,9 @@ stall_phase    A 585-cycle (1.3 us) stall that starts while 19 accepted beats ar
                lag at the stall's start. With the memory latency of the stream target (40 to 120 cycles)
                the lag between accepting a beat and its W handshake reaches about 20 beats, while a
                stall that starts at a lag of 5 or 6 beats is absorbed.
+reconfig       A COMMIT_STATUS read right after a commit that is then rejected shows 0 (neither pending
+               nor rejected) for about four cycles, so software that polls at once takes the commit for
+               accepted. Accepted commits show pending at once.
 dwrr           pe1 gets up to 15% more than its share in some windows, most with refresh-like stalls,
                and while pe1 withholds ready the host's part of the host and pe0 traffic moves by up to
                6.7%.

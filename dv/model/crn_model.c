@@ -50,6 +50,12 @@ typedef struct {
 typedef struct {
   int cfg_valid;
   int port;
+  uint64_t cfg_base;
+  uint64_t cfg_size;
+  uint32_t cfg_post;
+  int move_pending;
+  int move_port;
+  uint64_t move_seq;
   uint64_t base;
   uint64_t size;
   uint32_t post;
@@ -66,12 +72,13 @@ typedef struct {
   uint64_t total_gaps;
   int allow_gaps;
   int expect_error;
-  int last_was_gap;
+  int last_was_gap[CRN_MEM_PORTS];
   beat_t *beats;
   uint64_t beat_cap;
-  uint64_t wr_seq;
+  uint64_t wr_ptr[CRN_MEM_PORTS];
+  uint64_t ack_ptr[CRN_MEM_PORTS];
+  uint64_t written;
   uint64_t acked;
-  uint64_t issued_acks;
   barrier_t *bars;
   int bar_count;
   int bar_cap;
@@ -232,13 +239,21 @@ static uint64_t ring_addr(const stream_t *st, uint64_t seq) {
   return st->base + ((seq - st->arm_seq) % lines) * CRN_LINE_BYTES;
 }
 
+/* a commit the switch accepted: ring settings wait for the next arm, a new port for the next segment */
 void crn_model_configure(int s, int port, long long base, long long size, int post) {
   stream_t *st = &streams[s];
+  int running = st->state == StArmed || st->state == StTriggered;
+  st->cfg_base = (uint64_t)base;
+  st->cfg_size = (uint64_t)size;
+  st->cfg_post = (uint32_t)post;
+  if (st->cfg_valid && running && port != st->port) {
+    st->move_pending = 1;
+    st->move_port = port;
+    st->move_seq = st->seq;
+  } else {
+    st->port = port;
+  }
   st->cfg_valid = 1;
-  st->port = port;
-  st->base = (uint64_t)base;
-  st->size = (uint64_t)size;
-  st->post = (uint32_t)post;
 }
 
 void crn_model_allow_gaps(int s, int allow) { streams[s].allow_gaps = allow; }
@@ -263,6 +278,13 @@ void crn_ref_stale(int port, long long local) {
 
 void crn_model_arm(int s) {
   stream_t *st = &streams[s];
+  if (st->move_pending) {
+    st->port = st->move_port;
+    st->move_pending = 0;
+  }
+  st->base = st->cfg_base;
+  st->size = st->cfg_size;
+  st->post = st->cfg_post;
   st->state = StArmed;
   st->arm_seq = st->seq;
   st->trig_seen = 0;
@@ -356,6 +378,27 @@ static int barrier_in_segment(const stream_t *st, uint64_t seq, int off) {
   return 0;
 }
 
+/* next beat that port `port` must write, or st->seq if none is left */
+static uint64_t next_on_port(stream_t *st, int port, uint64_t from) {
+  while (from < st->seq && st->beats[from].port != port) from++;
+  return from;
+}
+
+/* a pending move becomes real when the new port writes its first beat: that beat starts the segment at
+   which the stream took the change, and every beat from it on belongs to the new port */
+static int place_move(stream_t *st, int s, int port, uint64_t seq) {
+  if (seq < st->move_seq || seq >= st->seq || st->beats[seq].seg_off != 0)
+    return fail("stream %d first write on port %d after a move is sequence %llu, not a segment start after the "
+                "commit at %llu",
+                s, port, (unsigned long long)seq, (unsigned long long)st->move_seq);
+  for (uint64_t k = seq; k < st->seq; k++) st->beats[k].port = port;
+  st->wr_ptr[port] = seq;
+  st->ack_ptr[port] = seq;
+  st->port = port;
+  st->move_pending = 0;
+  return 0;
+}
+
 /* a circuit write beat seen at memory port `port` with memory ID `id` */
 int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal *data, const svBitVecVal *strb,
                             int *covered) {
@@ -371,32 +414,53 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
   if (strb_mask(strb) != ~0ull)
     return fail("circuit write of stream %d at %llx has strobes %016llx", s, addr,
                 (unsigned long long)strb_mask(strb));
-  if (st->wr_seq >= st->seq)
-    return fail("circuit write of stream %d at port %d address %llx with no accepted beat left to write (%llu "
+  uint64_t w0 = word64(bytes, 0);
+  int is_gap = (uint32_t)(w0 >> 32) == CRN_GAP_MAGIC && (w0 & 0xffffffffull) == (uint64_t)s;
+  if (st->move_pending && port == st->move_port) {
+    uint64_t seq = st->seq;
+    if (is_gap) {
+      seq = word64(bytes, 1);
+    } else {
+      uint64_t tx = word64(bytes, 0);
+      for (uint64_t k = st->move_seq; k < st->seq; k++)
+        if (st->beats[k].tx == tx) {
+          seq = k;
+          break;
+        }
+    }
+    if (place_move(st, s, port, seq)) return 1;
+  }
+  uint64_t pos = next_on_port(st, port, st->wr_ptr[port]);
+  st->wr_ptr[port] = pos;
+  if (pos >= st->seq)
+    return fail("circuit write of stream %d at port %d address %llx with no accepted beat left to write there (%llu "
                 "accepted): %s",
                 s, port, addr, (unsigned long long)st->seq, seen);
-  beat_t *exp = &st->beats[st->wr_seq];
-  uint64_t w0 = word64(bytes, 0);
-  if ((uint32_t)(w0 >> 32) == CRN_GAP_MAGIC && (w0 & 0xffffffffull) == (uint64_t)s) {
+  beat_t *exp = &st->beats[pos];
+  if (is_gap) {
     uint64_t first = word64(bytes, 1);
     uint64_t beats = word64(bytes, 2);
     uint64_t gaddr = word64(bytes, 3);
     if (!st->allow_gaps)
       return fail("stream %d wrote a gap record (first %llu, %llu beats) where no beat may be dropped", s,
                   (unsigned long long)first, (unsigned long long)beats);
-    if (first != st->wr_seq)
+    if (first != pos)
       return fail("stream %d gap record first sequence %llu, expected %llu", s, (unsigned long long)first,
-                  (unsigned long long)st->wr_seq);
-    if (port != exp->port || (uint64_t)addr != exp->addr || gaddr != exp->addr)
-      return fail("stream %d gap record written at port %d address %llx with address field %llx, expected port %d "
-                  "address %llx",
-                  s, port, addr, (unsigned long long)gaddr, exp->port, (unsigned long long)exp->addr);
-    if (beats == 0 || st->wr_seq + beats > st->seq)
+                  (unsigned long long)pos);
+    if ((uint64_t)addr != exp->addr || gaddr != exp->addr)
+      return fail("stream %d gap record written at port %d address %llx with address field %llx, expected address "
+                  "%llx",
+                  s, port, addr, (unsigned long long)gaddr, (unsigned long long)exp->addr);
+    if (beats == 0 || pos + beats > st->seq)
       return fail("stream %d gap record of %llu beats from %llu, only %llu accepted", s, (unsigned long long)beats,
                   (unsigned long long)first, (unsigned long long)st->seq);
-    uint64_t end = st->wr_seq + beats;
+    for (uint64_t k = pos; k < pos + beats; k++)
+      if (st->beats[k].port != port)
+        return fail("stream %d gap record on port %d covers sequence %llu of port %d", s, port,
+                    (unsigned long long)k, st->beats[k].port);
+    uint64_t end = pos + beats;
     /* a dropped segment splits into several records only around a barrier placed inside it */
-    if (exp->seg_off != 0 && !(st->last_was_gap && barrier_in_segment(st, first, exp->seg_off)))
+    if (exp->seg_off != 0 && !(st->last_was_gap[port] && barrier_in_segment(st, first, exp->seg_off)))
       return fail("stream %d gap record from %llu starts inside a segment (beat %d) that holds no barrier", s,
                   (unsigned long long)first, exp->seg_off);
     if (!(end < st->seq && st->beats[end].seg_off == 0) && !is_barrier_place(st, end) &&
@@ -409,9 +473,10 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
     uint64_t lines = st->size / CRN_LINE_BYTES;
     uint64_t marks = beats < lines ? beats : lines;
     ref_store(port, (uint64_t)addr / 64, bytes);
-    for (uint64_t k = 1; k < marks; k++) ref_stale(port, st->beats[st->wr_seq + k].addr / 64);
-    st->wr_seq += beats;
-    st->last_was_gap = 1;
+    for (uint64_t k = 1; k < marks; k++) ref_stale(port, st->beats[pos + k].addr / 64);
+    st->wr_ptr[port] = end;
+    st->written += beats;
+    st->last_was_gap[port] = 1;
     st->gap_count++;
     st->drop_count += beats;
     st->total_gaps++;
@@ -420,22 +485,43 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
   }
   uint8_t want[64];
   beat_bytes(s, exp->tx, want);
-  if (st->last_was_gap && exp->seg_off != 0)
+  if (st->last_was_gap[port] && exp->seg_off != 0)
     return fail("stream %d sequence %llu written after a gap record inside the same segment", s,
-                (unsigned long long)st->wr_seq);
-  if (port != exp->port || (uint64_t)addr != exp->addr || memcmp(bytes, want, 64) != 0)
+                (unsigned long long)pos);
+  if ((uint64_t)addr != exp->addr || memcmp(bytes, want, 64) != 0)
     return fail("stream %d sequence %llu: expected send number %llu at port %d address %llx, seen %s at port %d "
                 "address %llx",
-                s, (unsigned long long)st->wr_seq, (unsigned long long)exp->tx, exp->port,
-                (unsigned long long)exp->addr, seen, port, addr);
+                s, (unsigned long long)pos, (unsigned long long)exp->tx, exp->port, (unsigned long long)exp->addr,
+                seen, port, addr);
   ref_store(port, (uint64_t)addr / 64, bytes);
-  st->wr_seq++;
-  st->last_was_gap = 0;
+  st->wr_ptr[port] = pos + 1;
+  st->written++;
+  st->last_was_gap[port] = 0;
   *covered = 1;
   return 0;
 }
 
-void crn_model_circuit_ack(int s, int covered) { streams[s].acked += (uint64_t)covered; }
+/* the write responses of one port come in order: move that port's acknowledged pointer on */
+void crn_model_circuit_ack(int port, int s, int covered) {
+  stream_t *st = &streams[s];
+  uint64_t k = st->ack_ptr[port];
+  for (int n = 0; n < covered; n++) {
+    k = next_on_port(st, port, k);
+    if (k < st->seq) k++;
+  }
+  st->ack_ptr[port] = k;
+  st->acked += (uint64_t)covered;
+}
+
+/* every beat below `covered` acknowledged, whichever port holds it */
+static int all_acked_below(stream_t *st, uint64_t covered) {
+  for (int p = 0; p < CRN_MEM_PORTS; p++) {
+    uint64_t k = next_on_port(st, p, st->ack_ptr[p]);
+    st->ack_ptr[p] = k;
+    if (k < covered && k < st->seq) return 0;
+  }
+  return 1;
+}
 
 /* a completion seen for stream s; path 0 is a message to the module, 1 the register bit */
 int crn_model_completion(int s, int flush, int tag, int error, int path) {
@@ -473,7 +559,7 @@ int crn_model_completion(int s, int flush, int tag, int error, int path) {
   if (!flush) st->state = StStopped;
   if (error && st->expect_error) return 0;
   if (error) return fail("stream %d %s completed with error", s, kind);
-  if (st->acked < b->covered)
+  if (!all_acked_below(st, b->covered))
     return fail("stream %d %s completed with %llu beats acknowledged, %llu covered", s, kind,
                 (unsigned long long)st->acked, (unsigned long long)b->covered);
   return 0;
@@ -499,7 +585,7 @@ long long crn_model_query(int s, int what) {
   stream_t *st = &streams[s];
   switch (what) {
     case QAccepted: return (long long)st->seq;
-    case QWritten: return (long long)st->wr_seq;
+    case QWritten: return (long long)st->written;
     case QAcked: return (long long)st->acked;
     case QState: return st->state;
     case QTrigSeen: return st->trig_seen;
@@ -548,8 +634,9 @@ void crn_mem_read(int port, long long line, svBitVecVal *data) {
 int crn_model_requester_write(int port, long long addr) {
   for (int s = 0; s < CRN_STREAMS; s++) {
     stream_t *st = &streams[s];
-    if (!st->cfg_valid || st->port != port) continue;
-    if ((uint64_t)addr >= st->base && (uint64_t)addr < st->base + st->size)
+    if (!st->cfg_valid) continue;
+    if ((st->port == port || (st->move_pending && st->move_port == port)) && (uint64_t)addr >= st->base &&
+        (uint64_t)addr < st->base + st->size)
       return fail("requester write at port %d address %llx lands in the ring of stream %d", port, addr, s);
   }
   return 0;

@@ -290,7 +290,7 @@ class mem_model;
       end else if (b_q[id].size() > 0) begin
         burst_t b = b_q[id].pop_front();
         if (b_q[id].size() == 0) drop_id(b_ids, id);
-        if (id >= 128) crn_model_circuit_ack(id & 7, b.covered);
+        if (id >= 128) crn_model_circuit_ack(port, id & 7, b.covered);
         writes_outstanding--;
         last_b_cycle = cycle;
       end

@@ -61,6 +61,7 @@ package crn_tb_pkg;
     output int covered
   );
   import "DPI-C" function void crn_model_circuit_ack(
+    input int port,
     input int s,
     input int covered
   );

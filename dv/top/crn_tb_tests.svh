@@ -1253,6 +1253,74 @@ task automatic test_mem_errors();
   wait_requesters(5000);
 endtask
 
+// shadow reconfiguration of running streams: a change on a full port, commits that must be rejected,
+// and a move to another port while the old port stalls, with a flush and a stop during the move
+task automatic test_reconfig();
+  longint unsigned new_base = 64'h0d00_0000;
+  int move_from = 1;
+  int move_to = 2;
+  set_max_cycles(120000);
+  reset_dut();
+  wait_link_credits();
+  for (int s = 0; s < 3; s++) crn_model_allow_gaps(s, 0);
+  stream_config(0, 0, 64'h0b00_0000, 32 * 1024, 0);
+  stream_config(1, 0, 64'h0c00_0000, 32 * 1024, 0);
+  stream_config(2, move_from, 64'h0e00_0000, 32 * 1024, 0);
+  for (int s = 0; s < 3; s++) begin
+    stream_arm(s);
+    stream_start(s);
+  end
+  repeat (1500) @(posedge clk);
+
+  // a change that keeps stream 0 on its full port is accepted; its ring waits for the next arm
+  stream_config(0, 0, new_base, 16 * 1024, 0, 20);
+  repeat (500) @(posedge clk);
+  stream_config(0, 0, new_base, 16 * 1024, 0, 27);
+
+  // a third circuit on port 0, a slot count out of range and a ring that is not 4 KiB aligned
+  commit_trace = $test$plusargs("commit_trace");
+  stream_config(2, 0, 64'h0e00_0000, 32 * 1024, 0, 27, RejPortCircuits);
+  stream_config(3, 1, 64'h0f00_0000, 32 * 1024, 0, 28, RejSlotRange);
+  stream_config(3, 1, 64'h0f00_0800, 32 * 1024, 0, 27, RejRing);
+  stream_config(3, 1, 64'h0f00_0000, 64'h1800, 0, 27, RejRing);
+  repeat (500) @(posedge clk);
+
+  // move stream 2 while its old port stalls; a flush and then a stop come in during the move
+  mem_h[move_from].add_stall(cycle + 1, 400);
+  repeat (100) @(posedge clk);
+  stream_config(2, move_to, 64'h0e00_0000, 32 * 1024, 0);
+  acq_h[2].send_barrier(1);
+  repeat (1500) @(posedge clk);
+  mem_h[move_from].add_stall(cycle + 1, 300);
+  repeat (50) @(posedge clk);
+  acq_h[2].send_barrier(1);
+  repeat (100) @(posedge clk);
+  stop_bulk(2);
+  while (!acq_h[2].idle()) @(posedge clk);
+  acq_h[2].send_barrier(0);
+  repeat (2000) @(posedge clk);
+
+  // stream 0 stops, and arming it again takes the new ring
+  stop_bulk(0);
+  while (!acq_h[0].idle()) @(posedge clk);
+  acq_h[0].send_barrier(0);
+  wait_quiet();
+  stream_arm(0);
+  stream_start(0, 1500);
+  wait_bulk_sent(0, acq_h[0].bulk_sent + 1500);
+  stop_bulk(0);
+  stop_bulk(1);
+  while (!acq_h[0].idle() || !acq_h[1].idle()) @(posedge clk);
+  acq_h[0].send_barrier(0);
+  acq_h[1].send_barrier(0);
+  wait_quiet();
+  rings[0].base = new_base;
+  rings[0].size = 16 * 1024;
+  readback_ring(0);
+  for (int m = 0; m < M; m++)
+    $display("reconfig: port %0d wrote %0d circuit beats", m, mem_h[m].circuit_beats);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "stream_one": test_stream_one();
@@ -1273,6 +1341,7 @@ task automatic run_test(string name);
     "reset_mid": test_reset_mid();
     "dwrr": test_dwrr();
     "mem_errors": test_mem_errors();
+    "reconfig": test_reconfig();
     default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask

@@ -14,6 +14,7 @@ bit mem_quiet_check[M] = '{default: 1};
 bit host_events_drained = 1;
 longint unsigned quiet_timeout = 40000;
 longint unsigned events_read = 0;
+bit commit_trace = 0;
 
 function automatic void set_max_cycles(longint unsigned limit);
   if (!max_cycles_forced) max_cycles = limit;
@@ -75,6 +76,7 @@ task automatic stream_config(int s, int port, longint unsigned base, longint uns
                              int post, int slots = 27, int expect_reject = 0);
   logic [31:0] cfg;
   logic [31:0] status;
+  longint unsigned commit_at;
   int polls = 0;
   cfg = 32'(slots) << 8 | 32'(port) << 1 | 32'd1;
   reg_write(stream_reg(RegStrCfg, s), cfg);
@@ -84,6 +86,23 @@ task automatic stream_config(int s, int port, longint unsigned base, longint uns
   reg_write(stream_reg(RegStrRingSizeHi, s), 32'(size[37:32]));
   reg_write(stream_reg(RegStrPostCount, s), 32'(post));
   reg_write(stream_reg(RegStrCommit, s), 32'd1);
+  commit_at = cycle;
+  // the model learns of the change before the stream can take it at a segment boundary
+  if (expect_reject == 0) crn_model_configure(s, port, base, size, post);
+  // a commit cannot be decided before this read returns, so the change must show as pending
+  reg_read(stream_reg(RegStrCommitStatus, s), status);
+  tb_check(status[0], $sformatf(
+           "stream %0d COMMIT_STATUS read right after the commit shows %h, with the change not pending",
+           s,
+           status
+           ));
+  if (commit_trace)
+    for (int k = 0; k < 12; k++) begin
+      reg_read(stream_reg(RegStrCommitStatus, s), status);
+      $display("commit of stream %0d: COMMIT_STATUS %h at %0d cycles after the write response", s,
+               status, cycle - commit_at);
+    end
+  repeat (16) @(posedge clk);
   do begin
     reg_read(stream_reg(RegStrCommitStatus, s), status);
     polls++;
@@ -102,7 +121,6 @@ task automatic stream_config(int s, int port, longint unsigned base, longint uns
   rings[s].size  = size;
   rings[s].post  = post;
   rings[s].slots = slots;
-  crn_model_configure(s, port, base, size, post);
 endtask
 
 task automatic stream_state(int s, output int state);
