@@ -212,6 +212,10 @@ Offset   Name             Access  Reset       Fields
 0x50     DISCARD_COUNT    RO      00000000    beats discarded while idle, stopping or stopped
 =======  ===============  ======  ==========  ==============================================================
 
+``COMMIT_STATUS`` bit 0 reads 1 from the write to ``COMMIT`` until admission has decided, and
+then while an accepted change waits for its hand-over, so a read right after a commit never shows
+an undecided commit as finished.
+
 States: 0 Idle, 1 Armed, 2 Triggered, 3 Stopping, 4 Stopped. The trigger record fields are
 defined in "Trigger and trigger record" under `Stream path`_.
 

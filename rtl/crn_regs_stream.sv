@@ -142,6 +142,8 @@ module crn_regs_stream
   end
 
   // outcome of the last commit
+  logic deciding_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rejected_q <= 1'b0;
@@ -149,6 +151,17 @@ module crn_regs_stream
     end else if (commit_done_i) begin
       rejected_q <= (commit_reject_i != RejNone);
       reason_q   <= commit_reject_i;
+    end
+  end
+
+  // a commit reads as pending from its write until admission has decided
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deciding_q <= 1'b0;
+    end else if (commit_q) begin
+      deciding_q <= 1'b1;
+    end else if (commit_done_i) begin
+      deciding_q <= 1'b0;
     end
   end
 
@@ -182,7 +195,7 @@ module crn_regs_stream
       OffRingSizeHi: rd_data_o = WordBits'(ring_size_q[LocalAddrBits-1:32]);
       OffPostCount: rd_data_o = post_count_q;
       OffCommitStatus: begin
-        rd_data_o[0] = commit_busy_i;
+        rd_data_o[0] = commit_busy_i || commit_q || deciding_q;
         rd_data_o[1] = rejected_q;
         rd_data_o[StatusRejectLsb+:$bits(crn_reject_e)] = reason_q;
       end
