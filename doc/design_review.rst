@@ -23,61 +23,67 @@ First review
      - critical
      - One 256-beat circular buffer freed beat by beat. A segment is admitted when its first beat
        finds space, and a segment cut short by a full buffer is discarded whole.
-     - not landed (top-level stall_phase)
+     - top-level stall_phase: 1 us stalls at every fourth beat of a segment pass, a 1.3 us stall
+       that starts with about 20 beats unwritten drops a segment (known issue). Unit test
+       crn_acq_in covers drops and rollback
    * - R2
      - One control credit pool per acquisition link lets an event for a congested engine block a
        register response and a flush until a healthy port times out.
      - critical
      - Separately credited classes (response, barrier, events per destination). Responses are
        exempt from the token bucket and their credit comes with the request.
-     - not landed (top-level modreg under event load)
+     - top-level modreg: every module at its event cap, pe0 withholding credits, 12 switch cycles
+       per register access
    * - R3
      - Moving a running stream to another memory port strands its backlog on the old port or
        completes a flush early.
      - critical
      - Descriptors carry their port, the old context keeps its slots until its last write is
        acknowledged, and a barrier waits for every port holding the stream's writes.
-     - not landed (shadow move under stall with flush and stop)
+     - top-level reconfig: a move of a running stream while the old port stalls, with flushes and
+       a stop during the move
    * - R4
      - Barriers compared on ring positions complete at once after a stall longer than one lap.
      - major
      - Free-running sequence numbers for accepted, issued and acknowledged beats. Barriers compare
        those.
-     - not landed (top-level flush_lap), protocol model run (make model)
+     - top-level flush_lap, and the barrier models (make model)
    * - R5
      - Circuit writes had no response timer, so a lost write response hangs a stop forever.
      - major
      - An age timer on each circuit context's oldest unacknowledged burst reports a memory
        response timeout, and the pending barrier completes with an error.
-     - not landed (top-level no_bresp)
+     - top-level no_bresp, unit tests crn_mem_br and crn_order
    * - R6
      - Admission double-counted a change that keeps a stream on its port, rejecting any
        reconfiguration at full load.
      - major
      - A same-port change counts once, with the larger slot count.
-     - not landed (circuit unit test, shadow reconfiguration at full load)
+     - top-level reconfig (a new slot count on a full port accepted), unit test crn_circuit
    * - R7
      - Two same-ID writes to one address become different memory IDs and the memory may complete
        them in either order.
      - major
      - A write waits while an earlier unacknowledged write of the same requester and AXI ID
        overlaps it.
-     - not landed (top-level same_id_wr, request bridge unit test)
+     - top-level same_id_wr, unit test crn_req_br
    * - R8
      - Eight reorder slots per memory port limited a ring readout from one port to half rate.
      - major
      - Every reorder bank holds all 32 slots of its requester.
-     - not landed (top-level readout)
+     - top-level readout: 32 bursts outstanding on one port, 1.000 beats per cycle at 200 cycles
+       of latency
    * - R9
      - Fixed tag reservations capped two busy requesters at 48 tags.
      - major
      - No reservation, 32 tags per requester at most.
-     - not landed (top-level tags, tracker unit test)
+     - top-level tags (the third requester gets a tag after one free), unit test crn_tracker
    * - R10
      - Independent DWRR rounds on the four memory ports add their errors and miss the 5% share.
      - major
      - One deficit ledger per requester shared by the four schedulers.
-     - not landed (top-level dwrr, scheduler unit test)
+     - unit test crn_xbar_sched (worst window 4.2% over 100 seeds); top-level dwrr misses the 5%
+       target in some windows (known issue)
 
 Second review
 -------------
@@ -97,7 +103,9 @@ Second review
        stored beats unwritten. Long post-trigger counts alias the same way.
      - critical
      - Accepted, issued, acknowledged and covered sequence numbers are 64 bits and never wrap.
-     - not landed (top-level long stall with flush), protocol model run with a narrow counter
+     - unit test crn_acq_in (a flush after 2,744 beats dropped into one gap covers all of them),
+       unit test crn_order (sequence jumps of 2^32 and across bit 63), write pipeline model with a
+       4-bit counter shows the early completion (make model)
    * - S2
      - A module's register response to the host queues behind an event for the host that waits for
        software, and software waits for the register read, so the read times out and a healthy
@@ -105,7 +113,8 @@ Second review
      - critical
      - Responses and host events from a module travel in separate queues to the register block.
        Responses are always accepted, so they never wait behind an event.
-     - not landed (top-level modreg with the host event store full)
+     - top-level modreg with every module at its event cap; the case of a full host event store
+       has no directed test yet
    * - S3
      - Discarding a partial segment already sent to a processing engine leaves the processing
        reader ahead of the write position.
@@ -120,17 +129,22 @@ Second review
      - major
      - The module numbers its triggers from reset and sends the number modulo 16 with the mark.
        The stream keeps the last 16 timestamps under the same number and records the matching one.
-     - not landed (acquisition unit test with overlapping triggers)
+     - unit test crn_acq_in: a second trigger before the marked beat, a trigger just before arming,
+       and more than 16 triggers from reset; top-level trigger checks records with trigger numbers
+       above 16
    * - S5
      - Round-robin grants of freed tags hold the host to half the bursts at weights 4:2:1, below its
        share, when three requesters saturate.
      - major
-     - A freed tag goes to the waiting requester that holds the fewest tags.
-     - not landed (tracker unit test, top-level dwrr)
+     - A freed tag goes to the waiting requester that holds the fewest tags for its weight, so the
+       host can hold up to 32 at 4:2:1 and the engines share the rest.
+     - unit test crn_tracker (tags held in proportion to the weights); top-level dwrr misses the 5%
+       target in some windows (known issue)
    * - S6
      - A requester served alone on one port builds debt in the shared ledger that starves it on
        another port.
      - major
      - Charge the ledger only for bursts served while another requester is backlogged at that port,
        limit the debt to one quantum, and serve a head that has waited a fixed number of rounds.
-     - not landed (scheduler unit test)
+     - unit test crn_xbar_sched: pe1 alone on port 1 for 450,000 cycles, then on port 0, gets its
+       share there within 3.9%
