@@ -117,8 +117,9 @@ stream_eight   All eight streams at 96 Gb/s, two circuits of 27 slots per memory
                traffic saturating every port, events at their cap. No gap record is    trigger beat
                accepted. Each trigger beat falls on the ring's last address.
 stall_phase    One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
-               every fourth beat of a segment (``+phase_step=1`` for every beat), and
-               a 450-cycle stall followed by a refresh-like stall. No gap record.
+               every fourth beat of a segment (seed 1) or at every beat (seed 2,
+               ``+phase_step=1``), and a 450-cycle stall followed by a refresh-like
+               stall. A gap record is an error, and checking goes on behind it.
 long_stall     A stall longer than the buffer absorbs. Gap records checked for         gap records
                consistency, counters and readback, and a second stream on another
                port unaffected.
@@ -188,19 +189,21 @@ trigger delivery                               8 cycles, same cycle at      8 cy
                                                every port                   triggers
 beats lost, eight streams at 96 Gb/s with the  none                         none                              stream_eight
 stall profile and saturating requesters
-beats lost, stalls of 450 and 585 cycles       none                         one segment at a 585-cycle        stall_phase
-started at every fourth beat of a segment                                   stall (see known issues)
+beats lost, stalls of 450 cycles at every      none                         none in 66 stalls                 stall_phase
+phase of a segment (seed 2)
+beats lost, stalls of 585 cycles at every      none                         one segment in each of 14 of 66   stall_phase
+phase of a segment (seed 2)                                                 stalls (see known issues)
 ring readout rate at 200 cycles of latency     not given                    1.000 beats per cycle             readout
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -3.3% to +2.3%, pe0 -4.8%    dwrr
-10,000-cycle window, with and without                                       to +5.1%, pe1 -4.4% to +15.1%
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -2.8% to +4.7%, pe0 -5.3%    dwrr
+10,000-cycle window, with and without                                       to +6.2%, pe1 -8.9% to +7.7%
 refresh-like stalls                                                         (see known issues)
-host and pe0 while pe1 withholds ready         neither lowered by 2% or     host +5.4% and +12.2%, pe0        dwrr
-                                               more, their ratio moved by   +28.3%, host part of the two
-                                               under 2%                     from 0.664 to 0.634 and from
-                                                                            0.667 to 0.622
+host and pe0 while pe1 withholds ready         neither lowered by 2% or     host +16.0%, pe0 +13.6% and       dwrr
+                                               more, their ratio moved by   +15.8%, host part of the two
+                                               under 2%                     from 0.663 to 0.668 and from
+                                                                            0.670 to 0.670
 =============================================  ===========================  ===============================  ============
 
 Known issues
@@ -211,18 +214,15 @@ These tests fail and are listed in ``dv/known_issues.list``, so they do not fail
 =============  =========================================================================================
 Test           Issue
 =============  =========================================================================================
-stall_phase    A 585-cycle (1.3 us) stall that starts while 19 accepted beats are still unwritten drops
-               a segment (seed 1, memory port 3, sequence numbers 384 to 447). The requirement absorbs a
-               1.3 us stall at full rate, and the architecture's budget leaves 12 beats for the reader's
-               lag at the stall's start. With the memory latency of the stream target (40 to 120 cycles)
-               the lag between accepting a beat and its W handshake reaches about 20 beats, while a
-               stall that starts at a lag of 5 or 6 beats is absorbed.
-reconfig       A COMMIT_STATUS read right after a commit that is then rejected shows 0 (neither pending
-               nor rejected) for about four cycles, so software that polls at once takes the commit for
-               accepted. Accepted commits show pending at once.
-dwrr           pe1 gets up to 15% more than its share in some windows, most with refresh-like stalls,
-               and while pe1 withholds ready the host's part of the host and pe0 traffic moves by up to
-               6.7%.
+stall_phase    Of the 66 stalls of 585 cycles (1.3 us), one at each phase of a segment, 14 drop a
+               segment (seed 2, ``+phase_step=1``). A drop happens when 10 to 24 accepted beats are still
+               unwritten at the stall's start, and every stall that starts with 9 or fewer is absorbed.
+               The requirement absorbs a 1.3 us stall at full rate, and the architecture's budget leaves
+               12 beats for the reader's lag. With the memory latency of the stream target (40 to 120
+               cycles) the lag between accepting a beat and its W handshake reaches about 24 beats. All 66
+               stalls of 450 cycles (1 us) are absorbed.
+dwrr           Some 10,000-cycle windows miss the 5% share target, pe1 by up to 8.9% and pe0 by up to
+               6.2%, with and without refresh-like stalls.
 =============  =========================================================================================
 
 Cover points

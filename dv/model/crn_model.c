@@ -441,9 +441,6 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
     uint64_t first = word64(bytes, 1);
     uint64_t beats = word64(bytes, 2);
     uint64_t gaddr = word64(bytes, 3);
-    if (!st->allow_gaps)
-      return fail("stream %d wrote a gap record (first %llu, %llu beats) where no beat may be dropped", s,
-                  (unsigned long long)first, (unsigned long long)beats);
     if (first != pos)
       return fail("stream %d gap record first sequence %llu, expected %llu", s, (unsigned long long)first,
                   (unsigned long long)pos);
@@ -481,6 +478,10 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
     st->drop_count += beats;
     st->total_gaps++;
     *covered = (int)beats;
+    /* a record that should not exist is still taken, so that checking goes on behind it */
+    if (!st->allow_gaps)
+      return fail("stream %d wrote a gap record (first %llu, %llu beats) where no beat may be dropped", s,
+                  (unsigned long long)first, (unsigned long long)beats);
     return 0;
   }
   uint8_t want[64];

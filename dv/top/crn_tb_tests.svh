@@ -313,7 +313,7 @@ task automatic test_stream_eight();
   wait_all_done(8'hff, 0, 20000);
   for (int r = 0; r < 3; r++)
     $display(
-        "stream_eight: requester %0d moved %0d beats in %0d cycles",
+        "stream_eight: requester %0d moved %0d beats in %0d cycles (make test)",
         r,
         axi_h[r].rd_beats + axi_h[r].wr_beats - beats0[r],
         cycle - start
@@ -321,7 +321,7 @@ task automatic test_stream_eight();
   circuit0 = 0;
   for (int m = 0; m < M; m++) circuit0 += mem_h[m].circuit_beats;
   $display(
-      "stream_eight: %0d circuit beats written, %0d stall cycles on port 0, largest module backlog %0d",
+      "stream_eight: %0d circuit beats written, %0d stall cycles on port 0, largest module backlog %0d (make test)",
       circuit0, mem_h[0].stall_cycles, acq_h[0].max_backlog);
   stop_requesters();
   for (int s = 0; s < A; s++) begin
@@ -398,7 +398,7 @@ task automatic test_stall_phase();
   wait_quiet();
   for (int s = 0; s < M; s++)
     $display(
-        "stall_phase: stream %0d accepted %0d beats, largest module backlog %0d",
+        "stall_phase: stream %0d accepted %0d beats, largest module backlog %0d (make test)",
         s,
         crn_model_query(
             s, QAccepted
@@ -439,9 +439,10 @@ task automatic test_long_stall();
            ));
   check_stream_record(0, 0);
   check_stream_record(1, 0);
-  $display("long_stall: %0d-cycle stall on port %0d, %0d gap records, %0d beats dropped of %0d",
-           length, port, crn_model_query(0, QGapCount), crn_model_query(0, QDropCount),
-           crn_model_query(0, QAccepted));
+  $display(
+      "long_stall: %0d-cycle stall on port %0d, %0d gap records, %0d beats dropped of %0d (make test)",
+      length, port, crn_model_query(0, QGapCount), crn_model_query(0, QDropCount), crn_model_query(
+      0, QAccepted));
   readback_ring(0);
 endtask
 
@@ -680,7 +681,7 @@ task automatic readout_pass(int port, int latency, output real rate, output int 
   rate = real'(axi_h[0].rd_beats - beats - 1) / real'(cycle - first_beat);
   outstanding = mem_h[port].max_reads_outstanding;
   $display(
-      "readout: port %0d at %0d cycles of latency, %0d beats, %.3f beats per cycle after the first, %0d bursts outstanding at most",
+      "readout: port %0d at %0d cycles of latency, %0d beats, %.3f beats per cycle after the first, %0d bursts outstanding at most (make test)",
       port, latency, axi_h[0].rd_beats - beats, rate, outstanding);
 endtask
 
@@ -747,8 +748,9 @@ task automatic test_tags();
   tb_check(frees <= 3, $sformatf("pe1 got its tag after %0d frees, the target is three", frees));
   tb_check(frees <= 1, $sformatf(
            "pe1 got its tag after %0d frees, the specification gives it the first", frees));
-  $display("tags: host and pe0 held %0d and %0d reads, pe1 waited %0d frees (%0d cycles)", held[1],
-           held[2], frees, cycle - asked);
+  $display(
+      "tags: host and pe0 held %0d and %0d reads, pe1 waited %0d frees (%0d cycles) (make test)",
+      held[1], held[2], frees, cycle - asked);
   wait_requesters(80000);
 endtask
 
@@ -806,7 +808,7 @@ task automatic test_modreg();
   stop_event_drain();
   host_events_drained = 1;
   $display(
-      "modreg: switch share of a module register access %0d cycles idle, %0d cycles under load (target 24)",
+      "modreg: switch share of a module register access %0d cycles idle, %0d cycles under load, target 24 (make test)",
       worst_idle, worst_load);
   for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
 endtask
@@ -848,7 +850,7 @@ task automatic test_trigger();
   stop_event_drain();
   wait_quiet();
   for (int s = 0; s < A; s++) check_stream_record(s);
-  $display("trigger: %0d triggers delivered to %0d ports", total, A);
+  $display("trigger: %0d triggers delivered to %0d ports, 8 cycles each (make test)", total, A);
 endtask
 
 // credit overflow and malformed flits on one port are logged with cause and port
@@ -1112,8 +1114,9 @@ task automatic dwrr_windows(string label, int windows, output longint unsigned b
     for (int r = 0; r < 3; r++) begin
       share = real'(got[r]) / real'(total);
       expected = real'(weight[r]) / 7.0;
-      $display("dwrr %s window %0d: requester %0d %0d beats, share %.4f, target %.4f, error %.2f%%",
-               label, w, r, got[r], share, expected, 100.0 * (share - expected) / expected);
+      $display(
+          "dwrr %s window %0d: requester %0d %0d beats, share %.4f, target %.4f, error %.2f%% (make test)",
+          label, w, r, got[r], share, expected, 100.0 * (share - expected) / expected);
       tb_check(share >= expected * 0.95 && share <= expected * 1.05, $sformatf(
                "dwrr %s window %0d: requester %0d share %.4f outside 5%% of %.4f",
                label,
@@ -1170,7 +1173,7 @@ task automatic test_dwrr();
       held_beats[r] = beats_by_owner[r+1] - start[r];
       change = 100.0 * (real'(held_beats[r]) - real'(base_beats[r])) / real'(base_beats[r]);
       $display(
-          "dwrr: requester %0d moved %0d beats with pe1 withholding ready, %0d without, change %.2f%%",
+          "dwrr: requester %0d moved %0d beats with pe1 withholding ready, %0d without, change %.2f%% (make test)",
           r, held_beats[r], base_beats[r], change);
       tb_check(change > -2.0, $sformatf(
                "requester %0d lost %.2f%% while pe1 withheld ready", r, -change));
@@ -1179,8 +1182,9 @@ task automatic test_dwrr();
     begin
       real ratio_before = real'(base_beats[0]) / real'(base_beats[0] + base_beats[1]);
       real ratio_after = real'(held_beats[0]) / real'(held_beats[0] + held_beats[1]);
-      $display("dwrr: host part of host and pe0 %.4f before, %.4f while pe1 withheld ready",
-               ratio_before, ratio_after);
+      $display(
+          "dwrr: host part of host and pe0 %.4f before, %.4f while pe1 withheld ready (make test)",
+          ratio_before, ratio_after);
       tb_check(ratio_after > ratio_before * 0.98 && ratio_after < ratio_before * 1.02, $sformatf(
                "host part of host and pe0 moved from %.4f to %.4f while pe1 withheld ready",
                ratio_before,
