@@ -49,7 +49,7 @@ module crn_mem_br_ctx #(
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned OffsetBits = $clog2(SegmentBeats);
   localparam int unsigned FormBits = 8;
-  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutDepth = 32;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
   localparam int unsigned OutWidth = SeqBits + AgeBits;
   localparam int unsigned SettleCycles = 2;

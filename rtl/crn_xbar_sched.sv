@@ -41,8 +41,13 @@ module crn_xbar_sched
     output logic               free_o
 );
 
-  localparam int unsigned BucketBits = $clog2(Cfg.bucket_beats + 1);
-  localparam logic [BucketBits-1:0] BucketMax = BucketBits'(Cfg.bucket_beats);
+  // The bucket is held plus a margin, so that a circuit may go up to CreditMargin beats below
+  // zero. A burst then goes once it has formed instead of waiting for its last few beats of
+  // credit, which keeps the reader lag inside the stall budget of the segment buffer.
+  localparam int unsigned CreditMargin = 4;
+  localparam int unsigned BucketBits = $clog2(Cfg.bucket_beats + CreditMargin + 1);
+  localparam logic [BucketBits-1:0] BucketZero = BucketBits'(CreditMargin);
+  localparam logic [BucketBits-1:0] BucketMax = BucketBits'(Cfg.bucket_beats + CreditMargin);
   localparam int unsigned WaitBits = LenBits - 1;
   localparam int unsigned AgeRounds = 16;
   localparam int unsigned AgeBits = $clog2(AgeRounds + 1);
@@ -259,9 +264,9 @@ module crn_xbar_sched
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        bucket_q[c] <= '0;
+        bucket_q[c] <= BucketZero;
       end else if (!ctx_i[c].valid) begin
-        bucket_q[c] <= '0;
+        bucket_q[c] <= BucketZero;
       end else begin
         bucket_q[c] <= (capped > spent) ? capped - spent : '0;
       end

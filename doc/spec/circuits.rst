@@ -140,12 +140,19 @@ the build starts it again, and the previous calendar stays in use until a build 
 Circuit credit
 ~~~~~~~~~~~~~~
 
-Each context has a credit bucket. It gains one beat at the end of every cycle in which
+Each context has a signed credit bucket. It gains one beat at the end of every cycle in which
 ``cal_valid_i`` names the context, up to ``bucket_beats`` (256), loses the burst length when a
-burst of the context is granted, and is cleared while the context is not valid. A circuit is
+burst of the context is granted, and is cleared to 0 while the context is not valid. A circuit is
 eligible when its context is valid, ``circ_ready_i`` is high, ``circ_len_i`` is at least 1 and the
-bucket holds at least ``circ_len_i`` beats. A slot whose context is not eligible goes to the
-requesters.
+bucket plus a margin of 4 beats is at least ``circ_len_i``, so the bucket never falls below -4. A
+slot whose context is not eligible goes to the requesters.
+
+The margin keeps the reader lag of a stream short. A stream at 96 Gb/s brings 0.417 beats per
+cycle against the 0.422 of 27 slots, and beats become visible to burst formation a few cycles
+after they arrive, so without the margin the bucket stays one or two beats behind the formed burst
+until the burst reaches 16 beats. The lag then swings up to about 19 beats, more than the 12 that a
+1.3 us stall leaves in a 256-beat segment buffer. A circuit can never take more than its slots plus
+4 beats over any interval, so its reserved bandwidth and the requesters' share are kept.
 
 Grants
 ~~~~~~

@@ -61,8 +61,10 @@ yet sent on W may not exceed ``(seg_buf_beats - 64) / mem_ports``, which is 48 b
 ``seg_buf_beats - 64`` beats of a stream are ever issued and unread, however many ports hold its
 writes. When the segment buffer is full, therefore, at least 64 older beats are still waiting to be
 issued, so a segment that the stream unit cuts short has never been issued, and a gap that such a
-segment rejoins has never been issued either. Up to 16 bursts of a context may be outstanding. A
-context with 16 bursts outstanding shows no burst.
+segment rejoins has never been issued either. Up to 32 bursts of a context may be outstanding. A
+context with 32 bursts outstanding shows no burst. A circuit that keeps up with its stream issues
+short bursts, often one every four to six cycles, so 32 bursts are needed to cover the write
+response latency of the memory.
 
 ============================  ======================================================================
 Output                        Meaning

@@ -277,6 +277,8 @@ module tb_crn_xbar_sched;
   localparam int unsigned LenBits = 5;
   localparam int unsigned CalSlots = Cfg.cal_slots;
   localparam int unsigned BucketMax = Cfg.bucket_beats;
+  // a circuit may run this many beats of credit below zero
+  localparam int CreditMargin = 4;
   localparam int unsigned Window = 10000;
   localparam real ShareTolerance = 0.05;
   localparam real StopTolerance = 0.02;
@@ -401,7 +403,7 @@ module tb_crn_xbar_sched;
   bit cal_own[Ports][CalSlots];
   bit cal_second[Ports][CalSlots];
   int unsigned cal_ptr[Ports];
-  int unsigned bucket[Ports][Contexts];
+  int bucket[Ports][Contexts];
   int unsigned wait_left[Ports];
   bit offer_out[Ports];
   crn_grant_t last_grant[Ports];
@@ -480,7 +482,7 @@ module tb_crn_xbar_sched;
 
   function automatic bit circuit_eligible(input int unsigned m, input int unsigned c);
     return ctx[m][c].valid && circ_ready[m][c] && (circ_len[m][c] != 0) &&
-        (bucket[m][c] >= circ_len[m][c]);
+        (bucket[m][c] + CreditMargin >= int'(circ_len[m][c]));
   endfunction
 
   function automatic void reset_models();
@@ -621,7 +623,8 @@ module tb_crn_xbar_sched;
       c   = grant[m].ctx;
       len = circ_len[m][c];
       if (pop[m] != '0) fail($sformatf("port %0d: pop with a circuit grant", m));
-      if (bucket[m][c] < len) fail($sformatf("port %0d: bucket %0d short of %0d", m, c, len));
+      if (bucket[m][c] + CreditMargin < int'(len))
+        fail($sformatf("port %0d: bucket %0d short of %0d", m, c, len));
       circ_beats[m][c] += len;
     end else begin
       int unsigned r;
@@ -646,9 +649,11 @@ module tb_crn_xbar_sched;
       if (!ctx[m][c].valid) begin
         bucket[m][c] = 0;
       end else begin
-        if (cal_valid[m] && (cal_ctx[m] == 1'(c)) && (bucket[m][c] < BucketMax)) bucket[m][c]++;
+        if (cal_valid[m] && (cal_ctx[m] == 1'(c)) && (bucket[m][c] < int'(BucketMax))) begin
+          bucket[m][c]++;
+        end
         if (handshake && grant[m].circuit && (grant[m].ctx == 1'(c))) begin
-          bucket[m][c] = (bucket[m][c] > circ_len[m][c]) ? bucket[m][c] - circ_len[m][c] : 0;
+          bucket[m][c] -= int'(circ_len[m][c]);
         end
       end
     end
