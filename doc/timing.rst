@@ -172,55 +172,31 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 846,593
-     - 210,276
-     - -93
-     - -165
-     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.in_desc_q[102]`` to ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.burst_beats_q[63]``
-     - 179
+     - 847,324
+     - 210,301
+     - 81
+     - 40
+     - ``u_xbar.u_queue`` read pointer of a virtual output queue to ``u_xbar.u_ledger.credit_q``
+     - 133
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit meets the clock on its own, also with 100 ps held back, and the whole design misses it.
+unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The
+whole-design row was measured on the design after the ring end check and the burst length subtract
+were shortened; before that change the whole design missed the clock by 93 ps on those two paths.
+With 100 ps held back its latest path runs from a memory bridge's descriptor register to its burst
+length register.
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.
 
-Known issues
-------------
+Fixed paths
+-----------
 
-The whole design misses 2222 ps by 93 ps. The estimate lists its four latest paths between
-registers, and all four miss the clock.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 38 38 12
-
-   * - Unit
-     - Start
-     - End
-     - Slack (ps)
-   * - crn_mem_br
-     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.in_desc_q[102]``
-     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.burst_beats_q[63]``
-     - -93
-   * - crn_circuit
-     - ``u_regs.gen_stream[5].u_stream.ring_size_q[0]``
-     - ``u_circuit.request_ring_ok_q[5]``
-     - -73
-   * - crn_circuit
-     - ``u_regs.gen_stream[7].u_stream.ring_size_q[0]``
-     - ``u_circuit.request_ring_ok_q[7]``
-     - -71
-   * - crn_mem_br
-     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.in_desc_q[102]``
-     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.burst_beats_q[62]``
-     - -67
-
-The path in ``crn_mem_br`` is the 64-bit difference of the end and start sequence numbers of a
-descriptor, loaded into the burst's beat count. The paths into ``crn_circuit`` go through the sum
-of ring base and ring size that checks that a ring ends inside the port's address space. Both
-units meet the clock when they are synthesized on their own. In the whole design synthesis builds
-these sums for less area, the 39-bit ring sum as one ripple chain of 38 full adders, and they
-miss. The low 12 bits of both ring operands must be zero for the ring to pass at all, so the sum
-needs only the bits above them. Both fixes belong in those units.
+Before the last change the whole design missed 2222 ps by 93 ps on two kinds of path. One was the
+64-bit difference of a descriptor's end and start sequence numbers in ``crn_mem_br``, loaded into
+the burst's beat count. The other was the sum of ring base and ring size in ``crn_circuit`` that
+checks that a ring ends inside the port's address space, which synthesis built as one ripple chain
+of 38 full adders. The difference is now formed in two 32-bit halves with both upper results
+ready, and the ring sum is taken above the low 12 bits, which must be zero for the ring to pass at
+all.
