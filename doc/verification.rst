@@ -75,8 +75,10 @@ in its place is checked instead and accepted only when it is consistent:
 * the tests whose stall profile allows no loss accept no gap record at all.
 
 Which segments are dropped depends on timing, so the model takes the drops from the gap records
-and checks them as above. Every write response of a circuit moves the model's acknowledged count
-on by the beats that the burst covered.
+and checks them as above. A stream moved to another memory port is followed in the same way: its
+first write on the new port must start a segment accepted after the commit, and from that beat on
+the new port holds the stream's writes. The writes and write responses of each port are checked
+in order. Every write response of a circuit acknowledges the beats that its burst covered.
 
 The invariants below are checked in every test.
 
@@ -93,8 +95,8 @@ per source                                             for one, host events are 
 Credits conserved per lane                             A credit returned beyond the advertised count, a
                                                        message sent to a module without a credit, and a
                                                        lane not back at its full count at the end fail.
-A flush never completes ahead of an unacknowledged      At every stop and flush completion the
-write                                                  acknowledged count must reach the covered count.
+A flush never completes ahead of an unacknowledged      At every stop and flush completion every covered
+write                                                  beat, on whichever port, must be acknowledged.
 =====================================================  ==============================================
 
 Requester reads are checked byte by byte against a reference of the global address space, updated
@@ -112,6 +114,10 @@ Test           Stimulus and checks                                              
 stream_one     One stream into its ring at 96 Gb/s, a trigger, the post-trigger stop,  build order step one, trigger
                completion only after the memory acknowledged, the trigger record,       record, register reset values
                the host readback of the ring and module register round trips.
+regs           Reset values, read-back of every RW register under its field mask,     register map and software
+               byte strobes, read-only and write-only registers, unmapped addresses   header
+               (SLVERR), ``IRQ_STATUS`` and ``IRQ_ENABLE`` against ``irq_o``, and a
+               module window write with partial strobes (SLVERR, no request).
 stream_eight   All eight streams at 96 Gb/s, two circuits of 27 slots per memory port, target: no lost beat at
                the memory stall profile of the specification, host and processing      96 Gb/s; ring wrap on the
                traffic saturating every port, events at their cap. No gap record is    trigger beat
@@ -172,7 +178,7 @@ dwrr           Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth th
 =============  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
-seed from a random two-state initial state of the switch.
+seed from a random two-state initial state of the switch (stall_phase then at every phase).
 
 Measured figures
 ----------------
@@ -191,38 +197,33 @@ beats lost, eight streams at 96 Gb/s with the  none                         none
 stall profile and saturating requesters
 beats lost, stalls of 450 cycles at every      none                         none in 66 stalls                 stall_phase
 phase of a segment (seed 2)
-beats lost, stalls of 585 cycles at every      none                         one segment in each of 14 of 66   stall_phase
-phase of a segment (seed 2)                                                 stalls (see known issues)
+beats lost, stalls of 585 cycles at every      none                         none in 66 stalls, at most 248    stall_phase
+phase of a segment (seed 2)                                                 beats held
 ring readout rate at 200 cycles of latency     not given                    1.000 beats per cycle             readout
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -2.8% to +4.7%, pe0 -5.3%    dwrr
-10,000-cycle window, with and without                                       to +6.2%, pe1 -8.9% to +7.7%
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -5.2% to +2.5%, pe0 -4.3%    dwrr
+10,000-cycle window, with and without                                       to +4.2%, pe1 -6.8% to +12.6%
 refresh-like stalls                                                         (see known issues)
-host and pe0 while pe1 withholds ready         neither lowered by 2% or     host +16.0%, pe0 +13.6% and       dwrr
-                                               more, their ratio moved by   +15.8%, host part of the two
-                                               under 2%                     from 0.663 to 0.668 and from
-                                                                            0.670 to 0.670
+host and pe0 while pe1 withholds ready         neither lowered by 2% or     host +12.9% and +12.4%, pe0       dwrr
+                                               more, their ratio moved by   +21.7% and +24.8%, host part of
+                                               under 2%                     the two from 0.663 to 0.646 and
+                                                                            from 0.662 to 0.638 (see known
+                                                                            issues)
 =============================================  ===========================  ===============================  ============
 
 Known issues
 ------------
 
-These tests fail and are listed in ``dv/known_issues.list``, so they do not fail ``make test``.
+This test fails and is listed in ``dv/known_issues.list``, so it does not fail ``make test``.
 
 =============  =========================================================================================
 Test           Issue
 =============  =========================================================================================
-stall_phase    Of the 66 stalls of 585 cycles (1.3 us), one at each phase of a segment, 14 drop a
-               segment (seed 2, ``+phase_step=1``). A drop happens when 10 to 24 accepted beats are still
-               unwritten at the stall's start, and every stall that starts with 9 or fewer is absorbed.
-               The requirement absorbs a 1.3 us stall at full rate, and the architecture's budget leaves
-               12 beats for the reader's lag. With the memory latency of the stream target (40 to 120
-               cycles) the lag between accepting a beat and its W handshake reaches about 24 beats. All 66
-               stalls of 450 cycles (1 us) are absorbed.
-dwrr           Some 10,000-cycle windows miss the 5% share target, pe1 by up to 8.9% and pe0 by up to
-               6.2%, with and without refresh-like stalls.
+dwrr           Some 10,000-cycle windows miss the 5% share target, pe1 by up to 12.6% and the host by
+               up to 5.2%, with and without refresh-like stalls. While pe1 withholds ready the host's
+               part of the host and pe0 traffic falls by 2.6% and 3.6%.
 =============  =========================================================================================
 
 Cover points
@@ -259,6 +260,23 @@ The tests take these readings where the specification leaves room.
   handshake, less the time from the module sampling the request to the switch sampling the
   response.
 * The shares of the 4:2:1 target are data beats (read and write) that each requester moves at
-  the memory ports per window, against weight over the sum of weights. A requester that withholds ready must not lower
-  the others' throughput by 2% or more. Their throughput rises when its share falls free, and the
-  test does not count that as a change.
+  the memory ports per window, against weight over the sum of weights. Each burst of a requester goes
+  to a new page, so none waits on another in flight. A requester that
+  withholds ready must not lower the throughput of either other requester by 2% or more, and the
+  host's part of the two must move by less than 2%. Their throughput rises when the withheld
+  share falls free, and that rise is not counted as a change.
+* A stream is armed, and stopped or flushed from a register, only while its link is quiet, so the
+  model and the switch agree on the first and the last covered beat.
+* A commit cannot be decided before a read issued after its write response returns, so that read
+  must show the change pending.
+
+Not covered
+-----------
+
+The containment sequence, the port resets and the processing egress are not built, so no test
+covers them. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
+high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads
+outstanding on all four memory ports waits for containment. Events to the processing engines are
+sent but never delivered, so their order is not checked. A completion seen in ``STREAM_DONE`` is
+read by polling, so it is checked against the acknowledged writes at the time of the read, and
+only the completion message to the module is checked at the cycle it arrives.

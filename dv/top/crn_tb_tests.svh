@@ -1325,6 +1325,92 @@ task automatic test_reconfig();
     $display("reconfig: port %0d wrote %0d circuit beats", m, mem_h[m].circuit_beats);
 endtask
 
+// register port rules: read-back under field masks, byte strobes, read-only and unmapped addresses,
+// write-one-to-clear, interrupt enables, and a module window write with partial strobes
+task automatic rw_check(logic [31:0] addr, logic [31:0] mask, string name);
+  logic [31:0] value;
+  logic [31:0] old;
+  logic [ 1:0] resp;
+  value = $urandom;
+  reg_read(addr, old);
+  reg_write(addr, value);
+  reg_expect(addr, value & mask, $sformatf("%s after writing %h", name, value));
+  // only the strobed byte changes
+  u_lite.write(addr, ~value, resp, 4'b0010);
+  tb_check(resp == RespOkay, $sformatf("%s strobed write resp %0d", name, resp));
+  reg_expect(addr, {value[31:16], ~value[15:8], value[7:0]} & mask, $sformatf(
+             "%s after a write of byte 1", name));
+  reg_write(addr, old);
+endtask
+
+task automatic test_regs();
+  logic [31:0] value;
+  logic [1:0] resp;
+  int p = $urandom_range(A - 1);
+  int log_before;
+  set_max_cycles(40000);
+  reset_dut();
+  wait_link_credits();
+  check_reset_values();
+  rw_check(ra(RegMemTop), 32'h1fff_ffff, "MEM_TOP");
+  rw_check(ra(RegWeights), 32'h00ff_ffff, "WEIGHTS");
+  rw_check(ra(RegQuota), 32'h3fff_ffff, "QUOTA");
+  rw_check(ra(RegMemTimeout), 32'h000f_ffff, "MEM_TIMEOUT");
+  rw_check(ra(RegModTimeout), 32'h000f_ffff, "MOD_TIMEOUT");
+  rw_check(ra(RegBucket), 32'h0000_0fff, "BUCKET");
+  rw_check(ra(RegIrqEnable), 32'h0000_0007, "IRQ_ENABLE");
+  for (int s = 0; s < A; s += 3) begin
+    rw_check(stream_reg(RegStrCfg, s), 32'h0000_1f1f, $sformatf("stream %0d CFG", s));
+    rw_check(stream_reg(RegStrRingBaseHi, s), 32'h0000_003f, $sformatf("stream %0d RING_BASE_HI", s
+             ));
+    rw_check(stream_reg(RegStrRingSizeHi, s), 32'h0000_003f, $sformatf("stream %0d RING_SIZE_HI", s
+             ));
+    rw_check(stream_reg(RegStrPostCount, s), 32'hffff_ffff, $sformatf("stream %0d POST_COUNT", s));
+  end
+
+  // read-only registers ignore writes, write-only ones read as 0, holes get SLVERR
+  reg_write(ra(RegId), 32'h1234_5678);
+  reg_expect(ra(RegId), 32'h4352_4e53, "ID after a write");
+  reg_write(ra(RegVersion), 32'h0);
+  reg_expect(ra(RegVersion), 32'h0001_0000, "VERSION after a write");
+  reg_expect(stream_reg(RegStrCommit, 1), 32'h0, "COMMIT");
+  reg_expect(stream_reg(RegStrControl, 1), 32'h0, "CONTROL");
+  u_lite.read(32'h0000_000c, value, resp);
+  tb_check(resp == RespSlverr, $sformatf("read of unmapped 0x00c resp %0d", resp));
+  u_lite.write(32'h0000_0100, 32'h1, resp);
+  tb_check(resp == RespSlverr, $sformatf("write of unmapped 0x100 resp %0d", resp));
+  u_lite.read(32'h0000_1800, value, resp);
+  tb_check(resp == RespSlverr, $sformatf("read of unmapped 0x1800 resp %0d", resp));
+  u_lite.read(32'h0001_8000, value, resp);
+  tb_check(resp == RespSlverr, $sformatf("read of unmapped 0x18000 resp %0d", resp));
+
+  // an error sets IRQ_STATUS bit 0, which irq_o shows only when enabled, and writing 1 clears it
+  reg_write(ra(RegIrqEnable), 32'h0);
+  acq_h[p].send_raw(
+      '{ctl: 1'b1, cls: ClsResp, first: 1'b1, last: 1'b1, mark: 1'b0, trig_id: '0}, {
+      448'(0), make_msg(OpRegReadResp, p, NodeHost, 1, '0)}, 0);
+  repeat (20) @(posedge clk);
+  reg_expect(ra(RegIrqStatus), 32'h1, "IRQ_STATUS after an error", 32'h1);
+  tb_check(!irq[0], "irq_o[0] high with its enable clear");
+  reg_write(ra(RegIrqEnable), 32'h1);
+  repeat (3) @(posedge clk);
+  tb_check(irq[0], "irq_o[0] low with its status and enable set");
+  reg_write(ra(RegIrqStatus), 32'h1);
+  repeat (3) @(posedge clk);
+  tb_check(!irq[0], "irq_o[0] high after IRQ_STATUS bit 0 was cleared");
+  expect_errlog(1, p, "response without request", 5);
+
+  // a module window write must strobe every byte
+  log_before = acq_h[p].mod_log.size();
+  u_lite.write(module_reg(p, 3), 32'hdead_beef, resp, 4'b0111);
+  tb_check(resp == RespSlverr, $sformatf("module window write with partial strobes resp %0d", resp
+           ));
+  repeat (100) @(posedge clk);
+  tb_check(acq_h[p].mod_log.size() == log_before,
+           "module window write with partial strobes sent a request");
+  $display("regs: register rules checked, %0d accesses", u_lite.accesses);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "stream_one": test_stream_one();
@@ -1346,6 +1432,7 @@ task automatic run_test(string name);
     "dwrr": test_dwrr();
     "mem_errors": test_mem_errors();
     "reconfig": test_reconfig();
+    "regs": test_regs();
     default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask
