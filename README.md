@@ -1,0 +1,85 @@
+# Careen-SW
+
+Careen-SW is a 15-port acquisition switch for an eight-channel real-time oscilloscope ASIC,
+written in SystemVerilog. Eight 512-bit acquisition links stream samples into rings in four DDR5
+memory ports over reserved-bandwidth circuits. A host and two processing engines read and write
+memory through AXI4 with weighted arbitration. A separate 64-bit control network carries register
+access, events, stop, flush and a fixed-latency trigger broadcast. The design has one clock, at
+450 MHz on ASAP7.
+
+```
+ acq link in x8 --> crn_acq_in x8 --segment buffers--> crn_xbar ----> crn_mem_br x4 --> memory AXI4 x4
+                       |  control classes                 ^  schedulers     |  R, B
+                       v                                  |  VOQs, 128 KiB  v
+ trigger in --> crn_ctl_net <--> crn_regs <-- AXI4-Lite   |  write buffer  crn_tracker
+ acq ctl out x8 <------+            ^                     |                 |  completions
+                      crn_order     |              crn_req_br x3 (host, pe0, pe1) <-- AXI4
+               crn_circuit (table, admission, calendars)    crn_contain (checkers, error log)
+```
+
+## Features
+
+- Eight acquisition ports with per-lane and per-class credits, preemption of a bulk packet by a
+  control flit at any beat boundary, a 256-beat segment buffer per port, whole-segment drop with
+  gap records, ring addressing with wrap, trigger capture matched to its timestamp, post-trigger
+  stop and a trigger record.
+- Circuit table with admission control, configuration hand-over at segment boundaries, moves
+  between memory ports, and four 64-slot calendars built in hardware.
+- Memory-port schedulers with circuit credit buckets and DWRR over the host and both engines with
+  a shared deficit ledger; twelve virtual output queues and a 128 KiB shared write buffer with
+  per-source quotas.
+- AXI4 managers with circuit burst formation, write acknowledge tracking and age timers.
+- AXI4 subordinates for the host and both engines: INCR, WRAP and FIXED bursts, narrow and
+  unaligned transfers, 4 KiB interleave over the memory ports, reorder buffers that return reads
+  in ID order, same-ID write ordering, DECERR and SLVERR.
+- 64 memory tags shared by weight, completion routing at full rate on all four ports, and timers.
+- Stop and flush barriers that complete only after the memory has acknowledged every covered
+  write or gap record, with 64-bit sequence numbers.
+- Control network with a virtual queue per source, class and destination, token buckets, and a
+  trigger broadcast that reaches all eight ports in exactly 8 cycles.
+- AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
+  log and interrupts.
+- Protocol checkers on every acquisition link, memory port and AXI4 subordinate.
+
+## Measured results
+
+| Figure | Requirement | Result | Measured by |
+| --- | --- | --- | --- |
+| Beats lost, eight streams at 96 Gb/s, arbitrated traffic, stall profile | none | none, 130,080 beats checked | `make test` (stream_eight) |
+| Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
+| Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
+| Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
+| Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | missed, see known issues | `make test` (dwrr) |
+| One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +81 ps, +40 ps with 100 ps held back | `make synth` |
+
+## Build and test
+
+```
+make lint elab test mutants
+```
+
+This is the command CI runs (`.ci/run`). `make model` runs the two protocol models of the stop and
+flush barriers, and `make synth UNIT=<module>` synthesizes one unit or the whole design; neither
+runs in CI. The tools that run each step and their versions are listed in `tools/README.rst`.
+
+## Documents
+
+- `doc/interface.rst`: ports, formats, registers and behaviour seen at the ports.
+- `doc/architecture.rst`: units, their interfaces, clock and reset.
+- `doc/design_review.rst`: design review findings and the tests that cover them.
+- `doc/verification.rst`: the top-level testbench, reference model and test plan.
+- `doc/timing.rst`: synthesis results per unit.
+
+## Known issues
+
+| Issue | Reason |
+| --- | --- |
+| Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
+| Containment is not built | A protocol break is logged and raises the interrupt, but the port is not fenced, cleared or reset, and `port_rst_no` stays high. |
+| Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
+| Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
+| Coverage and formal targets are not built | Line and branch coverage under Verilator and the SymbiYosys proofs do not run yet. |
+| Whole-design timing after the last scheduler change | The whole design met 2222 ps in synthesis before circuits were allowed 4 beats of credit below zero and 32 outstanding bursts per context. It has not been synthesized since. |
+| No layout | `make pnr` is not built. |
