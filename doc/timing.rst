@@ -172,20 +172,21 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 847,324
-     - 210,301
-     - 81
-     - 40
-     - ``u_xbar.u_queue`` read pointer of a virtual output queue to ``u_xbar.u_ledger.credit_q``
-     - 133
+     - 884,300
+     - 221,211
+     - 108
+     - 40 (before the last change)
+     - ``g_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_desc_q`` to ``burst_beats_q`` of the same context
+     - 111
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
 unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The
 whole-design row was measured on the design after the ring end check and the burst length subtract
 were shortened; before that change the whole design missed the clock by 93 ps on those two paths.
-With 100 ps held back its latest path runs from a memory bridge's descriptor register to its burst
-length register.
+The row is that of the design after circuits were allowed 4 beats of credit below zero and a
+context 32 outstanding bursts. The held-back build was run once, just before that change, and
+its latest path ran from a memory bridge's descriptor register to its burst length register.
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.

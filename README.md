@@ -52,7 +52,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | missed, see known issues | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +81 ps, +40 ps with 100 ps held back | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +108 ps | `make synth` |
 
 ## Build and test
 
@@ -81,5 +81,4 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
 | Coverage and formal targets are not built | Line and branch coverage under Verilator and the SymbiYosys proofs do not run yet. |
-| Whole-design timing after the last scheduler change | The whole design met 2222 ps in synthesis before circuits were allowed 4 beats of credit below zero and 32 outstanding bursts per context. It has not been synthesized since. |
 | No layout | `make pnr` is not built. |
