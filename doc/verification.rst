@@ -108,74 +108,76 @@ reports how many it skipped.
 Tests
 -----
 
-=============  ======================================================================  ================================
-Test           Stimulus and checks                                                     Covers
-=============  ======================================================================  ================================
-stream_one     One stream into its ring at 96 Gb/s, a trigger, the post-trigger stop,  build order step one, trigger
-               completion only after the memory acknowledged, the trigger record,       record, register reset values
-               the host readback of the ring and module register round trips.
-regs           Reset values, read-back of every RW register under its field mask,     register map and software
-               byte strobes, read-only and write-only registers, unmapped addresses   header
-               (SLVERR), ``IRQ_STATUS`` and ``IRQ_ENABLE`` against ``irq_o``, and a
-               module window write with partial strobes (SLVERR, no request).
-stream_eight   All eight streams at 96 Gb/s, two circuits of 27 slots per memory port, target: no lost beat at
-               the memory stall profile of the specification, host and processing      96 Gb/s; ring wrap on the
-               traffic saturating every port, events at their cap. No gap record is    trigger beat
-               accepted. Each trigger beat falls on the ring's last address.
-stall_phase    One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
-               every fourth beat of a segment (seed 1) or at every beat (seed 2,
-               ``+phase_step=1``), and a 450-cycle stall followed by a refresh-like
-               stall. A gap record is an error, and checking goes on behind it.
-long_stall     A stall longer than the buffer absorbs. Gap records checked for         gap records
-               consistency, counters and readback, and a second stream on another
-               port unaffected.
-flush_lap      Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
-               the link and from a register.
-no_bresp       The memory never answers one circuit's writes. The timeout is logged    R5
-               and the pending stop does not complete as a success.
-preempt        Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit
-               2, 3, 5, 16, 63 and 64 beats sent at link rate, a response inside a     preempting the last beat; a
-               packet, and a stop inside a packet in the middle of a segment.          stop while a segment is split
-reconfig       Shadow changes of running streams: a new slot count and ring on a full  R3, R6; corner case: shadow
-               port (accepted, the ring taken at the next arm), commits rejected for   reconfiguration while a stream
-               a third circuit, a slot count of 28 and a ring not 4 KiB aligned, and   runs
-               a move of a running stream to another port while the old port stalls,
-               with flushes and a stop during the move. COMMIT_STATUS must show the
-               change pending when read right after the commit.
-host_rand      Random bursts from the host and both engines at once, every burst       requester ordering rules,
-               type, size and alignment, random latency, reordering, interleaving      DECERR above MEM_TOP
-               and ready. Bursts above ``MEM_TOP``.
-same_id_wr     Same-ID writes to one address against a memory that reorders writes,   R7
-               then a readback.
-readout        A 128 KiB ring on one memory port read back by the host. The memory     R8
-               must see 32 read bursts outstanding, and the rate is printed.
-tags           Host and pe0 each hold 32 reads at a slow memory, then pe1 asks for a   R9
-               tag and must get one within three frees.
-modreg         Module register reads and writes on every port, idle and under full     target: 24 cycles plus module
-               bulk load with every module sending events at its cap and pe0           time; R2
-               withholding credits. The switch's share of each access is checked.
-trigger        Runs of triggers, alone and under load. Every trigger word reaches      target: 8 cycles, same cycle
-               every port exactly 8 cycles after the input, with the event as data.   at every port
-               Trigger records with trigger numbers above 16.
-errors         Credit overflow of the response and host event classes, every          containment (logging part)
-               malformed-flit rule, each logged with cause, port, detail and the
-               cycle of the flit, raising ``irq_o[0]``, while a stream on another
-               port runs. The faulty port then still carries a stream. A
-               seventeenth credit from an engine and two host bursts that break
-               AXI4 rules are logged too.
-mem_errors     Write responses with an ID outside the switch's space and for a tag    memory port checks
-               with no write, an early RLAST, each logged with cause, port and
-               detail. Memory SLVERR on reads and writes is forwarded and not
-               logged.
-mod_timeout    A module that never answers and one that answers late: SLVERR after    module timeout
-               ``MOD_TIMEOUT``, the timeout logged, the late answer dropped.
-reset_mid      Global reset in the middle of stream, requester, event and register    reset requirement
-               traffic, then a register read, a host read and a bulk beat in the
-               first cycle after reset, reset values, and a full stream.
-dwrr           Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
-               eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
-               without refresh-like stalls, then pe1 withholding ready.
-=============  ======================================================================  ================================
+====================  ======================================================================  ================================
+Test                  Stimulus and checks                                                     Covers
+====================  ======================================================================  ================================
+stream_one            One stream into its ring at 96 Gb/s, a trigger, the post-trigger stop,  build order step one, trigger
+                      completion only after the memory acknowledged, the trigger record, the  record, register reset values
+                      host readback of the ring and module register round trips.
+regs                  Reset values, read-back of every RW register under its field mask,      register map and software header
+                      byte strobes, read-only and write-only registers, unmapped addresses
+                      (SLVERR), ``IRQ_STATUS`` and ``IRQ_ENABLE`` against ``irq_o``, and a
+                      module window write with partial strobes (SLVERR, no request).
+stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       target: no lost beat at 96 Gb/s;
+                      port, the memory stall profile of the specification, host and           ring wrap on the trigger beat
+                      processing traffic saturating every port, events at their cap. No gap
+                      record is accepted. Each trigger beat falls on the ring's last
+                      address.
+stream_eight_flush    The same with every module also sending flushes at its token-bucket     target: control at its cap
+                      cap, sharing the bucket with its events.
+stall_phase           One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
+                      every fourth beat of a segment (seed 1) or at every beat (seed 2,
+                      ``+phase_step=1``), and a 450-cycle stall followed by a refresh-like
+                      stall. A gap record is an error, and checking goes on behind it.
+long_stall            A stall longer than the buffer absorbs. Gap records checked for         gap records
+                      consistency, counters and readback, and a second stream on another
+                      port unaffected.
+flush_lap             Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
+                      the link and from a register.
+no_bresp              The memory never answers one circuit's writes. The timeout is logged    R5
+                      and the pending stop does not complete as a success.
+preempt               Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit
+                      2, 3, 5, 16, 63 and 64 beats sent at link rate, a response inside a     preempting the last beat; a stop
+                      packet, and a stop inside a packet in the middle of a segment.          while a segment is split
+reconfig              Shadow changes of running streams: a new slot count and ring on a full  R3, R6; corner case: shadow
+                      port (accepted, the ring taken at the next arm), commits rejected for   reconfiguration while a stream
+                      a third circuit, a slot count of 28 and a ring not 4 KiB aligned, and   runs
+                      a move of a running stream to another port while the old port stalls,
+                      with flushes and a stop during the move. COMMIT_STATUS must show the
+                      change pending when read right after the commit.
+host_rand             Random bursts from the host and both engines at once, every burst       requester ordering rules, DECERR
+                      type, size and alignment, random latency, reordering, interleaving and  above MEM_TOP
+                      ready. Bursts above ``MEM_TOP``.
+same_id_wr            Same-ID writes to one address against a memory that reorders writes,    R7
+                      then a readback.
+readout               A 128 KiB ring on one memory port read back by the host. The memory     R8
+                      must see 32 read bursts outstanding, and the rate is printed.
+tags                  Host and pe0 each hold 32 reads at a slow memory, then pe1 asks for a   R9
+                      tag and must get one within three frees.
+modreg                Module register reads and writes on every port, idle and under full     target: 24 cycles plus module
+                      bulk load with every module sending events at its cap and pe0           time; R2
+                      withholding credits. The switch's share of each access is checked.
+trigger               Runs of triggers, alone and under load. Every trigger word reaches      target: 8 cycles, same cycle at
+                      every port exactly 8 cycles after the input, with the event as data.    every port
+                      Trigger records with trigger numbers above 16.
+errors                Credit overflow of the response and host event classes, every           containment (logging part)
+                      malformed-flit rule, each logged with cause, port, detail and the
+                      cycle of the flit, raising ``irq_o[0]``, while a stream on another
+                      port runs. The faulty port then still carries a stream. A seventeenth
+                      credit from an engine and two host bursts that break AXI4 rules are
+                      logged too.
+mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
+                      with no write, an early RLAST, each logged with cause, port and
+                      detail. Memory SLVERR on reads and writes is forwarded and not logged.
+mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
+                      ``MOD_TIMEOUT``, the timeout logged, the late answer dropped.
+reset_mid             Global reset in the middle of stream, requester, event and register     reset requirement
+                      traffic, then a register read, a host read and a bulk beat in the
+                      first cycle after reset, reset values, and a full stream.
+dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
+                      eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
+                      without refresh-like stalls, then pe1 withholding ready.
+====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
 seed from a random two-state initial state of the switch (stall_phase then at every phase).
@@ -216,15 +218,22 @@ host and pe0 while pe1 withholds ready         neither lowered by 2% or     host
 Known issues
 ------------
 
-This test fails and is listed in ``dv/known_issues.list``, so it does not fail ``make test``.
+These tests fail and are listed in ``dv/known_issues.list``, so they do not fail ``make test``.
 
-=============  =========================================================================================
-Test           Issue
-=============  =========================================================================================
-dwrr           Some 10,000-cycle windows miss the 5% share target, pe1 by up to 12.6% and the host by
-               up to 5.2%, with and without refresh-like stalls. While pe1 withholds ready the host's
-               part of the host and pe0 traffic falls by 2.6% and 3.6%.
-=============  =========================================================================================
+====================  =========================================================================================
+Test                  Issue
+====================  =========================================================================================
+stream_eight_flush    With every module sending flushes at its token-bucket cap beside its events, the
+                      acquisition ports hold the bulk links back, and the modules' backlog passes 64 beats
+                      eight times per module in the first 5,000 cycles, during the 1 us stall and outside
+                      it. A flush that cannot enter the ordering unit's queue of four per stream waits in
+                      its place among the bulk beats, so the beats behind it wait too. The modules model
+                      an acquisition front end that cannot wait, and the testbench allows each of them 64
+                      beats of backlog.
+dwrr                  Some 10,000-cycle windows miss the 5% share target, pe1 by up to 12.6% and the host by
+                      up to 5.2%, with and without refresh-like stalls. While pe1 withholds ready the host's
+                      part of the host and pe0 traffic falls by 2.6% and 3.6%.
+====================  =========================================================================================
 
 Cover points
 ------------

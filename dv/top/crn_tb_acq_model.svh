@@ -50,6 +50,8 @@ class acq_module;
   int mod_resp_extra = 0;
   bit ctl_credit_hold = 0;
   int event_left[NumEventClasses] = '{0, 0, 0};
+  int flush_left = 0;
+  bit over_limit = 0;
   bit check_bulk_credit_max = 1;
   bit whole_packets = 0;
   int mark_modulo = 0;
@@ -322,16 +324,25 @@ class acq_module;
         acc += rate_num;
         if (acc > 4096 * rate_den) acc = 4096 * rate_den;
         if (acc / rate_den > max_backlog) max_backlog = acc / rate_den;
-        if (backlog_limit > 0 && acc / rate_den > backlog_limit)
+        if (backlog_limit > 0 && acc / rate_den > backlog_limit && !over_limit) begin
           tb_fail($sformatf(
-                  "acq %0d: module backlog %0d beats, link credits came back too slowly",
+                  "acq %0d: module backlog passed %0d beats, link credits came back too slowly",
                   port,
-                  acc / rate_den
+                  backlog_limit
                   ));
+          over_limit = 1;
+        end
+        if (acc / rate_den < backlog_limit / 2) over_limit = 0;
       end else begin
         acc = 0;
       end
       if (ctl_wait > 0) ctl_wait--;
+
+      // flushes at the bucket's pace when asked
+      if (flush_left > 0 && ctl_q.size() == 0 && barrier_cr > 0) begin
+        send_barrier(1);
+        flush_left--;
+      end
 
       // pick the flit of the next cycle
       if (raw_q.size() > 0) begin

@@ -285,7 +285,7 @@ task automatic wait_all_done(int mask, bit flush, longint unsigned timeout);
            "streams %b of %b completed within %0d cycles", seen, mask, timeout));
 endtask
 
-task automatic test_stream_eight();
+task automatic test_stream_eight(bit flushes = 0);
   longint unsigned run = 36000;
   longint unsigned start;
   longint unsigned beats0[3];
@@ -301,6 +301,7 @@ task automatic test_stream_eight();
     acq_h[s].mark_phase = 511;
     acq_h[s].backlog_limit = 64;
     acq_h[s].event_left[0] = 1 << 30;
+    if (flushes) acq_h[s].flush_left = 1 << 30;
     stream_start(s);
   end
   start = cycle;
@@ -326,6 +327,7 @@ task automatic test_stream_eight();
   stop_requesters();
   for (int s = 0; s < A; s++) begin
     acq_h[s].event_left[0] = 0;
+    acq_h[s].flush_left = 0;
     stop_bulk(s);
   end
   stop_event_drain();
@@ -1415,6 +1417,7 @@ task automatic run_test(string name);
   case (name)
     "stream_one": test_stream_one();
     "stream_eight": test_stream_eight();
+    "stream_eight_flush": test_stream_eight(1);
     "stall_phase": test_stall_phase();
     "long_stall": test_long_stall();
     "flush_lap": test_flush_lap();
