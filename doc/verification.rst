@@ -34,8 +34,9 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   returned after reset and per freed entry. Register file of 1024
                                   words answered after a programmable module time. Counts trigger
                                   words and marks the next beat with the trigger number modulo 16.
-                                  Sends events and barrier messages on request. Fault knobs for
-                                  flits without credit and for every malformed-flit rule.
+                                  Sends events and flushes at its token-bucket cap, or single
+                                  barrier messages, when asked. Fault knobs for flits without credit
+                                  and for every malformed-flit rule.
 memory controller          4      AXI4 subordinate over a sparse byte memory. Random latency, write
                                   responses reordered across IDs, read data interleaved across IDs,
                                   random ready, refresh-like stalls and stall windows of any length.
