@@ -31,7 +31,7 @@ SIM_SOURCES := $(RTL_PKGS) $(RTL_MODULES)
 SYN_SOURCES := $(MACRO_DEFINE) $(RTL_PKGS) $(RTL_MODULES)
 endif
 
-.PHONY: all lint elab test mutants synth model check-tools clean
+.PHONY: all lint elab test formal mutants synth model check-tools clean
 
 all: lint elab test
 
@@ -59,6 +59,9 @@ elab:
 
 test:
 	@SIM="$(SIM)" BUILD_DIR="$(BUILD_DIR)" JOBS="$(JOBS)" dv/run_tests.sh
+
+formal:
+	@formal/run.sh $(BUILD_DIR)
 
 mutants:
 	@SIM="$(SIM)" BUILD_DIR="$(BUILD_DIR)" JOBS="$(JOBS)" dv/mutants/run.sh
