@@ -95,8 +95,8 @@ harness state the same.
 This proof is bounded. An induction proof with abc pdr had not converged after three and a half
 minutes with the whole beat as the tag, nor after five minutes with the 8-bit tag, so the check is a bounded model check to a depth of 20
 cycles. It covers every trace of up to 20 cycles from reset, which reaches tracked beats up to
-about the seventeenth. Each further cycle roughly doubles the run time. The 64-beat packet limit and wrap of the bulk FIFO pointers beyond that depth
-are not reached, and the other 504 data bits are not compared, although they take the same path
+about the seventeenth. Each further cycle roughly doubles the run time. The 64-beat packet limit is not reached at that depth, though the pointers of the 8-entry bulk
+FIFO wrap twice. The other 504 data bits are not compared, although they take the same path
 through the FIFO.
 
 Round-robin service bound
