@@ -107,7 +107,7 @@ model:
 
 check-tools:
 	@status=0; \
-	for tool in $(SIM_EXE) $(SYN_EXE) $(VERILATOR) $(SLANG) eqy yosys python3; do \
+	for tool in $(SIM_EXE) $(SYN_EXE) $(VERILATOR) $(SLANG) eqy yosys sby python3; do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH"; status=1; }; \
 	done; \
 	exit $$status

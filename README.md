@@ -52,12 +52,14 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | missed, see known issues | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
+| Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +108 ps | `make synth` |
 
 ## Build and test
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal
 ```
 
 This is the command CI runs (`.ci/run`). `make model` runs the two protocol models of the stop and
@@ -71,6 +73,7 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 - `doc/design_review.rst`: design review findings and the tests that cover them.
 - `doc/verification.rst`: the top-level testbench, reference model and test plan.
 - `doc/timing.rst`: synthesis results per unit.
+- `doc/formal.rst`: the formal proofs.
 
 ## Known issues
 
@@ -81,5 +84,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Containment is not built | A protocol break is logged and raises the interrupt, but the port is not fenced, cleared or reset, and `port_rst_no` stays high. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
-| Coverage and formal targets are not built | Line and branch coverage under Verilator and the SymbiYosys proofs do not run yet. |
+| Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
+| Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
