@@ -158,6 +158,11 @@ tags                  Host and pe0 each hold 32 reads at a slow memory, then pe1
 modreg                Module register reads and writes on every port, idle and under full     target: 24 cycles plus module
                       bulk load with every module sending events at its cap and pe0           time; R2
                       withholding credits. The switch's share of each access is checked.
+modreg_events_full    Every module sends host events until the host event store holds its     second design review S2
+                      depth and every module's host events wait for credit. Reads and writes
+                      of registers of every module then each take at most 24 switch cycles
+                      plus module time, with no SLVERR and nothing logged. The store is then
+                      drained, and every event sent is read back once, in order per module.
 trigger               Runs of triggers, alone and under load. Every trigger word reaches      target: 8 cycles, same cycle at
                       every port exactly 8 cycles after the input, with the event as data.    every port
                       Trigger records with trigger numbers above 16.
@@ -279,6 +284,8 @@ The tests take these readings where the specification leaves room.
   model and the switch agree on the first and the last covered beat.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
+* The specification gives no depth for the host event store behind ``EVENT_COUNT``. The tests
+  take it from the configuration's ``event_fifo_depth`` (16).
 
 Not covered
 -----------

@@ -815,6 +815,73 @@ task automatic test_modreg();
   for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
 endtask
 
+// module register accesses while the host event store is full and every module's host events back up
+task automatic test_modreg_events_full();
+  int depth = int'(Cfg.event_fifo_depth);
+  int per_module = depth + 4 * int'(Cfg.event_credits) + 8;
+  longint unsigned read_before;
+  logic [31:0] count;
+  longint unsigned start;
+  longint unsigned worst = 0;
+  bit backed_up;
+  set_max_cycles(150000);
+  reset_dut();
+  wait_link_credits();
+  host_events_drained = 0;
+  for (int p = 0; p < A; p++) acq_h[p].event_left[0] = per_module;
+
+  // fill the store and wait until every module is out of host event credits
+  start = cycle;
+  do begin
+    repeat (50) @(posedge clk);
+    reg_read(ra(RegEventCount), count);
+    backed_up = 1;
+    for (int p = 0; p < A; p++)
+    if (acq_h[p].event_cr[0] != 0 || acq_h[p].event_left[0] == 0) backed_up = 0;
+  end while (!(backed_up && count == 32'(depth)) && cycle - start < 20000);
+  tb_check(count == 32'(depth), $sformatf(
+           "EVENT_COUNT reads %0d with every module sending host events, expected the depth %0d",
+           count,
+           depth
+           ));
+  tb_check(backed_up, "host events of some module did not back up behind a full store");
+
+  // every module's registers, reads and writes, with the store full
+  for (int round = 0; round < 6; round++)
+    for (int p = 0; p < A; p++) begin
+      longint unsigned latency;
+      longint unsigned module_time;
+      int index = $urandom_range(1023);
+      bit write = round % 2 == 0;
+      acq_h[p].mod_time = $urandom_range(40, 1);
+      tb_check(acq_h[p].event_cr[0] == 0 && acq_h[p].event_left[0] > 0, $sformatf(
+               "module %0d host events no longer backed up before its register access", p));
+      module_access(p, write, index, $urandom, latency, module_time);
+      tb_check(latency - module_time <= 24, $sformatf(
+               "full event store: module %0d register %0d took %0d cycles with %0d of module time, more than 24 in the switch",
+               p,
+               index,
+               latency,
+               module_time
+               ));
+      if (latency - module_time > worst) worst = latency - module_time;
+    end
+  reg_expect(ra(RegEventCount), 32'(depth), "EVENT_COUNT after the register accesses");
+  expect_errlog_empty("after the register accesses with the event store full");
+
+  // drain: every event once, in order per module
+  read_before = events_read;
+  start_event_drain();
+  stop_event_drain();
+  host_events_drained = 1;
+  tb_check(events_read - read_before == longint'(A * per_module), $sformatf(
+           "%0d host events read back, %0d sent", events_read - read_before, A * per_module));
+  reg_expect(ra(RegEventCount), 32'h0, "EVENT_COUNT after the drain");
+  $display(
+      "modreg_events_full: switch share of a module register access %0d cycles with the event store full (%0d events), target 24 (make test)",
+      worst, depth);
+endtask
+
 // triggers back to back and under load: exactly 8 cycles, same cycle at every port
 task automatic test_trigger();
   int total;
@@ -1428,6 +1495,7 @@ task automatic run_test(string name);
     "readout": test_readout();
     "tags": test_tags();
     "modreg": test_modreg();
+    "modreg_events_full": test_modreg_events_full();
     "trigger": test_trigger();
     "errors": test_errors();
     "mod_timeout": test_mod_timeout();
