@@ -113,8 +113,9 @@ Second review
      - critical
      - Responses and host events from a module travel in separate queues to the register block.
        Responses are always accepted, so they never wait behind an event.
-     - top-level modreg with every module at its event cap; the case of a full host event store
-       has no directed test yet
+     - top-level modreg_events_full: with the host event store full and every module's host
+       events held back, register accesses to every module take 12 switch cycles; the events
+       then drain in order
    * - S3
      - Discarding a partial segment already sent to a processing engine leaves the processing
        reader ahead of the write position.

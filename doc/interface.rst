@@ -173,7 +173,7 @@ Offset   Name             Access  Reset       Fields
 0x050    ERRLOG_COUNT     RO      00000000    entries held
 0x054    ERRLOG_ENTRY     RO      00000000    head entry bits 31:0, with its cause, port, dropped count and detail (see `Error log`_)
 0x058    ERRLOG_TIME      RO      00000000    head entry bits 63:32, its time. Reading it removes the head entry
-0x060    EVENT_COUNT      RO      00000000    host events held
+0x060    EVENT_COUNT      RO      00000000    host events held, up to 16 (the depth of the host event store)
 0x064    EVENT_LO         RO      00000000    head event message bits 31:0
 0x068    EVENT_HI         RO      00000000    head event message bits 63:32. Reading it removes the head event
 0x070    STREAM_DONE      W1C     00000000    7:0 stop completed, 15:8 flush completed, 23:16 completed with error, per stream
