@@ -44,7 +44,7 @@ run_row() {
     set -- +test="$name" +seed="$seed"
   fi
   # the mutated design must still build, whatever the testbench needs
-  grep -E '^(-v )?rtl/' "$dir/src/$files" > "$dir/src/build.f"
+  grep -E '^(-[vf] )?rtl/' "$dir/src/$files" > "$dir/src/build.f"
   if ! (cd "$dir/src" && slang -q -f build.f --top "$dut" > "$dir/build.log" 2>&1); then
     echo "no-build" > "$dir/result"
     return
