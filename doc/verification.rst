@@ -284,8 +284,24 @@ The tests take these readings where the specification leaves room.
   model and the switch agree on the first and the last covered beat.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
-* The specification gives no depth for the host event store behind ``EVENT_COUNT``. The tests
-  take it from the configuration's ``event_fifo_depth`` (16).
+* The depth of the host event store behind ``EVENT_COUNT`` is 16, as the register table gives.
+
+Deliberately broken copies
+--------------------------
+
+These are deliberate test bugs. Each was applied to a copy of the design, never to the product,
+using the lines and faults of five rows of the mutant table, and one top-level test was run on the
+copy with seed 1. Every run failed.
+
+=====  ==========================  ============  ==========================================================
+Row    Fault                       Test          Seen
+=====  ==========================  ============  ==========================================================
+M12    stream beat counter         stream_one    assertion in the stream unit, scoreboard errors
+M07    read chunk ready            host_rand     assertion in the reorder buffer, scoreboard errors
+M01    control link credit         modreg        assertion in the control network (the scoreboard passed)
+M22    memory read data valid      readout       assertion in the tracker, scoreboard errors
+M25    barrier completion          flush_lap     assertion in the ordering unit, scoreboard errors
+=====  ==========================  ============  ==========================================================
 
 Not covered
 -----------
