@@ -296,11 +296,11 @@ copy with seed 1. Every run failed.
 =====  ==========================  ============  ==========================================================
 Row    Fault                       Test          Seen
 =====  ==========================  ============  ==========================================================
-M12    stream beat counter         stream_one    assertion in the stream unit, scoreboard errors
-M07    read chunk ready            host_rand     assertion in the reorder buffer, scoreboard errors
+M12    stream beat counter         stream_one    assertion in the stream unit, wrong trigger address
+M07    read chunk ready            host_rand     assertion in the reorder buffer, requesters never done
 M01    control link credit         modreg        assertion in the control network (the scoreboard passed)
-M22    memory read data valid      readout       assertion in the tracker, scoreboard errors
-M25    barrier completion          flush_lap     assertion in the ordering unit, scoreboard errors
+M22    memory read data valid      readout       assertion in the tracker, cycle watchdog
+M25    barrier completion          flush_lap     assertion in the ordering unit, completion with no barrier
 =====  ==========================  ============  ==========================================================
 
 Not covered
