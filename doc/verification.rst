@@ -310,6 +310,10 @@ The containment sequence, the port resets and the processing egress are not buil
 covers them. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
 high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads
 outstanding on all four memory ports waits for containment. Events to the processing engines are
-sent but never delivered, so their order is not checked. A completion seen in ``STREAM_DONE`` is
+sent but never delivered, so their order is not checked. When the processing egress lands, a test
+will stall memory while the processing link keeps up, fill the segment buffer part way through a
+segment whose first beats a processing reader could already have taken, and check that the engine
+receives only completely stored segments (plus the last partial one after a stop), a gap event for
+every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
