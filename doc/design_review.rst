@@ -123,7 +123,7 @@ Second review
      - The processing reader takes only completely stored segments, plus the last partial one after
        a stop, and the engine gets a gap event per dropped segment. Written into the specification;
        the processing egress is not built.
-     - not built
+     - not built; the test is in the verification plan
    * - S4
      - The trigger mark is only a flag, so the trigger record can pair one trigger's beat with
        another trigger's timestamp.
