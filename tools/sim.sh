@@ -44,5 +44,14 @@ if [ -n "$random_module" ]; then
   cmd+=("--two-state=random:$seed" --two-state-module "$random_module")
 fi
 
+# exit 3 when the run failed before simulation started: the simulator stamps every message of a
+# running simulation with "Time:", and a compile error has none
+log=$(mktemp)
+trap 'rm -f "$log"' EXIT
+status=0
 # shellcheck disable=SC2086
-exec "${cmd[@]}" ${SIM_FLAGS:-} "${args[@]}"
+"${cmd[@]}" ${SIM_FLAGS:-} "${args[@]}" 2>&1 | tee "$log" || status=${PIPESTATUS[0]}
+if [ "$status" != 0 ] && ! grep -q "Time: " "$log"; then
+  exit 3
+fi
+exit "$status"
