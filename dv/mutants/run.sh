@@ -52,8 +52,11 @@ run_row() {
   local status=0
   (cd "$dir/src" && timeout "$time_limit" $SIM -f "$files" --top "$top" --seed "$seed" "$@") \
     > "$dir/sim.log" 2>&1 || status=$?
+  # the simulation script exits 3 when the run stopped before simulation, which is no kill
   if [ "$status" = 124 ]; then
     echo "timeout" > "$dir/result"
+  elif [ "$status" = 3 ]; then
+    echo "no-run" > "$dir/result"
   elif [ "$status" != 0 ] || ! grep -q "TEST PASSED" "$dir/sim.log"; then
     echo "killed" > "$dir/result"
   else
