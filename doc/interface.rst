@@ -167,7 +167,10 @@ Offset   Name             Access  Reset       Fields
 0x01c    QUOTA            RW      08020100    9:0 host, 19:10 pe0, 29:20 pe1 write buffer quota in beats per bank
 0x020    MEM_TIMEOUT      RW      00004000    19:0 memory response timeout in cycles, 0 disables
 0x024    MOD_TIMEOUT      RW      00001000    19:0 module response timeout in cycles, 0 disables
-0x028    BUCKET           RW      00000414    7:0 cycles per control token, 11:8 bucket depth
+0x028    BUCKET           RW      00000414    host token bucket: 7:0 cycles per token, 11:8 depth
+0x02c    QUANTUM          RW      00000010    7:0 DWRR quantum in beats per unit of weight (0 acts as 16)
+0x030    CONTAIN_RESET    RW      00000040    15:0 cycles for which containment holds a port in reset
+0x034    PORT_ENABLE      RW      00007fff    14:0 enable of each port, numbered as in the error log
 0x040    IRQ_STATUS       W1C     00000000    0 error logged, 1 stream completion (RO), 2 host event waiting (RO)
 0x044    IRQ_ENABLE       RW      00000000    enables of the ``irq_o`` bits
 0x050    ERRLOG_COUNT     RO      00000000    entries held
@@ -177,12 +180,30 @@ Offset   Name             Access  Reset       Fields
 0x064    EVENT_LO         RO      00000000    head event message bits 31:0
 0x068    EVENT_HI         RO      00000000    head event message bits 63:32. Reading it removes the head event
 0x070    STREAM_DONE      W1C     00000000    7:0 stop completed, 15:8 flush completed, 23:16 completed with error, per stream
+0x078    STATS_SNAPSHOT   WO      -           5:0 statistics groups to capture, 8 clear the captured groups
+0x080    BUCKET_ACQ0      RW      00000414    token bucket of module 0: 7:0 cycles per token, 11:8 depth
+0x084    BUCKET_ACQ1      RW      00000414    token bucket of module 1, as ``BUCKET_ACQ0``
+0x088    BUCKET_ACQ2      RW      00000414    token bucket of module 2, as ``BUCKET_ACQ0``
+0x08c    BUCKET_ACQ3      RW      00000414    token bucket of module 3, as ``BUCKET_ACQ0``
+0x090    BUCKET_ACQ4      RW      00000414    token bucket of module 4, as ``BUCKET_ACQ0``
+0x094    BUCKET_ACQ5      RW      00000414    token bucket of module 5, as ``BUCKET_ACQ0``
+0x098    BUCKET_ACQ6      RW      00000414    token bucket of module 6, as ``BUCKET_ACQ0``
+0x09c    BUCKET_ACQ7      RW      00000414    token bucket of module 7, as ``BUCKET_ACQ0``
 =======  ===============  ======  ==========  ==============================================================
 
 ``irq_o[i]`` is ``IRQ_STATUS[i]`` gated by ``IRQ_ENABLE[i]``, and `Register port behaviour`_ gives
 when each status bit is set and cleared. The reset value of ``QUOTA`` is 256 beats for the host and
 128 beats for each engine, which together fill one 512-beat bank exactly (see
 `Cells and quotas`_).
+
+The token buckets of the eight modules and of the host are set one by one (``BUCKET_ACQ0`` to
+``BUCKET_ACQ7`` and ``BUCKET``), and their use is given in `Token buckets`_. The quantum of
+requester r is ``weight[r] * QUANTUM`` beats. The schedulers do not read ``QUANTUM`` yet and use
+16 beats per unit of weight, which is its reset value (see `Requester arbitration`_).
+``CONTAIN_RESET`` and ``PORT_ENABLE`` are read by the containment sequence, where a port whose
+enable is clear is held out of service (see `Containment sequence`_). Until that sequence is built
+they hold their values and have no other effect. ``STATS_SNAPSHOT`` is described in
+`Statistics`_.
 
 Stream registers, at ``0x1000 + 0x100 * s``:
 
@@ -229,6 +250,161 @@ Module register windows, at ``0x10000 + 0x1000 * p`` for module ``p``: the acces
 ``4 * i`` becomes an ``OpRegRead`` or ``OpRegWrite`` of register index ``i`` to module ``p``,
 carried out as given in `Module register access`_. A window write whose strobes are not all set
 gets SLVERR and sends no request.
+
+Statistics
+~~~~~~~~~~
+
+The switch counts events of its ports in 203 counters, in six groups. Software reads a consistent
+set through captured copies: a write to ``STATS_SNAPSHOT`` copies every counter of the selected
+groups into its register in one cycle, and reads return these copies. The counters run all the
+time and are never read directly.
+
+A write to ``STATS_SNAPSHOT`` selects group g with bit g, and bit 8 asks for a clear. Only bits of
+strobed bytes act. Let S be the cycle in which the write's ``BVALID`` rises. The register of each
+counter of a selected group then holds the number of its events whose counting cycle (given in the
+tables below) is before S, since the last clear of the group or the global reset. With bit 8 set,
+the counters of the selected groups restart from 0 at the same time, and events whose counting
+cycle is S or later are counted in the new period. Every event is therefore counted in exactly one
+period, including events of the cycles around the write. Groups that are not selected keep
+counting and keep their registers. A write with no group bit set does nothing.
+
+A statistics register reads the value captured by the last snapshot of its group, and 0 before the
+first. A read that the register port serves after a snapshot write returns the new values, because
+it waits until they are captured (see `Register port behaviour`_). Writes to statistics registers
+are ignored with OKAY. Every other address of the block from ``0x2000`` to ``0x2fff`` gets
+SLVERR. The global reset clears every counter and register. A port reset by containment clears
+neither.
+
+=====  ===========  ======================================  ==============================================
+Bit    Group        Registers of instance i                 Instances
+=====  ===========  ======================================  ==============================================
+0      acquisition  ``0x2000 + 0x40 * i``, 12 registers     acquisition ports 0 to 7
+1      memory       ``0x2200 + 0x40 * i``, 11 registers     memory ports 0 to 3
+2      requester    ``0x2400 + 0x40 * i``, 6 registers      0 host, 1 pe0, 2 pe1
+3      processing   ``0x2600 + 0x40 * i``, 5 registers      processing links 0 and 1
+4      control      ``0x2800 + 0x8 * i``, 2 registers       0 to 7 modules, 8 host, 9 ordering unit,
+                                                            10 containment unit
+5      containment  ``0x2a00 + 0x4 * i``, 1 register        ports 0 to 14, numbered as in the error log
+=====  ===========  ======================================  ==============================================
+
+Counters are of three kinds. A count (C) is 32 bits and wraps, so software that samples a group at
+least once a second can take the increase as a difference modulo 2^32, since no count grows by
+more than two in a cycle on average. A cycle count (Y) is 32 bits and stays at ``0xffffffff``
+once reached. An error count (E) is 16 bits and stays at ``0xffff`` once reached, and bits 31:16
+read as 0. Errors and containments are rare, so 16 bits keep their area down without losing
+information that software needs.
+
+Acquisition port i, for a flit on its link in cycle t. A flit counts whatever the state of the
+stream.
+
+=======  ==============  ====  ===================================================================  ========
+Offset   Name            Kind  Event                                                                Counted
+=======  ==============  ====  ===================================================================  ========
+0x00     BULK_BEATS      C     bulk flit that used a credit and broke no rule (see `Checks`_), so    t+2
+                               it entered the bulk FIFO
+0x04     PACKETS         C     such a bulk flit with ``last`` set                                   t+2
+0x08     CTL_RESP        C     response-class flit that broke no rule and found room in its FIFO    t+2
+0x0c     CTL_BARRIER     C     barrier-class flit that used a credit and broke no rule              t+2
+0x10     CTL_EVENT_HOST  C     event-to-host flit that used a credit and broke no rule              t+2
+0x14     CTL_EVENT_PE0   C     event-to-pe0 flit that used a credit and broke no rule               t+2
+0x18     CTL_EVENT_PE1   C     event-to-pe1 flit that used a credit and broke no rule               t+2
+0x1c     PREEMPTIONS     C     control flit counted at 0x08 to 0x18 that arrived while a packet     t+2
+                               was open
+0x20     NO_CREDIT       Y     cycle t, from cycle 0 on, in which the bulk credit pulses of cycles   t+2
+                               0 to t, less the bulk flits of cycles before t that used a credit,
+                               are 0, so the module cannot send a bulk flit
+0x24     SEG_DROPS       C     segment dropped whole or cut short, once per segment                 below
+0x28     GAP_RECORDS     C     gap record begun (as ``GAP_COUNT``)                                  below
+0x2c     GAP_BEATS       C     beat covered by a gap record (as ``DROP_COUNT``)                     below
+=======  ==============  ====  ===================================================================  ========
+
+A packet is open, for ``PREEMPTIONS``, from a flit counted in ``BULK_BEATS`` with ``first`` set
+until one with ``last`` set, the same framing as the checks use. A flit uses a bulk credit as given
+in `Checks`_: it arrives while the module holds a credit, counting a pulse of the same cycle.
+
+The last three counters count events of the stream stage, which takes each beat from the bulk
+FIFO when the stream can accept it. Their counting cycle is the cycle after that take, and at the
+earliest t+3. A segment dropped whole counts in ``SEG_DROPS`` and ``GAP_BEATS`` with its first
+beat and then adds one to ``GAP_BEATS`` per beat. A segment cut short counts once in ``SEG_DROPS``
+with the beat that found the buffer full, which adds that beat and the beats given up to
+``GAP_BEATS`` at once. ``GAP_RECORDS`` counts a record when its run begins. After the traffic of a
+stream has ended, ``GAP_RECORDS`` and ``GAP_BEATS`` summed since the arm equal ``GAP_COUNT`` and
+``DROP_COUNT``, which the arm clears and these do not.
+
+Memory port i, for a handshake on its AXI4 manager in cycle t, counted in cycle t:
+
+=======  ==============  ====  ======================================================================
+Offset   Name            Kind  Event
+=======  ==============  ====  ======================================================================
+0x00     BURSTS_CIRCUIT  C     AW handshake with ID bit 7 set (circuit write or gap record)
+0x04     BURSTS_HOST     C     AW or AR handshake whose ID is a tag held by the host
+0x08     BURSTS_PE0      C     the same for pe0
+0x0c     BURSTS_PE1      C     the same for pe1
+0x10     BEATS_CIRCUIT   C     ``AWLEN + 1`` of each handshake counted in ``BURSTS_CIRCUIT``
+0x14     BEATS_HOST      C     ``AxLEN + 1`` of each handshake counted in ``BURSTS_HOST``
+0x18     BEATS_PE0       C     the same for pe0
+0x1c     BEATS_PE1       C     the same for pe1
+0x20     STALL_CYCLES    Y     cycle in which ``AWVALID``, ``WVALID`` or ``ARVALID`` is high and its
+                               ready is low, counted once however many channels wait
+0x24     WRITE_ERRORS    E     B handshake with ``BRESP`` SLVERR or DECERR, any ID
+0x28     READ_ERRORS     E     R handshake with ``RRESP`` SLVERR or DECERR, any ID, one per beat
+=======  ==============  ====  ======================================================================
+
+An AW and an AR handshake of the same source in one cycle count as two bursts. The owner of a tag
+is the requester that it was granted to (see `Tag requests`_). The port shows only the tag.
+
+Requester i, for a handshake on its AXI4 subordinate in cycle t, counted in cycle t:
+
+=======  ==============  ====  ======================================================================
+Offset   Name            Kind  Event
+=======  ==============  ====  ======================================================================
+0x00     READ_BURSTS     C     AR handshake
+0x04     READ_BEATS      C     ``ARLEN + 1`` of each AR handshake
+0x08     WRITE_BURSTS    C     AW handshake
+0x0c     WRITE_BEATS     C     ``AWLEN + 1`` of each AW handshake
+0x10     TAG_WAIT        Y     cycle in which the requester's bridge asks the tracker for a tag and
+                               is not granted one in that cycle (``tag_req_o`` high and
+                               ``tag_gnt_i`` low), counted in that cycle
+0x14     ERRORS          E     B handshake with ``BRESP`` SLVERR or DECERR, and R handshake with
+                               ``RRESP`` SLVERR or DECERR, one per beat
+=======  ==============  ====  ======================================================================
+
+Processing link i, for a flit on ``pe_valid_o[i]`` in cycle t, counted in cycle t. The processing
+egress is not built, so these counters stay at 0.
+
+=======  ==============  ====  ======================================================================
+Offset   Name            Kind  Event
+=======  ==============  ====  ======================================================================
+0x00     BEATS           C     bulk flit (``ctl`` clear)
+0x04     PACKETS         C     bulk flit with ``last`` set
+0x08     EVENTS          C     control flit whose opcode (data bits 63:58) is ``OpEvent``
+0x0c     ABORTS          C     bulk flit with ``abort`` set
+0x10     GAP_EVENTS      C     control flit whose opcode is ``OpGapEvent``
+=======  ==============  ====  ======================================================================
+
+Control source i, counted in the cycle of the event:
+
+=======  ==============  ====  ======================================================================
+Offset   Name            Kind  Event
+=======  ==============  ====  ======================================================================
+0x0      MESSAGES        C     module i: a response or an event of port i taken by the control
+                               network from its class FIFO, or a barrier message of port i handed
+                               to the ordering unit (up to five in a cycle). Host: a module request
+                               accepted by the network. Ordering unit: a completion accepted by the
+                               network. Containment unit: a notice accepted by the network
+0x4      HOLD            Y     module i: cycle in which the port asks for a token for a credit it
+                               owes (``pace_req_o`` of crn_acq_in not 0) and its bucket holds
+                               none. Host: cycle in which crn_regs offers a module request and the
+                               host bucket holds none. The ordering and containment units are not
+                               paced, and their ``HOLD`` reads 0
+=======  ==============  ====  ======================================================================
+
+A module's message leaves its class FIFO when its destination takes it, so ``MESSAGES`` of module
+i follows ``CTL_RESP`` to ``CTL_EVENT_PE1`` of acquisition port i by the messages still queued,
+and equals their sum once the queues are empty.
+
+Containment port i: ``CONTAINED`` (offset 0x0, kind E) counts the containment sequences started on
+the port, in the cycle the sequence starts. The sequence is not built, so the counters stay at 0.
 
 .. include:: spec/errors.rst
 

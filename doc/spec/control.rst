@@ -58,13 +58,14 @@ so a module may advertise at most 255 receive entries.
 Token buckets
 ~~~~~~~~~~~~~
 
-Each acquisition port has a token bucket, and so does the host. A timer shared by all buckets
-adds one token to every bucket each ``BUCKET[7:0]`` cycles, and a bucket holds at most
-``BUCKET[11:8]`` tokens. Zero in either field acts as 1. Every bucket is full after reset. The
-timer counts from the first cycle after reset (cycle 0), so its first token is added at the end
-of the cycle numbered one less than the interval. A write to ``BUCKET`` takes effect at once, and
-lowering the depth removes the tokens above the new depth. With the reset values a source gets at
-most one token every 20 cycles on average, or 5% of a link, after a burst of four.
+Each acquisition port has a token bucket, and so does the host, each with its own timer and its
+own register (``BUCKET_ACQ0`` to ``BUCKET_ACQ7`` for the modules, ``BUCKET`` for the host). A
+bucket's timer adds one token to it every ``[7:0]`` cycles of its register, and the bucket holds
+at most ``[11:8]`` tokens. Zero in either field acts as 1. Every bucket is full after reset. Each
+timer counts from the first cycle after reset (cycle 0), so its first token is added at the end of
+the cycle numbered one less than the interval. A write to a bucket register takes effect at once,
+and lowering the depth removes the tokens above the new depth. With the reset values a source gets
+at most one token every 20 cycles on average, or 5% of a link, after a burst of four.
 
 A port's bucket paces the credit returns of its barrier class and its three event classes.
 crn_acq_in holds ``pace_req_o[k]`` high while it owes class k a credit (k is 0 for barriers, 1 for
@@ -146,6 +147,11 @@ A switch or stream register answers in the second cycle after the address handsh
 later of the AW and W handshakes for a write). The ready outputs are registered. They are low
 during reset and rise at the first rising edge after reset, so an access presented in the first
 cycle after reset is taken at the second edge.
+
+A statistics register answers in the third cycle after the address handshake. A read of a
+statistics register that follows a write to ``STATS_SNAPSHOT`` waits until the captured values
+can be read, so its ``RVALID`` rises in cycle S + 4 at the earliest, where S is the cycle in which
+the write's ``BVALID`` rises.
 
 Address bits 1:0 are ignored. Writes to switch and stream registers honour the byte strobes, and
 ``COMMIT`` and ``CONTROL`` act only on bits of strobed bytes. Bits outside the fields of the
