@@ -60,7 +60,9 @@ module crn_acq_in #(
 
     output crn_pkg::crn_stream_state_e        state_o,
     output crn_pkg::crn_trig_rec_t            trig_rec_o,
-    output logic                       [31:0] stat_discard_o
+    output logic                       [31:0] stat_discard_o,
+
+    output crn_pkg::crn_acq_stat_t stat_o
 );
 
   import crn_pkg::*;
@@ -70,6 +72,26 @@ module crn_acq_in #(
   // a stop ends the same way with an error, which crn_regs reports
   logic unused_done_error;
   assign unused_done_error = done_error_i;
+
+  // statistics events, registered here at their source
+  crn_acq_stat_t link_stat;
+  logic stat_seg_drop;
+  logic stat_gap;
+  logic [GapBeatBits-1:0] stat_gap_beats;
+  crn_acq_stat_t stat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q <= link_stat;
+      stat_q.seg_drop <= stat_seg_drop;
+      stat_q.gap <= stat_gap;
+      stat_q.gap_beats <= stat_gap_beats;
+    end
+  end
+
+  assign stat_o = stat_q;
 
   // link receiver to stream stage
   logic bulk_valid;
@@ -107,7 +129,8 @@ module crn_acq_in #(
       .bar_due_o     (bar_due),
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
-      .bar_pop_i     (bar_pop)
+      .bar_pop_i     (bar_pop),
+      .stat_o        (link_stat)
   );
 
   // stream stage to segment buffer and descriptor queue
@@ -158,6 +181,9 @@ module crn_acq_in #(
       .state_o         (state_o),
       .trig_rec_o      (trig_rec_o),
       .stat_discard_o  (stat_discard_o),
+      .stat_seg_drop_o (stat_seg_drop),
+      .stat_gap_o      (stat_gap),
+      .stat_gap_beats_o(stat_gap_beats),
       .accepted_seq_o  (accepted_seq_o),
       .wr_o            (wr),
       .wr_first_o      (wr_first),

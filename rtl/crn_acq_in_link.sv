@@ -32,7 +32,9 @@ module crn_acq_in_link #(
     output logic                           bar_due_o,
     output logic                           bar_stop_o,
     output logic [crn_pkg::MsgTagBits-1:0] bar_tag_o,
-    input  logic                           bar_pop_i
+    input  logic                           bar_pop_i,
+
+    output crn_pkg::crn_acq_stat_t stat_o
 );
 
   import crn_pkg::*;
@@ -377,6 +379,20 @@ module crn_acq_in_link #(
             PacedCountBits'(paced_used[index]);
       end
     end
+  end
+
+  // statistics events of the flit checked in this cycle
+  always_comb begin
+    stat_o = '0;
+    stat_o.bulk = bulk_push;
+    stat_o.packet = bulk_push && in_side_q.last;
+    stat_o.ctl[ClsResp] = resp_push;
+    stat_o.ctl[ClsBarrier] = paced_push[PacedBarrier];
+    stat_o.ctl[ClsEventHost] = paced_push[1];
+    stat_o.ctl[ClsEventPe0] = paced_push[2];
+    stat_o.ctl[ClsEventPe1] = paced_push[3];
+    stat_o.preempt = (resp_push || (paced_push != '0)) && packet_open_q;
+    stat_o.no_credit = run_q && !bulk_has_credit;
   end
 
   assign link_credit_o.bulk = bulk_pulse;

@@ -34,6 +34,9 @@ module crn_acq_in_stream #(
     output crn_pkg::crn_stream_state_e                        state_o,
     output crn_pkg::crn_trig_rec_t                            trig_rec_o,
     output logic                       [                31:0] stat_discard_o,
+    output logic                                              stat_seg_drop_o,
+    output logic                                              stat_gap_o,
+    output logic                       [crn_pkg::GapBeatBits-1:0] stat_gap_beats_o,
     output logic                       [crn_pkg::SeqBits-1:0] accepted_seq_o,
 
     output logic                            wr_o,
@@ -378,6 +381,11 @@ module crn_acq_in_stream #(
   logic [DropStepBits-1:0] drop_step;
 
   assign drop_step = mid_drop ? DropStepBits'(beat_q) + 1'b1 : DropStepBits'(drop);
+
+  // statistics: a segment counts once, when its first beat or the cut drops it
+  assign stat_seg_drop_o = (drop && first) || mid_drop;
+  assign stat_gap_o = (mid_drop && !to_gap_merge_i) || new_gap;
+  assign stat_gap_beats_o = GapBeatBits'(drop_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

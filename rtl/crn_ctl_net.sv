@@ -54,6 +54,8 @@ module crn_ctl_net
     output logic               acq_trig_valid_o,
     output logic [MsgBits-1:0] acq_trig_ts_o,
 
+    output logic [BucketSources-1:0] bucket_hold_o,
+
     // only the bucket fields are read here
     // verilator lint_off UNUSEDSIGNAL
     input crn_sw_cfg_t sw_cfg_i
@@ -66,8 +68,8 @@ module crn_ctl_net
   localparam int unsigned QueueCountBits = $clog2(Cfg.ctl_queue_depth + 1);
   localparam int unsigned CreditBits = 8;
   localparam int unsigned TrigShared = Cfg.trig_stages - 1;
-  localparam int unsigned IntervalBits = $bits(sw_cfg_i.bucket_interval);
-  localparam int unsigned DepthBits = $bits(sw_cfg_i.bucket_depth);
+  localparam int unsigned IntervalBits = $bits(sw_cfg_i.bucket_interval[0]);
+  localparam int unsigned DepthBits = $bits(sw_cfg_i.bucket_depth[0]);
   localparam int unsigned ClassHost = 0;
   localparam int unsigned PeSources = Acq + Sources;
 
@@ -85,9 +87,7 @@ module crn_ctl_net
   logic [Sources-1:0][Dests-1:0][QueueCountBits-1:0] queue_count;
 
   logic host_ok;
-  logic bucket_tick;
-  logic [IntervalBits-1:0] tick_count_q;
-  logic [IntervalBits-1:0] interval;
+  logic [Acq-1:0] pace_hold;
 
   logic [TrigShared-1:0] trig_valid_q;
   logic [TrigShared-1:0][MsgBits-1:0] trig_data_q;
@@ -154,27 +154,17 @@ module crn_ctl_net
     end
   end
 
-  // token buckets
-  assign interval = (sw_cfg_i.bucket_interval == '0) ? IntervalBits'(1) : sw_cfg_i.bucket_interval;
-  assign bucket_tick = ({1'b0, tick_count_q} + 1'b1) >= {1'b0, interval};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_count_q <= '0;
-    end else begin
-      tick_count_q <= bucket_tick ? '0 : tick_count_q + 1'b1;
-    end
-  end
-
+  // token buckets, each with its own timer
   crn_ctl_net_bucket #(
-      .DepthBits(DepthBits)
+      .IntervalBits(IntervalBits),
+      .DepthBits   (DepthBits)
   ) u_host_bucket (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .tick_i (bucket_tick),
-      .depth_i(sw_cfg_i.bucket_depth),
-      .spend_i(host_req_valid_i && host_req_ready_o),
-      .ok_o   (host_ok)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .interval_i(sw_cfg_i.bucket_interval[BucketHost]),
+      .depth_i   (sw_cfg_i.bucket_depth[BucketHost]),
+      .spend_i   (host_req_valid_i && host_req_ready_o),
+      .ok_o      (host_ok)
   );
 
   for (genvar s = 0; s < Acq; s++) begin : gen_pace
@@ -182,14 +172,15 @@ module crn_ctl_net
     logic [PacedClasses-1:0] grant;
 
     crn_ctl_net_bucket #(
-        .DepthBits(DepthBits)
+        .IntervalBits(IntervalBits),
+        .DepthBits   (DepthBits)
     ) u_bucket (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .tick_i (bucket_tick),
-        .depth_i(sw_cfg_i.bucket_depth),
-        .spend_i(grant != '0),
-        .ok_o   (ok)
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .interval_i(sw_cfg_i.bucket_interval[s]),
+        .depth_i   (sw_cfg_i.bucket_depth[s]),
+        .spend_i   (grant != '0),
+        .ok_o      (ok)
     );
 
     crn_ctl_net_arb #(
@@ -203,6 +194,14 @@ module crn_ctl_net
     );
 
     assign pace_grant_o[s] = grant;
+    assign pace_hold[s] = (pace_req_i[s] != '0) && !ok;
+  end
+
+  // cycles held back by a bucket, for the statistics
+  always_comb begin
+    bucket_hold_o = '0;
+    bucket_hold_o[Acq-1:0] = pace_hold;
+    bucket_hold_o[BucketHost] = host_req_valid_i && !host_ok;
   end
 
   // trigger pipeline, the last stage is each link's output register
@@ -465,6 +464,8 @@ module crn_ctl_net
     else $fatal(1, "trigger pipeline needs two stages");
     assert (Acq <= NodePe0)
     else $fatal(1, "acquisition nodes overlap the processing nodes");
+    assert (Acq <= BucketHost)
+    else $fatal(1, "acquisition buckets overlap the host bucket");
   end
 
   for (genvar a = 0; a < Acq; a++) begin : gen_link_checks

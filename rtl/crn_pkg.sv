@@ -331,15 +331,21 @@ package crn_pkg;
     logic [ErrInfoBits-1:0] info;
   } crn_err_t;
 
+  // token buckets: the eight modules, then the host
+  localparam int unsigned BucketSources = 9;
+  localparam int unsigned BucketHost = 8;
+
   // switch-wide settings from the register block
   typedef struct packed {
     logic [2:0][7:0] weight;
+    logic [7:0] quantum;
     logic [2:0][9:0] quota;
     logic [19:0] mem_timeout;
     logic [19:0] mod_timeout;
-    logic [7:0] bucket_interval;
-    logic [3:0] bucket_depth;
+    logic [BucketSources-1:0][7:0] bucket_interval;
+    logic [BucketSources-1:0][3:0] bucket_depth;
     logic [AddrBits-12:0] mem_top_pages;
+    logic [15:0] contain_reset_cycles;
   } crn_sw_cfg_t;
 
   // axi4, subordinate side (host and processing engines)
@@ -474,5 +480,36 @@ package crn_pkg;
   localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] BurstWrap = 2'b10;
+
+  // statistics events of an acquisition port, one cycle's worth
+  localparam int unsigned GapBeatBits = 7;
+
+  typedef struct packed {
+    logic bulk;
+    logic packet;
+    logic [CtlClasses-1:0] ctl;
+    logic preempt;
+    logic no_credit;
+    logic seg_drop;
+    logic gap;
+    logic [GapBeatBits-1:0] gap_beats;
+  } crn_acq_stat_t;
+
+  // statistics groups, in the bit order of STATS_SNAPSHOT
+  localparam int unsigned StatGroups = 6;
+  localparam int unsigned StatGroupAcq = 0;
+  localparam int unsigned StatGroupMem = 1;
+  localparam int unsigned StatGroupReq = 2;
+  localparam int unsigned StatGroupPe = 3;
+  localparam int unsigned StatGroupCtl = 4;
+  localparam int unsigned StatGroupContain = 5;
+  localparam int unsigned StatWordBits = 10;
+  localparam int unsigned ContainPorts = 15;
+
+  typedef struct packed {
+    logic valid;
+    logic clear;
+    logic [StatGroups-1:0] groups;
+  } crn_stat_snap_t;
 
 endpackage

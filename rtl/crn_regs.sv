@@ -69,7 +69,16 @@ module crn_regs
     output logic                      errlog_pop_o,
     input  logic                      err_irq_i,
 
-    output crn_sw_cfg_t sw_cfg_o
+    output crn_sw_cfg_t sw_cfg_o,
+    output logic [ContainPorts-1:0] port_enable_o,
+
+    output crn_stat_snap_t                    stats_snap_o,
+    output logic           [StatWordBits-1:0] stats_rd_word_o,
+    input  logic           [LiteDataBits-1:0] stats_rd_data_i,
+    input  logic                              stats_rd_hit_i,
+    input  logic                              stats_rd_ready_i,
+    output logic           [StatWordBits-1:0] stats_wr_word_o,
+    input  logic                              stats_wr_hit_i
 );
 
   localparam int unsigned WordBits = LiteDataBits;
@@ -107,6 +116,12 @@ module crn_regs
   localparam logic [SwitchOffsetBits-1:0] OffEventLo = 12'h064;
   localparam logic [SwitchOffsetBits-1:0] OffEventHi = 12'h068;
   localparam logic [SwitchOffsetBits-1:0] OffStreamDone = 12'h070;
+  localparam logic [SwitchOffsetBits-1:0] OffQuantum = 12'h02c;
+  localparam logic [SwitchOffsetBits-1:0] OffContainReset = 12'h030;
+  localparam logic [SwitchOffsetBits-1:0] OffPortEnable = 12'h034;
+  localparam logic [SwitchOffsetBits-1:0] OffStatsSnapshot = 12'h078;
+  localparam logic [SwitchOffsetBits-1:0] OffBucketAcq = 12'h080;
+  localparam logic [SwitchOffsetBits-1:0] OffBucketAcqLast = 12'h09c;
 
   // fixed values and reset values
   localparam logic [WordBits-1:0] IdValue = 32'h4352_4e53;
@@ -118,8 +133,8 @@ module crn_regs
   localparam int unsigned WeightBits = $bits(sw_cfg_o.weight[0]);
   localparam int unsigned QuotaBits = $bits(sw_cfg_o.quota[0]);
   localparam int unsigned TimeoutBits = $bits(sw_cfg_o.mem_timeout);
-  localparam int unsigned IntervalBits = $bits(sw_cfg_o.bucket_interval);
-  localparam int unsigned DepthBits = $bits(sw_cfg_o.bucket_depth);
+  localparam int unsigned IntervalBits = $bits(sw_cfg_o.bucket_interval[0]);
+  localparam int unsigned DepthBits = $bits(sw_cfg_o.bucket_depth[0]);
   localparam int unsigned BucketBits = IntervalBits + DepthBits;
   localparam logic [MemTopBits-1:0] MemTopReset = 29'h1000_0000;
   localparam logic [3*WeightBits-1:0] WeightsReset = 24'h01_02_04;
@@ -127,11 +142,19 @@ module crn_regs
   localparam logic [TimeoutBits-1:0] MemTimeoutReset = 20'h0_4000;
   localparam logic [TimeoutBits-1:0] ModTimeoutReset = 20'h0_1000;
   localparam logic [BucketBits-1:0] BucketReset = 12'h414;
+  localparam int unsigned QuantumBits = $bits(sw_cfg_o.quantum);
+  localparam int unsigned ContainResetBits = $bits(sw_cfg_o.contain_reset_cycles);
+  localparam int unsigned AcqBuckets = BucketSources - 1;
+  localparam logic [QuantumBits-1:0] QuantumReset = 8'h10;
+  localparam logic [ContainResetBits-1:0] ContainResetReset = 16'h0040;
+  localparam logic [ContainPorts-1:0] PortEnableReset = '1;
+  localparam int unsigned SnapClearBit = 8;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RegionSwitch,
     RegionStream,
     RegionWindow,
+    RegionStats,
     RegionNone
   } region_e;
 
@@ -146,6 +169,7 @@ module crn_regs
     if (addr[LiteAddrBits-1:12] == '0) return RegionSwitch;
     if (addr[LiteAddrBits-1:12] == 20'h1 && 32'(addr[11:8]) < Acq) return RegionStream;
     if (addr[LiteAddrBits-1:16] == 16'h1 && 32'(addr[15:12]) < Acq) return RegionWindow;
+    if (addr[LiteAddrBits-1:12] == 20'h2) return RegionStats;
     return RegionNone;
   endfunction
 
@@ -220,6 +244,15 @@ module crn_regs
   logic [TimeoutBits-1:0] mem_timeout_q;
   logic [TimeoutBits-1:0] mod_timeout_q;
   logic [BucketBits-1:0] bucket_q;
+  logic [QuantumBits-1:0] quantum_q;
+  logic [ContainResetBits-1:0] contain_reset_q;
+  logic [ContainPorts-1:0] port_enable_q;
+  logic [AcqBuckets-1:0][BucketBits-1:0] bucket_acq_q;
+  logic [2:0] bucket_acq_index;
+  logic bucket_acq_read;
+  logic bucket_acq_write;
+  crn_stat_snap_t stats_snap_q;
+  logic ar_waited_q;
   logic irq_error_q;
   logic [IrqBits-1:0] irq_enable_q;
   logic [IrqBits-1:0] irq_status;
@@ -283,7 +316,9 @@ module crn_regs
   end
 
   // one access at a time, reads and writes take turns
-  assign read_go = (access_q == AccIdle) && ar_held_q && !r_valid_q;
+  // a statistics read waits a cycle for the registered copy of its word
+  assign read_go = (access_q == AccIdle) && ar_held_q && !r_valid_q &&
+      ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i));
   assign write_go = (access_q == AccIdle) && aw_held_q && w_held_q && !b_valid_q;
   assign read_start = read_go && (!write_go || !prefer_write_q);
   assign write_start = write_go && (!read_go || prefer_write_q);
@@ -318,17 +353,29 @@ module crn_regs
       OffEventLo: switch_read_data = event_valid ? event_head[WordBits-1:0] : '0;
       OffEventHi: switch_read_data = event_valid ? event_head[2*WordBits-1:WordBits] : '0;
       OffStreamDone: switch_read_data = stream_done_q;
-      default: switch_read_hit = 1'b0;
+      OffQuantum: switch_read_data = WordBits'(quantum_q);
+      OffContainReset: switch_read_data = WordBits'(contain_reset_q);
+      OffPortEnable: switch_read_data = WordBits'(port_enable_q);
+      OffStatsSnapshot: switch_read_data = '0;
+      default: begin
+        switch_read_hit  = bucket_acq_read;
+        switch_read_data = bucket_acq_read ? WordBits'(bucket_acq_q[read_offset[4:2]]) : '0;
+      end
     endcase
   end
+
+  assign bucket_acq_read = (read_offset >= OffBucketAcq) && (read_offset <= OffBucketAcqLast);
+  assign bucket_acq_write = (write_offset >= OffBucketAcq) && (write_offset <= OffBucketAcqLast);
+  assign bucket_acq_index = write_offset[4:2];
 
   always_comb begin
     case (write_offset)
       OffId, OffVersion, OffPorts, OffMemTop, OffWeights, OffQuota, OffMemTimeout, OffModTimeout,
           OffBucket, OffIrqStatus, OffIrqEnable, OffErrlogCount, OffErrlogEntry, OffErrlogTime,
-          OffEventCount, OffEventLo, OffEventHi, OffStreamDone:
+          OffEventCount, OffEventLo, OffEventHi, OffStreamDone, OffQuantum, OffContainReset,
+          OffPortEnable, OffStatsSnapshot:
       switch_write_hit = 1'b1;
-      default: switch_write_hit = 1'b0;
+      default: switch_write_hit = bucket_acq_write;
     endcase
   end
 
@@ -344,6 +391,10 @@ module crn_regs
         read_hit  = stream_read_hit[read_stream];
         read_data = stream_read_data[read_stream];
       end
+      RegionStats: begin
+        read_hit  = stats_rd_hit_i;
+        read_data = stats_rd_data_i;
+      end
       default: ;
     endcase
   end
@@ -353,6 +404,7 @@ module crn_regs
       RegionSwitch: write_hit = switch_write_hit;
       RegionStream: write_hit = stream_write_hit[write_stream];
       RegionWindow: write_hit = (w_strb_q == '1);
+      RegionStats: write_hit = stats_wr_hit_i;
       default: write_hit = 1'b0;
     endcase
   end
@@ -652,10 +704,70 @@ module crn_regs
     end
     sw_cfg_o.mem_timeout = mem_timeout_q;
     sw_cfg_o.mod_timeout = mod_timeout_q;
-    sw_cfg_o.bucket_interval = bucket_q[IntervalBits-1:0];
-    sw_cfg_o.bucket_depth = bucket_q[IntervalBits+:DepthBits];
+    sw_cfg_o.quantum = quantum_q;
+    sw_cfg_o.bucket_interval[BucketHost] = bucket_q[IntervalBits-1:0];
+    sw_cfg_o.bucket_depth[BucketHost] = bucket_q[IntervalBits+:DepthBits];
+    for (int unsigned a = 0; a < AcqBuckets; a++) begin
+      sw_cfg_o.bucket_interval[a] = bucket_acq_q[a][IntervalBits-1:0];
+      sw_cfg_o.bucket_depth[a] = bucket_acq_q[a][IntervalBits+:DepthBits];
+    end
     sw_cfg_o.mem_top_pages = mem_top_q;
+    sw_cfg_o.contain_reset_cycles = contain_reset_q;
   end
+
+  assign port_enable_o = port_enable_q;
+
+  // per-port settings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quantum_q       <= QuantumReset;
+      contain_reset_q <= ContainResetReset;
+      port_enable_q   <= PortEnableReset;
+      bucket_acq_q    <= {AcqBuckets{BucketReset}};
+    end else if (switch_write) begin
+      case (write_offset)
+        OffQuantum: quantum_q <= QuantumBits'(merge(WordBits'(quantum_q), w_data_q, w_mask));
+        OffContainReset:
+        contain_reset_q <= ContainResetBits'(merge(WordBits'(contain_reset_q), w_data_q, w_mask));
+        OffPortEnable:
+        port_enable_q <= ContainPorts'(merge(WordBits'(port_enable_q), w_data_q, w_mask));
+        default: begin
+          if (bucket_acq_write) begin
+            bucket_acq_q[bucket_acq_index] <= BucketBits'(merge(
+                WordBits'(bucket_acq_q[bucket_acq_index]), w_data_q, w_mask
+            ));
+          end
+        end
+      endcase
+    end
+  end
+
+  // statistics snapshot, registered once here and once in the statistics unit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_snap_q <= '0;
+    end else begin
+      stats_snap_q <= '0;
+      if (switch_write && (write_offset == OffStatsSnapshot) &&
+          ((w_data_q[StatGroups-1:0] & w_mask[StatGroups-1:0]) != '0)) begin
+        stats_snap_q.valid  <= 1'b1;
+        stats_snap_q.groups <= w_data_q[StatGroups-1:0] & w_mask[StatGroups-1:0];
+        stats_snap_q.clear  <= w_data_q[SnapClearBit] && w_mask[SnapClearBit];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_waited_q <= 1'b0;
+    end else begin
+      ar_waited_q <= ar_held_q && !read_start;
+    end
+  end
+
+  assign stats_snap_o = stats_snap_q;
+  assign stats_rd_word_o = ar_addr_q[2+:StatWordBits];
+  assign stats_wr_word_o = aw_addr_q[2+:StatWordBits];
 
 `ifndef SYNTHESIS
   initial begin

@@ -35,4 +35,6 @@ rtl/crn_contain_pe.sv
 rtl/crn_contain_axi.sv
 rtl/crn_contain_mem.sv
 rtl/crn_contain.sv
+rtl/crn_stats_counter.sv
+rtl/crn_stats.sv
 rtl/crn_switch.sv

@@ -196,6 +196,22 @@ module crn_switch
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
 
+  // statistics and per-port settings
+  crn_acq_stat_t   [NumAcq-1:0]                              acq_stat;
+  logic            [BucketSources-1:0]                       bucket_hold;
+  crn_stat_snap_t                                            stats_snap;
+  logic            [StatWordBits-1:0]                        stats_rd_word;
+  logic            [LiteDataBits-1:0]                        stats_rd_data;
+  logic                                                      stats_rd_hit;
+  logic                                                      stats_rd_ready;
+  logic            [StatWordBits-1:0]                        stats_wr_word;
+  logic                                                      stats_wr_hit;
+  logic            [14:0]                                    contain_start;
+  // read by the containment sequence, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [14:0]                                    port_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // acquisition ports
   for (genvar s = 0; s < NumAcq; s++) begin : g_acq
     logic [NumMem-1:0] issue_by_port;
@@ -264,7 +280,8 @@ module crn_switch
         .done_error_i   (done_error[s]),
         .state_o        (state[s]),
         .trig_rec_o     (trig_rec[s]),
-        .stat_discard_o (stat_discard[s])
+        .stat_discard_o (stat_discard[s]),
+        .stat_o         (acq_stat[s])
     );
   end
 
@@ -484,6 +501,7 @@ module crn_switch
       .trig_event_i      (trig_event_i),
       .acq_trig_valid_o  (acq_trig_valid),
       .acq_trig_ts_o     (acq_trig_ts),
+      .bucket_hold_o     (bucket_hold),
       .sw_cfg_i          (sw_cfg)
   );
 
@@ -556,7 +574,56 @@ module crn_switch
       .errlog_i          (errlog),
       .errlog_pop_o      (errlog_pop),
       .err_irq_i         (err_irq),
-      .sw_cfg_o          (sw_cfg)
+      .sw_cfg_o          (sw_cfg),
+      .port_enable_o     (port_enable),
+      .stats_snap_o      (stats_snap),
+      .stats_rd_word_o   (stats_rd_word),
+      .stats_rd_data_i   (stats_rd_data),
+      .stats_rd_hit_i    (stats_rd_hit),
+      .stats_rd_ready_i  (stats_rd_ready),
+      .stats_wr_word_o   (stats_wr_word),
+      .stats_wr_hit_i    (stats_wr_hit)
+  );
+
+  // statistics counters, fed by taps on the ports and the units
+  assign contain_start = '0;
+
+  crn_stats #(
+      .Cfg      (Cfg),
+      .sub_req_t(sub_req_t),
+      .sub_rsp_t(sub_rsp_t),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_stats (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .acq_stat_i     (acq_stat),
+      .mem_req_i      (mem_req_o),
+      .mem_rsp_i      (mem_rsp_i),
+      .sub_req_i      (sub_req),
+      .sub_rsp_i      (sub_rsp),
+      .pe_data_i      (pe_data_o),
+      .pe_side_i      (pe_side_o),
+      .barrier_i      (barrier),
+      .bucket_hold_i  (bucket_hold),
+      .tag_owner_i    (tag_owner),
+      .tag_req_i      (tag_req),
+      .tag_gnt_i      (tag_gnt),
+      .pe_valid_i     (pe_valid_o),
+      .resp_take_i    (resp_valid & resp_ready),
+      .event_take_i   (event_valid & event_ready),
+      .barrier_take_i (barrier_valid & barrier_ready),
+      .host_req_take_i(host_req_valid && host_req_ready),
+      .order_take_i   (order_valid && order_ready),
+      .contain_take_i (contain_valid && contain_ready),
+      .contain_start_i(contain_start),
+      .snap_i         (stats_snap),
+      .rd_word_i      (stats_rd_word),
+      .rd_data_o      (stats_rd_data),
+      .rd_hit_o       (stats_rd_hit),
+      .rd_ready_o     (stats_rd_ready),
+      .wr_word_i      (stats_wr_word),
+      .wr_hit_o       (stats_wr_hit)
   );
 
   // protocol checkers and error log

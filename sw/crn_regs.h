@@ -13,6 +13,9 @@
 #define CRN_REG_MEM_TIMEOUT 0x020u
 #define CRN_REG_MOD_TIMEOUT 0x024u
 #define CRN_REG_BUCKET 0x028u
+#define CRN_REG_QUANTUM 0x02cu
+#define CRN_REG_CONTAIN_RESET 0x030u
+#define CRN_REG_PORT_ENABLE 0x034u
 #define CRN_REG_IRQ_STATUS 0x040u
 #define CRN_REG_IRQ_ENABLE 0x044u
 #define CRN_REG_ERRLOG_COUNT 0x050u
@@ -22,6 +25,8 @@
 #define CRN_REG_EVENT_LO 0x064u
 #define CRN_REG_EVENT_HI 0x068u
 #define CRN_REG_STREAM_DONE 0x070u
+#define CRN_REG_STATS_SNAPSHOT 0x078u
+#define CRN_REG_BUCKET_ACQ(a) (0x080u + 4u * (uint32_t)(a))
 
 #define CRN_ID_VALUE 0x43524e53u
 #define CRN_VERSION_VALUE 0x00010000u
@@ -95,11 +100,20 @@ static inline uint32_t crn_module_reg(uint32_t port, uint32_t index)
 /* MEM_TIMEOUT and MOD_TIMEOUT, cycles, 0 disables */
 #define CRN_TIMEOUT_MASK 0xfffffu
 
-/* BUCKET */
+/* BUCKET (host) and BUCKET_ACQ0 to BUCKET_ACQ7 (modules) */
 #define CRN_BUCKET_INTERVAL_SHIFT 0u
 #define CRN_BUCKET_INTERVAL_MASK 0xffu
 #define CRN_BUCKET_DEPTH_SHIFT 8u
 #define CRN_BUCKET_DEPTH_MASK 0xfu
+
+/* QUANTUM, beats per unit of DWRR weight (0 acts as 16) */
+#define CRN_QUANTUM_MASK 0xffu
+
+/* CONTAIN_RESET, cycles of a port reset in containment */
+#define CRN_CONTAIN_RESET_MASK 0xffffu
+
+/* PORT_ENABLE, one bit per port numbered as in the error log */
+#define CRN_PORT_ENABLE_ALL 0x7fffu
 
 /* IRQ_STATUS, IRQ_ENABLE and irq_o */
 #define CRN_IRQ_ERROR (1u << 0)
@@ -193,5 +207,72 @@ static inline uint32_t crn_module_reg(uint32_t port, uint32_t index)
 #define CRN_PORT_PE(q) (8u + (uint32_t)(q))
 #define CRN_PORT_HOST 10u
 #define CRN_PORT_MEM(m) (11u + (uint32_t)(m))
+#define CRN_PORT_COUNT 15u
+
+/* STATS_SNAPSHOT: groups to capture, and a clear of the captured groups */
+#define CRN_STATS_GROUP_ACQ (1u << 0)
+#define CRN_STATS_GROUP_MEM (1u << 1)
+#define CRN_STATS_GROUP_REQ (1u << 2)
+#define CRN_STATS_GROUP_PE (1u << 3)
+#define CRN_STATS_GROUP_CTL (1u << 4)
+#define CRN_STATS_GROUP_CONTAIN (1u << 5)
+#define CRN_STATS_GROUP_ALL 0x3fu
+#define CRN_STATS_CLEAR (1u << 8)
+
+/* statistics blocks; counts and cycle counts are 32 bits, error counts 16 bits */
+#define CRN_STATS_ACQ(a) (0x2000u + 0x40u * (uint32_t)(a))
+#define CRN_STATS_MEM(m) (0x2200u + 0x40u * (uint32_t)(m))
+#define CRN_STATS_REQ(r) (0x2400u + 0x40u * (uint32_t)(r))
+#define CRN_STATS_PE(q) (0x2600u + 0x40u * (uint32_t)(q))
+#define CRN_STATS_CTL(x) (0x2800u + 0x8u * (uint32_t)(x))
+#define CRN_STATS_CONTAIN(p) (0x2a00u + 0x4u * (uint32_t)(p))
+#define CRN_ERROR_COUNT_MASK 0xffffu
+
+/* acquisition port statistics */
+#define CRN_STATS_ACQ_BULK_BEATS 0x00u
+#define CRN_STATS_ACQ_PACKETS 0x04u
+#define CRN_STATS_ACQ_CTL_RESP 0x08u
+#define CRN_STATS_ACQ_CTL_BARRIER 0x0cu
+#define CRN_STATS_ACQ_CTL_EVENT_HOST 0x10u
+#define CRN_STATS_ACQ_CTL_EVENT_PE0 0x14u
+#define CRN_STATS_ACQ_CTL_EVENT_PE1 0x18u
+#define CRN_STATS_ACQ_PREEMPTIONS 0x1cu
+#define CRN_STATS_ACQ_NO_CREDIT 0x20u
+#define CRN_STATS_ACQ_SEG_DROPS 0x24u
+#define CRN_STATS_ACQ_GAP_RECORDS 0x28u
+#define CRN_STATS_ACQ_GAP_BEATS 0x2cu
+
+/* memory port statistics, bursts and beats by source */
+#define CRN_STATS_SOURCE_CIRCUIT 0u
+#define CRN_STATS_SOURCE_HOST 1u
+#define CRN_STATS_SOURCE_PE0 2u
+#define CRN_STATS_SOURCE_PE1 3u
+#define CRN_STATS_MEM_BURSTS(src) (0x00u + 4u * (uint32_t)(src))
+#define CRN_STATS_MEM_BEATS(src) (0x10u + 4u * (uint32_t)(src))
+#define CRN_STATS_MEM_STALL_CYCLES 0x20u
+#define CRN_STATS_MEM_WRITE_ERRORS 0x24u
+#define CRN_STATS_MEM_READ_ERRORS 0x28u
+
+/* requester statistics, requester 0 host, 1 pe0, 2 pe1 */
+#define CRN_STATS_REQ_READ_BURSTS 0x00u
+#define CRN_STATS_REQ_READ_BEATS 0x04u
+#define CRN_STATS_REQ_WRITE_BURSTS 0x08u
+#define CRN_STATS_REQ_WRITE_BEATS 0x0cu
+#define CRN_STATS_REQ_TAG_WAIT 0x10u
+#define CRN_STATS_REQ_ERRORS 0x14u
+
+/* processing link statistics */
+#define CRN_STATS_PE_BEATS 0x00u
+#define CRN_STATS_PE_PACKETS 0x04u
+#define CRN_STATS_PE_EVENTS 0x08u
+#define CRN_STATS_PE_ABORTS 0x0cu
+#define CRN_STATS_PE_GAP_EVENTS 0x10u
+
+/* control source statistics, sources 0 to 7 modules, 8 host, 9 ordering, 10 containment */
+#define CRN_STATS_CTL_HOST 8u
+#define CRN_STATS_CTL_ORDER 9u
+#define CRN_STATS_CTL_CONTAIN 10u
+#define CRN_STATS_CTL_MESSAGES 0x0u
+#define CRN_STATS_CTL_HOLD 0x4u
 
 #endif

@@ -30,6 +30,31 @@ int crn_reg_addr(int code, int index) {
   return (int)crn_module_reg((uint32_t)index / 1024u, (uint32_t)index % 1024u);
 }
 
+/* per-port settings, by code: 0 QUANTUM, 1 CONTAIN_RESET, 2 PORT_ENABLE, 3 STATS_SNAPSHOT,
+   4 to 11 BUCKET_ACQ0 to BUCKET_ACQ7 */
+int crn_setting_addr(int code) {
+  switch (code) {
+    case 0: return (int)CRN_REG_QUANTUM;
+    case 1: return (int)CRN_REG_CONTAIN_RESET;
+    case 2: return (int)CRN_REG_PORT_ENABLE;
+    case 3: return (int)CRN_REG_STATS_SNAPSHOT;
+    default: return (int)CRN_REG_BUCKET_ACQ(code - 4);
+  }
+}
+
+/* statistics register of a group (bit of STATS_SNAPSHOT), instance and word within the instance */
+int crn_stats_addr(int group, int instance, int word) {
+  uint32_t offset = 4u * (uint32_t)word;
+  switch (group) {
+    case 0: return (int)(CRN_STATS_ACQ(instance) + offset);
+    case 1: return (int)(CRN_STATS_MEM(instance) + offset);
+    case 2: return (int)(CRN_STATS_REQ(instance) + offset);
+    case 3: return (int)(CRN_STATS_PE(instance) + offset);
+    case 4: return (int)(CRN_STATS_CTL(instance) + offset);
+    default: return (int)(CRN_STATS_CONTAIN(instance) + offset);
+  }
+}
+
 #ifdef __cplusplus
 }
 #endif

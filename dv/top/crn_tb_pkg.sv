@@ -123,6 +123,12 @@ package crn_tb_pkg;
     input int code,
     input int index
   );
+  import "DPI-C" function int crn_setting_addr(input int code);
+  import "DPI-C" function int crn_stats_addr(
+    input int group,
+    input int unit_index,
+    input int word
+  );
 
   // model queries
   localparam int QAccepted = 0;

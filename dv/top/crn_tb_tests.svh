@@ -1412,6 +1412,48 @@ task automatic rw_check(logic [31:0] addr, logic [31:0] mask, string name);
   reg_write(addr, old);
 endtask
 
+// per-port settings and statistics registers, reset values from the register table
+task automatic check_settings_and_stats();
+  string setting_names[4] = '{"QUANTUM", "CONTAIN_RESET", "PORT_ENABLE", "STATS_SNAPSHOT"};
+  logic [31:0] setting_reset[4] = '{32'h0000_0010, 32'h0000_0040, 32'h0000_7fff, 32'h0};
+  logic [31:0] setting_mask[4] = '{32'h0000_00ff, 32'h0000_ffff, 32'h0000_7fff, 32'h0};
+  int counters[6] = '{12, 11, 6, 5, 2, 1};
+  int instances[6] = '{8, 4, 3, 2, 11, 15};
+  logic [31:0] value;
+  logic [1:0] resp;
+  for (int c = 0; c < 4; c++) begin
+    reg_expect(32'(crn_setting_addr(c)), setting_reset[c], setting_names[c]);
+    if (setting_mask[c] != 0) rw_check(32'(crn_setting_addr(c)), setting_mask[c], setting_names[c]);
+  end
+  for (int a = 0; a < 8; a++) begin
+    reg_expect(32'(crn_setting_addr(4 + a)), 32'h0000_0414, $sformatf("BUCKET_ACQ%0d", a));
+    rw_check(32'(crn_setting_addr(4 + a)), 32'h0000_0fff, $sformatf("BUCKET_ACQ%0d", a));
+  end
+  // every statistics register reads 0 before the first snapshot and ignores writes
+  for (int g = 0; g < 6; g++) begin
+    for (int i = 0; i < instances[g]; i++) begin
+      if (g == 4 && i >= A && i < 8) continue;
+      for (int k = 0; k < counters[g]; k++) begin
+        reg_expect(32'(crn_stats_addr(g, i, k)), 32'h0, $sformatf("statistics %0d.%0d.%0d", g, i, k));
+      end
+    end
+  end
+  reg_write(32'(crn_stats_addr(0, 0, 0)), 32'hffff_ffff);
+  reg_expect(32'(crn_stats_addr(0, 0, 0)), 32'h0, "BULK_BEATS of port 0 after a write");
+  u_lite.read(32'(crn_stats_addr(0, 0, 12)), value, resp);
+  tb_check(resp == RespSlverr, $sformatf("read past the acquisition counters resp %0d", resp));
+  u_lite.read(32'(crn_stats_addr(4, 11, 0)), value, resp);
+  tb_check(resp == RespSlverr, $sformatf("read past the control sources resp %0d", resp));
+  u_lite.read(32'h0000_3000, value, resp);
+  tb_check(resp == RespSlverr, $sformatf("read of unmapped 0x3000 resp %0d", resp));
+  // nothing is contained and the processing egress sends nothing, so those groups stay at 0
+  reg_write(32'(crn_setting_addr(3)), 32'h0000_0028);
+  for (int p = 0; p < 15; p++) reg_expect(32'(crn_stats_addr(5, p, 0)), 32'h0, "CONTAINED");
+  for (int q = 0; q < 2; q++)
+    for (int k = 0; k < 5; k++)
+      reg_expect(32'(crn_stats_addr(3, q, k)), 32'h0, $sformatf("processing %0d counter %0d", q, k));
+endtask
+
 task automatic test_regs();
   logic [31:0] value;
   logic [1:0] resp;
@@ -1428,6 +1470,7 @@ task automatic test_regs();
   rw_check(ra(RegModTimeout), 32'h000f_ffff, "MOD_TIMEOUT");
   rw_check(ra(RegBucket), 32'h0000_0fff, "BUCKET");
   rw_check(ra(RegIrqEnable), 32'h0000_0007, "IRQ_ENABLE");
+  check_settings_and_stats();
   for (int s = 0; s < A; s += 3) begin
     rw_check(stream_reg(RegStrCfg, s), 32'h0000_1f1f, $sformatf("stream %0d CFG", s));
     rw_check(stream_reg(RegStrRingBaseHi, s), 32'h0000_003f, $sformatf("stream %0d RING_BASE_HI", s

@@ -66,7 +66,8 @@ module crn_acq_in_credit_prop (
       .bar_due_o     (bar_due),
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
-      .bar_pop_i     (bar_pop_i)
+      .bar_pop_i     (bar_pop_i),
+      .stat_o        ()
   );
 
   // class order: bulk, barrier, event host, event pe0, event pe1

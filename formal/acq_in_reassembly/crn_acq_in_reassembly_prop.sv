@@ -69,7 +69,8 @@ module crn_acq_in_reassembly_prop (
       .bar_due_o     (bar_due),
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
-      .bar_pop_i     (bar_pop_i)
+      .bar_pop_i     (bar_pop_i),
+      .stat_o        ()
   );
 
   // bulk credits and packet framing of a well-behaved module

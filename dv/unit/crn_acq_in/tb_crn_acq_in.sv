@@ -65,6 +65,7 @@ module tb_crn_acq_in;
   crn_stream_state_e state;
   crn_trig_rec_t trig_rec;
   logic [31:0] stat_discard;
+  crn_acq_stat_t stat;
 
   crn_acq_in #(
       .Cfg   (Cfg),
@@ -112,7 +113,8 @@ module tb_crn_acq_in;
       .done_error_i   (done_error),
       .state_o        (state),
       .trig_rec_o     (trig_rec),
-      .stat_discard_o (stat_discard)
+      .stat_discard_o (stat_discard),
+      .stat_o         (stat)
   );
 
   // common

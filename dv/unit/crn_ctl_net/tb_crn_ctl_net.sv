@@ -56,6 +56,7 @@ module tb_crn_ctl_net;
   logic [63:0] trig_event;
   logic acq_trig_valid;
   logic [63:0] acq_trig_ts;
+  logic [BucketSources-1:0] bucket_hold;
   crn_sw_cfg_t sw_cfg;
 
   crn_ctl_net #(
@@ -95,6 +96,7 @@ module tb_crn_ctl_net;
       .trig_event_i      (trig_event),
       .acq_trig_valid_o  (acq_trig_valid),
       .acq_trig_ts_o     (acq_trig_ts),
+      .bucket_hold_o     (bucket_hold),
       .sw_cfg_i          (sw_cfg)
   );
 
@@ -551,6 +553,8 @@ module tb_crn_ctl_net;
       if (tokens[s] != 0 && pace_req[s] != '0 && pace_grant[s] == '0) begin
         fail($sformatf("port %0d: token and request but no grant", s));
       end
+      if (bucket_hold[s] != (pace_req[s] != '0 && tokens[s] == 0))
+        fail($sformatf("port %0d: bucket hold %0b", s, bucket_hold[s]));
       for (int k = 0; k < PacedClasses; k++) begin
         if (pace_grant[s][k]) begin
           owed[s][k]--;
@@ -568,6 +572,11 @@ module tb_crn_ctl_net;
       end
       tokens[s] = tokens[s] - spent + int'(tick);
       if (tokens[s] > int'(depth)) tokens[s] = depth;
+    end
+    if (bucket_hold[BucketHost] != (in_valid[0] && host_tokens == 0))
+      fail($sformatf("host bucket hold %0b", bucket_hold[BucketHost]));
+    for (int s = Acq; s < BucketHost; s++) begin
+      if (bucket_hold[s]) fail($sformatf("hold of absent port %0d", s));
     end
     host_tokens = host_tokens - int'(in_valid[0] && in_ready[0]) + int'(tick);
     if (host_tokens > int'(depth)) host_tokens = depth;
@@ -620,8 +629,8 @@ module tb_crn_ctl_net;
       depth = $urandom_range(0, 15);
     end
     sw_cfg = '0;
-    sw_cfg.bucket_interval = 8'(interval);
-    sw_cfg.bucket_depth = 4'(depth);
+    sw_cfg.bucket_interval = {BucketSources{8'(interval)}};
+    sw_cfg.bucket_depth = {BucketSources{4'(depth)}};
     if (interval == 0) interval = 1;
     if (depth == 0) depth = 1;
     $display("tb_crn_ctl_net: seed %0d, bucket interval %0d depth %0d", seed, interval, depth);

@@ -6,7 +6,11 @@ module tb_crn_regs;
   localparam int unsigned ModTags = Cfg.mod_tags;
   localparam int unsigned EventDepth = Cfg.event_fifo_depth;
   localparam int unsigned ErrlogDepth = Cfg.errlog_depth;
-  localparam longint WatchdogCycles = 200000;
+  localparam int unsigned Mem = Cfg.mem_ports;
+  localparam int unsigned Pe = Cfg.pe_ports;
+  localparam int unsigned Req = Cfg.req_ports;
+  localparam int unsigned Tags = Cfg.mem_tags;
+  localparam longint WatchdogCycles = 400000;
 
   // register map of the specification
   typedef enum int {
@@ -32,6 +36,66 @@ module tb_crn_regs;
   reg_t switch_regs[$];
   reg_t stream_regs[$];
 
+  // statistics block of the specification: kind C counts (32 bits, wrap), Y cycles (32 bits,
+  // saturating), E errors (16 bits, saturating)
+  localparam logic [31:0] StatsBase = 32'h2000;
+  localparam int unsigned StatWords = 1024;
+
+  typedef struct {
+    bit used;
+    string name;
+    int group;
+    int width;
+    bit saturate;
+  } stat_t;
+
+  stat_t stat_map[StatWords];
+  int stat_used[$];
+
+  function automatic void add_stat(int word, string name, int group, string kind);
+    stat_map[word].used = 1'b1;
+    stat_map[word].name = name;
+    stat_map[word].group = group;
+    stat_map[word].width = (kind == "E") ? 16 : 32;
+    stat_map[word].saturate = (kind != "C");
+    stat_used.push_back(word);
+  endfunction
+
+  function automatic void build_stats_map();
+    string acq_names[12] = '{"BULK_BEATS", "PACKETS", "CTL_RESP", "CTL_BARRIER", "CTL_EVENT_HOST",
+                             "CTL_EVENT_PE0", "CTL_EVENT_PE1", "PREEMPTIONS", "NO_CREDIT",
+                             "SEG_DROPS", "GAP_RECORDS", "GAP_BEATS"};
+    string acq_kinds[12] = '{"C", "C", "C", "C", "C", "C", "C", "C", "Y", "C", "C", "C"};
+    string mem_names[11] = '{"BURSTS_CIRCUIT", "BURSTS_HOST", "BURSTS_PE0", "BURSTS_PE1",
+                             "BEATS_CIRCUIT", "BEATS_HOST", "BEATS_PE0", "BEATS_PE1",
+                             "STALL_CYCLES", "WRITE_ERRORS", "READ_ERRORS"};
+    string mem_kinds[11] = '{"C", "C", "C", "C", "C", "C", "C", "C", "Y", "E", "E"};
+    string req_names[6] = '{"READ_BURSTS", "READ_BEATS", "WRITE_BURSTS", "WRITE_BEATS",
+                            "TAG_WAIT", "ERRORS"};
+    string req_kinds[6] = '{"C", "C", "C", "C", "Y", "E"};
+    string pe_names[5] = '{"BEATS", "PACKETS", "EVENTS", "ABORTS", "GAP_EVENTS"};
+    stat_used.delete();
+    for (int w = 0; w < int'(StatWords); w++) stat_map[w].used = 1'b0;
+    for (int a = 0; a < int'(Acq); a++)
+      for (int k = 0; k < 12; k++)
+        add_stat(16 * a + k, $sformatf("acq %0d %s", a, acq_names[k]), 0, acq_kinds[k]);
+    for (int m = 0; m < int'(Mem); m++)
+      for (int k = 0; k < 11; k++)
+        add_stat(128 + 16 * m + k, $sformatf("mem %0d %s", m, mem_names[k]), 1, mem_kinds[k]);
+    for (int r = 0; r < int'(Req); r++)
+      for (int k = 0; k < 6; k++)
+        add_stat(256 + 16 * r + k, $sformatf("req %0d %s", r, req_names[k]), 2, req_kinds[k]);
+    for (int q = 0; q < int'(Pe); q++)
+      for (int k = 0; k < 5; k++)
+        add_stat(384 + 16 * q + k, $sformatf("pe %0d %s", q, pe_names[k]), 3, "C");
+    for (int x = 0; x < 11; x++) begin
+      if (x >= int'(Acq) && x < 8) continue;
+      add_stat(512 + 2 * x, $sformatf("ctl %0d MESSAGES", x), 4, "C");
+      add_stat(512 + 2 * x + 1, $sformatf("ctl %0d HOLD", x), 4, "Y");
+    end
+    for (int p = 0; p < 15; p++) add_stat(640 + p, $sformatf("contain %0d CONTAINED", p), 5, "E");
+  endfunction
+
   function automatic void build_map();
     switch_regs = '{
         '{"ID", 32'h000, Ro, 32'h4352_4e53, 32'h0},
@@ -51,8 +115,17 @@ module tb_crn_regs;
         '{"EVENT_COUNT", 32'h060, Ro, 32'h0, 32'h0},
         '{"EVENT_LO", 32'h064, Ro, 32'h0, 32'h0},
         '{"EVENT_HI", 32'h068, Ro, 32'h0, 32'h0},
-        '{"STREAM_DONE", 32'h070, W1c, 32'h0, 32'h00ff_ffff}
+        '{"STREAM_DONE", 32'h070, W1c, 32'h0, 32'h00ff_ffff},
+        '{"QUANTUM", 32'h02c, Rw, 32'h0000_0010, 32'h0000_00ff},
+        '{"CONTAIN_RESET", 32'h030, Rw, 32'h0000_0040, 32'h0000_ffff},
+        '{"PORT_ENABLE", 32'h034, Rw, 32'h0000_7fff, 32'h0000_7fff},
+        '{"STATS_SNAPSHOT", 32'h078, Wo, 32'h0, 32'h0}
     };
+    for (int a = 0; a < 8; a++) begin
+      switch_regs.push_back('{$sformatf("BUCKET_ACQ%0d", a), 32'h080 + 32'(4 * a), Rw, 32'h0000_0414,
+                              32'h0000_0fff});
+    end
+    build_stats_map();
     stream_regs = '{
         '{"CFG", 32'h00, Rw, 32'h0, 32'h0000_1f1f},
         '{"RING_BASE_LO", 32'h04, Rw, 32'h0, 32'hffff_ffff},
@@ -121,6 +194,70 @@ module tb_crn_regs;
   logic errlog_pop;
   logic err_irq;
   crn_sw_cfg_t sw_cfg;
+  logic [14:0] port_enable;
+
+  // statistics taps, driven by the testbench
+  crn_stat_snap_t stats_snap;
+  logic [9:0] stats_rd_word;
+  logic [31:0] stats_rd_data;
+  logic stats_rd_hit;
+  logic stats_rd_ready;
+  logic [9:0] stats_wr_word;
+  logic stats_wr_hit;
+  crn_acq_stat_t [Acq-1:0] st_acq;
+  crn_mem_req_t [Mem-1:0] st_mem_req;
+  crn_mem_rsp_t [Mem-1:0] st_mem_rsp;
+  crn_sub_req_t [Req-1:0] st_sub_req;
+  crn_sub_rsp_t [Req-1:0] st_sub_rsp;
+  logic [Pe-1:0][DataBits-1:0] st_pe_data;
+  crn_pe_side_t [Pe-1:0] st_pe_side;
+  logic [Pe-1:0] st_pe_valid;
+  crn_barrier_t [Acq-1:0] st_barrier;
+  logic [BucketSources-1:0] st_hold;
+  logic [Tags-1:0][ReqBits-1:0] st_owner;
+  logic [Req-1:0] st_tag_req;
+  logic [Req-1:0] st_tag_gnt;
+  logic [Acq-1:0] st_resp_take;
+  logic [Acq-1:0][2:0] st_event_take;
+  logic [Acq-1:0] st_bar_take;
+  logic st_host_take;
+  logic st_order_take;
+  logic st_contain_take;
+  logic [14:0] st_contain_start;
+
+  crn_stats #(
+      .Cfg(Cfg)
+  ) u_stats (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .acq_stat_i     (st_acq),
+      .mem_req_i      (st_mem_req),
+      .mem_rsp_i      (st_mem_rsp),
+      .sub_req_i      (st_sub_req),
+      .sub_rsp_i      (st_sub_rsp),
+      .pe_data_i      (st_pe_data),
+      .pe_side_i      (st_pe_side),
+      .barrier_i      (st_barrier),
+      .bucket_hold_i  (st_hold),
+      .tag_owner_i    (st_owner),
+      .tag_req_i      (st_tag_req),
+      .tag_gnt_i      (st_tag_gnt),
+      .pe_valid_i     (st_pe_valid),
+      .resp_take_i    (st_resp_take),
+      .event_take_i   (st_event_take),
+      .barrier_take_i (st_bar_take),
+      .host_req_take_i(st_host_take),
+      .order_take_i   (st_order_take),
+      .contain_take_i (st_contain_take),
+      .contain_start_i(st_contain_start),
+      .snap_i         (stats_snap),
+      .rd_word_i      (stats_rd_word),
+      .rd_data_o      (stats_rd_data),
+      .rd_hit_o       (stats_rd_hit),
+      .rd_ready_o     (stats_rd_ready),
+      .wr_word_i      (stats_wr_word),
+      .wr_hit_o       (stats_wr_hit)
+  );
 
   crn_regs #(
       .Cfg(Cfg)
@@ -167,7 +304,15 @@ module tb_crn_regs;
       .errlog_i          (errlog),
       .errlog_pop_o      (errlog_pop),
       .err_irq_i         (err_irq),
-      .sw_cfg_o          (sw_cfg)
+      .sw_cfg_o          (sw_cfg),
+      .port_enable_o     (port_enable),
+      .stats_snap_o      (stats_snap),
+      .stats_rd_word_o   (stats_rd_word),
+      .stats_rd_data_i   (stats_rd_data),
+      .stats_rd_hit_i    (stats_rd_hit),
+      .stats_rd_ready_i  (stats_rd_ready),
+      .stats_wr_word_o   (stats_wr_word),
+      .stats_wr_hit_i    (stats_wr_hit)
   );
 
   initial clk = 1'b0;
@@ -194,6 +339,254 @@ module tb_crn_regs;
   always @(negedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // statistics event source: every tap is drawn at random each cycle, all at once when
+  // saturating
+  int stat_percent;
+  bit stat_saturate;
+  bit owner_change;
+  logic [31:0] snap_data;
+  logic [3:0] snap_strb;
+  bit snap_armed;
+  longint snap_b_cycle;
+  longint stat_events;
+  longint stat_snapshots;
+  longint stat_reads;
+  longint stat_live[StatWords];
+  longint shadow[StatWords];
+
+  function automatic bit coin();
+    return stat_saturate || ($urandom_range(0, 99) < stat_percent);
+  endfunction
+
+  function automatic logic [MemIdBits-1:0] random_mem_id(bit circuit);
+    return circuit ? {1'b1, 4'b0, 3'($urandom)} : MemIdBits'($urandom_range(0, Tags - 1));
+  endfunction
+
+  function automatic crn_opcode_e random_pe_opcode();
+    case ($urandom_range(0, 2))
+      0: return OpEvent;
+      1: return OpGapEvent;
+      default: return OpStopDone;
+    endcase
+  endfunction
+
+  function automatic void drive_stats_idle();
+    st_acq = '0;
+    st_mem_req = '0;
+    st_mem_rsp = '0;
+    st_sub_req = '0;
+    st_sub_rsp = '0;
+    st_pe_data = '0;
+    st_pe_side = '0;
+    st_pe_valid = '0;
+    st_barrier = '0;
+    st_hold = '0;
+    st_tag_req = '0;
+    st_tag_gnt = '0;
+    st_resp_take = '0;
+    st_event_take = '0;
+    st_bar_take = '0;
+    st_host_take = 1'b0;
+    st_order_take = 1'b0;
+    st_contain_take = 1'b0;
+    st_contain_start = '0;
+  endfunction
+
+  function automatic void drive_stats();
+    bit hold_owner;
+    drive_stats_idle();
+    if (!rst_n || (stat_percent == 0 && !stat_saturate)) return;
+    // a tag's owner changes only in a cycle that follows one without a memory handshake
+    if (owner_change) begin
+      for (int t = 0; t < int'(Tags); t++) st_owner[t] = ReqBits'($urandom_range(0, Req - 1));
+    end
+    owner_change = !stat_saturate && ($urandom_range(0, 19) == 0);
+    hold_owner = owner_change;
+    for (int a = 0; a < int'(Acq); a++) begin
+      st_acq[a].bulk = coin();
+      st_acq[a].packet = coin();
+      for (int c = 0; c < CtlClasses; c++) st_acq[a].ctl[c] = coin();
+      st_acq[a].preempt = coin();
+      st_acq[a].no_credit = coin();
+      st_acq[a].seg_drop = coin();
+      st_acq[a].gap = coin();
+      st_acq[a].gap_beats = stat_saturate ? 7'd64 : coin() ? 7'($urandom_range(1, 64)) : 7'd0;
+      st_resp_take[a] = coin();
+      for (int c = 0; c < 3; c++) st_event_take[a][c] = coin();
+      st_bar_take[a] = coin();
+      st_barrier[a].source = crn_barrier_src_e'($urandom_range(0, 3));
+      st_hold[a] = coin();
+    end
+    for (int m = 0; m < int'(Mem); m++) begin
+      st_mem_req[m].aw_valid = coin() && !hold_owner;
+      st_mem_req[m].aw.id = random_mem_id($urandom_range(0, 1));
+      st_mem_req[m].aw.len = 8'($urandom_range(0, 15));
+      st_mem_req[m].w_valid = coin();
+      st_mem_req[m].ar_valid = coin() && !hold_owner;
+      st_mem_req[m].ar.id = random_mem_id(1'b0);
+      st_mem_req[m].ar.len = 8'($urandom_range(0, 15));
+      st_mem_req[m].b_ready = coin();
+      st_mem_req[m].r_ready = coin();
+      st_mem_rsp[m].aw_ready = coin();
+      st_mem_rsp[m].w_ready = stat_saturate ? 1'b0 : coin();
+      st_mem_rsp[m].ar_ready = coin();
+      st_mem_rsp[m].b_valid = coin();
+      st_mem_rsp[m].b.resp = stat_saturate ? RespSlverr : 2'($urandom);
+      st_mem_rsp[m].r_valid = coin();
+      st_mem_rsp[m].r.resp = stat_saturate ? RespDecerr : 2'($urandom);
+    end
+    for (int r = 0; r < int'(Req); r++) begin
+      st_sub_req[r].aw_valid = coin();
+      st_sub_req[r].aw.len = 8'($urandom_range(0, 255));
+      st_sub_req[r].ar_valid = coin();
+      st_sub_req[r].ar.len = 8'($urandom_range(0, 255));
+      st_sub_req[r].b_ready = coin();
+      st_sub_req[r].r_ready = coin();
+      st_sub_rsp[r].aw_ready = coin();
+      st_sub_rsp[r].ar_ready = coin();
+      st_sub_rsp[r].b_valid = coin();
+      st_sub_rsp[r].b.resp = stat_saturate ? RespSlverr : 2'($urandom);
+      st_sub_rsp[r].r_valid = coin();
+      st_sub_rsp[r].r.resp = stat_saturate ? RespSlverr : 2'($urandom);
+      st_tag_req[r] = coin();
+      st_tag_gnt[r] = !stat_saturate && coin();
+    end
+    for (int q = 0; q < int'(Pe); q++) begin
+      st_pe_valid[q] = coin();
+      st_pe_side[q].ctl = $urandom_range(0, 1);
+      st_pe_side[q].first = $urandom_range(0, 1);
+      st_pe_side[q].last = $urandom_range(0, 1);
+      st_pe_side[q].abort = $urandom_range(0, 1);
+      st_pe_side[q].stream = 3'($urandom);
+      st_pe_data[q] = {$urandom, $urandom, $urandom, $urandom};
+      st_pe_data[q][63:58] = random_pe_opcode();
+    end
+    st_hold[BucketHost] = coin();
+    st_host_take = coin();
+    st_order_take = coin();
+    st_contain_take = coin();
+    for (int p = 0; p < 15; p++) st_contain_start[p] = coin();
+  endfunction
+
+  always @(negedge clk) drive_stats();
+
+  // reference counts of the specification's events, by word of the statistics block
+  function automatic void stat_add(int word, longint inc);
+    longint top;
+    if (!stat_map[word].used) begin
+      fail($sformatf("model counted into unmapped statistics word %0d", word));
+      return;
+    end
+    top = (longint'(1) << stat_map[word].width) - 1;
+    stat_live[word] += inc;
+    if (stat_live[word] > top) stat_live[word] = stat_map[word].saturate ? top : (stat_live[word] & top);
+    if (inc != 0) stat_events++;
+  endfunction
+
+  function automatic int mem_source(logic [MemIdBits-1:0] id);
+    return id[MemIdBits-1] ? 0 : 1 + int'(st_owner[id[5:0]]);
+  endfunction
+
+  function automatic void stat_count_cycle();
+    for (int a = 0; a < int'(Acq); a++) begin
+      int sent;
+      stat_add(16 * a + 0, st_acq[a].bulk);
+      stat_add(16 * a + 1, st_acq[a].packet);
+      for (int c = 0; c < CtlClasses; c++) stat_add(16 * a + 2 + c, st_acq[a].ctl[c]);
+      stat_add(16 * a + 7, st_acq[a].preempt);
+      stat_add(16 * a + 8, st_acq[a].no_credit);
+      stat_add(16 * a + 9, st_acq[a].seg_drop);
+      stat_add(16 * a + 10, st_acq[a].gap);
+      stat_add(16 * a + 11, st_acq[a].gap_beats);
+      sent = int'(st_resp_take[a]) + $countones(st_event_take[a]) +
+          int'(st_bar_take[a] && st_barrier[a].source == BarModule);
+      stat_add(512 + 2 * a, sent);
+      stat_add(512 + 2 * a + 1, st_hold[a]);
+    end
+    for (int m = 0; m < int'(Mem); m++) begin
+      int base;
+      base = 128 + 16 * m;
+      if (st_mem_req[m].aw_valid && st_mem_rsp[m].aw_ready) begin
+        stat_add(base + mem_source(st_mem_req[m].aw.id), 1);
+        stat_add(base + 4 + mem_source(st_mem_req[m].aw.id), st_mem_req[m].aw.len + 1);
+      end
+      if (st_mem_req[m].ar_valid && st_mem_rsp[m].ar_ready) begin
+        stat_add(base + mem_source(st_mem_req[m].ar.id), 1);
+        stat_add(base + 4 + mem_source(st_mem_req[m].ar.id), st_mem_req[m].ar.len + 1);
+      end
+      stat_add(base + 8, (st_mem_req[m].aw_valid && !st_mem_rsp[m].aw_ready) ||
+               (st_mem_req[m].w_valid && !st_mem_rsp[m].w_ready) ||
+               (st_mem_req[m].ar_valid && !st_mem_rsp[m].ar_ready));
+      stat_add(base + 9, st_mem_rsp[m].b_valid && st_mem_req[m].b_ready && (
+               st_mem_rsp[m].b.resp == RespSlverr || st_mem_rsp[m].b.resp == RespDecerr));
+      stat_add(base + 10, st_mem_rsp[m].r_valid && st_mem_req[m].r_ready && (
+               st_mem_rsp[m].r.resp == RespSlverr || st_mem_rsp[m].r.resp == RespDecerr));
+    end
+    for (int r = 0; r < int'(Req); r++) begin
+      int base;
+      base = 256 + 16 * r;
+      if (st_sub_req[r].ar_valid && st_sub_rsp[r].ar_ready) begin
+        stat_add(base + 0, 1);
+        stat_add(base + 1, st_sub_req[r].ar.len + 1);
+      end
+      if (st_sub_req[r].aw_valid && st_sub_rsp[r].aw_ready) begin
+        stat_add(base + 2, 1);
+        stat_add(base + 3, st_sub_req[r].aw.len + 1);
+      end
+      stat_add(base + 4, st_tag_req[r] && !st_tag_gnt[r]);
+      stat_add(base + 5, int'(st_sub_rsp[r].b_valid && st_sub_req[r].b_ready && (
+               st_sub_rsp[r].b.resp == RespSlverr || st_sub_rsp[r].b.resp == RespDecerr)) +
+               int'(st_sub_rsp[r].r_valid && st_sub_req[r].r_ready && (
+               st_sub_rsp[r].r.resp == RespSlverr || st_sub_rsp[r].r.resp == RespDecerr)));
+    end
+    for (int q = 0; q < int'(Pe); q++) begin
+      int base;
+      bit bulk;
+      bit ctl;
+      base = 384 + 16 * q;
+      bulk = st_pe_valid[q] && !st_pe_side[q].ctl;
+      ctl = st_pe_valid[q] && st_pe_side[q].ctl;
+      stat_add(base + 0, bulk);
+      stat_add(base + 1, bulk && st_pe_side[q].last);
+      stat_add(base + 2, ctl && st_pe_data[q][63:58] == OpEvent);
+      stat_add(base + 3, bulk && st_pe_side[q].abort);
+      stat_add(base + 4, ctl && st_pe_data[q][63:58] == OpGapEvent);
+    end
+    stat_add(512 + 2 * 8, st_host_take);
+    stat_add(512 + 2 * 8 + 1, st_hold[BucketHost]);
+    stat_add(512 + 2 * 9, st_order_take);
+    stat_add(512 + 2 * 10, st_contain_take);
+    for (int p = 0; p < 15; p++) stat_add(640 + p, st_contain_start[p]);
+  endfunction
+
+  // a snapshot takes the counts of the cycles before its BVALID rises, a clear restarts them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int w = 0; w < int'(StatWords); w++) begin
+        stat_live[w]   = 0;
+        shadow[w] = 0;
+      end
+      snap_armed = 1'b0;
+    end else begin
+      if (snap_armed && reg_rsp.b_valid) begin
+        logic [5:0] groups;
+        bit clear;
+        groups = snap_data[5:0] & {6{snap_strb[0]}};
+        clear = snap_data[8] && snap_strb[1];
+        foreach (stat_used[i]) begin
+          if (groups[stat_map[stat_used[i]].group]) begin
+            shadow[stat_used[i]] = stat_live[stat_used[i]];
+            if (clear) stat_live[stat_used[i]] = 0;
+          end
+        end
+        snap_armed = 1'b0;
+        snap_b_cycle = cycle;
+        if (groups != 0) stat_snapshots++;
+      end
+      stat_count_cycle();
+    end
   end
 
   // register port master
@@ -321,9 +714,16 @@ module tb_crn_regs;
   task automatic expect_read(logic [31:0] addr, logic [31:0] value, logic [1:0] want, string what);
     logic [31:0] data;
     logic [ 1:0] resp;
+    longint latency;
     lite_read(addr, data, resp);
-    // switch and stream registers answer in the second cycle after the handshake
-    if (r_valid_cycle - ar_accept_cycle != 2) begin
+    // switch and stream registers answer in the second cycle after the handshake, statistics in
+    // the third, and not before the fourth after a snapshot's BVALID
+    latency = 2;
+    if (addr[31:12] == 20'h2) begin
+      latency = 3;
+      if (snap_b_cycle + 4 - ar_accept_cycle > latency) latency = snap_b_cycle + 4 - ar_accept_cycle;
+    end
+    if (r_valid_cycle - ar_accept_cycle != latency) begin
       fail($sformatf(
            "%s: read of %h answered %0d cycles after its address",
            what,
@@ -690,10 +1090,16 @@ module tb_crn_regs;
                     $sformatf("%s stream %0d %s", when, s, stream_regs[i].name));
       end
     end
+    foreach (stat_used[i]) begin
+      expect_read(StatsBase + 32'(4 * stat_used[i]), 32'h0, RespOkay, {
+                  when, " ", stat_map[stat_used[i]].name});
+    end
     if (sw_cfg.weight[0] != 8'd4 || sw_cfg.weight[1] != 8'd2 || sw_cfg.weight[2] != 8'd1 ||
         sw_cfg.quota[0] != 10'd256 || sw_cfg.quota[1] != 10'd128 || sw_cfg.quota[2] != 10'd128 ||
         sw_cfg.mem_timeout != 20'h4000 || sw_cfg.mod_timeout != 20'h1000 ||
-        sw_cfg.bucket_interval != 8'd20 || sw_cfg.bucket_depth != 4'd4 ||
+        sw_cfg.bucket_interval != {BucketSources{8'd20}} ||
+        sw_cfg.bucket_depth != {BucketSources{4'd4}} || sw_cfg.quantum != 8'd16 ||
+        sw_cfg.contain_reset_cycles != 16'd64 || port_enable != 15'h7fff ||
         sw_cfg.mem_top_pages != 29'h1000_0000) begin
       fail({when, ": switch settings output not at reset values"});
     end
@@ -772,12 +1178,25 @@ module tb_crn_regs;
     expect_write(32'h020, 32'h1234, 4'hf, RespOkay, "MEM_TIMEOUT");
     expect_write(32'h028, 32'h0709, 4'hf, RespOkay, "BUCKET");
     expect_write(32'h010, 32'h0abc_def0, 4'hf, RespOkay, "MEM_TOP");
+    expect_write(32'h02c, 32'h0000_0021, 4'hf, RespOkay, "QUANTUM");
+    expect_write(32'h030, 32'h0000_1234, 4'hf, RespOkay, "CONTAIN_RESET");
+    expect_write(32'h034, 32'h0000_5a5a, 4'hf, RespOkay, "PORT_ENABLE");
+    for (int a = 0; a < 8; a++) begin
+      expect_write(32'h080 + 32'(4 * a), 32'(12'h100 * (a % 15 + 1) + 12'(a + 3)), 4'hf, RespOkay,
+                   "BUCKET_ACQ");
+    end
     idle(2);
     if (sw_cfg.weight[0] != 8'd5 || sw_cfg.weight[1] != 8'd3 || sw_cfg.weight[2] != 8'd7 ||
         sw_cfg.quota[0] != 10'd300 || sw_cfg.quota[1] != 10'd200 || sw_cfg.quota[2] != 10'd100 ||
-        sw_cfg.mem_timeout != 20'h1234 || sw_cfg.bucket_interval != 8'd9 ||
-        sw_cfg.bucket_depth != 4'd7 || sw_cfg.mem_top_pages != 29'h0abc_def0) begin
+        sw_cfg.mem_timeout != 20'h1234 || sw_cfg.bucket_interval[BucketHost] != 8'd9 ||
+        sw_cfg.bucket_depth[BucketHost] != 4'd7 || sw_cfg.mem_top_pages != 29'h0abc_def0 ||
+        sw_cfg.quantum != 8'h21 || sw_cfg.contain_reset_cycles != 16'h1234 ||
+        port_enable != 15'h5a5a) begin
       fail("switch settings output does not follow the registers");
+    end
+    for (int a = 0; a < 8; a++) begin
+      if (sw_cfg.bucket_interval[a] != 8'(a + 3) || sw_cfg.bucket_depth[a] != 4'(a % 15 + 1))
+        fail($sformatf("module %0d bucket settings do not follow BUCKET_ACQ%0d", a, a));
     end
     // stream registers
     for (int s = 0; s < Acq; s++) begin
@@ -810,22 +1229,34 @@ module tb_crn_regs;
     holes = '{
         32'h00c,
         32'h014,
-        32'h02c,
+        32'h038,
         32'h03c,
         32'h048,
         32'h05c,
         32'h06c,
         32'h074,
+        32'h07c,
+        32'h0a0,
         32'hffc,
         stream_addr(0, 32'h54),
         stream_addr(Acq - 1, 32'hfc),
         StreamBase + StreamStride * Acq,
-        32'h2000,
+        32'h3000,
         32'hf000,
         WindowBase + WindowStride * Acq,
         32'h2_0000,
         32'h8000_0000
     };
+    for (int w = 0; w < int'(StatWords); w += 1 + $urandom_range(0, 40)) begin
+      if (!stat_map[w].used) holes.push_back(StatsBase + 32'(4 * w));
+    end
+    holes.push_back(StatsBase + 32'(4 * 12));
+    holes.push_back(StatsBase + 32'(4 * (128 + 11)));
+    holes.push_back(StatsBase + 32'(4 * (256 + 6)));
+    holes.push_back(StatsBase + 32'(4 * (384 + 5)));
+    holes.push_back(StatsBase + 32'(4 * (512 + 22)));
+    holes.push_back(StatsBase + 32'(4 * (640 + 15)));
+    holes.push_back(StatsBase + 32'hffc);
     foreach (holes[i]) begin
       expect_read(holes[i], 32'h0, RespSlverr, "unmapped");
       expect_write(holes[i], $urandom, 4'hf, RespSlverr, "unmapped");
@@ -1236,6 +1667,119 @@ module tb_crn_regs;
   end
 
   // mixed accesses against the models, with backpressure everywhere
+  // statistics: snapshots and clears under random events, checked against the reference counts
+  task automatic stats_snapshot(logic [31:0] data, logic [3:0] strb);
+    snap_data  = data;
+    snap_strb  = strb;
+    snap_armed = 1'b1;
+    expect_write(32'h078, data, strb, RespOkay, "STATS_SNAPSHOT");
+    if (snap_armed) fail("snapshot write not seen by the reference");
+  endtask
+
+  task automatic stats_check(int word);
+    logic [31:0] value;
+    value = 32'(shadow[word]);
+    expect_read(StatsBase + 32'(4 * word), value, RespOkay, stat_map[word].name);
+    stat_reads++;
+  endtask
+
+  // a read whose address is taken while the snapshot write is in progress returns the new copy
+  task automatic stats_snapshot_then_read(int word);
+    logic [31:0] data;
+    logic [ 1:0] rresp;
+    logic [ 1:0] wresp;
+    snap_data  = 32'h0000_003f;
+    snap_strb  = 4'hf;
+    snap_armed = 1'b1;
+    no_delay   = 1'b1;
+    fork
+      lite_write(32'h078, snap_data, snap_strb, wresp);
+      begin
+        @(negedge clk);
+        lite_read(StatsBase + 32'(4 * word), data, rresp);
+      end
+    join
+    no_delay = 1'b0;
+    if (wresp !== RespOkay || rresp !== RespOkay) fail("snapshot with a read behind it refused");
+    if (ar_accept_cycle >= snap_b_cycle) fail("read behind the snapshot was not taken during it");
+    if (r_valid_cycle != snap_b_cycle + 4) begin
+      fail($sformatf("read behind a snapshot answered %0d cycles after BVALID",
+                     r_valid_cycle - snap_b_cycle));
+    end
+    if (data !== 32'(shadow[word])) begin
+      fail($sformatf("%s read behind a snapshot gave %h, expected %h", stat_map[word].name, data,
+                     32'(shadow[word])));
+    end
+    stat_reads++;
+  endtask
+
+  task automatic stats_check_all();
+    foreach (stat_used[i]) stats_check(stat_used[i]);
+  endtask
+
+  task automatic test_stats();
+    int pick;
+    int count;
+    // every counter after a snapshot of every group
+    stat_percent = 50;
+    idle(40);
+    stats_snapshot(32'h0000_003f, 4'hf);
+    stats_check_all();
+
+    // random snapshots, clears, strobes and reads while the events go on
+    for (int n = 0; n < 400; n++) begin
+      stat_percent = $urandom_range(0, 3) == 0 ? 100 : $urandom_range(1, 90);
+      ready_percent = $urandom_range(40, 100);
+      idle($urandom_range(0, 12));
+      pick = $urandom_range(0, 9);
+      if (pick < 4) begin
+        stats_snapshot($urandom, ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hf);
+      end else if (pick < 5) begin
+        // a clear followed at once by a snapshot of the same group
+        logic [5:0] groups;
+        groups = 6'($urandom_range(1, 63));
+        stats_snapshot({23'b0, 1'b1, 2'b0, groups}, 4'hf);
+        stats_snapshot({26'b0, groups}, 4'hf);
+        foreach (stat_used[i]) if (groups[stat_map[stat_used[i]].group]) stats_check(stat_used[i]);
+      end else if (pick < 6 && n % 2 == 0) begin
+        stats_snapshot_then_read(stat_used[$urandom_range(0, stat_used.size() - 1)]);
+      end else if (pick < 6) begin
+        // writes to statistics registers are ignored
+        int w;
+        w = stat_used[$urandom_range(0, stat_used.size() - 1)];
+        expect_write(StatsBase + 32'(4 * w), $urandom, 4'hf, RespOkay, stat_map[w].name);
+        stats_check(w);
+      end else begin
+        count = $urandom_range(1, 8);
+        repeat (count) stats_check(stat_used[$urandom_range(0, stat_used.size() - 1)]);
+      end
+    end
+    ready_percent = 100;
+    stats_snapshot(32'h0000_003f, 4'hf);
+    stats_check_all();
+
+    // the saturating counters stop at their top
+    stat_saturate = 1'b1;
+    stats_snapshot(32'h0000_013f, 4'hf);
+    idle(66000);
+    stats_snapshot(32'h0000_003f, 4'hf);
+    stat_saturate = 1'b0;
+    stat_percent = 0;
+    stats_check_all();
+    for (int m = 0; m < int'(Mem); m++) begin
+      if (shadow[128+16*m+9] != 64'hffff) fail("memory write errors did not saturate in the model");
+    end
+
+    // a clear with nothing counted after it reads 0
+    stats_snapshot(32'h0000_013f, 4'hf);
+    idle(4);
+    stats_snapshot(32'h0000_003f, 4'hf);
+    stats_check_all();
+    foreach (stat_used[i]) begin
+      if (shadow[stat_used[i]] != 0) fail("reference counted with no events");
+    end
+  endtask
+
   task automatic test_mixed(int count);
     logic [31:0] rw_model[int];
     foreach (switch_regs[i]) begin
@@ -1334,6 +1878,14 @@ module tb_crn_regs;
     reuse_tag = 1'b0;
     last_freed = 0;
     for (int s = 0; s < Acq; s++) last_reason[s] = RejNone;
+    stat_percent = 0;
+    stat_saturate = 1'b0;
+    owner_change = 1'b0;
+    snap_b_cycle = -100;
+    stat_events = 0;
+    stat_snapshots = 0;
+    stat_reads = 0;
+    for (int t = 0; t < int'(Tags); t++) st_owner[t] = ReqBits'($urandom_range(0, Req - 1));
     // the reset falls after time 0, so that it is an edge whatever state the design starts in
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -1361,9 +1913,12 @@ module tb_crn_regs;
     test_mixed(150);
     ready_percent = 100;
     test_reset_mid_access();
+    test_stats();
 
     $display("tb_crn_regs: %0d module requests, %0d tags opened, %0d timeouts, %0d events",
              requests, opens, timeouts, event_pushes);
+    $display("tb_crn_regs: %0d statistics events, %0d snapshots, %0d counter reads checked",
+             stat_events, stat_snapshots, stat_reads);
     $display("tb_crn_regs: register block cycles in a module read: %0d out, %0d back",
              measured_out, measured_back);
     if (measured_out < 0) fail("module read cycles were not measured");
