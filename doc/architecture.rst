@@ -32,7 +32,9 @@ crn_ctl_net             1          control virtual queues and arbiters, token bu
                                    broadcast pipeline
 crn_order               1          stop and flush barriers, acknowledged floors, completions
 crn_contain             1          protocol checkers, error log, error interrupt
-crn_regs                1          AXI4-Lite registers, stream controls and status
+crn_regs                1          AXI4-Lite registers, stream controls and status, per-port
+                                   settings
+crn_stats               1          203 statistics counters with captured copies, fed by taps
 ======================  =========  ==========================================================
 
 Shared definitions sit in ``crn_pkg``. Every unit takes ``parameter crn_pkg::crn_cfg_t Cfg``.
@@ -176,6 +178,7 @@ crn_ctl_net::
   host_event_valid_o, host_event_msg_o, host_event_ready_i
   trig_valid_i, trig_event_i[63:0]
   acq_trig_valid_o, acq_trig_ts_o[63:0]                              to every crn_acq_in
+  bucket_hold_o[9]                                                   bucket empty with a request waiting, modules then host
   sw_cfg_i
 
 crn_order::
@@ -200,7 +203,34 @@ crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
   mod_timeout_i, mod_timeout_tag_i
   err_valid_o, err_o (crn_err_t)                                     module timeout: port and register index (pulse)
   errlog_valid_i, errlog_i[63:0], errlog_pop_o, err_irq_i
-  sw_cfg_o (crn_sw_cfg_t)
+  sw_cfg_o (crn_sw_cfg_t), port_enable_o[15]
+  stats_snap_o (crn_stat_snap_t)                                     snapshot request (pulse)
+  stats_rd_word_o[9:0], stats_rd_data_i[31:0], stats_rd_hit_i, stats_rd_ready_i
+  stats_wr_word_o[9:0], stats_wr_hit_i
+
+crn_stats (types ``sub_req_t``, ``sub_rsp_t``, ``mem_req_t``, ``mem_rsp_t``)::
+
+  acq_stat_i[A] (crn_acq_stat_t)                                     link and stream events of each acquisition port
+  mem_req_i[M], mem_rsp_i[M], sub_req_i[R], sub_rsp_i[R]             taps of the AXI4 ports
+  pe_valid_i[2], pe_side_i[2], pe_data_i[2]                          taps of the processing links
+  tag_owner_i[64], tag_req_i[R], tag_gnt_i[R]                        from crn_tracker and crn_req_br
+  resp_take_i[A], event_take_i[A][3], barrier_take_i[A], barrier_i[A]
+  host_req_take_i, order_take_i, contain_take_i, bucket_hold_i[9]    control network handshakes and holds
+  contain_start_i[15]                                                containment sequence started (pulse)
+  snap_i, rd_word_i, rd_data_o, rd_hit_o, rd_ready_o, wr_word_i, wr_hit_o
+
+``crn_acq_in`` also drives ``stat_o`` (``crn_acq_stat_t``), the statistics events of its link
+receiver and stream stage, registered at the port.
+
+Every counter of crn_stats is kept off the data path. A tap is registered in crn_stats in the
+cycle after its event, the increment of each counter is formed from those registers and
+registered again, and the counter adds it in the next cycle. A snapshot request, registered once
+in crn_regs and once in crn_stats, meets the increment of the last cycle before the write's
+``BVALID`` at the counter, so the captured copy takes that increment and a clear starts the next
+period with the increment behind it. The read of a captured copy is registered, and crn_regs
+serves a statistics read one cycle after its address arrives and after the copies have settled.
+Counters of events are 32 bits and wrap, cycle counters are 32 bits and saturate, and error
+counters are 16 bits and saturate. The counters and their copies hold 12,160 flops.
 
 crn_contain::
 

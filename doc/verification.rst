@@ -118,7 +118,11 @@ stream_one            One stream into its ring at 96 Gb/s, a trigger, the post-t
 regs                  Reset values, read-back of every RW register under its field mask,      register map and software header
                       byte strobes, read-only and write-only registers, unmapped addresses
                       (SLVERR), ``IRQ_STATUS`` and ``IRQ_ENABLE`` against ``irq_o``, and a
-                      module window write with partial strobes (SLVERR, no request).
+                      module window write with partial strobes (SLVERR, no request). The
+                      per-port settings and every statistics register are read at their
+                      reset values from the register table, through the offsets of the
+                      software header, and the containment and processing counters read 0
+                      after a snapshot.
 stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       target: no lost beat at 96 Gb/s;
                       port, the memory stall profile of the specification, host and           ring wrap on the trigger beat
                       processing traffic saturating every port, events at their cap. No gap

@@ -533,8 +533,7 @@ module crn_stats
     end
   end
 
-  // registered read, valid once the address has been held for a cycle and no capture is open
-  logic [StatWordBits-1:0] rd_word_q;
+  // registered read of the word of the cycle before, ready while no capture is open
   logic [WordBits-1:0] rd_data_q;
   logic rd_hit_q;
   logic [WordBits-1:0] rd_select;
@@ -553,11 +552,9 @@ module crn_stats
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_word_q <= '0;
       rd_data_q <= '0;
       rd_hit_q  <= 1'b0;
     end else begin
-      rd_word_q <= rd_word_i;
       rd_data_q <= word_hit(rd_word_i) ? rd_select : '0;
       rd_hit_q  <= word_hit(rd_word_i);
     end
@@ -565,7 +562,7 @@ module crn_stats
 
   assign rd_data_o  = rd_data_q;
   assign rd_hit_o   = rd_hit_q;
-  assign rd_ready_o = (rd_word_q == rd_word_i) && !snap_i.valid && !snap_q.valid && !settle_q;
+  assign rd_ready_o = !snap_i.valid && !snap_q.valid && !settle_q;
   assign wr_hit_o   = word_hit(wr_word_i);
 
 `ifndef SYNTHESIS

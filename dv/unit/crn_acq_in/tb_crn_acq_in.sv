@@ -285,6 +285,19 @@ module tb_crn_acq_in;
   int unsigned flits_malformed;
   int unsigned flits_overflow;
   int unsigned ctl_in_packet;
+
+  // statistics events: the port's counts against the flits sent since reset and the model's gaps
+  int unsigned ctl_taken[CtlClasses];
+  int unsigned preempt_taken;
+  int unsigned stat_bulk;
+  int unsigned stat_packets;
+  int unsigned stat_ctl[CtlClasses];
+  int unsigned stat_preempt;
+  int unsigned stat_gaps;
+  int unsigned stat_gap_beats;
+  int unsigned packets_sent;
+  int unsigned stat_checks;
+  bit rx_open_after_drop;
   int unsigned ctl_before_last;
   int unsigned stop_in_packet;
   int unsigned mid_drops_checked;
@@ -372,6 +385,8 @@ module tb_crn_acq_in;
       exp_event[cls-2].push_back(msg);
     end
     if (pkt_open) ctl_in_packet++;
+    ctl_taken[cls]++;
+    if (pkt_open || rx_open_after_drop) preempt_taken++;
     if (pkt_open && pkt_left == 1) ctl_before_last++;
     if (pkt_open && cls == 1 && msg.opcode == OpStop) stop_in_packet++;
     put_flit({{(DataBits - MsgBits) {1'b1}}, msg}, ctl_side(cls));
@@ -396,6 +411,8 @@ module tb_crn_acq_in;
     if (overlong_packet && pkt_beats == 65) begin
       // the 65th beat of a packet is malformed and dropped; the credit comes back
       overlong_packet = 1'b0;
+      // the receiver keeps the packet open after the dropped beat
+      rx_open_after_drop = 1'b1;
       bad_bulk_returns++;
       flits_malformed++;
       put_flit(beat_pattern(uid_next++), side);
@@ -418,6 +435,7 @@ module tb_crn_acq_in;
       beat.ts = trig_table[trig_table.size()-1];
     end
     sent.push_back(beat);
+    if (side.last) packets_sent++;
     put_flit(beat_pattern(beat.uid), side);
     return 1'b1;
   endfunction
@@ -532,6 +550,8 @@ module tb_crn_acq_in;
     done = 1'b0;
     if (dir_resp.size() != 0) begin
       if (dir_resp_kept[0]) begin
+        ctl_taken[ClsResp]++;
+        if (pkt_open || rx_open_after_drop) preempt_taken++;
         resp_out++;
         exp_resp.push_back(dir_resp[0]);
         exp_resp_cycle.push_back(cycle);
@@ -1383,6 +1403,31 @@ module tb_crn_acq_in;
     obs_bars.delete();
     exp_bars.delete();
 
+    // statistics events of the port
+    begin
+      longint unsigned beats;
+      beats = 0;
+      foreach (exp_gaps[index]) beats += exp_gaps[index].end_seq - exp_gaps[index].seq;
+      if (stat_gaps != exp_gaps.size())
+        fail($sformatf("%s: %0d gap records counted, model %0d", name, stat_gaps, exp_gaps.size()));
+      if (stat_gap_beats != beats)
+        fail($sformatf("%s: %0d gap beats counted, model %0d", name, stat_gap_beats, beats));
+      if (stat_bulk != sent.size())
+        fail($sformatf("%s: %0d bulk beats counted, %0d sent", name, stat_bulk, sent.size()));
+      if (stat_packets != packets_sent)
+        fail($sformatf("%s: %0d packets counted, %0d sent", name, stat_packets, packets_sent));
+      for (int unsigned c = 0; c < CtlClasses; c++) begin
+        if (stat_ctl[c] != ctl_taken[c])
+          fail($sformatf("%s: %0d control flits of class %0d counted, %0d taken", name,
+                         stat_ctl[c], c, ctl_taken[c]));
+      end
+      if (stat_preempt != preempt_taken)
+        fail($sformatf("%s: %0d preemptions counted, %0d sent", name, stat_preempt, preempt_taken));
+      stat_gaps = 0;
+      stat_gap_beats = 0;
+      stat_checks++;
+    end
+
     // gap records
     if (obs_gaps.size() != exp_gaps.size())
       fail($sformatf("%s: %0d gap records, model %0d", name, obs_gaps.size(), exp_gaps.size()));
@@ -1417,6 +1462,26 @@ module tb_crn_acq_in;
     if (port_busy != '0) fail($sformatf("%s: port_busy %b at rest", name, port_busy));
     m_state = want_state;
   endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_bulk = 0;
+      stat_packets = 0;
+      stat_preempt = 0;
+      stat_gaps = 0;
+      stat_gap_beats = 0;
+      foreach (stat_ctl[index]) stat_ctl[index] = 0;
+    end else begin
+      stat_bulk += stat.bulk;
+      stat_packets += stat.packet;
+      stat_preempt += stat.preempt;
+      stat_gaps += stat.gap;
+      stat_gap_beats += stat.gap_beats;
+      for (int unsigned c = 0; c < CtlClasses; c++) stat_ctl[c] += stat.ctl[c];
+      if (stat.packet && !stat.bulk) fail("packet counted without its beat");
+      if (stat.seg_drop && stat.gap_beats == 0) fail("segment drop without a dropped beat");
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // phase sequence
@@ -1569,6 +1634,10 @@ module tb_crn_acq_in;
     rst_n <= 1'b0;
     wait_cycles(hold);
     sent.delete();
+    packets_sent = 0;
+    preempt_taken = 0;
+    rx_open_after_drop = 1'b0;
+    foreach (ctl_taken[index]) ctl_taken[index] = 0;
     mod_bars.delete();
     arms.delete();
     reg_bars.delete();
@@ -2030,6 +2099,8 @@ module tb_crn_acq_in;
     $display(
         "tb_crn_acq_in: %0d control flits before a packet's last beat, %0d stops inside packets, %0d merged gaps, drops checked: %0d cut short, %0d at a first beat",
         ctl_before_last, stop_in_packet, merged_gaps, mid_drops_checked, first_drops_checked);
+    $display("tb_crn_acq_in: statistics events checked at %0d phase ends", stat_checks);
+    if (stat_checks == 0) fail("statistics events were never checked");
     // every scenario must have been reached, or the run proves nothing about it
     if (bulk_overflows == 0) fail("no bulk beat was sent without a credit");
     if (event_overflows == 0) fail("no event was sent without a credit");
