@@ -116,12 +116,6 @@ module crn_regs
   localparam logic [SwitchOffsetBits-1:0] OffEventLo = 12'h064;
   localparam logic [SwitchOffsetBits-1:0] OffEventHi = 12'h068;
   localparam logic [SwitchOffsetBits-1:0] OffStreamDone = 12'h070;
-  localparam logic [SwitchOffsetBits-1:0] OffQuantum = 12'h02c;
-  localparam logic [SwitchOffsetBits-1:0] OffContainReset = 12'h030;
-  localparam logic [SwitchOffsetBits-1:0] OffPortEnable = 12'h034;
-  localparam logic [SwitchOffsetBits-1:0] OffStatsSnapshot = 12'h078;
-  localparam logic [SwitchOffsetBits-1:0] OffBucketAcq = 12'h080;
-  localparam logic [SwitchOffsetBits-1:0] OffBucketAcqLast = 12'h09c;
 
   // fixed values and reset values
   localparam logic [WordBits-1:0] IdValue = 32'h4352_4e53;
@@ -142,13 +136,7 @@ module crn_regs
   localparam logic [TimeoutBits-1:0] MemTimeoutReset = 20'h0_4000;
   localparam logic [TimeoutBits-1:0] ModTimeoutReset = 20'h0_1000;
   localparam logic [BucketBits-1:0] BucketReset = 12'h414;
-  localparam int unsigned QuantumBits = $bits(sw_cfg_o.quantum);
-  localparam int unsigned ContainResetBits = $bits(sw_cfg_o.contain_reset_cycles);
   localparam int unsigned AcqBuckets = BucketSources - 1;
-  localparam logic [QuantumBits-1:0] QuantumReset = 8'h10;
-  localparam logic [ContainResetBits-1:0] ContainResetReset = 16'h0040;
-  localparam logic [ContainPorts-1:0] PortEnableReset = '1;
-  localparam int unsigned SnapClearBit = 8;
 
   typedef enum logic [2:0] {
     RegionSwitch,
@@ -244,14 +232,12 @@ module crn_regs
   logic [TimeoutBits-1:0] mem_timeout_q;
   logic [TimeoutBits-1:0] mod_timeout_q;
   logic [BucketBits-1:0] bucket_q;
-  logic [QuantumBits-1:0] quantum_q;
-  logic [ContainResetBits-1:0] contain_reset_q;
-  logic [ContainPorts-1:0] port_enable_q;
-  logic [AcqBuckets-1:0][BucketBits-1:0] bucket_acq_q;
-  logic [2:0] bucket_acq_index;
-  logic bucket_acq_read;
-  logic bucket_acq_write;
-  crn_stat_snap_t stats_snap_q;
+  logic [AcqBuckets-1:0][BucketBits-1:0] bucket_acq;
+  logic [$bits(sw_cfg_o.quantum)-1:0] quantum;
+  logic [$bits(sw_cfg_o.contain_reset_cycles)-1:0] contain_reset;
+  logic ports_rd_hit;
+  logic [WordBits-1:0] ports_rd_data;
+  logic ports_wr_hit;
   logic ar_waited_q;
   logic irq_error_q;
   logic [IrqBits-1:0] irq_enable_q;
@@ -353,29 +339,20 @@ module crn_regs
       OffEventLo: switch_read_data = event_valid ? event_head[WordBits-1:0] : '0;
       OffEventHi: switch_read_data = event_valid ? event_head[2*WordBits-1:WordBits] : '0;
       OffStreamDone: switch_read_data = stream_done_q;
-      OffQuantum: switch_read_data = WordBits'(quantum_q);
-      OffContainReset: switch_read_data = WordBits'(contain_reset_q);
-      OffPortEnable: switch_read_data = WordBits'(port_enable_q);
-      OffStatsSnapshot: switch_read_data = '0;
       default: begin
-        switch_read_hit  = bucket_acq_read;
-        switch_read_data = bucket_acq_read ? WordBits'(bucket_acq_q[read_offset[4:2]]) : '0;
+        switch_read_hit  = ports_rd_hit;
+        switch_read_data = ports_rd_data;
       end
     endcase
   end
-
-  assign bucket_acq_read = (read_offset >= OffBucketAcq) && (read_offset <= OffBucketAcqLast);
-  assign bucket_acq_write = (write_offset >= OffBucketAcq) && (write_offset <= OffBucketAcqLast);
-  assign bucket_acq_index = write_offset[4:2];
 
   always_comb begin
     case (write_offset)
       OffId, OffVersion, OffPorts, OffMemTop, OffWeights, OffQuota, OffMemTimeout, OffModTimeout,
           OffBucket, OffIrqStatus, OffIrqEnable, OffErrlogCount, OffErrlogEntry, OffErrlogTime,
-          OffEventCount, OffEventLo, OffEventHi, OffStreamDone, OffQuantum, OffContainReset,
-          OffPortEnable, OffStatsSnapshot:
+          OffEventCount, OffEventLo, OffEventHi, OffStreamDone:
       switch_write_hit = 1'b1;
-      default: switch_write_hit = bucket_acq_write;
+      default: switch_write_hit = ports_wr_hit;
     endcase
   end
 
@@ -704,59 +681,37 @@ module crn_regs
     end
     sw_cfg_o.mem_timeout = mem_timeout_q;
     sw_cfg_o.mod_timeout = mod_timeout_q;
-    sw_cfg_o.quantum = quantum_q;
     sw_cfg_o.bucket_interval[BucketHost] = bucket_q[IntervalBits-1:0];
     sw_cfg_o.bucket_depth[BucketHost] = bucket_q[IntervalBits+:DepthBits];
     for (int unsigned a = 0; a < AcqBuckets; a++) begin
-      sw_cfg_o.bucket_interval[a] = bucket_acq_q[a][IntervalBits-1:0];
-      sw_cfg_o.bucket_depth[a] = bucket_acq_q[a][IntervalBits+:DepthBits];
+      sw_cfg_o.bucket_interval[a] = bucket_acq[a][IntervalBits-1:0];
+      sw_cfg_o.bucket_depth[a] = bucket_acq[a][IntervalBits+:DepthBits];
     end
     sw_cfg_o.mem_top_pages = mem_top_q;
-    sw_cfg_o.contain_reset_cycles = contain_reset_q;
+    sw_cfg_o.quantum = quantum;
+    sw_cfg_o.contain_reset_cycles = contain_reset;
   end
 
-  assign port_enable_o = port_enable_q;
+  // per-port settings and the statistics snapshot
+  crn_regs_ports u_ports (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_i           (switch_write),
+      .wr_offset_i    (write_offset),
+      .wr_data_i      (w_data_q),
+      .wr_mask_i      (w_mask),
+      .wr_hit_o       (ports_wr_hit),
+      .rd_offset_i    (read_offset),
+      .rd_data_o      (ports_rd_data),
+      .rd_hit_o       (ports_rd_hit),
+      .quantum_o      (quantum),
+      .contain_reset_o(contain_reset),
+      .port_enable_o  (port_enable_o),
+      .bucket_acq_o   (bucket_acq),
+      .stats_snap_o   (stats_snap_o)
+  );
 
-  // per-port settings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quantum_q       <= QuantumReset;
-      contain_reset_q <= ContainResetReset;
-      port_enable_q   <= PortEnableReset;
-      bucket_acq_q    <= {AcqBuckets{BucketReset}};
-    end else if (switch_write) begin
-      case (write_offset)
-        OffQuantum: quantum_q <= QuantumBits'(merge(WordBits'(quantum_q), w_data_q, w_mask));
-        OffContainReset:
-        contain_reset_q <= ContainResetBits'(merge(WordBits'(contain_reset_q), w_data_q, w_mask));
-        OffPortEnable:
-        port_enable_q <= ContainPorts'(merge(WordBits'(port_enable_q), w_data_q, w_mask));
-        default: begin
-          if (bucket_acq_write) begin
-            bucket_acq_q[bucket_acq_index] <= BucketBits'(merge(
-                WordBits'(bucket_acq_q[bucket_acq_index]), w_data_q, w_mask
-            ));
-          end
-        end
-      endcase
-    end
-  end
-
-  // statistics snapshot, registered once here and once in the statistics unit
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stats_snap_q <= '0;
-    end else begin
-      stats_snap_q <= '0;
-      if (switch_write && (write_offset == OffStatsSnapshot) &&
-          ((w_data_q[StatGroups-1:0] & w_mask[StatGroups-1:0]) != '0)) begin
-        stats_snap_q.valid  <= 1'b1;
-        stats_snap_q.groups <= w_data_q[StatGroups-1:0] & w_mask[StatGroups-1:0];
-        stats_snap_q.clear  <= w_data_q[SnapClearBit] && w_mask[SnapClearBit];
-      end
-    end
-  end
-
+  // address held since the cycle before
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_waited_q <= 1'b0;
@@ -765,7 +720,6 @@ module crn_regs
     end
   end
 
-  assign stats_snap_o = stats_snap_q;
   assign stats_rd_word_o = ar_addr_q[2+:StatWordBits];
   assign stats_wr_word_o = aw_addr_q[2+:StatWordBits];
 

@@ -39,6 +39,9 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   trigger broadcast that reaches all eight ports in exactly 8 cycles.
 - AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
   log and interrupts.
+- Per-port settings (DWRR weights, write-buffer quotas, a token bucket per control source,
+  timeouts, port enables, containment reset length) and 203 statistics counters per port, read
+  as a consistent set through a snapshot that can also clear them.
 - Protocol checkers on every acquisition link, memory port and AXI4 subordinate.
 
 ## Measured results
@@ -81,6 +84,7 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | --- | --- |
 | Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
 | Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
+| `QUANTUM` is not read by the schedulers | The register and its field in the settings exist, and the schedulers keep 16 beats per unit of weight, the register's reset value. |
 | Containment is not built | A protocol break is logged and raises the interrupt, but the port is not fenced, cleared or reset, and `port_rst_no` stays high. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
