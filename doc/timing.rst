@@ -60,12 +60,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 43,585
-     - 11,784
-     - 12
-     - 43
-     - ``u_desc.head_q[0]`` to ``u_stream.trig_rec_o[31]``
-     - 7
+     - 43,548
+     - 11,801
+     - 33
+     - 82
+     - ``u_segbuf.read_ptr_q[0]`` to ``u_stream.trig_rec_o[31]``
+     - 18
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 16,344
@@ -124,12 +124,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 11
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
-     - 33,405
-     - 9,392
-     - 22
+     - 34,033
+     - 9,456
      - 5
-     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[4]``
      - 4
+     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[4]``
+     - 8
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
      - 15,847
@@ -148,13 +148,21 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 17
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 10,517
-     - 2,427
-     - 391
-     - 238
-     - ``ar_addr_q[8]`` to ``errlog_pop_o``
+     - 11,133
+     - 2,579
+     - 387
+     - 124
+     - ``stats_rd_ready_i`` to ``errlog_pop_o``
      - 2
      - ``make synth UNIT=crn_regs``
+   * - crn_stats
+     - 52,566
+     - 13,102
+     - 204
+     - 239
+     - ``snap_q[7]`` to a counter of ``gen_acq[5]``
+     - 7
+     - ``make synth UNIT=crn_stats``
    * - crn_fifo
      - 1,015
      - 263
@@ -172,21 +180,21 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 884,300
-     - 221,211
-     - 108
-     - 40 (before the last change)
-     - ``g_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_desc_q`` to ``burst_beats_q`` of the same context
-     - 111
+     - 930,844
+     - 233,255
+     - 33
+     - 33
+     - ``g_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_stream_q[1]`` to ``u_order.slot_ok_q[4]``
+     - 177
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
 unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The
 whole-design row was measured on the design after the ring end check and the burst length subtract
 were shortened; before that change the whole design missed the clock by 93 ps on those two paths.
-The row is that of the design after circuits were allowed 4 beats of credit below zero and a
-context 32 outstanding bursts. The held-back build was run once, just before that change, and
-its latest path ran from a memory bridge's descriptor register to its burst length register.
+The row is that of the design with the statistics counters, and its held-back build ended on a
+memory bridge's descriptor register to its burst length register. The statistics counters added
+12,044 registers to the whole design.
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.
