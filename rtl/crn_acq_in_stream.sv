@@ -34,9 +34,6 @@ module crn_acq_in_stream #(
     output crn_pkg::crn_stream_state_e                        state_o,
     output crn_pkg::crn_trig_rec_t                            trig_rec_o,
     output logic                       [                31:0] stat_discard_o,
-    output logic                                              stat_seg_drop_o,
-    output logic                                              stat_gap_o,
-    output logic                       [crn_pkg::GapBeatBits-1:0] stat_gap_beats_o,
     output logic                       [crn_pkg::SeqBits-1:0] accepted_seq_o,
 
     output logic                            wr_o,
@@ -57,7 +54,11 @@ module crn_acq_in_stream #(
     output logic                            close_gap_o,
     input  logic                            desc_full_i,
     input  logic                            tail_open_gap_i,
-    input  logic                            tail_open_data_i
+    input  logic                            tail_open_data_i,
+
+    output logic                            stat_seg_drop_o,
+    output logic                            stat_gap_o,
+    output logic [crn_pkg::GapBeatBits-1:0] stat_gap_beats_o
 );
 
   import crn_pkg::*;

@@ -772,7 +772,9 @@ module crn_regs
   ) && (host_req_valid_o || timeout_hit));
   stats_read_address_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_start && (read_region == RegionStats) |-> $stable(ar_addr_q));
+      read_start && (read_region == RegionStats) |-> $stable(
+      ar_addr_q
+  ));
   errlog_pop_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) errlog_pop_o |-> errlog_valid_i);
   close_after_response :

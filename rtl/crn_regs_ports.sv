@@ -104,9 +104,8 @@ module crn_regs_ports
         port_enable_q <= ContainPorts'(merge(WordBits'(port_enable_q), wr_data_i, wr_mask_i));
         default: begin
           if (is_bucket(wr_offset_i)) begin
-            bucket_q[wr_bucket] <= BucketBits'(merge(
-                WordBits'(bucket_q[wr_bucket]), wr_data_i, wr_mask_i
-            ));
+            bucket_q[wr_bucket] <=
+                BucketBits'(merge(WordBits'(bucket_q[wr_bucket]), wr_data_i, wr_mask_i));
           end
         end
       endcase

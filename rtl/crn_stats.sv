@@ -19,19 +19,19 @@ module crn_stats
 
     // only handshakes, IDs, lengths, responses and opcodes are counted
     // verilator lint_off UNUSEDSIGNAL
-    input mem_req_t     [         Mem-1:0]              mem_req_i,
-    input mem_rsp_t     [         Mem-1:0]              mem_rsp_i,
-    input sub_req_t     [         Req-1:0]              sub_req_i,
-    input sub_rsp_t     [         Req-1:0]              sub_rsp_i,
-    input logic         [          Pe-1:0][DataBits-1:0] pe_data_i,
-    input crn_pe_side_t [          Pe-1:0]              pe_side_i,
-    input crn_barrier_t [         Acq-1:0]              barrier_i,
-    input logic         [BucketSources-1:0]              bucket_hold_i,
+    input mem_req_t     [          Mem-1:0]               mem_req_i,
+    input mem_rsp_t     [          Mem-1:0]               mem_rsp_i,
+    input sub_req_t     [          Req-1:0]               sub_req_i,
+    input sub_rsp_t     [          Req-1:0]               sub_rsp_i,
+    input logic         [           Pe-1:0][DataBits-1:0] pe_data_i,
+    input crn_pe_side_t [           Pe-1:0]               pe_side_i,
+    input crn_barrier_t [          Acq-1:0]               barrier_i,
+    input logic         [BucketSources-1:0]               bucket_hold_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic         [Cfg.mem_tags-1:0][ ReqBits-1:0] tag_owner_i,
-    input logic         [         Req-1:0]              tag_req_i,
-    input logic         [         Req-1:0]              tag_gnt_i,
-    input logic         [          Pe-1:0]              pe_valid_i,
+    input logic         [ Cfg.mem_tags-1:0][ ReqBits-1:0] tag_owner_i,
+    input logic         [          Req-1:0]               tag_req_i,
+    input logic         [          Req-1:0]               tag_gnt_i,
+    input logic         [           Pe-1:0]               pe_valid_i,
 
     input logic [Acq-1:0]                   resp_take_i,
     input logic [Acq-1:0][EventClasses-1:0] event_take_i,
@@ -110,7 +110,8 @@ module crn_stats
       3'd1: return (32'(slot) < Mem) && (32'(offset) < MemCounters);
       3'd2: return (32'(slot) < Req) && (32'(offset) < ReqCounters);
       3'd3: return (32'(slot) < Pe) && (32'(offset) < PeCounters);
-      3'd4: return (32'(source) < Acq) || ((32'(source) >= BucketHost) && (32'(source) < CtlSources));
+      3'd4:
+      return (32'(source) < Acq) || ((32'(source) >= BucketHost) && (32'(source) < CtlSources));
       3'd5: return (slot == '0) && (32'(offset) < ContainPorts);
       default: return 1'b0;
     endcase
@@ -170,7 +171,7 @@ module crn_stats
     for (genvar k = 0; k < Offsets; k++) begin : gen_counter
       if (a < Acq && k < AcqCounters) begin : gen_used
         localparam int unsigned IncBits = (k == AcqGapBeats) ? GapBeatBits : 1;
-        logic [IncBits-1:0] inc;
+        logic [  IncBits-1:0] inc;
         logic [CountBits-1:0] value;
 
         if (k == AcqBulk) begin : gen_bulk
@@ -272,7 +273,7 @@ module crn_stats
           localparam int unsigned Width = Errors ? ErrorBits : CountBits;
           localparam int unsigned IncBits = (k < MemBeats) ? 2 : (k < MemStall) ? BeatSumBits : 1;
           logic [IncBits-1:0] inc;
-          logic [Width-1:0] value;
+          logic [  Width-1:0] value;
 
           if (k < MemBeats) begin : gen_bursts
             assign inc = burst_inc[k-MemBursts];
@@ -346,7 +347,7 @@ module crn_stats
           localparam int unsigned IncBits = (k == ReqReadBeats || k == ReqWriteBeats) ? LenBits :
               (k == ReqErrors) ? 2 : 1;
           logic [IncBits-1:0] inc;
-          logic [Width-1:0] value;
+          logic [  Width-1:0] value;
 
           if (k == ReqReadBursts) begin : gen_read_bursts
             assign inc = ar_q;
@@ -444,12 +445,13 @@ module crn_stats
       sent_q <= '0;
       hold_q <= '0;
       for (int unsigned a = 0; a < Acq; a++) begin
-        sent_q[a] <= TakeBits'(resp_take_i[a]) + TakeBits'($countones(event_take_i[a])) +
-            TakeBits'(barrier_take_i[a] && (barrier_i[a].source == BarModule));
+        sent_q[a] <= TakeBits'(resp_take_i[a]) + TakeBits'($countones(
+            event_take_i[a]
+        )) + TakeBits'(barrier_take_i[a] && (barrier_i[a].source == BarModule));
         hold_q[a] <= bucket_hold_i[a];
       end
       sent_q[BucketHost] <= TakeBits'(host_req_take_i);
-      sent_q[CtlOrder] <= TakeBits'(order_take_i);
+      sent_q[CtlOrder]   <= TakeBits'(order_take_i);
       sent_q[CtlContain] <= TakeBits'(contain_take_i);
       hold_q[BucketHost] <= bucket_hold_i[BucketHost];
     end
