@@ -111,6 +111,9 @@ module tb_crn_ctl_net;
   longint serial;
   int unsigned interval;
   int unsigned depth;
+  // each bucket's own settings; port 0 and the host use interval and depth
+  int unsigned src_interval[BucketSources];
+  int unsigned src_depth[BucketSources];
 
   // stimulus knobs
   int trig_percent;
@@ -238,7 +241,7 @@ module tb_crn_ctl_net;
       mod_return[s] = mod_depth[s];
       mod_delay[s] = $urandom_range(0, 20);
       switch_credits[s] = 0;
-      tokens[s] = depth;
+      tokens[s] = src_depth[s];
     end
     host_tokens = depth;
     rsp_pending = 1'b0;
@@ -542,10 +545,10 @@ module tb_crn_ctl_net;
 
   function automatic void check_pacing();
     bit tick;
-    tick = (since_reset % interval) == longint'(interval - 1);
     for (int s = 0; s < Acq; s++) begin
       int spent;
       spent = 0;
+      tick = (since_reset % src_interval[s]) == longint'(src_interval[s] - 1);
       if (!$onehot0(pace_grant[s])) fail($sformatf("port %0d: two paced grants", s));
       if ((pace_grant[s] & ~pace_req[s]) != '0)
         fail($sformatf("port %0d: grant without request", s));
@@ -571,13 +574,14 @@ module tb_crn_ctl_net;
         end
       end
       tokens[s] = tokens[s] - spent + int'(tick);
-      if (tokens[s] > int'(depth)) tokens[s] = depth;
+      if (tokens[s] > int'(src_depth[s])) tokens[s] = src_depth[s];
     end
     if (bucket_hold[BucketHost] != (in_valid[0] && host_tokens == 0))
       fail($sformatf("host bucket hold %0b", bucket_hold[BucketHost]));
     for (int s = Acq; s < BucketHost; s++) begin
       if (bucket_hold[s]) fail($sformatf("hold of absent port %0d", s));
     end
+    tick = (since_reset % interval) == longint'(interval - 1);
     host_tokens = host_tokens - int'(in_valid[0] && in_ready[0]) + int'(tick);
     if (host_tokens > int'(depth)) host_tokens = depth;
   endfunction
@@ -631,8 +635,18 @@ module tb_crn_ctl_net;
     sw_cfg = '0;
     sw_cfg.bucket_interval = {BucketSources{8'(interval)}};
     sw_cfg.bucket_depth = {BucketSources{4'(depth)}};
+    for (int x = 1; x < BucketHost; x++) begin
+      if (seed != 1) begin
+        sw_cfg.bucket_interval[x] = 8'($urandom_range(0, 40));
+        sw_cfg.bucket_depth[x] = 4'($urandom_range(0, 15));
+      end
+    end
     if (interval == 0) interval = 1;
     if (depth == 0) depth = 1;
+    for (int x = 0; x < BucketSources; x++) begin
+      src_interval[x] = (sw_cfg.bucket_interval[x] == 0) ? 1 : sw_cfg.bucket_interval[x];
+      src_depth[x] = (sw_cfg.bucket_depth[x] == 0) ? 1 : sw_cfg.bucket_depth[x];
+    end
     $display("tb_crn_ctl_net: seed %0d, bucket interval %0d depth %0d", seed, interval, depth);
 
     errors = 0;
