@@ -3,7 +3,8 @@ Careen-SW formal proofs
 
 Three properties of the requirements' verification and sign-off section are proved with
 SymbiYosys at small sizes: credit conservation on the acquisition link, preemption reassembly of
-bulk beats, and the service bound of the round-robin arbiter. Each proof is a small harness in
+bulk beats, and the service bound of the round-robin arbiter. A fourth proof shows that a
+statistics counter neither loses nor counts twice an event across its snapshots and clears. Each proof is a small harness in
 ``formal/<name>/`` that instantiates one unit, constrains its inputs with ``assume`` and checks
 the property with immediate assertions, because the formal front end takes no implication or
 sequence operators. The same property is written as concurrent SVA, in the unit or in the harness
@@ -20,44 +21,56 @@ registers without reset that hold their free initial value.
 Proofs
 ------
 
-===================  ===================  =================  ==============  =========
-Proof                Unit                 Size               Mode, engine    Depth
-===================  ===================  =================  ==============  =========
-acq_in_credit        ``crn_acq_in_link``  ``CrnCfgReduced``  prove, abc pdr  unbounded
-acq_in_reassembly    ``crn_acq_in_link``  ``CrnCfgReduced``  bmc, abc bmc3   20 cycles
-ctl_net_arb_count3   ``crn_ctl_net_arb``  3 requesters       prove, abc pdr  unbounded
-ctl_net_arb_count4   ``crn_ctl_net_arb``  4 requesters       prove, abc pdr  unbounded
-ctl_net_arb_count5   ``crn_ctl_net_arb``  5 requesters       prove, abc pdr  unbounded
-ctl_net_arb_count8   ``crn_ctl_net_arb``  8 requesters       prove, abc pdr  unbounded
-ctl_net_arb_count11  ``crn_ctl_net_arb``  11 requesters      prove, abc pdr  unbounded
-===================  ===================  =================  ==============  =========
+======================  =====================  ==================  ==============  =========
+Proof                   Unit                   Size                Mode, engine    Depth
+======================  =====================  ==================  ==============  =========
+acq_in_credit           ``crn_acq_in_link``    ``CrnCfgReduced``   prove, abc pdr  unbounded
+acq_in_reassembly       ``crn_acq_in_link``    ``CrnCfgReduced``   bmc, abc bmc3   20 cycles
+ctl_net_arb_count3      ``crn_ctl_net_arb``    3 requesters        prove, abc pdr  unbounded
+ctl_net_arb_count4      ``crn_ctl_net_arb``    4 requesters        prove, abc pdr  unbounded
+ctl_net_arb_count5      ``crn_ctl_net_arb``    5 requesters        prove, abc pdr  unbounded
+ctl_net_arb_count8      ``crn_ctl_net_arb``    8 requesters        prove, abc pdr  unbounded
+ctl_net_arb_count11     ``crn_ctl_net_arb``    11 requesters       prove, abc pdr  unbounded
+stats_counter_wrap      ``crn_stats_counter``  5 bits, wrapping    prove, abc pdr  unbounded
+stats_counter_saturate  ``crn_stats_counter``  5 bits, saturating  prove, abc pdr  unbounded
+======================  =====================  ==================  ==============  =========
 
 ``CrnCfgReduced`` gives 8 bulk credits, 2 barrier credits and 2 credits for each event class.
 The arbiter is used with 3, 4, 8 and 11 requesters in ``crn_ctl_net`` at full size, and each of
 these counts is proved.
+
+The counter harness adds up the increments offered to the counter, cycle by cycle, in its own
+count of the period, which a clear restarts with the increment of the clear's cycle. After every
+capture the copy must equal that count of the cycles before the capture, modulo 2^5 for the
+wrapping counter and limited to 31 for the saturating one. Snapshots and clears come in any cycle
+and increments of 0 to 3 in every cycle. The full-size counters differ only in width.
 
 Results
 -------
 
 The results are those of one ``make formal`` run.
 
-===================  ======  ========
-Proof                Result  Run time
-===================  ======  ========
-acq_in_credit        PASS    12 s
-acq_in_reassembly    PASS    198 s
-ctl_net_arb_count3   PASS    1 s
-ctl_net_arb_count4   PASS    1 s
-ctl_net_arb_count5   PASS    1 s
-ctl_net_arb_count8   PASS    1 s
-ctl_net_arb_count11  PASS    1 s
-===================  ======  ========
+======================  ======  ========
+Proof                   Result  Run time
+======================  ======  ========
+acq_in_credit           PASS    10 s
+acq_in_reassembly       PASS    177 s
+ctl_net_arb_count3      PASS    1 s
+ctl_net_arb_count4      PASS    1 s
+ctl_net_arb_count5      PASS    1 s
+ctl_net_arb_count8      PASS    0 s
+ctl_net_arb_count11     PASS    1 s
+stats_counter_wrap      PASS    1 s
+stats_counter_saturate  PASS    1 s
+======================  ======  ========
 
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
 credit of a malformed flit not returned (credit proof), a last beat dropped when its low data bit
 is set (reassembly proof, at cycle 7), and a round-robin mask that clears only the winner's own
-bit (arbiter proofs at 3, 4 and 5 requesters). These are deliberate test faults, applied to copies and never to the
-design.
+bit (arbiter proofs at 3, 4 and 5 requesters). The counter proofs failed on a copy that captured
+the count without the increment of the capture's cycle and on one that carried that increment
+into the new period after a clear, and the saturating proof on a copy that wrapped. These are
+deliberate test faults, applied to copies and never to the design.
 
 Credit conservation
 -------------------
@@ -110,6 +123,17 @@ most ``Count - 1`` grants go to others while it waits. The concurrent assertion
 
 Left out: the tag grant of ``crn_tracker_grant``, whose order also depends on held counts and
 weights.
+
+Statistics counters
+-------------------
+
+The harness of ``crn_stats_counter`` is described under `Proofs`_. Its assertion
+``capture_exact`` is the concurrent form. In simulation the same rule is checked for all 203
+counters at full width by the unit test of ``crn_regs``, whose reference counts the events of the
+statistics specification cycle by cycle and compares every captured value it reads.
+
+Left out: the 32-bit and 16-bit widths, which only move the top, and the taps that feed the
+counters.
 
 Simulation of the harness assertions
 ------------------------------------
