@@ -321,3 +321,8 @@ receives only completely stored segments (plus the last partial one after a stop
 every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
+
+No top-level test yet compares the statistics counters with the model's own count of the same
+events. The ``regs`` test checks their reset values and addresses only, and the unit tests of
+``crn_regs`` and ``crn_acq_in`` check the counting, the snapshot and the clear against their own
+references.
