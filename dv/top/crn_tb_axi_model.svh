@@ -149,6 +149,7 @@ class axi_manager;
     c.w_done = 0;
     c.full_strb = full_strb;
     c.resp = (addr >> 12) >= mem_top_pages ? RespDecerr : (expect_slverr ? RespSlverr : RespOkay);
+    if (c.resp == RespOkay && mem_error_pages.exists(addr >> 12)) c.resp = mem_error_pages[addr>>12];
     if (resp >= 0) c.resp = 2'(resp);
     set_range(c);
     if (write) aw_pend.push_back(c);

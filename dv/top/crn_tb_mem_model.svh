@@ -11,6 +11,7 @@ class mem_model;
     int covered;
     longint unsigned ready;
     bit bad_last;
+    logic [1:0] resp;
   } burst_t;
 
   typedef struct {
@@ -150,6 +151,11 @@ class mem_model;
     return int'(addr[31:30]);
   endfunction
 
+  function logic [1:0] page_resp(logic [AddrBits-1:0] addr);
+    longint unsigned page = longint'(crn_ref_global(port, longint'(addr))) >> 12;
+    return mem_error_pages.exists(page) ? mem_error_pages[page] : RespOkay;
+  endfunction
+
   function longint unsigned latency();
     return cycle + longint'($urandom_range(lat_max, lat_min));
   endfunction
@@ -217,6 +223,7 @@ class mem_model;
       b.covered = 0;
       b.ready = 0;
       b.bad_last = 0;
+      b.resp = req_i.aw.id[7] ? RespOkay : page_resp(req_i.aw.addr);
       aw_q.push_back(b);
       writes_outstanding++;
       if (req_i.aw.id[7]) circuit_bursts++;
@@ -241,7 +248,7 @@ class mem_model;
         requester_write_beats++;
         beats_by_owner[owner_of(addr)]++;
       end
-      crn_mem_write(port, longint'(addr >> 6), w.data, w.strb);
+      if (aw_q[0].resp == RespOkay) crn_mem_write(port, longint'(addr >> 6), w.data, w.strb);
       tb_check(w.last == (aw_q[0].beat == aw_q[0].len), $sformatf(
                "mem %0d WLAST %0d on beat %0d of %0d", port, w.last, aw_q[0].beat, aw_q[0].len + 1
                ));
@@ -266,6 +273,7 @@ class mem_model;
       b.covered = 0;
       b.ready = latency();
       b.bad_last = 0;
+      b.resp = page_resp(req_i.ar.addr);
       if (bad_rlast_count > 0) begin
         b.bad_last = 1;
         bad_rlast_count--;
@@ -308,7 +316,7 @@ class mem_model;
         if (id >= 0) begin
           next.b_valid = 1'b1;
           next.b.id = MemIdBits'(id);
-          next.b.resp = slverr_writes && id < 128 ? RespSlverr : RespOkay;
+          next.b.resp = slverr_writes && id < 128 ? RespSlverr : b_q[id][0].resp;
         end
       end
     end
@@ -339,7 +347,7 @@ class mem_model;
         next.r_valid = 1'b1;
         next.r.id = MemIdBits'(id);
         next.r.data = data;
-        next.r.resp = slverr_reads ? RespSlverr : RespOkay;
+        next.r.resp = slverr_reads ? RespSlverr : b.resp;
         next.r.last = (b.beat == b.len) ^ (b.bad_last && b.beat == 0);
         r_cur = id;
       end

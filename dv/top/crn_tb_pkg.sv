@@ -203,6 +203,9 @@ package crn_tb_pkg;
   longint unsigned cycle = 0;
 
   int reads_by_owner[4] = '{0, 0, 0, 0};
+
+  // global 4 KiB pages that the memory answers with an error response, writing nothing
+  logic [1:0] mem_error_pages[longint unsigned];
   longint unsigned beats_by_owner[4] = '{0, 0, 0, 0};
 
   function automatic void tb_fail(string msg);

@@ -8,6 +8,7 @@ dv/top/crn_tb_lite.sv
 dv/top/crn_tb_trig.sv
 dv/top/crn_tb_pe_sink.sv
 dv/top/crn_tb_cover.sv
+dv/top/crn_tb_stats.sv
 dv/top/tb_top.sv
 dv/model/crn_model.c
 dv/model/crn_model_regs.c

@@ -163,6 +163,30 @@ module tb_top;
       .mem_rsp_i(mem_rsp)
   );
 
+  crn_tb_stats #(
+      .A(A),
+      .M(M),
+      .P(P)
+  ) u_stats (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .acq_valid_i(acq_valid),
+      .acq_data_i(acq_data),
+      .acq_side_i(acq_side),
+      .acq_credit_i(acq_credit),
+      .acq_ctl_valid_i(acq_ctl_valid),
+      .acq_ctl_i(acq_ctl),
+      .pe_valid_i(pe_valid),
+      .pe_data_i(pe_data),
+      .pe_side_i(pe_side),
+      .sub_req_i({pe_req, host_req}),
+      .sub_rsp_i({pe_rsp, host_rsp}),
+      .reg_req_i(reg_req),
+      .reg_rsp_i(reg_rsp),
+      .mem_req_i(mem_req),
+      .mem_rsp_i(mem_rsp)
+  );
+
   // the clock edge that ends cycle 0 after a global reset
   longint unsigned reset_edge_cycle = 0;
   logic rst_seen = 1'b0;
@@ -245,6 +269,7 @@ module tb_top;
 
   `include "crn_tb_util.svh"
   `include "crn_tb_tests.svh"
+  `include "crn_tb_tests_stats.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -259,7 +284,8 @@ module tb_top;
     max_cycles_forced = $value$plusargs("max_cycles=%d", max_cycles);
     crn_model_init(seed);
     $display("test %s seed=%0d", test_name, seed);
-    run_test(test_name);
+    if (is_stats_test(test_name)) run_stats_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 

@@ -1,0 +1,310 @@
+localparam int StatsRegs = 205;
+localparam int StatsAllGroups = 6'h3f;
+
+bit stats_stop = 0;
+int stats_threads = 0;
+
+function automatic logic [31:0] stats_reg(int index);
+  return 32'(u_stats.address_of(index));
+endfunction
+
+function automatic int stats_index(int group, int unit_index, int word);
+  int base[6] = '{0, 96, 140, 158, 168, 190};
+  int words[6] = '{12, 11, 6, 5, 2, 1};
+  return base[group] + words[group] * unit_index + word;
+endfunction
+
+// a write to STATS_SNAPSHOT, then every statistics register read back and handed to the monitor
+task automatic stats_snapshot(int groups, bit clear, string label, logic [3:0] strb = 4'hf);
+  logic [ 1:0] resp;
+  logic [31:0] value;
+  int count = u_stats.snaps;
+  int acting = strb[0] ? groups & StatsAllGroups : 0;
+  u_lite.write(32'(crn_setting_addr(3)), 32'(groups) | (clear ? 32'h100 : 32'h0), resp, strb);
+  tb_check(resp == RespOkay, $sformatf("%s: STATS_SNAPSHOT write resp %0d", label, resp));
+  @(negedge clk);
+  tb_check(u_stats.snaps == count + (acting != 0 ? 1 : 0), $sformatf(
+           "%s: the monitor saw %0d captures for a write acting on groups %h",
+           label,
+           u_stats.snaps - count,
+           acting
+           ));
+  for (int r = 0; r < StatsRegs; r++) begin
+    reg_read(stats_reg(r), value);
+    u_stats.note_read(r, value, label);
+  end
+endtask
+
+// a module register access now and then, and a stretch with a slow host bucket
+task automatic stats_module_accesses();
+  longint unsigned latency;
+  longint unsigned module_time;
+  int n = 0;
+  stats_threads++;
+  while (!stats_stop) begin
+    int p = $urandom_range(A - 1);
+    acq_h[p].mod_time = $urandom_range(20, 1);
+    module_access(p, $urandom_range(1), $urandom_range(1023), $urandom, latency, module_time);
+    n++;
+    if (n == 10) begin
+      // 80 cycles per token and a depth of 1, so back-to-back requests wait for their tokens
+      reg_write(ra(RegBucket), 32'h0000_0150);
+      for (int k = 0; k < 8; k++) begin
+        p = $urandom_range(A - 1);
+        module_access(p, k % 2, $urandom_range(1023), $urandom, latency, module_time);
+      end
+      reg_write(ra(RegBucket), 32'h0000_0414);
+    end
+    repeat ($urandom_range(300, 60)) @(posedge clk);
+  end
+  stats_threads--;
+endtask
+
+// flushes from the modules of the running streams
+task automatic stats_flushes(int streams);
+  stats_threads++;
+  while (!stats_stop) begin
+    repeat ($urandom_range(1500, 600)) @(posedge clk);
+    if (!stats_stop) acq_h[$urandom_range(streams - 1)].send_barrier(1);
+  end
+  stats_threads--;
+endtask
+
+task automatic test_stats();
+  longint unsigned run = 30000;
+  longint unsigned start;
+  longint unsigned top_pages = 64'h0080_0000;
+  int streams = 6;
+  int round = 0;
+  int bounded;
+  bit stalled = 0;
+  longint unsigned sum;
+  longint unsigned expected;
+  longint unsigned activity;
+  longint unsigned extra;
+  void'($value$plusargs("run=%d", run));
+  set_max_cycles(run + 120000);
+  u_stats.enabled = 1;
+  reset_dut();
+  wait_link_credits();
+  stats_snapshot(StatsAllGroups, 0, "after reset");
+
+  // streams 2s and 2s+1 on memory port s, the two on port 1 allowed to drop segments
+  reg_write(ra(RegMemTop), 32'(top_pages));
+  u_stats.mem_top_pages = top_pages;
+  for (int s = 0; s < streams; s++) begin
+    crn_model_allow_gaps(s, s == 2 || s == 3);
+    stream_config(s, s / 2, 64'h0100_0000 * longint'(s % 2 + 1) + 64'h10_0000 * longint'(s),
+                  32 * 1024, 0);
+  end
+  for (int s = 0; s < streams; s++) begin
+    stream_arm(s);
+    u_stats.arm_seq[s] = longint'(crn_model_query(s, QArmSeq));
+  end
+
+  // slow buckets keep the host event store from filling, module 7 the slowest of all
+  for (int a = 0; a < A; a++)
+    reg_write(32'(crn_setting_addr(4 + a)), a == 7 ? 32'h0000_0132 : 32'h0000_02c8);
+
+  // malformed flits on the port whose stream stays idle
+  raw_flit(6, 1, crn_ctl_class_e'(5), 1, 1, 0, make_msg(OpEvent, 6, NodeHost, 0, '0), 0);
+  raw_flit(6, 1, ClsBarrier, 1, 1, 0, make_msg(OpEvent, 6, NodeOrder, 0, '0));
+  raw_flit(6, 1, ClsResp, 0, 1, 0, make_msg(OpRegReadResp, 6, NodeHost, 0, '0), 0);
+  raw_flit(6, 0, ClsBarrier, 1, 1, 0, '0);
+  raw_flit(6, 0, ClsResp, 0, 0, 0, '0);
+
+  // requesters in their own regions, with error pages and bursts above MEM_TOP
+  mem_error_pages.delete();
+  for (int r = 0; r < 3; r++) begin
+    longint unsigned page = region_of(r) >> 12;
+    mem_error_pages[page+5] = RespSlverr;
+    mem_error_pages[page+17] = RespSlverr;
+    mem_error_pages[page+9] = RespDecerr;
+    mem_error_pages[page+34] = RespDecerr;
+    axi_h[r].mem_top_pages = top_pages;
+    axi_h[r].id_min = 0;
+    axi_h[r].id_max = 7;
+    requester_traffic(r, -1, 1);
+  end
+
+  // bulk on the streams and on the idle port, events and flushes from the modules
+  for (int s = 0; s < streams; s++) begin
+    acq_h[s].event_left[0] = 1 << 30;
+    stream_start(s);
+  end
+  start_bulk(6, -1);
+  acq_h[6].event_left[1] = 3;
+  acq_h[6].event_left[2] = 2;
+  acq_h[7].event_left[0] = 1 << 30;
+  start_event_drain();
+  stats_stop = 0;
+  fork
+    stats_module_accesses();
+    stats_flushes(streams);
+  join_none
+
+  // snapshots of every kind while the traffic runs
+  start = cycle;
+  while (cycle - start < run) begin
+    int r = $urandom_range(2);
+    repeat ($urandom_range(2000, 800)) @(posedge clk);
+    axi_h[r].push_cmd(1, 1, top_pages * 4096 + 64'h40 * longint'(round), 3, 6, BurstIncr);
+    axi_h[r].push_cmd(0, 2, top_pages * 4096 + 64'h1000 * longint'(round), 7, 6, BurstIncr);
+    if (!stalled && cycle - start > run / 4) begin
+      mem_h[1].add_stall(cycle + 1, 1800 + $urandom_range(600));
+      stalled = 1;
+    end
+    case (round % 6)
+      3: stats_snapshot($urandom_range(StatsAllGroups, 1), 1, $sformatf("round %0d, some groups", round));
+      4: stats_snapshot(StatsAllGroups, 0, $sformatf("round %0d, no clear", round));
+      5: begin
+        // the clear bit in an unstrobed byte does not act, and a write acting on no group does nothing
+        stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d, clear not strobed", round), 4'b0001);
+        stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d, groups not strobed", round), 4'b0010);
+      end
+      default: stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d", round));
+    endcase
+    round++;
+  end
+
+  // traffic ends, then every stream is stopped from its register
+  stats_stop = 1;
+  stop_requesters();
+  for (int p = 0; p < A; p++) begin
+    acq_h[p].event_left[0] = 0;
+    stop_bulk(p);
+  end
+  while (stats_threads > 0) @(posedge clk);
+  stop_event_drain();
+  wait_requesters(40000);
+  while (!links_quiet()) @(posedge clk);
+  repeat (50) @(posedge clk);
+  for (int s = 0; s < streams; s++) begin
+    reg_write(stream_reg(RegStrControl, s), 32'h2);
+    crn_model_barrier(s, 0, BarSrcRegister, 0);
+  end
+  wait_all_done((1 << streams) - 1, 0, 30000);
+  wait_quiet();
+  stats_snapshot(StatsAllGroups, 1, "streams stopped");
+
+  // host and pe0 hold every tag at a slow memory while pe1 waits for one
+  memory_mood(1600, 1700, 100, 0, 0);
+  for (int r = 0; r < 2; r++) begin
+    axi_h[r].max_rd = 64;
+    axi_h[r].r_ready_pct = 100;
+    for (int k = 0; k < 48; k++)
+    axi_h[r].push_cmd(0, k % 4, region_of(r) + 64'h4000 * longint'(k), 15, 6, BurstIncr);
+  end
+  repeat (1400) @(posedge clk);
+  u_stats.tag_probe = 2;
+  axi_h[2].push_cmd(0, 0, region_of(2) + 64'h1000, 15, 6, BurstIncr);
+  repeat (120) @(posedge clk);
+  stats_snapshot(1 << 2, 1, "tag wait");
+  wait_requesters(80000);
+  u_stats.tag_probe = -1;
+  memory_mood(40, 120, 90, 1, 1);
+  for (int r = 0; r < 2; r++) axi_h[r].max_rd = 32;
+  wait_quiet();
+
+  // every accepted burst became the memory bursts that the specification gives
+  for (int r = 0; r < 3; r++)
+    tb_check(u_stats.bursts_expected[r] == u_stats.bursts_seen[r+1], $sformatf(
+             "requester %0d: %0d memory bursts expected from its bursts, %0d seen",
+             r,
+             u_stats.bursts_expected[r],
+             u_stats.bursts_seen[r+1]
+             ));
+
+  // the last period, then every count against its total
+  stats_snapshot(StatsAllGroups, 1, "final");
+  u_stats.check_period_sums();
+  u_stats.finalize(bounded);
+  for (int s = 0; s < streams; s++) check_stream_record(s, 0);
+  // events for an engine wait in its class FIFO, and one of them may wait in the network's output
+  // register of that engine, taken and counted already
+  extra = 0;
+  for (int p = 0; p < A; p++) begin
+    int engines = 0;
+    sum = u_stats.period_sum(stats_index(4, p, 0));
+    expected = 0;
+    for (int k = 2; k <= 6; k++) expected += u_stats.total[stats_index(0, p, k)];
+    for (int q = 0; q < P; q++) begin
+      expected -= u_stats.pe_events_counted[p][q] - u_stats.pe_events_delivered[p][q];
+      if (u_stats.pe_events_counted[p][q] > u_stats.pe_events_delivered[p][q]) engines++;
+    end
+    tb_check(sum >= expected && sum <= expected + engines, $sformatf(
+             "module %0d MESSAGES add up to %0d, expected %0d to %0d from its control flits",
+             p,
+             sum,
+             expected,
+             expected + engines
+             ));
+    if (sum > expected) extra += sum - expected;
+  end
+  tb_check(extra <= P, $sformatf(
+           "%0d undelivered engine events counted as taken, more than one per engine", extra));
+  tb_check(u_stats.period_sum(stats_index(4, 8, 0)) == u_stats.host_words, $sformatf(
+           "host MESSAGES add up to %0d, %0d module requests seen on the control links",
+           u_stats.period_sum(stats_index(4, 8, 0)),
+           u_stats.host_words
+           ));
+  tb_check(u_stats.period_sum(stats_index(4, 9, 0)) == u_stats.completion_words, $sformatf(
+           "ordering unit MESSAGES add up to %0d, %0d completions seen on the control links",
+           u_stats.period_sum(stats_index(4, 9, 0)),
+           u_stats.completion_words
+           ));
+  tb_check(u_stats.period_sum(stats_index(4, 10, 0)) == u_stats.notice_words, $sformatf(
+           "containment unit MESSAGES add up to %0d, %0d notices seen",
+           u_stats.period_sum(stats_index(4, 10, 0)),
+           u_stats.notice_words
+           ));
+  for (int s = 0; s < A; s++) begin
+    tb_check(u_stats.period_sum(stats_index(0, s, 10)) == longint'(crn_model_query(s, QGapCount)),
+             $sformatf("stream %0d GAP_RECORDS add up to %0d, GAP_COUNT %0d", s, u_stats.period_sum(
+             stats_index(0, s, 10)), crn_model_query(s, QGapCount)));
+    tb_check(u_stats.period_sum(stats_index(0, s, 11)) == longint'(crn_model_query(s, QDropCount)),
+             $sformatf("stream %0d GAP_BEATS add up to %0d, DROP_COUNT %0d", s, u_stats.period_sum(
+             stats_index(0, s, 11)), crn_model_query(s, QDropCount)));
+    tb_check(u_stats.period_sum(stats_index(0, s, 9)) == u_stats.gap_written_segments[s], $sformatf(
+             "stream %0d SEG_DROPS add up to %0d, gap records cover %0d segments",
+             s,
+             u_stats.period_sum(stats_index(0, s, 9)),
+             u_stats.gap_written_segments[s]
+             ));
+  end
+
+  // the stimulus reached every kind of event
+  activity = 0;
+  for (int p = 0; p < A; p++) activity += u_stats.total[stats_index(0, p, 7)];
+  tb_check(activity > 0, "no control flit preempted a packet");
+  tb_check(crn_model_query(2, QGapCount) + crn_model_query(3, QGapCount) > 0,
+           "the stall on memory port 1 dropped no segment");
+  activity = 0;
+  for (int m = 0; m < M; m++)
+    activity += u_stats.total[stats_index(1, m, 9)] * u_stats.total[stats_index(1, m, 10)];
+  tb_check(activity > 0, "no memory port saw both read and write errors");
+  for (int r = 0; r < 3; r++)
+    tb_check(u_stats.total[stats_index(2, r, 5)] > 0, $sformatf("requester %0d saw no error", r));
+  tb_check(u_stats.tag_certain[2] > 0, "pe1 never certainly waited for a tag");
+  for (int p = 0; p < A; p++)
+    if (p != 6)
+      tb_check(u_stats.hold_certain[p] > 0, $sformatf("module %0d never certainly waited for a token", p));
+  tb_check(u_stats.snap_lo[u_stats.snaps-1][stats_index(4, 8, 1)] > 0,
+           "the host never certainly waited for a token");
+  $display(
+      "stats: %0d snapshots, %0d bounded reads, %0d answer times, %0d gap records, pe1 waited %0d to %0d cycles for a tag, module 7 held %0d to %0d cycles (make test)",
+      u_stats.snaps, bounded, u_stats.latency_checks, crn_model_query(2, QGapCount) + crn_model_query(
+      3, QGapCount), u_stats.tag_certain[2], u_stats.tag_possible[2], u_stats.hold_certain[7],
+      u_stats.hold_possible[7]);
+endtask
+
+function automatic bit is_stats_test(string name);
+  return name == "stats";
+endfunction
+
+task automatic run_stats_test(string name);
+  case (name)
+    "stats": test_stats();
+    default: $fatal(1, "unknown test '%s'", name);
+  endcase
+endtask
