@@ -959,9 +959,21 @@ module crn_tb_stats #(
       return;
     end
     for (int r = 0; r < NumRegs; r++) begin
+      longint unsigned expected = 0;
+      longint unsigned previous = 0;
       if (check_of(r) != CheckExact) continue;
-      tb_check(period_sum(r) == snap_total[k][r], $sformatf(
-               "%s: periods add up to %0d, counted %0d since reset", name_of(r), period_sum(r), snap_total[k][r]));
+      for (int n = 0; n <= k; n++)
+      if (snap_clear[n] && snap_groups[n][group_of(r)]) begin
+        expected += saturate(r, snap_total[n][r] - previous);
+        previous = snap_total[n][r];
+      end
+      tb_check(period_sum(r) == expected, $sformatf(
+               "%s: periods add up to %0d, expected %0d from %0d counted since reset",
+               name_of(r),
+               period_sum(r),
+               expected,
+               snap_total[k][r]
+               ));
     end
   endfunction
 

@@ -1520,6 +1520,7 @@ task automatic test_regs();
   repeat (100) @(posedge clk);
   tb_check(acq_h[p].mod_log.size() == log_before,
            "module window write with partial strobes sent a request");
+  check_stats_registers();
   $display("regs: register rules checked, %0d accesses", u_lite.accesses);
 endtask
 

@@ -299,12 +299,206 @@ task automatic test_stats();
 endtask
 
 function automatic bit is_stats_test(string name);
-  return name == "stats";
+  return name == "stats" || name == "stats_reset" || name == "stats_saturate";
 endfunction
 
 task automatic run_stats_test(string name);
   case (name)
     "stats": test_stats();
+    "stats_reset": test_stats_reset();
+    "stats_saturate": test_stats_saturate();
     default: $fatal(1, "unknown test '%s'", name);
   endcase
+endtask
+
+// statistics block and per-module bucket settings, for the register test
+task automatic check_stats_registers();
+  bit mapped[int];
+  logic [31:0] value;
+  logic [31:0] before_write;
+  logic [1:0] resp;
+  int interval[8];
+  longint unsigned pulses[8];
+  longint unsigned window = 3000;
+  int holes = 0;
+
+  // the snapshot register is write-only and reads 0
+  reg_write(32'(crn_setting_addr(3)), 32'h0000_013f);
+  reg_expect(32'(crn_setting_addr(3)), 32'h0, "STATS_SNAPSHOT after a write");
+
+  // every counter register answers OKAY and ignores a write, every other word of the block SLVERR
+  for (int r = 0; r < StatsRegs; r++) mapped[int'(stats_reg(r))] = 1;
+  for (int g = 0; g < 6; g++) begin
+    int index = stats_index(g, 0, 0);
+    reg_read(stats_reg(index), before_write);
+    reg_write(stats_reg(index), ~before_write);
+    reg_expect(stats_reg(index), before_write, $sformatf("statistics register %h after a write",
+                                                         stats_reg(index)));
+  end
+  for (int addr = 32'h2000; addr < 32'h3000; addr += 4) begin
+    u_lite.read(32'(addr), value, resp);
+    if (mapped.exists(addr)) begin
+      tb_check(resp == RespOkay, $sformatf("statistics register %h resp %0d", addr, resp));
+    end else begin
+      holes++;
+      tb_check(resp == RespSlverr, $sformatf("unmapped statistics address %h resp %0d", addr, resp));
+    end
+  end
+  tb_check(holes == 1024 - StatsRegs, $sformatf("%0d unmapped words in the statistics block", holes));
+
+  // each module's bucket paces its own barrier credits: one token per interval, depth 1
+  for (int a = 0; a < A; a++) begin
+    interval[a] = 16 + 6 * a;
+    reg_write(32'(crn_setting_addr(4 + a)), 32'h0000_0100 | 32'(interval[a]));
+    acq_h[a].flush_left = 1 << 30;
+  end
+  repeat (300) @(posedge clk);
+  for (int a = 0; a < A; a++) pulses[a] = 0;
+  repeat (window) begin
+    @(negedge clk);
+    for (int a = 0; a < A; a++) pulses[a] += longint'(acq_credit[a].barrier);
+  end
+  for (int a = 0; a < A; a++) begin
+    longint unsigned expected = window / longint'(interval[a]);
+    acq_h[a].flush_left = 0;
+    tb_check(pulses[a] + 2 >= expected && pulses[a] <= expected + 2, $sformatf(
+             "module %0d with BUCKET_ACQ%0d at %0d cycles per token got %0d barrier credits in %0d cycles, expected %0d",
+             a,
+             a,
+             interval[a],
+             pulses[a],
+             window,
+             expected
+             ));
+    $display("regs: module %0d, %0d cycles per token, %0d barrier credits in %0d cycles", a, interval[a],
+             pulses[a], window);
+  end
+  for (int a = 0; a < A; a++) reg_write(32'(crn_setting_addr(4 + a)), 32'h0000_0414);
+  wait_quiet();
+endtask
+
+// a global reset in mid-traffic clears every counter and register, and counting restarts at cycle 0
+task automatic test_stats_reset();
+  logic [31:0] value;
+  logic [1:0] resp;
+  set_max_cycles(80000);
+  u_stats.enabled = 1;
+  reset_dut();
+  wait_link_credits();
+  for (int p = 0; p < A; p++) begin
+    start_bulk(p, -1);
+    acq_h[p].event_left[0] = 1 << 30;
+  end
+  for (int r = 0; r < 3; r++) requester_traffic(r, -1, 1);
+  start_event_drain();
+  repeat (3000) @(posedge clk);
+  stats_snapshot(StatsAllGroups, 1, "before the reset");
+  repeat ($urandom_range(600, 100)) @(posedge clk);
+  stats_snapshot($urandom_range(StatsAllGroups, 1), 0, "before the reset, some groups");
+  for (int p = 0; p < A; p++) acq_h[p].event_left[0] = 0;
+  stop_event_drain();
+  for (int p = 0; p < A; p++) acq_h[p].bulk_on = 0;
+  for (int r = 0; r < 3; r++) begin
+    axi_h[r].rand_budget = 0;
+    foreach (axi_h[r].wr_out[i])
+    for (longint unsigned a = axi_h[r].wr_out[i].lo / 64 * 64; a < axi_h[r].wr_out[i].hi; a += 64)
+    crn_ref_stale(crn_ref_port(a), crn_ref_local(a));
+    axi_h[r].aw_pend.delete();
+    axi_h[r].ar_pend.delete();
+  end
+
+  // reset with traffic in flight, then a statistics read and a bulk beat in the first cycle after
+  rst_n = 1'b0;
+  for (int o = 0; o < 4; o++) reads_by_owner[o] = 0;
+  crn_model_reset();
+  repeat (5) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b1;
+  fork
+    begin
+      @(posedge clk);
+      u_lite.read(stats_reg(stats_index(0, 0, 0)), value, resp);
+      tb_check(resp == RespOkay && value == 0, $sformatf(
+               "first statistics read after reset: %h resp %0d", value, resp));
+    end
+    begin
+      @(posedge clk);
+      acq_h[0].bulk_budget = 1;
+      acq_h[0].bulk_on = 1;
+    end
+  join
+  wait_link_credits();
+  for (int r = 0; r < StatsRegs; r++) begin
+    reg_read(stats_reg(r), value);
+    u_stats.note_read(r, value, "after the reset");
+  end
+
+  // traffic again, counted from the reset
+  for (int p = 0; p < A; p++) start_bulk(p, -1);
+  for (int r = 0; r < 3; r++) requester_traffic(r, -1, 1);
+  repeat (2000) @(posedge clk);
+  stats_snapshot(StatsAllGroups, 1, "after the reset, under traffic");
+  stop_requesters();
+  for (int p = 0; p < A; p++) stop_bulk(p);
+  wait_requesters(40000);
+  wait_quiet();
+  stats_snapshot(StatsAllGroups, 1, "after the reset, final");
+  u_stats.check_period_sums();
+  begin
+    int bounded;
+    u_stats.finalize(bounded);
+    $display("stats_reset: %0d snapshots since the reset, %0d bounded reads (make test)", u_stats.snaps,
+             bounded);
+  end
+endtask
+
+// error counts stop at 0xffff while the other counts go on
+task automatic test_stats_saturate();
+  longint unsigned needed = 64'h1_0000 + 256;
+  int host_reg = stats_index(2, 0, 5);
+  int port_reg = stats_index(1, 0, 10);
+  int page[3] = '{0, 0, 0};
+  set_max_cycles(400000);
+  u_stats.enabled = 1;
+  reset_dut();
+  wait_link_credits();
+  memory_mood(20, 60, 100, 1, 1);
+  mem_error_pages.delete();
+  for (int r = 0; r < 3; r++) begin
+    for (int k = 0; k < 16; k++) mem_error_pages[(region_of(r)>>12)+k] = RespSlverr;
+    axi_h[r].r_ready_pct = 100;
+  end
+
+  // the host reads error pages on ports 1 to 3, both engines on port 0
+  while (u_stats.total[host_reg] < needed || u_stats.total[port_reg] < needed) begin
+    for (int r = 0; r < 3; r++) begin
+      if (axi_h[r].ar_pend.size() < 4) begin
+        int k = page[r] % 16;
+        if (r == 0 && k % 4 == 0) k++;
+        if (r != 0) k = k / 4 * 4;
+        axi_h[r].push_cmd(0, page[r] % 8, region_of(r) + 64'h1000 * longint'(k), 63, 6, BurstIncr);
+        page[r]++;
+      end
+    end
+    @(posedge clk);
+    if (cycle > 350000) break;
+  end
+  stats_snapshot(StatsAllGroups, 0, "errors past 0xffff");
+  tb_check(u_stats.last_read[host_reg] == 32'hffff, $sformatf(
+           "host ERRORS after %0d error beats reads %h, expected ffff", u_stats.total[host_reg],
+           u_stats.last_read[host_reg]));
+  tb_check(u_stats.last_read[port_reg] == 32'hffff, $sformatf(
+           "memory 0 READ_ERRORS after %0d error beats reads %h, expected ffff", u_stats.total[port_reg],
+           u_stats.last_read[port_reg]));
+  wait_requesters(40000);
+  wait_quiet();
+  stats_snapshot(StatsAllGroups, 1, "final");
+  u_stats.check_period_sums();
+  begin
+    int bounded;
+    u_stats.finalize(bounded);
+  end
+  $display(
+      "stats_saturate: %0d error beats at the host, %0d at memory port 0, %0d beats of pe0 there (make test)",
+      u_stats.total[host_reg], u_stats.total[port_reg], u_stats.total[stats_index(1, 0, 6)]);
 endtask
