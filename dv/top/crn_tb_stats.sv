@@ -718,6 +718,10 @@ module crn_tb_stats #(
     longint unsigned addr = longint'(ax.addr);
     longint unsigned aligned = addr / nb * nb;
     longint unsigned total = nb * (longint'(ax.len) + 1);
+    // bursts that the bridge answers itself
+    if (ax.size > 3'd6 || ax.burst == 2'b11) return 0;
+    if (ax.burst == BurstWrap && (!(ax.len inside {8'd1, 8'd3, 8'd7, 8'd15}) || addr % nb != 0)) return 0;
+    if (ax.burst == BurstIncr && (aligned + longint'(ax.len) * nb) >> 12 != addr >> 12) return 0;
     if ((addr >> 12) >= mem_top_pages) return 0;
     case (ax.burst)
       BurstFixed: return 1;

@@ -82,6 +82,8 @@ task automatic test_stats();
   longint unsigned expected;
   longint unsigned activity;
   longint unsigned extra;
+  logic [1:0] resp;
+  bit overflowed = 0;
   void'($value$plusargs("run=%d", run));
   set_max_cycles(run + 120000);
   u_stats.enabled = 1;
@@ -133,7 +135,7 @@ task automatic test_stats();
     stream_start(s);
   end
   start_bulk(6, -1);
-  acq_h[6].event_left[1] = 3;
+  acq_h[6].event_left[1] = 1 << 30;
   acq_h[6].event_left[2] = 2;
   acq_h[7].event_left[0] = 1 << 30;
   start_event_drain();
@@ -150,17 +152,35 @@ task automatic test_stats();
     repeat ($urandom_range(2000, 800)) @(posedge clk);
     axi_h[r].push_cmd(1, 1, top_pages * 4096 + 64'h40 * longint'(round), 3, 6, BurstIncr);
     axi_h[r].push_cmd(0, 2, top_pages * 4096 + 64'h1000 * longint'(round), 7, 6, BurstIncr);
+    // an INCR burst across a 4 KiB boundary, answered with SLVERR by the bridge
+    if (round % 3 == 1)
+      axi_h[r].push_cmd(round % 2, 3, region_of(r) + 64'h2fc0 + 64'h1000 * longint'(round % 8), 3, 6,
+                        BurstIncr, 1, RespSlverr);
+    // an engine event beyond the credits of its class is dropped and not counted
+    // the class FIFO and the output register hold all the module may send to the absent egress
+    if (!overflowed && round >= 1 && acq_h[6].event_cr[1] == 0) begin
+      acq_h[6].event_left[1] = 0;
+      raw_flit(6, 1, ClsEventPe0, 1, 1, 0, make_msg(OpEvent, 6, NodePe0, 0, '0), 0);
+      overflowed = 1;
+    end
     if (!stalled && cycle - start > run / 4) begin
       mem_h[1].add_stall(cycle + 1, 1800 + $urandom_range(600));
       stalled = 1;
     end
-    case (round % 6)
+    case (round % 8)
       3: stats_snapshot($urandom_range(StatsAllGroups, 1), 1, $sformatf("round %0d, some groups", round));
       4: stats_snapshot(StatsAllGroups, 0, $sformatf("round %0d, no clear", round));
       5: begin
         // the clear bit in an unstrobed byte does not act, and a write acting on no group does nothing
         stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d, clear not strobed", round), 4'b0001);
         stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d, groups not strobed", round), 4'b0010);
+      end
+      6: begin
+        // a capture overwritten at once by a capture with clear, and a clear of no group
+        u_lite.write(32'(crn_setting_addr(3)), 32'(StatsAllGroups), resp);
+        @(negedge clk);
+        stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d, two captures", round));
+        stats_snapshot(0, 1, $sformatf("round %0d, clear of no group", round));
       end
       default: stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d", round));
     endcase
@@ -277,6 +297,7 @@ task automatic test_stats();
   activity = 0;
   for (int p = 0; p < A; p++) activity += u_stats.total[stats_index(0, p, 7)];
   tb_check(activity > 0, "no control flit preempted a packet");
+  tb_check(overflowed, "no engine event was sent beyond its credits");
   tb_check(crn_model_query(2, QGapCount) + crn_model_query(3, QGapCount) > 0,
            "the stall on memory port 1 dropped no segment");
   activity = 0;
