@@ -41,8 +41,9 @@ memory controller          4      AXI4 subordinate over a sparse byte memory. Ra
                                   responses reordered across IDs, read data interleaved across IDs,
                                   random ready, refresh-like stalls and stall windows of any length.
                                   Fault knobs for a write response that never comes, an unknown ID and
-                                  a wrong RLAST. Checks the AXI4 rules of the manager side and the
-                                  memory burst format of the specification.
+                                  a wrong RLAST. Pages chosen by a test are answered with SLVERR or
+                                  DECERR and not written. Checks the AXI4 rules of the manager side
+                                  and the memory burst format of the specification.
 AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
                                   aligned and unaligned, with random strobes, IDs and ready. A burst
                                   that overlaps one in flight waits, except writes of the same ID,
@@ -52,6 +53,9 @@ register manager           1      AXI4-Lite accesses one at a time, with offsets
 trigger source             1      Timestamped trigger events, single or in runs.
 processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
 cover monitor              1      Cover groups over the switch's ports.
+statistics monitor         1      Counts the events of every statistics counter at the switch's
+                                  ports and keeps the counters, periods and captures that the
+                                  switch must show (see `Statistics`_).
 =========================  =====  ========================================================================
 
 Every bulk beat describes itself: its first word is the module's send number, the second holds a
@@ -106,6 +110,73 @@ by each write when its response returns, with the address map of the specificati
 predicted for them. Lines of dropped segments are not checked on readback, and the readback
 reports how many it skipped.
 
+Statistics
+----------
+
+The statistics monitor watches the switch's ports and counts, for each of the 205 statistics
+registers, the events that the tables of the specification define, each in its counting cycle. It
+sees a snapshot in the cycle S in which the write's ``BVALID`` is first high, captures the counts of
+the selected groups with counting cycles before S, and clears them when bit 8 is strobed and set.
+The test reads every statistics register right after each snapshot and compares it with the
+capture. Registers of groups that were not selected must read what they read before.
+
+Where the event is seen at a port, the count is predicted exactly in every period. Where the event
+happens inside the switch, the monitor keeps a lower and an upper bound from what the ports show,
+and the value read for a period must lie between them. At the end of a test, with every queue
+empty, the sum of the periods must equal the total that the specification gives.
+
+=====================================  ==========  ===============================================================
+Counters                               Check       Prediction
+=====================================  ==========  ===============================================================
+acquisition ``BULK_BEATS``,            exact       The credit counts and rules of "Checks" are applied to every
+``PACKETS``, ``CTL_*``,                            flit and credit pulse at the link, counted in cycle t+2.
+``PREEMPTIONS``, ``NO_CREDIT``                     ``CTL_RESP`` takes the response FIFO to have room, which holds
+                                                   because the modules answer only requests.
+acquisition ``SEG_DROPS``,             bound       Counted at the stream stage. The lower bound counts the gap
+``GAP_RECORDS``, ``GAP_BEATS``                     records written to memory before S, the upper bound the dropped
+                                                   beats, records and segments of all gap records whose beats
+                                                   arrived on the link before S. The sums must equal
+                                                   ``GAP_COUNT``, ``DROP_COUNT`` and the segments that the records
+                                                   cover.
+every memory port counter              exact       Handshakes at the port. The owner of a tag is known from the
+                                                   address, because each requester uses its own region.
+requester counters but ``TAG_WAIT``    exact       Handshakes at the subordinate, bridge answers included.
+``TAG_WAIT``                           bound       ``tag_req_o`` and ``tag_gnt_i`` are internal. A cycle can count
+                                                   only while a memory burst of an accepted burst, cut as the
+                                                   specification gives, has not yet appeared at memory. For pe1 in
+                                                   the tag phase a cycle must count while all 64 tags are held by
+                                                   bursts in flight at the memory, none of them pe1's, and a read
+                                                   of pe1 accepted 16 or more cycles before waits.
+processing counters                    exact       Flits on ``pe_valid_o``. The egress is not built, so they are 0.
+``MESSAGES``                           bound       The take from a class FIFO is internal. A module's count lies
+                                                   between its paced credits returned (less those of malformed
+                                                   flits) plus its answered register accesses, and its ``CTL_*``
+                                                   counts. The host's lies between the requests seen on the
+                                                   control links and the window accesses, the ordering unit's
+                                                   between the completions seen and the barriers sent, and the
+                                                   containment unit's is the notices seen. At the end the sums
+                                                   must equal the ``CTL_*`` totals, the requests, the completions
+                                                   and the notices.
+module ``HOLD``                        bound       ``pace_req_o`` and the bucket are internal. A cycle can count
+                                                   only if a paced credit is outstanding and no paced credit pulse
+                                                   follows, since a token would have been granted. It must count
+                                                   if a host event credit is owed, its flit 42 or more cycles old
+                                                   while the host event store had room, and no pulse follows.
+host ``HOLD``                          bound       A cycle can count from the address handshake of a window access
+                                                   to 3 cycles before its request is on the control link, and must
+                                                   count from 3 cycles after the handshake to 8 cycles before.
+ordering and containment ``HOLD``      exact       Always 0.
+``CONTAINED``                          exact       0, because the containment sequence is not built.
+=====================================  ==========  ===============================================================
+
+Events to an engine stay in their class FIFO while the processing egress is not built. The network
+takes one of them per engine into its output register, where it is counted in ``MESSAGES``, so the
+final sums allow one counted and undelivered event per engine. Error counts are checked at
+saturation (``0xffff``) for ``READ_ERRORS`` and the requester ``ERRORS``. A count that wraps
+(2^32 events) or a cycle count that saturates (2^32 cycles) is out of reach of a simulation and is
+not checked. The monitor also checks the answer time of every read of a switch, stream or
+statistics register (2 and 3 cycles after the address handshake).
+
 Tests
 -----
 
@@ -122,7 +193,12 @@ regs                  Reset values, read-back of every RW register under its fie
                       per-port settings and every statistics register are read at their
                       reset values from the register table, through the offsets of the
                       software header, and the containment and processing counters read 0
-                      after a snapshot.
+                      after a snapshot. ``STATS_SNAPSHOT`` reads 0 after a write, writes to
+                      the counters are ignored, and every other word of the statistics
+                      block gets SLVERR. Each module's ``BUCKET_ACQn`` is set to its own
+                      rate (16 to 58 cycles per token, depth 1) while every module sends
+                      flushes, and its barrier credits over 3,000 cycles must match its
+                      own rate within 2.
 stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       target: no lost beat at 96 Gb/s;
                       port, the memory stall profile of the specification, host and           ring wrap on the trigger beat
                       processing traffic saturating every port, events at their cap. No gap
@@ -187,6 +263,25 @@ reset_mid             Global reset in the middle of stream, requester, event and
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
                       without refresh-like stalls, then pe1 withholding ready.
+stats                 Six streams at 96 Gb/s with control flits inside packets, bulk on an    statistics counters, snapshot
+                      idle port, malformed flits and an engine event beyond its credits, a    and clear
+                      memory stall that drops segments, host and engine bursts with memory
+                      SLVERR and DECERR pages, bursts above ``MEM_TOP`` and across 4 KiB,
+                      module events at slow bucket rates, module flushes, module register
+                      accesses with a stretch of slow host bucket, then a tag phase in
+                      which pe1 waits for a tag. Snapshots every 800 to 2,000 cycles under
+                      load: all groups with clear, some groups, no clear, the clear bit in an
+                      unstrobed byte, no group strobed, two captures back to back and a
+                      clear of no group, each followed by a read of all 205 registers.
+                      Every counter as in `Statistics`_, and every accepted burst became
+                      the memory bursts of the specification.
+stats_reset           Bulk, events and requester traffic, snapshots, then a global reset     reset requirement for the
+                      in mid-traffic, a statistics read and a bulk beat in the first cycle    statistics
+                      after it, every register at 0, and traffic and snapshots again,
+                      counted from cycle 0 after the reset.
+stats_saturate        The host reads SLVERR pages on memory ports 1 to 3 and both engines     error count kind (E)
+                      on port 0 until the host ``ERRORS`` and the port's ``READ_ERRORS``
+                      pass 65,536, which must read ``0xffff`` while the other counts go on.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -289,6 +384,13 @@ The tests take these readings where the specification leaves room.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
 * The depth of the host event store behind ``EVENT_COUNT`` is 16, as the register table gives.
+* An event of cycle t is captured by a snapshot when t is before S, where S is the first cycle in
+  which the write's ``BVALID`` is high, and cycles are counted as the switch samples them (a
+  signal high in cycle t is seen at the rising edge that ends it).
+* The host event store takes an event while it holds fewer than 16, so a freed host event entry
+  is taken within 40 cycles while the events sent less those read stay at 14 or fewer.
+* The block has 205 statistics registers. The 203 counters of the specification do not include the
+  ``HOLD`` registers of the ordering and containment units, which read 0.
 
 Deliberately broken copies
 --------------------------
@@ -322,7 +424,9 @@ every dropped segment, and no stale or skipped beat. A completion seen in ``STRE
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
 
-No top-level test yet compares the statistics counters with the model's own count of the same
-events. The ``regs`` test checks their reset values and addresses only, and the unit tests of
-``crn_regs`` and ``crn_acq_in`` check the counting, the snapshot and the clear against their own
-references.
+The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
+``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period
+and against exact totals at the end only, as `Statistics`_ gives. The lower bound of ``TAG_WAIT``
+is taken for pe1 in the tag phase only, because elsewhere a requester may wait for a reorder slot
+rather than a tag. The unit tests of ``crn_regs`` and ``crn_acq_in`` check those counters cycle by
+cycle against their own references.
