@@ -971,6 +971,7 @@ module crn_tb_stats #(
         expected += saturate(r, snap_total[n][r] - previous);
         previous = snap_total[n][r];
       end
+      if ($test$plusargs("stats_verbose")) $display("%s: %0d since reset", name_of(r), snap_total[k][r]);
       tb_check(period_sum(r) == expected, $sformatf(
                "%s: periods add up to %0d, expected %0d from %0d counted since reset",
                name_of(r),

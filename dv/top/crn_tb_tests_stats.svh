@@ -60,6 +60,29 @@ task automatic stats_module_accesses();
   stats_threads--;
 endtask
 
+// changes applied at segment boundaries end gap runs, so a long stall fills the stream's queue of
+// segments and runs and the port holds the bulk link back
+task automatic stats_commits(int s, longint unsigned stop_at);
+  logic [31:0] status;
+  int commits = 0;
+  stats_threads++;
+  while (cycle < stop_at) begin
+    int polls = 0;
+    // the stream may wait at a segment boundary and take the change at once, so a read right
+    // after the commit can show it applied
+    reg_write(stream_reg(RegStrCommit, s), 32'd1);
+    crn_model_configure(s, rings[s].port, rings[s].base, rings[s].size, rings[s].post);
+    do begin
+      reg_read(stream_reg(RegStrCommitStatus, s), status);
+      polls++;
+    end while (status[0] && polls < 1000);
+    tb_check(status[1:0] == 2'b00, $sformatf("stream %0d commit status %h after %0d polls", s, status, polls));
+    commits++;
+  end
+  $display("stats: %0d commits of stream %0d during the stall", commits, s);
+  stats_threads--;
+endtask
+
 // flushes from the modules of the running streams
 task automatic stats_flushes(int streams);
   stats_threads++;
@@ -119,10 +142,10 @@ task automatic test_stats();
   mem_error_pages.delete();
   for (int r = 0; r < 3; r++) begin
     longint unsigned page = region_of(r) >> 12;
-    mem_error_pages[page+5] = RespSlverr;
+    mem_error_pages[page+4] = RespSlverr;
     mem_error_pages[page+17] = RespSlverr;
-    mem_error_pages[page+9] = RespDecerr;
-    mem_error_pages[page+34] = RespDecerr;
+    mem_error_pages[page+10] = RespDecerr;
+    mem_error_pages[page+35] = RespDecerr;
     axi_h[r].mem_top_pages = top_pages;
     axi_h[r].id_min = 0;
     axi_h[r].id_max = 7;
@@ -134,7 +157,7 @@ task automatic test_stats();
     acq_h[s].event_left[0] = 1 << 30;
     stream_start(s);
   end
-  start_bulk(6, -1);
+  start_bulk(6, -1, 1, 1);
   acq_h[6].event_left[1] = 1 << 30;
   acq_h[6].event_left[2] = 2;
   acq_h[7].event_left[0] = 1 << 30;
@@ -156,6 +179,13 @@ task automatic test_stats();
     if (round % 3 == 1)
       axi_h[r].push_cmd(round % 2, 3, region_of(r) + 64'h2fc0 + 64'h1000 * longint'(round % 8), 3, 6,
                         BurstIncr, 1, RespSlverr);
+    // beats that break a rule inside an open packet leave the packet as it was
+    if (round == 1) begin
+      while (!acq_h[6].in_pkt || acq_h[6].bulk_cr < 2) @(posedge clk);
+      raw_flit(6, 0, ClsBarrier, 0, 0, 0, '0);
+      while (!acq_h[6].in_pkt || acq_h[6].bulk_cr < 2) @(posedge clk);
+      raw_flit(6, 0, ClsResp, 1, 0, 0, '0);
+    end
     // an engine event beyond the credits of its class is dropped and not counted
     // the class FIFO and the output register hold all the module may send to the absent egress
     if (!overflowed && round >= 1 && acq_h[6].event_cr[1] == 0) begin
@@ -164,8 +194,13 @@ task automatic test_stats();
       overflowed = 1;
     end
     if (!stalled && cycle - start > run / 4) begin
-      mem_h[1].add_stall(cycle + 1, 1800 + $urandom_range(600));
+      longint unsigned length = 3000 + $urandom_range(600);
+      mem_h[1].add_stall(cycle + 1, length);
       stalled = 1;
+      acq_h[3].flush_left = 6;
+      fork
+        stats_commits(2, cycle + length);
+      join_none
     end
     case (round % 8)
       3: stats_snapshot($urandom_range(StatsAllGroups, 1), 1, $sformatf("round %0d, some groups", round));
@@ -192,6 +227,7 @@ task automatic test_stats();
   stop_requesters();
   for (int p = 0; p < A; p++) begin
     acq_h[p].event_left[0] = 0;
+    acq_h[p].flush_left = 0;
     stop_bulk(p);
   end
   while (stats_threads > 0) @(posedge clk);
@@ -297,6 +333,7 @@ task automatic test_stats();
   activity = 0;
   for (int p = 0; p < A; p++) activity += u_stats.total[stats_index(0, p, 7)];
   tb_check(activity > 0, "no control flit preempted a packet");
+  tb_check(u_stats.total[stats_index(0, 2, 8)] > 1, "the bulk link of stream 2 was never held back");
   tb_check(overflowed, "no engine event was sent beyond its credits");
   tb_check(crn_model_query(2, QGapCount) + crn_model_query(3, QGapCount) > 0,
            "the stall on memory port 1 dropped no segment");
