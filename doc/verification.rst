@@ -263,9 +263,12 @@ reset_mid             Global reset in the middle of stream, requester, event and
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
                       without refresh-like stalls, then pe1 withholding ready.
-stats                 Six streams at 96 Gb/s with control flits inside packets, bulk on an    statistics counters, snapshot
-                      idle port, malformed flits and an engine event beyond its credits, a    and clear
-                      memory stall that drops segments, host and engine bursts with memory
+stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
+                      rate on an idle port, malformed flits inside and outside packets and    and clear
+                      an engine event beyond its credits, a memory stall that drops
+                      segments while one stream takes a change at every segment boundary,
+                      so its queue of segments and runs fills and its link is held back,
+                      host and engine bursts with memory
                       SLVERR and DECERR pages, bursts above ``MEM_TOP`` and across 4 KiB,
                       module events at slow bucket rates, module flushes, module register
                       accesses with a stretch of slow host bucket, then a tag phase in
@@ -389,6 +392,9 @@ The tests take these readings where the specification leaves room.
   signal high in cycle t is seen at the rising edge that ends it).
 * The host event store takes an event while it holds fewer than 16, so a freed host event entry
   is taken within 40 cycles while the events sent less those read stay at 14 or fewer.
+* A stream that waits at a segment boundary can take a change before a read issued right after
+  the commit's write response, so the statistics test, which commits while a stream waits, does
+  not require that read to show the change pending.
 * The block has 205 statistics registers. The 203 counters of the specification do not include the
   ``HOLD`` registers of the ordering and containment units, which read 0.
 
