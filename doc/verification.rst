@@ -395,6 +395,10 @@ The tests take these readings where the specification leaves room.
 * A stream that waits at a segment boundary can take a change before a read issued right after
   the commit's write response, so the statistics test, which commits while a stream waits, does
   not require that read to show the change pending.
+* A statistics read whose address is taken in the same cycle as the data and address of a
+  ``STATS_SNAPSHOT`` write may be served before the write, answering in the third cycle with the
+  old values, or after it, answering in cycle S + 4 or later with the new ones. A read taken after
+  the write always shows the new values.
 * The block has 205 statistics registers. The 203 counters of the specification do not include the
   ``HOLD`` registers of the ordering and containment units, which read 0.
 

@@ -90,6 +90,47 @@ module crn_tb_lite (
     unlock();
   endtask
 
+  // a write and a read offered together, the read `read_delay` cycles after the write
+  task automatic write_read(input logic [31:0] waddr, input logic [31:0] wdata, input logic [3:0] wstrb,
+                            input logic [31:0] raddr, input int read_delay, output logic [1:0] bresp,
+                            output logic [31:0] rdata, output logic [1:0] rresp);
+    bit b_done = 0;
+    bit r_done = 0;
+    int delay = read_delay;
+    lock();
+    req_o.aw_addr  <= waddr;
+    req_o.aw_prot  <= '0;
+    req_o.w_data   <= wdata;
+    req_o.w_strb   <= wstrb;
+    req_o.ar_addr  <= raddr;
+    req_o.ar_prot  <= '0;
+    req_o.aw_valid <= 1'b1;
+    req_o.w_valid  <= 1'b1;
+    req_o.b_ready  <= 1'b1;
+    req_o.r_ready  <= 1'b1;
+    if (delay == 0) req_o.ar_valid <= 1'b1;
+    while (!b_done || !r_done) begin
+      @(posedge clk_i);
+      if (req_o.aw_valid && rsp_i.aw_ready) req_o.aw_valid <= 1'b0;
+      if (req_o.w_valid && rsp_i.w_ready) req_o.w_valid <= 1'b0;
+      if (req_o.ar_valid && rsp_i.ar_ready) req_o.ar_valid <= 1'b0;
+      if (req_o.b_ready && rsp_i.b_valid) begin
+        b_done = 1;
+        bresp = rsp_i.b_resp;
+        req_o.b_ready <= 1'b0;
+      end
+      if (req_o.r_ready && rsp_i.r_valid) begin
+        r_done = 1;
+        rdata = rsp_i.r_data;
+        rresp = rsp_i.r_resp;
+        req_o.r_ready <= 1'b0;
+      end
+      if (delay > 0 && --delay == 0) req_o.ar_valid <= 1'b1;
+    end
+    accesses += 2;
+    unlock();
+  endtask
+
   // ready and valid of the subordinate must not drop without a handshake
   logic r_valid_q;
   logic b_valid_q;

@@ -85,6 +85,11 @@ module crn_tb_stats #(
   longint unsigned run[NumRegs];
   longint unsigned total[NumRegs];
   longint unsigned model_reg[NumRegs];
+  longint unsigned prev_reg[NumRegs];
+  longint unsigned cap_cycle = 0;
+  longint unsigned cap_wr_done = 0;
+  int index_of[longint unsigned];
+  longint unsigned overlapped_reads = 0;
   longint unsigned last_read[NumRegs];
 
   // snapshots: capture cycle, groups, period start and the bounds at the capture
@@ -302,6 +307,7 @@ module crn_tb_stats #(
       run[r] = 0;
       total[r] = 0;
       model_reg[r] = 0;
+      prev_reg[r] = 0;
       last_read[r] = 0;
     end
     snaps = 0;
@@ -425,6 +431,9 @@ module crn_tb_stats #(
       return;
     end
     snaps++;
+    cap_cycle = s;
+    cap_wr_done = wr_done_cycle;
+    for (int r = 0; r < NumRegs; r++) prev_reg[r] = model_reg[r];
     snap_cycle[k] = s;
     snap_groups[k] = groups;
     snap_clear[k] = clear;
@@ -479,12 +488,7 @@ module crn_tb_stats #(
         window_responses[(rd_addr-32'h0001_0000)>>12]++;
       if (check_latency && rsp.r_resp == RespOkay) begin
         if (stats_address(rd_addr)) begin
-          latency_checks++;
-          tb_check(c - rd_cycle == 3, $sformatf(
-                   "statistics register %h answered %0d cycles after its address, expected 3",
-                   rd_addr,
-                   c - rd_cycle
-                   ));
+          stats_answer(c, rsp.r_data);
         end else if (switch_address(rd_addr)) begin
           latency_checks++;
           tb_check(c - rd_cycle == 2, $sformatf(
@@ -532,6 +536,42 @@ module crn_tb_stats #(
         host_open_cycle.push_back(c);
       end
     end
+  endfunction
+
+  // a statistics read: its answer time, and the capture it shows when it follows a snapshot write
+  function automatic void stats_answer(longint unsigned c, logic [31:0] data);
+    int index;
+    bit follows = snaps > 0 && rd_cycle > cap_wr_done;
+    bit pending = wr_addr_done && wr_data_done && !wr_rise_seen &&
+        wr_addr[31:2] == snapshot_addr[31:2] && wr_done_cycle < rd_cycle;
+    latency_checks++;
+    tb_check(!pending, $sformatf(
+             "statistics register %h answered in cycle %0d before the snapshot written ahead of it was captured",
+             rd_addr, c));
+    // a read taken in the same cycle as the snapshot write may be served after it
+    if (snaps > 0 && rd_cycle == cap_wr_done && c >= cap_cycle + 4) follows = 1;
+    if (follows && rd_cycle <= cap_cycle) begin
+      overlapped_reads++;
+      tb_check(c >= cap_cycle + 4 && c >= rd_cycle + 3, $sformatf(
+               "statistics register %h answered in cycle %0d, its address in %0d, a snapshot captured in %0d",
+               rd_addr, c, rd_cycle, cap_cycle));
+    end else begin
+      tb_check(c - rd_cycle == 3, $sformatf(
+               "statistics register %h answered %0d cycles after its address in cycle %0d, expected 3 (last snapshot write: data and address taken by cycle %0d, captured in %0d)",
+               rd_addr, c - rd_cycle, rd_cycle, cap_wr_done, cap_cycle));
+    end
+    if (index_of.size() == 0) for (int r = 0; r < NumRegs; r++) index_of[longint'(address_of(r))] = r;
+    if (!index_of.exists(longint'(rd_addr))) return;
+    index = index_of[longint'(rd_addr)];
+    if (check_of(index) != CheckExact) return;
+    if (follows || snaps == 0)
+      tb_check(longint'(data) == model_reg[index], $sformatf(
+               "%s reads %0d in cycle %0d after the capture of cycle %0d, expected %0d",
+               name_of(index), data, c, cap_cycle, model_reg[index]));
+    else
+      tb_check(longint'(data) == model_reg[index] || longint'(data) == prev_reg[index], $sformatf(
+               "%s reads %0d in cycle %0d, read ahead of the capture of cycle %0d, expected %0d or %0d",
+               name_of(index), data, c, cap_cycle, prev_reg[index], model_reg[index]));
   endfunction
 
   // hold cycles of cycle c-1, which need the credit pulses of cycle c

@@ -15,12 +15,18 @@ function automatic int stats_index(int group, int unit_index, int word);
 endfunction
 
 // a write to STATS_SNAPSHOT, then every statistics register read back and handed to the monitor
-task automatic stats_snapshot(int groups, bit clear, string label, logic [3:0] strb = 4'hf);
+task automatic stats_snapshot(int groups, bit clear, string label, logic [3:0] strb = 4'hf,
+                             int overlap = -1);
   logic [ 1:0] resp;
+  logic [ 1:0] read_resp;
   logic [31:0] value;
   int count = u_stats.snaps;
   int acting = strb[0] ? groups & StatsAllGroups : 0;
-  u_lite.write(32'(crn_setting_addr(3)), 32'(groups) | (clear ? 32'h100 : 32'h0), resp, strb);
+  // a read offered with the write or a few cycles after it is checked by the monitor
+  if (overlap >= 0)
+    u_lite.write_read(32'(crn_setting_addr(3)), 32'(groups) | (clear ? 32'h100 : 32'h0), strb,
+                      stats_reg($urandom_range(StatsRegs - 1)), overlap, resp, value, read_resp);
+  else u_lite.write(32'(crn_setting_addr(3)), 32'(groups) | (clear ? 32'h100 : 32'h0), resp, strb);
   tb_check(resp == RespOkay, $sformatf("%s: STATS_SNAPSHOT write resp %0d", label, resp));
   @(negedge clk);
   tb_check(u_stats.snaps == count + (acting != 0 ? 1 : 0), $sformatf(
@@ -217,6 +223,18 @@ task automatic test_stats();
         stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d, two captures", round));
         stats_snapshot(0, 1, $sformatf("round %0d, clear of no group", round));
       end
+      7: begin
+        // captures with a read offered alongside, at every offset from the write
+        for (int d = 0; d < 7; d++) begin
+          logic [31:0] value;
+          logic [1:0] read_resp;
+          u_lite.write_read(32'(crn_setting_addr(3)), 32'(StatsAllGroups), 4'hf,
+                            stats_reg($urandom_range(StatsRegs - 1)), d, resp, value, read_resp);
+          tb_check(resp == RespOkay && read_resp == RespOkay, $sformatf(
+                   "snapshot write and statistics read together: resp %0d and %0d", resp, read_resp));
+        end
+        stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d, read alongside", round), 4'hf, 2);
+      end
       default: stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d", round));
     endcase
     round++;
@@ -347,11 +365,12 @@ task automatic test_stats();
   for (int p = 0; p < A; p++)
     if (p != 6)
       tb_check(u_stats.hold_certain[p] > 0, $sformatf("module %0d never certainly waited for a token", p));
+  tb_check(u_stats.overlapped_reads > 0, "no statistics read was offered alongside a snapshot write");
   tb_check(u_stats.snap_lo[u_stats.snaps-1][stats_index(4, 8, 1)] > 0,
            "the host never certainly waited for a token");
   $display(
-      "stats: %0d snapshots, %0d bounded reads, %0d answer times, %0d gap records, pe1 waited %0d to %0d cycles for a tag, module 7 held %0d to %0d cycles (make test)",
-      u_stats.snaps, bounded, u_stats.latency_checks, crn_model_query(2, QGapCount) + crn_model_query(
+      "stats: %0d snapshots, %0d bounded reads, %0d answer times (%0d reads taken before the capture they follow), %0d gap records, pe1 waited %0d to %0d cycles for a tag, module 7 held %0d to %0d cycles (make test)",
+      u_stats.snaps, bounded, u_stats.latency_checks, u_stats.overlapped_reads, crn_model_query(2, QGapCount) + crn_model_query(
       3, QGapCount), u_stats.tag_certain[2], u_stats.tag_possible[2], u_stats.hold_certain[7],
       u_stats.hold_possible[7]);
 endtask
