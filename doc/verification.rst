@@ -265,26 +265,26 @@ dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandw
                       without refresh-like stalls, then pe1 withholding ready.
 stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
                       rate on an idle port, malformed flits inside and outside packets and    and clear
-                      an engine event beyond its credits, a memory stall that drops
-                      segments while one stream takes a change at every segment boundary,
-                      so its queue of segments and runs fills and its link is held back,
-                      host and engine bursts with memory
-                      SLVERR and DECERR pages, bursts above ``MEM_TOP`` and across 4 KiB,
-                      module events at slow bucket rates, module flushes, module register
-                      accesses with a stretch of slow host bucket, then a tag phase in
-                      which pe1 waits for a tag. Snapshots every 800 to 2,000 cycles under
-                      load: all groups with clear, some groups, no clear, the clear bit in an
-                      unstrobed byte, no group strobed, two captures back to back and a
-                      clear of no group, each followed by a read of all 205 registers.
-                      Every counter as in `Statistics`_, and every accepted burst became
-                      the memory bursts of the specification.
-stats_reset           Bulk, events and requester traffic, snapshots, then a global reset     reset requirement for the
-                      in mid-traffic, a statistics read and a bulk beat in the first cycle    statistics
+                      an engine event beyond its credits, a memory stall that drops segments
+                      while one stream takes a change at every segment boundary, so its
+                      queue of segments and runs fills and its link is held back, host and
+                      engine bursts with memory SLVERR and DECERR pages, bursts above
+                      ``MEM_TOP`` and across 4 KiB, module events at slow bucket rates,
+                      module flushes, module register accesses with a stretch of slow host
+                      bucket, then a tag phase in which pe1 waits for a tag. Snapshots every
+                      800 to 2,000 cycles under load: all groups with clear, some groups, no
+                      clear, the clear bit in an unstrobed byte, no group strobed, two
+                      captures back to back, a clear of no group and captures with a
+                      statistics read offered alongside at every offset, each followed by a
+                      read of all 205 registers. Every counter as in `Statistics`_, and
+                      every accepted burst became the memory bursts of the specification.
+stats_reset           Bulk, events and requester traffic, snapshots, then a global reset in   reset requirement for the
+                      mid-traffic, a statistics read and a bulk beat in the first cycle       statistics
                       after it, every register at 0, and traffic and snapshots again,
                       counted from cycle 0 after the reset.
-stats_saturate        The host reads SLVERR pages on memory ports 1 to 3 and both engines     error count kind (E)
-                      on port 0 until the host ``ERRORS`` and the port's ``READ_ERRORS``
-                      pass 65,536, which must read ``0xffff`` while the other counts go on.
+stats_saturate        The host reads SLVERR pages on memory ports 1 to 3 and both engines on  error count kind (E)
+                      port 0 until the host ``ERRORS`` and that port's ``READ_ERRORS`` pass
+                      65,536. Both must read ``0xffff`` while the other counts go on.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
