@@ -137,6 +137,28 @@ cycle after the reset is therefore taken at the second edge and then carried out
 ends every outstanding burst without a response. Memory writes that were in flight may or may not
 have reached the memory, and a later access sees the memory as the memory left it.
 
+Fence and clear
+~~~~~~~~~~~~~~~
+
+Each bridge has ``fence_i``, ``clear_i`` and ``quiet_o`` for its requester (containment port 10
+for the host, 8 for pe0 and 9 for pe1). The device behind a fenced subordinate is about to be
+reset, so the bridge returns nothing more to it.
+
+From the cycle in which ``fence_i`` is high, ``AWREADY``, ``WREADY``, ``ARREADY``, ``RVALID`` and
+``BVALID`` are low, and so are ``tag_req_o``, ``voq_valid_o`` and ``wdat_valid_o``. Every burst
+that the bridge had accepted is retired without a response: its R beats and B response are never
+driven, W beats not yet taken are never taken, and the part of its write data already pushed is
+released by the write buffer at the clear. Tags that the bridge holds are orphaned in the tracker,
+and queued memory bursts are granted as usual and dropped by the memory bridges, so every tag and
+cell comes back exactly once. ``quiet_o`` is high from the cycle after ``fence_i`` rises while
+``fence_i`` stays high.
+
+While ``clear_i`` is high the bridge returns synchronously to its reset state, and every ready and
+valid output is low, as in reset. In the first cycle after ``clear_i`` falls the outputs are still
+as in reset, and ``AWREADY`` and ``ARREADY`` rise at the rising edge that ends that cycle, so a
+burst offered in that cycle is taken at the second edge, as after the global reset. The clear of a
+requester also resets the requester's deficit in the memory-port schedulers.
+
 Measured
 ~~~~~~~~
 

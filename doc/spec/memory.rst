@@ -187,6 +187,54 @@ after ``rst_ni`` rises the bridge takes a grant, an R beat or a B in the first c
 or outstanding at the reset are forgotten, and responses to them that arrive later are dropped or
 passed on as in the response table.
 
+Fence and clear
+~~~~~~~~~~~~~~~
+
+Each bridge has ``fence_i``, ``clear_i`` and ``quiet_o`` for its memory port (containment port
+11 + m), and ``req_fence_i`` with the fences of the three requesters.
+
+==============================  ===================================================================
+Memory port fenced, cycle f on  Behaviour
+==============================  ===================================================================
+memory port                     ``AWVALID``, ``WVALID`` and ``ARVALID`` are low from cycle f, and the
+                                AW and AR requests and W beats that had not been sent are discarded.
+                                ``RREADY`` and ``BREADY`` stay high and every R beat and B is dropped
+                                (no ``rd_valid_o``, ``wr_rsp_valid_o`` or acknowledge)
+grants                          still taken, with ``grant_ready_o`` as usual. A requester burst is
+                                dropped and reported to the tracker. A circuit grant taken in cycle
+                                f is issued as usual and never sent
+circuit bursts                  ``circ_ready_o`` is low from cycle f+1
+write data                      the W queue keeps taking the beats of every queued burst from
+                                ``cdat`` or ``wb`` in order and drops them, so the stream units and
+                                the write buffer see their data taken as usual
+``ack_o``                       frozen: ``pending`` and ``oldest`` keep the last acknowledged
+                                position, and ``timeout`` does not rise
+==============================  ===================================================================
+
+A requester burst granted while the burst's requester is fenced (``req_fence_i``) is dropped in
+the same way on a port that is not fenced: no AR or AW request is made, its write data is taken
+from ``wb`` and dropped, and the drop is reported to the tracker.
+
+Every requester grant is reported to the tracker in the cycle it is taken, on
+``tag_issue_valid_o`` with ``tag_issue_o`` (the tag), ``tag_issue_len_o`` (the command's
+``len``) and ``tag_issue_drop_o``, which is set when the grant is dropped. A burst taken in the
+cycle before the fence rises is issued, and is then discarded by the fence. The tracker completes
+it with error.
+
+``quiet_o`` is high while ``fence_i`` has been high since the cycle before and every W burst
+queued before the fence has had all its beats taken. A stream unit therefore must keep presenting
+the beats that were issued to it before the fence. ``clear_i`` returns the circuit contexts to
+their reset state: ``ack_o`` shows nothing pending and no timeout from the cycle after the first
+clear cycle, and the contexts show no burst while the fence is high. The W queue is not cleared,
+because the beats of bursts granted during the fence may still be coming from the write buffer.
+From the first cycle after the fence falls the bridge takes grants and sends requests as after the
+global reset.
+
+The ordering unit sees the acknowledged floor of a stream on the failed port stop at the last
+acknowledged position during the fence, and the port's contexts pending nothing after the clear.
+A barrier that covers writes on the failed port must therefore be completed with error by the
+ordering unit when it sees the fence, before the clear.
+
 Ordering
 ~~~~~~~~
 

@@ -145,6 +145,65 @@ and restarts the scan at tag 0. Responses that are in the tracker's pipeline are
 response that arrives after the reset for a tag granted before it finds the tag free and is
 dropped. A request that is up in the first cycle after the reset is granted in that cycle.
 
+Containment
+~~~~~~~~~~~
+
+The tracker takes part in the containment of a memory port and of a requester (see "Errors and
+containment"). It has ``mem_fence_i``, ``mem_clear_i`` and ``mem_quiet_o`` for the four memory
+ports, and ``req_fence_i``, ``req_clear_i`` and ``req_quiet_o`` for the three requesters. The
+memory bridge of port m reports every requester grant it takes, in the cycle it takes it.
+
+====================  ================================================================================
+Signal                Meaning
+====================  ================================================================================
+``issue_valid_i[m]``  the bridge of port m took the requester burst with tag ``issue_tag_i[m]`` and
+                      length ``issue_len_i[m]`` (beats minus one)
+``issue_drop_i[m]``   with ``issue_valid_i[m]``: the bridge dropped the burst without a memory access,
+                      because the port or the burst's requester is fenced
+====================  ================================================================================
+
+A tag is issued when its burst is reported without ``issue_drop_i``. A tag that is busy and not
+issued is a burst that waits in a requester bridge, in a virtual output queue or in a scheduler.
+The outcomes below give each burst exactly one completion. An error completion of a read delivers
+every beat not yet delivered, from the tag's beat index up to the burst's last beat, with SLVERR
+and zero data, in the same form as a looked-up beat. An error completion of a write is one response
+on ``bresp_*`` with SLVERR.
+
+==========================================  ==========================================================
+Case                                        Outcome
+==========================================  ==========================================================
+port m fenced, tag busy on port m, issued   error completion. The tag stays busy until the port is
+                                            cleared
+burst of port m reported dropped            error completion, then the tag is freed
+response on port m while fenced             dropped, no effect on any tag
+port m cleared                              every issued busy tag of port m is freed
+requester r fenced                          tags of r are not granted, ``rob_valid_o[r]`` and
+                                            ``bresp_valid_o[r]`` stay low, and every busy tag of r
+                                            becomes orphaned
+response for an orphaned tag                frees the tag as usual and is not delivered
+orphaned tag reported dropped               freed, no completion
+requester r cleared                         every busy tag of r that is not issued is freed
+==========================================  ==========================================================
+
+A tag is marked for an error completion at the end of every cycle in which its port's fence is high,
+and at the end of the cycle of its drop report. From the cycle after that, each port delivers one
+error beat or response per cycle, on its own lane of the outputs, from the lowest tag of the port
+that waits. A beat chosen in cycle c is on the outputs in cycle c+1. A port's responses that were
+already in the lookup pipeline when the fence rose are delivered normally and count as delivered
+beats. The fence stops the lookup of the port's responses from the cycle in which it is high.
+
+Tags freed by a clear or after an error completion are freed one per cycle for the whole tracker,
+lowest tag first, from the cycle after they qualify. An orphaned tag that is issued on a port that
+is later cleared is freed by that clear. A tag that waits for an error completion, or that was
+orphaned, is not timed, and one that is held after its error completion is not timed either.
+
+``mem_quiet_o[m]`` is high in a cycle when ``mem_fence_i[m]`` was high in the cycle before and no
+issued tag of port m waits for an error completion, so the error completions of the bursts that the
+port held at the fence have all left. Bursts that reach the bridge later, while the fence is high,
+are dropped and completed with error as they come. ``req_quiet_o[r]`` is high in a cycle when
+``req_fence_i[r]`` was high in the cycle before. The tracker never drives a completion to a fenced
+requester.
+
 Shared write buffer and quotas
 ------------------------------
 
@@ -247,6 +306,23 @@ Write buffer reset
 Reset empties every queue and the input stages, returns every cell to its bank and puts the
 round-robin pointers at requester 0. Data and commands taken before the reset are lost. The first
 push after the reset is taken normally.
+
+Requester fence and clear
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue part has ``req_fence_i``, ``req_clear_i`` and ``req_quiet_o`` for the three requesters.
+The fence of requester r changes nothing in the queues, because the memory bridges drop every
+burst of a fenced requester that the schedulers grant, and its write data streams from the bank and
+is dropped there. Its commands therefore leave the queues at the schedulers' pace, and its cells are
+given back as the data streams out. A requester bridge that is fenced pushes nothing, so a burst
+whose data it had begun to push stays in the bank without a command.
+
+``req_quiet_o[r]`` is high while every queue of r is empty and no popped write burst of r waits
+to stream or is streaming in any bank. ``req_clear_i[r]`` then returns requester r to its reset
+state in every bank. Every cell that r holds, including the cells of data without a command, is
+given back, r counts no cells against its quota, holds no stored burst, and its input stage is
+emptied. While ``req_clear_i[r]`` is high, ``voq_ready_o[r]`` and ``wdat_ready_o[r]`` are low
+and the banks take no beat of r. The first push after the clear is taken normally.
 
 Measured
 ~~~~~~~~
