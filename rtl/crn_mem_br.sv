@@ -47,6 +47,18 @@ module crn_mem_br #(
 
     output crn_pkg::crn_ack_state_t [Ctxs-1:0] ack_o,
 
+    // requester grants, reported to the tracker
+    output logic                              tag_issue_valid_o,
+    output logic [     crn_pkg::TagBits-1:0] tag_issue_o,
+    output logic [crn_pkg::BurstLenBits-1:0] tag_issue_len_o,
+    output logic                              tag_issue_drop_o,
+
+    // containment
+    input  logic                     fence_i,
+    input  logic                     clear_i,
+    input  logic [Cfg.req_ports-1:0] req_fence_i,
+    output logic                     quiet_o,
+
     input crn_pkg::crn_sw_cfg_t sw_cfg_i
 );
 
@@ -79,6 +91,7 @@ module crn_mem_br #(
 
   typedef struct packed {
     w_kind_e kind;
+    logic drop;
     logic [CtxBits-1:0] ctx;
     logic [StreamBits-1:0] stream;
     logic [LenBits-1:0] len;
@@ -95,6 +108,17 @@ module crn_mem_br #(
       ready_q <= 1'b0;
     end else begin
       ready_q <= 1'b1;
+    end
+  end
+
+  // a fence drops every response and every burst not yet sent
+  logic fence_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= 1'b0;
+    end else begin
+      fence_q <= fence_i;
     end
   end
 
@@ -117,9 +141,10 @@ module crn_mem_br #(
     end
   end
 
-  assign wr_rsp_valid_o = b_valid_q && !b_q.id[CircuitBit];
+  assign wr_rsp_valid_o = b_valid_q && !b_q.id[CircuitBit] && !fence_i;
   assign wr_rsp_o = b_q;
-  assign ack_valid = b_valid_q && b_q.id[CircuitBit] && (b_q.id[CircuitBit-1:StreamBits] == '0);
+  assign ack_valid = b_valid_q && b_q.id[CircuitBit] && (b_q.id[CircuitBit-1:StreamBits] == '0) &&
+      !fence_i;
   assign ack_stream = b_q.id[StreamBits-1:0];
 
   // read beats, registered; circuit IDs never read
@@ -143,7 +168,7 @@ module crn_mem_br #(
     end
   end
 
-  assign rd_valid_o = r_valid_q && !r_q.id[CircuitBit];
+  assign rd_valid_o = r_valid_q && !r_q.id[CircuitBit] && !fence_i;
   assign rd_o = r_q;
 
   // queues toward the memory
@@ -151,6 +176,7 @@ module crn_mem_br #(
   logic issue_circuit_q;
   logic [CtxBits-1:0] issue_ctx_q;
   logic issue_write_q;
+  logic issue_drop_q;
   logic issue_gap_q;
   logic [LenBits-1:0] issue_len_q;
   logic [StreamBits-1:0] issue_stream_q;
@@ -188,7 +214,18 @@ module crn_mem_br #(
       ((32'(wq_count) + 32'(issue_valid_q)) < WDepth);
   assign grant_fire = grant_valid_i && grant_ready_o;
 
+  // A requester burst of a fenced port or requester is dropped here, and every requester grant is
+  // reported so that the tracker knows which tags reached the memory.
+  logic grant_drop;
+
+  assign grant_drop = fence_i || req_fence_i[grant_i.cmd.requester];
+  assign tag_issue_valid_o = grant_fire && !grant_i.circuit;
+  assign tag_issue_o = grant_i.cmd.tag;
+  assign tag_issue_len_o = grant_i.cmd.len;
+  assign tag_issue_drop_o = grant_drop;
+
   // circuit contexts
+  logic [Ctxs-1:0] ctx_ready;
   logic [Ctxs-1:0] ctx_grant;
   logic [Ctxs-1:0] ctx_issue;
   logic [Ctxs-1:0] ctx_sent;
@@ -215,7 +252,7 @@ module crn_mem_br #(
         .desc_i        (desc_i),
         .backlog_i     (backlog_i),
         .hold_i        (!grant_ready_o),
-        .ready_o       (circ_ready_o[c]),
+        .ready_o       (ctx_ready[c]),
         .len_o         (circ_len_o[c]),
         .backlog_o     (circ_backlog_o[c]),
         .gap_o         (ctx_gap[c]),
@@ -234,9 +271,13 @@ module crn_mem_br #(
         .ack_stream_i  (ack_stream),
         .ack_match_o   (ctx_match[c]),
         .ack_take_i    (ctx_take[c]),
+        .fence_i       (fence_i),
+        .clear_i       (clear_i),
         .sw_cfg_i      (sw_cfg_i),
         .ack_o         (ack_o[c])
     );
+
+    assign circ_ready_o[c] = ctx_ready[c] && !fence_q;
   end
 
   // one context per stream, so a response matches at most one
@@ -260,6 +301,7 @@ module crn_mem_br #(
       issue_circuit_q <= 1'b0;
       issue_ctx_q <= '0;
       issue_write_q <= 1'b0;
+      issue_drop_q <= 1'b0;
       issue_gap_q <= 1'b0;
       issue_len_q <= '0;
       issue_stream_q <= '0;
@@ -271,12 +313,14 @@ module crn_mem_br #(
         issue_ctx_q <= grant_ctx;
         if (grant_i.circuit) begin
           issue_write_q <= 1'b1;
+          issue_drop_q <= 1'b0;
           issue_gap_q <= ctx_gap[grant_ctx];
           issue_len_q <= circ_len_o[grant_ctx];
           issue_stream_q <= ctx_stream[grant_ctx];
           issue_tag_q <= '0;
         end else begin
           issue_write_q <= grant_i.cmd.write;
+          issue_drop_q <= grant_drop;
           issue_gap_q <= 1'b0;
           issue_len_q <= LenBits'(grant_i.cmd.len) + 1'b1;
           issue_stream_q <= '0;
@@ -316,6 +360,7 @@ module crn_mem_br #(
     ar_push_entry = aw_push_entry;
     wq_push_entry = '{
         kind: issue_circuit_q ? (issue_gap_q ? WGap : WData) : WReq,
+        drop: issue_drop_q,
         ctx: issue_ctx_q,
         stream: issue_stream_q,
         len: issue_len_q,
@@ -325,9 +370,9 @@ module crn_mem_br #(
     };
   end
 
-  assign aw_push = issue_valid_q && issue_write_q;
-  assign ar_push = issue_valid_q && !issue_write_q;
-  assign wq_push = aw_push;
+  assign aw_push = issue_valid_q && issue_write_q && !issue_drop_q && !fence_i;
+  assign ar_push = issue_valid_q && !issue_write_q && !issue_drop_q && !fence_i;
+  assign wq_push = issue_valid_q && issue_write_q;
 
   crn_fifo #(
       .Width($bits(ax_entry_t)),
@@ -336,7 +381,7 @@ module crn_mem_br #(
   ) u_aw (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (fence_i),
       .push_valid_i(aw_push),
       .push_ready_o(aw_push_ready),
       .push_data_i (aw_push_entry),
@@ -353,7 +398,7 @@ module crn_mem_br #(
   ) u_ar (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (fence_i),
       .push_valid_i(ar_push),
       .push_ready_o(ar_push_ready),
       .push_data_i (ar_push_entry),
@@ -385,6 +430,8 @@ module crn_mem_br #(
   logic w_last;
   logic w_source_valid;
   logic w_push;
+  logic w_take;
+  logic w_discard;
   logic w_out_ready;
   crn_w_t w_push_beat;
   crn_gap_record_t record;
@@ -403,6 +450,9 @@ module crn_mem_br #(
     record.addr = 64'(wq_head.addr);
   end
 
+  // beats of a dropped burst, or of any burst while fenced, are taken and thrown away
+  assign w_discard = wq_head.drop || fence_i;
+
   always_comb begin
     w_source_valid = 1'b0;
     w_push_beat = '{data: '0, strb: '1, last: w_last};
@@ -414,7 +464,7 @@ module crn_mem_br #(
           if (wq_head.stream == StreamBits'(s)) begin
             w_source_valid   = cdat_valid_i[s] && (cdat_port_i[s] == MemPortBits'(Port));
             w_push_beat.data = cdat_data_i[s];
-            cdat_ready_o[s]  = wq_valid && w_out_ready && cdat_valid_i[s] &&
+            cdat_ready_o[s]  = wq_valid && (w_out_ready || w_discard) && cdat_valid_i[s] &&
                 (cdat_port_i[s] == MemPortBits'(Port));
           end
         end
@@ -427,24 +477,25 @@ module crn_mem_br #(
         w_source_valid = wb_valid_i;
         w_push_beat.data = wb_i.data;
         w_push_beat.strb = wb_i.strb;
-        wb_ready_o = wq_valid && w_out_ready;
+        wb_ready_o = wq_valid && (w_out_ready || w_discard);
       end
     endcase
   end
 
-  assign w_push = wq_valid && w_source_valid && w_out_ready;
-  assign wq_pop = w_push && w_last;
+  assign w_take = wq_valid && w_source_valid && (w_out_ready || w_discard);
+  assign w_push = w_take && !w_discard;
+  assign wq_pop = w_take && w_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_beat_q <= '0;
-    end else if (w_push) begin
+    end else if (w_take) begin
       w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
     end
   end
 
   for (genvar c = 0; c < Ctxs; c++) begin : gen_sent
-    assign ctx_sent[c] = w_push && (wq_head.kind == WData) && (wq_head.ctx == CtxBits'(c));
+    assign ctx_sent[c] = w_take && (wq_head.kind == WData) && (wq_head.ctx == CtxBits'(c));
   end
 
   crn_fifo #(
@@ -454,7 +505,7 @@ module crn_mem_br #(
   ) u_w_out (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (fence_i),
       .push_valid_i(w_push),
       .push_ready_o(w_out_ready),
       .push_data_i (w_push_beat),
@@ -473,9 +524,9 @@ module crn_mem_br #(
     mem_req_o.aw.size = SizeBeat;
     mem_req_o.aw.burst = BurstIncr;
     mem_req_o.aw.cache = CacheNormal;
-    mem_req_o.aw_valid = aw_valid;
+    mem_req_o.aw_valid = aw_valid && !fence_i;
     mem_req_o.w = w_out_data;
-    mem_req_o.w_valid = w_out_valid;
+    mem_req_o.w_valid = w_out_valid && !fence_i;
     mem_req_o.b_ready = ready_q;
     mem_req_o.ar.id = ar_entry.id;
     mem_req_o.ar.addr = AddrBits'(ar_entry.addr);
@@ -483,12 +534,27 @@ module crn_mem_br #(
     mem_req_o.ar.size = SizeBeat;
     mem_req_o.ar.burst = BurstIncr;
     mem_req_o.ar.cache = CacheNormal;
-    mem_req_o.ar_valid = ar_valid;
+    mem_req_o.ar_valid = ar_valid && !fence_i;
     mem_req_o.r_ready = ready_q;
   end
 
+  // W bursts queued before the fence still owe their beats
+  logic [WCountBits-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else if (!fence_q) begin
+      owed_q <= wq_count + WCountBits'(wq_push) - WCountBits'(wq_pop);
+    end else if (wq_pop && (owed_q != '0)) begin
+      owed_q <= owed_q - 1'b1;
+    end
+  end
+
+  assign quiet_o = fence_i && fence_q && (owed_q == '0);
+
   logic unused_inputs;
-  assign unused_inputs = ^{cdat_last_i, wb_i.last, grant_i.cmd.requester, w_out_count};
+  assign unused_inputs = ^{cdat_last_i, wb_i.last, w_out_count};
 
 `ifndef SYNTHESIS
   initial begin
@@ -502,17 +568,17 @@ module crn_mem_br #(
 
   // handshakes on the five channels
   aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fence_i)
       mem_req_o.aw_valid && !mem_rsp_i.aw_ready |=> mem_req_o.aw_valid && $stable(
       mem_req_o.aw
   ));
   w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fence_i)
       mem_req_o.w_valid && !mem_rsp_i.w_ready |=> mem_req_o.w_valid && $stable(
       mem_req_o.w
   ));
   ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fence_i)
       mem_req_o.ar_valid && !mem_rsp_i.ar_ready |=> mem_req_o.ar_valid && $stable(
       mem_req_o.ar
   ));
@@ -559,7 +625,7 @@ module crn_mem_br #(
       wb_valid_i && wb_ready_o |-> wb_i.last == w_last);
   cdat_last_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_push && (wq_head.kind == WData) |-> cdat_last_i[wq_head.stream] == w_last);
+      w_take && (wq_head.kind == WData) |-> cdat_last_i[wq_head.stream] == w_last);
 
   for (genvar s = 0; s < Streams; s++) begin : gen_issue_sva
     issue_for_this_port :
@@ -598,6 +664,12 @@ module crn_mem_br #(
       w_log_head  <= 0;
       w_log_tail  <= 0;
       w_count_now <= 0;
+    end else if (fence_i) begin
+      aw_log_head <= 0;
+      aw_log_tail <= 0;
+      w_log_head  <= 0;
+      w_log_tail  <= 0;
+      w_count_now <= 0;
     end else begin
       if (mem_req_o.aw_valid && mem_rsp_i.aw_ready) begin
         aw_len_log[aw_log_tail%CheckDepth] <= 9'(mem_req_o.aw.len) + 1'b1;
@@ -624,6 +696,23 @@ module crn_mem_br #(
       log_pair |-> aw_len_log[aw_log_head%CheckDepth] == w_len_log[w_log_head%CheckDepth]);
   w_burst_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_count_now < MaxBurstBeats);
+  // containment
+  no_request_while_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |->
+      !mem_req_o.aw_valid && !mem_req_o.w_valid && !mem_req_o.ar_valid);
+  no_response_while_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |->
+      !rd_valid_o && !wr_rsp_valid_o && !ack_valid);
+  no_circuit_burst_while_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q |-> circ_ready_o == '0);
+  quiet_only_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> fence_i);
+  clear_only_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> fence_i);
+  dropped_write_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_q && issue_drop_q |-> !aw_push && !ar_push);
+
   check_log_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (aw_log_tail - aw_log_head < CheckDepth) && (w_log_tail - w_log_head < CheckDepth));

@@ -35,6 +35,10 @@ module crn_mem_br_ctx #(
     output logic                           ack_match_o,
     input  logic                           ack_take_i,
 
+    // containment
+    input logic fence_i,
+    input logic clear_i,
+
     input  crn_pkg::crn_sw_cfg_t    sw_cfg_i,
     output crn_pkg::crn_ack_state_t ack_o
 );
@@ -88,6 +92,10 @@ module crn_mem_br_ctx #(
       in_valid_q   <= 1'b0;
       in_stream_q  <= '0;
       in_backlog_q <= '0;
+    end else if (clear_i) begin
+      in_valid_q   <= 1'b0;
+      in_stream_q  <= '0;
+      in_backlog_q <= '0;
     end else begin
       in_valid_q   <= ctx_i.valid && select_valid && (select_desc.port == MemPortBits'(Port));
       in_stream_q  <= ctx_i.stream;
@@ -129,7 +137,7 @@ module crn_mem_br_ctx #(
   ) u_outstanding (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(issue_i),
       .push_ready_o(out_push_ready),
       .push_data_i ({issue_seq_i, now_q}),
@@ -218,6 +226,13 @@ module crn_mem_br_ctx #(
       burst_gap_q <= 1'b0;
       burst_len_q <= '0;
       burst_stream_q <= '0;
+    end else if (clear_i) begin
+      settle_q <= '0;
+      fresh_q <= 1'b0;
+      burst_ok_q <= 1'b0;
+      burst_gap_q <= 1'b0;
+      burst_len_q <= '0;
+      burst_stream_q <= '0;
     end else begin
       if (grant_i) begin
         settle_q <= SettleBits'(SettleCycles);
@@ -280,9 +295,14 @@ module crn_mem_br_ctx #(
       age_q <= '0;
       age_valid_q <= 1'b0;
       timeout_q <= 1'b0;
+    end else if (clear_i) begin
+      age_q <= '0;
+      age_valid_q <= 1'b0;
+      timeout_q <= 1'b0;
     end else begin
+      // the timer stops while the port is fenced
       age_q <= now_q - out_time;
-      age_valid_q <= out_valid && !ack_take_i;
+      age_valid_q <= out_valid && !ack_take_i && !fence_i;
       if (age_valid_q && (sw_cfg_i.mem_timeout != '0) &&
           (age_q > AgeBits'(sw_cfg_i.mem_timeout))) begin
         timeout_q <= 1'b1;
@@ -319,7 +339,7 @@ module crn_mem_br_ctx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_o |-> (len_o != '0) && (32'(len_o) <= MaxBurstBeats) && (!gap_o || len_o == 1));
   held_while_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) hold_i |=> $stable(
       {burst_ok_q, burst_len_q, burst_gap_q, burst_seq_q}
   ));
   known_controls :

@@ -36,6 +36,9 @@ module crn_req_br #(
     output logic                  [PortBits-1:0]               wdat_port_o,
     output crn_pkg::crn_w_t                                    wdat_o,
     input  logic                                               wdat_ready_i,
+    input  logic                                               fence_i,
+    input  logic                                               clear_i,
+    output logic                                               quiet_o,
     input  crn_pkg::crn_sw_cfg_t                               sw_cfg_i
 );
 
@@ -47,6 +50,61 @@ module crn_req_br #(
   localparam int unsigned PartBits = 3;
   localparam int unsigned ReadCmdDepth = 2;
   localparam int unsigned ReadCmdCountBits = $clog2(ReadCmdDepth + 1);
+
+  // The fenced device is being reset, so the bridge takes nothing more from it and returns
+  // nothing to it. Its handshakes with the tracker and the crossbar stop as well.
+  logic block;
+  logic fence_q;
+
+  assign block = fence_i || clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= 1'b0;
+    end else begin
+      fence_q <= fence_i;
+    end
+  end
+
+  assign quiet_o = fence_i && fence_q;
+
+  logic aw_valid;
+  logic w_valid;
+  logic ar_valid;
+  logic aw_ready;
+  logic w_ready;
+  logic ar_ready;
+  logic r_valid;
+  logic r_ready;
+  logic b_valid;
+  logic b_ready;
+  logic tag_gnt;
+  logic voq_valid;
+  logic voq_ready;
+  logic wdat_valid;
+  logic wdat_ready;
+  logic tag_req;
+  logic [Ports-1:0] rob_valid;
+  logic [Ports-1:0] bresp_valid;
+
+  assign aw_valid = sub_req_i.aw_valid && !block;
+  assign w_valid = sub_req_i.w_valid && !block;
+  assign ar_valid = sub_req_i.ar_valid && !block;
+  assign r_ready = sub_req_i.r_ready && !block;
+  assign b_ready = sub_req_i.b_ready && !block;
+  assign sub_rsp_o.aw_ready = aw_ready && !block;
+  assign sub_rsp_o.w_ready = w_ready && !block;
+  assign sub_rsp_o.ar_ready = ar_ready && !block;
+  assign sub_rsp_o.r_valid = r_valid && !block;
+  assign sub_rsp_o.b_valid = b_valid && !block;
+  assign tag_gnt = tag_gnt_i && !block;
+  assign tag_req_o = tag_req && !block;
+  assign voq_valid_o = voq_valid && !block;
+  assign voq_ready = voq_ready_i && !block;
+  assign wdat_valid_o = wdat_valid && !block;
+  assign wdat_ready = wdat_ready_i && !block;
+  assign rob_valid = rob_valid_i & {Ports{!block}};
+  assign bresp_valid = bresp_valid_i & {Ports{!block}};
 
   typedef struct packed {
     logic [IdBits-1:0] id;
@@ -95,8 +153,9 @@ module crn_req_br #(
   ) u_rd_split (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .ax_valid_i     (sub_req_i.ar_valid),
-      .ax_ready_o     (sub_rsp_o.ar_ready),
+      .clear_i        (clear_i),
+      .ax_valid_i     (ar_valid),
+      .ax_ready_o     (ar_ready),
       .ax_id_i        (sub_req_i.ar.id),
       .ax_addr_i      (sub_req_i.ar.addr),
       .ax_len_i       (sub_req_i.ar.len),
@@ -146,6 +205,12 @@ module crn_req_br #(
       rreq_port_q  <= '0;
       rreq_addr_q  <= '0;
       rreq_len_q   <= '0;
+    end else if (clear_i) begin
+      rreq_valid_q <= 1'b0;
+      rreq_slot_q  <= '0;
+      rreq_port_q  <= '0;
+      rreq_addr_q  <= '0;
+      rreq_len_q   <= '0;
     end else if (rd_take_memory) begin
       rreq_valid_q <= 1'b1;
       rreq_slot_q  <= slot_free;
@@ -165,6 +230,7 @@ module crn_req_br #(
   ) u_rob (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
       .alloc_ready_o(slot_ready),
       .alloc_slot_o (slot_free),
       .alloc_i      (rd_chunk_ready),
@@ -176,13 +242,13 @@ module crn_req_br #(
       .alloc_count_i(rd_chunk.count),
       .alloc_last_i (rd_chunk.last),
       .alloc_err_i  (rd_chunk.err),
-      .rob_valid_i  (rob_valid_i),
+      .rob_valid_i  (rob_valid),
       .rob_slot_i   (rob_slot_i),
       .rob_beat_i   (rob_beat_i),
       .rob_data_i   (rob_data_i),
       .rob_resp_i   (rob_resp_i),
-      .r_valid_o    (sub_rsp_o.r_valid),
-      .r_ready_i    (sub_req_i.r_ready),
+      .r_valid_o    (r_valid),
+      .r_ready_i    (r_ready),
       .r_id_o       (sub_rsp_o.r.id),
       .r_data_o     (sub_rsp_o.r.data),
       .r_resp_o     (sub_rsp_o.r.resp),
@@ -201,8 +267,9 @@ module crn_req_br #(
   ) u_wr_split (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .ax_valid_i     (sub_req_i.aw_valid),
-      .ax_ready_o     (sub_rsp_o.aw_ready),
+      .clear_i        (clear_i),
+      .ax_valid_i     (aw_valid),
+      .ax_ready_o     (aw_ready),
       .ax_id_i        (sub_req_i.aw.id),
       .ax_addr_i      (sub_req_i.aw.addr),
       .ax_len_i       (sub_req_i.aw.len),
@@ -262,7 +329,7 @@ module crn_req_br #(
   ) u_wd_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(wr_chunk_valid && wc_push_ready),
       .push_ready_o(wd_push_ready),
       .push_data_i (wd_in),
@@ -278,7 +345,7 @@ module crn_req_br #(
   ) u_wc_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(wr_chunk_valid && wd_push_ready),
       .push_ready_o(wc_push_ready),
       .push_data_i (wc_in),
@@ -293,6 +360,7 @@ module crn_req_br #(
   crn_req_br_wdata u_wdata (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
       .chunk_valid_i(wd_valid),
       .chunk_ready_o(wd_ready),
       .chunk_port_i (wd_head.port),
@@ -300,12 +368,12 @@ module crn_req_br #(
       .chunk_shift_i(wd_head.shift),
       .chunk_count_i(wd_head.count),
       .chunk_skip_i (wd_head.skip),
-      .w_valid_i    (sub_req_i.w_valid),
-      .w_ready_o    (sub_rsp_o.w_ready),
+      .w_valid_i    (w_valid),
+      .w_ready_o    (w_ready),
       .w_data_i     (sub_req_i.w.data),
       .w_strb_i     (sub_req_i.w.strb),
-      .wdat_valid_o (wdat_valid_o),
-      .wdat_ready_i (wdat_ready_i),
+      .wdat_valid_o (wdat_valid),
+      .wdat_ready_i (wdat_ready),
       .wdat_port_o  (wdat_port_o),
       .wdat_o       (wdat_o),
       .done_o       (wdata_done)
@@ -325,6 +393,7 @@ module crn_req_br #(
   ) u_wcmd (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
       .chunk_valid_i(wc_valid),
       .chunk_ready_o(wc_ready),
       .chunk_id_i   (wc_head.id),
@@ -343,11 +412,11 @@ module crn_req_br #(
       .cmd_ready_i  (wcmd_ready),
       .cmd_port_o   (wcmd_port),
       .cmd_o        (wcmd),
-      .bresp_valid_i(bresp_valid_i),
+      .bresp_valid_i(bresp_valid),
       .bresp_tag_i  (bresp_tag_i),
       .bresp_resp_i (bresp_resp_i),
-      .b_valid_o    (sub_rsp_o.b_valid),
-      .b_ready_i    (sub_req_i.b_ready),
+      .b_valid_o    (b_valid),
+      .b_ready_i    (b_ready),
       .b_id_o       (sub_rsp_o.b.id),
       .b_resp_o     (sub_rsp_o.b.resp)
   );
@@ -357,19 +426,21 @@ module crn_req_br #(
   logic pick_write;
 
   assign pick_write = owner_write_q ? (wreq_valid || !rreq_valid_q) : (wreq_valid && !rreq_valid_q);
-  assign tag_req_o = rreq_valid_q || wreq_valid;
+  assign tag_req = rreq_valid_q || wreq_valid;
   assign tag_write_o = pick_write;
   assign tag_port_o = pick_write ? wreq_port : rreq_port_q;
   assign tag_slot_o = pick_write ? '0 : rreq_slot_q;
-  assign rd_gnt = tag_gnt_i && !pick_write;
-  assign wr_gnt = tag_gnt_i && pick_write;
+  assign rd_gnt = tag_gnt && !pick_write;
+  assign wr_gnt = tag_gnt && pick_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_write_q <= 1'b0;
-    end else if (tag_gnt_i) begin
+    end else if (clear_i) begin
+      owner_write_q <= 1'b0;
+    end else if (tag_gnt) begin
       owner_write_q <= !pick_write;
-    end else if (tag_req_o) begin
+    end else if (tag_req) begin
       owner_write_q <= pick_write;
     end
   end
@@ -398,7 +469,7 @@ module crn_req_br #(
   ) u_rcmd_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(rd_gnt),
       .push_ready_o(rcmd_push_ready),
       .push_data_i (rcmd_in),
@@ -416,21 +487,25 @@ module crn_req_br #(
 
   assign voq_write = voq_lock_q ? voq_lock_write_q :
       (wcmd_valid && (!rcmd_valid || voq_prefer_write_q));
-  assign voq_valid_o = voq_write ? wcmd_valid : rcmd_valid;
+  assign voq_valid = voq_write ? wcmd_valid : rcmd_valid;
   assign voq_port_o = voq_write ? wcmd_port : rcmd_head.port;
   assign voq_cmd_o = voq_write ? wcmd : rcmd_head.cmd;
-  assign wcmd_ready = voq_write && voq_ready_i;
-  assign rcmd_ready = !voq_write && voq_ready_i;
+  assign wcmd_ready = voq_write && voq_ready;
+  assign rcmd_ready = !voq_write && voq_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       voq_lock_q         <= 1'b0;
       voq_lock_write_q   <= 1'b0;
       voq_prefer_write_q <= 1'b0;
+    end else if (clear_i) begin
+      voq_lock_q         <= 1'b0;
+      voq_lock_write_q   <= 1'b0;
+      voq_prefer_write_q <= 1'b0;
     end else begin
-      voq_lock_q       <= voq_valid_o && !voq_ready_i;
+      voq_lock_q       <= voq_valid && !voq_ready;
       voq_lock_write_q <= voq_write;
-      if (voq_valid_o && voq_ready_i) begin
+      if (voq_valid && voq_ready) begin
         voq_prefer_write_q <= !voq_write;
       end
     end
@@ -463,41 +538,51 @@ module crn_req_br #(
 
 `ifndef SYNTHESIS
   tag_request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || block)
       tag_req_o && !tag_gnt_i |=> tag_req_o && $stable(
       {tag_write_o, tag_port_o, tag_slot_o}
   ));
   tag_turns_alternate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || block)
       tag_gnt_i && rreq_valid_q && wreq_valid |=> tag_req_o && tag_write_o != $past(
       tag_write_o
   ));
   voq_turns_alternate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || block)
       voq_valid_o && voq_ready_i && rcmd_valid && wcmd_valid |=> !rcmd_valid || !wcmd_valid ||
       voq_write != $past(
       voq_write
   ));
   grant_only_on_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_gnt_i |-> tag_req_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || block) tag_gnt_i |-> tag_req_o);
   read_grant_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_gnt |-> rcmd_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || block) rd_gnt |-> rcmd_push_ready);
   voq_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || block)
       voq_valid_o && !voq_ready_i |=> voq_valid_o && $stable(
       {voq_port_o, voq_cmd_o}
   ));
   voq_within_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || block)
       voq_valid_o |-> 32'(voq_cmd_o.addr[InterleaveBit-1:6]) + 32'(voq_cmd_o.len) < 64);
   voq_beat_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || block)
       voq_valid_o |-> voq_cmd_o.addr[5:0] == '0);
   ready_low_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !sub_rsp_o.aw_ready && !sub_rsp_o.ar_ready &&
       !sub_rsp_o.w_ready && !sub_rsp_o.b_valid && !sub_rsp_o.r_valid);
   mem_side_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !tag_req_o && !voq_valid_o && !wdat_valid_o);
+  ports_quiet_while_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block |->
+      !sub_rsp_o.aw_ready && !sub_rsp_o.ar_ready && !sub_rsp_o.w_ready && !sub_rsp_o.b_valid &&
+      !sub_rsp_o.r_valid && !tag_req_o && !voq_valid_o && !wdat_valid_o);
+  // the first cycle after a clear behaves as the first cycle after reset
+  ready_low_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(clear_i) |->
+      !sub_rsp_o.aw_ready && !sub_rsp_o.ar_ready);
+  clear_only_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> fence_i);
 `endif
 
 endmodule

@@ -11,6 +11,7 @@ module crn_req_br_rob #(
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic                               clear_i,
     output logic                               alloc_ready_o,
     output logic [ SlotBits-1:0]               alloc_slot_o,
     input  logic                               alloc_i,
@@ -201,6 +202,10 @@ module crn_req_br_rob #(
       nxt_valid_q <= 1'b0;
       nxt_slot_q  <= '0;
       rr_q        <= '0;
+    end else if (clear_i) begin
+      nxt_valid_q <= 1'b0;
+      nxt_slot_q  <= '0;
+      rr_q        <= '0;
     end else begin
       if (pick) begin
         nxt_valid_q <= 1'b1;
@@ -214,6 +219,17 @@ module crn_req_br_rob #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cur_valid_q     <= 1'b0;
+      cur_slot_q      <= '0;
+      cur_beat_q      <= '0;
+      cur_beat_left_q <= '0;
+      cur_left_q      <= '0;
+      cur_shift_q     <= '0;
+      cur_port_q      <= '0;
+      cur_id_q        <= '0;
+      cur_last_q      <= 1'b0;
+      cur_err_q       <= RespOkay;
+    end else if (clear_i) begin
       cur_valid_q     <= 1'b0;
       cur_slot_q      <= '0;
       cur_beat_q      <= '0;
@@ -259,6 +275,14 @@ module crn_req_br_rob #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      busy_q    <= '0;
+      picked_q  <= '0;
+      wait_q    <= '0;
+      arrived_q <= '0;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        slot_q[s] <= '0;
+      end
+    end else if (clear_i) begin
       busy_q    <= '0;
       picked_q  <= '0;
       wait_q    <= '0;
@@ -322,6 +346,13 @@ module crn_req_br_rob #(
       meta_err_q  <= RespOkay;
       meta_port_q <= '0;
       meta_resp_q <= RespOkay;
+    end else if (clear_i) begin
+      inflight_q  <= 1'b0;
+      meta_id_q   <= '0;
+      meta_last_q <= 1'b0;
+      meta_err_q  <= RespOkay;
+      meta_port_q <= '0;
+      meta_resp_q <= RespOkay;
     end else begin
       inflight_q <= emit;
       if (emit) begin
@@ -356,7 +387,7 @@ module crn_req_br_rob #(
   ) u_out_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(inflight_q),
       .push_ready_o(out_push_ready),
       .push_data_i (out_in),
@@ -388,28 +419,28 @@ module crn_req_br_rob #(
   end
 
   alloc_has_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) alloc_i |-> alloc_ready_o);
   one_port_per_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_ports_hit == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) slot_ports_hit == '0);
   beats_only_for_waiting_slots :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       (arrive & ~(busy_q & ~picked_q & ~complete)) == '0);
   out_never_overflows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q |-> out_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) inflight_q |-> out_push_ready);
   no_self_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) self_wait == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) self_wait == '0);
   emitted_slot_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       cur_valid_q |-> busy_q[cur_slot_q] && picked_q[cur_slot_q]);
   next_slot_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       nxt_valid_q |-> busy_q[nxt_slot_q] && picked_q[nxt_slot_q]);
   beat_in_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       emit && cur_err_q == RespOkay |->
       cur_beat_q <= slot_q[cur_slot_q].len);
   r_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       {r_id_o, r_data_o, r_resp_o, r_last_o}
   ));

@@ -11,6 +11,7 @@ module crn_req_br_split #(
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     clear_i,
     input  logic                     ax_valid_i,
     output logic                     ax_ready_o,
     input  logic [       IdBits-1:0] ax_id_i,
@@ -82,6 +83,8 @@ module crn_req_br_split #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
+    end else if (clear_i) begin
+      running_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
     end
@@ -96,7 +99,7 @@ module crn_req_br_split #(
   ) u_ax_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(ax_valid_i && running_q),
       .push_ready_o(ax_push_ready),
       .push_data_i (ax_in),
@@ -232,6 +235,17 @@ module crn_req_br_split #(
       gen_err_q        <= RespOkay;
       gen_head_q       <= 1'b0;
       gen_parts_q      <= '0;
+    end else if (clear_i) begin
+      gen_valid_q      <= 1'b0;
+      gen_id_q         <= '0;
+      gen_page_q       <= '0;
+      gen_seg_q        <= '0;
+      gen_seg2_q       <= '0;
+      gen_seg2_valid_q <= 1'b0;
+      gen_shift_q      <= '0;
+      gen_err_q        <= RespOkay;
+      gen_head_q       <= 1'b0;
+      gen_parts_q      <= '0;
     end else if (gen_load) begin
       gen_valid_q      <= 1'b1;
       gen_id_q         <= ax.id;
@@ -274,6 +288,19 @@ module crn_req_br_split #(
       chunk_last_o  <= 1'b0;
       chunk_parts_o <= '0;
       chunk_err_o   <= RespOkay;
+    end else if (clear_i) begin
+      chunk_valid_o <= 1'b0;
+      chunk_id_o    <= '0;
+      chunk_port_o  <= '0;
+      chunk_addr_o  <= '0;
+      chunk_len_o   <= '0;
+      chunk_first_o <= '0;
+      chunk_shift_o <= '0;
+      chunk_count_o <= '0;
+      chunk_head_o  <= 1'b0;
+      chunk_last_o  <= 1'b0;
+      chunk_parts_o <= '0;
+      chunk_err_o   <= RespOkay;
     end else if (gen_fire) begin
       chunk_valid_o <= 1'b1;
       chunk_id_o    <= gen_id_q;
@@ -297,22 +324,22 @@ module crn_req_br_split #(
 
 `ifndef SYNTHESIS
   chunk_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       chunk_valid_o && !chunk_ready_i |=> chunk_valid_o && $stable(
       {chunk_id_o, chunk_addr_o, chunk_len_o, chunk_count_o, chunk_last_o}
   ));
   chunk_nonempty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       gen_fire |-> chunk_beats != '0 && chunk_count != '0);
   chunk_in_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       gen_fire && gen_err_q == RespOkay |->
       32'(gen_seg_q.beat) + 32'(chunk_beats) <= 32'(1 << PageBeatBits));
   last_chunk_drains_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       gen_fire && gen_final |-> chunk_count == gen_seg_q.count);
   error_is_one_chunk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       gen_fire && gen_err_q != RespOkay |-> gen_final && gen_head_q);
 `endif
 

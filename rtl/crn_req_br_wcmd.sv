@@ -11,6 +11,7 @@ module crn_req_br_wcmd #(
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
+    input  logic                                                   clear_i,
     input  logic                                                   chunk_valid_i,
     output logic                                                   chunk_ready_o,
     input  logic                  [       IdBits-1:0]              chunk_id_i,
@@ -85,6 +86,8 @@ module crn_req_br_wcmd #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_count_q <= '0;
+    end else if (clear_i) begin
+      done_count_q <= '0;
     end else if (done_i != chunk_take) begin
       done_count_q <= done_i ? done_count_q + 1'b1 : done_count_q - 1'b1;
     end
@@ -131,6 +134,9 @@ module crn_req_br_wcmd #(
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_q       <= '0;
+    end else if (clear_i) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
     end else if (take_memory) begin
       req_valid_q <= 1'b1;
       req_q <= '{
@@ -160,7 +166,7 @@ module crn_req_br_wcmd #(
   ) u_grant_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(tag_gnt_i),
       .push_ready_o(grant_push_ready),
       .push_data_i ({tag_id_i, req_q}),
@@ -217,6 +223,10 @@ module crn_req_br_wcmd #(
       bresp_valid_q <= '0;
       bresp_tag_q   <= '0;
       bresp_resp_q  <= '0;
+    end else if (clear_i) begin
+      bresp_valid_q <= '0;
+      bresp_tag_q   <= '0;
+      bresp_resp_q  <= '0;
     end else begin
       bresp_valid_q <= bresp_valid_i;
       bresp_tag_q   <= bresp_tag_i;
@@ -251,6 +261,11 @@ module crn_req_br_wcmd #(
       for (int unsigned e = 0; e < Tags; e++) begin
         entry_q[e] <= '0;
       end
+    end else if (clear_i) begin
+      entry_valid_q <= '0;
+      for (int unsigned e = 0; e < Tags; e++) begin
+        entry_q[e] <= '0;
+      end
     end else begin
       for (int unsigned m = 0; m < Ports; m++) begin
         if (bresp_valid_q[m]) begin
@@ -267,6 +282,15 @@ module crn_req_br_wcmd #(
   // context update and merged response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ctx_head_q <= '0;
+      ctx_tail_q <= '0;
+      ctx_cur_q  <= '0;
+      for (int unsigned c = 0; c < Ctxs; c++) begin
+        ctx_id_q[c]      <= '0;
+        ctx_pending_q[c] <= '0;
+        ctx_resp_q[c]    <= RespOkay;
+      end
+    end else if (clear_i) begin
       ctx_head_q <= '0;
       ctx_tail_q <= '0;
       ctx_cur_q  <= '0;
@@ -323,7 +347,7 @@ module crn_req_br_wcmd #(
   ) u_cmd_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(grant_pop),
       .push_ready_o(cmd_push_ready),
       .push_data_i (cmd_in),
@@ -369,31 +393,31 @@ module crn_req_br_wcmd #(
   end
 
   grant_needs_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_gnt_i |-> req_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) tag_gnt_i |-> req_valid_q);
   grant_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_gnt_i |-> grant_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) tag_gnt_i |-> grant_push_ready);
   request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       tag_req_o && !tag_gnt_i |=> tag_req_o && $stable(
       req_q
   ));
   done_count_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       !(done_i && !chunk_take && done_count_q == '1));
   one_response_per_context :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_multi_ack == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) ctx_multi_ack == '0);
   no_context_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_underflow == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) ctx_underflow == '0);
   response_for_known_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_unknown == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) release_unknown == '0);
   new_entry_is_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       grant_pop |-> !entry_valid_q[grant_head.tag[TagAw-1:0]] || insert_releasing);
   error_chunk_is_whole :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       chunk_valid_i && chunk_err_i != RespOkay |-> chunk_head_i);
   b_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       b_valid_o && !b_ready_i |=> b_valid_o && $stable(
       {b_id_o, b_resp_o}
   ));

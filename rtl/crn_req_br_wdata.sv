@@ -7,6 +7,7 @@ module crn_req_br_wdata #(
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            clear_i,
     input  logic                            chunk_valid_i,
     output logic                            chunk_ready_o,
     input  logic            [ PortBits-1:0] chunk_port_i,
@@ -82,6 +83,14 @@ module crn_req_br_wdata #(
       beat_left_q <= '0;
       left_q      <= '0;
       beat_open_q <= 1'b0;
+    end else if (clear_i) begin
+      active_q    <= 1'b0;
+      skip_q      <= 1'b0;
+      port_q      <= '0;
+      shift_q     <= '0;
+      beat_left_q <= '0;
+      left_q      <= '0;
+      beat_open_q <= 1'b0;
     end else if (chunk_valid_i && chunk_ready_o) begin
       active_q    <= 1'b1;
       skip_q      <= chunk_skip_i;
@@ -130,7 +139,7 @@ module crn_req_br_wdata #(
   ) u_out_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(out_push),
       .push_ready_o(out_push_ready),
       .push_data_i (out_in),
@@ -151,14 +160,14 @@ module crn_req_br_wdata #(
 
 `ifndef SYNTHESIS
   push_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) out_push |-> out_push_ready);
   chunk_not_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       chunk_valid_i && chunk_ready_o |-> chunk_count_i != '0 && chunk_first_i != '0);
   skip_marker_is_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid && out_head.skip |-> out_head.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) out_valid && out_head.skip |-> out_head.last);
   wdat_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       wdat_valid_o && !wdat_ready_i |=> wdat_valid_o && $stable(
       {wdat_port_o, wdat_o}
   ));

@@ -194,6 +194,53 @@ module crn_switch
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [14:0]                                    port_clear;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // containment of memory ports and requesters
+  logic            [14:0]                                    fence;
+  // taken by the containment sequencer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [14:0]                                    port_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [NumMem-1:0]                              mem_fence;
+  logic            [NumMem-1:0]                              mem_clear;
+  logic            [NumMem-1:0]                              mem_br_quiet;
+  logic            [NumMem-1:0]                              mem_tag_quiet;
+  logic            [NumReq-1:0]                              req_fence;
+  logic            [NumReq-1:0]                              req_clear;
+  logic            [NumReq-1:0]                              req_br_quiet;
+  logic            [NumReq-1:0]                              req_tag_quiet;
+  logic            [NumReq-1:0]                              req_queue_quiet;
+  logic            [NumMem-1:0]                              tag_issue_valid;
+  logic            [NumMem-1:0][TagBits-1:0]                 tag_issue;
+  logic            [NumMem-1:0][BurstLenBits-1:0]            tag_issue_len;
+  logic            [NumMem-1:0]                              tag_issue_drop;
+
+  assign fence = '0;
+
+  // requester 0 is the host (port 10), requesters 1 and 2 the engines (ports 8 and 9)
+  function automatic int unsigned req_port(int unsigned r);
+    return (r == 0) ? 10 : 7 + r;
+  endfunction
+
+  for (genvar m = 0; m < NumMem; m++) begin : g_mem_contain
+    assign mem_fence[m] = fence[11+m];
+    assign mem_clear[m] = port_clear[11+m];
+  end
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_req_contain
+    assign req_fence[r] = fence[req_port(r)];
+    assign req_clear[r] = port_clear[req_port(r)];
+  end
+
+  always_comb begin
+    port_quiet = '1;
+    for (int unsigned m = 0; m < NumMem; m++) begin
+      port_quiet[11+m] = mem_br_quiet[m] && mem_tag_quiet[m];
+    end
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      port_quiet[req_port(r)] = req_br_quiet[r] && req_tag_quiet[r] && req_queue_quiet[r];
+    end
+  end
   logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
 
   // acquisition ports
@@ -315,6 +362,9 @@ module crn_switch
       .wdat_port_i   (req_wdat_port),
       .wdat_i        (req_wdat),
       .wdat_ready_o  (req_wdat_ready),
+      .req_fence_i   (req_fence),
+      .req_clear_i   (req_clear),
+      .req_quiet_o   (req_queue_quiet),
       .sw_cfg_i      (sw_cfg)
   );
 
@@ -355,6 +405,14 @@ module crn_switch
         .wr_rsp_valid_o(wr_rsp_valid[m]),
         .wr_rsp_o      (wr_rsp[m]),
         .ack_o         (ack[m]),
+        .tag_issue_valid_o(tag_issue_valid[m]),
+        .tag_issue_o   (tag_issue[m]),
+        .tag_issue_len_o(tag_issue_len[m]),
+        .tag_issue_drop_o(tag_issue_drop[m]),
+        .fence_i       (mem_fence[m]),
+        .clear_i       (mem_clear[m]),
+        .req_fence_i   (req_fence),
+        .quiet_o       (mem_br_quiet[m]),
         .sw_cfg_i      (sw_cfg)
     );
   end
@@ -401,6 +459,9 @@ module crn_switch
         .wdat_port_o (req_wdat_port[r]),
         .wdat_o      (req_wdat[r]),
         .wdat_ready_i(req_wdat_ready[r]),
+        .fence_i     (req_fence[r]),
+        .clear_i     (req_clear[r]),
+        .quiet_o     (req_br_quiet[r]),
         .sw_cfg_i    (sw_cfg)
     );
   end
@@ -437,6 +498,16 @@ module crn_switch
       .mod_close_tag_i  (mod_close_tag),
       .mod_timeout_o    (mod_timeout),
       .mod_timeout_tag_o(mod_timeout_tag),
+      .issue_valid_i    (tag_issue_valid),
+      .issue_tag_i      (tag_issue),
+      .issue_len_i      (tag_issue_len),
+      .issue_drop_i     (tag_issue_drop),
+      .mem_fence_i      (mem_fence),
+      .mem_clear_i      (mem_clear),
+      .mem_quiet_o      (mem_tag_quiet),
+      .req_fence_i      (req_fence),
+      .req_clear_i      (req_clear),
+      .req_quiet_o      (req_tag_quiet),
       .tag_busy_o       (tag_busy),
       .tag_owner_o      (tag_owner),
       .err_valid_o      (err_valid[0]),

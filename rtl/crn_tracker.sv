@@ -49,6 +49,20 @@ module crn_tracker
     output logic                   mod_timeout_o,
     output logic [ ModTagBits-1:0] mod_timeout_tag_o,
 
+    // requester bursts taken by the memory bridges
+    input logic [Ports-1:0]               issue_valid_i,
+    input logic [Ports-1:0][ TagBits-1:0] issue_tag_i,
+    input logic [Ports-1:0][BeatBits-1:0] issue_len_i,
+    input logic [Ports-1:0]               issue_drop_i,
+
+    // containment
+    input  logic [Ports-1:0] mem_fence_i,
+    input  logic [Ports-1:0] mem_clear_i,
+    output logic [Ports-1:0] mem_quiet_o,
+    input  logic [ Reqs-1:0] req_fence_i,
+    input  logic [ Reqs-1:0] req_clear_i,
+    output logic [ Reqs-1:0] req_quiet_o,
+
     // state kept for containment
     output logic [Tags-1:0]              tag_busy_o,
     output logic [Tags-1:0][ReqBits-1:0] tag_owner_o,
@@ -75,6 +89,17 @@ module crn_tracker
   logic [Tags-1:0][SlotBits-1:0] slot_q;
   logic [Tags-1:0][BeatBits-1:0] beat_q;
   logic [Tags-1:0][TimeBits-1:0] start_q;
+
+  // containment state of each tag
+  logic [Tags-1:0] issued_q;
+  logic [Tags-1:0][BeatBits-1:0] len_q;
+  logic [Tags-1:0] errpend_q;
+  logic [Tags-1:0] done_q;
+  logic [Tags-1:0] orphan_q;
+  logic [Tags-1:0] release_q;
+  logic [Ports-1:0] mem_fence_q;
+  logic [Reqs-1:0] req_fence_q;
+  logic [Reqs-1:0] tag_req;
 
   logic [Reqs-1:0] gnt;
   logic [Reqs-1:0][TagBits-1:0] gnt_tag;
@@ -104,6 +129,31 @@ module crn_tracker
   logic [Ports-1:0][TagBits-1:0] wr_tag;
   logic [Ports-1:0] wr_hit;
   logic [Ports-1:0][ReqBits-1:0] wr_owner;
+  logic [Ports-1:0] rd_orphan;
+  logic [Ports-1:0] wr_orphan;
+
+  // error completions, one engine per memory port
+  logic [Ports-1:0] eng_valid;
+  logic [Ports-1:0][TagBits-1:0] eng_tag;
+  logic [Ports-1:0] eng_write;
+  logic [Ports-1:0][ReqBits-1:0] eng_owner;
+  logic [Ports-1:0][SlotBits-1:0] eng_slot;
+  logic [Ports-1:0][BeatBits-1:0] eng_beat;
+  logic [Ports-1:0] eng_emit;
+  logic [Ports-1:0] eng_finish;
+  logic [Tags-1:0] eng_step_mask;
+  logic [Tags-1:0] eng_finish_mask;
+
+  // tags freed after containment, one per cycle
+  logic rel_valid;
+  logic [TagBits-1:0] rel_tag;
+  logic [Tags-1:0] rel_mask;
+  logic [Tags-1:0] mark_fence;
+  logic [Tags-1:0] mark_issue;
+  logic [Tags-1:0] mark_drop;
+  logic [Tags-1:0] mark_orphan;
+  logic [Tags-1:0] mark_release;
+  logic [Tags-1:0][BeatBits-1:0] mark_len;
 
   // output stage
   logic [Reqs-1:0][Ports-1:0] rob_valid_q;
@@ -135,7 +185,7 @@ module crn_tracker
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .busy_i(busy_q),
-      .req_i(tag_req_i),
+      .req_i(tag_req),
       .freed_i(freed),
       .weight_i(sw_cfg_i.weight),
       .gnt_o(gnt),
@@ -143,6 +193,8 @@ module crn_tracker
       .held_o(held)
   );
 
+  // a fenced requester gets no tag
+  assign tag_req = tag_req_i & ~req_fence_i & ~req_clear_i;
   assign tag_gnt_o = gnt;
   assign tag_id_o  = gnt_tag;
 
@@ -168,8 +220,8 @@ module crn_tracker
       wr_id_q <= '0;
       wr_resp_q <= '0;
     end else begin
-      rd_valid_q <= rd_valid_i;
-      wr_valid_q <= wr_rsp_valid_i;
+      rd_valid_q <= rd_valid_i & ~mem_fence_i;
+      wr_valid_q <= wr_rsp_valid_i & ~mem_fence_i;
       for (int unsigned m = 0; m < Ports; m++) begin
         if (rd_valid_i[m]) begin
           rd_id_q[m]   <= rd_i[m].id;
@@ -200,21 +252,25 @@ module crn_tracker
       rd_owner[m] = '0;
       rd_slot[m]  = '0;
       rd_beat[m]  = '0;
+      rd_orphan[m] = 1'b0;
       wr_tag[m]   = wr_id_q[m][TagBits-1:0];
       wr_hit[m]   = 1'b0;
       wr_owner[m] = '0;
+      wr_orphan[m] = 1'b0;
       for (int unsigned t = 0; t < Tags; t++) begin
         if (rd_tag[m] == TagBits'(t)) begin
           rd_hit[m] = rd_valid_q[m] && (rd_id_q[m][MemIdBits-1-:IdHighBits] == '0) &&
-              busy_q[t] && !write_q[t] && (port_q[t] == MemPortBits'(m));
+              busy_q[t] && !write_q[t] && !done_q[t] && (port_q[t] == MemPortBits'(m));
           rd_owner[m] = owner_q[t];
+          rd_orphan[m] = orphan_q[t];
           rd_slot[m] = slot_q[t];
           rd_beat[m] = beat_q[t];
         end
         if (wr_tag[m] == TagBits'(t)) begin
           wr_hit[m] = wr_valid_q[m] && (wr_id_q[m][MemIdBits-1-:IdHighBits] == '0) &&
-              busy_q[t] && write_q[t] && (port_q[t] == MemPortBits'(m));
+              busy_q[t] && write_q[t] && !done_q[t] && (port_q[t] == MemPortBits'(m));
           wr_owner[m] = owner_q[t];
+          wr_orphan[m] = orphan_q[t];
         end
       end
     end
@@ -222,8 +278,10 @@ module crn_tracker
 
   // a read frees its tag on the last beat, a write on its response
   always_comb begin
-    free_mask = '0;
-    freed = '0;
+    free_mask = rel_mask;
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      freed[r] = FreedBits'(rel_valid && (owner_q[rel_tag] == ReqBits'(r)));
+    end
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned t = 0; t < Tags; t++) begin
         if ((rd_hit[m] && rd_last_q[m] && (rd_tag[m] == TagBits'(t))) ||
@@ -271,8 +329,147 @@ module crn_tracker
           end
         end
       end
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (eng_step_mask[t]) begin
+          beat_q[t] <= beat_q[t] + 1'b1;
+        end
+      end
     end
   end
+
+  // Containment marks. A fence marks the issued tags of its port for an error completion, a
+  // bridge's drop report marks one tag, and a requester fence orphans the requester's tags.
+  always_comb begin
+    mark_issue = '0;
+    mark_drop = '0;
+    mark_len = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (issue_valid_i[m] && (issue_tag_i[m] == TagBits'(t))) begin
+          mark_issue[t] = !issue_drop_i[m];
+          mark_drop[t] = issue_drop_i[m];
+          mark_len[t] = issue_len_i[m];
+        end
+      end
+    end
+    for (int unsigned t = 0; t < Tags; t++) begin
+      mark_orphan[t] = busy_q[t] && !free_mask[t] && req_fence_i[owner_q[t]];
+      mark_fence[t] = busy_q[t] && !free_mask[t] && issued_q[t] && !done_q[t] && !errpend_q[t] &&
+          !orphan_q[t] && mem_fence_i[port_q[t]];
+      mark_release[t] = busy_q[t] && !free_mask[t] &&
+          ((mem_clear_i[port_q[t]] && issued_q[t]) || (req_clear_i[owner_q[t]] && !issued_q[t]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      len_q <= '0;
+      errpend_q <= '0;
+      done_q <= '0;
+      orphan_q <= '0;
+      release_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (gnt_mask[t] || free_mask[t]) begin
+          issued_q[t] <= 1'b0;
+          errpend_q[t] <= 1'b0;
+          done_q[t] <= 1'b0;
+          orphan_q[t] <= 1'b0;
+          release_q[t] <= 1'b0;
+        end else begin
+          if (mark_issue[t]) begin
+            issued_q[t] <= 1'b1;
+          end
+          if (mark_issue[t] || mark_drop[t]) begin
+            len_q[t] <= mark_len[t];
+          end
+          if (mark_orphan[t]) begin
+            orphan_q[t] <= 1'b1;
+          end
+          if (eng_finish_mask[t]) begin
+            errpend_q[t] <= 1'b0;
+            done_q[t] <= 1'b1;
+          end else if (mark_fence[t] || (mark_drop[t] && !orphan_q[t] && !mark_orphan[t])) begin
+            errpend_q[t] <= 1'b1;
+          end
+          if (mark_drop[t] || mark_release[t]) begin
+            release_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Each port completes its waiting tags lowest first. A lookup of the port's own responses
+  // has the output stage first, which only happens once the fence has fallen.
+  always_comb begin
+    eng_step_mask = '0;
+    eng_finish_mask = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      eng_valid[m] = 1'b0;
+      eng_tag[m] = '0;
+      for (int t = Tags - 1; t >= 0; t--) begin
+        if (errpend_q[t] && (port_q[t] == MemPortBits'(m))) begin
+          eng_valid[m] = 1'b1;
+          eng_tag[m] = TagBits'(t);
+        end
+      end
+      eng_write[m] = write_q[eng_tag[m]];
+      eng_owner[m] = owner_q[eng_tag[m]];
+      eng_slot[m] = slot_q[eng_tag[m]];
+      eng_beat[m] = beat_q[eng_tag[m]];
+      eng_emit[m] = eng_valid[m] && !orphan_q[eng_tag[m]] &&
+          (eng_write[m] ? !wr_hit[m] : (!rd_hit[m] && (eng_beat[m] <= len_q[eng_tag[m]])));
+      eng_finish[m] = eng_valid[m] && (orphan_q[eng_tag[m]] || (eng_write[m] ? !wr_hit[m] :
+          (!rd_hit[m] && (eng_beat[m] >= len_q[eng_tag[m]]))));
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (eng_valid[m] && (eng_tag[m] == TagBits'(t))) begin
+          eng_step_mask[t] = eng_emit[m] && !eng_write[m];
+          eng_finish_mask[t] = eng_finish[m];
+        end
+      end
+    end
+  end
+
+  // release, lowest tag first
+  always_comb begin
+    rel_valid = 1'b0;
+    rel_tag = '0;
+    for (int t = Tags - 1; t >= 0; t--) begin
+      if (release_q[t] && busy_q[t] && !errpend_q[t]) begin
+        rel_valid = 1'b1;
+        rel_tag = TagBits'(t);
+      end
+    end
+    rel_mask = '0;
+    for (int unsigned t = 0; t < Tags; t++) begin
+      rel_mask[t] = rel_valid && (rel_tag == TagBits'(t));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_fence_q <= '0;
+      req_fence_q <= '0;
+    end else begin
+      mem_fence_q <= mem_fence_i;
+      req_fence_q <= req_fence_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned m = 0; m < Ports; m++) begin
+      mem_quiet_o[m] = mem_fence_q[m];
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (errpend_q[t] && issued_q[t] && (port_q[t] == MemPortBits'(m))) begin
+          mem_quiet_o[m] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign req_quiet_o = req_fence_q;
 
   // output stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,17 +484,26 @@ module crn_tracker
     end else begin
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned r = 0; r < Reqs; r++) begin
-          rob_valid_q[r][m]   <= rd_hit[m] && (rd_owner[m] == ReqBits'(r));
-          bresp_valid_q[r][m] <= wr_hit[m] && (wr_owner[m] == ReqBits'(r));
+          rob_valid_q[r][m] <= (rd_hit[m] && !rd_orphan[m] && (rd_owner[m] == ReqBits'(r))) ||
+              (eng_emit[m] && !eng_write[m] && (eng_owner[m] == ReqBits'(r)));
+          bresp_valid_q[r][m] <= (wr_hit[m] && !wr_orphan[m] && (wr_owner[m] == ReqBits'(r))) ||
+              (eng_emit[m] && eng_write[m] && (eng_owner[m] == ReqBits'(r)));
         end
         if (rd_hit[m]) begin
           rob_slot_q[m] <= rd_slot[m];
           rob_beat_q[m] <= rd_beat[m];
           rob_resp_q[m] <= rd_resp_q[m];
+        end else if (eng_emit[m] && !eng_write[m]) begin
+          rob_slot_q[m] <= eng_slot[m];
+          rob_beat_q[m] <= eng_beat[m];
+          rob_resp_q[m] <= RespSlverr;
         end
         if (wr_hit[m]) begin
           bresp_tag_q[m]  <= wr_tag[m];
           bresp_resp_q[m] <= wr_resp_q[m];
+        end else if (eng_emit[m] && eng_write[m]) begin
+          bresp_tag_q[m]  <= eng_tag[m];
+          bresp_resp_q[m] <= RespSlverr;
         end
       end
     end
@@ -307,6 +513,8 @@ module crn_tracker
     for (int unsigned m = 0; m < Ports; m++) begin
       if (rd_hit[m]) begin
         rob_data_q[m] <= rd_data_q[m];
+      end else if (eng_emit[m] && !eng_write[m]) begin
+        rob_data_q[m] <= '0;
       end
     end
   end
@@ -314,12 +522,12 @@ module crn_tracker
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
       for (int unsigned m = 0; m < Ports; m++) begin
-        rob_valid_o[r][m]   = rob_valid_q[r][m];
+        rob_valid_o[r][m]   = rob_valid_q[r][m] && !req_fence_i[r] && !req_clear_i[r];
         rob_slot_o[r][m]    = rob_slot_q[m];
         rob_beat_o[r][m]    = rob_beat_q[m];
         rob_data_o[r][m]    = rob_data_q[m];
         rob_resp_o[r][m]    = rob_resp_q[m];
-        bresp_valid_o[r][m] = bresp_valid_q[r][m];
+        bresp_valid_o[r][m] = bresp_valid_q[r][m] && !req_fence_i[r] && !req_clear_i[r];
         bresp_tag_o[r][m]   = bresp_tag_q[m];
         bresp_resp_o[r][m]  = bresp_resp_q[m];
       end
@@ -342,7 +550,7 @@ module crn_tracker
       scan_tag_q <= scan_ptr_q;
       for (int unsigned t = 0; t < Tags; t++) begin
         if (scan_ptr_q == TagBits'(t)) begin
-          scan_valid_q <= busy_q[t] && !expired_q[t];
+          scan_valid_q <= busy_q[t] && !expired_q[t] && !errpend_q[t] && !done_q[t] && !orphan_q[t];
           scan_start_q <= start_q[t];
         end
       end
@@ -443,7 +651,7 @@ module crn_tracker
 
   for (genvar r = 0; r < Reqs; r++) begin : gen_req_checks
     request_held_until_granted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || req_fence_i[r] || req_clear_i[r])
         tag_req_i[r] && !gnt[r] |=> tag_req_i[r] && $stable(
         {tag_write_i[r], tag_port_i[r], tag_slot_i[r]}
     ));
@@ -460,6 +668,33 @@ module crn_tracker
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(beat_owner));
     one_owner_per_response :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bresp_owner));
+  end
+
+  // containment
+  error_completion_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (errpend_q & ~busy_q) == '0);
+  release_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (release_q & ~busy_q) == '0);
+  done_issued_or_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~issued_q & ~release_q) == '0);
+  issue_of_busy_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((mark_issue | mark_drop) & ~busy_q) == '0);
+  issue_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((mark_issue | mark_drop) & (issued_q | release_q)) == '0);
+  for (genvar r = 0; r < Reqs; r++) begin : gen_fence_checks
+    nothing_to_fenced_requester :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_fence_i[r] || req_clear_i[r] |-> (rob_valid_o[r] == '0) && (bresp_valid_o[r] == '0) &&
+        !tag_gnt_o[r]);
+  end
+  for (genvar m = 0; m < Ports; m++) begin : gen_mem_fence_checks
+    nothing_looked_up_while_fenced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mem_fence_i[m] && $past(mem_fence_i[m]) |-> !rd_hit[m] && !wr_hit[m]);
+    error_beat_within_burst :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        eng_emit[m] && !eng_write[m] |-> eng_beat[m] <= len_q[eng_tag[m]]);
   end
 
   inputs_known :

@@ -35,6 +35,11 @@ module crn_xbar
     input  crn_w_t       [Reqs-1:0]                  wdat_i,
     output logic         [Reqs-1:0]                  wdat_ready_o,
 
+    // requester containment
+    input  logic [Reqs-1:0] req_fence_i,
+    input  logic [Reqs-1:0] req_clear_i,
+    output logic [Reqs-1:0] req_quiet_o,
+
     input crn_sw_cfg_t sw_cfg_i
 );
 
@@ -74,6 +79,9 @@ module crn_xbar
       .wb_valid_o  (wb_valid_o),
       .wb_o        (wb_o),
       .wb_ready_i  (wb_ready_i),
+      .req_fence_i (req_fence_i),
+      .req_clear_i (req_clear_i),
+      .req_quiet_o (req_quiet_o),
       .sw_cfg_i    (sw_cfg_i)
   );
 

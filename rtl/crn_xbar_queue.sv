@@ -28,6 +28,11 @@ module crn_xbar_queue
     output crn_w_t [Ports-1:0] wb_o,
     input  logic   [Ports-1:0] wb_ready_i,
 
+    // requester containment
+    input  logic [Reqs-1:0] req_fence_i,
+    input  logic [Reqs-1:0] req_clear_i,
+    output logic [Reqs-1:0] req_quiet_o,
+
     input crn_sw_cfg_t sw_cfg_i
 );
 
@@ -73,6 +78,7 @@ module crn_xbar_queue
   logic [Ports-1:0] bank_stream_room;
   logic [Ports-1:0][Reqs-1:0] bank_pop_write;
   logic [Ports-1:0][Reqs-1:0][BurstLenBits-1:0] bank_pop_len;
+  logic [Ports-1:0][Reqs-1:0] bank_streams;
 
   // quota in whole cells, where 0 leaves only the bank's own limit
   always_comb begin
@@ -101,7 +107,8 @@ module crn_xbar_queue
   for (genvar r = 0; r < Reqs; r++) begin : gen_req
     // burst commands, one queue per memory port
     for (genvar m = 0; m < Ports; m++) begin : gen_voq
-      assign voq_push[r][m] = voq_valid_i[r] && (voq_port_i[r] == MemPortBits'(m));
+      assign voq_push[r][m] = voq_valid_i[r] && (voq_port_i[r] == MemPortBits'(m)) &&
+          !req_clear_i[r];
       assign voq_pop[r][m]  = pop_i[m][r];
 
       crn_fifo #(
@@ -122,7 +129,7 @@ module crn_xbar_queue
     end
 
     // the port field is only defined while valid, so ready is masked with it
-    assign voq_ready_o[r] = voq_valid_i[r] && voq_room[r][voq_port_i[r]];
+    assign voq_ready_o[r] = voq_valid_i[r] && voq_room[r][voq_port_i[r]] && !req_clear_i[r];
 
     // write data input stage
     assign in_push_data[r].port = wdat_port_i[r];
@@ -134,7 +141,7 @@ module crn_xbar_queue
     ) u_in (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .clear_i     (1'b0),
+        .clear_i     (req_clear_i[r]),
         .push_valid_i(wdat_valid_i[r]),
         .push_ready_o(wdat_ready_o[r]),
         .push_data_i (in_push_data[r]),
@@ -173,12 +180,26 @@ module crn_xbar_queue
         .pop_len_i    (bank_pop_len[m]),
         .wb_valid_o   (wb_valid_o[m]),
         .wb_o         (wb_o[m]),
-        .wb_ready_i   (wb_ready_i[m])
+        .wb_ready_i   (wb_ready_i[m]),
+        .clear_i      (req_clear_i),
+        .streams_o    (bank_streams[m])
     );
   end
 
+  // a fenced requester's bursts leave through the schedulers and are dropped by the bridges
+  always_comb begin
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      req_quiet_o[r] = 1'b1;
+      for (int unsigned m = 0; m < Ports; m++) begin
+        if ((voq_count[r][m] != '0) || bank_streams[m][r]) begin
+          req_quiet_o[r] = 1'b0;
+        end
+      end
+    end
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{sw_cfg_i, voq_count, in_count};
+  assign unused_inputs = ^{sw_cfg_i, in_count, req_fence_i};
 
 `ifndef SYNTHESIS
   for (genvar m = 0; m < Ports; m++) begin : gen_port_checks
@@ -202,12 +223,12 @@ module crn_xbar_queue
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         voq_valid_i[r] |-> voq_cmd_i[r].requester == ReqBits'(r));
     voq_held_while_stalled :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) voq_valid_i[r] && !voq_ready_o[r] |=>
+    assert property (@(posedge clk_i) disable iff (!rst_ni || req_fence_i[r] || req_clear_i[r]) voq_valid_i[r] && !voq_ready_o[r] |=>
         voq_valid_i[r] && $stable(
         {voq_port_i[r], voq_cmd_i[r]}
     ));
     wdat_held_while_stalled :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wdat_valid_i[r] && !wdat_ready_o[r] |=>
+    assert property (@(posedge clk_i) disable iff (!rst_ni || req_fence_i[r] || req_clear_i[r]) wdat_valid_i[r] && !wdat_ready_o[r] |=>
         wdat_valid_i[r] && $stable(
         {wdat_port_i[r], wdat_i[r]}
     ));

@@ -24,7 +24,11 @@ module crn_xbar_queue_bank
 
     output logic   wb_valid_o,
     output crn_w_t wb_o,
-    input  logic   wb_ready_i
+    input  logic   wb_ready_i,
+
+    // requester clear
+    input  logic [Reqs-1:0] clear_i,
+    output logic [Reqs-1:0] streams_o
 );
 
   localparam int unsigned CellBeats = Cfg.wbuf_cell_beats;
@@ -49,6 +53,8 @@ module crn_xbar_queue_bank
   // cells
   logic [Cells-1:0] free_q;
   logic [Cells-1:0][CellBits-1:0] link_q;
+  logic [Cells-1:0][ReqBits-1:0] cell_owner_q;
+  logic [Cells-1:0] clear_cells;
   logic free_any;
   logic [CellBits-1:0] free_cell;
 
@@ -122,7 +128,7 @@ module crn_xbar_queue_bank
   // while it holds fewer cells than its limit.
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
-      wr_eligible[r] = in_valid_i[r] &&
+      wr_eligible[r] = in_valid_i[r] && !clear_i[r] &&
           ((wr_offset_q[r] != '0) || (free_any && (held_q[r] < limit_i[r])));
     end
   end
@@ -169,6 +175,33 @@ module crn_xbar_queue_bank
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
       in_ready_o[r] = wr_go && (wr_pick == ReqIdxBits'(r));
+    end
+  end
+
+  // A cleared requester gives back every cell it holds, its data without a command included.
+  always_comb begin
+    for (int unsigned c = 0; c < Cells; c++) begin
+      clear_cells[c] = !free_q[c] && clear_i[cell_owner_q[c]];
+    end
+  end
+
+  // popped writes of each requester not yet streamed
+  logic [Reqs-1:0][StreamCountBits-1:0] pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        pending_q[r] <= pending_q[r] + StreamCountBits'(pop_write_i[r]) -
+            StreamCountBits'(issue_last && (active_req_q == ReqBits'(r)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      streams_o[r] = (pending_q[r] != '0);
     end
   end
 
@@ -279,7 +312,7 @@ module crn_xbar_queue_bank
         if (wr_go && wr_new_cell && (free_cell == CellBits'(c))) begin
           free_q[c] <= 1'b0;
         end
-        if (rd_free && (rd_cell == CellBits'(c))) begin
+        if ((rd_free && (rd_cell == CellBits'(c))) || clear_cells[c]) begin
           free_q[c] <= 1'b1;
         end
       end
@@ -301,6 +334,15 @@ module crn_xbar_queue_bank
         complete_q[r] <= complete_q[r]
             + CompleteBits'(ram_we_q && ram_wdata_q.last && (ram_wreq_q == ReqBits'(r)))
             - CompleteBits'(pop_write_i[r]);
+
+        if (clear_i[r]) begin
+          held_q[r] <= '0;
+          wr_cell_q[r] <= '0;
+          wr_offset_q[r] <= '0;
+          rd_cell_q[r] <= '0;
+          rd_offset_q[r] <= '0;
+          complete_q[r] <= '0;
+        end
       end
 
       // stream engine
@@ -315,6 +357,14 @@ module crn_xbar_queue_bank
       end
       read_pending_q <= issue;
       read_last_q <= issue_last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_owner_q <= '0;
+    end else if (wr_go && wr_new_cell) begin
+      cell_owner_q[free_cell] <= wr_pick;
     end
   end
 
@@ -399,6 +449,9 @@ module crn_xbar_queue_bank
   for (genvar r = 0; r < Reqs; r++) begin : gen_req_checks
     pop_only_stored :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pop_write_i[r] |-> stored_o[r]);
+    clear_with_nothing_to_stream :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i[r] |->
+        !streams_o[r] && !pop_write_i[r] && !take[r]);
     cell_taken_within_limit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) take[r] |-> held_q[r] < limit_i[r]);
     empty_list_has_open_cell_closed :

@@ -58,6 +58,19 @@ module tb_crn_mem_br;
   crn_mem_b_t wr_rsp;
   crn_ack_state_t [Ctxs-1:0] ack;
   crn_sw_cfg_t sw_cfg;
+  logic tag_issue_valid;
+  logic [TagBits-1:0] tag_issue;
+  logic [BurstLenBits-1:0] tag_issue_len;
+  logic tag_issue_drop;
+  logic mem_fence;
+  logic mem_clear;
+  logic [Cfg.req_ports-1:0] req_fence;
+  logic mem_quiet;
+
+  // the containment cases of the bridge are not driven by this testbench
+  assign mem_fence = 1'b0;
+  assign mem_clear = 1'b0;
+  assign req_fence = '0;
 
   crn_mem_br #(
       .Cfg (Cfg),
@@ -92,6 +105,14 @@ module tb_crn_mem_br;
       .wr_rsp_valid_o(wr_rsp_valid),
       .wr_rsp_o      (wr_rsp),
       .ack_o         (ack),
+      .tag_issue_valid_o(tag_issue_valid),
+      .tag_issue_o   (tag_issue),
+      .tag_issue_len_o(tag_issue_len),
+      .tag_issue_drop_o(tag_issue_drop),
+      .fence_i       (mem_fence),
+      .clear_i       (mem_clear),
+      .req_fence_i   (req_fence),
+      .quiet_o       (mem_quiet),
       .sw_cfg_i      (sw_cfg)
   );
 

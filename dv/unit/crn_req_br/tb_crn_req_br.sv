@@ -54,6 +54,9 @@ module tb_crn_req_br;
   crn_w_t wdat;
   logic wdat_ready;
   crn_sw_cfg_t sw_cfg;
+  logic req_fence;
+  logic req_clear;
+  logic req_quiet;
 
   crn_req_br #(
       .Cfg      (Cfg),
@@ -85,6 +88,9 @@ module tb_crn_req_br;
       .wdat_port_o  (wdat_port),
       .wdat_o       (wdat),
       .wdat_ready_i (wdat_ready),
+      .fence_i      (req_fence),
+      .clear_i      (req_clear),
+      .quiet_o      (req_quiet),
       .sw_cfg_i     (sw_cfg)
   );
 
@@ -1062,6 +1068,11 @@ module tb_crn_req_br;
       if (rate < 0.99) fail("write stream below one beat per cycle");
     end
   endtask
+
+  initial begin
+    req_fence = '0;
+    req_clear = '0;
+  end
 
   initial begin
     // a falling edge of the reset, whatever state the design starts in

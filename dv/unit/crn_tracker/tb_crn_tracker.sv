@@ -103,6 +103,16 @@ module tb_crn_tracker;
   logic err_valid;
   crn_err_t err;
   crn_sw_cfg_t sw_cfg;
+  logic [Ports-1:0] issue_valid;
+  logic [Ports-1:0][TagBits-1:0] issue_tag;
+  logic [Ports-1:0][BeatBits-1:0] issue_len;
+  logic [Ports-1:0] issue_drop;
+  logic [Ports-1:0] mem_fence;
+  logic [Ports-1:0] mem_clear;
+  logic [Ports-1:0] mem_quiet;
+  logic [Reqs-1:0] req_fence;
+  logic [Reqs-1:0] req_clear;
+  logic [Reqs-1:0] req_quiet;
 
   crn_tracker #(
       .Cfg(Cfg)
@@ -135,6 +145,16 @@ module tb_crn_tracker;
       .mod_close_tag_i  (mod_close_tag),
       .mod_timeout_o    (mod_timeout),
       .mod_timeout_tag_o(mod_timeout_tag),
+      .issue_valid_i    (issue_valid),
+      .issue_tag_i      (issue_tag),
+      .issue_len_i      (issue_len),
+      .issue_drop_i     (issue_drop),
+      .mem_fence_i      (mem_fence),
+      .mem_clear_i      (mem_clear),
+      .mem_quiet_o      (mem_quiet),
+      .req_fence_i      (req_fence),
+      .req_clear_i      (req_clear),
+      .req_quiet_o      (req_quiet),
       .tag_busy_o       (tag_busy),
       .tag_owner_o      (tag_owner),
       .err_valid_o      (err_valid),
@@ -953,6 +973,14 @@ module tb_crn_tracker;
     errors = 0;
     cycle = 0;
     timer_on_cycle = 0;
+    issue_valid = '0;
+    issue_tag = '0;
+    issue_len = '0;
+    issue_drop = '0;
+    mem_fence = '0;
+    mem_clear = '0;
+    req_fence = '0;
+    req_clear = '0;
     tag_req = '0;
     tag_write = '0;
     tag_port = '0;

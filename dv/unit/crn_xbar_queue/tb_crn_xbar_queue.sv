@@ -59,6 +59,9 @@ module tb_crn_xbar_queue;
   crn_w_t [Ports-1:0] wb;
   logic [Ports-1:0] wb_ready;
   crn_sw_cfg_t sw_cfg;
+  logic [Reqs-1:0] req_fence;
+  logic [Reqs-1:0] req_clear;
+  logic [Reqs-1:0] req_quiet;
 
   crn_xbar_queue #(
       .Cfg(Cfg)
@@ -79,6 +82,9 @@ module tb_crn_xbar_queue;
       .wb_valid_o  (wb_valid),
       .wb_o        (wb),
       .wb_ready_i  (wb_ready),
+      .req_fence_i (req_fence),
+      .req_clear_i (req_clear),
+      .req_quiet_o (req_quiet),
       .sw_cfg_i    (sw_cfg)
   );
 
@@ -627,6 +633,11 @@ module tb_crn_xbar_queue;
   end
 
   // cycle watchdog
+  initial begin
+    req_fence = '0;
+    req_clear = '0;
+  end
+
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
     $fatal(1, "tb_crn_xbar_queue: watchdog expired after %0d cycles", WatchdogCycles);
