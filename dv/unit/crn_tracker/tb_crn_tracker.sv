@@ -163,6 +163,7 @@ module tb_crn_tracker;
   );
 
   // scoreboard state
+  bit contain_mode;
   tag_s tags[Tags];
   int held[Reqs];
   req_mode_e req_mode[Reqs];
@@ -427,7 +428,7 @@ module tb_crn_tracker;
       wr_rsp_valid <= '0;
       mod_open <= 1'b0;
       mod_close <= 1'b0;
-    end else begin
+    end else if (!contain_mode) begin
       drive_requests();
       drive_memory();
       drive_module_tags();
@@ -716,6 +717,8 @@ module tb_crn_tracker;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_model();
+    end else if (contain_mode) begin
+      cycle++;
     end else begin
       int frees[$];
       frees.delete();
@@ -967,6 +970,401 @@ module tb_crn_tracker;
     repeat (5) @(posedge clk);
   endtask
 
+  // Containment. The phase drives the tracker itself and checks every delivery against a model
+  // of each tag: beats in order, each index once, memory data only for beats the memory sent
+  // before the fence, SLVERR for the rest, and a tag freed only when its rule allows.
+
+  typedef struct {
+    bit busy;
+    int owner;
+    bit write;
+    int port;
+    int len;
+    int slot;
+    bit issued;
+    bit dropped;
+    bit failed;
+    bit cleared;
+    int mem_sent;
+    int next_beat;
+    int n_bresp;
+    bit bresp_error;
+  } ctag_s;
+
+  ctag_s ct[Tags];
+  int unsigned n_error_beats;
+  int unsigned n_error_bresps;
+  int unsigned n_orphan_frees;
+  int unsigned n_dropped;
+  int unsigned n_held_frees;
+  int unsigned n_partial;
+  logic [Tags-1:0] busy_seen;
+
+  function automatic bit ct_complete(int t);
+    return ct[t].write ? (ct[t].n_bresp == 1) : (ct[t].next_beat == ct[t].len + 1);
+  endfunction
+
+  function automatic bit ct_answered(int t);
+    return ct[t].mem_sent == (ct[t].write ? 1 : ct[t].len + 1);
+  endfunction
+
+  always @(posedge clk) begin
+    if (contain_mode && rst_n) begin
+      for (int r = 0; r < Reqs; r++) begin
+        if ((req_fence[r] || req_clear[r]) && (rob_valid[r] != '0 || bresp_valid[r] != '0 || tag_gnt[r]))
+          fail($sformatf("requester %0d is fenced and sees a response or a grant", r));
+        for (int m = 0; m < Ports; m++) begin
+          if (rob_valid[r][m]) begin
+            automatic int t = -1;
+            for (int k = 0; k < Tags; k++) begin
+              if (ct[k].busy && ct[k].owner == r && !ct[k].write && ct[k].port == m &&
+                  ct[k].slot == int'(rob_slot[r][m])) t = k;
+            end
+            if (t < 0) begin
+              fail($sformatf("read beat to %0d port %0d for slot %0d with no burst", r, m, rob_slot[r][m]));
+            end else begin
+              if (int'(rob_beat[r][m]) != ct[t].next_beat || ct[t].next_beat > ct[t].len)
+                fail($sformatf("tag %0d beat %0d, expected %0d of %0d", t, rob_beat[r][m],
+                               ct[t].next_beat, ct[t].len + 1));
+              if (ct[t].next_beat < ct[t].mem_sent) begin
+                if (rob_resp[r][m] == RespSlverr) fail($sformatf("tag %0d beat %0d sent by memory is SLVERR", t, ct[t].next_beat));
+              end else if (!ct[t].failed || rob_resp[r][m] !== RespSlverr || rob_data[r][m] !== '0) begin
+                fail($sformatf("tag %0d beat %0d not sent by memory, resp %0d", t, ct[t].next_beat, rob_resp[r][m]));
+              end else begin
+                n_error_beats++;
+              end
+              ct[t].next_beat++;
+            end
+          end
+          if (bresp_valid[r][m]) begin
+            automatic int t = int'(bresp_tag[r][m]);
+            if (!ct[t].busy || ct[t].owner != r || !ct[t].write || ct[t].port != m) begin
+              fail($sformatf("write response to %0d port %0d for tag %0d", r, m, t));
+            end else begin
+              ct[t].n_bresp++;
+              if (ct[t].n_bresp > 1) fail($sformatf("tag %0d answered twice", t));
+              if (ct[t].mem_sent == 0) begin
+                if (!ct[t].failed || bresp_resp[r][m] !== RespSlverr) fail($sformatf("tag %0d: response not from memory", t));
+                n_error_bresps++;
+              end
+            end
+          end
+        end
+      end
+      for (int t = 0; t < Tags; t++) begin
+        if (busy_seen[t] && !tag_busy[t]) begin
+          bit allowed;
+          if (!ct[t].busy) begin
+            fail($sformatf("tag %0d freed with no burst", t));
+          end else begin
+            // a dropped burst is freed after its error completion, an issued one after the
+            // memory's answer, and a held or stuck one by a clear
+            if (ct[t].cleared) begin
+              allowed = 1;
+            end else if (ct[t].dropped) begin
+              allowed = !ct[t].failed || ct_complete(t);
+            end else if (ct[t].issued) begin
+              allowed = ct_answered(t) && !ct[t].failed;
+            end else begin
+              allowed = 0;
+            end
+            if (!allowed) fail($sformatf("tag %0d freed too early", t));
+          end
+          ct[t].busy = 0;
+        end
+      end
+      for (int r = 0; r < Reqs; r++) begin
+        if (tag_gnt[r]) begin
+          automatic int t = int'(tag_id[r]);
+          if (ct[t].busy) fail($sformatf("tag %0d granted while busy", t));
+          ct[t] = '{default: 0};
+          ct[t].busy = 1;
+          ct[t].owner = r;
+          ct[t].write = tag_write[r];
+          ct[t].port = int'(tag_port[r]);
+          ct[t].slot = int'(tag_slot[r]);
+        end
+      end
+      busy_seen = tag_busy;
+      if (err_valid) fail("memory timeout during containment");
+    end
+  end
+
+  // one tag, with the request held until the grant
+  task automatic ct_get(int r, bit write, int port, int len, output int t);
+    int waited = 0;
+    @(negedge clk);
+    tag_req[r] = 1'b1;
+    tag_write[r] = write;
+    tag_port[r] = MemPortBits'(port);
+    tag_slot[r] = SlotBits'(0);
+    // a slot no busy read of the requester uses
+    for (int s = 0; s < 32; s++) begin
+      bit used = 0;
+      for (int k = 0; k < Tags; k++) if (ct[k].busy && ct[k].owner == r && !ct[k].write && ct[k].slot == s) used = 1;
+      if (!used) begin
+        tag_slot[r] = SlotBits'(s);
+        break;
+      end
+    end
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > 200) $fatal(1, "tb_crn_tracker: no tag for requester %0d", r);
+    end while (!tag_gnt[r]);
+    t = int'(tag_id[r]);
+    #1 ct[t].len = len;
+    @(negedge clk);
+    tag_req[r] = 1'b0;
+  endtask
+
+  // bridge reports, one per port and cycle
+  task automatic ct_report(int tags_in[$], bit drop);
+    while (tags_in.size() != 0) begin
+      @(negedge clk);
+      issue_valid = '0;
+      for (int m = 0; m < Ports; m++) begin
+        foreach (tags_in[i]) begin
+          int t = tags_in[i];
+          if (ct[t].port == m) begin
+            issue_valid[m] = 1'b1;
+            issue_tag[m] = TagBits'(t);
+            issue_len[m] = BeatBits'(ct[t].len);
+            issue_drop[m] = drop;
+            if (drop) begin
+              ct[t].dropped = 1;
+              ct[t].failed = !req_fence[ct[t].owner];
+              n_dropped++;
+            end else begin
+              ct[t].issued = 1;
+            end
+            tags_in.delete(i);
+            break;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    issue_valid = '0;
+    issue_drop = '0;
+  endtask
+
+  // memory responses: up to "beats" more read beats for each tag, or its write response;
+  // the model counts only responses of ports that are not fenced
+  task automatic ct_answer(int tags_in[$], int beats);
+    bit more = 1;
+    int budget[int];
+    foreach (tags_in[i]) budget[tags_in[i]] = beats;
+    while (more) begin
+      @(negedge clk);
+      more = 0;
+      rd_valid = '0;
+      wr_rsp_valid = '0;
+      for (int m = 0; m < Ports; m++) begin
+        foreach (tags_in[i]) begin
+          int t = tags_in[i];
+          if (ct[t].port != m || budget[t] == 0 || ct_answered(t) || ct[t].write) continue;
+          rd_valid[m] = 1'b1;
+          rd[m].id = MemIdBits'(t);
+          rd[m].data = random_data();
+          rd[m].resp = RespOkay;
+          rd[m].last = (ct[t].mem_sent == ct[t].len);
+          budget[t]--;
+          if (!mem_fence[m]) ct[t].mem_sent++;
+          else budget[t] = 0;
+          more = 1;
+          break;
+        end
+        foreach (tags_in[i]) begin
+          int t = tags_in[i];
+          if (ct[t].port != m || budget[t] == 0 || ct_answered(t) || !ct[t].write) continue;
+          wr_rsp_valid[m] = 1'b1;
+          wr_rsp[m].id = MemIdBits'(t);
+          wr_rsp[m].resp = RespOkay;
+          budget[t] = 0;
+          if (!mem_fence[m]) ct[t].mem_sent = 1;
+          more = 1;
+          break;
+        end
+      end
+    end
+    @(negedge clk);
+    rd_valid = '0;
+    wr_rsp_valid = '0;
+  endtask
+
+  task automatic ct_wait(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // port f fenced with reads and writes outstanding on all four ports
+  task automatic ct_memory_round(int f);
+    int all[$], issued[$], waiting[$], partial[$], held[$], others[$];
+    int t;
+    int waited;
+    for (int i = 0; i < ((Tags >= 64) ? 24 : Tags - 4); i++) begin
+      int port = (i < 8) ? (i % Ports) : $urandom_range(0, Ports - 1);
+      if (i % 6 == 0) port = f;
+      ct_get(i % 2, $urandom_range(0, 2) == 0, port, $urandom_range(0, 15), t);
+      all.push_back(t);
+    end
+    foreach (all[i]) begin
+      if (i % 4 == 3) waiting.push_back(all[i]);
+      else issued.push_back(all[i]);
+    end
+    ct_report(issued, 0);
+    // partial bursts on every port, some of them complete
+    foreach (issued[i]) if ($urandom_range(0, 1)) partial.push_back(issued[i]);
+    ct_answer(partial, $urandom_range(1, 8));
+    foreach (issued[i]) if (!ct[issued[i]].write && ct[issued[i]].mem_sent > 0 && !ct_answered(issued[i])) n_partial++;
+    ct_wait(3);
+
+    @(negedge clk);
+    mem_fence[f] = 1'b1;
+    foreach (all[i]) begin
+      t = all[i];
+      if (ct[t].port == f && ct[t].issued && !ct_answered(t)) begin
+        ct[t].failed = 1;
+        held.push_back(t);
+      end
+    end
+    // the failed memory keeps answering, and every answer must be dropped
+    ct_answer(issued, 4);
+    // the other ports answer everything, and the bursts that waited are issued there
+    foreach (all[i]) if (ct[all[i]].port != f) others.push_back(all[i]);
+    begin
+      int other_waiting[$], fenced_waiting[$];
+      foreach (waiting[i]) begin
+        if (ct[waiting[i]].port == f) fenced_waiting.push_back(waiting[i]);
+        else other_waiting.push_back(waiting[i]);
+      end
+      ct_report(other_waiting, 0);
+      ct_report(fenced_waiting, 1);
+    end
+    ct_answer(others, 16);
+
+    // quiet is sampled in the middle of its cycle, and the beats of that cycle are counted at
+    // the edge that ends it
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > 2000) $fatal(1, "tb_crn_tracker: port %0d never quiet", f);
+    end while (!mem_quiet[f]);
+    @(posedge clk);
+    #1;
+    foreach (held[i]) begin
+      t = held[i];
+      if (!ct_complete(t)) fail($sformatf("port %0d quiet with tag %0d incomplete (write %0d, len %0d, sent %0d, next %0d, responses %0d)", f, t, ct[t].write, ct[t].len, ct[t].mem_sent, ct[t].next_beat, ct[t].n_bresp));
+      if (!tag_busy[t]) fail($sformatf("held tag %0d freed before the clear", t));
+    end
+    ct_wait($urandom_range(1, 20));
+
+    @(negedge clk);
+    mem_clear[f] = 1'b1;
+    foreach (held[i]) ct[held[i]].cleared = 1;
+    n_held_frees += held.size();
+    ct_wait($urandom_range(1, 4));
+    @(negedge clk);
+    mem_clear[f] = 1'b0;
+    mem_fence[f] = 1'b0;
+    ct_wait(Tags + 10);
+    foreach (all[i]) begin
+      t = all[i];
+      if (ct[t].busy || tag_busy[t]) fail($sformatf("tag %0d still busy after port %0d was cleared", t, f));
+      if (!ct_complete(t)) fail($sformatf("tag %0d of port %0d never completed", t, ct[t].port));
+      if (ct[t].failed && !ct[t].cleared && !ct[t].dropped) fail($sformatf("tag %0d failed but not held", t));
+    end
+  endtask
+
+  // requester q fenced with bursts issued, waiting and stuck in its bridge
+  task automatic ct_requester_round(int q);
+    int mine[$], theirs[$], issued[$], dropped[$], stuck[$], everything[$];
+    int other = (q + 1) % Reqs;
+    int t;
+    int waited;
+    for (int i = 0; i < ((Cap > 12) ? 12 : Cap - 1); i++) begin
+      ct_get(q, $urandom_range(0, 2) == 0, i % Ports, $urandom_range(0, 15), t);
+      mine.push_back(t);
+      ct_get(other, $urandom_range(0, 2) == 0, $urandom_range(0, Ports - 1), $urandom_range(0, 15), t);
+      theirs.push_back(t);
+    end
+    foreach (mine[i]) begin
+      if (i % 3 == 0) issued.push_back(mine[i]);
+      else if (i % 3 == 1) dropped.push_back(mine[i]);
+      else stuck.push_back(mine[i]);
+    end
+    ct_report(issued, 0);
+    ct_report(theirs, 0);
+    ct_answer(issued, 2);
+
+    @(negedge clk);
+    req_fence[q] = 1'b1;
+    // a request of the fenced requester is never granted
+    tag_req[q] = 1'b1;
+    tag_write[q] = 1'b0;
+    tag_port[q] = '0;
+    ct_wait(2);
+    if (!req_quiet[q]) fail($sformatf("requester %0d not quiet while fenced", q));
+    ct_report(dropped, 1);
+    everything = issued;
+    foreach (theirs[i]) everything.push_back(theirs[i]);
+    ct_answer(everything, 16);
+    ct_wait(Tags + 10);
+    foreach (issued[i]) if (ct[issued[i]].busy) fail($sformatf("orphaned tag %0d not freed by its answer", issued[i]));
+    foreach (dropped[i]) if (ct[dropped[i]].busy) fail($sformatf("dropped tag %0d not freed", dropped[i]));
+    foreach (stuck[i]) if (!ct[stuck[i]].busy) fail($sformatf("tag %0d freed before the clear", stuck[i]));
+    foreach (theirs[i]) if (!ct_complete(theirs[i])) fail($sformatf("tag %0d of requester %0d not completed", theirs[i], other));
+    n_orphan_frees += issued.size() + dropped.size();
+
+    @(negedge clk);
+    req_clear[q] = 1'b1;
+    foreach (stuck[i]) ct[stuck[i]].cleared = 1;
+    ct_wait($urandom_range(1, 4));
+    @(negedge clk);
+    req_clear[q] = 1'b0;
+    req_fence[q] = 1'b0;
+    // the request left up is granted in the first cycle after the clear
+    @(posedge clk);
+    if (!tag_gnt[q]) fail($sformatf("requester %0d not granted in the first cycle after its clear", q));
+    t = int'(tag_id[q]);
+    @(negedge clk);
+    tag_req[q] = 1'b0;
+    ct[t].len = 0;
+    ct_report('{t}, 0);
+    ct_answer('{t}, 1);
+    ct_wait(Tags + 10);
+    foreach (stuck[i]) if (ct[stuck[i]].busy) fail($sformatf("stuck tag %0d not freed by the clear", stuck[i]));
+    if (tag_busy != '0) fail($sformatf("tags still busy after requester %0d was cleared: %h", q, tag_busy));
+  endtask
+
+  task automatic contain_phase();
+    set_modes(ReqIdle, ReqIdle, ReqIdle);
+    drain(3000);
+    @(negedge clk);
+    contain_mode = 1;
+    tag_req = '0;
+    rd_valid = '0;
+    wr_rsp_valid = '0;
+    mod_open = 1'b0;
+    mod_close = 1'b0;
+    sw_cfg.mem_timeout = 20'(400);
+    for (int t = 0; t < Tags; t++) ct[t] = '{default: 0};
+    apply_reset(2);
+    busy_seen = '0;
+    for (int f = 0; f < Ports; f++) ct_memory_round(f);
+    for (int q = 0; q < Reqs; q++) ct_requester_round(q);
+    ct_memory_round($urandom_range(0, Ports - 1));
+    $display("tb_crn_tracker: containment %0d error beats, %0d error responses, %0d dropped bursts, %0d partial bursts",
+             n_error_beats, n_error_bresps, n_dropped, n_partial);
+    $display("tb_crn_tracker: containment %0d held tags freed by clears, %0d orphaned or dropped tags freed",
+             n_held_frees, n_orphan_frees);
+    if (n_error_beats == 0 || n_error_bresps == 0 || n_dropped == 0 || n_partial == 0 || n_held_frees == 0)
+      fail("a containment case was not reached");
+    apply_reset(2);
+    contain_mode = 0;
+    sw_cfg.mem_timeout = 20'(MemTimeout);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
@@ -1005,6 +1403,7 @@ module tb_crn_tracker;
     write_percent = 50;
     for (int r = 0; r < Reqs; r++) req_percent[r] = 50;
     stale_mode = 0;
+    contain_mode = 0;
     // a falling edge, so the asynchronous reset acts before the first clock edge
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -1020,6 +1419,7 @@ module tb_crn_tracker;
     drain(4000);
     mod_percent = 0;
     repeat (ModTimeout + 20) @(posedge clk);
+    contain_phase();
 
     $display(
         "tb_crn_tracker: %0d grants (%0d cycles with several), %0d read beats, %0d write responses",
