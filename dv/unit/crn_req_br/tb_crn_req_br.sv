@@ -140,6 +140,9 @@ module tb_crn_req_br;
   int unsigned seed;
   int errors = 0;
 
+  int fence_offers = 0;
+  int fence_rounds = 0;
+
   function automatic void fail(string msg);
     $error("cycle %0d: %s", cycle, msg);
     errors++;
@@ -867,6 +870,18 @@ module tb_crn_req_br;
       end
       return;
     end
+    // fenced or cleared: the environment keeps offering, and the bridge must take and return
+    // nothing
+    if (req_fence || req_clear) begin
+      if (sub_rsp.aw_ready || sub_rsp.ar_ready || sub_rsp.w_ready || sub_rsp.b_valid ||
+          sub_rsp.r_valid || tag_req || voq_valid || wdat_valid) begin
+        fail("a ready or valid output is high while fenced");
+      end
+      if (req_fence && !req_quiet) fail("not quiet while fenced");
+      fence_offers += int'(sub_req.aw_valid) + int'(sub_req.ar_valid) + int'(sub_req.w_valid) +
+          int'(rob_valid != '0) + int'(bresp_valid != '0) + int'(tag_gnt);
+      return;
+    end
     if (gen_enable && outstanding < max_outstanding && chance(gen_rate)) generate_one();
     drive_master();
     drive_memory();
@@ -892,6 +907,74 @@ module tb_crn_req_br;
     end
     if (pending_ops.size() != 0) fail("memory operations left after drain");
     $display("drained in %0d cycles", cycle - start);
+  endtask
+
+  // Fence in mid-traffic, with the environment's requests, responses and grants left as they
+  // were, then a clear, then an access in the first cycle after the clear. The environment stands
+  // for the tracker and the crossbar, which drop everything of a cleared requester, so its models
+  // start again as after a reset.
+  task automatic pulse_fence();
+    burst_c b;
+    req_fence = 1'b1;
+    #1;
+    if (req_quiet) fail("quiet in the first fence cycle");
+    // responses and a grant that the fenced bridge must ignore
+    if (chance(50)) begin
+      rob_valid = '1;
+      bresp_valid = '1;
+      tag_gnt = 1'b1;
+    end
+    repeat (2 + rnd(30)) step();
+    req_clear = 1'b1;
+    repeat (1 + rnd(4)) step();
+    @(negedge clk);
+    cycle++;
+    req_clear = 1'b0;
+    req_fence = 1'b0;
+    fence_rounds++;
+    reset_models();
+    rob_valid = '0;
+    bresp_valid = '0;
+    tag_gnt = 1'b0;
+    b = new_burst(1'b1, 5, WindowBase + 64'h80, 3, 6, int'(BurstIncr));
+    b.first_after_reset = 1'b1;
+    commit(b);
+    b = new_burst(1'b0, 6, WindowBase + 64'h2000, 7, 6, int'(BurstIncr));
+    b.first_after_reset = 1'b1;
+    commit(b);
+    force_valid = 1'b1;
+    drive_master();
+    drive_memory();
+    if (sub_rsp.aw_ready || sub_rsp.ar_ready || sub_rsp.w_ready || sub_rsp.r_valid ||
+        sub_rsp.b_valid || tag_req || voq_valid || wdat_valid) begin
+      fail("a ready or valid output is high in the first cycle after the clear");
+    end
+    check_master();
+    check_memory();
+    force_valid = 1'b0;
+  endtask
+
+  task automatic fence_phase(int cycles);
+    p_aw = 30 + rnd(70);
+    p_w = 30 + rnd(70);
+    p_ar = 30 + rnd(70);
+    p_r_ready = 30 + rnd(70);
+    p_b_ready = 30 + rnd(70);
+    p_grant = 20 + rnd(80);
+    p_voq_ready = 30 + rnd(70);
+    p_wdat_ready = 30 + rnd(70);
+    p_beat = 30 + rnd(70);
+    p_bresp = 30 + rnd(70);
+    lat_min = 1 + rnd(10);
+    lat_max = lat_min + rnd(120);
+    tag_cap = MaxTags;
+    max_outstanding = 8 + rnd(120);
+    gen_enable = 1'b1;
+    run(100 + int'(rnd(cycles)));
+    pulse_fence();
+    run(cycles / 2);
+    gen_enable = 1'b0;
+    drain();
   endtask
 
   task automatic pulse_reset(bit first_access);
@@ -1105,6 +1188,10 @@ module tb_crn_req_br;
     for (int p = 0; p < 6; p++) random_phase(3000, p == 2 || p == 4);
     same_id_phase(12);
     random_phase(2000, 1'b1);
+    for (int p = 0; p < 4; p++) fence_phase(2000);
+    $display("fence: %0d fences and clears in mid-traffic, %0d requests, responses and grants offered while fenced",
+             fence_rounds, fence_offers);
+    if (fence_offers == 0) fail("nothing was offered to the fenced bridge");
 
     readout_phase();
     write_stream_phase();
