@@ -582,11 +582,85 @@ module tb_crn_xbar_queue;
     sw_cfg.quota = '0;
   endtask
 
+  // Requester q is fenced in mid-traffic and stops at once, possibly inside a burst's data or a
+  // handshake, as its bridge does. Its queued commands still leave through the scheduler. Once
+  // it is quiet it is cleared, and its data without a command is forgotten with its cells.
+  int n_fences;
+  int n_partial;
+
+  task automatic fence_phase(int q);
+    int waited;
+    for (int r = 0; r < Reqs; r++) traffic(r, 70, 80, 'b1111, 1, 16);
+    schedule(60, 70);
+    repeat ($urandom_range(200, 800)) @(posedge clk);
+    @(negedge clk);
+    #1;
+    req_fence[q] = 1'b1;
+    gen_on[q] = 0;
+    voq_valid[q] = 1'b0;
+    wdat_valid[q] = 1'b0;
+    wdat_queue[q].delete();
+    voq_queue[q].delete();
+    wdat_taken[q] = 0;
+    voq_taken[q] = 0;
+    for (int m = 0; m < Ports; m++) if (open_burst[q][m].size() != 0) n_partial++;
+    waited = 0;
+    forever begin
+      bit queued = 0;
+      @(negedge clk);
+      #1;
+      for (int m = 0; m < Ports; m++) if (voq_model[q][m].size() != 0) queued = 1;
+      if (req_quiet[q] && queued) fail($sformatf("requester %0d quiet with commands queued", q));
+      if (req_quiet[q]) break;
+      if (++waited > 6000) begin
+        fail($sformatf("requester %0d never quiet", q));
+        break;
+      end
+    end
+    for (int r = 0; r < Reqs; r++) if (r != q && req_quiet[r]) fail($sformatf("requester %0d quiet while not fenced and busy", r));
+    repeat ($urandom_range(0, 5)) @(negedge clk);
+    #1;
+    // a push offered during the clear is not taken
+    req_clear[q] = 1'b1;
+    wdat_valid[q] = 1'b1;
+    wdat_port[q] = MemPortBits'($urandom_range(0, Ports - 1));
+    wdat[q] = random_beat();
+    voq_valid[q] = 1'b1;
+    voq_port[q] = wdat_port[q];
+    voq_cmd[q] = '0;
+    voq_cmd[q].requester = ReqBits'(q);
+    repeat ($urandom_range(1, 4)) begin
+      @(negedge clk);
+      #1;
+      if (wdat_ready[q] || voq_ready[q]) fail($sformatf("requester %0d takes a push while cleared", q));
+    end
+    req_clear[q] = 1'b0;
+    req_fence[q] = 1'b0;
+    voq_valid[q] = 1'b0;
+    wdat_valid[q] = 1'b0;
+    wdat_taken[q] = 0;
+    voq_taken[q] = 0;
+    accepted[q] = 0;
+    generated[q] = 0;
+    for (int m = 0; m < Ports; m++) begin
+      open_burst[q][m].delete();
+      done_bursts[q][m].delete();
+      bank_beats[q][m] = 0;
+    end
+    n_fences++;
+    // the cleared requester starts again at once
+    traffic(q, 70, 80, 'b1111, 1, 16);
+    repeat (500) @(posedge clk);
+    drain(8000);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     errors = 0;
     cycle = 0;
+    n_fences = 0;
+    n_partial = 0;
     voq_valid = '0;
     voq_port = '0;
     voq_cmd = '0;
@@ -621,23 +695,29 @@ module tb_crn_xbar_queue;
     quota_phase(1000, 0);
     quota_phase(0, 0);
     random_phase(12000, 2);
+    // every requester fenced and cleared, then a quota check that counts on the cells that
+    // requester 0 held being back
+    for (int q = Reqs - 1; q >= 0; q--) fence_phase(q);
+    quota_phase(Large ? 64 : 24, 1);
+    fence_phase(0);
+    quota_phase(8, 1);
 
     $display("tb_crn_xbar_queue: %0d beats in, %0d out, %0d writes and %0d reads popped",
              n_beats_in, n_beats_out, n_writes, n_reads);
-    $display("tb_crn_xbar_queue: %0d quota checks, %0d rate checks, %0d resets", n_quota_checks,
-             n_rate_checks, n_resets);
-    if (n_writes == 0 || n_reads == 0 || n_resets == 0) fail("a scenario was not reached");
+    $display("tb_crn_xbar_queue: %0d quota checks, %0d rate checks, %0d resets, %0d fences (%0d with a burst's data cut short)",
+             n_quota_checks, n_rate_checks, n_resets, n_fences, n_partial);
+    if (n_writes == 0 || n_reads == 0 || n_resets == 0 || n_fences == 0) fail("a scenario was not reached");
     if (errors != 0) $fatal(1, "tb_crn_xbar_queue: %0d errors", errors);
     $display("TEST PASSED crn_xbar_queue seed=%0d", seed);
     $finish;
   end
 
-  // cycle watchdog
   initial begin
     req_fence = '0;
     req_clear = '0;
   end
 
+  // cycle watchdog
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
     $fatal(1, "tb_crn_xbar_queue: watchdog expired after %0d cycles", WatchdogCycles);
