@@ -303,7 +303,7 @@ module crn_mem_br_ctx #(
       // the timer stops while the port is fenced
       age_q <= now_q - out_time;
       age_valid_q <= out_valid && !ack_take_i && !fence_i;
-      if (age_valid_q && (sw_cfg_i.mem_timeout != '0) &&
+      if (age_valid_q && !fence_i && (sw_cfg_i.mem_timeout != '0) &&
           (age_q > AgeBits'(sw_cfg_i.mem_timeout))) begin
         timeout_q <= 1'b1;
       end

@@ -67,10 +67,6 @@ module tb_crn_mem_br;
   logic [Cfg.req_ports-1:0] req_fence;
   logic mem_quiet;
 
-  // the containment cases of the bridge are not driven by this testbench
-  assign mem_fence = 1'b0;
-  assign mem_clear = 1'b0;
-  assign req_fence = '0;
 
   crn_mem_br #(
       .Cfg (Cfg),
@@ -1272,6 +1268,13 @@ module tb_crn_mem_br;
 
   task automatic apply_reset(int cycles);
     rst_n = 1'b0;
+    forget_models();
+    run(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // what the environment knows of bursts the bridge no longer holds
+  function automatic void forget_models();
     for (int s = 0; s < Streams; s++) reset_stream(streams[s]);
     exp_aw.delete();
     exp_w.delete();
@@ -1294,9 +1297,7 @@ module tb_crn_mem_br;
     sched_wait_left = 0;
     never_answer.delete();
     stall_until = 0;
-    run(cycles);
-    rst_n = 1'b1;
-  endtask
+  endfunction
 
   function automatic void set_ctx(int c, bit valid, int s);
     ctx_cfg[c] = '0;
@@ -1339,6 +1340,216 @@ module tb_crn_mem_br;
     if (!grant_ready || !mem_req.r_ready || !mem_req.b_ready) fail("not ready after reset");
     else tally("first_cycle_access");
     observe();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // containment
+
+  // Every requester grant is reported to the tracker in its cycle, and dropped while the port or
+  // its requester is fenced.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit fire = grant_valid && grant_ready && !grant.circuit;
+      if (tag_issue_valid !== fire) fail("tag_issue_valid_o does not follow the requester grants");
+      if (fire && (tag_issue !== grant.cmd.tag || tag_issue_len !== grant.cmd.len ||
+                   tag_issue_drop !== (mem_fence || req_fence[grant.cmd.requester]))) begin
+        fail("grant reported with the wrong tag, length or drop");
+      end
+    end
+  end
+
+  int unsigned n_fence_grants = 0;
+  int unsigned n_fence_responses = 0;
+  int unsigned n_fence_wb = 0;
+  int unsigned n_fence_cdat = 0;
+  int unsigned n_fence_pending = 0;
+  int unsigned n_req_fence_grants = 0;
+  // applied at the start of the next cycle
+  bit next_fence = 1'b0;
+  bit next_clear = 1'b0;
+  logic [Cfg.req_ports-1:0] next_req_fence = '0;
+
+  // One cycle of a fenced port, driven by hand: the stream units present the beats they were
+  // issued, the write buffer the data of granted writes, the memory answers at random, and the
+  // scheduler offers requester bursts, all of which must be dropped.
+  task automatic fence_cycle(bit port_fenced, int grant_requester, bit check_circuits,
+                             crn_ack_state_t [Ctxs-1:0] frozen, bit check_frozen);
+    @(negedge clk);
+    cycle++;
+    mem_fence = next_fence;
+    mem_clear = next_clear;
+    req_fence = next_req_fence;
+    desc_valid = '0;
+    cdat_valid = '0;
+    for (int s = 0; s < Streams; s++) begin
+      stream_c st = streams[s];
+      // the other port's bridge takes its own beats
+      while (st.wq.size() > 0 && st.wq[0].port != Port) void'(st.wq.pop_front());
+      if (st.wq.size() > 0 && st.wq[0].avail <= cycle) begin
+        cdat_valid[s] = 1'b1;
+        cdat_data[s]  = beat_data(s, st.wq[0].seq);
+        cdat_last[s]  = st.wq[0].last;
+        cdat_port[s]  = MemPortBits'(st.wq[0].port);
+      end
+    end
+    drive_wb();
+    mem_rsp = '0;
+    mem_rsp.aw_ready = chance(50);
+    mem_rsp.w_ready = chance(50);
+    mem_rsp.ar_ready = chance(50);
+    if (port_fenced && chance(40)) begin
+      mem_rsp.r_valid = 1'b1;
+      mem_rsp.r.id = chance(50) ? MemIdBits'(rnd(Tags)) : (8'h80 | MemIdBits'(rnd(Streams)));
+      mem_rsp.r.data = rnd_data();
+      mem_rsp.r.last = 1'(rnd(2));
+    end
+    if (port_fenced && chance(40)) begin
+      mem_rsp.b_valid = 1'b1;
+      mem_rsp.b.id = chance(50) ? MemIdBits'(rnd(Tags)) :
+          (8'h80 | MemIdBits'(ctx_cfg[rnd(Ctxs)].stream));
+    end
+    // offers paced as the scheduler paces them, and none at all for grant_requester -2
+    if (!offer && grant_requester != -2 && wb_q.size() < 24 && chance(20)) begin
+      offer = 1'b1;
+      offer_grant = '0;
+      offer_grant.cmd = new_cmd();
+      if (grant_requester >= 0) offer_grant.cmd.requester = ReqBits'(grant_requester);
+      offer_len = 5'(offer_grant.cmd.len) + 5'd1;
+    end
+    grant_valid = offer;
+    grant = offer ? offer_grant : crn_grant_t'({$bits(crn_grant_t) {1'b0}});
+    #1;
+    if (mem_req.aw_valid || mem_req.w_valid || mem_req.ar_valid) fail("request on the memory port while fenced");
+    if (port_fenced && (!mem_req.r_ready || !mem_req.b_ready)) fail("response not taken while fenced");
+    if (rd_valid || wr_rsp_valid) fail("response passed on while fenced");
+    if (issue != '0) fail("circuit burst issued while fenced");
+    if (check_circuits && circ_ready != '0) fail("circuit burst shown while fenced");
+    if (check_frozen) begin
+      for (int c = 0; c < Ctxs; c++) begin
+        if (ack[c] !== frozen[c]) fail($sformatf("acknowledge state of context %0d moved while fenced", c));
+      end
+    end
+    if (mem_rsp.r_valid || mem_rsp.b_valid) n_fence_responses++;
+    if (offer && grant_ready) begin
+      if (port_fenced) n_fence_grants++;
+      else n_req_fence_grants++;
+      if (offer_grant.cmd.write) begin
+        for (int k = 0; k < int'(offer_len); k++) begin
+          wb_beat_t b;
+          b.data = rnd_data();
+          b.strb = '1;
+          b.last = (k == int'(offer_len) - 1);
+          b.avail = cycle + 1;
+          wb_q.push_back(b);
+        end
+      end
+      offer = 1'b0;
+    end
+    if (wb_valid && wb_ready) begin
+      void'(wb_q.pop_front());
+      n_fence_wb++;
+    end
+    for (int s = 0; s < Streams; s++) begin
+      if (cdat_valid[s] && cdat_ready[s]) begin
+        void'(streams[s].wq.pop_front());
+        n_fence_cdat++;
+      end
+    end
+  endtask
+
+  // memory port fenced in mid-traffic with circuit and requester bursts outstanding, then cleared
+  task automatic fence_phase(int cycles);
+    crn_ack_state_t [Ctxs-1:0] frozen;
+    int waited;
+    bit owed;
+    $display("phase: fence and clear of the memory port, cycle %0d", cycle);
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b1, StreamB);
+    arm_stream(streams[StreamA], 42);
+    arm_stream(streams[StreamB], 42);
+    req_enable = 1'b1;
+    p_aw = 50;
+    p_w = 60;
+    p_ar = 50;
+    p_b = 15;
+    run(200 + int'(rnd(cycles)));
+    // no grant in flight, so every queued burst is one the model knows
+    req_enable = 1'b0;
+    while (offer || grant_prev) step();
+    for (int c = 0; c < Ctxs; c++) if (ack[c].pending) n_fence_pending++;
+
+    next_fence = 1'b1;
+    frozen = ack;
+    fence_cycle(1'b1, -1, 1'b0, frozen, 1'b0);
+    if (mem_quiet) fail("quiet in the first fence cycle");
+    // the state of the first fence cycle holds from then on, and timers that ran on would fire
+    frozen = ack;
+    sw_cfg.mem_timeout = 20'd1;
+    waited = 0;
+    do begin
+      fence_cycle(1'b1, (waited < 300) ? -1 : -2, 1'b1, frozen, 1'b1);
+      owed = wb_q.size() > 0;
+      for (int s = 0; s < Streams; s++) if (streams[s].wq.size() > 0) owed = 1'b1;
+      if (++waited > 4000) begin
+        $display("quiet %b wb_q %0d wq %0d %0d offer %b wb_valid %b wb_ready %b cdat_valid %b cdat_ready %b owed %0d wqc %0d head %p",
+                 mem_quiet, wb_q.size(), streams[StreamA].wq.size(), streams[StreamB].wq.size(), offer, wb_valid, wb_ready, cdat_valid, cdat_ready, u_dut.owed_q, u_dut.wq_count, u_dut.wq_head);
+        $fatal(1, "the fenced port never became quiet");
+      end
+    end while (!mem_quiet || owed);
+    repeat (20 + rnd(40)) begin
+      fence_cycle(1'b1, -1, 1'b1, frozen, 1'b1);
+      if (!mem_quiet) fail("quiet fell while fenced");
+    end
+
+    // the clear returns the contexts to their reset state
+    next_clear = 1'b1;
+    fence_cycle(1'b1, -1, 1'b1, frozen, 1'b0);
+    repeat (1 + rnd(4)) begin
+      fence_cycle(1'b1, -1, 1'b1, frozen, 1'b0);
+      for (int c = 0; c < Ctxs; c++) begin
+        if (ack[c].pending || ack[c].timeout || ack[c].oldest != '0) fail("acknowledge state kept through the clear");
+      end
+    end
+    // the grants dropped during the fence have their data still coming
+    while (offer || wb_q.size() > 0) fence_cycle(1'b1, -2, 1'b1, frozen, 1'b0);
+    @(negedge clk);
+    next_clear = 1'b0;
+    next_fence = 1'b0;
+    mem_clear = 1'b0;
+    mem_fence = 1'b0;
+    sw_cfg.mem_timeout = 20'd0;
+    forget_models();
+    drive_idle();
+    backlog_prev = '0;
+    for (int c = 0; c < Ctxs; c++) ctx_prev[c] = '0;
+    tally("fence_and_clear");
+    p_aw = 90;
+    p_w = 90;
+    p_ar = 90;
+    p_b = 70;
+    basic_phase(cycles);
+
+    // requester 2 fenced on a working port: its grants are dropped and their data taken
+    set_ctx(0, 1'b0, StreamA);
+    set_ctx(1, 1'b0, StreamB);
+    next_req_fence[Cfg.req_ports-1] = 1'b1;
+    repeat (300) fence_cycle(1'b0, Cfg.req_ports - 1, 1'b1, frozen, 1'b0);
+    while (offer || wb_q.size() > 0) fence_cycle(1'b0, -2, 1'b1, frozen, 1'b0);
+    @(negedge clk);
+    next_req_fence = '0;
+    req_fence = '0;
+    forget_models();
+    drive_idle();
+    backlog_prev = '0;
+    for (int c = 0; c < Ctxs; c++) ctx_prev[c] = '0;
+    tally("requester_fence");
+    $display("fence: %0d dropped grants, %0d responses dropped, %0d write buffer beats and %0d stream beats taken, %0d contexts pending",
+             n_fence_grants, n_fence_responses, n_fence_wb, n_fence_cdat, n_fence_pending);
+    $display("fence: %0d grants of a fenced requester dropped", n_req_fence_grants);
+    if (n_fence_grants == 0 || n_fence_responses == 0 || n_fence_wb == 0 || n_fence_pending == 0 ||
+        n_req_fence_grants == 0) begin
+      fail("a fence case was not reached");
+    end
   endtask
 
   task automatic basic_phase(int cycles);
@@ -1535,6 +1746,9 @@ module tb_crn_mem_br;
     for (int c = 0; c < Ctxs; c++) set_ctx(c, 1'b0, 0);
     sw_cfg = '0;
     sw_cfg.mem_timeout = 20'd0;
+    mem_fence = 1'b0;
+    mem_clear = 1'b0;
+    req_fence = '0;
     drive_idle();
     apply_reset(4);
     setup_streams();
@@ -1552,6 +1766,11 @@ module tb_crn_mem_br;
     set_ctx(1, 1'b1, StreamB);
     sw_cfg.mem_timeout = 20'd0;
     basic_phase(2000);
+    fence_phase(2000);
+    fence_phase(1000);
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b1, StreamB);
+    basic_phase(1000);
     throughput_phase();
 
     foreach (cov[k]) $display("covered %s: %0d", k, cov[k]);
@@ -1584,7 +1803,9 @@ module tb_crn_mem_br;
           "timeout_edge",
           "memory_stall",
           "reset_in_traffic",
-          "first_cycle_access"
+          "first_cycle_access",
+          "fence_and_clear",
+          "requester_fence"
       };
       foreach (need[i]) if (!cov.exists(need[i])) fail({"never exercised: ", need[i]});
     end
