@@ -229,7 +229,7 @@ module crn_mem_br_ctx #(
     end else if (clear_i) begin
       settle_q <= '0;
       fresh_q <= 1'b0;
-      burst_ok_q <= 1'b0;
+      burst_ok_q <= '0;
       burst_gap_q <= 1'b0;
       burst_len_q <= '0;
       burst_stream_q <= '0;

@@ -129,6 +129,7 @@ module crn_xbar
       .backlog_i      (backlog),
       .stalled_i      (stalled),
       .free_i         (free),
+      .clear_i        (req_clear_i),
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round)

@@ -24,6 +24,9 @@ module crn_xbar_ledger
     input logic [Ports-1:0]           stalled_i,
     input logic [Ports-1:0]           free_i,
 
+    // a cleared requester starts again from zero
+    input logic [Reqs-1:0] clear_i,
+
     output logic [Ports-1:0][Reqs-1:0] credit_o,
     output logic [ Reqs-1:0]           positive_o,
     output logic                       round_o
@@ -153,7 +156,7 @@ module crn_xbar_ledger
       end
     end else begin
       for (int unsigned r = 0; r < Reqs; r++) begin
-        credit_q[r] <= credit_t'(bounded[r]);
+        credit_q[r] <= clear_i[r] ? credit_t'(0) : credit_t'(bounded[r]);
       end
     end
   end

@@ -64,6 +64,9 @@ module tb_crn_xbar_wrap
       .wdat_port_i   (wdat_port),
       .wdat_i        (wdat),
       .wdat_ready_o  (wdat_ready),
+      .req_fence_i   ('0),
+      .req_clear_i   ('0),
+      .req_quiet_o   (),
       .sw_cfg_i      (sw_cfg)
   );
 
@@ -379,6 +382,7 @@ module tb_crn_xbar_sched;
       .charge_len_i   (charge_len),
       .backlog_i      (backlog),
       .stalled_i      (stalled),
+      .clear_i        ('0),
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round)
