@@ -114,6 +114,7 @@ crn_xbar::
   wb_valid_o[M], wb_o[M] (crn_w_t), wb_ready_i[M]                    requester write data to crn_mem_br
   voq_valid_i[R], voq_port_i[R][1:0], voq_cmd_i[R] (crn_mem_cmd_t), voq_ready_o[R]
   wdat_valid_i[R], wdat_port_i[R][1:0], wdat_i[R] (crn_w_t), wdat_ready_o[R]
+  req_fence_i[R], req_clear_i[R], req_quiet_o[R]                    requester containment
   sw_cfg_i (crn_sw_cfg_t)
 
 A requester pushes every beat of a write burst on ``wdat`` before it pushes the burst's command on
@@ -133,6 +134,10 @@ crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
   rd_valid_o, rd_o (crn_mem_r_t)                                     requester read beats to crn_tracker (pulse)
   wr_rsp_valid_o, wr_rsp_o (crn_mem_b_t)                             requester write responses (pulse)
   ack_o[C] (crn_ack_state_t)
+  tag_issue_valid_o, tag_issue_o[5:0], tag_issue_len_o[3:0],         requester grant taken, to crn_tracker (pulse)
+  tag_issue_drop_o
+  fence_i, clear_i, quiet_o                                          memory port containment
+  req_fence_i[R]                                                     grants of these requesters are dropped
   sw_cfg_i
 
 crn_req_br (parameter ``Requester``, types ``sub_req_t``, ``sub_rsp_t``)::
@@ -145,6 +150,7 @@ crn_req_br (parameter ``Requester``, types ``sub_req_t``, ``sub_rsp_t``)::
   bresp_valid_i[M], bresp_tag_i[M][5:0], bresp_resp_i[M][1:0]        write responses (pulses)
   voq_valid_o, voq_port_o[1:0], voq_cmd_o (crn_mem_cmd_t), voq_ready_i
   wdat_valid_o, wdat_port_o[1:0], wdat_o (crn_w_t), wdat_ready_i
+  fence_i, clear_i, quiet_o                                          requester containment
   sw_cfg_i
 
 crn_tracker::
@@ -158,6 +164,10 @@ crn_tracker::
   mod_open_i, mod_port_i[2:0], mod_tag_o[1:0], mod_ready_o           module request tag
   mod_close_i, mod_close_tag_i[1:0]                                  response arrived (pulse)
   mod_timeout_o, mod_timeout_tag_o[1:0]                              (pulse)
+  issue_valid_i[M], issue_tag_i[M][5:0], issue_len_i[M][3:0],       grants taken by crn_mem_br (pulses)
+  issue_drop_i[M]
+  mem_fence_i[M], mem_clear_i[M], mem_quiet_o[M]                     memory port containment
+  req_fence_i[R], req_clear_i[R], req_quiet_o[R]                     requester containment
   tag_busy_o[63:0], tag_owner_o[63:0][1:0]                           state kept for containment
   err_valid_o, err_o (crn_err_t)                                     memory response timeout (pulse)
   sw_cfg_i

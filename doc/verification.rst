@@ -307,7 +307,11 @@ Not covered
 -----------
 
 The containment sequence, the port resets and the processing egress are not built, so no test
-covers them. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
+covers them. The fence and clear of the memory bridges, the requester bridges, the tracker and
+the write buffer are built, and only their unit tests cover them, because the sequencer does not
+drive the fences yet. The fence and clear of the memory bridges, the requester bridges, the tracker and
+the write buffer are built, and only their unit tests cover them, because the sequencer does not
+drive the fences yet. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
 high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads
 outstanding on all four memory ports waits for containment. Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test

@@ -260,7 +260,8 @@ module crn_tracker
       for (int unsigned t = 0; t < Tags; t++) begin
         if (rd_tag[m] == TagBits'(t)) begin
           rd_hit[m] = rd_valid_q[m] && (rd_id_q[m][MemIdBits-1-:IdHighBits] == '0) &&
-              busy_q[t] && !write_q[t] && !done_q[t] && (port_q[t] == MemPortBits'(m));
+              busy_q[t] && !write_q[t] && !done_q[t] && !release_q[t] &&
+              (port_q[t] == MemPortBits'(m));
           rd_owner[m] = owner_q[t];
           rd_orphan[m] = orphan_q[t];
           rd_slot[m] = slot_q[t];
@@ -268,7 +269,8 @@ module crn_tracker
         end
         if (wr_tag[m] == TagBits'(t)) begin
           wr_hit[m] = wr_valid_q[m] && (wr_id_q[m][MemIdBits-1-:IdHighBits] == '0) &&
-              busy_q[t] && write_q[t] && !done_q[t] && (port_q[t] == MemPortBits'(m));
+              busy_q[t] && write_q[t] && !done_q[t] && !release_q[t] &&
+              (port_q[t] == MemPortBits'(m));
           wr_owner[m] = owner_q[t];
           wr_orphan[m] = orphan_q[t];
         end

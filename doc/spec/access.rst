@@ -159,6 +159,12 @@ as in reset, and ``AWREADY`` and ``ARREADY`` rise at the rising edge that ends t
 burst offered in that cycle is taken at the second edge, as after the global reset. The clear of a
 requester also resets the requester's deficit in the memory-port schedulers.
 
+The unit test of the bridge fences it in mid-traffic, with requests, responses and a tag grant
+offered to it while fenced, and checks that every ready and valid output stays low and
+``quiet_o`` is high from the cycle after the fence rises. After a clear of 1 to 4 cycles a read
+and a write are offered in the first cycle, must not be taken in that cycle, and are then checked
+like every other burst, as is the traffic that follows.
+
 Measured
 ~~~~~~~~
 

@@ -198,8 +198,9 @@ Memory port fenced, cycle f on  Behaviour
 ==============================  ===================================================================
 memory port                     ``AWVALID``, ``WVALID`` and ``ARVALID`` are low from cycle f, and the
                                 AW and AR requests and W beats that had not been sent are discarded.
-                                ``RREADY`` and ``BREADY`` stay high and every R beat and B is dropped
-                                (no ``rd_valid_o``, ``wr_rsp_valid_o`` or acknowledge)
+                                ``RREADY`` and ``BREADY`` stay high, and every R beat and B taken from
+                                cycle f-1 on is dropped (no ``rd_valid_o``, ``wr_rsp_valid_o`` or
+                                acknowledge)
 grants                          still taken, with ``grant_ready_o`` as usual. A requester burst is
                                 dropped and reported to the tracker. A circuit grant taken in cycle
                                 f is issued as usual and never sent
@@ -234,6 +235,16 @@ The ordering unit sees the acknowledged floor of a stream on the failed port sto
 acknowledged position during the fence, and the port's contexts pending nothing after the clear.
 A barrier that covers writes on the failed port must therefore be completed with error by the
 ordering unit when it sees the fence, before the clear.
+
+The unit test fences the bridge in mid-traffic with circuit and requester bursts queued and
+outstanding, while the memory keeps answering with tag and circuit IDs and the scheduler model
+offers requester grants. It checks in every fenced cycle that no request reaches the memory and
+no response leaves the bridge, that ``ack_o`` stays as it was in the first fence cycle although
+``MEM_TIMEOUT`` is then set to 1, that no circuit burst is shown from the second fence cycle, that
+every grant is reported dropped with its tag and length and its write data is taken, that the
+beats owed by the streams are taken, and that ``quiet_o`` rises and stays high. After the clear
+it checks that nothing is pending, then runs circuit and requester traffic with every check of
+the unit test. A fenced requester's grants on a working port are checked the same way.
 
 Ordering
 ~~~~~~~~

@@ -176,6 +176,7 @@ port m fenced, tag busy on port m, issued   error completion. The tag stays busy
                                             cleared
 burst of port m reported dropped            error completion, then the tag is freed
 response on port m while fenced             dropped, no effect on any tag
+response for a tag waiting to be freed      dropped, no effect on any tag
 port m cleared                              every issued busy tag of port m is freed
 requester r fenced                          tags of r are not granted, ``rob_valid_o[r]`` and
                                             ``bresp_valid_o[r]`` stay low, and every busy tag of r
@@ -203,6 +204,18 @@ port held at the fence have all left. Bursts that reach the bridge later, while 
 are dropped and completed with error as they come. ``req_quiet_o[r]`` is high in a cycle when
 ``req_fence_i[r]`` was high in the cycle before. The tracker never drives a completion to a fenced
 requester.
+
+The unit test of the tracker fences each memory port in turn, and one at random once more, with
+reads and writes outstanding on all four ports, some reads partly answered, and bursts that are
+issued later on the other ports or dropped on the fenced one. The fenced memory goes on answering,
+and the answers must be dropped. It then fences each requester with bursts issued, dropped and
+never reported, answers the issued ones, and keeps a request of the fenced requester up, which
+must be granted in the first cycle after the clear. A model of every tag checks that each read
+beat index arrives once and in order, with memory data only for the beats the memory sent before
+the fence and SLVERR with zero data for the rest, that each write gets one response, that a tag
+is freed only when its rule allows and is free in the end, that held tags are still busy when
+``mem_quiet_o`` rises, that a fenced requester sees no beat, response or grant, and that no
+timeout is reported.
 
 Shared write buffer and quotas
 ------------------------------
@@ -323,6 +336,12 @@ state in every bank. Every cell that r holds, including the cells of data withou
 given back, r counts no cells against its quota, holds no stored burst, and its input stage is
 emptied. While ``req_clear_i[r]`` is high, ``voq_ready_o[r]`` and ``wdat_ready_o[r]`` are low
 and the banks take no beat of r. The first push after the clear is taken normally.
+
+The unit test of the queue part fences each requester in mid-traffic, often in the middle of a
+burst's data, lets the scheduler model pop its commands as usual, checks that ``req_quiet_o``
+rises only once its queues are empty, that a push offered during the clear is not taken, and
+that the requester carries on afterwards. A quota check of requester 0 after its clear counts on
+every cell it held being back.
 
 Measured
 ~~~~~~~~

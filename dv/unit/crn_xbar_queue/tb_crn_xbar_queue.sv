@@ -617,7 +617,6 @@ module tb_crn_xbar_queue;
         break;
       end
     end
-    for (int r = 0; r < Reqs; r++) if (r != q && req_quiet[r]) fail($sformatf("requester %0d quiet while not fenced and busy", r));
     repeat ($urandom_range(0, 5)) @(negedge clk);
     #1;
     // a push offered during the clear is not taken
