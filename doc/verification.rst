@@ -303,6 +303,22 @@ M22    memory read data valid      readout       assertion in the tracker, cycle
 M25    barrier completion          flush_lap     assertion in the ordering unit, completion with no barrier
 =====  ==========================  ============  ==========================================================
 
+The unit tests of the fence and clear were checked the same way. These are deliberate test bugs
+too, each applied to a copy and run with seed 1, and every run failed.
+
+====================================================  ==============  ========================================
+Fault                                                 Unit test       Seen
+====================================================  ==============  ========================================
+tracker error completion stops one beat short         crn_tracker     port quiet with bursts incomplete
+tracker requester clear frees the issued tags         crn_tracker     tags left busy after the clear
+instead of the others
+tracker lookup not stopped by a memory fence          crn_tracker     assertion, memory data after the fence
+requester bridge ``ARREADY`` not gated by the fence   crn_req_br      assertion, ready high while fenced
+reorder buffer slot table not cleared                 crn_req_br      R beats with no read outstanding
+memory bridge read beats not dropped while fenced     crn_mem_br      response passed on while fenced, assertion
+write buffer cells of a cleared requester kept        crn_xbar_queue  cell conservation assertion
+====================================================  ==============  ========================================
+
 Not covered
 -----------
 
