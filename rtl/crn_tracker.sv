@@ -97,6 +97,7 @@ module crn_tracker
   logic [Tags-1:0] done_q;
   logic [Tags-1:0] orphan_q;
   logic [Tags-1:0] release_q;
+  logic [Tags-1:0] full_q;
   logic [Ports-1:0] mem_fence_q;
   logic [Reqs-1:0] req_fence_q;
   logic [Reqs-1:0] tag_req;
@@ -131,6 +132,10 @@ module crn_tracker
   logic [Ports-1:0][ReqBits-1:0] wr_owner;
   logic [Ports-1:0] rd_orphan;
   logic [Ports-1:0] wr_orphan;
+  logic [Ports-1:0] rd_issued;
+  logic [Ports-1:0][BeatBits-1:0] rd_len;
+  logic [Ports-1:0] rd_free;
+  logic [Tags-1:0] full_mask;
 
   // error completions, one engine per memory port
   logic [Ports-1:0] eng_valid;
@@ -253,6 +258,8 @@ module crn_tracker
       rd_slot[m]  = '0;
       rd_beat[m]  = '0;
       rd_orphan[m] = 1'b0;
+      rd_issued[m] = 1'b0;
+      rd_len[m] = '0;
       wr_tag[m]   = wr_id_q[m][TagBits-1:0];
       wr_hit[m]   = 1'b0;
       wr_owner[m] = '0;
@@ -261,9 +268,11 @@ module crn_tracker
         if (rd_tag[m] == TagBits'(t)) begin
           rd_hit[m] = rd_valid_q[m] && (rd_id_q[m][MemIdBits-1-:IdHighBits] == '0) &&
               busy_q[t] && !write_q[t] && !done_q[t] && !release_q[t] &&
-              (port_q[t] == MemPortBits'(m));
+              !(issued_q[t] && full_q[t]) && (port_q[t] == MemPortBits'(m));
           rd_owner[m] = owner_q[t];
           rd_orphan[m] = orphan_q[t];
+          rd_issued[m] = issued_q[t];
+          rd_len[m] = len_q[t];
           rd_slot[m] = slot_q[t];
           rd_beat[m] = beat_q[t];
         end
@@ -278,7 +287,15 @@ module crn_tracker
     end
   end
 
-  // a read frees its tag on the last beat, a write on its response
+  // A read frees its tag on the last beat, a write on its response. Once the bridge has reported
+  // the burst's length, an early last leaves the tag busy and beats past the length are dropped,
+  // so a memory that breaks RLAST cannot push beats into another burst's reorder slot.
+  always_comb begin
+    for (int unsigned m = 0; m < Ports; m++) begin
+      rd_free[m] = rd_hit[m] && rd_last_q[m] && (!rd_issued[m] || (rd_beat[m] == rd_len[m]));
+    end
+  end
+
   always_comb begin
     free_mask = rel_mask;
     for (int unsigned r = 0; r < Reqs; r++) begin
@@ -286,13 +303,13 @@ module crn_tracker
     end
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned t = 0; t < Tags; t++) begin
-        if ((rd_hit[m] && rd_last_q[m] && (rd_tag[m] == TagBits'(t))) ||
+        if ((rd_free[m] && (rd_tag[m] == TagBits'(t))) ||
             (wr_hit[m] && (wr_tag[m] == TagBits'(t)))) begin
           free_mask[t] = 1'b1;
         end
       end
       for (int unsigned r = 0; r < Reqs; r++) begin
-        freed[r] = freed[r] + FreedBits'(rd_hit[m] && rd_last_q[m] && (rd_owner[m] == ReqBits'(r)))
+        freed[r] = freed[r] + FreedBits'(rd_free[m] && (rd_owner[m] == ReqBits'(r)))
             + FreedBits'(wr_hit[m] && (wr_owner[m] == ReqBits'(r)));
       end
     end
@@ -371,6 +388,7 @@ module crn_tracker
       done_q <= '0;
       orphan_q <= '0;
       release_q <= '0;
+      full_q <= '0;
     end else begin
       for (int unsigned t = 0; t < Tags; t++) begin
         if (gnt_mask[t] || free_mask[t]) begin
@@ -379,7 +397,11 @@ module crn_tracker
           done_q[t] <= 1'b0;
           orphan_q[t] <= 1'b0;
           release_q[t] <= 1'b0;
+          full_q[t] <= 1'b0;
         end else begin
+          if (full_mask[t]) begin
+            full_q[t] <= 1'b1;
+          end
           if (mark_issue[t]) begin
             issued_q[t] <= 1'b1;
           end
@@ -422,13 +444,29 @@ module crn_tracker
       eng_slot[m] = slot_q[eng_tag[m]];
       eng_beat[m] = beat_q[eng_tag[m]];
       eng_emit[m] = eng_valid[m] && !orphan_q[eng_tag[m]] &&
-          (eng_write[m] ? !wr_hit[m] : (!rd_hit[m] && (eng_beat[m] <= len_q[eng_tag[m]])));
+          (eng_write[m] ? !wr_hit[m] : (!rd_hit[m] && !full_q[eng_tag[m]]));
       eng_finish[m] = eng_valid[m] && (orphan_q[eng_tag[m]] || (eng_write[m] ? !wr_hit[m] :
-          (!rd_hit[m] && (eng_beat[m] >= len_q[eng_tag[m]]))));
+          (!rd_hit[m] && (full_q[eng_tag[m]] || (eng_beat[m] == len_q[eng_tag[m]])))));
       for (int unsigned t = 0; t < Tags; t++) begin
         if (eng_valid[m] && (eng_tag[m] == TagBits'(t))) begin
           eng_step_mask[t] = eng_emit[m] && !eng_write[m];
           eng_finish_mask[t] = eng_finish[m];
+        end
+      end
+    end
+  end
+
+  // the beat at the burst's length has been delivered
+  always_comb begin
+    full_mask = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (rd_hit[m] && rd_issued[m] && (rd_beat[m] == rd_len[m]) && (rd_tag[m] == TagBits'(t))) begin
+          full_mask[t] = 1'b1;
+        end
+        if (eng_emit[m] && !eng_write[m] && (eng_beat[m] == len_q[eng_tag[m]]) &&
+            (eng_tag[m] == TagBits'(t))) begin
+          full_mask[t] = 1'b1;
         end
       end
     end
@@ -696,7 +734,7 @@ module crn_tracker
         mem_fence_i[m] && $past(mem_fence_i[m]) |-> !rd_hit[m] && !wr_hit[m]);
     error_beat_within_burst :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        eng_emit[m] && !eng_write[m] |-> eng_beat[m] <= len_q[eng_tag[m]]);
+        eng_emit[m] && !eng_write[m] |-> !full_q[eng_tag[m]]);
   end
 
   inputs_known :

@@ -75,9 +75,15 @@ any other response              dropped with no effect on any tag
 A response is dropped when bit 7 or bit 6 of its ID is set, when the tag is not busy, when the tag
 is busy with the other kind, or when the tag was issued to another memory port. The protocol
 checker of the containment unit reports such responses (see "Errors and containment"). The beat
-index counts the beats that reached the tag since its grant, so it follows the memory's ``RLAST``,
-not the burst length. For each requester and memory port at most one read beat and one write
-response are delivered per cycle, and they are always taken.
+index counts the beats that reached the tag since its grant. For each requester and memory port at
+most one read beat and one write response are delivered per cycle, and they are always taken.
+
+Once a memory bridge has reported the burst as issued (see "Containment" below), the tracker knows
+its length, and a memory that breaks the ``RLAST`` rule cannot reach another burst's reorder slot.
+A beat with ``last`` set frees the tag only when its index is the burst's last, so an early
+``last`` leaves the tag busy. A beat that arrives after the burst's last index has been delivered
+is dropped with no effect. The tag of such a burst stays busy until the port is contained, or
+until its timer reports it. A tag that was never reported issued follows ``RLAST`` alone.
 
 Memory tag timers
 ~~~~~~~~~~~~~~~~~

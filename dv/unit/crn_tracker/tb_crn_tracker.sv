@@ -998,6 +998,7 @@ module tb_crn_tracker;
   int unsigned n_dropped;
   int unsigned n_held_frees;
   int unsigned n_partial;
+  int unsigned n_bad_rlast;
   logic [Tags-1:0] busy_seen;
 
   function automatic bit ct_complete(int t);
@@ -1193,6 +1194,26 @@ module tb_crn_tracker;
     wr_rsp_valid = '0;
   endtask
 
+  // a memory that breaks RLAST on port m: an early last on a burst, or every beat of a burst
+  // without a last and then two beats more, which must be dropped
+  task automatic ct_bad_rlast(int t, bit early);
+    int beats = early ? $urandom_range(1, ct[t].len) : ct[t].len + 3;
+    for (int i = 0; i < beats; i++) begin
+      int m = ct[t].port;
+      @(negedge clk);
+      rd_valid = '0;
+      rd_valid[m] = 1'b1;
+      rd[m].id = MemIdBits'(t);
+      rd[m].data = random_data();
+      rd[m].resp = RespOkay;
+      rd[m].last = early && (i == beats - 1);
+      if (i <= ct[t].len) ct[t].mem_sent++;
+    end
+    @(negedge clk);
+    rd_valid = '0;
+    n_bad_rlast++;
+  endtask
+
   task automatic ct_wait(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -1213,8 +1234,19 @@ module tb_crn_tracker;
       else issued.push_back(all[i]);
     end
     ct_report(issued, 0);
+    // RLAST broken on two reads of the port that will fail
+    begin
+      int bad = 0;
+      foreach (issued[i]) begin
+        t = issued[i];
+        if (bad < 2 && ct[t].port == f && !ct[t].write && ct[t].len >= 2) begin
+          ct_bad_rlast(t, bad == 0);
+          bad++;
+        end
+      end
+    end
     // partial bursts on every port, some of them complete
-    foreach (issued[i]) if ($urandom_range(0, 1)) partial.push_back(issued[i]);
+    foreach (issued[i]) if ($urandom_range(0, 1) && ct[issued[i]].mem_sent == 0) partial.push_back(issued[i]);
     ct_answer(partial, $urandom_range(1, 8));
     foreach (issued[i]) if (!ct[issued[i]].write && ct[issued[i]].mem_sent > 0 && !ct_answered(issued[i])) n_partial++;
     ct_wait(3);
@@ -1356,9 +1388,10 @@ module tb_crn_tracker;
     ct_memory_round($urandom_range(0, Ports - 1));
     $display("tb_crn_tracker: containment %0d error beats, %0d error responses, %0d dropped bursts, %0d partial bursts",
              n_error_beats, n_error_bresps, n_dropped, n_partial);
-    $display("tb_crn_tracker: containment %0d held tags freed by clears, %0d orphaned or dropped tags freed",
-             n_held_frees, n_orphan_frees);
-    if (n_error_beats == 0 || n_error_bresps == 0 || n_dropped == 0 || n_partial == 0 || n_held_frees == 0)
+    $display("tb_crn_tracker: containment %0d held tags freed by clears, %0d orphaned or dropped tags freed, %0d bursts with RLAST broken",
+             n_held_frees, n_orphan_frees, n_bad_rlast);
+    if (n_error_beats == 0 || n_error_bresps == 0 || n_dropped == 0 || n_partial == 0 || n_held_frees == 0 ||
+        n_bad_rlast == 0)
       fail("a containment case was not reached");
     apply_reset(2);
     contain_mode = 0;
