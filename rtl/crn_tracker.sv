@@ -98,6 +98,7 @@ module crn_tracker
   logic [Tags-1:0] orphan_q;
   logic [Tags-1:0] release_q;
   logic [Tags-1:0] full_q;
+  logic [Tags-1:0] ended_q;
   logic [Ports-1:0] mem_fence_q;
   logic [Reqs-1:0] req_fence_q;
   logic [Reqs-1:0] tag_req;
@@ -136,6 +137,7 @@ module crn_tracker
   logic [Ports-1:0][BeatBits-1:0] rd_len;
   logic [Ports-1:0] rd_free;
   logic [Tags-1:0] full_mask;
+  logic [Tags-1:0] ended_mask;
 
   // error completions, one engine per memory port
   logic [Ports-1:0] eng_valid;
@@ -268,7 +270,7 @@ module crn_tracker
         if (rd_tag[m] == TagBits'(t)) begin
           rd_hit[m] = rd_valid_q[m] && (rd_id_q[m][MemIdBits-1-:IdHighBits] == '0) &&
               busy_q[t] && !write_q[t] && !done_q[t] && !release_q[t] &&
-              !(issued_q[t] && full_q[t]) && (port_q[t] == MemPortBits'(m));
+              !(issued_q[t] && ended_q[t]) && (port_q[t] == MemPortBits'(m));
           rd_owner[m] = owner_q[t];
           rd_orphan[m] = orphan_q[t];
           rd_issued[m] = issued_q[t];
@@ -389,6 +391,7 @@ module crn_tracker
       orphan_q <= '0;
       release_q <= '0;
       full_q <= '0;
+      ended_q <= '0;
     end else begin
       for (int unsigned t = 0; t < Tags; t++) begin
         if (gnt_mask[t] || free_mask[t]) begin
@@ -398,9 +401,13 @@ module crn_tracker
           orphan_q[t] <= 1'b0;
           release_q[t] <= 1'b0;
           full_q[t] <= 1'b0;
+          ended_q[t] <= 1'b0;
         end else begin
           if (full_mask[t]) begin
             full_q[t] <= 1'b1;
+          end
+          if (full_mask[t] || ended_mask[t]) begin
+            ended_q[t] <= 1'b1;
           end
           if (mark_issue[t]) begin
             issued_q[t] <= 1'b1;
@@ -456,11 +463,16 @@ module crn_tracker
     end
   end
 
-  // the beat at the burst's length has been delivered
+  // The beat at the burst's length has been delivered, or the memory has ended the burst with an
+  // early last. Later beats of an ended burst are dropped, as the protocol checker reports them.
   always_comb begin
     full_mask = '0;
+    ended_mask = '0;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned t = 0; t < Tags; t++) begin
+        if (rd_hit[m] && rd_issued[m] && rd_last_q[m] && (rd_tag[m] == TagBits'(t))) begin
+          ended_mask[t] = 1'b1;
+        end
         if (rd_hit[m] && rd_issued[m] && (rd_beat[m] == rd_len[m]) && (rd_tag[m] == TagBits'(t))) begin
           full_mask[t] = 1'b1;
         end

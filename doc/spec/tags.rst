@@ -80,9 +80,10 @@ most one read beat and one write response are delivered per cycle, and they are 
 
 Once a memory bridge has reported the burst as issued (see "Containment" below), the tracker knows
 its length, and a memory that breaks the ``RLAST`` rule cannot reach another burst's reorder slot.
-A beat with ``last`` set frees the tag only when its index is the burst's last, so an early
-``last`` leaves the tag busy. A beat that arrives after the burst's last index has been delivered
-is dropped with no effect. The tag of such a burst stays busy until the port is contained, or
+A beat with ``last`` set frees the tag only when its index is the burst's last. An early
+``last`` is delivered and ends the burst without freeing the tag. Once the burst's last index has
+been delivered, or the burst has ended early, later beats of the tag are dropped with no effect,
+as the protocol checker reports them as unknown ID. The tag of such a burst stays busy until the port is contained, or
 until its timer reports it. A tag that was never reported issued follows ``RLAST`` alone.
 
 Memory tag timers

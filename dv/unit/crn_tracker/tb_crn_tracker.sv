@@ -1195,10 +1195,11 @@ module tb_crn_tracker;
   endtask
 
   // a memory that breaks RLAST on port m: an early last on a burst, or every beat of a burst
-  // without a last and then two beats more, which must be dropped
+  // without a last, and in both cases two beats more, which must be dropped
   task automatic ct_bad_rlast(int t, bit early);
-    int beats = early ? $urandom_range(1, ct[t].len) : ct[t].len + 3;
-    for (int i = 0; i < beats; i++) begin
+    // the beats the memory counts as the burst's, then two beats more
+    int sent = early ? $urandom_range(1, ct[t].len) : ct[t].len + 1;
+    for (int i = 0; i < sent + 2; i++) begin
       int m = ct[t].port;
       @(negedge clk);
       rd_valid = '0;
@@ -1206,8 +1207,8 @@ module tb_crn_tracker;
       rd[m].id = MemIdBits'(t);
       rd[m].data = random_data();
       rd[m].resp = RespOkay;
-      rd[m].last = early && (i == beats - 1);
-      if (i <= ct[t].len) ct[t].mem_sent++;
+      rd[m].last = early && (i == sent - 1);
+      if (i < sent) ct[t].mem_sent++;
     end
     @(negedge clk);
     rd_valid = '0;
