@@ -51,12 +51,19 @@ module crn_req_br #(
   localparam int unsigned ReadCmdDepth = 2;
   localparam int unsigned ReadCmdCountBits = $clog2(ReadCmdDepth + 1);
 
-  // The fenced device is being reset, so the bridge takes nothing more from it and returns
-  // nothing to it. Its handshakes with the tracker and the crossbar stop as well.
+  localparam int unsigned WaitBits = $bits(sw_cfg_i.mem_timeout);
+
+  // A fenced bridge takes no new burst and stops its handshakes with the tracker and the
+  // crossbar. The bursts it holds still end at the device, with SLVERR, until it has waited too
+  // long for the device.
   logic block;
+  logic halt;
   logic fence_q;
+  logic retired_q;
+  logic drained;
 
   assign block = fence_i || clear_i;
+  assign halt  = clear_i || retired_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,7 +73,7 @@ module crn_req_br #(
     end
   end
 
-  assign quiet_o = fence_i && fence_q;
+  assign quiet_o = fence_i && fence_q && (drained || retired_q);
 
   logic aw_valid;
   logic w_valid;
@@ -88,15 +95,15 @@ module crn_req_br #(
   logic [Ports-1:0] bresp_valid;
 
   assign aw_valid = sub_req_i.aw_valid && !block;
-  assign w_valid = sub_req_i.w_valid && !block;
+  assign w_valid = sub_req_i.w_valid && !halt;
   assign ar_valid = sub_req_i.ar_valid && !block;
-  assign r_ready = sub_req_i.r_ready && !block;
-  assign b_ready = sub_req_i.b_ready && !block;
+  assign r_ready = sub_req_i.r_ready && !halt;
+  assign b_ready = sub_req_i.b_ready && !halt;
   assign sub_rsp_o.aw_ready = aw_ready && !block;
-  assign sub_rsp_o.w_ready = w_ready && !block;
+  assign sub_rsp_o.w_ready = w_ready && !halt;
   assign sub_rsp_o.ar_ready = ar_ready && !block;
-  assign sub_rsp_o.r_valid = r_valid && !block;
-  assign sub_rsp_o.b_valid = b_valid && !block;
+  assign sub_rsp_o.r_valid = r_valid && !halt;
+  assign sub_rsp_o.b_valid = b_valid && !halt;
   assign tag_gnt = tag_gnt_i && !block;
   assign tag_req_o = tag_req && !block;
   assign voq_valid_o = voq_valid && !block;
@@ -134,6 +141,7 @@ module crn_req_br #(
     logic [LocalAddrBits-1:0] addr;
     logic [LenBits-1:0] len;
     logic head;
+    logic last;
     logic [PartBits-1:0] parts;
     logic [1:0] err;
   } wcmd_chunk_t;
@@ -147,6 +155,7 @@ module crn_req_br #(
   logic   rd_chunk_valid;
   logic   rd_chunk_ready;
   chunk_t rd_chunk;
+  logic   rd_split_idle;
 
   crn_req_br_split #(
       .IdBits(IdBits)
@@ -174,7 +183,8 @@ module crn_req_br #(
       .chunk_head_o   (rd_chunk.head),
       .chunk_last_o   (rd_chunk.last),
       .chunk_parts_o  (rd_chunk.parts),
-      .chunk_err_o    (rd_chunk.err)
+      .chunk_err_o    (rd_chunk.err),
+      .idle_o         (rd_split_idle)
   );
 
   // read slot, then tag request
@@ -193,8 +203,8 @@ module crn_req_br #(
   logic rd_take_error;
 
   assign rcmd_room = (32'(rcmd_count) + 32'(rd_gnt)) < ReadCmdDepth;
-  assign rd_take_error = rd_chunk_valid && (rd_chunk.err != RespOkay) && slot_ready;
-  assign rd_take_memory = rd_chunk_valid && (rd_chunk.err == RespOkay) && slot_ready &&
+  assign rd_take_error = rd_chunk_valid && ((rd_chunk.err != RespOkay) || fence_i) && slot_ready;
+  assign rd_take_memory = rd_chunk_valid && (rd_chunk.err == RespOkay) && !fence_i && slot_ready &&
       (!rreq_valid_q || rd_gnt) && rcmd_room;
   assign rd_chunk_ready = rd_take_error || rd_take_memory;
 
@@ -223,6 +233,9 @@ module crn_req_br #(
   end
 
   logic r_last;
+  logic [DataBits-1:0] r_data;
+  logic [1:0] r_resp;
+  logic rob_idle;
 
   crn_req_br_rob #(
       .Cfg   (Cfg),
@@ -231,6 +244,8 @@ module crn_req_br #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
+      .drop_i       (fence_i),
+      .idle_o       (rob_idle),
       .alloc_ready_o(slot_ready),
       .alloc_slot_o (slot_free),
       .alloc_i      (rd_chunk_ready),
@@ -250,8 +265,8 @@ module crn_req_br #(
       .r_valid_o    (r_valid),
       .r_ready_i    (r_ready),
       .r_id_o       (sub_rsp_o.r.id),
-      .r_data_o     (sub_rsp_o.r.data),
-      .r_resp_o     (sub_rsp_o.r.resp),
+      .r_data_o     (r_data),
+      .r_resp_o     (r_resp),
       .r_last_o     (r_last)
   );
 
@@ -261,6 +276,7 @@ module crn_req_br #(
   logic   wr_chunk_valid;
   logic   wr_chunk_ready;
   chunk_t wr_chunk;
+  logic   wr_split_idle;
 
   crn_req_br_split #(
       .IdBits(IdBits)
@@ -288,7 +304,8 @@ module crn_req_br #(
       .chunk_head_o   (wr_chunk.head),
       .chunk_last_o   (wr_chunk.last),
       .chunk_parts_o  (wr_chunk.parts),
-      .chunk_err_o    (wr_chunk.err)
+      .chunk_err_o    (wr_chunk.err),
+      .idle_o         (wr_split_idle)
   );
 
   // every write chunk goes to the data merger and to the command side
@@ -319,6 +336,7 @@ module crn_req_br #(
           addr: wr_chunk.addr,
           len: wr_chunk.len,
           head: wr_chunk.head,
+          last: wr_chunk.last,
           parts: wr_chunk.parts,
           err: wr_chunk.err
       };
@@ -356,11 +374,14 @@ module crn_req_br #(
   );
 
   logic wdata_done;
+  logic wdata_idle;
 
   crn_req_br_wdata u_wdata (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
+      .drop_i       (fence_i),
+      .idle_o       (wdata_idle),
       .chunk_valid_i(wd_valid),
       .chunk_ready_o(wd_ready),
       .chunk_port_i (wd_head.port),
@@ -385,6 +406,8 @@ module crn_req_br #(
   logic wcmd_ready;
   logic [PortBits-1:0] wcmd_port;
   crn_mem_cmd_t wcmd;
+  logic wcmd_idle;
+  logic [1:0] b_resp;
 
   crn_req_br_wcmd #(
       .Cfg      (Cfg),
@@ -394,6 +417,8 @@ module crn_req_br #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
+      .drop_i       (fence_i),
+      .idle_o       (wcmd_idle),
       .chunk_valid_i(wc_valid),
       .chunk_ready_o(wc_ready),
       .chunk_id_i   (wc_head.id),
@@ -401,6 +426,7 @@ module crn_req_br #(
       .chunk_addr_i (wc_head.addr),
       .chunk_len_i  (wc_head.len),
       .chunk_head_i (wc_head.head),
+      .chunk_last_i (wc_head.last),
       .chunk_parts_i(wc_head.parts),
       .chunk_err_i  (wc_head.err),
       .done_i       (wdata_done),
@@ -418,8 +444,68 @@ module crn_req_br #(
       .b_valid_o    (b_valid),
       .b_ready_i    (b_ready),
       .b_id_o       (sub_rsp_o.b.id),
-      .b_resp_o     (sub_rsp_o.b.resp)
+      .b_resp_o     (b_resp)
   );
+
+  // fenced responses
+  // A beat or response that the device was already offered keeps its payload until it is taken,
+  // as the protocol requires. Everything shown after it is SLVERR with zero data.
+  logic r_keep_q;
+  logic b_keep_q;
+  logic r_fire;
+  logic b_fire;
+  logic w_fire;
+  logic transfer;
+
+  assign r_fire = sub_rsp_o.r_valid && sub_req_i.r_ready;
+  assign b_fire = sub_rsp_o.b_valid && sub_req_i.b_ready;
+  assign w_fire = sub_rsp_o.w_ready && sub_req_i.w_valid;
+  assign transfer = r_fire || b_fire || w_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_keep_q <= 1'b0;
+      b_keep_q <= 1'b0;
+    end else if (clear_i) begin
+      r_keep_q <= 1'b0;
+      b_keep_q <= 1'b0;
+    end else if (!fence_i) begin
+      r_keep_q <= sub_rsp_o.r_valid && !sub_req_i.r_ready;
+      b_keep_q <= sub_rsp_o.b_valid && !sub_req_i.b_ready;
+    end else begin
+      r_keep_q <= r_keep_q && !r_fire;
+      b_keep_q <= b_keep_q && !b_fire;
+    end
+  end
+
+  assign sub_rsp_o.r.data = (fence_i && !r_keep_q) ? '0 : r_data;
+  assign sub_rsp_o.r.resp = (fence_i && !r_keep_q) ? RespSlverr : r_resp;
+  assign sub_rsp_o.b.resp = (fence_i && !b_keep_q) ? RespSlverr : b_resp;
+
+  // wait for the fenced device, restarted by every transfer
+  logic [WaitBits-1:0] wait_q;
+  logic [WaitBits-1:0] wait_limit;
+
+  assign wait_limit = sw_cfg_i.mem_timeout - 1'b1;
+  assign drained = rd_split_idle && rob_idle && wr_split_idle && !wd_valid && !wc_valid &&
+      wdata_idle && wcmd_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q    <= '0;
+      retired_q <= 1'b0;
+    end else if (clear_i || !fence_i) begin
+      wait_q    <= '0;
+      retired_q <= 1'b0;
+    end else if (!fence_q || transfer) begin
+      wait_q <= '0;
+    end else if (!retired_q && !drained) begin
+      wait_q <= wait_q + 1'b1;
+      if (wait_q == wait_limit) begin
+        retired_q <= 1'b1;
+      end
+    end
+  end
 
   // tag requests, the other side goes next after a grant
   logic owner_write_q;
@@ -525,7 +611,6 @@ module crn_req_br #(
           sub_req_i.w.last,
           sw_cfg_i.weight,
           sw_cfg_i.quota,
-          sw_cfg_i.mem_timeout,
           sw_cfg_i.mod_timeout,
           sw_cfg_i.bucket_interval,
           sw_cfg_i.bucket_depth,
@@ -573,10 +658,27 @@ module crn_req_br #(
       !sub_rsp_o.w_ready && !sub_rsp_o.b_valid && !sub_rsp_o.r_valid);
   mem_side_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !tag_req_o && !voq_valid_o && !wdat_valid_o);
-  ports_quiet_while_fenced :
+  fenced_takes_no_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block |->
-      !sub_rsp_o.aw_ready && !sub_rsp_o.ar_ready && !sub_rsp_o.w_ready && !sub_rsp_o.b_valid &&
-      !sub_rsp_o.r_valid && !tag_req_o && !voq_valid_o && !wdat_valid_o);
+      !sub_rsp_o.aw_ready && !sub_rsp_o.ar_ready && !tag_req_o && !voq_valid_o && !wdat_valid_o);
+  ports_quiet_while_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |->
+      !sub_rsp_o.w_ready && !sub_rsp_o.b_valid && !sub_rsp_o.r_valid);
+  nothing_after_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |->
+      !sub_rsp_o.w_ready && !sub_rsp_o.b_valid && !sub_rsp_o.r_valid);
+  quiet_until_clear_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |=> quiet_o || !fence_i);
+  r_offer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sub_rsp_o.r_valid && !sub_req_i.r_ready |=> halt || (sub_rsp_o.r_valid && $stable(
+      sub_rsp_o.r
+  )));
+  b_offer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sub_rsp_o.b_valid && !sub_req_i.b_ready |=> halt || (sub_rsp_o.b_valid && $stable(
+      sub_rsp_o.b
+  )));
   // the first cycle after a clear behaves as the first cycle after reset
   ready_low_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(clear_i) |->

@@ -12,6 +12,8 @@ module crn_req_br_rob #(
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               clear_i,
+    input  logic                               drop_i,
+    output logic                               idle_o,
     output logic                               alloc_ready_o,
     output logic [ SlotBits-1:0]               alloc_slot_o,
     input  logic                               alloc_i,
@@ -103,7 +105,8 @@ module crn_req_br_rob #(
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      complete[s] = (slot_q[s].err != RespOkay) || (arrived_q[s] == {1'b0, slot_q[s].len} + 1'b1);
+      complete[s] = drop_i || (slot_q[s].err != RespOkay) ||
+          (arrived_q[s] == {1'b0, slot_q[s].len} + 1'b1);
     end
   end
 
@@ -332,7 +335,7 @@ module crn_req_br_rob #(
 
   always_comb begin
     for (int unsigned m = 0; m < Ports; m++) begin
-      bank_re[m] = emit && (cur_err_q == RespOkay) && (cur_port_q == PortBits'(m));
+      bank_re[m] = emit && !drop_i && (cur_err_q == RespOkay) && (cur_port_q == PortBits'(m));
     end
   end
 
@@ -358,7 +361,7 @@ module crn_req_br_rob #(
       if (emit) begin
         meta_id_q   <= cur_id_q;
         meta_last_q <= cur_last_q && (cur_left_q == XferBits'(1));
-        meta_err_q  <= cur_err_q;
+        meta_err_q  <= drop_i ? RespSlverr : cur_err_q;
         meta_port_q <= cur_port_q;
         meta_resp_q <= resp_q[cur_slot_q][cur_beat_q];
       end
@@ -396,6 +399,8 @@ module crn_req_br_rob #(
       .pop_data_o  (out_head),
       .count_o     (out_count)
   );
+
+  assign idle_o = (busy_q == '0) && !inflight_q && (out_count == '0);
 
   assign r_id_o   = out_head.id;
   assign r_data_o = out_head.data;

@@ -32,7 +32,8 @@ module crn_req_br_split #(
     output logic                     chunk_head_o,
     output logic                     chunk_last_o,
     output logic [     PartBits-1:0] chunk_parts_o,
-    output logic [              1:0] chunk_err_o
+    output logic [              1:0] chunk_err_o,
+    output logic                     idle_o
 );
 
   import crn_pkg::*;
@@ -318,6 +319,8 @@ module crn_req_br_split #(
       chunk_valid_o <= 1'b0;
     end
   end
+
+  assign idle_o = !ax_valid && !gen_valid_q && !chunk_valid_o;
 
   logic unused_bits;
   assign unused_bits = ^{ax_count, incr_last_byte[BeatOffBits-1:0], wrap_base[BeatOffBits-1:0]};

@@ -12,6 +12,8 @@ module crn_req_br_wcmd #(
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
     input  logic                                                   clear_i,
+    input  logic                                                   drop_i,
+    output logic                                                   idle_o,
     input  logic                                                   chunk_valid_i,
     output logic                                                   chunk_ready_o,
     input  logic                  [       IdBits-1:0]              chunk_id_i,
@@ -19,6 +21,7 @@ module crn_req_br_wcmd #(
     input  logic                  [LocalAddrBits-1:0]              chunk_addr_i,
     input  logic                  [      LenBits-1:0]              chunk_len_i,
     input  logic                                                   chunk_head_i,
+    input  logic                                                   chunk_last_i,
     input  logic                  [     PartBits-1:0]              chunk_parts_i,
     input  logic                  [              1:0]              chunk_err_i,
     input  logic                                                   done_i,
@@ -110,6 +113,19 @@ module crn_req_br_wcmd #(
       (ctx_head_q[CtxAw-1:0] == ctx_tail_q[CtxAw-1:0]);
   assign chunk_ctx = chunk_head_i ? ctx_tail_q[CtxAw-1:0] : ctx_cur_q;
 
+  // the newest context still waits for chunks
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (clear_i) begin
+      open_q <= 1'b0;
+    end else if (chunk_take) begin
+      open_q <= !chunk_last_i;
+    end
+  end
+
   // tag request
   logic req_valid_q;
   req_t req_q;
@@ -120,13 +136,15 @@ module crn_req_br_wcmd #(
   logic chunk_ok;
   logic take_error;
   logic take_memory;
+  logic take_drop;
 
   assign grant_room = (32'(grant_count) + 32'(tag_gnt_i)) < GrantDepth;
   assign req_free = !req_valid_q || tag_gnt_i;
   assign chunk_ok = chunk_valid_i && (done_count_q != '0) && (!chunk_head_i || !ctx_full);
-  assign take_error = chunk_ok && (chunk_err_i != RespOkay);
-  assign take_memory = chunk_ok && (chunk_err_i == RespOkay) && req_free && grant_room;
-  assign chunk_take = take_error || take_memory;
+  assign take_drop = chunk_ok && drop_i;
+  assign take_error = chunk_ok && !drop_i && (chunk_err_i != RespOkay);
+  assign take_memory = chunk_ok && !drop_i && (chunk_err_i == RespOkay) && req_free && grant_room;
+  assign chunk_take = take_error || take_memory || take_drop;
   assign chunk_ready_o = chunk_take;
   assign ctx_alloc = chunk_take && chunk_head_i;
 
@@ -310,7 +328,8 @@ module crn_req_br_wcmd #(
       end
       if (ctx_alloc) begin
         ctx_id_q[ctx_tail_q[CtxAw-1:0]] <= chunk_id_i;
-        ctx_pending_q[ctx_tail_q[CtxAw-1:0]] <= (chunk_err_i != RespOkay) ? '0 : chunk_parts_i;
+        ctx_pending_q[ctx_tail_q[CtxAw-1:0]] <= (drop_i || chunk_err_i != RespOkay) ? '0 :
+            chunk_parts_i;
         ctx_resp_q[ctx_tail_q[CtxAw-1:0]] <= chunk_err_i;
         ctx_tail_q <= ctx_tail_q + 1'b1;
         ctx_cur_q <= ctx_tail_q[CtxAw-1:0];
@@ -321,7 +340,14 @@ module crn_req_br_wcmd #(
     end
   end
 
-  assign b_valid_o = !ctx_empty && (ctx_pending_q[ctx_head_q[CtxAw-1:0]] == '0);
+  // While dropping, a burst is answered once all its data has been taken, whatever the memory
+  // still owes for it.
+  logic head_open;
+
+  assign head_open = open_q && (ctx_head_q[CtxAw-1:0] == ctx_cur_q);
+  assign b_valid_o = !ctx_empty &&
+      (drop_i ? !head_open : (ctx_pending_q[ctx_head_q[CtxAw-1:0]] == '0));
+  assign idle_o = ctx_empty;
   assign b_id_o = ctx_id_q[ctx_head_q[CtxAw-1:0]];
   assign b_resp_o = ctx_resp_q[ctx_head_q[CtxAw-1:0]];
 
@@ -417,7 +443,7 @@ module crn_req_br_wcmd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       chunk_valid_i && chunk_err_i != RespOkay |-> chunk_head_i);
   b_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || drop_i)
       b_valid_o && !b_ready_i |=> b_valid_o && $stable(
       {b_id_o, b_resp_o}
   ));

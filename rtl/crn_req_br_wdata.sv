@@ -8,6 +8,8 @@ module crn_req_br_wdata #(
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            clear_i,
+    input  logic                            drop_i,
+    output logic                            idle_o,
     input  logic                            chunk_valid_i,
     output logic                            chunk_ready_o,
     input  logic            [ PortBits-1:0] chunk_port_i,
@@ -123,13 +125,17 @@ module crn_req_br_wdata #(
 
   // output queue
   // A chunk of an error burst writes nothing but still leaves a marker here, so that the done
-  // pulses keep chunk order.
-  assign out_push = w_fire && (skip_q ? chunk_done : beat_done);
+  // pulses keep chunk order. While dropping, every chunk is treated that way and the queue drains
+  // without the crossbar.
+  logic skip;
+
+  assign skip = skip_q || drop_i;
+  assign out_push = w_fire && (skip ? chunk_done : beat_done);
   assign out_in = '{
-          skip: skip_q,
+          skip: skip,
           port: port_q,
           data: merged_data,
-          strb: skip_q ? '0 : merged_strb,
+          strb: skip ? '0 : merged_strb,
           last: left_q == XferBits'(1)
       };
 
@@ -149,8 +155,9 @@ module crn_req_br_wdata #(
       .count_o     (out_count)
   );
 
-  assign wdat_valid_o = out_valid && !out_head.skip;
-  assign out_pop = out_valid && (out_head.skip || wdat_ready_i);
+  assign wdat_valid_o = out_valid && !out_head.skip && !drop_i;
+  assign out_pop = out_valid && (out_head.skip || wdat_ready_i || drop_i);
+  assign idle_o = !active_q && !out_valid;
   assign wdat_port_o = out_head.port;
   assign wdat_o = '{data: out_head.data, strb: out_head.strb, last: out_head.last};
   assign done_o = out_pop && out_head.last;
@@ -167,7 +174,7 @@ module crn_req_br_wdata #(
   skip_marker_is_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) out_valid && out_head.skip |-> out_head.last);
   wdat_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || drop_i)
       wdat_valid_o && !wdat_ready_i |=> wdat_valid_o && $stable(
       {wdat_port_o, wdat_o}
   ));

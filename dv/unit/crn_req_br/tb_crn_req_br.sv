@@ -143,6 +143,24 @@ module tb_crn_req_br;
   int fence_offers = 0;
   int fence_rounds = 0;
 
+  // fence model
+  longint unsigned fence_start = 0;
+  bit retired_model = 1'b0;
+  int unsigned idle_cycles = 0;
+  bit r_offer_prev = 1'b0;
+  int r_offer_id = 0;
+  bit b_offer_prev = 1'b0;
+  int b_offer_id = 0;
+  int fence_r_error = 0;
+  int fence_r_bursts = 0;
+  int fence_r_kept = 0;
+  int fence_b_error = 0;
+  int fence_b_kept = 0;
+  int fence_w_dropped = 0;
+  int fence_all_ports = 0;
+  int fence_retired[5];
+  int fence_drained[5];
+
   function automatic void fail(string msg);
     $error("cycle %0d: %s", cycle, msg);
     errors++;
@@ -229,6 +247,7 @@ module tb_crn_req_br;
     logic [1:0] exp_resp[$];
     int done;
     bit first_after_reset;
+    bit accepted;
   endclass
 
   typedef struct {
@@ -315,6 +334,7 @@ module tb_crn_req_br;
     b.err = expected_error(addr, len, size, burst);
     b.done = 0;
     b.first_after_reset = 1'b0;
+    b.accepted = 1'b0;
     if (b.err == RespOkay) begin
       for (int n = 0; n <= len; n++) begin
         transfer(addr, len, size, burst, n, a, lo, hi);
@@ -532,6 +552,7 @@ module tb_crn_req_br;
     burst_c b;
     if (sub_req.aw_valid && sub_rsp.aw_ready) begin
       aw_fired = 1'b1;
+      aw_q[0].accepted = 1'b1;
       void'(aw_q.pop_front());
       last_progress = cycle;
     end
@@ -539,6 +560,8 @@ module tb_crn_req_br;
       w_fired = 1'b1;
       void'(w_q.pop_front());
       b = w_owner.pop_front();
+      if (!b.accepted) fail("W beat taken before its AW");
+      if (req_fence) fence_w_dropped++;
       b.done++;
       if (measure) begin
         if (w_beats == 0) w_first = cycle;
@@ -549,6 +572,7 @@ module tb_crn_req_br;
     end
     if (sub_req.ar_valid && sub_rsp.ar_ready) begin
       ar_fired = 1'b1;
+      ar_q[0].accepted = 1'b1;
       void'(ar_q.pop_front());
       last_progress = cycle;
     end
@@ -574,10 +598,12 @@ module tb_crn_req_br;
         if (sub_rsp.r.last != (b.done == b.len)) begin
           fail($sformatf("RLAST of id %0d addr %h wrong on beat %0d", id, b.addr, b.done));
         end
+        if (req_fence && sub_rsp.r.resp == RespSlverr) fence_r_error++;
         b.done++;
         if (b.done > b.len) begin
           void'(exp_r[id].pop_front());
           retire(b);
+          if (req_fence) fence_r_bursts++;
         end
       end
       if (measure) begin
@@ -594,6 +620,7 @@ module tb_crn_req_br;
       end else begin
         b = exp_b[id].pop_front();
         if (b.done != b.len + 1) fail("B before all W beats were sent");
+        if (req_fence && sub_rsp.b.resp == RespSlverr) fence_b_error++;
         if (sub_rsp.b.resp != b.exp_b) begin
           fail($sformatf(
                "B resp of id %0d addr %h is %0d, expected %0d", id, b.addr, sub_rsp.b.resp, b.exp_b
@@ -601,6 +628,12 @@ module tb_crn_req_br;
         end
         retire(b);
       end
+    end
+    if (!req_fence) begin
+      r_offer_prev = sub_rsp.r_valid && !sub_req.r_ready;
+      r_offer_id = int'(sub_rsp.r.id);
+      b_offer_prev = sub_rsp.b_valid && !sub_req.b_ready;
+      b_offer_id = int'(sub_rsp.b.id);
     end
   endfunction
 
@@ -815,7 +848,8 @@ module tb_crn_req_br;
   endfunction
 
   // every cycle: drive for the coming edge, then account for its handshakes
-  function automatic void reset_models();
+  // bytes of writes that may or may not reach the memory
+  function automatic void forget_open_writes();
     foreach (open_writes[i]) begin
       burst_c b = open_writes[i];
       longint unsigned a;
@@ -828,6 +862,10 @@ module tb_crn_req_br;
         end
       end
     end
+  endfunction
+
+  function automatic void reset_models();
+    forget_open_writes();
     open_writes.delete();
     aw_q.delete();
     ar_q.delete();
@@ -870,16 +908,8 @@ module tb_crn_req_br;
       end
       return;
     end
-    // fenced or cleared: the environment keeps offering, and the bridge must take and return
-    // nothing
-    if (req_fence || req_clear) begin
-      if (sub_rsp.aw_ready || sub_rsp.ar_ready || sub_rsp.w_ready || sub_rsp.b_valid ||
-          sub_rsp.r_valid || tag_req || voq_valid || wdat_valid) begin
-        fail("a ready or valid output is high while fenced");
-      end
-      if (req_fence && !req_quiet) fail("not quiet while fenced");
-      fence_offers += int'(sub_req.aw_valid) + int'(sub_req.ar_valid) + int'(sub_req.w_valid) +
-          int'(rob_valid != '0) + int'(bresp_valid != '0) + int'(tag_gnt);
+    if (req_fence) begin
+      fenced_cycle();
       return;
     end
     if (gen_enable && outstanding < max_outstanding && chance(gen_rate)) generate_one();
@@ -909,22 +939,152 @@ module tb_crn_req_br;
     $display("drained in %0d cycles", cycle - start);
   endtask
 
-  // Fence in mid-traffic, with the environment's requests, responses and grants left as they
-  // were, then a clear, then an access in the first cycle after the clear. The environment stands
-  // for the tracker and the crossbar, which drop everything of a cleared requester, so its models
-  // start again as after a reset.
-  task automatic pulse_fence();
+  // Fence model. Every burst accepted before the fence ends at the master with SLVERR and zero
+  // data from its next beat on, except a beat or response already offered and not taken, which
+  // keeps its payload. A wait of MEM_TIMEOUT cycles without a transfer retires what is left.
+  function automatic int open_accepted();
+    return outstanding - aw_q.size() - ar_q.size();
+  endfunction
+
+  function automatic void start_fence_model();
+    fence_start = cycle;
+    retired_model = 1'b0;
+    idle_cycles = 0;
+    forget_open_writes();
+    for (int id = 0; id < Ids; id++) begin
+      for (int i = 0; i < exp_r[id].size(); i++) begin
+        burst_c b = exp_r[id][i];
+        int first = b.done;
+        if (!b.accepted) continue;
+        if (i == 0 && r_offer_prev && r_offer_id == id) begin
+          first++;
+          fence_r_kept++;
+        end
+        for (int n = first; n <= b.len; n++) begin
+          b.exp_resp[n] = RespSlverr;
+          b.exp_data[n] = '0;
+          b.exp_mask[n] = '1;
+        end
+      end
+      for (int i = 0; i < exp_b[id].size(); i++) begin
+        burst_c b = exp_b[id][i];
+        if (!b.accepted) continue;
+        if (i == 0 && b_offer_prev && b_offer_id == id) begin
+          fence_b_kept++;
+        end else begin
+          b.exp_b = RespSlverr;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void fenced_cycle();
+    int open_before;
+    bit moved;
+    bit quiet_expected;
+    longint unsigned wait_limit;
+    if (req_clear) begin
+      drive_master();
+      if (sub_rsp.aw_ready || sub_rsp.ar_ready || sub_rsp.w_ready || sub_rsp.b_valid ||
+          sub_rsp.r_valid || tag_req || voq_valid || wdat_valid) begin
+        fail("a ready or valid output is high while cleared");
+      end
+      check_master();
+      return;
+    end
+    open_before = open_accepted();
+    quiet_expected = (cycle > fence_start) && (open_before == 0 || retired_model);
+    if (req_quiet != quiet_expected) begin
+      fail($sformatf("quiet_o is %0d, expected %0d, with %0d bursts open%s", req_quiet,
+                     quiet_expected, open_before, retired_model ? ", retired" : ""));
+    end
+    if (sub_rsp.aw_ready || sub_rsp.ar_ready || tag_req || voq_valid || wdat_valid) begin
+      fail("a new burst or a memory request can be taken while fenced");
+    end
+    if ((open_before == 0 || retired_model) &&
+        (sub_rsp.w_ready || sub_rsp.r_valid || sub_rsp.b_valid)) begin
+      fail("a response or W ready after every burst has ended or was retired");
+    end
+    drive_master();
+    fence_offers += int'(sub_req.aw_valid) + int'(sub_req.ar_valid) +
+        int'(sub_req.w_valid && w_owner.size() > 0 && !w_owner[0].accepted);
+    moved = (sub_rsp.r_valid && sub_req.r_ready) || (sub_rsp.b_valid && sub_req.b_ready) ||
+        (sub_rsp.w_ready && sub_req.w_valid);
+    check_master();
+    wait_limit = (longint'(sw_cfg.mem_timeout) + 64'hf_ffff) & 64'hf_ffff;
+    if (cycle == fence_start || moved) begin
+      idle_cycles = 0;
+    end else if (!retired_model && open_before > 0) begin
+      if (longint'(idle_cycles) == wait_limit) retired_model = 1'b1;
+      idle_cycles++;
+    end
+  endfunction
+
+  function automatic bit reads_on_every_port();
+    bit seen[Ports];
+    bit write_open;
+    foreach (seen[m]) seen[m] = 1'b0;
+    for (int t = 0; t < Tags; t++) begin
+      if (tag_busy[t] && !tag_info[t].write) seen[tag_info[t].port] = 1'b1;
+    end
+    write_open = 1'b0;
+    foreach (open_writes[i]) if (open_writes[i].accepted) write_open = 1'b1;
+    foreach (seen[m]) if (!seen[m]) return 1'b0;
+    return write_open;
+  endfunction
+
+  // Fence in mid-traffic with the master behaving as mode says, wait for quiet_o, clear, then
+  // offer an access in the first cycle after the clear. The environment stands for the tracker
+  // and the crossbar, which drop everything of a cleared requester, so its models start again as
+  // after a reset.
+  //   0: the master takes every response at random rates
+  //   1: R ready held low
+  //   2: B ready held low
+  //   3: no further W beat
+  //   4: MEM_TIMEOUT 0 and both ready signals held low for 3000 cycles, then released
+  task automatic pulse_fence(int mode);
     burst_c b;
+    int waited;
+    bit retired_seen;
+    @(negedge clk);
+    cycle++;
     req_fence = 1'b1;
     #1;
+    start_fence_model();
     if (req_quiet) fail("quiet in the first fence cycle");
+    case (mode)
+      1: p_r_ready = 0;
+      2: p_b_ready = 0;
+      3: p_w = 0;
+      4: begin
+        p_r_ready = 0;
+        p_b_ready = 0;
+      end
+      default: ;
+    endcase
     // responses and a grant that the fenced bridge must ignore
     if (chance(50)) begin
       rob_valid = '1;
       bresp_valid = '1;
       tag_gnt = 1'b1;
     end
-    repeat (2 + rnd(30)) step();
+    fenced_cycle();
+    waited = 0;
+    while (!req_quiet) begin
+      step();
+      waited++;
+      if (mode == 4 && waited == 3000) begin
+        p_r_ready = 50;
+        p_b_ready = 50;
+      end
+      if (waited > 20_000) $fatal(1, "quiet_o did not rise after the fence");
+    end
+    retired_seen = retired_model;
+    if (retired_seen) fence_retired[mode]++;
+    else fence_drained[mode]++;
+    $display("fence %0d, mode %0d: quiet after %0d cycles, %0d bursts %s", fence_rounds, mode,
+             waited + 1, open_accepted(), retired_seen ? "retired" : "left");
+    repeat (rnd(6)) step();
     req_clear = 1'b1;
     repeat (1 + rnd(4)) step();
     @(negedge clk);
@@ -936,6 +1096,8 @@ module tb_crn_req_br;
     rob_valid = '0;
     bresp_valid = '0;
     tag_gnt = 1'b0;
+    r_offer_prev = 1'b0;
+    b_offer_prev = 1'b0;
     b = new_burst(1'b1, 5, WindowBase + 64'h80, 3, 6, int'(BurstIncr));
     b.first_after_reset = 1'b1;
     commit(b);
@@ -954,7 +1116,8 @@ module tb_crn_req_br;
     force_valid = 1'b0;
   endtask
 
-  task automatic fence_phase(int cycles);
+  task automatic fence_phase(int cycles, int mode);
+    int waited;
     p_aw = 30 + rnd(70);
     p_w = 30 + rnd(70);
     p_ar = 30 + rnd(70);
@@ -968,10 +1131,33 @@ module tb_crn_req_br;
     lat_min = 1 + rnd(10);
     lat_max = lat_min + rnd(120);
     tag_cap = MaxTags;
-    max_outstanding = 8 + rnd(120);
+    max_outstanding = 16 + rnd(112);
+    case (mode)
+      0: sw_cfg.mem_timeout = 20'(200 + rnd(400));
+      4: sw_cfg.mem_timeout = '0;
+      default: sw_cfg.mem_timeout = 20'(1 + rnd(chance(50) ? 8 : 200));
+    endcase
     gen_enable = 1'b1;
     run(100 + int'(rnd(cycles)));
-    pulse_fence();
+    // fence with reads open on every memory port and a write open, when that comes soon
+    waited = 0;
+    while (!reads_on_every_port() && waited < 4000) begin
+      step();
+      waited++;
+    end
+    if (reads_on_every_port()) fence_all_ports++;
+    // and sometimes in a cycle after a response was offered and not taken
+    waited = 0;
+    while (fence_rounds % 3 != 0 && !(fence_rounds % 3 == 1 ? r_offer_prev : b_offer_prev) &&
+           waited < 400) begin
+      step();
+      waited++;
+    end
+    pulse_fence(mode);
+    p_r_ready = 30 + rnd(70);
+    p_b_ready = 30 + rnd(70);
+    p_w = 30 + rnd(70);
+    sw_cfg.mem_timeout = '0;
     run(cycles / 2);
     gen_enable = 1'b0;
     drain();
@@ -1188,9 +1374,20 @@ module tb_crn_req_br;
     for (int p = 0; p < 6; p++) random_phase(3000, p == 2 || p == 4);
     same_id_phase(12);
     random_phase(2000, 1'b1);
-    for (int p = 0; p < 4; p++) fence_phase(2000);
-    $display("fence: %0d fences and clears in mid-traffic, %0d requests, responses and grants offered while fenced",
-             fence_rounds, fence_offers);
+    for (int p = 0; p < 20; p++) fence_phase(2000, p % 5);
+    $display("fence: %0d fences, %0d with reads open on every port, %0d R beats with SLVERR ending %0d bursts, %0d R beats and %0d B kept, %0d B with SLVERR, %0d W beats dropped, %0d addresses and early W beats refused",
+             fence_rounds, fence_all_ports, fence_r_error, fence_r_bursts, fence_r_kept,
+             fence_b_kept, fence_b_error, fence_w_dropped, fence_offers);
+    for (int m = 0; m < 5; m++) begin
+      $display("fence mode %0d: %0d drained, %0d retired", m, fence_drained[m], fence_retired[m]);
+    end
+    if (fence_all_ports == 0) fail("no fence came with reads open on every memory port");
+    if (fence_r_error == 0 || fence_r_bursts == 0 || fence_b_error == 0 || fence_w_dropped == 0) begin
+      fail("a kind of fenced completion never happened");
+    end
+    if (fence_retired[1] == 0) fail("no fence retired reads held by R ready");
+    if (fence_r_kept == 0 || fence_b_kept == 0) fail("no fence came with a response on offer");
+    if (fence_retired[2] + fence_retired[3] == 0) fail("no fence retired writes");
     if (fence_offers == 0) fail("nothing was offered to the fenced bridge");
 
     readout_phase();
