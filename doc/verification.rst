@@ -304,7 +304,8 @@ M25    barrier completion          flush_lap     assertion in the ordering unit,
 =====  ==========================  ============  ==========================================================
 
 The unit tests of the fence and clear were checked the same way. These are deliberate test bugs
-too, each applied to a copy and run with seed 1, and every run failed.
+too, each applied to a copy and run with seed 1, and every run failed. The rows of the requester
+bridge were run against its unit test with the SLVERR completions of the fence.
 
 ====================================================  ==============  ========================================
 Fault                                                 Unit test       Seen
@@ -314,7 +315,14 @@ tracker requester clear frees the issued tags         crn_tracker     tags left 
 instead of the others
 tracker lookup not stopped by a memory fence          crn_tracker     assertion, memory data after the fence
 requester bridge ``ARREADY`` not gated by the fence   crn_req_br      assertion, ready high while fenced
-reorder buffer slot table not cleared                 crn_req_br      R beats with no read outstanding
+reorder buffer slot table not cleared                 crn_req_br      assertion, quiet falls in the clear
+fenced R beat already on offer turned to SLVERR       crn_req_br      R response differs, assertion
+fenced B given before the burst's last W beat         crn_req_br      B before all W beats were sent
+fenced bridge never retires                           crn_req_br      quiet low after the bound
+fenced wait bound one cycle too long                  crn_req_br      quiet low after the bound
+reorder slots not completed while fenced              crn_req_br      cycle watchdog
+write data queue not emptied while fenced             crn_req_br      cycle watchdog
+requester quiet without the write contexts            crn_req_br      quiet with bursts open, assertion
 memory bridge read beats not dropped while fenced     crn_mem_br      response passed on while fenced, assertion
 write buffer cells of a cleared requester kept        crn_xbar_queue  cell conservation assertion
 ====================================================  ==============  ========================================
@@ -324,8 +332,6 @@ Not covered
 
 The containment sequence, the port resets and the processing egress are not built, so no test
 covers them. The fence and clear of the memory bridges, the requester bridges, the tracker and
-the write buffer are built, and only their unit tests cover them, because the sequencer does not
-drive the fences yet. The fence and clear of the memory bridges, the requester bridges, the tracker and
 the write buffer are built, and only their unit tests cover them, because the sequencer does not
 drive the fences yet. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
 high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads

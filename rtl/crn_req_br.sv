@@ -685,6 +685,8 @@ module crn_req_br #(
       !sub_rsp_o.aw_ready && !sub_rsp_o.ar_ready);
   clear_only_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> fence_i);
+  fence_ends_with_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(fence_i) |-> $past(clear_i));
 `endif
 
 endmodule

@@ -142,16 +142,45 @@ Fence and clear
 
 Each bridge has ``fence_i``, ``clear_i`` and ``quiet_o`` for its requester (containment port 10
 for the host, 8 for pe0 and 9 for pe1). The device behind a fenced subordinate is about to be
-reset, so the bridge returns nothing more to it.
+reset. The bridge takes no new burst from it, and every burst it has accepted ends at the
+subordinate with SLVERR. A burst is open from its AW or AR handshake until its last R beat or its
+B is taken. With f the first cycle in which ``fence_i`` is high, the channels behave as follows.
 
-From the cycle in which ``fence_i`` is high, ``AWREADY``, ``WREADY``, ``ARREADY``, ``RVALID`` and
-``BVALID`` are low, and so are ``tag_req_o``, ``voq_valid_o`` and ``wdat_valid_o``. Every burst
-that the bridge had accepted is retired without a response: its R beats and B response are never
-driven, W beats not yet taken are never taken, and the part of its write data already pushed is
-released by the write buffer at the clear. Tags that the bridge holds are orphaned in the tracker,
-and queued memory bursts are granted as usual and dropped by the memory bridges, so every tag and
-cell comes back exactly once. ``quiet_o`` is high from the cycle after ``fence_i`` rises while
-``fence_i`` stays high.
+=========  ======================================================================================
+Channel    From cycle f
+=========  ======================================================================================
+AW, AR     ``AWREADY`` and ``ARREADY`` are low
+R          the beats not yet taken of every open read burst are driven with ``RRESP`` SLVERR and
+           zero data, in the order in which the bridge returns beats in normal operation (request
+           order for each AXI ID, interleaving between IDs at memory burst boundaries), with
+           ``RLAST`` on the last beat of each burst. Beats taken before cycle f stay as they were
+W          beats of open write bursts are taken and discarded until each burst has had its
+           ``AWLEN + 1`` beats. A beat whose AW was not taken before cycle f is never taken, as in
+           normal operation, because the bridge takes W beats only behind an accepted AW
+B          one response with ``BRESP`` SLVERR for each open write burst, once all its W beats
+           have been taken, in acceptance order
+=========  ======================================================================================
+
+A beat or response whose valid was high in cycle f-1 without being taken keeps its payload, as the
+protocol requires, and is SLVERR only if it was already. Every later beat and response is SLVERR.
+The responses of the memory side play no part. From cycle f ``tag_req_o``, ``voq_valid_o`` and
+``wdat_valid_o`` are low, and read beats, write responses and tag grants offered to the bridge are
+ignored. Tags that the bridge holds are orphaned in the tracker, queued memory bursts are granted as
+usual and dropped by the memory bridges, and the part of a write's data already pushed is released
+by the write buffer at the clear, so every tag, reorder slot, write buffer cell and unit of quota
+comes back exactly once.
+
+The wait for the device is bounded. With L the value of ``MEM_TIMEOUT`` (``sw_cfg_i.mem_timeout``),
+or 2^20 when it is 0, the bridge counts from cycle f+1 the cycles in which a burst is open and no
+R beat, B or W beat is transferred. A transfer restarts the count. When the count reaches L in a
+cycle, every burst still open is retired without a further response. From the next cycle
+``RVALID``, ``BVALID`` and ``WREADY`` are low until the clear ends. A ``MEM_TIMEOUT`` of 0 does not
+disable the bound, because the containment of the port must end.
+
+``quiet_o`` is high in a cycle c after f when ``fence_i`` was high in cycle c-1 and no burst is
+open or the open bursts have been retired. After a last completion taken in cycle c-1, it is
+therefore high from cycle c. It stays high until the clear ends, and while it is high ``RVALID``,
+``BVALID`` and ``WREADY`` are low.
 
 While ``clear_i`` is high the bridge returns synchronously to its reset state, and every ready and
 valid output is low, as in reset. In the first cycle after ``clear_i`` falls the outputs are still
@@ -159,11 +188,18 @@ as in reset, and ``AWREADY`` and ``ARREADY`` rise at the rising edge that ends t
 burst offered in that cycle is taken at the second edge, as after the global reset. The clear of a
 requester also resets the requester's deficit in the memory-port schedulers.
 
-The unit test of the bridge fences it in mid-traffic, with requests, responses and a tag grant
-offered to it while fenced, and checks that every ready and valid output stays low and
-``quiet_o`` is high from the cycle after the fence rises. After a clear of 1 to 4 cycles a read
-and a write are offered in the first cycle, must not be taken in that cycle, and are then checked
-like every other burst, as is the traffic that follows.
+The unit test of the bridge fences it 20 times in mid-traffic, waiting first for up to 4,000 cycles
+for reads outstanding on every memory port and an accepted write with data still owed, and for a
+beat or response on offer in the cycle before the fence. A model of every burst expects the
+remaining beats of each open read with SLVERR, zero data and the right ``RLAST`` in ID order, one
+SLVERR response for each open write after all its W beats, and the offered beat or response
+unchanged. It checks that no AW, AR or early W beat is taken, and checks ``quiet_o`` in every fenced
+cycle against the bound computed from the transfers it saw. The master takes every response at
+random rates with ``MEM_TIMEOUT`` from 200 to 599, where nothing may be retired, or holds R ready
+low, B ready low or W back with ``MEM_TIMEOUT`` from 1 to 200, where the rest must be retired, or
+holds both ready signals low for 3,000 cycles with ``MEM_TIMEOUT`` at 0 and then takes them. After a
+clear of 1 to 4 cycles a read and a write are offered in the first cycle, must not be taken in that
+cycle, and are then checked like every other burst.
 
 Measured
 ~~~~~~~~

@@ -205,6 +205,13 @@ lowest tag first, from the cycle after they qualify. An orphaned tag that is iss
 is later cleared is freed by that clear. A tag that waits for an error completion, or that was
 orphaned, is not timed, and one that is held after its error completion is not timed either.
 
+A held tag is freed by the memory's answer only where the answer is still looked up. The answers
+of a fenced memory port are dropped, so the issued tags of that port are freed by the port's clear
+and never by a late answer, and the memory port is therefore quiet before its tags are free. The
+memory ports of a fenced requester keep working, so an orphaned tag whose burst was issued is
+freed by its answer as usual, and one whose burst was never issued is freed by its drop report or
+by the requester's clear.
+
 ``mem_quiet_o[m]`` is high in a cycle when ``mem_fence_i[m]`` was high in the cycle before and no
 issued tag of port m waits for an error completion, so the error completions of the bursts that the
 port held at the fence have all left. Bursts that reach the bridge later, while the fence is high,

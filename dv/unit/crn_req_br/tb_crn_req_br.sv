@@ -1386,6 +1386,8 @@ module tb_crn_req_br;
       fail("a kind of fenced completion never happened");
     end
     if (fence_retired[1] == 0) fail("no fence retired reads held by R ready");
+    // a willing master is never kept waiting as long as the bound
+    if (fence_retired[0] + fence_retired[4] != 0) fail("a fence with a willing master retired bursts");
     if (fence_r_kept == 0 || fence_b_kept == 0) fail("no fence came with a response on offer");
     if (fence_retired[2] + fence_retired[3] == 0) fail("no fence retired writes");
     if (fence_offers == 0) fail("nothing was offered to the fenced bridge");
