@@ -457,9 +457,9 @@ module crn_req_br #(
   logic w_fire;
   logic transfer;
 
-  assign r_fire = sub_rsp_o.r_valid && sub_req_i.r_ready;
-  assign b_fire = sub_rsp_o.b_valid && sub_req_i.b_ready;
-  assign w_fire = sub_rsp_o.w_ready && sub_req_i.w_valid;
+  assign r_fire   = sub_rsp_o.r_valid && sub_req_i.r_ready;
+  assign b_fire   = sub_rsp_o.b_valid && sub_req_i.b_ready;
+  assign w_fire   = sub_rsp_o.w_ready && sub_req_i.w_valid;
   assign transfer = r_fire || b_fire || w_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -616,7 +616,6 @@ module crn_req_br #(
           sw_cfg_i.bucket_depth,
           rd_chunk.head,
           rd_chunk.parts,
-          wr_chunk.last,
           wd_count,
           wc_count
       };
@@ -681,8 +680,9 @@ module crn_req_br #(
   )));
   // the first cycle after a clear behaves as the first cycle after reset
   ready_low_after_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(clear_i) |->
-      !sub_rsp_o.aw_ready && !sub_rsp_o.ar_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      clear_i
+  ) |-> !sub_rsp_o.aw_ready && !sub_rsp_o.ar_ready);
   clear_only_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> fence_i);
   fence_ends_with_clear :

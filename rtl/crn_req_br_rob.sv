@@ -400,7 +400,7 @@ module crn_req_br_rob #(
       .count_o     (out_count)
   );
 
-  assign idle_o = (busy_q == '0) && !inflight_q && (out_count == '0);
+  assign idle_o   = (busy_q == '0) && !inflight_q && (out_count == '0);
 
   assign r_id_o   = out_head.id;
   assign r_data_o = out_head.data;
