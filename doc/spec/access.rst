@@ -188,18 +188,21 @@ as in reset, and ``AWREADY`` and ``ARREADY`` rise at the rising edge that ends t
 burst offered in that cycle is taken at the second edge, as after the global reset. The clear of a
 requester also resets the requester's deficit in the memory-port schedulers.
 
-The unit test of the bridge fences it 20 times in mid-traffic, waiting first for up to 4,000 cycles
-for reads outstanding on every memory port and an accepted write with data still owed, and for a
-beat or response on offer in the cycle before the fence. A model of every burst expects the
-remaining beats of each open read with SLVERR, zero data and the right ``RLAST`` in ID order, one
-SLVERR response for each open write after all its W beats, and the offered beat or response
-unchanged. It checks that no AW, AR or early W beat is taken, and checks ``quiet_o`` in every fenced
-cycle against the bound computed from the transfers it saw. The master takes every response at
-random rates with ``MEM_TIMEOUT`` from 200 to 599, where nothing may be retired, or holds R ready
-low, B ready low or W back with ``MEM_TIMEOUT`` from 1 to 200, where the rest must be retired, or
-holds both ready signals low for 3,000 cycles with ``MEM_TIMEOUT`` at 0 and then takes them. After a
-clear of 1 to 4 cycles a read and a write are offered in the first cycle, must not be taken in that
-cycle, and are then checked like every other burst.
+The unit test of the bridge fences it 20 times in mid-traffic. Before each fence it waits up to
+4,000 cycles for reads outstanding on every memory port and an accepted write not yet answered, and
+in two fences of three it then waits for a beat or a response on offer and not taken. A model of
+every burst expects the remaining beats of each open read with SLVERR, zero data and the right
+``RLAST`` in ID order, one SLVERR response for each open write after all its W beats, and the
+offered beat or response unchanged. It checks that no AW, AR or early W beat is taken, and checks
+``quiet_o`` in every fenced cycle against the bound computed from the transfers it saw. The master
+takes the responses at random rates with ``MEM_TIMEOUT`` from 200 to 599, where nothing may be
+retired, or holds R ready low, B ready low or W back with ``MEM_TIMEOUT`` from 1 to 200, where
+reads and writes must be retired at least once in the run. In a fifth kind of fence
+``MEM_TIMEOUT`` is 0 and the master holds both ready signals low for 3,000 cycles before it takes
+the responses, so nothing may be retired. The bound of 2^20 cycles itself is not reached in
+simulation. After a clear of 1 to 4 cycles a read and a
+write are offered in the first cycle, must not be taken in that cycle, and are then checked like
+every other burst.
 
 Measured
 ~~~~~~~~
