@@ -76,9 +76,9 @@ A memory response timeout on a port tears down every stream that holds writes on
 already sent on another port are still acknowledged there, but the stream accepts no further
 beats. The containment of an acquisition port acts as a stop at the fence. The beats already in
 the bulk FIFO are taken by the stream, the descriptors already queued are written, an open gap
-run is closed with its gap record, and the barriers of the stream complete with an error. Both
-sequences belong to containment, which is not built yet. The ordering unit already completes
-barriers with an error on a memory timeout and on a containment barrier.
+run is closed with its gap record, and the barriers of the stream complete with an error. The
+fence of a failed memory port marks every stream with a circuit context on it like a memory
+response timeout. Both sequences are part of containment (see `Containment sequence`_).
 
 Decisions from model checking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -8,9 +8,9 @@ break it finds, and every timeout reported by another unit, is written to the er
 cause, its port and a detail field, and each entry written raises ``IRQ_STATUS[0]``. SLVERR and
 DECERR responses from memory are forwarded to the requester and are not protocol breaks.
 
-The containment sequence, which isolates and resets the port that broke the protocol, is not built
-yet. Until it is, a protocol break is logged and signalled, ``port_rst_no`` stays high, and the port
-keeps running. The rule it will follow is given at the end of this section.
+A protocol break or timeout also starts the containment of its port, which isolates the port,
+completes what is outstanding for it, resets it and brings it back up while the other fourteen
+ports keep running (see `Containment sequence`_).
 
 Error log
 ~~~~~~~~~
@@ -188,26 +188,120 @@ claims to be.
 Containment sequence
 ~~~~~~~~~~~~~~~~~~~~
 
-This sequence is not built. When it is built, a protocol break or timeout on port p starts it, and
-the other fourteen ports keep running throughout.
+Every protocol break and every timeout starts the containment of the port it is logged against.
+Containment has four phases, which every port passes through in this order: fence, quiet, clear
+and bring-up. The fence begins at once for every broken port, while the later phases run for one
+port at a time. The other ports keep running throughout.
 
-1. Fence. From the cycle after the error is detected, port p takes no transfer and returns no
-   credit. Flits, AXI4 requests and responses arriving on it are dropped.
-2. Tear down. For an acquisition port, its stream is stopped and its circuit leaves its calendar.
-   For a memory port, every circuit on it is torn down. Accepted beats of a torn-down stream are
-   written or covered by a closing gap record, except when the memory port itself failed, in which
-   case the last acknowledged ring position is reported in the trigger record.
-3. Complete. Every request outstanding for port p completes with SLVERR: requester bursts on a
-   failed memory port, module register accesses to a failed acquisition port, and every open burst
-   of a failed host or engine subordinate. Barriers waiting on the port complete with error.
-4. Drain. Responses that a failed memory still owes are taken and dropped. Their tags stay held until
-   the memory answers or the memory port is reset.
-5. Reset. ``port_clear_o[p]`` clears the logic behind the port, and the port's reset output resets
-   the device, both for a programmed number of cycles. The reset output is ``port_rst_no[p]`` for
-   an acquisition or processing port and ``port_rst_no[p-1]`` for a memory port. The host has
-   none.
-6. Bring-up. The port's credits are advertised again as after the global reset, and an acquisition
-   module or engine is sent ``OpPortUp`` from node 12.
+========  ====================================================================================
+Phase     Port p
+========  ====================================================================================
+fence     ``fence[p]`` is high. The port takes no transfer and returns no credit, and flits,
+          requests and responses arriving on it are dropped. What is outstanding for the port
+          is completed or torn down
+quiet     ``fence[p]`` is high and the sequencer waits for ``port_quiet[p]``
+clear     ``fence[p]``, ``port_clear[p]`` and the port's reset output are asserted for the
+          containment reset length
+bring-up  ``fence[p]`` and ``port_clear[p]`` are low. The port advertises its credits as after
+          the global reset, and an acquisition module or engine is sent ``OpPortUp``
+========  ====================================================================================
 
-One port is contained at a time, and a break on another port waits until the sequence in progress
-has ended. The error log entry is written when the break is detected, before the sequence starts.
+Sequencer
+^^^^^^^^^
+
+An error logged with time t starts the containment of its port unless the port is already fenced.
+``fence[p]`` rises in cycle t + 2, and the port waits for the sequencer. An error of port p with
+time t is neither logged nor counted as dropped when ``fence[p]`` is high in cycle t + 1, so a
+port in containment adds nothing to the log. Errors of several ports in one cycle fence all of
+them.
+
+The sequencer serves one waiting port at a time. When it is free, it takes the waiting port that
+comes first in the order following the port it served last, from 14 back to 0. After the global
+reset the order starts at port 0. The port taken stays fenced until ``port_quiet[p]`` is high,
+and from the next cycle ``port_clear[p]`` and the reset output are asserted for exactly N cycles,
+where N is the containment reset length (``contain_reset_cycles``, 64 after reset, 0 acts as 1).
+``fence[p]`` falls with ``port_clear[p]``. From the first cycle after the clear, ``OpPortUp``
+(source 12, destination p, tag 0, payload 0) is offered to the control network for an
+acquisition port or an engine, and the sequence ends in the cycle the network takes it. For the
+host and a memory port the sequence ends in the first cycle after the clear. The sequencer takes
+the next waiting port in the cycle after a sequence ends.
+
+=================  ======  ===============================
+Port               p       Reset output
+=================  ======  ===============================
+acquisition a      0-7     ``port_rst_no[a]``
+processing q       8, 9    ``port_rst_no[8+q]``
+host               10      none
+memory m           11-14   ``port_rst_no[10+m]``
+=================  ======  ===============================
+
+Every port can be disabled with its bit of ``port_enable_i`` (the port enable register). A port
+whose enable is low is contained like a broken port, without a log entry, and when its clear ends
+it stays fenced and cleared, with its reset output asserted, while the sequencer goes on to the
+next port. When the enable rises again, the port waits for the sequencer, and when it is served
+its clear runs for N more cycles, without a gap, before it is brought up. A port whose enable
+falls while it is in the sequence is held in this way when its clear ends.
+
+Units
+^^^^^
+
+Every unit takes the fence and the clear of the ports it serves and reports, per port, that it
+holds nothing more for it. The reports are ANDed into ``port_quiet``. During the clear the logic
+behind the port returns synchronously to its reset state, except where the table says otherwise,
+and its ports are quiet. The protocol checker of the port is cleared as well.
+
+==================  =============================================================================
+Port                Fence, quiet and clear
+==================  =============================================================================
+acquisition a       Flits arriving from the first cycle of the fence are dropped without changing
+                    any state of the port, no credit is returned and no token requested, and the
+                    responses and events already received are not passed on. The beats already in
+                    the bulk FIFO and the barrier messages already received are handed to the
+                    stream. The stream then places the containment barrier (``BarContain``), a
+                    stop after every bulk beat received before the fence. The circuit table
+                    disables the stream's entry (see below). Module register accesses to window a
+                    complete with SLVERR, messages for node a are dropped by the control network
+                    and no trigger word is sent to the port. The port is quiet when the
+                    containment barrier has completed, the descriptor queue is empty, no circuit
+                    context of the stream is in use, no register access to the module is open
+                    and the control network holds no message for the module. The clear resets
+                    the link receiver with its FIFOs, framing, credits and pacing, the port's
+                    trigger count and timestamps, and the count of control-link credits held
+                    for the module. The stream keeps its state, its sequence numbers, its counts
+                    and its trigger record
+processing q        The engine's link sends no flit and its AXI4 subordinate takes no transfer.
+                    Open bursts of the subordinate complete with SLVERR
+host                The AXI4 subordinate takes no transfer, and open bursts complete with SLVERR.
+                    The host has no reset output and is not sent a notice
+memory m            The bridge issues nothing more, and the responses that the memory still owes
+                    are taken and dropped. Requester bursts routed to port m, open or arriving
+                    during the fence, complete with SLVERR. Their tags stay held until the memory
+                    answers or the clear. Every stream with a circuit context on port m is torn
+                    down. The clear resets the bridge and frees the port's held tags
+==================  =============================================================================
+
+An acquisition stream that is torn down is handled as follows:
+
+* Its entry in force is disabled. A commit of the stream waiting for admission is rejected with
+  ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved context
+  freed, and commits made while the stream's port is fenced are rejected with ``RejBusy``. A live
+  context on a healthy port becomes retiring and leaves the calendar once its writes are
+  acknowledged, as for a disable. A context on a failed memory port leaves the calendar at the
+  fence and is freed by the port's clear.
+* Its barriers complete with an error (see "Stop and flush barriers"). While its acquisition port
+  is fenced, no completion message is sent to the module, but the ``STREAM_DONE`` bits are set.
+* After the containment of an acquisition port the stream is Stopped, or Idle if it was idle, with
+  its trigger record final. After the teardown for a failed memory port, the stream is stopped by
+  a stop of the register source, and its module is sent ``OpStopDone`` with the error flag.
+* The stream stays disabled until software commits an enabled entry again, and must then be armed.
+
+Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the
+memory port that holds them, unless that port failed. The writes queued for a failed memory port
+are dropped. The trigger record of a stream stopped by the failure of its memory port then
+reports in ``LAST_ADDR`` the ring address of the last beat that the failed port acknowledged
+before its fence, or 0 if it acknowledged none since the arm.
+
+Every request outstanding for a contained port completes exactly once. A module register access
+ends with SLVERR (read data 0) in the first cycle of the fence, or, when the access starts while
+the port is fenced, in the cycle after it starts. It is not sent, and no module timeout is
+logged for it. A response that the module sends for it later is ignored.

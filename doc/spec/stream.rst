@@ -74,9 +74,8 @@ between any two beats of a packet, including before its last beat. It goes to it
 and the packet continues with its next bulk beat. Packets do not matter further on: every bulk
 beat is one beat of the stream.
 
-The port keeps running after a protocol break. The break is reported by the protocol checker,
-and containment, which will clear and reset the port, is not built yet. Note that after a
-dropped beat of rule 6 the packet stays open, so the module's next first beat breaks rule 4.
+A protocol break is reported by the protocol checker and contains the port (see `Containment
+sequence`_). The clear of the port closes an open packet.
 
 Stream path
 -----------
@@ -224,6 +223,4 @@ Not yet built
 ~~~~~~~~~~~~~
 
 The processing reader will take only completely stored segments, plus the last partial segment
-after a stop, and the processing engine will get a gap event for every dropped segment. The
-port clear of containment will return the receiver and the stream to their reset state and
-advertise the credits again in the same way as after reset.
+after a stop, and the processing engine will get a gap event for every dropped segment.
