@@ -60,7 +60,12 @@ module crn_acq_in #(
 
     output crn_pkg::crn_stream_state_e        state_o,
     output crn_pkg::crn_trig_rec_t            trig_rec_o,
-    output logic                       [31:0] stat_discard_o
+    output logic                       [31:0] stat_discard_o,
+
+    input  logic fence_i,
+    input  logic clear_i,
+    output logic quiet_o,
+    input  logic teardown_i
 );
 
   import crn_pkg::*;
@@ -81,6 +86,10 @@ module crn_acq_in #(
   logic bar_stop;
   logic [MsgTagBits-1:0] bar_tag;
   logic bar_pop;
+  logic link_contain_due;
+  logic contain_due;
+  logic contain_pop;
+  logic barriers_idle;
 
   crn_acq_in_link #(
       .Cfg(Cfg)
@@ -107,7 +116,11 @@ module crn_acq_in #(
       .bar_due_o     (bar_due),
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
-      .bar_pop_i     (bar_pop)
+      .bar_pop_i     (bar_pop),
+      .fence_i       (fence_i),
+      .clear_i       (clear_i),
+      .contain_due_o (link_contain_due),
+      .contain_pop_i (contain_pop)
   );
 
   // stream stage to segment buffer and descriptor queue
@@ -176,7 +189,12 @@ module crn_acq_in #(
       .close_gap_o     (close_gap),
       .desc_full_i     (desc_full),
       .tail_open_gap_i (tail_open_gap),
-      .tail_open_data_i(tail_open_data)
+      .tail_open_data_i(tail_open_data),
+      .fence_i         (fence_i),
+      .clear_i         (clear_i),
+      .contain_due_i   (contain_due),
+      .contain_pop_o   (contain_pop),
+      .barriers_idle_o (barriers_idle)
   );
 
   crn_acq_in_desc #(
@@ -227,12 +245,50 @@ module crn_acq_in #(
       .wdat_ready_i (wdat_ready_i)
   );
 
+  // a failed memory port stops the stream where it stands
+  logic teardown_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      teardown_pending_q <= 1'b0;
+    end else if (teardown_i) begin
+      teardown_pending_q <= 1'b1;
+    end else if (contain_pop) begin
+      teardown_pending_q <= 1'b0;
+    end
+  end
+
+  assign contain_due = link_contain_due || teardown_pending_q;
+
+  // quiet once the containment stop has completed and every descriptor has been issued
+  logic contain_placed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      contain_placed_q <= 1'b0;
+    end else if (!fence_i) begin
+      contain_placed_q <= 1'b0;
+    end else if (contain_pop && link_contain_due) begin
+      contain_placed_q <= 1'b1;
+    end
+  end
+
+  assign quiet_o = fence_i && contain_placed_q && barriers_idle && !desc_valid_o &&
+      !tail_open_gap && !tail_open_data && (port_busy_o == '0);
+
 `ifndef SYNTHESIS
   stream_in_range :
   assert property (@(posedge clk_i) Stream < Cfg.acq_ports);
   backlog_matches_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_valid_o && !desc_o.gap |-> 64'(desc_o.end_seq - desc_o.seq) <= 64'(backlog_o));
+  quiet_only_when_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> fence_i);
+  contain_pop_only_when_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) contain_pop |-> contain_due);
+  contain_placed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      contain_pop && link_contain_due |-> !contain_placed_q);
 `endif
 
 endmodule

@@ -32,7 +32,12 @@ module crn_acq_in_link #(
     output logic                           bar_due_o,
     output logic                           bar_stop_o,
     output logic [crn_pkg::MsgTagBits-1:0] bar_tag_o,
-    input  logic                           bar_pop_i
+    input  logic                           bar_pop_i,
+
+    input  logic fence_i,
+    input  logic clear_i,
+    output logic contain_due_o,
+    input  logic contain_pop_i
 );
 
   import crn_pkg::*;
@@ -73,8 +78,11 @@ module crn_acq_in_link #(
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       in_side_q  <= '0;
+    end else if (clear_i) begin
+      in_valid_q <= 1'b0;
+      in_side_q  <= '0;
     end else begin
-      in_valid_q <= link_valid_i;
+      in_valid_q <= link_valid_i && !fence_i;
       in_side_q  <= link_side_i;
     end
   end
@@ -171,6 +179,9 @@ module crn_acq_in_link #(
     if (!rst_ni) begin
       packet_open_q  <= 1'b0;
       packet_beats_q <= '0;
+    end else if (clear_i) begin
+      packet_open_q  <= 1'b0;
+      packet_beats_q <= '0;
     end else if (bulk_push) begin
       packet_open_q  <= !in_side_q.last;
       packet_beats_q <= in_side_q.first ? PacketCountBits'(1) : packet_beats_q + 1'b1;
@@ -195,7 +206,7 @@ module crn_acq_in_link #(
   ) u_bulk_data (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(bulk_push),
       .push_ready_o(bulk_data_ready),
       .push_data_i (in_data_q),
@@ -212,7 +223,7 @@ module crn_acq_in_link #(
   ) u_bulk_side (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(bulk_push),
       .push_ready_o(bulk_side_ready),
       .push_data_i ({in_side_q.mark, in_side_q.trig_id}),
@@ -230,6 +241,9 @@ module crn_acq_in_link #(
     if (!rst_ni) begin
       received_q  <= '0;
       delivered_q <= '0;
+    end else if (clear_i) begin
+      received_q  <= '0;
+      delivered_q <= '0;
     end else begin
       if (bulk_push) begin
         received_q <= received_q + 1'b1;
@@ -242,6 +256,7 @@ module crn_acq_in_link #(
 
   // response class, credited with each request
   logic resp_ready;
+  logic resp_stored;
   logic [RespCountBits-1:0] resp_count;
 
   assign resp_push = in_ctl && class_known && (in_side_q.cls == ClsResp) && !ctl_bad && resp_ready;
@@ -253,12 +268,12 @@ module crn_acq_in_link #(
   ) u_resp (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(resp_push),
       .push_ready_o(resp_ready),
       .push_data_i (in_msg),
-      .pop_valid_o (resp_valid_o),
-      .pop_ready_i (resp_ready_i),
+      .pop_valid_o (resp_stored),
+      .pop_ready_i (resp_ready_i && !fence_i),
       .pop_data_o  (resp_msg_o),
       .count_o     (resp_count)
   );
@@ -280,7 +295,7 @@ module crn_acq_in_link #(
   ) u_barrier (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(paced_push[PacedBarrier]),
       .push_ready_o(bar_ready),
       .push_data_i (bar_push_entry),
@@ -296,6 +311,7 @@ module crn_acq_in_link #(
 
   // event classes
   logic [  EventClasses-1:0] event_ready;
+  logic [  EventClasses-1:0] event_stored;
   logic [EventCountBits-1:0] event_count [EventClasses];
 
   for (genvar index = 0; index < EventClasses; index++) begin : gen_event
@@ -306,16 +322,41 @@ module crn_acq_in_link #(
     ) u_event (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .clear_i     (1'b0),
+        .clear_i     (clear_i),
         .push_valid_i(paced_push[index+1]),
         .push_ready_o(event_ready[index]),
         .push_data_i (in_msg),
-        .pop_valid_o (event_valid_o[index]),
-        .pop_ready_i (event_ready_i[index]),
+        .pop_valid_o (event_stored[index]),
+        .pop_ready_i (event_ready_i[index] && !fence_i),
         .pop_data_o  (event_msg_o[index]),
         .count_o     (event_count[index])
     );
   end
+
+  // messages of a fenced module are held until the clear empties the fifos
+  assign resp_valid_o  = resp_stored && !fence_i;
+  assign event_valid_o = event_stored & {EventClasses{!fence_i}};
+
+  // containment barrier, due once every beat received before the fence has been delivered
+  logic fence_q;
+  logic contain_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= 1'b0;
+      contain_pending_q <= 1'b0;
+    end else begin
+      fence_q <= fence_i;
+      if (fence_i && !fence_q) begin
+        contain_pending_q <= 1'b1;
+      end else if ((contain_pop_i && contain_due_o) || clear_i) begin
+        contain_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  assign contain_due_o = contain_pending_q && !in_valid_q && !bar_valid &&
+      (received_q == delivered_q);
 
   // entries freed per paced class
   logic [PacedClasses-1:0] paced_freed;
@@ -329,10 +370,13 @@ module crn_acq_in_link #(
   logic [BulkCountBits-1:0] bulk_owed_q;
   logic bulk_pulse;
 
-  assign bulk_pulse = run_q && (bulk_owed_q != '0);
+  assign bulk_pulse = run_q && !fence_i && (bulk_owed_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      bulk_owed_q <= BulkCredits;
+      bulk_held_q <= '0;
+    end else if (clear_i) begin
       bulk_owed_q <= BulkCredits;
       bulk_held_q <= '0;
     end else begin
@@ -352,10 +396,11 @@ module crn_acq_in_link #(
 
   always_comb begin
     for (int unsigned index = 0; index < PacedClasses; index++) begin
-      paced_advert[index] = run_q && (paced_advert_q[index] != '0);
-      pace_req_o[index]   = run_q && (paced_advert_q[index] == '0) && (paced_owed_q[index] != '0);
+      paced_advert[index] = run_q && !fence_i && (paced_advert_q[index] != '0);
+      pace_req_o[index]   = run_q && !fence_i && (paced_advert_q[index] == '0) &&
+          (paced_owed_q[index] != '0);
       paced_take[index]   = pace_req_o[index] && pace_grant_i[index];
-      paced_pulse[index]  = paced_advert[index] || paced_grant_q[index];
+      paced_pulse[index]  = paced_advert[index] || (paced_grant_q[index] && !fence_i);
     end
   end
 
@@ -367,8 +412,16 @@ module crn_acq_in_link #(
         paced_owed_q[index]   <= '0;
         paced_held_q[index]   <= '0;
       end
+    end else if (clear_i) begin
+      paced_grant_q <= '0;
+      for (int unsigned index = 0; index < PacedClasses; index++) begin
+        paced_advert_q[index] <= paced_depth(index);
+        paced_owed_q[index]   <= '0;
+        paced_held_q[index]   <= '0;
+      end
     end else begin
-      paced_grant_q <= paced_take;
+      // a grant taken as the fence rises keeps its credit until the clear
+      paced_grant_q <= paced_take | (paced_grant_q & {PacedClasses{fence_i}});
       for (int unsigned index = 0; index < PacedClasses; index++) begin
         paced_advert_q[index] <= paced_advert_q[index] - PacedCountBits'(paced_advert[index]);
         paced_owed_q[index] <= paced_owed_q[index] - PacedCountBits'(paced_take[index]) +
@@ -428,6 +481,12 @@ module crn_acq_in_link #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(bulk_pop && bar_due_o));
   packet_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) packet_beats_q <= PacketMax);
+  no_credit_while_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |-> link_credit_o == '0);
+  nothing_taken_while_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q && fence_i |-> !in_valid_q);
+  clear_only_when_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> fence_i);
   link_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(link_valid_i));
 `endif

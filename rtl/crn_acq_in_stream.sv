@@ -54,7 +54,13 @@ module crn_acq_in_stream #(
     output logic                            close_gap_o,
     input  logic                            desc_full_i,
     input  logic                            tail_open_gap_i,
-    input  logic                            tail_open_data_i
+    input  logic                            tail_open_data_i,
+
+    input  logic fence_i,
+    input  logic clear_i,
+    input  logic contain_due_i,
+    output logic contain_pop_o,
+    output logic barriers_idle_o
 );
 
   import crn_pkg::*;
@@ -116,6 +122,7 @@ module crn_acq_in_stream #(
   logic sel_module;
   logic sel_flush;
   logic sel_stop;
+  logic sel_contain;
   logic bar_fifo_ready;
   logic bar_push;
   logic push_stop;
@@ -127,21 +134,25 @@ module crn_acq_in_stream #(
   assign flush_want = flush_pending_q || flush_i;
   assign arm_want = arm_pending_q || arm_i;
   assign auto_due = (state_q == StTriggered) && (post_left_q == '0);
-  assign bar_any = auto_due || bar_due_i || flush_want || stop_want;
+  assign bar_any = auto_due || bar_due_i || flush_want || stop_want || contain_due_i;
 
   // one barrier per cycle, all due ones share the same covered count
   assign sel_auto = auto_due;
   assign sel_module = !auto_due && bar_due_i;
   assign sel_flush = !auto_due && !bar_due_i && flush_want;
   assign sel_stop = !auto_due && !bar_due_i && !flush_want && stop_want;
+  assign sel_contain = !auto_due && !bar_due_i && !flush_want && !stop_want && contain_due_i;
 
   assign bar_push = bar_any && bar_fifo_ready;
-  assign push_stop = bar_push && (sel_auto || sel_stop || (sel_module && bar_stop_i));
+  assign push_stop = bar_push &&
+      (sel_auto || sel_stop || sel_contain || (sel_module && bar_stop_i));
   assign stop_enter = push_stop && running;
   assign bar_pop_o = bar_push && sel_module;
 
   assign bar_entry.flush = !push_stop;
-  assign bar_entry.source = sel_auto ? BarPostTrigger : sel_module ? BarModule : BarRegister;
+  assign bar_entry.source = sel_auto ? BarPostTrigger : sel_module ? BarModule :
+      sel_contain ? BarContain : BarRegister;
+  assign contain_pop_o = bar_push && sel_contain;
   assign bar_entry.tag = sel_module ? bar_tag_i : '0;
   assign bar_entry.covered = accepted_seq_o;
 
@@ -233,13 +244,15 @@ module crn_acq_in_stream #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trig_count_q <= '0;
-    end else if (trig_valid_i) begin
+    end else if (clear_i) begin
+      trig_count_q <= '0;
+    end else if (trig_valid_i && !fence_i) begin
       trig_count_q <= trig_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (trig_valid_i) begin
+    if (trig_valid_i && !fence_i) begin
       trig_ts_q[trig_count_q] <= trig_ts_i;
     end
   end
@@ -266,6 +279,8 @@ module crn_acq_in_stream #(
       end
     end
   end
+
+  assign barriers_idle_o = (stops_out_q == '0) && (bar_count == '0);
 
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin

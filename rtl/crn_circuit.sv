@@ -28,7 +28,14 @@ module crn_circuit
     // contexts and calendars
     output crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx_o,
     output logic          [Ports-1:0]               cal_valid_o,
-    output logic          [Ports-1:0]               cal_ctx_o
+    output logic          [Ports-1:0]               cal_ctx_o,
+
+    // containment
+    input  logic [Streams-1:0] stream_fence_i,
+    input  logic [  Ports-1:0] mem_fence_i,
+    input  logic [  Ports-1:0] mem_clear_i,
+    output logic [Streams-1:0] quiet_o,
+    output logic [Streams-1:0] mem_stop_o
 );
 
   localparam int unsigned PickBits = (Streams > 1) ? $clog2(Streams) : 1;
@@ -75,6 +82,13 @@ module crn_circuit
   logic [Streams-1:0] ring_ok;
   logic [Streams-1:0] busy_reject;
 
+  // streams torn down by containment: their acquisition port is fenced, or a memory port holding
+  // one of their contexts failed
+  logic [Streams-1:0] on_failed_port;
+  logic [Streams-1:0] teardown;
+  logic [Streams-1:0] teardown_q;
+  logic [Streams-1:0] teardown_start;
+
   logic pick_valid;
   logic [PickBits-1:0] pick;
   crn_circ_entry_t pick_entry;
@@ -105,7 +119,7 @@ module crn_circuit
         (commit_entry_i[s].ring_size != '0) &&
         (!ring_end[LocalAddrBits-RingAlignBits] ||
          (ring_end[LocalAddrBits-RingAlignBits-1:0] == '0));
-    assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s]);
+    assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s] || teardown[s]);
   end
 
   // round-robin pick among waiting commits, skipping a stream refused this cycle
@@ -118,7 +132,8 @@ module crn_circuit
       if (candidate >= (PickBits + 1)'(Streams)) begin
         candidate = candidate - (PickBits + 1)'(Streams);
       end
-      if (!pick_valid && request_q[candidate[PickBits-1:0]] && !commit_i[candidate[PickBits-1:0]]) begin
+      if (!pick_valid && request_q[candidate[PickBits-1:0]] && !commit_i[candidate[PickBits-1:0]] &&
+          !teardown[candidate[PickBits-1:0]]) begin
         pick_valid = 1'b1;
         pick = candidate[PickBits-1:0];
       end
@@ -173,7 +188,7 @@ module crn_circuit
         decision = RejSlotRange;
       end else if (!request_ring_ok_q[pick]) begin
         decision = RejRing;
-      end else if (own_retiring) begin
+      end else if (own_retiring || mem_fence_i[pick_port]) begin
         decision = RejBusy;
       end else if ((other_circuits + 1'b1) > MaxCircuits) begin
         decision = RejPortCircuits;
@@ -238,6 +253,22 @@ module crn_circuit
         ctx_d[pick_port][free_index].reserved = pick_entry.slots;
       end
     end
+
+    // teardown drops the reservation of a waiting change, and a failed port's clear frees it all
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (teardown_start[ctx_q[m][c].stream] && (ctx_q[m][c].state != CtxFree)) begin
+          if (ctx_q[m][c].state == CtxReserved) begin
+            ctx_d[m][c].state = CtxFree;
+          end else begin
+            ctx_d[m][c].reserved = ctx_q[m][c].slots;
+          end
+        end
+        if (mem_clear_i[m]) begin
+          ctx_d[m][c].state = CtxFree;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -288,6 +319,58 @@ module crn_circuit
           next_q[pick] <= pick_entry;
         end
       end
+
+      // a torn-down stream takes a disable of its entry, and its waiting commit is refused
+      for (int unsigned s = 0; s < Streams; s++) begin
+        if (teardown_start[s]) begin
+          pending_q[s] <= 1'b1;
+          next_q[s].enable <= 1'b0;
+          if (request_q[s]) begin
+            request_q[s] <= 1'b0;
+            done_q[s] <= 1'b1;
+            reject_q[s] <= RejBusy;
+          end
+        end
+      end
+    end
+  end
+
+  // containment teardown
+  always_comb begin
+    on_failed_port = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree)) begin
+          on_failed_port[ctx_q[m][c].stream] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign teardown = stream_fence_i | on_failed_port;
+  assign teardown_start = teardown & ~teardown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      teardown_q  <= '0;
+      mem_stop_o  <= '0;
+    end else begin
+      teardown_q  <= teardown;
+      mem_stop_o  <= on_failed_port & ~teardown_q;
+    end
+  end
+
+  // quiet once the stream holds no context and its disable has been taken
+  always_comb begin
+    for (int unsigned s = 0; s < Streams; s++) begin
+      quiet_o[s] = !request_q[s] && !pending_q[s];
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          if ((ctx_q[m][c].state != CtxFree) && (ctx_q[m][c].stream == StreamBits'(s))) begin
+            quiet_o[s] = 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -303,7 +386,8 @@ module crn_circuit
     logic [Contexts-1:0][4:0] slots;
 
     for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
-      assign live[c] = (ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring);
+      assign live[c] = ((ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring)) &&
+          !mem_fence_i[m];
       assign slots[c] = ctx_q[m][c].slots;
       assign ctx_o[m][c].valid = live[c];
       assign ctx_o[m][c].retiring = (ctx_q[m][c].state == CtxRetiring);
@@ -377,6 +461,15 @@ module crn_circuit
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept && pick_entry.enable && !own_live |-> free_found);
+
+  // no decision for a stream being torn down, and a failed port's contexts are gone after its clear
+  no_pick_in_teardown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> !teardown[pick]);
+  for (genvar m = 0; m < Ports; m++) begin : gen_clear_sva
+    failed_port_freed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mem_clear_i[m] |=> (ctx_q[m][0].state == CtxFree) && (ctx_q[m][1].state == CtxFree));
+  end
 `endif
 
 endmodule

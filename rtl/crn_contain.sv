@@ -48,7 +48,15 @@ module crn_contain #(
     output logic [ NumPorts-1:0] port_clear_o,
     output logic [NumResets-1:0] port_rst_no,
 
-    input crn_pkg::crn_sw_cfg_t sw_cfg_i
+    input crn_pkg::crn_sw_cfg_t sw_cfg_i,
+
+    output logic [NumPorts-1:0] fence_o,
+    input  logic [NumPorts-1:0] port_quiet_i,
+    input  logic [NumPorts-1:0] port_enable_i,
+
+    output logic                  contain_valid_o,
+    output crn_pkg::crn_ctl_msg_t contain_msg_o,
+    input  logic                  contain_ready_i
 );
 
   import crn_pkg::*;
@@ -84,7 +92,8 @@ module crn_contain #(
         .ctl_valid_i(acq_ctl_valid_i[port]),
         .ctl_i      (acq_ctl_i[port]),
         .err_valid_o(event_valid[SrcAcq+port]),
-        .err_o      (event_err[SrcAcq+port])
+        .err_o      (event_err[SrcAcq+port]),
+        .clear_i    (port_clear_o[PortAcq0+port])
     );
   end
 
@@ -100,7 +109,8 @@ module crn_contain #(
         .valid_i    (pe_valid_i[port]),
         .side_i     (pe_side_i[port]),
         .err_valid_o(event_valid[SrcPe+PeLanes*port+:PeLanes]),
-        .err_o      (event_err[SrcPe+PeLanes*port+:PeLanes])
+        .err_o      (event_err[SrcPe+PeLanes*port+:PeLanes]),
+        .clear_i    (port_clear_o[PortPe0+port])
     );
   end
 
@@ -116,7 +126,8 @@ module crn_contain #(
       .req_i      (host_req_i),
       .rsp_i      (host_rsp_i),
       .err_valid_o(event_valid[SrcAxi+:AxiChannels]),
-      .err_o      (event_err[SrcAxi+:AxiChannels])
+      .err_o      (event_err[SrcAxi+:AxiChannels]),
+      .clear_i    (port_clear_o[PortHost])
   );
 
   for (genvar port = 0; port < NumPe; port++) begin : gen_axi_pe
@@ -131,7 +142,8 @@ module crn_contain #(
         .req_i      (pe_req_i[port]),
         .rsp_i      (pe_rsp_i[port]),
         .err_valid_o(event_valid[SrcAxi+AxiChannels*(port+1)+:AxiChannels]),
-        .err_o      (event_err[SrcAxi+AxiChannels*(port+1)+:AxiChannels])
+        .err_o      (event_err[SrcAxi+AxiChannels*(port+1)+:AxiChannels]),
+        .clear_i    (port_clear_o[PortPe0+port])
     );
   end
 
@@ -148,7 +160,8 @@ module crn_contain #(
         .req_i      (mem_req_i[port]),
         .rsp_i      (mem_rsp_i[port]),
         .err_valid_o(event_valid[SrcMem+MemChannels*port+:MemChannels]),
-        .err_o      (event_err[SrcMem+MemChannels*port+:MemChannels])
+        .err_o      (event_err[SrcMem+MemChannels*port+:MemChannels]),
+        .clear_i    (port_clear_o[PortMem0+port])
     );
   end
 
@@ -217,14 +230,38 @@ module crn_contain #(
       .err_irq_o     (err_irq_o)
   );
 
-  // The containment sequence is not built yet. No port is cleared or reset, so a port that breaks
-  // the protocol is logged and keeps running.
-  assign port_clear_o = '0;
-  assign port_rst_no  = '1;
+  // every error is logged, and an error of a port not yet fenced starts its sequence
+  logic [NumPorts-1:0] port_break;
+
+  always_comb begin
+    port_break = '0;
+    for (int unsigned source = 0; source < Sources; source++) begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        port_break[port] |= event_valid[source] && (event_err[source].port == PortIdBits'(port));
+      end
+    end
+  end
+
+  // containment sequence
+  crn_contain_seq u_seq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .break_i    (port_break),
+      .enable_i   (port_enable_i),
+      .quiet_i    (port_quiet_i),
+      .length_i   (sw_cfg_i.contain_reset_cycles),
+      .fence_o    (fence_o),
+      .clear_o    (port_clear_o),
+      .rst_no     (port_rst_no),
+      .msg_valid_o(contain_valid_o),
+      .msg_o      (contain_msg_o),
+      .msg_ready_i(contain_ready_i)
+  );
 
   logic unused_inputs;
   always_comb begin
-    unused_inputs = ^sw_cfg_i;
+    unused_inputs = ^{sw_cfg_i.weight, sw_cfg_i.quota, sw_cfg_i.mem_timeout, sw_cfg_i.mod_timeout,
+                      sw_cfg_i.bucket_interval, sw_cfg_i.bucket_depth, sw_cfg_i.mem_top_pages};
     for (int unsigned port = 0; port < NumMem; port++) begin
       for (int unsigned circuit = 0; circuit < NumCtx; circuit++) begin
         unused_inputs ^= ^{ack_i[port][circuit].pending, ack_i[port][circuit].oldest,

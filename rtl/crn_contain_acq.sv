@@ -13,7 +13,9 @@ module crn_contain_acq #(
     input crn_pkg::crn_acq_ctl_t                           ctl_i,
 
     output logic              err_valid_o,
-    output crn_pkg::crn_err_t err_o
+    output crn_pkg::crn_err_t err_o,
+
+    input logic clear_i
 );
 
   import crn_pkg::*;
@@ -55,6 +57,10 @@ module crn_contain_acq #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_side_q  <= '0;
+      returned_q <= '0;
+    end else if (clear_i) begin
       in_valid_q <= 1'b0;
       in_side_q  <= '0;
       returned_q <= '0;
@@ -117,6 +123,10 @@ module crn_contain_acq #(
       for (int unsigned index = 0; index < Lanes; index++) begin
         held_q[index] <= '0;
       end
+    end else if (clear_i) begin
+      for (int unsigned index = 0; index < Lanes; index++) begin
+        held_q[index] <= '0;
+      end
     end else begin
       for (int unsigned index = 0; index < Lanes; index++) begin
         if (returned_q[index] && !lane_used[index] && (held_q[index] != HeldMax)) begin
@@ -175,6 +185,9 @@ module crn_contain_acq #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      open_q  <= 1'b0;
+      beats_q <= '0;
+    end else if (clear_i) begin
       open_q  <= 1'b0;
       beats_q <= '0;
     end else if (bulk_taken) begin

@@ -12,7 +12,9 @@ module crn_contain_axi #(
     input rsp_t rsp_i,
 
     output logic              [Channels-1:0] err_valid_o,
-    output crn_pkg::crn_err_t [Channels-1:0] err_o
+    output crn_pkg::crn_err_t [Channels-1:0] err_o,
+
+    input logic clear_i
 );
 
   import crn_pkg::*;
@@ -155,6 +157,19 @@ module crn_contain_axi #(
       aw_changed_q <= 1'b0;
       w_changed_q  <= 1'b0;
       ar_changed_q <= 1'b0;
+    end else if (clear_i) begin
+      aw_valid_q   <= 1'b0;
+      aw_ready_q   <= 1'b0;
+      w_valid_q    <= 1'b0;
+      w_ready_q    <= 1'b0;
+      ar_valid_q   <= 1'b0;
+      ar_ready_q   <= 1'b0;
+      aw_dropped_q <= 1'b0;
+      w_dropped_q  <= 1'b0;
+      ar_dropped_q <= 1'b0;
+      aw_changed_q <= 1'b0;
+      w_changed_q  <= 1'b0;
+      ar_changed_q <= 1'b0;
     end else begin
       aw_valid_q   <= req_i.aw_valid;
       aw_ready_q   <= rsp_i.aw_ready;
@@ -216,7 +231,7 @@ module crn_contain_axi #(
   ) u_addr_ahead (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(addr_push),
       .push_ready_o(addr_push_ready),
       .push_data_i (req_i.aw.len),
@@ -242,7 +257,7 @@ module crn_contain_axi #(
   ) u_data_ahead (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(data_push),
       .push_ready_o(data_push_ready),
       .push_data_i (data_in),
@@ -313,6 +328,8 @@ module crn_contain_axi #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      w_beats_q <= '0;
+    end else if (clear_i) begin
       w_beats_q <= '0;
     end else begin
       w_beats_q <= w_beats_next;

@@ -12,7 +12,9 @@ module crn_contain_mem #(
     input mem_rsp_t rsp_i,
 
     output logic              [Channels-1:0] err_valid_o,
-    output crn_pkg::crn_err_t [Channels-1:0] err_o
+    output crn_pkg::crn_err_t [Channels-1:0] err_o,
+
+    input logic clear_i
 );
 
   import crn_pkg::*;
@@ -43,6 +45,17 @@ module crn_contain_mem #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ar_fire_q <= 1'b0;
+      ar_id_q   <= '0;
+      ar_len_q  <= '0;
+      aw_fire_q <= 1'b0;
+      aw_id_q   <= '0;
+      r_fire_q  <= 1'b0;
+      r_id_q    <= '0;
+      r_last_q  <= 1'b0;
+      b_fire_q  <= 1'b0;
+      b_id_q    <= '0;
+    end else if (clear_i) begin
       ar_fire_q <= 1'b0;
       ar_id_q   <= '0;
       ar_len_q  <= '0;
@@ -97,6 +110,10 @@ module crn_contain_mem #(
       read_open_q <= '0;
       read_len_q  <= '0;
       read_beat_q <= '0;
+    end else if (clear_i) begin
+      read_open_q <= '0;
+      read_len_q  <= '0;
+      read_beat_q <= '0;
     end else begin
       for (int unsigned tag = 0; tag < Tags; tag++) begin
         if (ar_fire_q && (ar_tag == TagIndexBits'(tag))) begin
@@ -134,6 +151,8 @@ module crn_contain_mem #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_open_q <= '0;
+    end else if (clear_i) begin
+      write_open_q <= '0;
     end else begin
       for (int unsigned tag = 0; tag < Tags; tag++) begin
         if (aw_fire_q && is_tag(aw_id_q) && (aw_tag == TagIndexBits'(tag))) begin
@@ -159,6 +178,8 @@ module crn_contain_mem #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      circuit_pending_q <= '0;
+    end else if (clear_i) begin
       circuit_pending_q <= '0;
     end else begin
       for (int unsigned circuit = 0; circuit < Circuits; circuit++) begin

@@ -11,7 +11,9 @@ module crn_contain_pe #(
     input crn_pkg::crn_pe_side_t   side_i,
 
     output logic              [Lanes-1:0] err_valid_o,
-    output crn_pkg::crn_err_t [Lanes-1:0] err_o
+    output crn_pkg::crn_err_t [Lanes-1:0] err_o,
+
+    input logic clear_i
 );
 
   import crn_pkg::*;
@@ -34,6 +36,9 @@ module crn_contain_pe #(
     if (!rst_ni) begin
       returned_q <= '0;
       sent_q     <= '0;
+    end else if (clear_i) begin
+      returned_q <= '0;
+      sent_q     <= '0;
     end else begin
       returned_q <= {credit_i.ctl, credit_i.bulk};
       sent_q     <= {valid_i && side_i.ctl, valid_i && !side_i.ctl};
@@ -52,6 +57,10 @@ module crn_contain_pe #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        held_q[lane] <= '0;
+      end
+    end else if (clear_i) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         held_q[lane] <= '0;
       end

@@ -56,8 +56,12 @@ module crn_ctl_net
 
     // only the bucket fields are read here
     // verilator lint_off UNUSEDSIGNAL
-    input crn_sw_cfg_t sw_cfg_i
+    input crn_sw_cfg_t sw_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
+
+    input  logic [Acq-1:0] fence_i,
+    input  logic [Acq-1:0] clear_i,
+    output logic [Acq-1:0] quiet_o
 );
 
   localparam int unsigned Sources = 3;
@@ -252,11 +256,12 @@ module crn_ctl_net
     crn_ctl_msg_t msg;
 
     // a trigger word takes the cycle, the message waits and keeps its credit
-    assign open = (credit_q[a] != '0) && !trig_fire;
+    assign open = (credit_q[a] != '0) && !trig_fire && !fence_i[a];
 
+    // messages for a fenced module are taken from the queues and dropped
     for (genvar x = 0; x < Sources; x++) begin : gen_request
       assign request[x] = queue_valid[x][a] && open;
-      assign queue_pop[x][a] = grant[x];
+      assign queue_pop[x][a] = grant[x] || (queue_valid[x][a] && fence_i[a]);
     end
 
     crn_ctl_net_arb #(
@@ -283,9 +288,13 @@ module crn_ctl_net
         link_valid_q[a] <= 1'b0;
         link_trig_q[a]  <= 1'b0;
         credit_q[a]     <= '0;
+      end else if (clear_i[a]) begin
+        link_valid_q[a] <= 1'b0;
+        link_trig_q[a]  <= 1'b0;
+        credit_q[a]     <= '0;
       end else begin
-        link_valid_q[a] <= trig_fire || link_send[a];
-        link_trig_q[a]  <= trig_fire;
+        link_valid_q[a] <= (trig_fire && !fence_i[a]) || link_send[a];
+        link_trig_q[a]  <= trig_fire && !fence_i[a];
         if (acq_ctl_credit_i[a] && !link_send[a]) begin
           // the count saturates, so a module must not advertise more than it holds
           if (credit_q[a] != '1) begin
@@ -300,6 +309,13 @@ module crn_ctl_net
     always_ff @(posedge clk_i) begin
       if (trig_fire || link_send[a]) begin
         link_data_q[a] <= trig_fire ? trig_word : msg;
+      end
+    end
+
+    always_comb begin
+      quiet_o[a] = !link_valid_q[a];
+      for (int unsigned x = 0; x < Sources; x++) begin
+        quiet_o[a] &= !queue_valid[x][a];
       end
     end
 
@@ -468,6 +484,8 @@ module crn_ctl_net
   end
 
   for (genvar a = 0; a < Acq; a++) begin : gen_link_checks
+    nothing_sent_while_fenced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i[a] |-> !link_send[a]);
     send_has_credit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) link_send[a] |-> credit_q[a] != '0);
     trigger_first :

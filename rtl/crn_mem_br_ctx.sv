@@ -102,7 +102,8 @@ module crn_mem_br_ctx #(
   logic unused_fields;
   assign unused_fields = ^{ctx_i.retiring, ctx_i.slots, in_desc_q.port, sw_cfg_i.weight,
                            sw_cfg_i.quota, sw_cfg_i.mod_timeout, sw_cfg_i.bucket_interval,
-                           sw_cfg_i.bucket_depth, sw_cfg_i.mem_top_pages};
+                           sw_cfg_i.bucket_depth, sw_cfg_i.mem_top_pages,
+                           sw_cfg_i.contain_reset_cycles};
 
   // cycle counter for the age
   logic [AgeBits-1:0] now_q;

@@ -22,7 +22,11 @@ module crn_order #(
 
     output logic                  msg_valid_o,
     output crn_pkg::crn_ctl_msg_t msg_o,
-    input  logic                  msg_ready_i
+    input  logic                  msg_ready_i,
+
+    input  logic [Streams-1:0] stream_fence_i,
+    input  logic [  Ports-1:0] mem_fence_i,
+    output logic [Streams-1:0] quiet_o
 );
 
   import crn_pkg::*;
@@ -123,10 +127,21 @@ module crn_order #(
     end
   end
 
+  // a failed memory port loses the writes of every stream with a context on it
+  logic [Ports-1:0] mem_fence_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_fence_q <= '0;
+    end else begin
+      mem_fence_q <= mem_fence_i;
+    end
+  end
+
   always_comb begin
     timeout_seen = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (slot_valid_q[slot] && slot_timeout_q[slot]) begin
+      if (slot_valid_q[slot] && (slot_timeout_q[slot] || mem_fence_q[slot/Ctxs])) begin
         timeout_seen[slot_stream_q[slot]] = 1'b1;
       end
     end
@@ -160,9 +175,9 @@ module crn_order #(
   always_comb begin
     for (int unsigned stream = 0; stream < Streams; stream++) begin
       sendable[stream] = (held_q[stream] != waiting_q[stream]) &&
-          (entry_q[stream][send_q[stream]].source != BarContain);
+          (entry_q[stream][send_q[stream]].source != BarContain) && !stream_fence_i[stream];
       silent[stream] = (held_q[stream] != waiting_q[stream]) &&
-          (entry_q[stream][send_q[stream]].source == BarContain);
+          ((entry_q[stream][send_q[stream]].source == BarContain) || stream_fence_i[stream]);
     end
   end
 
@@ -300,6 +315,12 @@ module crn_order #(
           head_covered_q[stream] <= covered_q[stream][head_next[stream]];
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      quiet_o[stream] = (held_q[stream] == '0);
     end
   end
 

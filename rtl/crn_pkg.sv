@@ -340,6 +340,7 @@ package crn_pkg;
     logic [7:0] bucket_interval;
     logic [3:0] bucket_depth;
     logic [AddrBits-12:0] mem_top_pages;
+    logic [15:0] contain_reset_cycles;
   } crn_sw_cfg_t;
 
   // axi4, subordinate side (host and processing engines)

@@ -69,7 +69,10 @@ module crn_regs
     output logic                      errlog_pop_o,
     input  logic                      err_irq_i,
 
-    output crn_sw_cfg_t sw_cfg_o
+    output crn_sw_cfg_t sw_cfg_o,
+
+    input  logic [Acq-1:0] fence_i,
+    output logic [Acq-1:0] quiet_o
 );
 
   localparam int unsigned WordBits = LiteDataBits;
@@ -120,6 +123,7 @@ module crn_regs
   localparam int unsigned TimeoutBits = $bits(sw_cfg_o.mem_timeout);
   localparam int unsigned IntervalBits = $bits(sw_cfg_o.bucket_interval);
   localparam int unsigned DepthBits = $bits(sw_cfg_o.bucket_depth);
+  localparam logic [15:0] ContainResetCycles = 16'd64;
   localparam int unsigned BucketBits = IntervalBits + DepthBits;
   localparam logic [MemTopBits-1:0] MemTopReset = 29'h1000_0000;
   localparam logic [3*WeightBits-1:0] WeightsReset = 24'h01_02_04;
@@ -208,6 +212,7 @@ module crn_regs
   logic rsp_error;
   logic timeout_hit;
   logic mod_finish;
+  logic fence_hit;
   logic mod_close_q;
   logic [ModTagBits-1:0] mod_close_tag_q;
   logic err_valid_q;
@@ -376,7 +381,10 @@ module crn_regs
   // network is withdrawn
   assign timeout_hit = ((access_q == AccSend) || (access_q == AccWait)) && mod_timeout_i &&
       (mod_timeout_tag_i == mod_tag_q);
-  assign mod_finish = timeout_hit || rsp_hit;
+  // an access to a fenced module ends at once with SLVERR, and is not a timeout
+  assign fence_hit = ((access_q == AccOpen) || (access_q == AccSend) || (access_q == AccWait)) &&
+      fence_i[mod_port_q];
+  assign mod_finish = timeout_hit || rsp_hit || fence_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -449,17 +457,20 @@ module crn_regs
         end
         default: access_q <= AccIdle;
       endcase
+      if (fence_hit) begin
+        access_q <= AccIdle;
+      end
 
       if (mod_finish) begin
         serial_q    <= serial_q + 1'b1;
-        mod_close_q <= !timeout_hit;
-        err_valid_q <= timeout_hit;
+        mod_close_q <= !timeout_hit && (access_q != AccOpen);
+        err_valid_q <= timeout_hit && !fence_hit;
         if (mod_write_q) begin
           b_valid_q <= 1'b1;
-          b_resp_q  <= (timeout_hit || rsp_error) ? RespSlverr : RespOkay;
+          b_resp_q  <= (timeout_hit || rsp_error || fence_hit) ? RespSlverr : RespOkay;
         end else begin
           r_valid_q <= 1'b1;
-          r_resp_q  <= (timeout_hit || rsp_error) ? RespSlverr : RespOkay;
+          r_resp_q  <= (timeout_hit || rsp_error || fence_hit) ? RespSlverr : RespOkay;
         end
       end
     end
@@ -481,7 +492,8 @@ module crn_regs
         mod_index_q <= aw_addr_q[2+:ModRegIndexBits];
         mod_data_q  <= w_data_q;
       end else if (mod_finish && !mod_write_q) begin
-        r_data_q <= (timeout_hit || rsp_error) ? '0 : host_rsp_msg_i.payload[WordBits-1:0];
+        r_data_q <= (timeout_hit || rsp_error || fence_hit) ? '0 :
+            host_rsp_msg_i.payload[WordBits-1:0];
       end
       if (timeout_hit) begin
         err_q.cause <= ErrModuleTimeout;
@@ -494,7 +506,13 @@ module crn_regs
     end
   end
 
-  assign mod_open_o = (access_q == AccOpen);
+  assign mod_open_o = (access_q == AccOpen) && !fence_i[mod_port_q];
+
+  always_comb begin
+    for (int unsigned port = 0; port < Acq; port++) begin
+      quiet_o[port] = (access_q == AccIdle) || (mod_port_q != ModPortBits'(port));
+    end
+  end
   assign mod_port_o = mod_port_q;
   assign mod_close_o = mod_close_q;
   assign mod_close_tag_o = mod_close_tag_q;
@@ -655,6 +673,7 @@ module crn_regs
     sw_cfg_o.bucket_interval = bucket_q[IntervalBits-1:0];
     sw_cfg_o.bucket_depth = bucket_q[IntervalBits+:DepthBits];
     sw_cfg_o.mem_top_pages = mem_top_q;
+    sw_cfg_o.contain_reset_cycles = ContainResetCycles;
   end
 
 `ifndef SYNTHESIS
@@ -703,11 +722,12 @@ module crn_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_req_valid_o && !host_req_ready_i |=> $stable(
       host_req_msg_o
-  ) && (host_req_valid_o || timeout_hit));
+  ) && (host_req_valid_o || timeout_hit || fence_hit));
   errlog_pop_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) errlog_pop_o |-> errlog_valid_i);
   close_after_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mod_close_o |-> $past(rsp_hit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mod_close_o |-> $past(rsp_hit || fence_hit));
   window_strobes_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (access_q == AccOpen) && $past(
       access_q == AccIdle

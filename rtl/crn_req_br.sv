@@ -454,6 +454,7 @@ module crn_req_br #(
           sw_cfg_i.mod_timeout,
           sw_cfg_i.bucket_interval,
           sw_cfg_i.bucket_depth,
+          sw_cfg_i.contain_reset_cycles,
           rd_chunk.head,
           rd_chunk.parts,
           wr_chunk.last,

@@ -34,5 +34,6 @@ rtl/crn_contain_acq.sv
 rtl/crn_contain_pe.sv
 rtl/crn_contain_axi.sv
 rtl/crn_contain_mem.sv
+rtl/crn_contain_seq.sv
 rtl/crn_contain.sv
 rtl/crn_switch.sv

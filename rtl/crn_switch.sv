@@ -170,9 +170,9 @@ module crn_switch
   logic                                                      order_ready;
   logic                                                      contain_valid;
   crn_ctl_msg_t                                              contain_msg;
-  // port recovery notices and the processing egress are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      contain_ready;
+  // the processing egress is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [NumPe-1:0]                               pe_ctl_valid;
   crn_ctl_msg_t    [NumPe-1:0]                               pe_ctl_msg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -191,10 +191,27 @@ module crn_switch
   logic            [63:0]                                    errlog;
   logic                                                      errlog_pop;
   logic                                                      err_irq;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [14:0]                                    port_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
+
+  // containment: fence, clear and the quiet report of every unit
+  logic            [14:0]                                    fence;
+  logic            [14:0]                                    port_quiet;
+  logic            [14:0]                                    port_enable;
+  logic            [14:0]                                    quiet_acq;
+  logic            [14:0]                                    quiet_circuit;
+  logic            [14:0]                                    quiet_order;
+  logic            [14:0]                                    quiet_ctl;
+  logic            [14:0]                                    quiet_regs;
+  logic            [NumAcq-1:0]                              mem_stop;
+
+  assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs;
+  assign port_enable = '1;
+  assign quiet_acq[14:NumAcq] = '1;
+  assign quiet_circuit[14:NumAcq] = '1;
+  assign quiet_order[14:NumAcq] = '1;
+  assign quiet_ctl[14:NumAcq] = '1;
+  assign quiet_regs[14:NumAcq] = '1;
 
   // acquisition ports
   for (genvar s = 0; s < NumAcq; s++) begin : g_acq
@@ -264,7 +281,11 @@ module crn_switch
         .done_error_i   (done_error[s]),
         .state_o        (state[s]),
         .trig_rec_o     (trig_rec[s]),
-        .stat_discard_o (stat_discard[s])
+        .stat_discard_o (stat_discard[s]),
+        .fence_i        (fence[PortAcq0+s]),
+        .clear_i        (port_clear[PortAcq0+s]),
+        .quiet_o        (quiet_acq[s]),
+        .teardown_i     (mem_stop[s])
     );
   end
 
@@ -286,7 +307,12 @@ module crn_switch
       .ack_i          (ack),
       .ctx_o          (ctx),
       .cal_valid_o    (cal_valid),
-      .cal_ctx_o      (cal_ctx)
+      .cal_ctx_o      (cal_ctx),
+      .stream_fence_i (fence[PortAcq0+:NumAcq]),
+      .mem_fence_i    (fence[PortMem0+:NumMem]),
+      .mem_clear_i    (port_clear[PortMem0+:NumMem]),
+      .quiet_o        (quiet_circuit[NumAcq-1:0]),
+      .mem_stop_o     (mem_stop)
   );
 
   // egress scheduling, queues and write buffer
@@ -484,7 +510,10 @@ module crn_switch
       .trig_event_i      (trig_event_i),
       .acq_trig_valid_o  (acq_trig_valid),
       .acq_trig_ts_o     (acq_trig_ts),
-      .sw_cfg_i          (sw_cfg)
+      .sw_cfg_i          (sw_cfg),
+      .fence_i           (fence[PortAcq0+:NumAcq]),
+      .clear_i           (port_clear[PortAcq0+:NumAcq]),
+      .quiet_o           (quiet_ctl[NumAcq-1:0])
   );
 
   // barriers
@@ -505,7 +534,10 @@ module crn_switch
       .done_error_o   (done_error),
       .msg_valid_o    (order_valid),
       .msg_o          (order_msg),
-      .msg_ready_i    (order_ready)
+      .msg_ready_i    (order_ready),
+      .stream_fence_i (fence[PortAcq0+:NumAcq]),
+      .mem_fence_i    (fence[PortMem0+:NumMem]),
+      .quiet_o        (quiet_order[NumAcq-1:0])
   );
 
   // registers
@@ -556,7 +588,9 @@ module crn_switch
       .errlog_i          (errlog),
       .errlog_pop_o      (errlog_pop),
       .err_irq_i         (err_irq),
-      .sw_cfg_o          (sw_cfg)
+      .sw_cfg_o          (sw_cfg),
+      .fence_i           (fence[PortAcq0+:NumAcq]),
+      .quiet_o           (quiet_regs[NumAcq-1:0])
   );
 
   // protocol checkers and error log
@@ -594,12 +628,14 @@ module crn_switch
       .err_irq_o      (err_irq),
       .port_clear_o   (port_clear),
       .port_rst_no    (port_rst_no),
-      .sw_cfg_i       (sw_cfg)
+      .sw_cfg_i       (sw_cfg),
+      .fence_o        (fence),
+      .port_quiet_i   (port_quiet),
+      .port_enable_i  (port_enable),
+      .contain_valid_o(contain_valid),
+      .contain_msg_o  (contain_msg),
+      .contain_ready_i(contain_ready)
   );
-
-  // the containment unit sends no message until port recovery is built
-  assign contain_valid = 1'b0;
-  assign contain_msg   = '0;
 
   // processing egress not built
   assign pe_valid_o = '0;

@@ -209,22 +209,32 @@ bring-up  ``fence[p]`` and ``port_clear[p]`` are low. The port advertises its cr
 Sequencer
 ^^^^^^^^^
 
-An error logged with time t starts the containment of its port unless the port is already fenced.
-``fence[p]`` rises in cycle t + 2, and the port waits for the sequencer. An error of port p with
-time t is neither logged nor counted as dropped when ``fence[p]`` is high in cycle t + 1, so a
-port in containment adds nothing to the log. Errors of several ports in one cycle fence all of
-them.
+An error with time t starts the containment of its port unless ``fence[p]`` is already high in
+cycle t + 1. ``fence[p]`` then rises in cycle t + 2, and the port waits for the sequencer. Every
+error is logged as described above, including the errors of a port in containment, which start
+nothing more. The start does not depend on the log, so an error dropped from a full log still
+starts the containment of its port. Errors of several ports in one cycle fence all of them.
 
-The sequencer serves one waiting port at a time. When it is free, it takes the waiting port that
-comes first in the order following the port it served last, from 14 back to 0. After the global
-reset the order starts at port 0. The port taken stays fenced until ``port_quiet[p]`` is high,
-and from the next cycle ``port_clear[p]`` and the reset output are asserted for exactly N cycles,
-where N is the containment reset length (``contain_reset_cycles``, 64 after reset, 0 acts as 1).
-``fence[p]`` falls with ``port_clear[p]``. From the first cycle after the clear, ``OpPortUp``
-(source 12, destination p, tag 0, payload 0) is offered to the control network for an
-acquisition port or an engine, and the sequence ends in the cycle the network takes it. For the
-host and a memory port the sequence ends in the first cycle after the clear. The sequencer takes
-the next waiting port in the cycle after a sequence ends.
+The sequencer serves one waiting port at a time. When it is free in a cycle, it takes the port
+waiting in that cycle that comes first in the order following the port it served last, from 14
+back to 0. After the global reset the order starts at port 0. The sequencer is free from cycle 0.
+With port p taken in cycle c and N the containment reset length (``contain_reset_cycles``, 64
+after reset, 0 acts as 1), the sequence runs as follows:
+
+================  ===================================================================================
+Cycle             Port p
+================  ===================================================================================
+c                 taken, and no longer waiting. ``fence[p]`` stays high
+c + 1 to q        waits for ``port_quiet[p]``, where q is the first cycle from c + 1 on with
+                  ``port_quiet[p]`` high
+q + 1 to q + N    ``port_clear[p]`` and the reset output asserted, ``fence[p]`` high
+q + N + 1 to u    ``fence[p]`` and ``port_clear[p]`` low. For an acquisition port or an engine,
+                  ``OpPortUp`` (source 12, destination p, tag 0, payload 0) is offered to the control
+                  network, and u is the cycle in which the network takes it. For the host and a
+                  memory port, u = q + N + 1
+================  ===================================================================================
+
+The sequence ends in cycle u, and the sequencer is free again from cycle u + 1.
 
 =================  ======  ===============================
 Port               p       Reset output
@@ -236,11 +246,13 @@ memory m           11-14   ``port_rst_no[10+m]``
 =================  ======  ===============================
 
 Every port can be disabled with its bit of ``port_enable_i`` (the port enable register). A port
-whose enable is low is contained like a broken port, without a log entry, and when its clear ends
-it stays fenced and cleared, with its reset output asserted, while the sequencer goes on to the
-next port. When the enable rises again, the port waits for the sequencer, and when it is served
-its clear runs for N more cycles, without a gap, before it is brought up. A port whose enable
-falls while it is in the sequence is held in this way when its clear ends.
+whose enable is low in a cycle in which ``fence[p]`` is low waits from the next cycle, like a
+broken port but without a log entry. If the enable is low in cycle q + N, the last cycle of the
+clear, the port is held instead of brought up: from q + N + 1 it stays fenced and cleared, with
+its reset output asserted, the sequence has ended in q + N, and the sequencer is free from
+q + N + 1. A held port whose enable is high in a cycle in which it is neither waiting nor taken waits
+from the next cycle. When it is taken, its clear continues without a gap for N more cycles after its
+quiet cycle q, and it is then brought up as above.
 
 Units
 ^^^^^
@@ -266,8 +278,7 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     context of the stream is in use, no register access to the module is open
                     and the control network holds no message for the module. The clear resets
                     the link receiver with its FIFOs, framing, credits and pacing, the port's
-                    trigger count and timestamps, and the count of control-link credits held
-                    for the module. The stream keeps its state, its sequence numbers, its counts
+                    trigger count, and the count of control-link credits held for the module. The stream keeps its state, its sequence numbers, its counts
                     and its trigger record
 processing q        The engine's link sends no flit and its AXI4 subordinate takes no transfer.
                     Open bursts of the subordinate complete with SLVERR
@@ -284,7 +295,8 @@ An acquisition stream that is torn down is handled as follows:
 
 * Its entry in force is disabled. A commit of the stream waiting for admission is rejected with
   ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved context
-  freed, and commits made while the stream's port is fenced are rejected with ``RejBusy``. A live
+  freed, and commits made while the stream is torn down, or that target a fenced memory port, are rejected
+  with ``RejBusy``. A live
   context on a healthy port becomes retiring and leaves the calendar once its writes are
   acknowledged, as for a disable. A context on a failed memory port leaves the calendar at the
   fence and is freed by the port's clear.
@@ -292,7 +304,8 @@ An acquisition stream that is torn down is handled as follows:
   is fenced, no completion message is sent to the module, but the ``STREAM_DONE`` bits are set.
 * After the containment of an acquisition port the stream is Stopped, or Idle if it was idle, with
   its trigger record final. After the teardown for a failed memory port, the stream is stopped by
-  a stop of the register source, and its module is sent ``OpStopDone`` with the error flag.
+  a containment stop placed after the beats accepted before the stop reaches the stream. Like
+  every containment stop, it completes with an error and sends no message.
 * The stream stays disabled until software commits an enabled entry again, and must then be armed.
 
 Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the

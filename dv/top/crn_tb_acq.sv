@@ -3,6 +3,7 @@ module crn_tb_acq #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic port_rst_ni,
     output logic link_valid_o,
     output logic [511:0] link_data_o,
     output crn_pkg::crn_acq_side_t link_side_o,
@@ -19,6 +20,12 @@ module crn_tb_acq #(
       acq_h[Port].reset();
       link_valid_o <= 1'b0;
       link_data_o  <= '0;
+      link_side_o  <= '0;
+      ctl_credit_o <= 1'b0;
+    end else if (!port_rst_ni) begin
+      // the module is held in reset by containment
+      acq_h[Port].port_reset();
+      link_valid_o <= 1'b0;
       link_side_o  <= '0;
       ctl_credit_o <= 1'b0;
     end else begin

@@ -68,11 +68,14 @@ class acq_module;
   int event_cr[NumEventClasses] = '{0, 0, 0};
   int resp_cr = 0;
   int trig_count = 0;
+  int port_ups = 0;
   longint unsigned trig_cycle[$];
   logic [63:0] trig_word[$];
   timed_msg_t rx_log[$];
   mod_access_t mod_log[$];
   logic [63:0] event_sent[NumEventClasses][$];
+  // events sent before a containment reset, which the clear may have dropped
+  logic [63:0] event_lost_ok[NumEventClasses][$];
   int event_seq[NumEventClasses] = '{0, 0, 0};
   int barrier_tag = 1;
   int max_backlog = 0;
@@ -202,7 +205,11 @@ class acq_module;
         if (crn_model_completion(port, m.opcode == OpFlushDone, m.tag, m.payload[0], 0) != 0)
           tb_fail($sformatf("acq %0d: %s", port, crn_model_error()));
       end
-      OpPortUp: ;
+      OpPortUp: begin
+        tb_check(m.src == NodeContain && m.dst == port && m.tag == 0 && m.payload == 0, $sformatf(
+                 "acq %0d: OpPortUp %016h", port, t.msg));
+        port_ups++;
+      end
       default:
       tb_fail($sformatf("acq %0d: unexpected message %s %016h", port, opcode_name(m.opcode), t.msg
               ));
@@ -252,6 +259,15 @@ class acq_module;
     acc = 0;
     mark_pending = 0;
     trig_count = 0;
+  endfunction
+
+  // a reset from containment: the module starts again as after the global reset
+  function void port_reset();
+    reset();
+    for (int c = 0; c < NumEventClasses; c++) begin
+      for (int i = 0; i < event_sent[c].size(); i++) event_lost_ok[c].push_back(event_sent[c][i]);
+      event_sent[c].delete();
+    end
   endfunction
 
   function void step(input crn_acq_credit_t credit, input logic ctl_valid, input crn_acq_ctl_t ctl,

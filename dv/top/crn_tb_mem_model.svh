@@ -45,6 +45,8 @@ class mem_model;
   longint unsigned read_beats = 0;
   longint unsigned stall_cycles = 0;
   int reads_outstanding = 0;
+  bit in_port_reset = 0;
+  int port_resets = 0;
   int max_reads_outstanding = 0;
   int writes_outstanding = 0;
   longint unsigned circuit_bursts = 0;

@@ -175,7 +175,15 @@ task automatic drain_host_events();
     reg_read(ra(RegEventHi), high);
     msg = {high, low};
     events_read++;
-    if (msg.src >= A || acq_h[msg.src].event_sent[0].size() == 0) begin
+    // events ahead of it that were caught by a containment are lost
+    if (msg.src < A) begin
+      while (acq_h[msg.src].event_lost_ok[0].size() > 0 &&
+             acq_h[msg.src].event_lost_ok[0][0] != msg)
+        void'(acq_h[msg.src].event_lost_ok[0].pop_front());
+    end
+    if (msg.src < A && acq_h[msg.src].event_lost_ok[0].size() > 0) begin
+      void'(acq_h[msg.src].event_lost_ok[0].pop_front());
+    end else if (msg.src >= A || acq_h[msg.src].event_sent[0].size() == 0) begin
       tb_fail($sformatf("host event %016h from no module that sent one", msg));
     end else begin
       logic [63:0] sent = acq_h[msg.src].event_sent[0].pop_front();
@@ -922,7 +930,53 @@ task automatic test_trigger();
   $display("trigger: %0d triggers delivered to %0d ports, 8 cycles each (make test)", total, A);
 endtask
 
-// credit overflow and malformed flits on one port are logged with cause and port
+// containment of a port: its reset is asserted and released, and an acquisition module gets
+// OpPortUp and its link credits again
+int contain_base[15];
+int contain_up_base[A];
+
+function automatic int reset_bit(int port);
+  return (port < 10) ? port : port - 1;
+endfunction
+
+// the host has no reset output, so its clear is counted on the switch's port_clear wire
+int host_clears = 0;
+logic host_clear_q = 1'b0;
+always @(posedge clk) begin
+  if (rst_n && dut.port_clear[10] && !host_clear_q) host_clears++;
+  host_clear_q <= dut.port_clear[10];
+end
+
+function automatic int resets_of(int port);
+  return (port == 10) ? host_clears : port_resets[reset_bit(port)];
+endfunction
+
+function automatic void contain_mark(int port);
+  contain_base[port] = resets_of(port);
+  if (port < A) contain_up_base[port] = acq_h[port].port_ups;
+endfunction
+
+task automatic wait_contained(int port, string what, longint unsigned timeout = 5000);
+  longint unsigned start = cycle;
+  bit done;
+  do begin
+    @(posedge clk);
+    done = resets_of(port) > contain_base[port] &&
+        ((port == 10) ? !dut.port_clear[10] : port_rst_n[reset_bit(port)]);
+    if (port < A)
+      done &= acq_h[port].port_ups > contain_up_base[port] && acq_h[port].bulk_cr == 8 &&
+          acq_h[port].barrier_cr == 2 && acq_h[port].event_cr[0] == 4 &&
+          acq_h[port].event_cr[1] == 4 && acq_h[port].event_cr[2] == 4;
+  end while (!done && cycle - start < timeout);
+  tb_check(done, $sformatf("%s: port %0d not reset and brought up within %0d cycles", what, port,
+                           timeout));
+  tb_check(resets_of(port) == contain_base[port] + 1, $sformatf(
+           "%s: port %0d reset %0d times, expected once", what, port,
+           resets_of(port) - contain_base[port]));
+  contain_mark(port);
+endtask
+
+// credit overflow and malformed flits on one port are logged with cause and port, and contain it
 longint raw_at = 0;
 
 task automatic raw_flit(int p, bit ctl, crn_ctl_class_e cls, bit first, bit last, bit mark,
@@ -936,6 +990,7 @@ task automatic raw_flit(int p, bit ctl, crn_ctl_class_e cls, bit first, bit last
   side.mark  = mark;
   data[63:0] = msg;
   if (!ctl) crn_model_beat_data(p, 64'hdead_0000 + longint'(cycle), data);
+  contain_mark(p);
   acq_h[p].send_raw(side, data, use_credit);
   while (acq_h[p].raw_q.size() > 0) @(posedge clk);
   raw_at = longint'(acq_h[p].last_raw_cycle + 1 - reset_edge_cycle);
@@ -948,7 +1003,7 @@ task automatic test_errors();
   longint unsigned latency;
   longint unsigned module_time;
   logic [63:0] event_msg;
-  set_max_cycles(120000);
+  set_max_cycles(160000);
   reset_dut();
   wait_link_credits();
   reg_write(ra(RegIrqEnable), 32'h1);
@@ -959,10 +1014,11 @@ task automatic test_errors();
   stream_start(q);
   expect_errlog_empty("before any fault");
 
-  // response with no request outstanding
+  // response with no request outstanding; every fault below contains the port
   raw_flit(p, 1, ClsResp, 1, 1, 0, make_msg(OpRegReadResp, p, NodeHost, 3, '0), 0);
   wait_irq(0, 2000);
   expect_errlog(1, p, "response without request", 5, raw_at);
+  wait_contained(p, "response without request");
   reg_write(ra(RegIrqStatus), 32'h1);
 
   // host events pile up unread until the module has no credit left, then one more
@@ -974,8 +1030,13 @@ task automatic test_errors();
   if (acq_h[p].event_cr[0] == 0) begin
     event_msg = make_msg(OpEvent, p, NodeHost, 0, 44'hbad);
     raw_flit(p, 1, ClsEventHost, 1, 1, 0, event_msg, 0);
+    // no credit comes back for it before the containment resets the module
+    while (port_resets[p] == contain_base[p] && cycle - longint'(acq_h[p].last_raw_cycle) < 2000) begin
+      tb_check(acq_h[p].event_cr[0] == 0, "a credit came back for an event sent without one");
+      @(posedge clk);
+    end
     expect_errlog(1, p, "event credit overflow", 2, raw_at);
-    tb_check(acq_h[p].event_cr[0] == 0, "a credit came back for an event sent without one");
+    wait_contained(p, "event credit overflow");
   end else begin
     tb_fail($sformatf(
             "acq %0d still holds %0d host event credits with the event queue unread",
@@ -986,53 +1047,72 @@ task automatic test_errors();
   start_event_drain();
   stop_event_drain();
 
-  // malformed flits, each dropped and logged with its rule; a credit it held comes back
+  // malformed flits, each dropped, logged with its rule and followed by containment
   raw_flit(p, 1, crn_ctl_class_e'(5), 1, 1, 0, make_msg(OpEvent, p, NodeHost, 0, '0), 0);
   expect_errlog(2, p, "control flit of class 5", 2, raw_at);
+  wait_contained(p, "control flit of class 5");
   raw_flit(p, 1, ClsEventHost, 0, 1, 0, make_msg(OpEvent, p, NodeHost, 0, '0));
   expect_errlog(2, p, "control flit without first", 3, raw_at);
+  wait_contained(p, "control flit without first");
   raw_flit(p, 1, ClsEventHost, 1, 0, 0, make_msg(OpEvent, p, NodeHost, 0, '0));
   expect_errlog(2, p, "control flit without last", 4, raw_at);
+  wait_contained(p, "control flit without last");
   raw_flit(p, 1, ClsBarrier, 1, 1, 1, make_msg(OpFlush, p, NodeOrder, 0, '0));
   expect_errlog(2, p, "control flit with a mark", 5, raw_at);
+  wait_contained(p, "control flit with a mark");
   raw_flit(p, 0, ClsBarrier, 1, 1, 0, '0);
   expect_errlog(2, p, "bulk beat with a class", 1, raw_at);
+  wait_contained(p, "bulk beat with a class");
   raw_flit(p, 0, ClsResp, 1, 0, 0, '0);
   raw_flit(p, 0, ClsResp, 1, 1, 0, '0);
   expect_errlog(2, p, "bulk beat with first inside a packet", 6, raw_at);
-  raw_flit(p, 0, ClsResp, 0, 1, 0, '0);
+  wait_contained(p, "bulk beat with first inside a packet");
   raw_flit(p, 0, ClsResp, 0, 1, 0, '0);
   expect_errlog(2, p, "bulk beat without first outside a packet", 7, raw_at);
+  wait_contained(p, "bulk beat without first outside a packet");
   raw_flit(p, 1, ClsBarrier, 1, 1, 0, make_msg(OpEvent, p, NodeOrder, 0, '0));
   expect_errlog(2, p, "event opcode on the barrier class", 9, raw_at);
+  wait_contained(p, "event opcode on the barrier class");
   raw_flit(p, 1, ClsEventHost, 1, 1, 0, make_msg(OpFlush, p, NodeHost, 0, '0));
   expect_errlog(2, p, "flush opcode on an event class", 9, raw_at);
-  // a response with a wrong opcode to a real request: malformed, dropped, then the access times out
+  wait_contained(p, "flush opcode on an event class");
+  // a response with a wrong opcode to a real request: malformed, dropped, and the access ends
+  // with SLVERR at the fence, so no module timeout follows
   reg_write(ra(RegModTimeout), 32'd300);
   acq_h[p].mod_resp_opcode = OpEvent;
+  contain_mark(p);
   module_access(p, 0, 33, 0, latency, module_time, RespSlverr);
   acq_h[p].mod_resp_opcode = 0;
+  tb_check(latency < 300, $sformatf(
+           "access with a malformed response ended after %0d cycles, not at the fence", latency));
   expect_errlog(2, p, "event opcode on the response class", 9);
-  expect_errlog(3, p, "module timeout after a malformed response", 33);
+  wait_contained(p, "event opcode on the response class");
   tb_check(irq[0], "irq_o[0] low with errors logged");
+  repeat (400) @(posedge clk);
   expect_errlog_empty("after the malformed flits were read");
 
-  // an engine returning a seventeenth bulk credit, and host bursts that break AXI4 rules
-  pe_h[1].bulk_credits = 17;
+  // an engine returning a seventeenth bulk credit, and host bursts that break AXI4 rules; the
+  // engine advertises the right count again after its reset
+  contain_mark(9);
+  pe_h[1].bulk_credits = 16;
   pe_h[1].ctl_credits = 0;
   pe_h[1].bulk_left = 17;
   pe_h[1].withhold = 0;
   repeat (40) @(posedge clk);
   expect_errlog(1, 9, "seventeenth bulk credit from pe1", 0);
+  wait_contained(9, "seventeenth bulk credit from pe1");
+  contain_mark(10);
   axi_h[0].push_cmd(1, 5, region_of(0) + 64'hfc0, 1, 6, BurstIncr, 1, RespSlverr);
   wait_requesters(5000);
   expect_errlog(8, 10, "host write crossing 4 KiB", 1);
+  wait_contained(10, "host write crossing 4 KiB");
   axi_h[0].push_cmd(0, 6, region_of(0) + 64'h100, 2, 6, BurstWrap, 1, RespSlverr);
   wait_requesters(5000);
   expect_errlog(8, 10, "host WRAP read of 3 beats", 2 << 8 | 2);
+  wait_contained(10, "host WRAP read of 3 beats");
   expect_errlog_empty("after the engine and host faults");
 
-  // the faulty port still answers and carries a stream
+  // the port that was contained answers and carries a stream again once committed and armed
   module_access(p, 1, 9, 32'h1234_5678, latency, module_time);
   module_access(p, 0, 9, 0, latency, module_time);
   crn_model_allow_gaps(p, 0);
@@ -1046,16 +1126,20 @@ task automatic test_errors();
   acq_h[q].send_barrier(0);
   wait_quiet();
 
-  // last: the 65th beat is dropped and the packet stays open, so the next first beat breaks rule 4
+  // last: the 65th beat is dropped, and the clear closes the open packet, so a first beat
+  // after the containment is taken
   for (int k = 0; k < 65; k++) raw_flit(p, 0, ClsResp, k == 0, k == 64, 0, '0);
   expect_errlog(2, p, "packet of 65 beats", 8, raw_at);
+  wait_contained(p, "packet of 65 beats");
   raw_flit(p, 0, ClsResp, 1, 1, 0, '0);
-  expect_errlog(2, p, "first beat after a packet of 65 beats", 6, raw_at);
+  repeat (200) @(posedge clk);
   expect_errlog_empty("after every fault was read");
-  $display("errors: faults on acquisition port %0d, stream %0d ran throughout", p, q);
+  $display("errors: faults on acquisition port %0d, each contained, stream %0d ran throughout", p,
+           q);
 endtask
 
-// a module that never answers gets SLVERR after MOD_TIMEOUT; a late answer is dropped
+// a module that never answers gets SLVERR after MOD_TIMEOUT and is contained; its late answer
+// is lost with its reset
 task automatic test_mod_timeout();
   int p = $urandom_range(A - 1);
   longint unsigned latency;
@@ -1065,14 +1149,17 @@ task automatic test_mod_timeout();
   wait_link_credits();
   reg_write(ra(RegModTimeout), 32'd300);
   acq_h[p].mod_resp_drop = 1;
+  contain_mark(p);
   module_access(p, 0, 17, 0, latency, module_time, RespSlverr);
   tb_check(latency >= 300 && latency <= 300 + 40, $sformatf(
            "SLVERR after %0d cycles with MOD_TIMEOUT 300", latency));
   expect_errlog(3, p, "module timeout", 17);
+  wait_contained(p, "module timeout");
   acq_h[p].mod_resp_drop  = 0;
   acq_h[p].mod_resp_extra = 500;
   module_access(p, 1, 18, 32'h55, latency, module_time, RespSlverr);
   expect_errlog(3, p, "module timeout of a late answer", 18);
+  wait_contained(p, "module timeout of a late answer");
   repeat (600) @(posedge clk);
   expect_errlog_empty("after the late answer");
   acq_h[p].mod_resp_extra = 0;
@@ -1081,7 +1168,8 @@ task automatic test_mod_timeout();
   module_access(p, 0, 18, 0, latency, module_time, RespSlverr);
   acq_h[p].mod_resp_error = 0;
   module_access(p, 0, 19, 0, latency, module_time);
-  $display("mod_timeout: module %0d, SLVERR after MOD_TIMEOUT", p);
+  expect_errlog_empty("after the accesses that followed the containment");
+  $display("mod_timeout: module %0d, SLVERR after MOD_TIMEOUT, contained twice", p);
 endtask
 
 // global reset in mid-traffic, then accesses in the first cycle after it

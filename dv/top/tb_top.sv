@@ -80,6 +80,7 @@ module tb_top;
     ) u_acq (
         .clk_i(clk),
         .rst_ni(rst_n),
+        .port_rst_ni(port_rst_n[p]),
         .link_valid_o(acq_valid[p]),
         .link_data_o(acq_data[p]),
         .link_side_o(acq_side[p]),
@@ -96,6 +97,7 @@ module tb_top;
     ) u_mem (
         .clk_i (clk),
         .rst_ni(rst_n),
+        .port_rst_ni(port_rst_n[10+m]),
         .req_i (mem_req[m]),
         .rsp_o (mem_rsp[m])
     );
@@ -125,6 +127,7 @@ module tb_top;
     ) u_sink (
         .clk_i(clk),
         .rst_ni(rst_n),
+        .port_rst_ni(port_rst_n[8+e]),
         .valid_i(pe_valid[e]),
         .data_i(pe_data[e]),
         .side_i(pe_side[e]),
@@ -236,10 +239,15 @@ module tb_top;
     end
   end
 
-  // no port reset while containment is not built
+  // port resets seen, for the tests that expect containment
+  int port_resets[14];
+  logic [13:0] port_rst_q = '1;
   always @(posedge clk) begin
-    if (rst_n && port_rst_n !== '1) begin
-      tb_fail($sformatf("port reset asserted: %b", port_rst_n));
+    if (!rst_n) begin
+      port_rst_q <= '1;
+    end else begin
+      for (int r = 0; r < 14; r++) if (port_rst_q[r] && !port_rst_n[r]) port_resets[r]++;
+      port_rst_q <= port_rst_n;
     end
   end
 

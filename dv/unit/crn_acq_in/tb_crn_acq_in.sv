@@ -66,6 +66,12 @@ module tb_crn_acq_in;
   crn_trig_rec_t trig_rec;
   logic [31:0] stat_discard;
 
+  // containment hooks
+  logic fence = 1'b0;
+  logic clear = 1'b0;
+  logic teardown = 1'b0;
+  logic quiet;
+
   crn_acq_in #(
       .Cfg   (Cfg),
       .Stream(StreamId)
@@ -112,7 +118,11 @@ module tb_crn_acq_in;
       .done_error_i   (done_error),
       .state_o        (state),
       .trig_rec_o     (trig_rec),
-      .stat_discard_o (stat_discard)
+      .stat_discard_o (stat_discard),
+      .fence_i        (fence),
+      .clear_i        (clear),
+      .quiet_o        (quiet),
+      .teardown_i     (teardown)
   );
 
   // common

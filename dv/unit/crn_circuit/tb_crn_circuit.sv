@@ -48,6 +48,13 @@ module tb_crn_circuit_case
 
   assign dut_rst_n = rst_ni && local_rst_n;
 
+  // containment hooks
+  logic [Streams-1:0] stream_fence = '0;
+  logic [Ports-1:0] mem_fence = '0;
+  logic [Ports-1:0] mem_clear = '0;
+  logic [Streams-1:0] stream_quiet;
+  logic [Streams-1:0] mem_stop;
+
   crn_circuit #(
       .Cfg(Cfg)
   ) dut (
@@ -65,7 +72,12 @@ module tb_crn_circuit_case
       .ack_i          (ack),
       .ctx_o          (ctx),
       .cal_valid_o    (cal_valid),
-      .cal_ctx_o      (cal_ctx)
+      .cal_ctx_o      (cal_ctx),
+      .stream_fence_i (stream_fence),
+      .mem_fence_i    (mem_fence),
+      .mem_clear_i    (mem_clear),
+      .quiet_o        (stream_quiet),
+      .mem_stop_o     (mem_stop)
   );
 
   // reference model, cycle by cycle

@@ -9,5 +9,6 @@ rtl/crn_contain_acq.sv
 rtl/crn_contain_pe.sv
 rtl/crn_contain_axi.sv
 rtl/crn_contain_mem.sv
+rtl/crn_contain_seq.sv
 rtl/crn_contain.sv
 dv/unit/crn_contain/tb_crn_contain.sv

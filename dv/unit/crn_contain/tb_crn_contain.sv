@@ -64,6 +64,12 @@ module tb_crn_contain;
   logic [14:0] port_clear;
   logic [13:0] port_rst_n;
   crn_sw_cfg_t sw_cfg;
+  logic [14:0] fence;
+  logic [14:0] port_quiet = '0;
+  logic [14:0] port_enable = '1;
+  logic contain_valid;
+  crn_ctl_msg_t contain_msg;
+  logic contain_ready = 1'b0;
 
   crn_contain #(
       .Cfg(Cfg)
@@ -95,7 +101,13 @@ module tb_crn_contain;
       .err_irq_o      (err_irq),
       .port_clear_o   (port_clear),
       .port_rst_no    (port_rst_n),
-      .sw_cfg_i       (sw_cfg)
+      .sw_cfg_i       (sw_cfg),
+      .fence_o        (fence),
+      .port_quiet_i   (port_quiet),
+      .port_enable_i  (port_enable),
+      .contain_valid_o(contain_valid),
+      .contain_msg_o  (contain_msg),
+      .contain_ready_i(contain_ready)
   );
 
   // random numbers, the same sequence in every simulator
@@ -127,6 +139,128 @@ module tb_crn_contain;
     if (errors > 10) $fatal(1, "too many errors");
   endfunction
 
+  // reference model of the containment sequencer, from the specification
+  typedef enum {
+    SqFree,
+    SqQuiet,
+    SqClear,
+    SqUp
+  } sq_phase_e;
+
+  bit sq_break[15];
+  bit sq_break_q[15];
+  bit sq_wait[15];
+  bit sq_held[15];
+  sq_phase_e sq_phase;
+  int sq_port;
+  int sq_last;
+  int sq_count;
+  int sq_ended[15];
+  int sq_notices[15];
+  int sq_held_count;
+
+  function automatic void sq_reset();
+    foreach (sq_wait[p]) begin
+      sq_break[p] = 1'b0;
+      sq_break_q[p] = 1'b0;
+      sq_wait[p] = 1'b0;
+      sq_held[p] = 1'b0;
+    end
+    sq_phase = SqFree;
+    sq_port  = 0;
+    sq_last  = 14;
+    sq_count = 0;
+  endfunction
+
+  function automatic bit sq_fence(int p);
+    return sq_wait[p] || sq_held[p] ||
+        ((sq_phase == SqQuiet || sq_phase == SqClear) && sq_port == p);
+  endfunction
+
+  function automatic bit sq_clear(int p);
+    return sq_held[p] || (sq_phase == SqClear && sq_port == p);
+  endfunction
+
+  function automatic int sq_reset_bit(int p);
+    return (p < 10) ? p : (p == 10) ? -1 : p - 1;
+  endfunction
+
+  function automatic void sq_step();
+    bit start[15];
+    bit resume[15];
+    int length;
+    // outputs of this cycle
+    for (int p = 0; p < 15; p++) begin
+      if (fence[p] !== sq_fence(p))
+        fail($sformatf("fence[%0d] is %b, the sequencer model says %b", p, fence[p], sq_fence(p)));
+      if (port_clear[p] !== sq_clear(p))
+        fail($sformatf("port_clear[%0d] is %b, the model says %b", p, port_clear[p], sq_clear(p)));
+      if (sq_reset_bit(p) >= 0 && port_rst_n[sq_reset_bit(p)] !== !sq_clear(p))
+        fail($sformatf("port_rst_no[%0d] is %b with port %0d %s", sq_reset_bit(p),
+                       port_rst_n[sq_reset_bit(p)], p, sq_clear(p) ? "cleared" : "not cleared"));
+    end
+    if (contain_valid !== (sq_phase == SqUp && sq_port < 10))
+      fail($sformatf("OpPortUp valid is %b, the model says %b", contain_valid,
+                     sq_phase == SqUp && sq_port < 10));
+    if (contain_valid === 1'b1 &&
+        (contain_msg.opcode != OpPortUp || contain_msg.src != 4'd12 || contain_msg.dst != 4'(sq_port) ||
+         contain_msg.tag != '0 || contain_msg.payload != '0))
+      fail($sformatf("port up notice %016h, expected OpPortUp from 12 to %0d", contain_msg, sq_port));
+
+    // next state
+    length = (sw_cfg.contain_reset_cycles == 0) ? 1 : int'(sw_cfg.contain_reset_cycles);
+    for (int p = 0; p < 15; p++) begin
+      start[p]  = (sq_break_q[p] || !port_enable[p]) && !sq_fence(p);
+      resume[p] = sq_held[p] && port_enable[p] && !sq_wait[p] &&
+          !((sq_phase == SqQuiet || sq_phase == SqClear) && sq_port == p);
+    end
+    case (sq_phase)
+      SqFree: begin
+        for (int step = 1; step <= 15; step++) begin
+          int cand = (sq_last + step) % 15;
+          if (sq_phase == SqFree && sq_wait[cand]) begin
+            sq_phase = SqQuiet;
+            sq_port = cand;
+            sq_last = cand;
+            sq_wait[cand] = 1'b0;
+          end
+        end
+      end
+      SqQuiet: begin
+        if (port_quiet[sq_port]) begin
+          sq_phase = SqClear;
+          sq_count = length;
+          sq_held[sq_port] = 1'b0;
+        end
+      end
+      SqClear: begin
+        sq_count--;
+        if (sq_count == 0) begin
+          if (port_enable[sq_port]) begin
+            sq_phase = SqUp;
+          end else begin
+            sq_phase = SqFree;
+            sq_held[sq_port] = 1'b1;
+            sq_held_count++;
+          end
+        end
+      end
+      SqUp: begin
+        if (sq_port >= 10 || contain_ready) begin
+          sq_phase = SqFree;
+          sq_ended[sq_port]++;
+          if (sq_port < 10) sq_notices[sq_port]++;
+        end
+      end
+      default: ;
+    endcase
+    for (int p = 0; p < 15; p++) begin
+      if (start[p] || resume[p]) sq_wait[p] = 1'b1;
+      sq_break_q[p] = sq_break[p];
+      sq_break[p] = 1'b0;
+    end
+  endfunction
+
   // reference model of the error log, from the specification
 
   typedef struct {
@@ -150,6 +284,7 @@ module tb_crn_contain;
     e = '{cause: cause, port: port, detail: detail, stamp: cycle};
     expected.push_back(e);
     step_seen.push_back(e);
+    if (port >= 0 && port < 15) sq_break[port] = 1'b1;
   endfunction
 
   // acquisition links
@@ -539,6 +674,7 @@ module tb_crn_contain;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_reset();
+      sq_reset();
       cycle = 0;
       occupancy = 0;
     end else begin
@@ -547,6 +683,7 @@ module tb_crn_contain;
       for (int s = 0; s < Subs; s++) model_axi(s);
       for (int m = 0; m < M; m++) model_mem(m);
       model_reported();
+      sq_step();
       scoreboard();
       cycle++;
       if (cycle > CycleLimit) $fatal(1, "cycle limit reached");
@@ -1954,6 +2091,200 @@ module tb_crn_contain;
     seen_kind["dropped saturated"] = 1;
   endtask
 
+  // containment sequencer
+
+  function automatic bit port_exists(int p);
+    if (p < 8) return p < A;
+    if (p < 10) return (p - 8) < P;
+    if (p == 10) return 1'b1;
+    return (p - 11) < M;
+  endfunction
+
+  // a protocol break of port p in the current cycle, from a source that no clear can hide
+  function automatic void seq_break(int p);
+    int sub;
+    if (!port_exists(p)) return;
+    if (p < 8) begin
+      err_valid[1] = 1'b1;
+      err[1] = '{cause: ErrModuleTimeout, port: PortIdBits'(p), info: ErrInfoBits'(p + 1)};
+    end else if (p <= 10) begin
+      sub = (p == 10) ? 0 : p - 7;
+      sub_req[sub].ar_valid = 1'b1;
+      sub_req[sub].ar = '0;
+      sub_req[sub].ar.size = 3'd7;
+      sub_req[sub].ar.burst = BurstIncr;
+      sub_req[sub].ar.cache = 4'b0010;
+      sub_rsp[sub].ar_ready = 1'b1;
+    end else begin
+      err_valid[0] = 1'b1;
+      err[0] = '{cause: ErrMemTimeout, port: PortIdBits'(p), info: ErrInfoBits'(p)};
+    end
+  endfunction
+
+  // an axi break hides behind a clear, so it is only made on a port outside its clear
+  function automatic bit seq_can_break(int p);
+    return port_exists(p) && !((p >= 8 && p <= 10) && sq_clear(p));
+  endfunction
+
+  task automatic seq_wait_free(int limit = 2000);
+    int k;
+    k = 0;
+    while (sq_phase != SqFree || sq_wait.or() != 0) begin
+      next_cycle();
+      k++;
+      if (k > limit) begin
+        fail("sequencer did not finish its waiting ports");
+        return;
+      end
+    end
+  endtask
+
+  task automatic seq_basic();
+    int low;
+    int ended;
+    pulse_reset();
+    sw_cfg.contain_reset_cycles = 16'd5;
+    port_quiet = '1;
+    contain_ready = 1'b1;
+    next_cycle();
+    ended = sq_ended[0];
+    seq_break(0);
+    low = 0;
+    for (int k = 0; k < 40; k++) begin
+      next_cycle();
+      if (k == 1 && !fence[0]) fail("fence[0] low two cycles after a break");
+      if (!port_rst_n[0]) low++;
+    end
+    if (low != 5) fail($sformatf("port_rst_no[0] low for %0d cycles, reset length 5", low));
+    if (sq_ended[0] != ended + 1) fail("acquisition port 0 not brought up once");
+    seen_kind["seq basic"] = 1;
+    drain("sequencer, one port");
+  endtask
+
+  task automatic seq_quiet_and_second_break();
+    int p;
+    int q;
+    pulse_reset();
+    sw_cfg.contain_reset_cycles = 16'd3;
+    contain_ready = 1'b1;
+    port_quiet = '1;
+    p = (A > 1) ? 1 : 0;
+    q = PortMem + M - 1;
+    next_cycle();
+    port_quiet[p] = 1'b0;
+    seq_break(p);
+    run(4);
+    // a second break of the same port starts nothing, one of another port waits
+    seq_break(p);
+    next_cycle();
+    seq_break(q);
+    run(30);
+    if (port_clear[p] || port_clear[q]) fail("a port cleared while the one served was not quiet");
+    if (!fence[q]) fail("a waiting port is not fenced");
+    seen_kind["seq waits for quiet"] = 1;
+    port_quiet[p] = 1'b1;
+    run(40);
+    if (sq_ended[q] == 0) fail("the waiting memory port was never served");
+    seen_kind["seq second break waits"] = 1;
+    drain("sequencer, quiet and a second break");
+  endtask
+
+  task automatic seq_order();
+    int order[$];
+    int served_before[15];
+    pulse_reset();
+    sw_cfg.contain_reset_cycles = 16'd2;
+    contain_ready = 1'b1;
+    port_quiet = '1;
+    next_cycle();
+    // breaks of a memory port and an acquisition port in one cycle: served from port 0 on
+    seq_break(PortMem);
+    seq_break(A - 1);
+    next_cycle();
+    seq_break(PortHostNumber);
+    run(60);
+    if (sq_ended[A-1] == 0 || sq_ended[PortMem] == 0 || sq_ended[PortHostNumber] == 0)
+      fail("ports broken together not all served");
+    seen_kind["seq round robin"] = 1;
+    // notice held while the network refuses it
+    contain_ready = 1'b0;
+    seq_break(0);
+    run(20);
+    if (!contain_valid) fail("no port up notice offered");
+    contain_ready = 1'b1;
+    run(5);
+    seen_kind["seq notice held"] = 1;
+    // reset length 0 acts as 1
+    sw_cfg.contain_reset_cycles = 16'd0;
+    seq_break(PortMem);
+    run(20);
+    seen_kind["seq length 0"] = 1;
+    drain("sequencer, order and notice");
+  endtask
+
+  task automatic seq_enable();
+    int p;
+    pulse_reset();
+    sw_cfg.contain_reset_cycles = 16'd4;
+    contain_ready = 1'b1;
+    port_quiet = '1;
+    p = (P > 1) ? PortPe + 1 : PortHostNumber;
+    next_cycle();
+    port_enable[p] = 1'b0;
+    run(100);
+    if (!sq_held[p] || !port_clear[p] || !fence[p]) fail("disabled port not held cleared");
+    // other ports are still served while it is held
+    seq_break(0);
+    run(30);
+    if (sq_ended[0] == 0) fail("a break not served while a port is held");
+    port_enable[p] = 1'b1;
+    run(30);
+    if (port_clear[p] || fence[p]) fail("enabled port not brought up");
+    seen_kind["seq enable"] = 1;
+    // enable dropped while the port is in its clear
+    sw_cfg.contain_reset_cycles = 16'd20;
+    seq_break(0);
+    run(8);
+    port_enable[0] = 1'b0;
+    run(60);
+    if (!sq_held[0]) fail("port disabled during its clear is not held");
+    port_enable[0] = 1'b1;
+    run(60);
+    seen_kind["seq disable in clear"] = 1;
+    drain("sequencer, port enable");
+  endtask
+
+  task automatic seq_random(int cycles);
+    int notices;
+    pulse_reset();
+    port_quiet = '1;
+    contain_ready = 1'b1;
+    for (int k = 0; k < cycles; k++) begin
+      if (k % 2000 == 0) sw_cfg.contain_reset_cycles = 16'(rnd(8));
+      for (int p = 0; p < 15; p++) begin
+        if (chance(3)) port_quiet[p] = !port_quiet[p];
+        if (rnd(3000) == 0) port_enable[p] = !port_enable[p];
+      end
+      contain_ready = chance(70);
+      if (chance(2)) begin
+        int p;
+        p = int'(rnd(15));
+        if (seq_can_break(p)) seq_break(p);
+      end
+      next_cycle();
+    end
+    port_enable = '1;
+    port_quiet = '1;
+    contain_ready = 1'b1;
+    seq_wait_free(5000);
+    notices = 0;
+    foreach (sq_notices[p]) notices += sq_notices[p];
+    $display("sequencer random: %0d sequences ended with a notice, %0d holds", notices,
+             sq_held_count);
+    if (notices < 20) fail("random sequencer phase ended too few sequences");
+    drain("sequencer, random");
+  endtask
+
   // random phases
 
   longint unsigned phase_dropped = 0;
@@ -2043,6 +2374,16 @@ module tb_crn_contain;
     directed_fairness();
     directed_saturation();
 
+    // containment sequencer
+    seq_basic();
+    seq_quiet_and_second_break();
+    seq_order();
+    seq_enable();
+    seq_random(20000);
+    port_quiet = '0;
+    port_enable = '1;
+    sw_cfg.contain_reset_cycles = '0;
+
     // random traffic from a fresh reset, with faults on every checker
     pulse_reset();
     random_phase("random", 6000, 3, 100, 1'b0);
@@ -2055,6 +2396,14 @@ module tb_crn_contain;
     begin
       string need[$];
       need = '{
+          "seq basic",
+          "seq waits for quiet",
+          "seq second break waits",
+          "seq round robin",
+          "seq notice held",
+          "seq length 0",
+          "seq enable",
+          "seq disable in clear",
           "data ahead, length kept",
           "data ahead, length broken",
           "c1.0",

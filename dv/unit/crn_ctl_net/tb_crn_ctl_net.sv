@@ -58,6 +58,11 @@ module tb_crn_ctl_net;
   logic [63:0] acq_trig_ts;
   crn_sw_cfg_t sw_cfg;
 
+  // containment hooks
+  logic [Acq-1:0] fence = '0;
+  logic [Acq-1:0] clear = '0;
+  logic [Acq-1:0] quiet;
+
   crn_ctl_net #(
       .Cfg(Cfg)
   ) dut (
@@ -95,7 +100,10 @@ module tb_crn_ctl_net;
       .trig_event_i      (trig_event),
       .acq_trig_valid_o  (acq_trig_valid),
       .acq_trig_ts_o     (acq_trig_ts),
-      .sw_cfg_i          (sw_cfg)
+      .sw_cfg_i          (sw_cfg),
+      .fence_i           (fence),
+      .clear_i           (clear),
+      .quiet_o           (quiet)
   );
 
   initial clk = 1'b0;

@@ -55,6 +55,11 @@ module tb_crn_order;
   crn_ctl_msg_t msg;
   logic msg_ready;
 
+  // containment hooks
+  logic [Streams-1:0] stream_fence = '0;
+  logic [Ports-1:0] mem_fence = '0;
+  logic [Streams-1:0] quiet;
+
   crn_order #(
       .Cfg(Cfg)
   ) dut (
@@ -72,7 +77,10 @@ module tb_crn_order;
       .done_error_o   (done_error),
       .msg_valid_o    (msg_valid),
       .msg_o          (msg),
-      .msg_ready_i    (msg_ready)
+      .msg_ready_i    (msg_ready),
+      .stream_fence_i (stream_fence),
+      .mem_fence_i    (mem_fence),
+      .quiet_o        (quiet)
   );
 
   // environment: streams, their bursts and the circuit contexts that hold them

@@ -122,6 +122,10 @@ module tb_crn_regs;
   logic err_irq;
   crn_sw_cfg_t sw_cfg;
 
+  // containment hooks
+  logic [Acq-1:0] fence = '0;
+  logic [Acq-1:0] quiet;
+
   crn_regs #(
       .Cfg(Cfg)
   ) dut (
@@ -167,7 +171,9 @@ module tb_crn_regs;
       .errlog_i          (errlog),
       .errlog_pop_o      (errlog_pop),
       .err_irq_i         (err_irq),
-      .sw_cfg_o          (sw_cfg)
+      .sw_cfg_o          (sw_cfg),
+      .fence_i           (fence),
+      .quiet_o           (quiet)
   );
 
   initial clk = 1'b0;

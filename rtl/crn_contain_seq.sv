@@ -1,0 +1,173 @@
+module crn_contain_seq #(
+    localparam int unsigned NumPorts = 15,
+    localparam int unsigned NumResets = 14,
+    localparam int unsigned LengthBits = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NumPorts-1:0] break_i,
+    input logic [NumPorts-1:0] enable_i,
+    input logic [NumPorts-1:0] quiet_i,
+    input logic [LengthBits-1:0] length_i,
+
+    output logic [NumPorts-1:0] fence_o,
+    output logic [NumPorts-1:0] clear_o,
+    output logic [NumResets-1:0] rst_no,
+
+    output logic                  msg_valid_o,
+    output crn_pkg::crn_ctl_msg_t msg_o,
+    input  logic                  msg_ready_i
+);
+
+  import crn_pkg::*;
+
+  localparam int unsigned PortBits = $clog2(NumPorts);
+  localparam logic [PortBits-1:0] LastPort = PortBits'(NumPorts - 1);
+
+  typedef enum logic [1:0] {
+    SeqIdle  = 2'd0,
+    SeqQuiet = 2'd1,
+    SeqClear = 2'd2,
+    SeqUp    = 2'd3
+  } seq_state_e;
+
+  seq_state_e state_q;
+  logic [PortBits-1:0] port_q;
+  logic [PortBits-1:0] last_q;
+  logic [LengthBits-1:0] count_q;
+  logic [NumPorts-1:0] wait_q;
+  logic [NumPorts-1:0] held_q;
+
+  // ports in the sequence
+  logic [NumPorts-1:0] serving;
+  logic [NumPorts-1:0] in_clear;
+  logic [NumPorts-1:0] start;
+  logic [NumPorts-1:0] resume;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      serving[p]  = (state_q inside {SeqQuiet, SeqClear}) && (port_q == PortBits'(p));
+      in_clear[p] = (state_q == SeqClear) && (port_q == PortBits'(p));
+    end
+  end
+
+  assign fence_o = wait_q | held_q | serving;
+  assign clear_o = held_q | in_clear;
+  assign start   = (break_i | ~enable_i) & ~fence_o;
+  assign resume  = held_q & enable_i & ~wait_q & ~serving;
+
+  // next waiting port after the one served last
+  logic pick_valid;
+  logic [PortBits-1:0] pick;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int unsigned step = 1; step <= NumPorts; step++) begin
+      int unsigned candidate;
+      candidate = int'(last_q) + step;
+      if (candidate >= NumPorts) begin
+        candidate = candidate - NumPorts;
+      end
+      if (!pick_valid && wait_q[candidate]) begin
+        pick_valid = 1'b1;
+        pick = PortBits'(candidate);
+      end
+    end
+  end
+
+  // reset length, 0 acts as 1
+  logic [LengthBits-1:0] length;
+  logic clear_end;
+  logic has_notice;
+
+  assign length = (length_i == '0) ? LengthBits'(1) : length_i;
+  assign clear_end = (state_q == SeqClear) && (count_q == LengthBits'(1));
+  assign has_notice = (port_q < PortHost);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SeqIdle;
+      port_q  <= '0;
+      last_q  <= LastPort;
+      count_q <= '0;
+      wait_q  <= '0;
+      held_q  <= '0;
+    end else begin
+      wait_q <= wait_q | start | resume;
+
+      unique case (state_q)
+        SeqIdle: begin
+          if (pick_valid) begin
+            state_q <= SeqQuiet;
+            port_q <= pick;
+            last_q <= pick;
+            wait_q[pick] <= 1'b0;
+          end
+        end
+        SeqQuiet: begin
+          if (quiet_i[port_q]) begin
+            state_q <= SeqClear;
+            count_q <= length;
+            held_q[port_q] <= 1'b0;
+          end
+        end
+        SeqClear: begin
+          count_q <= count_q - 1'b1;
+          if (clear_end) begin
+            if (enable_i[port_q]) begin
+              state_q <= SeqUp;
+            end else begin
+              state_q <= SeqIdle;
+              held_q[port_q] <= 1'b1;
+            end
+          end
+        end
+        SeqUp: begin
+          if (!has_notice || msg_ready_i) begin
+            state_q <= SeqIdle;
+          end
+        end
+        default: state_q <= SeqIdle;
+      endcase
+    end
+  end
+
+  // port up notice from node 12
+  always_comb begin
+    msg_valid_o = (state_q == SeqUp) && has_notice;
+    msg_o = '0;
+    msg_o.opcode = OpPortUp;
+    msg_o.src = NodeContain;
+    msg_o.dst = NodeBits'(port_q);
+  end
+
+  // reset outputs, the host has none
+  always_comb begin
+    for (int unsigned r = 0; r < NumResets; r++) begin
+      rst_no[r] = !clear_o[(r < int'(PortHost)) ? r : r + 1];
+    end
+  end
+
+`ifndef SYNTHESIS
+  one_port_in_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(serving));
+  served_port_not_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (serving & wait_q) == '0);
+  clear_only_when_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (clear_o & ~fence_o) == '0);
+  clear_after_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SeqQuiet && quiet_i[port_q] |=> clear_o[$past(port_q)]);
+  notice_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(msg_o));
+  port_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(port_q) < NumPorts);
+  held_is_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (held_q & ~clear_o) == '0);
+`endif
+
+endmodule
