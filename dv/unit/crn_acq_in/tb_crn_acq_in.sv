@@ -210,6 +210,7 @@ module tb_crn_acq_in;
     longint unsigned cyc;
     bit stop;
     logic [MsgTagBits-1:0] tag;
+    bit contain;
   } mod_bar_t;
 
   typedef struct {
@@ -311,6 +312,9 @@ module tb_crn_acq_in;
   logic [63:0] trig_table[$];
   int unsigned trig_wait;
 
+  bit k_junk;
+  bit fence_soon;
+  int unsigned junk_sent;
   logic next_valid;
   logic [DataBits-1:0] next_data;
   crn_acq_side_t next_side;
@@ -372,7 +376,7 @@ module tb_crn_acq_in;
       msg.tag = bar_plan[0].tag;
       paced_cr[0]--;
       mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: bar_plan[0].stop,
-                         tag: bar_plan[0].tag});
+                         tag: bar_plan[0].tag, contain: 1'b0});
       void'(bar_plan.pop_front());
     end else begin
       msg = make_msg(OpEvent);
@@ -538,6 +542,20 @@ module tb_crn_acq_in;
     next_valid = 1'b0;
     next_side = '0;
     done = 1'b0;
+    // flits of a fenced module, outside the model: the port must drop them
+    if (k_junk) begin
+      if (chance(60)) begin
+        next_side = '0;
+        next_side.ctl = chance(30);
+        next_side.cls = next_side.ctl ? crn_ctl_class_e'(pick(0, 4)) : ClsResp;
+        next_side.first = chance(50);
+        next_side.last = next_side.ctl || chance(50);
+        next_side.mark = !next_side.ctl && chance(10);
+        put_flit(beat_pattern(uid_next++), next_side);
+        junk_sent++;
+      end
+      return;
+    end
     if (dir_resp.size() != 0) begin
       if (dir_resp_kept[0]) begin
         resp_out++;
@@ -575,7 +593,7 @@ module tb_crn_acq_in;
       bit advert;
       bit expected;
       advert   = (since_reset >= 1) && (since_reset <= int'(paced_depth[index]));
-      expected = advert || take_prev[index];
+      expected = (advert || take_prev[index]) && !fence;
       if (pulse[index] !== expected)
         fail($sformatf(
              "paced class %0d credit pulse %0b, expected %0b", index, pulse[index], expected));
@@ -764,7 +782,18 @@ module tb_crn_acq_in;
 
   always @(posedge clk) begin
     cycle++;
-    since_reset = rst_n ? since_reset + 1 : -1;
+    // the clear of containment ends like a reset, and the module is reset with it
+    since_reset = !rst_n ? -1 : clear ? 0 : since_reset + 1;
+    if (rst_n && clear) begin
+      // every beat sent had left the bulk fifo, and the advertisement starts the count again
+      bulk_pulses_seen = sent.size() + bad_bulk_returns;
+      bulk_cr = 0;
+      foreach (paced_cr[index]) paced_cr[index] = 0;
+      take_prev = '0;
+      pkt_open = 1'b0;
+      pkt_left = 0;
+      trig_table.delete();
+    end
     sent_hist.push_back(sent.size());
     wdat_hist.push_back(wdat_count);
 
@@ -835,7 +864,8 @@ module tb_crn_acq_in;
       barrier_ready <= chance(k_bready_percent);
       // a grant only where the request cannot have dropped since it was seen
       for (int unsigned index = 0; index < PacedClasses; index++)
-      pace_grant[index] <= pace_req[index] && !take_prev[index] && chance(k_grant_percent);
+      pace_grant[index] <= pace_req[index] && !take_prev[index] && !fence_soon && !fence &&
+          chance(k_grant_percent);
 
       // memory stalls
       if (stall_left != 0) begin
@@ -1145,7 +1175,9 @@ module tb_crn_acq_in;
       end
       if (best == 0) break;
       if (best == 1) begin
-        m_emit(mod_bars[m_mod_index].stop, BarModule, mod_bars[m_mod_index].tag);
+        m_emit(mod_bars[m_mod_index].stop,
+               mod_bars[m_mod_index].contain ? BarContain : BarModule,
+               mod_bars[m_mod_index].tag);
         m_mod_index++;
       end else if (best == 2) begin
         m_arm(arms[m_arm_index]);
@@ -2007,6 +2039,79 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
+  // containment in mid-acquisition: the fence drops flits and returns no credit, the containment
+  // stop is placed after every beat received, the port is quiet once the stream has stopped and
+  // its beats are written, and after the clear the credits are advertised as after reset and a
+  // new acquisition runs
+  task automatic directed_containment();
+    string name;
+    int unsigned errors_before;
+    longint unsigned start;
+    int unsigned accepted_at_fence;
+    name = "containment";
+    errors_before = errors;
+    default_knobs();
+    k_bulk_percent = 100;
+    k_issue_percent = 30;
+    set_entry(make_entry(3, 64'h700_0000, 8 * 4096, 100000), 1'b0);
+    do_arm();
+    traffic(400);
+    k_bulk_on = 1'b0;
+    k_bar_flits_on = 1'b0;
+    k_ctl_on = 1'b0;
+    start = cycle;
+    while (pkt_open || exp_resp.size() != 0 || exp_event[0].size() != 0 ||
+           exp_event[1].size() != 0 || exp_event[2].size() != 0 || bar_plan.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: link did not stop", name);
+    end
+    @(negedge clk);
+    while (link_valid) @(negedge clk);
+    // the control network grants no token for a fenced port
+    fence_soon = 1'b1;
+    @(negedge clk);
+    accepted_at_fence = int'(accepted_seq);
+    fence = 1'b1;
+    fence_soon = 1'b0;
+    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1});
+    k_junk = 1'b1;
+    start = cycle;
+    @(posedge clk);
+    while (!quiet) begin
+      @(posedge clk);
+      if (link_credit != '0) fail($sformatf("%s: credit returned while fenced", name));
+      if (pace_req != '0) fail($sformatf("%s: token requested while fenced", name));
+      if (resp_valid || event_valid != '0) fail($sformatf("%s: message passed on while fenced", name));
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: port never quiet", name);
+    end
+    if (accepted_at_fence == int'(accepted_seq))
+      $display("tb_crn_acq_in: %s: bulk fifo was empty at the fence", name);
+    if (state != StStopped) fail($sformatf("%s: quiet with the stream %s", name, state.name()));
+    if (junk_sent == 0) fail($sformatf("%s: no flit sent while fenced", name));
+    k_junk = 1'b0;
+    wait_cycles(pick(0, 10));
+    if (!quiet) fail($sformatf("%s: quiet fell while the port stayed fenced", name));
+    @(negedge clk);
+    clear = 1'b1;
+    repeat (pick(1, 6)) @(negedge clk);
+    clear = 1'b0;
+    fence = 1'b0;
+    @(negedge clk);
+    if (quiet) fail($sformatf("%s: quiet after the fence fell", name));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+
+    // the port runs a new acquisition after the clear
+    default_knobs();
+    set_entry(make_entry(0, 64'h780_0000, 4 * 4096, 100000), 1'b0);
+    do_arm();
+    traffic(300);
+    register_barrier(1'b1);
+    settle("acquisition after containment");
+    check_phase("acquisition after containment", 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // the run
 
@@ -2275,6 +2380,7 @@ module tb_crn_acq_in;
     directed_long_stall();
     directed_trigger_pairing();
     directed_response_fifo_full();
+    directed_containment();
 
     // phase 7: a packet of 65 beats, then reset in mid-traffic and a short acquisition
     default_knobs();
