@@ -554,6 +554,101 @@ module tb_crn_order;
     end
   endtask
 
+  // containment hooks, after the random traffic has drained: a fenced stream completes its
+  // barriers without a message, and the fence of a memory port completes the barriers of its
+  // streams with an error
+  task automatic contain_hooks();
+    int s;
+    int slot;
+    int port;
+    int msgs;
+    int dones;
+    int errs;
+    int waited;
+    msg_s got;
+    ready_percent = 100;
+    s = 0;
+    slot = home[s];
+    if (slot < 0 || !slot_valid[slot]) begin
+      fail("stream 0 has no context for the containment steps");
+      return;
+    end
+    port = slot / Ctxs;
+
+    // fenced stream: a flush whose writes are all acknowledged
+    @(negedge clk);
+    stream_fence[s] = 1'b1;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h11, covered: issued[s], push_cycle: 0};
+    drive();
+    msgs = 0;
+    dones = 0;
+    repeat (60) begin
+      @(posedge clk);
+      cycle++;
+      if (barrier_valid[s] && barrier_ready[s]) offer[s] = 0;
+      if (flush_done[s] || stop_done[s]) dones++;
+      if (msg_valid && msg_ready && msg.dst == NodeBits'(s)) msgs++;
+      @(negedge clk);
+      drive();
+    end
+    if (dones != 1) fail($sformatf("fenced stream: %0d completions of one flush", dones));
+    if (msgs != 0) fail($sformatf("fenced stream: %0d completion messages sent", msgs));
+    if (!quiet[s]) fail("fenced stream not quiet with its barrier completed");
+    stream_fence[s] = 1'b0;
+
+    // failed memory port: a stop waits on a stalled write there and completes with an error
+    burst_start[slot].push_back(issued[s]);
+    burst_due[slot].push_back(cycle + 100000);
+    slot_stalled[slot] = 1;
+    slot_stall_end[slot] = cycle + 100000;
+    accepted[s] += 16;
+    issued[s] += 16;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 0, source: BarModule, tag: 6'h12, covered: issued[s], push_cycle: 0};
+    drive();
+    repeat (40) begin
+      @(posedge clk);
+      cycle++;
+      if (barrier_valid[s] && barrier_ready[s]) offer[s] = 0;
+      if (stop_done[s]) fail("stop completed with its write unacknowledged");
+      @(negedge clk);
+      drive();
+    end
+    mem_fence[port] = 1'b1;
+    dones = 0;
+    errs = 0;
+    msgs = 0;
+    waited = 0;
+    repeat (60) begin
+      @(posedge clk);
+      cycle++;
+      if (stop_done[s]) begin
+        dones++;
+        if (done_error[s]) errs++;
+        if (dones == 1) waited = 0;
+      end else if (dones == 0) begin
+        waited++;
+      end
+      if (msg_valid && msg_ready && msg.dst == NodeBits'(s)) begin
+        msgs++;
+        if (msg.opcode != OpStopDone || msg.tag != 6'h12 || msg.payload != PayloadBits'(1))
+          fail($sformatf("failed port: message %s tag %0h payload %0h", msg.opcode.name(),
+                         msg.tag, msg.payload));
+      end
+      @(negedge clk);
+      drive();
+    end
+    if (dones != 1 || errs != 1)
+      fail($sformatf("failed port: %0d completions, %0d with error, expected one with error",
+                     dones, errs));
+    if (msgs != 1) fail($sformatf("failed port: %0d completion messages", msgs));
+    if (waited > 16) fail($sformatf("failed port: stop completed %0d cycles after the fence",
+                                    waited));
+    mem_fence[port] = 1'b0;
+    n_contains++;
+  endtask
+
   function automatic bit drained();
     for (int stream = 0; stream < Streams; stream++) begin
       if (queue[stream].size() != 0 || expected[stream].size() != 0 || offer[stream]) return 0;
@@ -695,6 +790,7 @@ module tb_crn_order;
       cycle++;
       check();
     end
+    contain_hooks();
 
     $display(
         "tb_crn_order: %0d completions (%0d with error), %0d messages, %0d moves, %0d timeouts, %0d containments, %0d jumps, %0d cycles waiting past a gap, %0d cycles with the queue full, %0d resets",
