@@ -65,7 +65,8 @@ module crn_acq_in #(
     input  logic fence_i,
     input  logic clear_i,
     output logic quiet_o,
-    input  logic teardown_i
+    input  logic teardown_i,
+    input  crn_pkg::crn_ack_state_t teardown_ack_i
 );
 
   import crn_pkg::*;
@@ -194,7 +195,10 @@ module crn_acq_in #(
       .clear_i         (clear_i),
       .contain_due_i   (contain_due),
       .contain_pop_o   (contain_pop),
-      .barriers_idle_o (barriers_idle)
+      .barriers_idle_o (barriers_idle),
+      .teardown_i      (teardown_i),
+      .teardown_ack_i  (teardown_ack_i),
+      .issued_seq_i    (issued_seq_o)
   );
 
   crn_acq_in_desc #(

@@ -60,7 +60,11 @@ module crn_acq_in_stream #(
     input  logic clear_i,
     input  logic contain_due_i,
     output logic contain_pop_o,
-    output logic barriers_idle_o
+    output logic barriers_idle_o,
+
+    input logic                          teardown_i,
+    input crn_pkg::crn_ack_state_t       teardown_ack_i,
+    input logic [crn_pkg::SeqBits-1:0]   issued_seq_i
 );
 
   import crn_pkg::*;
@@ -389,6 +393,104 @@ module crn_acq_in_stream #(
     end
   end
 
+  // The failure of the memory port loses its unacknowledged writes, so the record reports the
+  // last acknowledged ring position. Its segment within the ring is found by a shift-subtract
+  // remainder over the segment count, one bit a cycle, and the record is final only after it.
+  localparam int unsigned SegCountBits = SeqBits - SegBeatBits;
+  localparam int unsigned StepBits = $clog2(SegCountBits + 1);
+
+  logic [SeqBits-1:0] arm_seq_q;
+  logic fail_take;
+  logic fail_take_q;
+  logic [SeqBits-1:0] fail_pos_q;
+  logic fail_calc_q;
+  logic [SeqBits-1:0] fail_last_q;
+  logic fail_none_q;
+  logic fail_busy_q;
+  logic [StepBits-1:0] fail_step_q;
+  logic [SegCountBits-1:0] fail_div_q;
+  logic [SegAddrBits:0] fail_rem_q;
+  logic [SegAddrBits:0] fail_rem_shift;
+  logic [SegAddrBits:0] fail_count;
+  logic [SegBeatBits-1:0] fail_beat_q;
+  logic fail_done;
+  logic fail_zero;
+  logic done_wait_q;
+  logic fail_pending;
+
+  assign fail_take = teardown_i && !idle_or_stopped && !arm_take;
+  assign fail_pending = fail_take || fail_take_q || (fail_calc_q && !fail_none_q) || fail_busy_q;
+  assign fail_zero = fail_calc_q && fail_none_q;
+  assign fail_count = {1'b0, ring_last_q} + 1'b1;
+  assign fail_rem_shift = {fail_rem_q[SegAddrBits-1:0], fail_div_q[SegCountBits-1]};
+  assign fail_done = fail_busy_q && (fail_step_q == StepBits'(1));
+
+  // position, then distance from the arm, then one remainder bit a cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_seq_q <= '0;
+      fail_take_q <= 1'b0;
+      fail_pos_q <= '0;
+      fail_calc_q <= 1'b0;
+      fail_last_q <= '0;
+      fail_none_q <= 1'b0;
+      fail_busy_q <= 1'b0;
+      fail_step_q <= '0;
+      fail_div_q <= '0;
+      fail_rem_q <= '0;
+      fail_beat_q <= '0;
+    end else begin
+      fail_take_q <= fail_take;
+      fail_calc_q <= fail_take_q && !arm_take;
+      if (fail_take) begin
+        fail_pos_q <= teardown_ack_i.pending ? teardown_ack_i.oldest : issued_seq_i;
+      end
+      if (fail_take_q) begin
+        fail_last_q <= fail_pos_q + ~arm_seq_q;
+        fail_none_q <= (fail_pos_q <= arm_seq_q);
+      end
+      if (arm_take) begin
+        arm_seq_q <= accepted_seq_o;
+        fail_busy_q <= 1'b0;
+      end else if (fail_calc_q && !fail_none_q) begin
+        fail_busy_q <= 1'b1;
+        fail_step_q <= StepBits'(SegCountBits);
+        fail_div_q <= fail_last_q[SeqBits-1:SegBeatBits];
+        fail_rem_q <= '0;
+        fail_beat_q <= fail_last_q[SegBeatBits-1:0];
+      end else if (fail_busy_q) begin
+        fail_step_q <= fail_step_q - 1'b1;
+        fail_div_q <= fail_div_q << 1;
+        fail_rem_q <= (fail_rem_shift >= fail_count) ? fail_rem_shift - fail_count : fail_rem_shift;
+        if (fail_done) begin
+          fail_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_wait_q <= 1'b0;
+    end else if (arm_take) begin
+      done_wait_q <= 1'b0;
+    end else begin
+      done_wait_q <= (stop_final || done_wait_q) && fail_pending;
+    end
+  end
+
+  // the last step's remainder, written with the ring base
+  logic [SegAddrBits:0] fail_rem_last;
+  logic [SegAddrBits-1:0] fail_seg_addr;
+
+  assign fail_rem_last = (fail_rem_shift >= fail_count) ? fail_rem_shift - fail_count :
+      fail_rem_shift;
+  assign fail_seg_addr = ring_base_q + fail_rem_last[SegAddrBits-1:0];
+
+  // the remainder is below the segment count, so its top bit is clear
+  logic unused_fail;
+  assign unused_fail = ^{teardown_ack_i.timeout, fail_rem_last[SegAddrBits]};
+
   // trigger record
   logic [DropStepBits-1:0] drop_step;
 
@@ -414,7 +516,12 @@ module crn_acq_in_stream #(
       if (drop) begin
         trig_rec_o.drop_count <= trig_rec_o.drop_count + 32'(drop_step);
       end
-      if (stop_final) begin
+      if (fail_zero) begin
+        trig_rec_o.last_addr <= '0;
+      end else if (fail_done) begin
+        trig_rec_o.last_addr <= {fail_seg_addr, fail_beat_q, 6'b0};
+      end
+      if ((stop_final || done_wait_q) && !fail_pending) begin
         trig_rec_o.done <= 1'b1;
       end
     end
@@ -433,6 +540,8 @@ module crn_acq_in_stream #(
   post_count_not_passed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && (state_q == StTriggered) |-> post_left_q != '0);
+  remainder_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_busy_q |-> fail_rem_q < fail_count);
   stop_done_has_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_done_i |-> stops_out_q != '0);
   stops_bounded :

@@ -35,7 +35,8 @@ module crn_circuit
     input  logic [  Ports-1:0] mem_fence_i,
     input  logic [  Ports-1:0] mem_clear_i,
     output logic [Streams-1:0] quiet_o,
-    output logic [Streams-1:0] mem_stop_o
+    output logic [Streams-1:0] mem_stop_o,
+    output crn_ack_state_t [Streams-1:0] mem_stop_ack_o
 );
 
   localparam int unsigned PickBits = (Streams > 1) ? $clog2(Streams) : 1;
@@ -350,13 +351,29 @@ module crn_circuit
   assign teardown = stream_fence_i | on_failed_port;
   assign teardown_start = teardown & ~teardown_q;
 
+  // the acknowledge state of the failed port's context goes with the stop
+  crn_ack_state_t [Streams-1:0] failed_ack;
+
+  always_comb begin
+    failed_ack = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree)) begin
+          failed_ack[ctx_q[m][c].stream] = ack_i[m][c];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      teardown_q  <= '0;
-      mem_stop_o  <= '0;
+      teardown_q     <= '0;
+      mem_stop_o     <= '0;
+      mem_stop_ack_o <= '0;
     end else begin
-      teardown_q  <= teardown;
-      mem_stop_o  <= on_failed_port & ~teardown_q;
+      teardown_q     <= teardown;
+      mem_stop_o     <= on_failed_port & ~teardown_q;
+      mem_stop_ack_o <= failed_ack;
     end
   end
 

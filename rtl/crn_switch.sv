@@ -204,6 +204,7 @@ module crn_switch
   logic            [14:0]                                    quiet_ctl;
   logic            [14:0]                                    quiet_regs;
   logic            [NumAcq-1:0]                              mem_stop;
+  crn_ack_state_t  [NumAcq-1:0]                              mem_stop_ack;
 
   assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs;
   assign port_enable = '1;
@@ -285,7 +286,8 @@ module crn_switch
         .fence_i        (fence[PortAcq0+s]),
         .clear_i        (port_clear[PortAcq0+s]),
         .quiet_o        (quiet_acq[s]),
-        .teardown_i     (mem_stop[s])
+        .teardown_i     (mem_stop[s]),
+        .teardown_ack_i (mem_stop_ack[s])
     );
   end
 
@@ -312,7 +314,8 @@ module crn_switch
       .mem_fence_i    (fence[PortMem0+:NumMem]),
       .mem_clear_i    (port_clear[PortMem0+:NumMem]),
       .quiet_o        (quiet_circuit[NumAcq-1:0]),
-      .mem_stop_o     (mem_stop)
+      .mem_stop_o     (mem_stop),
+      .mem_stop_ack_o (mem_stop_ack)
   );
 
   // egress scheduling, queues and write buffer

@@ -310,9 +310,14 @@ An acquisition stream that is torn down is handled as follows:
 
 Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the
 memory port that holds them, unless that port failed. The writes queued for a failed memory port
-are dropped. The trigger record of a stream stopped by the failure of its memory port then
-reports in ``LAST_ADDR`` the ring address of the last beat that the failed port acknowledged
-before its fence, or 0 if it acknowledged none since the arm.
+are dropped. A stream that is armed, triggered or stopping when a memory port holding one of its
+contexts fails reports the last acknowledged ring position in ``LAST_ADDR`` instead of the last
+accepted beat. The position F is taken in the cycle in which the fence of the memory port rises:
+the oldest unacknowledged sequence number of the stream's context on that port when the context
+has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` is then the ring
+address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
+beat after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record final) rises
+only once it is in place, at most 70 cycles after the fence.
 
 Every request outstanding for a contained port completes exactly once. A module register access
 ends with SLVERR (read data 0) in the first cycle of the fence, or, when the access starts while

@@ -70,6 +70,7 @@ module tb_crn_acq_in;
   logic fence = 1'b0;
   logic clear = 1'b0;
   logic teardown = 1'b0;
+  crn_ack_state_t teardown_ack = '0;
   logic quiet;
 
   crn_acq_in #(
@@ -122,7 +123,8 @@ module tb_crn_acq_in;
       .fence_i        (fence),
       .clear_i        (clear),
       .quiet_o        (quiet),
-      .teardown_i     (teardown)
+      .teardown_i     (teardown),
+      .teardown_ack_i (teardown_ack)
   );
 
   // common
@@ -211,6 +213,8 @@ module tb_crn_acq_in;
     bit stop;
     logic [MsgTagBits-1:0] tag;
     bit contain;
+    bit teardown;
+    logic [LocalAddrBits-1:0] last_addr;
   } mod_bar_t;
 
   typedef struct {
@@ -376,7 +380,7 @@ module tb_crn_acq_in;
       msg.tag = bar_plan[0].tag;
       paced_cr[0]--;
       mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: bar_plan[0].stop,
-                         tag: bar_plan[0].tag, contain: 1'b0});
+                         tag: bar_plan[0].tag, contain: 1'b0, teardown: 1'b0, last_addr: '0});
       void'(bar_plan.pop_front());
     end else begin
       msg = make_msg(OpEvent);
@@ -1178,6 +1182,7 @@ module tb_crn_acq_in;
         m_emit(mod_bars[m_mod_index].stop,
                mod_bars[m_mod_index].contain ? BarContain : BarModule,
                mod_bars[m_mod_index].tag);
+        if (mod_bars[m_mod_index].teardown) m_rec.last_addr = mod_bars[m_mod_index].last_addr;
         m_mod_index++;
       end else if (best == 2) begin
         m_arm(arms[m_arm_index]);
@@ -2073,7 +2078,8 @@ module tb_crn_acq_in;
     accepted_at_fence = int'(accepted_seq);
     fence = 1'b1;
     fence_soon = 1'b0;
-    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1});
+    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
+                       teardown: 1'b0, last_addr: '0});
     k_junk = 1'b1;
     start = cycle;
     @(posedge clk);
@@ -2109,6 +2115,51 @@ module tb_crn_acq_in;
     register_barrier(1'b1);
     settle("acquisition after containment");
     check_phase("acquisition after containment", 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // teardown for a failed memory port: a containment stop at the current position, and the
+  // record's last address is the ring address of the last acknowledged beat, computed here from
+  // the ring geometry
+  task automatic directed_teardown(bit none_acked);
+    string name;
+    int unsigned errors_before;
+    longint unsigned start;
+    longint unsigned arm_acc;
+    longint unsigned acked;
+    longint unsigned ring_beats;
+    longint unsigned base;
+    logic [LocalAddrBits-1:0] want;
+    name = none_acked ? "teardown, nothing acknowledged" : "teardown of a failed memory port";
+    errors_before = errors;
+    default_knobs();
+    base = 64'h90_0000 + 64'h1000 * longint'(pick(0, 15));
+    ring_beats = 64 * longint'(pick(1, 3));
+    set_entry(make_entry(2, base, ring_beats * 64, 100000), 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(300, 600));
+    quiet_link();
+    acked = none_acked ? arm_acc : arm_acc + longint'(pick(1, int'(accepted_seq - arm_acc)));
+    want = none_acked ? '0 : LocalAddrBits'(base + ((acked - 1 - arm_acc) % ring_beats) * 64);
+    @(negedge clk);
+    teardown = 1'b1;
+    teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0};
+    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
+                       teardown: 1'b1, last_addr: want});
+    @(negedge clk);
+    teardown = 1'b0;
+    teardown_ack = '0;
+    start = cycle;
+    while (!trig_rec.done) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: record never final", name);
+    end
+    if (trig_rec.last_addr != want)
+      fail($sformatf("%s: last address %h when final, expected %h (acknowledged %0d, arm %0d)",
+                     name, trig_rec.last_addr, want, acked, arm_acc));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
     directed_result(name, errors_before);
   endtask
 
@@ -2381,6 +2432,9 @@ module tb_crn_acq_in;
     directed_trigger_pairing();
     directed_response_fifo_full();
     directed_containment();
+    directed_teardown(1'b0);
+    directed_teardown(1'b0);
+    directed_teardown(1'b1);
 
     // phase 7: a packet of 65 beats, then reset in mid-traffic and a short acquisition
     default_knobs();

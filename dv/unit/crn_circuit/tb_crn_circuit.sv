@@ -54,6 +54,7 @@ module tb_crn_circuit_case
   logic [Ports-1:0] mem_clear = '0;
   logic [Streams-1:0] stream_quiet;
   logic [Streams-1:0] mem_stop;
+  crn_ack_state_t [Streams-1:0] mem_stop_ack;
 
   crn_circuit #(
       .Cfg(Cfg)
@@ -77,7 +78,8 @@ module tb_crn_circuit_case
       .mem_fence_i    (mem_fence),
       .mem_clear_i    (mem_clear),
       .quiet_o        (stream_quiet),
-      .mem_stop_o     (mem_stop)
+      .mem_stop_o     (mem_stop),
+      .mem_stop_ack_o (mem_stop_ack)
   );
 
   // reference model, cycle by cycle
