@@ -258,11 +258,11 @@ module crn_circuit
     // teardown drops the reservation of a waiting change, and a failed port's clear frees it all
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
-        if (teardown_start[ctx_q[m][c].stream] && (ctx_q[m][c].state != CtxFree)) begin
-          if (ctx_q[m][c].state == CtxReserved) begin
+        if (teardown_start[ctx_d[m][c].stream] && (ctx_d[m][c].state != CtxFree)) begin
+          if (ctx_d[m][c].state == CtxReserved) begin
             ctx_d[m][c].state = CtxFree;
           end else begin
-            ctx_d[m][c].reserved = ctx_q[m][c].slots;
+            ctx_d[m][c].reserved = ctx_d[m][c].slots;
           end
         end
         if (mem_clear_i[m]) begin
@@ -400,11 +400,12 @@ module crn_circuit
   // contexts and calendars
   for (genvar m = 0; m < Ports; m++) begin : gen_port
     logic [Contexts-1:0] live;
+    logic [Contexts-1:0] cal_live;
     logic [Contexts-1:0][4:0] slots;
 
     for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
-      assign live[c] = ((ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring)) &&
-          !mem_fence_i[m];
+      assign live[c] = (ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring);
+      assign cal_live[c] = live[c] && !mem_fence_i[m];
       assign slots[c] = ctx_q[m][c].slots;
       assign ctx_o[m][c].valid = live[c];
       assign ctx_o[m][c].retiring = (ctx_q[m][c].state == CtxRetiring);
@@ -417,7 +418,7 @@ module crn_circuit
     ) u_cal (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .ctx_valid_i(live),
+        .ctx_valid_i(cal_live),
         .ctx_slots_i(slots),
         .cal_valid_o(cal_valid_o[m]),
         .cal_ctx_o  (cal_ctx_o[m])

@@ -103,6 +103,15 @@ module tb_crn_circuit_case
   int unsigned m_active_first[Ports];
   int unsigned m_active_second[Ports];
 
+  // containment: streams torn down, the stop and acknowledge state handed to the stream
+  bit m_teardown_q[Streams];
+  bit m_mem_stop[Streams];
+  crn_ack_state_t m_mem_stop_ack[Streams];
+  int unsigned fence_permille;
+  bit release_fences;
+  int unsigned teardowns;
+  int unsigned mem_failures;
+
   // stimulus settings and requests from the directed steps
   bit random_commits;
   int unsigned commit_permille;
@@ -173,7 +182,7 @@ module tb_crn_circuit_case
         other_slots += m_reserved[p][c];
       end
     end
-    if (own_retiring) return RejBusy;
+    if (own_retiring || mem_fence[p]) return RejBusy;
     if (others + 1 > Cfg.port_max_circuits) return RejPortCircuits;
     if (other_slots + (own_live && own > entry.slots ? own : entry.slots) > Cfg.port_max_slots) begin
       return RejPortSlots;
@@ -226,6 +235,21 @@ module tb_crn_circuit_case
     end
     m_last_pick = Streams - 1;
     m_cycle = 0;
+    for (int unsigned s = 0; s < Streams; s++) begin
+      m_teardown_q[s] = 0;
+      m_mem_stop[s] = 0;
+      m_mem_stop_ack[s] = '0;
+    end
+  endfunction
+
+  function automatic bit m_quiet(input int unsigned s);
+    if (m_request[s] || m_pending[s]) return 0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if ((m_state[m][c] != MFree) && (m_stream[m][c] == s)) return 0;
+      end
+    end
+    return 1;
   endfunction
 
   // compare the design with the model in this cycle
@@ -243,6 +267,14 @@ module tb_crn_circuit_case
       end
       if (commit_busy[s] != (m_request[s] || m_pending[s])) begin
         fail($sformatf("stream %0d: busy %0b", s, commit_busy[s]));
+      end
+      if (mem_stop[s] != m_mem_stop[s]) begin
+        fail($sformatf("stream %0d: teardown stop %0b, model %0b", s, mem_stop[s], m_mem_stop[s]));
+      end else if (m_mem_stop[s] && (mem_stop_ack[s] != m_mem_stop_ack[s])) begin
+        fail($sformatf("stream %0d: acknowledge state with the teardown stop differs", s));
+      end
+      if (stream_quiet[s] != m_quiet(s)) begin
+        fail($sformatf("stream %0d: quiet %0b, model %0b", s, stream_quiet[s], m_quiet(s)));
       end
       if (entry_pending[s] != m_pending[s]) begin
         fail($sformatf("stream %0d: pending %0b", s, entry_pending[s]));
@@ -281,6 +313,8 @@ module tb_crn_circuit_case
           expect_owner = -1;
         end
       end
+      // a failed port's circuits leave its calendar at the fence
+      if (mem_fence[m]) expect_owner = -1;
       if (cal_valid[m] != (expect_owner >= 0)) begin
         fail($sformatf(
              "port %0d slot %0d: calendar valid %0b, model owner %0d (%0d, %0d)",
@@ -312,9 +346,35 @@ module tb_crn_circuit_case
     int unsigned next_reserved[Ports][Contexts];
     int unsigned next_stream[Ports][Contexts];
     int pick;
+    bit on_failed[Streams];
+    bit teardown[Streams];
+    bit teardown_start[Streams];
+    crn_ack_state_t failed_ack[Streams];
+
+    // teardown of streams whose acquisition port is fenced or whose memory port failed
+    for (int unsigned s = 0; s < Streams; s++) begin
+      on_failed[s] = 0;
+      failed_ack[s] = '0;
+    end
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (mem_fence[m] && (m_state[m][c] != MFree)) begin
+          on_failed[m_stream[m][c]] = 1;
+          failed_ack[m_stream[m][c]] = ack[m][c];
+        end
+      end
+    end
+    for (int unsigned s = 0; s < Streams; s++) begin
+      teardown[s] = stream_fence[s] || on_failed[s];
+      teardown_start[s] = teardown[s] && !m_teardown_q[s];
+      if (teardown_start[s]) teardowns++;
+      m_mem_stop[s] = on_failed[s] && !m_teardown_q[s];
+      m_mem_stop_ack[s] = failed_ack[s];
+      m_teardown_q[s] = teardown[s];
+    end
 
     for (int unsigned s = 0; s < Streams; s++) begin
-      busy_now[s] = m_request[s] || m_pending[s];
+      busy_now[s] = m_request[s] || m_pending[s] || teardown[s];
       pending_now[s] = m_pending[s];
     end
     for (int unsigned m = 0; m < Ports; m++) begin
@@ -372,7 +432,7 @@ module tb_crn_circuit_case
     for (int unsigned step = 1; step <= Streams; step++) begin
       int unsigned s;
       s = (m_last_pick + step) % Streams;
-      if ((pick < 0) && m_request[s] && !commit[s]) pick = s;
+      if ((pick < 0) && m_request[s] && !commit[s] && !teardown[s]) pick = s;
     end
 
     for (int unsigned s = 0; s < Streams; s++) m_done[s] = 0;
@@ -437,6 +497,31 @@ module tb_crn_circuit_case
       end
     end
 
+    // a torn-down stream takes a disable, its waiting commit is refused and a reservation dropped
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (!teardown_start[s]) continue;
+      if (m_request[s]) begin
+        m_request[s] = 0;
+        m_done[s] = 1;
+        m_reason[s] = RejBusy;
+      end
+      m_pending[s] = 1;
+      m_next[s].enable = 1'b0;
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          if ((next_state[m][c] != MFree) && (next_stream[m][c] == s)) begin
+            if (next_state[m][c] == MReserved) next_state[m][c] = MFree;
+            else next_reserved[m][c] = next_slots[m][c];
+          end
+        end
+      end
+    end
+    for (int unsigned m = 0; m < Ports; m++) begin
+      if (mem_clear[m]) begin
+        for (int unsigned c = 0; c < Contexts; c++) next_state[m][c] = MFree;
+      end
+    end
+
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         m_state[m][c] = next_state[m][c];
@@ -449,16 +534,26 @@ module tb_crn_circuit_case
     // calendars follow the live slot counts once they have held for the rebuild time
     m_cycle++;
     for (int unsigned m = 0; m < Ports; m++) begin
-      int unsigned first;
-      int unsigned second;
       if ((m_cycle - m_since[m] >= RebuildCycles) &&
           ((m_active_first[m] != m_first[m]) || (m_active_second[m] != m_second[m]))) begin
         m_active_first[m]  = m_first[m];
         m_active_second[m] = m_second[m];
         swaps++;
       end
+    end
+  endtask
+
+  // the slot counts the calendars see in this cycle; a failed port's circuits have left them
+  task automatic model_calendar_input();
+    for (int unsigned m = 0; m < Ports; m++) begin
+      int unsigned first;
+      int unsigned second;
       first  = ((m_state[m][0] == MLive) || (m_state[m][0] == MRetiring)) ? m_slots[m][0] : 0;
       second = ((m_state[m][1] == MLive) || (m_state[m][1] == MRetiring)) ? m_slots[m][1] : 0;
+      if (mem_fence[m]) begin
+        first  = 0;
+        second = 0;
+      end
       if ((first != m_first[m]) || (second != m_second[m])) begin
         m_first[m]  = first;
         m_second[m] = second;
@@ -516,6 +611,7 @@ module tb_crn_circuit_case
         commit_entry[Streams-1] <= want_entry[Streams-1];
       end
     end else begin
+      model_calendar_input();
       check_outputs();
       model_step();
 
@@ -554,6 +650,28 @@ module tb_crn_circuit_case
           else if (busy_permille == 0) port_busy[s][m] <= 1'b0;
         end
       end
+      // containment: streams fenced for a while, memory ports fenced, cleared and released
+      if (fence_permille != 0 || release_fences) for (int unsigned s = 0; s < Streams; s++) begin
+        if (stream_fence[s]) begin
+          if ($urandom_range(0, 99) == 0 || fence_permille == 0) stream_fence[s] <= 1'b0;
+        end else if ($urandom_range(0, 9999) < fence_permille) begin
+          stream_fence[s] <= 1'b1;
+        end
+      end
+      if (fence_permille != 0 || release_fences) for (int unsigned m = 0; m < Ports; m++) begin
+        if (mem_clear[m]) begin
+          if ($urandom_range(0, 2) == 0) begin
+            mem_clear[m] <= 1'b0;
+            mem_fence[m] <= 1'b0;
+          end
+        end else if (mem_fence[m]) begin
+          if ($urandom_range(0, 99) == 0 || fence_permille == 0) mem_clear[m] <= 1'b1;
+        end else if ($urandom_range(0, 9999) < fence_permille / 2) begin
+          mem_fence[m] <= 1'b1;
+          mem_failures++;
+        end
+      end
+
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned c = 0; c < Contexts; c++) begin
           ack[m][c].oldest  <= {$urandom(), $urandom()};
@@ -733,6 +851,57 @@ module tb_crn_circuit_case
     wait_applied(7);
     repeat (RebuildCycles + 70) @(posedge clk_i);
 
+    // containment of a stream's acquisition port: its change waits as a disable, commits are
+    // refused, and the context leaves once its writes are done
+    if (Streams >= 3 && Ports >= 4) begin
+      commit_expect(2, make_entry(1, 1, 4, 64'h0), RejNone);
+      wait_applied(2);
+      hold_busy[2][1] = 1'b1;
+      apply_hold[2] = 1'b1;
+      @(posedge clk_i);
+      stream_fence[2] <= 1'b1;
+      repeat (3) @(posedge clk_i);
+      if (!entry_pending[2] || entry_next[2].enable) fail("fenced stream not handed a disable");
+      commit_expect(2, make_entry(1, 1, 4, 64'h0), RejBusy);
+      apply_hold[2] = 1'b0;
+      wait_applied(2);
+      repeat (RetireCycles + 4) @(posedge clk_i);
+      if (stream_quiet[2]) fail("stream quiet with its writes outstanding");
+      hold_busy[2][1] = 1'b0;
+      repeat (RetireCycles + 4) @(posedge clk_i);
+      if (!stream_quiet[2]) fail("fenced stream not quiet after its writes");
+      stream_fence[2] <= 1'b0;
+      repeat (2) @(posedge clk_i);
+      commit_expect(2, make_entry(1, 1, 4, 64'h0), RejNone);
+      wait_applied(2);
+
+      // a failed memory port: the stream there is stopped, the calendar empties, commits to the
+      // port are refused, and the clear frees the contexts
+      repeat (RebuildCycles + 70) @(posedge clk_i);
+      hold_ack[1][0] = 1'b1;
+      hold_ack[1][1] = 1'b1;
+      @(posedge clk_i);
+      mem_fence[1] <= 1'b1;
+      @(posedge clk_i);
+      @(posedge clk_i);
+      if (!mem_stop[2]) fail("stream on a failed port not stopped");
+      repeat (70) @(posedge clk_i);
+      if (cal_valid[1]) fail("failed port still has calendar slots");
+      commit_expect(5, make_entry(1, 1, 4, 64'h0), RejBusy);
+      mem_clear[1] <= 1'b1;
+      repeat (3) @(posedge clk_i);
+      mem_clear[1] <= 1'b0;
+      mem_fence[1] <= 1'b0;
+      hold_ack[1][0] = 1'b0;
+      hold_ack[1][1] = 1'b0;
+      @(posedge clk_i);
+      find_ctx(2, 1, c);
+      if (ctx_found) fail("context of a failed port not freed by its clear");
+      commit_expect(2, make_entry(1, 1, 4, 64'h0), RejNone);
+      wait_applied(2);
+      mem_failures++;
+    end
+
     // every stream commits in the same cycle
     for (int unsigned s = 0; s < Streams; s++) begin
       want_entry[s]  = make_entry(1, s % Ports, 1 + s, 64'h0);
@@ -753,6 +922,10 @@ module tb_crn_circuit_case
     swaps = 0;
     moves = 0;
     for (int unsigned i = 0; i < 8; i++) reason_count[i] = 0;
+    fence_permille = 0;
+    release_fences = 0;
+    teardowns = 0;
+    mem_failures = 0;
     for (int unsigned s = 0; s < Streams; s++) begin
       results[s] = 0;
       want_commit[s] = 1'b0;
@@ -773,11 +946,16 @@ module tb_crn_circuit_case
       apply_delay_max = $urandom_range(0, 80);
       busy_permille = $urandom_range(0, 60);
       ack_permille = $urandom_range(0, 60);
+      fence_permille = (phase >= 2) ? $urandom_range(5, 60) : 0;
       repeat (RandomCycles / 6) @(posedge clk_i);
       if (phase % 2 == 1) local_reset();
     end
     quiet_inputs();
-    repeat (200) @(posedge clk_i);
+    fence_permille = 0;
+    release_fences = 1;
+    repeat (400) @(posedge clk_i);
+    release_fences = 0;
+    if (teardowns == 0 || mem_failures == 0) fail("no stream torn down or memory port failed");
 
     // a commit in the first cycle after a reset
     local_rst_n <= 1'b0;
