@@ -492,11 +492,13 @@ module crn_ctl_net
     assert property (@(posedge clk_i) disable iff (!rst_ni) trig_fire |-> !link_send[a]);
     trigger_on_every_link :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        trig_fire |=> acq_ctl_valid_o[a] && acq_ctl_o[a].trig && acq_ctl_o[a].data == $past(
+        trig_fire && !fence_i[a] |=> acq_ctl_valid_o[a] && acq_ctl_o[a].trig &&
+        acq_ctl_o[a].data == $past(
         trig_word
     ));
     trigger_lane_aligned :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) link_trig_q[a] == acq_trig_valid_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        link_trig_q[a] == (acq_trig_valid_q && !$past(fence_i[a])));
     credit_not_saturated :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         acq_ctl_credit_i[a] && !link_send[a] |-> credit_q[a] != '1);

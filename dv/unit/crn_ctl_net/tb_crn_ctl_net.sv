@@ -151,6 +151,10 @@ module tb_crn_ctl_net;
   int mod_delay[Acq];
   int switch_credits[Acq];
 
+  // containment: the fence as the link saw it in the previous cycle
+  bit fenced_prev[Acq];
+  longint dropped_for_fence;
+
   // scoreboards
   crn_ctl_msg_t pair_expect[Sources][Dests][$];
   longint pair_time[Sources][Dests][$];
@@ -328,8 +332,15 @@ module tb_crn_ctl_net;
       end
     end
 
-    // modules take words and return credits
+    // modules take words and return credits, and a module held in reset starts again
     for (int a = 0; a < Acq; a++) begin
+      if (clear[a]) begin
+        mod_used[a] = 0;
+        mod_return[a] = mod_depth[a];
+        mod_delay[a] = 0;
+        acq_ctl_credit[a] = 1'b0;
+        continue;
+      end
       if (mod_used[a] != 0 && a != stalled_link && $urandom_range(0, 99) < credit_percent) begin
         mod_used[a]--;
         mod_return[a]++;
@@ -378,6 +389,7 @@ module tb_crn_ctl_net;
           acq_trig_valid) begin
         fail("valid output during reset");
       end
+      for (int a = 0; a < Acq; a++) fenced_prev[a] = 1'b0;
     end else begin
       check_trigger();
       check_links();
@@ -386,6 +398,18 @@ module tb_crn_ctl_net;
       check_sources();
       check_pacing();
       since_reset++;
+      for (int a = 0; a < Acq; a++) begin
+        if (fence[a] && !fenced_prev[a]) begin
+          for (int x = 0; x < Sources; x++) begin
+            dropped_for_fence += pair_expect[x][a].size();
+            pair_expect[x][a].delete();
+            pair_time[x][a].delete();
+            occupancy[x][a] = 0;
+          end
+        end
+        if (clear[a]) switch_credits[a] = 0;
+        fenced_prev[a] = fence[a];
+      end
     end
     cycle++;
   end
@@ -398,7 +422,9 @@ module tb_crn_ctl_net;
     expect_valid = (since_reset >= TrigLatency) && hist_valid[slot];
     expect_data = hist_data[slot];
     for (int a = 0; a < Acq; a++) begin
-      if (expect_valid) begin
+      if (expect_valid && fenced_prev[a]) begin
+        if (acq_ctl_valid[a]) fail($sformatf("link %0d: word sent to a fenced module", a));
+      end else if (expect_valid) begin
         if (!(acq_ctl_valid[a] && acq_ctl[a].trig && acq_ctl[a].data == expect_data)) begin
           fail($sformatf("link %0d: trigger word missing or wrong", a));
         end
@@ -418,7 +444,9 @@ module tb_crn_ctl_net;
   function automatic void check_links();
     for (int a = 0; a < Acq; a++) begin
       if (acq_ctl_credit[a]) switch_credits[a]++;
-      if (acq_ctl_valid[a] && !acq_ctl[a].trig) begin
+      if (acq_ctl_valid[a] && !acq_ctl[a].trig && fenced_prev[a]) begin
+        fail($sformatf("link %0d: message sent to a fenced module", a));
+      end else if (acq_ctl_valid[a] && !acq_ctl[a].trig) begin
         crn_ctl_msg_t m;
         int x;
         longint latency;
@@ -536,10 +564,15 @@ module tb_crn_ctl_net;
           if (host_tokens == 0) fail("host request taken with an empty bucket");
           host_accepts++;
         end
+        src_held[x] = 1'b0;
+        // a message for a fenced module is taken and dropped
+        if (d < int'(Acq) && fence[d]) begin
+          dropped_for_fence++;
+          continue;
+        end
         pair_expect[x][d].push_back(in_msg[x]);
         pair_time[x][d].push_back(since_reset);
         occupancy[x][d]++;
-        src_held[x] = 1'b0;
       end else if ((x != 0 || host_tokens != 0) && occupancy[x][d] < int'(QueueDepth)) begin
         fail($sformatf("source %0d refused with room in its queue for %0d", x, d));
       end
@@ -769,6 +802,49 @@ module tb_crn_ctl_net;
       run(4);
       if (last_latency[a] != 2)
         fail($sformatf("link %0d: request took %0d cycles", a, last_latency[a]));
+    end
+
+    // containment of one link: its queues are emptied and its messages dropped, no trigger word
+    // reaches it, the clear resets its credit count, and it carries messages again afterwards
+    begin
+      int a;
+      a = int'(seed % Acq);
+      dropped_for_fence = 0;
+      traffic(30, 0, 0, 0, 0, 100, 10);
+      run(30);
+      fill_dest[1] = a;
+      fill_left[1] = 2 * int'(QueueDepth);
+      run(2);
+      fence[a] = 1'b1;
+      run(30);
+      traffic(30, 0, 0, 0, 80, 100, 10);
+      run(200);
+      traffic(0, 0, 0, 0, 80, 100, 0);
+      run(20);
+      if (!quiet[a]) fail($sformatf("link %0d: not quiet while fenced with nothing left", a));
+      if (dropped_for_fence == 0) fail("no message dropped for a fenced module");
+      clear[a] = 1'b1;
+      run($urandom_range(1, 5));
+      if (dut.credit_q[a] != '0) fail($sformatf("link %0d: credit count not cleared", a));
+      clear[a] = 1'b0;
+      fence[a] = 1'b0;
+      traffic(30, 0, 0, 0, 80, 100, 5);
+      fill_dest[2] = a;
+      fill_left[2] = int'(QueueDepth);
+      run(300);
+      traffic(0, 0, 0, 0, 100, 100, 0);
+      waited = 0;
+      while (!drained()) begin
+        step();
+        waited++;
+        if (waited > 2000) begin
+          fail("traffic after the containment did not drain");
+          break;
+        end
+      end
+      run(20);
+      $display("tb_crn_ctl_net: link %0d contained, %0d messages for it dropped", a,
+               dropped_for_fence);
     end
 
     $display("tb_crn_ctl_net: %0d triggers, %0d message words, %0d host requests, %0d responses",
