@@ -579,7 +579,7 @@ module tb_crn_order;
     @(negedge clk);
     stream_fence[s] = 1'b1;
     offer[s] = 1;
-    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h11, covered: issued[s], push_cycle: 0};
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h11, covered: floor_of(s), push_cycle: 0};
     drive();
     msgs = 0;
     dones = 0;
