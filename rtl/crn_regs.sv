@@ -715,9 +715,9 @@ module crn_regs
   ));
   open_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mod_open_o && !mod_ready_i |=> mod_open_o && $stable(
+      mod_open_o && !mod_ready_i |=> (mod_open_o && $stable(
       mod_port_o
-  ));
+  )) || fence_i[mod_port_o]);
   request_held_until_timeout :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_req_valid_o && !host_req_ready_i |=> $stable(

@@ -1241,6 +1241,80 @@ module tb_crn_regs;
     end
   end
 
+  // containment: an access to a fenced module ends with SLVERR at once, without a request, a
+  // tag or a timeout, whether it starts during the fence or is waiting when the fence rises
+  task automatic test_fence();
+    int p;
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint requests_before;
+    longint opens_before;
+    longint closes_before;
+    longint timeouts_before;
+    longint started;
+    expect_write(32'h024, 32'd300, 4'hf, RespOkay, "MOD_TIMEOUT");
+    mod_mode = ModNormal;
+    open_percent = 70;
+    net_ready_percent = 70;
+    p = $urandom_range(0, Acq - 1);
+
+    // started while fenced
+    fence[p] = 1'b1;
+    requests_before = requests;
+    opens_before = opens;
+    err_seen = 1'b0;
+    started = cycle;
+    lite_read(window_addr(p, 5), data, resp);
+    if (resp !== RespSlverr || data !== '0) fail("read of a fenced module not SLVERR with data 0");
+    lite_write(window_addr(p, 6), 32'h1234_5678, 4'hf, resp);
+    if (resp !== RespSlverr) fail("write to a fenced module not SLVERR");
+    if (requests != requests_before || opens != opens_before)
+      fail("access to a fenced module sent a request or took a tag");
+    if (!quiet[p]) fail("fenced port not quiet with no access open");
+    fence[p] = 1'b0;
+    window_read((p + 1) % Acq, 7, RespOkay);
+
+    // waiting for its response when the fence rises, and the late answer is ignored
+    for (int n = 0; n < 4; n++) begin
+      mod_mode = (n % 2 == 0) ? ModMute : ModLate;
+      open_percent = (n == 3) ? 0 : 70;
+      requests_before = requests;
+      opens_before = opens;
+      closes_before = closes;
+      timeouts_before = timeouts;
+      err_seen = 1'b0;
+      fork
+        begin
+          if (n == 1) lite_write(window_addr(p, 8 + n), $urandom, 4'hf, resp);
+          else lite_read(window_addr(p, 8 + n), data, resp);
+        end
+        begin
+          // the access is waiting for its response, or for a tag in the last round
+          if (n == 3) idle(20);
+          else while (requests == requests_before) idle(1);
+          idle($urandom_range(1, 30));
+          if (quiet[p]) fail("port quiet with an access open to it");
+          fence[p] = 1'b1;
+          started = cycle;
+        end
+      join
+      if (resp !== RespSlverr) fail($sformatf("access waiting at the fence ended with %0d", resp));
+      if (cycle - started > 6) fail($sformatf("access ended %0d cycles after the fence",
+                                              cycle - started));
+      idle(3);
+      if (!quiet[p]) fail("fenced port not quiet after its access ended");
+      if (timeouts != timeouts_before || err_seen) fail("fenced access timed out");
+      if (n == 3 && opens != opens_before) fail("access refused at the fence still took a tag");
+      if (n != 3 && closes != closes_before + 1) fail("tag of the fenced access not closed once");
+      fence[p] = 1'b0;
+      open_percent = 70;
+      mod_mode = ModNormal;
+      idle(20);
+      window_read(p, 12, RespOkay);
+    end
+    if (opens != closes + timeouts) fail("tags opened and freed do not match after the fences");
+  endtask
+
   // mixed accesses against the models, with backpressure everywhere
   task automatic test_mixed(int count);
     logic [31:0] rw_model[int];
@@ -1363,6 +1437,7 @@ module tb_crn_regs;
     test_events();
     test_errlog();
     test_windows();
+    test_fence();
     ready_percent = 60;
     test_mixed(150);
     ready_percent = 100;
