@@ -31,7 +31,8 @@ crn_tracker             1          64 memory tags, module request tags, completi
 crn_ctl_net             1          control virtual queues and arbiters, token buckets, trigger
                                    broadcast pipeline
 crn_order               1          stop and flush barriers, acknowledged floors, completions
-crn_contain             1          protocol checkers, error log, error interrupt
+crn_contain             1          protocol checkers, containment sequencer, port resets, error
+                                   log, error interrupt
 crn_regs                1          AXI4-Lite registers, stream controls and status
 ======================  =========  ==========================================================
 
@@ -47,6 +48,13 @@ Clock and reset
 contents are not reset, and no logic depends on them before they are written. Each port also has
 a synchronous clear from ``crn_contain`` that returns the logic behind the port to its reset state
 while the rest of the switch runs. A unit under clear accepts no transfer and returns no credit.
+
+``crn_contain`` drives ``fence[14:0]`` and ``port_clear[14:0]``, indexed by the port numbers of
+the error log, and ``crn_switch`` hands each unit the bits of the ports it serves as ``fence_i``
+and ``clear_i``. Every unit reports per port on ``quiet_o`` that it holds nothing more for the
+port, and ``crn_switch`` ANDs these reports into ``port_quiet[14:0]``. A unit with nothing to do
+for a port reports it quiet. The sequence itself is given in "Containment sequence" of the
+interface specification.
 
 Wrappers
 --------
@@ -96,6 +104,8 @@ crn_acq_in (parameter ``Stream``)::
   stop_done_i, done_error_i                                          stop barrier completed (pulse)
   state_o (crn_stream_state_e), trig_rec_o (crn_trig_rec_t)
   stat_discard_o[31:0]                                               beats discarded while idle or stopped
+  fence_i, clear_i, quiet_o                                          containment of this port
+  teardown_i, teardown_ack_i (crn_ack_state_t)                       stop for a failed memory port (pulse)
 
 crn_circuit::
 
@@ -105,6 +115,9 @@ crn_circuit::
   acq_port_busy_i[A][M], ack_i[M][C] (crn_ack_state_t)              retiring contexts
   ctx_o[M][C] (crn_circ_ctx_t)                                       contexts of each memory port
   cal_valid_o[M], cal_ctx_o[M]                                       calendar slot of this cycle
+  stream_fence_i[A], mem_fence_i[M], mem_clear_i[M]                  containment
+  quiet_o[A]                                                         no context, commit or change of the stream
+  mem_stop_o[A], mem_stop_ack_o[A] (crn_ack_state_t)                 teardown for a failed memory port (pulse)
 
 crn_xbar::
 
@@ -177,6 +190,7 @@ crn_ctl_net::
   trig_valid_i, trig_event_i[63:0]
   acq_trig_valid_o, acq_trig_ts_o[63:0]                              to every crn_acq_in
   sw_cfg_i
+  fence_i[A], clear_i[A], quiet_o[A]                                 containment of the acquisition links
 
 crn_order::
 
@@ -185,6 +199,7 @@ crn_order::
   arm_i[A]                                                           arming clears a lost-write mark (pulse)
   stop_done_o[A], flush_done_o[A], done_error_o[A]                  (pulses)
   msg_valid_o, msg_o (crn_ctl_msg_t), msg_ready_i                    completions to modules
+  stream_fence_i[A], mem_fence_i[M], quiet_o[A]                      containment
 
 crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
 
@@ -201,13 +216,16 @@ crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
   err_valid_o, err_o (crn_err_t)                                     module timeout: port and register index (pulse)
   errlog_valid_i, errlog_i[63:0], errlog_pop_o, err_irq_i
   sw_cfg_o (crn_sw_cfg_t)
+  fence_i[A], quiet_o[A]                                             module accesses of a fenced port
+                                                                     end with SLVERR
 
 crn_contain::
 
   taps of every external port of crn_switch (inputs only)
   err_valid_i[2], err_i[2] (crn_err_t)                               memory tag timeouts (crn_tracker), module timeouts (crn_regs)
   ctx_i[M][C], ack_i[M][C]                                           circuit timeouts, logged when ack_i.timeout rises
-  tag_busy_i, tag_owner_i
   errlog_valid_o, errlog_o[63:0], errlog_pop_i, err_irq_o
   port_clear_o[15], port_rst_no[14]
   sw_cfg_i
+  fence_o[15], port_quiet_i[15], port_enable_i[15]                   containment sequencer
+  contain_valid_o, contain_msg_o (crn_ctl_msg_t), contain_ready_i    OpPortUp to crn_ctl_net

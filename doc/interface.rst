@@ -247,9 +247,9 @@ as given in "Credits" under `Acquisition link`_ and in `Delivery`_.
 
 What each unit clears, and what happens to transfers under way at the reset, is given in
 `Tracker reset`_, `Write buffer reset`_ and the "Reset" subsections of
-`Host and processing memory access`_ and `Memory manager ports`_. A port reset, applied by
-containment, will clear the logic behind one port in the same way while the others run (see
-`Containment sequence`_). It is not built yet.
+`Host and processing memory access`_ and `Memory manager ports`_. The clear of a port by
+containment returns the logic behind that one port to its reset state while the others run (see
+`Containment sequence`_).
 
 Ordering
 --------

@@ -36,12 +36,15 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   words and marks the next beat with the trigger number modulo 16.
                                   Sends events and flushes at its token-bucket cap, or single
                                   barrier messages, when asked. Fault knobs for flits without credit
-                                  and for every malformed-flit rule.
+                                  and for every malformed-flit rule. Its ``port_rst_no`` bit resets
+                                  it as the global reset does, and events it sent before such a
+                                  reset may be missing at the host. Counts ``OpPortUp`` notices.
 memory controller          4      AXI4 subordinate over a sparse byte memory. Random latency, write
                                   responses reordered across IDs, read data interleaved across IDs,
                                   random ready, refresh-like stalls and stall windows of any length.
                                   Fault knobs for a write response that never comes, an unknown ID and
-                                  a wrong RLAST. Checks the AXI4 rules of the manager side and the
+                                  a wrong RLAST. Its ``port_rst_no`` bit resets it and drops what
+                                  it holds. Checks the AXI4 rules of the manager side and the
                                   memory burst format of the specification.
 AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
                                   aligned and unaligned, with random strobes, IDs and ready. A burst
@@ -51,6 +54,7 @@ register manager           1      AXI4-Lite accesses one at a time, with offsets
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
 processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
+                                  Advertises its credits again after its ``port_rst_no`` bit.
 cover monitor              1      Cover groups over the switch's ports.
 =========================  =====  ========================================================================
 
@@ -166,17 +170,25 @@ modreg_events_full    Every module sends host events until the host event store 
 trigger               Runs of triggers, alone and under load. Every trigger word reaches      target: 8 cycles, same cycle at
                       every port exactly 8 cycles after the input, with the event as data.    every port
                       Trigger records with trigger numbers above 16.
-errors                Credit overflow of the response and host event classes, every           containment (logging part)
+errors                Credit overflow of the response and host event classes, every           containment
                       malformed-flit rule, each logged with cause, port, detail and the
                       cycle of the flit, raising ``irq_o[0]``, while a stream on another
-                      port runs. The faulty port then still carries a stream. A seventeenth
-                      credit from an engine and two host bursts that break AXI4 rules are
-                      logged too.
+                      port runs. After each break the port is reset exactly once, gets
+                      ``OpPortUp`` and its credits again. A malformed response ends its
+                      register access with SLVERR at the fence, without a timeout. The
+                      contained port then carries a stream again, and after a packet of 65
+                      beats the clear has closed the packet. A seventeenth credit from an
+                      engine and two host bursts that break AXI4 rules are logged and
+                      contain their ports too.
 mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
                       with no write, an early RLAST, each logged with cause, port and
                       detail. Memory SLVERR on reads and writes is forwarded and not logged.
+                      Each break contains the memory port, whose controller model is reset
+                      with it.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
-                      ``MOD_TIMEOUT``, the timeout logged, the late answer dropped.
+                      ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
+                      late answer is lost with the module's reset. Accesses after the
+                      containment succeed.
 reset_mid             Global reset in the middle of stream, requester, event and register     reset requirement
                       traffic, then a register read, a host read and a bulk beat in the
                       first cycle after reset, reset values, and a full stream.
@@ -306,10 +318,12 @@ M25    barrier completion          flush_lap     assertion in the ordering unit,
 Not covered
 -----------
 
-The containment sequence, the port resets and the processing egress are not built, so no test
-covers them. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
-high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads
-outstanding on all four memory ports waits for containment. Events to the processing engines are
+Containment is covered at the top level only where the tests above break a port. No top-level
+test yet contains an acquisition port in the middle of its stream, and the reference model does
+not follow the containment stop, so that case is covered by the unit testbench of the acquisition
+port only. The bridges, the tracker and the processing egress do not yet act on the fence and
+clear of their ports, so the requirement's corner case of containment with reads outstanding on
+all four memory ports is not covered. ``pe_valid_o`` is checked to stay low. Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test
 will stall memory while the processing link keeps up, fill the segment buffer part way through a
 segment whose first beats a processing reader could already have taken, and check that the engine

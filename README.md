@@ -14,7 +14,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
  trigger in --> crn_ctl_net <--> crn_regs <-- AXI4-Lite   |  write buffer  crn_tracker
  acq ctl out x8 <------+            ^                     |                 |  completions
                       crn_order     |              crn_req_br x3 (host, pe0, pe1) <-- AXI4
-               crn_circuit (table, admission, calendars)    crn_contain (checkers, error log)
+               crn_circuit (table, admission, calendars)    crn_contain (checkers, containment, log)
 ```
 
 ## Features
@@ -39,7 +39,10 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   trigger broadcast that reaches all eight ports in exactly 8 cycles.
 - AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
   log and interrupts.
-- Protocol checkers on every acquisition link, memory port and AXI4 subordinate.
+- Protocol checkers on every acquisition link, memory port and AXI4 subordinate, and containment
+  of a port that breaks the protocol: fenced, its stream stopped and its circuits torn down, its
+  outstanding module accesses ended with SLVERR, cleared and reset for a programmed length, then
+  brought back up with its credits and an `OpPortUp` notice, one port at a time.
 
 ## Measured results
 
@@ -81,7 +84,7 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | --- | --- |
 | Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
 | Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
-| Containment is not built | A protocol break is logged and raises the interrupt, but the port is not fenced, cleared or reset, and `port_rst_no` stays high. |
+| Containment of the memory, host and processing ports is partly built | The sequencer fences, clears and resets every port, and the circuit table, ordering unit and streams act on a failed memory port. The bridges, the tracker and the processing egress do not yet act on the fence and clear of their ports. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
