@@ -23,6 +23,7 @@ module crn_contain_seq #(
   import crn_pkg::*;
 
   localparam int unsigned PortBits = $clog2(NumPorts);
+  localparam int unsigned PortSpace = 1 << PortBits;
   localparam logic [PortBits-1:0] LastPort = PortBits'(NumPorts - 1);
 
   typedef enum logic [1:0] {
@@ -57,6 +58,15 @@ module crn_contain_seq #(
   assign start   = (break_i | ~enable_i) & ~fence_o;
   assign resume  = held_q & enable_i & ~wait_q & ~serving;
 
+  // reads by port number see the unused numbers as zero
+  logic [PortSpace-1:0] wait_all;
+  logic [PortSpace-1:0] quiet_all;
+  logic [PortSpace-1:0] enable_all;
+
+  assign wait_all   = PortSpace'(wait_q);
+  assign quiet_all  = PortSpace'(quiet_i);
+  assign enable_all = PortSpace'(enable_i);
+
   // next waiting port after the one served last
   logic pick_valid;
   logic [PortBits-1:0] pick;
@@ -70,7 +80,7 @@ module crn_contain_seq #(
       if (candidate >= NumPorts) begin
         candidate = candidate - NumPorts;
       end
-      if (!pick_valid && wait_q[candidate]) begin
+      if (!pick_valid && wait_all[candidate[PortBits-1:0]]) begin
         pick_valid = 1'b1;
         pick = PortBits'(candidate);
       end
@@ -107,7 +117,7 @@ module crn_contain_seq #(
           end
         end
         SeqQuiet: begin
-          if (quiet_i[port_q]) begin
+          if (quiet_all[port_q]) begin
             state_q <= SeqClear;
             count_q <= length;
             held_q[port_q] <= 1'b0;
@@ -116,7 +126,7 @@ module crn_contain_seq #(
         SeqClear: begin
           count_q <= count_q - 1'b1;
           if (clear_end) begin
-            if (enable_i[port_q]) begin
+            if (enable_all[port_q]) begin
               state_q <= SeqUp;
             end else begin
               state_q <= SeqIdle;
