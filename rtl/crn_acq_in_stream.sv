@@ -411,7 +411,7 @@ module crn_acq_in_stream #(
   logic [SegCountBits-1:0] fail_div_q;
   logic [SegAddrBits:0] fail_rem_q;
   logic [SegAddrBits:0] fail_rem_shift;
-  logic [SegAddrBits:0] fail_count;
+  logic [SegAddrBits:0] fail_count_q;
   logic [SegBeatBits-1:0] fail_beat_q;
   logic fail_done;
   logic fail_zero;
@@ -421,7 +421,6 @@ module crn_acq_in_stream #(
   assign fail_take = teardown_i && !idle_or_stopped && !arm_take;
   assign fail_pending = fail_take || fail_take_q || (fail_calc_q && !fail_none_q) || fail_busy_q;
   assign fail_zero = fail_calc_q && fail_none_q;
-  assign fail_count = {1'b0, ring_last_q} + 1'b1;
   assign fail_rem_shift = {fail_rem_q[SegAddrBits-1:0], fail_div_q[SegCountBits-1]};
   assign fail_done = fail_busy_q && (fail_step_q == StepBits'(1));
 
@@ -439,6 +438,7 @@ module crn_acq_in_stream #(
       fail_div_q <= '0;
       fail_rem_q <= '0;
       fail_beat_q <= '0;
+      fail_count_q <= '0;
     end else begin
       fail_take_q <= fail_take;
       fail_calc_q <= fail_take_q && !arm_take;
@@ -458,10 +458,12 @@ module crn_acq_in_stream #(
         fail_div_q <= fail_last_q[SeqBits-1:SegBeatBits];
         fail_rem_q <= '0;
         fail_beat_q <= fail_last_q[SegBeatBits-1:0];
+        fail_count_q <= {1'b0, ring_last_q} + 1'b1;
       end else if (fail_busy_q) begin
         fail_step_q <= fail_step_q - 1'b1;
         fail_div_q <= fail_div_q << 1;
-        fail_rem_q <= (fail_rem_shift >= fail_count) ? fail_rem_shift - fail_count : fail_rem_shift;
+        fail_rem_q <= (fail_rem_shift >= fail_count_q) ? fail_rem_shift - fail_count_q :
+            fail_rem_shift;
         if (fail_done) begin
           fail_busy_q <= 1'b0;
         end
@@ -483,7 +485,7 @@ module crn_acq_in_stream #(
   logic [SegAddrBits:0] fail_rem_last;
   logic [SegAddrBits-1:0] fail_seg_addr;
 
-  assign fail_rem_last = (fail_rem_shift >= fail_count) ? fail_rem_shift - fail_count :
+  assign fail_rem_last = (fail_rem_shift >= fail_count_q) ? fail_rem_shift - fail_count_q :
       fail_rem_shift;
   assign fail_seg_addr = ring_base_q + fail_rem_last[SegAddrBits-1:0];
 
@@ -541,7 +543,8 @@ module crn_acq_in_stream #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && (state_q == StTriggered) |-> post_left_q != '0);
   remainder_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_busy_q |-> fail_rem_q < fail_count);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_busy_q |-> fail_rem_q < fail_count_q);
   stop_done_has_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_done_i |-> stops_out_q != '0);
   stops_bounded :
