@@ -60,20 +60,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 43,585
-     - 11,784
-     - 12
-     - 43
-     - ``u_desc.head_q[0]`` to ``u_stream.trig_rec_o[31]``
+     - 45,195
+     - 12,109
+     - 2
+     - 95
+     - ``u_segbuf.write_ptr_q[0]`` to ``u_stream.trig_rec_o[31]``
      - 7
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 16,344
-     - 3,293
-     - 1
+     - 18,107
+     - 3,837
+     - 38
+     - 21
+     - ``mem_fence_i[3]`` to ``ctx_q[76]``
      - 10
-     - ``commit_entry_i[155]`` to ``request_ring_ok_q[1]``
-     - 5
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 150,925
@@ -124,36 +124,36 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 11
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
-     - 33,405
-     - 9,392
-     - 22
-     - 5
-     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[4]``
-     - 4
+     - 33,601
+     - 9,400
+     - 20
+     - 9
+     - ``sw_cfg_i[48]`` to ``pace_grant_o[31]``
+     - 3
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 15,847
-     - 4,173
-     - 3
-     - 7
-     - ``slot_stream_q[18]`` to ``slot_ok_q[6]``
-     - 3
+     - 16,192
+     - 4,177
+     - 30
+     - 75
+     - ``slot_stream_q[1]`` to ``slot_ok_q[0]``
+     - 2
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 39,041
-     - 8,919
-     - 16
-     - 4
-     - ``u_log.last_q[5]`` to ``u_log.slot_q[870]``
-     - 17
+     - 40,932
+     - 8,975
+     - 18
+     - 34
+     - ``u_log.last_q[5]`` to ``u_log.slot_q[1719]``
+     - 7
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 10,517
-     - 2,427
-     - 391
-     - 238
-     - ``ar_addr_q[8]`` to ``errlog_pop_o``
-     - 2
+     - 10,512
+     - 2,435
+     - 267
+     - 148
+     - ``ar_addr_q[3]`` to ``errlog_pop_o``
+     - 1
      - ``make synth UNIT=crn_regs``
    * - crn_fifo
      - 1,015
