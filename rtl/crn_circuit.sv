@@ -377,13 +377,15 @@ module crn_circuit
     end
   end
 
-  // quiet once the stream holds no context and its disable has been taken
+  // quiet once the stream's disable has been taken and it holds no context, except on a failed
+  // memory port, whose own clear frees it later and may wait behind this port in the sequencer
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
       quiet_o[s] = !request_q[s] && !pending_q[s];
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned c = 0; c < Contexts; c++) begin
-          if ((ctx_q[m][c].state != CtxFree) && (ctx_q[m][c].stream == StreamBits'(s))) begin
+          if ((ctx_q[m][c].state != CtxFree) && (ctx_q[m][c].stream == StreamBits'(s)) &&
+              !mem_fence_i[m]) begin
             quiet_o[s] = 1'b0;
           end
         end

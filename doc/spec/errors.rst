@@ -275,8 +275,9 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     complete with SLVERR, messages for node a are dropped by the control network
                     and no trigger word is sent to the port. The port is quiet when the
                     containment barrier has completed, the descriptor queue is empty, no circuit
-                    context of the stream is in use, no register access to the module is open
-                    and the control network holds no message for the module. The clear resets
+                    context of the stream is in use except on a fenced memory port, no register
+                    access to the module is open and the control network holds no message for
+                    the module. The clear resets
                     the link receiver with its FIFOs, framing, credits and pacing, the port's
                     trigger count, and the count of control-link credits held for the module. The stream keeps its state, its sequence numbers, its counts
                     and its trigger record

@@ -246,7 +246,7 @@ module tb_crn_circuit_case
     if (m_request[s] || m_pending[s]) return 0;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
-        if ((m_state[m][c] != MFree) && (m_stream[m][c] == s)) return 0;
+        if ((m_state[m][c] != MFree) && (m_stream[m][c] == s) && !mem_fence[m]) return 0;
       end
     end
     return 1;
