@@ -250,9 +250,9 @@ whose enable is low in a cycle in which ``fence[p]`` is low waits from the next 
 broken port but without a log entry. If the enable is low in cycle q + N, the last cycle of the
 clear, the port is held instead of brought up: from q + N + 1 it stays fenced and cleared, with
 its reset output asserted, the sequence has ended in q + N, and the sequencer is free from
-q + N + 1. A held port whose enable is high in a cycle in which it is neither waiting nor taken waits
-from the next cycle. When it is taken, its clear continues without a gap for N more cycles after its
-quiet cycle q, and it is then brought up as above.
+q + N + 1. A held port whose enable is high in a cycle in which it is neither waiting nor taken
+waits from the next cycle. When it is taken, its clear continues without a gap for N more cycles
+after its quiet cycle q, and it is then brought up as above.
 
 Units
 ^^^^^
@@ -260,7 +260,8 @@ Units
 Every unit takes the fence and the clear of the ports it serves and reports, per port, that it
 holds nothing more for it. The reports are ANDed into ``port_quiet``. During the clear the logic
 behind the port returns synchronously to its reset state, except where the table says otherwise,
-and its ports are quiet. The protocol checker of the port is cleared as well.
+and its ports are quiet. The protocol checker of the port is cleared as well, so it reports no
+error of the port while the clear lasts.
 
 ==================  =============================================================================
 Port                Fence, quiet and clear
@@ -277,10 +278,10 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     containment barrier has completed, the descriptor queue is empty, no circuit
                     context of the stream is in use except on a fenced memory port, no register
                     access to the module is open and the control network holds no message for
-                    the module. The clear resets
-                    the link receiver with its FIFOs, framing, credits and pacing, the port's
-                    trigger count, and the count of control-link credits held for the module. The stream keeps its state, its sequence numbers, its counts
-                    and its trigger record
+                    the module. The clear resets the link receiver with its FIFOs, framing,
+                    credits and pacing, the port's trigger count, and the count of control-link
+                    credits held for the module. The stream keeps its state, its sequence
+                    numbers, its counts and its trigger record
 processing q        The engine's link sends no flit and its AXI4 subordinate takes no transfer.
                     Open bursts of the subordinate complete with SLVERR
 host                The AXI4 subordinate takes no transfer, and open bursts complete with SLVERR.
@@ -296,10 +297,9 @@ An acquisition stream that is torn down is handled as follows:
 
 * Its entry in force is disabled. A commit of the stream waiting for admission is rejected with
   ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved context
-  freed, and commits made while the stream is torn down, or that target a fenced memory port, are rejected
-  with ``RejBusy``. A live
-  context on a healthy port becomes retiring and leaves the calendar once its writes are
-  acknowledged, as for a disable. A context on a failed memory port leaves the calendar at the
+  freed, and commits made while the stream is torn down, or that target a fenced memory port,
+  are rejected with ``RejBusy``. A live context on a healthy port becomes retiring and leaves the
+  calendar once its writes are acknowledged, as for a disable. A context on a failed memory port leaves the calendar at the
   fence and is freed by the port's clear.
 * Its barriers complete with an error (see "Stop and flush barriers"). While its acquisition port
   is fenced, no completion message is sent to the module, but the ``STREAM_DONE`` bits are set.
@@ -317,10 +317,12 @@ accepted beat. The position F is taken in the cycle in which the fence of the me
 the oldest unacknowledged sequence number of the stream's context on that port when the context
 has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` is then the ring
 address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
-beat after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record final) rises
+beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record final) rises
 only once it is in place, at most 70 cycles after the fence.
 
 Every request outstanding for a contained port completes exactly once. A module register access
-ends with SLVERR (read data 0) in the first cycle of the fence, or, when the access starts while
-the port is fenced, in the cycle after it starts. It is not sent, and no module timeout is
-logged for it. A response that the module sends for it later is ignored.
+that is waiting for a tag, for the control network or for its response when the fence rises ends
+with SLVERR (read data 0) on the AXI4-Lite port in the next cycle, and its tag is freed. An access
+that the register block takes while the port is fenced is not sent, and its SLVERR response is
+valid three cycles after its address handshake when no other access is in progress.
+No module timeout is logged for either, and a response that the module sends later is ignored.
