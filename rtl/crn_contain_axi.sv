@@ -381,10 +381,10 @@ module crn_contain_axi #(
 
 `ifndef SYNTHESIS
   addr_ahead_followed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) addr_push |-> addr_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) addr_push && !clear_i |-> addr_push_ready);
 
   data_ahead_followed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_push |-> data_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_push && !clear_i |-> data_push_ready);
 
   // data is queued ahead only while no address waits for it
   data_ahead_without_address :

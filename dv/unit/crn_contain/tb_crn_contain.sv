@@ -571,6 +571,38 @@ module tb_crn_contain;
     end
   endfunction
 
+  // the clear of a port resets its checker, which ignores the inputs of every cleared cycle
+  function automatic void model_clear_acq(int p);
+    for (int l = 0; l < Lanes; l++) m_held[p][l] = 0;
+    m_open[p]  = 1'b0;
+    m_beats[p] = 0;
+  endfunction
+
+  function automatic void model_clear_pe(int q);
+    m_pe_held[q][0] = 0;
+    m_pe_held[q][1] = 0;
+  endfunction
+
+  function automatic void model_clear_axi(int s);
+    pv_aw_valid[s] = 1'b0;
+    pv_aw_ready[s] = 1'b0;
+    pv_w_valid[s]  = 1'b0;
+    pv_w_ready[s]  = 1'b0;
+    pv_ar_valid[s] = 1'b0;
+    pv_ar_ready[s] = 1'b0;
+    m_awq[s].delete();
+    m_ahead[s].delete();
+    m_wbeats[s] = 0;
+  endfunction
+
+  function automatic void model_clear_mem(int m);
+    for (int t = 0; t < Tags; t++) begin
+      m_rd_open[m][t] = 1'b0;
+      m_wr_open[m][t] = 1'b0;
+    end
+    for (int s = 0; s < A; s++) m_circ_pend[m][s] = 0;
+  endfunction
+
   function automatic void model_reset();
     foreach (m_held[p, l]) m_held[p][l] = 0;
     foreach (m_open[p]) begin
@@ -678,10 +710,22 @@ module tb_crn_contain;
       cycle = 0;
       occupancy = 0;
     end else begin
-      for (int p = 0; p < A; p++) model_acq(p);
-      for (int q = 0; q < P; q++) model_pe(q);
-      for (int s = 0; s < Subs; s++) model_axi(s);
-      for (int m = 0; m < M; m++) model_mem(m);
+      for (int p = 0; p < A; p++) begin
+        if (sq_clear(p)) model_clear_acq(p);
+        else model_acq(p);
+      end
+      for (int q = 0; q < P; q++) begin
+        if (sq_clear(PortPe + q)) model_clear_pe(q);
+        else model_pe(q);
+      end
+      for (int s = 0; s < Subs; s++) begin
+        if (sq_clear(sub_port(s))) model_clear_axi(s);
+        else model_axi(s);
+      end
+      for (int m = 0; m < M; m++) begin
+        if (sq_clear(PortMem + m)) model_clear_mem(m);
+        else model_mem(m);
+      end
       model_reported();
       sq_step();
       scoreboard();
@@ -1043,6 +1087,25 @@ module tb_crn_contain;
     int total;
     int bit_index;
     burst_t b;
+
+    // an engine is reset with its port, and the host is taken to restart its bursts too, so that
+    // no data arrives for addresses that the cleared checker no longer knows
+    if (port_clear[sub_port(s)]) begin
+      bq[s].delete();
+      aw_on[s] = 1'b0;
+      w_on[s] = 1'b0;
+      ar_on[s] = 1'b0;
+      aw_next[s] = 0;
+      w_next[s] = 0;
+      w_beat[s] = 0;
+      aw_shown[s] = 1'b0;
+      w_shown[s] = 1'b0;
+      ar_shown[s] = 1'b0;
+      sub_req[s].aw_valid = 1'b0;
+      sub_req[s].w_valid = 1'b0;
+      sub_req[s].ar_valid = 1'b0;
+      return;
+    end
 
     sub_rsp[s].aw_ready = chance(p_ready);
     sub_rsp[s].w_ready  = chance(p_ready);
@@ -2338,6 +2401,37 @@ module tb_crn_contain;
     drain(name);
   endtask
 
+  // random traffic with faults on every checker while ports are contained and cleared: the
+  // checker of a cleared port starts again from its reset state
+  task automatic random_contained(string name, int cycles);
+    int clears;
+    p_fault = 3;
+    p_pop = 100;
+    timely = 1'b0;
+    random_on = 1'b1;
+    phase_logged = logged;
+    port_quiet = '1;
+    contain_ready = 1'b1;
+    clears = 0;
+    for (int k = 0; k < cycles; k++) begin
+      if (k % 1000 == 0) sw_cfg.contain_reset_cycles = 16'(rnd(6));
+      for (int p = 0; p < 15; p++) begin
+        if (chance(2)) port_quiet[p] = !port_quiet[p];
+        if (rnd(5000) == 0) port_enable[p] = !port_enable[p];
+        if (port_clear[p]) clears++;
+      end
+      contain_ready = chance(80);
+      next_cycle();
+    end
+    port_enable = '1;
+    port_quiet = '1;
+    contain_ready = 1'b1;
+    drain(name);
+    $display("%s: %0d port cycles under clear", name, clears);
+    if (clears == 0) fail({name, ": no port was cleared"});
+    else seen_kind["clear in random traffic"] = 1;
+  endtask
+
   initial begin
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -2380,6 +2474,9 @@ module tb_crn_contain;
     seq_order();
     seq_enable();
     seq_random(20000);
+    pulse_reset();
+    random_contained("random with containment", 8000);
+    seq_wait_free(5000);
     port_quiet = '0;
     port_enable = '1;
     sw_cfg.contain_reset_cycles = '0;
@@ -2404,6 +2501,7 @@ module tb_crn_contain;
           "seq length 0",
           "seq enable",
           "seq disable in clear",
+          "clear in random traffic",
           "data ahead, length kept",
           "data ahead, length broken",
           "c1.0",
