@@ -160,7 +160,9 @@ Such a burst ends at its ``WLAST``, or after 256 beats, and is checked against i
 the AW arrives. Its error carries the time of the AW. The checker follows up to 8 write addresses
 whose data has not ended, and up to 4 write bursts whose address has not come, and assertions check
 that neither limit is passed. Write data whose address never comes, write strobes outside the byte
-lanes of a narrow transfer, and the channels driven by the switch are not checked.
+lanes of a narrow transfer, and the channels driven by the switch are not checked. The clear of
+a port by containment empties both lists, so write data of a burst whose address came before the
+clear counts as data ahead of its address.
 
 Memory port checks
 ~~~~~~~~~~~~~~~~~~
