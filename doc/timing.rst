@@ -68,12 +68,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 18
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 16,344
-     - 3,293
-     - 1
+     - 18,107
+     - 3,837
+     - 38
+     - 21
+     - ``mem_fence_i[3]`` to ``ctx_q[76]``
      - 10
-     - ``commit_entry_i[155]`` to ``request_ring_ok_q[1]``
-     - 5
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 150,925
@@ -132,20 +132,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 8
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 15,847
-     - 4,173
-     - 3
-     - 7
-     - ``slot_stream_q[18]`` to ``slot_ok_q[6]``
-     - 3
+     - 16,192
+     - 4,177
+     - 30
+     - 75
+     - ``slot_stream_q[1]`` to ``slot_ok_q[0]``
+     - 2
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 39,041
-     - 8,919
-     - 16
-     - 4
-     - ``u_log.last_q[5]`` to ``u_log.slot_q[870]``
-     - 17
+     - 40,932
+     - 8,975
+     - 18
+     - 34
+     - ``u_log.last_q[5]`` to ``u_log.slot_q[1719]``
+     - 7
      - ``make synth UNIT=crn_contain``
    * - crn_regs
      - 11,133

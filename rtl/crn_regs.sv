@@ -78,7 +78,10 @@ module crn_regs
     input  logic                              stats_rd_hit_i,
     input  logic                              stats_rd_ready_i,
     output logic           [StatWordBits-1:0] stats_wr_word_o,
-    input  logic                              stats_wr_hit_i
+    input  logic                              stats_wr_hit_i,
+
+    input  logic [Acq-1:0] fence_i,
+    output logic [Acq-1:0] quiet_o
 );
 
   localparam int unsigned WordBits = LiteDataBits;
@@ -220,6 +223,7 @@ module crn_regs
   logic rsp_error;
   logic timeout_hit;
   logic mod_finish;
+  logic fence_hit;
   logic mod_close_q;
   logic [ModTagBits-1:0] mod_close_tag_q;
   logic err_valid_q;
@@ -405,7 +409,10 @@ module crn_regs
   // network is withdrawn
   assign timeout_hit = ((access_q == AccSend) || (access_q == AccWait)) && mod_timeout_i &&
       (mod_timeout_tag_i == mod_tag_q);
-  assign mod_finish = timeout_hit || rsp_hit;
+  // an access to a fenced module ends at once with SLVERR, and is not a timeout
+  assign fence_hit = ((access_q == AccOpen) || (access_q == AccSend) || (access_q == AccWait)) &&
+      fence_i[mod_port_q];
+  assign mod_finish = timeout_hit || rsp_hit || fence_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -478,17 +485,20 @@ module crn_regs
         end
         default: access_q <= AccIdle;
       endcase
+      if (fence_hit) begin
+        access_q <= AccIdle;
+      end
 
       if (mod_finish) begin
         serial_q    <= serial_q + 1'b1;
-        mod_close_q <= !timeout_hit;
-        err_valid_q <= timeout_hit;
+        mod_close_q <= !timeout_hit && (access_q != AccOpen);
+        err_valid_q <= timeout_hit && !fence_hit;
         if (mod_write_q) begin
           b_valid_q <= 1'b1;
-          b_resp_q  <= (timeout_hit || rsp_error) ? RespSlverr : RespOkay;
+          b_resp_q  <= (timeout_hit || rsp_error || fence_hit) ? RespSlverr : RespOkay;
         end else begin
           r_valid_q <= 1'b1;
-          r_resp_q  <= (timeout_hit || rsp_error) ? RespSlverr : RespOkay;
+          r_resp_q  <= (timeout_hit || rsp_error || fence_hit) ? RespSlverr : RespOkay;
         end
       end
     end
@@ -510,7 +520,8 @@ module crn_regs
         mod_index_q <= aw_addr_q[2+:ModRegIndexBits];
         mod_data_q  <= w_data_q;
       end else if (mod_finish && !mod_write_q) begin
-        r_data_q <= (timeout_hit || rsp_error) ? '0 : host_rsp_msg_i.payload[WordBits-1:0];
+        r_data_q <= (timeout_hit || rsp_error || fence_hit) ? '0 :
+            host_rsp_msg_i.payload[WordBits-1:0];
       end
       if (timeout_hit) begin
         err_q.cause <= ErrModuleTimeout;
@@ -523,7 +534,13 @@ module crn_regs
     end
   end
 
-  assign mod_open_o = (access_q == AccOpen);
+  assign mod_open_o = (access_q == AccOpen) && !fence_i[mod_port_q];
+
+  always_comb begin
+    for (int unsigned port = 0; port < Acq; port++) begin
+      quiet_o[port] = (access_q == AccIdle) || (mod_port_q != ModPortBits'(port));
+    end
+  end
   assign mod_port_o = mod_port_q;
   assign mod_close_o = mod_close_q;
   assign mod_close_tag_o = mod_close_tag_q;
@@ -762,14 +779,14 @@ module crn_regs
   ));
   open_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mod_open_o && !mod_ready_i |=> mod_open_o && $stable(
+      mod_open_o && !mod_ready_i |=> (mod_open_o && $stable(
       mod_port_o
-  ));
+  )) || fence_i[mod_port_o]);
   request_held_until_timeout :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_req_valid_o && !host_req_ready_i |=> $stable(
       host_req_msg_o
-  ) && (host_req_valid_o || timeout_hit));
+  ) && (host_req_valid_o || timeout_hit || fence_hit));
   stats_read_address_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_start && (read_region == RegionStats) |-> $stable(
@@ -778,7 +795,8 @@ module crn_regs
   errlog_pop_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) errlog_pop_o |-> errlog_valid_i);
   close_after_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mod_close_o |-> $past(rsp_hit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mod_close_o |-> $past(rsp_hit || fence_hit));
   window_strobes_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (access_q == AccOpen) && $past(
       access_q == AccIdle

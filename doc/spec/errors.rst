@@ -8,9 +8,9 @@ break it finds, and every timeout reported by another unit, is written to the er
 cause, its port and a detail field, and each entry written raises ``IRQ_STATUS[0]``. SLVERR and
 DECERR responses from memory are forwarded to the requester and are not protocol breaks.
 
-The containment sequence, which isolates and resets the port that broke the protocol, is not built
-yet. Until it is, a protocol break is logged and signalled, ``port_rst_no`` stays high, and the port
-keeps running. The rule it will follow is given at the end of this section.
+A protocol break or timeout also starts the containment of its port, which isolates the port,
+completes what is outstanding for it, resets it and brings it back up while the other fourteen
+ports keep running (see `Containment sequence`_).
 
 Error log
 ~~~~~~~~~
@@ -160,7 +160,9 @@ Such a burst ends at its ``WLAST``, or after 256 beats, and is checked against i
 the AW arrives. Its error carries the time of the AW. The checker follows up to 8 write addresses
 whose data has not ended, and up to 4 write bursts whose address has not come, and assertions check
 that neither limit is passed. Write data whose address never comes, write strobes outside the byte
-lanes of a narrow transfer, and the channels driven by the switch are not checked.
+lanes of a narrow transfer, and the channels driven by the switch are not checked. The clear of
+a port by containment empties both lists, so write data of a burst whose address came before the
+clear counts as data ahead of its address.
 
 Memory port checks
 ~~~~~~~~~~~~~~~~~~
@@ -188,26 +190,141 @@ claims to be.
 Containment sequence
 ~~~~~~~~~~~~~~~~~~~~
 
-This sequence is not built. When it is built, a protocol break or timeout on port p starts it, and
-the other fourteen ports keep running throughout.
+Every protocol break and every timeout starts the containment of the port it is logged against.
+Containment has four phases, which every port passes through in this order: fence, quiet, clear
+and bring-up. The fence begins at once for every broken port, while the later phases run for one
+port at a time. The other ports keep running throughout.
 
-1. Fence. From the cycle after the error is detected, port p takes no transfer and returns no
-   credit. Flits, AXI4 requests and responses arriving on it are dropped.
-2. Tear down. For an acquisition port, its stream is stopped and its circuit leaves its calendar.
-   For a memory port, every circuit on it is torn down. Accepted beats of a torn-down stream are
-   written or covered by a closing gap record, except when the memory port itself failed, in which
-   case the last acknowledged ring position is reported in the trigger record.
-3. Complete. Every request outstanding for port p completes with SLVERR: requester bursts on a
-   failed memory port, module register accesses to a failed acquisition port, and every open burst
-   of a failed host or engine subordinate. Barriers waiting on the port complete with error.
-4. Drain. Responses that a failed memory still owes are taken and dropped. Their tags stay held until
-   the memory answers or the memory port is reset.
-5. Reset. ``port_clear_o[p]`` clears the logic behind the port, and the port's reset output resets
-   the device, both for a programmed number of cycles. The reset output is ``port_rst_no[p]`` for
-   an acquisition or processing port and ``port_rst_no[p-1]`` for a memory port. The host has
-   none.
-6. Bring-up. The port's credits are advertised again as after the global reset, and an acquisition
-   module or engine is sent ``OpPortUp`` from node 12.
+========  ====================================================================================
+Phase     Port p
+========  ====================================================================================
+fence     ``fence[p]`` is high. The port takes no transfer and returns no credit, and flits,
+          requests and responses arriving on it are dropped. What is outstanding for the port
+          is completed or torn down
+quiet     ``fence[p]`` is high and the sequencer waits for ``port_quiet[p]``
+clear     ``fence[p]``, ``port_clear[p]`` and the port's reset output are asserted for the
+          containment reset length
+bring-up  ``fence[p]`` and ``port_clear[p]`` are low. The port advertises its credits as after
+          the global reset, and an acquisition module or engine is sent ``OpPortUp``
+========  ====================================================================================
 
-One port is contained at a time, and a break on another port waits until the sequence in progress
-has ended. The error log entry is written when the break is detected, before the sequence starts.
+Sequencer
+^^^^^^^^^
+
+An error with time t starts the containment of its port unless ``fence[p]`` is already high in
+cycle t + 1. ``fence[p]`` then rises in cycle t + 2, and the port waits for the sequencer. Every
+error is logged as described above, including the errors of a port in containment, which start
+nothing more. The start does not depend on the log, so an error dropped from a full log still
+starts the containment of its port. Errors of several ports in one cycle fence all of them.
+
+The sequencer serves one waiting port at a time. When it is free in a cycle, it takes the port
+waiting in that cycle that comes first in the order following the port it served last, from 14
+back to 0. After the global reset the order starts at port 0. The sequencer is free from cycle 0.
+With port p taken in cycle c and N the containment reset length (``contain_reset_cycles``, 64
+after reset, 0 acts as 1), the sequence runs as follows:
+
+================  ===================================================================================
+Cycle             Port p
+================  ===================================================================================
+c                 taken, and no longer waiting. ``fence[p]`` stays high
+c + 1 to q        waits for ``port_quiet[p]``, where q is the first cycle from c + 1 on with
+                  ``port_quiet[p]`` high
+q + 1 to q + N    ``port_clear[p]`` and the reset output asserted, ``fence[p]`` high
+q + N + 1 to u    ``fence[p]`` and ``port_clear[p]`` low. For an acquisition port or an engine,
+                  ``OpPortUp`` (source 12, destination p, tag 0, payload 0) is offered to the control
+                  network, and u is the cycle in which the network takes it. For the host and a
+                  memory port, u = q + N + 1
+================  ===================================================================================
+
+The sequence ends in cycle u, and the sequencer is free again from cycle u + 1.
+
+=================  ======  ===============================
+Port               p       Reset output
+=================  ======  ===============================
+acquisition a      0-7     ``port_rst_no[a]``
+processing q       8, 9    ``port_rst_no[8+q]``
+host               10      none
+memory m           11-14   ``port_rst_no[10+m]``
+=================  ======  ===============================
+
+Every port can be disabled with its bit of ``port_enable_i`` (the port enable register). A port
+whose enable is low in a cycle in which ``fence[p]`` is low waits from the next cycle, like a
+broken port but without a log entry. If the enable is low in cycle q + N, the last cycle of the
+clear, the port is held instead of brought up: from q + N + 1 it stays fenced and cleared, with
+its reset output asserted, the sequence has ended in q + N, and the sequencer is free from
+q + N + 1. A held port whose enable is high in a cycle in which it is neither waiting nor taken
+waits from the next cycle. When it is taken, its clear continues without a gap for N more cycles
+after its quiet cycle q, and it is then brought up as above.
+
+Units
+^^^^^
+
+Every unit takes the fence and the clear of the ports it serves and reports, per port, that it
+holds nothing more for it. The reports are ANDed into ``port_quiet``. During the clear the logic
+behind the port returns synchronously to its reset state, except where the table says otherwise,
+and its ports are quiet. The protocol checker of the port is cleared as well, so it reports no
+error of the port while the clear lasts.
+
+==================  =============================================================================
+Port                Fence, quiet and clear
+==================  =============================================================================
+acquisition a       Flits arriving from the first cycle of the fence are dropped without changing
+                    any state of the port, no credit is returned and no token requested, and the
+                    responses and events already received are not passed on. The beats already in
+                    the bulk FIFO and the barrier messages already received are handed to the
+                    stream. The stream then places the containment barrier (``BarContain``), a
+                    stop after every bulk beat received before the fence. The circuit table
+                    disables the stream's entry (see below). Module register accesses to window a
+                    complete with SLVERR, messages for node a are dropped by the control network
+                    and no trigger word is sent to the port. The port is quiet when the
+                    containment barrier has completed, the descriptor queue is empty, no circuit
+                    context of the stream is in use except on a fenced memory port, no register
+                    access to the module is open and the control network holds no message for
+                    the module. The clear resets the link receiver with its FIFOs, framing,
+                    credits and pacing, the port's trigger count, and the count of control-link
+                    credits held for the module. The stream keeps its state, its sequence
+                    numbers, its counts and its trigger record
+processing q        The engine's link sends no flit and its AXI4 subordinate takes no transfer.
+                    Open bursts of the subordinate complete with SLVERR
+host                The AXI4 subordinate takes no transfer, and open bursts complete with SLVERR.
+                    The host has no reset output and is not sent a notice
+memory m            The bridge issues nothing more, and the responses that the memory still owes
+                    are taken and dropped. Requester bursts routed to port m, open or arriving
+                    during the fence, complete with SLVERR. Their tags stay held until the memory
+                    answers or the clear. Every stream with a circuit context on port m is torn
+                    down. The clear resets the bridge and frees the port's held tags
+==================  =============================================================================
+
+An acquisition stream that is torn down is handled as follows:
+
+* Its entry in force is disabled. A commit of the stream waiting for admission is rejected with
+  ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved context
+  freed, and commits made while the stream is torn down, or that target a fenced memory port,
+  are rejected with ``RejBusy``. A live context on a healthy port becomes retiring and leaves the
+  calendar once its writes are acknowledged, as for a disable. A context on a failed memory port leaves the calendar at the
+  fence and is freed by the port's clear.
+* Its barriers complete with an error (see "Stop and flush barriers"). While its acquisition port
+  is fenced, no completion message is sent to the module, but the ``STREAM_DONE`` bits are set.
+* After the containment of an acquisition port the stream is Stopped, or Idle if it was idle, with
+  its trigger record final. After the teardown for a failed memory port, the stream is stopped by
+  a containment stop placed after the beats accepted before the stop reaches the stream. Like
+  every containment stop, it completes with an error and sends no message.
+* The stream stays disabled until software commits an enabled entry again, and must then be armed.
+
+Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the
+memory port that holds them, unless that port failed. The writes queued for a failed memory port
+are dropped. A stream that is armed, triggered or stopping when a memory port holding one of its
+contexts fails reports the last acknowledged ring position in ``LAST_ADDR`` instead of the last
+accepted beat. The position F is taken in the cycle in which the fence of the memory port rises:
+the oldest unacknowledged sequence number of the stream's context on that port when the context
+has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` is then the ring
+address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
+beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record final) rises
+only once it is in place, at most 70 cycles after the fence.
+
+Every request outstanding for a contained port completes exactly once. A module register access
+that is waiting for a tag, for the control network or for its response when the fence rises ends
+with SLVERR (read data 0) on the AXI4-Lite port in the next cycle, and its tag is freed. An access
+that the register block takes while the port is fenced is not sent, and its SLVERR response is
+valid three cycles after its address handshake when no other access is in progress.
+No module timeout is logged for either, and a response that the module sends later is ignored.
