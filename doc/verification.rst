@@ -36,13 +36,16 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   words and marks the next beat with the trigger number modulo 16.
                                   Sends events and flushes at its token-bucket cap, or single
                                   barrier messages, when asked. Fault knobs for flits without credit
-                                  and for every malformed-flit rule.
+                                  and for every malformed-flit rule. Its ``port_rst_no`` bit resets
+                                  it as the global reset does, and events it sent before such a
+                                  reset may be missing at the host. Counts ``OpPortUp`` notices.
 memory controller          4      AXI4 subordinate over a sparse byte memory. Random latency, write
                                   responses reordered across IDs, read data interleaved across IDs,
                                   random ready, refresh-like stalls and stall windows of any length.
                                   Fault knobs for a write response that never comes, an unknown ID and
                                   a wrong RLAST. Pages chosen by a test are answered with SLVERR or
-                                  DECERR and not written. Checks the AXI4 rules of the manager side
+                                  DECERR and not written. Its ``port_rst_no`` bit resets it and
+                                  drops what it holds. Checks the AXI4 rules of the manager side
                                   and the memory burst format of the specification.
 AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
                                   aligned and unaligned, with random strobes, IDs and ready. A burst
@@ -52,6 +55,7 @@ register manager           1      AXI4-Lite accesses one at a time, with offsets
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
 processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
+                                  Advertises its credits again after its ``port_rst_no`` bit.
 cover monitor              1      Cover groups over the switch's ports.
 statistics monitor         1      Counts the events of every statistics counter at the switch's
                                   ports and keeps the counters, periods and captures that the
@@ -246,17 +250,25 @@ modreg_events_full    Every module sends host events until the host event store 
 trigger               Runs of triggers, alone and under load. Every trigger word reaches      target: 8 cycles, same cycle at
                       every port exactly 8 cycles after the input, with the event as data.    every port
                       Trigger records with trigger numbers above 16.
-errors                Credit overflow of the response and host event classes, every           containment (logging part)
+errors                Credit overflow of the response and host event classes, every           containment
                       malformed-flit rule, each logged with cause, port, detail and the
                       cycle of the flit, raising ``irq_o[0]``, while a stream on another
-                      port runs. The faulty port then still carries a stream. A seventeenth
-                      credit from an engine and two host bursts that break AXI4 rules are
-                      logged too.
+                      port runs. After each break the port is reset exactly once, gets
+                      ``OpPortUp`` and its credits again. A malformed response ends its
+                      register access with SLVERR at the fence, without a timeout. The
+                      contained port then carries a stream again, and after a packet of 65
+                      beats the clear has closed the packet. A seventeenth credit from an
+                      engine and two host bursts that break AXI4 rules are logged and
+                      contain their ports too.
 mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
                       with no write, an early RLAST, each logged with cause, port and
                       detail. Memory SLVERR on reads and writes is forwarded and not logged.
+                      Each break contains the memory port, whose controller model is reset
+                      with it.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
-                      ``MOD_TIMEOUT``, the timeout logged, the late answer dropped.
+                      ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
+                      late answer is lost with the module's reset. Accesses after the
+                      containment succeed.
 reset_mid             Global reset in the middle of stream, requester, event and register     reset requirement
                       traffic, then a register read, a host read and a bulk beat in the
                       first cycle after reset, reset values, and a full stream.
@@ -264,20 +276,20 @@ dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandw
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
                       without refresh-like stalls, then pe1 withholding ready.
 stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
-                      rate on an idle port, malformed flits inside and outside packets and    and clear
-                      an engine event beyond its credits, a memory stall that drops segments
-                      while one stream takes a change at every segment boundary, so its
-                      queue of segments and runs fills and its link is held back, host and
-                      engine bursts with memory SLVERR and DECERR pages, bursts above
-                      ``MEM_TOP`` and across 4 KiB, module events at slow bucket rates,
-                      module flushes, module register accesses with a stretch of slow host
-                      bucket, then a tag phase in which pe1 waits for a tag. Snapshots every
-                      800 to 2,000 cycles under load: all groups with clear, some groups, no
-                      clear, the clear bit in an unstrobed byte, no group strobed, two
-                      captures back to back, a clear of no group and captures with a
-                      statistics read offered alongside at every offset, each followed by a
-                      read of all 205 registers. Every counter as in `Statistics`_, and
-                      every accepted burst became the memory bursts of the specification.
+                      rate on an idle port, engine events held by the absent egress, a        and clear
+                      memory stall that drops segments while one stream takes a change at
+                      every segment boundary, so its queue of segments and runs fills and
+                      its link is held back, host and engine bursts with memory SLVERR and
+                      DECERR pages and bursts above ``MEM_TOP``, module events at slow
+                      bucket rates, module flushes, module register accesses with a stretch
+                      of slow host bucket, then a tag phase in which pe1 waits for a tag. No
+                      port breaks a rule, so nothing is contained. Snapshots every 800 to
+                      2,000 cycles under load: all groups with clear, some groups, no clear,
+                      the clear bit in an unstrobed byte, no group strobed, two captures
+                      back to back, a clear of no group and captures with a statistics read
+                      offered alongside at every offset, each followed by a read of all 205
+                      registers. Every counter as in `Statistics`_, and every accepted burst
+                      became the memory bursts of the specification.
 stats_reset           Bulk, events and requester traffic, snapshots, then a global reset in   reset requirement for the
                       mid-traffic, a statistics read and a bulk beat in the first cycle       statistics
                       after it, every register at 0, and traffic and snapshots again,
@@ -419,13 +431,39 @@ M22    memory read data valid      readout       assertion in the tracker, cycle
 M25    barrier completion          flush_lap     assertion in the ordering unit, completion with no barrier
 =====  ==========================  ============  ==========================================================
 
+The unit tests of the fence and clear were checked the same way. These are deliberate test bugs
+too, each applied to a copy and run with seed 1, and every run failed. The rows of the requester
+bridge were run against its unit test with the SLVERR completions of the fence.
+
+====================================================  ==============  ========================================
+Fault                                                 Unit test       Seen
+====================================================  ==============  ========================================
+tracker error completion stops one beat short         crn_tracker     port quiet with bursts incomplete
+tracker requester clear frees the issued tags         crn_tracker     tags left busy after the clear
+instead of the others
+tracker lookup not stopped by a memory fence          crn_tracker     assertion, memory data after the fence
+requester bridge ``ARREADY`` not gated by the fence   crn_req_br      assertion, ready high while fenced
+reorder buffer slot table not cleared                 crn_req_br      assertion, quiet falls in the clear
+fenced R beat already on offer turned to SLVERR       crn_req_br      R response differs, assertion
+fenced B given before the burst's last W beat         crn_req_br      B before all W beats were sent
+fenced bridge never retires                           crn_req_br      quiet low after the bound
+fenced wait bound one cycle too long                  crn_req_br      quiet low after the bound
+reorder slots not completed while fenced              crn_req_br      cycle watchdog
+write data queue not emptied while fenced             crn_req_br      cycle watchdog
+requester quiet without the write contexts            crn_req_br      quiet with bursts open, assertion
+memory bridge read beats not dropped while fenced     crn_mem_br      response passed on while fenced, assertion
+write buffer cells of a cleared requester kept        crn_xbar_queue  cell conservation assertion
+====================================================  ==============  ========================================
+
 Not covered
 -----------
 
-The containment sequence, the port resets and the processing egress are not built, so no test
-covers them. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
-high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads
-outstanding on all four memory ports waits for containment. Events to the processing engines are
+Containment is covered at the top level only where the tests above break a port. No top-level
+test yet contains an acquisition port in the middle of its stream, and the reference model does
+not follow the containment stop, so that case is covered by the unit testbench of the acquisition
+port only. The bridges, the tracker and the processing egress do not yet act on the fence and
+clear of their ports, so the requirement's corner case of containment with reads outstanding on
+all four memory ports is not covered. ``pe_valid_o`` is checked to stay low. Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test
 will stall memory while the processing link keeps up, fill the segment buffer part way through a
 segment whose first beats a processing reader could already have taken, and check that the engine

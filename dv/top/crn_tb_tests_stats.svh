@@ -112,7 +112,6 @@ task automatic test_stats();
   longint unsigned activity;
   longint unsigned extra;
   logic [1:0] resp;
-  bit overflowed = 0;
   void'($value$plusargs("run=%d", run));
   set_max_cycles(run + 120000);
   u_stats.enabled = 1;
@@ -136,13 +135,6 @@ task automatic test_stats();
   // slow buckets keep the host event store from filling, module 7 the slowest of all
   for (int a = 0; a < A; a++)
     reg_write(32'(crn_setting_addr(4 + a)), a == 7 ? 32'h0000_0132 : 32'h0000_02c8);
-
-  // malformed flits on the port whose stream stays idle
-  raw_flit(6, 1, crn_ctl_class_e'(5), 1, 1, 0, make_msg(OpEvent, 6, NodeHost, 0, '0), 0);
-  raw_flit(6, 1, ClsBarrier, 1, 1, 0, make_msg(OpEvent, 6, NodeOrder, 0, '0));
-  raw_flit(6, 1, ClsResp, 0, 1, 0, make_msg(OpRegReadResp, 6, NodeHost, 0, '0), 0);
-  raw_flit(6, 0, ClsBarrier, 1, 1, 0, '0);
-  raw_flit(6, 0, ClsResp, 0, 0, 0, '0);
 
   // requesters in their own regions, with error pages and bursts above MEM_TOP
   mem_error_pages.delete();
@@ -181,24 +173,6 @@ task automatic test_stats();
     repeat ($urandom_range(2000, 800)) @(posedge clk);
     axi_h[r].push_cmd(1, 1, top_pages * 4096 + 64'h40 * longint'(round), 3, 6, BurstIncr);
     axi_h[r].push_cmd(0, 2, top_pages * 4096 + 64'h1000 * longint'(round), 7, 6, BurstIncr);
-    // an INCR burst across a 4 KiB boundary, answered with SLVERR by the bridge
-    if (round % 3 == 1)
-      axi_h[r].push_cmd(round % 2, 3, region_of(r) + 64'h2fc0 + 64'h1000 * longint'(round % 8), 3, 6,
-                        BurstIncr, 1, RespSlverr);
-    // beats that break a rule inside an open packet leave the packet as it was
-    if (round == 1) begin
-      while (!acq_h[6].in_pkt || acq_h[6].bulk_cr < 2) @(posedge clk);
-      raw_flit(6, 0, ClsBarrier, 0, 0, 0, '0);
-      while (!acq_h[6].in_pkt || acq_h[6].bulk_cr < 2) @(posedge clk);
-      raw_flit(6, 0, ClsResp, 1, 0, 0, '0);
-    end
-    // an engine event beyond the credits of its class is dropped and not counted
-    // the class FIFO and the output register hold all the module may send to the absent egress
-    if (!overflowed && round >= 1 && acq_h[6].event_cr[1] == 0) begin
-      acq_h[6].event_left[1] = 0;
-      raw_flit(6, 1, ClsEventPe0, 1, 1, 0, make_msg(OpEvent, 6, NodePe0, 0, '0), 0);
-      overflowed = 1;
-    end
     if (!stalled && cycle - start > run / 4) begin
       longint unsigned length = 3000 + $urandom_range(600);
       mem_h[1].add_stall(cycle + 1, length);
@@ -223,7 +197,7 @@ task automatic test_stats();
         stats_snapshot(StatsAllGroups, 1, $sformatf("round %0d, two captures", round));
         stats_snapshot(0, 1, $sformatf("round %0d, clear of no group", round));
       end
-      7: begin
+      1: begin
         // captures with a read offered alongside, at every offset from the write
         for (int d = 0; d < 7; d++) begin
           logic [31:0] value;
@@ -352,7 +326,6 @@ task automatic test_stats();
   for (int p = 0; p < A; p++) activity += u_stats.total[stats_index(0, p, 7)];
   tb_check(activity > 0, "no control flit preempted a packet");
   tb_check(u_stats.total[stats_index(0, 2, 8)] > 1, "the bulk link of stream 2 was never held back");
-  tb_check(overflowed, "no engine event was sent beyond its credits");
   tb_check(crn_model_query(2, QGapCount) + crn_model_query(3, QGapCount) > 0,
            "the stall on memory port 1 dropped no segment");
   activity = 0;
