@@ -19,7 +19,8 @@ module crn_tb_stats #(
     input crn_pkg::crn_lite_req_t reg_req_i,
     input crn_pkg::crn_lite_rsp_t reg_rsp_i,
     input crn_pkg::crn_mem_req_t [M-1:0] mem_req_i,
-    input crn_pkg::crn_mem_rsp_t [M-1:0] mem_rsp_i
+    input crn_pkg::crn_mem_rsp_t [M-1:0] mem_rsp_i,
+    input logic [13:0] port_rst_ni
 );
   import crn_pkg::*;
   import crn_tb_pkg::*;
@@ -75,6 +76,15 @@ module crn_tb_stats #(
   localparam int PacedInit = 14;
 
   bit enabled = 0;
+
+  // containment: fence and clear of the acquisition ports, and the cycles of breaks and resets
+  bit fence_pending[A];
+  longint unsigned fence_start[A];
+  bit clearing[A];
+  bit hold_lower_off[A];
+  longint unsigned break_cycles[15][$];
+  longint unsigned clear_cycles[15][$];
+  logic [13:0] port_rst_q = '1;
   bit verbose = 0;
   bit check_latency = 1;
   int tag_probe = -1;
@@ -281,6 +291,7 @@ module crn_tb_stats #(
         if (k == 0) return CheckCumulative;
         return i <= SourceHost ? CheckCycles : CheckExact;
       end
+      5: return CheckCumulative;
       default: return CheckExact;
     endcase
   endfunction
@@ -312,6 +323,11 @@ module crn_tb_stats #(
     end
     snaps = 0;
     for (int g = 0; g < 6; g++) last_clear[g] = -1;
+    for (int p = 0; p < 15; p++) begin
+      break_cycles[p].delete();
+      clear_cycles[p].delete();
+    end
+    port_rst_q = '1;
     for (int i = 0; i < A; i++) begin
       for (int k = 0; k < 5; k++) begin
         held[i][k] = 0;
@@ -324,6 +340,9 @@ module crn_tb_stats #(
       end
       host_used[i] = 0;
       host_returned[i] = 0;
+      fence_pending[i] = 0;
+      clearing[i] = 0;
+      hold_lower_off[i] = 0;
       open_packet[i] = 0;
       packet_beats[i] = 0;
       paced_used[i] = 0;
@@ -584,7 +603,7 @@ module crn_tb_stats #(
       longint unsigned used_before = x >= 1 ? paced_history[i][(x-1)%History] : 0;
       if (!pulse_next && used_before > paced_returned[i]) hold_possible[i]++;
       // a host event credit owed and no grant: the bucket is empty
-      if (!pulse_next && x >= 2 + EventMargin + 1 &&
+      if (!pulse_next && !hold_lower_off[i] && x >= 2 + EventMargin + 1 &&
           (!store_full_seen || store_full_cycle + 2 + EventMargin < x) &&
           host_history[i][(x-2-EventMargin)%History] > host_returned[i])
         hold_certain[i]++;
@@ -608,7 +627,27 @@ module crn_tb_stats #(
       bit pulse[5];
       int avail[5];
       int used[5];
+      bit in_clear = !port_rst_ni[i];
+      bit in_fence = fence_pending[i] && c >= fence_start[i];
+      bit broken = 0;
+      // the clear returns the receiver to its reset state, and the fence ends with it
+      if (in_clear) begin
+        if (!clearing[i]) clear_cycles[i].push_back(c);
+        clearing[i] = 1;
+        open_packet[i] = 0;
+        packet_beats[i] = 0;
+        for (int k = 0; k < 5; k++) begin
+          held[i][k]   = 0;
+          pulses[i][k] = 0;
+        end
+      end else if (clearing[i]) begin
+        clearing[i] = 0;
+        fence_pending[i] = 0;
+        in_fence = 0;
+      end
       pulse = '{cr.bulk, cr.barrier, cr.event_host, cr.event_pe0, cr.event_pe1};
+      if ((in_fence || in_clear) && cr != '0)
+        tb_fail($sformatf("acq %0d: credit returned during its fence or clear in cycle %0d", i, c));
       for (int k = 0; k < 5; k++) begin
         avail[k] = held[i][k] + int'(pulse[k]);
         used[k]  = 0;
@@ -618,40 +657,55 @@ module crn_tb_stats #(
           pulses[i][k]++;
         end
       end
-      if (acq_valid_i[i]) begin
+      // flits of the fence and the clear are dropped without changing any state of the port
+      if (acq_valid_i[i] && !in_fence && !in_clear) begin
         crn_acq_side_t side = acq_side_i[i];
         logic [5:0] op = acq_data_i[i][63:58];
         if (side.ctl) begin
           int cls = int'(side.cls);
           bit framing_bad = !side.first || !side.last || side.mark;
           bit counted = 0;
-          if (cls == 0) begin
+          if (cls > 4) begin
+            broken = 1;
+          end else if (cls == 0) begin
             counted = !framing_bad && (op == OpRegReadResp || op == OpRegWriteResp);
-          end else if (cls <= 4 && avail[cls] > 0) begin
+            broken  = !counted;
+          end else if (avail[cls] > 0) begin
             used[cls] = 1;
             paced_used[i]++;
             if (cls == 2) host_used[i]++;
             counted = !framing_bad && (cls == 1 ? (op == OpStop || op == OpFlush) : op == OpEvent);
+            broken  = !counted;
             if (!counted) malformed_paced[i]++;
             if (counted && cls == 2) host_event_flits++;
             if (counted && cls >= 3) pe_events_counted[i][cls-3]++;
+          end else begin
+            broken = 1;
           end
           if (counted) begin
             acq_pending[slot][i][AcqCtlResp+cls]++;
             if (open_packet[i]) acq_pending[slot][i][AcqPreemptions]++;
           end
         end else if (avail[0] > 0) begin
-          bit bad;
           used[0] = 1;
-          bad = side.cls != 0 || (side.first && open_packet[i]) || (!side.first && !open_packet[i]) ||
+          broken = side.cls != 0 || (side.first && open_packet[i]) || (!side.first && !open_packet[i]) ||
               (!side.first && open_packet[i] && packet_beats[i] >= 64);
-          if (!bad) begin
+          if (!broken) begin
             acq_pending[slot][i][AcqBulkBeats]++;
             if (side.last) acq_pending[slot][i][AcqPackets]++;
             packet_beats[i] = side.first ? 1 : packet_beats[i] + 1;
             open_packet[i]  = !side.last;
           end
+        end else begin
+          broken = 1;
         end
+      end
+      // a protocol break in cycle t fences the port from cycle t+2
+      if (broken && !fence_pending[i]) begin
+        fence_pending[i] = 1;
+        fence_start[i] = c + 2;
+        break_cycles[i].push_back(c);
+        hold_lower_off[i] = 1;
       end
       if (avail[0] == 0) acq_pending[slot][i][AcqNoCredit]++;
       for (int k = 0; k < 5; k++) held[i][k] = avail[k] - used[k];
@@ -872,6 +926,9 @@ module crn_tb_stats #(
         event_hi_addr = crn_reg_addr(RegEventHi, 0);
       end
       hold_cycles(c);
+      for (int r = A; r < 14; r++)
+      if (port_rst_q[r] && !port_rst_ni[r]) clear_cycles[r < 10 ? r : r+1].push_back(c);
+      port_rst_q = port_rst_ni;
       event_reads_late = event_reads;
       lite(c);
       acq_apply(c);
@@ -927,6 +984,17 @@ module crn_tb_stats #(
       snap_lo[k][CtlBase+CtlWords*SourceHost+1] = interval_cycles(host_lo_start, host_lo_end, s);
       snap_hi[k][CtlBase+CtlWords*SourceHost+1] = interval_cycles(host_hi_start, host_hi_end, s);
       snap_hi[k][CtlBase+CtlWords*SourceContain] = longint'(notice_words);
+      // a sequence starts after its break and before its port's reset output
+      for (int p = 0; p < 15; p++) begin
+        longint lo = 0;
+        longint hi = 0;
+        for (int n = 0; n < clear_cycles[p].size(); n++) if (clear_cycles[p][n] < s) lo++;
+        for (int n = 0; n < break_cycles[p].size(); n++) if (break_cycles[p][n] + 2 <= s) hi++;
+        // the breaks of the other ports are not followed, only their resets
+        if (p >= A) hi = p == 10 ? 0 : longint'(clear_cycles[p].size());
+        snap_lo[k][ContainBase+p] = lo;
+        snap_hi[k][ContainBase+p] = hi;
+      end
     end
     for (int k = 0; k < snaps; k++) begin
       for (int r = 0; r < NumRegs; r++) begin

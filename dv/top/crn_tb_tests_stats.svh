@@ -16,7 +16,7 @@ endfunction
 
 // a write to STATS_SNAPSHOT, then every statistics register read back and handed to the monitor
 task automatic stats_snapshot(int groups, bit clear, string label, logic [3:0] strb = 4'hf,
-                             int overlap = -1);
+                             int overlap = -1, bit selected_only = 0);
   logic [ 1:0] resp;
   logic [ 1:0] read_resp;
   logic [31:0] value;
@@ -36,6 +36,7 @@ task automatic stats_snapshot(int groups, bit clear, string label, logic [3:0] s
            acting
            ));
   for (int r = 0; r < StatsRegs; r++) begin
+    if (selected_only && !acting[u_stats.group_of(r)]) continue;
     reg_read(stats_reg(r), value);
     u_stats.note_read(r, value, label);
   end
@@ -349,7 +350,8 @@ task automatic test_stats();
 endtask
 
 function automatic bit is_stats_test(string name);
-  return name == "stats" || name == "stats_reset" || name == "stats_saturate";
+  return name == "stats" || name == "stats_reset" || name == "stats_saturate" ||
+      name == "stats_contain";
 endfunction
 
 task automatic run_stats_test(string name);
@@ -357,6 +359,7 @@ task automatic run_stats_test(string name);
     "stats": test_stats();
     "stats_reset": test_stats_reset();
     "stats_saturate": test_stats_saturate();
+    "stats_contain": test_stats_contain();
     default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask
@@ -551,4 +554,76 @@ task automatic test_stats_saturate();
   $display(
       "stats_saturate: %0d error beats at the host, %0d at memory port 0, %0d beats of pe0 there (make test)",
       u_stats.total[host_reg], u_stats.total[port_reg], u_stats.total[stats_index(1, 0, 6)]);
+endtask
+
+// containment of acquisition ports in mid-traffic: CONTAINED, and the other counters around it
+task automatic test_stats_contain();
+  int ports[3] = '{6, 7, 6};
+  set_max_cycles(80000);
+  u_stats.enabled = 1;
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, 0, 64'h0100_0000, 32 * 1024, 0);
+  stream_arm(0);
+  u_stats.arm_seq[0] = longint'(crn_model_query(0, QArmSeq));
+  stream_start(0);
+  start_bulk(6, -1);
+  start_bulk(7, -1, 1, 2);
+  for (int r = 0; r < 3; r++) requester_traffic(r, -1, 0, 50, 64'h1_0000);
+  repeat (1500) @(posedge clk);
+  stats_snapshot(StatsAllGroups, 1, "before any containment");
+
+  // a control flit of class 5 inside a packet breaks the link rules and contains the port
+  foreach (ports[n]) begin
+    int p = ports[n];
+    int resets = port_resets[p];
+    longint unsigned start = cycle;
+    while (!acq_h[p].in_pkt) @(posedge clk);
+    acq_h[p].send_raw('{ctl: 1'b1, cls: crn_ctl_class_e'(5), first: 1'b1, last: 1'b1, mark: 1'b0,
+                       trig_id: '0}, {448'(0), make_msg(OpEvent, p, NodeHost, 0, '0)}, 0);
+    // captures of the containment and acquisition groups while the sequence runs
+    repeat ($urandom_range(12, 2)) @(posedge clk);
+    stats_snapshot(6'h21, 1, $sformatf("containment %0d, fence", n), 4'hf, -1, 1);
+    while (port_resets[p] == resets && cycle - start < 5000) @(posedge clk);
+    tb_check(port_resets[p] == resets + 1, $sformatf("port %0d was not reset after its break", p));
+    stats_snapshot(6'h21, 1, $sformatf("containment %0d, clear", n), 4'hf, -1, 1);
+    while (!port_rst_n[p]) @(posedge clk);
+    repeat (300) @(posedge clk);
+    stats_snapshot(StatsAllGroups, 1, $sformatf("containment %0d, brought up", n));
+  end
+
+  // the traffic ends, and every count adds up
+  stop_requesters();
+  for (int p = 0; p < A; p++) stop_bulk(p);
+  wait_requesters(40000);
+  while (!links_quiet()) @(posedge clk);
+  repeat (50) @(posedge clk);
+  reg_write(stream_reg(RegStrControl, 0), 32'h2);
+  crn_model_barrier(0, 0, BarSrcRegister, 0);
+  wait_all_done(8'h01, 0, 20000);
+  wait_quiet();
+  stats_snapshot(StatsAllGroups, 1, "final");
+  u_stats.check_period_sums();
+  begin
+    int bounded;
+    u_stats.finalize(bounded);
+    $display("stats_contain: %0d snapshots, %0d bounded reads, ports 6 and 7 contained %0d and %0d times (make test)",
+             u_stats.snaps, bounded, port_resets[6], port_resets[7]);
+  end
+  for (int p = 0; p < 15; p++) begin
+    int resets = p == 10 ? 0 : port_resets[p < 10 ? p : p - 1];
+    tb_check(u_stats.period_sum(stats_index(5, p, 0)) == resets, $sformatf(
+             "port %0d CONTAINED adds up to %0d, %0d containments seen", p,
+             u_stats.period_sum(stats_index(5, p, 0)), resets));
+  end
+  for (int p = 0; p < A; p++) begin
+    longint unsigned sum = u_stats.period_sum(stats_index(4, p, 0));
+    longint unsigned flits = 0;
+    for (int k = 2; k <= 6; k++) flits += u_stats.total[stats_index(0, p, k)];
+    // the clear drops the responses and events that a contained port still held
+    tb_check(sum <= flits && sum + (port_resets[p] > 0 ? 18 : 0) >= flits, $sformatf(
+             "module %0d MESSAGES add up to %0d against %0d control flits", p, sum, flits));
+  end
+  check_stream_record(0, 0);
 endtask

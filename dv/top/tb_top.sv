@@ -187,7 +187,8 @@ module tb_top;
       .reg_req_i(reg_req),
       .reg_rsp_i(reg_rsp),
       .mem_req_i(mem_req),
-      .mem_rsp_i(mem_rsp)
+      .mem_rsp_i(mem_rsp),
+      .port_rst_ni(port_rst_n)
   );
 
   // the clock edge that ends cycle 0 after a global reset
