@@ -135,7 +135,9 @@ Counters                               Check       Prediction
 acquisition ``BULK_BEATS``,            exact       The credit counts and rules of "Checks" are applied to every
 ``PACKETS``, ``CTL_*``,                            flit and credit pulse at the link, counted in cycle t+2.
 ``PREEMPTIONS``, ``NO_CREDIT``                     ``CTL_RESP`` takes the response FIFO to have room, which holds
-                                                   because the modules answer only requests.
+                                                   because the modules answer only requests. A break in cycle t
+                                                   fences the port from cycle t+2, and its flits are not counted
+                                                   until the port's reset output rises again.
 acquisition ``SEG_DROPS``,             bound       Counted at the stream stage. The lower bound counts the gap
 ``GAP_RECORDS``, ``GAP_BEATS``                     records written to memory before S, the upper bound the dropped
                                                    beats, records and segments of all gap records whose beats
@@ -170,16 +172,25 @@ host ``HOLD``                          bound       A cycle can count from the ad
                                                    to 3 cycles before its request is on the control link, and must
                                                    count from 3 cycles after the handshake to 8 cycles before.
 ordering and containment ``HOLD``      exact       Always 0.
-``CONTAINED``                          exact       0, because the containment sequence is not built.
+``CONTAINED``                          bound       A sequence starts after the break that starts it and before the
+                                                   port's reset output is asserted. The monitor finds the breaks of
+                                                   the acquisition links itself. The sums must equal the port
+                                                   resets seen.
 =====================================  ==========  ===============================================================
 
-Events to an engine stay in their class FIFO while the processing egress is not built. The network
-takes one of them per engine into its output register, where it is counted in ``MESSAGES``, so the
-final sums allow one counted and undelivered event per engine. Error counts are checked at
-saturation (``0xffff``) for ``READ_ERRORS`` and the requester ``ERRORS``. A count that wraps
-(2^32 events) or a cycle count that saturates (2^32 cycles) is out of reach of a simulation and is
-not checked. The monitor also checks the answer time of every read of a switch, stream or
-statistics register (2 and 3 cycles after the address handshake).
+The "Statistics" section of the interface specification still says that the containment sequence is
+not built and that ``CONTAINED`` stays at 0. The sequence is built, and the tests expect
+``CONTAINED`` to count the sequences started, as its definition gives. After a port's clear its
+``NO_CREDIT`` counts the bulk credits as after the global reset, from the credits that the port
+advertises again, and the cycles of the clear count, because the port then holds no credit. A
+contained port's ``MESSAGES`` may fall short of its ``CTL_*`` counts by the messages that its clear
+dropped, at most the 18 entries of its class FIFOs. Events to an engine stay in their class FIFO
+while the processing egress is not built. The network takes one of them per engine into its output
+register, where it is counted in ``MESSAGES``, so the final sums allow one counted and undelivered
+event per engine. Error counts are checked at saturation (``0xffff``) for ``READ_ERRORS`` and the
+requester ``ERRORS``. A count that wraps (2^32 events) or a cycle count that saturates (2^32 cycles)
+is out of reach of a simulation and is not checked. The monitor also checks the answer time of every
+read of a switch, stream or statistics register (2 and 3 cycles after the address handshake).
 
 Tests
 -----
@@ -297,6 +308,13 @@ stats_reset           Bulk, events and requester traffic, snapshots, then a glob
 stats_saturate        The host reads SLVERR pages on memory ports 1 to 3 and both engines on  error count kind (E)
                       port 0 until the host ``ERRORS`` and that port's ``READ_ERRORS`` pass
                       65,536. Both must read ``0xffff`` while the other counts go on.
+stats_contain         A stream and bulk on two idle ports, with host and engine traffic. A    containment counters
+                      control flit of class 5 inside a packet contains port 6, then port 7,
+                      then port 6 again, with captures of the containment and acquisition
+                      groups during the fence and the clear and of every group after the
+                      bring-up. Every counter as in `Statistics`_, exactly for the contained
+                      ports' links up to the fence and from the bring-up, and ``CONTAINED``
+                      adding up to the port resets seen.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -477,4 +495,6 @@ The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``
 and against exact totals at the end only, as `Statistics`_ gives. The lower bound of ``TAG_WAIT``
 is taken for pe1 in the tag phase only, because elsewhere a requester may wait for a reorder slot
 rather than a tag. The unit tests of ``crn_regs`` and ``crn_acq_in`` check those counters cycle by
-cycle against their own references.
+cycle against their own references. The statistics monitor finds the protocol breaks of the
+acquisition links only, so ``CONTAINED`` of a processing or memory port is bounded by the resets of
+that port seen during the whole test, and no statistics test contains those ports or the host.
