@@ -988,8 +988,13 @@ module crn_tb_stats #(
       for (int p = 0; p < 15; p++) begin
         longint lo = 0;
         longint hi = 0;
+        // an acquisition port's sequence starts with its fence, which rises in cycle t+2
         for (int n = 0; n < clear_cycles[p].size(); n++) if (clear_cycles[p][n] < s) lo++;
         for (int n = 0; n < break_cycles[p].size(); n++) if (break_cycles[p][n] + 2 <= s) hi++;
+        if (p < A) begin
+          lo = 0;
+          for (int n = 0; n < break_cycles[p].size(); n++) if (break_cycles[p][n] + 3 <= s) lo++;
+        end
         // the breaks of the other ports are not followed, only their resets
         if (p >= A) hi = p == 10 ? 0 : longint'(clear_cycles[p].size());
         snap_lo[k][ContainBase+p] = lo;

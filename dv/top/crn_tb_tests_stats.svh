@@ -574,14 +574,25 @@ task automatic test_stats_contain();
   repeat (1500) @(posedge clk);
   stats_snapshot(StatsAllGroups, 1, "before any containment");
 
-  // a control flit of class 5 inside a packet breaks the link rules and contains the port
+  // a flit inside a packet breaks the link rules and contains the port
   foreach (ports[n]) begin
     int p = ports[n];
     int resets = port_resets[p];
     longint unsigned start = cycle;
-    while (!acq_h[p].in_pkt) @(posedge clk);
-    acq_h[p].send_raw('{ctl: 1'b1, cls: crn_ctl_class_e'(5), first: 1'b1, last: 1'b1, mark: 1'b0,
-                       trig_id: '0}, {448'(0), make_msg(OpEvent, p, NodeHost, 0, '0)}, 0);
+    // a control flit of class 5, a bulk beat of class 1 and an event with a stop opcode, the last
+    // two on a credit
+    while (!acq_h[p].in_pkt || acq_h[p].bulk_cr == 0) @(posedge clk);
+    case (n % 3)
+      0:
+      acq_h[p].send_raw('{ctl: 1'b1, cls: crn_ctl_class_e'(5), first: 1'b1, last: 1'b1, mark: 1'b0,
+                         trig_id: '0}, {448'(0), make_msg(OpEvent, p, NodeHost, 0, '0)}, 0);
+      1:
+      acq_h[p].send_raw('{ctl: 1'b0, cls: ClsBarrier, first: 1'b0, last: 1'b0, mark: 1'b0,
+                         trig_id: '0}, '0, 1);
+      default:
+      acq_h[p].send_raw('{ctl: 1'b1, cls: ClsEventHost, first: 1'b1, last: 1'b1, mark: 1'b0,
+                         trig_id: '0}, {448'(0), make_msg(OpStop, p, NodeHost, 0, '0)}, 1);
+    endcase
     // captures of the containment and acquisition groups while the sequence runs
     repeat ($urandom_range(12, 2)) @(posedge clk);
     stats_snapshot(6'h21, 1, $sformatf("containment %0d, fence", n), 4'hf, -1, 1);
