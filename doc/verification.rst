@@ -172,10 +172,10 @@ host ``HOLD``                          bound       A cycle can count from the ad
                                                    to 3 cycles before its request is on the control link, and must
                                                    count from 3 cycles after the handshake to 8 cycles before.
 ordering and containment ``HOLD``      exact       Always 0.
-``CONTAINED``                          bound       A sequence starts after the break that starts it and before the
-                                                   port's reset output is asserted. The monitor finds the breaks of
-                                                   the acquisition links itself. The sums must equal the port
-                                                   resets seen.
+``CONTAINED``                          bound       A sequence is counted after the break that starts it and,
+                                                   for an acquisition port, by the cycle its fence rises (t+2
+                                                   for a break in cycle t), which the monitor finds from the link
+                                                   itself. The sums must equal the port resets seen.
 =====================================  ==========  ===============================================================
 
 The "Statistics" section of the interface specification still says that the containment sequence is
@@ -309,12 +309,13 @@ stats_saturate        The host reads SLVERR pages on memory ports 1 to 3 and bot
                       port 0 until the host ``ERRORS`` and that port's ``READ_ERRORS`` pass
                       65,536. Both must read ``0xffff`` while the other counts go on.
 stats_contain         A stream and bulk on two idle ports, with host and engine traffic. A    containment counters
-                      control flit of class 5 inside a packet contains port 6, then port 7,
-                      then port 6 again, with captures of the containment and acquisition
-                      groups during the fence and the clear and of every group after the
-                      bring-up. Every counter as in `Statistics`_, exactly for the contained
-                      ports' links up to the fence and from the bring-up, and ``CONTAINED``
-                      adding up to the port resets seen.
+                      flit inside a packet contains port 6, then port 7, then port 6 again:
+                      a control flit of class 5, a bulk beat of class 1 and a host event
+                      with a stop opcode, the last two on a credit. The containment and
+                      acquisition groups are captured during the fence and the clear, and
+                      every group after the bring-up. Every counter as in `Statistics`_,
+                      exactly for the contained ports' links up to the fence and from the
+                      bring-up, and ``CONTAINED`` adding up to the port resets seen.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
