@@ -61,8 +61,8 @@ module crn_tb_stats #(
   localparam int KindCycles = 1;
   localparam int KindErrors = 2;
 
-  // exact: predicted event by event; cycles: a set of cycles between two bounds; cumulative: a
-  // count between a lower and an upper bound at every snapshot
+  // how a register is checked: predicted event by event, as a set of cycles between two bounds,
+  // or as a count between two bounds at every snapshot
   localparam int CheckExact = 0;
   localparam int CheckCycles = 1;
   localparam int CheckCumulative = 2;
@@ -86,7 +86,6 @@ module crn_tb_stats #(
   longint unsigned clear_cycles[15][$];
   logic [13:0] port_rst_q = '1;
   bit verbose = 0;
-  bit check_latency = 1;
   int tag_probe = -1;
   longint unsigned mem_top_pages = 64'h1000_0000;
   longint unsigned next_cycle = 0;
@@ -505,7 +504,7 @@ module crn_tb_stats #(
       rd_rise_seen = 1;
       if (window_address(rd_addr) && rsp.r_resp == RespOkay)
         window_responses[(rd_addr-32'h0001_0000)>>12]++;
-      if (check_latency && rsp.r_resp == RespOkay) begin
+      if (rsp.r_resp == RespOkay) begin
         if (stats_address(rd_addr)) begin
           stats_answer(c, rsp.r_data);
         end else if (switch_address(rd_addr)) begin
@@ -984,7 +983,6 @@ module crn_tb_stats #(
       snap_lo[k][CtlBase+CtlWords*SourceHost+1] = interval_cycles(host_lo_start, host_lo_end, s);
       snap_hi[k][CtlBase+CtlWords*SourceHost+1] = interval_cycles(host_hi_start, host_hi_end, s);
       snap_hi[k][CtlBase+CtlWords*SourceContain] = longint'(notice_words);
-      // a sequence starts after its break and before its port's reset output
       for (int p = 0; p < 15; p++) begin
         longint lo = 0;
         longint hi = 0;
