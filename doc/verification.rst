@@ -308,14 +308,16 @@ stats_reset           Bulk, events and requester traffic, snapshots, then a glob
 stats_saturate        The host reads SLVERR pages on memory ports 1 to 3 and both engines on  error count kind (E)
                       port 0 until the host ``ERRORS`` and that port's ``READ_ERRORS`` pass
                       65,536. Both must read ``0xffff`` while the other counts go on.
-stats_contain         A stream and bulk on two idle ports, with host and engine traffic. A    containment counters
-                      flit inside a packet contains port 6, then port 7, then port 6 again:
+stats_contain         A stream and bulk on two idle ports, with host and engine traffic. A    containment counters,
+                      flit inside a packet contains port 6, then port 7, then port 6 again:   ``CONTAIN_RESET``
                       a control flit of class 5, a bulk beat of class 1 and a host event
-                      with a stop opcode, the last two on a credit. The containment and
-                      acquisition groups are captured during the fence and the clear, and
-                      every group after the bring-up. Every counter as in `Statistics`_,
-                      exactly for the contained ports' links up to the fence and from the
-                      bring-up, and ``CONTAINED`` adding up to the port resets seen.
+                      with a stop opcode, the last two on a credit. ``CONTAIN_RESET`` is 64
+                      cycles, then 37, then 64, and the port's reset output must be low for
+                      exactly that many cycles. The containment and acquisition groups are
+                      captured during the fence and the clear, and every group after the
+                      bring-up. Every counter as in `Statistics`_, exactly for the contained
+                      ports' links up to the fence and from the bring-up, and ``CONTAINED``
+                      adding up to the port resets seen.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second

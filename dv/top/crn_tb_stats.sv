@@ -84,6 +84,7 @@ module crn_tb_stats #(
   bit hold_lower_off[A];
   longint unsigned break_cycles[15][$];
   longint unsigned clear_cycles[15][$];
+  longint unsigned clear_end_cycles[A][$];
   logic [13:0] port_rst_q = '1;
   bit verbose = 0;
   int tag_probe = -1;
@@ -326,6 +327,7 @@ module crn_tb_stats #(
       break_cycles[p].delete();
       clear_cycles[p].delete();
     end
+    for (int p = 0; p < A; p++) clear_end_cycles[p].delete();
     port_rst_q = '1;
     for (int i = 0; i < A; i++) begin
       for (int k = 0; k < 5; k++) begin
@@ -640,6 +642,7 @@ module crn_tb_stats #(
           pulses[i][k] = 0;
         end
       end else if (clearing[i]) begin
+        clear_end_cycles[i].push_back(c);
         clearing[i] = 0;
         fence_pending[i] = 0;
         in_fence = 0;

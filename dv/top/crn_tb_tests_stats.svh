@@ -559,6 +559,7 @@ endtask
 // containment of acquisition ports in mid-traffic: CONTAINED, and the other counters around it
 task automatic test_stats_contain();
   int ports[3] = '{6, 7, 6};
+  int lengths[$];
   set_max_cycles(80000);
   u_stats.enabled = 1;
   reset_dut();
@@ -578,7 +579,10 @@ task automatic test_stats_contain();
   foreach (ports[n]) begin
     int p = ports[n];
     int resets = port_resets[p];
+    int length = n == 1 ? 37 : 64;
     longint unsigned start = cycle;
+    // the port is held in reset for CONTAIN_RESET cycles
+    reg_write(32'(crn_setting_addr(1)), 32'(length));
     // a control flit of class 5, a bulk beat of class 1 and an event with a stop opcode, the last
     // two on a credit
     while (!acq_h[p].in_pkt || acq_h[p].bulk_cr == 0) @(posedge clk);
@@ -599,7 +603,7 @@ task automatic test_stats_contain();
     while (port_resets[p] == resets && cycle - start < 5000) @(posedge clk);
     tb_check(port_resets[p] == resets + 1, $sformatf("port %0d was not reset after its break", p));
     stats_snapshot(6'h21, 1, $sformatf("containment %0d, clear", n), 4'hf, -1, 1);
-    while (!port_rst_n[p]) @(posedge clk);
+    lengths.push_back(length);
     repeat (300) @(posedge clk);
     stats_snapshot(StatsAllGroups, 1, $sformatf("containment %0d, brought up", n));
   end
@@ -635,6 +639,15 @@ task automatic test_stats_contain();
     // the clear drops the responses and events that a contained port still held
     tb_check(sum <= flits && sum + (port_resets[p] > 0 ? 18 : 0) >= flits, $sformatf(
              "module %0d MESSAGES add up to %0d against %0d control flits", p, sum, flits));
+  end
+  for (int n = 0; n < 3; n++) begin
+    int p = ports[n];
+    int k = 0;
+    for (int m = 0; m < n; m++) if (ports[m] == p) k++;
+    longint unsigned held = u_stats.clear_end_cycles[p][k] - u_stats.clear_cycles[p][k];
+    tb_check(held == longint'(lengths[n]), $sformatf(
+             "containment %0d held port %0d in reset for %0d cycles, CONTAIN_RESET %0d", n, p, held,
+             lengths[n]));
   end
   check_stream_record(0, 0);
 endtask
