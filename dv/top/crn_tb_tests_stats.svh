@@ -643,8 +643,9 @@ task automatic test_stats_contain();
   for (int n = 0; n < 3; n++) begin
     int p = ports[n];
     int k = 0;
+    longint unsigned held;
     for (int m = 0; m < n; m++) if (ports[m] == p) k++;
-    longint unsigned held = u_stats.clear_end_cycles[p][k] - u_stats.clear_cycles[p][k];
+    held = u_stats.clear_end_cycles[p][k] - u_stats.clear_cycles[p][k];
     tb_check(held == longint'(lengths[n]), $sformatf(
              "containment %0d held port %0d in reset for %0d cycles, CONTAIN_RESET %0d", n, p, held,
              lengths[n]));
