@@ -122,7 +122,13 @@ stream_one            One stream into its ring at 96 Gb/s, a trigger, the post-t
 regs                  Reset values, read-back of every RW register under its field mask,      register map and software header
                       byte strobes, read-only and write-only registers, unmapped addresses
                       (SLVERR), ``IRQ_STATUS`` and ``IRQ_ENABLE`` against ``irq_o``, and a
-                      module window write with partial strobes (SLVERR, no request).
+                      module window write with partial strobes (SLVERR, no request). The
+                      per-port settings and every statistics register are read at their
+                      reset values from the register table, through the offsets of the
+                      software header. The ``PORT_ENABLE`` patterns disable ports, which
+                      are held and then brought back. Once every port is back in service,
+                      each ``CONTAINED`` counter equals the number of clears of its port,
+                      and the processing counters read 0 after a snapshot.
 stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       target: no lost beat at 96 Gb/s;
                       port, the memory stall profile of the specification, host and           ring wrap on the trigger beat
                       processing traffic saturating every port, events at their cap. No gap
@@ -331,3 +337,8 @@ receives only completely stored segments (plus the last partial one after a stop
 every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
+
+No top-level test yet compares the statistics counters with the model's own count of the same
+events. The ``regs`` test checks their reset values and addresses only, and the unit tests of
+``crn_regs`` and ``crn_acq_in`` check the counting, the snapshot and the clear against their own
+references.

@@ -56,7 +56,8 @@ module crn_contain #(
 
     output logic                  contain_valid_o,
     output crn_pkg::crn_ctl_msg_t contain_msg_o,
-    input  logic                  contain_ready_i
+    input  logic                  contain_ready_i,
+    output logic [NumPorts-1:0]   contain_start_o
 );
 
   import crn_pkg::*;
@@ -255,13 +256,15 @@ module crn_contain #(
       .rst_no     (port_rst_no),
       .msg_valid_o(contain_valid_o),
       .msg_o      (contain_msg_o),
-      .msg_ready_i(contain_ready_i)
+      .msg_ready_i(contain_ready_i),
+      .start_o    (contain_start_o)
   );
 
   logic unused_inputs;
   always_comb begin
-    unused_inputs = ^{sw_cfg_i.weight, sw_cfg_i.quota, sw_cfg_i.mem_timeout, sw_cfg_i.mod_timeout,
-                      sw_cfg_i.bucket_interval, sw_cfg_i.bucket_depth, sw_cfg_i.mem_top_pages};
+    unused_inputs = ^{sw_cfg_i.weight, sw_cfg_i.quantum, sw_cfg_i.quota, sw_cfg_i.mem_timeout,
+                      sw_cfg_i.mod_timeout, sw_cfg_i.bucket_interval, sw_cfg_i.bucket_depth,
+                      sw_cfg_i.mem_top_pages};
     for (int unsigned port = 0; port < NumMem; port++) begin
       for (int unsigned circuit = 0; circuit < NumCtx; circuit++) begin
         unused_inputs ^= ^{ack_i[port][circuit].pending, ack_i[port][circuit].oldest,

@@ -28,6 +28,7 @@ rtl/crn_ctl_net_bucket.sv
 rtl/crn_ctl_net.sv
 rtl/crn_order.sv
 rtl/crn_regs_stream.sv
+rtl/crn_regs_ports.sv
 rtl/crn_regs.sv
 rtl/crn_contain_log.sv
 rtl/crn_contain_acq.sv
@@ -36,4 +37,6 @@ rtl/crn_contain_axi.sv
 rtl/crn_contain_mem.sv
 rtl/crn_contain_seq.sv
 rtl/crn_contain.sv
+rtl/crn_stats_counter.sv
+rtl/crn_stats.sv
 rtl/crn_switch.sv

@@ -207,12 +207,23 @@ module crn_switch
   crn_ack_state_t  [NumAcq-1:0]                              mem_stop_ack;
 
   assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs;
-  assign port_enable = '1;
   assign quiet_acq[14:NumAcq] = '1;
   assign quiet_circuit[14:NumAcq] = '1;
   assign quiet_order[14:NumAcq] = '1;
   assign quiet_ctl[14:NumAcq] = '1;
   assign quiet_regs[14:NumAcq] = '1;
+
+  // statistics and per-port settings
+  crn_acq_stat_t   [NumAcq-1:0]                              acq_stat;
+  logic            [BucketSources-1:0]                       bucket_hold;
+  crn_stat_snap_t                                            stats_snap;
+  logic            [StatWordBits-1:0]                        stats_rd_word;
+  logic            [LiteDataBits-1:0]                        stats_rd_data;
+  logic                                                      stats_rd_hit;
+  logic                                                      stats_rd_ready;
+  logic            [StatWordBits-1:0]                        stats_wr_word;
+  logic                                                      stats_wr_hit;
+  logic            [14:0]                                    contain_start;
 
   // acquisition ports
   for (genvar s = 0; s < NumAcq; s++) begin : g_acq
@@ -283,6 +294,7 @@ module crn_switch
         .state_o        (state[s]),
         .trig_rec_o     (trig_rec[s]),
         .stat_discard_o (stat_discard[s]),
+        .stat_o         (acq_stat[s]),
         .fence_i        (fence[PortAcq0+s]),
         .clear_i        (port_clear[PortAcq0+s]),
         .quiet_o        (quiet_acq[s]),
@@ -513,6 +525,7 @@ module crn_switch
       .trig_event_i      (trig_event_i),
       .acq_trig_valid_o  (acq_trig_valid),
       .acq_trig_ts_o     (acq_trig_ts),
+      .bucket_hold_o     (bucket_hold),
       .sw_cfg_i          (sw_cfg),
       .fence_i           (fence[PortAcq0+:NumAcq]),
       .clear_i           (port_clear[PortAcq0+:NumAcq]),
@@ -592,8 +605,56 @@ module crn_switch
       .errlog_pop_o      (errlog_pop),
       .err_irq_i         (err_irq),
       .sw_cfg_o          (sw_cfg),
+      .port_enable_o     (port_enable),
+      .stats_snap_o      (stats_snap),
+      .stats_rd_word_o   (stats_rd_word),
+      .stats_rd_data_i   (stats_rd_data),
+      .stats_rd_hit_i    (stats_rd_hit),
+      .stats_rd_ready_i  (stats_rd_ready),
+      .stats_wr_word_o   (stats_wr_word),
+      .stats_wr_hit_i    (stats_wr_hit),
       .fence_i           (fence[PortAcq0+:NumAcq]),
       .quiet_o           (quiet_regs[NumAcq-1:0])
+  );
+
+  // statistics counters, fed by taps on the ports and the units
+
+  crn_stats #(
+      .Cfg      (Cfg),
+      .sub_req_t(sub_req_t),
+      .sub_rsp_t(sub_rsp_t),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_stats (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .acq_stat_i     (acq_stat),
+      .mem_req_i      (mem_req_o),
+      .mem_rsp_i      (mem_rsp_i),
+      .sub_req_i      (sub_req),
+      .sub_rsp_i      (sub_rsp),
+      .pe_data_i      (pe_data_o),
+      .pe_side_i      (pe_side_o),
+      .barrier_i      (barrier),
+      .bucket_hold_i  (bucket_hold),
+      .tag_owner_i    (tag_owner),
+      .tag_req_i      (tag_req),
+      .tag_gnt_i      (tag_gnt),
+      .pe_valid_i     (pe_valid_o),
+      .resp_take_i    (resp_valid & resp_ready),
+      .event_take_i   (event_valid & event_ready),
+      .barrier_take_i (barrier_valid & barrier_ready),
+      .host_req_take_i(host_req_valid && host_req_ready),
+      .order_take_i   (order_valid && order_ready),
+      .contain_take_i (contain_valid && contain_ready),
+      .contain_start_i(contain_start),
+      .snap_i         (stats_snap),
+      .rd_word_i      (stats_rd_word),
+      .rd_data_o      (stats_rd_data),
+      .rd_hit_o       (stats_rd_hit),
+      .rd_ready_o     (stats_rd_ready),
+      .wr_word_i      (stats_wr_word),
+      .wr_hit_o       (stats_wr_hit)
   );
 
   // protocol checkers and error log
@@ -637,7 +698,8 @@ module crn_switch
       .port_enable_i  (port_enable),
       .contain_valid_o(contain_valid),
       .contain_msg_o  (contain_msg),
-      .contain_ready_i(contain_ready)
+      .contain_ready_i(contain_ready),
+      .contain_start_o(contain_start)
   );
 
   // processing egress not built

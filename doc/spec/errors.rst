@@ -220,8 +220,8 @@ starts the containment of its port. Errors of several ports in one cycle fence a
 The sequencer serves one waiting port at a time. When it is free in a cycle, it takes the port
 waiting in that cycle that comes first in the order following the port it served last, from 14
 back to 0. After the global reset the order starts at port 0. The sequencer is free from cycle 0.
-With port p taken in cycle c and N the containment reset length (``contain_reset_cycles``, 64
-after reset, 0 acts as 1), the sequence runs as follows:
+With port p taken in cycle c and N the containment reset length (``CONTAIN_RESET``, 64 after
+reset, 0 acts as 1), the sequence runs as follows:
 
 ================  ===================================================================================
 Cycle             Port p
@@ -247,7 +247,7 @@ host               10      none
 memory m           11-14   ``port_rst_no[10+m]``
 =================  ======  ===============================
 
-Every port can be disabled with its bit of ``port_enable_i`` (the port enable register). A port
+Every port can be disabled with its bit of ``PORT_ENABLE``. A port
 whose enable is low in a cycle in which ``fence[p]`` is low waits from the next cycle, like a
 broken port but without a log entry. If the enable is low in cycle q + N, the last cycle of the
 clear, the port is held instead of brought up: from q + N + 1 it stays fenced and cleared, with
