@@ -60,20 +60,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 43,548
-     - 11,801
-     - 33
-     - 82
-     - ``u_segbuf.read_ptr_q[0]`` to ``u_stream.trig_rec_o[31]``
-     - 18
+     - 45,197
+     - 12,127
+     - 24
+     - 14
+     - ``u_segbuf.read_ptr_q[1]`` to ``u_stream.trig_rec_o[31]``
+     - 6
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 18,107
+     - 18,183
      - 3,837
-     - 38
-     - 21
-     - ``mem_fence_i[3]`` to ``ctx_q[76]``
-     - 10
+     - 49
+     - 25
+     - ``commit_entry_i[521]`` to ``request_ring_ok_q[4]``
+     - 9
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 150,925
@@ -124,12 +124,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 11
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
-     - 34,033
-     - 9,456
-     - 5
+     - 34,216
+     - 9,464
      - 4
-     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[4]``
-     - 8
+     - 1
+     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[16]``
+     - 4
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
      - 16,192
@@ -140,20 +140,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 2
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 40,932
-     - 8,975
-     - 18
-     - 34
-     - ``u_log.last_q[5]`` to ``u_log.slot_q[1719]``
-     - 7
+     - 40,912
+     - 8,990
+     - 25
+     - 8
+     - ``u_log.last_q[1]`` to ``u_log.slot_q[1673]``
+     - 8
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 11,133
+     - 11,167
      - 2,579
-     - 387
-     - 124
+     - 371
+     - 237
      - ``stats_rd_ready_i`` to ``errlog_pop_o``
-     - 2
+     - 1
      - ``make synth UNIT=crn_regs``
    * - crn_stats
      - 52,566
