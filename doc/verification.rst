@@ -186,6 +186,12 @@ errors                Credit overflow of the response and host event classes, ev
                       beats the clear has closed the packet. A seventeenth credit from an
                       engine and two host bursts that break AXI4 rules are logged and
                       contain their ports too.
+contain_stream        A malformed flit on a port whose stream has just sent its last beats,   containment of a running
+                      with another stream running. Every beat the port accepted is written   stream
+                      and acknowledged, the port is reset once and gets ``OpPortUp``,
+                      ``STREAM_DONE`` shows a stop with an error, the stream is Stopped with
+                      its record final, an arm is ignored while its entry is disabled, and
+                      the other stream's writes and record are checked.
 mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
                       with no write, an early RLAST, each logged with cause, port and
                       detail. Memory SLVERR on reads and writes is forwarded and not logged.
@@ -324,10 +330,11 @@ M25    barrier completion          flush_lap     assertion in the ordering unit,
 Not covered
 -----------
 
-Containment is covered at the top level only where the tests above break a port. No top-level
-test yet contains an acquisition port in the middle of its stream, and the reference model does
-not follow the containment stop, so that case is covered by the unit testbench of the acquisition
-port only. The bridges, the tracker and the processing egress do not yet act on the fence and
+Containment is covered at the top level only where the tests above break a port. The reference
+model does not follow the containment stop, so contain_stream ends the module's flow before the
+fault and does not arm the stream again. Beats arriving while the port is fenced and a new
+acquisition after the containment are covered by the unit testbench of the acquisition port
+only. The bridges, the tracker and the processing egress do not yet act on the fence and
 clear of their ports, so the requirement's corner case of containment with reads outstanding on
 all four memory ports is not covered. ``pe_valid_o`` is checked to stay low. Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test

@@ -1627,6 +1627,55 @@ task automatic test_regs();
   $display("regs: register rules checked, %0d accesses", u_lite.accesses);
 endtask
 
+// containment of an acquisition port whose stream is running: the beats it accepted are all
+// written, its stream ends Stopped with an error and its entry disabled, the port is reset once
+// and brought up, and a stream on another port runs on undisturbed
+task automatic test_contain_stream();
+  int p = $urandom_range(A - 1);
+  int q = (p + 3) % A;
+  logic [31:0] value;
+  set_max_cycles(80000);
+  reset_dut();
+  wait_link_credits();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  crn_model_allow_gaps(p, 0);
+  crn_model_allow_gaps(q, 0);
+  stream_config(p, p % M, 64'h0a00_0000, 64 * 1024, 0);
+  stream_config(q, q % M, 64'h0b00_0000, 64 * 1024, 0);
+  stream_arm(p);
+  stream_arm(q);
+  stream_start(p, 1500);
+  stream_start(q);
+  // the module ends its flow, and the fault follows while its last beats are still on their way
+  // to memory
+  wait_bulk_sent(p, 1500);
+  raw_flit(p, 1, crn_ctl_class_e'(6), 1, 1, 0, make_msg(OpEvent, p, NodeHost, 0, '0), 0);
+  expect_errlog(2, p, "control flit of class 6 in a running stream", 2, raw_at);
+  wait_contained(p, "control flit of class 6 in a running stream", 20000);
+  reg_read(ra(RegStreamDone), value);
+  tb_check(value[p] && value[16+p] && !value[8+p], $sformatf(
+           "STREAM_DONE %h after the containment of port %0d, expected stop and error", value, p));
+  reg_write(ra(RegStreamDone), value);
+  reg_read(stream_reg(RegStrStatus, p), value);
+  tb_check(value[2:0] == 3'(StStopped) && value[3], $sformatf(
+           "stream %0d STATUS %h after its containment, expected Stopped and final", p, value));
+  // the entry in force is disabled, so an arm is ignored until software commits again
+  reg_write(stream_reg(RegStrControl, p), 32'd1);
+  repeat (20) @(posedge clk);
+  reg_read(stream_reg(RegStrStatus, p), value);
+  tb_check(value[2:0] == 3'(StStopped), $sformatf(
+           "stream %0d armed with its entry disabled by containment, STATUS %h", p, value));
+  // the other stream was not touched
+  repeat (2000) @(posedge clk);
+  stop_bulk(q);
+  acq_h[q].send_barrier(0);
+  wait_quiet();
+  check_stream_record(q, 0);
+  expect_errlog_empty("after the containment");
+  $display("contain_stream: port %0d contained with its stream running, stream %0d undisturbed",
+           p, q);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "stream_one": test_stream_one();
@@ -1645,6 +1694,7 @@ task automatic run_test(string name);
     "modreg_events_full": test_modreg_events_full();
     "trigger": test_trigger();
     "errors": test_errors();
+    "contain_stream": test_contain_stream();
     "mod_timeout": test_mod_timeout();
     "reset_mid": test_reset_mid();
     "dwrr": test_dwrr();
