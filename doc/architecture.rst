@@ -194,6 +194,7 @@ crn_ctl_net::
   bucket_hold_o[9]                                                   bucket empty with a request waiting, modules then host
   sw_cfg_i
   fence_i[A], clear_i[A], quiet_o[A]                                 containment of the acquisition links
+  pe_fence_i[2], pe_quiet_o[2]                                       containment of the engines' queues
 
 crn_order::
 

@@ -63,7 +63,9 @@ module crn_ctl_net
 
     input  logic [Acq-1:0] fence_i,
     input  logic [Acq-1:0] clear_i,
-    output logic [Acq-1:0] quiet_o
+    output logic [Acq-1:0] quiet_o,
+    input  logic [ Pe-1:0] pe_fence_i,
+    output logic [ Pe-1:0] pe_quiet_o
 );
 
   localparam int unsigned Sources = 3;
@@ -340,9 +342,18 @@ module crn_ctl_net
       assign event_ready_o[s][Class] = grant[s];
     end
 
+    // the queues for a fenced engine are emptied, so a port-up notice never waits behind an
+    // older one that the engine did not take
     for (genvar x = 0; x < Sources; x++) begin : gen_queue
-      assign request[Acq+x] = queue_valid[x][Dest] && load;
-      assign queue_pop[x][Dest] = grant[Acq+x];
+      assign request[Acq+x] = queue_valid[x][Dest] && load && !pe_fence_i[q];
+      assign queue_pop[x][Dest] = grant[Acq+x] || (queue_valid[x][Dest] && pe_fence_i[q]);
+    end
+
+    always_comb begin
+      pe_quiet_o[q] = 1'b1;
+      for (int unsigned x = 0; x < Sources; x++) begin
+        pe_quiet_o[q] &= !queue_valid[x][Dest];
+      end
     end
 
     crn_ctl_net_arb #(

@@ -210,7 +210,11 @@ module crn_switch
   assign quiet_acq[14:NumAcq] = '1;
   assign quiet_circuit[14:NumAcq] = '1;
   assign quiet_order[14:NumAcq] = '1;
-  assign quiet_ctl[14:NumAcq] = '1;
+  for (genvar p = NumAcq; p < 15; p++) begin : g_ctl_quiet
+    if ((p < int'(PortPe0)) || (p >= int'(PortPe0) + NumPe)) begin : g_tie
+      assign quiet_ctl[p] = 1'b1;
+    end
+  end
   assign quiet_regs[14:NumAcq] = '1;
 
   // statistics and per-port settings
@@ -529,7 +533,9 @@ module crn_switch
       .sw_cfg_i          (sw_cfg),
       .fence_i           (fence[PortAcq0+:NumAcq]),
       .clear_i           (port_clear[PortAcq0+:NumAcq]),
-      .quiet_o           (quiet_ctl[NumAcq-1:0])
+      .quiet_o           (quiet_ctl[NumAcq-1:0]),
+      .pe_fence_i        (fence[PortPe0+:NumPe]),
+      .pe_quiet_o        (quiet_ctl[PortPe0+:NumPe])
   );
 
   // barriers

@@ -285,7 +285,9 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     credits held for the module. The stream keeps its state, its sequence
                     numbers, its counts and its trigger record
 processing q        The engine's link sends no flit and its AXI4 subordinate takes no transfer.
-                    Open bursts of the subordinate complete with SLVERR
+                    Open bursts of the subordinate complete with SLVERR. Messages for node 8 + q
+                    waiting in the control network's queues are dropped, so a port-up notice never
+                    waits behind an older one that the engine did not take
 host                The AXI4 subordinate takes no transfer, and open bursts complete with SLVERR.
                     The host has no reset output and is not sent a notice
 memory m            The bridge issues nothing more, and the responses that the memory still owes

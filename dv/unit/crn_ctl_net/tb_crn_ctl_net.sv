@@ -63,6 +63,8 @@ module tb_crn_ctl_net;
   logic [Acq-1:0] fence = '0;
   logic [Acq-1:0] clear = '0;
   logic [Acq-1:0] quiet;
+  logic [Pe-1:0] pe_fence = '0;
+  logic [Pe-1:0] pe_quiet;
 
   crn_ctl_net #(
       .Cfg(Cfg)
@@ -105,7 +107,9 @@ module tb_crn_ctl_net;
       .sw_cfg_i          (sw_cfg),
       .fence_i           (fence),
       .clear_i           (clear),
-      .quiet_o           (quiet)
+      .quiet_o           (quiet),
+      .pe_fence_i        (pe_fence),
+      .pe_quiet_o        (pe_quiet)
   );
 
   initial clk = 1'b0;
@@ -158,6 +162,7 @@ module tb_crn_ctl_net;
 
   // containment: the fence as the link saw it in the previous cycle
   bit fenced_prev[Acq];
+  bit pe_fenced_prev[Pe];
   longint dropped_for_fence;
 
   // scoreboards
@@ -395,6 +400,7 @@ module tb_crn_ctl_net;
         fail("valid output during reset");
       end
       for (int a = 0; a < Acq; a++) fenced_prev[a] = 1'b0;
+      for (int q = 0; q < Pe; q++) pe_fenced_prev[q] = 1'b0;
     end else begin
       check_trigger();
       check_links();
@@ -414,6 +420,23 @@ module tb_crn_ctl_net;
         end
         if (clear[a]) switch_credits[a] = 0;
         fenced_prev[a] = fence[a];
+      end
+      // an engine's queues are emptied at its fence; only its output register keeps a message
+      for (int q = 0; q < Pe; q++) begin
+        if (pe_fence[q] && !pe_fenced_prev[q]) begin
+          for (int x = 0; x < Sources; x++) begin
+            int keep;
+            keep = (pe_ctl_valid[q] && !pe_ctl_ready[q] &&
+                    int'(pe_ctl_msg[q].src) - int'(NodeHost) == x) ? 1 : 0;
+            while (pair_expect[x][Acq+q].size() > keep) begin
+              void'(pair_expect[x][Acq+q].pop_back());
+              void'(pair_time[x][Acq+q].pop_back());
+              dropped_for_fence++;
+            end
+            occupancy[x][Acq+q] = 0;
+          end
+        end
+        pe_fenced_prev[q] = pe_fence[q];
       end
     end
     cycle++;
@@ -571,7 +594,7 @@ module tb_crn_ctl_net;
         end
         src_held[x] = 1'b0;
         // a message for a fenced module is taken and dropped
-        if (d < int'(Acq) && fence[d]) begin
+        if ((d < int'(Acq) && fence[d]) || (d >= int'(Acq) && pe_fence[d-int'(Acq)])) begin
           dropped_for_fence++;
           continue;
         end
@@ -868,6 +891,39 @@ module tb_crn_ctl_net;
       run(20);
       $display("tb_crn_ctl_net: link %0d contained, %0d messages for it dropped", a,
                dropped_for_fence);
+    end
+
+    // containment of an engine that takes nothing: its queues are emptied, so a later port-up
+    // notice does not wait behind the ones it left
+    begin
+      longint dropped_before;
+      dropped_before = dropped_for_fence;
+      traffic(0, 0, 0, 0, 100, 0, 0);
+      pe_ready_percent[0] = 0;
+      fill_dest[2] = Acq;
+      fill_left[2] = int'(QueueDepth) + 2;
+      run(60);
+      if (!src_held[2]) fail("containment source not held back by a full queue for pe0");
+      pe_fence[0] = 1'b1;
+      run(10);
+      if (src_held[2]) fail("message for a fenced engine not taken");
+      if (!pe_quiet[0]) fail("fenced engine not quiet with its queues empty");
+      if (dropped_for_fence <= dropped_before) fail("nothing dropped for the fenced engine");
+      pe_fence[0] = 1'b0;
+      fill_dest[2] = Acq;
+      fill_left[2] = 2;
+      run(10);
+      pe_ready_percent[0] = 100;
+      waited = 0;
+      while (!drained()) begin
+        step();
+        waited++;
+        if (waited > 2000) begin
+          fail("messages for the engine after its fence did not drain");
+          break;
+        end
+      end
+      run(20);
     end
 
     $display("tb_crn_ctl_net: %0d triggers, %0d message words, %0d host requests, %0d responses",

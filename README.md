@@ -89,7 +89,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
 | `QUANTUM` is not read by the schedulers | The register and its field in the settings exist, and the schedulers keep 16 beats per unit of weight, the register's reset value. |
 | Containment of the memory, host and processing ports is partly built | The sequencer fences, clears and resets every port, and the circuit table, ordering unit and streams act on a failed memory port. The bridges, the tracker and the processing egress do not yet act on the fence and clear of their ports. |
-| An engine that takes no control message holds containment | The port-up notice of an engine waits in the control network's queue for that engine, and the sequencer serves no other port until it is taken. While the processing egress is not built, nothing takes these messages, so the fifth containment of one engine stops the sequencer. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
