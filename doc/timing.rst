@@ -124,12 +124,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 11
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
-     - 34,216
+     - 33,958
      - 9,464
-     - 4
-     - 1
-     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[16]``
-     - 4
+     - 3
+     - 5
+     - ``resp_valid_i[4]`` to ``resp_ready_o[5]``
+     - 2
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
      - 16,192
