@@ -187,7 +187,7 @@ errors                Credit overflow of the response and host event classes, ev
                       engine and two host bursts that break AXI4 rules are logged and
                       contain their ports too.
 contain_stream        A malformed flit on a port whose stream has just sent its last beats,   containment of a running
-                      with another stream running. Every beat the port accepted is written   stream
+                      with another stream running. Every beat the port accepted is written    stream
                       and acknowledged, the port is reset once and gets ``OpPortUp``,
                       ``STREAM_DONE`` shows a stop with an error, the stream is Stopped with
                       its record final, an arm is ignored while its entry is disabled, and

@@ -303,8 +303,8 @@ An acquisition stream that is torn down is handled as follows:
   ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved context
   freed, and commits made while the stream is torn down, or that target a fenced memory port,
   are rejected with ``RejBusy``. A live context on a healthy port becomes retiring and leaves the
-  calendar once its writes are acknowledged, as for a disable. A context on a failed memory port leaves the calendar at the
-  fence and is freed by the port's clear.
+  calendar once its writes are acknowledged, as for a disable. A context on a failed memory port
+  leaves the calendar at the fence and is freed by the port's clear.
 * Its barriers complete with an error (see "Stop and flush barriers"). While its acquisition port
   is fenced, no completion message is sent to the module, but the ``STREAM_DONE`` bits are set.
 * After the containment of an acquisition port the stream is Stopped, or Idle if it was idle, with
@@ -321,8 +321,8 @@ accepted beat. The position F is taken in the cycle in which the fence of the me
 the oldest unacknowledged sequence number of the stream's context on that port when the context
 has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` is then the ring
 address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
-beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record final) rises
-only once it is in place, at most 70 cycles after the fence.
+beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record
+final) rises only once it is in place, at most 70 cycles after the fence.
 
 Every request outstanding for a contained port completes exactly once. A module register access
 that is waiting for a tag, for the control network or for its response when the fence rises ends
