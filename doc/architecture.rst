@@ -114,6 +114,7 @@ crn_xbar::
   wb_valid_o[M], wb_o[M] (crn_w_t), wb_ready_i[M]                    requester write data to crn_mem_br
   voq_valid_i[R], voq_port_i[R][1:0], voq_cmd_i[R] (crn_mem_cmd_t), voq_ready_o[R]
   wdat_valid_i[R], wdat_port_i[R][1:0], wdat_i[R] (crn_w_t), wdat_ready_o[R]
+  tag_wait_i[R]                                                      requester held back by the tags
   sw_cfg_i (crn_sw_cfg_t)
 
 A requester pushes every beat of a write burst on ``wdat`` before it pushes the burst's command on
@@ -151,6 +152,7 @@ crn_tracker::
 
   tag_req_i[R], tag_write_i[R], tag_port_i[R], tag_slot_i[R]
   tag_gnt_o[R], tag_id_o[R][5:0]
+  tag_wait_o[R]                                                      request left without a tag last cycle
   rd_valid_i[M], rd_i[M] (crn_mem_r_t)
   rob_valid_o[R][M], rob_slot_o[R][M], rob_beat_o[R][M], rob_data_o[R][M], rob_resp_o[R][M]
   wr_rsp_valid_i[M], wr_rsp_i[M] (crn_mem_b_t)

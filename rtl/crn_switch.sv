@@ -133,6 +133,7 @@ module crn_switch
   logic            [NumReq-1:0][MemPortBits-1:0]             tag_port;
   logic            [NumReq-1:0][SlotBits-1:0]                tag_slot;
   logic            [NumReq-1:0]                              tag_gnt;
+  logic            [NumReq-1:0]                              tag_wait;
   logic            [NumReq-1:0][TagBits-1:0]                 tag_id;
   logic            [NumReq-1:0][NumMem-1:0]                  rob_valid;
   logic            [NumReq-1:0][NumMem-1:0][SlotBits-1:0]    rob_slot;
@@ -315,6 +316,7 @@ module crn_switch
       .wdat_port_i   (req_wdat_port),
       .wdat_i        (req_wdat),
       .wdat_ready_o  (req_wdat_ready),
+      .tag_wait_i    (tag_wait),
       .sw_cfg_i      (sw_cfg)
   );
 
@@ -416,6 +418,7 @@ module crn_switch
       .tag_port_i       (tag_port),
       .tag_slot_i       (tag_slot),
       .tag_gnt_o        (tag_gnt),
+      .tag_wait_o       (tag_wait),
       .tag_id_o         (tag_id),
       .rd_valid_i       (rd_valid),
       .rd_i             (rd),

@@ -22,6 +22,7 @@ module crn_tracker
     input  logic [Reqs-1:0][   SlotBits-1:0] tag_slot_i,
     output logic [Reqs-1:0]                  tag_gnt_o,
     output logic [Reqs-1:0][    TagBits-1:0] tag_id_o,
+    output logic [Reqs-1:0]                  tag_wait_o,
 
     // read beats and their reorder slots
     input  logic   [Ports-1:0]                          rd_valid_i,
@@ -140,7 +141,8 @@ module crn_tracker
       .weight_i(sw_cfg_i.weight),
       .gnt_o(gnt),
       .tag_o(gnt_tag),
-      .held_o(held)
+      .held_o(held),
+      .wait_o(tag_wait_o)
   );
 
   assign tag_gnt_o = gnt;

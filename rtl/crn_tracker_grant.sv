@@ -18,7 +18,8 @@ module crn_tracker_grant
 
     output logic [Reqs-1:0] gnt_o,
     output logic [Reqs-1:0][TagBits-1:0] tag_o,
-    output logic [Reqs-1:0][HeldBits-1:0] held_o
+    output logic [Reqs-1:0][HeldBits-1:0] held_o,
+    output logic [Reqs-1:0] wait_o
 );
 
   // the tags are searched in four groups, one free candidate each
@@ -35,6 +36,7 @@ module crn_tracker_grant
   logic [RankBits-1:0] cand_count;
 
   logic [Reqs-1:0][HeldBits-1:0] held_q;
+  logic [Reqs-1:0] wait_q;
   logic [ReqIdxBits-1:0] next_q;
   logic [ReqIdxBits-1:0] next_d;
   logic [Reqs-1:0][ReqIdxBits-1:0] distance;
@@ -161,7 +163,17 @@ module crn_tracker_grant
     end
   end
 
+  // requesters held back by the tags, at their cap or not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= req_i & ~gnt_o;
+    end
+  end
+
   assign held_o = held_q;
+  assign wait_o = wait_q;
 
 `ifndef SYNTHESIS
   initial begin

@@ -124,7 +124,7 @@ module crn_xbar_ledger
         end
       end
       paid[r] = base[r] - wide_t'({1'b0, sum_credit[r]});
-      floor[r] = (paid[r] < -quantum[r]) ? paid[r] : -quantum[r];
+      floor[r] = (paid[r] < -debt_max[r]) ? paid[r] : -debt_max[r];
       charged[r] = paid[r] - wide_t'({1'b0, sum_free[r]});
       if (charged[r] < floor[r]) begin
         charged[r] = floor[r];

@@ -22,6 +22,7 @@ module crn_xbar_sched
     input  logic         [Reqs-1:0] head_valid_i,
     input  crn_mem_cmd_t [Reqs-1:0] head_cmd_i,
     output logic         [Reqs-1:0] pop_o,
+    input  logic         [Reqs-1:0] tag_wait_i,
 
     // grant to the memory bridge
     output logic       grant_valid_o,
@@ -53,6 +54,8 @@ module crn_xbar_sched
   localparam int unsigned AgeBits = $clog2(AgeRounds + 1);
   localparam int unsigned PopHold = 4;
   localparam int unsigned PopHoldBits = $clog2(PopHold + 1);
+  localparam int unsigned RecentCycles = 1023;
+  localparam int unsigned RecentBits = $clog2(RecentCycles + 1);
   localparam int unsigned StallCycles = 16;
   localparam int unsigned StallBits = $clog2(StallCycles + 1);
 
@@ -85,6 +88,7 @@ module crn_xbar_sched
   logic [ReqBits-1:0] last_req_q;
   logic [Reqs-1:0][AgeBits-1:0] age_q;
   logic [Reqs-1:0][PopHoldBits-1:0] hold_q;
+  logic [Reqs-1:0][RecentBits-1:0] recent_q;
   logic [StallBits-1:0] stall_q;
   logic charge_valid_q;
   logic charge_credit_q;
@@ -199,10 +203,13 @@ module crn_xbar_sched
 
   // A burst is charged when it is first offered, so that its credit cannot be spent again on
   // another port while the offer waits out a stall. It is charged only while another requester
-  // waits at this port.
+  // waits at this port. A requester held back by the tags that was backlogged here within the
+  // last RecentCycles also counts as waiting, because its next bursts are kept out of the queue
+  // by the tags that the others hold, not by a lack of demand.
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
-      others[r] = backlogged[r] && (req_pick != ReqBits'(r));
+      others[r] = (backlogged[r] || (tag_wait_i[r] && (recent_q[r] != '0))) &&
+          (req_pick != ReqBits'(r));
     end
   end
 
@@ -273,12 +280,13 @@ module crn_xbar_sched
     end
   end
 
-  // head ages in ledger rounds, and backlog held across a pop
+  // head ages in ledger rounds, backlog held across a pop, and recent backlog
   for (genvar r = 0; r < Reqs; r++) begin : gen_age
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        age_q[r]  <= '0;
-        hold_q[r] <= '0;
+        age_q[r]    <= '0;
+        hold_q[r]   <= '0;
+        recent_q[r] <= '0;
       end else begin
         if (!head_valid_i[r] || pop_o[r]) begin
           age_q[r] <= '0;
@@ -289,6 +297,11 @@ module crn_xbar_sched
           hold_q[r] <= PopHoldBits'(PopHold);
         end else if (hold_q[r] != '0) begin
           hold_q[r] <= hold_q[r] - 1'b1;
+        end
+        if (backlogged[r]) begin
+          recent_q[r] <= RecentBits'(RecentCycles);
+        end else if (recent_q[r] != '0) begin
+          recent_q[r] <= recent_q[r] - 1'b1;
         end
       end
     end

@@ -34,6 +34,10 @@ waits and a tag is free. More than one is granted only when the free tags lie in
 groups of tag numbers 0-15, 16-31, 32-47 and 48-63, because each group offers one free tag per
 cycle. Which free tag a requester gets is not specified.
 
+``tag_wait_o[r]`` is high in the cycle after one in which requester r had its request up and got no
+tag, whether it was waiting or held 32 tags. The memory-port schedulers use it to charge bursts that
+were served while r was held back by the tags (see "Requester arbitration" in the circuits chapter).
+
 When all three requesters saturate, the tags split in proportion to the weights, and a requester
 whose part would pass 32 stays at 32 while the others share the rest in proportion. At weights 4:2:1
 the host holds 32 tags, pe0 about 21 and pe1 about 11. Equal weights give the same order as fewest

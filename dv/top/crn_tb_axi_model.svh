@@ -36,6 +36,8 @@ class axi_manager;
   int max_len = 63;
   int fixed_len = -1;
   bit sequential = 0;
+  // keep reads and writes pending on both channels, so neither waits behind the other
+  bit saturate = 0;
   longint unsigned next_page = 0;
   int max_rd = 32;
   int max_wr = 32;
@@ -60,6 +62,7 @@ class axi_manager;
   int wr_outstanding = 0;
   int max_rd_seen = 0;
   int stalled_by_hazard = 0;
+  longint unsigned held_back = 0;
 
   cmd_t aw_pend[$];
   cmd_t ar_pend[$];
@@ -156,8 +159,8 @@ class axi_manager;
   endfunction
 
   // one random burst inside the region, legal for axi4
-  function void random_cmd();
-    bit write = $urandom_range(99) < write_pct;
+  function void random_cmd(int write_choice = -1);
+    bit write = write_choice < 0 ? $urandom_range(99) < write_pct : write_choice != 0;
     int size = allow_narrow ? $urandom_range(6, 0) : 6;
     longint unsigned nb = 64'd1 << size;
     int kind = $urandom_range(9);
@@ -285,6 +288,11 @@ class axi_manager;
                "req %0d R changed before ready", requester));
 
     // handshakes of the cycle just ended
+    // a burst refused by the switch, or kept back because the switch holds the most allowed
+    if ((req_q.ar_valid && !rsp_i.ar_ready) || (req_q.aw_valid && !rsp_i.aw_ready) ||
+        (ar_pend.size() > 0 && rd_outstanding >= max_rd) ||
+        (aw_pend.size() > 0 && wr_outstanding >= max_wr))
+      held_back++;
     if (req_q.aw_valid && rsp_i.aw_ready) next.aw_valid = 1'b0;
     if (req_q.ar_valid && rsp_i.ar_ready) begin
       next.ar_valid = 1'b0;
@@ -352,7 +360,16 @@ class axi_manager;
     end
 
     // random stimulus
-    if (rand_on && rand_budget != 0 && aw_pend.size() + ar_pend.size() < 4) begin
+    if (rand_on && saturate) begin
+      if (rand_budget != 0 && ar_pend.size() < 4) begin
+        random_cmd(0);
+        if (rand_budget > 0) rand_budget--;
+      end
+      if (rand_budget != 0 && aw_pend.size() < 4) begin
+        random_cmd(1);
+        if (rand_budget > 0) rand_budget--;
+      end
+    end else if (rand_on && rand_budget != 0 && aw_pend.size() + ar_pend.size() < 4) begin
       random_cmd();
       if (rand_budget > 0) rand_budget--;
     end

@@ -1162,55 +1162,144 @@ task automatic test_reset_mid();
            u_lite.last_latency);
 endtask
 
-// shares of the leftover memory bandwidth at weights 4:2:1 over 10,000-cycle windows
-task automatic dwrr_windows(string label, int windows, output longint unsigned beats[3]);
+// leftover bandwidth of a window: port cycles outside memory stalls less the circuit beats
+function automatic longint unsigned dwrr_stall_cycles();
+  longint unsigned total = 0;
+  for (int m = 0; m < M; m++) total += mem_h[m].stall_cycles;
+  return total;
+endfunction
+
+function automatic longint unsigned dwrr_circuit_beats();
+  longint unsigned total = 0;
+  for (int m = 0; m < M; m++) total += mem_h[m].circuit_beats;
+  return total;
+endfunction
+
+// Shares of the leftover memory bandwidth at weights 4:2:1 over 10,000-cycle windows. The
+// expected beats of a requester are its weight over the sum of weights times the leftover, which
+// is counted at the memory models.
+task automatic dwrr_windows(string label, int windows, output longint unsigned beats[3],
+                            output longint unsigned leftover_sum);
   longint unsigned start[3];
+  longint unsigned held[3];
   longint unsigned got[3];
+  longint unsigned stalled;
+  longint unsigned port_cycles;
+  longint unsigned circuits;
+  longint unsigned leftover;
   longint unsigned total;
-  real share;
-  real expected;
   int weight[3] = '{4, 2, 1};
   for (int r = 0; r < 3; r++) beats[r] = 0;
+  leftover_sum = 0;
   for (int w = 0; w < windows; w++) begin
-    for (int r = 0; r < 3; r++) start[r] = beats_by_owner[r+1];
+    for (int r = 0; r < 3; r++) begin
+      start[r]   = beats_by_owner[r+1];
+      held[r] = axi_h[r].held_back;
+    end
+    stalled = dwrr_stall_cycles();
+    circuits = dwrr_circuit_beats();
     repeat (10000) @(posedge clk);
+    port_cycles = longint'(M) * 10000 - (dwrr_stall_cycles() - stalled);
+    circuits = dwrr_circuit_beats() - circuits;
+    leftover = port_cycles - circuits;
+    leftover_sum += leftover;
     total = 0;
     for (int r = 0; r < 3; r++) begin
       got[r] = beats_by_owner[r+1] - start[r];
       total += got[r];
       beats[r] += got[r];
+      held[r] = axi_h[r].held_back - held[r];
     end
+    $display(
+        "dwrr %s window %0d: leftover %0d beats (%0d port cycles, %0d circuit beats), requesters moved %0d (make test)",
+        label, w, leftover, port_cycles, circuits, total);
     for (int r = 0; r < 3; r++) begin
-      share = real'(got[r]) / real'(total);
-      expected = real'(weight[r]) / 7.0;
+      real expected = real'(weight[r]) / 7.0 * real'(leftover);
+      real error = 100.0 * (real'(got[r]) - expected) / expected;
       $display(
-          "dwrr %s window %0d: requester %0d %0d beats, share %.4f, target %.4f, error %.2f%% (make test)",
-          label, w, r, got[r], share, expected, 100.0 * (share - expected) / expected);
-      tb_check(share >= expected * 0.95 && share <= expected * 1.05, $sformatf(
-               "dwrr %s window %0d: requester %0d share %.4f outside 5%% of %.4f",
+          "dwrr %s window %0d: requester %0d %0d beats, expected %.0f, error %.2f%%, %0d cycles with a burst held back (make test)",
+          label, w, r, got[r], expected, error, held[r]);
+      tb_check(error > -5.0 && error < 5.0, $sformatf(
+               "dwrr %s window %0d: requester %0d moved %0d beats, %.2f%% from its %.0f",
                label,
                w,
                r,
-               share,
+               got[r],
+               error,
                expected
                ));
+      tb_check(held[r] > 9000, $sformatf(
+               "dwrr %s window %0d: requester %0d did not saturate, %0d cycles held back",
+               label,
+               w,
+               r,
+               held[r]
+               ));
     end
+  end
+endtask
+
+// One port holds back what it takes from the switch. Each other requester's beats per beat of
+// leftover bandwidth must stay within 2% of the plain windows, or, where the held port's own
+// share falls free, must not fall by 2% and the host's part of the host and pe0 traffic must stay
+// within 2%.
+task automatic dwrr_isolation(string label, int windows, int held_requester, bit freed,
+                              longint unsigned base_beats[3], longint unsigned base_leftover);
+  longint unsigned start[3];
+  longint unsigned moved[3];
+  longint unsigned stalled = dwrr_stall_cycles();
+  longint unsigned circuits = dwrr_circuit_beats();
+  longint unsigned leftover;
+  for (int r = 0; r < 3; r++) start[r] = beats_by_owner[r+1];
+  repeat (10000 * windows) @(posedge clk);
+  leftover = longint'(M) * 10000 * windows - (dwrr_stall_cycles() - stalled) -
+      (dwrr_circuit_beats() - circuits);
+  for (int r = 0; r < 3; r++) begin
+    real change;
+    moved[r] = beats_by_owner[r+1] - start[r];
+    change = 100.0 * ((real'(moved[r]) / real'(leftover)) /
+                      (real'(base_beats[r]) / real'(base_leftover)) - 1.0);
+    $display(
+        "dwrr %s: requester %0d moved %0d beats of %0d leftover, %0d of %0d without, change %.2f%% (make test)",
+        label, r, moved[r], leftover, base_beats[r], base_leftover, change);
+    if (r == held_requester) continue;
+    if (freed)
+      tb_check(change > -2.0, $sformatf("dwrr %s: requester %0d lost %.2f%%", label, r, -change));
+    else
+      tb_check(change > -2.0 && change < 2.0, $sformatf(
+               "dwrr %s: requester %0d changed by %.2f%%", label, r, change));
+  end
+  if (freed) begin
+    real ratio_before = real'(base_beats[0]) / real'(base_beats[0] + base_beats[1]);
+    real ratio_after = real'(moved[0]) / real'(moved[0] + moved[1]);
+    real change = 100.0 * (ratio_after - ratio_before) / ratio_before;
+    $display(
+        "dwrr %s: host part of host and pe0 %.4f, %.4f without, change %.2f%% (make test)",
+        label, ratio_after, ratio_before, change);
+    tb_check(change > -2.0 && change < 2.0, $sformatf(
+             "dwrr %s: host part of host and pe0 moved from %.4f to %.4f",
+             label,
+             ratio_before,
+             ratio_after
+             ));
   end
 endtask
 
 task automatic test_dwrr();
   int windows = 3;
   longint unsigned base_beats[3];
+  longint unsigned base_leftover;
   longint unsigned stall_beats[3];
-  longint unsigned held_beats[3];
+  longint unsigned stall_leftover;
   void'($value$plusargs("windows=%d", windows));
-  set_max_cycles(longint'(windows) * 3 * 10000 + 60000);
+  set_max_cycles(longint'(windows) * 8 * 10000 + 5 * 6000 + 60000);
   reset_dut();
   wait_link_credits();
   // circuits take 27 slots each on every port, the requesters share what is left
   setup_eight(64 * 1024, 0);
   for (int s = 0; s < A; s++) stream_start(s);
   memory_mood(40, 120, 100, 1, 1);
+  for (int p = 0; p < 2; p++) pe_h[p].withhold = 0;
   for (int r = 0; r < 3; r++) begin
     axi_h[r].max_rd = 32;
     axi_h[r].max_wr = 32;
@@ -1219,50 +1308,45 @@ task automatic test_dwrr();
     axi_h[r].w_valid_pct = 100;
     requester_traffic(r, -1, 0, 50, 64'h100_0000);
     axi_h[r].sequential = 1;
+    axi_h[r].saturate = 1;
     if ($test$plusargs("full_bursts")) axi_h[r].fixed_len = 15;
   end
   repeat (3000) @(posedge clk);
-  dwrr_windows("plain", windows, base_beats);
+  dwrr_windows("plain", windows, base_beats, base_leftover);
   for (int m = 0; m < M; m++) begin
     mem_h[m].refresh_period = 3600;
     mem_h[m].refresh_len = 100;
   end
-  dwrr_windows("refresh", windows, stall_beats);
+  dwrr_windows("refresh", windows, stall_beats, stall_leftover);
   for (int m = 0; m < M; m++) mem_h[m].refresh_period = 0;
-  // pe1 stops taking read data and write responses
-  axi_h[2].r_ready_pct = 0;
-  axi_h[2].b_ready_pct = 0;
-  repeat (3000) @(posedge clk);
-  begin
-    longint unsigned start[2];
-    for (int r = 0; r < 2; r++) start[r] = beats_by_owner[r+1];
-    repeat (10000 * windows) @(posedge clk);
-    for (int r = 0; r < 2; r++) begin
-      real change;
-      held_beats[r] = beats_by_owner[r+1] - start[r];
-      change = 100.0 * (real'(held_beats[r]) - real'(base_beats[r])) / real'(base_beats[r]);
-      $display(
-          "dwrr: requester %0d moved %0d beats with pe1 withholding ready, %0d without, change %.2f%% (make test)",
-          r, held_beats[r], base_beats[r], change);
-      tb_check(change > -2.0, $sformatf(
-               "requester %0d lost %.2f%% while pe1 withheld ready", r, -change));
-    end
-    // the two that remain keep their 4:2 ratio
-    begin
-      real ratio_before = real'(base_beats[0]) / real'(base_beats[0] + base_beats[1]);
-      real ratio_after = real'(held_beats[0]) / real'(held_beats[0] + held_beats[1]);
-      $display(
-          "dwrr: host part of host and pe0 %.4f before, %.4f while pe1 withheld ready (make test)",
-          ratio_before, ratio_after);
-      tb_check(ratio_after > ratio_before * 0.98 && ratio_after < ratio_before * 1.02, $sformatf(
-               "host part of host and pe0 moved from %.4f to %.4f while pe1 withheld ready",
-               ratio_before,
-               ratio_after
-               ));
-    end
+
+  // pe1 stops taking read data, write responses, then both
+  for (int phase = 0; phase < 3; phase++) begin
+    string label = phase == 0 ? "pe1 withholding R" : phase == 1 ? "pe1 withholding B" :
+        "pe1 withholding R and B";
+    axi_h[2].r_ready_pct = phase == 1 ? 100 : 0;
+    axi_h[2].b_ready_pct = phase == 0 ? 100 : 0;
+    repeat (3000) @(posedge clk);
+    dwrr_isolation(label, windows, 2, phase == 2, base_beats, base_leftover);
+    axi_h[2].r_ready_pct = 100;
+    axi_h[2].b_ready_pct = 100;
+    repeat (3000) @(posedge clk);
   end
-  axi_h[2].r_ready_pct = 100;
-  axi_h[2].b_ready_pct = 100;
+
+  // acquisition module 0 holds its control credits back
+  acq_h[0].ctl_credit_hold = 1;
+  repeat (3000) @(posedge clk);
+  dwrr_isolation("acquisition 0 withholding control credits", windows, -1, 0, base_beats,
+                 base_leftover);
+  acq_h[0].ctl_credit_hold = 0;
+  repeat (3000) @(posedge clk);
+
+  // pe1 holds its flit credits back
+  pe_h[1].withhold = 1;
+  repeat (3000) @(posedge clk);
+  dwrr_isolation("pe1 withholding flit credits", windows, -1, 0, base_beats, base_leftover);
+  pe_h[1].withhold = 0;
+
   stop_requesters();
   for (int s = 0; s < A; s++) stop_bulk(s);
   wait_requesters(40000);

@@ -77,6 +77,8 @@ module tb_crn_tracker;
   logic [Reqs-1:0][MemPortBits-1:0] tag_port;
   logic [Reqs-1:0][SlotBits-1:0] tag_slot;
   logic [Reqs-1:0] tag_gnt;
+  logic [Reqs-1:0] tag_wait;
+  bit [Reqs-1:0] expect_wait;
   logic [Reqs-1:0][TagBits-1:0] tag_id;
   logic [Ports-1:0] rd_valid;
   crn_mem_r_t [Ports-1:0] rd;
@@ -114,6 +116,7 @@ module tb_crn_tracker;
       .tag_port_i       (tag_port),
       .tag_slot_i       (tag_slot),
       .tag_gnt_o        (tag_gnt),
+      .tag_wait_o       (tag_wait),
       .tag_id_o         (tag_id),
       .rd_valid_i       (rd_valid),
       .rd_i             (rd),
@@ -223,6 +226,7 @@ module tb_crn_tracker;
   endfunction
 
   task automatic clear_model();
+    expect_wait = '0;
     for (int t = 0; t < Tags; t++) begin
       tags[t] = '{default: 0};
       tags[t].free_cycle = -10;
@@ -558,6 +562,11 @@ module tb_crn_tracker;
     if (order.size() > 0 && free_tags() > 0 && granted == 0) begin
       fail("a requester waits with a tag free and nothing was granted");
     end
+    // a request left without a tag shows as waiting in the next cycle, at the cap or not
+    if (tag_wait !== expect_wait) begin
+      fail($sformatf("tag_wait %b, expected %b", tag_wait, expect_wait));
+    end
+    for (int r = 0; r < Reqs; r++) expect_wait[r] = tag_req[r] && (tag_gnt[r] !== 1'b1);
     if (granted > 1) n_multi_grants++;
   endtask
 

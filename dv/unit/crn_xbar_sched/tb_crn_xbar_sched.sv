@@ -64,6 +64,7 @@ module tb_crn_xbar_wrap
       .wdat_port_i   (wdat_port),
       .wdat_i        (wdat),
       .wdat_ready_o  (wdat_ready),
+      .tag_wait_i    ('0),
       .sw_cfg_i      (sw_cfg)
   );
 
@@ -322,6 +323,7 @@ module tb_crn_xbar_sched;
   logic [Ports-1:0][Reqs-1:0] backlog;
   logic [Ports-1:0] stalled;
   logic [Ports-1:0] free;
+  logic [Reqs-1:0] tag_wait;
   crn_sw_cfg_t sw_cfg;
 
   for (genvar m = 0; m < Ports; m++) begin : gen_dut
@@ -339,6 +341,7 @@ module tb_crn_xbar_sched;
         .head_valid_i   (head_valid[m]),
         .head_cmd_i     (head_cmd[m]),
         .pop_o          (pop[m]),
+        .tag_wait_i     (tag_wait),
         .grant_valid_o  (grant_valid[m]),
         .grant_o        (grant[m]),
         .grant_ready_i  (grant_ready[m]),
@@ -350,7 +353,8 @@ module tb_crn_xbar_sched;
         .charge_req_o   (charge_req[m]),
         .charge_len_o   (charge_len[m]),
         .backlog_o      (backlog[m]),
-        .stalled_o      (stalled[m])
+        .stalled_o      (stalled[m]),
+        .free_o         (free[m])
     );
   end
 
@@ -379,6 +383,7 @@ module tb_crn_xbar_sched;
       .charge_len_i   (charge_len),
       .backlog_i      (backlog),
       .stalled_i      (stalled),
+      .free_i         (free),
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round)
@@ -397,6 +402,8 @@ module tb_crn_xbar_sched;
   bit refresh;
   int unsigned random_stall_permille;
   int unsigned head_gap;
+  bit closed;
+  int unsigned tags_held[Reqs];
 
   // models
   bit cal_member[Ports][Contexts];
@@ -418,6 +425,9 @@ module tb_crn_xbar_sched;
   int unsigned stall_left[Ports];
   int unsigned refresh_phase[Ports];
   logic [TagBits-1:0] next_tag[Reqs];
+  longint unsigned tag_release[Reqs][$];
+  int unsigned tags_free[Reqs];
+  int unsigned next_port[Reqs];
 
   // measurements
   longint unsigned req_beats[Ports][Reqs];
@@ -533,10 +543,14 @@ module tb_crn_xbar_sched;
           head_cmd[m][r]   <= '0;
         end
       end
+      tag_wait <= '0;
     end else begin
       if (round) rounds++;
       for (int unsigned m = 0; m < Ports; m++) begin
         check_port(m);
+      end
+      step_tags();
+      for (int unsigned m = 0; m < Ports; m++) begin
         step_port(m);
       end
     end
@@ -638,6 +652,7 @@ module tb_crn_xbar_sched;
       end else begin
         longint unsigned waited;
         void'(voq[m][r].pop_front());
+        if (closed) tag_release[r].push_back(cycle + len + $urandom_range(40, 120));
         waited = cycle - head_since[m][r];
         if (waited > max_head_wait[r]) max_head_wait[r] = waited;
         req_beats[m][r] += len;
@@ -662,6 +677,26 @@ module tb_crn_xbar_sched;
     else if (wait_left[m] != 0) wait_left[m]--;
     offer_out[m]  = grant_valid[m] && !grant_ready[m];
     last_grant[m] = grant[m];
+  endtask
+
+  // Closed loop: each requester holds a fixed number of tags, as the tag grant leaves them at
+  // saturation, and always waits for more. A tag returns after the burst and the memory
+  // latency, and the next burst goes to the next port, as sequential 4 KiB pages do.
+  task automatic step_tags();
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      for (int i = tag_release[r].size() - 1; i >= 0; i--) begin
+        if (tag_release[r][i] <= cycle) begin
+          tag_release[r].delete(i);
+          tags_free[r]++;
+        end
+      end
+      while (closed && (tags_free[r] != 0)) begin
+        voq[next_port[r]][r].push_back(new_cmd(r));
+        next_port[r] = (next_port[r] + 1) % Ports;
+        tags_free[r]--;
+      end
+      tag_wait[r] <= closed && (tags_held[r] != 0);
+    end
   endtask
 
   task automatic step_port(input int unsigned m);
@@ -722,7 +757,7 @@ module tb_crn_xbar_sched;
       popped = grant_valid[m] && grant_ready[m] && !grant[m].circuit &&
           (grant[m].cmd.requester == ReqBits'(r));
       if (popped) gap_left[m][r] = head_gap;
-      if (active[m][r] && (voq[m][r].size() < QueueDepth) && ($urandom_range(
+      if (!closed && active[m][r] && (voq[m][r].size() < QueueDepth) && ($urandom_range(
               1, 100
           ) <= load_percent[m][r])) begin
         voq[m][r].push_back(new_cmd(r));
@@ -782,6 +817,13 @@ module tb_crn_xbar_sched;
     refresh = 1'b0;
     random_stall_permille = 0;
     head_gap = 0;
+    closed = 1'b0;
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      tags_held[r] = 0;
+      tags_free[r] = 0;
+      next_port[r] = 0;
+      tag_release[r].delete();
+    end
     max_backlog = 0;
     rounds = 0;
     clear_counts();
@@ -984,6 +1026,46 @@ module tb_crn_xbar_sched;
     check_circuits("debt");
   endtask
 
+  // requesters held to their tags, with the tag wait shown to the schedulers
+  task automatic run_closed(input string name, input bit stalls, input int unsigned windows);
+    bit all_ports[Ports];
+    bit all_reqs [ Reqs];
+    base_settings();
+    weight[0] = 4;
+    weight[1] = 2;
+    weight[2] = 1;
+    full_circuits();
+    refresh = stalls;
+    for (int unsigned m = 0; m < Ports; m++) refresh_phase[m] = 0;
+    random_len = 1'b1;
+    for (int unsigned m = 0; m < Ports; m++) all_ports[m] = 1'b1;
+    for (int unsigned r = 0; r < Reqs; r++) all_reqs[r] = 1'b1;
+    apply_settings();
+    reset_dut();
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned r = 0; r < Reqs; r++) voq[m][r].delete();
+    end
+    closed = 1'b1;
+    tags_held[0] = 32;
+    tags_held[1] = 21;
+    tags_held[2] = 11;
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      tags_free[r] = tags_held[r];
+      next_port[r] = r;
+    end
+    repeat (Warmup) @(posedge clk);
+    for (int unsigned w = 0; w < windows; w++) begin
+      clear_counts();
+      repeat (Window) @(posedge clk);
+      check_shares(name, w, all_ports, all_reqs);
+    end
+    check_circuits(name);
+    closed = 1'b0;
+    for (int unsigned r = 0; r < Reqs; r++) tags_held[r] = 0;
+    $display("%s: %0d rounds, backlog peak %0d, head wait peaks %0d %0d %0d", name, rounds,
+             max_backlog, max_head_wait[0], max_head_wait[1], max_head_wait[2]);
+  endtask
+
   // random traffic, weights, circuits, stalls and resets; protocol checks only
   task automatic run_random(input int unsigned phases);
     base_settings();
@@ -1042,6 +1124,8 @@ module tb_crn_xbar_sched;
     run_weighted("weights, circuits, refresh together", 1'b1, 1'b1, 1'b1, 4);
     run_stop(3);
     run_debt(4);
+    run_closed("tags", 1'b0, 4);
+    run_closed("tags, refresh", 1'b1, 4);
     run_random(12);
     wait (wrap_done);
     errors += wrap_errors;
