@@ -82,8 +82,8 @@ First review
      - Independent DWRR rounds on the four memory ports add their errors and miss the 5% share.
      - major
      - One deficit ledger per requester shared by the four schedulers.
-     - unit test crn_xbar_sched (worst window 4.2% over 100 seeds); top-level dwrr misses the 5%
-       target in some windows (known issue)
+     - unit test crn_xbar_sched (worst window 4.2% over 100 seeds, and the closed-loop tags
+       cases); top-level dwrr (every window within 5%)
 
 Second review
 -------------
@@ -139,13 +139,14 @@ Second review
      - major
      - A freed tag goes to the waiting requester that holds the fewest tags for its weight, so the
        host can hold up to 32 at 4:2:1 and the engines share the rest.
-     - unit test crn_tracker (tags held in proportion to the weights); top-level dwrr misses the 5%
-       target in some windows (known issue)
+     - unit test crn_tracker (tags held in proportion to the weights); top-level dwrr (every window
+       within 5%)
    * - S6
      - A requester served alone on one port builds debt in the shared ledger that starves it on
        another port.
      - major
-     - Charge the ledger only for bursts served while another requester is backlogged at that port,
-       limit the debt to one quantum, and serve a head that has waited a fixed number of rounds.
+     - Charge the ledger only for bursts served while another requester waits at that port, limit
+       the debt, and serve a head that has waited a fixed number of rounds. A requester held back
+       by the tags that used the port within the last 1,023 cycles also counts as waiting there.
      - unit test crn_xbar_sched: pe1 alone on port 1 for 450,000 cycles, then on port 0, gets its
        share there within 3.9%

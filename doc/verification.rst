@@ -181,8 +181,11 @@ reset_mid             Global reset in the middle of stream, requester, event and
                       traffic, then a register read, a host read and a bulk beat in the
                       first cycle after reset, reset values, and a full stream.
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
-                      eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
-                      without refresh-like stalls, then pe1 withholding ready.
+                      eight full-rate circuits leave, over 10,000-cycle windows, with and     R10, S5, S6
+                      without refresh-like stalls. Then, for three windows each, pe1
+                      withholding R ready, B ready and both, and acquisition module 0
+                      withholding control credits. A phase with pe1 withholding flit
+                      credits waits for the processing egress.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -211,14 +214,15 @@ ring readout rate at 200 cycles of latency     not given                    1.00
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -5.2% to +2.5%, pe0 -4.3%    dwrr
-10,000-cycle window, with and without                                       to +4.2%, pe1 -6.8% to +12.6%
-refresh-like stalls                                                         (see known issues)
-host and pe0 while pe1 withholds ready         neither lowered by 2% or     host +12.9% and +12.4%, pe0       dwrr
-                                               more, their ratio moved by   +21.7% and +24.8%, host part of
-                                               under 2%                     the two from 0.663 to 0.646 and
-                                                                            from 0.662 to 0.638 (see known
-                                                                            issues)
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -3.5% to +2.8%, pe0 -3.0%    dwrr
+10,000-cycle window, with and without                                       to +3.2%, pe1 -3.3% to +4.7%
+refresh-like stalls
+other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: +0.4% to       dwrr
+while one port withholds ready or credits                                   +1.8%; B: -0.2% to +1.3%; R and
+                                                                            B: host part of host and pe0
+                                                                            -0.2% and -2.3%; acquisition 0
+                                                                            control credits: -3.1% to
+                                                                            +2.0% (see known issues)
 =============================================  ===========================  ===============================  ============
 
 Known issues
@@ -236,9 +240,14 @@ stream_eight_flush    With every module sending flushes at its token-bucket cap 
                       its place among the bulk beats, so the beats behind it wait too. The modules model
                       an acquisition front end that cannot wait, and the testbench allows each of them 64
                       beats of backlog.
-dwrr                  Some 10,000-cycle windows miss the 5% share target, pe1 by up to 12.6% and the host by
-                      up to 5.2%, with and without refresh-like stalls. While pe1 withholds ready the host's
-                      part of the host and pe0 traffic falls by 2.6% and 3.6%.
+dwrr                  Every 10,000-cycle window meets the 5% share. The isolation figure misses 2% in two
+                      phases of seed 2: the host's part of the host and pe0 traffic fell by 2.3% while pe1
+                      withheld R and B, and the host and pe0 lost 2.3% and 3.1% of their beats per beat of
+                      leftover while acquisition module 0 withheld control credits, which takes nothing
+                      from the memory ports. The requesters leave 2% to 4% of the leftover unused, by an
+                      amount that varies from phase to phase. The likely cause, found by reasoning and not
+                      yet confirmed, is that the 64 tags collect in the queues of whichever port serves
+                      them slowest, and another port then runs out of requester bursts.
 ====================  =========================================================================================
 
 Cover points
@@ -275,11 +284,16 @@ The tests take these readings where the specification leaves room.
   handshake, less the time from the module sampling the request to the switch sampling the
   response.
 * The shares of the 4:2:1 target are data beats (read and write) that each requester moves at
-  the memory ports per window, against weight over the sum of weights. Each burst of a requester goes
-  to a new page, so none waits on another in flight. A requester that
-  withholds ready must not lower the throughput of either other requester by 2% or more, and the
-  host's part of the two must move by less than 2%. Their throughput rises when the withheld
-  share falls free, and that rise is not counted as a change.
+  the memory ports per window, against weight over the sum of weights times the leftover
+  bandwidth. The leftover is counted at the memory models: port cycles outside memory stalls less
+  circuit beats. Each burst of a requester goes to a new page, so none waits on another in
+  flight, and each requester keeps reads and writes pending on both channels, so the switch
+  holds back a burst of every requester in nearly every cycle (the test requires 9,000 cycles of
+  10,000).
+* A port that withholds ready or credits must not change another requester's beats per beat of
+  leftover by 2% or more against the plain windows. Where the withheld share falls free (pe1
+  withholding both R and B), the others may gain but must not lose 2% or more, and the host's
+  part of the host and pe0 traffic must move by less than 2%.
 * A stream is armed, and stopped or flushed from a register, only while its link is quiet, so the
   model and the switch agree on the first and the last covered beat.
 * A commit cannot be decided before a read issued after its write response returns, so that read

@@ -260,7 +260,16 @@ debt                                two full circuits on every port, host satura
                                     pe1 alone saturates port 1 for 450,000 cycles (1 ms), then
                                     pe1 also reads port 0, 4 windows of pe1 at one fifth of
                                     port 0's leftover bandwidth
+tags                                the circuits case with each requester held to 32, 21 and 11   1.22%
+                                    tags, its next burst going to the next port when a tag
+                                    returns 40 to 120 cycles after its grant, and ``tag_wait_i``
+                                    high, 4 windows
+tags, refresh                       the same with the stalls on all ports at once                 2.24%
 ==================================  ============================================================  ============
+
+The tags cases model the closed loop of the top level, where every tag is held and each
+requester always waits for one. With ``tag_wait_i`` tied low, as before the tag wait joined the
+charge rule, the same cases missed by up to 11.4% (run by hand, seed 1).
 
 In the stop case a requester that stops sending must not lower another's throughput by 2% or
 more, and the ratio of the two that remain must move by less than 2%, measured over three windows

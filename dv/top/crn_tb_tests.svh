@@ -1292,7 +1292,7 @@ task automatic test_dwrr();
   longint unsigned stall_beats[3];
   longint unsigned stall_leftover;
   void'($value$plusargs("windows=%d", windows));
-  set_max_cycles(longint'(windows) * 8 * 10000 + 5 * 6000 + 60000);
+  set_max_cycles(longint'(windows) * 7 * 10000 + 4 * 6000 + 60000);
   reset_dut();
   wait_link_credits();
   // circuits take 27 slots each on every port, the requesters share what is left
@@ -1339,13 +1339,6 @@ task automatic test_dwrr();
   dwrr_isolation("acquisition 0 withholding control credits", windows, -1, 0, base_beats,
                  base_leftover);
   acq_h[0].ctl_credit_hold = 0;
-  repeat (3000) @(posedge clk);
-
-  // pe1 holds its flit credits back
-  pe_h[1].withhold = 1;
-  repeat (3000) @(posedge clk);
-  dwrr_isolation("pe1 withholding flit credits", windows, -1, 0, base_beats, base_leftover);
-  pe_h[1].withhold = 0;
 
   stop_requesters();
   for (int s = 0; s < A; s++) stop_bulk(s);
