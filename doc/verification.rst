@@ -287,7 +287,8 @@ The tests take these readings where the specification leaves room.
   the memory ports per window, against weight over the sum of weights times the leftover
   bandwidth. The leftover is counted at the memory models: port cycles outside memory stalls less
   circuit beats. Each burst of a requester goes to a new page, so none waits on another in
-  flight, and each requester keeps reads and writes pending on both channels, so the switch
+  flight. Reads and writes walk separate halves of the requester's region, so every memory port
+  gets both, and each requester keeps reads and writes pending on both channels, so the switch
   holds back a burst of every requester in nearly every cycle (the test requires 9,000 cycles of
   10,000).
 * A port that withholds ready or credits must not change another requester's beats per beat of

@@ -112,8 +112,9 @@ module crn_xbar_ledger
   end
 
   // Bursts started on credit are charged in full, so that grants made on several ports before
-  // the first charge lands are paid back. Bursts served without credit stop at one quantum of
-  // debt. Only a change of weight can take the credit out of its bounds.
+  // the first charge lands are paid back. Bursts served without credit stop at the debt bound,
+  // not at one quantum, because a small quantum would leave most of them unpaid. Only a change
+  // of weight can take the credit out of its bounds.
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
       base[r] = wide_t'(credit_q[r]);

@@ -39,6 +39,7 @@ class axi_manager;
   // keep reads and writes pending on both channels, so neither waits behind the other
   bit saturate = 0;
   longint unsigned next_page = 0;
+  longint unsigned next_write_page = 0;
   int max_rd = 32;
   int max_wr = 32;
   int aw_valid_pct = 100;
@@ -173,8 +174,16 @@ class axi_manager;
     addr = region_base + ({$urandom, $urandom} % region_size);
     // one burst per page in turn, so bursts in flight never overlap and none waits on another
     if (sequential) begin
-      addr = region_base + (next_page * 4096) % region_size + longint'($urandom_range(3)) * 1024;
-      next_page++;
+      // reads and writes walk halves of their own, so every port gets both
+      if (saturate && write) begin
+        addr = region_base + region_size / 2 + (next_write_page * 4096) % (region_size / 2) +
+            longint'($urandom_range(3)) * 1024;
+        next_write_page++;
+      end else begin
+        addr = region_base + (next_page * 4096) % (saturate ? region_size / 2 : region_size) +
+            longint'($urandom_range(3)) * 1024;
+        next_page++;
+      end
     end
     if (!allow_unaligned || burst == BurstWrap) addr = (addr / nb) * nb;
     if ($urandom_range(3) == 0) addr = (addr / 64) * 64;
