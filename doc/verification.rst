@@ -214,15 +214,15 @@ ring readout rate at 200 cycles of latency     not given                    1.00
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -3.5% to +2.8%, pe0 -3.0%    dwrr
-10,000-cycle window, with and without                                       to +3.2%, pe1 -3.3% to +4.7%
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -1.2% to +2.9%, pe0 -1.5%    dwrr
+10,000-cycle window, with and without                                       to +3.3%, pe1 -2.7% to +4.3%
 refresh-like stalls
-other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: +0.4% to       dwrr
-while one port withholds ready or credits                                   +1.8%; B: -0.2% to +1.3%; R and
+other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -1.7% to       dwrr
+while one port withholds ready or credits                                   +0.1%; B: -0.4% to +0.0%; R and
                                                                             B: host part of host and pe0
-                                                                            -0.2% and -2.3%; acquisition 0
-                                                                            control credits: -3.1% to
-                                                                            +2.0% (see known issues)
+                                                                            -0.2% and +0.4%; acquisition 0
+                                                                            control credits: -2.4% to
+                                                                            -0.3% (see known issues)
 =============================================  ===========================  ===============================  ============
 
 Known issues
@@ -240,14 +240,15 @@ stream_eight_flush    With every module sending flushes at its token-bucket cap 
                       its place among the bulk beats, so the beats behind it wait too. The modules model
                       an acquisition front end that cannot wait, and the testbench allows each of them 64
                       beats of backlog.
-dwrr                  Every 10,000-cycle window meets the 5% share. The isolation figure misses 2% in two
-                      phases of seed 2: the host's part of the host and pe0 traffic fell by 2.3% while pe1
-                      withheld R and B, and the host and pe0 lost 2.3% and 3.1% of their beats per beat of
-                      leftover while acquisition module 0 withheld control credits, which takes nothing
-                      from the memory ports. The requesters leave 2% to 4% of the leftover unused, by an
-                      amount that varies from phase to phase. The likely cause, found by reasoning and not
-                      yet confirmed, is that the 64 tags collect in the queues of whichever port serves
-                      them slowest, and another port then runs out of requester bursts.
+dwrr                  Every 10,000-cycle window meets the 5% share. The isolation figure misses 2% with seed 2:
+                      pe0 lost 2.4% of its beats per beat of leftover while acquisition module 0 withheld
+                      control credits, which takes nothing from the memory ports. The requesters leave a
+                      varying 0% to 4% of the leftover unused, because a memory port can run out of
+                      requester bursts while the other three hold every queued one. The 64 tags walk
+                      between the ports' queues, and the switch has no means to steer the next burst's
+                      port. A run by hand with six 30,000-cycle phases in which no port withheld anything
+                      moved by up to 2.1% (seed 1) and 1.0% (seed 2), so the figure is set by this loss
+                      and not by the withholding port.
 ====================  =========================================================================================
 
 Cover points
