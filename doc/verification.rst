@@ -225,6 +225,19 @@ while one port withholds ready or credits                                   +0.1
                                                                             -0.3% (see known issues)
 =============================================  ===========================  ===============================  ============
 
+The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run
+by hand. The earlier masters kept at most four bursts pending in one list, so reads held back by
+their outstanding limit stopped the writes too, and the switch was short of requests. With masters
+that keep both channels pending, the earlier scheduler missed by up to 10% in a window. Every tag
+was then held, mostly by bursts waiting in the queues, and a requester often had no burst at one
+port while its next bursts waited for tags. The bursts the others were served there in the
+meantime went uncharged. Charging them (see "Requester arbitration" in the specification) brought
+every window within 5%, and charging bursts without credit down to the ledger's bound took the
+worst window from 2.8% to 1.7% in the same two runs. The tag grant kept the tags in proportion to
+the weights (32, 21 and 11) and was not at fault. When reads and writes took alternate pages, two
+ports carried most reads, and in one probed run those two never ran out of requester bursts while
+the other two did. Reads and writes now walk separate pages, so every port gets both.
+
 Known issues
 ------------
 

@@ -239,32 +239,33 @@ The unit test of the schedulers (``dv/unit/crn_xbar_sched``, run by ``make test`
 2 from a random initial state, and seed 3 with ``CrnCfgReduced``) drives the four schedulers and
 the ledger with models of the queues, the memory bridges and the calendars. A requester burst is
 16 beats, or in the weights and stop cases with probability one in four a random length of 1 to
-16. A circuit at 96 Gb/s receives 5 beats every 12 cycles. The share error is (measured share - w / sum of w) / (w / sum of w), for
+16. A circuit at 96 Gb/s receives 5 beats every 12 cycles. The worst window is the largest over
+the three runs. The share error is (measured share - w / sum of w) / (w / sum of w), for
 the data beats granted to each requester in each 10,000-cycle window. The target is within 5%
 (Careen-SW requirements, measured targets).
 
 ==================================  ============================================================  ============
 Case                                Traffic                                                       Worst window
 ==================================  ============================================================  ============
-weights                             host, pe0 and pe1 saturate all four ports at 4:2:1, no        0.34%
+weights                             host, pe0 and pe1 saturate all four ports at 4:2:1, no        0.25%
                                     circuits, 3 windows
-weights, circuits                   the same with two 96 Gb/s circuits of 27 slots on every       3.12%
+weights, circuits                   the same with two 96 Gb/s circuits of 27 slots on every       2.03%
                                     port, 4 windows
-weights, circuits, refresh          the same with ``grant_ready_i`` low for 100 cycles every      2.29%
+weights, circuits, refresh          the same with ``grant_ready_i`` low for 100 cycles every      1.93%
                                     3,600 cycles, 900 cycles apart from port to port
-weights, circuits, refresh          the same with the stalls on all ports at once                 2.29%
+weights, circuits, refresh          the same with the stalls on all ports at once                 1.69%
 together
-stop                                the circuits case, then pe0 stops, 3 windows of host and      1.09%
+stop                                the circuits case, then pe0 stops, 3 windows of host and      0.90%
                                     pe1 at 4:1
 debt                                two full circuits on every port, host saturates port 0,       3.85%
                                     pe1 alone saturates port 1 for 450,000 cycles (1 ms), then
                                     pe1 also reads port 0, 4 windows of pe1 at one fifth of
                                     port 0's leftover bandwidth
-tags                                the circuits case with each requester held to 32, 21 and 11   1.22%
+tags                                the circuits case with each requester held to 32, 21 and 11   1.85%
                                     tags, its next burst going to the next port when a tag
                                     returns 40 to 120 cycles after its grant, and ``tag_wait_i``
                                     high, 4 windows
-tags, refresh                       the same with the stalls on all ports at once                 2.24%
+tags, refresh                       the same with the stalls on all ports at once                 2.31%
 ==================================  ============================================================  ============
 
 The tags cases model the closed loop of the top level, where every tag is held and each
@@ -274,7 +275,7 @@ charge rule, the same cases missed by up to 11.4% (run by hand, seed 1).
 In the stop case a requester that stops sending must not lower another's throughput by 2% or
 more, and the ratio of the two that remain must move by less than 2%, measured over three windows
 before and three after. The host and pe1 each gained about 40% as pe0's share fell free, and the
-host's part of the two moved from 0.8002 to 0.8007 (seed 1). In the debt case pe1 receives about
+host's part of the two moved from 0.8002 to 0.8001 (seed 1). In the debt case pe1 receives about
 21 bursts per window on port 0, so one burst is 4.8% of its share. A copy of the scheduler that
 charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwidth in that case.
 
@@ -285,7 +286,7 @@ that every grant pops the head it names, and that a head aged 16 rounds is serve
 the schedulers it runs ``crn_xbar`` with its queue under random requester bursts, circuit bursts
 and ready on both sides, and checks that every burst is granted once on its port, in queue order
 per requester, with its write data on ``wb`` in grant order. Circuit
-backlogs stayed below 70 beats and the longest wait of a head was about 3,200 cycles. A sweep of
+backlogs stayed below 70 beats and the longest wait of a head was about 3,500 cycles. A sweep of
 seeds 1 to 100 under Verilator, run by hand and not part of ``make test``, passed every check,
 with a worst window of 4.21% (weights, circuits, refresh).
 

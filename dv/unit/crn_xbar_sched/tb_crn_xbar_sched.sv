@@ -1106,7 +1106,7 @@ module tb_crn_xbar_sched;
   end
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = $get_initial_random_seed();
     process::self().srandom(seed);
     errors = 0;
     cycle  = 0;
