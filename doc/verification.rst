@@ -214,15 +214,16 @@ ring readout rate at 200 cycles of latency     not given                    1.00
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -1.2% to +2.9%, pe0 -1.5%    dwrr
-10,000-cycle window, with and without                                       to +3.3%, pe1 -2.7% to +4.3%
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -1.0% to +0.7%, pe0 -1.2%    dwrr
+10,000-cycle window, with and without                                       to +1.0%, pe1 -1.9% to +2.8%
 refresh-like stalls
-other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -1.7% to       dwrr
-while one port withholds ready or credits                                   +0.1%; B: -0.4% to +0.0%; R and
-                                                                            B: host part of host and pe0
-                                                                            -0.2% and +0.4%; acquisition 0
-                                                                            control credits: -2.4% to
-                                                                            -0.3% (see known issues)
+other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -0.2% to       dwrr
+while one port withholds ready or credits                                   +0.5%; B: -0.4% to +0.5%; R and
+                                                                            B: host and pe0 +15.2% to
+                                                                            +16.9%, host part of the two
+                                                                            -0.5% and +0.3%; acquisition 0
+                                                                            control credits: -0.6% to
+                                                                            +0.4%
 =============================================  ===========================  ===============================  ============
 
 The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run
@@ -234,9 +235,19 @@ port while its next bursts waited for tags. The bursts the others were served th
 meantime went uncharged. Charging them (see "Requester arbitration" in the specification) brought
 every window within 5%, and charging bursts without credit down to the ledger's bound took the
 worst window from 2.8% to 1.7% in the same two runs. The tag grant kept the tags in proportion to
-the weights (32, 21 and 11) and was not at fault. When reads and writes took alternate pages, two
-ports carried most reads, and in one probed run those two never ran out of requester bursts while
-the other two did. Reads and writes now walk separate pages, so every port gets both.
+the weights (32, 21 and 11) and was not at fault.
+
+The isolation figure then still moved by up to 2.4%, and by up to 2.1% in runs in which no port
+withheld anything. The requesters left 0% to 4% of the leftover unused, because one memory port
+ran out of requester bursts while the others held every queued one. Bursts taken page after page
+in turn reach every port equally often, but their random lengths let the beats queued for one
+port drift away from the others', and since every tag was held, the requesters could not send more
+to the port that fell behind. The masters now pick the port with the fewest beats so far, and the
+requesters then used the leftover to within 0.5% in every window without stalls. Two changes to the
+switch that were tried against this drift, a scheduler preference for the deepest queue and a tag
+grant that favours bursts for the port with the fewest tags, did not reduce it and were not kept.
+Seeds 3 and 6 of the final test, run by hand, met both figures too (shares within 2.4%, isolation
+within 0.5%).
 
 Known issues
 ------------
@@ -253,15 +264,6 @@ stream_eight_flush    With every module sending flushes at its token-bucket cap 
                       its place among the bulk beats, so the beats behind it wait too. The modules model
                       an acquisition front end that cannot wait, and the testbench allows each of them 64
                       beats of backlog.
-dwrr                  Every 10,000-cycle window meets the 5% share. The isolation figure misses 2% with seed 2:
-                      pe0 lost 2.4% of its beats per beat of leftover while acquisition module 0 withheld
-                      control credits, which takes nothing from the memory ports. The requesters leave a
-                      varying 0% to 4% of the leftover unused, because a memory port can run out of
-                      requester bursts while the other three hold every queued one. The 64 tags walk
-                      between the ports' queues, and the switch has no means to steer the next burst's
-                      port. A run by hand with six 30,000-cycle phases in which no port withheld anything
-                      moved by up to 2.1% (seed 1) and 1.0% (seed 2), so the figure is set by this loss
-                      and not by the withholding port.
 ====================  =========================================================================================
 
 Cover points
@@ -299,12 +301,16 @@ The tests take these readings where the specification leaves room.
   response.
 * The shares of the 4:2:1 target are data beats (read and write) that each requester moves at
   the memory ports per window, against weight over the sum of weights times the leftover
-  bandwidth. The leftover is counted at the memory models: port cycles outside memory stalls less
-  circuit beats. Each burst of a requester goes to a new page, so none waits on another in
-  flight. Reads and writes walk separate halves of the requester's region, so every memory port
-  gets both, and each requester keeps reads and writes pending on both channels, so the switch
-  holds back a burst of every requester in nearly every cycle (the test requires 9,000 cycles of
-  10,000).
+  bandwidth. The leftover is counted at the memory models as port cycles outside memory stalls
+  less circuit beats. Reads and writes granted before a memory stall can complete together after
+  it, so in a window with stalls that count can fall below the beats the requesters moved, and
+  the leftover is then taken as those beats.
+* Each burst of a requester goes to a new page, so none waits on another in flight. Reads and
+  writes walk separate halves of the requester's region, and each burst goes to the next page of
+  the memory port with the fewest beats of that requester so far, so every port gets the same
+  share of reads and writes. Each requester keeps reads and writes pending on both channels, and
+  the switch holds back a burst of every requester in nearly every cycle (the test requires 9,000
+  cycles of 10,000).
 * A port that withholds ready or credits must not change another requester's beats per beat of
   leftover by 2% or more against the plain windows. Where the withheld share falls free (pe1
   withholding both R and B), the others may gain but must not lose 2% or more, and the host's

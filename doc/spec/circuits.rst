@@ -287,8 +287,10 @@ the schedulers it runs ``crn_xbar`` with its queue under random requester bursts
 and ready on both sides, and checks that every burst is granted once on its port, in queue order
 per requester, with its write data on ``wb`` in grant order. Circuit
 backlogs stayed below 70 beats and the longest wait of a head was about 3,500 cycles. A sweep of
-seeds 1 to 100 under Verilator, run by hand and not part of ``make test``, passed every check,
-with a worst window of 4.21% (weights, circuits, refresh).
+seeds 1 to 23 with the simulator, run by hand and not part of ``make test``, passed every check,
+with a worst window of 3.85% (debt) and 3.82% otherwise (weights, circuits, refresh together). A
+sweep of 100 seeds under Verilator was run before the tag wait joined the charge rule and has not
+been repeated.
 
 The unit test of the circuit table (``dv/unit/crn_circuit``, seeds 1 and 2, and seed 3 from a random
 initial state) compares the table cycle by cycle with a reference model of the rules above,

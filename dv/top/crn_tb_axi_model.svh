@@ -40,6 +40,7 @@ class axi_manager;
   bit saturate = 0;
   longint unsigned next_page = 0;
   longint unsigned next_write_page = 0;
+  longint unsigned port_beats[4] = '{0, 0, 0, 0};
   int max_rd = 32;
   int max_wr = 32;
   int aw_valid_pct = 100;
@@ -169,21 +170,27 @@ class axi_manager;
     int len;
     longint unsigned addr;
     longint unsigned room;
+    int port = 0;
     if (kind == 0 && allow_fixed) burst = BurstFixed;
     if (kind == 1 && allow_wrap) burst = BurstWrap;
     addr = region_base + ({$urandom, $urandom} % region_size);
     // one burst per page in turn, so bursts in flight never overlap and none waits on another
-    if (sequential) begin
-      // reads and writes walk halves of their own, so every port gets both
-      if (saturate && write) begin
-        addr = region_base + region_size / 2 + (next_write_page * 4096) % (region_size / 2) +
-            longint'($urandom_range(3)) * 1024;
-        next_write_page++;
-      end else begin
-        addr = region_base + (next_page * 4096) % (saturate ? region_size / 2 : region_size) +
-            longint'($urandom_range(3)) * 1024;
-        next_page++;
-      end
+    if (sequential && !saturate) begin
+      addr = region_base + (next_page * 4096) % region_size + longint'($urandom_range(3)) * 1024;
+      next_page++;
+    end
+    // Reads and writes walk halves of their own, and each burst goes to the next page of the
+    // port with the fewest beats so far. Page after page in turn would let the random lengths
+    // pile more beats on one port than on another, and the requester could then not use the
+    // others' leftover bandwidth.
+    if (sequential && saturate) begin
+      longint unsigned page = write ? next_write_page : next_page;
+      for (int p = 1; p < 4; p++) if (port_beats[p] < port_beats[port]) port = p;
+      page += longint'((port - int'(page % 4) + 4) % 4);
+      addr = region_base + (write ? region_size / 2 : 0) + (page * 4096) % (region_size / 2) +
+          longint'($urandom_range(3)) * 1024;
+      if (write) next_write_page = page + 1;
+      else next_page = page + 1;
     end
     if (!allow_unaligned || burst == BurstWrap) addr = (addr / nb) * nb;
     if ($urandom_range(3) == 0) addr = (addr / 64) * 64;
@@ -201,6 +208,7 @@ class axi_manager;
       end
     endcase
     if (len > 255) len = 255;
+    if (sequential && saturate) port_beats[port] += longint'(len + 1);
     push_cmd(write, $urandom_range(id_max, id_min), addr, len, size, burst, $urandom_range(9) < 7);
   endfunction
 

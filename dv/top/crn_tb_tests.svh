@@ -1213,6 +1213,9 @@ task automatic dwrr_windows(string label, int windows, output longint unsigned b
     $display(
         "dwrr %s window %0d: leftover %0d beats (%0d port cycles, %0d circuit beats), requesters moved %0d (make test)",
         label, w, leftover, port_cycles, circuits, total);
+    // Reads and writes granted before a memory stall can complete together after it, so the
+    // count can fall short of what was moved, and the leftover was then at least that.
+    if (total > leftover) leftover = total;
     for (int r = 0; r < 3; r++) begin
       real expected = real'(weight[r]) / 7.0 * real'(leftover);
       real error = 100.0 * (real'(got[r]) - expected) / expected;

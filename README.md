@@ -50,8 +50,8 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | -2.7% to +4.3% per 10,000-cycle window | `make test` (dwrr) |
-| Change of the others' throughput while one port withholds ready or credits | under 2% | -2.4% to +0.4%, missed, see known issues | `make test` (dwrr) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | -1.9% to +2.8% per 10,000-cycle window | `make test` (dwrr) |
+| Change of the others' throughput while one port withholds ready or control credits | under 2% | -0.6% to +0.5% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
@@ -81,7 +81,7 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Issue | Reason |
 | --- | --- |
 | Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
-| Test dwrr fails | Every window meets the 5% share, but the others' throughput moves by up to 2.4% while a port withholds ready or control credits. A memory port can run out of requester bursts while the other three hold every queued one, so the requesters leave a varying 0% to 4% of the leftover bandwidth unused, and runs with nothing withheld move as much. A phase with an engine withholding flit credits waits for the processing egress. |
+| No flit-credit case in dwrr | The test has no phase with an engine withholding flit credits, because the processing egress is not built and the link carries nothing. |
 | Containment is not built | A protocol break is logged and raises the interrupt, but the port is not fenced, cleared or reset, and `port_rst_no` stays high. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
