@@ -11,6 +11,9 @@ module crn_req_br_wcmd #(
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
+    input  logic                                                   clear_i,
+    input  logic                                                   drop_i,
+    output logic                                                   idle_o,
     input  logic                                                   chunk_valid_i,
     output logic                                                   chunk_ready_o,
     input  logic                  [       IdBits-1:0]              chunk_id_i,
@@ -18,6 +21,7 @@ module crn_req_br_wcmd #(
     input  logic                  [LocalAddrBits-1:0]              chunk_addr_i,
     input  logic                  [      LenBits-1:0]              chunk_len_i,
     input  logic                                                   chunk_head_i,
+    input  logic                                                   chunk_last_i,
     input  logic                  [     PartBits-1:0]              chunk_parts_i,
     input  logic                  [              1:0]              chunk_err_i,
     input  logic                                                   done_i,
@@ -85,6 +89,8 @@ module crn_req_br_wcmd #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_count_q <= '0;
+    end else if (clear_i) begin
+      done_count_q <= '0;
     end else if (done_i != chunk_take) begin
       done_count_q <= done_i ? done_count_q + 1'b1 : done_count_q - 1'b1;
     end
@@ -107,6 +113,19 @@ module crn_req_br_wcmd #(
       (ctx_head_q[CtxAw-1:0] == ctx_tail_q[CtxAw-1:0]);
   assign chunk_ctx = chunk_head_i ? ctx_tail_q[CtxAw-1:0] : ctx_cur_q;
 
+  // the newest context still waits for chunks
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (clear_i) begin
+      open_q <= 1'b0;
+    end else if (chunk_take) begin
+      open_q <= !chunk_last_i;
+    end
+  end
+
   // tag request
   logic req_valid_q;
   req_t req_q;
@@ -117,18 +136,23 @@ module crn_req_br_wcmd #(
   logic chunk_ok;
   logic take_error;
   logic take_memory;
+  logic take_drop;
 
   assign grant_room = (32'(grant_count) + 32'(tag_gnt_i)) < GrantDepth;
   assign req_free = !req_valid_q || tag_gnt_i;
   assign chunk_ok = chunk_valid_i && (done_count_q != '0) && (!chunk_head_i || !ctx_full);
-  assign take_error = chunk_ok && (chunk_err_i != RespOkay);
-  assign take_memory = chunk_ok && (chunk_err_i == RespOkay) && req_free && grant_room;
-  assign chunk_take = take_error || take_memory;
+  assign take_drop = chunk_ok && drop_i;
+  assign take_error = chunk_ok && !drop_i && (chunk_err_i != RespOkay);
+  assign take_memory = chunk_ok && !drop_i && (chunk_err_i == RespOkay) && req_free && grant_room;
+  assign chunk_take = take_error || take_memory || take_drop;
   assign chunk_ready_o = chunk_take;
   assign ctx_alloc = chunk_take && chunk_head_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (clear_i) begin
       req_valid_q <= 1'b0;
       req_q       <= '0;
     end else if (take_memory) begin
@@ -160,7 +184,7 @@ module crn_req_br_wcmd #(
   ) u_grant_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(tag_gnt_i),
       .push_ready_o(grant_push_ready),
       .push_data_i ({tag_id_i, req_q}),
@@ -217,6 +241,10 @@ module crn_req_br_wcmd #(
       bresp_valid_q <= '0;
       bresp_tag_q   <= '0;
       bresp_resp_q  <= '0;
+    end else if (clear_i) begin
+      bresp_valid_q <= '0;
+      bresp_tag_q   <= '0;
+      bresp_resp_q  <= '0;
     end else begin
       bresp_valid_q <= bresp_valid_i;
       bresp_tag_q   <= bresp_tag_i;
@@ -251,6 +279,11 @@ module crn_req_br_wcmd #(
       for (int unsigned e = 0; e < Tags; e++) begin
         entry_q[e] <= '0;
       end
+    end else if (clear_i) begin
+      entry_valid_q <= '0;
+      for (int unsigned e = 0; e < Tags; e++) begin
+        entry_q[e] <= '0;
+      end
     end else begin
       for (int unsigned m = 0; m < Ports; m++) begin
         if (bresp_valid_q[m]) begin
@@ -275,6 +308,15 @@ module crn_req_br_wcmd #(
         ctx_pending_q[c] <= '0;
         ctx_resp_q[c]    <= RespOkay;
       end
+    end else if (clear_i) begin
+      ctx_head_q <= '0;
+      ctx_tail_q <= '0;
+      ctx_cur_q  <= '0;
+      for (int unsigned c = 0; c < Ctxs; c++) begin
+        ctx_id_q[c]      <= '0;
+        ctx_pending_q[c] <= '0;
+        ctx_resp_q[c]    <= RespOkay;
+      end
     end else begin
       for (int unsigned c = 0; c < Ctxs; c++) begin
         if (ctx_ack[c]) begin
@@ -286,7 +328,8 @@ module crn_req_br_wcmd #(
       end
       if (ctx_alloc) begin
         ctx_id_q[ctx_tail_q[CtxAw-1:0]] <= chunk_id_i;
-        ctx_pending_q[ctx_tail_q[CtxAw-1:0]] <= (chunk_err_i != RespOkay) ? '0 : chunk_parts_i;
+        ctx_pending_q[ctx_tail_q[CtxAw-1:0]] <= (drop_i || chunk_err_i != RespOkay) ? '0 :
+            chunk_parts_i;
         ctx_resp_q[ctx_tail_q[CtxAw-1:0]] <= chunk_err_i;
         ctx_tail_q <= ctx_tail_q + 1'b1;
         ctx_cur_q <= ctx_tail_q[CtxAw-1:0];
@@ -297,7 +340,14 @@ module crn_req_br_wcmd #(
     end
   end
 
-  assign b_valid_o = !ctx_empty && (ctx_pending_q[ctx_head_q[CtxAw-1:0]] == '0);
+  // While dropping, a burst is answered once all its data has been taken, whatever the memory
+  // still owes for it.
+  logic head_open;
+
+  assign head_open = open_q && (ctx_head_q[CtxAw-1:0] == ctx_cur_q);
+  assign b_valid_o = !ctx_empty &&
+      (drop_i ? !head_open : (ctx_pending_q[ctx_head_q[CtxAw-1:0]] == '0));
+  assign idle_o = ctx_empty;
   assign b_id_o = ctx_id_q[ctx_head_q[CtxAw-1:0]];
   assign b_resp_o = ctx_resp_q[ctx_head_q[CtxAw-1:0]];
 
@@ -323,7 +373,7 @@ module crn_req_br_wcmd #(
   ) u_cmd_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(grant_pop),
       .push_ready_o(cmd_push_ready),
       .push_data_i (cmd_in),
@@ -369,31 +419,31 @@ module crn_req_br_wcmd #(
   end
 
   grant_needs_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_gnt_i |-> req_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) tag_gnt_i |-> req_valid_q);
   grant_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_gnt_i |-> grant_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) tag_gnt_i |-> grant_push_ready);
   request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       tag_req_o && !tag_gnt_i |=> tag_req_o && $stable(
       req_q
   ));
   done_count_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       !(done_i && !chunk_take && done_count_q == '1));
   one_response_per_context :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_multi_ack == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) ctx_multi_ack == '0);
   no_context_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_underflow == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) ctx_underflow == '0);
   response_for_known_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_unknown == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) release_unknown == '0);
   new_entry_is_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       grant_pop |-> !entry_valid_q[grant_head.tag[TagAw-1:0]] || insert_releasing);
   error_chunk_is_whole :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       chunk_valid_i && chunk_err_i != RespOkay |-> chunk_head_i);
   b_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || drop_i)
       b_valid_o && !b_ready_i |=> b_valid_o && $stable(
       {b_id_o, b_resp_o}
   ));

@@ -7,6 +7,9 @@ module crn_req_br_wdata #(
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            clear_i,
+    input  logic                            drop_i,
+    output logic                            idle_o,
     input  logic                            chunk_valid_i,
     output logic                            chunk_ready_o,
     input  logic            [ PortBits-1:0] chunk_port_i,
@@ -82,6 +85,14 @@ module crn_req_br_wdata #(
       beat_left_q <= '0;
       left_q      <= '0;
       beat_open_q <= 1'b0;
+    end else if (clear_i) begin
+      active_q    <= 1'b0;
+      skip_q      <= 1'b0;
+      port_q      <= '0;
+      shift_q     <= '0;
+      beat_left_q <= '0;
+      left_q      <= '0;
+      beat_open_q <= 1'b0;
     end else if (chunk_valid_i && chunk_ready_o) begin
       active_q    <= 1'b1;
       skip_q      <= chunk_skip_i;
@@ -114,13 +125,17 @@ module crn_req_br_wdata #(
 
   // output queue
   // A chunk of an error burst writes nothing but still leaves a marker here, so that the done
-  // pulses keep chunk order.
-  assign out_push = w_fire && (skip_q ? chunk_done : beat_done);
+  // pulses keep chunk order. While dropping, every chunk is treated that way and the queue drains
+  // without the crossbar.
+  logic skip;
+
+  assign skip = skip_q || drop_i;
+  assign out_push = w_fire && (skip ? chunk_done : beat_done);
   assign out_in = '{
-          skip: skip_q,
+          skip: skip,
           port: port_q,
           data: merged_data,
-          strb: skip_q ? '0 : merged_strb,
+          strb: skip ? '0 : merged_strb,
           last: left_q == XferBits'(1)
       };
 
@@ -130,7 +145,7 @@ module crn_req_br_wdata #(
   ) u_out_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .push_valid_i(out_push),
       .push_ready_o(out_push_ready),
       .push_data_i (out_in),
@@ -140,8 +155,9 @@ module crn_req_br_wdata #(
       .count_o     (out_count)
   );
 
-  assign wdat_valid_o = out_valid && !out_head.skip;
-  assign out_pop = out_valid && (out_head.skip || wdat_ready_i);
+  assign wdat_valid_o = out_valid && !out_head.skip && !drop_i;
+  assign out_pop = out_valid && (out_head.skip || wdat_ready_i || drop_i);
+  assign idle_o = !active_q && !out_valid;
   assign wdat_port_o = out_head.port;
   assign wdat_o = '{data: out_head.data, strb: out_head.strb, last: out_head.last};
   assign done_o = out_pop && out_head.last;
@@ -151,14 +167,14 @@ module crn_req_br_wdata #(
 
 `ifndef SYNTHESIS
   push_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) out_push |-> out_push_ready);
   chunk_not_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       chunk_valid_i && chunk_ready_o |-> chunk_count_i != '0 && chunk_first_i != '0);
   skip_marker_is_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid && out_head.skip |-> out_head.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) out_valid && out_head.skip |-> out_head.last);
   wdat_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || drop_i)
       wdat_valid_o && !wdat_ready_i |=> wdat_valid_o && $stable(
       {wdat_port_o, wdat_o}
   ));

@@ -195,7 +195,70 @@ module crn_switch
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [14:0]                                    port_clear;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // containment of memory ports and requesters
+  logic            [14:0]                                    fence;
+  // taken by the containment sequencer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [14:0]                                    port_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [NumMem-1:0]                              mem_fence;
+  logic            [NumMem-1:0]                              mem_clear;
+  logic            [NumMem-1:0]                              mem_br_quiet;
+  logic            [NumMem-1:0]                              mem_tag_quiet;
+  logic            [NumReq-1:0]                              req_fence;
+  logic            [NumReq-1:0]                              req_clear;
+  logic            [NumReq-1:0]                              req_br_quiet;
+  logic            [NumReq-1:0]                              req_tag_quiet;
+  logic            [NumReq-1:0]                              req_queue_quiet;
+  logic            [NumMem-1:0]                              tag_issue_valid;
+  logic            [NumMem-1:0][TagBits-1:0]                 tag_issue;
+  logic            [NumMem-1:0][BurstLenBits-1:0]            tag_issue_len;
+  logic            [NumMem-1:0]                              tag_issue_drop;
+
+  assign fence = '0;
+
+  // requester 0 is the host (port 10), requesters 1 and 2 the engines (ports 8 and 9)
+  function automatic int unsigned req_port(int unsigned r);
+    return (r == 0) ? 10 : 7 + r;
+  endfunction
+
+  for (genvar m = 0; m < NumMem; m++) begin : g_mem_contain
+    assign mem_fence[m] = fence[11+m];
+    assign mem_clear[m] = port_clear[11+m];
+  end
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_req_contain
+    assign req_fence[r] = fence[req_port(r)];
+    assign req_clear[r] = port_clear[req_port(r)];
+  end
+
+  always_comb begin
+    port_quiet = '1;
+    for (int unsigned m = 0; m < NumMem; m++) begin
+      port_quiet[11+m] = mem_br_quiet[m] && mem_tag_quiet[m];
+    end
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      port_quiet[req_port(r)] = req_br_quiet[r] && req_tag_quiet[r] && req_queue_quiet[r];
+    end
+  end
   logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
+
+  // statistics and per-port settings
+  crn_acq_stat_t   [NumAcq-1:0]                              acq_stat;
+  logic            [BucketSources-1:0]                       bucket_hold;
+  crn_stat_snap_t                                            stats_snap;
+  logic            [StatWordBits-1:0]                        stats_rd_word;
+  logic            [LiteDataBits-1:0]                        stats_rd_data;
+  logic                                                      stats_rd_hit;
+  logic                                                      stats_rd_ready;
+  logic            [StatWordBits-1:0]                        stats_wr_word;
+  logic                                                      stats_wr_hit;
+  logic            [14:0]                                    contain_start;
+  // read by the containment sequence, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [14:0]                                    port_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // acquisition ports
   for (genvar s = 0; s < NumAcq; s++) begin : g_acq
@@ -265,7 +328,8 @@ module crn_switch
         .done_error_i   (done_error[s]),
         .state_o        (state[s]),
         .trig_rec_o     (trig_rec[s]),
-        .stat_discard_o (stat_discard[s])
+        .stat_discard_o (stat_discard[s]),
+        .stat_o         (acq_stat[s])
     );
   end
 
@@ -317,6 +381,9 @@ module crn_switch
       .wdat_i        (req_wdat),
       .wdat_ready_o  (req_wdat_ready),
       .tag_wait_i    (tag_wait),
+      .req_fence_i   (req_fence),
+      .req_clear_i   (req_clear),
+      .req_quiet_o   (req_queue_quiet),
       .sw_cfg_i      (sw_cfg)
   );
 
@@ -357,6 +424,14 @@ module crn_switch
         .wr_rsp_valid_o(wr_rsp_valid[m]),
         .wr_rsp_o      (wr_rsp[m]),
         .ack_o         (ack[m]),
+        .tag_issue_valid_o(tag_issue_valid[m]),
+        .tag_issue_o   (tag_issue[m]),
+        .tag_issue_len_o(tag_issue_len[m]),
+        .tag_issue_drop_o(tag_issue_drop[m]),
+        .fence_i       (mem_fence[m]),
+        .clear_i       (mem_clear[m]),
+        .req_fence_i   (req_fence),
+        .quiet_o       (mem_br_quiet[m]),
         .sw_cfg_i      (sw_cfg)
     );
   end
@@ -403,6 +478,9 @@ module crn_switch
         .wdat_port_o (req_wdat_port[r]),
         .wdat_o      (req_wdat[r]),
         .wdat_ready_i(req_wdat_ready[r]),
+        .fence_i     (req_fence[r]),
+        .clear_i     (req_clear[r]),
+        .quiet_o     (req_br_quiet[r]),
         .sw_cfg_i    (sw_cfg)
     );
   end
@@ -440,6 +518,16 @@ module crn_switch
       .mod_close_tag_i  (mod_close_tag),
       .mod_timeout_o    (mod_timeout),
       .mod_timeout_tag_o(mod_timeout_tag),
+      .issue_valid_i    (tag_issue_valid),
+      .issue_tag_i      (tag_issue),
+      .issue_len_i      (tag_issue_len),
+      .issue_drop_i     (tag_issue_drop),
+      .mem_fence_i      (mem_fence),
+      .mem_clear_i      (mem_clear),
+      .mem_quiet_o      (mem_tag_quiet),
+      .req_fence_i      (req_fence),
+      .req_clear_i      (req_clear),
+      .req_quiet_o      (req_tag_quiet),
       .tag_busy_o       (tag_busy),
       .tag_owner_o      (tag_owner),
       .err_valid_o      (err_valid[0]),
@@ -487,6 +575,7 @@ module crn_switch
       .trig_event_i      (trig_event_i),
       .acq_trig_valid_o  (acq_trig_valid),
       .acq_trig_ts_o     (acq_trig_ts),
+      .bucket_hold_o     (bucket_hold),
       .sw_cfg_i          (sw_cfg)
   );
 
@@ -559,7 +648,56 @@ module crn_switch
       .errlog_i          (errlog),
       .errlog_pop_o      (errlog_pop),
       .err_irq_i         (err_irq),
-      .sw_cfg_o          (sw_cfg)
+      .sw_cfg_o          (sw_cfg),
+      .port_enable_o     (port_enable),
+      .stats_snap_o      (stats_snap),
+      .stats_rd_word_o   (stats_rd_word),
+      .stats_rd_data_i   (stats_rd_data),
+      .stats_rd_hit_i    (stats_rd_hit),
+      .stats_rd_ready_i  (stats_rd_ready),
+      .stats_wr_word_o   (stats_wr_word),
+      .stats_wr_hit_i    (stats_wr_hit)
+  );
+
+  // statistics counters, fed by taps on the ports and the units
+  assign contain_start = '0;
+
+  crn_stats #(
+      .Cfg      (Cfg),
+      .sub_req_t(sub_req_t),
+      .sub_rsp_t(sub_rsp_t),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_stats (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .acq_stat_i     (acq_stat),
+      .mem_req_i      (mem_req_o),
+      .mem_rsp_i      (mem_rsp_i),
+      .sub_req_i      (sub_req),
+      .sub_rsp_i      (sub_rsp),
+      .pe_data_i      (pe_data_o),
+      .pe_side_i      (pe_side_o),
+      .barrier_i      (barrier),
+      .bucket_hold_i  (bucket_hold),
+      .tag_owner_i    (tag_owner),
+      .tag_req_i      (tag_req),
+      .tag_gnt_i      (tag_gnt),
+      .pe_valid_i     (pe_valid_o),
+      .resp_take_i    (resp_valid & resp_ready),
+      .event_take_i   (event_valid & event_ready),
+      .barrier_take_i (barrier_valid & barrier_ready),
+      .host_req_take_i(host_req_valid && host_req_ready),
+      .order_take_i   (order_valid && order_ready),
+      .contain_take_i (contain_valid && contain_ready),
+      .contain_start_i(contain_start),
+      .snap_i         (stats_snap),
+      .rd_word_i      (stats_rd_word),
+      .rd_data_o      (stats_rd_data),
+      .rd_hit_o       (stats_rd_hit),
+      .rd_ready_o     (stats_rd_ready),
+      .wr_word_i      (stats_wr_word),
+      .wr_hit_o       (stats_wr_hit)
   );
 
   // protocol checkers and error log

@@ -38,6 +38,11 @@ module crn_xbar
     // requesters held back by the tags
     input logic [Reqs-1:0] tag_wait_i,
 
+    // requester containment
+    input  logic [Reqs-1:0] req_fence_i,
+    input  logic [Reqs-1:0] req_clear_i,
+    output logic [Reqs-1:0] req_quiet_o,
+
     input crn_sw_cfg_t sw_cfg_i
 );
 
@@ -77,6 +82,9 @@ module crn_xbar
       .wb_valid_o  (wb_valid_o),
       .wb_o        (wb_o),
       .wb_ready_i  (wb_ready_i),
+      .req_fence_i (req_fence_i),
+      .req_clear_i (req_clear_i),
+      .req_quiet_o (req_quiet_o),
       .sw_cfg_i    (sw_cfg_i)
   );
 
@@ -125,6 +133,7 @@ module crn_xbar
       .backlog_i      (backlog),
       .stalled_i      (stalled),
       .free_i         (free),
+      .clear_i        (req_clear_i),
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round)

@@ -65,6 +65,9 @@ module tb_crn_xbar_wrap
       .wdat_i        (wdat),
       .wdat_ready_o  (wdat_ready),
       .tag_wait_i    ('0),
+      .req_fence_i   ('0),
+      .req_clear_i   ('0),
+      .req_quiet_o   (),
       .sw_cfg_i      (sw_cfg)
   );
 
@@ -384,6 +387,7 @@ module tb_crn_xbar_sched;
       .backlog_i      (backlog),
       .stalled_i      (stalled),
       .free_i         (free),
+      .clear_i        ('0),
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round)
