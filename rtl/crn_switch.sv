@@ -171,9 +171,9 @@ module crn_switch
   logic                                                      order_ready;
   logic                                                      contain_valid;
   crn_ctl_msg_t                                              contain_msg;
-  // port recovery notices and the processing egress are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      contain_ready;
+  // the processing egress is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [NumPe-1:0]                               pe_ctl_valid;
   crn_ctl_msg_t    [NumPe-1:0]                               pe_ctl_msg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -192,16 +192,22 @@ module crn_switch
   logic            [63:0]                                    errlog;
   logic                                                      errlog_pop;
   logic                                                      err_irq;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [14:0]                                    port_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // containment: fence, clear and the quiet report of every unit
+  logic            [14:0]                                    fence;
+  logic            [14:0]                                    port_quiet;
+  logic            [14:0]                                    port_enable;
+  logic            [14:0]                                    quiet_acq;
+  logic            [14:0]                                    quiet_circuit;
+  logic            [14:0]                                    quiet_order;
+  logic            [14:0]                                    quiet_ctl;
+  logic            [14:0]                                    quiet_regs;
+  logic            [NumAcq-1:0]                              mem_stop;
+  crn_ack_state_t  [NumAcq-1:0]                              mem_stop_ack;
 
   // containment of memory ports and requesters
-  logic            [14:0]                                    fence;
-  // taken by the containment sequencer
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [14:0]                                    port_quiet;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [14:0]                                    quiet_mem_req;
   logic            [NumMem-1:0]                              mem_fence;
   logic            [NumMem-1:0]                              mem_clear;
   logic            [NumMem-1:0]                              mem_br_quiet;
@@ -215,8 +221,6 @@ module crn_switch
   logic            [NumMem-1:0][TagBits-1:0]                 tag_issue;
   logic            [NumMem-1:0][BurstLenBits-1:0]            tag_issue_len;
   logic            [NumMem-1:0]                              tag_issue_drop;
-
-  assign fence = '0;
 
   // requester 0 is the host (port 10), requesters 1 and 2 the engines (ports 8 and 9)
   function automatic int unsigned req_port(int unsigned r);
@@ -234,15 +238,14 @@ module crn_switch
   end
 
   always_comb begin
-    port_quiet = '1;
+    quiet_mem_req = '1;
     for (int unsigned m = 0; m < NumMem; m++) begin
-      port_quiet[11+m] = mem_br_quiet[m] && mem_tag_quiet[m];
+      quiet_mem_req[11+m] = mem_br_quiet[m] && mem_tag_quiet[m];
     end
     for (int unsigned r = 0; r < NumReq; r++) begin
-      port_quiet[req_port(r)] = req_br_quiet[r] && req_tag_quiet[r] && req_queue_quiet[r];
+      quiet_mem_req[req_port(r)] = req_br_quiet[r] && req_tag_quiet[r] && req_queue_quiet[r];
     end
   end
-  logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
 
   // statistics and per-port settings
   crn_acq_stat_t   [NumAcq-1:0]                              acq_stat;
@@ -255,10 +258,16 @@ module crn_switch
   logic            [StatWordBits-1:0]                        stats_wr_word;
   logic                                                      stats_wr_hit;
   logic            [14:0]                                    contain_start;
-  // read by the containment sequence, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [14:0]                                    port_enable;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [14:0]                                    fence_q;
+  logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
+
+
+  assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs & quiet_mem_req;
+  assign quiet_acq[14:NumAcq] = '1;
+  assign quiet_circuit[14:NumAcq] = '1;
+  assign quiet_order[14:NumAcq] = '1;
+  assign quiet_ctl[14:NumAcq] = '1;
+  assign quiet_regs[14:NumAcq] = '1;
 
   // acquisition ports
   for (genvar s = 0; s < NumAcq; s++) begin : g_acq
@@ -329,7 +338,12 @@ module crn_switch
         .state_o        (state[s]),
         .trig_rec_o     (trig_rec[s]),
         .stat_discard_o (stat_discard[s]),
-        .stat_o         (acq_stat[s])
+        .stat_o         (acq_stat[s]),
+        .fence_i        (fence[PortAcq0+s]),
+        .clear_i        (port_clear[PortAcq0+s]),
+        .quiet_o        (quiet_acq[s]),
+        .teardown_i     (mem_stop[s]),
+        .teardown_ack_i (mem_stop_ack[s])
     );
   end
 
@@ -351,7 +365,13 @@ module crn_switch
       .ack_i          (ack),
       .ctx_o          (ctx),
       .cal_valid_o    (cal_valid),
-      .cal_ctx_o      (cal_ctx)
+      .cal_ctx_o      (cal_ctx),
+      .stream_fence_i (fence[PortAcq0+:NumAcq]),
+      .mem_fence_i    (fence[PortMem0+:NumMem]),
+      .mem_clear_i    (port_clear[PortMem0+:NumMem]),
+      .quiet_o        (quiet_circuit[NumAcq-1:0]),
+      .mem_stop_o     (mem_stop),
+      .mem_stop_ack_o (mem_stop_ack)
   );
 
   // egress scheduling, queues and write buffer
@@ -576,7 +596,10 @@ module crn_switch
       .acq_trig_valid_o  (acq_trig_valid),
       .acq_trig_ts_o     (acq_trig_ts),
       .bucket_hold_o     (bucket_hold),
-      .sw_cfg_i          (sw_cfg)
+      .sw_cfg_i          (sw_cfg),
+      .fence_i           (fence[PortAcq0+:NumAcq]),
+      .clear_i           (port_clear[PortAcq0+:NumAcq]),
+      .quiet_o           (quiet_ctl[NumAcq-1:0])
   );
 
   // barriers
@@ -597,7 +620,10 @@ module crn_switch
       .done_error_o   (done_error),
       .msg_valid_o    (order_valid),
       .msg_o          (order_msg),
-      .msg_ready_i    (order_ready)
+      .msg_ready_i    (order_ready),
+      .stream_fence_i (fence[PortAcq0+:NumAcq]),
+      .mem_fence_i    (fence[PortMem0+:NumMem]),
+      .quiet_o        (quiet_order[NumAcq-1:0])
   );
 
   // registers
@@ -656,11 +682,21 @@ module crn_switch
       .stats_rd_hit_i    (stats_rd_hit),
       .stats_rd_ready_i  (stats_rd_ready),
       .stats_wr_word_o   (stats_wr_word),
-      .stats_wr_hit_i    (stats_wr_hit)
+      .stats_wr_hit_i    (stats_wr_hit),
+      .fence_i           (fence[PortAcq0+:NumAcq]),
+      .quiet_o           (quiet_regs[NumAcq-1:0])
   );
 
   // statistics counters, fed by taps on the ports and the units
-  assign contain_start = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= '0;
+    end else begin
+      fence_q <= fence;
+    end
+  end
+
+  assign contain_start = fence & ~fence_q;
 
   crn_stats #(
       .Cfg      (Cfg),
@@ -735,12 +771,14 @@ module crn_switch
       .err_irq_o      (err_irq),
       .port_clear_o   (port_clear),
       .port_rst_no    (port_rst_no),
-      .sw_cfg_i       (sw_cfg)
+      .sw_cfg_i       (sw_cfg),
+      .fence_o        (fence),
+      .port_quiet_i   (port_quiet),
+      .port_enable_i  (port_enable),
+      .contain_valid_o(contain_valid),
+      .contain_msg_o  (contain_msg),
+      .contain_ready_i(contain_ready)
   );
-
-  // the containment unit sends no message until port recovery is built
-  assign contain_valid = 1'b0;
-  assign contain_msg   = '0;
 
   // processing egress not built
   assign pe_valid_o = '0;
