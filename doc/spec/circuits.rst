@@ -206,7 +206,7 @@ requester waits at that port at that time. Another requester waits at a port whi
 there, and also while ``tag_wait_i`` shows it held back by the tags and it was backlogged at that
 port within the last 1,023 cycles. A burst of a requester with positive credit is charged in full.
 A burst of a requester without credit is charged down to a debt of ``max(Q, 68)`` beats at most,
-and not at all when the credit is already below that. A requester served alone on a port that no
+where ``Q`` is the quantum, and not at all when the credit is already below that. A requester served alone on a port that no
 other requester has used recently is therefore never charged there (finding S6 of "Design
 review"). A head that has waited 16 rounds goes first, which bounds the wait of every head on a
 port that offers requester bursts.
@@ -214,9 +214,10 @@ port that offers requester bursts.
 The tag wait is part of the rule because the requesters hold at most 64 tags between them. When
 all three saturate, every tag is held, mostly by bursts waiting in the queues, and each requester
 spreads its bursts over the ports by address. A requester then often has no burst at one port
-while its next bursts wait for tags that the others hold. Left uncharged, the bursts that the others
-are served there in the meantime go to whichever requester happens to be queued, and at 4:2:1 with
-sequential pages this moved the shares by up to 10% in a 10,000-cycle window. Bursts without credit
+while its next bursts wait for tags that the others hold. Without the tag wait, the bursts served
+there in the meantime went uncharged, so the port's leftover went to whichever requester happened
+to be queued, and at 4:2:1 with sequential pages this moved the shares by up to 10% in a
+10,000-cycle window. Bursts without credit
 are charged down to the ledger's own bound, not to one quantum, because pe1's quantum of 16 beats
 let it keep about a fifth of its beats uncharged after refresh-like stalls.
 
