@@ -230,16 +230,16 @@ ring readout rate at 200 cycles of latency     not given                    1.00
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -1.0% to +0.7%, pe0 -1.2%    dwrr
-10,000-cycle window, with and without                                       to +1.0%, pe1 -1.9% to +2.8%
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -1.1% to +0.6%, pe0 -1.2%    dwrr
+10,000-cycle window, with and without                                       to +1.2%, pe1 -1.2% to +2.1%
 refresh-like stalls
-other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -0.2% to       dwrr
-while one port withholds ready or credits                                   +0.5%; B: -0.4% to +0.5%; R and
-                                                                            B: host and pe0 +15.2% to
-                                                                            +16.9%, host part of the two
-                                                                            -0.5% and +0.3%; acquisition 0
-                                                                            control credits: -0.6% to
-                                                                            +0.4%
+other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -0.4% to       dwrr
+while one port withholds ready or credits                                   +0.3%; B: -0.5% to +0.5%; R and
+                                                                            B: host and pe0 +15.6% to
+                                                                            +16.1%, host part of the two
+                                                                            +0.1% and +0.0%; acquisition 0
+                                                                            control credits: -0.3% to
+                                                                            +0.6%
 =============================================  ===========================  ===============================  ============
 
 The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run

@@ -56,8 +56,8 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | -1.9% to +2.8% per 10,000-cycle window | `make test` (dwrr) |
-| Change of the others' throughput while one port withholds ready or control credits | under 2% | -0.6% to +0.5% | `make test` (dwrr) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | -1.2% to +2.1% per 10,000-cycle window | `make test` (dwrr) |
+| Change of the others' throughput while one port withholds ready or control credits | under 2% | -0.5% to +0.6% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
