@@ -262,9 +262,10 @@ to the port that fell behind. The masters now pick the port with the fewest beat
 requesters then used the leftover to within 0.5% in every window without stalls. Two changes to the
 switch that were tried against this drift, a scheduler preference for the deepest queue and a tag
 grant that favours bursts for the port with the fewest tags, did not reduce it and were not kept.
-Seeds 3 and 6 of the final test, run by hand, met both figures too (shares within 2.4%, isolation
+Seeds 3 and 6 of the final test, run by hand, met both figures too (shares within 2.7%, isolation
 within 0.5%). With the final masters, the scheduler and ledger as they were before the tag wait
-joined the charge rule still missed, by 5.3% in a window and 3.6% in isolation (seed 1).
+joined the charge rule reached 4.2% in a window (seed 1) and missed the isolation figure with 2.3%
+(seed 2), against 2.1% and 0.6% now.
 
 Known issues
 ------------
