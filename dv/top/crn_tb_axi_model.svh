@@ -36,7 +36,11 @@ class axi_manager;
   int max_len = 63;
   int fixed_len = -1;
   bit sequential = 0;
+  // keep reads and writes pending on both channels, so neither waits behind the other
+  bit saturate = 0;
   longint unsigned next_page = 0;
+  longint unsigned next_write_page = 0;
+  longint unsigned port_beats[4] = '{0, 0, 0, 0};
   int max_rd = 32;
   int max_wr = 32;
   int aw_valid_pct = 100;
@@ -60,6 +64,7 @@ class axi_manager;
   int wr_outstanding = 0;
   int max_rd_seen = 0;
   int stalled_by_hazard = 0;
+  longint unsigned held_back = 0;
 
   cmd_t aw_pend[$];
   cmd_t ar_pend[$];
@@ -156,8 +161,8 @@ class axi_manager;
   endfunction
 
   // one random burst inside the region, legal for axi4
-  function void random_cmd();
-    bit write = $urandom_range(99) < write_pct;
+  function void random_cmd(int write_choice = -1);
+    bit write = write_choice < 0 ? $urandom_range(99) < write_pct : write_choice != 0;
     int size = allow_narrow ? $urandom_range(6, 0) : 6;
     longint unsigned nb = 64'd1 << size;
     int kind = $urandom_range(9);
@@ -165,13 +170,27 @@ class axi_manager;
     int len;
     longint unsigned addr;
     longint unsigned room;
+    int port = 0;
     if (kind == 0 && allow_fixed) burst = BurstFixed;
     if (kind == 1 && allow_wrap) burst = BurstWrap;
     addr = region_base + ({$urandom, $urandom} % region_size);
     // one burst per page in turn, so bursts in flight never overlap and none waits on another
-    if (sequential) begin
+    if (sequential && !saturate) begin
       addr = region_base + (next_page * 4096) % region_size + longint'($urandom_range(3)) * 1024;
       next_page++;
+    end
+    // Reads and writes walk halves of their own, and each burst goes to the next page of the
+    // port with the fewest beats so far. Page after page in turn would let the random lengths
+    // pile more beats on one port than on another, and the requester could then not use the
+    // others' leftover bandwidth.
+    if (sequential && saturate) begin
+      longint unsigned page = write ? next_write_page : next_page;
+      for (int p = 1; p < 4; p++) if (port_beats[p] < port_beats[port]) port = p;
+      page += longint'((port - int'(page % 4) + 4) % 4);
+      addr = region_base + (write ? region_size / 2 : 0) + (page * 4096) % (region_size / 2) +
+          longint'($urandom_range(3)) * 1024;
+      if (write) next_write_page = page + 1;
+      else next_page = page + 1;
     end
     if (!allow_unaligned || burst == BurstWrap) addr = (addr / nb) * nb;
     if ($urandom_range(3) == 0) addr = (addr / 64) * 64;
@@ -189,6 +208,7 @@ class axi_manager;
       end
     endcase
     if (len > 255) len = 255;
+    if (sequential && saturate) port_beats[port] += longint'(len + 1);
     push_cmd(write, $urandom_range(id_max, id_min), addr, len, size, burst, $urandom_range(9) < 7);
   endfunction
 
@@ -285,6 +305,11 @@ class axi_manager;
                "req %0d R changed before ready", requester));
 
     // handshakes of the cycle just ended
+    // a burst refused by the switch, or kept back because the switch holds the most allowed
+    if ((req_q.ar_valid && !rsp_i.ar_ready) || (req_q.aw_valid && !rsp_i.aw_ready) ||
+        (ar_pend.size() > 0 && rd_outstanding >= max_rd) ||
+        (aw_pend.size() > 0 && wr_outstanding >= max_wr))
+      held_back++;
     if (req_q.aw_valid && rsp_i.aw_ready) next.aw_valid = 1'b0;
     if (req_q.ar_valid && rsp_i.ar_ready) begin
       next.ar_valid = 1'b0;
@@ -352,7 +377,16 @@ class axi_manager;
     end
 
     // random stimulus
-    if (rand_on && rand_budget != 0 && aw_pend.size() + ar_pend.size() < 4) begin
+    if (rand_on && saturate) begin
+      if (rand_budget != 0 && ar_pend.size() < 4) begin
+        random_cmd(0);
+        if (rand_budget > 0) rand_budget--;
+      end
+      if (rand_budget != 0 && aw_pend.size() < 4) begin
+        random_cmd(1);
+        if (rand_budget > 0) rand_budget--;
+      end
+    end else if (rand_on && rand_budget != 0 && aw_pend.size() + ar_pend.size() < 4) begin
       random_cmd();
       if (rand_budget > 0) rand_budget--;
     end
