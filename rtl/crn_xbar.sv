@@ -35,6 +35,14 @@ module crn_xbar
     input  crn_w_t       [Reqs-1:0]                  wdat_i,
     output logic         [Reqs-1:0]                  wdat_ready_o,
 
+    // requesters held back by the tags
+    input logic [Reqs-1:0] tag_wait_i,
+
+    // requester containment
+    input  logic [Reqs-1:0] req_fence_i,
+    input  logic [Reqs-1:0] req_clear_i,
+    output logic [Reqs-1:0] req_quiet_o,
+
     input crn_sw_cfg_t sw_cfg_i
 );
 
@@ -74,6 +82,9 @@ module crn_xbar
       .wb_valid_o  (wb_valid_o),
       .wb_o        (wb_o),
       .wb_ready_i  (wb_ready_i),
+      .req_fence_i (req_fence_i),
+      .req_clear_i (req_clear_i),
+      .req_quiet_o (req_quiet_o),
       .sw_cfg_i    (sw_cfg_i)
   );
 
@@ -91,6 +102,7 @@ module crn_xbar
         .circ_backlog_i (circ_backlog_i[m]),
         .head_valid_i   (head_valid[m]),
         .head_cmd_i     (head_cmd[m]),
+        .tag_wait_i     (tag_wait_i),
         .pop_o          (pop[m]),
         .grant_valid_o  (grant_valid_o[m]),
         .grant_o        (grant_o[m]),
@@ -121,6 +133,7 @@ module crn_xbar
       .backlog_i      (backlog),
       .stalled_i      (stalled),
       .free_i         (free),
+      .clear_i        (req_clear_i),
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round)

@@ -34,6 +34,10 @@ waits and a tag is free. More than one is granted only when the free tags lie in
 groups of tag numbers 0-15, 16-31, 32-47 and 48-63, because each group offers one free tag per
 cycle. Which free tag a requester gets is not specified.
 
+``tag_wait_o[r]`` is high in the cycle after one in which requester r had its request up and got no
+tag, whether it was waiting or held 32 tags. The memory-port schedulers use it to charge bursts that
+were served while r was held back by the tags (see "Requester arbitration" in the circuits chapter).
+
 When all three requesters saturate, the tags split in proportion to the weights, and a requester
 whose part would pass 32 stays at 32 while the others share the rest in proportion. At weights 4:2:1
 the host holds 32 tags, pe0 about 21 and pe1 about 11. Equal weights give the same order as fewest
@@ -75,9 +79,16 @@ any other response              dropped with no effect on any tag
 A response is dropped when bit 7 or bit 6 of its ID is set, when the tag is not busy, when the tag
 is busy with the other kind, or when the tag was issued to another memory port. The protocol
 checker of the containment unit reports such responses (see "Errors and containment"). The beat
-index counts the beats that reached the tag since its grant, so it follows the memory's ``RLAST``,
-not the burst length. For each requester and memory port at most one read beat and one write
-response are delivered per cycle, and they are always taken.
+index counts the beats that reached the tag since its grant. For each requester and memory port at
+most one read beat and one write response are delivered per cycle, and they are always taken.
+
+Once a memory bridge has reported the burst as issued (see "Containment" below), the tracker knows
+its length, and a memory that breaks the ``RLAST`` rule cannot reach another burst's reorder slot.
+A beat with ``last`` set frees the tag only when its index is the burst's last. An early
+``last`` is delivered and ends the burst without freeing the tag. Once the burst's last index has
+been delivered, or the burst has ended early, later beats of the tag are dropped with no effect,
+as the protocol checker reports them as unknown ID. The tag of such a burst stays busy until the port is contained, or
+until its timer reports it. A tag that was never reported issued follows ``RLAST`` alone.
 
 Memory tag timers
 ~~~~~~~~~~~~~~~~~
@@ -144,6 +155,85 @@ Reset frees every memory and module tag, puts both round-robin pointers at reque
 and restarts the scan at tag 0. Responses that are in the tracker's pipeline are dropped, and a
 response that arrives after the reset for a tag granted before it finds the tag free and is
 dropped. A request that is up in the first cycle after the reset is granted in that cycle.
+
+Containment
+~~~~~~~~~~~
+
+The tracker takes part in the containment of a memory port and of a requester (see "Errors and
+containment"). It has ``mem_fence_i``, ``mem_clear_i`` and ``mem_quiet_o`` for the four memory
+ports, and ``req_fence_i``, ``req_clear_i`` and ``req_quiet_o`` for the three requesters. The
+memory bridge of port m reports every requester grant it takes, in the cycle it takes it.
+
+====================  ================================================================================
+Signal                Meaning
+====================  ================================================================================
+``issue_valid_i[m]``  the bridge of port m took the requester burst with tag ``issue_tag_i[m]`` and
+                      length ``issue_len_i[m]`` (beats minus one)
+``issue_drop_i[m]``   with ``issue_valid_i[m]``: the bridge dropped the burst without a memory access,
+                      because the port or the burst's requester is fenced
+====================  ================================================================================
+
+A tag is issued when its burst is reported without ``issue_drop_i``. A tag that is busy and not
+issued is a burst that waits in a requester bridge, in a virtual output queue or in a scheduler.
+The outcomes below give each burst exactly one completion. An error completion of a read delivers
+every beat not yet delivered, from the tag's beat index up to the burst's last beat, with SLVERR
+and zero data, in the same form as a looked-up beat. An error completion of a write is one response
+on ``bresp_*`` with SLVERR.
+
+==========================================  ==========================================================
+Case                                        Outcome
+==========================================  ==========================================================
+port m fenced, tag busy on port m, issued   error completion. The tag stays busy until the port is
+                                            cleared
+burst of port m reported dropped            error completion, then the tag is freed
+response on port m while fenced             dropped, no effect on any tag
+response for a tag waiting to be freed      dropped, no effect on any tag
+port m cleared                              every issued busy tag of port m is freed
+requester r fenced                          tags of r are not granted, ``rob_valid_o[r]`` and
+                                            ``bresp_valid_o[r]`` stay low, and every busy tag of r
+                                            becomes orphaned
+response for an orphaned tag                frees the tag as usual and is not delivered
+orphaned tag reported dropped               freed, no completion
+requester r cleared                         every busy tag of r that is not issued is freed
+==========================================  ==========================================================
+
+A tag is marked for an error completion at the end of every cycle in which its port's fence is high,
+and at the end of the cycle of its drop report. From the cycle after that, each port delivers one
+error beat or response per cycle, on its own lane of the outputs, from the lowest tag of the port
+that waits. A beat chosen in cycle c is on the outputs in cycle c+1. A port's responses that were
+already in the lookup pipeline when the fence rose are delivered normally and count as delivered
+beats. The fence stops the lookup of the port's responses from the cycle in which it is high.
+
+Tags freed by a clear or after an error completion are freed one per cycle for the whole tracker,
+lowest tag first, from the cycle after they qualify. An orphaned tag that is issued on a port that
+is later cleared is freed by that clear. A tag that waits for an error completion, or that was
+orphaned, is not timed, and one that is held after its error completion is not timed either.
+
+A held tag is freed by the memory's answer only where the answer is still looked up. The answers
+of a fenced memory port are dropped, so the issued tags of that port are freed by the port's clear
+and never by a late answer, and the memory port is therefore quiet before its tags are free. The
+memory ports of a fenced requester keep working, so an orphaned tag whose burst was issued is
+freed by its answer as usual, and one whose burst was never issued is freed by its drop report or
+by the requester's clear.
+
+``mem_quiet_o[m]`` is high in a cycle when ``mem_fence_i[m]`` was high in the cycle before and no
+issued tag of port m waits for an error completion, so the error completions of the bursts that the
+port held at the fence have all left. Bursts that reach the bridge later, while the fence is high,
+are dropped and completed with error as they come. ``req_quiet_o[r]`` is high in a cycle when
+``req_fence_i[r]`` was high in the cycle before. The tracker never drives a completion to a fenced
+requester.
+
+The unit test of the tracker fences each memory port in turn, and one at random once more, with
+reads and writes outstanding on all four ports, some reads partly answered, and bursts that are
+issued later on the other ports or dropped on the fenced one. The fenced memory goes on answering,
+and the answers must be dropped. It then fences each requester with bursts issued, dropped and
+never reported, answers the issued ones, and keeps a request of the fenced requester up, which
+must be granted in the first cycle after the clear. A model of every tag checks that each read
+beat index arrives once and in order, with memory data only for the beats the memory sent before
+the fence and SLVERR with zero data for the rest, that each write gets one response, that a tag
+is freed only when its rule allows and is free in the end, that held tags are still busy when
+``mem_quiet_o`` rises, that a fenced requester sees no beat, response or grant, and that no
+timeout is reported.
 
 Shared write buffer and quotas
 ------------------------------
@@ -247,6 +337,29 @@ Write buffer reset
 Reset empties every queue and the input stages, returns every cell to its bank and puts the
 round-robin pointers at requester 0. Data and commands taken before the reset are lost. The first
 push after the reset is taken normally.
+
+Requester fence and clear
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue part has ``req_fence_i``, ``req_clear_i`` and ``req_quiet_o`` for the three requesters.
+The fence of requester r changes nothing in the queues, because the memory bridges drop every
+burst of a fenced requester that the schedulers grant, and its write data streams from the bank and
+is dropped there. Its commands therefore leave the queues at the schedulers' pace, and its cells are
+given back as the data streams out. A requester bridge that is fenced pushes nothing, so a burst
+whose data it had begun to push stays in the bank without a command.
+
+``req_quiet_o[r]`` is high while every queue of r is empty and no popped write burst of r waits
+to stream or is streaming in any bank. ``req_clear_i[r]`` then returns requester r to its reset
+state in every bank. Every cell that r holds, including the cells of data without a command, is
+given back, r counts no cells against its quota, holds no stored burst, and its input stage is
+emptied. While ``req_clear_i[r]`` is high, ``voq_ready_o[r]`` and ``wdat_ready_o[r]`` are low
+and the banks take no beat of r. The first push after the clear is taken normally.
+
+The unit test of the queue part fences each requester in mid-traffic, often in the middle of a
+burst's data, lets the scheduler model pop its commands as usual, checks that ``req_quiet_o``
+rises only once its queues are empty, that a push offered during the clear is not taken, and
+that the requester carries on afterwards. A quota check of requester 0 after its clear counts on
+every cell it held being back.
 
 Measured
 ~~~~~~~~
