@@ -68,7 +68,8 @@ module crn_acq_in #(
     input  logic clear_i,
     output logic quiet_o,
     input  logic teardown_i,
-    input  crn_pkg::crn_ack_state_t teardown_ack_i
+    input  crn_pkg::crn_ack_state_t teardown_ack_i,
+    input  logic [Cfg.mem_ports-1:0] mem_fence_i
 );
 
   import crn_pkg::*;
@@ -227,6 +228,25 @@ module crn_acq_in #(
       .issued_seq_i    (issued_seq_o)
   );
 
+  // A memory port is gone for the queue from the second cycle of its fence, when no burst of its
+  // bridge can still be issued.
+  logic [Cfg.mem_ports-1:0] mem_fence_q;
+  logic [Cfg.mem_ports-1:0] port_gone_q;
+  logic drop_beat;
+  logic [4:0] segbuf_beats;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_fence_q <= '0;
+      port_gone_q <= '0;
+    end else begin
+      mem_fence_q <= mem_fence_i;
+      port_gone_q <= mem_fence_i & mem_fence_q;
+    end
+  end
+
+  assign segbuf_beats = drop_beat ? 5'd1 : issue_beats_i;
+
   crn_acq_in_desc #(
       .Cfg(Cfg)
   ) u_desc (
@@ -251,7 +271,9 @@ module crn_acq_in #(
       .issue_beats_i   (issue_beats_i),
       .data_issue_o    (data_issue),
       .issued_seq_o    (issued_seq_o),
-      .port_busy_o     (port_busy_o)
+      .port_busy_o     (port_busy_o),
+      .port_gone_i     (port_gone_q),
+      .drop_beat_o     (drop_beat)
   );
 
   crn_acq_in_segbuf #(
@@ -266,7 +288,8 @@ module crn_acq_in #(
       .rollback_i   (rollback),
       .space_o      (space),
       .issue_i      (data_issue),
-      .issue_beats_i(issue_beats_i),
+      .issue_drop_i (drop_beat),
+      .issue_beats_i(segbuf_beats),
       .backlog_o    (backlog_o),
       .wdat_valid_o (wdat_valid_o),
       .wdat_data_o  (wdat_data_o),

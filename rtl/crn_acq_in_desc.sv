@@ -26,7 +26,10 @@ module crn_acq_in_desc #(
     input  logic               [       IssueBits-1:0] issue_beats_i,
     output logic                                      data_issue_o,
     output logic               [crn_pkg::SeqBits-1:0] issued_seq_o,
-    output logic               [   Cfg.mem_ports-1:0] port_busy_o
+    output logic               [   Cfg.mem_ports-1:0] port_busy_o,
+
+    input  logic [Cfg.mem_ports-1:0] port_gone_i,
+    output logic                     drop_beat_o
 );
 
   import crn_pkg::*;
@@ -40,6 +43,7 @@ module crn_acq_in_desc #(
 
   logic [Depth-1:0] valid_q;
   logic [Depth-1:0] gap_q;
+  logic [Depth-1:0] drop_q;
   logic [MemPortBits-1:0] port_q[Depth];
   logic [SeqBits-1:0] seq_q[Depth];
   logic [BeatAddrBits-1:0] addr_q[Depth];
@@ -63,6 +67,8 @@ module crn_acq_in_desc #(
   logic retire;
   logic gap_issue;
   logic pop;
+  logic head_drop;
+  logic drop_gap;
 
   assign empty = (count_q == '0);
   assign tail = head_q + PtrBits'(count_q - 1'b1);
@@ -83,7 +89,13 @@ module crn_acq_in_desc #(
   // a closed data descriptor with nothing left leaves without an issue
   assign retire = !empty && !head_gap && head_closed && (head_remain == '0);
 
-  assign desc_valid_o = !empty && !retire;
+  // A descriptor of a failed memory port is hidden from the bridges and drained here, a gap at
+  // once and data one beat a cycle, so that the segment buffer throws its beats away in order.
+  assign head_drop = !empty && (drop_q[head_q] || port_gone_i[port_q[head_q]]);
+  assign drop_gap = head_drop && head_gap && head_closed;
+  assign drop_beat_o = head_drop && !head_gap && !retire && (head_remain != '0);
+
+  assign desc_valid_o = !empty && !retire && !head_drop;
   assign desc_o.gap = head_gap;
   assign desc_o.closed = head_closed;
   assign desc_o.port = port_q[head_q];
@@ -100,10 +112,13 @@ module crn_acq_in_desc #(
   assign merge = to_gap_i && to_gap_merge_o;
 
   // issue
-  assign gap_issue = issue_i && head_gap;
-  assign data_issue_o = issue_i && !head_gap;
+  logic [IssueBits-1:0] take_beats;
+
+  assign gap_issue = (issue_i && head_gap) || drop_gap;
+  assign data_issue_o = (issue_i && !head_gap) || drop_beat_o;
+  assign take_beats = drop_beat_o ? IssueBits'(1) : issue_beats_i;
   assign pop = retire || gap_issue ||
-      (data_issue_o && head_closed && (head_remain == RemainBits'(issue_beats_i)));
+      (data_issue_o && head_closed && (head_remain == RemainBits'(take_beats)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,7 +126,7 @@ module crn_acq_in_desc #(
     end else if (gap_issue) begin
       issued_q <= head_end;
     end else if (data_issue_o) begin
-      issued_q <= issued_q + SeqBits'(issue_beats_i);
+      issued_q <= issued_q + SeqBits'(take_beats);
     end
   end
 
@@ -130,6 +145,7 @@ module crn_acq_in_desc #(
       count_q <= '0;
       valid_q <= '0;
       gap_q <= '0;
+      drop_q <= '0;
       tail_closed_q <= 1'b0;
       tail_barrier_q <= 1'b0;
       merge_ok_q <= 1'b0;
@@ -139,9 +155,15 @@ module crn_acq_in_desc #(
         head_q <= head_next;
         valid_q[head_q] <= 1'b0;
       end
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (valid_q[index] && port_gone_i[port_q[index]]) begin
+          drop_q[index] <= 1'b1;
+        end
+      end
       if (push_i) begin
         valid_q[next_slot] <= 1'b1;
         gap_q[next_slot] <= push_gap_i;
+        drop_q[next_slot] <= port_gone_i[push_port_i];
         tail_closed_q <= 1'b0;
       end else if (tail_close) begin
         tail_closed_q <= 1'b1;
@@ -212,8 +234,13 @@ module crn_acq_in_desc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) gap_issue |-> head_closed);
   data_issue_within_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      data_issue_o |-> issue_beats_i != '0 &&
-      32'(issue_beats_i) <= MaxBurstBeats && RemainBits'(issue_beats_i) <= head_remain);
+      data_issue_o |-> take_beats != '0 &&
+      32'(take_beats) <= MaxBurstBeats && RemainBits'(take_beats) <= head_remain);
+  drop_not_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_drop |-> !issue_i);
+  dropped_stays_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_drop && !pop |=> head_drop);
   head_starts_at_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !empty && head_gap |-> seq_q[head_q] == issued_q);

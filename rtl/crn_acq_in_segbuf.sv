@@ -14,6 +14,7 @@ module crn_acq_in_segbuf #(
     output logic                            space_o,
 
     input  logic                   issue_i,
+    input  logic                   issue_drop_i,
     input  logic [  IssueBits-1:0] issue_beats_i,
     output logic [BacklogBits-1:0] backlog_o,
 
@@ -34,7 +35,7 @@ module crn_acq_in_segbuf #(
   // read latency hidden by a skid fifo, a read starting only when its beat has room
   localparam int unsigned SkidDepth = 3;
   localparam int unsigned SkidCountBits = $clog2(SkidDepth + 1);
-  localparam int unsigned SkidWidth = DataBits + 1 + MemPortBits;
+  localparam int unsigned SkidWidth = DataBits + 2 + MemPortBits;
 
   // positions: write, issue, read (read frees the entry)
   logic [  PtrBits-1:0] write_ptr_q;
@@ -53,19 +54,23 @@ module crn_acq_in_segbuf #(
   assign backlog   = BacklogBits'(write_ptr_q - issue_ptr_q);
   assign backlog_o = backlog;
 
-  // per-beat memory port and burst end
+  // per-beat memory port, burst end and drop, a dropped beat being issued alone
   logic [MemPortBits-1:0] beat_port_q[Beats];
   logic [Beats-1:0] beat_last_q;
+  logic [Beats-1:0] beat_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_last_q <= '0;
+      beat_drop_q <= '0;
     end else begin
       if (wr_i) begin
         beat_last_q[write_ptr_q[IndexBits-1:0]] <= 1'b0;
+        beat_drop_q[write_ptr_q[IndexBits-1:0]] <= 1'b0;
       end
       if (issue_i) begin
         beat_last_q[issue_last] <= 1'b1;
+        beat_drop_q[issue_last] <= issue_drop_i;
       end
     end
   end
@@ -80,10 +85,14 @@ module crn_acq_in_segbuf #(
   logic read;
   logic read_pending_q;
   logic read_last_q;
+  logic read_drop_q;
   logic [MemPortBits-1:0] read_port_q;
   logic [DataBits-1:0] read_data;
   logic [SkidCountBits-1:0] skid_count;
   logic skid_ready;
+  logic skid_valid;
+  logic skid_pop;
+  logic skid_drop;
 
   assign read = (read_ptr_q != issue_ptr_q) && (32'(skid_count) + 32'(read_pending_q) < SkidDepth);
 
@@ -95,6 +104,7 @@ module crn_acq_in_segbuf #(
       segment_ptr_q <= '0;
       read_pending_q <= 1'b0;
       read_last_q <= 1'b0;
+      read_drop_q <= 1'b0;
       read_port_q <= '0;
     end else begin
       if (rollback_i) begin
@@ -114,6 +124,7 @@ module crn_acq_in_segbuf #(
       read_pending_q <= read;
       if (read) begin
         read_last_q <= beat_last_q[read_ptr_q[IndexBits-1:0]];
+        read_drop_q <= beat_drop_q[read_ptr_q[IndexBits-1:0]];
         read_port_q <= beat_port_q[read_ptr_q[IndexBits-1:0]];
       end
     end
@@ -143,12 +154,16 @@ module crn_acq_in_segbuf #(
       .clear_i     (1'b0),
       .push_valid_i(read_pending_q),
       .push_ready_o(skid_ready),
-      .push_data_i ({read_data, read_last_q, read_port_q}),
-      .pop_valid_o (wdat_valid_o),
-      .pop_ready_i (wdat_ready_i),
-      .pop_data_o  ({wdat_data_o, wdat_last_o, wdat_port_o}),
+      .push_data_i ({read_data, read_drop_q, read_last_q, read_port_q}),
+      .pop_valid_o (skid_valid),
+      .pop_ready_i (skid_pop),
+      .pop_data_o  ({wdat_data_o, skid_drop, wdat_last_o, wdat_port_o}),
       .count_o     (skid_count)
   );
+
+  // dropped beats leave the skid fifo without being offered
+  assign wdat_valid_o = skid_valid && !skid_drop;
+  assign skid_pop = skid_drop || wdat_ready_i;
 
 `ifndef SYNTHESIS
   occupancy_bounded :
@@ -161,6 +176,9 @@ module crn_acq_in_segbuf #(
   issue_within_backlog :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_i |-> issue_beats_i != '0 && BacklogBits'(issue_beats_i) <= backlog);
+  drop_issued_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_i && issue_drop_i |-> issue_beats_i == IssueBits'(1));
   rollback_not_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rollback_i |-> !wr_i && (PtrBits'(segment_ptr_q - read_ptr_q) >=

@@ -345,7 +345,8 @@ module crn_switch
         .clear_i        (port_clear[PortAcq0+s]),
         .quiet_o        (quiet_acq[s]),
         .teardown_i     (mem_stop[s]),
-        .teardown_ack_i (mem_stop_ack[s])
+        .teardown_ack_i (mem_stop_ack[s]),
+        .mem_fence_i    (fence[PortMem0+:NumMem])
     );
   end
 

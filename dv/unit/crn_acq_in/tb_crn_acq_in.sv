@@ -72,6 +72,7 @@ module tb_crn_acq_in;
   logic clear = 1'b0;
   logic teardown = 1'b0;
   crn_ack_state_t teardown_ack = '0;
+  logic [Cfg.mem_ports-1:0] mem_fence = '0;
   logic quiet;
 
   crn_acq_in #(
@@ -126,7 +127,8 @@ module tb_crn_acq_in;
       .clear_i        (clear),
       .quiet_o        (quiet),
       .teardown_i     (teardown),
-      .teardown_ack_i (teardown_ack)
+      .teardown_ack_i (teardown_ack),
+      .mem_fence_i    (mem_fence)
   );
 
   // common
