@@ -163,7 +163,7 @@ module crn_acq_in_segbuf #(
 
   // dropped beats leave the skid fifo without being offered
   assign wdat_valid_o = skid_valid && !skid_drop;
-  assign skid_pop = skid_drop || wdat_ready_i;
+  assign skid_pop = (skid_valid && skid_drop) || wdat_ready_i;
 
 `ifndef SYNTHESIS
   occupancy_bounded :
