@@ -129,6 +129,7 @@ crn_xbar::
   wb_valid_o[M], wb_o[M] (crn_w_t), wb_ready_i[M]                    requester write data to crn_mem_br
   voq_valid_i[R], voq_port_i[R][1:0], voq_cmd_i[R] (crn_mem_cmd_t), voq_ready_o[R]
   wdat_valid_i[R], wdat_port_i[R][1:0], wdat_i[R] (crn_w_t), wdat_ready_o[R]
+  tag_wait_i[R]                                                      requester held back by the tags
   req_fence_i[R], req_clear_i[R], req_quiet_o[R]                    requester containment
   sw_cfg_i (crn_sw_cfg_t)
 
@@ -172,6 +173,7 @@ crn_tracker::
 
   tag_req_i[R], tag_write_i[R], tag_port_i[R], tag_slot_i[R]
   tag_gnt_o[R], tag_id_o[R][5:0]
+  tag_wait_o[R]                                                      request left without a tag last cycle
   rd_valid_i[M], rd_i[M] (crn_mem_r_t)
   rob_valid_o[R][M], rob_slot_o[R][M], rob_beat_o[R][M], rob_data_o[R][M], rob_resp_o[R][M]
   wr_rsp_valid_i[M], wr_rsp_i[M] (crn_mem_b_t)
@@ -204,6 +206,7 @@ crn_ctl_net::
   bucket_hold_o[9]                                                   bucket empty with a request waiting, modules then host
   sw_cfg_i
   fence_i[A], clear_i[A], quiet_o[A]                                 containment of the acquisition links
+  pe_fence_i[2], pe_quiet_o[2]                                       containment of the engines' queues
 
 crn_order::
 
@@ -234,6 +237,8 @@ crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
   stats_snap_o (crn_stat_snap_t)                                     snapshot request (pulse)
   stats_rd_word_o[9:0], stats_rd_data_i[31:0], stats_rd_hit_i, stats_rd_ready_i
   stats_wr_word_o[9:0], stats_wr_hit_i
+  fence_i[A], quiet_o[A]                                             module accesses of a fenced port
+                                                                     end with SLVERR
 
 crn_stats (types ``sub_req_t``, ``sub_rsp_t``, ``mem_req_t``, ``mem_rsp_t``)::
 
@@ -269,3 +274,4 @@ crn_contain::
   sw_cfg_i
   fence_o[15], port_quiet_i[15], port_enable_i[15]                   containment sequencer
   contain_valid_o, contain_msg_o (crn_ctl_msg_t), contain_ready_i    OpPortUp to crn_ctl_net
+  contain_start_o[15]                                                sequence started, with its fence (pulse)

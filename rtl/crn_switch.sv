@@ -133,6 +133,7 @@ module crn_switch
   logic            [NumReq-1:0][MemPortBits-1:0]             tag_port;
   logic            [NumReq-1:0][SlotBits-1:0]                tag_slot;
   logic            [NumReq-1:0]                              tag_gnt;
+  logic            [NumReq-1:0]                              tag_wait;
   logic            [NumReq-1:0][TagBits-1:0]                 tag_id;
   logic            [NumReq-1:0][NumMem-1:0]                  rob_valid;
   logic            [NumReq-1:0][NumMem-1:0][SlotBits-1:0]    rob_slot;
@@ -192,6 +193,7 @@ module crn_switch
   logic                                                      errlog_pop;
   logic                                                      err_irq;
   logic            [14:0]                                    port_clear;
+  logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
 
   // containment: fence, clear and the quiet report of every unit
   logic            [14:0]                                    fence;
@@ -246,6 +248,17 @@ module crn_switch
     end
   end
 
+  assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs & quiet_mem_req;
+  assign quiet_acq[14:NumAcq] = '1;
+  assign quiet_circuit[14:NumAcq] = '1;
+  assign quiet_order[14:NumAcq] = '1;
+  for (genvar p = NumAcq; p < 15; p++) begin : g_ctl_quiet
+    if ((p < int'(PortPe0)) || (p >= int'(PortPe0) + NumPe)) begin : g_tie
+      assign quiet_ctl[p] = 1'b1;
+    end
+  end
+  assign quiet_regs[14:NumAcq] = '1;
+
   // statistics and per-port settings
   crn_acq_stat_t   [NumAcq-1:0]                              acq_stat;
   logic            [BucketSources-1:0]                       bucket_hold;
@@ -257,16 +270,6 @@ module crn_switch
   logic            [StatWordBits-1:0]                        stats_wr_word;
   logic                                                      stats_wr_hit;
   logic            [14:0]                                    contain_start;
-  logic            [14:0]                                    fence_q;
-  logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
-
-
-  assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs & quiet_mem_req;
-  assign quiet_acq[14:NumAcq] = '1;
-  assign quiet_circuit[14:NumAcq] = '1;
-  assign quiet_order[14:NumAcq] = '1;
-  assign quiet_ctl[14:NumAcq] = '1;
-  assign quiet_regs[14:NumAcq] = '1;
 
   // acquisition ports
   for (genvar s = 0; s < NumAcq; s++) begin : g_acq
@@ -342,7 +345,8 @@ module crn_switch
         .clear_i        (port_clear[PortAcq0+s]),
         .quiet_o        (quiet_acq[s]),
         .teardown_i     (mem_stop[s]),
-        .teardown_ack_i (mem_stop_ack[s])
+        .teardown_ack_i (mem_stop_ack[s]),
+        .mem_fence_i    (fence[PortMem0+:NumMem])
     );
   end
 
@@ -399,6 +403,7 @@ module crn_switch
       .wdat_port_i   (req_wdat_port),
       .wdat_i        (req_wdat),
       .wdat_ready_o  (req_wdat_ready),
+      .tag_wait_i    (tag_wait),
       .req_fence_i   (req_fence),
       .req_clear_i   (req_clear),
       .req_quiet_o   (req_queue_quiet),
@@ -514,6 +519,7 @@ module crn_switch
       .tag_port_i       (tag_port),
       .tag_slot_i       (tag_slot),
       .tag_gnt_o        (tag_gnt),
+      .tag_wait_o       (tag_wait),
       .tag_id_o         (tag_id),
       .rd_valid_i       (rd_valid),
       .rd_i             (rd),
@@ -596,7 +602,9 @@ module crn_switch
       .sw_cfg_i          (sw_cfg),
       .fence_i           (fence[PortAcq0+:NumAcq]),
       .clear_i           (port_clear[PortAcq0+:NumAcq]),
-      .quiet_o           (quiet_ctl[NumAcq-1:0])
+      .quiet_o           (quiet_ctl[NumAcq-1:0]),
+      .pe_fence_i        (fence[PortPe0+:NumPe]),
+      .pe_quiet_o        (quiet_ctl[PortPe0+:NumPe])
   );
 
   // barriers
@@ -685,15 +693,6 @@ module crn_switch
   );
 
   // statistics counters, fed by taps on the ports and the units
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_q <= '0;
-    end else begin
-      fence_q <= fence;
-    end
-  end
-
-  assign contain_start = fence & ~fence_q;
 
   crn_stats #(
       .Cfg      (Cfg),
@@ -774,7 +773,8 @@ module crn_switch
       .port_enable_i  (port_enable),
       .contain_valid_o(contain_valid),
       .contain_msg_o  (contain_msg),
-      .contain_ready_i(contain_ready)
+      .contain_ready_i(contain_ready),
+      .contain_start_o(contain_start)
   );
 
   // processing egress not built

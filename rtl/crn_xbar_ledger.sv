@@ -115,8 +115,9 @@ module crn_xbar_ledger
   end
 
   // Bursts started on credit are charged in full, so that grants made on several ports before
-  // the first charge lands are paid back. Bursts served without credit stop at one quantum of
-  // debt. Only a change of weight can take the credit out of its bounds.
+  // the first charge lands are paid back. Bursts served without credit stop at the debt bound,
+  // not at one quantum, because a small quantum would leave most of them unpaid. Only a change
+  // of weight can take the credit out of its bounds.
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
       base[r] = wide_t'(credit_q[r]);
@@ -127,7 +128,7 @@ module crn_xbar_ledger
         end
       end
       paid[r] = base[r] - wide_t'({1'b0, sum_credit[r]});
-      floor[r] = (paid[r] < -quantum[r]) ? paid[r] : -quantum[r];
+      floor[r] = (paid[r] < -debt_max[r]) ? paid[r] : -debt_max[r];
       charged[r] = paid[r] - wide_t'({1'b0, sum_free[r]});
       if (charged[r] < floor[r]) begin
         charged[r] = floor[r];

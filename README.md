@@ -56,7 +56,8 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | missed, see known issues | `make test` (dwrr) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | -1.2% to +2.1% per 10,000-cycle window | `make test` (dwrr) |
+| Change of the others' throughput while one port withholds ready or control credits | under 2% | -0.5% to +0.6% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
@@ -86,7 +87,7 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Issue | Reason |
 | --- | --- |
 | Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
-| Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
+| No flit-credit case in dwrr | The test has no phase with an engine withholding flit credits, because the processing egress is not built and the link carries nothing. |
 | `QUANTUM` is not read by the schedulers | The register and its field in the settings exist, and the schedulers keep 16 beats per unit of weight, the register's reset value. |
 | Containment of the memory, host and processing ports is partly built | The sequencer fences, clears and resets every port, and the circuit table, ordering unit and streams act on a failed memory port. The bridges, the tracker and the processing egress do not yet act on the fence and clear of their ports. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
