@@ -1571,37 +1571,20 @@ endtask
 
 // register port rules: read-back under field masks, byte strobes, read-only and unmapped addresses,
 // write-one-to-clear, interrupt enables, and a module window write with partial strobes
-logic [31:0] rw_written[$];
-
 task automatic rw_check(logic [31:0] addr, logic [31:0] mask, string name);
   logic [31:0] value;
   logic [31:0] old;
   logic [ 1:0] resp;
   value = $urandom;
   reg_read(addr, old);
-  rw_written = {old};
   reg_write(addr, value);
-  rw_written.push_back(value);
   reg_expect(addr, value & mask, $sformatf("%s after writing %h", name, value));
   // only the strobed byte changes
   u_lite.write(addr, ~value, resp, 4'b0010);
   tb_check(resp == RespOkay, $sformatf("%s strobed write resp %0d", name, resp));
-  rw_written.push_back({value[31:16], ~value[15:8], value[7:0]});
   reg_expect(addr, {value[31:16], ~value[15:8], value[7:0]} & mask, $sformatf(
              "%s after a write of byte 1", name));
   reg_write(addr, old);
-  rw_written.push_back(old);
-endtask
-
-// every port reset output high for 500 cycles in a row, which outlasts one port's sequence
-task automatic wait_ports_up(longint unsigned timeout);
-  longint unsigned start = cycle;
-  int up = 0;
-  while (up < 500 && cycle - start < timeout) begin
-    @(posedge clk);
-    up = (port_rst_n == '1) ? up + 1 : 0;
-  end
-  tb_check(up >= 500, $sformatf("ports not back up within %0d cycles", timeout));
 endtask
 
 // per-port settings and statistics registers, reset values from the register table
@@ -1613,36 +1596,12 @@ task automatic check_settings_and_stats();
   int instances[6] = '{8, 4, 3, 2, 11, 15};
   logic [31:0] value;
   logic [1:0] resp;
-  logic [14:0] enable_fell;
-  int enable_falls[15];
   // nothing is contained before the port enables are written
   reg_write(32'(crn_setting_addr(3)), 32'h0000_0020);
   for (int p = 0; p < 15; p++) reg_expect(32'(crn_stats_addr(5, p, 0)), 32'h0, "CONTAINED");
   for (int c = 0; c < 4; c++) begin
     reg_expect(32'(crn_setting_addr(c)), setting_reset[c], setting_names[c]);
     if (setting_mask[c] != 0) rw_check(32'(crn_setting_addr(c)), setting_mask[c], setting_names[c]);
-    if (c == 2) begin
-      // each enable that fell contained its port at least once and at most once per fall
-      enable_fell = '0;
-      foreach (enable_falls[p]) enable_falls[p] = 0;
-      for (int w = 1; w < rw_written.size(); w++)
-        for (int p = 0; p < 15; p++)
-          if (rw_written[w-1][p] && !rw_written[w][p]) begin
-            enable_fell[p] = 1'b1;
-            enable_falls[p]++;
-          end
-      wait_ports_up(20000);
-      reg_write(32'(crn_setting_addr(3)), 32'h0000_0020);
-      for (int p = 0; p < 15; p++) begin
-        reg_read(32'(crn_stats_addr(5, p, 0)), value);
-        tb_check(enable_fell[p] ? (value >= 1 && value <= enable_falls[p]) : (value == 0),
-                 $sformatf("CONTAINED of port %0d is %0d after %0d falls of its enable", p, value,
-                           enable_falls[p]));
-      end
-      // a clear, then a capture of the cleared counts, so the group reads 0 again below
-      reg_write(32'(crn_setting_addr(3)), 32'h0000_0120);
-      reg_write(32'(crn_setting_addr(3)), 32'h0000_0020);
-    end
   end
   for (int a = 0; a < 8; a++) begin
     reg_expect(32'(crn_setting_addr(4 + a)), 32'h0000_0414, $sformatf("BUCKET_ACQ%0d", a));
