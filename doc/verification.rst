@@ -121,8 +121,9 @@ The statistics monitor watches the switch's ports and counts, for each of the 20
 registers, the events that the tables of the specification define, each in its counting cycle. It
 sees a snapshot in the cycle S in which the write's ``BVALID`` is first high, captures the counts of
 the selected groups with counting cycles before S, and clears them when bit 8 is strobed and set.
-The test reads every statistics register right after each snapshot and compares it with the
-capture. Registers of groups that were not selected must read what they read before.
+The tests read the registers of the captured groups, and mostly all 205, right after each snapshot
+and compare them with the capture. Registers of groups that were not selected must read what they
+read before.
 
 Where the event is seen at a port, the count is predicted exactly in every period. Where the event
 happens inside the switch, the monitor keeps a lower and an upper bound from what the ports show,
