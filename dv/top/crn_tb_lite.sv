@@ -126,6 +126,9 @@ module crn_tb_lite (
         req_o.r_ready <= 1'b0;
       end
       if (delay > 0 && --delay == 0) req_o.ar_valid <= 1'b1;
+      // held up each cycle, because the access before may have lowered them in the cycle this began
+      if (!b_done) req_o.b_ready <= 1'b1;
+      if (!r_done) req_o.r_ready <= 1'b1;
     end
     accesses += 2;
     unlock();
