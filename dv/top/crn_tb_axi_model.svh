@@ -19,6 +19,7 @@ class axi_manager;
     bit w_done;
     bit full_strb;
     logic [1:0] resp;
+    int slverr_from;
   } cmd_t;
 
   // knobs
@@ -139,7 +140,8 @@ class axi_manager;
   endfunction
 
   function void push_cmd(bit write, int id, longint unsigned addr, int len, int size,
-                         logic [1:0] burst, bit full_strb = 1, int resp = -1);
+                         logic [1:0] burst, bit full_strb = 1, int resp = -1,
+                         int slverr_from = -1);
     cmd_t c;
     c.write = write;
     c.id = id;
@@ -155,6 +157,7 @@ class axi_manager;
     c.full_strb = full_strb;
     c.resp = (addr >> 12) >= mem_top_pages ? RespDecerr : (expect_slverr ? RespSlverr : RespOkay);
     if (resp >= 0) c.resp = 2'(resp);
+    c.slverr_from = slverr_from;
     set_range(c);
     if (write) aw_pend.push_back(c);
     else ar_pend.push_back(c);
@@ -237,6 +240,8 @@ class axi_manager;
     logic [63:0] known;
     logic [63:0] m = lanes(c, n);
     longint unsigned a = beat_addr(c, n);
+    // a read cut short by containment gets SLVERR from beat slverr_from on
+    if (c.slverr_from >= 0 && n >= c.slverr_from) c.resp = RespSlverr;
     tb_check(r.resp == c.resp, $sformatf(
              "req %0d read id %0d at %h beat %0d resp %0d, expected %0d",
              requester,

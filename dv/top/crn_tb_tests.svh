@@ -1444,36 +1444,207 @@ task automatic test_dwrr();
   for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
 endtask
 
-// memory responses that break the protocol are logged; SLVERR from memory is forwarded
+// memory port containment as seen from the ports: fence rise, clear and reset pulses, and the
+// cycles of the responses that break the protocol
+longint mem_fence_rose[M];
+int mem_rst_run[M];
+int mem_rst_pulse[M];
+int mem_clear_run[M];
+int mem_clear_pulse[M];
+int mem_rst_apart[M];
+int mem_fence_late[M];
+longint mem_b_at[M];
+longint mem_rlast_at[M];
+logic [M-1:0] mem_fence_q = '0;
+logic [M-1:0] mem_clear_q = '0;
+always @(posedge clk) begin
+  for (int m = 0; m < M; m++) begin
+    bit fence;
+    bit clear;
+    bit low;
+    longint now;
+    fence = dut.fence[11+m];
+    clear = dut.port_clear[11+m];
+    low = !port_rst_n[10+m];
+    now = longint'(cycle - reset_edge_cycle);
+    if (!rst_n) begin
+      mem_fence_rose[m] = -1;
+      mem_rst_run[m] = 0;
+      mem_rst_pulse[m] = 0;
+      mem_clear_run[m] = 0;
+      mem_clear_pulse[m] = 0;
+      mem_rst_apart[m] = 0;
+      mem_fence_late[m] = 0;
+      mem_b_at[m] = -1;
+      mem_rlast_at[m] = -1;
+      fence = 0;
+      clear = 0;
+    end else begin
+      if (fence && !mem_fence_q[m]) mem_fence_rose[m] = now;
+      if (low) mem_rst_run[m]++;
+      else if (mem_rst_run[m] > 0) begin
+        mem_rst_pulse[m] = mem_rst_run[m];
+        mem_rst_run[m] = 0;
+      end
+      if (clear) mem_clear_run[m]++;
+      else if (mem_clear_run[m] > 0) begin
+        mem_clear_pulse[m] = mem_clear_run[m];
+        mem_clear_run[m] = 0;
+      end
+      if (low != clear || (clear && !fence)) mem_rst_apart[m]++;
+      if (!clear && mem_clear_q[m] && fence) mem_fence_late[m]++;
+      if (mem_rsp[m].b_valid && mem_req[m].b_ready) mem_b_at[m] = now;
+      if (mem_rsp[m].r_valid && mem_req[m].r_ready && mem_rsp[m].r.last && mem_rlast_at[m] < 0)
+        mem_rlast_at[m] = now;
+    end
+    mem_fence_q[m] <= fence;
+    mem_clear_q[m] <= clear;
+  end
+end
+
+// containment of memory port m after an error logged at error_time: the fence one cycle after
+// the log's cycle, then exactly one reset of `length` cycles together with the clear, and the
+// fence gone with the clear
+task automatic expect_mem_contained(int m, string what, longint error_time, int length);
+  wait_contained(11 + m, what);
+  repeat (2) @(posedge clk);
+  tb_check(mem_fence_rose[m] == error_time + 2, $sformatf(
+           "%s: fence of port %0d rose in cycle %0d, the error was in cycle %0d", what, 11 + m,
+           mem_fence_rose[m], error_time));
+  tb_check(mem_rst_pulse[m] == length && mem_clear_pulse[m] == length, $sformatf(
+           "%s: port_rst_no[%0d] low for %0d cycles, port clear for %0d, expected %0d", what,
+           10 + m, mem_rst_pulse[m], mem_clear_pulse[m], length));
+  tb_check(mem_rst_apart[m] == 0, $sformatf(
+           "%s: reset output and clear of port %0d apart, or clear unfenced, in %0d cycles", what,
+           11 + m, mem_rst_apart[m]));
+  tb_check(mem_fence_late[m] == 0 && !dut.fence[11+m], $sformatf(
+           "%s: fence of port %0d still high after its clear", what, 11 + m));
+  tb_check(mem_h[m].reads_outstanding == 0 && mem_h[m].writes_outstanding == 0, $sformatf(
+           "%s: memory %0d holds %0d reads and %0d writes after its reset", what, m,
+           mem_h[m].reads_outstanding, mem_h[m].writes_outstanding));
+  $display("mem_errors: %s, error in cycle %0d, fence from cycle %0d, reset of %0d cycles", what,
+           error_time, mem_fence_rose[m], mem_rst_pulse[m]);
+  mem_rst_apart[m] = 0;
+  mem_fence_late[m] = 0;
+endtask
+
+// a host read and write on memory port m that the memory holds when the port breaks, so both
+// complete with SLVERR; the written lines hold whatever the memory took
+task automatic open_on_port(int m, longint unsigned addr, int read_id, int write_id);
+  mem_h[m].lat_min = 4000;
+  mem_h[m].lat_max = 4000;
+  axi_h[0].push_cmd(0, read_id, addr, 3, 6, BurstIncr, 1, RespSlverr);
+  axi_h[0].push_cmd(1, write_id, addr + 64'h200, 3, 6, BurstIncr, 1, RespSlverr);
+  begin
+    longint unsigned start = cycle;
+    while ((mem_h[m].reads_outstanding == 0 || mem_h[m].b_ids.size() == 0) && cycle - start < 2000)
+      @(posedge clk);
+  end
+  tb_check(mem_h[m].reads_outstanding == 1 && mem_h[m].b_ids.size() == 1, $sformatf(
+           "memory %0d holds %0d reads and %0d written bursts, expected 1 and 1", m,
+           mem_h[m].reads_outstanding, mem_h[m].b_ids.size()));
+  for (int n = 0; n < 4; n++) begin
+    longint unsigned line = addr + 64'h200 + 64 * longint'(n);
+    crn_ref_stale(crn_ref_port(line), crn_ref_local(line));
+  end
+endtask
+
+// inject one B that breaks the protocol and return the cycle it was on the port
+task automatic inject_b(int m, int id, output longint at);
+  mem_b_at[m] = -1;
+  mem_h[m].spurious_b_id = id;
+  mem_h[m].unknown_id_count = 1;
+  while (mem_b_at[m] < 0) @(posedge clk);
+  at = mem_b_at[m];
+endtask
+
+// a host write and read on port m after its containment, both OKAY and the data read back
+task automatic expect_port_back(int m, string what, longint unsigned addr);
+  mem_h[m].lat_min = 40;
+  mem_h[m].lat_max = 120;
+  axi_h[0].push_cmd(1, 7, addr, 7, 6, BurstIncr);
+  wait_requesters(5000);
+  axi_h[0].push_cmd(0, 8, addr, 7, 6, BurstIncr);
+  wait_requesters(5000);
+  tb_check(!dut.fence[11+m], $sformatf("%s: port %0d fenced again", what, 11 + m));
+endtask
+
+// the memory stores a write it answers with SLVERR, so the reference follows it
+function automatic void mirror_slverr_write(int serial, longint unsigned addr, int len);
+  axi_manager::cmd_t c;
+  c.write = 1;
+  c.addr = addr;
+  c.len = len;
+  c.size = 6;
+  c.burst = BurstIncr;
+  c.serial = serial;
+  c.full_strb = 1;
+  axi_h[0].apply_write(c);
+endfunction
+
+// memory responses that break the protocol are logged and contain the port; SLVERR from memory
+// is forwarded
 task automatic test_mem_errors();
   int m = $urandom_range(M - 1);
+  int short_reset = 23;
   logic [31:0] count;
   logic [31:0] entry;
   logic [31:0] time_value;
   longint unsigned addr = region_of(0) + 64'h1000 * longint'(m);
+  longint unsigned spare = addr + 64'h4000;
+  longint rlast_at;
+  longint b_at;
+  int resets;
+  int slverr_serial;
   set_max_cycles(60000);
   reset_dut();
   wait_link_credits();
   reg_write(ra(RegIrqEnable), 32'h1);
-  mem_h[m].spurious_b_id = 8'h7e;
-  mem_h[m].unknown_id_count = 1;
-  expect_errlog(5, 11 + m, "write response with an ID outside the switch's space", 16'h17e);
-  mem_h[m].spurious_b_id = 8'h3f;
-  mem_h[m].unknown_id_count = 1;
-  expect_errlog(7, 11 + m, "write response for a tag with no write", 16'h3f);
-  // memory errors are forwarded, not logged
+
+  // unknown ID on B, with a read and a write held by the memory
+  open_on_port(m, spare, 5, 6);
+  contain_mark(11 + m);
+  inject_b(m, 8'h7e, b_at);
+  expect_errlog(5, 11 + m, "write response with an ID outside the switch's space", 16'h17e, b_at);
+  expect_mem_contained(m, "unknown ID on B", b_at, 64);
+  wait_requesters(5000);
+  expect_port_back(m, "unknown ID on B", spare + 64'h4000);
+
+  // unexpected B, with a shorter containment reset
+  reg_write(32'(crn_setting_addr(1)), 32'(short_reset));
+  open_on_port(m, spare + 64'h8000, 9, 10);
+  contain_mark(11 + m);
+  inject_b(m, 8'h3f, b_at);
+  expect_errlog(7, 11 + m, "write response for a tag with no write", 16'h3f, b_at);
+  expect_mem_contained(m, "unexpected B", b_at, short_reset);
+  wait_requesters(5000);
+  expect_port_back(m, "unexpected B", spare + 64'hc000);
+  reg_write(32'(crn_setting_addr(1)), 32'h40);
+
+  // memory errors are forwarded, not logged, and contain nothing
+  resets = port_resets[10+m];
   mem_h[m].slverr_reads = 1;
   axi_h[0].push_cmd(0, 1, addr, 3, 6, BurstIncr, 1, RespSlverr);
   wait_requesters(5000);
   mem_h[m].slverr_reads  = 0;
   mem_h[m].slverr_writes = 1;
+  slverr_serial = axi_h[0].serial;
   axi_h[0].push_cmd(1, 2, addr, 20, 6, BurstIncr, 1, RespSlverr);
   wait_requesters(5000);
   mem_h[m].slverr_writes = 0;
+  mirror_slverr_write(slverr_serial, addr, 20);
   expect_errlog_empty("after memory SLVERR");
-  // an early RLAST ends the burst, and the rest of its beats come with an ID the switch no longer expects
+  tb_check(port_resets[10+m] == resets && !dut.fence[11+m], $sformatf(
+           "memory SLVERR contained port %0d", 11 + m));
+
+  // an early RLAST on beat 0 ends the burst, its later beats come with an ID the switch no longer
+  // expects, and the port is contained. The host gets beat 0 from memory and SLVERR for the rest
+  contain_mark(11 + m);
+  mem_rlast_at[m] = -1;
   mem_h[m].bad_rlast_count = 1;
-  axi_h[0].push_cmd(0, 3, addr + 64'h400, 3, 6, BurstIncr);
+  axi_h[0].push_cmd(0, 3, addr + 64'h400, 3, 6, BurstIncr, 1, -1, 1);
+  wait_requesters(5000);
+  rlast_at = mem_rlast_at[m];
   repeat (1000) @(posedge clk);
   reg_read(ra(RegErrlogCount), count);
   tb_check(count == 4, $sformatf(
@@ -1481,25 +1652,31 @@ task automatic test_mem_errors();
   for (int k = 0; k < 4 && k < count; k++) begin
     reg_read(ra(RegErrlogEntry), entry);
     reg_read(ra(RegErrlogTime), time_value);
-    if (k == 0)
+    if (k == 0) begin
       tb_check(
           entry[31:28] == 6 && entry[27:24] == 11 + m && entry[8], $sformatf(
           "early RLAST logged as %h, expected cause 6, port %0d, detail bit 8 set", entry, 11 + m));
-    else
+      tb_check(time_value == 32'(rlast_at), $sformatf(
+               "early RLAST logged at cycle %0d, the beat was in cycle %0d", time_value, rlast_at));
+    end else begin
       tb_check(entry[31:28] == 5 && entry[27:24] == 11 + m && !entry[8], $sformatf(
                "beat after an early RLAST logged as %h, expected cause 5, port %0d, detail bit 8 clear",
                entry,
                11 + m
                ));
+      tb_check(time_value == 32'(rlast_at + k), $sformatf(
+               "beat %0d after an early RLAST logged at cycle %0d, expected %0d", k, time_value,
+               rlast_at + k));
+    end
   end
-  // what the host gets for that burst is left to containment, which is not built
-  $display("mem_errors: host read with an early RLAST ended with %0d of its beats outstanding",
-           axi_h[0].rd_out.size());
-  axi_h[0].rd_out.delete();
-  axi_h[0].rd_outstanding = 0;
+  expect_mem_contained(m, "early RLAST", rlast_at, 64);
   axi_h[0].push_cmd(0, 4, addr + 64'h800, 7, 6, BurstIncr);
   wait_requesters(5000);
+  expect_errlog_empty("at the end");
+  $display("mem_errors: port %0d contained 3 times, reset pulses of 64, %0d and 64 cycles", 11 + m,
+           short_reset);
 endtask
+
 
 // shadow reconfiguration of running streams: a change on a full port, commits that must be rejected,
 // and a move to another port while the old port stalls, with a flush and a stop during the move
