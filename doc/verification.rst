@@ -43,9 +43,10 @@ memory controller          4      AXI4 subordinate over a sparse byte memory. Ra
                                   responses reordered across IDs, read data interleaved across IDs,
                                   random ready, refresh-like stalls and stall windows of any length.
                                   Fault knobs for a write response that never comes, an unknown ID and
-                                  a wrong RLAST. Its ``port_rst_no`` bit resets it and drops what
-                                  it holds. Checks the AXI4 rules of the manager side and the
-                                  memory burst format of the specification.
+                                  a wrong RLAST. Its ``port_rst_no`` bit resets it and drops the
+                                  bursts it holds, and its contents stay. Checks the AXI4 rules of
+                                  the manager side and the memory burst format of the
+                                  specification.
 AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
                                   aligned and unaligned, with random strobes, IDs and ready. A burst
                                   that overlaps one in flight waits, except writes of the same ID,
@@ -146,7 +147,10 @@ long_stall            A stall longer than the buffer absorbs. Gap records checke
 flush_lap             Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
                       the link and from a register.
 no_bresp              The memory never answers one circuit's writes. The timeout is logged    R5
-                      and the pending stop does not complete as a success.
+                      as the only entry, the pending stop does not complete as a success,
+                      and the memory port is contained as in mem_errors. The stream is
+                      Stopped with its record final and ``LAST_ADDR`` 0, as no write was
+                      acknowledged.
 preempt               Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit
                       2, 3, 5, 16, 63 and 64 beats sent at link rate, a response inside a     preempting the last beat; a stop
                       packet, and a stop inside a packet in the middle of a segment.          while a segment is split
@@ -192,11 +196,19 @@ contain_stream        A malformed flit on a port whose stream has just sent its 
                       ``STREAM_DONE`` shows a stop with an error, the stream is Stopped with
                       its record final, an arm is ignored while its entry is disabled, and
                       the other stream's writes and record are checked.
-mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
-                      with no write, an early RLAST, each logged with cause, port and
-                      detail. Memory SLVERR on reads and writes is forwarded and not logged.
-                      Each break contains the memory port, whose controller model is reset
-                      with it.
+mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks,
+                      with no write, and an early RLAST on the first beat of a 4-beat read,   containment of a memory port
+                      each logged with cause, port, detail and the cycle of the response.
+                      Each break contains the memory port. The fence rises two cycles after
+                      the error, ``port_rst_no`` falls once, for exactly ``CONTAIN_RESET``
+                      cycles (64, and 23 once) together with the clear, and the memory
+                      model is reset with it. A host read and write held by the memory at
+                      the break complete once with SLVERR, the early-RLAST read gets its
+                      first beat with the data from memory and SLVERR for the rest, and a
+                      write and read afterwards succeed on the port. Memory SLVERR on reads
+                      and writes is forwarded, not logged and contains nothing. The memory
+                      model stores a write that it answers with SLVERR, so the reference
+                      takes that write too.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
                       ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
                       late answer is lost with the module's reset. Accesses after the

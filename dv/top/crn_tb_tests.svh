@@ -490,13 +490,20 @@ task automatic test_flush_lap();
   $display("flush_lap: port %0d, %0d beats accepted", port, crn_model_query(0, QAccepted));
 endtask
 
-// a circuit whose write responses never come back times out; its stop is no success
+// a circuit whose write responses never come back times out, which contains its memory port;
+// its stop is no success, and with no write acknowledged the stream reports LAST_ADDR 0
 task automatic test_no_bresp();
   int port = $urandom_range(M - 1);
   logic [31:0] done;
+  logic [31:0] count;
+  logic [31:0] entry;
+  logic [31:0] time_value;
+  logic [31:0] status;
+  longint unsigned last_addr;
   set_max_cycles(80000);
   reset_dut();
   wait_link_credits();
+  contain_mark(11 + port);
   reg_write(ra(RegMemTimeout), 32'd3000);
   reg_write(ra(RegIrqEnable), 32'h1);
   crn_model_allow_gaps(0, 1);
@@ -509,7 +516,12 @@ task automatic test_no_bresp();
   repeat (50) @(posedge clk);
   acq_h[0].send_barrier(0);
   wait_irq(0, 20000);
-  expect_errlog(4, 11 + port, "circuit write response timeout", 8'h80);
+  reg_read(ra(RegErrlogCount), count);
+  reg_read(ra(RegErrlogEntry), entry);
+  reg_read(ra(RegErrlogTime), time_value);
+  tb_check(count == 1 && entry == {4'd4, 4'(11 + port), 8'd0, 16'h80}, $sformatf(
+           "circuit write response timeout: %0d entries, head %h, expected 1 entry of cause 4, port %0d, detail 80",
+           count, entry, 11 + port));
   // the pending stop completes at once, with an error
   begin
     longint unsigned start = cycle;
@@ -524,8 +536,15 @@ task automatic test_no_bresp();
       ));
   $display("no_bresp: port %0d, %0d write responses held, STREAM_DONE %h", port,
            mem_h[port].b_held[8'h80], done);
+  expect_mem_contained(port, "circuit write response timeout", longint'(time_value), 64);
+  reg_read(stream_reg(RegStrStatus, 0), status);
+  reg_read64(RegStrLastAddrLo, 0, last_addr);
+  tb_check(status[2:0] == 3'(StStopped) && status[3] && last_addr == 0, $sformatf(
+           "stream 0 after its memory port failed: STATUS %h, LAST_ADDR %h, expected Stopped, record final, 0",
+           status, last_addr));
+  expect_errlog_empty("after the containment");
+  mem_h[port].drop_b_id = -1;
   settle_check[0] = 0;
-  mem_quiet_check[port] = 0;
 endtask
 
 // control flits at every beat position of bulk packets, before the last beat included
@@ -1453,6 +1472,7 @@ int mem_clear_run[M];
 int mem_clear_pulse[M];
 int mem_rst_apart[M];
 int mem_fence_late[M];
+int mem_fenced_valid[M];
 longint mem_b_at[M];
 longint mem_rlast_at[M];
 logic [M-1:0] mem_fence_q = '0;
@@ -1475,6 +1495,7 @@ always @(posedge clk) begin
       mem_clear_pulse[m] = 0;
       mem_rst_apart[m] = 0;
       mem_fence_late[m] = 0;
+      mem_fenced_valid[m] = 0;
       mem_b_at[m] = -1;
       mem_rlast_at[m] = -1;
       fence = 0;
@@ -1493,6 +1514,8 @@ always @(posedge clk) begin
       end
       if (low != clear || (clear && !fence)) mem_rst_apart[m]++;
       if (!clear && mem_clear_q[m] && fence) mem_fence_late[m]++;
+      if (fence && (mem_req[m].aw_valid || mem_req[m].w_valid || mem_req[m].ar_valid))
+        mem_fenced_valid[m]++;
       if (mem_rsp[m].b_valid && mem_req[m].b_ready) mem_b_at[m] = now;
       if (mem_rsp[m].r_valid && mem_req[m].r_ready && mem_rsp[m].r.last && mem_rlast_at[m] < 0)
         mem_rlast_at[m] = now;
@@ -1519,13 +1542,18 @@ task automatic expect_mem_contained(int m, string what, longint error_time, int 
            11 + m, mem_rst_apart[m]));
   tb_check(mem_fence_late[m] == 0 && !dut.fence[11+m], $sformatf(
            "%s: fence of port %0d still high after its clear", what, 11 + m));
+  tb_check(mem_fenced_valid[m] == 0, $sformatf(
+           "%s: memory port %0d offered a request or W beat in %0d fenced cycles", what, m,
+           mem_fenced_valid[m]));
   tb_check(mem_h[m].reads_outstanding == 0 && mem_h[m].writes_outstanding == 0, $sformatf(
            "%s: memory %0d holds %0d reads and %0d writes after its reset", what, m,
            mem_h[m].reads_outstanding, mem_h[m].writes_outstanding));
-  $display("mem_errors: %s, error in cycle %0d, fence from cycle %0d, reset of %0d cycles", what,
+  $display("%s: port %0d contained, error in cycle %0d, fence from cycle %0d, reset of %0d cycles",
+           what, 11 + m,
            error_time, mem_fence_rose[m], mem_rst_pulse[m]);
   mem_rst_apart[m] = 0;
   mem_fence_late[m] = 0;
+  mem_fenced_valid[m] = 0;
 endtask
 
 // a host read and write on memory port m that the memory holds when the port breaks, so both
@@ -1605,6 +1633,8 @@ task automatic test_mem_errors();
   open_on_port(m, spare, 5, 6);
   contain_mark(11 + m);
   inject_b(m, 8'h7e, b_at);
+  // a read that reaches the fenced port completes with SLVERR too
+  axi_h[0].push_cmd(0, 11, spare + 64'h300, 3, 6, BurstIncr, 1, RespSlverr);
   expect_errlog(5, 11 + m, "write response with an ID outside the switch's space", 16'h17e, b_at);
   expect_mem_contained(m, "unknown ID on B", b_at, 64);
   wait_requesters(5000);
