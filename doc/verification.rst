@@ -197,18 +197,22 @@ contain_stream        A malformed flit on a port whose stream has just sent its 
                       its record final, an arm is ignored while its entry is disabled, and
                       the other stream's writes and record are checked.
 mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks,
-                      with no write, and an early RLAST on the first beat of a 4-beat read,   containment of a memory port
-                      each logged with cause, port, detail and the cycle of the response.
-                      Each break contains the memory port. The fence rises two cycles after
-                      the error, ``port_rst_no`` falls once, for exactly ``CONTAIN_RESET``
-                      cycles (64, and 23 once) together with the clear, and the memory
-                      model is reset with it. A host read and write held by the memory at
-                      the break complete once with SLVERR, the early-RLAST read gets its
-                      first beat with the data from memory and SLVERR for the rest, and a
-                      write and read afterwards succeed on the port. Memory SLVERR on reads
-                      and writes is forwarded, not logged and contains nothing. The memory
-                      model stores a write that it answers with SLVERR, so the reference
-                      takes that write too.
+                      with no write, RLAST set on beat 0 and on beat 2 of a 4-beat read, and  containment of a memory port
+                      RLAST clear on its last beat, each logged with cause, port, detail
+                      (the memory ID) and the cycle of the response, and the beats after an
+                      early RLAST as unknown ID. Each break contains the memory port. The
+                      fence rises two cycles after the error and no request or W beat leaves
+                      while it is high. ``port_rst_no`` falls once, for exactly
+                      ``CONTAIN_RESET`` cycles (64, and 23 once) together with the clear,
+                      and the memory model is reset with it. A host read and write held by
+                      the memory at the break, and a read that arrives during the fence,
+                      complete once with SLVERR. A read with an early RLAST gets the beats
+                      up to it with the data from memory and SLVERR for the rest, and one
+                      whose last beat lacks RLAST completes normally. A write and a read
+                      then succeed on the port. Memory SLVERR on reads and writes is
+                      forwarded, not logged and contains nothing. The memory model stores a
+                      write that it answers with SLVERR, so the reference takes that write
+                      too.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
                       ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
                       late answer is lost with the module's reset. Accesses after the
@@ -358,6 +362,9 @@ The tests take these readings where the specification leaves room.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
 * The depth of the host event store behind ``EVENT_COUNT`` is 16, as the register table gives.
+* A read whose last beat comes from memory with ``RLAST`` clear has had every beat delivered, since
+  the tracker counts the beats of an issued burst by its length, so the error completion of the
+  containment adds nothing and the requester gets the burst from memory with OKAY.
 
 Deliberately broken copies
 --------------------------

@@ -34,6 +34,8 @@ class mem_model;
   int drop_b_id = -1;
   int unknown_id_count = 0;
   int bad_rlast_count = 0;
+  // beat whose RLAST is flipped in a burst marked bad
+  int bad_rlast_beat = 0;
   bit slverr_reads = 0;
   bit slverr_writes = 0;
   int spurious_b_id = 8'h7e;
@@ -342,7 +344,7 @@ class mem_model;
         next.r.id = MemIdBits'(id);
         next.r.data = data;
         next.r.resp = slverr_reads ? RespSlverr : RespOkay;
-        next.r.last = (b.beat == b.len) ^ (b.bad_last && b.beat == 0);
+        next.r.last = (b.beat == b.len) ^ (b.bad_last && b.beat == bad_rlast_beat);
         r_cur = id;
       end
     end

@@ -1475,6 +1475,9 @@ int mem_fence_late[M];
 int mem_fenced_valid[M];
 longint mem_b_at[M];
 longint mem_rlast_at[M];
+longint mem_r_at[M];
+int mem_rlast_id[M];
+int mem_r_id[M];
 logic [M-1:0] mem_fence_q = '0;
 logic [M-1:0] mem_clear_q = '0;
 always @(posedge clk) begin
@@ -1498,6 +1501,7 @@ always @(posedge clk) begin
       mem_fenced_valid[m] = 0;
       mem_b_at[m] = -1;
       mem_rlast_at[m] = -1;
+      mem_r_at[m] = -1;
       fence = 0;
       clear = 0;
     end else begin
@@ -1517,8 +1521,14 @@ always @(posedge clk) begin
       if (fence && (mem_req[m].aw_valid || mem_req[m].w_valid || mem_req[m].ar_valid))
         mem_fenced_valid[m]++;
       if (mem_rsp[m].b_valid && mem_req[m].b_ready) mem_b_at[m] = now;
-      if (mem_rsp[m].r_valid && mem_req[m].r_ready && mem_rsp[m].r.last && mem_rlast_at[m] < 0)
+      if (mem_rsp[m].r_valid && mem_req[m].r_ready && mem_rsp[m].r.last && mem_rlast_at[m] < 0) begin
         mem_rlast_at[m] = now;
+        mem_rlast_id[m] = int'(mem_rsp[m].r.id);
+      end
+      if (mem_rsp[m].r_valid && mem_req[m].r_ready) begin
+        mem_r_at[m] = now;
+        mem_r_id[m] = int'(mem_rsp[m].r.id);
+      end
     end
     mem_fence_q[m] <= fence;
     mem_clear_q[m] <= clear;
@@ -1686,6 +1696,8 @@ task automatic test_mem_errors();
       tb_check(
           entry[31:28] == 6 && entry[27:24] == 11 + m && entry[8], $sformatf(
           "early RLAST logged as %h, expected cause 6, port %0d, detail bit 8 set", entry, 11 + m));
+      tb_check(entry[15:0] == 16'h100 + 16'(mem_rlast_id[m]), $sformatf(
+               "early RLAST logged with detail %h, memory ID %h", entry[15:0], mem_rlast_id[m]));
       tb_check(time_value == 32'(rlast_at), $sformatf(
                "early RLAST logged at cycle %0d, the beat was in cycle %0d", time_value, rlast_at));
     end else begin
@@ -1694,6 +1706,9 @@ task automatic test_mem_errors();
                entry,
                11 + m
                ));
+      tb_check(entry[15:0] == 16'(mem_rlast_id[m]), $sformatf(
+               "beat after an early RLAST logged with detail %h, memory ID %h", entry[15:0],
+               mem_rlast_id[m]));
       tb_check(time_value == 32'(rlast_at + k), $sformatf(
                "beat %0d after an early RLAST logged at cycle %0d, expected %0d", k, time_value,
                rlast_at + k));
@@ -1702,9 +1717,40 @@ task automatic test_mem_errors();
   expect_mem_contained(m, "early RLAST", rlast_at, 64);
   axi_h[0].push_cmd(0, 4, addr + 64'h800, 7, 6, BurstIncr);
   wait_requesters(5000);
+  expect_errlog_empty("after the early RLAST");
+
+  // an early RLAST on beat 2: beats 0 to 2 from memory, SLVERR for beat 3, which the checker
+  // reports as unknown ID
+  contain_mark(11 + m);
+  mem_rlast_at[m] = -1;
+  mem_h[m].bad_rlast_beat = 2;
+  mem_h[m].bad_rlast_count = 1;
+  axi_h[0].push_cmd(0, 12, addr + 64'hc00, 3, 6, BurstIncr, 1, -1, 3);
+  wait_requesters(5000);
+  rlast_at = mem_rlast_at[m];
+  repeat (200) @(posedge clk);
+  expect_errlog(6, 11 + m, "RLAST on beat 2 of 4", 16'h100 | 16'(mem_rlast_id[m]), rlast_at);
+  expect_errlog(5, 11 + m, "beat 3 after an RLAST on beat 2", mem_rlast_id[m], rlast_at + 1);
+  expect_mem_contained(m, "RLAST on beat 2", rlast_at, 64);
+  expect_errlog_empty("after the RLAST on beat 2");
+  expect_port_back(m, "RLAST on beat 2", addr + 64'hc00);
+
+  // RLAST missing on the last beat: every beat came from memory, so the read completes normally
+  contain_mark(11 + m);
+  mem_r_at[m] = -1;
+  mem_h[m].bad_rlast_beat = 3;
+  mem_h[m].bad_rlast_count = 1;
+  axi_h[0].push_cmd(0, 13, addr + 64'he00, 3, 6, BurstIncr);
+  wait_requesters(5000);
+  rlast_at = mem_r_at[m];
+  repeat (200) @(posedge clk);
+  mem_h[m].bad_rlast_beat = 0;
+  expect_errlog(6, 11 + m, "RLAST missing on the last beat", mem_r_id[m], rlast_at);
+  expect_mem_contained(m, "RLAST missing", rlast_at, 64);
   expect_errlog_empty("at the end");
-  $display("mem_errors: port %0d contained 3 times, reset pulses of 64, %0d and 64 cycles", 11 + m,
-           short_reset);
+  expect_port_back(m, "RLAST missing", addr + 64'he00);
+  $display("mem_errors: port %0d contained 5 times, reset pulses of 64, %0d, 64, 64 and 64 cycles",
+           11 + m, short_reset);
 endtask
 
 
