@@ -1463,7 +1463,7 @@ task automatic test_dwrr();
   for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
 endtask
 
-// memory port containment as seen from the ports: fence rise, clear and reset pulses, and the
+// memory port containment from the fence and clear wires and the reset output, and the
 // cycles of the responses that break the protocol
 longint mem_fence_rose[M];
 int mem_rst_run[M];
