@@ -33,8 +33,10 @@ module crn_xbar_ledger
 );
 
   localparam int unsigned WeightBits = 8;
-  localparam int unsigned QuantumShift = 4;
-  localparam int unsigned CreditBits = WeightBits + QuantumShift + 2;
+  localparam int unsigned UnitBits = 8;
+  localparam int unsigned UnitZero = 16;
+  localparam int unsigned QuantumBits = WeightBits + UnitBits;
+  localparam int unsigned CreditBits = QuantumBits + 1;
   localparam int unsigned SumBits = LenBits + $clog2(Ports);
   localparam int unsigned MaxBurst = 16;
   localparam int unsigned InflightMax = Ports * (MaxBurst + 1);
@@ -50,33 +52,57 @@ module crn_xbar_ledger
   logic [Reqs-1:0] last_burst;
   logic [PortBits-1:0] turn_q;
 
-  wide_t quantum[Reqs];
-  wide_t debt_max[Reqs];
+  logic [UnitBits-1:0] unit_q;
+  logic [Reqs-1:0][WeightBits-1:0] weight_q;
+  logic [Reqs-1:0][QuantumBits-1:0] product_q;
+  wide_t quantum_q[Reqs];
+  wide_t floor_q[Reqs];
+  logic [Reqs-1:0] small_q;
+
   logic [Reqs-1:0] positive;
   logic [Ports-1:0] contended;
   logic [Ports-1:0] eligible;
   logic refill;
   logic [Reqs-1:0][SumBits-1:0] sum_credit;
-  logic [Reqs-1:0][SumBits-1:0] sum_free;
+  logic [Reqs-1:0][SumBits-1:0] sum_all;
   logic [Reqs-1:0] inflight;
-  wide_t base[Reqs];
-  wide_t paid[Reqs];
-  wide_t floor[Reqs];
-  wide_t charged[Reqs];
-  wide_t bounded[Reqs];
+  wide_t topped[Reqs];
+  wide_t next_now[Reqs];
+  wide_t next_refill[Reqs];
 
-  // quantum of 16 beats per unit of weight, weight 0 acting as 1
-  for (genvar r = 0; r < Reqs; r++) begin : gen_quantum
-    logic [WeightBits-1:0] weight;
-    assign weight = (sw_cfg_i.weight[r] == '0) ? WeightBits'(1) : sw_cfg_i.weight[r];
-    assign quantum[r] = wide_t'({weight, {QuantumShift{1'b0}}});
-    assign debt_max[r] = (quantum[r] > wide_t'(InflightMax)) ? quantum[r] : wide_t'(InflightMax);
-    // credit as it stands and as a refill would leave it, compared beside the refill decision
+  // Quantum of weight times QUANTUM beats, a weight of 0 acting as 1 and a QUANTUM of 0 as 16.
+  // The settings are registered, multiplied and bounded in three stages, so the ledger uses a
+  // change from the third cycle after it and no multiplier sits on the credit path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_q <= UnitBits'(UnitZero);
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        weight_q[r]  <= WeightBits'(1);
+        product_q[r] <= QuantumBits'(UnitZero);
+        quantum_q[r] <= wide_t'(UnitZero);
+        floor_q[r]   <= -wide_t'(InflightMax);
+        small_q[r]   <= 1'b1;
+      end
+    end else begin
+      unit_q <= (sw_cfg_i.quantum == '0) ? UnitBits'(UnitZero) : sw_cfg_i.quantum;
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        weight_q[r] <= (sw_cfg_i.weight[r] == '0) ? WeightBits'(1) : sw_cfg_i.weight[r];
+        product_q[r] <= QuantumBits'(weight_q[r]) * QuantumBits'(unit_q);
+        quantum_q[r] <= wide_t'({1'b0, product_q[r]});
+        floor_q[r]   <= (product_q[r] > QuantumBits'(InflightMax)) ?
+            -wide_t'({1'b0, product_q[r]}) : -wide_t'(InflightMax);
+        small_q[r] <= (product_q[r] <= QuantumBits'(MaxBurst));
+      end
+    end
+  end
+
+  // credit as it stands and as a refill would leave it, compared beside the refill decision
+  for (genvar r = 0; r < Reqs; r++) begin : gen_flags
+    assign topped[r] = wide_t'(credit_q[r]) + quantum_q[r];
     assign positive[r] = (credit_q[r] > credit_t'(0));
-    assign positive_refill[r] = (wide_t'(credit_q[r]) > -quantum[r]);
+    assign positive_refill[r] = (topped[r] > wide_t'(0));
     assign last_now[r] = (credit_q[r] <= credit_t'(MaxBurst));
-    assign last_refill[r] = (wide_t'(credit_q[r]) <= wide_t'(MaxBurst) - quantum[r]) ||
-        (quantum[r] <= wide_t'(MaxBurst));
+    assign last_refill[r] = (topped[r] <= wide_t'(MaxBurst)) || small_q[r];
   end
 
   // a round ends when no port with two requesters waiting has one with credit left
@@ -99,15 +125,14 @@ module crn_xbar_ledger
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
       sum_credit[r] = '0;
-      sum_free[r]   = '0;
+      sum_all[r]    = '0;
       inflight[r]   = 1'b0;
       for (int unsigned m = 0; m < Ports; m++) begin
         if (charge_valid_i[m] && (charge_req_i[m] == ReqBits'(r))) begin
+          sum_all[r] = sum_all[r] + SumBits'(charge_len_i[m]);
           if (charge_credit_i[m]) begin
             sum_credit[r] = sum_credit[r] + SumBits'(charge_len_i[m]);
             inflight[r]   = 1'b1;
-          end else begin
-            sum_free[r] = sum_free[r] + SumBits'(charge_len_i[m]);
           end
         end
       end
@@ -115,29 +140,24 @@ module crn_xbar_ledger
   end
 
   // Bursts started on credit are charged in full, so that grants made on several ports before
-  // the first charge lands are paid back. Bursts served without credit stop at the debt bound,
-  // not at one quantum, because a small quantum would leave most of them unpaid. Only a change
-  // of weight can take the credit out of its bounds.
+  // the first charge lands are paid back. Bursts served without credit stop at the debt bound
+  // (the floor, -max(Q, 68)), not at one quantum, because a small quantum would leave most of
+  // them unpaid. The credit is then held between the floor and Q, and only a change of weight or
+  // QUANTUM can take it out of those bounds. Both outcomes of the refill decision are formed
+  // and bounded beside it, and the decision only selects one.
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
-      base[r] = wide_t'(credit_q[r]);
-      if (refill) begin
-        base[r] = base[r] + quantum[r];
-        if (base[r] > quantum[r]) begin
-          base[r] = quantum[r];
-        end
+      next_now[r] = wide_t'(credit_q[r]) - wide_t'({1'b0, sum_all[r]});
+      next_refill[r] = (positive[r] ? quantum_q[r] : topped[r]) - wide_t'({1'b0, sum_all[r]});
+      if (next_now[r] < floor_q[r]) begin
+        next_now[r] = floor_q[r];
+      end else if (next_now[r] > quantum_q[r]) begin
+        next_now[r] = quantum_q[r];
       end
-      paid[r] = base[r] - wide_t'({1'b0, sum_credit[r]});
-      floor[r] = (paid[r] < -debt_max[r]) ? paid[r] : -debt_max[r];
-      charged[r] = paid[r] - wide_t'({1'b0, sum_free[r]});
-      if (charged[r] < floor[r]) begin
-        charged[r] = floor[r];
-      end
-      bounded[r] = charged[r];
-      if (bounded[r] < -debt_max[r]) begin
-        bounded[r] = -debt_max[r];
-      end else if (bounded[r] > quantum[r]) begin
-        bounded[r] = quantum[r];
+      if (next_refill[r] < floor_q[r]) begin
+        next_refill[r] = floor_q[r];
+      end else if (next_refill[r] > quantum_q[r]) begin
+        next_refill[r] = quantum_q[r];
       end
     end
   end
@@ -157,7 +177,11 @@ module crn_xbar_ledger
       end
     end else begin
       for (int unsigned r = 0; r < Reqs; r++) begin
-        credit_q[r] <= clear_i[r] ? credit_t'(0) : credit_t'(bounded[r]);
+        if (clear_i[r]) begin
+          credit_q[r] <= '0;
+        end else begin
+          credit_q[r] <= credit_t'(refill ? next_refill[r] : next_now[r]);
+        end
       end
     end
   end
@@ -196,20 +220,42 @@ module crn_xbar_ledger
   assign round_o = refill;
 
 `ifndef SYNTHESIS
+  localparam int unsigned MaxQuantum = (2 ** WeightBits - 1) * (2 ** UnitBits - 1);
+
+  initial begin
+    assert ((2 * MaxQuantum < 2 ** CreditBits) && (MaxQuantum + InflightMax < 2 ** (CreditBits - 1)))
+    else $fatal(1, "credit too narrow for the largest quantum");
+  end
+
+  // credit after the refill and after the charges on credit, before any bound
+  wide_t check_base[Reqs];
+  wide_t check_paid[Reqs];
+  logic [Reqs-1:0][CreditBits:0] check_quantum;
+  always_comb begin
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      check_quantum[r] = quantum_q[r];
+      check_base[r] = wide_t'(credit_q[r]);
+      if (refill) begin
+        check_base[r] = positive[r] ? quantum_q[r] : topped[r];
+      end
+      check_paid[r] = check_base[r] - wide_t'({1'b0, sum_credit[r]});
+    end
+  end
+
   for (genvar r = 0; r < Reqs; r++) begin : gen_sva
-    ledger_no_wrap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (charged[r] >= -(wide_t'(1) <<< (CreditBits - 1))) &&
-                     (charged[r] < (wide_t'(1) <<< (CreditBits - 1))));
     ledger_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (charged[r] != bounded[r]) |-> $changed(
-        sw_cfg_i.weight[r]
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (check_paid[r] < floor_q[r]) || (check_base[r] > quantum_q[r]) |-> $changed(
+        check_quantum[r]
     ));
     // the compared flags agree with the credit after a refill
     flags_match :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (positive_o[r] == (base[r] > wide_t'(0))) &&
-                     (last_burst[r] == (base[r] <= wide_t'(MaxBurst))));
+                     (positive_o[r] == (check_base[r] > wide_t'(0))) &&
+                     (last_burst[r] == (check_base[r] <= wide_t'(MaxBurst))));
+    quantum_positive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (quantum_q[r] > wide_t'(0)) && (floor_q[r] <= -wide_t'(InflightMax)));
   end
 `endif
 

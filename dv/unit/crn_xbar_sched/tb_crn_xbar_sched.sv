@@ -286,6 +286,8 @@ module tb_crn_xbar_sched;
   localparam int unsigned Window = 10000;
   localparam real ShareTolerance = 0.05;
   localparam real StopTolerance = 0.02;
+  localparam real RoundTolerance = 0.1;
+  localparam int unsigned QuantumDelay = 3;
   localparam int unsigned DebtCycles = 450000;
   localparam int unsigned Warmup = 3000;
   localparam int unsigned QueueDepth = 4;
@@ -293,7 +295,7 @@ module tb_crn_xbar_sched;
   localparam int unsigned RefreshCycles = 100;
   localparam int unsigned BacklogLimit = 256;
   localparam int unsigned HeadWaitLimit = 20000;
-  localparam int unsigned WatchdogCycles = 1200000;
+  localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned AgeRounds = 16;
 
@@ -395,6 +397,7 @@ module tb_crn_xbar_sched;
 
   // scenario settings
   int unsigned weight[Reqs];
+  int unsigned quantum_setting;
   bit active[Ports][Reqs];
   int unsigned load_percent[Ports][Reqs];
   bit ctx_on[Ports][Contexts];
@@ -494,6 +497,11 @@ module tb_crn_xbar_sched;
     return (weight[r] == 0) ? 1 : weight[r];
   endfunction
 
+  // beats per round of requester r, from the WEIGHTS and QUANTUM rules
+  function automatic int unsigned quantum_of(input int unsigned r);
+    return weight_of(r) * ((quantum_setting == 0) ? 16 : quantum_setting);
+  endfunction
+
   function automatic bit circuit_eligible(input int unsigned m, input int unsigned c);
     return ctx[m][c].valid && circ_ready[m][c] && (circ_len[m][c] != 0) &&
         (bucket[m][c] + CreditMargin >= int'(circ_len[m][c]));
@@ -557,6 +565,35 @@ module tb_crn_xbar_sched;
       for (int unsigned m = 0; m < Ports; m++) begin
         step_port(m);
       end
+    end
+  end
+
+  // the ledger takes a change of the weights or of QUANTUM three cycles later
+  crn_sw_cfg_t cfg_seen[QuantumDelay];
+  int unsigned cfg_cycles;
+  always @(posedge clk) begin
+    cfg_seen[0] <= sw_cfg;
+    for (int unsigned i = 1; i < QuantumDelay; i++) cfg_seen[i] <= cfg_seen[i-1];
+    if (!rst_n) begin
+      cfg_cycles <= 0;
+    end else begin
+      if (cfg_cycles >= QuantumDelay) begin
+        for (int unsigned r = 0; r < Reqs; r++) begin
+          int unsigned expected;
+          expected = ((cfg_seen[QuantumDelay-1].weight[r] == 0) ? 1 :
+                      cfg_seen[QuantumDelay-1].weight[r]) *
+              ((cfg_seen[QuantumDelay-1].quantum == 0) ? 16 : cfg_seen[QuantumDelay-1].quantum);
+          if (longint'(u_ledger.quantum_q[r]) != longint'(expected)) begin
+            fail($sformatf(
+                 "ledger quantum of requester %0d is %0d, %0d expected",
+                 r,
+                 longint'(u_ledger.quantum_q[r]),
+                 expected
+                 ));
+          end
+        end
+      end
+      if (cfg_cycles < QuantumDelay) cfg_cycles <= cfg_cycles + 1;
     end
   end
 
@@ -799,6 +836,7 @@ module tb_crn_xbar_sched;
 
   task automatic base_settings();
     sw_cfg = '0;
+    quantum_setting = 16;
     for (int unsigned r = 0; r < Reqs; r++) begin
       weight[r] = 1;
       max_head_wait[r] = 0;
@@ -835,6 +873,7 @@ module tb_crn_xbar_sched;
 
   task automatic apply_settings();
     for (int unsigned r = 0; r < Reqs; r++) sw_cfg.weight[r] = 8'(weight[r]);
+    sw_cfg.quantum = 8'(quantum_setting);
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         cal_member[m][c] = ctx_on[m][c] || (backlog_beats[m][c] != 0);
@@ -933,6 +972,55 @@ module tb_crn_xbar_sched;
       clear_counts();
       repeat (Window) @(posedge clk);
       check_shares(name, w, all_ports, all_reqs);
+    end
+    check_circuits(name);
+    $display("%s: %0d rounds, backlog peak %0d, head wait peaks %0d %0d %0d", name, rounds,
+             max_backlog, max_head_wait[0], max_head_wait[1], max_head_wait[2]);
+  endtask
+
+  // Shares at another QUANTUM. The shares follow the weights alone, and in saturation every
+  // round moves about one quantum of each requester, so the beats per round follow the quanta.
+  task automatic run_quantum(input string name, input int unsigned setting,
+                             input int unsigned weights[Reqs], input int unsigned windows,
+                             input int unsigned window_cycles);
+    bit all_ports[Ports];
+    bit all_reqs [ Reqs];
+    base_settings();
+    quantum_setting = setting;
+    for (int unsigned r = 0; r < Reqs; r++) weight[r] = weights[r];
+    full_circuits();
+    random_len = 1'b1;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      all_ports[m] = 1'b1;
+      for (int unsigned r = 0; r < Reqs; r++) active[m][r] = 1'b1;
+    end
+    for (int unsigned r = 0; r < Reqs; r++) all_reqs[r] = 1'b1;
+    apply_settings();
+    reset_dut();
+    repeat (Warmup) @(posedge clk);
+    for (int unsigned w = 0; w < windows; w++) begin
+      int unsigned rounds_before;
+      longint unsigned total;
+      int unsigned expected;
+      real per_round;
+      rounds_before = rounds;
+      clear_counts();
+      repeat (window_cycles) @(posedge clk);
+      check_shares(name, w, all_ports, all_reqs);
+      total = 0;
+      expected = 0;
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        expected += quantum_of(r);
+        for (int unsigned m = 0; m < Ports; m++) total += req_beats[m][r];
+      end
+      per_round = real'(total) / real'((rounds == rounds_before) ? 1 : rounds - rounds_before);
+      $display("%s window %0d: %0d rounds, %.1f beats per round, quanta sum %0d", name, w,
+               rounds - rounds_before, per_round, expected);
+      if ((per_round > (1.0 + RoundTolerance) * real'(expected)) ||
+          (per_round < (1.0 - RoundTolerance) * real'(expected))) begin
+        fail($sformatf(
+             "%s window %0d: %.1f beats per round, quanta sum %0d", name, w, per_round, expected));
+      end
     end
     check_circuits(name);
     $display("%s: %0d rounds, backlog peak %0d, head wait peaks %0d %0d %0d", name, rounds,
@@ -1075,6 +1163,14 @@ module tb_crn_xbar_sched;
     base_settings();
     for (int unsigned phase = 0; phase < phases; phase++) begin
       for (int unsigned r = 0; r < Reqs; r++) weight[r] = $urandom_range(0, 6);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: quantum_setting = 0;
+        1: quantum_setting = 16;
+        2: quantum_setting = $urandom_range(1, 64);
+        default: quantum_setting = $urandom_range(1, 255);
+      endcase
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned r = 0; r < Reqs; r++) begin
           active[m][r] = $urandom_range(0, 2) != 0;
@@ -1092,6 +1188,7 @@ module tb_crn_xbar_sched;
       refresh = 1'($urandom_range(0, 1));
       random_stall_permille = $urandom_range(0, 20);
       head_gap = $urandom_range(0, 2);
+      @(negedge clk);
       apply_settings();
       if (phase == 0 || ($urandom_range(0, 2) == 0)) reset_dut();
       repeat ($urandom_range(2000, 6000)) @(posedge clk);
@@ -1122,23 +1219,31 @@ module tb_crn_xbar_sched;
     repeat (3) @(posedge clk);
     wrap_rst_n <= 1'b1;
 
-    run_weighted("weights", 1'b0, 1'b0, 1'b0, 3);
-    run_weighted("weights, circuits", 1'b1, 1'b0, 1'b0, 4);
-    run_weighted("weights, circuits, refresh", 1'b1, 1'b1, 1'b0, 4);
-    run_weighted("weights, circuits, refresh together", 1'b1, 1'b1, 1'b1, 4);
-    run_stop(3);
-    run_debt(4);
-    run_closed("tags", 1'b0, 4);
-    run_closed("tags, refresh", 1'b1, 4);
-    run_random(12);
-    wait (wrap_done);
-    errors += wrap_errors;
+    if ($test$plusargs("small_quantum")) begin
+      run_quantum("quantum 3", 3, '{4, 2, 1}, 3, Window);
+    end else begin
+      run_weighted("weights", 1'b0, 1'b0, 1'b0, 3);
+      run_weighted("weights, circuits", 1'b1, 1'b0, 1'b0, 4);
+      run_weighted("weights, circuits, refresh", 1'b1, 1'b1, 1'b0, 4);
+      run_weighted("weights, circuits, refresh together", 1'b1, 1'b1, 1'b1, 4);
+      run_quantum("quantum 4", 4, '{4, 2, 1}, 3, Window);
+      run_quantum("quantum 0", 0, '{4, 2, 1}, 3, Window);
+      run_quantum("quantum 64", 64, '{4, 2, 1}, 3, 4 * Window);
+      run_quantum("quantum 255", 255, '{4, 2, 1}, 2, 16 * Window);
+      run_stop(3);
+      run_debt(4);
+      run_closed("tags", 1'b0, 4);
+      run_closed("tags, refresh", 1'b1, 4);
+      run_random(12);
+      wait (wrap_done);
+      errors += wrap_errors;
 
-    $display("refill rounds %0d, decisions between two eligible circuits %0d, aged grants %0d",
-             rounds, decisions_both, aged_grants);
-    $display("stall cycles %0d", stall_cycles);
-    if (decisions_both == 0) fail("no decision between two eligible circuits was seen");
-    if (aged_grants == 0) fail("no aged head was seen");
+      $display("refill rounds %0d, decisions between two eligible circuits %0d, aged grants %0d",
+               rounds, decisions_both, aged_grants);
+      $display("stall cycles %0d", stall_cycles);
+      if (decisions_both == 0) fail("no decision between two eligible circuits was seen");
+      if (aged_grants == 0) fail("no aged head was seen");
+    end
     if (errors != 0) $fatal(1, "tb_crn_xbar_sched: %0d errors", errors);
     $display("TEST PASSED crn_xbar_sched seed=%0d", seed);
     $finish;
