@@ -55,6 +55,7 @@ module crn_xbar
   logic [Ports-1:0][Reqs-1:0] credit;
   logic [Reqs-1:0] positive;
   logic round;
+  logic [Reqs-1:0] age;
   logic [Ports-1:0] charge_valid;
   logic [Ports-1:0] charge_credit;
   logic [Ports-1:0][ReqBits-1:0] charge_req;
@@ -110,6 +111,7 @@ module crn_xbar
         .credit_i       (credit[m]),
         .positive_i     (positive),
         .round_i        (round),
+        .age_i          (age),
         .charge_valid_o (charge_valid[m]),
         .charge_credit_o(charge_credit[m]),
         .charge_req_o   (charge_req[m]),
@@ -136,7 +138,8 @@ module crn_xbar
       .clear_i        (req_clear_i),
       .credit_o       (credit),
       .positive_o     (positive),
-      .round_o        (round)
+      .round_o        (round),
+      .age_o          (age)
   );
 
 endmodule

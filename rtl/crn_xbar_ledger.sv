@@ -29,7 +29,8 @@ module crn_xbar_ledger
 
     output logic [Ports-1:0][Reqs-1:0] credit_o,
     output logic [ Reqs-1:0]           positive_o,
-    output logic                       round_o
+    output logic                       round_o,
+    output logic [ Reqs-1:0]           age_o
 );
 
   localparam int unsigned WeightBits = 8;
@@ -39,6 +40,7 @@ module crn_xbar_ledger
   localparam int unsigned CreditBits = QuantumBits + 1;
   localparam int unsigned SumBits = LenBits + $clog2(Ports);
   localparam int unsigned MaxBurst = 16;
+  localparam int unsigned BurstBits = $clog2(MaxBurst);
   localparam int unsigned InflightMax = Ports * (MaxBurst + 1);
   localparam int unsigned PortBits = (Ports > 1) ? $clog2(Ports) : 1;
 
@@ -58,6 +60,7 @@ module crn_xbar_ledger
   wide_t quantum_q[Reqs];
   wide_t floor_q[Reqs];
   logic [Reqs-1:0] small_q;
+  logic [Reqs-1:0][BurstBits-1:0] age_part_q;
 
   logic [Reqs-1:0] positive;
   logic [Ports-1:0] contended;
@@ -218,6 +221,24 @@ module crn_xbar_ledger
     end
   end
   assign round_o = refill;
+
+  // A requester ages one step per round, but one with a quantum under a burst only once its
+  // quanta since the last step reach a burst. Otherwise short rounds would age its heads before
+  // its credit could pay for them, and aged heads are served in turn, not by weight.
+  for (genvar r = 0; r < Reqs; r++) begin : gen_age
+    logic [BurstBits:0] part_sum;
+    assign part_sum = {1'b0, age_part_q[r]} + (BurstBits + 1)'(quantum_q[r][BurstBits:0]);
+    assign age_o[r] = refill && (!small_q[r] || part_sum[BurstBits]);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_part_q[r] <= '0;
+      end else if (clear_i[r]) begin
+        age_part_q[r] <= '0;
+      end else if (refill && small_q[r]) begin
+        age_part_q[r] <= part_sum[BurstBits-1:0];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   localparam int unsigned MaxQuantum = (2 ** WeightBits - 1) * (2 ** UnitBits - 1);

@@ -33,6 +33,7 @@ module crn_xbar_sched
     input  logic [   Reqs-1:0] credit_i,
     input  logic [   Reqs-1:0] positive_i,
     input  logic               round_i,
+    input  logic [   Reqs-1:0] age_i,
     output logic               charge_valid_o,
     output logic               charge_credit_o,
     output logic [ReqBits-1:0] charge_req_o,
@@ -280,7 +281,7 @@ module crn_xbar_sched
     end
   end
 
-  // head ages in ledger rounds, backlog held across a pop, and recent backlog
+  // head ages in ledger steps, backlog held across a pop, and recent backlog
   for (genvar r = 0; r < Reqs; r++) begin : gen_age
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -290,7 +291,7 @@ module crn_xbar_sched
       end else begin
         if (!head_valid_i[r] || pop_o[r]) begin
           age_q[r] <= '0;
-        end else if (round_i && (age_q[r] != AgeBits'(AgeRounds))) begin
+        end else if (age_i[r] && (age_q[r] != AgeBits'(AgeRounds))) begin
           age_q[r] <= age_q[r] + 1'b1;
         end
         if (pop_o[r]) begin

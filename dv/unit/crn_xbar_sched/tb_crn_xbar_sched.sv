@@ -321,6 +321,7 @@ module tb_crn_xbar_sched;
   logic [Ports-1:0][Reqs-1:0] credit;
   logic [Reqs-1:0] positive;
   logic round;
+  logic [Reqs-1:0] age;
   logic [Ports-1:0] charge_valid;
   logic [Ports-1:0] charge_credit;
   logic [Ports-1:0][ReqBits-1:0] charge_req;
@@ -353,6 +354,7 @@ module tb_crn_xbar_sched;
         .credit_i       (credit),
         .positive_i     (positive),
         .round_i        (round),
+        .age_i          (age),
         .charge_valid_o (charge_valid[m]),
         .charge_credit_o(charge_credit[m]),
         .charge_req_o   (charge_req[m]),
@@ -392,7 +394,8 @@ module tb_crn_xbar_sched;
       .clear_i        ('0),
       .credit_o       (credit),
       .positive_o     (positive),
-      .round_o        (round)
+      .round_o        (round),
+      .age_o          (age)
   );
 
   // scenario settings
@@ -441,6 +444,8 @@ module tb_crn_xbar_sched;
   longint unsigned circ_beats[Ports][Contexts];
   longint unsigned max_head_wait[Reqs];
   int unsigned head_rounds[Ports][Reqs];
+  int unsigned age_part[Reqs];
+  bit age_step[Reqs];
   int unsigned aged_grants;
   int unsigned max_backlog;
   int unsigned rounds;
@@ -523,6 +528,7 @@ module tb_crn_xbar_sched;
       end
       for (int unsigned r = 0; r < Reqs; r++) begin
         head_rounds[m][r] = 0;
+        age_part[r] = 0;
         voq[m][r].delete();
         gap_left[m][r]   = 0;
         head_since[m][r] = cycle;
@@ -558,6 +564,7 @@ module tb_crn_xbar_sched;
       tag_wait <= '0;
     end else begin
       if (round) rounds++;
+      step_ages();
       for (int unsigned m = 0; m < Ports; m++) begin
         check_port(m);
       end
@@ -596,6 +603,32 @@ module tb_crn_xbar_sched;
       if (cfg_cycles < QuantumDelay) cfg_cycles <= cfg_cycles + 1;
     end
   end
+
+  // quantum in the ledger this cycle: the settings of three cycles ago, 16 beats after reset
+  function automatic int unsigned ledger_quantum(input int unsigned r);
+    crn_sw_cfg_t seen;
+    if (cfg_cycles < QuantumDelay) return 16;
+    seen = cfg_seen[QuantumDelay-1];
+    return ((seen.weight[r] == 0) ? 1 : seen.weight[r]) * ((seen.quantum == 0) ? 16 : seen.quantum);
+  endfunction
+
+  // a head ages one step a round, or once its requester's quanta since the last step reach 16
+  function automatic void step_ages();
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      age_step[r] = 1'b0;
+      if (round) begin
+        if (ledger_quantum(r) > 16) begin
+          age_step[r] = 1'b1;
+        end else begin
+          age_part[r] += ledger_quantum(r);
+          if (age_part[r] >= 16) begin
+            age_part[r] -= 16;
+            age_step[r] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
 
   task automatic check_port(input int unsigned m);
     bit handshake;
@@ -643,7 +676,7 @@ module tb_crn_xbar_sched;
     end
     for (int unsigned q = 0; q < Reqs; q++) begin
       if (!head_valid[m][q] || pop[m][q]) head_rounds[m][q] = 0;
-      else if (round) head_rounds[m][q]++;
+      else if (age_step[q]) head_rounds[m][q]++;
     end
 
     // circuit priority, larger backlog first, ties alternate
@@ -1219,31 +1252,30 @@ module tb_crn_xbar_sched;
     repeat (3) @(posedge clk);
     wrap_rst_n <= 1'b1;
 
-    if ($test$plusargs("small_quantum")) begin
-      run_quantum("quantum 3", 3, '{4, 2, 1}, 3, Window);
-    end else begin
-      run_weighted("weights", 1'b0, 1'b0, 1'b0, 3);
-      run_weighted("weights, circuits", 1'b1, 1'b0, 1'b0, 4);
-      run_weighted("weights, circuits, refresh", 1'b1, 1'b1, 1'b0, 4);
-      run_weighted("weights, circuits, refresh together", 1'b1, 1'b1, 1'b1, 4);
-      run_quantum("quantum 4", 4, '{4, 2, 1}, 3, Window);
-      run_quantum("quantum 0", 0, '{4, 2, 1}, 3, Window);
-      run_quantum("quantum 64", 64, '{4, 2, 1}, 3, 4 * Window);
-      run_quantum("quantum 255", 255, '{4, 2, 1}, 2, 16 * Window);
-      run_stop(3);
-      run_debt(4);
-      run_closed("tags", 1'b0, 4);
-      run_closed("tags, refresh", 1'b1, 4);
-      run_random(12);
-      wait (wrap_done);
-      errors += wrap_errors;
+    run_weighted("weights", 1'b0, 1'b0, 1'b0, 3);
+    run_weighted("weights, circuits", 1'b1, 1'b0, 1'b0, 4);
+    run_weighted("weights, circuits, refresh", 1'b1, 1'b1, 1'b0, 4);
+    run_weighted("weights, circuits, refresh together", 1'b1, 1'b1, 1'b1, 4);
+    run_quantum("quantum 4", 4, '{4, 2, 1}, 3, Window);
+    run_quantum("quantum 0", 0, '{4, 2, 1}, 3, Window);
+    run_quantum("quantum 64", 64, '{4, 2, 1}, 3, 4 * Window);
+    run_quantum("quantum 255", 255, '{4, 2, 1}, 2, 16 * Window);
+    run_quantum("quantum 3", 3, '{4, 2, 1}, 3, Window);
+    run_quantum("quantum 1", 1, '{4, 2, 1}, 3, Window);
+    run_quantum("quantum 2, weights 1:1:2", 2, '{1, 1, 2}, 3, Window);
+    run_stop(3);
+    run_debt(4);
+    run_closed("tags", 1'b0, 4);
+    run_closed("tags, refresh", 1'b1, 4);
+    run_random(12);
+    wait (wrap_done);
+    errors += wrap_errors;
 
-      $display("refill rounds %0d, decisions between two eligible circuits %0d, aged grants %0d",
-               rounds, decisions_both, aged_grants);
-      $display("stall cycles %0d", stall_cycles);
-      if (decisions_both == 0) fail("no decision between two eligible circuits was seen");
-      if (aged_grants == 0) fail("no aged head was seen");
-    end
+    $display("refill rounds %0d, decisions between two eligible circuits %0d, aged grants %0d",
+             rounds, decisions_both, aged_grants);
+    $display("stall cycles %0d", stall_cycles);
+    if (decisions_both == 0) fail("no decision between two eligible circuits was seen");
+    if (aged_grants == 0) fail("no aged head was seen");
     if (errors != 0) $fatal(1, "tb_crn_xbar_sched: %0d errors", errors);
     $display("TEST PASSED crn_xbar_sched seed=%0d", seed);
     $finish;
