@@ -198,8 +198,9 @@ when each status bit is set and cleared. The reset value of ``QUOTA`` is 256 bea
 
 The token buckets of the eight modules and of the host are set one by one (``BUCKET_ACQ0`` to
 ``BUCKET_ACQ7`` and ``BUCKET``), and their use is given in `Token buckets`_. The quantum of
-requester r is ``weight[r] * QUANTUM`` beats. The schedulers do not read ``QUANTUM`` yet and use
-16 beats per unit of weight, which is its reset value (see `Requester arbitration`_).
+requester r is ``weight[r] * QUANTUM`` beats (see `Requester arbitration`_). A write to
+``WEIGHTS`` or ``QUANTUM`` is used by the schedulers from the third cycle after its ``BVALID``
+rises, and a write in the middle of a round changes the refills from the next round end on.
 ``CONTAIN_RESET`` and ``PORT_ENABLE`` are read by the containment sequence, where a port whose
 enable is clear is held out of service (see `Containment sequence`_). Until that sequence is built
 they hold their values and have no other effect. ``STATS_SNAPSHOT`` is described in

@@ -76,21 +76,29 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 10
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 150,925
-     - 37,902
-     - 29
-     - 29
-     - ``u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[35]``
+     - 158,001
+     - 39,294
      - 39
+     - 40
+     - ``u_ledger.credit_q[0][0]`` to ``grant_o[65]``
+     - 26
      - ``make synth UNIT=crn_xbar``
    * - crn_xbar_sched
-     - 713
-     - 119
-     - 27
-     - 60
+     - 844
+     - 149
+     - 13
+     - 48
      - ``round_i`` to ``grant_o[0]``
-     - 1
+     - 0
      - ``make synth UNIT=crn_xbar_sched``
+   * - crn_xbar_ledger
+     - 1,731
+     - 244
+     - 3
+     - 0
+     - ``backlog_i[0]`` to ``credit_q[2][5]``
+     - 0
+     - ``make synth UNIT=crn_xbar_ledger``
    * - crn_xbar_queue
      - 144,463
      - 37,382
@@ -189,7 +197,11 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The
+unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The rows
+of ``crn_xbar``, ``crn_xbar_sched`` and ``crn_xbar_ledger`` were measured after the ledger began to
+read ``QUANTUM``, and the other rows, the whole design among them, were not run again then. The
+ledger forms its 8-by-8 products in a register stage of their own, and its latest path runs from
+the backlog of a port through the end-of-round decision to a credit register. The
 whole-design row was measured on the design after the ring end check and the burst length subtract
 were shortened; before that change the whole design missed the clock by 93 ps on those two paths.
 The row is that of the design with the statistics counters, and its held-back build ended on a

@@ -202,6 +202,9 @@ dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandw
                       withholding R ready, B ready and both, and acquisition module 0
                       withholding control credits. A phase with pe1 withholding flit
                       credits waits for the processing egress.
+dwrr_quantum          ``WEIGHTS`` at 1:1:2 and ``QUANTUM`` at 32 written and read back        register-set weights and
+                      before the traffic starts, then the dwrr traffic for two windows,       quantum
+                      each share checked against the new weights.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -240,6 +243,8 @@ while one port withholds ready or credits                                   +0.3
                                                                             +0.1% and +0.0%; acquisition 0
                                                                             control credits: -0.3% to
                                                                             +0.6%
+share of the leftover bandwidth at 1:1:2 and   within 5%                    host -0.5% to +1.4%, pe0 -1.4%    dwrr_quantum
+``QUANTUM`` 32 per 10,000-cycle window                                      to +1.8%, pe1 -1.6% to +1.0%
 =============================================  ===========================  ===============================  ============
 
 The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run

@@ -177,15 +177,27 @@ keeps that context valid.
 Requester arbitration
 ~~~~~~~~~~~~~~~~~~~~~
 
-Each requester r has a quantum of ``16 * weight`` beats (``WEIGHTS``, where a weight of 0 acts as
-1) and a signed credit in the shared ledger, 0 after reset. A requester is backlogged at a port
-while its head there is valid and for 4 cycles after a pop there, which covers the queue replacing
-its head. A port is contended while at least two requesters are backlogged there and it is not
+Each requester r has a quantum Q of ``weight * QUANTUM`` beats, where a weight of 0 acts as 1 and
+a ``QUANTUM`` of 0 acts as 16, so Q is 1 to 65,025 beats. It also has a signed credit in the shared
+ledger, 0 after reset. The ledger registers the weights and ``QUANTUM`` of ``sw_cfg_i``, forms
+their products and the debt bounds in three register stages, and uses a change on ``sw_cfg_i`` in
+cycle t from cycle t + 3 on. In the first three cycles after reset every quantum is 16 beats.
+
+A requester is backlogged at a port while its head there is valid and for 4 cycles after a pop
+there, which covers the queue replacing its head. A port is contended while at least two requesters are backlogged there and it is not
 stalled, and it is stalled once ``grant_ready_i`` has been low for 16 consecutive cycles.
 
 A round ends in a cycle in which at least one port is contended and no contended port has a
 backlogged requester with positive credit. Every credit then becomes the lesser of credit plus
 quantum and the quantum, and the new credit already counts for the choices of that cycle.
+
+Heads age in steps of their requester. A requester whose quantum is 16 beats or more takes one
+step at every round end. One with a smaller quantum adds its quantum to a remainder at every round
+end and takes a step when the remainder reaches 16 beats, which leaves 16 less in it. The remainder
+is 0 after reset and after a clear of the requester. A head's age is the number of steps of its
+requester since it became the head, and a head that has taken 16 steps is aged. Without the
+remainder, a requester with a quantum of a few beats would see its heads aged after 16 short rounds,
+before its credit could pay for them, and aged heads are served in turn and not by weight.
 
 A requester shows credit at a port when its credit is positive. A requester with 16 beats of
 credit or less shows it to one port only, the first port from a pointer that advances by one port
@@ -195,7 +207,7 @@ of credit only when one of them has no other choice.
 
 When a port offers a requester burst it takes the first of these that exists:
 
-#. a head that has waited 16 rounds, starting after the requester it served last;
+#. an aged head, starting after the requester it served last;
 #. a requester that shows credit, starting with the one it served last, which keeps the port on
    one requester while its credit lasts (in the cycle a round ends, starting after it);
 #. a requester with positive credit, in the same order;
@@ -208,8 +220,8 @@ port within the last 1,023 cycles. A burst of a requester with positive credit i
 A burst of a requester without credit is charged down to a debt of ``max(Q, 68)`` beats at most,
 where ``Q`` is the quantum, and not at all when the credit is already below that. A requester served alone on a port that no
 other requester has used recently is therefore never charged there (finding S6 of "Design
-review"). A head that has waited 16 rounds goes first, which bounds the wait of every head on a
-port that offers requester bursts.
+review"). An aged head goes first, which bounds the wait of every head on a port
+that offers requester bursts.
 
 The tag wait is part of the rule because the requesters hold at most 64 tags between them. When
 all three saturate, every tag is held, mostly by bursts waiting in the queues, and each requester
@@ -217,21 +229,28 @@ spreads its bursts over the ports by address. A requester then often has no burs
 while its next bursts wait for tags that the others hold. Without the tag wait, the bursts served
 there in the meantime went uncharged, so the port's leftover went to whichever requester happened
 to be queued, and at 4:2:1 with sequential pages this moved the shares by up to 10% in a
-10,000-cycle window. Bursts without credit
-are charged down to the ledger's own bound, not to one quantum, because pe1's quantum of 16 beats
-let it keep about a fifth of its beats uncharged after refresh-like stalls.
+10,000-cycle window. Bursts without credit are charged down to the ledger's own bound, not to one
+quantum, because pe1's quantum of 16 beats (weight 1 at the reset ``QUANTUM``) let it keep about a
+fifth of its beats uncharged after refresh-like stalls.
 
 A charge reaches the ledger two cycles after the offer. It is registered at the port and summed
 over the four ports into the credit register in the next cycle. Bursts offered on credit on
 several ports within those two cycles are all charged in full, which can take a credit at most
-4 * 17 = 68 beats below zero. A credit therefore stays between ``-max(Q, 68)`` and ``Q``, where
-``Q`` is the quantum, and a change of weight brings it back into those bounds at once. The ledger
-holds 14-bit credits, and assertions check that no sum wraps and that the bounds hold without
-clamping while the weights stay unchanged.
+4 * 17 = 68 beats below zero. A credit therefore stays between ``-max(Q, 68)`` and ``Q``. A
+change of the quantum brings it back into those bounds in the first cycle that uses the new
+quantum, and the next round end refills by the new quantum. The ledger holds 17-bit credits, which
+cover -65,025 to 65,025 beats, and assertions check the width and that the bounds hold without
+clamping while the quantum stays unchanged.
 
 Because the four ports share the ledger, a requester's share is kept over all ports together, so
 the error of a window stays near one burst in total and not one burst per port (finding R10 of
 "Design review").
+
+The shares follow the weights alone. ``QUANTUM`` sets how many beats a round moves, which is the
+sum of the three quanta in saturation, and so how long a port stays with one requester and how
+long a head may wait before it is aged. A window keeps the shares to within 5% when it holds about
+60 rounds or more. With circuits on every port and weights 4:2:1 that is a 10,000-cycle window up
+to a ``QUANTUM`` of 16, and a window of ``QUANTUM`` * 625 cycles above it.
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -248,26 +267,48 @@ the data beats granted to each requester in each 10,000-cycle window. The target
 ==================================  ============================================================  ============
 Case                                Traffic                                                       Worst window
 ==================================  ============================================================  ============
-weights                             host, pe0 and pe1 saturate all four ports at 4:2:1, no        0.25%
+weights                             host, pe0 and pe1 saturate all four ports at 4:2:1, no        0.32%
                                     circuits, 3 windows
-weights, circuits                   the same with two 96 Gb/s circuits of 27 slots on every       2.03%
+weights, circuits                   the same with two 96 Gb/s circuits of 27 slots on every       1.66%
                                     port, 4 windows
-weights, circuits, refresh          the same with ``grant_ready_i`` low for 100 cycles every      1.93%
+weights, circuits, refresh          the same with ``grant_ready_i`` low for 100 cycles every      2.60%
                                     3,600 cycles, 900 cycles apart from port to port
-weights, circuits, refresh          the same with the stalls on all ports at once                 1.69%
+weights, circuits, refresh          the same with the stalls on all ports at once                 2.84%
 together
-stop                                the circuits case, then pe0 stops, 3 windows of host and      0.90%
+quantum 4                           the circuits case at ``QUANTUM`` 4, 3 windows                 1.26%
+quantum 0                           the circuits case at ``QUANTUM`` 0, which acts as 16,         2.37%
+                                    3 windows
+quantum 64                          the circuits case at ``QUANTUM`` 64, 3 windows of 40,000      1.08%
+                                    cycles
+quantum 255                         the circuits case at ``QUANTUM`` 255, 2 windows of 160,000    1.35%
+                                    cycles
+quantum 3                           the circuits case at ``QUANTUM`` 3, 3 windows                 1.25%
+quantum 1                           the circuits case at ``QUANTUM`` 1, 3 windows                 1.35%
+quantum 2, weights 1:1:2            the circuits case at weights 1:1:2 and ``QUANTUM`` 2,         1.12%
+                                    3 windows
+stop                                the circuits case, then pe0 stops, 3 windows of host and      1.31%
                                     pe1 at 4:1
 debt                                two full circuits on every port, host saturates port 0,       3.85%
                                     pe1 alone saturates port 1 for 450,000 cycles (1 ms), then
                                     pe1 also reads port 0, 4 windows of pe1 at one fifth of
                                     port 0's leftover bandwidth
-tags                                the circuits case with each requester held to 32, 21 and 11   1.85%
+tags                                the circuits case with each requester held to 32, 21 and 11   2.05%
                                     tags, its next burst going to the next port when a tag
                                     returns 40 to 120 cycles after its grant, and ``tag_wait_i``
                                     high, 4 windows
-tags, refresh                       the same with the stalls on all ports at once                 2.31%
+tags, refresh                       the same with the stalls on all ports at once                 2.77%
 ==================================  ============================================================  ============
+
+The quantum cases also count the round ends of each window. The beats moved per round must be
+within 10% of the sum of the three quanta, computed in the test from the weights and
+``QUANTUM`` (from 7 to 1,785 beats), and were within 1.3%. In every cycle the test also
+compares the quantum of each requester in the ledger with weight times ``QUANTUM`` as set three
+cycles earlier, and the random phases draw ``QUANTUM`` from 0, 16, 1 to 64 and 1 to 255. A copy
+of the ledger with the fixed 16 beats per unit of weight, run by hand with the same test, failed
+the round check at ``QUANTUM`` 4, 64 and 255. At ``QUANTUM`` 64 a 10,000-cycle window missed 5%
+(pe1 at -6.66%, seed 1, run by hand), which is why that case uses longer windows. Before heads
+aged in steps, when they aged one step per round at any quantum, pe1 got 8% to 14% more than its
+share at ``QUANTUM`` 3, about 48% more at 2 and about twice its share at 1 (seed 1, run by hand).
 
 The tags cases model the closed loop of the top level, where every tag is held and each
 requester always waits for one. With ``tag_wait_i`` tied low, as before the tag wait joined the
@@ -276,20 +317,23 @@ charge rule, the same cases missed by up to 11.4% (run by hand, seed 1).
 In the stop case a requester that stops sending must not lower another's throughput by 2% or
 more, and the ratio of the two that remain must move by less than 2%, measured over three windows
 before and three after. The host and pe1 each gained about 40% as pe0's share fell free, and the
-host's part of the two moved from 0.8002 to 0.8001 (seed 1). In the debt case pe1 receives about
+host's part of the two moved from 0.8003 to 0.8004 (seed 1). In the debt case pe1 receives about
 21 bursts per window on port 0, so one burst is 4.8% of its share. A copy of the scheduler that
 charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwidth in that case.
 
 The test also checks, in every cycle, that no burst is offered early or withdrawn, that a port
 never idles with work waiting, that circuits go first and only with the credit of a bucket
 reference model, that the backlog rule and the alternation between two eligible circuits hold,
-that every grant pops the head it names, and that a head aged 16 rounds is served first. Beside
+that every grant pops the head it names, and that an aged head is served first, with the age
+steps of a model of the rule above. Beside
 the schedulers it runs ``crn_xbar`` with its queue under random requester bursts, circuit bursts
 and ready on both sides, and checks that every burst is granted once on its port, in queue order
 per requester, with its write data on ``wb`` in grant order. Circuit
-backlogs stayed below 70 beats and the longest wait of a head was about 3,500 cycles. A sweep of
-seeds 1 to 23 with the simulator, run by hand and not part of ``make test``, passed every check,
-with a worst window of 3.85% (debt) and 3.82% otherwise (weights, circuits, refresh together). A
+backlogs stayed at or below 70 beats. The longest wait of a head was about 3,500 cycles at
+``QUANTUM`` 16 and below, 4,242 cycles at ``QUANTUM`` 64 and 8,409 cycles at ``QUANTUM`` 255. A sweep of seeds 1 to 23 with the
+simulator, run by hand and not part of ``make test`` and before ``QUANTUM`` was read, passed every
+check, with a worst window of 3.85% (debt) and 3.82% otherwise (weights, circuits, refresh
+together). A
 sweep of 100 seeds under Verilator was run before the tag wait joined the charge rule and has not
 been repeated.
 

@@ -1263,9 +1263,12 @@ function automatic longint unsigned dwrr_circuit_beats();
   return total;
 endfunction
 
-// Shares of the leftover memory bandwidth at weights 4:2:1 over 10,000-cycle windows. The
-// expected beats of a requester are its weight over the sum of weights times the leftover, which
-// is counted at the memory models.
+// weights programmed in WEIGHTS, as the share checks expect them
+int dwrr_weight[3] = '{4, 2, 1};
+
+// Shares of the leftover memory bandwidth at the weights over 10,000-cycle windows. The expected
+// beats of a requester are its weight over the sum of weights times the leftover, which is
+// counted at the memory models.
 task automatic dwrr_windows(string label, int windows, output longint unsigned beats[3],
                             output longint unsigned leftover_sum);
   longint unsigned start[3];
@@ -1276,8 +1279,11 @@ task automatic dwrr_windows(string label, int windows, output longint unsigned b
   longint unsigned circuits;
   longint unsigned leftover;
   longint unsigned total;
-  int weight[3] = '{4, 2, 1};
-  for (int r = 0; r < 3; r++) beats[r] = 0;
+  int weight_sum = 0;
+  for (int r = 0; r < 3; r++) begin
+    beats[r] = 0;
+    weight_sum += dwrr_weight[r];
+  end
   leftover_sum = 0;
   for (int w = 0; w < windows; w++) begin
     for (int r = 0; r < 3; r++) begin
@@ -1305,7 +1311,7 @@ task automatic dwrr_windows(string label, int windows, output longint unsigned b
     // count can fall short of what was moved, and the leftover was then at least that.
     if (total > leftover) leftover = total;
     for (int r = 0; r < 3; r++) begin
-      real expected = real'(weight[r]) / 7.0 * real'(leftover);
+      real expected = real'(dwrr_weight[r]) / real'(weight_sum) * real'(leftover);
       real error = 100.0 * (real'(got[r]) - expected) / expected;
       $display(
           "dwrr %s window %0d: requester %0d %0d beats, expected %.0f, error %.2f%%, %0d cycles with a burst held back (make test)",
@@ -1376,17 +1382,8 @@ task automatic dwrr_isolation(string label, int windows, int held_requester, bit
   end
 endtask
 
-task automatic test_dwrr();
-  int windows = 3;
-  longint unsigned base_beats[3];
-  longint unsigned base_leftover;
-  longint unsigned stall_beats[3];
-  longint unsigned stall_leftover;
-  void'($value$plusargs("windows=%d", windows));
-  set_max_cycles(longint'(windows) * 7 * 10000 + 4 * 6000 + 60000);
-  reset_dut();
-  wait_link_credits();
-  // circuits take 27 slots each on every port, the requesters share what is left
+// circuits take 27 slots each on every port, the requesters share what is left
+task automatic dwrr_start();
   setup_eight(64 * 1024, 0);
   for (int s = 0; s < A; s++) stream_start(s);
   memory_mood(40, 120, 100, 1, 1);
@@ -1403,6 +1400,26 @@ task automatic test_dwrr();
     if ($test$plusargs("full_bursts")) axi_h[r].fixed_len = 15;
   end
   repeat (3000) @(posedge clk);
+endtask
+
+task automatic dwrr_stop();
+  stop_requesters();
+  for (int s = 0; s < A; s++) stop_bulk(s);
+  wait_requesters(40000);
+  for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
+endtask
+
+task automatic test_dwrr();
+  int windows = 3;
+  longint unsigned base_beats[3];
+  longint unsigned base_leftover;
+  longint unsigned stall_beats[3];
+  longint unsigned stall_leftover;
+  void'($value$plusargs("windows=%d", windows));
+  set_max_cycles(longint'(windows) * 7 * 10000 + 4 * 6000 + 60000);
+  reset_dut();
+  wait_link_credits();
+  dwrr_start();
   dwrr_windows("plain", windows, base_beats, base_leftover);
   for (int m = 0; m < M; m++) begin
     mem_h[m].refresh_period = 3600;
@@ -1430,11 +1447,23 @@ task automatic test_dwrr();
   dwrr_isolation("acquisition 0 withholding control credits", windows, -1, 0, base_beats,
                  base_leftover);
   acq_h[0].ctl_credit_hold = 0;
+  dwrr_stop();
+endtask
 
-  stop_requesters();
-  for (int s = 0; s < A; s++) stop_bulk(s);
-  wait_requesters(40000);
-  for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
+// WEIGHTS at 1:1:2 and QUANTUM at 32 beats per unit of weight, written before the traffic starts
+task automatic test_dwrr_quantum();
+  longint unsigned beats[3];
+  longint unsigned leftover;
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  dwrr_weight = '{1, 1, 2};
+  reg_write(ra(RegWeights), 32'h0002_0101);
+  reg_write(32'(crn_setting_addr(0)), 32'h0000_0020);
+  reg_expect(32'(crn_setting_addr(0)), 32'h0000_0020, "QUANTUM");
+  dwrr_start();
+  dwrr_windows("weights 1:1:2, quantum 32", 2, beats, leftover);
+  dwrr_stop();
 endtask
 
 // memory responses that break the protocol are logged; SLVERR from memory is forwarded
@@ -1757,6 +1786,7 @@ task automatic run_test(string name);
     "mod_timeout": test_mod_timeout();
     "reset_mid": test_reset_mid();
     "dwrr": test_dwrr();
+    "dwrr_quantum": test_dwrr_quantum();
     "mem_errors": test_mem_errors();
     "reconfig": test_reconfig();
     "regs": test_regs();

@@ -39,9 +39,9 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   trigger broadcast that reaches all eight ports in exactly 8 cycles.
 - AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
   log and interrupts.
-- Per-port settings (DWRR weights, write-buffer quotas, a token bucket per control source,
-  timeouts, port enables, containment reset length) and 203 statistics counters per port, read
-  as a consistent set through a snapshot that can also clear them.
+- Per-port settings (DWRR weights and quantum, write-buffer quotas, a token bucket per control
+  source, timeouts, port enables, containment reset length) and 203 statistics counters per port,
+  read as a consistent set through a snapshot that can also clear them.
 - Protocol checkers on every acquisition link, memory port and AXI4 subordinate, and containment
   of a port that breaks the protocol: fenced, its stream stopped and its circuits torn down, its
   outstanding module accesses ended with SLVERR, cleared and reset for a programmed length, then
@@ -88,7 +88,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | --- | --- |
 | Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
 | No flit-credit case in dwrr | The test has no phase with an engine withholding flit credits, because the processing egress is not built and the link carries nothing. |
-| `QUANTUM` is not read by the schedulers | The register and its field in the settings exist, and the schedulers keep 16 beats per unit of weight, the register's reset value. |
 | Containment of the memory, host and processing ports is partly built | The sequencer fences, clears and resets every port, and the circuit table, ordering unit and streams act on a failed memory port. The bridges, the tracker and the processing egress do not yet act on the fence and clear of their ports. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
