@@ -8,7 +8,7 @@ module crn_xbar_ledger
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // only the weights are read here
+    // only the weights and the quantum are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input crn_sw_cfg_t sw_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
