@@ -206,6 +206,7 @@ crn_ctl_net::
   bucket_hold_o[9]                                                   bucket empty with a request waiting, modules then host
   sw_cfg_i
   fence_i[A], clear_i[A], quiet_o[A]                                 containment of the acquisition links
+  pe_fence_i[2], pe_quiet_o[2]                                       containment of the engines' queues
 
 crn_order::
 
@@ -236,6 +237,8 @@ crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
   stats_snap_o (crn_stat_snap_t)                                     snapshot request (pulse)
   stats_rd_word_o[9:0], stats_rd_data_i[31:0], stats_rd_hit_i, stats_rd_ready_i
   stats_wr_word_o[9:0], stats_wr_hit_i
+  fence_i[A], quiet_o[A]                                             module accesses of a fenced port
+                                                                     end with SLVERR
 
 crn_stats (types ``sub_req_t``, ``sub_rsp_t``, ``mem_req_t``, ``mem_rsp_t``)::
 
@@ -271,3 +274,4 @@ crn_contain::
   sw_cfg_i
   fence_o[15], port_quiet_i[15], port_enable_i[15]                   containment sequencer
   contain_valid_o, contain_msg_o (crn_ctl_msg_t), contain_ready_i    OpPortUp to crn_ctl_net
+  contain_start_o[15]                                                sequence started, with its fence (pulse)

@@ -202,8 +202,7 @@ requester r is ``weight[r] * QUANTUM`` beats (see `Requester arbitration`_). A w
 ``WEIGHTS`` or ``QUANTUM`` is used by the schedulers from the third cycle after its ``BVALID``
 rises, and a write in the middle of a round changes the refills from the next round end on.
 ``CONTAIN_RESET`` and ``PORT_ENABLE`` are read by the containment sequence, where a port whose
-enable is clear is held out of service (see `Containment sequence`_). Until that sequence is built
-they hold their values and have no other effect. ``STATS_SNAPSHOT`` is described in
+enable is clear is held out of service (see `Containment sequence`_). ``STATS_SNAPSHOT`` is described in
 `Statistics`_.
 
 Stream registers, at ``0x1000 + 0x100 * s``:
@@ -405,7 +404,8 @@ i follows ``CTL_RESP`` to ``CTL_EVENT_PE1`` of acquisition port i by the message
 and equals their sum once the queues are empty.
 
 Containment port i: ``CONTAINED`` (offset 0x0, kind E) counts the containment sequences started on
-the port, in the cycle the sequence starts. The sequence is not built, so the counters stay at 0.
+the port, in the cycle in which the sequence raises its fence, whether it was started by an error
+or by clearing the port's enable. The return of a held port to service is not counted.
 
 .. include:: spec/errors.rst
 

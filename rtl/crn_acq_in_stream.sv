@@ -59,6 +59,7 @@ module crn_acq_in_stream #(
     output logic                            stat_seg_drop_o,
     output logic                            stat_gap_o,
     output logic [crn_pkg::GapBeatBits-1:0] stat_gap_beats_o,
+
     input  logic fence_i,
     input  logic clear_i,
     input  logic contain_due_i,

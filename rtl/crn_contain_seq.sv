@@ -17,7 +17,9 @@ module crn_contain_seq #(
 
     output logic                  msg_valid_o,
     output crn_pkg::crn_ctl_msg_t msg_o,
-    input  logic                  msg_ready_i
+    input  logic                  msg_ready_i,
+
+    output logic [NumPorts-1:0] start_o
 );
 
   import crn_pkg::*;
@@ -95,6 +97,15 @@ module crn_contain_seq #(
   assign length = (length_i == '0) ? LengthBits'(1) : length_i;
   assign clear_end = (state_q == SeqClear) && (count_q == LengthBits'(1));
   assign has_notice = (port_q < PortHost);
+
+  // a sequence starts in the cycle its fence rises
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_o <= '0;
+    end else begin
+      start_o <= start;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

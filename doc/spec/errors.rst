@@ -220,8 +220,8 @@ starts the containment of its port. Errors of several ports in one cycle fence a
 The sequencer serves one waiting port at a time. When it is free in a cycle, it takes the port
 waiting in that cycle that comes first in the order following the port it served last, from 14
 back to 0. After the global reset the order starts at port 0. The sequencer is free from cycle 0.
-With port p taken in cycle c and N the containment reset length (``contain_reset_cycles``, 64
-after reset, 0 acts as 1), the sequence runs as follows:
+With port p taken in cycle c and N the containment reset length (``CONTAIN_RESET``, 64 after
+reset, 0 acts as 1), the sequence runs as follows:
 
 ================  ===================================================================================
 Cycle             Port p
@@ -247,7 +247,7 @@ host               10      none
 memory m           11-14   ``port_rst_no[10+m]``
 =================  ======  ===============================
 
-Every port can be disabled with its bit of ``port_enable_i`` (the port enable register). A port
+Every port can be disabled with its bit of ``PORT_ENABLE``. A port
 whose enable is low in a cycle in which ``fence[p]`` is low waits from the next cycle, like a
 broken port but without a log entry. If the enable is low in cycle q + N, the last cycle of the
 clear, the port is held instead of brought up: from q + N + 1 it stays fenced and cleared, with
@@ -285,7 +285,9 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     credits held for the module. The stream keeps its state, its sequence
                     numbers, its counts and its trigger record
 processing q        The engine's link sends no flit and its AXI4 subordinate takes no transfer.
-                    Open bursts of the subordinate complete with SLVERR
+                    Open bursts of the subordinate complete with SLVERR. Messages for node 8 + q
+                    waiting in the control network's queues are dropped, so a port-up notice never
+                    waits behind an older one that the engine did not take
 host                The AXI4 subordinate takes no transfer, and open bursts complete with SLVERR.
                     The host has no reset output and is not sent a notice
 memory m            The bridge issues nothing more, and the responses that the memory still owes
@@ -301,8 +303,8 @@ An acquisition stream that is torn down is handled as follows:
   ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved context
   freed, and commits made while the stream is torn down, or that target a fenced memory port,
   are rejected with ``RejBusy``. A live context on a healthy port becomes retiring and leaves the
-  calendar once its writes are acknowledged, as for a disable. A context on a failed memory port leaves the calendar at the
-  fence and is freed by the port's clear.
+  calendar once its writes are acknowledged, as for a disable. A context on a failed memory port
+  leaves the calendar at the fence and is freed by the port's clear.
 * Its barriers complete with an error (see "Stop and flush barriers"). While its acquisition port
   is fenced, no completion message is sent to the module, but the ``STREAM_DONE`` bits are set.
 * After the containment of an acquisition port the stream is Stopped, or Idle if it was idle, with
@@ -319,8 +321,8 @@ accepted beat. The position F is taken in the cycle in which the fence of the me
 the oldest unacknowledged sequence number of the stream's context on that port when the context
 has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` is then the ring
 address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
-beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record final) rises
-only once it is in place, at most 70 cycles after the fence.
+beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record
+final) rises only once it is in place, at most 70 cycles after the fence.
 
 Every request outstanding for a contained port completes exactly once. A module register access
 that is waiting for a tag, for the control network or for its response when the fence rises ends
