@@ -575,42 +575,39 @@ module tb_crn_xbar_sched;
     end
   end
 
-  // the ledger takes a change of the weights or of QUANTUM three cycles later
+  // The ledger takes a change of the weights or of QUANTUM three cycles later, and uses 16 beats
+  // in the first three cycles after reset.
   crn_sw_cfg_t cfg_seen[QuantumDelay];
   int unsigned cfg_cycles;
-  always @(posedge clk) begin
-    cfg_seen[0] <= sw_cfg;
-    for (int unsigned i = 1; i < QuantumDelay; i++) cfg_seen[i] <= cfg_seen[i-1];
-    if (!rst_n) begin
-      cfg_cycles <= 0;
-    end else begin
-      if (cfg_cycles >= QuantumDelay) begin
-        for (int unsigned r = 0; r < Reqs; r++) begin
-          int unsigned expected;
-          expected = ((cfg_seen[QuantumDelay-1].weight[r] == 0) ? 1 :
-                      cfg_seen[QuantumDelay-1].weight[r]) *
-              ((cfg_seen[QuantumDelay-1].quantum == 0) ? 16 : cfg_seen[QuantumDelay-1].quantum);
-          if (longint'(u_ledger.quantum_q[r]) != longint'(expected)) begin
-            fail($sformatf(
-                 "ledger quantum of requester %0d is %0d, %0d expected",
-                 r,
-                 longint'(u_ledger.quantum_q[r]),
-                 expected
-                 ));
-          end
-        end
-      end
-      if (cfg_cycles < QuantumDelay) cfg_cycles <= cfg_cycles + 1;
-    end
-  end
 
-  // quantum in the ledger this cycle: the settings of three cycles ago, 16 beats after reset
   function automatic int unsigned ledger_quantum(input int unsigned r);
     crn_sw_cfg_t seen;
     if (cfg_cycles < QuantumDelay) return 16;
     seen = cfg_seen[QuantumDelay-1];
     return ((seen.weight[r] == 0) ? 1 : seen.weight[r]) * ((seen.quantum == 0) ? 16 : seen.quantum);
   endfunction
+
+  always @(posedge clk) begin
+    cfg_seen[0] <= sw_cfg;
+    for (int unsigned i = 1; i < QuantumDelay; i++) cfg_seen[i] <= cfg_seen[i-1];
+    if (!rst_n) begin
+      cfg_cycles <= 0;
+    end else begin
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        if (longint'(u_ledger.quantum_q[r]) != longint'(ledger_quantum(r))) begin
+          fail($sformatf(
+               "ledger quantum of requester %0d is %0d, %0d expected",
+               r,
+               longint'(u_ledger.quantum_q[r]),
+               ledger_quantum(
+                   r
+               )
+               ));
+        end
+      end
+      if (cfg_cycles < QuantumDelay) cfg_cycles <= cfg_cycles + 1;
+    end
+  end
 
   // a head ages one step a round, or once its requester's quanta since the last step reach 16
   function automatic void step_ages();
