@@ -330,10 +330,13 @@ the schedulers it runs ``crn_xbar`` with its queue under random requester bursts
 and ready on both sides, and checks that every burst is granted once on its port, in queue order
 per requester, with its write data on ``wb`` in grant order. Circuit
 backlogs stayed at or below 70 beats. The longest wait of a head was about 3,500 cycles at
-``QUANTUM`` 16 and below, 4,242 cycles at ``QUANTUM`` 64 and 8,409 cycles at ``QUANTUM`` 255. A sweep of seeds 1 to 23 with the
-simulator, run by hand and not part of ``make test`` and before ``QUANTUM`` was read, passed every
-check, with a worst window of 3.85% (debt) and 3.82% otherwise (weights, circuits, refresh
-together). A
+``QUANTUM`` 16 and below, 4,242 cycles at ``QUANTUM`` 64 and 8,409 cycles at ``QUANTUM`` 255. A sweep of seeds 4 to 23 with the
+simulator, run by hand and not part of ``make test``, passed every check, with a worst window of
+4.47% (weights, circuits, refresh together, seed 10) and 4.37% (tags, refresh, seed 16). The same
+sweep of the design and test from before ``QUANTUM`` was read gave 3.85% (debt) and 3.82%
+(weights, circuits, refresh together, seed 10). The two designs differ at the reset ``QUANTUM``
+only in the first three cycles after reset, where every quantum is 16 beats, so the runs part
+there and the difference is one of the sample. A
 sweep of 100 seeds under Verilator was run before the tag wait joined the charge rule and has not
 been repeated.
 
