@@ -286,6 +286,8 @@ module tb_crn_xbar_sched;
   localparam int unsigned Window = 10000;
   localparam real ShareTolerance = 0.05;
   localparam real StopTolerance = 0.02;
+  localparam real RoundTolerance = 0.1;
+  localparam int unsigned QuantumDelay = 3;
   localparam int unsigned DebtCycles = 450000;
   localparam int unsigned Warmup = 3000;
   localparam int unsigned QueueDepth = 4;
@@ -293,7 +295,7 @@ module tb_crn_xbar_sched;
   localparam int unsigned RefreshCycles = 100;
   localparam int unsigned BacklogLimit = 256;
   localparam int unsigned HeadWaitLimit = 20000;
-  localparam int unsigned WatchdogCycles = 1200000;
+  localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned AgeRounds = 16;
 
@@ -319,6 +321,7 @@ module tb_crn_xbar_sched;
   logic [Ports-1:0][Reqs-1:0] credit;
   logic [Reqs-1:0] positive;
   logic round;
+  logic [Reqs-1:0] age;
   logic [Ports-1:0] charge_valid;
   logic [Ports-1:0] charge_credit;
   logic [Ports-1:0][ReqBits-1:0] charge_req;
@@ -351,6 +354,7 @@ module tb_crn_xbar_sched;
         .credit_i       (credit),
         .positive_i     (positive),
         .round_i        (round),
+        .age_i          (age),
         .charge_valid_o (charge_valid[m]),
         .charge_credit_o(charge_credit[m]),
         .charge_req_o   (charge_req[m]),
@@ -390,11 +394,13 @@ module tb_crn_xbar_sched;
       .clear_i        ('0),
       .credit_o       (credit),
       .positive_o     (positive),
-      .round_o        (round)
+      .round_o        (round),
+      .age_o          (age)
   );
 
   // scenario settings
   int unsigned weight[Reqs];
+  int unsigned quantum_setting;
   bit active[Ports][Reqs];
   int unsigned load_percent[Ports][Reqs];
   bit ctx_on[Ports][Contexts];
@@ -438,6 +444,8 @@ module tb_crn_xbar_sched;
   longint unsigned circ_beats[Ports][Contexts];
   longint unsigned max_head_wait[Reqs];
   int unsigned head_rounds[Ports][Reqs];
+  int unsigned age_part[Reqs];
+  bit age_step[Reqs];
   int unsigned aged_grants;
   int unsigned max_backlog;
   int unsigned rounds;
@@ -494,6 +502,11 @@ module tb_crn_xbar_sched;
     return (weight[r] == 0) ? 1 : weight[r];
   endfunction
 
+  // beats per round of requester r, from the WEIGHTS and QUANTUM rules
+  function automatic int unsigned quantum_of(input int unsigned r);
+    return weight_of(r) * ((quantum_setting == 0) ? 16 : quantum_setting);
+  endfunction
+
   function automatic bit circuit_eligible(input int unsigned m, input int unsigned c);
     return ctx[m][c].valid && circ_ready[m][c] && (circ_len[m][c] != 0) &&
         (bucket[m][c] + CreditMargin >= int'(circ_len[m][c]));
@@ -515,6 +528,7 @@ module tb_crn_xbar_sched;
       end
       for (int unsigned r = 0; r < Reqs; r++) begin
         head_rounds[m][r] = 0;
+        age_part[r] = 0;
         voq[m][r].delete();
         gap_left[m][r]   = 0;
         head_since[m][r] = cycle;
@@ -550,6 +564,7 @@ module tb_crn_xbar_sched;
       tag_wait <= '0;
     end else begin
       if (round) rounds++;
+      step_ages();
       for (int unsigned m = 0; m < Ports; m++) begin
         check_port(m);
       end
@@ -559,6 +574,58 @@ module tb_crn_xbar_sched;
       end
     end
   end
+
+  // The ledger takes a change of the weights or of QUANTUM three cycles later, and uses 16 beats
+  // in the first three cycles after reset.
+  crn_sw_cfg_t cfg_seen[QuantumDelay];
+  int unsigned cfg_cycles;
+
+  function automatic int unsigned ledger_quantum(input int unsigned r);
+    crn_sw_cfg_t seen;
+    if (cfg_cycles < QuantumDelay) return 16;
+    seen = cfg_seen[QuantumDelay-1];
+    return ((seen.weight[r] == 0) ? 1 : seen.weight[r]) * ((seen.quantum == 0) ? 16 : seen.quantum);
+  endfunction
+
+  always @(posedge clk) begin
+    cfg_seen[0] <= sw_cfg;
+    for (int unsigned i = 1; i < QuantumDelay; i++) cfg_seen[i] <= cfg_seen[i-1];
+    if (!rst_n) begin
+      cfg_cycles <= 0;
+    end else begin
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        if (longint'(u_ledger.quantum_q[r]) != longint'(ledger_quantum(r))) begin
+          fail($sformatf(
+               "ledger quantum of requester %0d is %0d, %0d expected",
+               r,
+               longint'(u_ledger.quantum_q[r]),
+               ledger_quantum(
+                   r
+               )
+               ));
+        end
+      end
+      if (cfg_cycles < QuantumDelay) cfg_cycles <= cfg_cycles + 1;
+    end
+  end
+
+  // a head ages one step a round, or once its requester's quanta since the last step reach 16
+  function automatic void step_ages();
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      age_step[r] = 1'b0;
+      if (round) begin
+        if (ledger_quantum(r) > 16) begin
+          age_step[r] = 1'b1;
+        end else begin
+          age_part[r] += ledger_quantum(r);
+          if (age_part[r] >= 16) begin
+            age_part[r] -= 16;
+            age_step[r] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
 
   task automatic check_port(input int unsigned m);
     bit handshake;
@@ -606,7 +673,7 @@ module tb_crn_xbar_sched;
     end
     for (int unsigned q = 0; q < Reqs; q++) begin
       if (!head_valid[m][q] || pop[m][q]) head_rounds[m][q] = 0;
-      else if (round) head_rounds[m][q]++;
+      else if (age_step[q]) head_rounds[m][q]++;
     end
 
     // circuit priority, larger backlog first, ties alternate
@@ -799,6 +866,7 @@ module tb_crn_xbar_sched;
 
   task automatic base_settings();
     sw_cfg = '0;
+    quantum_setting = 16;
     for (int unsigned r = 0; r < Reqs; r++) begin
       weight[r] = 1;
       max_head_wait[r] = 0;
@@ -835,6 +903,7 @@ module tb_crn_xbar_sched;
 
   task automatic apply_settings();
     for (int unsigned r = 0; r < Reqs; r++) sw_cfg.weight[r] = 8'(weight[r]);
+    sw_cfg.quantum = 8'(quantum_setting);
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         cal_member[m][c] = ctx_on[m][c] || (backlog_beats[m][c] != 0);
@@ -933,6 +1002,55 @@ module tb_crn_xbar_sched;
       clear_counts();
       repeat (Window) @(posedge clk);
       check_shares(name, w, all_ports, all_reqs);
+    end
+    check_circuits(name);
+    $display("%s: %0d rounds, backlog peak %0d, head wait peaks %0d %0d %0d", name, rounds,
+             max_backlog, max_head_wait[0], max_head_wait[1], max_head_wait[2]);
+  endtask
+
+  // Shares at another QUANTUM. The shares follow the weights alone, and in saturation every
+  // round moves about one quantum of each requester, so the beats per round follow the quanta.
+  task automatic run_quantum(input string name, input int unsigned setting,
+                             input int unsigned weights[Reqs], input int unsigned windows,
+                             input int unsigned window_cycles);
+    bit all_ports[Ports];
+    bit all_reqs [ Reqs];
+    base_settings();
+    quantum_setting = setting;
+    for (int unsigned r = 0; r < Reqs; r++) weight[r] = weights[r];
+    full_circuits();
+    random_len = 1'b1;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      all_ports[m] = 1'b1;
+      for (int unsigned r = 0; r < Reqs; r++) active[m][r] = 1'b1;
+    end
+    for (int unsigned r = 0; r < Reqs; r++) all_reqs[r] = 1'b1;
+    apply_settings();
+    reset_dut();
+    repeat (Warmup) @(posedge clk);
+    for (int unsigned w = 0; w < windows; w++) begin
+      int unsigned rounds_before;
+      longint unsigned total;
+      int unsigned expected;
+      real per_round;
+      rounds_before = rounds;
+      clear_counts();
+      repeat (window_cycles) @(posedge clk);
+      check_shares(name, w, all_ports, all_reqs);
+      total = 0;
+      expected = 0;
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        expected += quantum_of(r);
+        for (int unsigned m = 0; m < Ports; m++) total += req_beats[m][r];
+      end
+      per_round = real'(total) / real'((rounds == rounds_before) ? 1 : rounds - rounds_before);
+      $display("%s window %0d: %0d rounds, %.1f beats per round, quanta sum %0d", name, w,
+               rounds - rounds_before, per_round, expected);
+      if ((per_round > (1.0 + RoundTolerance) * real'(expected)) ||
+          (per_round < (1.0 - RoundTolerance) * real'(expected))) begin
+        fail($sformatf(
+             "%s window %0d: %.1f beats per round, quanta sum %0d", name, w, per_round, expected));
+      end
     end
     check_circuits(name);
     $display("%s: %0d rounds, backlog peak %0d, head wait peaks %0d %0d %0d", name, rounds,
@@ -1075,6 +1193,14 @@ module tb_crn_xbar_sched;
     base_settings();
     for (int unsigned phase = 0; phase < phases; phase++) begin
       for (int unsigned r = 0; r < Reqs; r++) weight[r] = $urandom_range(0, 6);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: quantum_setting = 0;
+        1: quantum_setting = 16;
+        2: quantum_setting = $urandom_range(1, 64);
+        default: quantum_setting = $urandom_range(1, 255);
+      endcase
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned r = 0; r < Reqs; r++) begin
           active[m][r] = $urandom_range(0, 2) != 0;
@@ -1092,6 +1218,7 @@ module tb_crn_xbar_sched;
       refresh = 1'($urandom_range(0, 1));
       random_stall_permille = $urandom_range(0, 20);
       head_gap = $urandom_range(0, 2);
+      @(negedge clk);
       apply_settings();
       if (phase == 0 || ($urandom_range(0, 2) == 0)) reset_dut();
       repeat ($urandom_range(2000, 6000)) @(posedge clk);
@@ -1126,6 +1253,13 @@ module tb_crn_xbar_sched;
     run_weighted("weights, circuits", 1'b1, 1'b0, 1'b0, 4);
     run_weighted("weights, circuits, refresh", 1'b1, 1'b1, 1'b0, 4);
     run_weighted("weights, circuits, refresh together", 1'b1, 1'b1, 1'b1, 4);
+    run_quantum("quantum 4", 4, '{4, 2, 1}, 3, Window);
+    run_quantum("quantum 0", 0, '{4, 2, 1}, 3, Window);
+    run_quantum("quantum 64", 64, '{4, 2, 1}, 3, 4 * Window);
+    run_quantum("quantum 255", 255, '{4, 2, 1}, 2, 16 * Window);
+    run_quantum("quantum 3", 3, '{4, 2, 1}, 3, Window);
+    run_quantum("quantum 1", 1, '{4, 2, 1}, 3, Window);
+    run_quantum("quantum 2, weights 1:1:2", 2, '{1, 1, 2}, 3, Window);
     run_stop(3);
     run_debt(4);
     run_closed("tags", 1'b0, 4);
