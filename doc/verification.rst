@@ -45,8 +45,9 @@ memory controller          4      AXI4 subordinate over a sparse byte memory. Ra
                                   Fault knobs for a write response that never comes, an unknown ID and
                                   a wrong RLAST. Pages chosen by a test are answered with SLVERR or
                                   DECERR and not written. Its ``port_rst_no`` bit resets it and
-                                  drops what it holds. Checks the AXI4 rules of the manager side
-                                  and the memory burst format of the specification.
+                                  drops the bursts it holds, and its contents stay. Checks the AXI4
+                                  rules of the manager side and the memory burst format of the
+                                  specification.
 AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
                                   aligned and unaligned, with random strobes, IDs and ready. A burst
                                   that overlaps one in flight waits, except writes of the same ID,
@@ -233,7 +234,10 @@ long_stall            A stall longer than the buffer absorbs. Gap records checke
 flush_lap             Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
                       the link and from a register.
 no_bresp              The memory never answers one circuit's writes. The timeout is logged    R5
-                      and the pending stop does not complete as a success.
+                      as the only entry, the pending stop does not complete as a success,
+                      and the memory port is contained as in mem_errors. The stream is
+                      Stopped with its record final and ``LAST_ADDR`` 0, as no write was
+                      acknowledged.
 preempt               Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit
                       2, 3, 5, 16, 63 and 64 beats sent at link rate, a response inside a     preempting the last beat; a stop
                       packet, and a stop inside a packet in the middle of a segment.          while a segment is split
@@ -279,11 +283,23 @@ contain_stream        A malformed flit on a port whose stream has just sent its 
                       ``STREAM_DONE`` shows a stop with an error, the stream is Stopped with
                       its record final, an arm is ignored while its entry is disabled, and
                       the other stream's writes and record are checked.
-mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
-                      with no write, an early RLAST, each logged with cause, port and
-                      detail. Memory SLVERR on reads and writes is forwarded and not logged.
-                      Each break contains the memory port, whose controller model is reset
-                      with it.
+mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks,
+                      with no write, RLAST set on beat 0 and on beat 2 of a 4-beat read, and  containment of a memory port
+                      RLAST clear on its last beat, each logged with cause, port, detail
+                      (the memory ID) and the cycle of the response, and the beats after an
+                      early RLAST as unknown ID. Each break contains the memory port. The
+                      fence rises two cycles after the error and no request or W beat leaves
+                      while it is high. ``port_rst_no`` falls once, for exactly
+                      ``CONTAIN_RESET`` cycles (64, and 23 once) together with the clear,
+                      and the memory model is reset with it. A host read and write held by
+                      the memory at the break, and a read that arrives during the fence,
+                      complete once with SLVERR. A read with an early RLAST gets the beats
+                      up to it with the data from memory and SLVERR for the rest, and one
+                      whose last beat lacks RLAST completes normally. A write and a read
+                      then succeed on the port. Memory SLVERR on reads and writes is
+                      forwarded, not logged and contains nothing. The memory model stores a
+                      write that it answers with SLVERR, so the reference takes that write
+                      too.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
                       ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
                       late answer is lost with the module's reset. Accesses after the
@@ -297,6 +313,9 @@ dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandw
                       withholding R ready, B ready and both, and acquisition module 0
                       withholding control credits. A phase with pe1 withholding flit
                       credits waits for the processing egress.
+dwrr_quantum          ``WEIGHTS`` at 1:1:2 and ``QUANTUM`` at 32 written and read back        register-set weights and
+                      before the traffic starts, then the dwrr traffic for two windows,       quantum
+                      each share checked against the new weights.
 stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
                       rate on an idle port, engine events held by the absent egress, a        and clear
                       memory stall that drops segments while one stream takes a change at
@@ -367,6 +386,8 @@ while one port withholds ready or credits                                   +0.3
                                                                             +0.1% and +0.0%; acquisition 0
                                                                             control credits: -0.3% to
                                                                             +0.6%
+share of the leftover bandwidth at 1:1:2 and   within 5%                    host -0.5% to +1.4%, pe0 -1.4%    dwrr_quantum
+``QUANTUM`` 32 per 10,000-cycle window                                      to +1.8%, pe1 -1.6% to +1.0%
 =============================================  ===========================  ===============================  ============
 
 The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run
@@ -465,6 +486,9 @@ The tests take these readings where the specification leaves room.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
 * The depth of the host event store behind ``EVENT_COUNT`` is 16, as the register table gives.
+* A read whose last beat comes from memory with ``RLAST`` clear has had every beat delivered, since
+  the tracker counts the beats of an issued burst by its length, so the error completion of the
+  containment adds nothing and the requester gets the burst from memory with OKAY.
 * An event of cycle t is captured by a snapshot when t is before S, where S is the first cycle in
   which the write's ``BVALID`` is high, and cycles are counted as the switch samples them (a
   signal high in cycle t is seen at the rising edge that ends it).

@@ -490,13 +490,20 @@ task automatic test_flush_lap();
   $display("flush_lap: port %0d, %0d beats accepted", port, crn_model_query(0, QAccepted));
 endtask
 
-// a circuit whose write responses never come back times out; its stop is no success
+// a circuit whose write responses never come back times out, which contains its memory port;
+// its stop is no success, and with no write acknowledged the stream reports LAST_ADDR 0
 task automatic test_no_bresp();
   int port = $urandom_range(M - 1);
   logic [31:0] done;
+  logic [31:0] count;
+  logic [31:0] entry;
+  logic [31:0] time_value;
+  logic [31:0] status;
+  longint unsigned last_addr;
   set_max_cycles(80000);
   reset_dut();
   wait_link_credits();
+  contain_mark(11 + port);
   reg_write(ra(RegMemTimeout), 32'd3000);
   reg_write(ra(RegIrqEnable), 32'h1);
   crn_model_allow_gaps(0, 1);
@@ -509,7 +516,12 @@ task automatic test_no_bresp();
   repeat (50) @(posedge clk);
   acq_h[0].send_barrier(0);
   wait_irq(0, 20000);
-  expect_errlog(4, 11 + port, "circuit write response timeout", 8'h80);
+  reg_read(ra(RegErrlogCount), count);
+  reg_read(ra(RegErrlogEntry), entry);
+  reg_read(ra(RegErrlogTime), time_value);
+  tb_check(count == 1 && entry == {4'd4, 4'(11 + port), 8'd0, 16'h80}, $sformatf(
+           "circuit write response timeout: %0d entries, head %h, expected 1 entry of cause 4, port %0d, detail 80",
+           count, entry, 11 + port));
   // the pending stop completes at once, with an error
   begin
     longint unsigned start = cycle;
@@ -524,8 +536,15 @@ task automatic test_no_bresp();
       ));
   $display("no_bresp: port %0d, %0d write responses held, STREAM_DONE %h", port,
            mem_h[port].b_held[8'h80], done);
+  expect_mem_contained(port, "circuit write response timeout", longint'(time_value), 64);
+  reg_read(stream_reg(RegStrStatus, 0), status);
+  reg_read64(RegStrLastAddrLo, 0, last_addr);
+  tb_check(status[2:0] == 3'(StStopped) && status[3] && last_addr == 0, $sformatf(
+           "stream 0 after its memory port failed: STATUS %h, LAST_ADDR %h, expected Stopped, record final, 0",
+           status, last_addr));
+  expect_errlog_empty("after the containment");
+  mem_h[port].drop_b_id = -1;
   settle_check[0] = 0;
-  mem_quiet_check[port] = 0;
 endtask
 
 // control flits at every beat position of bulk packets, before the last beat included
@@ -1270,9 +1289,12 @@ function automatic longint unsigned dwrr_circuit_beats();
   return total;
 endfunction
 
-// Shares of the leftover memory bandwidth at weights 4:2:1 over 10,000-cycle windows. The
-// expected beats of a requester are its weight over the sum of weights times the leftover, which
-// is counted at the memory models.
+// weights programmed in WEIGHTS, as the share checks expect them
+int dwrr_weight[3] = '{4, 2, 1};
+
+// Shares of the leftover memory bandwidth at the weights over 10,000-cycle windows. The expected
+// beats of a requester are its weight over the sum of weights times the leftover, which is
+// counted at the memory models.
 task automatic dwrr_windows(string label, int windows, output longint unsigned beats[3],
                             output longint unsigned leftover_sum);
   longint unsigned start[3];
@@ -1283,8 +1305,11 @@ task automatic dwrr_windows(string label, int windows, output longint unsigned b
   longint unsigned circuits;
   longint unsigned leftover;
   longint unsigned total;
-  int weight[3] = '{4, 2, 1};
-  for (int r = 0; r < 3; r++) beats[r] = 0;
+  int weight_sum = 0;
+  for (int r = 0; r < 3; r++) begin
+    beats[r] = 0;
+    weight_sum += dwrr_weight[r];
+  end
   leftover_sum = 0;
   for (int w = 0; w < windows; w++) begin
     for (int r = 0; r < 3; r++) begin
@@ -1312,7 +1337,7 @@ task automatic dwrr_windows(string label, int windows, output longint unsigned b
     // count can fall short of what was moved, and the leftover was then at least that.
     if (total > leftover) leftover = total;
     for (int r = 0; r < 3; r++) begin
-      real expected = real'(weight[r]) / 7.0 * real'(leftover);
+      real expected = real'(dwrr_weight[r]) / real'(weight_sum) * real'(leftover);
       real error = 100.0 * (real'(got[r]) - expected) / expected;
       $display(
           "dwrr %s window %0d: requester %0d %0d beats, expected %.0f, error %.2f%%, %0d cycles with a burst held back (make test)",
@@ -1383,17 +1408,8 @@ task automatic dwrr_isolation(string label, int windows, int held_requester, bit
   end
 endtask
 
-task automatic test_dwrr();
-  int windows = 3;
-  longint unsigned base_beats[3];
-  longint unsigned base_leftover;
-  longint unsigned stall_beats[3];
-  longint unsigned stall_leftover;
-  void'($value$plusargs("windows=%d", windows));
-  set_max_cycles(longint'(windows) * 7 * 10000 + 4 * 6000 + 60000);
-  reset_dut();
-  wait_link_credits();
-  // circuits take 27 slots each on every port, the requesters share what is left
+// circuits take 27 slots each on every port, the requesters share what is left
+task automatic dwrr_start();
   setup_eight(64 * 1024, 0);
   for (int s = 0; s < A; s++) stream_start(s);
   memory_mood(40, 120, 100, 1, 1);
@@ -1410,6 +1426,26 @@ task automatic test_dwrr();
     if ($test$plusargs("full_bursts")) axi_h[r].fixed_len = 15;
   end
   repeat (3000) @(posedge clk);
+endtask
+
+task automatic dwrr_stop();
+  stop_requesters();
+  for (int s = 0; s < A; s++) stop_bulk(s);
+  wait_requesters(40000);
+  for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
+endtask
+
+task automatic test_dwrr();
+  int windows = 3;
+  longint unsigned base_beats[3];
+  longint unsigned base_leftover;
+  longint unsigned stall_beats[3];
+  longint unsigned stall_leftover;
+  void'($value$plusargs("windows=%d", windows));
+  set_max_cycles(longint'(windows) * 7 * 10000 + 4 * 6000 + 60000);
+  reset_dut();
+  wait_link_credits();
+  dwrr_start();
   dwrr_windows("plain", windows, base_beats, base_leftover);
   for (int m = 0; m < M; m++) begin
     mem_h[m].refresh_period = 3600;
@@ -1437,43 +1473,247 @@ task automatic test_dwrr();
   dwrr_isolation("acquisition 0 withholding control credits", windows, -1, 0, base_beats,
                  base_leftover);
   acq_h[0].ctl_credit_hold = 0;
-
-  stop_requesters();
-  for (int s = 0; s < A; s++) stop_bulk(s);
-  wait_requesters(40000);
-  for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
+  dwrr_stop();
 endtask
 
-// memory responses that break the protocol are logged; SLVERR from memory is forwarded
+// WEIGHTS at 1:1:2 and QUANTUM at 32 beats per unit of weight, written before the traffic starts
+task automatic test_dwrr_quantum();
+  longint unsigned beats[3];
+  longint unsigned leftover;
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  dwrr_weight = '{1, 1, 2};
+  reg_write(ra(RegWeights), 32'h0002_0101);
+  reg_write(32'(crn_setting_addr(0)), 32'h0000_0020);
+  reg_expect(32'(crn_setting_addr(0)), 32'h0000_0020, "QUANTUM");
+  dwrr_start();
+  dwrr_windows("weights 1:1:2, quantum 32", 2, beats, leftover);
+  dwrr_stop();
+endtask
+
+// memory port containment from the fence and clear wires and the reset output, and the
+// cycles of the responses that break the protocol
+longint mem_fence_rose[M];
+int mem_rst_run[M];
+int mem_rst_pulse[M];
+int mem_clear_run[M];
+int mem_clear_pulse[M];
+int mem_rst_apart[M];
+int mem_fence_late[M];
+int mem_fenced_valid[M];
+longint mem_b_at[M];
+longint mem_rlast_at[M];
+longint mem_r_at[M];
+int mem_rlast_id[M];
+int mem_r_id[M];
+logic [M-1:0] mem_fence_q = '0;
+logic [M-1:0] mem_clear_q = '0;
+always @(posedge clk) begin
+  for (int m = 0; m < M; m++) begin
+    bit fence;
+    bit clear;
+    bit low;
+    longint now;
+    fence = dut.fence[11+m];
+    clear = dut.port_clear[11+m];
+    low = !port_rst_n[10+m];
+    now = longint'(cycle - reset_edge_cycle);
+    if (!rst_n) begin
+      mem_fence_rose[m] = -1;
+      mem_rst_run[m] = 0;
+      mem_rst_pulse[m] = 0;
+      mem_clear_run[m] = 0;
+      mem_clear_pulse[m] = 0;
+      mem_rst_apart[m] = 0;
+      mem_fence_late[m] = 0;
+      mem_fenced_valid[m] = 0;
+      mem_b_at[m] = -1;
+      mem_rlast_at[m] = -1;
+      mem_r_at[m] = -1;
+      fence = 0;
+      clear = 0;
+    end else begin
+      if (fence && !mem_fence_q[m]) mem_fence_rose[m] = now;
+      if (low) mem_rst_run[m]++;
+      else if (mem_rst_run[m] > 0) begin
+        mem_rst_pulse[m] = mem_rst_run[m];
+        mem_rst_run[m] = 0;
+      end
+      if (clear) mem_clear_run[m]++;
+      else if (mem_clear_run[m] > 0) begin
+        mem_clear_pulse[m] = mem_clear_run[m];
+        mem_clear_run[m] = 0;
+      end
+      if (low != clear || (clear && !fence)) mem_rst_apart[m]++;
+      if (!clear && mem_clear_q[m] && fence) mem_fence_late[m]++;
+      if (fence && (mem_req[m].aw_valid || mem_req[m].w_valid || mem_req[m].ar_valid))
+        mem_fenced_valid[m]++;
+      if (mem_rsp[m].b_valid && mem_req[m].b_ready) mem_b_at[m] = now;
+      if (mem_rsp[m].r_valid && mem_req[m].r_ready && mem_rsp[m].r.last && mem_rlast_at[m] < 0) begin
+        mem_rlast_at[m] = now;
+        mem_rlast_id[m] = int'(mem_rsp[m].r.id);
+      end
+      if (mem_rsp[m].r_valid && mem_req[m].r_ready) begin
+        mem_r_at[m] = now;
+        mem_r_id[m] = int'(mem_rsp[m].r.id);
+      end
+    end
+    mem_fence_q[m] <= fence;
+    mem_clear_q[m] <= clear;
+  end
+end
+
+// containment of memory port m after an error logged at error_time: the fence one cycle after
+// the log's cycle, then exactly one reset of `length` cycles together with the clear, and the
+// fence gone with the clear
+task automatic expect_mem_contained(int m, string what, longint error_time, int length);
+  wait_contained(11 + m, what);
+  repeat (2) @(posedge clk);
+  tb_check(mem_fence_rose[m] == error_time + 2, $sformatf(
+           "%s: fence of port %0d rose in cycle %0d, the error was in cycle %0d", what, 11 + m,
+           mem_fence_rose[m], error_time));
+  tb_check(mem_rst_pulse[m] == length && mem_clear_pulse[m] == length, $sformatf(
+           "%s: port_rst_no[%0d] low for %0d cycles, port clear for %0d, expected %0d", what,
+           10 + m, mem_rst_pulse[m], mem_clear_pulse[m], length));
+  tb_check(mem_rst_apart[m] == 0, $sformatf(
+           "%s: reset output and clear of port %0d apart, or clear unfenced, in %0d cycles", what,
+           11 + m, mem_rst_apart[m]));
+  tb_check(mem_fence_late[m] == 0 && !dut.fence[11+m], $sformatf(
+           "%s: fence of port %0d still high after its clear", what, 11 + m));
+  tb_check(mem_fenced_valid[m] == 0, $sformatf(
+           "%s: memory port %0d offered a request or W beat in %0d fenced cycles", what, m,
+           mem_fenced_valid[m]));
+  tb_check(mem_h[m].reads_outstanding == 0 && mem_h[m].writes_outstanding == 0, $sformatf(
+           "%s: memory %0d holds %0d reads and %0d writes after its reset", what, m,
+           mem_h[m].reads_outstanding, mem_h[m].writes_outstanding));
+  $display("%s: port %0d contained, error in cycle %0d, fence from cycle %0d, reset of %0d cycles",
+           what, 11 + m,
+           error_time, mem_fence_rose[m], mem_rst_pulse[m]);
+  mem_rst_apart[m] = 0;
+  mem_fence_late[m] = 0;
+  mem_fenced_valid[m] = 0;
+endtask
+
+// a host read and write on memory port m that the memory holds when the port breaks, so both
+// complete with SLVERR; the written lines hold whatever the memory took
+task automatic open_on_port(int m, longint unsigned addr, int read_id, int write_id);
+  mem_h[m].lat_min = 4000;
+  mem_h[m].lat_max = 4000;
+  axi_h[0].push_cmd(0, read_id, addr, 3, 6, BurstIncr, 1, RespSlverr);
+  axi_h[0].push_cmd(1, write_id, addr + 64'h200, 3, 6, BurstIncr, 1, RespSlverr);
+  begin
+    longint unsigned start = cycle;
+    while ((mem_h[m].reads_outstanding == 0 || mem_h[m].b_ids.size() == 0) && cycle - start < 2000)
+      @(posedge clk);
+  end
+  tb_check(mem_h[m].reads_outstanding == 1 && mem_h[m].b_ids.size() == 1, $sformatf(
+           "memory %0d holds %0d reads and %0d written bursts, expected 1 and 1", m,
+           mem_h[m].reads_outstanding, mem_h[m].b_ids.size()));
+  for (int n = 0; n < 4; n++) begin
+    longint unsigned line = addr + 64'h200 + 64 * longint'(n);
+    crn_ref_stale(crn_ref_port(line), crn_ref_local(line));
+  end
+endtask
+
+// inject one B that breaks the protocol and return the cycle it was on the port
+task automatic inject_b(int m, int id, output longint at);
+  mem_b_at[m] = -1;
+  mem_h[m].spurious_b_id = id;
+  mem_h[m].unknown_id_count = 1;
+  while (mem_b_at[m] < 0) @(posedge clk);
+  at = mem_b_at[m];
+endtask
+
+// a host write and read on port m after its containment, both OKAY and the data read back
+task automatic expect_port_back(int m, string what, longint unsigned addr);
+  mem_h[m].lat_min = 40;
+  mem_h[m].lat_max = 120;
+  axi_h[0].push_cmd(1, 7, addr, 7, 6, BurstIncr);
+  wait_requesters(5000);
+  axi_h[0].push_cmd(0, 8, addr, 7, 6, BurstIncr);
+  wait_requesters(5000);
+  tb_check(!dut.fence[11+m], $sformatf("%s: port %0d fenced again", what, 11 + m));
+endtask
+
+// the memory stores a write it answers with SLVERR, so the reference follows it
+function automatic void mirror_slverr_write(int serial, longint unsigned addr, int len);
+  axi_manager::cmd_t c;
+  c.write = 1;
+  c.addr = addr;
+  c.len = len;
+  c.size = 6;
+  c.burst = BurstIncr;
+  c.serial = serial;
+  c.full_strb = 1;
+  axi_h[0].apply_write(c);
+endfunction
+
+// memory responses that break the protocol are logged and contain the port; SLVERR from memory
+// is forwarded
 task automatic test_mem_errors();
   int m = $urandom_range(M - 1);
+  int short_reset = 23;
   logic [31:0] count;
   logic [31:0] entry;
   logic [31:0] time_value;
   longint unsigned addr = region_of(0) + 64'h1000 * longint'(m);
+  longint unsigned spare = addr + 64'h4000;
+  longint rlast_at;
+  longint b_at;
+  int resets;
+  int slverr_serial;
   set_max_cycles(60000);
   reset_dut();
   wait_link_credits();
   reg_write(ra(RegIrqEnable), 32'h1);
-  mem_h[m].spurious_b_id = 8'h7e;
-  mem_h[m].unknown_id_count = 1;
-  expect_errlog(5, 11 + m, "write response with an ID outside the switch's space", 16'h17e);
-  mem_h[m].spurious_b_id = 8'h3f;
-  mem_h[m].unknown_id_count = 1;
-  expect_errlog(7, 11 + m, "write response for a tag with no write", 16'h3f);
-  // memory errors are forwarded, not logged
+
+  // unknown ID on B, with a read and a write held by the memory
+  open_on_port(m, spare, 5, 6);
+  contain_mark(11 + m);
+  inject_b(m, 8'h7e, b_at);
+  // a read that reaches the fenced port completes with SLVERR too
+  axi_h[0].push_cmd(0, 11, spare + 64'h300, 3, 6, BurstIncr, 1, RespSlverr);
+  expect_errlog(5, 11 + m, "write response with an ID outside the switch's space", 16'h17e, b_at);
+  expect_mem_contained(m, "unknown ID on B", b_at, 64);
+  wait_requesters(5000);
+  expect_port_back(m, "unknown ID on B", spare + 64'h4000);
+
+  // unexpected B, with a shorter containment reset
+  reg_write(32'(crn_setting_addr(1)), 32'(short_reset));
+  open_on_port(m, spare + 64'h8000, 9, 10);
+  contain_mark(11 + m);
+  inject_b(m, 8'h3f, b_at);
+  expect_errlog(7, 11 + m, "write response for a tag with no write", 16'h3f, b_at);
+  expect_mem_contained(m, "unexpected B", b_at, short_reset);
+  wait_requesters(5000);
+  expect_port_back(m, "unexpected B", spare + 64'hc000);
+  reg_write(32'(crn_setting_addr(1)), 32'h40);
+
+  // memory errors are forwarded, not logged, and contain nothing
+  resets = port_resets[10+m];
   mem_h[m].slverr_reads = 1;
   axi_h[0].push_cmd(0, 1, addr, 3, 6, BurstIncr, 1, RespSlverr);
   wait_requesters(5000);
   mem_h[m].slverr_reads  = 0;
   mem_h[m].slverr_writes = 1;
+  slverr_serial = axi_h[0].serial;
   axi_h[0].push_cmd(1, 2, addr, 20, 6, BurstIncr, 1, RespSlverr);
   wait_requesters(5000);
   mem_h[m].slverr_writes = 0;
+  mirror_slverr_write(slverr_serial, addr, 20);
   expect_errlog_empty("after memory SLVERR");
-  // an early RLAST ends the burst, and the rest of its beats come with an ID the switch no longer expects
+  tb_check(port_resets[10+m] == resets && !dut.fence[11+m], $sformatf(
+           "memory SLVERR contained port %0d", 11 + m));
+
+  // an early RLAST on beat 0 ends the burst, its later beats come with an ID the switch no longer
+  // expects, and the port is contained. The host gets beat 0 from memory and SLVERR for the rest
+  contain_mark(11 + m);
+  mem_rlast_at[m] = -1;
   mem_h[m].bad_rlast_count = 1;
-  axi_h[0].push_cmd(0, 3, addr + 64'h400, 3, 6, BurstIncr);
+  axi_h[0].push_cmd(0, 3, addr + 64'h400, 3, 6, BurstIncr, 1, -1, 1);
+  wait_requesters(5000);
+  rlast_at = mem_rlast_at[m];
   repeat (1000) @(posedge clk);
   reg_read(ra(RegErrlogCount), count);
   tb_check(count == 4, $sformatf(
@@ -1481,25 +1721,67 @@ task automatic test_mem_errors();
   for (int k = 0; k < 4 && k < count; k++) begin
     reg_read(ra(RegErrlogEntry), entry);
     reg_read(ra(RegErrlogTime), time_value);
-    if (k == 0)
+    if (k == 0) begin
       tb_check(
           entry[31:28] == 6 && entry[27:24] == 11 + m && entry[8], $sformatf(
           "early RLAST logged as %h, expected cause 6, port %0d, detail bit 8 set", entry, 11 + m));
-    else
+      tb_check(entry[15:0] == 16'h100 + 16'(mem_rlast_id[m]), $sformatf(
+               "early RLAST logged with detail %h, memory ID %h", entry[15:0], mem_rlast_id[m]));
+      tb_check(time_value == 32'(rlast_at), $sformatf(
+               "early RLAST logged at cycle %0d, the beat was in cycle %0d", time_value, rlast_at));
+    end else begin
       tb_check(entry[31:28] == 5 && entry[27:24] == 11 + m && !entry[8], $sformatf(
                "beat after an early RLAST logged as %h, expected cause 5, port %0d, detail bit 8 clear",
                entry,
                11 + m
                ));
+      tb_check(entry[15:0] == 16'(mem_rlast_id[m]), $sformatf(
+               "beat after an early RLAST logged with detail %h, memory ID %h", entry[15:0],
+               mem_rlast_id[m]));
+      tb_check(time_value == 32'(rlast_at + k), $sformatf(
+               "beat %0d after an early RLAST logged at cycle %0d, expected %0d", k, time_value,
+               rlast_at + k));
+    end
   end
-  // what the host gets for that burst is left to containment, which is not built
-  $display("mem_errors: host read with an early RLAST ended with %0d of its beats outstanding",
-           axi_h[0].rd_out.size());
-  axi_h[0].rd_out.delete();
-  axi_h[0].rd_outstanding = 0;
+  expect_mem_contained(m, "early RLAST", rlast_at, 64);
   axi_h[0].push_cmd(0, 4, addr + 64'h800, 7, 6, BurstIncr);
   wait_requesters(5000);
+  expect_errlog_empty("after the early RLAST");
+
+  // an early RLAST on beat 2: beats 0 to 2 from memory, SLVERR for beat 3, which the checker
+  // reports as unknown ID
+  contain_mark(11 + m);
+  mem_rlast_at[m] = -1;
+  mem_h[m].bad_rlast_beat = 2;
+  mem_h[m].bad_rlast_count = 1;
+  axi_h[0].push_cmd(0, 12, addr + 64'hc00, 3, 6, BurstIncr, 1, -1, 3);
+  wait_requesters(5000);
+  rlast_at = mem_rlast_at[m];
+  repeat (200) @(posedge clk);
+  expect_errlog(6, 11 + m, "RLAST on beat 2 of 4", 16'h100 | 16'(mem_rlast_id[m]), rlast_at);
+  expect_errlog(5, 11 + m, "beat 3 after an RLAST on beat 2", mem_rlast_id[m], rlast_at + 1);
+  expect_mem_contained(m, "RLAST on beat 2", rlast_at, 64);
+  expect_errlog_empty("after the RLAST on beat 2");
+  expect_port_back(m, "RLAST on beat 2", addr + 64'hc00);
+
+  // RLAST missing on the last beat: every beat came from memory, so the read completes normally
+  contain_mark(11 + m);
+  mem_r_at[m] = -1;
+  mem_h[m].bad_rlast_beat = 3;
+  mem_h[m].bad_rlast_count = 1;
+  axi_h[0].push_cmd(0, 13, addr + 64'he00, 3, 6, BurstIncr);
+  wait_requesters(5000);
+  rlast_at = mem_r_at[m];
+  repeat (200) @(posedge clk);
+  mem_h[m].bad_rlast_beat = 0;
+  expect_errlog(6, 11 + m, "RLAST missing on the last beat", mem_r_id[m], rlast_at);
+  expect_mem_contained(m, "RLAST missing", rlast_at, 64);
+  expect_errlog_empty("at the end");
+  expect_port_back(m, "RLAST missing", addr + 64'he00);
+  $display("mem_errors: port %0d contained 5 times, reset pulses of 64, %0d, 64, 64 and 64 cycles",
+           11 + m, short_reset);
 endtask
+
 
 // shadow reconfiguration of running streams: a change on a full port, commits that must be rejected,
 // and a move to another port while the old port stalls, with a flush and a stop during the move
@@ -1783,6 +2065,7 @@ task automatic run_test(string name);
     "mod_timeout": test_mod_timeout();
     "reset_mid": test_reset_mid();
     "dwrr": test_dwrr();
+    "dwrr_quantum": test_dwrr_quantum();
     "mem_errors": test_mem_errors();
     "reconfig": test_reconfig();
     "regs": test_regs();
