@@ -69,6 +69,9 @@ module crn_mem_br #(
   localparam int unsigned AxDepth = 8;
   localparam int unsigned WDepth = 8;
   localparam int unsigned OutDepth = 2;
+  localparam int unsigned WLenDepth = 16;
+  localparam int unsigned WLenCountBits = $clog2(WLenDepth + 1);
+  localparam int unsigned LeadBits = 6;
   localparam int unsigned AxCountBits = $clog2(AxDepth + 1);
   localparam int unsigned WCountBits = $clog2(WDepth + 1);
   localparam int unsigned CircuitBit = MemIdBits - 1;
@@ -113,6 +116,7 @@ module crn_mem_br #(
 
   // a fence drops every response and every burst not yet sent
   logic fence_q;
+  logic rsp_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,6 +125,9 @@ module crn_mem_br #(
       fence_q <= fence_i;
     end
   end
+
+  // the port is quiet while cleared, because the memory controller is then in reset
+  assign rsp_ready = ready_q && !clear_i;
 
   // write responses, registered
   logic b_valid_q;
@@ -133,8 +140,8 @@ module crn_mem_br #(
       b_valid_q <= 1'b0;
       b_q <= '0;
     end else begin
-      b_valid_q <= mem_rsp_i.b_valid && ready_q;
-      if (mem_rsp_i.b_valid && ready_q) begin
+      b_valid_q <= mem_rsp_i.b_valid && rsp_ready;
+      if (mem_rsp_i.b_valid && rsp_ready) begin
         b_q.id   <= mem_rsp_i.b.id;
         b_q.resp <= mem_rsp_i.b.resp;
       end
@@ -155,12 +162,12 @@ module crn_mem_br #(
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= mem_rsp_i.r_valid && ready_q;
+      r_valid_q <= mem_rsp_i.r_valid && rsp_ready;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mem_rsp_i.r_valid && ready_q) begin
+    if (mem_rsp_i.r_valid && rsp_ready) begin
       r_q.id   <= mem_rsp_i.r.id;
       r_q.data <= mem_rsp_i.r.data;
       r_q.resp <= mem_rsp_i.r.resp;
@@ -185,6 +192,9 @@ module crn_mem_br #(
   logic [SeqBits-1:0] issue_beats_q;
   logic [LocalAddrBits-1:0] issue_addr_q;
 
+  logic aw_show;
+  logic ar_show;
+  logic w_show;
   logic aw_push;
   logic aw_push_ready;
   ax_entry_t aw_push_entry;
@@ -205,12 +215,13 @@ module crn_mem_br #(
   w_entry_t wq_head;
   logic [WCountBits-1:0] wq_count;
 
-  // a grant waits for room in every queue, counting the one in the issue stage
+  // A grant waits for room in every queue, counting the one in the issue stage. The fence pushes
+  // no request, so grants then wait only for the W queue.
   logic grant_fire;
 
   assign grant_ready_o = ready_q &&
-      ((32'(aw_count) + 32'(issue_valid_q)) < AxDepth) &&
-      ((32'(ar_count) + 32'(issue_valid_q)) < AxDepth) &&
+      (fence_i || (((32'(aw_count) + 32'(issue_valid_q)) < AxDepth) &&
+                   ((32'(ar_count) + 32'(issue_valid_q)) < AxDepth))) &&
       ((32'(wq_count) + 32'(issue_valid_q)) < WDepth);
   assign grant_fire = grant_valid_i && grant_ready_o;
 
@@ -225,6 +236,8 @@ module crn_mem_br #(
   assign tag_issue_drop_o = grant_drop;
 
   // circuit contexts
+  logic [CtxBits-1:0] grant_ctx;
+  logic [Ctxs-1:0] circ_offer_q;
   logic [Ctxs-1:0] ctx_ready;
   logic [Ctxs-1:0] ctx_grant;
   logic [Ctxs-1:0] ctx_issue;
@@ -277,7 +290,19 @@ module crn_mem_br #(
         .ack_o         (ack_o[c])
     );
 
-    assign circ_ready_o[c] = ctx_ready[c] && !fence_q;
+    assign circ_ready_o[c] = ctx_ready[c] && (!fence_q || circ_offer_q[c]);
+  end
+
+  // a circuit burst on offer stays shown through the fence until its grant is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      circ_offer_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Ctxs; c++) begin
+        circ_offer_q[c] <= grant_valid_i && !grant_ready_o && grant_i.circuit &&
+            (grant_ctx == CtxBits'(c));
+      end
+    end
   end
 
   // one context per stream, so a response matches at most one
@@ -291,8 +316,6 @@ module crn_mem_br #(
   end
 
   // issue stage
-  logic [CtxBits-1:0] grant_ctx;
-
   assign grant_ctx = CtxBits'(grant_i.ctx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,7 +383,7 @@ module crn_mem_br #(
     ar_push_entry = aw_push_entry;
     wq_push_entry = '{
         kind: issue_circuit_q ? (issue_gap_q ? WGap : WData) : WReq,
-        drop: issue_drop_q,
+        drop: issue_drop_q || fence_i,
         ctx: issue_ctx_q,
         stream: issue_stream_q,
         len: issue_len_q,
@@ -381,12 +404,12 @@ module crn_mem_br #(
   ) u_aw (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (fence_i),
+      .clear_i     (clear_i),
       .push_valid_i(aw_push),
       .push_ready_o(aw_push_ready),
       .push_data_i (aw_push_entry),
       .pop_valid_o (aw_valid),
-      .pop_ready_i (mem_rsp_i.aw_ready),
+      .pop_ready_i (mem_rsp_i.aw_ready && aw_show),
       .pop_data_o  (aw_entry),
       .count_o     (aw_count)
   );
@@ -398,12 +421,12 @@ module crn_mem_br #(
   ) u_ar (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (fence_i),
+      .clear_i     (clear_i),
       .push_valid_i(ar_push),
       .push_ready_o(ar_push_ready),
       .push_data_i (ar_push_entry),
       .pop_valid_o (ar_valid),
-      .pop_ready_i (mem_rsp_i.ar_ready),
+      .pop_ready_i (mem_rsp_i.ar_ready && ar_show),
       .pop_data_o  (ar_entry),
       .count_o     (ar_count)
   );
@@ -505,15 +528,81 @@ module crn_mem_br #(
   ) u_w_out (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (fence_i),
+      .clear_i     (clear_i),
       .push_valid_i(w_push),
       .push_ready_o(w_out_ready),
       .push_data_i (w_push_beat),
       .pop_valid_o (w_out_valid),
-      .pop_ready_i (mem_rsp_i.w_ready),
+      .pop_ready_i (mem_rsp_i.w_ready && w_show),
       .pop_data_o  (w_out_data),
       .count_o     (w_out_count)
   );
+
+  // The fence starts no AW, AR or W transfer, but one already shown is held until it is taken.
+  // Every W burst that the memory has begun or whose AW it has taken is completed with beats
+  // that write no byte, so the memory sees whole bursts until the clear resets it.
+  logic aw_shown_q;
+  logic ar_shown_q;
+  logic w_shown_q;
+  logic w_owed;
+  logic w_fill;
+  logic w_fire;
+  logic [BurstLenBits-1:0] w_position_q;
+  logic signed [LeadBits-1:0] aw_lead_q;
+  logic wlen_valid;
+  logic wlen_push_ready;
+  logic [BurstLenBits-1:0] wlen_head;
+  logic [WLenCountBits-1:0] wlen_count;
+
+  crn_fifo #(
+      .Width(BurstLenBits),
+      .Depth(WLenDepth),
+      .Ram  (1'b0)
+  ) u_wlen (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(aw_push),
+      .push_ready_o(wlen_push_ready),
+      .push_data_i (aw_push_entry.len),
+      .pop_valid_o (wlen_valid),
+      .pop_ready_i (w_fire && mem_req_o.w.last),
+      .pop_data_o  (wlen_head),
+      .count_o     (wlen_count)
+  );
+
+  assign w_fire = mem_req_o.w_valid && mem_rsp_i.w_ready;
+  assign w_owed = wlen_valid && ((aw_lead_q > 0) || (w_position_q != '0) ||
+      ((aw_lead_q == 0) && mem_req_o.aw_valid));
+  assign w_fill = fence_i && !w_out_valid && w_owed;
+  assign aw_show = !clear_i && (!fence_i || aw_shown_q);
+  assign ar_show = !clear_i && (!fence_i || ar_shown_q);
+  assign w_show = !clear_i && (!fence_i || w_shown_q || w_owed);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_shown_q <= 1'b0;
+      ar_shown_q <= 1'b0;
+      w_shown_q <= 1'b0;
+      w_position_q <= '0;
+      aw_lead_q <= '0;
+    end else if (clear_i) begin
+      aw_shown_q <= 1'b0;
+      ar_shown_q <= 1'b0;
+      w_shown_q <= 1'b0;
+      w_position_q <= '0;
+      aw_lead_q <= '0;
+    end else begin
+      aw_shown_q <= mem_req_o.aw_valid && !mem_rsp_i.aw_ready;
+      ar_shown_q <= mem_req_o.ar_valid && !mem_rsp_i.ar_ready;
+      w_shown_q <= mem_req_o.w_valid && !mem_rsp_i.w_ready;
+      if (w_fire) begin
+        w_position_q <= mem_req_o.w.last ? '0 : w_position_q + 1'b1;
+      end
+      aw_lead_q <= aw_lead_q + LeadBits'(mem_req_o.aw_valid && mem_rsp_i.aw_ready) -
+          LeadBits'(w_fire && mem_req_o.w.last);
+    end
+  end
 
   // memory manager
   always_comb begin
@@ -524,18 +613,18 @@ module crn_mem_br #(
     mem_req_o.aw.size = SizeBeat;
     mem_req_o.aw.burst = BurstIncr;
     mem_req_o.aw.cache = CacheNormal;
-    mem_req_o.aw_valid = aw_valid && !fence_i;
-    mem_req_o.w = w_out_data;
-    mem_req_o.w_valid = w_out_valid && !fence_i;
-    mem_req_o.b_ready = ready_q;
+    mem_req_o.aw_valid = aw_valid && aw_show;
+    mem_req_o.w = w_out_valid ? w_out_data : '{data: '0, strb: '0, last: w_position_q == wlen_head};
+    mem_req_o.w_valid = (w_out_valid || w_fill) && w_show;
+    mem_req_o.b_ready = rsp_ready;
     mem_req_o.ar.id = ar_entry.id;
     mem_req_o.ar.addr = AddrBits'(ar_entry.addr);
     mem_req_o.ar.len = 8'(ar_entry.len);
     mem_req_o.ar.size = SizeBeat;
     mem_req_o.ar.burst = BurstIncr;
     mem_req_o.ar.cache = CacheNormal;
-    mem_req_o.ar_valid = ar_valid && !fence_i;
-    mem_req_o.r_ready = ready_q;
+    mem_req_o.ar_valid = ar_valid && ar_show;
+    mem_req_o.r_ready = rsp_ready;
   end
 
   // W bursts queued before the fence still owe their beats
@@ -551,10 +640,10 @@ module crn_mem_br #(
     end
   end
 
-  assign quiet_o = fence_i && fence_q && (owed_q == '0);
+  assign quiet_o = fence_i && fence_q && (owed_q == '0) && (circ_offer_q == '0);
 
   logic unused_inputs;
-  assign unused_inputs = ^{cdat_last_i, wb_i.last, w_out_count};
+  assign unused_inputs = ^{cdat_last_i, wb_i.last, w_out_count, wlen_count};
 
 `ifndef SYNTHESIS
   initial begin
@@ -568,27 +657,27 @@ module crn_mem_br #(
 
   // handshakes on the five channels
   aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || fence_i)
-      mem_req_o.aw_valid && !mem_rsp_i.aw_ready |=> mem_req_o.aw_valid && $stable(
-      mem_req_o.aw
-  ));
-  w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || fence_i)
-      mem_req_o.w_valid && !mem_rsp_i.w_ready |=> mem_req_o.w_valid && $stable(
-      mem_req_o.w
-  ));
-  ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || fence_i)
-      mem_req_o.ar_valid && !mem_rsp_i.ar_ready |=> mem_req_o.ar_valid && $stable(
-      mem_req_o.ar
-  ));
-  r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_o.aw_valid && !mem_rsp_i.aw_ready |=> clear_i || (mem_req_o.aw_valid && $stable(
+      mem_req_o.aw
+  )));
+  w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_o.w_valid && !mem_rsp_i.w_ready |=> clear_i || (mem_req_o.w_valid && $stable(
+      mem_req_o.w
+  )));
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_o.ar_valid && !mem_rsp_i.ar_ready |=> clear_i || (mem_req_o.ar_valid && $stable(
+      mem_req_o.ar
+  )));
+  r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       mem_rsp_i.r_valid && !mem_req_o.r_ready |=> mem_rsp_i.r_valid && $stable(
       mem_rsp_i.r
   ));
   b_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       mem_rsp_i.b_valid && !mem_req_o.b_ready |=> mem_rsp_i.b_valid && $stable(
       mem_rsp_i.b
   ));
@@ -664,7 +753,7 @@ module crn_mem_br #(
       w_log_head  <= 0;
       w_log_tail  <= 0;
       w_count_now <= 0;
-    end else if (fence_i) begin
+    end else if (clear_i) begin
       aw_log_head <= 0;
       aw_log_tail <= 0;
       w_log_head  <= 0;
@@ -697,9 +786,25 @@ module crn_mem_br #(
   w_burst_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_count_now < MaxBurstBeats);
   // containment
-  no_request_while_fenced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |->
-      !mem_req_o.aw_valid && !mem_req_o.w_valid && !mem_req_o.ar_valid);
+  fence_holds_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i && mem_req_o.aw_valid |->
+      $past(mem_req_o.aw_valid && !mem_rsp_i.aw_ready));
+  fence_holds_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i && mem_req_o.ar_valid |->
+      $past(mem_req_o.ar_valid && !mem_rsp_i.ar_ready));
+  fence_fills_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i && mem_req_o.w_valid &&
+      !$past(mem_req_o.w_valid && !mem_rsp_i.w_ready) |-> w_owed);
+  fill_writes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_fill |-> mem_req_o.w.strb == '0);
+  port_quiet_while_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |->
+      !mem_req_o.aw_valid && !mem_req_o.w_valid && !mem_req_o.ar_valid &&
+      !mem_req_o.b_ready && !mem_req_o.r_ready);
+  wlen_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_push |-> wlen_push_ready);
+  circuit_offer_taken_before_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> circ_offer_q == '0);
   no_response_while_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |->
       !rd_valid_o && !wr_rsp_valid_o && !ack_valid);

@@ -288,8 +288,12 @@ processing q        The engine's link sends no flit and its AXI4 subordinate tak
                     Open bursts of the subordinate complete with SLVERR
 host                The AXI4 subordinate takes no transfer, and open bursts complete with SLVERR.
                     The host has no reset output and is not sent a notice
-memory m            The bridge issues nothing more, and the responses that the memory still owes
-                    are taken and dropped. Requester bursts routed to port m, open or arriving
+memory m            The bridge starts no new request or W burst. A request or W beat already
+                    shown is held until it is taken, and a W burst that the memory has begun or
+                    whose AW it has taken is finished with beats that write nothing (Memory
+                    manager ports, Fence and clear). The responses that the memory still owes
+                    are taken and dropped until the clear, during which the manager port shows no
+                    valid and no ready. Requester bursts routed to port m, open or arriving
                     during the fence, complete with SLVERR. Their tags stay held until the memory
                     answers or the clear. Every stream with a circuit context on port m is torn
                     down. The clear resets the bridge and frees the port's held tags

@@ -196,21 +196,43 @@ Each bridge has ``fence_i``, ``clear_i`` and ``quiet_o`` for its memory port (co
 ==============================  ===================================================================
 Memory port fenced, cycle f on  Behaviour
 ==============================  ===================================================================
-memory port                     ``AWVALID``, ``WVALID`` and ``ARVALID`` are low from cycle f, and the
-                                AW and AR requests and W beats that had not been sent are discarded.
-                                ``RREADY`` and ``BREADY`` stay high, and every R beat and B taken from
-                                cycle f-1 on is dropped (no ``rd_valid_o``, ``wr_rsp_valid_o`` or
-                                acknowledge)
-grants                          still taken, with ``grant_ready_o`` as usual. A requester burst is
-                                dropped and reported to the tracker. A circuit grant taken in cycle
-                                f is issued as usual and never sent
-circuit bursts                  ``circ_ready_o`` is low from cycle f+1
+AW and AR channels              no request is started from cycle f. A request shown in cycle f-1
+                                and not taken stays shown with the same payload until the memory
+                                takes it or the clear begins. The requests behind it are discarded
+W channel                       no W burst is started from cycle f, but every W burst that the
+                                memory has begun, or whose AW it has taken, is finished while the
+                                memory takes beats. The beats already queued toward the memory
+                                (at most two) are sent as they are, and the rest of the burst is
+                                made of beats with ``WSTRB`` all low and zero data, with ``WLAST``
+                                on the burst's last beat. A beat shown in cycle f-1 is held as
+                                above. Every other beat is discarded
+R and B channels                ``RREADY`` and ``BREADY`` stay high, and every R beat and B taken
+                                from cycle f-1 on is dropped (no ``rd_valid_o``,
+                                ``wr_rsp_valid_o`` or acknowledge)
+grants                          still taken. ``grant_ready_o`` waits only for room in the W queue,
+                                since no request is queued. A requester burst is dropped and
+                                reported to the tracker. A circuit grant taken during the fence is
+                                issued as usual and never sent
+circuit bursts                  ``circ_ready_o`` is low from cycle f+1, except for a context whose
+                                burst was offered by the scheduler in the cycle before and not yet
+                                taken. That burst stays shown until its grant is taken
 write data                      the W queue keeps taking the beats of every queued burst from
                                 ``cdat`` or ``wb`` in order and drops them, so the stream units and
                                 the write buffer see their data taken as usual
 ``ack_o``                       frozen: ``pending`` and ``oldest`` keep the last acknowledged
                                 position, and ``timeout`` does not rise
 ==============================  ===================================================================
+
+The held requests and the finishing W beats follow the AXI4 rule that a valid stays high with
+its payload until the handshake. They do not delay ``quiet_o``, so a memory that has stopped
+taking them cannot hold up the containment. Whatever is still held toward the memory when the
+clear begins is discarded, which is legal because the memory controller is reset with the clear
+(``port_rst_no``). The filler beats write no byte, and the writes they finish are completed with
+error or belong to a torn-down circuit, so their data is never relied on.
+
+During every cycle of the clear the manager port is quiet: ``AWVALID``, ``WVALID``, ``ARVALID``,
+``RREADY`` and ``BREADY`` are low. The bridge's queues toward the memory, its count of W beats
+owed and its record of held transfers return to their reset state.
 
 A requester burst granted while the burst's requester is fenced (``req_fence_i``) is dropped in
 the same way on a port that is not fenced: no AR or AW request is made, its write data is taken
@@ -222,14 +244,15 @@ Every requester grant is reported to the tracker in the cycle it is taken, on
 cycle before the fence rises is issued, and is then discarded by the fence. The tracker completes
 it with error.
 
-``quiet_o`` is high while ``fence_i`` has been high since the cycle before and every W burst
-queued before the fence has had all its beats taken. A stream unit therefore must keep presenting
-the beats that were issued to it before the fence. ``clear_i`` returns the circuit contexts to
-their reset state: ``ack_o`` shows nothing pending and no timeout from the cycle after the first
-clear cycle, and the contexts show no burst while the fence is high. The W queue is not cleared,
-because the beats of bursts granted during the fence may still be coming from the write buffer.
-From the first cycle after the fence falls the bridge takes grants and sends requests as after the
-global reset.
+``quiet_o`` is high while ``fence_i`` has been high since the cycle before, every W burst queued
+before the fence has had all its beats taken, and no circuit burst is on offer. A stream unit
+therefore must keep presenting the beats that were issued to it before the fence. ``clear_i``
+returns the circuit contexts to their reset state: ``ack_o`` shows nothing pending and no timeout
+from the cycle after the first clear cycle, and the contexts show no burst while the fence is
+high. The W queue is not cleared, because the beats of bursts granted during the fence may still
+be coming from the write buffer. Those bursts are marked dropped when they are queued, so their
+beats are taken and discarded after the fence falls. From the first cycle after the fence falls
+the bridge takes grants and sends requests as after the global reset.
 
 The ordering unit sees the acknowledged floor of a stream on the failed port stop at the last
 acknowledged position during the fence, and the port's contexts pending nothing after the clear.
@@ -238,13 +261,21 @@ ordering unit when it sees the fence, before the clear.
 
 The unit test fences the bridge in mid-traffic with circuit and requester bursts queued and
 outstanding, while the memory keeps answering with tag and circuit IDs and the scheduler model
-offers requester grants. It checks in every fenced cycle that no request reaches the memory and
-no response leaves the bridge, that ``ack_o`` stays as it was in the first fence cycle although
-``MEM_TIMEOUT`` is then set to 1, that no circuit burst is shown from the second fence cycle, that
-every grant is reported dropped with its tag and length and its write data is taken, that the
-beats owed by the streams are taken, and that ``quiet_o`` rises and stays high. After the clear
-it checks that nothing is pending, then runs circuit and requester traffic with every check of
-the unit test. A fenced requester's grants on a working port are checked the same way.
+offers requester grants. Two of its three fences follow a stall of every memory channel, so that
+requests and W beats are on show when the fence rises. In every cycle, fenced or not, it checks
+that a request or W beat shown and not taken stays shown with its payload until the clear, that
+the fence starts no AW or AR request and sends W beats only of bursts owed to the memory, that at
+most two of those beats carry data and the others write nothing, that AW lengths and W bursts
+pair up, and that no valid or ready is shown during the clear. It waits for the owed bursts to
+finish before the clear and checks that none is left open when the clear begins. In every fenced
+cycle it checks that no response leaves the bridge, that ``ack_o`` stays as it was in the first
+fence cycle although ``MEM_TIMEOUT`` is then set to 1, that no circuit burst is shown from the
+second fence cycle, that every grant is reported dropped with its tag and length and its write
+data is taken, that the beats owed by the streams are taken, and that ``quiet_o`` rises and stays
+high. After the clear it checks that nothing is pending, then runs circuit and requester traffic
+with every check of the unit test. A fenced requester's grants on a working port are checked the
+same way. A circuit burst held on offer through the fence is not produced by the unit test and is
+exercised only at the top level.
 
 Ordering
 ~~~~~~~~

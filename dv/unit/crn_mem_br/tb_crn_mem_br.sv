@@ -160,6 +160,7 @@ module tb_crn_mem_br;
   int unsigned p_bogus = 0;
   int unsigned p_grant = 70;
   int unsigned p_req = 30;
+  bit circuit_enable = 1'b1;
   int unsigned p_wb = 80;
   int unsigned p_cdat = 80;
   int unsigned p_other = 50;
@@ -660,7 +661,9 @@ module tb_crn_mem_br;
     end
     if (!offer && sched_wait_left == 0 && chance(p_grant)) begin
       int choice[$];
-      for (int c = 0; c < Ctxs; c++) if (ctx_cfg[c].valid && circ_ready[c]) choice.push_back(c);
+      for (int c = 0; c < Ctxs; c++) begin
+        if (circuit_enable && ctx_cfg[c].valid && circ_ready[c]) choice.push_back(c);
+      end
       if (req_enable && tags_held < Tags - 2 && free_tag() >= 0 && chance(p_req)) begin
         choice.push_back(-1);
       end
@@ -1147,6 +1150,7 @@ module tb_crn_mem_br;
 
     stream_updates();
     memory_updates();
+    port_monitor();
 
     for (int s = 0; s < Streams; s++) backlog_prev[s] = backlog[s];
     for (int c = 0; c < Ctxs; c++) ctx_prev[c] = ctx_cfg[c];
@@ -1194,6 +1198,7 @@ module tb_crn_mem_br;
       drive_idle();
       #1;
       check_reset_outputs();
+      port_monitor_reset();
       backlog_prev = '0;
       for (int c = 0; c < Ctxs; c++) ctx_prev[c] = '0;
       return;
@@ -1358,6 +1363,116 @@ module tb_crn_mem_br;
     end
   end
 
+  // Manager port rules that hold in every cycle, the fence included: a request or W beat shown
+  // and not taken stays shown with its payload until the clear, the fence starts no AW or AR, a
+  // fenced W beat belongs to a burst the memory has begun or whose AW it has taken, every such
+  // burst is whole when the clear begins, and the cleared port shows no valid and no ready.
+  bit mon_aw_wait = 1'b0;
+  bit mon_w_wait = 1'b0;
+  bit mon_ar_wait = 1'b0;
+  crn_mem_ax_t mon_aw_prev;
+  crn_w_t mon_w_prev;
+  crn_mem_ax_t mon_ar_prev;
+  bit mon_cleared = 1'b0;
+  int mon_aw_lens[$];
+  int mon_w_lens[$];
+  int mon_w_beats = 0;
+  int mon_fence_data_beats = 0;
+
+  function automatic void port_monitor_reset();
+    mon_aw_wait = 1'b0;
+    mon_w_wait = 1'b0;
+    mon_ar_wait = 1'b0;
+    mon_aw_lens.delete();
+    mon_w_lens.delete();
+    mon_w_beats = 0;
+    mon_fence_data_beats = 0;
+  endfunction
+
+  function automatic void port_monitor();
+    bit owed;
+    if (mem_clear) begin
+      if (mem_req.aw_valid || mem_req.w_valid || mem_req.ar_valid) fail("valid on the memory port while cleared");
+      if (mem_req.b_ready || mem_req.r_ready) fail("ready on the memory port while cleared");
+      if (!mon_cleared) begin
+        if (mon_w_beats != 0 || mon_aw_lens.size() != 0) fail("W burst left unfinished at the clear");
+        tally("clear_quiet");
+      end
+      mon_cleared = 1'b1;
+      port_monitor_reset();
+      return;
+    end
+    mon_cleared = 1'b0;
+
+    // held until taken
+    if (mon_aw_wait && (!mem_req.aw_valid || mem_req.aw !== mon_aw_prev)) fail("AW withdrawn or changed before ready");
+    if (mon_w_wait && (!mem_req.w_valid || mem_req.w !== mon_w_prev)) fail("W withdrawn or changed before ready");
+    if (mon_ar_wait && (!mem_req.ar_valid || mem_req.ar !== mon_ar_prev)) fail("AR withdrawn or changed before ready");
+
+    // nothing new while fenced
+    owed = (mon_w_beats != 0) || (mon_aw_lens.size() != 0) || (mem_req.aw_valid && mon_w_lens.size() == 0);
+    if (mem_fence) begin
+      if (mem_req.aw_valid && !mon_aw_wait) fail("AW started while fenced");
+      if (mem_req.ar_valid && !mon_ar_wait) fail("AR started while fenced");
+      if (mem_req.w_valid && !mon_w_wait && !owed) fail("W beat of a burst the memory was not owed while fenced");
+      if (mem_req.aw_valid && mem_rsp.aw_ready) tally("fence_held_aw");
+      if (mem_req.ar_valid && mem_rsp.ar_ready) tally("fence_held_ar");
+      if (mem_req.w_valid && mem_rsp.w_ready) begin
+        if (mem_req.w.strb == '0) begin
+          if (mem_req.w.data != '0) fail("filler beat carries data");
+          tally("fence_fill_beat");
+        end else begin
+          // only beats queued toward the memory before the fence carry data
+          if (++mon_fence_data_beats > 2) fail("more than two data beats sent while fenced");
+          tally("fence_data_beat");
+        end
+      end
+    end else begin
+      mon_fence_data_beats = 0;
+    end
+
+    // AW and W bursts paired in order
+    if (mem_req.aw_valid && mem_rsp.aw_ready) begin
+      if (mon_w_lens.size() > 0) begin
+        if (mon_w_lens.pop_front() != int'(mem_req.aw.len) + 1) fail("W burst length differs from its AW");
+      end else begin
+        mon_aw_lens.push_back(int'(mem_req.aw.len) + 1);
+      end
+    end
+    if (mem_req.w_valid && mem_rsp.w_ready) begin
+      mon_w_beats++;
+      if (mem_req.w.last) begin
+        if (mon_aw_lens.size() > 0) begin
+          if (mon_aw_lens.pop_front() != mon_w_beats) fail("W burst length differs from its AW");
+        end else begin
+          mon_w_lens.push_back(mon_w_beats);
+        end
+        mon_w_beats = 0;
+      end
+    end
+
+    mon_aw_wait = mem_req.aw_valid && !mem_rsp.aw_ready;
+    mon_w_wait = mem_req.w_valid && !mem_rsp.w_ready;
+    mon_ar_wait = mem_req.ar_valid && !mem_rsp.ar_ready;
+    mon_aw_prev = mem_req.aw;
+    mon_w_prev = mem_req.w;
+    mon_ar_prev = mem_req.ar;
+  endfunction
+
+  // the same rules at the port, sampled by the clock
+  tb_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_req.aw_valid && !mem_rsp.aw_ready |=> mem_clear || (mem_req.aw_valid && $stable(mem_req.aw)));
+  tb_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_req.w_valid && !mem_rsp.w_ready |=> mem_clear || (mem_req.w_valid && $stable(mem_req.w)));
+  tb_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_req.ar_valid && !mem_rsp.ar_ready |=> mem_clear || (mem_req.ar_valid && $stable(mem_req.ar)));
+  tb_quiet_while_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_clear |->
+      !mem_req.aw_valid && !mem_req.w_valid && !mem_req.ar_valid && !mem_req.b_ready && !mem_req.r_ready);
+
   int unsigned n_fence_grants = 0;
   int unsigned n_fence_responses = 0;
   int unsigned n_fence_wb = 0;
@@ -1397,13 +1512,14 @@ module tb_crn_mem_br;
     mem_rsp.aw_ready = chance(50);
     mem_rsp.w_ready = chance(50);
     mem_rsp.ar_ready = chance(50);
-    if (port_fenced && chance(40)) begin
+    // the memory controller is in reset while the port is cleared
+    if (port_fenced && !mem_clear && chance(40)) begin
       mem_rsp.r_valid = 1'b1;
       mem_rsp.r.id = chance(50) ? MemIdBits'(rnd(Tags)) : (8'h80 | MemIdBits'(rnd(Streams)));
       mem_rsp.r.data = rnd_data();
       mem_rsp.r.last = 1'(rnd(2));
     end
-    if (port_fenced && chance(40)) begin
+    if (port_fenced && !mem_clear && chance(40)) begin
       mem_rsp.b_valid = 1'b1;
       mem_rsp.b.id = chance(50) ? MemIdBits'(rnd(Tags)) :
           (8'h80 | MemIdBits'(ctx_cfg[rnd(Ctxs)].stream));
@@ -1419,8 +1535,8 @@ module tb_crn_mem_br;
     grant_valid = offer;
     grant = offer ? offer_grant : crn_grant_t'({$bits(crn_grant_t) {1'b0}});
     #1;
-    if (mem_req.aw_valid || mem_req.w_valid || mem_req.ar_valid) fail("request on the memory port while fenced");
-    if (port_fenced && (!mem_req.r_ready || !mem_req.b_ready)) fail("response not taken while fenced");
+    port_monitor();
+    if (port_fenced && !mem_clear && (!mem_req.r_ready || !mem_req.b_ready)) fail("response not taken while fenced");
     if (rd_valid || wr_rsp_valid) fail("response passed on while fenced");
     if (issue != '0) fail("circuit burst issued while fenced");
     if (check_circuits && circ_ready != '0) fail("circuit burst shown while fenced");
@@ -1457,11 +1573,16 @@ module tb_crn_mem_br;
     end
   endtask
 
-  // memory port fenced in mid-traffic with circuit and requester bursts outstanding, then cleared
-  task automatic fence_phase(int cycles);
+  // Memory port fenced in mid-traffic with circuit and requester bursts outstanding, then cleared.
+  // With stall_first the memory holds off every channel before the fence, so that requests and
+  // W beats are on show when it rises.
+  task automatic fence_phase(int cycles, bit stall_first);
     crn_ack_state_t [Ctxs-1:0] frozen;
     int waited;
     bit owed;
+    int unsigned p_grant_saved;
+    int unsigned p_req_saved;
+    int unsigned p_write_saved;
     $display("phase: fence and clear of the memory port, cycle %0d", cycle);
     set_ctx(0, 1'b1, StreamA);
     set_ctx(1, 1'b1, StreamB);
@@ -1473,11 +1594,39 @@ module tb_crn_mem_br;
     p_ar = 50;
     p_b = 15;
     run(200 + int'(rnd(cycles)));
+    if (stall_first) begin
+      p_aw = 0;
+      p_w = 60;
+      p_ar = 0;
+      p_req_saved = p_req;
+      p_write_saved = p_write;
+      p_req = 100;
+      p_write = 0;
+      circuit_enable = 1'b0;
+      run(30);
+      circuit_enable = 1'b1;
+      p_req = p_req_saved;
+      p_write = p_write_saved;
+      p_aw = 5;
+      p_w  = 5;
+      p_ar = 5;
+    end
     // no grant in flight, so every queued burst is one the model knows
     req_enable = 1'b0;
     while (offer || grant_prev) step();
+    if (stall_first) begin
+      p_grant_saved = p_grant;
+      p_grant = 0;
+      p_aw = 0;
+      p_w = 0;
+      p_ar = 0;
+      run(5 + int'(rnd(10)));
+      p_grant = p_grant_saved;
+    end
     for (int c = 0; c < Ctxs; c++) if (ack[c].pending) n_fence_pending++;
 
+    $display("fence: queues at the fence aw %0d ar %0d w %0d, tags held %0d", u_dut.aw_count,
+             u_dut.ar_count, u_dut.wq_count, tags_held);
     next_fence = 1'b1;
     frozen = ack;
     fence_cycle(1'b1, -1, 1'b0, frozen, 1'b0);
@@ -1496,6 +1645,17 @@ module tb_crn_mem_br;
         $fatal(1, "the fenced port never became quiet");
       end
     end while (!mem_quiet || owed);
+    // the bursts the memory was owed are finished before the clear, which would drop them
+    waited = 0;
+    while (mon_w_beats != 0 || mon_aw_lens.size() != 0) begin
+      fence_cycle(1'b1, -1, 1'b1, frozen, 1'b1);
+      if (++waited > 2000) begin
+        $display("w beats %0d aw lens %0d w lens %0d lead %0d wlen %0d w_out %b owed %b",
+                 mon_w_beats, mon_aw_lens.size(), mon_w_lens.size(), u_dut.aw_lead_q,
+                 u_dut.wlen_count, u_dut.w_out_valid, u_dut.w_owed);
+        $fatal(1, "the fenced port never finished the W bursts it owed");
+      end
+    end
     repeat (20 + rnd(40)) begin
       fence_cycle(1'b1, -1, 1'b1, frozen, 1'b1);
       if (!mem_quiet) fail("quiet fell while fenced");
@@ -1766,8 +1926,9 @@ module tb_crn_mem_br;
     set_ctx(1, 1'b1, StreamB);
     sw_cfg.mem_timeout = 20'd0;
     basic_phase(2000);
-    fence_phase(2000);
-    fence_phase(1000);
+    fence_phase(2000, 1'b1);
+    fence_phase(1000, 1'b0);
+    fence_phase(1000, 1'b1);
     set_ctx(0, 1'b1, StreamA);
     set_ctx(1, 1'b1, StreamB);
     basic_phase(1000);
@@ -1805,6 +1966,11 @@ module tb_crn_mem_br;
           "reset_in_traffic",
           "first_cycle_access",
           "fence_and_clear",
+          "fence_held_aw",
+          "fence_held_ar",
+          "fence_data_beat",
+          "fence_fill_beat",
+          "clear_quiet",
           "requester_fence"
       };
       foreach (need[i]) if (!cov.exists(need[i])) fail({"never exercised: ", need[i]});
