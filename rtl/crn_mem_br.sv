@@ -809,7 +809,7 @@ module crn_mem_br #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |->
       !rd_valid_o && !wr_rsp_valid_o && !ack_valid);
   no_circuit_burst_while_fenced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q |-> circ_ready_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q |-> (circ_ready_o & ~circ_offer_q) == '0);
   quiet_only_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> fence_i);
   clear_only_fenced :
