@@ -227,8 +227,10 @@ The held requests and the finishing W beats follow the AXI4 rule that a valid st
 its payload until the handshake. They do not delay ``quiet_o``, so a memory that has stopped
 taking them cannot hold up the containment. Whatever is still held toward the memory when the
 clear begins is discarded, which is legal because the memory controller is reset with the clear
-(``port_rst_no``). The filler beats write no byte, and the writes they finish are completed with
-error or belong to a torn-down circuit, so their data is never relied on.
+(``port_rst_no``). The beats that finish a burst write no byte instead of carrying the burst's
+own data, because the W queue drains the stream units and the write buffer at their own pace and
+must not wait for the memory. The writes they finish are completed with error or belong to a
+torn-down circuit, so their contents are never relied on.
 
 During every cycle of the clear the manager port is quiet: ``AWVALID``, ``WVALID``, ``ARVALID``,
 ``RREADY`` and ``BREADY`` are low. The bridge's queues toward the memory, its count of W beats
