@@ -276,8 +276,9 @@ second fence cycle, that every grant is reported dropped with its tag and length
 data is taken, that the beats owed by the streams are taken, and that ``quiet_o`` rises and stays
 high. After the clear it checks that nothing is pending, then runs circuit and requester traffic
 with every check of the unit test. A fenced requester's grants on a working port are checked the
-same way. A circuit burst held on offer through the fence is not produced by the unit test and is
-exercised only at the top level.
+same way. Before each fence that follows a stall, a circuit burst is left on offer behind a full W
+queue, and the test checks that it stays shown through the fence and that its grant, once taken,
+is issued to its stream.
 
 Ordering
 ~~~~~~~~

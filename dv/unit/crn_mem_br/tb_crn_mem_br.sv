@@ -1481,6 +1481,7 @@ module tb_crn_mem_br;
   int unsigned n_req_fence_grants = 0;
   // applied at the start of the next cycle
   bit next_fence = 1'b0;
+  bit fence_past_first = 1'b0;
   bit next_clear = 1'b0;
   logic [Cfg.req_ports-1:0] next_req_fence = '0;
 
@@ -1489,12 +1490,14 @@ module tb_crn_mem_br;
   // scheduler offers requester bursts, all of which must be dropped.
   task automatic fence_cycle(bit port_fenced, int grant_requester, bit check_circuits,
                              crn_ack_state_t [Ctxs-1:0] frozen, bit check_frozen);
+    logic [Ctxs-1:0] offered;
     @(negedge clk);
     cycle++;
     mem_fence = next_fence;
     mem_clear = next_clear;
     req_fence = next_req_fence;
-    desc_valid = '0;
+    // descriptors stay shown, so that a burst granted on offer through the fence is issued
+    drive_streams();
     cdat_valid = '0;
     for (int s = 0; s < Streams; s++) begin
       stream_c st = streams[s];
@@ -1536,10 +1539,34 @@ module tb_crn_mem_br;
     grant = offer ? offer_grant : crn_grant_t'({$bits(crn_grant_t) {1'b0}});
     #1;
     port_monitor();
+    // a circuit burst on offer stays shown, and its grant is issued to the stream as usual
+    offered = '0;
+    if (offer && offer_grant.circuit) begin
+      offered[offer_grant.ctx] = 1'b1;
+      if (fence_past_first) tally("fence_circuit_offer_held");
+      if (!circ_ready[offer_grant.ctx] || circ_len[offer_grant.ctx] != offer_len) begin
+        fail("circuit burst withdrawn or changed while offered in the fence");
+      end
+    end
+    begin
+      int want = -1;
+      if (grant_prev && grant_prev_g.circuit) want = int'(ctx_cfg[grant_prev_g.ctx].stream);
+      for (int s = 0; s < Streams; s++) begin
+        if (issue[s] !== (s == want)) begin
+          fail($sformatf("issue of stream %0d is %0b while fenced, expected %0b", s, issue[s], s == want));
+        end else if (issue[s]) begin
+          if (issue_beats[s] !== grant_prev_len) fail("fenced issue with the wrong length");
+          dut_issue(s, int'(issue_beats[s]));
+          tally("fence_circuit_issue");
+        end
+      end
+    end
+    grant_prev = offer && grant_ready;
+    grant_prev_g = offer_grant;
+    grant_prev_len = offer_len;
     if (port_fenced && !mem_clear && (!mem_req.r_ready || !mem_req.b_ready)) fail("response not taken while fenced");
     if (rd_valid || wr_rsp_valid) fail("response passed on while fenced");
-    if (issue != '0) fail("circuit burst issued while fenced");
-    if (check_circuits && circ_ready != '0) fail("circuit burst shown while fenced");
+    if (check_circuits && (circ_ready & ~offered) != '0) fail("circuit burst shown while fenced");
     if (check_frozen) begin
       for (int c = 0; c < Ctxs; c++) begin
         if (ack[c] !== frozen[c]) fail($sformatf("acknowledge state of context %0d moved while fenced", c));
@@ -1549,7 +1576,9 @@ module tb_crn_mem_br;
     if (offer && grant_ready) begin
       if (port_fenced) n_fence_grants++;
       else n_req_fence_grants++;
-      if (offer_grant.cmd.write) begin
+      if (offer_grant.circuit) begin
+        tally("fence_circuit_offer_taken");
+      end else if (offer_grant.cmd.write) begin
         for (int k = 0; k < int'(offer_len); k++) begin
           wb_beat_t b;
           b.data = rnd_data();
@@ -1580,7 +1609,6 @@ module tb_crn_mem_br;
     crn_ack_state_t [Ctxs-1:0] frozen;
     int waited;
     bit owed;
-    int unsigned p_grant_saved;
     int unsigned p_req_saved;
     int unsigned p_write_saved;
     $display("phase: fence and clear of the memory port, cycle %0d", cycle);
@@ -1614,14 +1642,29 @@ module tb_crn_mem_br;
     // no grant in flight, so every queued burst is one the model knows
     req_enable = 1'b0;
     while (offer || grant_prev) step();
+    // the queues fill behind the stall, so a circuit burst offered now is still on offer when
+    // the fence rises
     if (stall_first) begin
-      p_grant_saved = p_grant;
-      p_grant = 0;
       p_aw = 0;
       p_w = 0;
       p_ar = 0;
-      run(5 + int'(rnd(10)));
-      p_grant = p_grant_saved;
+      run(15 + int'(rnd(10)));
+      // A few W beats let the W queue move, and requester writes take its last place while a
+      // context shows a burst, until that burst is offered and waits for the W queue.
+      p_req_saved = p_req;
+      p_write_saved = p_write;
+      p_req = 100;
+      p_write = 100;
+      req_enable = 1'b1;
+      for (int k = 0; k < 300; k++) begin
+        if (offer && offer_grant.circuit && int'(u_dut.wq_count) == 8 && !grant_prev) break;
+        p_w = 5;
+        step();
+        p_w = 0;
+      end
+      req_enable = 1'b0;
+      p_req = p_req_saved;
+      p_write = p_write_saved;
     end
     for (int c = 0; c < Ctxs; c++) if (ack[c].pending) n_fence_pending++;
 
@@ -1629,7 +1672,9 @@ module tb_crn_mem_br;
              u_dut.ar_count, u_dut.wq_count, tags_held);
     next_fence = 1'b1;
     frozen = ack;
+    fence_past_first = 1'b0;
     fence_cycle(1'b1, -1, 1'b0, frozen, 1'b0);
+    fence_past_first = 1'b1;
     if (mem_quiet) fail("quiet in the first fence cycle");
     // the state of the first fence cycle holds from then on, and timers that ran on would fire
     frozen = ack;
@@ -1970,6 +2015,8 @@ module tb_crn_mem_br;
           "fence_held_ar",
           "fence_data_beat",
           "fence_fill_beat",
+          "fence_circuit_offer_held",
+          "fence_circuit_issue",
           "clear_quiet",
           "requester_fence"
       };
