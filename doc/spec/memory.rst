@@ -271,8 +271,8 @@ most two of those beats carry data and the others write nothing, that AW lengths
 pair up, and that no valid or ready is shown during the clear. It waits for the owed bursts to
 finish before the clear and checks that none is left open when the clear begins. In every fenced
 cycle it checks that no response leaves the bridge, that ``ack_o`` stays as it was in the first
-fence cycle although ``MEM_TIMEOUT`` is then set to 1, that no circuit burst is shown from the
-second fence cycle, that every grant is reported dropped with its tag and length and its write
+fence cycle although ``MEM_TIMEOUT`` is then set to 1, that no circuit burst other than one on
+offer is shown from the second fence cycle, that every grant is reported dropped with its tag and length and its write
 data is taken, that the beats owed by the streams are taken, and that ``quiet_o`` rises and stays
 high. After the clear it checks that nothing is pending, then runs circuit and requester traffic
 with every check of the unit test. A fenced requester's grants on a working port are checked the
