@@ -83,14 +83,24 @@ of trigger words are given in `Delivery`_ and `Trigger broadcast`_.
 Processing link
 ~~~~~~~~~~~~~~~
 
-The outbound processing link carries 512-bit flits on ``pe_data_o`` with ``pe_valid_o`` and the
-sideband ``crn_pe_side_t`` (``ctl``, ``first``, ``last``, ``abort``, ``stream``), and takes credit
-pulses per lane on ``pe_credit_i``. The processing egress is not built yet, so ``pe_valid_o`` is
-held low. When built, bulk packets will be bursts of up to 16 beats of one stream, control flits
-will be inserted at any beat boundary, and a packet cut short because the writer needed its buffer
-space will end with ``abort``, followed by a gap event. The segments that the engine will receive
-are given in "Not yet built" under `Stream path`_, and the credit check of the link in
-`Processing link checks`_.
+The outbound processing link carries at most one flit per cycle, 512 data bits on ``pe_data_o``
+with ``pe_valid_o`` and the sideband ``crn_pe_side_t``:
+
+==========  =====  ==============================================================================
+Field       Bits   Meaning
+==========  =====  ==============================================================================
+ctl         1      0 bulk lane, 1 control lane
+first       1      bulk: first flit of a packet. Control: always 1
+last        1      bulk: last flit of a packet. Control: always 1
+abort       1      bulk: the packet is abandoned, set only together with ``last``. Control: 0
+stream      3      bulk: stream number of the packet. Control: 0
+==========  =====  ==============================================================================
+
+A bulk flit carries one beat of the stream in its data bits, except an abort flit (``abort``
+set), whose data bits are 0 and which carries no beat. A control flit holds one control message
+in data bits 63:0, and bits 511:64 are 0. The engine returns one credit pulse per lane on
+``pe_credit_i`` for every receive entry it frees. Packets, credits and the order of flits are
+given in `Processing egress`_, and the credit check of the link in `Processing link checks`_.
 
 Control messages
 ~~~~~~~~~~~~~~~~
@@ -134,6 +144,8 @@ completions from node 11 (see `Completion`_) and notices from node 12 (see
 .. include:: spec/stream.rst
 
 .. include:: spec/barriers.rst
+
+.. include:: spec/processing.rst
 
 .. include:: spec/circuits.rst
 
@@ -267,6 +279,7 @@ completions of one stream and of different streams     `Completion`_
 a commit and the stream's running segment              "Configuration changes" under `Stream path`_, and
                                                        `Commits`_
 control messages of one source, class and destination  `Control network`_
+bulk and control flits of one processing link          "Order" under `Processing egress`_
 a trigger word and a message on one control link       `Trigger broadcast`_
 reads and writes of one requester                      "Ordering" under `Host and processing memory access`_
 circuit and requester bursts on one memory port        "Ordering" under `Memory manager ports`_

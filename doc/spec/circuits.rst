@@ -2,10 +2,11 @@ Circuit configuration and admission
 -----------------------------------
 
 The circuit table (``crn_circuit``) holds the configuration of every stream's circuit and the two
-circuit contexts of every memory port. A stream's entry (``crn_circ_entry_t``) is committed by the
-register block, checked by admission against the resources of its memory port, and handed to the
+circuit contexts of every memory port and every processing port. A stream's entry (``crn_circ_entry_t``) is committed by the
+register block, checked by admission against the resources of its memory port and, with ``pe_enable`` set, of
+its processing port, and handed to the
 stream unit, which takes it at its next segment boundary. The contexts follow the hand-over, and
-each memory port's calendar follows its contexts.
+each port's calendar follows its contexts.
 
 Commits
 ~~~~~~~
@@ -41,7 +42,13 @@ Order  Condition for acceptance                                                 
        ``port_max_circuits`` (2)
 5      the reserved slots of the other streams' contexts on the target port, plus   ``RejPortSlots`` (3)
        the stream's own count, are at most ``port_max_slots`` (54)
+6      with ``pe_enable`` set, checks 3, 4 and 5 for the processing port            as for 3, 4 and 5
+       ``pe_port``, in that order
 =====  ===========================================================================  ====================
+
+The target port of checks 3 to 5 is the memory port ``mem_port``. A processing port has the same
+limits as a memory port, and a stream's circuit on it has the same slot count as on its memory
+port. With ``pe_enable`` clear the entry takes nothing on any processing port.
 
 The stream's own count is the larger of its current and its new slot count when it already has a
 live context on the target port, and the new slot count otherwise. Every context in use counts its
@@ -56,10 +63,12 @@ Hand-over
 ~~~~~~~~~
 
 From the cycle ``commit_done_o[s]`` shows an acceptance, ``entry_pending_o[s]`` is high and
-``entry_next_o[s]`` holds the entry. An enabled entry that moves the stream to another port, or
-enables it, reserves at once the lowest-numbered free context of the target port, which admission
-counts but ``ctx_o`` does not show yet. An entry that keeps the stream on its port raises the
-reserved count of the stream's context to the larger of the two slot counts.
+``entry_next_o[s]`` holds the entry. The rules below apply to the memory port and, separately, to
+the processing port, where an entry with ``pe_enable`` clear counts as a disabled one. An enabled
+entry that moves the stream to another port, or enables it, reserves at once the lowest-numbered
+free context of the target port, which admission counts but ``ctx_o`` (``pe_ctx_o``) does not
+show yet. An entry that keeps the stream on its port raises the reserved count of the stream's
+context to the larger of the two slot counts.
 
 The stream unit takes the entry with a pulse on ``entry_apply_i[s]`` at its next segment boundary,
 or at once when the stream is idle. In the next cycle ``entry_pending_o[s]`` and
@@ -87,7 +96,10 @@ A retiring context keeps its slot count, its calendar slots, its admission count
 bucket, so the old port can write out the stream's backlog there (finding R3 of "Design
 review"). Context ``c`` of port ``m``, retiring for stream ``s``, is freed once
 ``acq_port_busy_i[s][m]`` and ``ack_i[m][c].pending`` have both been low for four consecutive
-cycles, and it is free from the cycle after the fourth. The four cycles cover the gap between the
+cycles, and it is free from the cycle after the fourth. A retiring context of processing port
+``q`` is freed in the same way once ``pe_port_busy_i[s][q]`` has been low for four consecutive
+cycles. The stream's processing reader holds that flag high while it holds a copied segment,
+a dropped run, a packet or a gap event for port ``q``. The four cycles cover the gap between the
 stream unit removing a descriptor and the memory bridge showing its burst as pending, which
 "Memory manager ports" gives as two cycles. A unit that drives these inputs must show a burst
 still in flight as pending no later than three cycles after the stream's port busy flag falls.
@@ -108,6 +120,10 @@ retiring       the context is retiring
 stream         the stream that owns the context, meaningful only while valid
 slots          the live slot count, meaningful only while valid
 =============  ==================================================================================
+
+``pe_ctx_o[q][c]`` shows the contexts of processing port ``q`` in the same way, and
+``pe_cal_valid_o[q]`` and ``pe_cal_ctx_o[q]`` its calendar, built by the same rules as a memory
+port's calendar (see `Calendars`_).
 
 Calendars and egress scheduling
 -------------------------------

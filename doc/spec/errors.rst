@@ -124,8 +124,7 @@ An engine advertises at most 16 credits per lane. The checker counts the credits
 holds on each lane, from 0 after reset, adding one per pulse on ``pe_credit_i`` and taking one per
 flit sent on ``pe_valid_o``. A pulse that arrives while 16 credits are held, with no flit of that
 lane in the same cycle, is a credit overflow and is not counted. Its detail is 0 for the bulk lane
-and 6 for the control lane. The processing egress is not built, so no flit is sent and an engine
-that returns more than 16 pulses on a lane is reported once per extra pulse.
+and 6 for the control lane.
 
 AXI4 subordinate checks
 ~~~~~~~~~~~~~~~~~~~~~~~

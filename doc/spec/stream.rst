@@ -223,7 +223,5 @@ so a completion of a stop placed before the current Stopping does not end it.
 Not yet built
 ~~~~~~~~~~~~~
 
-The processing reader will take only completely stored segments, plus the last partial segment
-after a stop, and the processing engine will get a gap event for every dropped segment. The
-port clear of containment will return the receiver and the stream to their reset state and
+The port clear of containment will return the receiver and the stream to their reset state and
 advertise the credits again in the same way as after reset.
