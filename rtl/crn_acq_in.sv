@@ -52,6 +52,22 @@ module crn_acq_in #(
 
     output logic [Cfg.mem_ports-1:0] port_busy_o,
 
+    output logic                                pe_pkt_ready_o,
+    output logic                                pe_pkt_port_o,
+    output logic [                         4:0] pe_pkt_len_o,
+    output logic [                         8:0] pe_backlog_o,
+    input  logic                                pe_pkt_grant_i,
+    output logic                                pe_beat_valid_o,
+    output logic [       crn_pkg::DataBits-1:0] pe_beat_data_o,
+    input  logic                                pe_beat_pop_i,
+    output logic                                pe_abort_o,
+    output logic                                pe_gap_valid_o,
+    output logic                                pe_gap_port_o,
+    output logic [    crn_pkg::PayloadBits-1:0] pe_gap_seq_o,
+    input  logic                                pe_gap_ready_i,
+    input  logic [            Cfg.pe_ports-1:0] pe_fence_i,
+    output logic [            Cfg.pe_ports-1:0] pe_busy_o,
+
     output logic [crn_pkg::SeqBits-1:0] accepted_seq_o,
     output logic [crn_pkg::SeqBits-1:0] issued_seq_o,
 
@@ -66,6 +82,7 @@ module crn_acq_in #(
   import crn_pkg::*;
 
   localparam int unsigned BeatAddrBits = LocalAddrBits - 6;
+  localparam int unsigned PtrBits = $clog2(Cfg.seg_buf_beats) + 1;
 
   // a stop ends the same way with an error, which crn_regs reports
   logic unused_done_error;
@@ -116,6 +133,7 @@ module crn_acq_in #(
   logic [DataBits-1:0] wr_data;
   logic [MemPortBits-1:0] wr_port;
   logic rollback;
+  logic seg_drop;
   logic space;
   logic push;
   logic push_gap;
@@ -164,6 +182,7 @@ module crn_acq_in #(
       .wr_data_o       (wr_data),
       .wr_port_o       (wr_port),
       .rollback_o      (rollback),
+      .seg_drop_o      (seg_drop),
       .space_i         (space),
       .push_o          (push),
       .push_gap_o      (push_gap),
@@ -206,6 +225,13 @@ module crn_acq_in #(
       .port_busy_o     (port_busy_o)
   );
 
+  logic pe_free;
+  logic pe_read;
+  logic [PtrBits-2:0] pe_addr;
+  logic [DataBits-1:0] pe_data;
+  logic [PtrBits-1:0] write_ptr;
+  logic [PtrBits-1:0] read_ptr;
+
   crn_acq_in_segbuf #(
       .Cfg(Cfg)
   ) u_segbuf (
@@ -224,7 +250,50 @@ module crn_acq_in #(
       .wdat_data_o  (wdat_data_o),
       .wdat_last_o  (wdat_last_o),
       .wdat_port_o  (wdat_port_o),
-      .wdat_ready_i (wdat_ready_i)
+      .wdat_ready_i (wdat_ready_i),
+      .pe_free_o    (pe_free),
+      .pe_read_i    (pe_read),
+      .pe_addr_i    (pe_addr),
+      .pe_data_o    (pe_data),
+      .write_ptr_o  (write_ptr),
+      .read_ptr_o   (read_ptr)
+  );
+
+  // processing copy
+  crn_acq_in_pe #(
+      .Cfg(Cfg)
+  ) u_pe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .copy_i       (entry_next_i.enable && entry_next_i.pe_enable),
+      .copy_port_i  (entry_next_i.pe_port),
+      .apply_i      (entry_apply_o),
+      .admit_i      (wr_first),
+      .drop_i       (seg_drop),
+      .cut_i        (rollback),
+      .close_i      (close_tail),
+      .seq_i        (accepted_seq_o[PayloadBits-1:0]),
+      .free_i       (pe_free),
+      .read_o       (pe_read),
+      .addr_o       (pe_addr),
+      .data_i       (pe_data),
+      .write_ptr_i  (write_ptr),
+      .read_ptr_i   (read_ptr),
+      .pkt_ready_o  (pe_pkt_ready_o),
+      .pkt_port_o   (pe_pkt_port_o),
+      .pkt_len_o    (pe_pkt_len_o),
+      .backlog_o    (pe_backlog_o),
+      .pkt_grant_i  (pe_pkt_grant_i),
+      .beat_valid_o (pe_beat_valid_o),
+      .beat_data_o  (pe_beat_data_o),
+      .beat_pop_i   (pe_beat_pop_i),
+      .abort_o      (pe_abort_o),
+      .gap_valid_o  (pe_gap_valid_o),
+      .gap_port_o   (pe_gap_port_o),
+      .gap_seq_o    (pe_gap_seq_o),
+      .gap_ready_i  (pe_gap_ready_i),
+      .fence_i      (pe_fence_i),
+      .busy_o       (pe_busy_o)
   );
 
 `ifndef SYNTHESIS

@@ -1,7 +1,8 @@
 module crn_acq_in_segbuf #(
     parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
     localparam int unsigned IssueBits = 5,
-    localparam int unsigned BacklogBits = 9
+    localparam int unsigned BacklogBits = 9,
+    localparam int unsigned PtrBits = $clog2(Cfg.seg_buf_beats) + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,14 +22,21 @@ module crn_acq_in_segbuf #(
     output logic [   crn_pkg::DataBits-1:0] wdat_data_o,
     output logic                            wdat_last_o,
     output logic [crn_pkg::MemPortBits-1:0] wdat_port_o,
-    input  logic                            wdat_ready_i
+    input  logic                            wdat_ready_i,
+
+    // processing reader, on the cycles the memory reader leaves
+    output logic                         pe_free_o,
+    input  logic                         pe_read_i,
+    input  logic [PtrBits-2:0]           pe_addr_i,
+    output logic [crn_pkg::DataBits-1:0] pe_data_o,
+    output logic [PtrBits-1:0]           write_ptr_o,
+    output logic [PtrBits-1:0]           read_ptr_o
 );
 
   import crn_pkg::*;
 
   localparam int unsigned Beats = Cfg.seg_buf_beats;
   localparam int unsigned IndexBits = $clog2(Beats);
-  localparam int unsigned PtrBits = IndexBits + 1;
   localparam logic [PtrBits-1:0] Full = PtrBits'(Beats);
 
   // read latency hidden by a skid fifo, a read starting only when its beat has room
@@ -128,10 +136,15 @@ module crn_acq_in_segbuf #(
       .we_i   (wr_i),
       .waddr_i(write_ptr_q[IndexBits-1:0]),
       .wdata_i(wr_data_i),
-      .re_i   (read),
-      .raddr_i(read_ptr_q[IndexBits-1:0]),
+      .re_i   (read || pe_read_i),
+      .raddr_i(read ? read_ptr_q[IndexBits-1:0] : pe_addr_i),
       .rdata_o(read_data)
   );
+
+  assign pe_free_o = !read;
+  assign pe_data_o = read_data;
+  assign write_ptr_o = write_ptr_q;
+  assign read_ptr_o = read_ptr_q;
 
   crn_fifo #(
       .Width(SkidWidth),
@@ -165,6 +178,11 @@ module crn_acq_in_segbuf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rollback_i |-> !wr_i && (PtrBits'(segment_ptr_q - read_ptr_q) >=
       PtrBits'(issue_ptr_q - read_ptr_q) + (issue_i ? PtrBits'(issue_beats_i) : '0)));
+  pe_read_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pe_read_i |-> !read);
+  pe_read_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pe_read_i && wr_i |-> pe_addr_i != write_ptr_q[IndexBits-1:0]);
   skid_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_pending_q |-> skid_ready);
   wdat_held :

@@ -41,6 +41,7 @@ module crn_acq_in_stream #(
     output logic [   crn_pkg::DataBits-1:0] wr_data_o,
     output logic [crn_pkg::MemPortBits-1:0] wr_port_o,
     output logic                            rollback_o,
+    output logic                            seg_drop_o,
     input  logic                            space_i,
 
     output logic                            push_o,
@@ -215,6 +216,7 @@ module crn_acq_in_stream #(
   assign wr_data_o = bulk_data_i;
   assign wr_port_o = mem_port_q;
   assign rollback_o = mid_drop;
+  assign seg_drop_o = accept && first && !space_i;
 
   assign push_o = admit || new_gap;
   assign push_gap_o = new_gap;

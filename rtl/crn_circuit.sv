@@ -4,6 +4,7 @@ module crn_circuit
     parameter crn_cfg_t Cfg = CrnCfgFull,
     localparam int unsigned Streams = Cfg.acq_ports,
     localparam int unsigned Ports = Cfg.mem_ports,
+    localparam int unsigned Pes = Cfg.pe_ports,
     localparam int unsigned Contexts = Cfg.port_max_circuits
 ) (
     input logic clk_i,
@@ -24,13 +25,22 @@ module crn_circuit
     // retiring contexts
     input logic           [Streams-1:0][   Ports-1:0] acq_port_busy_i,
     input crn_ack_state_t [  Ports-1:0][Contexts-1:0] ack_i,
+    input logic           [Streams-1:0][     Pes-1:0] pe_port_busy_i,
 
     // contexts and calendars
     output crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx_o,
     output logic          [Ports-1:0]               cal_valid_o,
-    output logic          [Ports-1:0]               cal_ctx_o
+    output logic          [Ports-1:0]               cal_ctx_o,
+
+    // processing port contexts and calendars
+    output crn_circ_ctx_t [Pes-1:0][Contexts-1:0] pe_ctx_o,
+    output logic          [Pes-1:0]               pe_cal_valid_o,
+    output logic          [Pes-1:0]               pe_cal_ctx_o
 );
 
+  // memory ports first, then processing ports, in one context table
+  localparam int unsigned AllPorts = Ports + Pes;
+  localparam int unsigned IndexBits = $clog2(AllPorts);
   localparam int unsigned PickBits = (Streams > 1) ? $clog2(Streams) : 1;
   localparam int unsigned LoadBits = 8;
   localparam int unsigned RetireHold = 4;
@@ -54,6 +64,18 @@ module crn_circuit
     logic [4:0] reserved;
   } ctx_entry_t;
 
+  // a port's load seen by one stream's commit
+  typedef struct packed {
+    logic own_live;
+    logic own_retiring;
+    logic [Contexts-1:0] own_index;
+    logic [4:0] own_slots;
+    logic [LoadBits-1:0] other_circuits;
+    logic [LoadBits-1:0] other_slots;
+    logic free_found;
+    logic [Contexts-1:0] free_index;
+  } port_load_t;
+
   // commit requests waiting for admission
   logic [Streams-1:0] request_q;
   crn_circ_entry_t [Streams-1:0] request_entry_q;
@@ -66,10 +88,10 @@ module crn_circuit
   crn_reject_e [Streams-1:0] reject_q;
   logic [PickBits-1:0] last_pick_q;
 
-  ctx_entry_t [Ports-1:0][Contexts-1:0] ctx_q;
-  ctx_entry_t [Ports-1:0][Contexts-1:0] ctx_d;
-  logic [Ports-1:0][Contexts-1:0][HoldBits-1:0] hold_q;
-  logic [Ports-1:0][Contexts-1:0][HoldBits-1:0] hold_d;
+  ctx_entry_t [AllPorts-1:0][Contexts-1:0] ctx_q;
+  ctx_entry_t [AllPorts-1:0][Contexts-1:0] ctx_d;
+  logic [AllPorts-1:0][Contexts-1:0][HoldBits-1:0] hold_q;
+  logic [AllPorts-1:0][Contexts-1:0][HoldBits-1:0] hold_d;
 
   logic [Streams-1:0] range_ok;
   logic [Streams-1:0] ring_ok;
@@ -78,17 +100,16 @@ module crn_circuit
   logic pick_valid;
   logic [PickBits-1:0] pick;
   crn_circ_entry_t pick_entry;
-  logic [MemPortBits-1:0] pick_port;
+  logic [IndexBits-1:0] pick_port;
+  logic [IndexBits-1:0] pick_pe;
+  logic pick_pe_on;
 
-  logic own_live;
-  logic own_retiring;
-  logic [Contexts-1:0] own_index;
-  logic [4:0] own_slots;
-  logic [LoadBits-1:0] other_circuits;
-  logic [LoadBits-1:0] other_slots;
-  logic [LoadBits-1:0] new_slots;
-  logic free_found;
-  logic [Contexts-1:0] free_index;
+  port_load_t mem_load;
+  port_load_t pe_load;
+  logic [LoadBits-1:0] mem_slots;
+  logic [LoadBits-1:0] pe_slots;
+  crn_reject_e mem_check;
+  crn_reject_e pe_check;
   crn_reject_e decision;
   logic accept;
 
@@ -126,44 +147,66 @@ module crn_circuit
   end
 
   assign pick_entry = request_entry_q[pick];
-  assign pick_port  = pick_entry.mem_port;
+  assign pick_port  = IndexBits'(pick_entry.mem_port);
 
   // port load without the picked stream
-  always_comb begin
-    own_live = 1'b0;
-    own_retiring = 1'b0;
-    own_index = '0;
-    own_slots = '0;
-    other_circuits = '0;
-    other_slots = '0;
-    free_found = 1'b0;
-    free_index = '0;
+  function automatic port_load_t load_of(input ctx_entry_t [Contexts-1:0] entries,
+                                         input logic [PickBits-1:0] stream);
+    port_load_t load;
+    load = '0;
     for (int unsigned c = 0; c < Contexts; c++) begin
-      ctx_entry_t entry;
-      entry = ctx_q[pick_port][c];
-      if (entry.state == CtxFree) begin
-        if (!free_found) begin
-          free_found = 1'b1;
-          free_index = Contexts'(c);
+      if (entries[c].state == CtxFree) begin
+        if (!load.free_found) begin
+          load.free_found = 1'b1;
+          load.free_index = Contexts'(c);
         end
-      end else if (entry.stream == StreamBits'(pick)) begin
-        if (entry.state == CtxLive) begin
-          own_live  = 1'b1;
-          own_index = Contexts'(c);
-          own_slots = entry.slots;
+      end else if (entries[c].stream == StreamBits'(stream)) begin
+        if (entries[c].state == CtxLive) begin
+          load.own_live  = 1'b1;
+          load.own_index = Contexts'(c);
+          load.own_slots = entries[c].slots;
         end else begin
-          own_retiring = 1'b1;
+          load.own_retiring = 1'b1;
         end
       end else begin
-        other_circuits = other_circuits + 1'b1;
-        other_slots = other_slots + LoadBits'(entry.reserved);
+        load.other_circuits = load.other_circuits + 1'b1;
+        load.other_slots = load.other_slots + LoadBits'(entries[c].reserved);
       end
     end
-    new_slots = LoadBits'(pick_entry.slots);
-    if (own_live && (own_slots > pick_entry.slots)) begin
-      new_slots = LoadBits'(own_slots);
+    return load;
+  endfunction
+
+  // a same-port change counts the larger of its slot counts
+  function automatic logic [LoadBits-1:0] slots_of(input logic own_live, input logic [4:0] own_slots,
+                                                    input logic [4:0] slots);
+    return (own_live && (own_slots > slots)) ? LoadBits'(own_slots) : LoadBits'(slots);
+  endfunction
+
+  // the admission check of one port
+  function automatic crn_reject_e check_of(input logic own_retiring,
+                                           input logic [LoadBits-1:0] other_circuits,
+                                           input logic [LoadBits-1:0] other_slots,
+                                           input logic [LoadBits-1:0] slots);
+    if (own_retiring) begin
+      return RejBusy;
+    end else if ((other_circuits + 1'b1) > MaxCircuits) begin
+      return RejPortCircuits;
+    end else if ((other_slots + slots) > MaxSlots) begin
+      return RejPortSlots;
     end
-  end
+    return RejNone;
+  endfunction
+
+  assign pick_pe_on = pick_entry.enable && pick_entry.pe_enable;
+  assign pick_pe = IndexBits'(Ports) + IndexBits'(pick_entry.pe_port);
+  assign mem_load = load_of(ctx_q[pick_port], pick);
+  assign pe_load = load_of(ctx_q[pick_pe], pick);
+  assign mem_slots = slots_of(mem_load.own_live, mem_load.own_slots, pick_entry.slots);
+  assign pe_slots = slots_of(pe_load.own_live, pe_load.own_slots, pick_entry.slots);
+  assign mem_check = check_of(mem_load.own_retiring, mem_load.other_circuits,
+                              mem_load.other_slots, mem_slots);
+  assign pe_check = check_of(pe_load.own_retiring, pe_load.other_circuits, pe_load.other_slots,
+                             pe_slots);
 
   // admission decision
   always_comb begin
@@ -173,15 +216,27 @@ module crn_circuit
         decision = RejSlotRange;
       end else if (!request_ring_ok_q[pick]) begin
         decision = RejRing;
-      end else if (own_retiring) begin
-        decision = RejBusy;
-      end else if ((other_circuits + 1'b1) > MaxCircuits) begin
-        decision = RejPortCircuits;
-      end else if ((other_slots + new_slots) > MaxSlots) begin
-        decision = RejPortSlots;
+      end else if (mem_check != RejNone) begin
+        decision = mem_check;
+      end else if (pick_pe_on) begin
+        decision = pe_check;
       end
     end
     accept = pick_valid && (decision == RejNone);
+  end
+
+  // ports of each pending entry
+  logic [Streams-1:0][AllPorts-1:0] next_on_port;
+
+  for (genvar s = 0; s < Streams; s++) begin : gen_next_port
+    for (genvar m = 0; m < AllPorts; m++) begin : gen_port
+      if (m < Ports) begin : gen_mem
+        assign next_on_port[s][m] = next_q[s].enable && (next_q[s].mem_port == MemPortBits'(m));
+      end else begin : gen_pe
+        assign next_on_port[s][m] = next_q[s].enable && next_q[s].pe_enable &&
+            (next_q[s].pe_port == 1'(m - Ports));
+      end
+    end
   end
 
   // context table: admission, apply and retirement
@@ -189,12 +244,16 @@ module crn_circuit
     ctx_d  = ctx_q;
     hold_d = hold_q;
 
-    for (int unsigned m = 0; m < Ports; m++) begin
+    for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         logic [StreamBits-1:0] stream;
         logic idle;
         stream = ctx_q[m][c].stream;
-        idle = !acq_port_busy_i[stream][m] && !ack_i[m][c].pending;
+        if (m < Ports) begin
+          idle = !acq_port_busy_i[stream][m] && !ack_i[m][c].pending;
+        end else begin
+          idle = !pe_port_busy_i[stream][m-Ports];
+        end
         hold_d[m][c] = '0;
         if ((ctx_q[m][c].state == CtxRetiring) && idle) begin
           if (hold_q[m][c] == HoldBits'(RetireHold - 1)) begin
@@ -208,14 +267,14 @@ module crn_circuit
 
     for (int unsigned s = 0; s < Streams; s++) begin
       if (entry_apply_i[s] && pending_q[s]) begin
-        for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned m = 0; m < AllPorts; m++) begin
           for (int unsigned c = 0; c < Contexts; c++) begin
             if (ctx_q[m][c].stream == StreamBits'(s)) begin
               if (ctx_q[m][c].state == CtxReserved) begin
                 ctx_d[m][c].state = CtxLive;
                 ctx_d[m][c].slots = next_q[s].slots;
               end else if (ctx_q[m][c].state == CtxLive) begin
-                if (next_q[s].enable && (next_q[s].mem_port == MemPortBits'(m))) begin
+                if (next_on_port[s][m]) begin
                   ctx_d[m][c].slots = next_q[s].slots;
                   ctx_d[m][c].reserved = next_q[s].slots;
                 end else begin
@@ -229,13 +288,23 @@ module crn_circuit
     end
 
     if (accept && pick_entry.enable) begin
-      if (own_live) begin
-        ctx_d[pick_port][own_index].reserved = new_slots[4:0];
+      if (mem_load.own_live) begin
+        ctx_d[pick_port][mem_load.own_index].reserved = mem_slots[4:0];
       end else begin
-        ctx_d[pick_port][free_index].state = CtxReserved;
-        ctx_d[pick_port][free_index].stream = StreamBits'(pick);
-        ctx_d[pick_port][free_index].slots = '0;
-        ctx_d[pick_port][free_index].reserved = pick_entry.slots;
+        ctx_d[pick_port][mem_load.free_index].state = CtxReserved;
+        ctx_d[pick_port][mem_load.free_index].stream = StreamBits'(pick);
+        ctx_d[pick_port][mem_load.free_index].slots = '0;
+        ctx_d[pick_port][mem_load.free_index].reserved = pick_entry.slots;
+      end
+    end
+    if (accept && pick_pe_on) begin
+      if (pe_load.own_live) begin
+        ctx_d[pick_pe][pe_load.own_index].reserved = pe_slots[4:0];
+      end else begin
+        ctx_d[pick_pe][pe_load.free_index].state = CtxReserved;
+        ctx_d[pick_pe][pe_load.free_index].stream = StreamBits'(pick);
+        ctx_d[pick_pe][pe_load.free_index].slots = '0;
+        ctx_d[pick_pe][pe_load.free_index].reserved = pick_entry.slots;
       end
     end
   end
@@ -298,17 +367,21 @@ module crn_circuit
   assign entry_pending_o = pending_q;
 
   // contexts and calendars
-  for (genvar m = 0; m < Ports; m++) begin : gen_port
+  crn_circ_ctx_t [AllPorts-1:0][Contexts-1:0] ctx_all;
+  logic [AllPorts-1:0] cal_valid_all;
+  logic [AllPorts-1:0] cal_ctx_all;
+
+  for (genvar m = 0; m < AllPorts; m++) begin : gen_port
     logic [Contexts-1:0] live;
     logic [Contexts-1:0][4:0] slots;
 
     for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
       assign live[c] = (ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring);
       assign slots[c] = ctx_q[m][c].slots;
-      assign ctx_o[m][c].valid = live[c];
-      assign ctx_o[m][c].retiring = (ctx_q[m][c].state == CtxRetiring);
-      assign ctx_o[m][c].stream = ctx_q[m][c].stream;
-      assign ctx_o[m][c].slots = ctx_q[m][c].slots;
+      assign ctx_all[m][c].valid = live[c];
+      assign ctx_all[m][c].retiring = (ctx_q[m][c].state == CtxRetiring);
+      assign ctx_all[m][c].stream = ctx_q[m][c].stream;
+      assign ctx_all[m][c].slots = ctx_q[m][c].slots;
     end
 
     crn_circuit_cal #(
@@ -318,10 +391,17 @@ module crn_circuit
         .rst_ni     (rst_ni),
         .ctx_valid_i(live),
         .ctx_slots_i(slots),
-        .cal_valid_o(cal_valid_o[m]),
-        .cal_ctx_o  (cal_ctx_o[m])
+        .cal_valid_o(cal_valid_all[m]),
+        .cal_ctx_o  (cal_ctx_all[m])
     );
   end
+
+  assign ctx_o = ctx_all[Ports-1:0];
+  assign cal_valid_o = cal_valid_all[Ports-1:0];
+  assign cal_ctx_o = cal_ctx_all[Ports-1:0];
+  assign pe_ctx_o = ctx_all[AllPorts-1:Ports];
+  assign pe_cal_valid_o = cal_valid_all[AllPorts-1:Ports];
+  assign pe_cal_ctx_o = cal_ctx_all[AllPorts-1:Ports];
 
 `ifndef SYNTHESIS
   initial begin
@@ -331,20 +411,25 @@ module crn_circuit
     else $fatal(1, "stream number too narrow");
   end
 
-  logic [Ports-1:0][LoadBits-1:0] port_reserved;
+  logic [AllPorts-1:0][LoadBits-1:0] port_reserved;
   logic [Streams-1:0][3:0] stream_live;
+  logic [Streams-1:0][3:0] stream_pe_live;
   logic [Streams-1:0][3:0] stream_reserved;
   always_comb begin
     port_reserved = '0;
     stream_live = '0;
+    stream_pe_live = '0;
     stream_reserved = '0;
-    for (int unsigned m = 0; m < Ports; m++) begin
+    for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         if (ctx_q[m][c].state != CtxFree) begin
           port_reserved[m] = port_reserved[m] + LoadBits'(ctx_q[m][c].reserved);
         end
-        if (ctx_q[m][c].state == CtxLive) begin
+        if ((ctx_q[m][c].state == CtxLive) && (m < Ports)) begin
           stream_live[ctx_q[m][c].stream] = stream_live[ctx_q[m][c].stream] + 1'b1;
+        end
+        if ((ctx_q[m][c].state == CtxLive) && (m >= Ports)) begin
+          stream_pe_live[ctx_q[m][c].stream] = stream_pe_live[ctx_q[m][c].stream] + 1'b1;
         end
         if (ctx_q[m][c].state == CtxReserved) begin
           stream_reserved[ctx_q[m][c].stream] = stream_reserved[ctx_q[m][c].stream] + 1'b1;
@@ -353,7 +438,7 @@ module crn_circuit
     end
   end
 
-  for (genvar m = 0; m < Ports; m++) begin : gen_port_sva
+  for (genvar m = 0; m < AllPorts; m++) begin : gen_port_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) port_reserved[m] <= MaxSlots);
     for (genvar c = 0; c < Contexts; c++) begin : gen_ctx_sva
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -369,6 +454,7 @@ module crn_circuit
 
   for (genvar s = 0; s < Streams; s++) begin : gen_stream_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) stream_live[s] <= 4'd1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stream_pe_live[s] <= 4'd1);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (stream_reserved[s] != '0) |-> pending_q[s]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_q[s] && pending_q[s]));
@@ -376,7 +462,9 @@ module crn_circuit
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   accept && pick_entry.enable && !own_live |-> free_found);
+                   accept && pick_entry.enable && !mem_load.own_live |-> mem_load.free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && pick_pe_on && !pe_load.own_live |-> pe_load.free_found);
 `endif
 
 endmodule

@@ -4,6 +4,7 @@ rtl/crn_fifo.sv
 rtl/crn_acq_in_link.sv
 rtl/crn_acq_in_desc.sv
 rtl/crn_acq_in_segbuf.sv
+rtl/crn_acq_in_pe.sv
 rtl/crn_acq_in_stream.sv
 rtl/crn_acq_in.sv
 rtl/crn_circuit_cal.sv
@@ -12,6 +13,7 @@ rtl/crn_xbar_sched.sv
 rtl/crn_xbar_ledger.sv
 rtl/crn_xbar_queue_bank.sv
 rtl/crn_xbar_queue.sv
+rtl/crn_xbar_pe.sv
 rtl/crn_xbar.sv
 rtl/crn_mem_br_ctx.sv
 rtl/crn_mem_br.sv

@@ -170,12 +170,12 @@ module crn_switch
   logic                                                      order_ready;
   logic                                                      contain_valid;
   crn_ctl_msg_t                                              contain_msg;
-  // port recovery notices and the processing egress are not built yet
+  // port recovery notices are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      contain_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [NumPe-1:0]                               pe_ctl_valid;
   crn_ctl_msg_t    [NumPe-1:0]                               pe_ctl_msg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            [NumPe-1:0]                               pe_ctl_ready;
   logic                                                      mod_open;
   logic            [StreamBits-1:0]                          mod_port;
@@ -195,6 +195,33 @@ module crn_switch
   logic            [14:0]                                    port_clear;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
+
+  // processing egress
+  crn_circ_ctx_t   [NumPe-1:0][NumCtx-1:0]                   pe_ctx;
+  logic            [NumPe-1:0]                               pe_cal_valid;
+  logic            [NumPe-1:0]                               pe_cal_ctx;
+  logic            [NumAcq-1:0][NumPe-1:0]                   pe_port_busy;
+  logic            [NumAcq-1:0]                              pe_pkt_ready;
+  logic            [NumAcq-1:0]                              pe_pkt_port;
+  logic            [NumAcq-1:0][4:0]                         pe_pkt_len;
+  logic            [NumAcq-1:0][8:0]                         pe_backlog;
+  logic            [NumAcq-1:0]                              pe_pkt_grant;
+  logic            [NumAcq-1:0]                              pe_beat_valid;
+  logic            [NumAcq-1:0][DataBits-1:0]                pe_beat_data;
+  logic            [NumAcq-1:0]                              pe_beat_pop;
+  logic            [NumAcq-1:0]                              pe_abort;
+  logic            [NumAcq-1:0]                              pe_gap_valid;
+  logic            [NumAcq-1:0]                              pe_gap_port;
+  logic            [NumAcq-1:0][PayloadBits-1:0]             pe_gap_seq;
+  logic            [NumAcq-1:0]                              pe_gap_ready;
+
+  // containment of the processing ports, fenced once the containment sequence drives it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [14:0]                                    fence;
+  logic            [NumPe-1:0]                               pe_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fence = '0;
 
   // acquisition ports
   for (genvar s = 0; s < NumAcq; s++) begin : g_acq
@@ -258,6 +285,21 @@ module crn_switch
         .wdat_port_o    (wdat_port[s]),
         .wdat_ready_i   (wdat_ready[s]),
         .port_busy_o    (port_busy[s]),
+        .pe_pkt_ready_o (pe_pkt_ready[s]),
+        .pe_pkt_port_o  (pe_pkt_port[s]),
+        .pe_pkt_len_o   (pe_pkt_len[s]),
+        .pe_backlog_o   (pe_backlog[s]),
+        .pe_pkt_grant_i (pe_pkt_grant[s]),
+        .pe_beat_valid_o(pe_beat_valid[s]),
+        .pe_beat_data_o (pe_beat_data[s]),
+        .pe_beat_pop_i  (pe_beat_pop[s]),
+        .pe_abort_o     (pe_abort[s]),
+        .pe_gap_valid_o (pe_gap_valid[s]),
+        .pe_gap_port_o  (pe_gap_port[s]),
+        .pe_gap_seq_o   (pe_gap_seq[s]),
+        .pe_gap_ready_i (pe_gap_ready[s]),
+        .pe_fence_i     (fence[PortPe0+:NumPe]),
+        .pe_busy_o      (pe_port_busy[s]),
         .accepted_seq_o (accepted_seq[s]),
         .issued_seq_o   (issued_seq[s]),
         .stop_done_i    (stop_done[s]),
@@ -284,9 +326,13 @@ module crn_switch
       .entry_apply_i  (entry_apply),
       .acq_port_busy_i(port_busy),
       .ack_i          (ack),
+      .pe_port_busy_i (pe_port_busy),
       .ctx_o          (ctx),
       .cal_valid_o    (cal_valid),
-      .cal_ctx_o      (cal_ctx)
+      .cal_ctx_o      (cal_ctx),
+      .pe_ctx_o       (pe_ctx),
+      .pe_cal_valid_o (pe_cal_valid),
+      .pe_cal_ctx_o   (pe_cal_ctx)
   );
 
   // egress scheduling, queues and write buffer
@@ -315,7 +361,33 @@ module crn_switch
       .wdat_port_i   (req_wdat_port),
       .wdat_i        (req_wdat),
       .wdat_ready_o  (req_wdat_ready),
-      .sw_cfg_i      (sw_cfg)
+      .sw_cfg_i      (sw_cfg),
+      .pe_ctx_i       (pe_ctx),
+      .pe_cal_valid_i (pe_cal_valid),
+      .pe_cal_ctx_i   (pe_cal_ctx),
+      .pe_pkt_ready_i (pe_pkt_ready),
+      .pe_pkt_port_i  (pe_pkt_port),
+      .pe_pkt_len_i   (pe_pkt_len),
+      .pe_backlog_i   (pe_backlog),
+      .pe_pkt_grant_o (pe_pkt_grant),
+      .pe_beat_valid_i(pe_beat_valid),
+      .pe_beat_data_i (pe_beat_data),
+      .pe_beat_pop_o  (pe_beat_pop),
+      .pe_abort_i     (pe_abort),
+      .pe_gap_valid_i (pe_gap_valid),
+      .pe_gap_port_i  (pe_gap_port),
+      .pe_gap_seq_i   (pe_gap_seq),
+      .pe_gap_ready_o (pe_gap_ready),
+      .pe_msg_valid_i (pe_ctl_valid),
+      .pe_msg_i       (pe_ctl_msg),
+      .pe_msg_ready_o (pe_ctl_ready),
+      .pe_valid_o     (pe_valid_o),
+      .pe_data_o      (pe_data_o),
+      .pe_side_o      (pe_side_o),
+      .pe_credit_i    (pe_credit_i),
+      .pe_fence_i     (fence[PortPe0+:NumPe]),
+      .pe_clear_i     (port_clear[PortPe0+:NumPe]),
+      .pe_quiet_o     (pe_quiet)
   );
 
   // memory ports
@@ -445,8 +517,6 @@ module crn_switch
   );
 
   // control network
-  assign pe_ctl_ready = '0;
-
   crn_ctl_net #(
       .Cfg(Cfg)
   ) u_ctl_net (
@@ -600,10 +670,5 @@ module crn_switch
   // the containment unit sends no message until port recovery is built
   assign contain_valid = 1'b0;
   assign contain_msg   = '0;
-
-  // processing egress not built
-  assign pe_valid_o = '0;
-  assign pe_data_o  = '0;
-  assign pe_side_o  = '0;
 
 endmodule

@@ -4,7 +4,9 @@ module crn_xbar
     parameter crn_cfg_t Cfg = CrnCfgFull,
     localparam int unsigned Ports = Cfg.mem_ports,
     localparam int unsigned Contexts = Cfg.port_max_circuits,
-    localparam int unsigned Reqs = Cfg.req_ports
+    localparam int unsigned Reqs = Cfg.req_ports,
+    localparam int unsigned Pes = Cfg.pe_ports,
+    localparam int unsigned Streams = Cfg.acq_ports
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,7 +37,35 @@ module crn_xbar
     input  crn_w_t       [Reqs-1:0]                  wdat_i,
     output logic         [Reqs-1:0]                  wdat_ready_o,
 
-    input crn_sw_cfg_t sw_cfg_i
+    input crn_sw_cfg_t sw_cfg_i,
+
+    // processing links: circuits, readers, control messages and containment
+    input  crn_circ_ctx_t  [    Pes-1:0][   Contexts-1:0] pe_ctx_i,
+    input  logic           [    Pes-1:0]                  pe_cal_valid_i,
+    input  logic           [    Pes-1:0]                  pe_cal_ctx_i,
+    input  logic           [Streams-1:0]                  pe_pkt_ready_i,
+    input  logic           [Streams-1:0]                  pe_pkt_port_i,
+    input  logic           [Streams-1:0][            4:0] pe_pkt_len_i,
+    input  logic           [Streams-1:0][            8:0] pe_backlog_i,
+    output logic           [Streams-1:0]                  pe_pkt_grant_o,
+    input  logic           [Streams-1:0]                  pe_beat_valid_i,
+    input  logic           [Streams-1:0][   DataBits-1:0] pe_beat_data_i,
+    output logic           [Streams-1:0]                  pe_beat_pop_o,
+    input  logic           [Streams-1:0]                  pe_abort_i,
+    input  logic           [Streams-1:0]                  pe_gap_valid_i,
+    input  logic           [Streams-1:0]                  pe_gap_port_i,
+    input  logic           [Streams-1:0][PayloadBits-1:0] pe_gap_seq_i,
+    output logic           [Streams-1:0]                  pe_gap_ready_o,
+    input  logic           [    Pes-1:0]                  pe_msg_valid_i,
+    input  crn_ctl_msg_t   [    Pes-1:0]                  pe_msg_i,
+    output logic           [    Pes-1:0]                  pe_msg_ready_o,
+    output logic           [    Pes-1:0]                  pe_valid_o,
+    output logic           [    Pes-1:0][   DataBits-1:0] pe_data_o,
+    output crn_pe_side_t   [    Pes-1:0]                  pe_side_o,
+    input  crn_pe_credit_t [    Pes-1:0]                  pe_credit_i,
+    input  logic           [    Pes-1:0]                  pe_fence_i,
+    input  logic           [    Pes-1:0]                  pe_clear_i,
+    output logic           [    Pes-1:0]                  pe_quiet_o
 );
 
   localparam int unsigned LenBits = 5;
@@ -108,6 +138,58 @@ module crn_xbar
     );
   end
 
+  // processing link schedulers, each stream's packets go to one link at a time
+  logic [Pes-1:0][Streams-1:0] pe_grant;
+  logic [Pes-1:0][Streams-1:0] pe_pop;
+  logic [Pes-1:0][Streams-1:0] pe_gap_ready;
+
+  for (genvar q = 0; q < Pes; q++) begin : gen_pe
+    crn_xbar_pe #(
+        .Cfg (Cfg),
+        .Port(q)
+    ) u_pe (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .ctx_i        (pe_ctx_i[q]),
+        .cal_valid_i  (pe_cal_valid_i[q]),
+        .cal_ctx_i    (pe_cal_ctx_i[q]),
+        .pkt_ready_i  (pe_pkt_ready_i),
+        .pkt_port_i   (pe_pkt_port_i),
+        .pkt_len_i    (pe_pkt_len_i),
+        .backlog_i    (pe_backlog_i),
+        .pkt_grant_o  (pe_grant[q]),
+        .beat_valid_i (pe_beat_valid_i),
+        .beat_data_i  (pe_beat_data_i),
+        .beat_pop_o   (pe_pop[q]),
+        .abort_i      (pe_abort_i),
+        .gap_valid_i  (pe_gap_valid_i),
+        .gap_port_i   (pe_gap_port_i),
+        .gap_seq_i    (pe_gap_seq_i),
+        .gap_ready_o  (pe_gap_ready[q]),
+        .msg_valid_i  (pe_msg_valid_i[q]),
+        .msg_i        (pe_msg_i[q]),
+        .msg_ready_o  (pe_msg_ready_o[q]),
+        .link_valid_o (pe_valid_o[q]),
+        .link_data_o  (pe_data_o[q]),
+        .link_side_o  (pe_side_o[q]),
+        .link_credit_i(pe_credit_i[q]),
+        .fence_i      (pe_fence_i[q]),
+        .clear_i      (pe_clear_i[q]),
+        .quiet_o      (pe_quiet_o[q])
+    );
+  end
+
+  always_comb begin
+    pe_pkt_grant_o = '0;
+    pe_beat_pop_o  = '0;
+    pe_gap_ready_o = '0;
+    for (int unsigned q = 0; q < Pes; q++) begin
+      pe_pkt_grant_o |= pe_grant[q];
+      pe_beat_pop_o  |= pe_pop[q];
+      pe_gap_ready_o |= pe_gap_ready[q];
+    end
+  end
+
   crn_xbar_ledger #(
       .Cfg(Cfg)
   ) u_ledger (
@@ -125,5 +207,15 @@ module crn_xbar
       .positive_o     (positive),
       .round_o        (round)
   );
+
+`ifndef SYNTHESIS
+  // a stream's packets, beats and gap events are taken by one link at a time
+  for (genvar s = 0; s < Streams; s++) begin : gen_pe_sva
+    pe_one_link :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $onehot0({pe_grant[1][s], pe_grant[0][s]}) && $onehot0({pe_pop[1][s], pe_pop[0][s]}) &&
+        $onehot0({pe_gap_ready[1][s], pe_gap_ready[0][s]}));
+  end
+`endif
 
 endmodule

@@ -10,6 +10,7 @@ module crn_tb_pe_sink #(
 );
   import crn_tb_pkg::*;
 
+  // takes every flit and frees its entry at once; the full protocol check is not made here
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_o <= '0;
@@ -18,8 +19,7 @@ module crn_tb_pe_sink #(
     end else begin
       if (valid_i) begin
         pe_h[Port].flits++;
-        if (pe_h[Port].flits == 1)
-          tb_fail($sformatf("pe %0d: flit on the processing link, which must stay idle", Port));
+        pe_h[Port].take(data_i, side_i);
       end
       credit_o.bulk <= !pe_h[Port].withhold && pe_h[Port].bulk_left > 0;
       credit_o.ctl  <= !pe_h[Port].withhold && pe_h[Port].ctl_left > 0;

@@ -261,6 +261,45 @@ package crn_tb_pkg;
     int bulk_left = 0;
     int ctl_left = 0;
     longint unsigned flits = 0;
+    longint unsigned beats = 0;
+    longint unsigned aborts = 0;
+    longint unsigned gap_events = 0;
+    longint unsigned events = 0;
+    longint unsigned order_errors = 0;
+    longint last_tx[8] = '{default: -1};
+    longint packet_tx[$];
+    int packet_stream = -1;
+
+    // frees each entry at once, and keeps the beats of completed packets in order per stream
+    function void take(logic [511:0] data, crn_pe_side_t side);
+      int stream;
+      longint tx;
+      crn_ctl_msg_t msg;
+      if (side.ctl) begin
+        ctl_left++;
+        msg = data[63:0];
+        if (msg.opcode == OpGapEvent) gap_events++;
+        else events++;
+        return;
+      end
+      bulk_left++;
+      if (side.first) packet_tx.delete();
+      if (side.abort) begin
+        aborts++;
+        packet_tx.delete();
+        return;
+      end
+      if (crn_model_beat_decode(data, stream, tx) == 0 || stream != side.stream) order_errors++;
+      packet_tx.push_back(tx);
+      if (side.last) begin
+        foreach (packet_tx[k]) begin
+          if (packet_tx[k] <= last_tx[side.stream]) order_errors++;
+          last_tx[side.stream] = packet_tx[k];
+          beats++;
+        end
+        packet_tx.delete();
+      end
+    endfunction
   endclass
 
   `include "crn_tb_acq_model.svh"

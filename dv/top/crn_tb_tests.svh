@@ -112,6 +112,54 @@ task automatic test_stream_one();
       port, base, size, crn_model_query(0, QAccepted), crn_model_query(0, QTrigAddr), latency);
 endtask
 
+// three streams copied to the engines, which return every credit at once: every accepted beat
+// reaches its engine once, in order, with no abort and no gap event
+task automatic test_pe_copy();
+  int engine[3] = '{0, 1, 0};
+  longint unsigned accepted;
+  longint unsigned expect_beats[2] = '{0, 0};
+  set_max_cycles(120000);
+  for (int e = 0; e < P; e++) begin
+    pe_h[e].withhold = 0;
+    pe_h[e].bulk_credits = 16;
+    pe_h[e].ctl_credits = 16;
+  end
+  reset_dut();
+  wait_link_credits();
+  for (int s = 0; s < 3; s++) begin
+    crn_model_allow_gaps(s, 0);
+    stream_config(s, s, 64'h0010_0000 + 64'(s) * 64'h10_0000, 64 * 1024, 1500 + 100 * s, 27, 0,
+                  engine[s]);
+    stream_arm(s);
+    acq_h[s].mark_on_trigger = 1;
+  end
+  reg_write(ra(RegIrqEnable), 32'h2);
+  for (int s = 0; s < 3; s++) start_bulk(s, -1);
+  wait_bulk_sent(0, 1200);
+  u_trig.fire(1);
+  for (int s = 0; s < 3; s++) wait_stream_done(s, 0, 40000);
+  for (int s = 0; s < 3; s++) stop_bulk(s);
+  wait_quiet();
+  repeat (200) @(posedge clk);
+  for (int s = 0; s < 3; s++) begin
+    accepted = crn_model_query(s, QAccepted);
+    expect_beats[engine[s]] += accepted;
+    tb_check(pe_h[engine[s]].last_tx[s] == longint'(accepted) - 1, $sformatf(
+             "pe copy of stream %0d ends at beat %0d, %0d beats accepted", s,
+             pe_h[engine[s]].last_tx[s], accepted));
+  end
+  for (int e = 0; e < P; e++) begin
+    tb_check(pe_h[e].beats == expect_beats[e], $sformatf(
+             "pe %0d received %0d beats in completed packets, expected %0d", e, pe_h[e].beats,
+             expect_beats[e]));
+    tb_check(pe_h[e].aborts == 0 && pe_h[e].gap_events == 0 && pe_h[e].order_errors == 0,
+             $sformatf("pe %0d: %0d aborts, %0d gap events, %0d beats out of order", e,
+                       pe_h[e].aborts, pe_h[e].gap_events, pe_h[e].order_errors));
+  end
+  for (int s = 0; s < 3; s++) readback_ring(s);
+  $display("pe_copy: %0d and %0d beats delivered to pe0 and pe1", pe_h[0].beats, pe_h[1].beats);
+endtask
+
 // regions of the requesters, 4 GiB apart in global addresses and 1 GiB apart on every port
 function automatic longint unsigned region_of(int requester);
   return 64'h1_0000_0000 * longint'(requester + 1);
@@ -1483,6 +1531,7 @@ endtask
 task automatic run_test(string name);
   case (name)
     "stream_one": test_stream_one();
+    "pe_copy": test_pe_copy();
     "stream_eight": test_stream_eight();
     "stream_eight_flush": test_stream_eight(1);
     "stall_phase": test_stall_phase();

@@ -73,12 +73,13 @@ endtask
 
 // stream configuration through the registers and a commit
 task automatic stream_config(int s, int port, longint unsigned base, longint unsigned size,
-                             int post, int slots = 27, int expect_reject = 0);
+                             int post, int slots = 27, int expect_reject = 0, int pe = -1);
   logic [31:0] cfg;
   logic [31:0] status;
   longint unsigned commit_at;
   int polls = 0;
   cfg = 32'(slots) << 8 | 32'(port) << 1 | 32'd1;
+  if (pe >= 0) cfg |= 32'h8 | 32'(pe) << 4;
   reg_write(stream_reg(RegStrCfg, s), cfg);
   reg_write(stream_reg(RegStrRingBaseLo, s), base[31:0]);
   reg_write(stream_reg(RegStrRingBaseHi, s), 32'(base[37:32]));

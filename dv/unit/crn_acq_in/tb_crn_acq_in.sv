@@ -66,6 +66,14 @@ module tb_crn_acq_in;
   crn_trig_rec_t trig_rec;
   logic [31:0] stat_discard;
 
+  // a processing copy taken at random keeps the read port shared with the memory reader
+  logic pe_pkt_ready;
+  logic pe_beat_valid;
+  logic pe_gap_valid;
+  logic pe_take;
+
+  always_ff @(posedge clk) pe_take <= ($urandom_range(0, 3) != 0);
+
   crn_acq_in #(
       .Cfg   (Cfg),
       .Stream(StreamId)
@@ -106,6 +114,21 @@ module tb_crn_acq_in;
       .wdat_port_o    (wdat_port),
       .wdat_ready_i   (wdat_ready),
       .port_busy_o    (port_busy),
+      .pe_pkt_ready_o (pe_pkt_ready),
+      .pe_pkt_port_o  (),
+      .pe_pkt_len_o   (),
+      .pe_backlog_o   (),
+      .pe_pkt_grant_i (pe_pkt_ready && pe_take),
+      .pe_beat_valid_o(pe_beat_valid),
+      .pe_beat_data_o (),
+      .pe_beat_pop_i  (pe_beat_valid && pe_take),
+      .pe_abort_o     (),
+      .pe_gap_valid_o (pe_gap_valid),
+      .pe_gap_port_o  (),
+      .pe_gap_seq_o   (),
+      .pe_gap_ready_i (pe_gap_valid && pe_take),
+      .pe_fence_i     ('0),
+      .pe_busy_o      (),
       .accepted_seq_o (accepted_seq),
       .issued_seq_o   (issued_seq),
       .stop_done_i    (stop_done),
@@ -895,6 +918,8 @@ module tb_crn_acq_in;
     end else if (req_entry && !entry_pending) begin
       entry_pending <= 1'b1;
       entry_next <= req_entry_value;
+      entry_next.pe_enable <= ($urandom_range(0, 1) != 0);
+      entry_next.pe_port <= 1'($urandom_range(0, 1));
       pending_cycle = cycle;
       req_entry = 1'b0;
       if (entry_running)
@@ -1617,6 +1642,7 @@ module tb_crn_acq_in;
     rst_n <= 1'b1;
     entry_pending <= 1'b1;
     entry_next <= first_entry;
+    entry_next.pe_enable <= 1'b1;
     pending_cycle = cycle;
     entry_running = 1'b0;
     arm <= 1'b1;

@@ -13,7 +13,10 @@ module tb_crn_circuit_case
 );
 
   localparam int unsigned Streams = Cfg.acq_ports;
-  localparam int unsigned Ports = Cfg.mem_ports;
+  localparam int unsigned MemPorts = Cfg.mem_ports;
+  localparam int unsigned Pes = Cfg.pe_ports;
+  // memory ports, then processing ports
+  localparam int unsigned Ports = MemPorts + Pes;
   localparam int unsigned Contexts = Cfg.port_max_circuits;
   localparam int unsigned CalSlots = Cfg.cal_slots;
   localparam int unsigned RebuildCycles = 65;
@@ -45,6 +48,13 @@ module tb_crn_circuit_case
   crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx;
   logic [Ports-1:0] cal_valid;
   logic [Ports-1:0] cal_ctx;
+  logic [Streams-1:0][MemPorts-1:0] mem_busy;
+  logic [Streams-1:0][Pes-1:0] pe_busy;
+
+  for (genvar g = 0; g < Streams; g++) begin : gen_busy
+    assign mem_busy[g] = port_busy[g][MemPorts-1:0];
+    assign pe_busy[g]  = port_busy[g][Ports-1:MemPorts];
+  end
 
   assign dut_rst_n = rst_ni && local_rst_n;
 
@@ -61,11 +71,15 @@ module tb_crn_circuit_case
       .entry_next_o   (entry_next),
       .entry_pending_o(entry_pending),
       .entry_apply_i  (entry_apply),
-      .acq_port_busy_i(port_busy),
-      .ack_i          (ack),
-      .ctx_o          (ctx),
-      .cal_valid_o    (cal_valid),
-      .cal_ctx_o      (cal_ctx)
+      .acq_port_busy_i(mem_busy),
+      .ack_i          (ack[MemPorts-1:0]),
+      .pe_port_busy_i (pe_busy),
+      .ctx_o          (ctx[MemPorts-1:0]),
+      .cal_valid_o    (cal_valid[MemPorts-1:0]),
+      .cal_ctx_o      (cal_ctx[MemPorts-1:0]),
+      .pe_ctx_o       (ctx[Ports-1:MemPorts]),
+      .pe_cal_valid_o (cal_valid[Ports-1:MemPorts]),
+      .pe_cal_ctx_o   (cal_ctx[Ports-1:MemPorts])
   );
 
   // reference model, cycle by cycle
@@ -129,18 +143,24 @@ module tb_crn_circuit_case
     return (base % 4096 == 0) && (size % 4096 == 0) && (size != 0) && (base + size <= LocalSpace);
   endfunction
 
-  // admission as the specification states it
+  // admission as the specification states it: the memory port, then the processing port
   function automatic crn_reject_e admit(input int unsigned s, input crn_circ_entry_t entry);
-    int unsigned p;
+    crn_reject_e reason;
+    if (!entry.enable) return RejNone;
+    if (!range_ok(entry)) return RejSlotRange;
+    if (!ring_ok(entry)) return RejRing;
+    reason = admit_port(s, entry, entry.mem_port);
+    if ((reason == RejNone) && entry.pe_enable) reason = admit_port(s, entry, MemPorts + entry.pe_port);
+    return reason;
+  endfunction
+
+  function automatic crn_reject_e admit_port(input int unsigned s, input crn_circ_entry_t entry,
+                                             input int unsigned p);
     int unsigned others;
     int unsigned other_slots;
     int unsigned own;
     bit own_live;
     bit own_retiring;
-    if (!entry.enable) return RejNone;
-    if (!range_ok(entry)) return RejSlotRange;
-    if (!ring_ok(entry)) return RejRing;
-    p = entry.mem_port;
     others = 0;
     other_slots = 0;
     own = 0;
@@ -316,7 +336,7 @@ module tb_crn_circuit_case
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         bit quiet;
-        quiet = !port_busy[m_stream[m][c]][m] && !ack[m][c].pending;
+        quiet = !port_busy[m_stream[m][c]][m] && ((m >= MemPorts) || !ack[m][c].pending);
         if ((m_state[m][c] == MRetiring) && quiet) begin
           if (m_hold[m][c] == RetireCycles - 1) begin
             next_state[m][c] = MFree;
@@ -341,7 +361,7 @@ module tb_crn_circuit_case
             next_state[m][c] = MLive;
             next_slots[m][c] = m_next[s].slots;
           end else if (m_state[m][c] == MLive) begin
-            if (m_next[s].enable && (m_next[s].mem_port == m)) begin
+            if (on_port(m_next[s], m)) begin
               next_slots[m][c] = m_next[s].slots;
               next_reserved[m][c] = m_next[s].slots;
             end else begin
@@ -374,10 +394,9 @@ module tb_crn_circuit_case
       if (reason == RejNone) begin
         m_pending[pick] = 1;
         m_next[pick] = entry;
-        if (entry.enable) begin
-          int unsigned p;
+        for (int unsigned p = 0; p < Ports; p++) begin
           bit own_found;
-          p = entry.mem_port;
+          if (!on_port(entry, p)) continue;
           own_found = 0;
           for (int unsigned c = 0; c < Contexts; c++) begin
             if ((m_state[p][c] == MLive) && (m_stream[p][c] == pick)) begin
@@ -453,13 +472,18 @@ module tb_crn_circuit_case
     end
   endtask
 
+  function automatic bit on_port(input crn_circ_entry_t entry, input int unsigned m);
+    if (m < MemPorts) return entry.enable && (entry.mem_port == m);
+    return entry.enable && entry.pe_enable && (entry.pe_port == m - MemPorts);
+  endfunction
+
   function automatic crn_circ_entry_t random_entry(input int unsigned s);
     crn_circ_entry_t entry;
     int unsigned kind;
     entry = '0;
     entry.enable = $urandom_range(0, 9) != 0;
-    entry.mem_port = MemPortBits'($urandom_range(0, Ports - 1));
-    entry.pe_enable = 1'($urandom_range(0, 1));
+    entry.mem_port = MemPortBits'($urandom_range(0, MemPorts - 1));
+    entry.pe_enable = $urandom_range(0, 2) == 0;
     entry.pe_port = 1'($urandom_range(0, 1));
     entry.post_count = $urandom();
     kind = $urandom_range(0, 19);
@@ -721,11 +745,85 @@ module tb_crn_circuit_case
 
     // every stream commits in the same cycle
     for (int unsigned s = 0; s < Streams; s++) begin
-      want_entry[s]  = make_entry(1, s % Ports, 1 + s, 64'h0);
+      want_entry[s]  = make_entry(1, s % MemPorts, 1 + s, 64'h0);
       want_commit[s] = 1'b1;
     end
     repeat (Streams + 4) @(posedge clk_i);
     for (int unsigned s = 0; s < Streams; s++) wait_applied(s);
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+    directed_pe();
+  endtask
+
+  function automatic crn_circ_entry_t make_pe_entry(input int unsigned port, input int unsigned pe,
+                                                    input int unsigned slots);
+    crn_circ_entry_t entry;
+    entry = make_entry(1, port, slots, 64'h0);
+    entry.pe_enable = 1'b1;
+    entry.pe_port = 1'(pe);
+    return entry;
+  endfunction
+
+  // processing ports: admission, moves and disables of the copy
+  task automatic directed_pe();
+    int unsigned c;
+    int unsigned slots;
+    int unsigned second;
+    crn_circ_entry_t entry;
+    slots  = Cfg.circ_max_slots;
+    second = (Cfg.port_max_slots - slots < slots) ? Cfg.port_max_slots - slots : slots;
+    local_reset();
+
+    // a full processing port takes no third circuit, whatever the memory port has left
+    commit_expect(0, make_pe_entry(0, 0, slots), RejNone);
+    commit_expect(1, make_pe_entry(1, 0, second), RejNone);
+    wait_applied(0);
+    wait_applied(1);
+    commit_expect(2, make_pe_entry(2, 0, 1), RejPortCircuits);
+    commit_expect(2, make_pe_entry(2, 1, slots), RejNone);
+    wait_applied(2);
+    if (2 * Cfg.circ_max_slots > Cfg.port_max_slots) begin
+      commit_expect(3, make_pe_entry(3, 1, Cfg.port_max_slots - slots + 1), RejPortSlots);
+    end
+
+    // the memory port is checked first
+    commit_expect(3, make_entry(1, 0, 1, 64'h0), RejNone);
+    wait_applied(3);
+    commit_expect(4, make_pe_entry(0, 0, 1), RejPortCircuits);
+    commit_expect(3, make_entry(0, 0, 0, 64'h0), RejNone);
+    wait_applied(3);
+    repeat (RetireCycles + 2) @(posedge clk_i);
+
+    // a copy moved to the other engine keeps its old context while the reader is busy there
+    hold_busy[0][MemPorts] = 1'b1;
+    commit_expect(0, make_pe_entry(0, 1, Cfg.port_max_slots - slots), RejNone);
+    wait_applied(0);
+    repeat (5) @(posedge clk_i);
+    find_ctx(0, MemPorts, c);
+    if (!ctx_found || (m_state[MemPorts][c] != MRetiring)) fail("moved copy has no retiring context");
+    find_ctx(0, MemPorts + 1, c);
+    if (!ctx_found || (m_state[MemPorts+1][c] != MLive)) fail("moved copy has no live context");
+    commit_expect(0, make_pe_entry(0, 0, 12), RejBusy);
+    commit_expect(3, make_pe_entry(3, 0, 3), RejPortCircuits);
+    repeat (20) @(posedge clk_i);
+    find_ctx(0, MemPorts, c);
+    if (!ctx_found) fail("copy context retired while its reader was busy");
+    hold_busy[0][MemPorts] = 1'b0;
+    repeat (RetireCycles + 2) @(posedge clk_i);
+    find_ctx(0, MemPorts, c);
+    if (ctx_found) fail("copy context not retired");
+    commit_expect(3, make_pe_entry(3, 0, 3), RejNone);
+    wait_applied(3);
+
+    // disabling the copy alone keeps the memory circuit
+    entry = make_pe_entry(1, 0, second);
+    entry.pe_enable = 1'b0;
+    commit_expect(1, entry, RejNone);
+    wait_applied(1);
+    repeat (RetireCycles + 3) @(posedge clk_i);
+    find_ctx(1, MemPorts, c);
+    if (ctx_found) fail("disabled copy kept its context");
+    find_ctx(1, 1, c);
+    if (!ctx_found || (m_state[1][c] != MLive)) fail("disabling the copy lost the memory circuit");
     repeat (RebuildCycles + 70) @(posedge clk_i);
   endtask
 

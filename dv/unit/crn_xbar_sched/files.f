@@ -8,5 +8,7 @@ rtl/crn_xbar_queue_bank.sv
 rtl/crn_xbar_queue.sv
 rtl/crn_xbar_sched.sv
 rtl/crn_xbar_ledger.sv
+rtl/crn_ctl_net_arb.sv
+rtl/crn_xbar_pe.sv
 rtl/crn_xbar.sv
 dv/unit/crn_xbar_sched/tb_crn_xbar_sched.sv
