@@ -21,8 +21,9 @@ up by the memory path (finding S3 of "Design review").
 
 Every beat of a copied segment is either delivered or undelivered. A beat is delivered when it is
 sent in a packet that ends with ``last`` and without ``abort``. Undelivered beats are those of
-dropped segments, of abandoned segments from the first beat not yet delivered, and of aborted
-packets. Delivered beats of one stream reach the engine in sequence order, each exactly once.
+dropped segments and those of abandoned segments from the first beat not yet delivered, which
+includes the beats of an aborted packet. Delivered beats of one stream reach the engine in
+sequence order, each exactly once.
 
 Packets
 ~~~~~~~
@@ -54,13 +55,15 @@ run as for a memory port (see `Calendars and egress scheduling`_): a slot adds o
 context's bucket, up to 256, and a packet of L beats takes L beats from it. A packet of a context
 may start when no packet is in progress on the link, its stream's reader has a packet ready for
 this link, its bucket plus 4 is at least L, and the link holds at least L bulk credits. When both
-contexts may start, the one whose stream has more beats stored and not yet read for the
-processing copy goes first, and equal counts alternate, starting with context 0 after reset.
-Slots of a context that has nothing to send are not kept, apart from what its bucket holds.
+contexts may start, the one whose stream has more beats stored behind its oldest undelivered
+beat goes first, and equal counts alternate, starting with context 0 after reset. Slots of a
+context that has nothing to send are not kept, apart from what its bucket holds.
 
-The beats of a started packet are read from the segment buffer in cycles in which the memory
-reader does not read it, so a packet can have idle cycles between its flits. A link sends at most
-one flit per cycle.
+The reader reads the beats of its current segment ahead of the packets, in cycles in which the
+memory reader does not read the segment buffer, into a staging buffer of 16 beats. A packet is
+ready once all its beats are read, so its flits follow at one per cycle from the cycle after it
+starts, apart from control flits that preempt it and the first flit, which can wait a few cycles
+for the staging buffer. A link sends at most one flit per cycle.
 
 Control flits
 ~~~~~~~~~~~~~
@@ -83,18 +86,21 @@ that no backlogged circuit has reserved. With two contexts of 27 slots each, at 
 Abandoned segments and aborted packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reader abandons the segment that holds the next beat it has to read:
+The reader works on one segment at a time, its oldest copied segment that is not yet delivered in
+full. It abandons that segment while it still has undelivered beats:
 
-#. in a cycle in which that beat is 256 beats behind the next write position and the memory
-   reader has already read it, so that the writer's next beat takes its entry;
+#. in a cycle in which the next beat it has to read into its staging buffer is 256 beats behind
+   the next write position and the memory reader has already read it, so that the writer's next
+   beat takes its entry;
 #. in a cycle in which the reader holds 8 segments and dropped runs, to make room for the next;
 #. in every cycle in which its processing port is fenced.
 
-A packet of the abandoned segment that has been started and not all of whose beats have been
-read from the segment buffer ends at once. If at least one of its flits was sent, it ends with an
-abort flit (``abort``, ``last`` and the stream set, ``first`` clear). If none was sent, it ends
-without a flit. Packets already read in full are sent to their end. The engine must discard
-every beat of an aborted packet. The rest of the abandoned segment is not sent.
+A packet of the abandoned segment that has started and has not sent its last flit ends at once.
+If at least one of its flits was sent, it ends with an abort flit (``abort``, ``last`` and the
+stream set, ``first`` clear). If none was sent, it ends without a flit. The engine must discard
+every beat of an aborted packet. No further beat of the abandoned segment is sent, including
+beats already in the staging buffer. A packet whose last flit is sent in the cycle of the
+abandonment is delivered.
 
 Gap events
 ~~~~~~~~~~
@@ -103,13 +109,16 @@ The engine learns of undelivered beats from gap events. A gap event is a control
 opcode ``OpGapEvent``, ``src`` the stream number, ``dst`` the engine's node, ``tag`` 0 and payload
 bits 43:0 equal to bits 43:0 of the sequence number of the first undelivered beat of its run.
 
-A run begins at an undelivered beat that follows a delivered beat, or the start of the stream,
-and collects every later undelivered beat of the stream until its gap event is sent. Segments
-that are dropped or abandoned while the stream's gap event waits to be sent join that run and
-produce no event of their own. After the event is sent, the next undelivered beat begins a new
-run. Every undelivered beat is therefore covered by exactly one gap event, the first undelivered
-beat of every run is the payload of its event, and a stream has at most one gap event waiting.
-Sequence numbers are those of ``ACCEPTED``, so a run may span a stop and the next arm.
+The reader handles its segments in sequence order. An undelivered beat that it reaches while no
+gap event of the stream waits begins a run, and the gap event of the run waits from then on.
+Every later undelivered beat that the reader reaches before that event is sent joins the run, so
+segments dropped or abandoned while an event waits produce no event of their own. After the event
+is sent, the next undelivered beat begins a new run. A run never holds a delivered beat, because
+no packet of the stream starts while its gap event waits. Every undelivered beat is therefore
+covered by exactly one gap event, the first undelivered beat after a delivered beat (or after the
+start of the stream) is always the payload of an event, and a stream has at most one gap event
+waiting. Sequence numbers are those of ``ACCEPTED``, so a run may span a stop and the next arm, and
+segments that are not copied lie between copied ones without ending a run.
 
 A gap event is sent after the last flit (``last`` or abort) of every packet of its stream started
 before the run began, and before the first flit of every packet holding beats after the run. A
@@ -142,6 +151,6 @@ Processing port p (8 or 9) is fenced by the containment unit from the cycle afte
 its clear ends. While it is fenced, the link sends no flit and counts no credit pulse, a packet in
 progress on it ends without a further flit, segments copied to it are abandoned without gap
 events, and gap events and control messages for the engine are dropped. While the port is
-cleared, the link's credit counts, buckets and arbiters return to their reset values, and the
-engine advertises its credits again after its reset. The egress reports the port quiet while no
+cleared, the link's credit counts, credit buckets and packet state return to their reset values,
+and the engine advertises its credits again after its reset. The egress reports the port quiet while no
 packet is in progress on the link and no stream holds a gap event for it.
