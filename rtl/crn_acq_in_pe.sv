@@ -55,7 +55,7 @@ module crn_acq_in_pe #(
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam int unsigned IndexBits = PtrBits - 1;
   localparam logic [PtrBits-1:0] Full = PtrBits'(Cfg.seg_buf_beats);
-  localparam int unsigned BufDepth = 16;
+  localparam int unsigned BufDepth = 32;
   localparam int unsigned BufCountBits = $clog2(BufDepth + 1);
 
   // segments and dropped runs in ring order, the tail stays open while its segment is stored
@@ -132,21 +132,33 @@ module crn_acq_in_pe #(
   logic [BufCountBits-1:0] buf_count;
   logic buf_ready;
 
-  // the writer's next beat takes the entry of the next beat to read
-  assign overwrite = (PtrBits'(write_ptr_i - rd_ptr_q) == Full) &&
+  // reads may run on into the next segment when it is a whole copied one
+  logic [SlotBits-1:0] after_next;
+  logic next_data;
+  logic [PtrBits-1:0] next_end;
+  logic [PtrBits-1:0] fetch_end;
+
+  assign after_next = head_q + SlotBits'(2);
+  assign next_data = (count_q >= CountBits'(2)) && !records_q[head_next].gap &&
+      records_q[head_next].copy &&
+      ((count_q != CountBits'(2)) || tail_closed_q);
+  assign next_end = (count_q == CountBits'(2)) ? write_ptr_i : records_q[after_next].ptr;
+  assign fetch_end = next_data ? next_end : head_end;
+
+  // the writer's next beat takes the entry of the oldest beat not yet delivered
+  assign overwrite = (PtrBits'(write_ptr_i - done_ptr_q) == Full) &&
       (PtrBits'(write_ptr_i - read_ptr_i) != Full);
   assign queue_full = (count_q == CountBits'(Depth));
   assign head_data = !empty && !head.gap && head.copy && head_complete;
   assign head_fenced = fence_i[head.port];
-  assign to_read = PtrBits'(head_end - rd_ptr_q);
+  assign to_read = PtrBits'(fetch_end - rd_ptr_q);
   assign to_send = PtrBits'(head_end - done_ptr_q);
   assign staged = PtrBits'(rd_ptr_q - done_ptr_q);
   assign next_len = (to_send > PtrBits'(MaxBurstBeats)) ? LenBits'(MaxBurstBeats) :
       LenBits'(to_send);
 
   // head handling: dropped runs and uncopied segments pass, copies are sent or abandoned
-  assign abandon = head_data && (to_send != '0) &&
-      ((overwrite && (to_read != '0)) || queue_full || head_fenced);
+  assign abandon = head_data && (to_send != '0) && (overwrite || queue_full || head_fenced);
   assign drain = head_data && (to_send == '0);
   assign skip = !empty && (head.gap || (!head.copy && head_complete));
   assign pop = abandon || drain || skip;
@@ -165,7 +177,7 @@ module crn_acq_in_pe #(
       !head_fenced && (staged >= PtrBits'(next_len));
   assign pkt_port_o = head.port;
   assign pkt_len_o = next_len;
-  assign backlog_o = BacklogBits'(write_ptr_i - done_ptr_q);
+  assign backlog_o = BacklogBits'(PtrBits'(write_ptr_i - done_ptr_q));
 
   // reads run ahead of the packets, within the head segment
   assign read_o = head_data && (to_read != '0) && free_i && !abandon && !head_fenced &&
@@ -184,9 +196,14 @@ module crn_acq_in_pe #(
       pending_q  <= 1'b0;
     end else begin
       pending_q <= read_o;
-      if (pop) begin
+      if (abandon || skip) begin
         rd_ptr_q   <= head_end;
         done_ptr_q <= head_end;
+      end else if (drain) begin
+        done_ptr_q <= head_end;
+        if (read_o) begin
+          rd_ptr_q <= rd_ptr_q + 1'b1;
+        end
       end else begin
         if (read_o) begin
           rd_ptr_q <= rd_ptr_q + 1'b1;
@@ -324,7 +341,7 @@ module crn_acq_in_pe #(
   reader_in_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_data |-> PtrBits'(done_ptr_q - head.ptr) <= PtrBits'(rd_ptr_q - head.ptr) &&
-      PtrBits'(rd_ptr_q - head.ptr) <= PtrBits'(head_end - head.ptr) &&
+      PtrBits'(rd_ptr_q - head.ptr) <= PtrBits'(fetch_end - head.ptr) &&
       PtrBits'(head_end - head.ptr) <= PtrBits'(SegmentBeats));
   staged_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -333,7 +350,7 @@ module crn_acq_in_pe #(
   granted_on_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) granted_q |-> head_data);
   reader_behind_writer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) PtrBits'(write_ptr_i - rd_ptr_q) <= Full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) PtrBits'(write_ptr_i - done_ptr_q) <= Full);
   grant_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_grant_i |-> pkt_ready_o);
   buffer_has_room :

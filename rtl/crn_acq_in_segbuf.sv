@@ -58,7 +58,7 @@ module crn_acq_in_segbuf #(
 
   logic [BacklogBits-1:0] backlog;
 
-  assign backlog   = BacklogBits'(write_ptr_q - issue_ptr_q);
+  assign backlog   = BacklogBits'(PtrBits'(write_ptr_q - issue_ptr_q));
   assign backlog_o = backlog;
 
   // per-beat memory port and burst end

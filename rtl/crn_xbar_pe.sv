@@ -78,6 +78,9 @@ module crn_xbar_pe
   logic pkt_abort_q;
   logic tie_q;
 
+  // the link is free for a new packet from the cycle its last flit goes
+  logic pkt_end;
+
   // contexts that may start a packet, larger backlog first, ties alternate
   logic [Contexts-1:0] want;
   logic [Contexts-1:0] eligible;
@@ -99,8 +102,8 @@ module crn_xbar_pe
     assign ctx_backlog[c] = backlog_i[stream];
     assign want[c] = ctx_i[c].valid && pkt_ready_i[stream] && (pkt_port_i[stream] == 1'(Port));
     assign backlogged[c] = want[c] || (ctx_i[c].valid && pkt_active_q && (pkt_stream_q == stream));
-    assign eligible[c] = want[c] && run && !pkt_active_q &&
-        (bucket_q[c] >= BucketBits'(ctx_len[c])) && (bulk_credit_q >= CreditBits'(ctx_len[c]));
+    assign eligible[c] = want[c] && run && (!pkt_active_q || pkt_end) &&
+        (bucket_q[c] >= BucketBits'(ctx_len[c])) && (bulk_credit_q != '0);
   end
 
   always_comb begin
@@ -193,12 +196,13 @@ module crn_xbar_pe
   // bulk flits of the packet in progress, a control flit goes first
   logic beat_here;
   logic abort_flit;
-  logic pkt_end;
+  logic bulk_open;
   logic [DataBits-1:0] beat_data;
 
   assign beat_here = beat_valid_i[pkt_stream_q];
-  assign abort_flit = pkt_active_q && pkt_abort_q && (pkt_sent_q != '0) && run && !send_ctl;
-  assign send_bulk = (pkt_active_q && !pkt_abort_q && beat_here && run && !send_ctl) || abort_flit;
+  assign bulk_open = run && !send_ctl && (bulk_credit_q != '0);
+  assign abort_flit = pkt_active_q && pkt_abort_q && (pkt_sent_q != '0) && bulk_open;
+  assign send_bulk = (pkt_active_q && !pkt_abort_q && beat_here && bulk_open) || abort_flit;
   assign pkt_end = pkt_active_q && (!run || (pkt_abort_q && (pkt_sent_q == '0)) || abort_flit ||
       (send_bulk && (pkt_sent_q + 1'b1 == pkt_len_q)));
 
@@ -336,7 +340,7 @@ module crn_xbar_pe
       pkt_active_q |-> pkt_sent_q < pkt_len_q && pkt_len_q != '0 &&
       32'(pkt_len_q) <= MaxBurstBeats);
   start_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !pkt_active_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !pkt_active_q || pkt_end);
   start_covered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start |-> start_len != '0 && bucket_q[pick] >= BucketBits'(start_len));

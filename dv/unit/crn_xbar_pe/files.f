@@ -1,0 +1,12 @@
+rtl/crn_pkg.sv
+rtl/crn_ram_1r1w.sv
+rtl/crn_fifo.sv
+-v rtl/macro/fakeregfile_128x64.sv
+-v rtl/macro/fakeregfile_64x64.sv
+-v rtl/macro/fakeregfile_32x46.sv
+rtl/crn_acq_in_segbuf.sv
+rtl/crn_acq_in_pe.sv
+rtl/crn_ctl_net_arb.sv
+rtl/crn_circuit_cal.sv
+rtl/crn_xbar_pe.sv
+dv/unit/crn_xbar_pe/tb_crn_xbar_pe.sv
