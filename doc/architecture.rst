@@ -16,11 +16,13 @@ Unit                    Instances  Contents
 ======================  =========  ==========================================================
 crn_acq_in              8          link FIFOs per lane and control class, credit return,
                                    preemption reassembly, 256-beat segment buffer, descriptor
-                                   queue, ring addressing, trigger capture, barrier capture
+                                   queue, ring addressing, trigger capture, barrier capture,
+                                   processing reader with a 32-beat staging buffer
 crn_circuit             1          circuit table with active and pending entries, admission,
-                                   four 64-slot memory-port calendars
+                                   four 64-slot memory-port and two processing-port calendars
 crn_xbar                1          four memory-port schedulers (circuit credit buckets, DWRR
-                                   with a shared ledger), twelve virtual output queues, shared
+                                   with a shared ledger), two processing-link schedulers with
+                                   control insertion, twelve virtual output queues, shared
                                    write buffer of four 512-beat banks
 crn_mem_br              4          circuit burst formation, AXI4 manager, write data staging,
                                    write acknowledge tracking and age timers per circuit
@@ -92,6 +94,12 @@ crn_acq_in (parameter ``Stream``)::
   wdat_valid_o, wdat_data_o[511:0], wdat_last_o, wdat_port_o[1:0],   beats of issued bursts, in issue order
   wdat_ready_i
   port_busy_o[M]                                                     descriptors queued for that port
+  pe_pkt_ready_o, pe_pkt_port_o, pe_pkt_len_o[4:0], pe_backlog_o[8:0] packet of the processing copy
+  pe_pkt_grant_i                                                     packet started on its link (pulse)
+  pe_beat_valid_o, pe_beat_data_o[511:0], pe_beat_pop_i              staged beats, in packet order
+  pe_abort_o                                                         started packet abandoned (pulse)
+  pe_gap_valid_o, pe_gap_port_o, pe_gap_seq_o[43:0], pe_gap_ready_i  waiting gap event
+  pe_fence_i[P], pe_busy_o[P]                                        fenced processing ports, work held per port
   accepted_seq_o[63:0], issued_seq_o[63:0]
   stop_done_i, done_error_i                                          stop barrier completed (pulse)
   state_o (crn_stream_state_e), trig_rec_o (crn_trig_rec_t)
@@ -103,8 +111,10 @@ crn_circuit::
   commit_busy_o[A], commit_done_o[A], commit_reject_o[A] (crn_reject_e)
   entry_next_o[A], entry_pending_o[A], entry_apply_i[A]              to and from crn_acq_in
   acq_port_busy_i[A][M], ack_i[M][C] (crn_ack_state_t)              retiring contexts
+  pe_port_busy_i[A][P]                                               retiring processing contexts
   ctx_o[M][C] (crn_circ_ctx_t)                                       contexts of each memory port
   cal_valid_o[M], cal_ctx_o[M]                                       calendar slot of this cycle
+  pe_ctx_o[P][C], pe_cal_valid_o[P], pe_cal_ctx_o[P]                 the same for each processing port
 
 crn_xbar::
 
@@ -115,6 +125,13 @@ crn_xbar::
   voq_valid_i[R], voq_port_i[R][1:0], voq_cmd_i[R] (crn_mem_cmd_t), voq_ready_o[R]
   wdat_valid_i[R], wdat_port_i[R][1:0], wdat_i[R] (crn_w_t), wdat_ready_o[R]
   sw_cfg_i (crn_sw_cfg_t)
+  pe_ctx_i[P][C], pe_cal_valid_i[P], pe_cal_ctx_i[P]
+  pe_pkt_ready_i[A], pe_pkt_port_i[A], pe_pkt_len_i[A], pe_backlog_i[A], pe_pkt_grant_o[A]
+  pe_beat_valid_i[A], pe_beat_data_i[A][511:0], pe_beat_pop_o[A], pe_abort_i[A]
+  pe_gap_valid_i[A], pe_gap_port_i[A], pe_gap_seq_i[A][43:0], pe_gap_ready_o[A]
+  pe_msg_valid_i[P], pe_msg_i[P] (crn_ctl_msg_t), pe_msg_ready_o[P]  messages for the engines
+  pe_valid_o[P], pe_data_o[P], pe_side_o[P], pe_credit_i[P]          processing links
+  pe_fence_i[P], pe_clear_i[P], pe_quiet_o[P]                        containment of ports 8 and 9
 
 A requester pushes every beat of a write burst on ``wdat`` before it pushes the burst's command on
 ``voq``. The bank pairs data and commands in order per requester and port, and a command becomes
@@ -211,3 +228,31 @@ crn_contain::
   errlog_valid_o, errlog_o[63:0], errlog_pop_i, err_irq_o
   port_clear_o[15], port_rst_no[14]
   sw_cfg_i
+
+Processing egress
+-----------------
+
+The processing copy of a stream is read from its segment buffer by ``crn_acq_in_pe``, one per
+acquisition port, and sent by ``crn_xbar_pe``, one per processing link inside ``crn_xbar``.
+
+``crn_acq_in_pe`` keeps a queue of up to 8 records in ring order, one per admitted segment and
+one per run of dropped segments, each with its start sequence number, buffer position, copy flag
+and processing port. It is told of admissions, whole-segment drops, cuts and closes by the stream
+stage, and takes the copy setting at each configuration hand-over. The head record is the one
+being sent. The reader reads the head segment, and the next one when it is copied and closed,
+into a 32-beat staging FIFO (``crn_fifo`` with its RAM) in cycles in which the segment buffer's
+memory reader does not read. It offers a packet once all its beats are staged, so the link never
+waits on the segment buffer within a packet. The reader's positions (read, oldest undelivered)
+are buffer pointers one bit wider than the buffer index, like those of the segment buffer, and
+the writer is never held back by them. The abandonment test compares the oldest undelivered
+position with the write and memory-read positions in registers only, so it adds no path from the
+stream stage. One gap event waits per stream, with the sequence number and port of its run.
+
+``crn_xbar_pe`` holds the link's two credit buckets, a packet register (stream, length, flits
+sent, abort), the two credit counts of the link, a round-robin arbiter over the gap events of the
+eight streams and the control network's message, and the output register of the link. In each
+cycle it decides one flit: a control flit when one waits, a control credit is held and the
+calendar slot is not owned by a backlogged context, else the next bulk or abort flit of the
+packet in progress when a bulk credit is held. A new packet can be granted in the cycle in which
+the previous one sends its last flit. The beat of the packet's stream is selected by an and-or
+multiplexer over the eight staging FIFOs into the output register.

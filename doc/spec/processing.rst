@@ -43,9 +43,9 @@ on ``pe_credit_i.bulk`` or ``pe_credit_i.ctl`` adds one credit to its lane, and 
 credit of its lane, the abort flit included. A credit pulse in cycle t can be used by a flit on the
 link from cycle t+2. An engine may advertise at most 16 credits per lane. A pulse that arrives
 while the switch holds 16 credits of that lane and sends no flit of it in that cycle is not
-counted, and is reported as a credit overflow (see `Processing link checks`_). A packet of L
-beats is started only while the switch holds at least L bulk credits, so a started packet never
-waits for a credit.
+counted, and is reported as a credit overflow (see `Processing link checks`_). Every bulk flit
+waits for a bulk credit, so an engine that withholds credits holds back the packet in progress,
+and the stream's writer then abandons the segment as it needs the space.
 
 Scheduling
 ~~~~~~~~~~
@@ -53,17 +53,18 @@ Scheduling
 Each processing link has a 64-slot calendar and a credit bucket per circuit context, built and
 run as for a memory port (see `Calendars and egress scheduling`_): a slot adds one beat to its
 context's bucket, up to 256, and a packet of L beats takes L beats from it. A packet of a context
-may start when no packet is in progress on the link, its stream's reader has a packet ready for
-this link, its bucket plus 4 is at least L, and the link holds at least L bulk credits. When both
+may start when no packet is in progress on the link, or in the cycle in which the packet in
+progress sends its last flit, while its stream's reader has a packet ready for this link, its
+bucket plus 4 is at least L, and the link holds at least one bulk credit. When both
 contexts may start, the one whose stream has more beats stored behind its oldest undelivered
 beat goes first, and equal counts alternate, starting with context 0 after reset. Slots of a
 context that has nothing to send are not kept, apart from what its bucket holds.
 
-The reader reads the beats of its current segment ahead of the packets, in cycles in which the
-memory reader does not read the segment buffer, into a staging buffer of 16 beats. A packet is
-ready once all its beats are read, so its flits follow at one per cycle from the cycle after it
-starts, apart from control flits that preempt it and the first flit, which can wait a few cycles
-for the staging buffer. A link sends at most one flit per cycle.
+The reader reads the beats of its current segment ahead of the packets, and of the next segment
+when that one is copied and completely stored, into a staging buffer of 32 beats, in cycles in
+which the memory reader does not read the segment buffer. A packet is ready once all its beats
+are read, so its flits follow at one per cycle from the cycle after it starts, except where
+control flits preempt it or a bulk credit is missing. A link sends at most one flit per cycle.
 
 Control flits
 ~~~~~~~~~~~~~
@@ -89,17 +90,17 @@ Abandoned segments and aborted packets
 The reader works on one segment at a time, its oldest copied segment that is not yet delivered in
 full. It abandons that segment while it still has undelivered beats:
 
-#. in a cycle in which the next beat it has to read into its staging buffer is 256 beats behind
-   the next write position and the memory reader has already read it, so that the writer's next
-   beat takes its entry;
+#. in a cycle in which the oldest undelivered beat of the segment is a full segment buffer
+   (256 beats) behind the next write position and the memory reader has already read it, so
+   that the writer's next beat takes its entry;
 #. in a cycle in which the reader holds 8 segments and dropped runs, to make room for the next;
 #. in every cycle in which its processing port is fenced.
 
 A packet of the abandoned segment that has started and has not sent its last flit ends at once.
 If at least one of its flits was sent, it ends with an abort flit (``abort``, ``last`` and the
 stream set, ``first`` clear). If none was sent, it ends without a flit. The engine must discard
-every beat of an aborted packet. No further beat of the abandoned segment is sent, including
-beats already in the staging buffer. A packet whose last flit is sent in the cycle of the
+every beat of an aborted packet. No further beat of the abandoned segment is sent, and the staging
+buffer is emptied. A packet whose last flit is sent in the cycle of the
 abandonment is delivered.
 
 Gap events
