@@ -268,6 +268,7 @@ package crn_tb_pkg;
     longint unsigned order_errors = 0;
     longint last_tx[8] = '{default: -1};
     longint packet_tx[$];
+    crn_ctl_msg_t event_msgs[$];
     int packet_stream = -1;
 
     // frees each entry at once, and keeps the beats of completed packets in order per stream
@@ -279,7 +280,10 @@ package crn_tb_pkg;
         ctl_left++;
         msg = data[63:0];
         if (msg.opcode == OpGapEvent) gap_events++;
-        else events++;
+        else begin
+          events++;
+          event_msgs.push_back(msg);
+        end
         return;
       end
       bulk_left++;

@@ -160,6 +160,64 @@ task automatic test_pe_copy();
   $display("pe_copy: %0d and %0d beats delivered to pe0 and pe1", pe_h[0].beats, pe_h[1].beats);
 endtask
 
+// pe0 withholds its credits for a while: its copies are abandoned with gap events while the memory
+// path and the other engine run on, and module events reach both engines in order
+task automatic test_pe_withhold();
+  int engine[3] = '{0, 1, 0};
+  longint unsigned accepted;
+  set_max_cycles(150000);
+  for (int e = 0; e < P; e++) begin
+    pe_h[e].withhold = 0;
+    pe_h[e].bulk_credits = 16;
+    pe_h[e].ctl_credits = 16;
+  end
+  reset_dut();
+  wait_link_credits();
+  for (int s = 0; s < 3; s++) begin
+    crn_model_allow_gaps(s, 0);
+    stream_config(s, s, 64'h0020_0000 + 64'(s) * 64'h10_0000, 64 * 1024, 6000, 27, 0, engine[s]);
+    stream_arm(s);
+    acq_h[s].mark_on_trigger = 1;
+    acq_h[s].event_left[1] = 40;
+    acq_h[s].event_left[2] = 40;
+  end
+  for (int s = 0; s < 3; s++) start_bulk(s, -1);
+  wait_bulk_sent(0, 1500);
+  pe_h[0].withhold = 1;
+  repeat (3000) @(posedge clk);
+  pe_h[0].withhold = 0;
+  u_trig.fire(1);
+  for (int s = 0; s < 3; s++) wait_stream_done(s, 0, 60000);
+  for (int s = 0; s < 3; s++) stop_bulk(s);
+  wait_quiet();
+  repeat (500) @(posedge clk);
+  accepted = crn_model_query(1, QAccepted);
+  tb_check(pe_h[1].beats == accepted && pe_h[1].gap_events == 0, $sformatf(
+           "pe1 received %0d beats and %0d gap events, %0d beats accepted", pe_h[1].beats,
+           pe_h[1].gap_events, accepted));
+  tb_check(pe_h[0].gap_events != 0, "pe0 withheld its credits and got no gap event");
+  for (int e = 0; e < P; e++) begin
+    tb_check(pe_h[e].order_errors == 0, $sformatf("pe %0d: %0d beats out of order", e,
+                                                  pe_h[e].order_errors));
+    for (int s = 0; s < 3; s++) begin
+      crn_ctl_msg_t seen[$];
+      foreach (pe_h[e].event_msgs[k]) if (pe_h[e].event_msgs[k].src == NodeBits'(s)) seen.push_back(pe_h[e].event_msgs[k]);
+      tb_check(seen.size() == acq_h[s].event_sent[1+e].size(), $sformatf(
+               "pe %0d received %0d events of module %0d, %0d sent", e, seen.size(), s,
+               acq_h[s].event_sent[1+e].size()));
+      foreach (seen[k]) begin
+        if (k < acq_h[s].event_sent[1+e].size())
+          tb_check(64'(seen[k]) == acq_h[s].event_sent[1+e][k], $sformatf(
+                   "pe %0d event %0d of module %0d differs", e, k, s));
+      end
+    end
+  end
+  for (int s = 0; s < 3; s++) readback_ring(s);
+  $display("pe_withhold: pe0 %0d beats, %0d aborts, %0d gap events; pe1 %0d beats; %0d and %0d events",
+           pe_h[0].beats, pe_h[0].aborts, pe_h[0].gap_events, pe_h[1].beats, pe_h[0].events,
+           pe_h[1].events);
+endtask
+
 // regions of the requesters, 4 GiB apart in global addresses and 1 GiB apart on every port
 function automatic longint unsigned region_of(int requester);
   return 64'h1_0000_0000 * longint'(requester + 1);
@@ -1532,6 +1590,7 @@ task automatic run_test(string name);
   case (name)
     "stream_one": test_stream_one();
     "pe_copy": test_pe_copy();
+    "pe_withhold": test_pe_withhold();
     "stream_eight": test_stream_eight();
     "stream_eight_flush": test_stream_eight(1);
     "stall_phase": test_stall_phase();
