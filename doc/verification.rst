@@ -50,7 +50,11 @@ AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED
 register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
-processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
+processing sink            2      Takes every flit and returns its credit at once, or withholds
+                                  credits. Counts the beats of completed packets, aborts, gap events
+                                  and other messages, and checks that the delivered beats of each
+                                  stream come in send order. It does not check the rest of the
+                                  processing link rules.
 cover monitor              1      Cover groups over the switch's ports.
 =========================  =====  ========================================================================
 
@@ -183,6 +187,15 @@ reset_mid             Global reset in the middle of stream, requester, event and
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
                       without refresh-like stalls, then pe1 withholding ready.
+pe_copy               Three streams at 96 Gb/s copied to the engines, two of them to pe0,     processing copy, S3
+                      engines returning credits at once. Every accepted beat reaches its
+                      engine once and in order in completed packets, with no abort and no
+                      gap event, and the rings read back.
+pe_withhold           The same with pe0 withholding its credits for 3,000 cycles and every    processing copy best effort,
+                      module sending 40 events to each engine. pe1 gets every beat of its     events to the engines
+                      stream and no gap event, pe0 gets gap events and its delivered beats
+                      in order, every event reaches its engine once and in order per
+                      module, and the rings read back.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -306,14 +319,12 @@ M25    barrier completion          flush_lap     assertion in the ordering unit,
 Not covered
 -----------
 
-The containment sequence, the port resets and the processing egress are not built, so no test
-covers them. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
-high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads
-outstanding on all four memory ports waits for containment. Events to the processing engines are
-sent but never delivered, so their order is not checked. When the processing egress lands, a test
-will stall memory while the processing link keeps up, fill the segment buffer part way through a
-segment whose first beats a processing reader could already have taken, and check that the engine
-receives only completely stored segments (plus the last partial one after a stop), a gap event for
-every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
+The containment sequence and the port resets are not built, so no test covers them. A protocol
+break is only checked to be logged, and ``port_rst_no`` is checked to stay high. The requirement's
+corner case of containment with reads outstanding on all four memory ports waits for containment.
+The processing link is checked at the top level only by the processing sink above, which does not
+compare gap events with the reference model. The rules of the processing link are checked by the
+unit test of the processing egress (``dv/unit/crn_xbar_pe``), described in "Careen-SW interface
+specification" under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.

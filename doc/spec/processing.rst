@@ -155,3 +155,47 @@ events, and gap events and control messages for the engine are dropped. While th
 cleared, the link's credit counts, credit buckets and packet state return to their reset values,
 and the engine advertises its credits again after its reset. The egress reports the port quiet while no
 packet is in progress on the link and no stream holds a gap event for it.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The unit test of the processing egress (``dv/unit/crn_xbar_pe``, run by ``make test`` with seeds 1
+and 2, seed 3 from a random initial state of ``crn_xbar_pe``, and seed 4 with ``CrnCfgReduced``)
+runs three segment buffers with their processing readers and both link schedulers. A model of the
+stream stage stores, drops and cuts segments as the specification gives, a memory reader paced
+like a circuit of 27 slots stalls at random, each engine returns credits or withholds them, and
+the control network's side sends numbered messages. Streams 0 and 1 are copied to pe0, stream 2 to
+pe1, each at 96 Gb/s (5 beats in 12 cycles) with a context of 27 slots. The checker is written
+from this section. On every flit it checks the flit format, the packet rules, the credit count,
+that a beat is the right beat of a completely stored copied segment, the order of delivered beats,
+that no control flit takes a slot of a circuit with a packet in progress, and the order and
+payload of gap events. At the end it checks that every copied beat was delivered once or covered
+by exactly one gap event, and that every message arrived once and in order.
+
+==========================================  ===================================================
+Phase (20,000 cycles each)                  Result, seed 1
+==========================================  ===================================================
+engines return credits at once, messages    1,550 packets on both links, no abort and no gap
+at 5% of each link                          event, so two copies at 96 Gb/s share one link
+engines withhold credits for about 250      aborts and gap events, no error
+cycles at a time, stops, copy changes
+memory stalls                               cut and dropped segments reported by gap events
+all of it, messages at 40% of each link     no error
+pe1 fenced under traffic, cleared           no flit while fenced, quiet, flits again after
+==========================================  ===================================================
+
+The test was also run by hand on copies of the design with one deliberate test bug each, none of
+which is in the design. Each was caught by the checker named.
+
+=================================================================  ================================
+Deliberate test bug                                                Caught by
+=================================================================  ================================
+a control flit may take any slot                                   slot of a backlogged circuit
+the reader takes a segment that is still being stored              segment not copied whole
+an abort flit with ``first`` set                                   malformed abort flit
+a gap event for every loss, without merging into the waiting one   undelivered beat without a gap
+a run begins at the packet that completes as its segment is        gap event out of order
+abandoned
+no abandonment when the writer reaches the oldest undelivered      gap event out of order, packet
+beat                                                               start
+=================================================================  ================================
