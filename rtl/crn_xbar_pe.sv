@@ -156,6 +156,7 @@ module crn_xbar_pe
   logic [Requests-1:0] ctl_request;
   logic [Requests-1:0] ctl_grant;
   logic ctl_open;
+  logic msg_space;
   crn_ctl_msg_t ctl_msg;
 
   assign ctl_open = run && (ctl_credit_q != '0) && !(cal_valid_i && backlogged[cal_ctx_i]);
@@ -165,8 +166,34 @@ module crn_xbar_pe
         !(pkt_active_q && (pkt_stream_q == StreamBits'(s)));
     assign gap_ready_o[s] = ctl_grant[s];
   end
-  assign ctl_request[Streams] = ctl_open && msg_valid_i;
-  assign msg_ready_o = ctl_grant[Streams] || (msg_valid_i && !run);
+  // messages wait in a small fifo, so the control network's ready does not depend on this
+  // cycle's link decision
+  localparam int unsigned MsgDepth = 2;
+  localparam int unsigned MsgWidth = $bits(crn_ctl_msg_t);
+
+  logic msg_here;
+  crn_ctl_msg_t msg_head;
+  logic [$clog2(MsgDepth+1)-1:0] msg_count;
+
+  crn_fifo #(
+      .Width(MsgWidth),
+      .Depth(MsgDepth),
+      .Ram  (1'b0)
+  ) u_msg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (!run),
+      .push_valid_i(msg_valid_i && run),
+      .push_ready_o(msg_space),
+      .push_data_i (msg_i),
+      .pop_valid_o (msg_here),
+      .pop_ready_i (ctl_grant[Streams]),
+      .pop_data_o  (msg_head),
+      .count_o     (msg_count)
+  );
+
+  assign ctl_request[Streams] = ctl_open && msg_here;
+  assign msg_ready_o = msg_space || !run;
 
   crn_ctl_net_arb #(
       .Count(Requests)
@@ -179,7 +206,7 @@ module crn_xbar_pe
   );
 
   always_comb begin
-    ctl_msg = ctl_grant[Streams] ? msg_i : '0;
+    ctl_msg = ctl_grant[Streams] ? msg_head : '0;
     for (int unsigned s = 0; s < Streams; s++) begin
       if (ctl_grant[s]) begin
         ctl_msg.opcode = OpGapEvent;
@@ -314,7 +341,7 @@ module crn_xbar_pe
   for (genvar s = 0; s < Streams; s++) begin : gen_quiet
     assign gap_here[s] = gap_valid_i[s] && (gap_port_i[s] == 1'(Port));
   end
-  assign quiet_o = !pkt_active_q && !valid_q && (gap_here == '0);
+  assign quiet_o = !pkt_active_q && !valid_q && (gap_here == '0) && !msg_here;
 
 `ifndef SYNTHESIS
   initial begin
@@ -352,6 +379,8 @@ module crn_xbar_pe
       msg_valid_i && !msg_ready_o |=> msg_valid_i && $stable(
       msg_i
   ));
+  msg_fifo_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(msg_count) <= MsgDepth);
   for (genvar c = 0; c < Contexts; c++) begin : gen_bucket_sva
     bucket_capped :
     assert property (@(posedge clk_i) disable iff (!rst_ni) bucket_q[c] <= BucketMax);
