@@ -121,9 +121,11 @@ Second review
        reader ahead of the write position.
      - major
      - The processing reader takes only completely stored segments, plus the last partial one after
-       a stop, and the engine gets a gap event per dropped segment. Written into the specification;
-       the processing egress is not built.
-     - not built; the test is in the verification plan
+       a stop, and every dropped or abandoned beat of a copied segment is covered by exactly one
+       gap event.
+     - unit test crn_xbar_pe: every sent beat must belong to a completely stored copied segment,
+       under memory stalls that cut and drop segments; a copy of the reader that took a segment
+       still being stored failed at once. Top-level pe_copy and pe_withhold
    * - S4
      - The trigger mark is only a flag, so the trigger record can pair one trigger's beat with
        another trigger's timestamp.

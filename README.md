@@ -13,6 +13,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
                        v                                  |  VOQs, 128 KiB  v
  trigger in --> crn_ctl_net <--> crn_regs <-- AXI4-Lite   |  write buffer  crn_tracker
  acq ctl out x8 <------+            ^                     |                 |  completions
+ pe flit out x2 <-- processing link schedulers (crn_xbar) <-- processing readers (crn_acq_in)
                       crn_order     |              crn_req_br x3 (host, pe0, pe1) <-- AXI4
                crn_circuit (table, admission, calendars)    crn_contain (checkers, error log)
 ```
@@ -24,7 +25,11 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   gap records, ring addressing with wrap, trigger capture matched to its timestamp, post-trigger
   stop and a trigger record.
 - Circuit table with admission control, configuration hand-over at segment boundaries, moves
-  between memory ports, and four 64-slot calendars built in hardware.
+  between memory ports and between processing ports, and six 64-slot calendars built in hardware.
+- Processing copy of any stream to one of two engines: a reader per segment buffer that takes only
+  completely stored segments, packets of up to 16 beats with control flits inserted at any beat
+  boundary in unreserved slots, aborted packets and gap events when the copy falls behind, and
+  per-lane credits from the engines.
 - Memory-port schedulers with circuit credit buckets and DWRR over the host and both engines with
   a shared deficit ledger; twelve virtual output queues and a 128 KiB shared write buffer with
   per-source quotas.
@@ -51,6 +56,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | missed, see known issues | `make test` (dwrr) |
+| Two copies at 96 Gb/s on one processing link, engine returning credits | none abandoned | none in 20,000 cycles, 1,550 packets | `make test` (crn_xbar_pe unit test) |
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
@@ -82,7 +88,8 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
 | Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
 | Containment is not built | A protocol break is logged and raises the interrupt, but the port is not fenced, cleared or reset, and `port_rst_no` stays high. |
-| Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
+| Processing link checked at the top level only in part | The top-level processing sink counts beats, aborts and gap events and checks the order of delivered beats, but does not compare gap events with the reference model. The full rules are checked by the unit test `dv/unit/crn_xbar_pe`. |
+| Processing ports are not fenced yet | The processing egress takes its fence from the containment sequence, which is not built, so the fence is held low at the top level and the fenced case is covered by the unit test only. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
