@@ -56,7 +56,6 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | missed, see known issues | `make test` (dwrr) |
-| Two copies at 96 Gb/s on one processing link, engine returning credits | none abandoned | none in 20,000 cycles, 1,550 packets | `make test` (crn_xbar_pe unit test) |
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
