@@ -60,20 +60,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 43,585
-     - 11,784
-     - 12
-     - 43
-     - ``u_desc.head_q[0]`` to ``u_stream.trig_rec_o[31]``
+     - 49,881
+     - 13,369
+     - 23
+     - 20
+     - ``u_pe.head_q[0]`` to ``pe_pkt_ready_o``
      - 7
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 16,344
-     - 3,293
-     - 1
-     - 10
-     - ``commit_entry_i[155]`` to ``request_ring_ok_q[1]``
-     - 5
+     - 17,478
+     - 3,959
+     - 28
+     - 8
+     - ``commit_i[1]`` to ``ctx_q[171]``
+     - 4
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 150,925
@@ -83,6 +83,14 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - ``u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[35]``
      - 39
      - ``make synth UNIT=crn_xbar``
+   * - crn_xbar_pe
+     - 4,519
+     - 705
+     - 0
+     - 6
+     - ``ctx_i[15]`` to ``beat_pop_o[4]``
+     - 1
+     - ``make synth UNIT=crn_xbar_pe``
    * - crn_xbar_sched
      - 713
      - 119

@@ -76,7 +76,9 @@ and the gap events of the streams copied to this engine. The two kinds take turn
 when both wait, and gap events of different streams also take turns.
 
 A control flit is sent in a cycle in which the link holds a control credit and the calendar slot
-of that cycle is not owned by a backlogged context. A context is backlogged while a packet of its
+of that cycle is not owned by a backlogged context. Every flit is decided one cycle before it is
+on the link, so this cycle and its slot are those before the flit's cycle, and the calendar is at
+slot n mod 64 in the n-th cycle after reset, as a memory port's. A context is backlogged while a packet of its
 stream is in progress on the link or its stream's reader has a packet ready for the link. In
 every other cycle a waiting control flit goes ahead of a bulk flit, so it can preempt a packet at
 any beat boundary, including directly before its last beat. The engine keeps the interrupted
