@@ -76,12 +76,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 4
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 150,925
-     - 37,902
-     - 29
-     - 29
-     - ``u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[35]``
-     - 39
+     - 160,916
+     - 39,312
+     - 26
+     - -20
+     - ``u_queue.gen_req[2].gen_voq[1].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[46]``
+     - 18
      - ``make synth UNIT=crn_xbar``
    * - crn_xbar_pe
      - 4,519
@@ -180,21 +180,25 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 884,300
-     - 221,211
-     - 108
-     - 40 (before the last change)
-     - ``g_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_desc_q`` to ``burst_beats_q`` of the same context
-     - 111
+     - 968,449
+     - 240,283
+     - 65
+     - 69
+     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.in_desc_q`` to ``burst_beats_q`` of the same context
+     - 152
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The
-whole-design row was measured on the design after the ring end check and the burst length subtract
-were shortened; before that change the whole design missed the clock by 93 ps on those two paths.
-The row is that of the design after circuits were allowed 4 beats of credit below zero and a
-context 32 outstanding bursts. The held-back build was run once, just before that change, and
-its latest path ran from a memory bridge's descriptor register to its burst length register.
+unit meets the clock on its own, and so does the whole design. With 100 ps held back, every unit
+and the whole design meet it except ``crn_xbar`` alone, which misses by 20 ps on the path from the
+port ``sw_cfg_i`` (the weights) to the port ``grant_o`` of a memory-port scheduler. That path has
+40% of the period between the two port delays of the constraints, and in the whole design both
+its ends are registers. It runs through the memory-port schedulers only, and the held-back build
+of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
+``crn_acq_in``, ``crn_circuit``, ``crn_xbar``, ``crn_xbar_pe`` and ``crn_switch`` were measured
+on the design with the processing egress, the others on the design before it, whose units they
+cover are unchanged. Before the ring end check and the burst length subtract were shortened, the
+whole design missed the clock by 93 ps on those two paths (see `Fixed paths`_).
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.
