@@ -72,8 +72,10 @@ Control flits
 The link's control lane carries, as OpEvent and other messages exactly as sent, every message
 addressed to the engine's node (8 for pe0, 9 for pe1): module events of class 3 or 4, and messages
 of the ordering and containment units, delivered by the control network (see `Control network`_),
-and the gap events of the streams copied to this engine. The two kinds take turns in round robin
-when both wait, and gap events of different streams also take turns.
+and the gap events of the streams copied to this engine. The link takes a message from the
+control network (``pe_ctl_ready`` of `Delivery`_) while it holds fewer than two, and sends them in
+the order taken. Messages and the gap events of the eight streams take turns in round robin when
+several wait.
 
 A control flit is sent in a cycle in which the link holds a control credit and the calendar slot
 of that cycle is not owned by a backlogged context. Every flit is decided one cycle before it is
