@@ -169,7 +169,9 @@ runs three segment buffers with their processing readers and both link scheduler
 stream stage stores, drops and cuts segments as the specification gives, a memory reader paced
 like a circuit of 27 slots stalls at random, each engine returns credits or withholds them, and
 the control network's side sends numbered messages. Streams 0 and 1 are copied to pe0, stream 2 to
-pe1, each at 96 Gb/s (5 beats in 12 cycles) with a context of 27 slots. The checker is written
+pe1, each at 96 Gb/s (5 beats in 12 cycles) with a context of 27 slots, and stream 0 also holds a
+context on pe1, so that from the second phase on its copy moves between the engines at
+hand-overs. The checker is written
 from this section. On every flit it checks the flit format, the packet rules, the credit count,
 that a beat is the right beat of a completely stored copied segment, the order of delivered beats,
 that no control flit takes a slot of a circuit with a packet in progress, and the order and
@@ -182,7 +184,8 @@ Phase (20,000 cycles each)                  Result, seed 1
 engines return credits at once, messages    1,550 packets on both links, no abort and no gap
 at 5% of each link                          event, so two copies at 96 Gb/s share one link
 engines withhold credits for about 250      aborts and gap events, no error
-cycles at a time, stops, copy changes
+cycles at a time, stops, copy changes and
+moves
 memory stalls                               cut and dropped segments reported by gap events
 all of it, messages at 40% of each link     no error
 pe1 fenced under traffic, cleared           no flit while fenced, quiet, flits again after

@@ -20,6 +20,7 @@ module tb_crn_xbar_pe;
     longint start;
     int len;
     bit copy;
+    int port;
     bit dropped;
     bit complete;
   } segment_t;
@@ -67,6 +68,7 @@ module tb_crn_xbar_pe;
   bit stop_all = 0;
   bit copy_all = 1;
   bit align_issue = 0;
+  bit moves_on = 0;
   bit msgs_on = 0;
   bit [Pes-1:0] fence;
   bit [Pes-1:0] clear;
@@ -93,6 +95,7 @@ module tb_crn_xbar_pe;
   longint accepted[Active];
   longint stored_beats[Active][$];
   bit copy_now[Active];
+  int port_now[Active];
   longint mem_checked;
   longint pkts_seen;
   longint cuts_seen;
@@ -108,6 +111,7 @@ module tb_crn_xbar_pe;
       logic [63:0] seq_q;
       logic storing_q;
       logic copy_q;
+      logic port_q;
       logic space;
       logic first;
       logic wr;
@@ -154,6 +158,7 @@ module tb_crn_xbar_pe;
           seq_q <= '0;
           storing_q <= 1'b0;
           copy_q <= 1'b1;
+          port_q <= 1'(link_of(s));
           issue <= 1'b0;
           issue_beats <= '0;
           wdat_ready <= 1'b0;
@@ -162,8 +167,8 @@ module tb_crn_xbar_pe;
         end else begin
           // checker view of the segments
           if (admit || seg_drop) begin
-            segs[s].push_back('{start: accepted[s], len: admit, copy: copy_now[s], dropped: seg_drop,
-                                complete: 1'b0});
+            segs[s].push_back('{start: accepted[s], len: admit, copy: copy_now[s],
+                                port: port_now[s], dropped: seg_drop, complete: 1'b0});
             drops_seen += seg_drop;
           end else if (arrive_q && wr) begin
             segs[s][$].len++;
@@ -182,7 +187,10 @@ module tb_crn_xbar_pe;
             segs[s][$].complete = 1;
             closed_beats += segs[s][$].len;
           end
-          if (apply_now) copy_now[s] = copy_q;
+          if (apply_now) begin
+            copy_now[s] = copy_q;
+            port_now[s] = int'(port_q);
+          end
 
           // memory side, paced like a circuit of 27 slots: bursts of up to 16 beats, issued
           // no further than a full buffer less one segment ahead of the reader, so a cut segment
@@ -224,7 +232,10 @@ module tb_crn_xbar_pe;
           if (stop_now) beat_q <= '0;
           arrive_q <= writers_on && ($urandom_range(arrive_den - 1) < arrive_num);
           stop_q <= stop_all || (writers_on && ($urandom_range(999) < stop_permille));
-          apply_q <= $urandom_range(999) < apply_permille;
+          apply_q <= (apply_q && !apply_now) || ($urandom_range(999) < apply_permille);
+          // stream 0 also holds a context on link 1, so its copy moves between the engines
+          if (s == 0 && apply_now && moves_on) port_q <= 1'($urandom_range(1));
+          else if (s == 0 && !moves_on) port_q <= 1'(link_of(s));
           if (copy_all) copy_q <= 1'b1;
           else if (apply_now && writers_on) copy_q <= $urandom_range(3) != 0;
         end
@@ -263,7 +274,7 @@ module tb_crn_xbar_pe;
           .clk_i       (clk),
           .rst_ni      (rst_n),
           .copy_i      (copy_q),
-          .copy_port_i (1'(link_of(s))),
+          .copy_port_i (port_q),
           .apply_i     (apply_now),
           .admit_i     (admit),
           .drop_i      (seg_drop),
@@ -345,6 +356,7 @@ module tb_crn_xbar_pe;
   longint aborts_seen;
   longint gaps_seen;
   longint ctl_preempts;
+  longint moved_pkts;
   longint flits_seen[Pes];
 
   for (genvar q = 0; q < Pes; q++) begin : gen_link
@@ -476,12 +488,15 @@ module tb_crn_xbar_pe;
         s = int'(m.src);
         seq = longint'(m.payload);
         gaps_seen++;
-        if (s >= Active || link_of(s) != q || m.dst != NodeBits'(NodePe0) + NodeBits'(q) || m.tag != 0) begin
+        if (s >= Active || m.dst != NodeBits'(NodePe0) + NodeBits'(q) || m.tag != 0) begin
           fail($sformatf("link %0d: gap event %h for the wrong stream or engine", q, m));
           return;
         end
         if (seq >= accepted[s] || !segs[s][seg_of[s][seq]].copy) fail($sformatf(
             "stream %0d: gap event at %0d, not a copied beat", s, seq));
+        else if (segs[s][seg_of[s][seq]].port != q) fail($sformatf(
+            "stream %0d: gap event at %0d on link %0d, its segment's is %0d", s, seq, q,
+            segs[s][seg_of[s][seq]].port));
         else if (seq <= delivered_last[s] || seq <= gap_last[s] || open_stream[q] == s)
           fail($sformatf(
               "stream %0d: gap event at %0d out of order (delivered to %0d, last gap %0d)", s,
@@ -498,7 +513,7 @@ module tb_crn_xbar_pe;
 
     // bulk
     s = int'(side.stream);
-    if (s >= Active || link_of(s) != q) begin
+    if (s >= Active) begin
       fail($sformatf("link %0d: packet of stream %0d", q, s));
       return;
     end
@@ -516,6 +531,8 @@ module tb_crn_xbar_pe;
       return;
     end
     id = seg_of[s][seq];
+    if (segs[s][id].port != q) fail($sformatf("stream %0d: beat %0d on link %0d, its segment's is %0d",
+                                              s, seq, q, segs[s][id].port));
     if (side.first) begin
       if (open_stream[q] >= 0) fail($sformatf("link %0d: packet begins inside another", q));
       if (!segs[s][id].copy || segs[s][id].dropped || !segs[s][id].complete)
@@ -523,6 +540,7 @@ module tb_crn_xbar_pe;
       if ((seq - segs[s][id].start) % 16 != 0)
         fail($sformatf("stream %0d: packet starts at beat %0d of its segment", s,
                        seq - segs[s][id].start));
+      if (q != link_of(s)) moved_pkts++;
       open_stream[q] = s;
       open_start[q] = seq;
       open_count[q] = 0;
@@ -638,10 +656,12 @@ module tb_crn_xbar_pe;
       msgs_seen[q] = 0;
       flits_seen[q] = 0;
     end
+    ctx_stream[1][1] = 0;
     for (int s = 0; s < Active; s++) begin
       ctx_stream[link_of(s)][ctx_of(s)] = s;
       accepted[s] = 0;
       copy_now[s] = 1;
+      port_now[s] = link_of(s);
       delivered_last[s] = -1;
       gap_last[s] = -1;
     end
@@ -670,6 +690,7 @@ module tb_crn_xbar_pe;
     withhold_permille = 4;
     stop_permille = 1;
     apply_permille = 2;
+    moves_on = 1;
     phase("engines withhold credits", PhaseCycles);
     withhold_permille = 0;
     for (int q = 0; q < Pes; q++) withhold[q] = 0;
@@ -711,6 +732,7 @@ module tb_crn_xbar_pe;
     end
 
     // link 1 fenced under traffic, cleared, and running again
+    moves_on = 0;
     copy_all = 1;
     apply_permille = 1000;
     repeat (4) @(posedge clk);
@@ -735,8 +757,9 @@ module tb_crn_xbar_pe;
 
     $display("%0d packets, %0d aborts, %0d gap events, %0d control flits inside packets, %0d memory beats",
              pkts_seen, aborts_seen, gaps_seen, ctl_preempts, mem_checked);
+    $display("%0d packets of stream 0 on the other link after a move", moved_pkts);
     if (pkts_seen == 0 || aborts_seen == 0 || gaps_seen == 0 || ctl_preempts == 0 || cuts_seen == 0 ||
-        drops_seen == 0)
+        drops_seen == 0 || moved_pkts == 0)
       fail("a case was never reached");
     if (errors != 0) $fatal(1, "crn_xbar_pe: %0d errors", errors);
     $display("TEST PASSED crn_xbar_pe seed=%0d", seed);
