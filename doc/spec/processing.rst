@@ -80,9 +80,9 @@ several wait.
 A control flit is sent in a cycle in which the link holds a control credit and the calendar slot
 of that cycle is not owned by a backlogged context. Every flit is decided one cycle before it is
 on the link, so this cycle and its slot are those before the flit's cycle, and the calendar is at
-slot n mod 64 in the n-th cycle after reset, as a memory port's. A context is backlogged while a packet of its
-stream is in progress on the link or its stream's reader has a packet ready for the link. In
-every other cycle a waiting control flit goes ahead of a bulk flit, so it can preempt a packet at
+slot n mod 64 in the n-th cycle after reset, as a memory port's. A context is backlogged while a
+packet of its stream is in progress on the link or its stream's reader has a packet ready for the
+link. In every other cycle a waiting control flit goes ahead of a bulk flit, so it can preempt a packet at
 any beat boundary, including directly before its last beat. The engine keeps the interrupted
 packet and continues it with the next bulk flit. Control flits therefore use only link bandwidth
 that no backlogged circuit has reserved. With two contexts of 27 slots each, at least 10 cycles in
@@ -100,12 +100,12 @@ full. It abandons that segment while it still has undelivered beats:
 #. in a cycle in which the reader holds 8 segments and dropped runs, to make room for the next;
 #. in every cycle in which its processing port is fenced.
 
-A packet of the abandoned segment that has started and has not sent its last flit ends at once.
-If at least one of its flits was sent, it ends with an abort flit (``abort``, ``last`` and the
-stream set, ``first`` clear). If none was sent, it ends without a flit. The engine must discard
-every beat of an aborted packet. No further beat of the abandoned segment is sent, and the staging
-buffer is emptied. A packet whose last flit is sent in the cycle of the
-abandonment is delivered.
+A packet of the abandoned segment that has started and has not sent its last flit sends no
+further beat. If at least one of its flits was sent, its next bulk flit is an abort flit
+(``abort``, ``last`` and the stream set, ``first`` clear), which ends it. If none was sent, it
+ends without a flit. The engine must discard every beat of an aborted packet. No further beat of
+the abandoned segment is sent, and the staging buffer is emptied. A packet whose last flit is
+decided in the cycle of the abandonment is delivered.
 
 Gap events
 ~~~~~~~~~~
