@@ -2,9 +2,9 @@ Circuit configuration and admission
 -----------------------------------
 
 The circuit table (``crn_circuit``) holds the configuration of every stream's circuit and the two
-circuit contexts of every memory port and every processing port. A stream's entry (``crn_circ_entry_t``) is committed by the
-register block, checked by admission against the resources of its memory port and, with ``pe_enable`` set, of
-its processing port, and handed to the
+circuit contexts of every memory port and every processing port. A stream's entry
+(``crn_circ_entry_t``) is committed by the register block, checked by admission against the
+resources of its memory port and, with ``pe_enable`` set, of its processing port, and handed to the
 stream unit, which takes it at its next segment boundary. The contexts follow the hand-over, and
 each port's calendar follows its contexts.
 

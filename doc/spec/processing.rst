@@ -77,16 +77,16 @@ control network (``pe_ctl_ready`` of `Delivery`_) while it holds fewer than two,
 the order taken. Messages and the gap events of the eight streams take turns in round robin when
 several wait.
 
-A control flit is sent in a cycle in which the link holds a control credit and the calendar slot
-of that cycle is not owned by a backlogged context. Every flit is decided one cycle before it is
-on the link, so this cycle and its slot are those before the flit's cycle, and the calendar is at
-slot n mod 64 in the n-th cycle after reset, as a memory port's. A context is backlogged while a
-packet of its stream is in progress on the link or its stream's reader has a packet ready for the
-link. In every other cycle a waiting control flit goes ahead of a bulk flit, so it can preempt a packet at
-any beat boundary, including directly before its last beat. The engine keeps the interrupted
-packet and continues it with the next bulk flit. Control flits therefore use only link bandwidth
-that no backlogged circuit has reserved. With two contexts of 27 slots each, at least 10 cycles in
-64 are open to control flits.
+A control flit is sent in a cycle in which the link holds a control credit and the calendar slot of
+that cycle is not owned by a backlogged context. Every flit is decided one cycle before it is on the
+link, so this cycle and its slot are those before the flit's cycle, and the calendar is at slot n
+mod 64 in the n-th cycle after reset, as a memory port's. A context is backlogged while a packet of
+its stream is in progress on the link or its stream's reader has a packet ready for the link. In
+every other cycle a waiting control flit goes ahead of a bulk flit, so it can preempt a packet at
+any beat boundary, including directly before its last beat. The engine keeps the interrupted packet
+and continues it with the next bulk flit. Control flits therefore use only link bandwidth that no
+backlogged circuit has reserved. With two contexts of 27 slots each, at least 10 cycles in 64 are
+open to control flits.
 
 Abandoned segments and aborted packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -154,11 +154,11 @@ Containment
 
 Processing port p (8 or 9) is fenced by the containment unit from the cycle after the break until
 its clear ends. While it is fenced, the link sends no flit and counts no credit pulse, a packet in
-progress on it ends without a further flit, segments copied to it are abandoned without gap
-events, and gap events and control messages for the engine are dropped. While the port is
-cleared, the link's credit counts, credit buckets and packet state return to their reset values,
-and the engine advertises its credits again after its reset. The egress reports the port quiet while no
-packet is in progress on the link and no stream holds a gap event for it.
+progress on it ends without a further flit, segments copied to it are abandoned without gap events,
+and gap events and control messages for the engine are dropped. While the port is cleared, the
+link's credit counts, credit buckets and packet state return to their reset values, and the engine
+advertises its credits again after its reset. The egress reports the port quiet while no packet is
+in progress on the link and no stream holds a gap event for it.
 
 Measured results
 ~~~~~~~~~~~~~~~~
