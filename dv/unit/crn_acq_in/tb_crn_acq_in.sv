@@ -68,11 +68,21 @@ module tb_crn_acq_in;
 
   // a processing copy taken at random keeps the read port shared with the memory reader
   logic pe_pkt_ready;
+  logic [4:0] pe_pkt_len;
   logic pe_beat_valid;
   logic pe_gap_valid;
+  logic pe_abort;
   logic pe_take;
+  logic pe_pop;
+  int pe_owed;
 
-  always_ff @(posedge clk) pe_take <= ($urandom_range(0, 3) != 0);
+  assign pe_pop = pe_beat_valid && pe_take && (pe_owed != 0);
+
+  always_ff @(posedge clk) begin
+    pe_take <= ($urandom_range(0, 3) != 0);
+    if (!rst_n || pe_abort) pe_owed <= 0;
+    else pe_owed <= pe_owed + ((pe_pkt_ready && pe_take) ? int'(pe_pkt_len) : 0) - int'(pe_pop);
+  end
 
   crn_acq_in #(
       .Cfg   (Cfg),
@@ -116,13 +126,13 @@ module tb_crn_acq_in;
       .port_busy_o    (port_busy),
       .pe_pkt_ready_o (pe_pkt_ready),
       .pe_pkt_port_o  (),
-      .pe_pkt_len_o   (),
+      .pe_pkt_len_o   (pe_pkt_len),
       .pe_backlog_o   (),
       .pe_pkt_grant_i (pe_pkt_ready && pe_take),
       .pe_beat_valid_o(pe_beat_valid),
       .pe_beat_data_o (),
-      .pe_beat_pop_i  (pe_beat_valid && pe_take),
-      .pe_abort_o     (),
+      .pe_beat_pop_i  (pe_pop),
+      .pe_abort_o     (pe_abort),
       .pe_gap_valid_o (pe_gap_valid),
       .pe_gap_port_o  (),
       .pe_gap_seq_o   (),
