@@ -357,6 +357,7 @@ module tb_crn_xbar_pe;
   longint gaps_seen;
   longint ctl_preempts;
   longint moved_pkts;
+  longint ctl_before_last;
   longint flits_seen[Pes];
 
   for (genvar q = 0; q < Pes; q++) begin : gen_link
@@ -480,7 +481,12 @@ module tb_crn_xbar_pe;
       m = data[MsgBits-1:0];
       if (!side.first || !side.last || side.abort || side.stream != 0 || data[DataBits-1:MsgBits] != 0)
         fail($sformatf("link %0d: malformed control flit", q));
-      if (open_stream[q] >= 0) ctl_preempts++;
+      if (open_stream[q] >= 0) begin
+        ctl_preempts++;
+        if (seq_in_last(open_stream[q], seg_of[open_stream[q]][open_next[q]], open_next[q],
+                        open_start[q]))
+          ctl_before_last++;
+      end
       // a control flit never takes a slot of a circuit with a packet in progress
       if (cal_valid_q[q] && open_stream[q] >= 0 && ctx_stream[q][cal_ctx_q[q]] == open_stream[q])
         fail($sformatf("link %0d: control flit in a slot of a backlogged circuit", q));
@@ -757,9 +763,10 @@ module tb_crn_xbar_pe;
 
     $display("%0d packets, %0d aborts, %0d gap events, %0d control flits inside packets, %0d memory beats",
              pkts_seen, aborts_seen, gaps_seen, ctl_preempts, mem_checked);
-    $display("%0d packets of stream 0 on the other link after a move", moved_pkts);
+    $display("%0d packets of stream 0 on the other link after a move, %0d control flits directly before a last beat",
+             moved_pkts, ctl_before_last);
     if (pkts_seen == 0 || aborts_seen == 0 || gaps_seen == 0 || ctl_preempts == 0 || cuts_seen == 0 ||
-        drops_seen == 0 || moved_pkts == 0)
+        drops_seen == 0 || moved_pkts == 0 || ctl_before_last == 0)
       fail("a case was never reached");
     if (errors != 0) $fatal(1, "crn_xbar_pe: %0d errors", errors);
     $display("TEST PASSED crn_xbar_pe seed=%0d", seed);
