@@ -196,6 +196,11 @@ pe_withhold           The same with pe0 withholding its credits for 3,000 cycles
                       stream and no gap event, pe0 gets gap events and its delivered beats
                       in order, every event reaches its engine once and in order per
                       module, and the rings read back.
+pe_reconfig           Two copies fill pe0, a third is refused (``RejPortCircuits``) and       processing admission and
+                      accepted for pe1. A running copy is moved from pe0 to pe1 and then     hand-over
+                      disabled through the registers. The copy must move and end at segment
+                      boundaries, the two engines together get every beat up to its end
+                      once and in order, and the other copy and the rings are untouched.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second

@@ -267,6 +267,7 @@ package crn_tb_pkg;
     longint unsigned events = 0;
     longint unsigned order_errors = 0;
     longint last_tx[8] = '{default: -1};
+    longint stream_beats[8] = '{default: 0};
     longint packet_tx[$];
     crn_ctl_msg_t event_msgs[$];
     int packet_stream = -1;
@@ -300,6 +301,7 @@ package crn_tb_pkg;
           if (packet_tx[k] <= last_tx[side.stream]) order_errors++;
           last_tx[side.stream] = packet_tx[k];
           beats++;
+          stream_beats[side.stream]++;
         end
         packet_tx.delete();
       end

@@ -218,6 +218,65 @@ task automatic test_pe_withhold();
            pe_h[1].events);
 endtask
 
+// processing admission and hand-over through the registers: a full engine port, a running copy
+// moved to the other engine and then disabled
+task automatic test_pe_reconfig();
+  longint unsigned accepted;
+  longint moved_at;
+  set_max_cycles(150000);
+  for (int e = 0; e < P; e++) begin
+    pe_h[e].withhold = 0;
+    pe_h[e].bulk_credits = 16;
+    pe_h[e].ctl_credits = 16;
+  end
+  reset_dut();
+  wait_link_credits();
+  for (int s = 0; s < 2; s++) begin
+    crn_model_allow_gaps(s, 0);
+    stream_config(s, s, 64'h0030_0000 + 64'(s) * 64'h10_0000, 64 * 1024, 9000, 27, 0, 0);
+  end
+  // pe0 holds two circuits, so a third copy to it is refused, whatever its memory port has left
+  stream_config(2, 2, 64'h0050_0000, 64 * 1024, 9000, 5, 2, 0);
+  stream_config(2, 2, 64'h0050_0000, 64 * 1024, 9000, 5, 0, 1);
+  for (int s = 0; s < 2; s++) begin
+    stream_arm(s);
+    acq_h[s].mark_on_trigger = 1;
+    start_bulk(s, -1);
+  end
+  wait_bulk_sent(0, 1500);
+  stream_config(0, 0, 64'h0030_0000, 64 * 1024, 9000, 27, 0, 1);
+  wait_bulk_sent(0, 3000);
+  stream_config(0, 0, 64'h0030_0000, 64 * 1024, 9000, 27);
+  wait_bulk_sent(0, 4500);
+  u_trig.fire(1);
+  for (int s = 0; s < 2; s++) wait_stream_done(s, 0, 60000);
+  for (int s = 0; s < 2; s++) stop_bulk(s);
+  wait_quiet();
+  repeat (500) @(posedge clk);
+  accepted = crn_model_query(1, QAccepted);
+  tb_check(pe_h[0].last_tx[1] == longint'(accepted) - 1 && pe_h[0].stream_beats[1] == accepted,
+           $sformatf("stream 1: %0d beats on pe0, last %0d, %0d accepted", pe_h[0].stream_beats[1],
+                     pe_h[0].last_tx[1], accepted));
+  accepted = crn_model_query(0, QAccepted);
+  moved_at = pe_h[0].last_tx[0];
+  tb_check(moved_at >= 1000 && pe_h[1].last_tx[0] > moved_at &&
+           pe_h[1].last_tx[0] < longint'(accepted) - 1000, $sformatf(
+           "stream 0 copy: on pe0 up to beat %0d, on pe1 up to beat %0d, %0d accepted", moved_at,
+           pe_h[1].last_tx[0], accepted));
+  tb_check(pe_h[0].stream_beats[0] + pe_h[1].stream_beats[0] == pe_h[1].last_tx[0] + 1, $sformatf(
+           "stream 0 copy: %0d beats on pe0 and %0d on pe1 do not cover beats 0 to %0d",
+           pe_h[0].stream_beats[0], pe_h[1].stream_beats[0], pe_h[1].last_tx[0]));
+  tb_check((pe_h[1].last_tx[0] + 1) % SegmentBeats == 0 && (moved_at + 1) % SegmentBeats == 0,
+           "stream 0 copy moved or ended inside a segment");
+  for (int e = 0; e < P; e++)
+    tb_check(pe_h[e].aborts == 0 && pe_h[e].gap_events == 0 && pe_h[e].order_errors == 0,
+             $sformatf("pe %0d: %0d aborts, %0d gap events, %0d beats out of order", e,
+                       pe_h[e].aborts, pe_h[e].gap_events, pe_h[e].order_errors));
+  for (int s = 0; s < 2; s++) readback_ring(s);
+  $display("pe_reconfig: stream 0 copied to pe0 up to beat %0d, then to pe1 up to beat %0d of %0d",
+           moved_at, pe_h[1].last_tx[0], accepted);
+endtask
+
 // regions of the requesters, 4 GiB apart in global addresses and 1 GiB apart on every port
 function automatic longint unsigned region_of(int requester);
   return 64'h1_0000_0000 * longint'(requester + 1);
@@ -1591,6 +1650,7 @@ task automatic run_test(string name);
     "stream_one": test_stream_one();
     "pe_copy": test_pe_copy();
     "pe_withhold": test_pe_withhold();
+    "pe_reconfig": test_pe_reconfig();
     "stream_eight": test_stream_eight();
     "stream_eight_flush": test_stream_eight(1);
     "stall_phase": test_stall_phase();
