@@ -40,7 +40,6 @@ module crn_circuit
 
   // memory ports first, then processing ports, in one context table
   localparam int unsigned AllPorts = Ports + Pes;
-  localparam int unsigned IndexBits = $clog2(AllPorts);
   localparam int unsigned PickBits = (Streams > 1) ? $clog2(Streams) : 1;
   localparam int unsigned LoadBits = 8;
   localparam int unsigned RetireHold = 4;
@@ -100,8 +99,7 @@ module crn_circuit
   logic pick_valid;
   logic [PickBits-1:0] pick;
   crn_circ_entry_t pick_entry;
-  logic [IndexBits-1:0] pick_port;
-  logic [IndexBits-1:0] pick_pe;
+  logic [MemPortBits-1:0] pick_port;
   logic pick_pe_on;
 
   port_load_t mem_load;
@@ -147,7 +145,7 @@ module crn_circuit
   end
 
   assign pick_entry = request_entry_q[pick];
-  assign pick_port  = IndexBits'(pick_entry.mem_port);
+  assign pick_port  = pick_entry.mem_port;
 
   // port load without the picked stream
   function automatic port_load_t load_of(input ctx_entry_t [Contexts-1:0] entries,
@@ -197,10 +195,15 @@ module crn_circuit
     return RejNone;
   endfunction
 
+  // the processing ports' part of the table, indexed by the entry's one-bit processing port
+  ctx_entry_t [Pes-1:0][Contexts-1:0] pe_table;
+  ctx_entry_t [Ports-1:0][Contexts-1:0] mem_table;
+
+  assign mem_table = ctx_q[Ports-1:0];
+  assign pe_table = ctx_q[AllPorts-1:Ports];
   assign pick_pe_on = pick_entry.enable && pick_entry.pe_enable;
-  assign pick_pe = IndexBits'(Ports) + IndexBits'(pick_entry.pe_port);
-  assign mem_load = load_of(ctx_q[pick_port], pick);
-  assign pe_load = load_of(ctx_q[pick_pe], pick);
+  assign mem_load = load_of(mem_table[pick_port], pick);
+  assign pe_load = load_of(pe_table[pick_entry.pe_port], pick);
   assign mem_slots = slots_of(mem_load.own_live, mem_load.own_slots, pick_entry.slots);
   assign pe_slots = slots_of(pe_load.own_live, pe_load.own_slots, pick_entry.slots);
   assign mem_check = check_of(mem_load.own_retiring, mem_load.other_circuits,
@@ -297,14 +300,16 @@ module crn_circuit
         ctx_d[pick_port][mem_load.free_index].reserved = pick_entry.slots;
       end
     end
-    if (accept && pick_pe_on) begin
-      if (pe_load.own_live) begin
-        ctx_d[pick_pe][pe_load.own_index].reserved = pe_slots[4:0];
-      end else begin
-        ctx_d[pick_pe][pe_load.free_index].state = CtxReserved;
-        ctx_d[pick_pe][pe_load.free_index].stream = StreamBits'(pick);
-        ctx_d[pick_pe][pe_load.free_index].slots = '0;
-        ctx_d[pick_pe][pe_load.free_index].reserved = pick_entry.slots;
+    for (int unsigned q = 0; q < Pes; q++) begin
+      if (accept && pick_pe_on && (pick_entry.pe_port == 1'(q))) begin
+        if (pe_load.own_live) begin
+          ctx_d[Ports+q][pe_load.own_index].reserved = pe_slots[4:0];
+        end else begin
+          ctx_d[Ports+q][pe_load.free_index].state = CtxReserved;
+          ctx_d[Ports+q][pe_load.free_index].stream = StreamBits'(pick);
+          ctx_d[Ports+q][pe_load.free_index].slots = '0;
+          ctx_d[Ports+q][pe_load.free_index].reserved = pick_entry.slots;
+        end
       end
     end
   end
