@@ -68,12 +68,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 7
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 17,478
+     - 17,421
      - 3,959
      - 28
-     - 8
-     - ``commit_i[1]`` to ``ctx_q[171]``
-     - 4
+     - 10
+     - ``commit_i[3]`` to ``ctx_q[45]``
+     - 24
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 160,916
