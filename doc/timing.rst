@@ -132,12 +132,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 11
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
-     - 33,405
-     - 9,392
-     - 22
+     - 34,033
+     - 9,456
      - 5
-     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[4]``
      - 4
+     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[4]``
+     - 8
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
      - 15,847
@@ -156,13 +156,21 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 17
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 10,517
-     - 2,427
-     - 391
-     - 238
-     - ``ar_addr_q[8]`` to ``errlog_pop_o``
+     - 11,133
+     - 2,579
+     - 387
+     - 124
+     - ``stats_rd_ready_i`` to ``errlog_pop_o``
      - 2
      - ``make synth UNIT=crn_regs``
+   * - crn_stats
+     - 52,566
+     - 13,102
+     - 204
+     - 239
+     - ``snap_q[7]`` to a counter of ``gen_acq[5]``
+     - 7
+     - ``make synth UNIT=crn_stats``
    * - crn_fifo
      - 1,015
      - 263
