@@ -60,12 +60,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 49,881
-     - 13,369
-     - 23
-     - 20
-     - ``u_pe.head_q[0]`` to ``pe_pkt_ready_o``
-     - 7
+     - 49,734
+     - 13,387
+     - 58
+     - 9
+     - ``u_pe.head_q[1]`` to ``pe_pkt_ready_o``
+     - 14
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 17,421
@@ -188,12 +188,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 968,449
-     - 240,283
-     - 65
-     - 69
-     - ``g_mem[3].u_mem_br.gen_ctx[1].u_ctx.in_desc_q`` to ``burst_beats_q`` of the same context
-     - 152
+     - 1,016,391
+     - 252,989
+     - 75
+     - 54
+     - ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.in_desc_q`` to ``burst_beats_q`` of the same context
+     - 269
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
@@ -203,9 +203,11 @@ port ``sw_cfg_i`` (the weights) to the port ``grant_o`` of a memory-port schedul
 40% of the period between the two port delays of the constraints, and in the whole design both
 its ends are registers. It runs through the memory-port schedulers only, and the held-back build
 of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
-``crn_acq_in``, ``crn_circuit``, ``crn_xbar``, ``crn_xbar_pe`` and ``crn_switch`` were measured
-on the design with the processing egress, the others on the design before it, whose units they
-cover are unchanged. Before the ring end check and the burst length subtract were shortened, the
+``crn_acq_in`` and ``crn_switch`` were measured on the design with the processing egress and the
+statistics counters, those of ``crn_circuit``, ``crn_xbar`` and ``crn_xbar_pe`` on the design with
+the processing egress, and the others on the design before it, whose units they cover are
+unchanged. The processing egress and the statistics counters together added about 32,000
+registers to the whole design. Before the ring end check and the burst length subtract were shortened, the
 whole design missed the clock by 93 ps on those two paths (see `Fixed paths`_).
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
