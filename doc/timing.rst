@@ -60,29 +60,37 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 43,548
-     - 11,801
-     - 33
-     - 82
-     - ``u_segbuf.read_ptr_q[0]`` to ``u_stream.trig_rec_o[31]``
-     - 18
+     - 49,734
+     - 13,387
+     - 58
+     - 9
+     - ``u_pe.head_q[1]`` to ``pe_pkt_ready_o``
+     - 14
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 18,107
-     - 3,837
-     - 38
-     - 21
-     - ``mem_fence_i[3]`` to ``ctx_q[76]``
+     - 17,421
+     - 3,959
+     - 28
      - 10
+     - ``commit_i[3]`` to ``ctx_q[45]``
+     - 24
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 150,925
-     - 37,902
-     - 29
-     - 29
-     - ``u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[35]``
-     - 39
+     - 160,916
+     - 39,312
+     - 26
+     - -20
+     - ``u_queue.gen_req[2].gen_voq[1].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[46]``
+     - 18
      - ``make synth UNIT=crn_xbar``
+   * - crn_xbar_pe
+     - 4,519
+     - 705
+     - 0
+     - 6
+     - ``ctx_i[15]`` to ``beat_pop_o[4]``
+     - 1
+     - ``make synth UNIT=crn_xbar_pe``
    * - crn_xbar_sched
      - 713
      - 119
@@ -180,21 +188,27 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 930,844
-     - 233,255
-     - 33
-     - 33
-     - ``g_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_stream_q[1]`` to ``u_order.slot_ok_q[4]``
-     - 177
+     - 1,016,391
+     - 252,989
+     - 75
+     - 54
+     - ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.in_desc_q`` to ``burst_beats_q`` of the same context
+     - 269
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The
-whole-design row was measured on the design after the ring end check and the burst length subtract
-were shortened; before that change the whole design missed the clock by 93 ps on those two paths.
-The row is that of the design with the statistics counters, and its held-back build ended on a
-memory bridge's descriptor register to its burst length register. The statistics counters added
-12,044 registers to the whole design.
+unit meets the clock on its own, and so does the whole design. With 100 ps held back, every unit
+and the whole design meet it except ``crn_xbar`` alone, which misses by 20 ps on the path from the
+port ``sw_cfg_i`` (the weights) to the port ``grant_o`` of a memory-port scheduler. That path has
+40% of the period between the two port delays of the constraints, and in the whole design both
+its ends are registers. It runs through the memory-port schedulers only, and the held-back build
+of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
+``crn_acq_in`` and ``crn_switch`` were measured on the design with the processing egress and the
+statistics counters, those of ``crn_circuit``, ``crn_xbar`` and ``crn_xbar_pe`` on the design with
+the processing egress, and the others on the design before it, whose units they cover are
+unchanged. The processing egress and the statistics counters together added about 32,000
+registers to the whole design. Before the ring end check and the burst length subtract were shortened, the
+whole design missed the clock by 93 ps on those two paths (see `Fixed paths`_).
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.

@@ -53,8 +53,12 @@ AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED
 register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
-processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
-                                  Advertises its credits again after its ``port_rst_no`` bit.
+processing sink            2      Takes every flit and returns its credit at once, or withholds
+                                  credits. Counts the beats of completed packets, aborts, gap events
+                                  and other messages, and checks that the delivered beats of each
+                                  stream come in send order. It does not check the rest of the
+                                  processing link rules. Advertises its credits again after its
+                                  ``port_rst_no`` bit.
 cover monitor              1      Cover groups over the switch's ports.
 =========================  =====  ========================================================================
 
@@ -199,6 +203,20 @@ reset_mid             Global reset in the middle of stream, requester, event and
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
                       without refresh-like stalls, then pe1 withholding ready.
+pe_copy               Three streams at 96 Gb/s copied to the engines, two of them to pe0,     processing copy, S3
+                      engines returning credits at once. Every accepted beat reaches its
+                      engine once and in order in completed packets, with no abort and no
+                      gap event, and the rings read back.
+pe_withhold           The same with pe0 withholding its credits for 3,000 cycles and every    processing copy best effort,
+                      module sending 40 events to each engine. pe1 gets every beat of its     events to the engines
+                      stream and no gap event, pe0 gets gap events and its delivered beats
+                      in order, every event reaches its engine once and in order per
+                      module, and the rings read back.
+pe_reconfig           Two copies fill pe0, a third is refused (``RejPortCircuits``) and       processing admission and
+                      accepted for pe1. A running copy is moved from pe0 to pe1 and then     hand-over
+                      disabled through the registers. The copy must move and end at segment
+                      boundaries, the two engines together get every beat up to its end
+                      once and in order, and the other copy and the rings are untouched.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -349,14 +367,13 @@ Not covered
 Containment is covered at the top level only where the tests above break a port. No top-level
 test yet contains an acquisition port in the middle of its stream, and the reference model does
 not follow the containment stop, so that case is covered by the unit testbench of the acquisition
-port only. The bridges, the tracker and the processing egress do not yet act on the fence and
-clear of their ports, so the requirement's corner case of containment with reads outstanding on
-all four memory ports is not covered. ``pe_valid_o`` is checked to stay low. Events to the processing engines are
-sent but never delivered, so their order is not checked. When the processing egress lands, a test
-will stall memory while the processing link keeps up, fill the segment buffer part way through a
-segment whose first beats a processing reader could already have taken, and check that the engine
-receives only completely stored segments (plus the last partial one after a stop), a gap event for
-every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
+port only. No top-level test contains an engine, so the teardown of the processing copies is
+covered by the unit testbench of the circuit table only. The requirement's corner case of
+containment with reads outstanding on all four memory ports is not covered by a test. The
+processing link is checked at the top level only by the processing sink above, which does not
+compare gap events with the reference model. The rules of the processing link are checked by the
+unit test of the processing egress (``dv/unit/crn_xbar_pe``), described in "Careen-SW interface
+specification" under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
 

@@ -218,9 +218,3 @@ the others carry tag 0. A register stop or flush that arrives while another of t
 still waiting to be placed is merged into it. An arm that arrives in the same cycle as a stop or
 flush, or while one waits, is taken after it. Stop completions return in the order of the stops,
 so a completion of a stop placed before the current Stopping does not end it.
-
-Not yet built
-~~~~~~~~~~~~~
-
-The processing reader will take only completely stored segments, plus the last partial segment
-after a stop, and the processing engine will get a gap event for every dropped segment.

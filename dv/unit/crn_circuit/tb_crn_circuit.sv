@@ -13,7 +13,10 @@ module tb_crn_circuit_case
 );
 
   localparam int unsigned Streams = Cfg.acq_ports;
-  localparam int unsigned Ports = Cfg.mem_ports;
+  localparam int unsigned MemPorts = Cfg.mem_ports;
+  localparam int unsigned Pes = Cfg.pe_ports;
+  // memory ports, then processing ports
+  localparam int unsigned Ports = MemPorts + Pes;
   localparam int unsigned Contexts = Cfg.port_max_circuits;
   localparam int unsigned CalSlots = Cfg.cal_slots;
   localparam int unsigned RebuildCycles = 65;
@@ -45,14 +48,22 @@ module tb_crn_circuit_case
   crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx;
   logic [Ports-1:0] cal_valid;
   logic [Ports-1:0] cal_ctx;
+  logic [Streams-1:0][MemPorts-1:0] mem_busy;
+  logic [Streams-1:0][Pes-1:0] pe_busy;
+
+  for (genvar g = 0; g < Streams; g++) begin : gen_busy
+    assign mem_busy[g] = port_busy[g][MemPorts-1:0];
+    assign pe_busy[g]  = port_busy[g][Ports-1:MemPorts];
+  end
 
   assign dut_rst_n = rst_ni && local_rst_n;
 
-  // containment hooks
+  // containment hooks, the fence of every port and the clear of the memory ports
   logic [Streams-1:0] stream_fence = '0;
   logic [Ports-1:0] mem_fence = '0;
   logic [Ports-1:0] mem_clear = '0;
   logic [Streams-1:0] stream_quiet;
+  logic [Pes-1:0] pe_quiet;
   logic [Streams-1:0] mem_stop;
   crn_ack_state_t [Streams-1:0] mem_stop_ack;
 
@@ -69,15 +80,21 @@ module tb_crn_circuit_case
       .entry_next_o   (entry_next),
       .entry_pending_o(entry_pending),
       .entry_apply_i  (entry_apply),
-      .acq_port_busy_i(port_busy),
-      .ack_i          (ack),
-      .ctx_o          (ctx),
-      .cal_valid_o    (cal_valid),
-      .cal_ctx_o      (cal_ctx),
+      .acq_port_busy_i(mem_busy),
+      .ack_i          (ack[MemPorts-1:0]),
+      .pe_port_busy_i (pe_busy),
+      .ctx_o          (ctx[MemPorts-1:0]),
+      .cal_valid_o    (cal_valid[MemPorts-1:0]),
+      .cal_ctx_o      (cal_ctx[MemPorts-1:0]),
+      .pe_ctx_o       (ctx[Ports-1:MemPorts]),
+      .pe_cal_valid_o (cal_valid[Ports-1:MemPorts]),
+      .pe_cal_ctx_o   (cal_ctx[Ports-1:MemPorts]),
       .stream_fence_i (stream_fence),
-      .mem_fence_i    (mem_fence),
-      .mem_clear_i    (mem_clear),
+      .mem_fence_i    (mem_fence[MemPorts-1:0]),
+      .mem_clear_i    (mem_clear[MemPorts-1:0]),
+      .pe_fence_i     (mem_fence[Ports-1:MemPorts]),
       .quiet_o        (stream_quiet),
+      .pe_quiet_o     (pe_quiet),
       .mem_stop_o     (mem_stop),
       .mem_stop_ack_o (mem_stop_ack)
   );
@@ -105,6 +122,10 @@ module tb_crn_circuit_case
 
   // containment: streams torn down, the stop and acknowledge state handed to the stream
   bit m_teardown_q[Streams];
+  bit m_pe_teardown_q[Streams];
+  int unsigned pe_fence_wait[Pes];
+  int unsigned pe_teardowns;
+  int unsigned pe_failures;
   bit m_mem_stop[Streams];
   crn_ack_state_t m_mem_stop_ack[Streams];
   int unsigned fence_permille;
@@ -152,18 +173,24 @@ module tb_crn_circuit_case
     return (base % 4096 == 0) && (size % 4096 == 0) && (size != 0) && (base + size <= LocalSpace);
   endfunction
 
-  // admission as the specification states it
+  // admission as the specification states it: the memory port, then the processing port
   function automatic crn_reject_e admit(input int unsigned s, input crn_circ_entry_t entry);
-    int unsigned p;
+    crn_reject_e reason;
+    if (!entry.enable) return RejNone;
+    if (!range_ok(entry)) return RejSlotRange;
+    if (!ring_ok(entry)) return RejRing;
+    reason = admit_port(s, entry, entry.mem_port);
+    if ((reason == RejNone) && entry.pe_enable) reason = admit_port(s, entry, MemPorts + entry.pe_port);
+    return reason;
+  endfunction
+
+  function automatic crn_reject_e admit_port(input int unsigned s, input crn_circ_entry_t entry,
+                                             input int unsigned p);
     int unsigned others;
     int unsigned other_slots;
     int unsigned own;
     bit own_live;
     bit own_retiring;
-    if (!entry.enable) return RejNone;
-    if (!range_ok(entry)) return RejSlotRange;
-    if (!ring_ok(entry)) return RejRing;
-    p = entry.mem_port;
     others = 0;
     other_slots = 0;
     own = 0;
@@ -237,6 +264,7 @@ module tb_crn_circuit_case
     m_cycle = 0;
     for (int unsigned s = 0; s < Streams; s++) begin
       m_teardown_q[s] = 0;
+      m_pe_teardown_q[s] = 0;
       m_mem_stop[s] = 0;
       m_mem_stop_ack[s] = '0;
     end
@@ -248,6 +276,14 @@ module tb_crn_circuit_case
       for (int unsigned c = 0; c < Contexts; c++) begin
         if ((m_state[m][c] != MFree) && (m_stream[m][c] == s) && !mem_fence[m]) return 0;
       end
+    end
+    return 1;
+  endfunction
+
+  // an engine is quiet once no processing context is left on it
+  function automatic bit m_pe_quiet(input int unsigned q);
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (m_state[MemPorts+q][c] != MFree) return 0;
     end
     return 1;
   endfunction
@@ -282,6 +318,11 @@ module tb_crn_circuit_case
         fail($sformatf("stream %0d: pending entry differs", s));
       end
     end
+    for (int unsigned q = 0; q < Pes; q++) begin
+      if (pe_quiet[q] != m_pe_quiet(q)) begin
+        fail($sformatf("engine %0d: quiet %0b, model %0b", q, pe_quiet[q], m_pe_quiet(q)));
+      end
+    end
     for (int unsigned m = 0; m < Ports; m++) begin
       int expect_owner;
       int unsigned slot;
@@ -313,8 +354,8 @@ module tb_crn_circuit_case
           expect_owner = -1;
         end
       end
-      // a failed port's circuits leave its calendar at the fence
-      if (mem_fence[m]) expect_owner = -1;
+      // a failed memory port's circuits leave its calendar at the fence
+      if ((m < MemPorts) && mem_fence[m]) expect_owner = -1;
       if (cal_valid[m] != (expect_owner >= 0)) begin
         fail($sformatf(
              "port %0d slot %0d: calendar valid %0b, model owner %0d (%0d, %0d)",
@@ -350,17 +391,28 @@ module tb_crn_circuit_case
     bit teardown[Streams];
     bit teardown_start[Streams];
     crn_ack_state_t failed_ack[Streams];
+    bit failed_pe[Streams][Pes];
+    bit on_failed_pe[Streams];
+    bit pe_start[Streams];
 
-    // teardown of streams whose acquisition port is fenced or whose memory port failed
+    // teardown of streams whose acquisition port is fenced or whose memory port failed, and of
+    // the processing copies to a fenced engine
     for (int unsigned s = 0; s < Streams; s++) begin
       on_failed[s] = 0;
+      on_failed_pe[s] = 0;
       failed_ack[s] = '0;
+      for (int unsigned q = 0; q < Pes; q++) failed_pe[s][q] = 0;
     end
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         if (mem_fence[m] && (m_state[m][c] != MFree)) begin
-          on_failed[m_stream[m][c]] = 1;
-          failed_ack[m_stream[m][c]] = ack[m][c];
+          if (m < MemPorts) begin
+            on_failed[m_stream[m][c]] = 1;
+            failed_ack[m_stream[m][c]] = ack[m][c];
+          end else begin
+            failed_pe[m_stream[m][c]][m-MemPorts] = 1;
+            on_failed_pe[m_stream[m][c]] = 1;
+          end
         end
       end
     end
@@ -371,10 +423,13 @@ module tb_crn_circuit_case
       m_mem_stop[s] = on_failed[s] && !m_teardown_q[s];
       m_mem_stop_ack[s] = failed_ack[s];
       m_teardown_q[s] = teardown[s];
+      pe_start[s] = on_failed_pe[s] && !m_pe_teardown_q[s];
+      if (pe_start[s]) pe_teardowns++;
+      m_pe_teardown_q[s] = on_failed_pe[s];
     end
 
     for (int unsigned s = 0; s < Streams; s++) begin
-      busy_now[s] = m_request[s] || m_pending[s] || teardown[s];
+      busy_now[s] = m_request[s] || m_pending[s] || teardown[s] || on_failed_pe[s];
       pending_now[s] = m_pending[s];
     end
     for (int unsigned m = 0; m < Ports; m++) begin
@@ -390,7 +445,7 @@ module tb_crn_circuit_case
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         bit quiet;
-        quiet = !port_busy[m_stream[m][c]][m] && !ack[m][c].pending;
+        quiet = !port_busy[m_stream[m][c]][m] && ((m >= MemPorts) || !ack[m][c].pending);
         if ((m_state[m][c] == MRetiring) && quiet) begin
           if (m_hold[m][c] == RetireCycles - 1) begin
             next_state[m][c] = MFree;
@@ -415,7 +470,7 @@ module tb_crn_circuit_case
             next_state[m][c] = MLive;
             next_slots[m][c] = m_next[s].slots;
           end else if (m_state[m][c] == MLive) begin
-            if (m_next[s].enable && (m_next[s].mem_port == m)) begin
+            if (on_port(m_next[s], m)) begin
               next_slots[m][c] = m_next[s].slots;
               next_reserved[m][c] = m_next[s].slots;
             end else begin
@@ -432,7 +487,7 @@ module tb_crn_circuit_case
     for (int unsigned step = 1; step <= Streams; step++) begin
       int unsigned s;
       s = (m_last_pick + step) % Streams;
-      if ((pick < 0) && m_request[s] && !commit[s] && !teardown[s]) pick = s;
+      if ((pick < 0) && m_request[s] && !commit[s] && !teardown[s] && !on_failed_pe[s]) pick = s;
     end
 
     for (int unsigned s = 0; s < Streams; s++) m_done[s] = 0;
@@ -448,10 +503,9 @@ module tb_crn_circuit_case
       if (reason == RejNone) begin
         m_pending[pick] = 1;
         m_next[pick] = entry;
-        if (entry.enable) begin
-          int unsigned p;
+        for (int unsigned p = 0; p < Ports; p++) begin
           bit own_found;
-          p = entry.mem_port;
+          if (!on_port(entry, p)) continue;
           own_found = 0;
           for (int unsigned c = 0; c < Contexts; c++) begin
             if ((m_state[p][c] == MLive) && (m_stream[p][c] == pick)) begin
@@ -497,17 +551,23 @@ module tb_crn_circuit_case
       end
     end
 
-    // a torn-down stream takes a disable, its waiting commit is refused and a reservation dropped
+    // A torn-down stream takes a disable, its waiting commit is refused and a reservation dropped.
+    // A stream that loses its processing copy takes its entry without the copy to the fenced
+    // engine, and only its reservation there is dropped.
     for (int unsigned s = 0; s < Streams; s++) begin
-      if (!teardown_start[s]) continue;
+      if (!teardown_start[s] && !pe_start[s]) continue;
       if (m_request[s]) begin
         m_request[s] = 0;
         m_done[s] = 1;
         m_reason[s] = RejBusy;
       end
       m_pending[s] = 1;
-      m_next[s].enable = 1'b0;
+      if (pe_start[s] && failed_pe[s][m_next[s].pe_port]) m_next[s].pe_enable = 1'b0;
+      if (teardown_start[s]) m_next[s].enable = 1'b0;
       for (int unsigned m = 0; m < Ports; m++) begin
+        bit drop;
+        drop = teardown_start[s] || (pe_start[s] && (m >= MemPorts) && mem_fence[m]);
+        if (!drop) continue;
         for (int unsigned c = 0; c < Contexts; c++) begin
           if ((next_state[m][c] != MFree) && (next_stream[m][c] == s)) begin
             if (next_state[m][c] == MReserved) next_state[m][c] = MFree;
@@ -516,7 +576,7 @@ module tb_crn_circuit_case
         end
       end
     end
-    for (int unsigned m = 0; m < Ports; m++) begin
+    for (int unsigned m = 0; m < MemPorts; m++) begin
       if (mem_clear[m]) begin
         for (int unsigned c = 0; c < Contexts; c++) next_state[m][c] = MFree;
       end
@@ -550,7 +610,7 @@ module tb_crn_circuit_case
       int unsigned second;
       first  = ((m_state[m][0] == MLive) || (m_state[m][0] == MRetiring)) ? m_slots[m][0] : 0;
       second = ((m_state[m][1] == MLive) || (m_state[m][1] == MRetiring)) ? m_slots[m][1] : 0;
-      if (mem_fence[m]) begin
+      if ((m < MemPorts) && mem_fence[m]) begin
         first  = 0;
         second = 0;
       end
@@ -562,13 +622,18 @@ module tb_crn_circuit_case
     end
   endtask
 
+  function automatic bit on_port(input crn_circ_entry_t entry, input int unsigned m);
+    if (m < MemPorts) return entry.enable && (entry.mem_port == m);
+    return entry.enable && entry.pe_enable && (entry.pe_port == m - MemPorts);
+  endfunction
+
   function automatic crn_circ_entry_t random_entry(input int unsigned s);
     crn_circ_entry_t entry;
     int unsigned kind;
     entry = '0;
     entry.enable = $urandom_range(0, 9) != 0;
-    entry.mem_port = MemPortBits'($urandom_range(0, Ports - 1));
-    entry.pe_enable = 1'($urandom_range(0, 1));
+    entry.mem_port = MemPortBits'($urandom_range(0, MemPorts - 1));
+    entry.pe_enable = $urandom_range(0, 2) == 0;
     entry.pe_port = 1'($urandom_range(0, 1));
     entry.post_count = $urandom();
     kind = $urandom_range(0, 19);
@@ -658,7 +723,7 @@ module tb_crn_circuit_case
           stream_fence[s] <= 1'b1;
         end
       end
-      if (fence_permille != 0 || release_fences) for (int unsigned m = 0; m < Ports; m++) begin
+      if (fence_permille != 0 || release_fences) for (int unsigned m = 0; m < MemPorts; m++) begin
         if (mem_clear[m]) begin
           if ($urandom_range(0, 2) == 0) begin
             mem_clear[m] <= 1'b0;
@@ -669,6 +734,18 @@ module tb_crn_circuit_case
         end else if ($urandom_range(0, 9999) < fence_permille / 2) begin
           mem_fence[m] <= 1'b1;
           mem_failures++;
+        end
+      end
+      // engines: fenced, and released a while after they report quiet, as the sequencer does
+      if (fence_permille != 0 || release_fences) for (int unsigned q = 0; q < Pes; q++) begin
+        if (mem_fence[MemPorts+q]) begin
+          if (!pe_quiet[q]) pe_fence_wait[q] = $urandom_range(1, 70);
+          else if (pe_fence_wait[q] != 0) pe_fence_wait[q]--;
+          else mem_fence[MemPorts+q] <= 1'b0;
+        end else if ($urandom_range(0, 9999) < fence_permille / 2) begin
+          mem_fence[MemPorts+q] <= 1'b1;
+          pe_fence_wait[q] = $urandom_range(1, 70);
+          pe_failures++;
         end
       end
 
@@ -904,11 +981,122 @@ module tb_crn_circuit_case
 
     // every stream commits in the same cycle
     for (int unsigned s = 0; s < Streams; s++) begin
-      want_entry[s]  = make_entry(1, s % Ports, 1 + s, 64'h0);
+      want_entry[s]  = make_entry(1, s % MemPorts, 1 + s, 64'h0);
       want_commit[s] = 1'b1;
     end
     repeat (Streams + 4) @(posedge clk_i);
     for (int unsigned s = 0; s < Streams; s++) wait_applied(s);
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+    directed_pe();
+  endtask
+
+  function automatic crn_circ_entry_t make_pe_entry(input int unsigned port, input int unsigned pe,
+                                                    input int unsigned slots);
+    crn_circ_entry_t entry;
+    entry = make_entry(1, port, slots, 64'h0);
+    entry.pe_enable = 1'b1;
+    entry.pe_port = 1'(pe);
+    return entry;
+  endfunction
+
+  // processing ports: admission, moves and disables of the copy
+  task automatic directed_pe();
+    int unsigned c;
+    int unsigned slots;
+    int unsigned second;
+    crn_circ_entry_t entry;
+    slots  = Cfg.circ_max_slots;
+    second = (Cfg.port_max_slots - slots < slots) ? Cfg.port_max_slots - slots : slots;
+    local_reset();
+
+    // a full processing port takes no third circuit, whatever the memory port has left
+    commit_expect(0, make_pe_entry(0, 0, slots), RejNone);
+    commit_expect(1, make_pe_entry(1, 0, second), RejNone);
+    wait_applied(0);
+    wait_applied(1);
+    commit_expect(2, make_pe_entry(2, 0, 1), RejPortCircuits);
+    commit_expect(2, make_pe_entry(2, 1, slots), RejNone);
+    wait_applied(2);
+    if (2 * Cfg.circ_max_slots > Cfg.port_max_slots) begin
+      commit_expect(3, make_pe_entry(3, 1, Cfg.port_max_slots - slots + 1), RejPortSlots);
+    end
+
+    // the memory port is checked first
+    commit_expect(3, make_entry(1, 0, 1, 64'h0), RejNone);
+    wait_applied(3);
+    commit_expect(4, make_pe_entry(0, 0, 1), RejPortCircuits);
+    commit_expect(3, make_entry(0, 0, 0, 64'h0), RejNone);
+    wait_applied(3);
+    repeat (RetireCycles + 2) @(posedge clk_i);
+
+    // a copy moved to the other engine keeps its old context while the reader is busy there
+    hold_busy[0][MemPorts] = 1'b1;
+    commit_expect(0, make_pe_entry(0, 1, Cfg.port_max_slots - slots), RejNone);
+    wait_applied(0);
+    repeat (5) @(posedge clk_i);
+    find_ctx(0, MemPorts, c);
+    if (!ctx_found || (m_state[MemPorts][c] != MRetiring)) fail("moved copy has no retiring context");
+    find_ctx(0, MemPorts + 1, c);
+    if (!ctx_found || (m_state[MemPorts+1][c] != MLive)) fail("moved copy has no live context");
+    commit_expect(0, make_pe_entry(0, 0, 12), RejBusy);
+    commit_expect(3, make_pe_entry(3, 0, 3), RejPortCircuits);
+    repeat (20) @(posedge clk_i);
+    find_ctx(0, MemPorts, c);
+    if (!ctx_found) fail("copy context retired while its reader was busy");
+    hold_busy[0][MemPorts] = 1'b0;
+    repeat (RetireCycles + 2) @(posedge clk_i);
+    find_ctx(0, MemPorts, c);
+    if (ctx_found) fail("copy context not retired");
+    commit_expect(3, make_pe_entry(3, 0, 3), RejNone);
+    wait_applied(3);
+
+    // disabling the copy alone keeps the memory circuit
+    entry = make_pe_entry(1, 0, second);
+    entry.pe_enable = 1'b0;
+    commit_expect(1, entry, RejNone);
+    wait_applied(1);
+    repeat (RetireCycles + 3) @(posedge clk_i);
+    find_ctx(1, MemPorts, c);
+    if (ctx_found) fail("disabled copy kept its context");
+    find_ctx(1, 1, c);
+    if (!ctx_found || (m_state[1][c] != MLive)) fail("disabling the copy lost the memory circuit");
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+
+    // a fenced engine: the copies to it are disabled in the entries in force, commits to it are
+    // refused, and it is quiet once its readers hold nothing more for it
+    hold_busy[2][MemPorts+1] = 1'b1;
+    apply_hold[0] = 1'b1;
+    apply_hold[2] = 1'b1;
+    @(posedge clk_i);
+    mem_fence[MemPorts+1] <= 1'b1;
+    repeat (3) @(posedge clk_i);
+    for (int unsigned s = 0; s <= 2; s += 2) begin
+      if (!entry_pending[s] || !entry_next[s].enable || entry_next[s].pe_enable) begin
+        fail($sformatf("stream %0d: copy to a fenced engine not handed a disable", s));
+      end
+    end
+    if (pe_quiet[1]) fail("engine quiet with copies in force");
+    commit_expect(1, make_pe_entry(1, 1, 1), RejBusy);
+    apply_hold[0] = 1'b0;
+    apply_hold[2] = 1'b0;
+    wait_applied(0);
+    wait_applied(2);
+    repeat (RetireCycles + 4) @(posedge clk_i);
+    find_ctx(0, MemPorts + 1, c);
+    if (ctx_found) fail("copy context on a fenced engine not retired");
+    find_ctx(2, MemPorts + 1, c);
+    if (!ctx_found) fail("copy context retired while its reader was busy");
+    find_ctx(0, 0, c);
+    if (!ctx_found || (m_state[0][c] != MLive)) fail("engine containment lost a memory circuit");
+    if (pe_quiet[1]) fail("engine quiet while a reader holds copies for it");
+    hold_busy[2][MemPorts+1] = 1'b0;
+    repeat (RetireCycles + 4) @(posedge clk_i);
+    if (!pe_quiet[1]) fail("engine not quiet after its copies retired");
+    mem_fence[MemPorts+1] <= 1'b0;
+    @(posedge clk_i);
+    commit_expect(1, make_pe_entry(1, 1, 1), RejNone);
+    wait_applied(1);
+    pe_failures++;
     repeat (RebuildCycles + 70) @(posedge clk_i);
   endtask
 
@@ -926,6 +1114,9 @@ module tb_crn_circuit_case
     release_fences = 0;
     teardowns = 0;
     mem_failures = 0;
+    pe_teardowns = 0;
+    pe_failures = 0;
+    for (int unsigned q = 0; q < Pes; q++) pe_fence_wait[q] = 0;
     for (int unsigned s = 0; s < Streams; s++) begin
       results[s] = 0;
       want_commit[s] = 1'b0;
@@ -956,6 +1147,7 @@ module tb_crn_circuit_case
     repeat (400) @(posedge clk_i);
     release_fences = 0;
     if (teardowns == 0 || mem_failures == 0) fail("no stream torn down or memory port failed");
+    if (pe_teardowns == 0 || pe_failures == 0) fail("no processing copy torn down");
 
     // a commit in the first cycle after a reset
     local_rst_n <= 1'b0;
@@ -980,9 +1172,9 @@ module tb_crn_circuit_case
     end
     if (retirements == 0 || swaps == 0 || moves == 0) fail("no retirement, swap or move seen");
     $display(
-        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps",
+        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d copy teardowns",
         CaseId, reason_count[0], reason_count[1], reason_count[2], reason_count[3],
-        reason_count[4], reason_count[5], moves, retirements, swaps);
+        reason_count[4], reason_count[5], moves, retirements, swaps, teardowns, pe_teardowns);
     done_o = 1'b1;
   end
 

@@ -13,6 +13,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
                        v                                  |  VOQs, 128 KiB  v
  trigger in --> crn_ctl_net <--> crn_regs <-- AXI4-Lite   |  write buffer  crn_tracker
  acq ctl out x8 <------+            ^                     |                 |  completions
+ pe flit out x2 <-- processing link schedulers (crn_xbar) <-- processing readers (crn_acq_in)
                       crn_order     |              crn_req_br x3 (host, pe0, pe1) <-- AXI4
                crn_circuit (table, admission, calendars)    crn_contain (checkers, containment, log)
 ```
@@ -24,7 +25,11 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   gap records, ring addressing with wrap, trigger capture matched to its timestamp, post-trigger
   stop and a trigger record.
 - Circuit table with admission control, configuration hand-over at segment boundaries, moves
-  between memory ports, and four 64-slot calendars built in hardware.
+  between memory ports and between processing ports, and six 64-slot calendars built in hardware.
+- Processing copy of any stream to one of two engines: a reader per segment buffer that takes only
+  completely stored segments, packets of up to 16 beats with control flits inserted at any beat
+  boundary in unreserved slots, aborted packets and gap events when the copy falls behind, and
+  per-lane credits from the engines.
 - Memory-port schedulers with circuit credit buckets and DWRR over the host and both engines with
   a shared deficit ledger; twelve virtual output queues and a 128 KiB shared write buffer with
   per-source quotas.
@@ -60,7 +65,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +33 ps | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +75 ps | `make synth` |
 
 ## Build and test
 
@@ -88,8 +93,8 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
 | Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
 | `QUANTUM` is not read by the schedulers | The register and its field in the settings exist, and the schedulers keep 16 beats per unit of weight, the register's reset value. |
-| Containment of the memory, host and processing ports is partly built | The sequencer fences, clears and resets every port, and the circuit table, ordering unit and streams act on a failed memory port. The bridges, the tracker and the processing egress do not yet act on the fence and clear of their ports. |
-| Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
+| Processing link checked at the top level only in part | The top-level processing sink counts beats, aborts and gap events and checks the order of delivered beats, but does not compare gap events with the reference model. The full rules are checked by the unit test `dv/unit/crn_xbar_pe`. |
+| Engine containment waits for the stream's hand-over | The copies to a fenced engine are disabled at the stream's next segment boundary. A stream that is armed with its link idle in mid-segment holds the engine in the quiet phase until more beats arrive or the stream stops. |
 | Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
