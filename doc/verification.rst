@@ -135,6 +135,11 @@ long_stall            A stall longer than the buffer absorbs. Gap records checke
                       port unaffected.
 flush_lap             Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
                       the link and from a register.
+flush_backup          One stream at 96 Gb/s whose module sends flushes at its token-bucket    open barriers
+                      cap through a 1 us stall. At the end of the stall exactly ten flushes
+                      are open, the module has waited for barrier credits, the bulk link
+                      kept its rate through the stall, and the module's backlog stayed
+                      under 64 beats.
 no_bresp              The memory never answers one circuit's writes. The timeout is logged    R5
                       and the pending stop does not complete as a success.
 preempt               Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit
@@ -229,13 +234,6 @@ These tests fail and are listed in ``dv/known_issues.list``, so they do not fail
 ====================  =========================================================================================
 Test                  Issue
 ====================  =========================================================================================
-stream_eight_flush    With every module sending flushes at its token-bucket cap beside its events, the
-                      acquisition ports hold the bulk links back, and the modules' backlog passes 64 beats
-                      eight times per module in the first 5,000 cycles, during the 1 us stall and outside
-                      it. A flush that cannot enter the ordering unit's queue of four per stream waits in
-                      its place among the bulk beats, so the beats behind it wait too. The modules model
-                      an acquisition front end that cannot wait, and the testbench allows each of them 64
-                      beats of backlog.
 dwrr                  Some 10,000-cycle windows miss the 5% share target, pe1 by up to 12.6% and the host by
                       up to 5.2%, with and without refresh-like stalls. While pe1 withholds ready the host's
                       part of the host and pe0 traffic falls by 2.6% and 3.6%.

@@ -81,6 +81,7 @@ module crn_acq_in #(
   logic bar_stop;
   logic [MsgTagBits-1:0] bar_tag;
   logic bar_pop;
+  logic bar_free;
 
   crn_acq_in_link #(
       .Cfg(Cfg)
@@ -107,7 +108,8 @@ module crn_acq_in #(
       .bar_due_o     (bar_due),
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
-      .bar_pop_i     (bar_pop)
+      .bar_pop_i     (bar_pop),
+      .bar_free_i    (bar_free)
   );
 
   // stream stage to segment buffer and descriptor queue
@@ -131,7 +133,9 @@ module crn_acq_in #(
   logic tail_open_data;
   logic data_issue;
 
-  crn_acq_in_stream u_stream (
+  crn_acq_in_stream #(
+      .Cfg(Cfg)
+  ) u_stream (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .bulk_valid_i    (bulk_valid),
@@ -143,6 +147,7 @@ module crn_acq_in #(
       .bar_stop_i      (bar_stop),
       .bar_tag_i       (bar_tag),
       .bar_pop_o       (bar_pop),
+      .bar_free_o      (bar_free),
       .barrier_valid_o (barrier_valid_o),
       .barrier_o       (barrier_o),
       .barrier_ready_i (barrier_ready_i),

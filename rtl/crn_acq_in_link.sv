@@ -32,7 +32,8 @@ module crn_acq_in_link #(
     output logic                           bar_due_o,
     output logic                           bar_stop_o,
     output logic [crn_pkg::MsgTagBits-1:0] bar_tag_o,
-    input  logic                           bar_pop_i
+    input  logic                           bar_pop_i,
+    input  logic                           bar_free_i
 );
 
   import crn_pkg::*;
@@ -317,10 +318,22 @@ module crn_acq_in_link #(
     );
   end
 
+  // A placed barrier keeps its credit until it leaves the stream for the ordering unit, so a
+  // module whose barriers back up is held back by its barrier credits alone.
+  logic [BarrierCountBits-1:0] bar_placed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bar_placed_q <= '0;
+    end else begin
+      bar_placed_q <= bar_placed_q + BarrierCountBits'(bar_pop_i) - BarrierCountBits'(bar_free_i);
+    end
+  end
+
   // entries freed per paced class
   logic [PacedClasses-1:0] paced_freed;
 
-  assign paced_freed[PacedBarrier] = bar_pop_i;
+  assign paced_freed[PacedBarrier] = bar_free_i;
   for (genvar index = 0; index < EventClasses; index++) begin : gen_event_freed
     assign paced_freed[index+1] = event_valid_o[index] && event_ready_i[index];
   end
@@ -406,7 +419,7 @@ module crn_acq_in_link #(
   barrier_credits_conserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(paced_held_q[0]) + 32'(paced_owed_q[0]) + 32'(paced_advert_q[0]) +
-      32'(paced_grant_q[0]) + 32'(bar_count) == Cfg.barrier_credits);
+      32'(paced_grant_q[0]) + 32'(bar_count) + 32'(bar_placed_q) == Cfg.barrier_credits);
   for (genvar index = 0; index < EventClasses; index++) begin : gen_event_sva
     event_credits_conserved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -421,6 +434,8 @@ module crn_acq_in_link #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pace_grant_i & ~pace_req_o) == '0);
   barrier_pop_only_when_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bar_pop_i |-> bar_due_o);
+  barrier_free_only_when_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_free_i |-> bar_placed_q != '0);
   barrier_opcode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bar_valid |-> bar_head.msg.opcode inside {OpStop, OpFlush});

@@ -1,4 +1,5 @@
 module crn_acq_in_stream #(
+    parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
     localparam int unsigned BeatAddrBits = crn_pkg::LocalAddrBits - 6
 ) (
     input logic clk_i,
@@ -14,6 +15,7 @@ module crn_acq_in_stream #(
     input  logic                           bar_stop_i,
     input  logic [crn_pkg::MsgTagBits-1:0] bar_tag_i,
     output logic                           bar_pop_o,
+    output logic                           bar_free_o,
 
     output logic                  barrier_valid_o,
     output crn_pkg::crn_barrier_t barrier_o,
@@ -63,7 +65,11 @@ module crn_acq_in_stream #(
   localparam int unsigned SegAddrBits = LocalAddrBits - SegBeatBits - 6;
   localparam int unsigned TrigSlots = 1 << TrigIdBits;
   localparam int unsigned BarrierBits = $bits(crn_barrier_t);
-  localparam int unsigned BarrierDepth = 4;
+  // every module barrier holds a credit until it leaves, so only register barriers need a limit
+  localparam int unsigned RegisterSlots = 2;
+  localparam int unsigned BarrierDepth = Cfg.barrier_credits + RegisterSlots + 1;
+  localparam int unsigned BarCountBits = $clog2(BarrierDepth + 1);
+  localparam int unsigned RegCountBits = $clog2(RegisterSlots + 1);
   localparam int unsigned StopCountBits = 8;
   localparam int unsigned DropStepBits = SegBeatBits + 1;
   localparam logic [SegBeatBits-1:0] SegLastBeat = '1;
@@ -102,7 +108,7 @@ module crn_acq_in_stream #(
   assign at_boundary = (beat_q == '0);
   assign beat_addr   = {seg_addr_q, beat_q};
 
-  // register pulses wait here while the barrier fifo is full
+  // register pulses wait here while their slots are taken
   logic stop_pending_q;
   logic flush_pending_q;
   logic arm_pending_q;
@@ -116,12 +122,15 @@ module crn_acq_in_stream #(
   logic sel_module;
   logic sel_flush;
   logic sel_stop;
+  logic sel_register;
   logic bar_fifo_ready;
   logic bar_push;
+  logic bar_out;
   logic push_stop;
   logic stop_enter;
   crn_barrier_t bar_entry;
-  logic [2:0] bar_count;
+  logic [BarCountBits-1:0] bar_count;
+  logic [RegCountBits-1:0] reg_held_q;
 
   assign stop_want = stop_pending_q || stop_i;
   assign flush_want = flush_pending_q || flush_i;
@@ -135,7 +144,11 @@ module crn_acq_in_stream #(
   assign sel_flush = !auto_due && !bar_due_i && flush_want;
   assign sel_stop = !auto_due && !bar_due_i && !flush_want && stop_want;
 
-  assign bar_push = bar_any && bar_fifo_ready;
+  assign sel_register = sel_flush || sel_stop;
+
+  // a module or post-trigger barrier always has a slot, so it is placed without waiting
+  assign bar_push = sel_auto || sel_module ||
+      (sel_register && (reg_held_q != RegCountBits'(RegisterSlots)));
   assign push_stop = bar_push && (sel_auto || sel_stop || (sel_module && bar_stop_i));
   assign stop_enter = push_stop && running;
   assign bar_pop_o = bar_push && sel_module;
@@ -144,6 +157,17 @@ module crn_acq_in_stream #(
   assign bar_entry.source = sel_auto ? BarPostTrigger : sel_module ? BarModule : BarRegister;
   assign bar_entry.tag = sel_module ? bar_tag_i : '0;
   assign bar_entry.covered = accepted_seq_o;
+  assign bar_out = barrier_valid_o && barrier_ready_i;
+  assign bar_free_o = bar_out && (barrier_o.source == BarModule);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_held_q <= '0;
+    end else begin
+      reg_held_q <= reg_held_q + RegCountBits'(bar_push && sel_register) -
+          RegCountBits'(bar_out && (barrier_o.source == BarRegister));
+    end
+  end
 
   crn_fifo #(
       .Width(BarrierBits),
@@ -424,6 +448,10 @@ module crn_acq_in_stream #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&stops_out_q));
   barrier_fifo_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bar_count) <= BarrierDepth);
+  barrier_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_push |-> bar_fifo_ready);
+  register_slots_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reg_held_q) <= RegisterSlots);
   barrier_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       barrier_valid_o && !barrier_ready_i |=> barrier_valid_o && $stable(

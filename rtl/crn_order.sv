@@ -27,7 +27,7 @@ module crn_order #(
 
   import crn_pkg::*;
 
-  localparam int unsigned Depth = 4;
+  localparam int unsigned Depth = 8;
   localparam int unsigned PtrBits = $clog2(Depth);
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam int unsigned Slots = Ports * Ctxs;

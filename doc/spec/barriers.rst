@@ -30,6 +30,35 @@ also waits for the old port.
 A write response with SLVERR or DECERR acknowledges its burst like OKAY. The barriers that cover
 it complete with success. Marking them with an error is not built yet.
 
+Open barriers
+~~~~~~~~~~~~~
+
+The acquisition port places a barrier in the cycle in which the stream reaches its place, whether
+or not the ordering unit has room for it. Its covered count is fixed then, and a stop moves the
+stream to Stopping then. Placing takes one cycle in which the stream takes no bulk beat. A placed
+barrier waits in the acquisition port until the ordering unit has room, and the bulk beats behind
+it go on meanwhile.
+
+=============================  ==========  ===================================================
+Barriers of one stream         At most     Held until
+=============================  ==========  ===================================================
+in the ordering unit           8           the completion message has left
+module barriers in the port    2           hand-over to the ordering unit
+register barriers in the port  2           hand-over to the ordering unit
+post-trigger stop in the port  1           hand-over to the ordering unit
+=============================  ==========  ===================================================
+
+A module barrier holds its barrier credit from the flit until its hand-over, and the credit is
+then returned through the token bucket. A module can therefore have at most ten barriers open,
+eight in the ordering unit and two in the port. While the ordering unit holds eight barriers of the
+stream, the module gets no barrier credit back until the oldest of them completes. Its bulk lane,
+responses and events are not held. A barrier flit sent without a credit is a credit overflow and is
+dropped (see `Checks`_).
+
+A register stop or flush is placed at once while fewer than two register barriers of the stream
+wait in the port. Otherwise it waits to be placed, and the stream takes no bulk beat while it
+waits. A post-trigger stop always finds its place, because a stream has at most one.
+
 Completion
 ~~~~~~~~~~
 
@@ -48,10 +77,7 @@ memory response timeout seen on any context of the stream marks the stream's wri
 mark stays after the port is cleared, because the floor would otherwise pass the lost writes, and
 it is removed by the next arm of the stream taken while no context of the stream shows a timeout.
 
-The ordering unit holds up to four barriers per stream, from their hand-over until their
-completion message has left. While the queue of a stream is full, the stream's next barrier waits
-in the acquisition port, and the module's barrier credits are held with it. The head barrier is
-checked against the floor in every cycle. A barrier whose covered writes are all acknowledged
+The head barrier is checked against the floor in every cycle. A barrier whose covered writes are all acknowledged
 completes within 16 cycles of the write response of the last of them, once every earlier barrier
 of the stream has completed.
 

@@ -26,7 +26,9 @@ beat leaves the FIFO.
 The credits of the barrier and event classes are paced by the module's token bucket: a freed
 entry makes the credit owed, and one owed credit is returned in the cycle after the control
 network grants a token for it. Pacing delays only the credit. The message itself is passed on as
-soon as its destination takes it. The response class has no credit pulses, because the switch
+soon as its destination takes it. A barrier entry counts as freed when its barrier is handed to
+the ordering unit, not when it is placed (see "Open barriers" under `Stop and flush barriers`_).
+The response class has no credit pulses, because the switch
 grants one response credit with every request it sends to the module.
 
 After reset the module holds no credits. The full count of each credited lane and class is then

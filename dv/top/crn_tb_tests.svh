@@ -482,6 +482,60 @@ task automatic test_flush_lap();
   $display("flush_lap: port %0d, %0d beats accepted", port, crn_model_query(0, QAccepted));
 endtask
 
+// Flushes at the module's token-bucket cap through a 1 us stall. The barriers back up, the bulk
+// link keeps its full rate, and the module is held back by its barrier credits alone: at the end of
+// the stall it has exactly the barriers open that the ordering unit and its credits hold.
+task automatic test_flush_backup();
+  localparam int OrderDepth = 8;
+  localparam int BarrierCredits = 2;
+  int port = $urandom_range(M - 1);
+  longint unsigned stall_at;
+  longint unsigned bulk_at_stall;
+  longint unsigned bulk_in_stall;
+  longint unsigned sent_at_stall;
+  int open_at_end;
+  int credit_wait = 0;
+  set_max_cycles(40000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, 64'h0500_0000, 32 * 1024, 0);
+  stream_arm(0);
+  acq_h[0].backlog_limit = 64;
+  acq_h[0].flush_left = 1 << 30;
+  stream_start(0);
+  repeat (1500) @(posedge clk);
+  stall_at = cycle + 1;
+  mem_h[port].add_stall(stall_at, 450);
+  bulk_at_stall = acq_h[0].bulk_sent;
+  sent_at_stall = acq_h[0].ctl_sent;
+  while (cycle < stall_at + 449) begin
+    @(posedge clk);
+    if (acq_h[0].barrier_cr == 0) credit_wait++;
+  end
+  open_at_end = int'(crn_model_query(0, QBarriers));
+  bulk_in_stall = acq_h[0].bulk_sent - bulk_at_stall;
+  repeat (600) @(posedge clk);
+  acq_h[0].flush_left = 0;
+  stop_bulk(0);
+  wait_quiet();
+  reg_write(stream_reg(RegStrControl, 0), 32'h2);
+  crn_model_barrier(0, 0, BarSrcRegister, 0);
+  wait_all_done(8'h01, 0, 20000);
+  wait_quiet();
+  tb_check(open_at_end == OrderDepth + BarrierCredits, $sformatf(
+           "%0d flushes open at the end of the stall, expected %0d", open_at_end,
+           OrderDepth + BarrierCredits));
+  tb_check(credit_wait > 300, $sformatf(
+           "module waited %0d cycles of the stall for a barrier credit", credit_wait));
+  tb_check(bulk_in_stall * 12 >= 449 * 5 - 24, $sformatf(
+           "%0d bulk beats sent in the 449 cycles of the stall", bulk_in_stall));
+  check_stream_record(0, 0);
+  $display(
+      "flush_backup: port %0d, %0d flushes sent (%0d before the stall), %0d open at the end of the stall, %0d bulk beats in the stall, largest module backlog %0d",
+      port, acq_h[0].ctl_sent, sent_at_stall, open_at_end, bulk_in_stall, acq_h[0].max_backlog);
+endtask
+
 // a circuit whose write responses never come back times out; its stop is no success
 task automatic test_no_bresp();
   int port = $urandom_range(M - 1);
@@ -1488,6 +1542,7 @@ task automatic run_test(string name);
     "stall_phase": test_stall_phase();
     "long_stall": test_long_stall();
     "flush_lap": test_flush_lap();
+    "flush_backup": test_flush_backup();
     "no_bresp": test_no_bresp();
     "preempt": test_preempt();
     "host_rand": test_host_rand();

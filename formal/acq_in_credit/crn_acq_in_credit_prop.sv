@@ -8,7 +8,8 @@ module crn_acq_in_credit_prop (
     input logic                   [                  2:0] event_ready_i,
     input logic                   [                  3:0] pace_grant_i,
     input logic                                           bulk_ready_i,
-    input logic                                           bar_pop_i
+    input logic                                           bar_pop_i,
+    input logic                                           bar_free_i
 );
 
   import crn_pkg::*;
@@ -66,7 +67,8 @@ module crn_acq_in_credit_prop (
       .bar_due_o     (bar_due),
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
-      .bar_pop_i     (bar_pop_i)
+      .bar_pop_i     (bar_pop_i),
+      .bar_free_i    (bar_free_i)
   );
 
   // class order: bulk, barrier, event host, event pe0, event pe1
@@ -112,7 +114,7 @@ module crn_acq_in_credit_prop (
   always_comb begin
     stored[0] = CountBits'(dut.bulk_count);
     owed[0]   = CountBits'(dut.bulk_owed_q);
-    stored[1] = CountBits'(dut.bar_count);
+    stored[1] = CountBits'(dut.bar_count) + CountBits'(dut.bar_placed_q);
     for (int unsigned index = 2; index < Classes; index++) begin
       stored[index] = CountBits'(dut.event_count[index-2]);
     end
@@ -144,6 +146,7 @@ module crn_acq_in_credit_prop (
       end
       assume ((pace_grant_i & ~pace_req) == '0);
       assume (!bar_pop_i || bar_due);
+      assume (!bar_free_i || (dut.bar_placed_q != '0));
     end
   end
 

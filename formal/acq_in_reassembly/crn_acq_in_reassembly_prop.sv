@@ -8,7 +8,8 @@ module crn_acq_in_reassembly_prop (
     input logic                   [                  2:0] event_ready_i,
     input logic                   [                  3:0] pace_grant_i,
     input logic                                           bulk_ready_i,
-    input logic                                           bar_pop_i
+    input logic                                           bar_pop_i,
+    input logic                                           bar_free_i
 );
 
   import crn_pkg::*;
@@ -69,7 +70,8 @@ module crn_acq_in_reassembly_prop (
       .bar_due_o     (bar_due),
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
-      .bar_pop_i     (bar_pop_i)
+      .bar_pop_i     (bar_pop_i),
+      .bar_free_i    (bar_free_i)
   );
 
   // bulk credits and packet framing of a well-behaved module
@@ -145,6 +147,7 @@ module crn_acq_in_reassembly_prop (
       assume (!bulk_send || ((send_tag == tracked_tag) == (sent_q == {1'b0, tracked_number})));
       assume ((pace_grant_i & ~pace_req) == '0);
       assume (!bar_pop_i || bar_due);
+      assume (!bar_free_i || (dut.bar_placed_q != '0));
     end
   end
 

@@ -290,6 +290,7 @@ module tb_crn_acq_in;
   int unsigned merged_gaps;
   int unsigned reg_stops_running;
   int unsigned queue_full_holds;
+  int unsigned held_bars_checked;
   int unsigned hold_cycles;
   int unsigned bulk_overflows;
   int unsigned event_overflows;
@@ -2029,6 +2030,7 @@ module tb_crn_acq_in;
         "tb_crn_acq_in: %0d control flits before a packet's last beat, %0d stops inside packets, %0d merged gaps, drops checked: %0d cut short, %0d at a first beat",
         ctl_before_last, stop_in_packet, merged_gaps, mid_drops_checked, first_drops_checked);
     // every scenario must have been reached, or the run proves nothing about it
+    if (held_bars_checked == 0) fail("placed barriers were never held");
     if (bulk_overflows == 0) fail("no bulk beat was sent without a credit");
     if (event_overflows == 0) fail("no event was sent without a credit");
     if (flits_malformed == 0) fail("no malformed flit was sent");
@@ -2225,12 +2227,31 @@ module tb_crn_acq_in;
     set_entry(make_entry(2, 64'h300_0000, 4 * 4096, 0), 1'b0);
     do_arm();
     traffic(300);
-    // barriers held back stall the bulk lane, events held back use up their class: overflows
+    // placed barriers held back keep their credits and leave the bulk lane running
+    k_error_percent = 0;
     k_bready_percent = 0;
     k_event_ready_percent = 0;
     for (int unsigned index = 0; index < 6; index++)
       bar_plan.push_back('{pos: sent.size() + 10 + 3 * index, cyc: 0, stop: 1'b0,
                          tag: MsgTagBits'(index + 20)});
+    wait_cycles(150);
+    begin
+      int unsigned sent_before;
+      sent_before = sent.size();
+      wait_cycles(150);
+      if (sent.size() < sent_before + 20)
+        fail($sformatf("%0d bulk beats sent in 150 cycles with barriers held",
+                       sent.size() - sent_before));
+      if (paced_cr[0] != 0 || bar_plan.size() != 6 - int'(Cfg.barrier_credits))
+        fail($sformatf("barrier credits %0d, %0d barriers sent, while placed barriers are held",
+                       paced_cr[0], 6 - bar_plan.size()));
+      held_bars_checked++;
+    end
+    // a register flush beyond its slots waits and holds the bulk lane: overflows
+    for (int unsigned index = 0; index < 3; index++) begin
+      req_flush = 1'b1;
+      wait_cycles(3);
+    end
     k_error_percent = 10;
     wait_cycles(300);
     k_error_percent = 0;

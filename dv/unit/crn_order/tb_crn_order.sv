@@ -10,7 +10,7 @@ module tb_crn_order;
   localparam int Ports = Cfg.mem_ports;
   localparam int Ctxs = Cfg.port_max_circuits;
   localparam int Slots = Ports * Ctxs;
-  localparam int Depth = 4;
+  localparam int Depth = 8;
   localparam int RunCycles = 30000;
   localparam int WatchdogCycles = 60000;
   localparam int MaxErrors = 20;

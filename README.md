@@ -79,7 +79,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 
 | Issue | Reason |
 | --- | --- |
-| Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
 | Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
 | Containment is not built | A protocol break is logged and raises the interrupt, but the port is not fenced, cleared or reset, and `port_rst_no` stays high. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
