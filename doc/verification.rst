@@ -79,7 +79,10 @@ Which segments are dropped depends on timing, so the model takes the drops from 
 and checks them as above. A stream moved to another memory port is followed in the same way: its
 first write on the new port must start a segment accepted after the commit, and from that beat on
 the new port holds the stream's writes. The writes and write responses of each port are checked
-in order. Every write response of a circuit acknowledges the beats that its burst covered.
+in order. Every write response of a circuit acknowledges the beats that its burst covered. A
+response with SLVERR or DECERR also marks the stream at the first beat of its burst, and the model
+then expects the error bit on every completion whose covered count is above the lowest mark since
+the stream was armed, and on no other.
 
 The invariants below are checked in every test.
 
@@ -119,13 +122,23 @@ regs                  Reset values, read-back of every RW register under its fie
                       byte strobes, read-only and write-only registers, unmapped addresses
                       (SLVERR), ``IRQ_STATUS`` and ``IRQ_ENABLE`` against ``irq_o``, and a
                       module window write with partial strobes (SLVERR, no request).
-stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       target: no lost beat at 96 Gb/s;
-                      port, the memory stall profile of the specification, host and           ring wrap on the trigger beat
-                      processing traffic saturating every port, events at their cap. No gap
-                      record is accepted. Each trigger beat falls on the ring's last
+stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       ring wrap on the trigger beat
+                      port, the memory stall profile of the specification, random host and
+                      processing traffic on every port, host events at the modules' cap.
+                      No gap record is accepted. Each trigger beat falls on the ring's last
                       address.
-stream_eight_flush    The same with every module also sending flushes at its token-bucket     target: control at its cap
-                      cap, sharing the bucket with its events.
+stream_eight_flush    The stream target. The same streams, with the host and both engines     target: no lost beat at 96 Gb/s
+                      keeping 32 reads and 32 writes outstanding over every port, every       with saturating arbitrated
+                      module sending host events and flushes at its token-bucket cap, and     traffic, control at its cap and
+                      module register accesses from the host back to back. Each memory        1 us stalls
+                      port must move at least 0.95 read and write beats per unstalled
+                      cycle. The register port serves one access at a time, so the host
+                      reaches one module access in about 26 cycles, below the one in 20 of
+                      its bucket. Events to the engines are not sent, because the
+                      processing egress is not built. Every written beat is checked by the
+                      model, every flush must complete without error, and the module
+                      backlog stays under 64 beats. Prints the beats checked, the stalls
+                      applied and the flushes completed.
 stall_phase           One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
                       every fourth beat of a segment (seed 1) or at every beat (seed 2,
                       ``+phase_step=1``), and a 450-cycle stall followed by a refresh-like
@@ -180,6 +193,12 @@ errors                Credit overflow of the response and host event classes, ev
 mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
                       with no write, an early RLAST, each logged with cause, port and
                       detail. Memory SLVERR on reads and writes is forwarded and not logged.
+circuit_errors        One stream with flushes at the control cap. One circuit write gets      error responses to circuit
+                      SLVERR, and after a new arm one gets DECERR. The model predicts the     writes
+                      error bit of every completion message from the covered counts, and
+                      the stop that ends each round must set the error bit of
+                      ``STREAM_DONE`` with the trigger record final. A third round after
+                      another arm has no failed completion.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
                       ``MOD_TIMEOUT``, the timeout logged, the late answer dropped.
 reset_mid             Global reset in the middle of stream, requester, event and register     reset requirement
@@ -206,8 +225,9 @@ switch cycles of a module register access,     24 cycles plus module time   12 c
 idle and under full bulk and event load
 trigger delivery                               8 cycles, same cycle at      8 cycles at every port, 38        trigger
                                                every port                   triggers
-beats lost, eight streams at 96 Gb/s with the  none                         none                              stream_eight
-stall profile and saturating requesters
+beats lost, eight streams at 96 Gb/s with the  none                         none in 130,080 beats checked     stream_eight_flush
+stall profile, saturating requesters and                                    per run, 64 stalls, 12,944 and
+control at its cap                                                          12,991 flushes completed
 beats lost, stalls of 450 cycles at every      none                         none in 66 stalls                 stall_phase
 phase of a segment (seed 2)
 beats lost, stalls of 585 cycles at every      none                         none in 66 stalls, at most 248    stall_phase

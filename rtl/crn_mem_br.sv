@@ -231,6 +231,7 @@ module crn_mem_br #(
         .issue_seq_i   (issue_seq_q),
         .sent_i        (ctx_sent[c]),
         .ack_valid_i   (ack_valid),
+        .ack_error_i   ((b_q.resp == RespSlverr) || (b_q.resp == RespDecerr)),
         .ack_stream_i  (ack_stream),
         .ack_match_o   (ctx_match[c]),
         .ack_take_i    (ctx_take[c]),

@@ -31,6 +31,7 @@ module crn_mem_br_ctx #(
     input logic                           sent_i,
 
     input  logic                           ack_valid_i,
+    input  logic                           ack_error_i,
     input  logic [crn_pkg::StreamBits-1:0] ack_stream_i,
     output logic                           ack_match_o,
     input  logic                           ack_take_i,
@@ -294,6 +295,9 @@ module crn_mem_br_ctx #(
   assign ack_o.oldest  = out_valid ? out_seq : '0;
   assign ack_o.timeout = timeout_q;
 
+  // the oldest burst is shown with its error in the cycle its response is taken
+  assign ack_o.error   = ack_take_i && ack_error_i;
+
 `ifndef SYNTHESIS
   initial begin
     assert (UnsentLimit >= MaxBurstBeats)
@@ -324,7 +328,7 @@ module crn_mem_br_ctx #(
   ));
   known_controls :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {hold_i, grant_i, issue_i, sent_i, ack_take_i, ready_o}
+      {hold_i, grant_i, issue_i, sent_i, ack_take_i, ready_o, ack_o.error}
   ));
 `endif
 

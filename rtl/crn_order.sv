@@ -46,6 +46,7 @@ module crn_order #(
   logic [Slots-1:0] slot_pending_q;
   logic [Slots-1:0][SeqBits-1:0] slot_oldest_q;
   logic [Slots-1:0] slot_timeout_q;
+  logic [Slots-1:0] slot_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,6 +56,7 @@ module crn_order #(
       slot_pending_q <= '0;
       slot_oldest_q <= '0;
       slot_timeout_q <= '0;
+      slot_error_q <= '0;
     end else begin
       issued_q <= issued_seq_i;
       for (int unsigned port = 0; port < Ports; port++) begin
@@ -64,6 +66,7 @@ module crn_order #(
           slot_pending_q[port*Ctxs+ctx] <= ack_i[port][ctx].pending;
           slot_oldest_q[port*Ctxs+ctx]  <= ack_i[port][ctx].oldest;
           slot_timeout_q[port*Ctxs+ctx] <= ack_i[port][ctx].timeout;
+          slot_error_q[port*Ctxs+ctx]   <= ack_i[port][ctx].error;
         end
       end
     end
@@ -83,6 +86,7 @@ module crn_order #(
   logic [Streams-1:0] push;
   logic [Streams-1:0] complete;
   logic [Streams-1:0] complete_error;
+  logic [Streams-1:0] done_error;
   logic [Streams-1:0] retire;
   logic [Streams-1:0] timeout_seen;
 
@@ -132,12 +136,91 @@ module crn_order #(
     end
   end
 
+  // Write errors. Each slot keeps the first sequence number of an errored burst until its stream
+  // takes it, one slot per stream and cycle. A stream keeps the lowest one since it was armed, and
+  // its barriers wait while a merge is under way, so none completes ahead of its error.
+  logic [Slots-1:0] error_pending_q;
+  logic [Slots-1:0][SeqBits-1:0] error_seq_q;
+  logic [Slots-1:0][StreamBits-1:0] error_stream_q;
+  logic [Slots-1:0] error_new;
+  logic [Slots-1:0] error_take;
+  logic [Streams-1:0] merge_valid;
+  logic [Streams-1:0][SeqBits-1:0] merge_seq;
+  logic [Streams-1:0] write_error_valid_q;
+  logic [Streams-1:0][SeqBits-1:0] write_error_seq_q;
+  logic [Streams-1:0] write_error_merged_q;
+  logic [Streams-1:0] write_error_cover_q;
+  logic [Streams-1:0] error_busy;
+
+  assign error_new = slot_valid_q & slot_error_q;
+
+  always_comb begin
+    error_take = '0;
+    merge_valid = '0;
+    merge_seq = '0;
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (!merge_valid[stream] && error_pending_q[slot] &&
+            (error_stream_q[slot] == StreamBits'(stream))) begin
+          merge_valid[stream] = 1'b1;
+          merge_seq[stream] = error_seq_q[slot];
+          error_take[slot] = 1'b1;
+        end
+      end
+      error_busy[stream] = merge_valid[stream] || write_error_merged_q[stream];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_pending_q <= '0;
+      error_stream_q <= '0;
+      write_error_valid_q <= '0;
+      write_error_merged_q <= '0;
+      write_error_cover_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (error_new[slot] && (!error_pending_q[slot] || error_take[slot])) begin
+          error_pending_q[slot]   <= 1'b1;
+          error_stream_q[slot] <= slot_stream_q[slot];
+        end else if (error_take[slot]) begin
+          error_pending_q[slot] <= 1'b0;
+        end
+      end
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        if (merge_valid[stream] &&
+            (!write_error_valid_q[stream] || (merge_seq[stream] < write_error_seq_q[stream]))) begin
+          write_error_valid_q[stream] <= 1'b1;
+        end else if (arm_i[stream] && !merge_valid[stream]) begin
+          write_error_valid_q[stream] <= 1'b0;
+        end
+        write_error_merged_q[stream] <= merge_valid[stream];
+        write_error_cover_q[stream]  <= write_error_valid_q[stream] &&
+            (write_error_seq_q[stream] < head_covered_q[stream]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (error_new[slot] && (!error_pending_q[slot] || error_take[slot])) begin
+        error_seq_q[slot] <= slot_oldest_q[slot];
+      end
+    end
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      if (merge_valid[stream] &&
+          (!write_error_valid_q[stream] || (merge_seq[stream] < write_error_seq_q[stream]))) begin
+        write_error_seq_q[stream] <= merge_seq[stream];
+      end
+    end
+  end
+
   // completion
   logic [Streams-1:0] floor_ok;
 
   always_comb begin
     for (int unsigned stream = 0; stream < Streams; stream++) begin
-      floor_ok[stream] = issued_ok_q[stream] && !head_fresh_q[stream];
+      floor_ok[stream] = issued_ok_q[stream] && !head_fresh_q[stream] && !error_busy[stream];
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (slot_valid_d_q[slot] && (slot_stream_d_q[slot] == StreamBits'(stream)) &&
             !slot_ok_q[slot]) begin
@@ -146,6 +229,7 @@ module crn_order #(
       end
       complete_error[stream] = lost_q[stream] || (contain_q[stream] != '0);
       complete[stream] = (waiting_q[stream] != '0) && (complete_error[stream] || floor_ok[stream]);
+      done_error[stream] = complete_error[stream] || write_error_cover_q[stream];
     end
   end
 
@@ -241,7 +325,7 @@ module crn_order #(
           tail_q[stream] <= tail_q[stream] + 1'b1;
         end
         if (complete[stream]) begin
-          entry_q[stream][eval_q[stream]].error <= complete_error[stream];
+          entry_q[stream][eval_q[stream]].error <= done_error[stream];
           eval_q[stream] <= eval_q[stream] + 1'b1;
         end
         if (retire[stream]) begin
@@ -267,7 +351,7 @@ module crn_order #(
 
         stop_done_o[stream]  <= complete[stream] && !entry_q[stream][eval_q[stream]].flush;
         flush_done_o[stream] <= complete[stream] && entry_q[stream][eval_q[stream]].flush;
-        done_error_o[stream] <= complete[stream] && complete_error[stream];
+        done_error_o[stream] <= complete[stream] && done_error[stream];
       end
     end
   end
@@ -330,6 +414,15 @@ module crn_order #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(stop_done_o[stream] && flush_done_o[stream]) &&
         (!done_error_o[stream] || stop_done_o[stream] || flush_done_o[stream]));
+  end
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_error_sva
+    // a context answers in issue order, and a merge ends long before it could serve another stream
+    error_slot_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        error_new[slot] && error_pending_q[slot] && !error_take[slot] |->
+        (error_stream_q[slot] == slot_stream_q[slot]) &&
+        (slot_oldest_q[slot] >= error_seq_q[slot]));
   end
 
   msg_held :

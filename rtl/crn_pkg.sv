@@ -278,6 +278,7 @@ package crn_pkg;
     logic pending;
     logic [SeqBits-1:0] oldest;
     logic timeout;
+    logic error;
   } crn_ack_state_t;
 
   // trigger record

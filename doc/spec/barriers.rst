@@ -27,8 +27,16 @@ sampled in the same cycle for the floor. A stream moved to another memory port k
 on the old port until the last write there is acknowledged, so a barrier placed after the move
 also waits for the old port.
 
-A write response with SLVERR or DECERR acknowledges its burst like OKAY. The barriers that cover
-it complete with success. Marking them with an error is not built yet.
+A write response with SLVERR or DECERR acknowledges its burst like OKAY, so the floor moves past it,
+and marks the stream with a write error at the burst's first sequence number (for a gap record, its
+``first_seq``). A stream keeps the lowest such number since it was last armed, and the next arm
+clears it. A barrier whose covered count is above the marked number still waits until the floor
+reaches its covered count, and then completes with an error. A barrier whose covered count is at or
+below it completes with success, even if the error response came first. Because covered
+counts never go down within a stream, every barrier after the first one that reports a write error
+reports it too, until the stream is armed again. A barrier of a stream that has just had an error
+response completes two cycles later than it would otherwise, and one cycle more for every other
+context of the stream whose error response waits to be taken in the same cycles.
 
 Open barriers
 ~~~~~~~~~~~~~
@@ -66,6 +74,8 @@ Completion
 Condition at the head barrier                Completion
 ===========================================  ==============================================
 floor >= covered count, no error recorded    success
+floor >= covered count, write error marked   error
+below the covered count
 memory response timeout on a context of      error, at once, and so for every later
 the stream                                   barrier until the stream is armed again
 containment barrier of the acquisition       error, at once, for every barrier queued

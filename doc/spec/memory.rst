@@ -140,11 +140,11 @@ outstanding bursts of stream s                   acknowledged, and leaves ``ack_
 any other B with ID bit 7 set                    dropped, no state changes
 ===============================================  ====================================================
 
-A circuit write that gets SLVERR or DECERR is acknowledged like one that gets OKAY. The bridge does
-not report it further, because ``crn_ack_state_t`` has no field for it, and a barrier that covers
-the write completes without error. The response can be seen on the memory port, where the
-protocol checker does not count it as a protocol break. The dropped responses are reported by the
-protocol checker as unknown ID or unexpected B (see "Errors and containment").
+A circuit write that gets SLVERR or DECERR is acknowledged like one that gets OKAY, and ``error`` of
+its context's ``ack_o`` is set for one cycle, so that the ordering unit completes the barriers that
+cover it with an error (see "Acknowledged floor" under `Stop and flush barriers`_). The protocol
+checker does not count such a response as a protocol break. The dropped responses are reported by
+the protocol checker as unknown ID or unexpected B (see "Errors and containment").
 
 Acknowledge state
 ~~~~~~~~~~~~~~~~~
@@ -162,6 +162,9 @@ oldest        first sequence number of the oldest outstanding burst (for a gap r
               ``first_seq``). 0 while pending is clear
 timeout       set when the oldest outstanding burst has waited too long, as below, and held until
               the global reset
+error         the write response that acknowledges the oldest outstanding burst, taken on the
+              memory port in the cycle before, has SLVERR or DECERR. Set for that one cycle, in
+              which ``pending`` and ``oldest`` still show the burst
 ============  ==========================================================================================
 
 With ``T = MEM_TIMEOUT`` (``sw_cfg_i.mem_timeout``) not zero, a burst issued in cycle i (``issue_o``

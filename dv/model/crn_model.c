@@ -72,6 +72,8 @@ typedef struct {
   uint64_t total_gaps;
   int allow_gaps;
   int expect_error;
+  int write_error;
+  uint64_t write_error_seq;
   int last_was_gap[CRN_MEM_PORTS];
   beat_t *beats;
   uint64_t beat_cap;
@@ -290,6 +292,7 @@ void crn_model_arm(int s) {
   st->trig_seen = 0;
   st->gap_count = 0;
   st->drop_count = 0;
+  st->write_error = 0;
 }
 
 static void add_barrier(stream_t *st, int flush, int source, int tag, uint64_t covered) {
@@ -514,6 +517,15 @@ void crn_model_circuit_ack(int port, int s, int covered) {
   st->acked += (uint64_t)covered;
 }
 
+/* an error response to the oldest unacknowledged write of the stream on this port: every barrier
+   covering its first beat completes with an error until the stream is armed again */
+void crn_model_circuit_error(int port, int s) {
+  stream_t *st = &streams[s];
+  uint64_t first = next_on_port(st, port, st->ack_ptr[port]);
+  if (!st->write_error || first < st->write_error_seq) st->write_error_seq = first;
+  st->write_error = 1;
+}
+
 /* every beat below `covered` acknowledged, whichever port holds it */
 static int all_acked_below(stream_t *st, uint64_t covered) {
   for (int p = 0; p < CRN_MEM_PORTS; p++) {
@@ -558,8 +570,12 @@ int crn_model_completion(int s, int flush, int tag, int error, int path) {
   if (path) b->done_reg = 1;
   else b->done_msg = 1;
   if (!flush) st->state = StStopped;
-  if (error && st->expect_error) return 0;
-  if (error) return fail("stream %d %s completed with error", s, kind);
+  int write_error = st->write_error && st->write_error_seq < b->covered;
+  if (!error && write_error)
+    return fail("stream %d %s covering %llu completed without error, the write of sequence %llu got an error response",
+                s, kind, (unsigned long long)b->covered, (unsigned long long)st->write_error_seq);
+  if (error && !write_error && st->expect_error) return 0;
+  if (error && !write_error) return fail("stream %d %s completed with error", s, kind);
   if (!all_acked_below(st, b->covered))
     return fail("stream %d %s completed with %llu beats acknowledged, %llu covered", s, kind,
                 (unsigned long long)st->acked, (unsigned long long)b->covered);

@@ -36,11 +36,14 @@ class mem_model;
   int bad_rlast_count = 0;
   bit slverr_reads = 0;
   bit slverr_writes = 0;
+  int circuit_error_count = 0;
+  bit circuit_error_decerr = 0;
   int spurious_b_id = 8'h7e;
   window_t stalls[$];
 
   // statistics
   longint unsigned circuit_beats = 0;
+  longint unsigned circuit_errors = 0;
   longint unsigned requester_write_beats = 0;
   longint unsigned read_beats = 0;
   longint unsigned stall_cycles = 0;
@@ -290,6 +293,7 @@ class mem_model;
       end else if (b_q[id].size() > 0) begin
         burst_t b = b_q[id].pop_front();
         if (b_q[id].size() == 0) drop_id(b_ids, id);
+        if (id >= 128 && rsp_q.b.resp != RespOkay) crn_model_circuit_error(port, id & 7);
         if (id >= 128) crn_model_circuit_ack(port, id & 7, b.covered);
         writes_outstanding--;
         last_b_cycle = cycle;
@@ -309,6 +313,11 @@ class mem_model;
           next.b_valid = 1'b1;
           next.b.id = MemIdBits'(id);
           next.b.resp = slverr_writes && id < 128 ? RespSlverr : RespOkay;
+          if (id >= 128 && circuit_error_count > 0) begin
+            next.b.resp = circuit_error_decerr ? RespDecerr : RespSlverr;
+            circuit_error_count--;
+            circuit_errors++;
+          end
         end
       end
     end

@@ -65,6 +65,10 @@ package crn_tb_pkg;
     input int s,
     input int covered
   );
+  import "DPI-C" function void crn_model_circuit_error(
+    input int port,
+    input int s
+  );
   import "DPI-C" function int crn_model_completion(
     input int s,
     input int flush,

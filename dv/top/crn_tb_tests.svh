@@ -285,11 +285,59 @@ task automatic wait_all_done(int mask, bit flush, longint unsigned timeout);
            "streams %b of %b completed within %0d cycles", seen, mask, timeout));
 endtask
 
+// host register traffic: module register accesses back to back through the register port
+bit host_traffic_stop = 0;
+int host_accesses = 0;
+
+task automatic host_register_traffic();
+  longint unsigned latency;
+  longint unsigned module_time;
+  while (!host_traffic_stop) begin
+    module_access($urandom_range(A - 1), $urandom_range(1), $urandom_range(1023), $urandom,
+                  latency, module_time);
+    host_accesses++;
+  end
+endtask
+
+// stall windows seen on every memory port, counted at their first cycle
+int stalls_applied = 0;
+bit stall_count_stop = 0;
+
+task automatic count_stalls();
+  bit was[M];
+  for (int m = 0; m < M; m++) was[m] = mem_h[m].stalled();
+  while (!stall_count_stop) begin
+    @(posedge clk);
+    for (int m = 0; m < M; m++) begin
+      bit now = mem_h[m].stalled();
+      if (now && !was[m]) stalls_applied++;
+      was[m] = now;
+    end
+  end
+endtask
+
+function automatic int flushes_done(int p);
+  int count = 0;
+  foreach (acq_h[p].rx_log[i]) begin
+    crn_ctl_msg_t m = acq_h[p].rx_log[i].msg;
+    if (m.opcode == OpFlushDone) count++;
+  end
+  return count;
+endfunction
+
+// With flushes, the stream target as the requirements state it: eight streams at 96 Gb/s, the
+// host and both engines saturating every memory port with reads and writes, every module sending
+// events and flushes at its token-bucket cap, host register traffic, and the memory stall profile.
 task automatic test_stream_eight(bit flushes = 0);
   longint unsigned run = 36000;
+  longint unsigned warm = 3000;
   longint unsigned start;
   longint unsigned beats0[3];
   longint unsigned circuit0;
+  longint unsigned busy0[M];
+  longint unsigned stall0[M];
+  longint unsigned checked;
+  int flushes_total;
   void'($value$plusargs("run=%d", run));
   set_max_cycles(run + 60000);
   reset_dut();
@@ -306,10 +354,48 @@ task automatic test_stream_eight(bit flushes = 0);
   end
   start = cycle;
   for (int m = 0; m < M; m++) target_stalls(m, start, run + 20000);
-  for (int r = 0; r < 3; r++) requester_traffic(r, -1, 0);
+  for (int r = 0; r < 3; r++) begin
+    if (flushes) begin
+      axi_h[r].max_rd = 32;
+      axi_h[r].max_wr = 32;
+      axi_h[r].b_ready_pct = 100;
+      axi_h[r].r_ready_pct = 100;
+      axi_h[r].w_valid_pct = 100;
+      requester_traffic(r, -1, 0, 50, 64'h100_0000);
+      axi_h[r].sequential = 1;
+    end else begin
+      requester_traffic(r, -1, 0);
+    end
+  end
   start_event_drain();
+  if (flushes) begin
+    host_traffic_stop = 0;
+    stall_count_stop = 0;
+    fork
+      host_register_traffic();
+      count_stalls();
+    join_none
+  end
   for (int r = 0; r < 3; r++) beats0[r] = axi_h[r].rd_beats + axi_h[r].wr_beats;
-  repeat (run) @(posedge clk);
+  repeat (warm) @(posedge clk);
+  for (int m = 0; m < M; m++) begin
+    busy0[m]  = mem_h[m].circuit_beats + mem_h[m].requester_write_beats + mem_h[m].read_beats;
+    stall0[m] = mem_h[m].stall_cycles;
+  end
+  repeat (run - warm) @(posedge clk);
+  if (flushes) begin
+    // every port moved a beat in nearly every cycle it was not stalled
+    for (int m = 0; m < M; m++) begin
+      longint unsigned busy = mem_h[m].circuit_beats + mem_h[m].requester_write_beats +
+          mem_h[m].read_beats - busy0[m];
+      longint unsigned open = (run - warm) - (mem_h[m].stall_cycles - stall0[m]);
+      $display("stream_eight: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle (make test)",
+               m, busy, open, real'(busy) / real'(open));
+      tb_check(real'(busy) >= 0.95 * real'(open), $sformatf(
+               "memory port %0d moved %0d beats in %0d unstalled cycles, not saturated", m, busy,
+               open));
+    end
+  end
   u_trig.fire(1);
   wait_all_done(8'hff, 0, 20000);
   for (int r = 0; r < 3; r++)
@@ -325,6 +411,7 @@ task automatic test_stream_eight(bit flushes = 0);
       "stream_eight: %0d circuit beats written, %0d stall cycles on port 0, largest module backlog %0d (make test)",
       circuit0, mem_h[0].stall_cycles, acq_h[0].max_backlog);
   stop_requesters();
+  host_traffic_stop = 1;
   for (int s = 0; s < A; s++) begin
     acq_h[s].event_left[0] = 0;
     acq_h[s].flush_left = 0;
@@ -333,13 +420,29 @@ task automatic test_stream_eight(bit flushes = 0);
   stop_event_drain();
   no_stalls();
   wait_quiet();
+  stall_count_stop = 1;
+  checked = 0;
+  flushes_total = 0;
   for (int s = 0; s < A; s++) begin
     check_stream_record(s);
     tb_check(crn_model_query(s, QTrigAddr) == longint'(rings[s].base + rings[s].size - 64),
              $sformatf("stream %0d trigger beat not on the ring's last address", s));
+    tb_check(crn_model_query(s, QWritten) == crn_model_query(s, QAccepted), $sformatf(
+             "stream %0d: %0d beats accepted, %0d written", s, crn_model_query(s, QAccepted),
+             crn_model_query(s, QWritten)));
+    checked += longint'(crn_model_query(s, QWritten));
+    flushes_total += flushes_done(s);
   end
   readback_ring(0);
   readback_ring(7, 1);
+  if (flushes) begin
+    tb_check(flushes_total > 0 && stalls_applied > 0 && host_accesses > 0, $sformatf(
+             "%0d flushes completed, %0d stalls applied, %0d host register accesses",
+             flushes_total, stalls_applied, host_accesses));
+    $display(
+        "stream_eight: %0d beats checked, %0d stalls applied, %0d flushes completed, %0d host module register accesses in %0d cycles (make test)",
+        checked, stalls_applied, flushes_total, host_accesses, cycle - start);
+  end
 endtask
 
 // stalls of 1 us and 1.3 us started at many phases of a segment, one circuit per memory port
@@ -534,6 +637,68 @@ task automatic test_flush_backup();
   $display(
       "flush_backup: port %0d, %0d flushes sent (%0d before the stall), %0d open at the end of the stall, %0d bulk beats in the stall, largest module backlog %0d",
       port, acq_h[0].ctl_sent, sent_at_stall, open_at_end, bulk_in_stall, acq_h[0].max_backlog);
+endtask
+
+// completions of stream 0 seen by its module since rx_log entry `from`: flushes with and without error
+function automatic void count_completions(int from, output int clean, output int failed);
+  clean  = 0;
+  failed = 0;
+  for (int i = from; i < acq_h[0].rx_log.size(); i++) begin
+    crn_ctl_msg_t m = acq_h[0].rx_log[i].msg;
+    if (m.opcode == OpFlushDone || m.opcode == OpStopDone) begin
+      if (m.payload[0]) failed++;
+      else clean++;
+    end
+  end
+endfunction
+
+// SLVERR and DECERR on circuit writes: every barrier that covers the errored write completes with
+// an error until the stream is armed again, and the barriers placed before it complete clean. The
+// model predicts each completion message.
+task automatic test_circuit_errors();
+  int port = $urandom_range(M - 1);
+  int clean[3];
+  int failed[3];
+  int from;
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, 64'h0600_0000, 32 * 1024, 0);
+  for (int round = 0; round < 3; round++) begin
+    from = acq_h[0].rx_log.size();
+    reg_write(ra(RegStreamDone), 32'hffff_ffff);
+    stream_arm(0);
+    acq_h[0].flush_left = 1 << 30;
+    stream_start(0);
+    repeat (800) @(posedge clk);
+    if (round < 2) begin
+      mem_h[port].circuit_error_decerr = round == 1;
+      mem_h[port].circuit_error_count = 1;
+    end
+    repeat (1200) @(posedge clk);
+    acq_h[0].flush_left = 0;
+    stop_bulk(0);
+    wait_quiet();
+    if (round == 0) begin
+      reg_write(stream_reg(RegStrControl, 0), 32'h2);
+      crn_model_barrier(0, 0, BarSrcRegister, 0);
+    end else begin
+      acq_h[0].send_barrier(0);
+    end
+    wait_stream_done(0, 0, 20000, round < 2);
+    wait_quiet();
+    check_stream_record(0, 0);
+    count_completions(from, clean[round], failed[round]);
+    $display("circuit_errors: round %0d, %0d clean and %0d failed completions", round,
+             clean[round], failed[round]);
+  end
+  tb_check(mem_h[port].circuit_errors == 2, $sformatf(
+           "%0d circuit error responses sent, expected 2", mem_h[port].circuit_errors));
+  for (int round = 0; round < 2; round++)
+    tb_check(clean[round] > 0 && failed[round] > 1, $sformatf(
+             "round %0d: %0d clean and %0d failed completions", round, clean[round], failed[round]));
+  tb_check(failed[2] == 0, $sformatf("%0d failed completions after the arm", failed[2]));
 endtask
 
 // a circuit whose write responses never come back times out; its stop is no success
@@ -1543,6 +1708,7 @@ task automatic run_test(string name);
     "long_stall": test_long_stall();
     "flush_lap": test_flush_lap();
     "flush_backup": test_flush_backup();
+    "circuit_errors": test_circuit_errors();
     "no_bresp": test_no_bresp();
     "preempt": test_preempt();
     "host_rand": test_host_rand();

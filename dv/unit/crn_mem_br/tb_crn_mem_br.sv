@@ -397,6 +397,7 @@ module tb_crn_mem_br;
   bit exp_timeout[Ctxs];
   bit b_circuit_prev;
   int b_stream_prev;
+  bit b_error_prev;
 
   // memory model
   class wr_c;
@@ -672,20 +673,31 @@ module tb_crn_mem_br;
   // checks and model updates at the end of the cycle
 
   function automatic void check_ack();
+    int taker = -1;
+    // the burst a circuit response of the last cycle acknowledges shows its error now
+    if (b_circuit_prev) begin
+      for (int c = 0; c < Ctxs; c++) begin
+        if (taker < 0 && ref_out[c].size() > 0 && ref_owner[c] == b_stream_prev) taker = c;
+      end
+    end
     for (int c = 0; c < Ctxs; c++) begin
       bit pending = ref_out[c].size() > 0;
       longint unsigned oldest = pending ? ref_out[c][0].seq : 0;
+      bit error = (c == taker) && b_error_prev;
+      if (error) tally("circuit_error_shown");
       if (ack[c].pending !== pending || ack[c].oldest !== oldest ||
-          ack[c].timeout !== exp_timeout[c]) begin
+          ack[c].timeout !== exp_timeout[c] || ack[c].error !== error) begin
         fail($sformatf(
-             "context %0d: ack pending %0b oldest %0d timeout %0b, expected %0b %0d %0b",
+             "context %0d: ack pending %0b oldest %0d timeout %0b error %0b, expected %0b %0d %0b %0b",
              c,
              ack[c].pending,
              ack[c].oldest,
              ack[c].timeout,
+             ack[c].error,
              pending,
              oldest,
-             exp_timeout[c]
+             exp_timeout[c],
+             error
              ));
       end
     end
@@ -1077,6 +1089,7 @@ module tb_crn_mem_br;
       end else if ((id & 32'h78) == 0) begin
         b_circuit_prev = 1'b1;
         b_stream_prev  = id & 7;
+        b_error_prev   = mem_rsp.b.resp inside {RespSlverr, RespDecerr};
       end
     end
   endfunction
@@ -1554,6 +1567,7 @@ module tb_crn_mem_br;
           "wait_behind_other_port",
           "circuit_ack",
           "circuit_error_response",
+          "circuit_error_shown",
           "requester_error_response",
           "b_unexpected_circuit",
           "b_unknown_circuit_id",

@@ -88,6 +88,8 @@ module tb_crn_order;
   seq_t gap_to[Streams][$];
   seq_t burst_start[Slots][$];
   longint burst_due[Slots][$];
+  bit burst_error[Slots][$];
+  bit error_shown[Slots];
 
   // reference model
   bar_s queue[Streams][$];
@@ -97,6 +99,9 @@ module tb_crn_order;
   longint lost_cycle[Streams];
   longint arm_cycle[Streams];
   longint timeout_cycle[Streams];
+  bit write_error[Streams];
+  seq_t write_error_seq[Streams];
+  longint write_error_cycle[Streams];
   int contain_recent[Streams];
   longint head_cycle[Streams];
   longint due_cycle[Streams];
@@ -114,6 +119,7 @@ module tb_crn_order;
   int contain_percent;
   int arm_percent;
   int jump_percent;
+  int error_permille;
   int active_streams;
 
   // statistics
@@ -127,6 +133,9 @@ module tb_crn_order;
   int unsigned n_full;
   int unsigned n_resets;
   int unsigned n_long_waits;
+  int unsigned n_write_errors;
+  int unsigned n_error_covered;
+  int unsigned n_error_clean;
 
   task automatic fail(string what);
     errors++;
@@ -196,6 +205,9 @@ module tb_crn_order;
       lost_cycle[stream] = 0;
       arm_cycle[stream] = -1000;
       timeout_cycle[stream] = -1000;
+      write_error[stream] = 0;
+      write_error_seq[stream] = 0;
+      write_error_cycle[stream] = -1000;
       contain_recent[stream] = 0;
       head_cycle[stream] = cycle;
       due_cycle[stream] = -1;
@@ -209,6 +221,8 @@ module tb_crn_order;
       slot_stalled[slot] = 0;
       burst_start[slot].delete();
       burst_due[slot].delete();
+      burst_error[slot].delete();
+      error_shown[slot] = 0;
     end
     // one context per active stream, the rest are free for moves
     for (int stream = 0; stream < active_streams; stream++) begin
@@ -250,6 +264,7 @@ module tb_crn_order;
         ack[port][c].pending = burst_start[slot].size() != 0;
         ack[port][c].oldest = burst_start[slot].size() != 0 ? burst_start[slot][0] : '0;
         ack[port][c].timeout = slot_timeout[slot];
+        ack[port][c].error = error_shown[slot];
       end
     end
     msg_ready = $urandom_range(0, 99) < ready_percent;
@@ -310,6 +325,7 @@ module tb_crn_order;
         end
         burst_start[slot].push_back(issued[stream]);
         burst_due[slot].push_back(cycle + $urandom_range(4, 60));
+        burst_error[slot].push_back($urandom_range(0, 999) < error_permille);
         issued[stream] += len;
       end
 
@@ -340,10 +356,28 @@ module tb_crn_order;
         slot_stalled[slot]   = 1;
         slot_stall_end[slot] = cycle + $urandom_range(50, 700);
       end
-      if (slot_valid[slot] && !slot_timeout[slot] && !slot_stalled[slot] &&
-          burst_start[slot].size() != 0 && burst_due[slot][0] <= cycle) begin
+      // an error response is shown for one cycle with its burst still the oldest
+      if (error_shown[slot]) begin
+        int stream = slot_stream[slot];
+        if (!write_error[stream] || burst_start[slot][0] < write_error_seq[stream]) begin
+          write_error_seq[stream] = burst_start[slot][0];
+        end
+        write_error[stream] = 1;
+        write_error_cycle[stream] = cycle;
+        error_shown[slot] = 0;
+        n_write_errors++;
         void'(burst_start[slot].pop_front());
         void'(burst_due[slot].pop_front());
+        void'(burst_error[slot].pop_front());
+      end else if (slot_valid[slot] && !slot_timeout[slot] && !slot_stalled[slot] &&
+          burst_start[slot].size() != 0 && burst_due[slot][0] <= cycle) begin
+        if (burst_error[slot][0]) begin
+          error_shown[slot] = 1;
+        end else begin
+          void'(burst_start[slot].pop_front());
+          void'(burst_due[slot].pop_front());
+          void'(burst_error[slot].pop_front());
+        end
       end
       if (!quiet && slot_valid[slot] && !slot_timeout[slot] && burst_start[slot].size() != 0 &&
           $urandom_range(
@@ -359,6 +393,7 @@ module tb_crn_order;
         slot_timeout[slot] = 0;
         burst_start[slot].delete();
         burst_due[slot].delete();
+        burst_error[slot].delete();
         if (home[slot_stream[slot]] == slot) home[slot_stream[slot]] = -1;
         slot_valid[slot] = 0;
       end
@@ -371,7 +406,8 @@ module tb_crn_order;
 
     for (int stream = 0; stream < active_streams; stream++) begin
       // an arm is kept clear of a timeout the unit may not have seen yet
-      if (!quiet && $urandom_range(0, 999) < arm_percent && cycle - timeout_cycle[stream] > 8) begin
+      if (!quiet && $urandom_range(0, 999) < arm_percent && cycle - timeout_cycle[stream] > 8 &&
+          cycle - write_error_cycle[stream] > 8) begin
         arm[stream] = 1;
       end
     end
@@ -408,6 +444,7 @@ module tb_crn_order;
           bar_s head = queue[stream][0];
           bit   contained = contain_waiting(stream, cycle - 1);
           bit   lost_now = lost[stream] || (cycle - arm_cycle[stream] <= SeeCycles);
+          bit   covered_error = write_error[stream] && write_error_seq[stream] < head.covered;
           if (flush_done[stream] != head.flush) begin
             fail($sformatf(
                  "stream %0d: %s completion for a %s",
@@ -416,8 +453,18 @@ module tb_crn_order;
                  head.flush ? "flush" : "stop"
                  ));
           end
+          if (covered_error && done_error[stream]) n_error_covered++;
+          if (write_error[stream] && !covered_error && !done_error[stream]) n_error_clean++;
+          if (covered_error && !done_error[stream]) begin
+            fail($sformatf(
+                 "stream %0d: barrier %0h completed with success, write %0h got an error",
+                 stream,
+                 head.covered,
+                 write_error_seq[stream]
+                 ));
+          end
           if (done_error[stream]) begin
-            if (!contained && !lost_now) begin
+            if (!contained && !lost_now && !covered_error) begin
               fail($sformatf(
                    "stream %0d: error completion of barrier %0h, floor %0h",
                    stream,
@@ -543,6 +590,7 @@ module tb_crn_order;
         lost[stream] = 0;
         arm_cycle[stream] = cycle;
       end
+      if (arm[stream]) write_error[stream] = 0;
     end
   endtask
 
@@ -564,6 +612,7 @@ module tb_crn_order;
     contain_percent = 0;
     arm_percent = 2;
     jump_percent = 2;
+    error_permille = 2;
     case (phase % 5)
       1: begin
         ready_percent   = 10;
@@ -578,6 +627,7 @@ module tb_crn_order;
         stall_percent = 20;
         jump_percent  = 20;
         issue_percent = 90;
+        error_permille = 30;
       end
       4: begin
         ready_percent = 100;
@@ -692,8 +742,12 @@ module tb_crn_order;
         "tb_crn_order: %0d completions (%0d with error), %0d messages, %0d moves, %0d timeouts, %0d containments, %0d jumps, %0d cycles waiting past a gap, %0d cycles with the queue full, %0d resets",
         n_done, n_error, n_msgs, n_moves, n_timeouts, n_contains, n_jumps, n_long_waits, n_full,
         n_resets);
+    $display(
+        "tb_crn_order: %0d write error responses, %0d completions covering one, %0d clean completions after one",
+        n_write_errors, n_error_covered, n_error_clean);
     if (n_done < 500 || n_error == 0 || n_moves == 0 || n_timeouts == 0 || n_full == 0 ||
-        n_jumps == 0 || n_long_waits == 0 || n_resets == 0) begin
+        n_jumps == 0 || n_long_waits == 0 || n_resets == 0 || n_error_covered == 0 ||
+        n_error_clean == 0) begin
       fail("traffic did not reach every case");
     end
     if (errors != 0) $fatal(1, "tb_crn_order: %0d errors", errors);

@@ -45,7 +45,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 
 | Figure | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Beats lost, eight streams at 96 Gb/s, arbitrated traffic, stall profile | none | none, 130,080 beats checked | `make test` (stream_eight) |
+| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, about 13,000 flushes completed | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
@@ -82,7 +82,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
 | Containment is not built | A protocol break is logged and raises the interrupt, but the port is not fenced, cleared or reset, and `port_rst_no` stays high. |
 | Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
-| Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
