@@ -60,12 +60,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 43,585
-     - 11,784
-     - 12
-     - 43
-     - ``u_desc.head_q[0]`` to ``u_stream.trig_rec_o[31]``
-     - 7
+     - 43,841
+     - 11,860
+     - 19
+     - 27
+     - ``u_desc.count_q[2]`` to ``desc_valid_o``
+     - 17
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 16,344
@@ -132,12 +132,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 4
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 15,847
-     - 4,173
-     - 3
-     - 7
-     - ``slot_stream_q[18]`` to ``slot_ok_q[6]``
-     - 3
+     - 32,283
+     - 7,677
+     - 8
+     - 15
+     - ``slot_stream_q[19]`` to ``slot_ok_q[6]``
+     - 9
      - ``make synth UNIT=crn_order``
    * - crn_contain
      - 39,041

@@ -34,7 +34,10 @@ clears it. A barrier whose covered count is above the marked number still waits 
 reaches its covered count, and then completes with an error. A barrier whose covered count is at or
 below it completes with success, even if the error response came first. Because covered
 counts never go down within a stream, every barrier after the first one that reports a write error
-reports it too, until the stream is armed again. A barrier of a stream that has just had an error
+reports it too, until the stream is armed again. Such a barrier reports its error like any other
+(see `Completion`_): the error flag of its completion message and the stream's error bit of
+``STREAM_DONE``. A stop that completes this way still ends Stopping and makes the trigger record
+final. A barrier of a stream that has just had an error
 response completes two cycles later than it would otherwise, and one cycle more for every other
 context of the stream whose error response waits to be taken in the same cycles.
 

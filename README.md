@@ -34,7 +34,8 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   in ID order, same-ID write ordering, DECERR and SLVERR.
 - 64 memory tags shared by weight, completion routing at full rate on all four ports, and timers.
 - Stop and flush barriers that complete only after the memory has acknowledged every covered
-  write or gap record, with 64-bit sequence numbers.
+  write or gap record, with 64-bit sequence numbers, placed without holding the bulk lane and
+  completed with an error when a covered write got SLVERR or DECERR.
 - Control network with a virtual queue per source, class and destination, token buckets, and a
   trigger broadcast that reaches all eight ports in exactly 8 cycles.
 - AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
