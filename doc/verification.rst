@@ -152,7 +152,8 @@ flush_backup          One stream at 96 Gb/s whose module sends flushes at its to
                       cap through a 1 us stall. At the end of the stall exactly ten flushes
                       are open, the module has waited for barrier credits, the bulk link
                       kept its rate through the stall, and the module's backlog stayed
-                      under 64 beats.
+                      under 64 beats. One more flush sent then without a credit is logged
+                      as a credit overflow of the barrier class and never completes.
 no_bresp              The memory never answers one circuit's writes. The timeout is logged    R5
                       and the pending stop does not complete as a success.
 preempt               Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit

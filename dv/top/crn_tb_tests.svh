@@ -585,122 +585,6 @@ task automatic test_flush_lap();
   $display("flush_lap: port %0d, %0d beats accepted", port, crn_model_query(0, QAccepted));
 endtask
 
-// Flushes at the module's token-bucket cap through a 1 us stall. The barriers back up, the bulk
-// link keeps its full rate, and the module is held back by its barrier credits alone: at the end of
-// the stall it has exactly the barriers open that the ordering unit and its credits hold.
-task automatic test_flush_backup();
-  localparam int OrderDepth = 8;
-  localparam int BarrierCredits = 2;
-  int port = $urandom_range(M - 1);
-  longint unsigned stall_at;
-  longint unsigned bulk_at_stall;
-  longint unsigned bulk_in_stall;
-  longint unsigned sent_at_stall;
-  int open_at_end;
-  int credit_wait = 0;
-  set_max_cycles(40000);
-  reset_dut();
-  wait_link_credits();
-  crn_model_allow_gaps(0, 0);
-  stream_config(0, port, 64'h0500_0000, 32 * 1024, 0);
-  stream_arm(0);
-  acq_h[0].backlog_limit = 64;
-  acq_h[0].flush_left = 1 << 30;
-  stream_start(0);
-  repeat (1500) @(posedge clk);
-  stall_at = cycle + 1;
-  mem_h[port].add_stall(stall_at, 450);
-  bulk_at_stall = acq_h[0].bulk_sent;
-  sent_at_stall = acq_h[0].ctl_sent;
-  while (cycle < stall_at + 449) begin
-    @(posedge clk);
-    if (acq_h[0].barrier_cr == 0) credit_wait++;
-  end
-  open_at_end = int'(crn_model_query(0, QBarriers));
-  bulk_in_stall = acq_h[0].bulk_sent - bulk_at_stall;
-  repeat (600) @(posedge clk);
-  acq_h[0].flush_left = 0;
-  stop_bulk(0);
-  wait_quiet();
-  reg_write(stream_reg(RegStrControl, 0), 32'h2);
-  crn_model_barrier(0, 0, BarSrcRegister, 0);
-  wait_all_done(8'h01, 0, 20000);
-  wait_quiet();
-  tb_check(open_at_end == OrderDepth + BarrierCredits, $sformatf(
-           "%0d flushes open at the end of the stall, expected %0d", open_at_end,
-           OrderDepth + BarrierCredits));
-  tb_check(credit_wait > 300, $sformatf(
-           "module waited %0d cycles of the stall for a barrier credit", credit_wait));
-  tb_check(bulk_in_stall * 12 >= 449 * 5 - 24, $sformatf(
-           "%0d bulk beats sent in the 449 cycles of the stall", bulk_in_stall));
-  check_stream_record(0, 0);
-  $display(
-      "flush_backup: port %0d, %0d flushes sent (%0d before the stall), %0d open at the end of the stall, %0d bulk beats in the stall, largest module backlog %0d",
-      port, acq_h[0].ctl_sent, sent_at_stall, open_at_end, bulk_in_stall, acq_h[0].max_backlog);
-endtask
-
-// completions of stream 0 seen by its module since rx_log entry `from`: flushes with and without error
-function automatic void count_completions(int from, output int clean, output int failed);
-  clean  = 0;
-  failed = 0;
-  for (int i = from; i < acq_h[0].rx_log.size(); i++) begin
-    crn_ctl_msg_t m = acq_h[0].rx_log[i].msg;
-    if (m.opcode == OpFlushDone || m.opcode == OpStopDone) begin
-      if (m.payload[0]) failed++;
-      else clean++;
-    end
-  end
-endfunction
-
-// SLVERR and DECERR on circuit writes: every barrier that covers the errored write completes with
-// an error until the stream is armed again, and the barriers placed before it complete clean. The
-// model predicts each completion message.
-task automatic test_circuit_errors();
-  int port = $urandom_range(M - 1);
-  int clean[3];
-  int failed[3];
-  int from;
-  set_max_cycles(60000);
-  reset_dut();
-  wait_link_credits();
-  crn_model_allow_gaps(0, 0);
-  stream_config(0, port, 64'h0600_0000, 32 * 1024, 0);
-  for (int round = 0; round < 3; round++) begin
-    from = acq_h[0].rx_log.size();
-    reg_write(ra(RegStreamDone), 32'hffff_ffff);
-    stream_arm(0);
-    acq_h[0].flush_left = 1 << 30;
-    stream_start(0);
-    repeat (800) @(posedge clk);
-    if (round < 2) begin
-      mem_h[port].circuit_error_decerr = round == 1;
-      mem_h[port].circuit_error_count = 1;
-    end
-    repeat (1200) @(posedge clk);
-    acq_h[0].flush_left = 0;
-    stop_bulk(0);
-    wait_quiet();
-    if (round == 0) begin
-      reg_write(stream_reg(RegStrControl, 0), 32'h2);
-      crn_model_barrier(0, 0, BarSrcRegister, 0);
-    end else begin
-      acq_h[0].send_barrier(0);
-    end
-    wait_stream_done(0, 0, 20000, round < 2);
-    wait_quiet();
-    check_stream_record(0, 0);
-    count_completions(from, clean[round], failed[round]);
-    $display("circuit_errors: round %0d, %0d clean and %0d failed completions", round,
-             clean[round], failed[round]);
-  end
-  tb_check(mem_h[port].circuit_errors == 2, $sformatf(
-           "%0d circuit error responses sent, expected 2", mem_h[port].circuit_errors));
-  for (int round = 0; round < 2; round++)
-    tb_check(clean[round] > 0 && failed[round] > 1, $sformatf(
-             "round %0d: %0d clean and %0d failed completions", round, clean[round], failed[round]));
-  tb_check(failed[2] == 0, $sformatf("%0d failed completions after the arm", failed[2]));
-endtask
-
 // a circuit whose write responses never come back times out; its stop is no success
 task automatic test_no_bresp();
   int port = $urandom_range(M - 1);
@@ -1697,6 +1581,130 @@ task automatic test_regs();
   tb_check(acq_h[p].mod_log.size() == log_before,
            "module window write with partial strobes sent a request");
   $display("regs: register rules checked, %0d accesses", u_lite.accesses);
+endtask
+
+// Flushes at the module's token-bucket cap through a 1 us stall. The barriers back up, the bulk
+// link keeps its full rate, and the module is held back by its barrier credits alone: at the end of
+// the stall it has exactly the barriers open that the ordering unit and its credits hold.
+task automatic test_flush_backup();
+  localparam int OrderDepth = 8;
+  localparam int BarrierCredits = 2;
+  int port = $urandom_range(M - 1);
+  longint unsigned stall_at;
+  longint unsigned bulk_at_stall;
+  longint unsigned bulk_in_stall;
+  longint unsigned sent_at_stall;
+  int open_at_end;
+  int credit_wait = 0;
+  set_max_cycles(40000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, 64'h0500_0000, 32 * 1024, 0);
+  stream_arm(0);
+  acq_h[0].backlog_limit = 64;
+  acq_h[0].flush_left = 1 << 30;
+  stream_start(0);
+  repeat (1500) @(posedge clk);
+  stall_at = cycle + 1;
+  mem_h[port].add_stall(stall_at, 450);
+  bulk_at_stall = acq_h[0].bulk_sent;
+  sent_at_stall = acq_h[0].ctl_sent;
+  while (cycle < stall_at + 449) begin
+    @(posedge clk);
+    if (acq_h[0].barrier_cr == 0) credit_wait++;
+  end
+  open_at_end = int'(crn_model_query(0, QBarriers));
+  bulk_in_stall = acq_h[0].bulk_sent - bulk_at_stall;
+  // one more flush without a credit is a credit overflow of the barrier class, and is dropped
+  if (acq_h[0].barrier_cr == 0) begin
+    raw_flit(0, 1, ClsBarrier, 1, 1, 0, make_msg(OpFlush, 0, NodeOrder, 63, '0), 0);
+    expect_errlog(1, 0, "flush without a barrier credit", 1, raw_at);
+  end else begin
+    tb_fail($sformatf("module holds %0d barrier credits at the end of the stall",
+                      acq_h[0].barrier_cr));
+  end
+  repeat (600) @(posedge clk);
+  acq_h[0].flush_left = 0;
+  stop_bulk(0);
+  wait_quiet();
+  reg_write(stream_reg(RegStrControl, 0), 32'h2);
+  crn_model_barrier(0, 0, BarSrcRegister, 0);
+  wait_all_done(8'h01, 0, 20000);
+  wait_quiet();
+  tb_check(open_at_end == OrderDepth + BarrierCredits, $sformatf(
+           "%0d flushes open at the end of the stall, expected %0d", open_at_end,
+           OrderDepth + BarrierCredits));
+  tb_check(credit_wait > 300, $sformatf(
+           "module waited %0d cycles of the stall for a barrier credit", credit_wait));
+  tb_check(bulk_in_stall * 12 >= 449 * 5 - 24, $sformatf(
+           "%0d bulk beats sent in the 449 cycles of the stall", bulk_in_stall));
+  check_stream_record(0, 0);
+  $display(
+      "flush_backup: port %0d, %0d flushes sent (%0d before the stall), %0d open at the end of the stall, %0d bulk beats in the stall, largest module backlog %0d",
+      port, acq_h[0].ctl_sent, sent_at_stall, open_at_end, bulk_in_stall, acq_h[0].max_backlog);
+endtask
+
+// completions of stream 0 seen by its module since rx_log entry `from`: flushes with and without error
+function automatic void count_completions(int from, output int clean, output int failed);
+  clean  = 0;
+  failed = 0;
+  for (int i = from; i < acq_h[0].rx_log.size(); i++) begin
+    crn_ctl_msg_t m = acq_h[0].rx_log[i].msg;
+    if (m.opcode == OpFlushDone || m.opcode == OpStopDone) begin
+      if (m.payload[0]) failed++;
+      else clean++;
+    end
+  end
+endfunction
+
+// SLVERR and DECERR on circuit writes: every barrier that covers the errored write completes with
+// an error until the stream is armed again, and the barriers placed before it complete clean. The
+// model predicts each completion message.
+task automatic test_circuit_errors();
+  int port = $urandom_range(M - 1);
+  int clean[3];
+  int failed[3];
+  int from;
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, 64'h0600_0000, 32 * 1024, 0);
+  for (int round = 0; round < 3; round++) begin
+    from = acq_h[0].rx_log.size();
+    reg_write(ra(RegStreamDone), 32'hffff_ffff);
+    stream_arm(0);
+    acq_h[0].flush_left = 1 << 30;
+    stream_start(0);
+    repeat (800) @(posedge clk);
+    if (round < 2) begin
+      mem_h[port].circuit_error_decerr = round == 1;
+      mem_h[port].circuit_error_count = 1;
+    end
+    repeat (1200) @(posedge clk);
+    acq_h[0].flush_left = 0;
+    stop_bulk(0);
+    wait_quiet();
+    if (round == 0) begin
+      reg_write(stream_reg(RegStrControl, 0), 32'h2);
+      crn_model_barrier(0, 0, BarSrcRegister, 0);
+    end else begin
+      acq_h[0].send_barrier(0);
+    end
+    wait_stream_done(0, 0, 20000, round < 2);
+    wait_quiet();
+    check_stream_record(0, 0);
+    count_completions(from, clean[round], failed[round]);
+    $display("circuit_errors: round %0d, %0d clean and %0d failed completions", round,
+             clean[round], failed[round]);
+  end
+  tb_check(mem_h[port].circuit_errors == 2, $sformatf(
+           "%0d circuit error responses sent, expected 2", mem_h[port].circuit_errors));
+  for (int round = 0; round < 2; round++)
+    tb_check(clean[round] > 0 && failed[round] > 1, $sformatf(
+             "round %0d: %0d clean and %0d failed completions", round, clean[round], failed[round]));
+  tb_check(failed[2] == 0, $sformatf("%0d failed completions after the arm", failed[2]));
 endtask
 
 task automatic run_test(string name);
