@@ -27,19 +27,18 @@ sampled in the same cycle for the floor. A stream moved to another memory port k
 on the old port until the last write there is acknowledged, so a barrier placed after the move
 also waits for the old port.
 
-A write response with SLVERR or DECERR acknowledges its burst like OKAY, so the floor moves past it,
-and marks the stream with a write error at the burst's first sequence number (for a gap record, its
-``first_seq``). A stream keeps the lowest such number since it was last armed, and the next arm
-clears it. A barrier whose covered count is above the marked number still waits until the floor
-reaches its covered count, and then completes with an error. A barrier whose covered count is at or
-below it completes with success, even if the error response came first. Because covered
-counts never go down within a stream, every barrier after the first one that reports a write error
-reports it too, until the stream is armed again. Such a barrier reports its error like any other
-(see `Completion`_): the error flag of its completion message and the stream's error bit of
-``STREAM_DONE``. A stop that completes this way still ends Stopping and makes the trigger record
-final. A barrier of a stream that has just had an error
-response completes two cycles later than it would otherwise, and one cycle more for every other
-context of the stream whose error response waits to be taken in the same cycles.
+A write response with SLVERR or DECERR acknowledges its burst like OKAY, so the floor moves past
+it, and marks the stream with a write error at the burst's first sequence number (for a gap
+record, its ``first_seq``). A stream keeps the lowest such number since it was last armed, and the
+next arm clears it. A barrier whose covered count is above the marked number still waits until the
+floor reaches its covered count, and then completes with an error. A barrier whose covered count
+is at or below it completes with success, even if the error response came first. Covered counts
+never go down within a stream, so every later barrier reports the error too, until the stream is
+armed again. The error is reported as for any other error completion (see `Completion`_), and a
+stop that completes this way still ends Stopping and makes the trigger record final. A barrier of
+a stream that has just had an error response completes two cycles later than it would otherwise,
+and one cycle more for every other context of the stream whose error response waits to be taken
+in the same cycles.
 
 Open barriers
 ~~~~~~~~~~~~~
@@ -76,7 +75,8 @@ Completion
 ===========================================  ==============================================
 Condition at the head barrier                Completion
 ===========================================  ==============================================
-floor >= covered count, no error recorded    success
+floor >= covered count, no write error       success
+marked below the covered count
 floor >= covered count, write error marked   error
 below the covered count
 memory response timeout on a context of      error, at once, and so for every later
@@ -90,9 +90,9 @@ memory response timeout seen on any context of the stream marks the stream's wri
 mark stays after the port is cleared, because the floor would otherwise pass the lost writes, and
 it is removed by the next arm of the stream taken while no context of the stream shows a timeout.
 
-The head barrier is checked against the floor in every cycle. A barrier whose covered writes are all acknowledged
-completes within 16 cycles of the write response of the last of them, once every earlier barrier
-of the stream has completed.
+The head barrier is checked against the floor in every cycle. A barrier whose covered writes are
+all acknowledged completes within 16 cycles of the write response of the last of them, once every
+earlier barrier of the stream has completed.
 
 The containment barrier is placed by the acquisition port at the fence of its containment (source
 ``BarContain`` of ``crn_barrier_t``). It completes as a stop with an error, ends Stopping, and sends
