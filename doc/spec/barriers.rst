@@ -92,7 +92,7 @@ it is removed by the next arm of the stream taken while no context of the stream
 
 The head barrier is checked against the floor in every cycle. A barrier whose covered writes are
 all acknowledged completes within 16 cycles of the write response of the last of them, once every
-earlier barrier of the stream has completed.
+earlier barrier of the stream has completed and the ordering unit has taken it from the port.
 
 The containment barrier is placed by the acquisition port at the fence of its containment (source
 ``BarContain`` of ``crn_barrier_t``). It completes as a stop with an error, ends Stopping, and sends
