@@ -155,9 +155,9 @@ module crn_order #(
   assign error_new = slot_valid_q & slot_error_q;
 
   always_comb begin
-    error_take = '0;
+    error_take  = '0;
     merge_valid = '0;
-    merge_seq = '0;
+    merge_seq   = '0;
     for (int unsigned stream = 0; stream < Streams; stream++) begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (!merge_valid[stream] && error_pending_q[slot] &&
@@ -181,8 +181,8 @@ module crn_order #(
     end else begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (error_new[slot] && (!error_pending_q[slot] || error_take[slot])) begin
-          error_pending_q[slot]   <= 1'b1;
-          error_stream_q[slot] <= slot_stream_q[slot];
+          error_pending_q[slot] <= 1'b1;
+          error_stream_q[slot]  <= slot_stream_q[slot];
         end else if (error_take[slot]) begin
           error_pending_q[slot] <= 1'b0;
         end

@@ -293,8 +293,8 @@ task automatic host_register_traffic();
   longint unsigned latency;
   longint unsigned module_time;
   while (!host_traffic_stop) begin
-    module_access($urandom_range(A - 1), $urandom_range(1), $urandom_range(1023), $urandom,
-                  latency, module_time);
+    module_access($urandom_range(A - 1), $urandom_range(1), $urandom_range(1023), $urandom, latency,
+                  module_time);
     host_accesses++;
   end
 endtask
@@ -370,7 +370,7 @@ task automatic test_stream_eight(bit flushes = 0);
   start_event_drain();
   if (flushes) begin
     host_traffic_stop = 0;
-    stall_count_stop = 0;
+    stall_count_stop  = 0;
     fork
       host_register_traffic();
       count_stalls();
@@ -389,11 +389,12 @@ task automatic test_stream_eight(bit flushes = 0);
       longint unsigned busy = mem_h[m].circuit_beats + mem_h[m].requester_write_beats +
           mem_h[m].read_beats - busy0[m];
       longint unsigned open = (run - warm) - (mem_h[m].stall_cycles - stall0[m]);
-      $display("stream_eight: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle (make test)",
-               m, busy, open, real'(busy) / real'(open));
-      tb_check(real'(busy) >= 0.95 * real'(open), $sformatf(
-               "memory port %0d moved %0d beats in %0d unstalled cycles, not saturated", m, busy,
-               open));
+      $display(
+          "stream_eight: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle (make test)",
+          m, busy, open, real'(busy) / real'(open));
+      tb_check(
+          real'(busy) >= 0.95 * real'(open), $sformatf(
+          "memory port %0d moved %0d beats in %0d unstalled cycles, not saturated", m, busy, open));
     end
   end
   u_trig.fire(1);
@@ -428,8 +429,15 @@ task automatic test_stream_eight(bit flushes = 0);
     tb_check(crn_model_query(s, QTrigAddr) == longint'(rings[s].base + rings[s].size - 64),
              $sformatf("stream %0d trigger beat not on the ring's last address", s));
     tb_check(crn_model_query(s, QWritten) == crn_model_query(s, QAccepted), $sformatf(
-             "stream %0d: %0d beats accepted, %0d written", s, crn_model_query(s, QAccepted),
-             crn_model_query(s, QWritten)));
+             "stream %0d: %0d beats accepted, %0d written",
+             s,
+             crn_model_query(
+                 s, QAccepted
+             ),
+             crn_model_query(
+                 s, QWritten
+             )
+             ));
     checked += longint'(crn_model_query(s, QWritten));
     flushes_total += flushes_done(s);
   end
@@ -438,7 +446,10 @@ task automatic test_stream_eight(bit flushes = 0);
   if (flushes) begin
     tb_check(flushes_total > 0 && stalls_applied > 0 && host_accesses > 0, $sformatf(
              "%0d flushes completed, %0d stalls applied, %0d host register accesses",
-             flushes_total, stalls_applied, host_accesses));
+             flushes_total,
+             stalls_applied,
+             host_accesses
+             ));
     $display(
         "stream_eight: %0d beats checked, %0d stalls applied, %0d flushes completed, %0d host module register accesses in %0d cycles (make test)",
         checked, stalls_applied, flushes_total, host_accesses, cycle - start);
@@ -1614,15 +1625,15 @@ task automatic test_flush_backup();
     @(posedge clk);
     if (acq_h[0].barrier_cr == 0) credit_wait++;
   end
-  open_at_end = int'(crn_model_query(0, QBarriers));
+  open_at_end   = int'(crn_model_query(0, QBarriers));
   bulk_in_stall = acq_h[0].bulk_sent - bulk_at_stall;
   // one more flush without a credit is a credit overflow of the barrier class, and is dropped
   if (acq_h[0].barrier_cr == 0) begin
     raw_flit(0, 1, ClsBarrier, 1, 1, 0, make_msg(OpFlush, 0, NodeOrder, 63, '0), 0);
     expect_errlog(1, 0, "flush without a barrier credit", 1, raw_at);
   end else begin
-    tb_fail($sformatf("module holds %0d barrier credits at the end of the stall",
-                      acq_h[0].barrier_cr));
+    tb_fail($sformatf(
+            "module holds %0d barrier credits at the end of the stall", acq_h[0].barrier_cr));
   end
   repeat (600) @(posedge clk);
   acq_h[0].flush_left = 0;
@@ -1633,8 +1644,10 @@ task automatic test_flush_backup();
   wait_all_done(8'h01, 0, 20000);
   wait_quiet();
   tb_check(open_at_end == OrderDepth + BarrierCredits, $sformatf(
-           "%0d flushes open at the end of the stall, expected %0d", open_at_end,
-           OrderDepth + BarrierCredits));
+           "%0d flushes open at the end of the stall, expected %0d",
+           open_at_end,
+           OrderDepth + BarrierCredits
+           ));
   tb_check(credit_wait > 300, $sformatf(
            "module waited %0d cycles of the stall for a barrier credit", credit_wait));
   tb_check(bulk_in_stall * 12 >= 449 * 5 - 24, $sformatf(
@@ -1680,7 +1693,7 @@ task automatic test_circuit_errors();
     repeat (800) @(posedge clk);
     if (round < 2) begin
       mem_h[port].circuit_error_decerr = round == 1;
-      mem_h[port].circuit_error_count = 1;
+      mem_h[port].circuit_error_count  = 1;
     end
     repeat (1200) @(posedge clk);
     acq_h[0].flush_left = 0;
@@ -1703,7 +1716,8 @@ task automatic test_circuit_errors();
            "%0d circuit error responses sent, expected 2", mem_h[port].circuit_errors));
   for (int round = 0; round < 2; round++)
     tb_check(clean[round] > 0 && failed[round] > 1, $sformatf(
-             "round %0d: %0d clean and %0d failed completions", round, clean[round], failed[round]));
+             "round %0d: %0d clean and %0d failed completions", round, clean[round], failed[round]
+             ));
   tb_check(failed[2] == 0, $sformatf("%0d failed completions after the arm", failed[2]));
 endtask
 

@@ -2240,11 +2240,14 @@ module tb_crn_acq_in;
       sent_before = sent.size();
       wait_cycles(150);
       if (sent.size() < sent_before + 20)
-        fail($sformatf("%0d bulk beats sent in 150 cycles with barriers held",
-                       sent.size() - sent_before));
+        fail($sformatf(
+             "%0d bulk beats sent in 150 cycles with barriers held", sent.size() - sent_before));
       if (paced_cr[0] != 0 || bar_plan.size() != 6 - int'(Cfg.barrier_credits))
-        fail($sformatf("barrier credits %0d, %0d barriers sent, while placed barriers are held",
-                       paced_cr[0], 6 - bar_plan.size()));
+        fail($sformatf(
+             "barrier credits %0d, %0d barriers sent, while placed barriers are held",
+             paced_cr[0],
+             6 - bar_plan.size()
+             ));
       held_bars_checked++;
     end
     // a register flush beyond its slots waits and holds the bulk lane: overflows

@@ -406,8 +406,10 @@ module tb_crn_order;
 
     for (int stream = 0; stream < active_streams; stream++) begin
       // an arm is kept clear of a timeout the unit may not have seen yet
-      if (!quiet && $urandom_range(0, 999) < arm_percent && cycle - timeout_cycle[stream] > 8 &&
-          cycle - write_error_cycle[stream] > 8) begin
+      if (!quiet && $urandom_range(
+              0, 999
+          ) < arm_percent && cycle - timeout_cycle[stream] > 8 &&
+              cycle - write_error_cycle[stream] > 8) begin
         arm[stream] = 1;
       end
     end
@@ -624,9 +626,9 @@ module tb_crn_order;
         arm_percent = 8;
       end
       3: begin
-        stall_percent = 20;
-        jump_percent  = 20;
-        issue_percent = 90;
+        stall_percent  = 20;
+        jump_percent   = 20;
+        issue_percent  = 90;
         error_permille = 30;
       end
       4: begin
