@@ -60,12 +60,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 43,548
-     - 11,801
-     - 33
-     - 82
-     - ``u_segbuf.read_ptr_q[0]`` to ``u_stream.trig_rec_o[31]``
-     - 18
+     - 43,840
+     - 11,878
+     - 72
+     - 58
+     - ``u_desc.head_q[0]`` to ``u_stream.trig_rec_o[24]``
+     - 6
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 16,344
