@@ -180,21 +180,23 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 930,844
-     - 233,255
-     - 33
-     - 33
-     - ``g_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_stream_q[1]`` to ``u_order.slot_ok_q[4]``
-     - 177
+     - 949,136
+     - 237,399
+     - 46
+     - 72
+     - ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.u_outstanding.gen_flops.read_ptr_q[4]`` to
+       ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.age_q[20]``
+     - 124
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
 unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The
 whole-design row was measured on the design after the ring end check and the burst length subtract
 were shortened; before that change the whole design missed the clock by 93 ps on those two paths.
-The row is that of the design with the statistics counters, and its held-back build ended on a
-memory bridge's descriptor register to its burst length register. The statistics counters added
-12,044 registers to the whole design.
+The row is that of the design with the statistics counters and with eight barriers per stream in
+the ordering unit, and its held-back build ended on a path inside the circuit table. The
+statistics counters added 12,044 registers to the whole design, and the deeper barrier queues and
+the write error tracking of the ordering unit about 3,500.
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.

@@ -58,7 +58,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +33 ps | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +46 ps | `make synth` |
 
 ## Build and test
 
