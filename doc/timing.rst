@@ -60,20 +60,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 49,734
-     - 13,387
-     - 58
-     - 9
-     - ``u_pe.head_q[1]`` to ``pe_pkt_ready_o``
-     - 14
+     - 51,554
+     - 13,862
+     - 23
+     - 32
+     - ``u_desc.count_q[0]`` to ``u_stream.trig_rec_o[30]``
+     - 32
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 17,421
-     - 3,959
-     - 28
-     - 10
-     - ``commit_i[3]`` to ``ctx_q[45]``
-     - 24
+     - 21,685
+     - 4,519
+     - 33
+     - 34
+     - ``mem_fence_i[0]`` to ``ctx_q[32]``
+     - 44
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 160,916
@@ -140,11 +140,11 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 8
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 16,192
-     - 4,177
-     - 30
-     - 75
-     - ``slot_stream_q[1]`` to ``slot_ok_q[0]``
+     - 32,796
+     - 7,681
+     - 10
+     - 14
+     - ``head_covered_q[320]`` to ``write_error_cover_q[5]``
      - 2
      - ``make synth UNIT=crn_order``
    * - crn_contain
@@ -188,12 +188,13 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 1,016,391
-     - 252,989
-     - 75
-     - 54
-     - ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.in_desc_q`` to ``burst_beats_q`` of the same context
-     - 269
+     - 949,136
+     - 237,399
+     - 46
+     - 72
+     - ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.u_outstanding.gen_flops.read_ptr_q[4]`` to
+       ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.age_q[20]``
+     - 124
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
@@ -203,12 +204,14 @@ port ``sw_cfg_i`` (the weights) to the port ``grant_o`` of a memory-port schedul
 40% of the period between the two port delays of the constraints, and in the whole design both
 its ends are registers. It runs through the memory-port schedulers only, and the held-back build
 of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
-``crn_acq_in`` and ``crn_switch`` were measured on the design with the processing egress and the
-statistics counters, those of ``crn_circuit``, ``crn_xbar`` and ``crn_xbar_pe`` on the design with
-the processing egress, and the others on the design before it, whose units they cover are
-unchanged. The processing egress and the statistics counters together added about 32,000
-registers to the whole design. Before the ring end check and the burst length subtract were shortened, the
-whole design missed the clock by 93 ps on those two paths (see `Fixed paths`_).
+``crn_acq_in``, ``crn_circuit`` and ``crn_order`` were measured on the design with the processing
+egress, containment and the barrier rework together. The whole-design row was measured on the
+design with the statistics counters and the barrier rework but without the processing egress and
+containment, which added about 20,000 registers together, and the rows of ``crn_xbar`` and
+``crn_xbar_pe`` on the design with the processing egress but without containment. The other rows
+were measured on earlier designs whose units they cover are unchanged. Before the ring end check
+and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
+two paths (see `Fixed paths`_).
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.

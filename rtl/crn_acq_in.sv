@@ -129,6 +129,7 @@ module crn_acq_in #(
   logic contain_due;
   logic contain_pop;
   logic barriers_idle;
+  logic bar_free;
 
   crn_acq_in_link #(
       .Cfg(Cfg)
@@ -156,6 +157,7 @@ module crn_acq_in #(
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
       .bar_pop_i     (bar_pop),
+      .bar_free_i    (bar_free),
       .stat_o        (link_stat),
       .fence_i       (fence_i),
       .clear_i       (clear_i),
@@ -185,7 +187,9 @@ module crn_acq_in #(
   logic tail_open_data;
   logic data_issue;
 
-  crn_acq_in_stream u_stream (
+  crn_acq_in_stream #(
+      .Cfg(Cfg)
+  ) u_stream (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .bulk_valid_i    (bulk_valid),
@@ -197,6 +201,7 @@ module crn_acq_in #(
       .bar_stop_i      (bar_stop),
       .bar_tag_i       (bar_tag),
       .bar_pop_o       (bar_pop),
+      .bar_free_o      (bar_free),
       .barrier_valid_o (barrier_valid_o),
       .barrier_o       (barrier_o),
       .barrier_ready_i (barrier_ready_i),

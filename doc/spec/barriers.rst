@@ -27,8 +27,50 @@ sampled in the same cycle for the floor. A stream moved to another memory port k
 on the old port until the last write there is acknowledged, so a barrier placed after the move
 also waits for the old port.
 
-A write response with SLVERR or DECERR acknowledges its burst like OKAY. The barriers that cover
-it complete with success. Marking them with an error is not built yet.
+A write response with SLVERR or DECERR acknowledges its burst like OKAY, so the floor moves past
+it, and marks the stream with a write error at the burst's first sequence number (for a gap
+record, its ``first_seq``). A stream keeps the lowest such number since it was last armed, and the
+next arm clears it. A barrier whose covered count is above the marked number still waits until the
+floor reaches its covered count, and then completes with an error. A barrier whose covered count
+is at or below it completes with success, even if the error response came first. Covered counts
+never go down within a stream, so every later barrier reports the error too, until the stream is
+armed again. The error is reported as for any other error completion (see `Completion`_), and a
+stop that completes this way still ends Stopping and makes the trigger record final. A barrier of
+a stream that has just had an error response completes two cycles later than it would otherwise,
+and one cycle more for every other context of the stream whose error response waits to be taken
+in the same cycles.
+
+Open barriers
+~~~~~~~~~~~~~
+
+The acquisition port places a barrier in the cycle in which the stream reaches its place, whether
+or not the ordering unit has room for it. Its covered count is fixed then, and a stop moves the
+stream to Stopping then. Placing takes one cycle in which the stream takes no bulk beat. A placed
+barrier waits in the acquisition port until the ordering unit has room, and the bulk beats behind
+it go on meanwhile.
+
+=============================  ==========  ===================================================
+Barriers of one stream         At most     Held until
+=============================  ==========  ===================================================
+in the ordering unit           8           the completion message has left
+module barriers in the port    2           hand-over to the ordering unit
+register barriers in the port  2           hand-over to the ordering unit
+post-trigger stop in the port  1           hand-over to the ordering unit
+containment stop in the port   1           hand-over to the ordering unit
+=============================  ==========  ===================================================
+
+A module barrier holds its barrier credit from the flit until its hand-over, and the credit is
+then returned through the token bucket. A module can therefore have at most ten barriers open,
+eight in the ordering unit and two in the port. While the ordering unit holds eight barriers of the
+stream, the module gets no barrier credit back until the oldest of them completes. Its bulk lane,
+responses and events are not held. A barrier flit sent without a credit is a credit overflow and is
+dropped (see `Checks`_).
+
+A register stop or flush is placed at once while fewer than two register barriers of the stream
+wait in the port. Otherwise it waits to be placed, and the stream takes no bulk beat while it
+waits. A post-trigger stop always finds its place, because a stream has at most one. A
+containment stop is placed when the previous one of the stream has been handed over, and the
+stream takes no bulk beat while it waits (see `Containment sequence`_).
 
 Completion
 ~~~~~~~~~~
@@ -36,7 +78,10 @@ Completion
 ===========================================  ==============================================
 Condition at the head barrier                Completion
 ===========================================  ==============================================
-floor >= covered count, no error recorded    success
+floor >= covered count, no write error       success
+marked below the covered count
+floor >= covered count, write error marked   error
+below the covered count
 memory response timeout on a context of      error, at once, and so for every later
 the stream                                   barrier until the stream is armed again
 containment barrier of the acquisition       error, at once, for every barrier queued
@@ -48,12 +93,9 @@ memory response timeout seen on any context of the stream marks the stream's wri
 mark stays after the port is cleared, because the floor would otherwise pass the lost writes, and
 it is removed by the next arm of the stream taken while no context of the stream shows a timeout.
 
-The ordering unit holds up to four barriers per stream, from their hand-over until their
-completion message has left. While the queue of a stream is full, the stream's next barrier waits
-in the acquisition port, and the module's barrier credits are held with it. The head barrier is
-checked against the floor in every cycle. A barrier whose covered writes are all acknowledged
-completes within 16 cycles of the write response of the last of them, once every earlier barrier
-of the stream has completed.
+The head barrier is checked against the floor in every cycle. A barrier whose covered writes are
+all acknowledged completes within 16 cycles of the write response of the last of them, once every
+earlier barrier of the stream has completed and the ordering unit has taken it from the port.
 
 The containment barrier is placed by the acquisition port at the fence of its containment (source
 ``BarContain`` of ``crn_barrier_t``). It completes as a stop with an error, ends Stopping, and sends

@@ -39,7 +39,8 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   in ID order, same-ID write ordering, DECERR and SLVERR.
 - 64 memory tags shared by weight, completion routing at full rate on all four ports, and timers.
 - Stop and flush barriers that complete only after the memory has acknowledged every covered
-  write or gap record, with 64-bit sequence numbers.
+  write or gap record, with 64-bit sequence numbers, placed without holding the bulk lane and
+  completed with an error when a covered write got SLVERR or DECERR.
 - Control network with a virtual queue per source, class and destination, token buckets, and a
   trigger broadcast that reaches all eight ports in exactly 8 cycles.
 - AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
@@ -56,7 +57,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 
 | Figure | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Beats lost, eight streams at 96 Gb/s, arbitrated traffic, stall profile | none | none, 130,080 beats checked | `make test` (stream_eight) |
+| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, about 13,000 flushes completed | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
@@ -65,7 +66,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +75 ps | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +46 ps | `make synth` |
 
 ## Build and test
 
@@ -90,12 +91,11 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 
 | Issue | Reason |
 | --- | --- |
-| Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
 | Test dwrr fails | The 4:2:1 shares miss the 5% target in some windows. The test's masters also leave the switch short of requests, so the figure measures both. |
 | `QUANTUM` is not read by the schedulers | The register and its field in the settings exist, and the schedulers keep 16 beats per unit of weight, the register's reset value. |
 | Processing link checked at the top level only in part | The top-level processing sink counts beats, aborts and gap events and checks the order of delivered beats, but does not compare gap events with the reference model. The full rules are checked by the unit test `dv/unit/crn_xbar_pe`. |
 | Engine containment waits for the stream's hand-over | The copies to a fenced engine are disabled at the stream's next segment boundary. A stream that is armed with its link idle in mid-segment holds the engine in the quiet phase until more beats arrive or the stream stops. |
-| Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
+| Host control below its cap in the stream target | The register port serves one access at a time, so the host reaches one module register access in about 26 cycles in stream_eight_flush, below the one in 20 that its token bucket allows. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
