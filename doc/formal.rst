@@ -18,6 +18,12 @@ Every harness holds reset low in the first cycle only and keeps the link idle du
 harness registers that stand for a solver's choice (the tracked beat, the watched requester) are
 registers without reset that hold their free initial value.
 
+The two harnesses of ``crn_acq_in_link`` hold the port's fence and clear low and never take a
+containment barrier, so they prove credit conservation and reassembly outside containment only.
+The clear resets the credits that the module holds, so conservation across a containment is not a
+property of the link alone. The fenced link is checked in simulation by its assertions and the
+unit and top-level containment tests.
+
 Proofs
 ------
 

@@ -188,29 +188,28 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 949,136
-     - 237,399
-     - 46
-     - 72
-     - ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.u_outstanding.gen_flops.read_ptr_q[4]`` to
-       ``g_mem[0].u_mem_br.gen_ctx[1].u_ctx.age_q[20]``
-     - 124
+     - 1,130,696
+     - 271,303
+     - 1
+     - not run
+     - ``u_contain.u_seq.port_q[2]`` to ``u_circuit.ctx_q[30]``
+     - 404
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
 unit meets the clock on its own, and so does the whole design. With 100 ps held back, every unit
-and the whole design meet it except ``crn_xbar`` alone, which misses by 20 ps on the path from the
+meets it except ``crn_xbar``, which misses by 20 ps on the path from the
 port ``sw_cfg_i`` (the weights) to the port ``grant_o`` of a memory-port scheduler. That path has
 40% of the period between the two port delays of the constraints, and in the whole design both
 its ends are registers. It runs through the memory-port schedulers only, and the held-back build
 of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
-``crn_acq_in``, ``crn_circuit`` and ``crn_order`` were measured on the design with the processing
-egress, containment and the barrier rework together. The whole-design row was measured on the
-design with the statistics counters and the barrier rework but without the processing egress and
-containment, which added about 20,000 registers together, and the rows of ``crn_xbar`` and
-``crn_xbar_pe`` on the design with the processing egress but without containment. The other rows
-were measured on earlier designs whose units they cover are unchanged. Before the ring end check
-and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
+``crn_acq_in``, ``crn_circuit``, ``crn_order`` and ``crn_switch`` were measured on the design with
+the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
+and ``crn_xbar_pe`` on the design with the processing egress but without containment. The other
+rows were measured on earlier designs whose units they cover are unchanged. The held-back build of
+the whole design was not run on this design. Its latest path runs from the containment sequencer's
+port number through the fence of a memory port into the context table of ``crn_circuit``, and meets
+the clock by 1 ps. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
 two paths (see `Fixed paths`_).
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of

@@ -69,7 +69,11 @@ module crn_acq_in_credit_prop (
       .bar_tag_o     (bar_tag),
       .bar_pop_i     (bar_pop_i),
       .bar_free_i    (bar_free_i),
-      .stat_o        ()
+      .stat_o        (),
+      .fence_i       (1'b0),
+      .clear_i       (1'b0),
+      .contain_due_o (),
+      .contain_pop_i (1'b0)
   );
 
   // class order: bulk, barrier, event host, event pe0, event pe1

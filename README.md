@@ -63,10 +63,10 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | missed, see known issues | `make test` (dwrr) |
-| One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| One-line RTL mutants | all caught | 25 killed, 1 proved equivalent, 1 waived, 3 rows whose lines are gone | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +46 ps | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +1 ps | `make synth` |
 
 ## Build and test
 
