@@ -381,8 +381,7 @@ Offset   Name            Kind  Event
                                ``RRESP`` SLVERR or DECERR, one per beat
 =======  ==============  ====  ======================================================================
 
-Processing link i, for a flit on ``pe_valid_o[i]`` in cycle t, counted in cycle t. The processing
-egress is not built, so these counters stay at 0.
+Processing link i, for a flit on ``pe_valid_o[i]`` in cycle t, counted in cycle t.
 
 =======  ==============  ====  ======================================================================
 Offset   Name            Kind  Event
@@ -415,8 +414,8 @@ A module's message leaves its class FIFO when its destination takes it, so ``MES
 i follows ``CTL_RESP`` to ``CTL_EVENT_PE1`` of acquisition port i by the messages still queued,
 and equals their sum once the queues are empty.
 
-Containment port i: ``CONTAINED`` (offset 0x0, kind E) counts the containment sequences started on
-the port, in the cycle the sequence starts. The sequence is not built, so the counters stay at 0.
+Containment port i: ``CONTAINED`` (offset 0x0, kind E) counts the containments of the port, in the
+cycle in which its fence rises.
 
 .. include:: spec/errors.rst
 

@@ -146,11 +146,10 @@ stream_eight_flush    The stream target. The same streams, with the host and bot
                       port must move at least 0.95 read and write beats per unstalled
                       cycle. The register port serves one access at a time, so the host
                       reaches one module access in about 26 cycles, below the one in 20 of
-                      its bucket. Events to the engines are not sent, because the
-                      processing egress is not built. Every written beat is checked by the
-                      model, every flush must complete without error, and the module
-                      backlog stays under 64 beats. Prints the beats checked, the stalls
-                      applied and the flushes completed.
+                      its bucket. Every written beat is checked by the model, every flush
+                      must complete without error, and the module backlog stays under 64
+                      beats. Prints the beats checked, the stalls applied and the flushes
+                      completed.
 stall_phase           One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
                       every fourth beat of a segment (seed 1) or at every beat (seed 2,
                       ``+phase_step=1``), and a 450-cycle stall followed by a refresh-like

@@ -107,7 +107,8 @@ The report is a one-cycle pulse on ``err_valid_o`` with ``err_o`` = {cause 4 (me
 11 + m for the tag's memory port m, detail = the tag, which equals the memory ID}. The tracker
 reports at most one timeout per cycle. A reported tag stays busy and owned, so it is not granted
 again. If its response arrives later, the response is delivered and frees the tag as usual. The
-containment sequence, not built yet, will decide what happens to such tags.
+timeout also contains the memory port, whose clear frees the tags still held for it (see
+`Containment sequence`_).
 
 ``tag_busy_o[t]`` is high while tag t is busy, from the cycle after its grant up to the cycle in
 which its final response is looked up (c+1 for a response in cycle c). ``tag_owner_o[t]`` gives its
