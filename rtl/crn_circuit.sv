@@ -339,15 +339,17 @@ module crn_circuit
       end
     end
 
-    // teardown drops the reservation of a waiting change, and a failed memory port's clear frees
-    // all of its contexts
+    // Teardown drops the reservation of a waiting change, and a failed memory port's clear frees
+    // all of its contexts. A stream being torn down is never admitted, so the stream is taken
+    // from the registered table to keep the drop off the admission path.
     for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         logic drop;
-        drop = teardown_start[ctx_d[m][c].stream];
+        drop = teardown_start[ctx_q[m][c].stream];
         if (m >= Ports) begin
-          drop = drop || (pe_teardown_start[ctx_d[m][c].stream] && pe_fence_i[m-Ports]);
+          drop = drop || (pe_teardown_start[ctx_q[m][c].stream] && pe_fence_i[m-Ports]);
         end
+        drop = drop && (ctx_q[m][c].state != CtxFree);
         if (drop && (ctx_d[m][c].state != CtxFree)) begin
           if (ctx_d[m][c].state == CtxReserved) begin
             ctx_d[m][c].state = CtxFree;
