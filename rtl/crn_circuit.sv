@@ -151,7 +151,9 @@ module crn_circuit
     assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s] || refused[s]);
   end
 
-  // round-robin pick among waiting commits, skipping a stream refused this cycle
+  // Round-robin pick among waiting commits, skipping a stream refused this cycle. A stream whose
+  // teardown starts in this cycle may still be picked, because the fence arrives late. Its commit
+  // is then refused by the teardown and takes nothing.
   always_comb begin
     pick_valid = 1'b0;
     pick = last_pick_q;
@@ -161,8 +163,7 @@ module crn_circuit
       if (candidate >= (PickBits + 1)'(Streams)) begin
         candidate = candidate - (PickBits + 1)'(Streams);
       end
-      if (!pick_valid && request_q[candidate[PickBits-1:0]] && !commit_i[candidate[PickBits-1:0]] &&
-          !refused[candidate[PickBits-1:0]]) begin
+      if (!pick_valid && request_q[candidate[PickBits-1:0]] && !commit_i[candidate[PickBits-1:0]]) begin
         pick_valid = 1'b1;
         pick = candidate[PickBits-1:0];
       end
@@ -251,7 +252,7 @@ module crn_circuit
         decision = pe_check;
       end
     end
-    accept = pick_valid && (decision == RejNone);
+    accept = pick_valid && (decision == RejNone) && !refused[pick];
   end
 
   // ports of each pending entry
@@ -630,10 +631,11 @@ module crn_circuit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept && pick_pe_on && !pe_load.own_live |-> pe_load.free_found);
 
-  // no decision for a stream being torn down, a failed memory port's contexts are gone after its
-  // clear, and no processing context is made on a fenced engine
-  no_pick_in_teardown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> !refused[pick]);
+  // a stream being torn down is picked only as its teardown starts, a failed memory port's
+  // contexts are gone after its clear, and no processing context is made on a fenced engine
+  pick_in_teardown_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid && refused[pick] |-> teardown_start[pick] || pe_teardown_start[pick]);
   for (genvar m = 0; m < Ports; m++) begin : gen_clear_sva
     failed_port_freed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

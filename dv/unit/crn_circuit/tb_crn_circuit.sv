@@ -487,7 +487,7 @@ module tb_crn_circuit_case
     for (int unsigned step = 1; step <= Streams; step++) begin
       int unsigned s;
       s = (m_last_pick + step) % Streams;
-      if ((pick < 0) && m_request[s] && !commit[s] && !teardown[s] && !on_failed_pe[s]) pick = s;
+      if ((pick < 0) && m_request[s] && !commit[s]) pick = s;
     end
 
     for (int unsigned s = 0; s < Streams; s++) m_done[s] = 0;
@@ -496,7 +496,8 @@ module tb_crn_circuit_case
       crn_circ_entry_t entry;
       crn_reject_e reason;
       entry = m_request_entry[pick];
-      reason = admit(pick, entry);
+      // a stream picked as its teardown starts is refused and takes nothing
+      reason = (teardown[pick] || on_failed_pe[pick]) ? RejBusy : admit(pick, entry);
       m_last_pick = pick;
       m_done[pick] = 1;
       m_reason[pick] = reason;
