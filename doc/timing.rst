@@ -68,12 +68,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 32
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 21,685
+     - 21,603
      - 4,519
-     - 33
-     - 34
-     - ``mem_fence_i[0]`` to ``ctx_q[32]``
-     - 44
+     - 16
+     - 47
+     - ``commit_i[1]`` to ``ctx_q[90]``
+     - 3
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 160,916
@@ -188,17 +188,17 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 1,130,696
+     - 1,126,589
      - 271,303
-     - 1
-     - not run
-     - ``u_contain.u_seq.port_q[2]`` to ``u_circuit.ctx_q[30]``
-     - 404
+     - -13
+     - -118
+     - ``u_circuit.last_pick_q[1]`` to ``u_circuit.ctx_q[105]``
+     - 128
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit meets the clock on its own, and so does the whole design. With 100 ps held back, every unit
-meets it except ``crn_xbar``, which misses by 20 ps on the path from the
+unit meets the clock on its own, and the whole design misses it by 13 ps (see `Open paths`_). With
+100 ps held back, every unit meets it except ``crn_xbar``, which misses by 20 ps on the path from the
 port ``sw_cfg_i`` (the weights) to the port ``grant_o`` of a memory-port scheduler. That path has
 40% of the period between the two port delays of the constraints, and in the whole design both
 its ends are registers. It runs through the memory-port schedulers only, and the held-back build
@@ -206,14 +206,23 @@ of the unit met by 29 ps before the processing link schedulers were added to it.
 ``crn_acq_in``, ``crn_circuit``, ``crn_order`` and ``crn_switch`` were measured on the design with
 the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
 and ``crn_xbar_pe`` on the design with the processing egress but without containment. The other
-rows were measured on earlier designs whose units they cover are unchanged. The held-back build of
-the whole design was not run on this design. Its latest path runs from the containment sequencer's
-port number through the fence of a memory port into the context table of ``crn_circuit``, and meets
-the clock by 1 ps. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
+rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
 two paths (see `Fixed paths`_).
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.
+
+Open paths
+----------
+
+The whole design misses 2222 ps on the admission path of ``crn_circuit``. It starts at the
+round-robin pointer of the waiting commits, selects the picked stream's entry and the contexts of
+its memory and processing ports, adds and compares their slot counts, and writes the admitted
+context into the table in the same cycle. Builds of the merged design differ by up to 150 ps on the
+paths into the context table. One build met the clock by 1 ps with the fence of a memory port on
+the pick of that path, and missed by 149 ps after a change that left the logic the same, and the
+fence was then taken off the pick. The path is to be cut by deciding the picked commit one cycle
+after the pick.
 
 Fixed paths
 -----------
