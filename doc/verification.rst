@@ -55,8 +55,12 @@ AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED
 register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
-processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
-                                  Advertises its credits again after its ``port_rst_no`` bit.
+processing sink            2      Takes every flit and returns its credit at once, or withholds
+                                  credits. Counts the beats of completed packets, aborts, gap events
+                                  and other messages, and checks that the delivered beats of each
+                                  stream come in send order. It does not check the rest of the
+                                  processing link rules. Advertises its credits again after its
+                                  ``port_rst_no`` bit.
 cover monitor              1      Cover groups over the switch's ports.
 statistics monitor         1      Counts the events of every statistics counter at the switch's
                                   ports and keeps the counters, periods and captures that the
@@ -88,7 +92,10 @@ Which segments are dropped depends on timing, so the model takes the drops from 
 and checks them as above. A stream moved to another memory port is followed in the same way: its
 first write on the new port must start a segment accepted after the commit, and from that beat on
 the new port holds the stream's writes. The writes and write responses of each port are checked
-in order. Every write response of a circuit acknowledges the beats that its burst covered.
+in order. Every write response of a circuit acknowledges the beats that its burst covered. A
+response with SLVERR or DECERR also marks the stream at the first beat of its burst, and the model
+then expects the error bit on every completion whose covered count is above the lowest mark since
+the stream was armed, and on no other.
 
 The invariants below are checked in every test.
 
@@ -222,8 +229,17 @@ stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per
                       processing traffic saturating every port, events at their cap. No gap
                       record is accepted. Each trigger beat falls on the ring's last
                       address.
-stream_eight_flush    The same with every module also sending flushes at its token-bucket     target: control at its cap
-                      cap, sharing the bucket with its events.
+stream_eight_flush    The stream target. The same streams, with the host and both engines     target: no lost beat at 96 Gb/s
+                      keeping 32 reads and 32 writes outstanding over every port, every       with saturating arbitrated
+                      module sending host events and flushes at its token-bucket cap, and     traffic, control at its cap and
+                      module register accesses from the host back to back. Each memory        1 us stalls
+                      port must move at least 0.95 read and write beats per unstalled
+                      cycle. The register port serves one access at a time, so the host
+                      reaches one module access in about 26 cycles, below the one in 20 of
+                      its bucket. Every written beat is checked by the model, every flush
+                      must complete without error, and the module backlog stays under 64
+                      beats. Prints the beats checked, the stalls applied and the flushes
+                      completed.
 stall_phase           One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
                       every fourth beat of a segment (seed 1) or at every beat (seed 2,
                       ``+phase_step=1``), and a 450-cycle stall followed by a refresh-like
@@ -233,6 +249,16 @@ long_stall            A stall longer than the buffer absorbs. Gap records checke
                       port unaffected.
 flush_lap             Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
                       the link and from a register.
+flush_backup          One stream at 96 Gb/s whose module sends flushes at its token-bucket    open barriers
+                      cap through a 1 us stall. At the end of the stall exactly ten flushes
+                      are open, the module has waited for barrier credits, the bulk link
+                      kept its rate through the stall, and the module's backlog stayed
+                      under 64 beats. After the stream is stopped and checked, it is armed
+                      again and its flushes back up behind a stall with the bulk lane
+                      quiet. One more flush sent without a credit is logged as a credit
+                      overflow of the barrier class and contains the port, and the open
+                      flushes and the containment stop complete with an error in
+                      ``STREAM_DONE`` and send no message.
 no_bresp              The memory never answers one circuit's writes. The timeout is logged    R5
                       as the only entry, the pending stop does not complete as a success,
                       and the memory port is contained as in mem_errors. The stream is
@@ -300,6 +326,12 @@ mem_errors            Write responses with an ID outside the switch's space and 
                       forwarded, not logged and contains nothing. The memory model stores a
                       write that it answers with SLVERR, so the reference takes that write
                       too.
+circuit_errors        One stream with flushes at the control cap. One circuit write gets      error responses to circuit
+                      SLVERR, and after a new arm one gets DECERR. The model predicts the     writes
+                      error bit of every completion message from the covered counts, and
+                      the stop that ends each round must set the error bit of
+                      ``STREAM_DONE`` with the trigger record final. A third round after
+                      another arm has no failed completion.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
                       ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
                       late answer is lost with the module's reset. Accesses after the
@@ -348,6 +380,20 @@ stats_contain         A stream and bulk on two idle ports, with host and engine 
                       bring-up. Every counter as in `Statistics`_, exactly for the contained
                       ports' links up to the fence and from the bring-up, and ``CONTAINED``
                       adding up to the port resets seen.
+pe_copy               Three streams at 96 Gb/s copied to the engines, two of them to pe0,     processing copy, S3
+                      engines returning credits at once. Every accepted beat reaches its
+                      engine once and in order in completed packets, with no abort and no
+                      gap event, and the rings read back.
+pe_withhold           The same with pe0 withholding its credits for 3,000 cycles and every    processing copy best effort,
+                      module sending 40 events to each engine. pe1 gets every beat of its     events to the engines
+                      stream and no gap event, pe0 gets gap events and its delivered beats
+                      in order, every event reaches its engine once and in order per
+                      module, and the rings read back.
+pe_reconfig           Two copies fill pe0, a third is refused (``RejPortCircuits``) and       processing admission and
+                      accepted for pe1. A running copy is moved from pe0 to pe1 and then     hand-over
+                      disabled through the registers. The copy must move and end at segment
+                      boundaries, the two engines together get every beat up to its end
+                      once and in order, and the other copy and the rings are untouched.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -366,8 +412,9 @@ switch cycles of a module register access,     24 cycles plus module time   12 c
 idle and under full bulk and event load
 trigger delivery                               8 cycles, same cycle at      8 cycles at every port, 38        trigger
                                                every port                   triggers
-beats lost, eight streams at 96 Gb/s with the  none                         none                              stream_eight
-stall profile and saturating requesters
+beats lost, eight streams at 96 Gb/s with the  none                         none in 130,080 beats checked     stream_eight_flush
+stall profile, saturating requesters and                                    per run, 64 stalls, 12,944 and
+control at its cap                                                          12,991 flushes completed
 beats lost, stalls of 450 cycles at every      none                         none in 66 stalls                 stall_phase
 phase of a segment (seed 2)
 beats lost, stalls of 585 cycles at every      none                         none in 66 stalls, at most 248    stall_phase
@@ -418,19 +465,7 @@ joined the charge rule reached 4.2% in a window (seed 1) and missed the isolatio
 Known issues
 ------------
 
-These tests fail and are listed in ``dv/known_issues.list``, so they do not fail ``make test``.
-
-====================  =========================================================================================
-Test                  Issue
-====================  =========================================================================================
-stream_eight_flush    With every module sending flushes at its token-bucket cap beside its events, the
-                      acquisition ports hold the bulk links back, and the modules' backlog passes 64 beats
-                      eight times per module in the first 5,000 cycles, during the 1 us stall and outside
-                      it. A flush that cannot enter the ordering unit's queue of four per stream waits in
-                      its place among the bulk beats, so the beats behind it wait too. The modules model
-                      an acquisition front end that cannot wait, and the testbench allows each of them 64
-                      beats of backlog.
-====================  =========================================================================================
+No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
 
 Cover points
 ------------
@@ -552,14 +587,13 @@ Containment is covered at the top level only where the tests above break a port.
 model does not follow the containment stop, so contain_stream ends the module's flow before the
 fault and does not arm the stream again. Beats arriving while the port is fenced and a new
 acquisition after the containment are covered by the unit testbench of the acquisition port
-only. The bridges, the tracker and the processing egress do not yet act on the fence and
-clear of their ports, so the requirement's corner case of containment with reads outstanding on
-all four memory ports is not covered. ``pe_valid_o`` is checked to stay low. Events to the processing engines are
-sent but never delivered, so their order is not checked. When the processing egress lands, a test
-will stall memory while the processing link keeps up, fill the segment buffer part way through a
-segment whose first beats a processing reader could already have taken, and check that the engine
-receives only completely stored segments (plus the last partial one after a stop), a gap event for
-every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
+only. No top-level test contains an engine, so the teardown of the processing copies is covered
+by the unit testbench of the circuit table only. The requirement's corner case of containment
+with reads outstanding on all four memory ports is not covered by a test. The processing link is
+checked at the top level only by the processing sink above, which does not compare gap events
+with the reference model. The rules of the processing link are checked by the unit test of the
+processing egress (``dv/unit/crn_xbar_pe``), described in "Careen-SW interface specification"
+under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
 

@@ -1,4 +1,5 @@
 module crn_acq_in_stream #(
+    parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
     localparam int unsigned BeatAddrBits = crn_pkg::LocalAddrBits - 6
 ) (
     input logic clk_i,
@@ -14,6 +15,7 @@ module crn_acq_in_stream #(
     input  logic                           bar_stop_i,
     input  logic [crn_pkg::MsgTagBits-1:0] bar_tag_i,
     output logic                           bar_pop_o,
+    output logic                           bar_free_o,
 
     output logic                  barrier_valid_o,
     output crn_pkg::crn_barrier_t barrier_o,
@@ -41,6 +43,7 @@ module crn_acq_in_stream #(
     output logic [   crn_pkg::DataBits-1:0] wr_data_o,
     output logic [crn_pkg::MemPortBits-1:0] wr_port_o,
     output logic                            rollback_o,
+    output logic                            seg_drop_o,
     input  logic                            space_i,
 
     output logic                            push_o,
@@ -77,7 +80,13 @@ module crn_acq_in_stream #(
   localparam int unsigned SegAddrBits = LocalAddrBits - SegBeatBits - 6;
   localparam int unsigned TrigSlots = 1 << TrigIdBits;
   localparam int unsigned BarrierBits = $bits(crn_barrier_t);
-  localparam int unsigned BarrierDepth = 4;
+  // every module barrier holds a credit until it leaves, so only register barriers need a limit
+  localparam int unsigned RegisterSlots = 2;
+  localparam int unsigned ContainSlots = 1;
+  localparam int unsigned BarrierDepth = Cfg.barrier_credits + RegisterSlots + ContainSlots + 1;
+  localparam int unsigned BarCountBits = $clog2(BarrierDepth + 1);
+  localparam int unsigned RegCountBits = $clog2(RegisterSlots + 1);
+  localparam int unsigned ContainCountBits = $clog2(ContainSlots + 1);
   localparam int unsigned StopCountBits = 8;
   localparam int unsigned DropStepBits = SegBeatBits + 1;
   localparam logic [SegBeatBits-1:0] SegLastBeat = '1;
@@ -116,7 +125,7 @@ module crn_acq_in_stream #(
   assign at_boundary = (beat_q == '0);
   assign beat_addr   = {seg_addr_q, beat_q};
 
-  // register pulses wait here while the barrier fifo is full
+  // register pulses wait here while their slots are taken
   logic stop_pending_q;
   logic flush_pending_q;
   logic arm_pending_q;
@@ -131,12 +140,16 @@ module crn_acq_in_stream #(
   logic sel_flush;
   logic sel_stop;
   logic sel_contain;
+  logic sel_register;
   logic bar_fifo_ready;
   logic bar_push;
+  logic bar_out;
   logic push_stop;
   logic stop_enter;
   crn_barrier_t bar_entry;
-  logic [2:0] bar_count;
+  logic [BarCountBits-1:0] bar_count;
+  logic [RegCountBits-1:0] reg_held_q;
+  logic [ContainCountBits-1:0] contain_held_q;
 
   assign stop_want = stop_pending_q || stop_i;
   assign flush_want = flush_pending_q || flush_i;
@@ -151,7 +164,13 @@ module crn_acq_in_stream #(
   assign sel_stop = !auto_due && !bar_due_i && !flush_want && stop_want;
   assign sel_contain = !auto_due && !bar_due_i && !flush_want && !stop_want && contain_due_i;
 
-  assign bar_push = bar_any && bar_fifo_ready;
+  assign sel_register = sel_flush || sel_stop;
+
+  // A module or post-trigger barrier always has a slot. Register barriers and the containment
+  // barrier have slots of their own and wait while these are taken.
+  assign bar_push = sel_auto || sel_module ||
+      (sel_register && (reg_held_q != RegCountBits'(RegisterSlots))) ||
+      (sel_contain && (contain_held_q != ContainCountBits'(ContainSlots)));
   assign push_stop = bar_push &&
       (sel_auto || sel_stop || sel_contain || (sel_module && bar_stop_i));
   assign stop_enter = push_stop && running;
@@ -163,6 +182,26 @@ module crn_acq_in_stream #(
   assign contain_pop_o = bar_push && sel_contain;
   assign bar_entry.tag = sel_module ? bar_tag_i : '0;
   assign bar_entry.covered = accepted_seq_o;
+  assign bar_out = barrier_valid_o && barrier_ready_i;
+  assign bar_free_o = bar_out && (barrier_o.source == BarModule);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_held_q <= '0;
+    end else begin
+      reg_held_q <= reg_held_q + RegCountBits'(bar_push && sel_register) -
+          RegCountBits'(bar_out && (barrier_o.source == BarRegister));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      contain_held_q <= '0;
+    end else begin
+      contain_held_q <= contain_held_q + ContainCountBits'(contain_pop_o) -
+          ContainCountBits'(bar_out && (barrier_o.source == BarContain));
+    end
+  end
 
   crn_fifo #(
       .Width(BarrierBits),
@@ -234,6 +273,7 @@ module crn_acq_in_stream #(
   assign wr_data_o = bulk_data_i;
   assign wr_port_o = mem_port_q;
   assign rollback_o = mid_drop;
+  assign seg_drop_o = accept && first && !space_i;
 
   assign push_o = admit || new_gap;
   assign push_gap_o = new_gap;
@@ -495,7 +535,7 @@ module crn_acq_in_stream #(
 
   // the remainder is below the segment count, so its top bit is clear
   logic unused_fail;
-  assign unused_fail = ^{teardown_ack_i.timeout, fail_rem_last[SegAddrBits]};
+  assign unused_fail = ^{teardown_ack_i.timeout, teardown_ack_i.error, fail_rem_last[SegAddrBits]};
 
   // trigger record
   logic [DropStepBits-1:0] drop_step;
@@ -560,6 +600,12 @@ module crn_acq_in_stream #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&stops_out_q));
   barrier_fifo_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bar_count) <= BarrierDepth);
+  barrier_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_push |-> bar_fifo_ready);
+  register_slots_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reg_held_q) <= RegisterSlots);
+  contain_slots_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(contain_held_q) <= ContainSlots);
   barrier_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       barrier_valid_o && !barrier_ready_i |=> barrier_valid_o && $stable(

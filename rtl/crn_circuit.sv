@@ -4,6 +4,7 @@ module crn_circuit
     parameter crn_cfg_t Cfg = CrnCfgFull,
     localparam int unsigned Streams = Cfg.acq_ports,
     localparam int unsigned Ports = Cfg.mem_ports,
+    localparam int unsigned Pes = Cfg.pe_ports,
     localparam int unsigned Contexts = Cfg.port_max_circuits
 ) (
     input logic clk_i,
@@ -24,21 +25,31 @@ module crn_circuit
     // retiring contexts
     input logic           [Streams-1:0][   Ports-1:0] acq_port_busy_i,
     input crn_ack_state_t [  Ports-1:0][Contexts-1:0] ack_i,
+    input logic           [Streams-1:0][     Pes-1:0] pe_port_busy_i,
 
     // contexts and calendars
     output crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx_o,
     output logic          [Ports-1:0]               cal_valid_o,
     output logic          [Ports-1:0]               cal_ctx_o,
 
+    // processing port contexts and calendars
+    output crn_circ_ctx_t [Pes-1:0][Contexts-1:0] pe_ctx_o,
+    output logic          [Pes-1:0]               pe_cal_valid_o,
+    output logic          [Pes-1:0]               pe_cal_ctx_o,
+
     // containment
-    input  logic [Streams-1:0] stream_fence_i,
-    input  logic [  Ports-1:0] mem_fence_i,
-    input  logic [  Ports-1:0] mem_clear_i,
-    output logic [Streams-1:0] quiet_o,
-    output logic [Streams-1:0] mem_stop_o,
+    input  logic           [Streams-1:0] stream_fence_i,
+    input  logic           [  Ports-1:0] mem_fence_i,
+    input  logic           [  Ports-1:0] mem_clear_i,
+    input  logic           [    Pes-1:0] pe_fence_i,
+    output logic           [Streams-1:0] quiet_o,
+    output logic           [    Pes-1:0] pe_quiet_o,
+    output logic           [Streams-1:0] mem_stop_o,
     output crn_ack_state_t [Streams-1:0] mem_stop_ack_o
 );
 
+  // memory ports first, then processing ports, in one context table
+  localparam int unsigned AllPorts = Ports + Pes;
   localparam int unsigned PickBits = (Streams > 1) ? $clog2(Streams) : 1;
   localparam int unsigned LoadBits = 8;
   localparam int unsigned RetireHold = 4;
@@ -62,6 +73,18 @@ module crn_circuit
     logic [4:0] reserved;
   } ctx_entry_t;
 
+  // a port's load seen by one stream's commit
+  typedef struct packed {
+    logic own_live;
+    logic own_retiring;
+    logic [Contexts-1:0] own_index;
+    logic [4:0] own_slots;
+    logic [LoadBits-1:0] other_circuits;
+    logic [LoadBits-1:0] other_slots;
+    logic free_found;
+    logic [Contexts-1:0] free_index;
+  } port_load_t;
+
   // commit requests waiting for admission
   logic [Streams-1:0] request_q;
   crn_circ_entry_t [Streams-1:0] request_entry_q;
@@ -74,10 +97,10 @@ module crn_circuit
   crn_reject_e [Streams-1:0] reject_q;
   logic [PickBits-1:0] last_pick_q;
 
-  ctx_entry_t [Ports-1:0][Contexts-1:0] ctx_q;
-  ctx_entry_t [Ports-1:0][Contexts-1:0] ctx_d;
-  logic [Ports-1:0][Contexts-1:0][HoldBits-1:0] hold_q;
-  logic [Ports-1:0][Contexts-1:0][HoldBits-1:0] hold_d;
+  ctx_entry_t [AllPorts-1:0][Contexts-1:0] ctx_q;
+  ctx_entry_t [AllPorts-1:0][Contexts-1:0] ctx_d;
+  logic [AllPorts-1:0][Contexts-1:0][HoldBits-1:0] hold_q;
+  logic [AllPorts-1:0][Contexts-1:0][HoldBits-1:0] hold_d;
 
   logic [Streams-1:0] range_ok;
   logic [Streams-1:0] ring_ok;
@@ -90,20 +113,25 @@ module crn_circuit
   logic [Streams-1:0] teardown_q;
   logic [Streams-1:0] teardown_start;
 
+  // streams whose processing copy goes to a fenced engine lose the copy only
+  logic [Streams-1:0] on_failed_pe;
+  logic [Streams-1:0] on_failed_pe_q;
+  logic [Streams-1:0] pe_teardown_start;
+  logic [Streams-1:0][Pes-1:0] failed_pe_of;
+  logic [Streams-1:0] refused;
+
   logic pick_valid;
   logic [PickBits-1:0] pick;
   crn_circ_entry_t pick_entry;
   logic [MemPortBits-1:0] pick_port;
+  logic pick_pe_on;
 
-  logic own_live;
-  logic own_retiring;
-  logic [Contexts-1:0] own_index;
-  logic [4:0] own_slots;
-  logic [LoadBits-1:0] other_circuits;
-  logic [LoadBits-1:0] other_slots;
-  logic [LoadBits-1:0] new_slots;
-  logic free_found;
-  logic [Contexts-1:0] free_index;
+  port_load_t mem_load;
+  port_load_t pe_load;
+  logic [LoadBits-1:0] mem_slots;
+  logic [LoadBits-1:0] pe_slots;
+  crn_reject_e mem_check;
+  crn_reject_e pe_check;
   crn_reject_e decision;
   logic accept;
 
@@ -120,10 +148,12 @@ module crn_circuit
         (commit_entry_i[s].ring_size != '0) &&
         (!ring_end[LocalAddrBits-RingAlignBits] ||
          (ring_end[LocalAddrBits-RingAlignBits-1:0] == '0));
-    assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s] || teardown[s]);
+    assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s] || refused[s]);
   end
 
-  // round-robin pick among waiting commits, skipping a stream refused this cycle
+  // Round-robin pick among waiting commits, skipping a stream refused this cycle. A stream whose
+  // teardown starts in this cycle may still be picked, because the fence arrives late. Its commit
+  // is then refused by the teardown and takes nothing.
   always_comb begin
     pick_valid = 1'b0;
     pick = last_pick_q;
@@ -133,8 +163,7 @@ module crn_circuit
       if (candidate >= (PickBits + 1)'(Streams)) begin
         candidate = candidate - (PickBits + 1)'(Streams);
       end
-      if (!pick_valid && request_q[candidate[PickBits-1:0]] && !commit_i[candidate[PickBits-1:0]] &&
-          !teardown[candidate[PickBits-1:0]]) begin
+      if (!pick_valid && request_q[candidate[PickBits-1:0]] && !commit_i[candidate[PickBits-1:0]]) begin
         pick_valid = 1'b1;
         pick = candidate[PickBits-1:0];
       end
@@ -145,41 +174,69 @@ module crn_circuit
   assign pick_port  = pick_entry.mem_port;
 
   // port load without the picked stream
-  always_comb begin
-    own_live = 1'b0;
-    own_retiring = 1'b0;
-    own_index = '0;
-    own_slots = '0;
-    other_circuits = '0;
-    other_slots = '0;
-    free_found = 1'b0;
-    free_index = '0;
+  function automatic port_load_t load_of(input ctx_entry_t [Contexts-1:0] entries,
+                                         input logic [PickBits-1:0] stream);
+    port_load_t load;
+    load = '0;
     for (int unsigned c = 0; c < Contexts; c++) begin
-      ctx_entry_t entry;
-      entry = ctx_q[pick_port][c];
-      if (entry.state == CtxFree) begin
-        if (!free_found) begin
-          free_found = 1'b1;
-          free_index = Contexts'(c);
+      if (entries[c].state == CtxFree) begin
+        if (!load.free_found) begin
+          load.free_found = 1'b1;
+          load.free_index = Contexts'(c);
         end
-      end else if (entry.stream == StreamBits'(pick)) begin
-        if (entry.state == CtxLive) begin
-          own_live  = 1'b1;
-          own_index = Contexts'(c);
-          own_slots = entry.slots;
+      end else if (entries[c].stream == StreamBits'(stream)) begin
+        if (entries[c].state == CtxLive) begin
+          load.own_live  = 1'b1;
+          load.own_index = Contexts'(c);
+          load.own_slots = entries[c].slots;
         end else begin
-          own_retiring = 1'b1;
+          load.own_retiring = 1'b1;
         end
       end else begin
-        other_circuits = other_circuits + 1'b1;
-        other_slots = other_slots + LoadBits'(entry.reserved);
+        load.other_circuits = load.other_circuits + 1'b1;
+        load.other_slots = load.other_slots + LoadBits'(entries[c].reserved);
       end
     end
-    new_slots = LoadBits'(pick_entry.slots);
-    if (own_live && (own_slots > pick_entry.slots)) begin
-      new_slots = LoadBits'(own_slots);
+    return load;
+  endfunction
+
+  // a same-port change counts the larger of its slot counts
+  function automatic logic [LoadBits-1:0] slots_of(input logic own_live, input logic [4:0] own_slots,
+                                                    input logic [4:0] slots);
+    return (own_live && (own_slots > slots)) ? LoadBits'(own_slots) : LoadBits'(slots);
+  endfunction
+
+  // the admission check of one port
+  function automatic crn_reject_e check_of(input logic own_retiring,
+                                           input logic [LoadBits-1:0] other_circuits,
+                                           input logic [LoadBits-1:0] other_slots,
+                                           input logic [LoadBits-1:0] slots);
+    if (own_retiring) begin
+      return RejBusy;
+    end else if ((other_circuits + 1'b1) > MaxCircuits) begin
+      return RejPortCircuits;
+    end else if ((other_slots + slots) > MaxSlots) begin
+      return RejPortSlots;
     end
-  end
+    return RejNone;
+  endfunction
+
+  // the processing ports' part of the table, indexed by the entry's one-bit processing port
+  ctx_entry_t [Pes-1:0][Contexts-1:0] pe_table;
+  ctx_entry_t [Ports-1:0][Contexts-1:0] mem_table;
+
+  assign mem_table = ctx_q[Ports-1:0];
+  assign pe_table = ctx_q[AllPorts-1:Ports];
+  assign pick_pe_on = pick_entry.enable && pick_entry.pe_enable;
+  assign mem_load = load_of(mem_table[pick_port], pick);
+  assign pe_load = load_of(pe_table[pick_entry.pe_port], pick);
+  assign mem_slots = slots_of(mem_load.own_live, mem_load.own_slots, pick_entry.slots);
+  assign pe_slots = slots_of(pe_load.own_live, pe_load.own_slots, pick_entry.slots);
+  // a port in containment refuses the commit as busy
+  assign mem_check = check_of(mem_load.own_retiring || mem_fence_i[pick_port],
+                              mem_load.other_circuits, mem_load.other_slots, mem_slots);
+  assign pe_check = check_of(pe_load.own_retiring || pe_fence_i[pick_entry.pe_port],
+                             pe_load.other_circuits, pe_load.other_slots, pe_slots);
 
   // admission decision
   always_comb begin
@@ -189,15 +246,27 @@ module crn_circuit
         decision = RejSlotRange;
       end else if (!request_ring_ok_q[pick]) begin
         decision = RejRing;
-      end else if (own_retiring || mem_fence_i[pick_port]) begin
-        decision = RejBusy;
-      end else if ((other_circuits + 1'b1) > MaxCircuits) begin
-        decision = RejPortCircuits;
-      end else if ((other_slots + new_slots) > MaxSlots) begin
-        decision = RejPortSlots;
+      end else if (mem_check != RejNone) begin
+        decision = mem_check;
+      end else if (pick_pe_on) begin
+        decision = pe_check;
       end
     end
-    accept = pick_valid && (decision == RejNone);
+    accept = pick_valid && (decision == RejNone) && !refused[pick];
+  end
+
+  // ports of each pending entry
+  logic [Streams-1:0][AllPorts-1:0] next_on_port;
+
+  for (genvar s = 0; s < Streams; s++) begin : gen_next_port
+    for (genvar m = 0; m < AllPorts; m++) begin : gen_port
+      if (m < Ports) begin : gen_mem
+        assign next_on_port[s][m] = next_q[s].enable && (next_q[s].mem_port == MemPortBits'(m));
+      end else begin : gen_pe
+        assign next_on_port[s][m] = next_q[s].enable && next_q[s].pe_enable &&
+            (next_q[s].pe_port == 1'(m - Ports));
+      end
+    end
   end
 
   // context table: admission, apply and retirement
@@ -205,12 +274,16 @@ module crn_circuit
     ctx_d  = ctx_q;
     hold_d = hold_q;
 
-    for (int unsigned m = 0; m < Ports; m++) begin
+    for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         logic [StreamBits-1:0] stream;
         logic idle;
         stream = ctx_q[m][c].stream;
-        idle = !acq_port_busy_i[stream][m] && !ack_i[m][c].pending;
+        if (m < Ports) begin
+          idle = !acq_port_busy_i[stream][m] && !ack_i[m][c].pending;
+        end else begin
+          idle = !pe_port_busy_i[stream][m-Ports];
+        end
         hold_d[m][c] = '0;
         if ((ctx_q[m][c].state == CtxRetiring) && idle) begin
           if (hold_q[m][c] == HoldBits'(RetireHold - 1)) begin
@@ -224,14 +297,14 @@ module crn_circuit
 
     for (int unsigned s = 0; s < Streams; s++) begin
       if (entry_apply_i[s] && pending_q[s]) begin
-        for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned m = 0; m < AllPorts; m++) begin
           for (int unsigned c = 0; c < Contexts; c++) begin
             if (ctx_q[m][c].stream == StreamBits'(s)) begin
               if (ctx_q[m][c].state == CtxReserved) begin
                 ctx_d[m][c].state = CtxLive;
                 ctx_d[m][c].slots = next_q[s].slots;
               end else if (ctx_q[m][c].state == CtxLive) begin
-                if (next_q[s].enable && (next_q[s].mem_port == MemPortBits'(m))) begin
+                if (next_on_port[s][m]) begin
                   ctx_d[m][c].slots = next_q[s].slots;
                   ctx_d[m][c].reserved = next_q[s].slots;
                 end else begin
@@ -245,27 +318,47 @@ module crn_circuit
     end
 
     if (accept && pick_entry.enable) begin
-      if (own_live) begin
-        ctx_d[pick_port][own_index].reserved = new_slots[4:0];
+      if (mem_load.own_live) begin
+        ctx_d[pick_port][mem_load.own_index].reserved = mem_slots[4:0];
       end else begin
-        ctx_d[pick_port][free_index].state = CtxReserved;
-        ctx_d[pick_port][free_index].stream = StreamBits'(pick);
-        ctx_d[pick_port][free_index].slots = '0;
-        ctx_d[pick_port][free_index].reserved = pick_entry.slots;
+        ctx_d[pick_port][mem_load.free_index].state = CtxReserved;
+        ctx_d[pick_port][mem_load.free_index].stream = StreamBits'(pick);
+        ctx_d[pick_port][mem_load.free_index].slots = '0;
+        ctx_d[pick_port][mem_load.free_index].reserved = pick_entry.slots;
+      end
+    end
+    for (int unsigned q = 0; q < Pes; q++) begin
+      if (accept && pick_pe_on && (pick_entry.pe_port == 1'(q))) begin
+        if (pe_load.own_live) begin
+          ctx_d[Ports+q][pe_load.own_index].reserved = pe_slots[4:0];
+        end else begin
+          ctx_d[Ports+q][pe_load.free_index].state = CtxReserved;
+          ctx_d[Ports+q][pe_load.free_index].stream = StreamBits'(pick);
+          ctx_d[Ports+q][pe_load.free_index].slots = '0;
+          ctx_d[Ports+q][pe_load.free_index].reserved = pick_entry.slots;
+        end
       end
     end
 
-    // teardown drops the reservation of a waiting change, and a failed port's clear frees it all
-    for (int unsigned m = 0; m < Ports; m++) begin
+    // Teardown drops the reservation of a waiting change, and a failed memory port's clear frees
+    // all of its contexts. A stream being torn down is never admitted, so the stream is taken
+    // from the registered table to keep the drop off the admission path.
+    for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
-        if (teardown_start[ctx_d[m][c].stream] && (ctx_d[m][c].state != CtxFree)) begin
+        logic drop;
+        drop = teardown_start[ctx_q[m][c].stream];
+        if (m >= Ports) begin
+          drop = drop || (pe_teardown_start[ctx_q[m][c].stream] && pe_fence_i[m-Ports]);
+        end
+        drop = drop && (ctx_q[m][c].state != CtxFree);
+        if (drop && (ctx_d[m][c].state != CtxFree)) begin
           if (ctx_d[m][c].state == CtxReserved) begin
             ctx_d[m][c].state = CtxFree;
           end else begin
             ctx_d[m][c].reserved = ctx_d[m][c].slots;
           end
         end
-        if (mem_clear_i[m]) begin
+        if ((m < Ports) && mem_clear_i[m]) begin
           ctx_d[m][c].state = CtxFree;
         end
       end
@@ -321,16 +414,23 @@ module crn_circuit
         end
       end
 
-      // a torn-down stream takes a disable of its entry, and its waiting commit is refused
+      // a torn-down stream takes a disable of its entry, a stream that loses its processing copy
+      // takes the entry without it, and a waiting commit of either is refused
       for (int unsigned s = 0; s < Streams; s++) begin
+        if (pe_teardown_start[s]) begin
+          pending_q[s] <= 1'b1;
+          if (failed_pe_of[s][next_q[s].pe_port]) begin
+            next_q[s].pe_enable <= 1'b0;
+          end
+        end
         if (teardown_start[s]) begin
           pending_q[s] <= 1'b1;
           next_q[s].enable <= 1'b0;
-          if (request_q[s]) begin
-            request_q[s] <= 1'b0;
-            done_q[s] <= 1'b1;
-            reject_q[s] <= RejBusy;
-          end
+        end
+        if ((teardown_start[s] || pe_teardown_start[s]) && request_q[s]) begin
+          request_q[s] <= 1'b0;
+          done_q[s] <= 1'b1;
+          reject_q[s] <= RejBusy;
         end
       end
     end
@@ -339,6 +439,7 @@ module crn_circuit
   // containment teardown
   always_comb begin
     on_failed_port = '0;
+    failed_pe_of = '0;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree)) begin
@@ -346,10 +447,22 @@ module crn_circuit
         end
       end
     end
+    for (int unsigned q = 0; q < Pes; q++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (pe_fence_i[q] && (ctx_q[Ports+q][c].state != CtxFree)) begin
+          failed_pe_of[ctx_q[Ports+q][c].stream][q] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < Streams; s++) begin
+      on_failed_pe[s] = (failed_pe_of[s] != '0);
+    end
   end
 
   assign teardown = stream_fence_i | on_failed_port;
   assign teardown_start = teardown & ~teardown_q;
+  assign pe_teardown_start = on_failed_pe & ~on_failed_pe_q;
+  assign refused = teardown | on_failed_pe;
 
   // the acknowledge state of the failed port's context goes with the stop
   crn_ack_state_t [Streams-1:0] failed_ack;
@@ -368,26 +481,39 @@ module crn_circuit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       teardown_q     <= '0;
+      on_failed_pe_q <= '0;
       mem_stop_o     <= '0;
       mem_stop_ack_o <= '0;
     end else begin
       teardown_q     <= teardown;
+      on_failed_pe_q <= on_failed_pe;
       mem_stop_o     <= on_failed_port & ~teardown_q;
       mem_stop_ack_o <= failed_ack;
     end
   end
 
-  // quiet once the stream's disable has been taken and it holds no context, except on a failed
-  // memory port, whose own clear frees it later and may wait behind this port in the sequencer
+  // A stream is quiet once its disable has been taken and it holds no context, except on a failed
+  // port, whose own sequence frees it and may wait behind this port in the sequencer. An engine is
+  // quiet once every processing context on it has retired.
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
       quiet_o[s] = !request_q[s] && !pending_q[s];
-      for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned m = 0; m < AllPorts; m++) begin
         for (int unsigned c = 0; c < Contexts; c++) begin
+          logic failed;
+          failed = (m < Ports) ? mem_fence_i[m] : pe_fence_i[m-Ports];
           if ((ctx_q[m][c].state != CtxFree) && (ctx_q[m][c].stream == StreamBits'(s)) &&
-              !mem_fence_i[m]) begin
+              !failed) begin
             quiet_o[s] = 1'b0;
           end
+        end
+      end
+    end
+    for (int unsigned q = 0; q < Pes; q++) begin
+      pe_quiet_o[q] = 1'b1;
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (ctx_q[Ports+q][c].state != CtxFree) begin
+          pe_quiet_o[q] = 1'b0;
         end
       end
     end
@@ -400,19 +526,27 @@ module crn_circuit
   assign entry_pending_o = pending_q;
 
   // contexts and calendars
-  for (genvar m = 0; m < Ports; m++) begin : gen_port
+  crn_circ_ctx_t [AllPorts-1:0][Contexts-1:0] ctx_all;
+  logic [AllPorts-1:0] cal_valid_all;
+  logic [AllPorts-1:0] cal_ctx_all;
+
+  for (genvar m = 0; m < AllPorts; m++) begin : gen_port
     logic [Contexts-1:0] live;
     logic [Contexts-1:0] cal_live;
     logic [Contexts-1:0][4:0] slots;
 
     for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
       assign live[c] = (ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring);
-      assign cal_live[c] = live[c] && !mem_fence_i[m];
+      if (m < Ports) begin : gen_mem
+        assign cal_live[c] = live[c] && !mem_fence_i[m];
+      end else begin : gen_pe
+        assign cal_live[c] = live[c];
+      end
       assign slots[c] = ctx_q[m][c].slots;
-      assign ctx_o[m][c].valid = live[c];
-      assign ctx_o[m][c].retiring = (ctx_q[m][c].state == CtxRetiring);
-      assign ctx_o[m][c].stream = ctx_q[m][c].stream;
-      assign ctx_o[m][c].slots = ctx_q[m][c].slots;
+      assign ctx_all[m][c].valid = live[c];
+      assign ctx_all[m][c].retiring = (ctx_q[m][c].state == CtxRetiring);
+      assign ctx_all[m][c].stream = ctx_q[m][c].stream;
+      assign ctx_all[m][c].slots = ctx_q[m][c].slots;
     end
 
     crn_circuit_cal #(
@@ -422,10 +556,17 @@ module crn_circuit
         .rst_ni     (rst_ni),
         .ctx_valid_i(cal_live),
         .ctx_slots_i(slots),
-        .cal_valid_o(cal_valid_o[m]),
-        .cal_ctx_o  (cal_ctx_o[m])
+        .cal_valid_o(cal_valid_all[m]),
+        .cal_ctx_o  (cal_ctx_all[m])
     );
   end
+
+  assign ctx_o = ctx_all[Ports-1:0];
+  assign cal_valid_o = cal_valid_all[Ports-1:0];
+  assign cal_ctx_o = cal_ctx_all[Ports-1:0];
+  assign pe_ctx_o = ctx_all[AllPorts-1:Ports];
+  assign pe_cal_valid_o = cal_valid_all[AllPorts-1:Ports];
+  assign pe_cal_ctx_o = cal_ctx_all[AllPorts-1:Ports];
 
 `ifndef SYNTHESIS
   initial begin
@@ -435,20 +576,25 @@ module crn_circuit
     else $fatal(1, "stream number too narrow");
   end
 
-  logic [Ports-1:0][LoadBits-1:0] port_reserved;
+  logic [AllPorts-1:0][LoadBits-1:0] port_reserved;
   logic [Streams-1:0][3:0] stream_live;
+  logic [Streams-1:0][3:0] stream_pe_live;
   logic [Streams-1:0][3:0] stream_reserved;
   always_comb begin
     port_reserved = '0;
     stream_live = '0;
+    stream_pe_live = '0;
     stream_reserved = '0;
-    for (int unsigned m = 0; m < Ports; m++) begin
+    for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         if (ctx_q[m][c].state != CtxFree) begin
           port_reserved[m] = port_reserved[m] + LoadBits'(ctx_q[m][c].reserved);
         end
-        if (ctx_q[m][c].state == CtxLive) begin
+        if ((ctx_q[m][c].state == CtxLive) && (m < Ports)) begin
           stream_live[ctx_q[m][c].stream] = stream_live[ctx_q[m][c].stream] + 1'b1;
+        end
+        if ((ctx_q[m][c].state == CtxLive) && (m >= Ports)) begin
+          stream_pe_live[ctx_q[m][c].stream] = stream_pe_live[ctx_q[m][c].stream] + 1'b1;
         end
         if (ctx_q[m][c].state == CtxReserved) begin
           stream_reserved[ctx_q[m][c].stream] = stream_reserved[ctx_q[m][c].stream] + 1'b1;
@@ -457,7 +603,7 @@ module crn_circuit
     end
   end
 
-  for (genvar m = 0; m < Ports; m++) begin : gen_port_sva
+  for (genvar m = 0; m < AllPorts; m++) begin : gen_port_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) port_reserved[m] <= MaxSlots);
     for (genvar c = 0; c < Contexts; c++) begin : gen_ctx_sva
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -473,6 +619,7 @@ module crn_circuit
 
   for (genvar s = 0; s < Streams; s++) begin : gen_stream_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) stream_live[s] <= 4'd1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stream_pe_live[s] <= 4'd1);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (stream_reserved[s] != '0) |-> pending_q[s]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_q[s] && pending_q[s]));
@@ -480,15 +627,27 @@ module crn_circuit
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   accept && pick_entry.enable && !own_live |-> free_found);
+                   accept && pick_entry.enable && !mem_load.own_live |-> mem_load.free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && pick_pe_on && !pe_load.own_live |-> pe_load.free_found);
 
-  // no decision for a stream being torn down, and a failed port's contexts are gone after its clear
-  no_pick_in_teardown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> !teardown[pick]);
+  // a stream being torn down is picked only as its teardown starts, a failed memory port's
+  // contexts are gone after its clear, and no processing context is made on a fenced engine
+  pick_in_teardown_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid && refused[pick] |-> teardown_start[pick] || pe_teardown_start[pick]);
   for (genvar m = 0; m < Ports; m++) begin : gen_clear_sva
     failed_port_freed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         mem_clear_i[m] |=> (ctx_q[m][0].state == CtxFree) && (ctx_q[m][1].state == CtxFree));
+  end
+  for (genvar q = 0; q < Pes; q++) begin : gen_pe_fence_sva
+    for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
+      no_context_on_fenced_engine :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pe_fence_i[q] && (ctx_q[Ports+q][c].state == CtxFree) |=>
+          (ctx_q[Ports+q][c].state == CtxFree));
+    end
   end
 `endif
 

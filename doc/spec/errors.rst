@@ -124,8 +124,7 @@ An engine advertises at most 16 credits per lane. The checker counts the credits
 holds on each lane, from 0 after reset, adding one per pulse on ``pe_credit_i`` and taking one per
 flit sent on ``pe_valid_o``. A pulse that arrives while 16 credits are held, with no flit of that
 lane in the same cycle, is a credit overflow and is not counted. Its detail is 0 for the bulk lane
-and 6 for the control lane. The processing egress is not built, so no flit is sent and an engine
-that returns more than 16 pulses on a lane is reported once per extra pulse.
+and 6 for the control lane.
 
 AXI4 subordinate checks
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -278,14 +277,20 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     complete with SLVERR, messages for node a are dropped by the control network
                     and no trigger word is sent to the port. The port is quiet when the
                     containment barrier has completed, the descriptor queue is empty, no circuit
-                    context of the stream is in use except on a fenced memory port, no register
-                    access to the module is open and the control network holds no message for
-                    the module. The clear resets the link receiver with its FIFOs, framing,
+                    context of the stream is in use except on a fenced memory port or engine, no
+                    register access to the module is open and the control network holds no
+                    message for the module. The clear resets the link receiver with its FIFOs, framing,
                     credits and pacing, the port's trigger count, and the count of control-link
                     credits held for the module. The stream keeps its state, its sequence
                     numbers, its counts and its trigger record
 processing q        The engine's link sends no flit and its AXI4 subordinate takes no transfer.
-                    Open bursts of the subordinate complete with SLVERR. Messages for node 8 + q
+                    Open bursts of the subordinate complete with SLVERR. The processing copies to
+                    the engine are torn down, so the circuit table disables the copy in the entry
+                    of every stream copied to the engine (see `Processing egress`_), while the
+                    streams keep writing memory. The port is quiet when the link has no packet in
+                    progress and no gap event waiting, no burst of the subordinate is outstanding
+                    and no processing context is left on the engine. The clear resets the link's
+                    credit counts, credit buckets and packet state. Messages for node 8 + q
                     waiting in the control network's queues are dropped, so a port-up notice never
                     waits behind an older one that the engine did not take
 host                The AXI4 subordinate takes no transfer, and open bursts complete with SLVERR.

@@ -13,6 +13,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
                        v                                  |  VOQs, 128 KiB  v
  trigger in --> crn_ctl_net <--> crn_regs <-- AXI4-Lite   |  write buffer  crn_tracker
  acq ctl out x8 <------+            ^                     |                 |  completions
+ pe flit out x2 <-- processing link schedulers (crn_xbar) <-- processing readers (crn_acq_in)
                       crn_order     |              crn_req_br x3 (host, pe0, pe1) <-- AXI4
                crn_circuit (table, admission, calendars)    crn_contain (checkers, containment, log)
 ```
@@ -24,7 +25,11 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   gap records, ring addressing with wrap, trigger capture matched to its timestamp, post-trigger
   stop and a trigger record.
 - Circuit table with admission control, configuration hand-over at segment boundaries, moves
-  between memory ports, and four 64-slot calendars built in hardware.
+  between memory ports and between processing ports, and six 64-slot calendars built in hardware.
+- Processing copy of any stream to one of two engines: a reader per segment buffer that takes only
+  completely stored segments, packets of up to 16 beats with control flits inserted at any beat
+  boundary in unreserved slots, aborted packets and gap events when the copy falls behind, and
+  per-lane credits from the engines.
 - Memory-port schedulers with circuit credit buckets and DWRR over the host and both engines with
   a shared deficit ledger; twelve virtual output queues and a 128 KiB shared write buffer with
   per-source quotas.
@@ -34,7 +39,8 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   in ID order, same-ID write ordering, DECERR and SLVERR.
 - 64 memory tags shared by weight, completion routing at full rate on all four ports, and timers.
 - Stop and flush barriers that complete only after the memory has acknowledged every covered
-  write or gap record, with 64-bit sequence numbers.
+  write or gap record, with 64-bit sequence numbers, placed without holding the bulk lane and
+  completed with an error when a covered write got SLVERR or DECERR.
 - Control network with a virtual queue per source, class and destination, token buckets, and a
   trigger broadcast that reaches all eight ports in exactly 8 cycles.
 - AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
@@ -51,17 +57,17 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 
 | Figure | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Beats lost, eight streams at 96 Gb/s, arbitrated traffic, stall profile | none | none, 130,080 beats checked | `make test` (stream_eight) |
+| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, about 13,000 flushes completed | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | -1.2% to +2.1% per 10,000-cycle window | `make test` (dwrr) |
 | Change of the others' throughput while one port withholds ready or control credits | under 2% | -0.5% to +0.6% | `make test` (dwrr) |
-| One-line RTL mutants | all caught | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| One-line RTL mutants | all caught | 25 killed, 1 proved equivalent, 1 waived, 3 rows whose lines are gone | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | +33 ps | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | missed by 13 ps, see known issues | `make synth` |
 
 ## Build and test
 
@@ -86,11 +92,11 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 
 | Issue | Reason |
 | --- | --- |
-| Test stream_eight_flush fails | With every module sending flushes at its token-bucket cap, the ports hold the bulk links back. The likely cause, found by reasoning and not yet confirmed, is that a barrier waits in the acquisition port until the ordering unit has room for it and the bulk beats behind it wait too. Holding the barrier credits instead of the bulk lane would remove it. |
 | No flit-credit case in dwrr | The test has no phase with an engine withholding flit credits, because the processing egress is not built and the link carries nothing. |
-| Containment of the memory, host and processing ports is partly built | The sequencer fences, clears and resets every port, and the circuit table, ordering unit and streams act on a failed memory port. The bridges, the tracker and the processing egress do not yet act on the fence and clear of their ports. |
-| Processing egress is not built | `pe_valid_o` stays low. Events for the engines are held, and their credits are not returned. |
-| Error responses to circuit writes | SLVERR or DECERR on a circuit write counts as acknowledged and does not mark the covering barrier. |
+| Processing link checked at the top level only in part | The top-level processing sink counts beats, aborts and gap events and checks the order of delivered beats, but does not compare gap events with the reference model. The full rules are checked by the unit test `dv/unit/crn_xbar_pe`. |
+| Engine containment waits for the stream's hand-over | The copies to a fenced engine are disabled at the stream's next segment boundary. A stream that is armed with its link idle in mid-segment holds the engine in the quiet phase until more beats arrive or the stream stops. |
+| Whole design misses 2222 ps by 13 ps | The circuit table's admission path, from its round-robin pointer to the context table, is too long in the merged design with processing contexts and containment. See `doc/timing.rst`. |
+| Host control below its cap in the stream target | The register port serves one access at a time, so the host reaches one module register access in about 26 cycles in stream_eight_flush, below the one in 20 that its token bucket allows. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
