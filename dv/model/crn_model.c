@@ -36,6 +36,7 @@ typedef struct {
   uint64_t addr;
   int port;
   int seg_off;
+  int dropped;
 } beat_t;
 
 typedef struct {
@@ -322,6 +323,7 @@ int crn_model_bulk(int s, long long tx, int mark, int trig_num) {
   b->addr = ring_addr(st, st->seq);
   b->port = st->port;
   b->seg_off = (int)((st->seq - st->arm_seq) % CRN_SEG_BEATS);
+  b->dropped = 0;
   st->seq++;
   if (mark && !st->trig_seen) {
     st->trig_seen = 1;
@@ -471,6 +473,7 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
     uint64_t marks = beats < lines ? beats : lines;
     ref_store(port, (uint64_t)addr / 64, bytes);
     for (uint64_t k = 1; k < marks; k++) ref_stale(port, st->beats[pos + k].addr / 64);
+    for (uint64_t k = pos; k < end; k++) st->beats[k].dropped = 1;
     st->wr_ptr[port] = end;
     st->written += beats;
     st->last_was_gap[port] = 1;
@@ -603,6 +606,16 @@ long long crn_model_query(int s, int what) {
     case QStaleLines: return (long long)stale_lines;
     default: return -1;
   }
+}
+
+/* one accepted beat of a stream for the processing model, 0 when seq is not accepted yet */
+int crn_model_beat_info(int s, uint64_t seq, uint64_t *tx, int *seg_off, int *dropped) {
+  stream_t *st = &streams[s];
+  if (seq >= st->seq) return 0;
+  *tx = st->beats[seq].tx;
+  *seg_off = st->beats[seq].seg_off;
+  *dropped = st->beats[seq].dropped;
+  return 1;
 }
 
 /* memory model storage, one sparse byte memory per port */

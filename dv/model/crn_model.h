@@ -30,6 +30,7 @@ typedef struct {
 crn_line_t *crn_map_get(crn_map_t *map, uint64_t key, int create);
 uint64_t crn_mix(uint64_t x);
 void crn_pattern_line(int port, uint64_t line, uint8_t *out);
+int crn_model_beat_info(int s, uint64_t seq, uint64_t *tx, int *seg_off, int *dropped);
 
 #ifdef __cplusplus
 }

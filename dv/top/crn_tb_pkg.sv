@@ -254,15 +254,6 @@ package crn_tb_pkg;
     endcase
   endfunction
 
-  class pe_sink;
-    bit withhold = 1;
-    int bulk_credits = 8;
-    int ctl_credits = 4;
-    int bulk_left = 0;
-    int ctl_left = 0;
-    longint unsigned flits = 0;
-  endclass
-
   `include "crn_tb_acq_model.svh"
   `include "crn_tb_mem_model.svh"
   `include "crn_tb_axi_model.svh"
@@ -270,6 +261,9 @@ package crn_tb_pkg;
 acq_module acq_h[8];
   mem_model mem_h[4];
   axi_manager axi_h[3];
-  pe_sink pe_h[2];
+
+  `include "crn_tb_pe_model.svh"
+
+  pe_engine pe_h[2];
 
 endpackage

@@ -6,8 +6,9 @@ dv/top/crn_tb_mem.sv
 dv/top/crn_tb_axi.sv
 dv/top/crn_tb_lite.sv
 dv/top/crn_tb_trig.sv
-dv/top/crn_tb_pe_sink.sv
+dv/top/crn_tb_pe.sv
 dv/top/crn_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/crn_model.c
 dv/model/crn_model_regs.c
+dv/model/crn_model_pe.c

@@ -120,9 +120,9 @@ module tb_top;
         .rsp_i (pe_rsp[e])
     );
 
-    crn_tb_pe_sink #(
+    crn_tb_pe #(
         .Port(e)
-    ) u_sink (
+    ) u_pe (
         .clk_i(clk),
         .rst_ni(rst_n),
         .valid_i(pe_valid[e]),
@@ -251,7 +251,7 @@ module tb_top;
     for (int p = 0; p < A; p++) acq_h[p] = new(p);
     for (int m = 0; m < M; m++) mem_h[m] = new(m);
     for (int r = 0; r < 3; r++) axi_h[r] = new(r);
-    for (int e = 0; e < P; e++) pe_h[e] = new();
+    for (int e = 0; e < P; e++) pe_h[e] = new(e);
     rst_n = 1'b0;
     @(posedge clk);
     seed = $get_initial_random_seed();

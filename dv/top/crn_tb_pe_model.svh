@@ -1,0 +1,280 @@
+// processing engine
+import "DPI-C" function string crn_model_pe_error();
+import "DPI-C" function void crn_model_pe_copy(
+  input int s,
+  input int pe,
+  input longint start
+);
+import "DPI-C" function int crn_model_pe_beat(
+  input int pe,
+  input int s,
+  input bit [511:0] data,
+  input int first,
+  input int abort
+);
+import "DPI-C" function int crn_model_pe_gap(
+  input int pe,
+  input int s,
+  input longint payload
+);
+import "DPI-C" function int crn_model_pe_final(input int s);
+import "DPI-C" function longint crn_model_pe_query(
+  input int s,
+  input int what
+);
+
+localparam int PqDelivered = 0;
+localparam int PqSkipped = 1;
+localparam int PqGapEvents = 2;
+localparam int PqAborts = 3;
+localparam int PqNext = 4;
+localparam int PqStart = 5;
+localparam int PqMemDropped = 6;
+localparam int PqPackets = 7;
+
+class pe_engine;
+  int port;
+
+  localparam int MaxCredits = 16;
+  localparam int MaxPacket = 16;
+
+  typedef struct {
+    longint unsigned at;
+    int stream;
+    longint unsigned tx;
+    bit first;
+    bit last;
+    bit abort;
+  } beat_rec_t;
+
+  typedef struct {
+    longint unsigned at;
+    logic [63:0] msg;
+    int position;
+  } ctl_rec_t;
+
+  // knobs: credits advertised per lane (more than 16 is a deliberate fault), lanes held back, and
+  // the rate at which the engine frees bulk entries
+  bit withhold = 1;
+  bit withhold_bulk = 0;
+  bit withhold_ctl = 0;
+  int bulk_credits = MaxCredits;
+  int ctl_credits = MaxCredits;
+  int drain_num = 1;
+  int drain_den = 1;
+  bit stall = 0;
+  int delay_min = 0;
+  int delay_max = 0;
+  bit check_events = 1;
+
+  // state seen by tests
+  int bulk_left = 0;
+  int ctl_left = 0;
+  int bulk_held = 0;
+  int ctl_held = 0;
+  longint unsigned flits = 0;
+  longint unsigned bulk_beats = 0;
+  longint unsigned ctl_flits = 0;
+  longint unsigned beats_of[8];
+  longint unsigned events_of[8];
+  longint unsigned gap_events = 0;
+  longint unsigned aborts = 0;
+  beat_rec_t beat_log[$];
+  ctl_rec_t ctl_log[$];
+  int preempt_at[MaxPacket];
+  int preempt_last = 0;
+
+  // private state
+  int bulk_fifo = 0;
+  int ctl_fifo = 0;
+  longint unsigned bulk_due[$];
+  longint unsigned ctl_due[$];
+  int acc = 0;
+  bit in_pkt = 0;
+  int pkt_stream = 0;
+  int pkt_beats = 0;
+
+  function new(int p);
+    port = p;
+  endfunction
+
+  function void reset();
+    bulk_left = bulk_credits;
+    ctl_left = ctl_credits;
+    bulk_held = 0;
+    ctl_held = 0;
+    bulk_fifo = 0;
+    ctl_fifo = 0;
+    bulk_due.delete();
+    ctl_due.delete();
+    acc = 0;
+    in_pkt = 0;
+    pkt_beats = 0;
+  endfunction
+
+  function void fail(string msg);
+    tb_fail($sformatf("pe%0d: %s", port, msg));
+  endfunction
+
+  function longint unsigned credit_delay();
+    return longint'($urandom_range(delay_max, delay_min));
+  endfunction
+
+  // stream of a gap event
+  function int gap_stream(crn_ctl_msg_t m);
+    return int'(m.src);
+  endfunction
+
+  // every message to an engine: events of the modules in order per source, gap events checked by the model
+  function void take_message(logic [63:0] word);
+    crn_ctl_msg_t m = word;
+    ctl_rec_t r;
+    r.at = cycle;
+    r.msg = word;
+    r.position = in_pkt ? pkt_beats : -1;
+    ctl_log.push_back(r);
+    if (in_pkt && pkt_beats < MaxPacket) preempt_at[pkt_beats]++;
+    checks++;
+    if (m.dst != NodeBits'(NodePe0 + port)) begin
+      fail($sformatf("message %016h for node %0d", word, m.dst));
+      return;
+    end
+    case (m.opcode)
+      OpEvent: begin
+        if (m.src >= 8) begin
+          fail($sformatf("event %016h from node %0d, which is no module", word, m.src));
+          return;
+        end
+        events_of[m.src]++;
+        if (!check_events) return;
+        if (acq_h[m.src].event_sent[1+port].size() == 0) begin
+          fail($sformatf("event %016h from module %0d, which sent none to this engine", word, m.src));
+          return;
+        end
+        begin
+          logic [63:0] sent = acq_h[m.src].event_sent[1+port].pop_front();
+          if (word != sent)
+            fail($sformatf("event %016h from module %0d, expected %016h next", word, m.src, sent));
+        end
+      end
+      OpGapEvent: begin
+        gap_events++;
+        if (crn_model_pe_gap(port, gap_stream(m), longint'(m.payload)) != 0) fail(crn_model_pe_error());
+      end
+      OpPortUp: ;
+      default: fail($sformatf("unexpected message %s %016h", opcode_name(m.opcode), word));
+    endcase
+  endfunction
+
+  // a bulk beat: packet framing on the sideband, its content by the model
+  function void take_beat(logic [511:0] data, crn_pe_side_t side);
+    beat_rec_t r;
+    checks++;
+    if (!in_pkt && !side.first)
+      fail($sformatf("bulk beat of stream %0d without first outside a packet", side.stream));
+    if (in_pkt && side.first)
+      fail($sformatf("bulk beat with first inside the packet of stream %0d", pkt_stream));
+    if (in_pkt && !side.first && side.stream != pkt_stream)
+      fail($sformatf("bulk beat of stream %0d inside the packet of stream %0d", side.stream, pkt_stream));
+    if (side.abort && !side.last) fail("bulk beat with abort and without last");
+    if (side.first) begin
+      in_pkt = 1;
+      pkt_stream = side.stream;
+      pkt_beats = 0;
+    end
+    pkt_beats++;
+    if (pkt_beats > MaxPacket) fail($sformatf("packet of stream %0d longer than %0d beats", pkt_stream, MaxPacket));
+    r.at = cycle;
+    r.stream = side.stream;
+    r.tx = data[63:0];
+    r.first = side.first;
+    r.last = side.last;
+    r.abort = side.abort;
+    beat_log.push_back(r);
+    beats_of[side.stream]++;
+    if (side.abort) aborts++;
+    if (crn_model_pe_beat(port, side.stream, data, side.first, side.abort) != 0) fail(crn_model_pe_error());
+    if (side.last) begin
+      if (pkt_beats >= 2 && ctl_log.size() > 0 && ctl_log[$].position == pkt_beats - 1 &&
+          ctl_log[$].at > beat_log[$-1].at)
+        preempt_last++;
+      in_pkt = 0;
+      pkt_beats = 0;
+    end
+  endfunction
+
+  function void step(input logic valid, input logic [511:0] data, input crn_pe_side_t side,
+                     output crn_pe_credit_t credit);
+    credit = '0;
+
+    // flit of this cycle, always against a credit the switch holds
+    if (valid) begin
+      flits++;
+      if (side.ctl) begin
+        ctl_flits++;
+        if (ctl_held <= 0) fail($sformatf("control flit %016h without a credit", data[63:0]));
+        else ctl_held--;
+        if (!side.first || !side.last || side.abort)
+          fail($sformatf("control flit with first %0d last %0d abort %0d", side.first, side.last,
+                         side.abort));
+        ctl_fifo++;
+        take_message(data[63:0]);
+      end else begin
+        bulk_beats++;
+        if (bulk_held <= 0) fail($sformatf("bulk beat of stream %0d without a credit", side.stream));
+        else bulk_held--;
+        bulk_fifo++;
+        take_beat(data, side);
+      end
+    end
+
+    // entries freed by the engine, the control lane at once
+    if (ctl_fifo > 0) begin
+      ctl_fifo--;
+      ctl_due.push_back(cycle + credit_delay());
+    end
+    acc += drain_num;
+    if (acc > 4 * drain_den) acc = 4 * drain_den;
+    if (!stall && bulk_fifo > 0 && acc >= drain_den) begin
+      acc -= drain_den;
+      bulk_fifo--;
+      bulk_due.push_back(cycle + credit_delay());
+    end
+    while (bulk_due.size() > 0 && bulk_due[0] <= cycle) begin
+      void'(bulk_due.pop_front());
+      bulk_left++;
+    end
+    while (ctl_due.size() > 0 && ctl_due[0] <= cycle) begin
+      void'(ctl_due.pop_front());
+      ctl_left++;
+    end
+
+    // one credit pulse per lane and cycle
+    if (!withhold && !withhold_bulk && bulk_left > 0) begin
+      credit.bulk = 1'b1;
+      bulk_left--;
+      bulk_held++;
+    end
+    if (!withhold && !withhold_ctl && ctl_left > 0) begin
+      credit.ctl = 1'b1;
+      ctl_left--;
+      ctl_held++;
+    end
+    if (bulk_credits <= MaxCredits && bulk_held + bulk_fifo > MaxCredits)
+      fail($sformatf("engine model holds %0d bulk entries and credits", bulk_held + bulk_fifo));
+    if (ctl_credits <= MaxCredits && ctl_held + ctl_fifo > MaxCredits)
+      fail($sformatf("engine model holds %0d control entries and credits", ctl_held + ctl_fifo));
+  endfunction
+
+  // events from modules still owed to this engine
+  function int events_owed();
+    int n = 0;
+    for (int p = 0; p < 8; p++) n += acq_h[p].event_sent[1+port].size();
+    return n;
+  endfunction
+
+  function bit idle();
+    return !in_pkt && bulk_fifo == 0 && ctl_fifo == 0;
+  endfunction
+
+endclass
