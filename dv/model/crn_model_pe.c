@@ -12,22 +12,28 @@ extern "C" {
 
 enum {
   PqDelivered = 0,
-  PqSkipped = 1,
+  PqUndelivered = 1,
   PqGapEvents = 2,
   PqAborts = 3,
   PqNext = 4,
   PqStart = 5,
   PqMemDropped = 6,
-  PqPackets = 7
+  PqPackets = 7,
+  PqShortPackets = 8,
+  PqAbortedBeats = 9
 };
 
-#define PE_PORTS 2
 #define GAP_LOW_BITS 44
+#define PACKET_BEATS 16
+#define NO_SEQ UINT64_MAX
+
+long long crn_model_query(int s, int what);
+void crn_model_beat_data(int stream, long long tx, svBitVecVal *data);
 
 typedef struct {
   uint64_t first;
-  uint64_t end;
-} range_t;
+  uint64_t count;
+} span_t;
 
 typedef struct {
   int pe;
@@ -35,17 +41,31 @@ typedef struct {
   uint64_t start;
   uint64_t next;
   uint64_t delivered;
-  uint64_t skipped;
   uint64_t aborts;
+  uint64_t aborted_beats;
   uint64_t packets;
+  uint64_t short_packets;
   uint64_t mem_dropped;
-  int abort_pending;
-  range_t *skips;
-  int skip_count;
-  int skip_cap;
+  /* packet in progress */
+  int open;
+  int open_pe;
+  uint64_t open_first;
+  uint64_t open_count;
+  int open_after_gap;
+  uint64_t open_gap_before;
+  /* an aborted packet whose beats need a run begun after the last gap event */
+  int abort_owed;
+  uint64_t abort_first;
+  uint64_t abort_gap_before;
+  int abort_after_gap;
+  /* gap events in arrival order */
   uint64_t *gaps;
   int gap_count;
   int gap_cap;
+  /* every beat received, delivered or aborted */
+  span_t *spans;
+  int span_count;
+  int span_cap;
 } copy_t;
 
 static copy_t copies[CRN_STREAMS];
@@ -65,17 +85,16 @@ static uint64_t word_at(const svBitVecVal *data, int index) {
   return (uint64_t)data[2 * index] | ((uint64_t)data[2 * index + 1] << 32);
 }
 
-/* the stream's beats with their send numbers come from the stream model */
+static uint64_t accepted(int s) { return (uint64_t)crn_model_query(s, 0); }
+
 static int beat_at(int s, uint64_t seq, uint64_t *tx, int *seg_off, int *dropped) {
   return crn_model_beat_info(s, seq, tx, seg_off, dropped);
 }
 
-long long crn_model_query(int s, int what);
-
-/* accepted sequence number at or after `from` whose send number is tx, or UINT64_MAX; send numbers rise
+/* accepted sequence number at or after `from` whose send number is tx, or NO_SEQ; send numbers rise
    with sequence numbers */
 static uint64_t seq_of_tx(int s, uint64_t from, uint64_t hint, uint64_t tx) {
-  uint64_t lo = from, hi = (uint64_t)crn_model_query(s, 0), t;
+  uint64_t lo = from, hi = accepted(s), t;
   int off, dropped;
   if (hint >= lo && hint < hi && beat_at(s, hint, &t, &off, &dropped) && t == tx) return hint;
   while (lo < hi) {
@@ -84,32 +103,60 @@ static uint64_t seq_of_tx(int s, uint64_t from, uint64_t hint, uint64_t tx) {
     if (t < tx) lo = mid + 1;
     else hi = mid;
   }
-  if (!beat_at(s, lo, &t, &off, &dropped) || t != tx) return UINT64_MAX;
+  if (!beat_at(s, lo, &t, &off, &dropped) || t != tx) return NO_SEQ;
   return lo;
 }
 
-static int segment_start(int s, uint64_t seq) {
+static int seg_off_of(int s, uint64_t seq) {
   uint64_t tx;
   int off, dropped;
-  return beat_at(s, seq, &tx, &off, &dropped) && off == 0;
+  if (!beat_at(s, seq, &tx, &off, &dropped)) return -1;
+  return off;
 }
 
-static void add_skip(copy_t *c, uint64_t first, uint64_t end) {
-  if (c->skip_count == c->skip_cap) {
-    c->skip_cap = c->skip_cap ? 2 * c->skip_cap : 16;
-    c->skips = (range_t *)realloc(c->skips, (size_t)c->skip_cap * sizeof(range_t));
+static void add_span(copy_t *c, uint64_t first, uint64_t count) {
+  if (count == 0) return;
+  if (c->span_count == c->span_cap) {
+    c->span_cap = c->span_cap ? 2 * c->span_cap : 64;
+    c->spans = (span_t *)realloc(c->spans, (size_t)c->span_cap * sizeof(span_t));
   }
-  c->skips[c->skip_count].first = first;
-  c->skips[c->skip_count].end = end;
-  c->skip_count++;
-  c->skipped += end - first;
+  c->spans[c->span_count].first = first;
+  c->spans[c->span_count].count = count;
+  c->span_count++;
 }
 
-/* a processing copy of stream s to engine pe starts at the stream's next accepted beat */
+static uint64_t last_gap(const copy_t *c) { return c->gap_count ? c->gaps[c->gap_count - 1] : NO_SEQ; }
+
+static int gap_seen(const copy_t *c, uint64_t first) {
+  for (int i = c->gap_count - 1; i >= 0; i--)
+    if (c->gaps[i] == first) return 1;
+  return 0;
+}
+
+/* a gap event with first in (after, upto], where after NO_SEQ means none before */
+static int gap_between(const copy_t *c, int has_after, uint64_t after, uint64_t upto) {
+  for (int i = 0; i < c->gap_count; i++)
+    if ((!has_after || c->gaps[i] > after) && c->gaps[i] <= upto) return 1;
+  return 0;
+}
+
+/* an aborted packet's beats begin a run after the gap event that was last sent before the packet began,
+   so a later gap event must start at or below the packet's first beat */
+static int settle_abort(int s, copy_t *c) {
+  if (!c->abort_owed) return 0;
+  c->abort_owed = 0;
+  if (!gap_between(c, c->abort_after_gap, c->abort_gap_before, c->abort_first))
+    return pe_fail("pe%d: stream %d aborted packet from sequence %llu has no gap event at or before it after %s", c->pe,
+                   s, (unsigned long long)c->abort_first,
+                   c->abort_after_gap ? "the gap event sent before the packet began" : "the copy started");
+  return 0;
+}
+
+/* a processing copy of stream s to engine pe covers the beats accepted from `start` on */
 void crn_model_pe_copy(int s, int pe, long long start) {
   copy_t *c = &copies[s];
-  free(c->skips);
   free(c->gaps);
+  free(c->spans);
   memset(c, 0, sizeof *c);
   c->pe = pe;
   c->on = pe >= 0;
@@ -117,116 +164,152 @@ void crn_model_pe_copy(int s, int pe, long long start) {
   c->next = (uint64_t)start;
 }
 
-/* a bulk beat delivered on processing link pe with the stream of its sideband */
-int crn_model_pe_beat(int pe, int s, const svBitVecVal *data, int first, int abort) {
+/* a bulk flit on processing link pe: a beat, or the abort flit that ends the packet in progress */
+int crn_model_pe_flit(int pe, int s, const svBitVecVal *data, int first, int last, int abort) {
   copy_t *c = &copies[s];
   uint64_t w1 = word_at(data, 1);
   uint64_t tx = word_at(data, 0);
-  uint64_t seq, want_tx;
-  int off, dropped;
+  uint64_t seq;
+  int off;
   svBitVecVal want[16];
-  if (!c->on) return pe_fail("pe%d: beat of stream %d, which has no processing copy", pe, s);
-  if (c->pe != pe) return pe_fail("pe%d: beat of stream %d, whose copy goes to pe%d", pe, s, c->pe);
+  if (!c->on) return pe_fail("pe%d: bulk flit of stream %d, which has no processing copy", pe, s);
+  if (c->pe != pe) return pe_fail("pe%d: bulk flit of stream %d, whose copy goes to pe%d", pe, s, c->pe);
+  if (abort) {
+    if (!c->open || c->open_pe != pe)
+      return pe_fail("pe%d: abort flit of stream %d with no packet of the stream in progress", pe, s);
+    c->aborts++;
+    c->aborted_beats += c->open_count;
+    add_span(c, c->open_first, c->open_count);
+    c->abort_owed = 1;
+    c->abort_first = c->open_first;
+    c->abort_after_gap = c->open_after_gap;
+    c->abort_gap_before = c->open_gap_before;
+    c->open = 0;
+    return 0;
+  }
   if ((w1 >> 56) != 0xb7 || (int)((w1 >> 48) & 0xff) != s)
-    return pe_fail("pe%d: beat with stream %d on the sideband holds %016llx %016llx, no beat of that stream", pe,
-                   s, (unsigned long long)w1, (unsigned long long)tx);
+    return pe_fail("pe%d: bulk flit of stream %d holds %016llx %016llx, no beat of that stream", pe, s,
+                   (unsigned long long)w1, (unsigned long long)tx);
   crn_model_beat_data(s, (long long)tx, want);
   if (memcmp(want, data, sizeof want) != 0)
     return pe_fail("pe%d: stream %d beat of send number %llu corrupted", pe, s, (unsigned long long)tx);
-  seq = seq_of_tx(s, c->start, c->next, tx);
-  if (seq == UINT64_MAX) {
-    if (beat_at(s, c->next, &want_tx, &off, &dropped) && tx < want_tx)
-      return pe_fail("pe%d: stream %d send number %llu is stale or repeated, next beat expected is sequence %llu "
-                     "(send number %llu)",
-                     pe, s, (unsigned long long)tx, (unsigned long long)c->next, (unsigned long long)want_tx);
-    return pe_fail("pe%d: stream %d send number %llu was never accepted by the stream", pe, s,
-                   (unsigned long long)tx);
+  seq = seq_of_tx(s, c->start, c->open ? c->open_first + c->open_count : c->next, tx);
+  if (seq == NO_SEQ)
+    return pe_fail("pe%d: stream %d beat of send number %llu, which the stream never accepted after the copy began "
+                   "at sequence %llu",
+                   pe, s, (unsigned long long)tx, (unsigned long long)c->start);
+  off = seg_off_of(s, seq);
+  if (first) {
+    if (c->open) return pe_fail("pe%d: stream %d packet begins while another of the stream is open", pe, s);
+    if (settle_abort(s, c)) return 1;
+    if (seq < c->next)
+      return pe_fail("pe%d: stream %d packet from sequence %llu repeats or goes back, next undelivered is %llu", pe,
+                     s, (unsigned long long)seq, (unsigned long long)c->next);
+    if (off % PACKET_BEATS != 0)
+      return pe_fail("pe%d: stream %d packet begins at sequence %llu, beat %d of its segment", pe, s,
+                     (unsigned long long)seq, off);
+    if (c->gap_count && last_gap(c) >= seq)
+      return pe_fail("pe%d: stream %d packet from sequence %llu after a gap event from %llu", pe, s,
+                     (unsigned long long)seq, (unsigned long long)last_gap(c));
+    if (seq > c->next && !gap_seen(c, c->next))
+      return pe_fail("pe%d: stream %d packet from sequence %llu skips %llu beats from %llu with no gap event from %llu "
+                     "before it",
+                     pe, s, (unsigned long long)seq, (unsigned long long)(seq - c->next),
+                     (unsigned long long)c->next, (unsigned long long)c->next);
+    c->open = 1;
+    c->open_pe = pe;
+    c->open_first = seq;
+    c->open_count = 0;
+    c->open_after_gap = c->gap_count > 0;
+    c->open_gap_before = last_gap(c);
+  } else {
+    if (!c->open || c->open_pe != pe)
+      return pe_fail("pe%d: stream %d beat without first outside a packet", pe, s);
+    if (seq != c->open_first + c->open_count)
+      return pe_fail("pe%d: stream %d packet from %llu holds sequence %llu as beat %llu", pe, s,
+                     (unsigned long long)c->open_first, (unsigned long long)seq,
+                     (unsigned long long)c->open_count);
+    if (off == 0)
+      return pe_fail("pe%d: stream %d packet from %llu crosses into the segment of sequence %llu", pe, s,
+                     (unsigned long long)c->open_first, (unsigned long long)seq);
   }
-  if (seq < c->next)
-    return pe_fail("pe%d: stream %d sequence %llu delivered again or out of order, next expected %llu", pe, s,
-                   (unsigned long long)seq, (unsigned long long)c->next);
-  beat_at(s, seq, &want_tx, &off, &dropped);
-  if (dropped)
-    return pe_fail("pe%d: stream %d sequence %llu delivered, but its segment was dropped from memory", pe, s,
-                   (unsigned long long)seq);
-  if (seq > c->next) add_skip(c, c->next, seq);
-  c->next = seq + 1;
-  c->delivered++;
-  if (first) c->packets++;
-  if (abort) {
-    c->aborts++;
-    c->abort_pending = 1;
+  c->open_count++;
+  if (c->open_count > PACKET_BEATS)
+    return pe_fail("pe%d: stream %d packet from %llu longer than 16 beats", pe, s, (unsigned long long)c->open_first);
+  if (last) {
+    /* a short packet ends a segment cut off by a stop: the next beat is not accepted yet or begins a segment */
+    if (c->open_count < PACKET_BEATS) {
+      int next_off = seg_off_of(s, seq + 1);
+      if (next_off > 0)
+        return pe_fail("pe%d: stream %d packet from %llu of %llu beats ends inside a segment that goes on", pe, s,
+                       (unsigned long long)c->open_first, (unsigned long long)c->open_count);
+      c->short_packets++;
+    }
+    add_span(c, c->open_first, c->open_count);
+    c->delivered += c->open_count;
+    c->packets++;
+    c->next = seq + 1;
+    c->open = 0;
   }
   return 0;
 }
 
-/* a gap event from the switch for stream s, with the low bits of the first dropped sequence number */
-int crn_model_pe_gap(int pe, int s, long long payload) {
+/* a gap event for stream s with bits 43:0 of the first undelivered beat of its run */
+int crn_model_pe_gap(int pe, int s, long long payload, int tag) {
   copy_t *c = &copies[s];
   uint64_t low_mask = (1ull << GAP_LOW_BITS) - 1;
   uint64_t low = (uint64_t)payload & low_mask;
   uint64_t first;
   if (!c->on || c->pe != pe) return pe_fail("pe%d: gap event for stream %d, which has no copy to pe%d", pe, s, pe);
-  /* the full number nearest below the next expected beat, or up to one window ahead of it */
+  if (tag != 0) return pe_fail("pe%d: gap event for stream %d with tag %d", pe, s, tag);
+  if (c->open)
+    return pe_fail("pe%d: gap event for stream %d inside a packet of the stream from %llu", pe, s,
+                   (unsigned long long)c->open_first);
   first = (c->next & ~low_mask) | low;
-  if (first > c->next + (1ull << (GAP_LOW_BITS - 1))) first -= 1ull << GAP_LOW_BITS;
-  else if (first + (1ull << (GAP_LOW_BITS - 1)) < c->next) first += 1ull << GAP_LOW_BITS;
-  if (first < c->start)
-    return pe_fail("pe%d: stream %d gap event from sequence %llu, before the copy started at %llu", pe, s,
-                   (unsigned long long)first, (unsigned long long)c->start);
-  for (int i = 0; i < c->gap_count; i++)
-    if (c->gaps[i] == first)
-      return pe_fail("pe%d: stream %d second gap event from sequence %llu", pe, s, (unsigned long long)first);
+  if (first + (1ull << (GAP_LOW_BITS - 1)) < c->next) first += 1ull << GAP_LOW_BITS;
+  if (first < c->next)
+    return pe_fail("pe%d: stream %d gap event from sequence %llu, already delivered (next undelivered %llu)", pe, s,
+                   (unsigned long long)first, (unsigned long long)c->next);
+  if (first >= accepted(s))
+    return pe_fail("pe%d: stream %d gap event from sequence %llu, which is not accepted yet (%llu accepted)", pe, s,
+                   (unsigned long long)first, (unsigned long long)accepted(s));
+  if (c->gap_count && first <= last_gap(c))
+    return pe_fail("pe%d: stream %d gap event from sequence %llu after one from %llu", pe, s,
+                   (unsigned long long)first, (unsigned long long)last_gap(c));
   if (c->gap_count == c->gap_cap) {
     c->gap_cap = c->gap_cap ? 2 * c->gap_cap : 16;
     c->gaps = (uint64_t *)realloc(c->gaps, (size_t)c->gap_cap * sizeof(uint64_t));
   }
   c->gaps[c->gap_count++] = first;
-  c->abort_pending = 0;
   return 0;
 }
 
-static int gap_seen(const copy_t *c, uint64_t first) {
-  for (int i = 0; i < c->gap_count; i++)
-    if (c->gaps[i] == first) return 1;
-  return 0;
-}
-
-/* the first dropped beat of every segment that a skipped range touches */
-static int range_needs(int s, uint64_t seq, const range_t *r) {
-  return seq >= r->first && seq < r->end && (seq == r->first || segment_start(s, seq));
-}
-
-/* at the end: every accepted beat of the copy delivered or announced, one gap event per segment of each
-   skipped range, and none elsewhere. Beats after the last delivered one count as skipped. */
+/* with the stream stopped and the link quiet: the undelivered tail is announced, no packet is open, and no
+   beat that reached the engine belongs to a segment the memory path dropped */
 int crn_model_pe_final(int s) {
   copy_t *c = &copies[s];
   uint64_t tx;
   int off, dropped;
-  uint64_t end = c->next;
+  uint64_t end = accepted(s);
   if (!c->on) return 0;
-  while (beat_at(s, end, &tx, &off, &dropped)) end++;
-  if (end > c->next) add_skip(c, c->next, end);
-  c->next = end;
   c->mem_dropped = 0;
   for (uint64_t k = c->start; k < end; k++) {
     beat_at(s, k, &tx, &off, &dropped);
     if (dropped) c->mem_dropped++;
   }
-  for (int i = 0; i < c->skip_count; i++) {
-    range_t *r = &c->skips[i];
-    for (uint64_t k = r->first; k < r->end; k++)
-      if (range_needs(s, k, r) && !gap_seen(c, k))
-        return pe_fail("pe%d: stream %d sequence %llu to %llu never delivered, and no gap event from %llu", c->pe, s,
-                       (unsigned long long)r->first, (unsigned long long)(r->end - 1), (unsigned long long)k);
-  }
-  for (int g = 0; g < c->gap_count; g++) {
-    int found = 0;
-    for (int i = 0; i < c->skip_count && !found; i++) found = range_needs(s, c->gaps[g], &c->skips[i]);
-    if (!found)
-      return pe_fail("pe%d: stream %d gap event from sequence %llu, which starts no dropped segment of the copy",
-                     c->pe, s, (unsigned long long)c->gaps[g]);
-  }
+  if (c->open)
+    return pe_fail("pe%d: stream %d packet from %llu never ended", c->pe, s, (unsigned long long)c->open_first);
+  if (settle_abort(s, c)) return 1;
+  if (end > c->next && !gap_seen(c, c->next))
+    return pe_fail("pe%d: stream %d sequence %llu to %llu never delivered, and no gap event from %llu", c->pe, s,
+                   (unsigned long long)c->next, (unsigned long long)(end - 1), (unsigned long long)c->next);
+  for (int i = 0; i < c->span_count; i++)
+    for (uint64_t k = c->spans[i].first; k < c->spans[i].first + c->spans[i].count; k++) {
+      beat_at(s, k, &tx, &off, &dropped);
+      if (dropped)
+        return pe_fail("pe%d: stream %d sequence %llu reached the engine, but the memory path dropped its segment",
+                       c->pe, s, (unsigned long long)k);
+    }
   return 0;
 }
 
@@ -234,13 +317,15 @@ long long crn_model_pe_query(int s, int what) {
   copy_t *c = &copies[s];
   switch (what) {
     case PqDelivered: return (long long)c->delivered;
-    case PqSkipped: return (long long)c->skipped;
+    case PqUndelivered: return (long long)(accepted(s) - c->start - c->delivered);
     case PqGapEvents: return c->gap_count;
     case PqAborts: return (long long)c->aborts;
     case PqNext: return (long long)c->next;
     case PqStart: return (long long)c->start;
     case PqMemDropped: return (long long)c->mem_dropped;
     case PqPackets: return (long long)c->packets;
+    case PqShortPackets: return (long long)c->short_packets;
+    case PqAbortedBeats: return (long long)c->aborted_beats;
     default: return -1;
   }
 }

@@ -5,17 +5,19 @@ import "DPI-C" function void crn_model_pe_copy(
   input int pe,
   input longint start
 );
-import "DPI-C" function int crn_model_pe_beat(
+import "DPI-C" function int crn_model_pe_flit(
   input int pe,
   input int s,
   input bit [511:0] data,
   input int first,
+  input int last,
   input int abort
 );
 import "DPI-C" function int crn_model_pe_gap(
   input int pe,
   input int s,
-  input longint payload
+  input longint payload,
+  input int tag
 );
 import "DPI-C" function int crn_model_pe_final(input int s);
 import "DPI-C" function longint crn_model_pe_query(
@@ -24,13 +26,15 @@ import "DPI-C" function longint crn_model_pe_query(
 );
 
 localparam int PqDelivered = 0;
-localparam int PqSkipped = 1;
+localparam int PqUndelivered = 1;
 localparam int PqGapEvents = 2;
 localparam int PqAborts = 3;
 localparam int PqNext = 4;
 localparam int PqStart = 5;
 localparam int PqMemDropped = 6;
 localparam int PqPackets = 7;
+localparam int PqShortPackets = 8;
+localparam int PqAbortedBeats = 9;
 
 class pe_engine;
   int port;
@@ -120,11 +124,6 @@ class pe_engine;
     return longint'($urandom_range(delay_max, delay_min));
   endfunction
 
-  // stream of a gap event
-  function int gap_stream(crn_ctl_msg_t m);
-    return int'(m.src);
-  endfunction
-
   // every message to an engine: events of the modules in order per source, gap events checked by the model
   function void take_message(logic [63:0] word);
     crn_ctl_msg_t m = word;
@@ -159,31 +158,45 @@ class pe_engine;
       end
       OpGapEvent: begin
         gap_events++;
-        if (crn_model_pe_gap(port, gap_stream(m), longint'(m.payload)) != 0) fail(crn_model_pe_error());
+        if (m.src >= 8) fail($sformatf("gap event %016h for stream %0d", word, m.src));
+        else if (crn_model_pe_gap(port, m.src, longint'(m.payload), m.tag) != 0)
+          fail(crn_model_pe_error());
       end
       OpPortUp: ;
       default: fail($sformatf("unexpected message %s %016h", opcode_name(m.opcode), word));
     endcase
   endfunction
 
-  // a bulk beat: packet framing on the sideband, its content by the model
+  // a bulk flit: packet framing on the sideband, the beat and its place by the model
   function void take_beat(logic [511:0] data, crn_pe_side_t side);
     beat_rec_t r;
     checks++;
-    if (!in_pkt && !side.first)
-      fail($sformatf("bulk beat of stream %0d without first outside a packet", side.stream));
-    if (in_pkt && side.first)
-      fail($sformatf("bulk beat with first inside the packet of stream %0d", pkt_stream));
-    if (in_pkt && !side.first && side.stream != pkt_stream)
-      fail($sformatf("bulk beat of stream %0d inside the packet of stream %0d", side.stream, pkt_stream));
-    if (side.abort && !side.last) fail("bulk beat with abort and without last");
+    if (side.abort) begin
+      if (!in_pkt) fail($sformatf("abort flit of stream %0d outside a packet", side.stream));
+      else if (side.stream != pkt_stream)
+        fail($sformatf("abort flit of stream %0d inside the packet of stream %0d", side.stream, pkt_stream));
+      if (side.first || !side.last)
+        fail($sformatf("abort flit with first %0d last %0d", side.first, side.last));
+      if (data != '0) fail($sformatf("abort flit of stream %0d with data bits set", side.stream));
+    end else begin
+      if (!in_pkt && !side.first)
+        fail($sformatf("bulk beat of stream %0d without first outside a packet", side.stream));
+      if (in_pkt && side.first)
+        fail($sformatf("bulk beat with first inside the packet of stream %0d", pkt_stream));
+      if (in_pkt && !side.first && side.stream != pkt_stream)
+        fail($sformatf("bulk beat of stream %0d inside the packet of stream %0d", side.stream, pkt_stream));
+    end
     if (side.first) begin
       in_pkt = 1;
       pkt_stream = side.stream;
       pkt_beats = 0;
     end
-    pkt_beats++;
-    if (pkt_beats > MaxPacket) fail($sformatf("packet of stream %0d longer than %0d beats", pkt_stream, MaxPacket));
+    if (!side.abort) begin
+      pkt_beats++;
+      beats_of[side.stream]++;
+    end else begin
+      aborts++;
+    end
     r.at = cycle;
     r.stream = side.stream;
     r.tx = data[63:0];
@@ -191,11 +204,10 @@ class pe_engine;
     r.last = side.last;
     r.abort = side.abort;
     beat_log.push_back(r);
-    beats_of[side.stream]++;
-    if (side.abort) aborts++;
-    if (crn_model_pe_beat(port, side.stream, data, side.first, side.abort) != 0) fail(crn_model_pe_error());
+    if (crn_model_pe_flit(port, side.stream, data, side.first, side.last, side.abort) != 0)
+      fail(crn_model_pe_error());
     if (side.last) begin
-      if (pkt_beats >= 2 && ctl_log.size() > 0 && ctl_log[$].position == pkt_beats - 1 &&
+      if (!side.abort && pkt_beats >= 2 && ctl_log.size() > 0 && ctl_log[$].position == pkt_beats - 1 &&
           ctl_log[$].at > beat_log[$-1].at)
         preempt_last++;
       in_pkt = 0;
@@ -214,9 +226,10 @@ class pe_engine;
         ctl_flits++;
         if (ctl_held <= 0) fail($sformatf("control flit %016h without a credit", data[63:0]));
         else ctl_held--;
-        if (!side.first || !side.last || side.abort)
-          fail($sformatf("control flit with first %0d last %0d abort %0d", side.first, side.last,
-                         side.abort));
+        if (!side.first || !side.last || side.abort || side.stream != 0 || data[511:64] != '0)
+          fail($sformatf("control flit with first %0d last %0d abort %0d stream %0d, data %0s",
+                         side.first, side.last, side.abort, side.stream,
+                         data[511:64] != '0 ? "above bit 63 set" : "clear above bit 63"));
         ctl_fifo++;
         take_message(data[63:0]);
       end else begin

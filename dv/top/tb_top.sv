@@ -245,6 +245,7 @@ module tb_top;
 
   `include "crn_tb_util.svh"
   `include "crn_tb_tests.svh"
+  `include "crn_tb_tests_pe.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -259,7 +260,11 @@ module tb_top;
     max_cycles_forced = $value$plusargs("max_cycles=%d", max_cycles);
     crn_model_init(seed);
     $display("test %s seed=%0d", test_name, seed);
-    run_test(test_name);
+    begin
+      bit known;
+      run_test_pe(test_name, known);
+      if (!known) run_test(test_name);
+    end
     finish_test();
   end
 
