@@ -33,7 +33,8 @@ First review
      - Separately credited classes (response, barrier, events per destination). Responses are
        exempt from the token bucket and their credit comes with the request.
      - top-level modreg: every module at its event cap, pe0 withholding credits, 12 switch cycles
-       per register access
+       per register access. top-level pe_r2: the same with both engines live and pe0 stalled,
+       with flushes from every module, host and pe1 events flowing and nothing logged
    * - R3
      - Moving a running stream to another memory port strands its backlog on the old port or
        completes a flush early.
@@ -121,9 +122,9 @@ Second review
        reader ahead of the write position.
      - major
      - The processing reader takes only completely stored segments, plus the last partial one after
-       a stop, and the engine gets a gap event per dropped segment. Written into the specification;
-       the processing egress is not built.
-     - not built; the test is in the verification plan
+       a stop, and the engine gets a gap event for every run of undelivered beats.
+     - top-level pe_s3: stalls that drop segments part way through while pe0 keeps up, with no
+       beat of a dropped segment at the engine and a gap event for every run
    * - S4
      - The trigger mark is only a flag, so the trigger record can pair one trigger's beat with
        another trigger's timestamp.

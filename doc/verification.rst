@@ -50,7 +50,14 @@ AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED
 register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
-processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
+processing engine          2      Receive queues of 16 entries per lane, whose credits are advertised
+                                  after reset and returned per freed entry after a random delay.
+                                  Knobs free bulk entries at a fraction of the link rate, stall the
+                                  engine, or withhold the credits of either lane. Checks every flit
+                                  against a held credit, the sideband rules of bulk, abort and control
+                                  flits, and that packets of different streams never interleave.
+                                  Records every beat and control message with its cycle and its
+                                  position inside the packet it interrupts.
 cover monitor              1      Cover groups over the switch's ports.
 =========================  =====  ========================================================================
 
@@ -99,6 +106,28 @@ Credits conserved per lane                             A credit returned beyond 
 A flush never completes ahead of an unacknowledged      At every stop and flush completion every covered
 write                                                  beat, on whichever port, must be acknowledged.
 =====================================================  ==============================================
+
+The processing copy of a stream is followed by a second part of the model from the flits that
+each engine receives, against the stream's accepted beats. A bulk flit must carry a beat of its
+sideband's stream, uncorrupted and accepted after the copy began. The model holds the packet open
+until its last flit, and only then counts its beats as delivered, so the beats of a packet that
+ends with an abort flit are undelivered. It checks:
+
+* a packet begins at a multiple of 16 beats from its segment's start, holds consecutive beats of
+  one segment, at most 16, and is shorter only when it ends a segment cut off by a stop,
+* delivered beats of a stream rise in sequence order, each once,
+* a packet that skips undelivered beats comes after a gap event whose payload is the first of
+  them, and no packet holds a beat at or after a gap event already received,
+* gap events of a stream rise, name a beat that is accepted and not delivered, carry tag 0, and
+  arrive while no packet of the stream is open,
+* the beats of an aborted packet are covered by a gap event sent after the packet began,
+* at the end, the undelivered tail of the copy is covered by a gap event, and no beat that
+  reached the engine, delivered or aborted, lies in a segment covered by a gap record in memory.
+
+Which beats go undelivered depends on timing, so the model takes the runs from the gap events and
+checks them as above. Module events to an engine are matched in order per module with what each
+module sent on that class. Where a test expects a copy to be whole, it also requires no gap
+event and no undelivered beat.
 
 Requester reads are checked byte by byte against a reference of the global address space, updated
 by each write when its response returns, with the address map of the specification
@@ -183,6 +212,39 @@ reset_mid             Global reset in the middle of stream, requester, event and
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
                       without refresh-like stalls, then pe1 withholding ready.
+pe_copy               Eight streams at 96 Gb/s into memory with the stall profile of the      processing copies
+                      specification, four of them copied, two to each engine. No gap record
+                      is accepted, every copy must arrive whole, and each copy's rate at its
+                      engine is printed and must be at least 99% of the stream's.
+pe_slow               The copies of pe_copy without memory stalls. pe0 then frees one entry   target: 2% isolation for the
+                      every four cycles with credits late by up to 40 cycles, and then        engines
+                      stalls and withholds its credits. Memory rates of all eight streams
+                      and the rates of both copies to pe1, over 8,000-cycle windows, must
+                      change by under 2% against a window with both engines keeping up.
+                      pe0's copies must show abandoned segments and stay consistent.
+pe_preempt            Two copies to pe0 with every module sending pe0 events at its cap,      corner cases on the processing
+                      until a control flit has been seen after each of beats 1 to 15 of a     link: a control flit before the
+                      packet and directly before a last beat. A stop from the module of one   last beat, a stop while a segment
+                      stream while its packets are preempted part way into a segment. Then    is split by preemption; the
+                      control flits at every beat position of inbound packets of 1 to 64      same on the inbound link of a
+                      beats of the other stream, and a stop after an event inside a 40-beat   copied stream
+                      packet. Both copies must arrive whole, ending with a short packet.
+pe_r2                 Four copies, every module sending events to the host, pe0 and pe1 at    R2 with the engines live
+                      its cap, and pe0 stalled with its credits withheld. Module register
+                      accesses take at most 24 switch cycles plus module time, a flush from
+                      every module completes, host events are read back in order, pe1 keeps
+                      taking events, and nothing is logged. pe0 then recovers and takes
+                      every event in order.
+pe_s3                 Two copied streams on two memory ports. One port stalls three times     S3
+                      for 900 to 2,600 cycles, each stall starting at another beat of a
+                      segment, so segments are cut short and dropped while the engines keep
+                      up. The engine must see no beat of a dropped segment, no stale or
+                      skipped beat, and a gap event for every run of undelivered beats. The
+                      copy of the other stream must be whole.
+pe_babble             Four copies and all eight streams, then every module sending events to  control at its cap against the
+                      the host and both engines at its cap. Memory rates of all streams and   processing copies
+                      the rates of the four copies must change by under 2%, and every copy
+                      must be whole.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -285,6 +347,13 @@ The tests take these readings where the specification leaves room.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
 * The depth of the host event store behind ``EVENT_COUNT`` is 16, as the register table gives.
+* A gap event covers a run of undelivered beats, which may span several dropped or abandoned
+  segments, as "Gap events" under "Processing egress" gives. The tests therefore require a gap
+  event for every run, not one per dropped segment.
+* The rates of the processing tests are beats per cycle over windows of 8,000 cycles, compared
+  with a window of the same length in which both engines keep up and no module sends events. A
+  slow engine frees one bulk entry every four cycles, below the two copies it receives, so its
+  copies are abandoned in part.
 
 Deliberately broken copies
 --------------------------
@@ -306,14 +375,12 @@ M25    barrier completion          flush_lap     assertion in the ordering unit,
 Not covered
 -----------
 
-The containment sequence, the port resets and the processing egress are not built, so no test
-covers them. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
-high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads
-outstanding on all four memory ports waits for containment. Events to the processing engines are
-sent but never delivered, so their order is not checked. When the processing egress lands, a test
-will stall memory while the processing link keeps up, fill the segment buffer part way through a
-segment whose first beats a processing reader could already have taken, and check that the engine
-receives only completely stored segments (plus the last partial one after a stop), a gap event for
-every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
+The containment sequence and the port resets are not built, so no test covers them. A protocol
+break is only checked to be logged and ``port_rst_no`` is checked to stay high. The requirement's
+corner case of containment with reads outstanding on all four memory ports waits for containment,
+and so does the fencing of a processing port. The tests of the processing egress do not check the
+scheduling rules cycle by cycle (bucket levels, the order of two contexts, which slots are open to
+control flits), nor that a started packet never waits for a credit. They check the outcome at the
+engine and the rates. A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.

@@ -167,19 +167,19 @@ function automatic void pe_compare(string label, pe_sample_t b0, pe_sample_t b1,
     real base = rate_of(b0.written[s], b1.written[s], b1.at - b0.at);
     real now = rate_of(w0.written[s], w1.written[s], w1.at - w0.at);
     real change = base > 0 ? (now - base) / base : 0;
-    $display("%s: stream %0d memory %.4f beats per cycle, baseline %.4f, change %+.2f%% (make test)",
+    $display("%s: stream %0d memory %.4f beats per cycle, baseline %.4f, change %.2f%% (make test)",
              label, s, now, base, 100.0 * change);
     tb_check(base > 0.4 && (change < limit && change > -limit), $sformatf(
-             "%s: stream %0d memory rate %.4f against %.4f, a change of %+.2f%%", label, s, now, base,
+             "%s: stream %0d memory rate %.4f against %.4f, a change of %.2f%%", label, s, now, base,
              100.0 * change));
     if (mask[s]) begin
       base = rate_of(b0.delivered[s], b1.delivered[s], b1.at - b0.at);
       now = rate_of(w0.delivered[s], w1.delivered[s], w1.at - w0.at);
       change = base > 0 ? (now - base) / base : 0;
-      $display("%s: stream %0d at pe%0d %.4f beats per cycle, baseline %.4f, change %+.2f%% (make test)",
+      $display("%s: stream %0d at pe%0d %.4f beats per cycle, baseline %.4f, change %.2f%% (make test)",
                label, s, copy_pe[s], now, base, 100.0 * change);
       tb_check(base > 0.4 && (change < limit && change > -limit), $sformatf(
-               "%s: stream %0d copy rate at pe%0d %.4f against %.4f, a change of %+.2f%%", label, s,
+               "%s: stream %0d copy rate at pe%0d %.4f against %.4f, a change of %.2f%%", label, s,
                copy_pe[s], now, base, 100.0 * change));
     end
   end
