@@ -11,7 +11,7 @@ import "DPI-C" function int crn_model_pe_flit(
   input bit [511:0] data,
   input int first,
   input int last,
-  input int abort
+  input int aborted
 );
 import "DPI-C" function int crn_model_pe_gap(
   input int pe,
