@@ -83,6 +83,9 @@ class pe_engine;
   longint unsigned events_of[8];
   longint unsigned gap_events = 0;
   longint unsigned aborts = 0;
+  longint unsigned beats = 0;
+  longint last_tx[8] = '{default: -1};
+  longint unsigned order_errors = 0;
   beat_rec_t beat_log[$];
   ctl_rec_t ctl_log[$];
   int preempt_at[MaxPacket];
@@ -204,8 +207,14 @@ class pe_engine;
     r.last = side.last;
     r.abort = side.abort;
     beat_log.push_back(r);
-    if (crn_model_pe_flit(port, side.stream, data, side.first, side.last, side.abort) != 0)
+    if (crn_model_pe_flit(port, side.stream, data, side.first, side.last, side.abort) != 0) begin
+      order_errors++;
       fail(crn_model_pe_error());
+    end
+    if (side.last && !side.abort) begin
+      beats += pkt_beats;
+      last_tx[side.stream] = longint'(data[63:0]);
+    end
     if (side.last) begin
       if (!side.abort && pkt_beats >= 2 && ctl_log.size() > 0 && ctl_log[$].position == pkt_beats - 1 &&
           ctl_log[$].at > beat_log[$-1].at)

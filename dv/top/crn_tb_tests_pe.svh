@@ -18,32 +18,7 @@ endfunction
 // a stream with or without a processing copy, committed through the registers
 task automatic pe_stream_config(int s, int port, int pe, longint unsigned base, longint unsigned size,
                                 int post = 0, int slots = 27);
-  logic [31:0] cfg;
-  logic [31:0] status;
-  int polls = 0;
-  cfg = 32'(slots) << 8 | 32'(port) << 1 | 32'd1;
-  if (pe >= 0) cfg |= 32'h8 | 32'(pe) << 4;
-  reg_write(stream_reg(RegStrCfg, s), cfg);
-  reg_write(stream_reg(RegStrRingBaseLo, s), base[31:0]);
-  reg_write(stream_reg(RegStrRingBaseHi, s), 32'(base[37:32]));
-  reg_write(stream_reg(RegStrRingSizeLo, s), size[31:0]);
-  reg_write(stream_reg(RegStrRingSizeHi, s), 32'(size[37:32]));
-  reg_write(stream_reg(RegStrPostCount, s), 32'(post));
-  reg_write(stream_reg(RegStrCommit, s), 32'd1);
-  crn_model_configure(s, port, base, size, post);
-  do begin
-    repeat (8) @(posedge clk);
-    reg_read(stream_reg(RegStrCommitStatus, s), status);
-    polls++;
-  end while (status[0] && polls < 1000);
-  tb_check(!status[0] && !status[1], $sformatf(
-           "stream %0d with copy to pe %0d: commit status %h", s, pe, status));
-  rings[s].used  = 1;
-  rings[s].port  = port;
-  rings[s].base  = base;
-  rings[s].size  = size;
-  rings[s].post  = post;
-  rings[s].slots = slots;
+  stream_config(s, port, base, size, post, slots, 0, pe);
   copy_pe[s] = pe;
 endtask
 
@@ -186,7 +161,7 @@ function automatic void pe_compare(string label, pe_sample_t b0, pe_sample_t b1,
 endfunction
 
 // (1) copies to both engines at full rate while every stream is written to memory without loss
-task automatic test_pe_copy();
+task automatic test_pe_full_rate();
   int copies[A] = '{0, -1, -1, 0, 1, -1, -1, 1};
   longint unsigned run = 24000;
   pe_sample_t s0;
@@ -213,11 +188,11 @@ task automatic test_pe_copy();
   for (int s = 0; s < A; s++) begin
     real rate = rate_of(s0.delivered[s], s1.delivered[s], s1.at - s0.at);
     if (copies[s] < 0) continue;
-    pe_expect_whole(s, "pe_copy");
-    $display("pe_copy: stream %0d delivered to pe%0d at %.4f beats per cycle, sent at %.4f (make test)", s,
+    pe_expect_whole(s, "pe_full_rate");
+    $display("pe_full_rate: stream %0d delivered to pe%0d at %.4f beats per cycle, sent at %.4f (make test)", s,
              copies[s], rate, 5.0 / 12.0);
     tb_check(rate > 0.99 * 5.0 / 12.0, $sformatf(
-             "pe_copy: stream %0d reached pe%0d at %.4f beats per cycle", s, copies[s], rate));
+             "pe_full_rate: stream %0d reached pe%0d at %.4f beats per cycle", s, copies[s], rate));
   end
 endtask
 
@@ -517,7 +492,7 @@ endtask
 task automatic run_test_pe(string name, output bit known);
   known = 1;
   case (name)
-    "pe_copy": test_pe_copy();
+    "pe_full_rate": test_pe_full_rate();
     "pe_slow": test_pe_slow();
     "pe_preempt": test_pe_preempt();
     "pe_r2": test_pe_r2();

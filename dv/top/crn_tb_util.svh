@@ -73,12 +73,13 @@ endtask
 
 // stream configuration through the registers and a commit
 task automatic stream_config(int s, int port, longint unsigned base, longint unsigned size,
-                             int post, int slots = 27, int expect_reject = 0);
+                             int post, int slots = 27, int expect_reject = 0, int pe = -1);
   logic [31:0] cfg;
   logic [31:0] status;
   longint unsigned commit_at;
   int polls = 0;
   cfg = 32'(slots) << 8 | 32'(port) << 1 | 32'd1;
+  if (pe >= 0) cfg |= 32'h8 | 32'(pe) << 4;
   reg_write(stream_reg(RegStrCfg, s), cfg);
   reg_write(stream_reg(RegStrRingBaseLo, s), base[31:0]);
   reg_write(stream_reg(RegStrRingBaseHi, s), 32'(base[37:32]));
@@ -88,7 +89,10 @@ task automatic stream_config(int s, int port, longint unsigned base, longint uns
   reg_write(stream_reg(RegStrCommit, s), 32'd1);
   commit_at = cycle;
   // the model learns of the change before the stream can take it at a segment boundary
-  if (expect_reject == 0) crn_model_configure(s, port, base, size, post);
+  if (expect_reject == 0) begin
+    crn_model_configure(s, port, base, size, post);
+    crn_model_pe_copy(s, pe, crn_model_query(s, QAccepted));
+  end
   // a commit cannot be decided before this read returns, so the change must show as pending
   reg_read(stream_reg(RegStrCommitStatus, s), status);
   tb_check(status[0], $sformatf(
