@@ -200,35 +200,54 @@ int crn_model_pe_flit(int pe, int s, const svBitVecVal *data, int first, int las
                    pe, s, (unsigned long long)tx, (unsigned long long)c->start);
   off = seg_off_of(s, seq);
   if (first) {
-    if (c->open) return pe_fail("pe%d: stream %d packet begins while another of the stream is open", pe, s);
-    if (settle_abort(s, c)) return 1;
-    if (seq < c->next)
-      return pe_fail("pe%d: stream %d packet from sequence %llu repeats or goes back, next undelivered is %llu", pe,
-                     s, (unsigned long long)seq, (unsigned long long)c->next);
-    if (off % PACKET_BEATS != 0)
-      return pe_fail("pe%d: stream %d packet begins at sequence %llu, beat %d of its segment", pe, s,
-                     (unsigned long long)seq, off);
-    if (c->gap_count && last_gap(c) >= seq)
-      return pe_fail("pe%d: stream %d packet from sequence %llu after a gap event from %llu", pe, s,
-                     (unsigned long long)seq, (unsigned long long)last_gap(c));
-    if (seq > c->next && !gap_seen(c, c->next))
-      return pe_fail("pe%d: stream %d packet from sequence %llu skips %llu beats from %llu with no gap event from %llu "
-                     "before it",
-                     pe, s, (unsigned long long)seq, (unsigned long long)(seq - c->next),
-                     (unsigned long long)c->next, (unsigned long long)c->next);
+    /* a packet that breaks a rule is still followed, so that one fault is reported once */
+    int rc = 0;
+    if (c->open) rc = pe_fail("pe%d: stream %d packet begins while another of the stream is open", pe, s);
+    else if (settle_abort(s, c)) rc = 1;
+    else if (seq < c->next)
+      rc = pe_fail("pe%d: stream %d packet from sequence %llu repeats or goes back, next undelivered is %llu", pe, s,
+                   (unsigned long long)seq, (unsigned long long)c->next);
+    else if (off % PACKET_BEATS != 0)
+      rc = pe_fail("pe%d: stream %d packet begins at sequence %llu, beat %d of its segment", pe, s,
+                   (unsigned long long)seq, off);
+    else if (c->gap_count && last_gap(c) >= seq)
+      rc = pe_fail("pe%d: stream %d packet from sequence %llu after a gap event from %llu", pe, s,
+                   (unsigned long long)seq, (unsigned long long)last_gap(c));
+    else if (seq > c->next && !gap_seen(c, c->next))
+      rc = pe_fail("pe%d: stream %d packet from sequence %llu skips %llu beats from %llu with no gap event from %llu "
+                   "before it",
+                   pe, s, (unsigned long long)seq, (unsigned long long)(seq - c->next), (unsigned long long)c->next,
+                   (unsigned long long)c->next);
     c->open = 1;
     c->open_pe = pe;
     c->open_first = seq;
     c->open_count = 0;
     c->open_after_gap = c->gap_count > 0;
     c->open_gap_before = last_gap(c);
+    if (rc) {
+      c->open_count = 1;
+      if (seq >= c->next) c->next = seq + 1;
+      if (last) c->open = 0;
+      return rc;
+    }
   } else {
-    if (!c->open || c->open_pe != pe)
-      return pe_fail("pe%d: stream %d beat without first outside a packet", pe, s);
-    if (seq != c->open_first + c->open_count)
-      return pe_fail("pe%d: stream %d packet from %llu holds sequence %llu as beat %llu", pe, s,
-                     (unsigned long long)c->open_first, (unsigned long long)seq,
-                     (unsigned long long)c->open_count);
+    if (!c->open || c->open_pe != pe) {
+      c->open = 1;
+      c->open_pe = pe;
+      c->open_first = seq;
+      c->open_count = last ? 0 : 1;
+      c->open_after_gap = c->gap_count > 0;
+      c->open_gap_before = last_gap(c);
+      if (last) c->open = 0;
+      return pe_fail("pe%d: stream %d beat of sequence %llu without first outside a packet", pe, s,
+                     (unsigned long long)seq);
+    }
+    if (seq != c->open_first + c->open_count) {
+      uint64_t held = c->open_first + c->open_count;
+      c->open_first = seq - c->open_count;
+      return pe_fail("pe%d: stream %d packet holds sequence %llu where %llu was next", pe, s, (unsigned long long)seq,
+                     (unsigned long long)held);
+    }
     if (off == 0)
       return pe_fail("pe%d: stream %d packet from %llu crosses into the segment of sequence %llu", pe, s,
                      (unsigned long long)c->open_first, (unsigned long long)seq);

@@ -90,6 +90,8 @@ class pe_engine;
   ctl_rec_t ctl_log[$];
   int preempt_at[MaxPacket];
   int preempt_last = 0;
+  longint unsigned idle_between[8];
+  longint unsigned last_bulk_at = 0;
 
   // private state
   int bulk_fifo = 0;
@@ -163,7 +165,7 @@ class pe_engine;
         gap_events++;
         if (m.src >= 8) fail($sformatf("gap event %016h for stream %0d", word, m.src));
         else if (crn_model_pe_gap(port, m.src, longint'(m.payload), m.tag) != 0)
-          fail(crn_model_pe_error());
+          tb_fail(crn_model_pe_error());
       end
       OpPortUp: ;
       default: fail($sformatf("unexpected message %s %016h", opcode_name(m.opcode), word));
@@ -189,6 +191,11 @@ class pe_engine;
       if (in_pkt && !side.first && side.stream != pkt_stream)
         fail($sformatf("bulk beat of stream %0d inside the packet of stream %0d", side.stream, pkt_stream));
     end
+    if (side.first && bulk_beats > 1) begin
+      longint unsigned idle = cycle - last_bulk_at - 1;
+      idle_between[idle > 7 ? 7 : idle]++;
+    end
+    last_bulk_at = cycle;
     if (side.first) begin
       in_pkt = 1;
       pkt_stream = side.stream;
@@ -209,7 +216,7 @@ class pe_engine;
     beat_log.push_back(r);
     if (crn_model_pe_flit(port, side.stream, data, side.first, side.last, side.abort) != 0) begin
       order_errors++;
-      fail(crn_model_pe_error());
+      tb_fail(crn_model_pe_error());
     end
     if (side.last && !side.abort) begin
       beats += pkt_beats;

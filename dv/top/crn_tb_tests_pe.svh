@@ -1,8 +1,10 @@
 // copies to the processing engines, streams by engine
 int copy_pe[A] = '{default: -1};
 
-// engines that free every entry at once and return credits after 0 to `delay` cycles
-function automatic void pe_live(int delay = 3);
+// engines that free every entry at once and return its credit `delay` cycles later at most. Two
+// full-rate copies on one link need the credit in the next cycle: a packet of 16 starts only with 16
+// credits held, and each extra cycle of delay costs a cycle per packet.
+function automatic void pe_live(int delay = 0);
   for (int e = 0; e < P; e++) begin
     pe_h[e].withhold = 0;
     pe_h[e].withhold_bulk = 0;
@@ -76,6 +78,12 @@ task automatic pe_finish(bit expect_events_done = 1, longint unsigned timeout = 
         s, PqShortPackets), crn_model_pe_query(s, PqUndelivered), crn_model_pe_query(s, PqGapEvents),
         crn_model_pe_query(s, PqAborts), crn_model_pe_query(s, PqMemDropped));
   end
+  for (int e = 0; e < P; e++)
+    $display(
+        "%s: pe%0d idle cycles between packets, 0 to 6 and more: %0d %0d %0d %0d %0d %0d %0d %0d",
+        test_name, e, pe_h[e].idle_between[0], pe_h[e].idle_between[1], pe_h[e].idle_between[2],
+        pe_h[e].idle_between[3], pe_h[e].idle_between[4], pe_h[e].idle_between[5],
+        pe_h[e].idle_between[6], pe_h[e].idle_between[7]);
   for (int e = 0; e < P; e++) begin
     if (expect_events_done)
       tb_check(pe_h[e].events_owed() == 0, $sformatf(
@@ -164,6 +172,7 @@ endfunction
 task automatic test_pe_full_rate();
   int copies[A] = '{0, -1, -1, 0, 1, -1, -1, 1};
   longint unsigned run = 24000;
+  int stalls = 2;
   pe_sample_t s0;
   pe_sample_t s1;
   void'($value$plusargs("run=%d", run));
@@ -176,7 +185,12 @@ task automatic test_pe_full_rate();
     acq_h[s].backlog_limit = 64;
     stream_start(s);
   end
-  for (int m = 0; m < M; m++) target_stalls(m, cycle, run + 4000);
+  void'($value$plusargs("stalls=%d", stalls));
+  if (stalls == 0) memory_mood(40, 120, 100, 1, 1);
+  for (int m = 0; m < M && stalls > 0; m++) begin
+    target_stalls(m, cycle, run + 4000);
+    if (stalls == 1) mem_h[m].stalls.delete();
+  end
   repeat (2000) @(posedge clk);
   s0 = pe_sample();
   repeat (run) @(posedge clk);
@@ -244,7 +258,7 @@ task automatic test_pe_slow();
            w0.delivered[3]));
 
   // pe0 recovers; every copy must be consistent at the end
-  pe_live(3);
+  pe_live();
   repeat (3000) @(posedge clk);
   pe_stop_streams(8'hff);
   wait_quiet();
