@@ -90,6 +90,8 @@ class pe_engine;
   ctl_rec_t ctl_log[$];
   int preempt_at[MaxPacket];
   int preempt_last = 0;
+  int short_split = 0;
+  bit pkt_preempted = 0;
   longint unsigned idle_between[8];
   longint unsigned last_bulk_at = 0;
 
@@ -138,6 +140,7 @@ class pe_engine;
     r.position = in_pkt ? pkt_beats : -1;
     ctl_log.push_back(r);
     if (in_pkt && pkt_beats < MaxPacket) preempt_at[pkt_beats]++;
+    if (in_pkt) pkt_preempted = 1;
     checks++;
     if (m.dst != NodeBits'(NodePe0 + port)) begin
       fail($sformatf("message %016h for node %0d", word, m.dst));
@@ -197,6 +200,7 @@ class pe_engine;
     end
     last_bulk_at = cycle;
     if (side.first) begin
+      pkt_preempted = 0;
       in_pkt = 1;
       pkt_stream = side.stream;
       pkt_beats = 0;
@@ -219,6 +223,7 @@ class pe_engine;
       tb_fail(crn_model_pe_error());
     end
     if (side.last && !side.abort) begin
+      if (pkt_beats < MaxPacket && pkt_preempted) short_split++;
       beats += pkt_beats;
       last_tx[side.stream] = longint'(data[63:0]);
     end

@@ -309,7 +309,8 @@ task automatic test_pe_preempt();
   // a stop from the module while the copy's packets are being preempted, part way into a segment
   begin
     longint unsigned limit = cycle + 5000;
-    while (((acq_h[other].tx - acq_h[other].arm_tx) % 64 < 21 || !pe_h[0].in_pkt) && cycle < limit)
+    while (((acq_h[other].tx - acq_h[other].arm_tx) % 64 < 16 ||
+            (acq_h[other].tx - acq_h[other].arm_tx) % 16 != 5 || !pe_h[0].in_pkt) && cycle < limit)
     @(posedge clk);
   end
   acq_h[other].send_barrier(0);
@@ -346,11 +347,12 @@ task automatic test_pe_preempt();
   pe_finish();
   pe_expect_whole(s, "pe_preempt");
   pe_expect_whole(other, "pe_preempt");
-  tb_check(crn_model_pe_query(s, PqShortPackets) + crn_model_pe_query(other, PqShortPackets) > 0,
-           "pe_preempt: no stop fell inside a packet, so no short packet was seen");
+  tb_check(crn_model_pe_query(s, PqShortPackets) > 0 && crn_model_pe_query(other, PqShortPackets) > 0,
+           "pe_preempt: a stop fell on a packet boundary, so a copy ended without a short packet");
+  tb_check(pe_h[0].short_split > 0, "pe_preempt: no control flit preempted the short packet after a stop");
   $display(
-      "pe_preempt: streams %0d and %0d to pe0, %0d control flits, %0d before a last beat, short packets %0d and %0d (stops at segment beats %0d and %0d)",
-      s, other, pe_h[0].ctl_flits, pe_h[0].preempt_last, crn_model_pe_query(s, PqShortPackets),
+      "pe_preempt: streams %0d and %0d to pe0, %0d control flits, %0d before a last beat, %0d inside a short packet, short packets %0d and %0d (stops at segment beats %0d and %0d)",
+      s, other, pe_h[0].ctl_flits, pe_h[0].preempt_last, pe_h[0].short_split, crn_model_pe_query(s, PqShortPackets),
       crn_model_pe_query(other, PqShortPackets), (crn_model_query(s, QAccepted) - crn_model_query(
       s, QArmSeq)) % 64, (crn_model_query(other, QAccepted) - crn_model_query(other, QArmSeq)) % 64);
 endtask
