@@ -212,11 +212,16 @@ reset_mid             Global reset in the middle of stream, requester, event and
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
                       without refresh-like stalls, then pe1 withholding ready.
-pe_copy               Eight streams at 96 Gb/s into memory with the stall profile of the      processing copies
-                      specification, four of them copied, two to each engine. No gap record
-                      is accepted, every copy must arrive whole, and each copy's rate at its
-                      engine is printed and must be at least 99% of the stream's.
-pe_slow               The copies of pe_copy without memory stalls. pe0 then frees one entry   target: 2% isolation for the
+pe_copy               Three streams on three memory ports with post-trigger stops, two copied  processing copies
+                      to pe0 and one to pe1, engines that free every entry at once. Every
+                      accepted beat reaches its engine once and in order, with no abort
+                      flit or gap event, and the rings are read back.
+pe_full_rate          Eight streams at 96 Gb/s into memory with the stall profile of the      processing copies at full rate
+                      specification, four of them copied, two to each engine, whose credits
+                      come back in the cycle after each flit. No gap record is accepted,
+                      every copy must arrive whole, and each copy's rate at its engine is
+                      printed and must be at least 99% of the stream's.
+pe_slow               The copies of pe_full_rate without memory stalls. pe0 then frees one entry   target: 2% isolation for the
                       every four cycles with credits late by up to 40 cycles, and then        engines
                       stalls and withholds its credits. Memory rates of all eight streams
                       and the rates of both copies to pe1, over 8,000-cycle windows, must
@@ -234,7 +239,7 @@ pe_r2                 Four copies, every module sending events to the host, pe0 
                       accesses take at most 24 switch cycles plus module time, a flush from
                       every module completes, host events are read back in order, pe1 keeps
                       taking events, and nothing is logged. pe0 then recovers and takes
-                      every event in order.
+                      every event in order. With ``+one_copy`` each engine carries one copy.
 pe_s3                 Two copied streams on two memory ports. One port stalls three times     S3
                       for 900 to 2,600 cycles, each stall starting at another beat of a
                       segment, so segments are cut short and dropped while the engines keep
@@ -243,8 +248,8 @@ pe_s3                 Two copied streams on two memory ports. One port stalls th
                       copy of the other stream must be whole.
 pe_babble             Four copies and all eight streams, then every module sending events to  control at its cap against the
                       the host and both engines at its cap. Memory rates of all streams and   processing copies
-                      the rates of the four copies must change by under 2%, and every copy
-                      must be whole.
+                      the rates of the copies must change by under 2%, and every copy must
+                      be whole. With ``+one_copy`` each engine carries one copy.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second

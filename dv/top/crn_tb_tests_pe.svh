@@ -358,12 +358,18 @@ task automatic test_pe_preempt();
 endtask
 
 // (4) design review R2 with the engines live: pe0 withholds credits while every module sends events
-// at its cap; register accesses, host events, pe1 events and flushes keep flowing
+// at its cap; register accesses, host events, pe1 events and flushes keep flowing. With +one_copy
+// each engine carries one copy instead of two.
 task automatic test_pe_r2();
   int copies[A] = '{0, -1, -1, 0, 1, -1, -1, 1};
   longint unsigned worst = 0;
   longint unsigned flush_worst = 0;
   longint unsigned pe1_events;
+  bit one_copy = $test$plusargs("one_copy");
+  if (one_copy) begin
+    copies[3] = -1;
+    copies[7] = -1;
+  end
   set_max_cycles(150000);
   pe_live();
   reset_dut();
@@ -419,7 +425,7 @@ task automatic test_pe_r2();
   wait_quiet();
   pe_finish();
   pe_expect_whole(4, "pe_r2");
-  pe_expect_whole(7, "pe_r2");
+  if (!one_copy) pe_expect_whole(7, "pe_r2");
 endtask
 
 // (5) design review S3: memory stalls until partial segments are discarded while pe0 keeps up
@@ -463,7 +469,8 @@ task automatic test_pe_s3();
       crn_model_pe_query(0, PqUndelivered));
 endtask
 
-// (6) every module babbling at its event cap: streams to memory and to the engines keep their rates
+// (6) every module babbling at its event cap: streams to memory and to the engines keep their rates,
+// with two copies per engine or, with +one_copy, one
 task automatic test_pe_babble();
   int copies[A] = '{0, -1, -1, 0, 1, -1, -1, 1};
   longint unsigned window = 8000;
@@ -471,7 +478,13 @@ task automatic test_pe_babble();
   pe_sample_t b1;
   pe_sample_t w0;
   pe_sample_t w1;
+  int mask = 8'h99;
   void'($value$plusargs("window=%d", window));
+  if ($test$plusargs("one_copy")) begin
+    copies[3] = -1;
+    copies[7] = -1;
+    mask = 8'h11;
+  end
   set_max_cycles(3 * window + 60000);
   pe_live();
   reset_dut();
@@ -492,7 +505,7 @@ task automatic test_pe_babble();
   w0 = pe_sample();
   repeat (window) @(posedge clk);
   w1 = pe_sample();
-  pe_compare("pe_babble", b0, b1, w0, w1, 8'h99, 0.02);
+  pe_compare("pe_babble", b0, b1, w0, w1, mask, 0.02);
   for (int e = 0; e < P; e++)
     $display("pe_babble: pe%0d took %.4f control flits per cycle while every module babbled (make test)", e,
              rate_of(w0.events[e], w1.events[e], w1.at - w0.at));
