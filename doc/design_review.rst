@@ -122,9 +122,13 @@ Second review
        reader ahead of the write position.
      - major
      - The processing reader takes only completely stored segments, plus the last partial one after
-       a stop, and the engine gets a gap event for every run of undelivered beats.
+       a stop, and every dropped or abandoned beat of a copied segment is covered by exactly one
+       gap event.
      - top-level pe_s3: stalls that drop segments part way through while pe0 keeps up, with no
-       beat of a dropped segment at the engine and a gap event for every run
+       beat of a dropped segment at the engine and a gap event for every run. Unit test
+       crn_xbar_pe: every sent beat must belong to a completely stored copied segment, under
+       memory stalls that cut and drop segments; a copy of the reader that took a segment still
+       being stored failed at once. Top-level pe_copy and pe_withhold
    * - S4
      - The trigger mark is only a flag, so the trigger record can pair one trigger's beat with
        another trigger's timestamp.

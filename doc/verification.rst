@@ -212,10 +212,10 @@ reset_mid             Global reset in the middle of stream, requester, event and
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
                       without refresh-like stalls, then pe1 withholding ready.
-pe_copy               Three streams on three memory ports with post-trigger stops, two copied  processing copies
-                      to pe0 and one to pe1, engines that free every entry at once. Every
-                      accepted beat reaches its engine once and in order, with no abort
-                      flit or gap event, and the rings are read back.
+pe_copy               Three streams at 96 Gb/s copied to the engines, two of them to pe0,     processing copy, S3
+                      engines returning credits at once. Every accepted beat reaches its
+                      engine once and in order in completed packets, with no abort and no
+                      gap event, and the rings read back.
 pe_full_rate          Eight streams at 96 Gb/s into memory with the stall profile of the      processing copies at full rate
                       specification, four of them copied, two to each engine, whose credits
                       come back in the cycle after each flit. No gap record is accepted,
@@ -250,6 +250,11 @@ pe_babble             Four copies and all eight streams, then every module sendi
                       the host and both engines at its cap. Memory rates of all streams and   processing copies
                       the rates of the copies must change by under 2%, and every copy must
                       be whole. With ``+one_copy`` each engine carries one copy.
+pe_withhold           The same with pe0 withholding its credits for 3,000 cycles and every    processing copy best effort,
+                      module sending 40 events to each engine. pe1 gets every beat of its     events to the engines
+                      stream and no gap event, pe0 gets gap events and its delivered beats
+                      in order, every event reaches its engine once and in order per
+                      module, and the rings read back.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -383,9 +388,10 @@ Not covered
 The containment sequence and the port resets are not built, so no test covers them. A protocol
 break is only checked to be logged and ``port_rst_no`` is checked to stay high. The requirement's
 corner case of containment with reads outstanding on all four memory ports waits for containment,
-and so does the fencing of a processing port. The tests of the processing egress do not check the
-scheduling rules cycle by cycle (bucket levels, the order of two contexts, which slots are open to
-control flits), nor that a started packet never waits for a credit. They check the outcome at the
-engine and the rates. A completion seen in ``STREAM_DONE`` is
+and so does the fencing of a processing port. The top-level tests of the processing egress do not
+check the scheduling rules cycle by cycle (bucket levels, the order of two contexts, which slots
+are open to control flits). They check the outcome at the engine and the rates. The scheduling
+rules are checked by the unit test of the processing egress (``dv/unit/crn_xbar_pe``), described
+in "Careen-SW interface specification" under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.

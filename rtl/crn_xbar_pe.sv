@@ -78,6 +78,9 @@ module crn_xbar_pe
   logic pkt_abort_q;
   logic tie_q;
 
+  // the link is free for a new packet from the cycle its last flit goes
+  logic pkt_end;
+
   // contexts that may start a packet, larger backlog first, ties alternate
   logic [Contexts-1:0] want;
   logic [Contexts-1:0] eligible;
@@ -99,8 +102,8 @@ module crn_xbar_pe
     assign ctx_backlog[c] = backlog_i[stream];
     assign want[c] = ctx_i[c].valid && pkt_ready_i[stream] && (pkt_port_i[stream] == 1'(Port));
     assign backlogged[c] = want[c] || (ctx_i[c].valid && pkt_active_q && (pkt_stream_q == stream));
-    assign eligible[c] = want[c] && run && !pkt_active_q &&
-        (bucket_q[c] >= BucketBits'(ctx_len[c])) && (bulk_credit_q >= CreditBits'(ctx_len[c]));
+    assign eligible[c] = want[c] && run && (!pkt_active_q || pkt_end) &&
+        (bucket_q[c] >= BucketBits'(ctx_len[c])) && (bulk_credit_q != '0);
   end
 
   always_comb begin
@@ -153,6 +156,7 @@ module crn_xbar_pe
   logic [Requests-1:0] ctl_request;
   logic [Requests-1:0] ctl_grant;
   logic ctl_open;
+  logic msg_space;
   crn_ctl_msg_t ctl_msg;
 
   assign ctl_open = run && (ctl_credit_q != '0) && !(cal_valid_i && backlogged[cal_ctx_i]);
@@ -162,8 +166,34 @@ module crn_xbar_pe
         !(pkt_active_q && (pkt_stream_q == StreamBits'(s)));
     assign gap_ready_o[s] = ctl_grant[s];
   end
-  assign ctl_request[Streams] = ctl_open && msg_valid_i;
-  assign msg_ready_o = ctl_grant[Streams] || (msg_valid_i && !run);
+  // messages wait in a small fifo, so the control network's ready does not depend on this
+  // cycle's link decision
+  localparam int unsigned MsgDepth = 2;
+  localparam int unsigned MsgWidth = $bits(crn_ctl_msg_t);
+
+  logic msg_here;
+  crn_ctl_msg_t msg_head;
+  logic [$clog2(MsgDepth+1)-1:0] msg_count;
+
+  crn_fifo #(
+      .Width(MsgWidth),
+      .Depth(MsgDepth),
+      .Ram  (1'b0)
+  ) u_msg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (!run),
+      .push_valid_i(msg_valid_i && run),
+      .push_ready_o(msg_space),
+      .push_data_i (msg_i),
+      .pop_valid_o (msg_here),
+      .pop_ready_i (ctl_grant[Streams]),
+      .pop_data_o  (msg_head),
+      .count_o     (msg_count)
+  );
+
+  assign ctl_request[Streams] = ctl_open && msg_here;
+  assign msg_ready_o = msg_space || !run;
 
   crn_ctl_net_arb #(
       .Count(Requests)
@@ -176,7 +206,7 @@ module crn_xbar_pe
   );
 
   always_comb begin
-    ctl_msg = ctl_grant[Streams] ? msg_i : '0;
+    ctl_msg = ctl_grant[Streams] ? msg_head : '0;
     for (int unsigned s = 0; s < Streams; s++) begin
       if (ctl_grant[s]) begin
         ctl_msg.opcode = OpGapEvent;
@@ -193,12 +223,13 @@ module crn_xbar_pe
   // bulk flits of the packet in progress, a control flit goes first
   logic beat_here;
   logic abort_flit;
-  logic pkt_end;
+  logic bulk_open;
   logic [DataBits-1:0] beat_data;
 
   assign beat_here = beat_valid_i[pkt_stream_q];
-  assign abort_flit = pkt_active_q && pkt_abort_q && (pkt_sent_q != '0) && run && !send_ctl;
-  assign send_bulk = (pkt_active_q && !pkt_abort_q && beat_here && run && !send_ctl) || abort_flit;
+  assign bulk_open = run && !send_ctl && (bulk_credit_q != '0);
+  assign abort_flit = pkt_active_q && pkt_abort_q && (pkt_sent_q != '0) && bulk_open;
+  assign send_bulk = (pkt_active_q && !pkt_abort_q && beat_here && bulk_open) || abort_flit;
   assign pkt_end = pkt_active_q && (!run || (pkt_abort_q && (pkt_sent_q == '0)) || abort_flit ||
       (send_bulk && (pkt_sent_q + 1'b1 == pkt_len_q)));
 
@@ -310,7 +341,7 @@ module crn_xbar_pe
   for (genvar s = 0; s < Streams; s++) begin : gen_quiet
     assign gap_here[s] = gap_valid_i[s] && (gap_port_i[s] == 1'(Port));
   end
-  assign quiet_o = !pkt_active_q && !valid_q && (gap_here == '0);
+  assign quiet_o = !pkt_active_q && !valid_q && (gap_here == '0) && !msg_here;
 
 `ifndef SYNTHESIS
   initial begin
@@ -336,7 +367,7 @@ module crn_xbar_pe
       pkt_active_q |-> pkt_sent_q < pkt_len_q && pkt_len_q != '0 &&
       32'(pkt_len_q) <= MaxBurstBeats);
   start_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !pkt_active_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !pkt_active_q || pkt_end);
   start_covered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start |-> start_len != '0 && bucket_q[pick] >= BucketBits'(start_len));
@@ -348,6 +379,8 @@ module crn_xbar_pe
       msg_valid_i && !msg_ready_o |=> msg_valid_i && $stable(
       msg_i
   ));
+  msg_fifo_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(msg_count) <= MsgDepth);
   for (genvar c = 0; c < Contexts; c++) begin : gen_bucket_sva
     bucket_capped :
     assert property (@(posedge clk_i) disable iff (!rst_ni) bucket_q[c] <= BucketMax);

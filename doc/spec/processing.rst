@@ -43,9 +43,9 @@ on ``pe_credit_i.bulk`` or ``pe_credit_i.ctl`` adds one credit to its lane, and 
 credit of its lane, the abort flit included. A credit pulse in cycle t can be used by a flit on the
 link from cycle t+2. An engine may advertise at most 16 credits per lane. A pulse that arrives
 while the switch holds 16 credits of that lane and sends no flit of it in that cycle is not
-counted, and is reported as a credit overflow (see `Processing link checks`_). A packet of L
-beats is started only while the switch holds at least L bulk credits, so a started packet never
-waits for a credit.
+counted, and is reported as a credit overflow (see `Processing link checks`_). Every bulk flit
+waits for a bulk credit, so an engine that withholds credits holds back the packet in progress,
+and the stream's writer then abandons the segment as it needs the space.
 
 Scheduling
 ~~~~~~~~~~
@@ -53,17 +53,18 @@ Scheduling
 Each processing link has a 64-slot calendar and a credit bucket per circuit context, built and
 run as for a memory port (see `Calendars and egress scheduling`_): a slot adds one beat to its
 context's bucket, up to 256, and a packet of L beats takes L beats from it. A packet of a context
-may start when no packet is in progress on the link, its stream's reader has a packet ready for
-this link, its bucket plus 4 is at least L, and the link holds at least L bulk credits. When both
+may start when no packet is in progress on the link, or in the cycle in which the packet in
+progress sends its last flit, while its stream's reader has a packet ready for this link, its
+bucket plus 4 is at least L, and the link holds at least one bulk credit. When both
 contexts may start, the one whose stream has more beats stored behind its oldest undelivered
 beat goes first, and equal counts alternate, starting with context 0 after reset. Slots of a
 context that has nothing to send are not kept, apart from what its bucket holds.
 
-The reader reads the beats of its current segment ahead of the packets, in cycles in which the
-memory reader does not read the segment buffer, into a staging buffer of 16 beats. A packet is
-ready once all its beats are read, so its flits follow at one per cycle from the cycle after it
-starts, apart from control flits that preempt it and the first flit, which can wait a few cycles
-for the staging buffer. A link sends at most one flit per cycle.
+The reader reads the beats of its current segment ahead of the packets, and of the next segment
+when that one is copied and completely stored, into a staging buffer of 32 beats, in cycles in
+which the memory reader does not read the segment buffer. A packet is ready once all its beats
+are read, so its flits follow at one per cycle from the cycle after it starts, except where
+control flits preempt it or a bulk credit is missing. A link sends at most one flit per cycle.
 
 Control flits
 ~~~~~~~~~~~~~
@@ -75,7 +76,9 @@ and the gap events of the streams copied to this engine. The two kinds take turn
 when both wait, and gap events of different streams also take turns.
 
 A control flit is sent in a cycle in which the link holds a control credit and the calendar slot
-of that cycle is not owned by a backlogged context. A context is backlogged while a packet of its
+of that cycle is not owned by a backlogged context. Every flit is decided one cycle before it is
+on the link, so this cycle and its slot are those before the flit's cycle, and the calendar is at
+slot n mod 64 in the n-th cycle after reset, as a memory port's. A context is backlogged while a packet of its
 stream is in progress on the link or its stream's reader has a packet ready for the link. In
 every other cycle a waiting control flit goes ahead of a bulk flit, so it can preempt a packet at
 any beat boundary, including directly before its last beat. The engine keeps the interrupted
@@ -89,17 +92,17 @@ Abandoned segments and aborted packets
 The reader works on one segment at a time, its oldest copied segment that is not yet delivered in
 full. It abandons that segment while it still has undelivered beats:
 
-#. in a cycle in which the next beat it has to read into its staging buffer is 256 beats behind
-   the next write position and the memory reader has already read it, so that the writer's next
-   beat takes its entry;
+#. in a cycle in which the oldest undelivered beat of the segment is a full segment buffer
+   (256 beats) behind the next write position and the memory reader has already read it, so
+   that the writer's next beat takes its entry;
 #. in a cycle in which the reader holds 8 segments and dropped runs, to make room for the next;
 #. in every cycle in which its processing port is fenced.
 
 A packet of the abandoned segment that has started and has not sent its last flit ends at once.
 If at least one of its flits was sent, it ends with an abort flit (``abort``, ``last`` and the
 stream set, ``first`` clear). If none was sent, it ends without a flit. The engine must discard
-every beat of an aborted packet. No further beat of the abandoned segment is sent, including
-beats already in the staging buffer. A packet whose last flit is sent in the cycle of the
+every beat of an aborted packet. No further beat of the abandoned segment is sent, and the staging
+buffer is emptied. A packet whose last flit is sent in the cycle of the
 abandonment is delivered.
 
 Gap events
@@ -154,3 +157,47 @@ events, and gap events and control messages for the engine are dropped. While th
 cleared, the link's credit counts, credit buckets and packet state return to their reset values,
 and the engine advertises its credits again after its reset. The egress reports the port quiet while no
 packet is in progress on the link and no stream holds a gap event for it.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The unit test of the processing egress (``dv/unit/crn_xbar_pe``, run by ``make test`` with seeds 1
+and 2, seed 3 from a random initial state of ``crn_xbar_pe``, and seed 4 with ``CrnCfgReduced``)
+runs three segment buffers with their processing readers and both link schedulers. A model of the
+stream stage stores, drops and cuts segments as the specification gives, a memory reader paced
+like a circuit of 27 slots stalls at random, each engine returns credits or withholds them, and
+the control network's side sends numbered messages. Streams 0 and 1 are copied to pe0, stream 2 to
+pe1, each at 96 Gb/s (5 beats in 12 cycles) with a context of 27 slots. The checker is written
+from this section. On every flit it checks the flit format, the packet rules, the credit count,
+that a beat is the right beat of a completely stored copied segment, the order of delivered beats,
+that no control flit takes a slot of a circuit with a packet in progress, and the order and
+payload of gap events. At the end it checks that every copied beat was delivered once or covered
+by exactly one gap event, and that every message arrived once and in order.
+
+==========================================  ===================================================
+Phase (20,000 cycles each)                  Result, seed 1
+==========================================  ===================================================
+engines return credits at once, messages    1,550 packets on both links, no abort and no gap
+at 5% of each link                          event, so two copies at 96 Gb/s share one link
+engines withhold credits for about 250      aborts and gap events, no error
+cycles at a time, stops, copy changes
+memory stalls                               cut and dropped segments reported by gap events
+all of it, messages at 40% of each link     no error
+pe1 fenced under traffic, cleared           no flit while fenced, quiet, flits again after
+==========================================  ===================================================
+
+The test was also run by hand on copies of the design with one deliberate test bug each, none of
+which is in the design. Each was caught by the checker named.
+
+=================================================================  ================================
+Deliberate test bug                                                Caught by
+=================================================================  ================================
+a control flit may take any slot                                   slot of a backlogged circuit
+the reader takes a segment that is still being stored              segment not copied whole
+an abort flit with ``first`` set                                   malformed abort flit
+a gap event for every loss, without merging into the waiting one   undelivered beat without a gap
+a run begins at the packet that completes as its segment is        gap event out of order
+abandoned
+no abandonment when the writer reaches the oldest undelivered      gap event out of order, packet
+beat                                                               start
+=================================================================  ================================

@@ -82,6 +82,8 @@ class pe_engine;
   longint unsigned beats_of[8];
   longint unsigned events_of[8];
   longint unsigned gap_events = 0;
+  longint unsigned events = 0;
+  crn_ctl_msg_t event_msgs[$];
   longint unsigned aborts = 0;
   longint unsigned beats = 0;
   longint last_tx[8] = '{default: -1};
@@ -152,17 +154,18 @@ class pe_engine;
           fail($sformatf("event %016h from node %0d, which is no module", word, m.src));
           return;
         end
-        events_of[m.src]++;
+        events++;
+        event_msgs.push_back(m);
         if (!check_events) return;
-        if (acq_h[m.src].event_sent[1+port].size() == 0) begin
-          fail($sformatf("event %016h from module %0d, which sent none to this engine", word, m.src));
+        if (acq_h[m.src].event_sent[1+port].size() <= events_of[m.src]) begin
+          fail($sformatf("event %016h from module %0d, which sent only %0d to this engine", word, m.src,
+                         acq_h[m.src].event_sent[1+port].size()));
           return;
         end
-        begin
-          logic [63:0] sent = acq_h[m.src].event_sent[1+port].pop_front();
-          if (word != sent)
-            fail($sformatf("event %016h from module %0d, expected %016h next", word, m.src, sent));
-        end
+        if (word != acq_h[m.src].event_sent[1+port][events_of[m.src]])
+          fail($sformatf("event %016h from module %0d, expected %016h next", word, m.src,
+                         acq_h[m.src].event_sent[1+port][events_of[m.src]]));
+        events_of[m.src]++;
       end
       OpGapEvent: begin
         gap_events++;
@@ -303,7 +306,7 @@ class pe_engine;
   // events from modules still owed to this engine
   function int events_owed();
     int n = 0;
-    for (int p = 0; p < 8; p++) n += acq_h[p].event_sent[1+port].size();
+    for (int p = 0; p < 8; p++) n += acq_h[p].event_sent[1+port].size() - int'(events_of[p]);
     return n;
   endfunction
 
