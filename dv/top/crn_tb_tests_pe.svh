@@ -5,6 +5,7 @@ int copy_pe[A] = '{default: -1};
 // full-rate copies on one link need the credit in the next cycle: a packet of 16 starts only with 16
 // credits held, and each extra cycle of delay costs a cycle per packet.
 function automatic void pe_live(int delay = 0);
+  void'($value$plusargs("credit_delay=%d", delay));
   for (int e = 0; e < P; e++) begin
     pe_h[e].withhold = 0;
     pe_h[e].withhold_bulk = 0;
@@ -293,13 +294,23 @@ task automatic test_pe_preempt();
   stream_start(s);
   stream_start(other);
   for (int p = 0; p < A; p++) acq_h[p].event_left[1] = 1 << 30;
+  // the packets keep one phase against the calendar at a steady rate, so the rates change in turn
   begin
     longint unsigned start = cycle;
+    int rates[4] = '{5, 4, 3, 2};
+    int turn = 0;
     do begin
       repeat (500) @(posedge clk);
       missing = 0;
       for (int k = 1; k < 16; k++) if (pe_h[0].preempt_at[k] == 0) missing = 1;
+      if ((cycle - start) / 5000 != turn) begin
+        turn = int'((cycle - start) / 5000);
+        acq_h[s].rate_num = rates[turn % 4];
+        acq_h[other].rate_num = rates[(turn + 1) % 4];
+      end
     end while ((missing || pe_h[0].preempt_last == 0) && cycle - start < 40000);
+    acq_h[s].rate_num = 5;
+    acq_h[other].rate_num = 5;
   end
   for (int k = 1; k < 16; k++)
     tb_check(pe_h[0].preempt_at[k] > 0, $sformatf(
@@ -334,11 +345,18 @@ task automatic test_pe_preempt();
   end
   acq_h[s].pkt_min = 40;
   acq_h[s].pkt_max = 40;
-  while ((acq_h[s].tx - acq_h[s].arm_tx) % 64 > 8) @(posedge clk);
-  acq_h[s].ctl_pos = 20;
-  acq_h[s].send_ctl(make_msg(OpEvent, s, NodePe0, 0, 44'hfff), ClsEventPe0);
-  while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
-  acq_h[s].ctl_pos = 30;
+  begin
+    // the stop lands near beat 30 of a 40-beat packet, off a multiple of 16 in its segment
+    longint unsigned limit = cycle + 5000;
+    longint unsigned phase;
+    while (!(acq_h[s].in_pkt && acq_h[s].pkt_len == 40 && acq_h[s].pkt_sent < 8) && cycle < limit)
+    @(posedge clk);
+    phase = (acq_h[s].tx - longint'(acq_h[s].pkt_sent) - acq_h[s].arm_tx) % 64;
+    acq_h[s].ctl_pos = 20;
+    acq_h[s].send_ctl(make_msg(OpEvent, s, NodePe0, 0, 44'hfff), ClsEventPe0);
+    while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
+    acq_h[s].ctl_pos = (phase + 30) % 16 == 0 ? 31 : 30;
+  end
   acq_h[s].send_barrier(0);
   while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
   acq_h[s].ctl_pos = -1;
