@@ -218,7 +218,7 @@ pe_copy               Three streams at 96 Gb/s copied to the engines, two of the
                       gap event, and the rings read back.
 pe_full_rate          Eight streams at 96 Gb/s into memory with the stall profile of the      processing copies at full rate
                       specification, four of them copied, two to each engine, whose credits
-                      come back in the cycle after each flit. No gap record is accepted,
+                      come back 0 to 3 cycles after each flit. No gap record is accepted,
                       every copy must arrive whole, and each copy's rate at its engine is
                       printed and must be at least 99% of the stream's.
 pe_slow               The copies of pe_full_rate without memory stalls. pe0 then frees one entry   target: 2% isolation for the

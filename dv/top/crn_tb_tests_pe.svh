@@ -1,10 +1,8 @@
 // copies to the processing engines, streams by engine
 int copy_pe[A] = '{default: -1};
 
-// engines that free every entry at once and return its credit `delay` cycles later at most. Two
-// full-rate copies on one link need the credit in the next cycle: a packet of 16 starts only with 16
-// credits held, and each extra cycle of delay costs a cycle per packet.
-function automatic void pe_live(int delay = 0);
+// engines that free every entry at once and return its credit up to `delay` cycles later
+function automatic void pe_live(int delay = 3);
   void'($value$plusargs("credit_delay=%d", delay));
   for (int e = 0; e < P; e++) begin
     pe_h[e].withhold = 0;
