@@ -34,7 +34,8 @@ First review
        exempt from the token bucket and their credit comes with the request.
      - top-level modreg: every module at its event cap, pe0 withholding credits, 12 switch cycles
        per register access. top-level pe_r2: the same with both engines live and pe0 stalled,
-       with flushes from every module, host and pe1 events flowing and nothing logged
+       12 switch cycles per register access, a flush from every module completing within 145
+       cycles, host and pe1 events flowing and nothing logged
    * - R3
      - Moving a running stream to another memory port strands its backlog on the old port or
        completes a flush early.
@@ -125,7 +126,8 @@ Second review
        a stop, and every dropped or abandoned beat of a copied segment is covered by exactly one
        gap event.
      - top-level pe_s3: stalls that drop segments part way through while pe0 keeps up, with no
-       beat of a dropped segment at the engine and a gap event for every run. Unit test
+       beat of a dropped segment at the engine and a gap event for every run (1,280 and 1,536
+       beats dropped, 20 and 24 gap events). Unit test
        crn_xbar_pe: every sent beat must belong to a completely stored copied segment, under
        memory stalls that cut and drop segments; a copy of the reader that took a segment still
        being stored failed at once. Top-level pe_copy and pe_withhold

@@ -291,6 +291,18 @@ host and pe0 while pe1 withholds ready         neither lowered by 2% or     host
                                                under 2%                     the two from 0.663 to 0.646 and
                                                                             from 0.662 to 0.638 (see known
                                                                             issues)
+copy rate at the engine, two copies of 96 Gb/s  not given (the test asks    0.4160 to 0.4164 beats per       pe_full_rate
+per engine, memory stall profile               99% of 0.4167 beats per      cycle, no gap event
+                                               cycle)
+memory streams and pe1's copies while pe0 is   under 2%                     memory at most 0.06%, pe1's      pe_slow
+slow and while it is stalled                                                copies at most 0.39%
+memory streams and copies with every module    under 2%                     memory at most 0.06%, copies at  pe_babble
+sending events at its cap                                                   most 0.45%
+switch cycles of a module register access      24 cycles plus module time   12 cycles                        pe_r2
+with pe0 stalled and every module at its event
+cap
+beats of dropped segments reaching the engine  none                         none, 1,280 and 1,536 beats      pe_s3
+                                                                            dropped, 20 and 24 gap events
 =============================================  ===========================  ===============================  ============
 
 Known issues
