@@ -101,7 +101,8 @@ per source                                             for one, host events are 
                                                        in order per module, completions are matched to
                                                        their barriers.
 Credits conserved per lane                             A credit returned beyond the advertised count, a
-                                                       message sent to a module without a credit, and a
+                                                       message sent to a module without a credit, a
+                                                       flit sent to an engine without a credit, and a
                                                        lane not back at its full count at the end fail.
 A flush never completes ahead of an unacknowledged      At every stop and flush completion every covered
 write                                                  beat, on whichever port, must be acknowledged.
