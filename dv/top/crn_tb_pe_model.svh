@@ -98,6 +98,8 @@ class pe_engine;
   longint unsigned last_bulk_at = 0;
 
   // private state
+  longint unsigned bulk_pulses[$];
+  longint unsigned ctl_pulses[$];
   int bulk_fifo = 0;
   int ctl_fifo = 0;
   longint unsigned bulk_due[$];
@@ -116,6 +118,8 @@ class pe_engine;
     ctl_left = ctl_credits;
     bulk_held = 0;
     ctl_held = 0;
+    bulk_pulses.delete();
+    ctl_pulses.delete();
     bulk_fifo = 0;
     ctl_fifo = 0;
     bulk_due.delete();
@@ -127,6 +131,19 @@ class pe_engine;
 
   function void fail(string msg);
     tb_fail($sformatf("pe%0d: %s", port, msg));
+  endfunction
+
+  // a pulse driven after this step is on the link in the next cycle and can carry a flit two cycles
+  // after that, which this model samples three steps on
+  function void take_credit(ref longint unsigned pulses[$], input string lane);
+    if (pulses.size() == 0) begin
+      fail($sformatf("%s flit without a credit", lane));
+      return;
+    end
+    if (pulses[0] + 3 > cycle)
+      fail($sformatf("%s flit %0d cycles after the pulse of its credit, before the credit can be used",
+                     lane, cycle - pulses[0] - 1));
+    void'(pulses.pop_front());
   endfunction
 
   function longint unsigned credit_delay();
@@ -248,8 +265,8 @@ class pe_engine;
       flits++;
       if (side.ctl) begin
         ctl_flits++;
-        if (ctl_held <= 0) fail($sformatf("control flit %016h without a credit", data[63:0]));
-        else ctl_held--;
+        take_credit(ctl_pulses, "control");
+        ctl_held = ctl_pulses.size();
         if (!side.first || !side.last || side.abort || side.stream != 0 || data[511:64] != '0)
           fail($sformatf("control flit with first %0d last %0d abort %0d stream %0d, data %0s",
                          side.first, side.last, side.abort, side.stream,
@@ -258,8 +275,8 @@ class pe_engine;
         take_message(data[63:0]);
       end else begin
         bulk_beats++;
-        if (bulk_held <= 0) fail($sformatf("bulk beat of stream %0d without a credit", side.stream));
-        else bulk_held--;
+        take_credit(bulk_pulses, "bulk");
+        bulk_held = bulk_pulses.size();
         bulk_fifo++;
         take_beat(data, side);
       end
@@ -290,13 +307,15 @@ class pe_engine;
     if (!withhold && !withhold_bulk && bulk_left > 0) begin
       credit.bulk = 1'b1;
       bulk_left--;
-      bulk_held++;
+      bulk_pulses.push_back(cycle);
     end
     if (!withhold && !withhold_ctl && ctl_left > 0) begin
       credit.ctl = 1'b1;
       ctl_left--;
-      ctl_held++;
+      ctl_pulses.push_back(cycle);
     end
+    bulk_held = bulk_pulses.size();
+    ctl_held = ctl_pulses.size();
     if (bulk_credits <= MaxCredits && bulk_held + bulk_fifo > MaxCredits)
       fail($sformatf("engine model holds %0d bulk entries and credits", bulk_held + bulk_fifo));
     if (ctl_credits <= MaxCredits && ctl_held + ctl_fifo > MaxCredits)
