@@ -338,6 +338,10 @@ preemption                A control flit directly before the last beat of a pack
                           inside a packet
 requester bursts          Burst type, size and alignment, reads and writes
 memory order              A write response out of request order, read data interleaved across IDs
+processing link           Position of a control flit inside a bulk packet (between packets, after
+                          beats 1 to 15) crossed with its kind (module event, gap event); packet
+                          ends (16 beats, short after a stop, aborted), and a short packet with a
+                          control flit inside it
 ========================  ======================================================================
 
 Readings of the specification

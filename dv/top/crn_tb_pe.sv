@@ -11,12 +11,46 @@ module crn_tb_pe #(
   import crn_pkg::*;
   import crn_tb_pkg::*;
 
+  // control flit position inside a packet, and the ends of packets
+  int position;
+  int kind;
+  int packet_end;
+  bit short_split;
+
+  covergroup cg_pe_link;
+    cp_position: coverpoint position {
+      bins between_packets = {-1};
+      bins after_beat[] = {[1 : 15]};
+    }
+    cp_kind: coverpoint kind {bins event_msg = {0}; bins gap_event = {1};}
+    cx_position_kind: cross cp_position, cp_kind;
+  endgroup
+
+  covergroup cg_pe_packet;
+    cp_end: coverpoint packet_end {bins full = {0}; bins short_after_stop = {1}; bins aborted = {2};}
+    cp_short_split: coverpoint short_split {bins hit = {1};}
+  endgroup
+
+  cg_pe_link link_cg = new();
+  cg_pe_packet packet_cg = new();
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pe_h[Port].reset();
       credit_o <= '0;
     end else begin
       crn_pe_credit_t credit;
+      if (valid_i && side_i.ctl) begin
+        crn_ctl_msg_t m = data_i[63:0];
+        position = pe_h[Port].in_pkt ? pe_h[Port].pkt_beats : -1;
+        kind = m.opcode == OpGapEvent;
+        link_cg.sample();
+      end
+      if (valid_i && !side_i.ctl && side_i.last) begin
+        packet_end = side_i.abort ? 2 : (pe_h[Port].pkt_beats + 1 < 16 ? 1 : 0);
+        short_split = !side_i.abort && pe_h[Port].pkt_beats + 1 < 16 && pe_h[Port].pkt_preempted;
+        packet_cg.sample();
+      end
       pe_h[Port].step(valid_i, data_i, side_i, credit);
       credit_o <= credit;
     end
