@@ -49,7 +49,7 @@ task automatic pe_stop_streams(int mask);
 endtask
 
 // wait for every copy to be sent out, then check what each engine saw against the model
-task automatic pe_finish(bit expect_events_done = 1, longint unsigned timeout = 30000);
+task automatic pe_finish(longint unsigned timeout = 30000);
   longint unsigned start = cycle;
   longint unsigned last_flit = cycle;
   longint unsigned flits = 0;
@@ -84,9 +84,8 @@ task automatic pe_finish(bit expect_events_done = 1, longint unsigned timeout = 
         pe_h[e].idle_between[3], pe_h[e].idle_between[4], pe_h[e].idle_between[5],
         pe_h[e].idle_between[6], pe_h[e].idle_between[7]);
   for (int e = 0; e < P; e++) begin
-    if (expect_events_done)
-      tb_check(pe_h[e].events_owed() == 0, $sformatf(
-               "pe%0d: %0d module events sent to it were never delivered", e, pe_h[e].events_owed()));
+    tb_check(pe_h[e].events_owed() == 0, $sformatf(
+             "pe%0d: %0d module events sent to it were never delivered", e, pe_h[e].events_owed()));
     if (!pe_h[e].withhold && !pe_h[e].stall) begin
       repeat (pe_h[e].delay_max + 4) @(posedge clk);
       tb_check(pe_h[e].bulk_held == pe_h[e].bulk_credits && pe_h[e].ctl_held == pe_h[e].ctl_credits,
@@ -123,7 +122,7 @@ endfunction
 typedef struct {
   longint unsigned at;
   longint unsigned written[A];
-  longint unsigned delivered[A];
+  longint unsigned received[A];
   longint unsigned events[P];
 } pe_sample_t;
 
@@ -132,7 +131,7 @@ function automatic pe_sample_t pe_sample();
   r.at = cycle;
   for (int s = 0; s < A; s++) begin
     r.written[s] = crn_model_query(s, QWritten);
-    r.delivered[s] = pe_h[0].beats_of[s] + pe_h[1].beats_of[s];
+    r.received[s] = pe_h[0].beats_of[s] + pe_h[1].beats_of[s];
   end
   for (int e = 0; e < P; e++) r.events[e] = pe_h[e].ctl_flits;
   return r;
@@ -155,8 +154,8 @@ function automatic void pe_compare(string label, pe_sample_t b0, pe_sample_t b1,
              "%s: stream %0d memory rate %.4f against %.4f, a change of %.2f%%", label, s, now, base,
              100.0 * change));
     if (mask[s]) begin
-      base = rate_of(b0.delivered[s], b1.delivered[s], b1.at - b0.at);
-      now = rate_of(w0.delivered[s], w1.delivered[s], w1.at - w0.at);
+      base = rate_of(b0.received[s], b1.received[s], b1.at - b0.at);
+      now = rate_of(w0.received[s], w1.received[s], w1.at - w0.at);
       change = base > 0 ? (now - base) / base : 0;
       $display("%s: stream %0d at pe%0d %.4f beats per cycle, baseline %.4f, change %.2f%% (make test)",
                label, s, copy_pe[s], now, base, 100.0 * change);
@@ -184,6 +183,7 @@ task automatic test_pe_full_rate();
     acq_h[s].backlog_limit = 64;
     stream_start(s);
   end
+  // +stalls=0 gives no stall, 1 refresh-like stalls only, 2 the stall profile of the specification
   void'($value$plusargs("stalls=%d", stalls));
   if (stalls == 0) memory_mood(40, 120, 100, 1, 1);
   for (int m = 0; m < M && stalls > 0; m++) begin
@@ -199,7 +199,7 @@ task automatic test_pe_full_rate();
   wait_quiet();
   pe_finish();
   for (int s = 0; s < A; s++) begin
-    real rate = rate_of(s0.delivered[s], s1.delivered[s], s1.at - s0.at);
+    real rate = rate_of(s0.received[s], s1.received[s], s1.at - s0.at);
     if (copies[s] < 0) continue;
     pe_expect_whole(s, "pe_full_rate");
     $display("pe_full_rate: stream %0d delivered to pe%0d at %.4f beats per cycle, sent at %.4f (make test)", s,
@@ -252,9 +252,9 @@ task automatic test_pe_slow();
   repeat (window) @(posedge clk);
   w1 = pe_sample();
   pe_compare("pe_slow, pe0 stalled", b0, b1, w0, w1, 8'h90, 0.02);
-  tb_check(w1.delivered[0] + w1.delivered[3] - w0.delivered[0] - w0.delivered[3] <= 16, $sformatf(
-           "pe_slow: a stalled pe0 took %0d beats", w1.delivered[0] + w1.delivered[3] - w0.delivered[0] -
-           w0.delivered[3]));
+  tb_check(w1.received[0] + w1.received[3] - w0.received[0] - w0.received[3] <= 16, $sformatf(
+           "pe_slow: a stalled pe0 took %0d beats", w1.received[0] + w1.received[3] - w0.received[0] -
+           w0.received[3]));
 
   // pe0 recovers; every copy must be consistent at the end
   pe_live();
