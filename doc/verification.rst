@@ -407,7 +407,9 @@ break is only checked to be logged and ``port_rst_no`` is checked to stay high. 
 corner case of containment with reads outstanding on all four memory ports waits for containment,
 and so does the fencing of a processing port. The top-level tests of the processing egress do not
 check the scheduling rules cycle by cycle (bucket levels, the order of two contexts, which slots
-are open to control flits). They check the outcome at the engine and the rates. The scheduling
+are open to control flits). They check the outcome at the engine and the rates. The engine model
+does not follow a port reset of its engine, and no test sends an engine a message of the ordering
+or containment unit. The scheduling
 rules are checked by the unit test of the processing egress (``dv/unit/crn_xbar_pe``), described
 in "Careen-SW interface specification" under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
