@@ -72,19 +72,21 @@ Control flits
 The link's control lane carries, as OpEvent and other messages exactly as sent, every message
 addressed to the engine's node (8 for pe0, 9 for pe1): module events of class 3 or 4, and messages
 of the ordering and containment units, delivered by the control network (see `Control network`_),
-and the gap events of the streams copied to this engine. The two kinds take turns in round robin
-when both wait, and gap events of different streams also take turns.
+and the gap events of the streams copied to this engine. The link takes a message from the
+control network (``pe_ctl_ready`` of `Delivery`_) while it holds fewer than two, and sends them in
+the order taken. Messages and the gap events of the eight streams take turns in round robin when
+several wait.
 
-A control flit is sent in a cycle in which the link holds a control credit and the calendar slot
-of that cycle is not owned by a backlogged context. Every flit is decided one cycle before it is
-on the link, so this cycle and its slot are those before the flit's cycle, and the calendar is at
-slot n mod 64 in the n-th cycle after reset, as a memory port's. A context is backlogged while a packet of its
-stream is in progress on the link or its stream's reader has a packet ready for the link. In
+A control flit is sent in a cycle in which the link holds a control credit and the calendar slot of
+that cycle is not owned by a backlogged context. Every flit is decided one cycle before it is on the
+link, so this cycle and its slot are those before the flit's cycle, and the calendar is at slot n
+mod 64 in the n-th cycle after reset, as a memory port's. A context is backlogged while a packet of
+its stream is in progress on the link or its stream's reader has a packet ready for the link. In
 every other cycle a waiting control flit goes ahead of a bulk flit, so it can preempt a packet at
-any beat boundary, including directly before its last beat. The engine keeps the interrupted
-packet and continues it with the next bulk flit. Control flits therefore use only link bandwidth
-that no backlogged circuit has reserved. With two contexts of 27 slots each, at least 10 cycles in
-64 are open to control flits.
+any beat boundary, including directly before its last beat. The engine keeps the interrupted packet
+and continues it with the next bulk flit. Control flits therefore use only link bandwidth that no
+backlogged circuit has reserved. With two contexts of 27 slots each, at least 10 cycles in 64 are
+open to control flits.
 
 Abandoned segments and aborted packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -98,12 +100,12 @@ full. It abandons that segment while it still has undelivered beats:
 #. in a cycle in which the reader holds 8 segments and dropped runs, to make room for the next;
 #. in every cycle in which its processing port is fenced.
 
-A packet of the abandoned segment that has started and has not sent its last flit ends at once.
-If at least one of its flits was sent, it ends with an abort flit (``abort``, ``last`` and the
-stream set, ``first`` clear). If none was sent, it ends without a flit. The engine must discard
-every beat of an aborted packet. No further beat of the abandoned segment is sent, and the staging
-buffer is emptied. A packet whose last flit is sent in the cycle of the
-abandonment is delivered.
+A packet of the abandoned segment that has started and has not sent its last flit sends no
+further beat. If at least one of its flits was sent, its next bulk flit is an abort flit
+(``abort``, ``last`` and the stream set, ``first`` clear), which ends it. If none was sent, it
+ends without a flit. The engine must discard every beat of an aborted packet. No further beat of
+the abandoned segment is sent, and the staging buffer is emptied. A packet whose last flit is
+decided in the cycle of the abandonment is delivered.
 
 Gap events
 ~~~~~~~~~~
@@ -152,11 +154,11 @@ Containment
 
 Processing port p (8 or 9) is fenced by the containment unit from the cycle after the break until
 its clear ends. While it is fenced, the link sends no flit and counts no credit pulse, a packet in
-progress on it ends without a further flit, segments copied to it are abandoned without gap
-events, and gap events and control messages for the engine are dropped. While the port is
-cleared, the link's credit counts, credit buckets and packet state return to their reset values,
-and the engine advertises its credits again after its reset. The egress reports the port quiet while no
-packet is in progress on the link and no stream holds a gap event for it.
+progress on it ends without a further flit, segments copied to it are abandoned without gap events,
+and gap events and control messages for the engine are dropped. While the port is cleared, the
+link's credit counts, credit buckets and packet state return to their reset values, and the engine
+advertises its credits again after its reset. The egress reports the port quiet while no packet is
+in progress on the link and no stream holds a gap event for it.
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -167,12 +169,15 @@ runs three segment buffers with their processing readers and both link scheduler
 stream stage stores, drops and cuts segments as the specification gives, a memory reader paced
 like a circuit of 27 slots stalls at random, each engine returns credits or withholds them, and
 the control network's side sends numbered messages. Streams 0 and 1 are copied to pe0, stream 2 to
-pe1, each at 96 Gb/s (5 beats in 12 cycles) with a context of 27 slots. The checker is written
+pe1, each at 96 Gb/s (5 beats in 12 cycles) with a context of 27 slots, and stream 0 also holds a
+context on pe1, so that from the second phase on its copy moves between the engines at
+hand-overs. The checker is written
 from this section. On every flit it checks the flit format, the packet rules, the credit count,
 that a beat is the right beat of a completely stored copied segment, the order of delivered beats,
 that no control flit takes a slot of a circuit with a packet in progress, and the order and
 payload of gap events. At the end it checks that every copied beat was delivered once or covered
-by exactly one gap event, and that every message arrived once and in order.
+by exactly one gap event, that every message arrived once and in order, and that control flits
+fell inside packets and directly before a packet's last beat (415 of them with seed 1).
 
 ==========================================  ===================================================
 Phase (20,000 cycles each)                  Result, seed 1
@@ -180,7 +185,8 @@ Phase (20,000 cycles each)                  Result, seed 1
 engines return credits at once, messages    1,550 packets on both links, no abort and no gap
 at 5% of each link                          event, so two copies at 96 Gb/s share one link
 engines withhold credits for about 250      aborts and gap events, no error
-cycles at a time, stops, copy changes
+cycles at a time, stops, copy changes and
+moves
 memory stalls                               cut and dropped segments reported by gap events
 all of it, messages at 40% of each link     no error
 pe1 fenced under traffic, cleared           no flit while fenced, quiet, flits again after

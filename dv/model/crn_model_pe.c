@@ -38,6 +38,8 @@ typedef struct {
 typedef struct {
   int pe;
   int on;
+  int resolved;
+  uint64_t earliest;
   uint64_t start;
   uint64_t next;
   uint64_t delivered;
@@ -68,7 +70,11 @@ typedef struct {
   int span_cap;
 } copy_t;
 
-static copy_t copies[CRN_STREAMS];
+/* a copy's engine changes at a segment boundary after the commit, so each change opens an epoch whose
+   first beat is learnt from the first flit or gap event on its link */
+#define MAX_EPOCHS 8
+static copy_t epochs[CRN_STREAMS][MAX_EPOCHS];
+static int epoch_count[CRN_STREAMS];
 static char pe_err[1024];
 
 static int pe_fail(const char *fmt, ...) {
@@ -152,28 +158,62 @@ static int settle_abort(int s, copy_t *c) {
   return 0;
 }
 
-/* a processing copy of stream s to engine pe covers the beats accepted from `start` on */
-void crn_model_pe_copy(int s, int pe, long long start) {
-  copy_t *c = &copies[s];
+static void free_epoch(copy_t *c) {
   free(c->gaps);
   free(c->spans);
   memset(c, 0, sizeof *c);
+}
+
+/* the copy of stream s goes to engine pe (-1 for none) from the first segment begun at or after `start` */
+void crn_model_pe_copy(int s, int pe, long long start) {
+  int n = epoch_count[s];
+  copy_t *c;
+  if (n > 0 && epochs[s][n - 1].pe == pe) return;
+  if (n == MAX_EPOCHS) {
+    free_epoch(&epochs[s][0]);
+    memmove(&epochs[s][0], &epochs[s][1], (MAX_EPOCHS - 1) * sizeof(copy_t));
+    memset(&epochs[s][MAX_EPOCHS - 1], 0, sizeof(copy_t));
+    n--;
+  }
+  c = &epochs[s][n];
+  memset(c, 0, sizeof *c);
   c->pe = pe;
   c->on = pe >= 0;
+  c->earliest = (uint64_t)start;
   c->start = (uint64_t)start;
   c->next = (uint64_t)start;
+  c->resolved = n == 0;
+  epoch_count[s] = n + 1;
+}
+
+/* the newest of the last two epochs that sends to engine pe */
+static copy_t *epoch_of(int s, int pe) {
+  for (int i = epoch_count[s] - 1; i >= 0 && i >= epoch_count[s] - 2; i--)
+    if (epochs[s][i].on && epochs[s][i].pe == pe) return &epochs[s][i];
+  return NULL;
+}
+
+/* the first flit or gap event on an epoch's link gives its first beat, a segment start */
+static int resolve(int s, copy_t *c, uint64_t seq, int pe) {
+  if (c->resolved) return 0;
+  if (seq < c->earliest || seg_off_of(s, seq) != 0)
+    return pe_fail("pe%d: stream %d copy moved here begins at sequence %llu, not a segment start at or after %llu", pe,
+                   s, (unsigned long long)seq, (unsigned long long)c->earliest);
+  c->resolved = 1;
+  c->start = seq;
+  c->next = seq;
+  return 0;
 }
 
 /* a bulk flit on processing link pe: a beat, or the abort flit that ends the packet in progress */
 int crn_model_pe_flit(int pe, int s, const svBitVecVal *data, int first, int last, int abort) {
-  copy_t *c = &copies[s];
+  copy_t *c = epoch_of(s, pe);
   uint64_t w1 = word_at(data, 1);
   uint64_t tx = word_at(data, 0);
   uint64_t seq;
   int off;
   svBitVecVal want[16];
-  if (!c->on) return pe_fail("pe%d: bulk flit of stream %d, which has no processing copy", pe, s);
-  if (c->pe != pe) return pe_fail("pe%d: bulk flit of stream %d, whose copy goes to pe%d", pe, s, c->pe);
+  if (c == NULL) return pe_fail("pe%d: bulk flit of stream %d, which has no processing copy to pe%d", pe, s, pe);
   if (abort) {
     if (!c->open || c->open_pe != pe)
       return pe_fail("pe%d: abort flit of stream %d with no packet of the stream in progress", pe, s);
@@ -199,6 +239,10 @@ int crn_model_pe_flit(int pe, int s, const svBitVecVal *data, int first, int las
                    "at sequence %llu",
                    pe, s, (unsigned long long)tx, (unsigned long long)c->start);
   off = seg_off_of(s, seq);
+  if (!c->resolved && (!first || resolve(s, c, seq, pe))) {
+    if (!first) return pe_fail("pe%d: stream %d beat without first before any packet of its copy", pe, s);
+    return 1;
+  }
   if (first) {
     /* a packet that breaks a rule is still followed, so that one fault is reported once */
     int rc = 0;
@@ -275,17 +319,18 @@ int crn_model_pe_flit(int pe, int s, const svBitVecVal *data, int first, int las
 
 /* a gap event for stream s with bits 43:0 of the first undelivered beat of its run */
 int crn_model_pe_gap(int pe, int s, long long payload, int tag) {
-  copy_t *c = &copies[s];
+  copy_t *c = epoch_of(s, pe);
   uint64_t low_mask = (1ull << GAP_LOW_BITS) - 1;
   uint64_t low = (uint64_t)payload & low_mask;
   uint64_t first;
-  if (!c->on || c->pe != pe) return pe_fail("pe%d: gap event for stream %d, which has no copy to pe%d", pe, s, pe);
+  if (c == NULL) return pe_fail("pe%d: gap event for stream %d, which has no copy to pe%d", pe, s, pe);
   if (tag != 0) return pe_fail("pe%d: gap event for stream %d with tag %d", pe, s, tag);
   if (c->open)
     return pe_fail("pe%d: gap event for stream %d inside a packet of the stream from %llu", pe, s,
                    (unsigned long long)c->open_first);
   first = (c->next & ~low_mask) | low;
   if (first + (1ull << (GAP_LOW_BITS - 1)) < c->next) first += 1ull << GAP_LOW_BITS;
+  if (resolve(s, c, first, pe)) return 1;
   if (first < c->next)
     return pe_fail("pe%d: stream %d gap event from sequence %llu, already delivered (next undelivered %llu)", pe, s,
                    (unsigned long long)first, (unsigned long long)c->next);
@@ -303,14 +348,23 @@ int crn_model_pe_gap(int pe, int s, long long payload, int tag) {
   return 0;
 }
 
-/* with the stream stopped and the link quiet: the undelivered tail is announced, no packet is open, and no
-   beat that reached the engine belongs to a segment the memory path dropped */
-int crn_model_pe_final(int s) {
-  copy_t *c = &copies[s];
+/* first segment start at or after seq, or the accepted count */
+static uint64_t segment_at_or_after(int s, uint64_t seq) {
+  uint64_t end = accepted(s);
+  while (seq < end && seg_off_of(s, seq) != 0) seq++;
+  return seq < end ? seq : end;
+}
+
+/* with the stream stopped and the links quiet: every undelivered tail is announced, no packet is open, and
+   no beat that reached an engine belongs to a segment the memory path dropped */
+static int final_epoch(int s, int i) {
+  copy_t *c = &epochs[s][i];
+  copy_t *later = i + 1 < epoch_count[s] ? &epochs[s][i + 1] : NULL;
   uint64_t tx;
   int off, dropped;
   uint64_t end = accepted(s);
-  if (!c->on) return 0;
+  if (!c->on || !c->resolved) return 0;
+  if (later) end = segment_at_or_after(s, later->earliest > c->next ? later->earliest : c->next);
   c->mem_dropped = 0;
   for (uint64_t k = c->start; k < end; k++) {
     beat_at(s, k, &tx, &off, &dropped);
@@ -322,30 +376,56 @@ int crn_model_pe_final(int s) {
   if (end > c->next && !gap_seen(c, c->next))
     return pe_fail("pe%d: stream %d sequence %llu to %llu never delivered, and no gap event from %llu", c->pe, s,
                    (unsigned long long)c->next, (unsigned long long)(end - 1), (unsigned long long)c->next);
-  for (int i = 0; i < c->span_count; i++)
-    for (uint64_t k = c->spans[i].first; k < c->spans[i].first + c->spans[i].count; k++) {
-      beat_at(s, k, &tx, &off, &dropped);
+  if (later && later->on && (later->resolved ? later->start > end : accepted(s) > end) && !gap_seen(c, c->next))
+    return pe_fail("pe%d: stream %d copy moved to pe%d, and the beats from %llu reached neither engine nor a gap event",
+                   c->pe, s, later->pe, (unsigned long long)end);
+  for (int k = 0; k < c->span_count; k++) {
+    if (later && later->resolved && c->spans[k].first + c->spans[k].count > later->start)
+      return pe_fail("pe%d: stream %d sequence %llu reached the engine after the copy moved to pe%d at %llu", c->pe, s,
+                     (unsigned long long)c->spans[k].first, later->pe, (unsigned long long)later->start);
+    for (uint64_t q = c->spans[k].first; q < c->spans[k].first + c->spans[k].count; q++) {
+      beat_at(s, q, &tx, &off, &dropped);
       if (dropped)
         return pe_fail("pe%d: stream %d sequence %llu reached the engine, but the memory path dropped its segment",
-                       c->pe, s, (unsigned long long)k);
+                       c->pe, s, (unsigned long long)q);
     }
+  }
   return 0;
 }
 
+int crn_model_pe_final(int s) {
+  for (int i = 0; i < epoch_count[s]; i++)
+    if (final_epoch(s, i)) return 1;
+  return 0;
+}
+
+/* figures summed over the epochs of a copy; the next undelivered beat is the newest epoch's */
 long long crn_model_pe_query(int s, int what) {
-  copy_t *c = &copies[s];
+  long long sum = 0;
+  copy_t *last = NULL;
+  copy_t *first = NULL;
+  for (int i = 0; i < epoch_count[s]; i++) {
+    copy_t *c = &epochs[s][i];
+    if (!c->on) continue;
+    if (!first) first = c;
+    last = c;
+    switch (what) {
+      case PqDelivered: sum += (long long)c->delivered; break;
+      case PqGapEvents: sum += c->gap_count; break;
+      case PqAborts: sum += (long long)c->aborts; break;
+      case PqMemDropped: sum += (long long)c->mem_dropped; break;
+      case PqPackets: sum += (long long)c->packets; break;
+      case PqShortPackets: sum += (long long)c->short_packets; break;
+      case PqAbortedBeats: sum += (long long)c->aborted_beats; break;
+      default: break;
+    }
+  }
+  if (!first) return what == PqNext || what == PqStart ? (long long)accepted(s) : 0;
   switch (what) {
-    case PqDelivered: return (long long)c->delivered;
-    case PqUndelivered: return (long long)(accepted(s) - c->start - c->delivered);
-    case PqGapEvents: return c->gap_count;
-    case PqAborts: return (long long)c->aborts;
-    case PqNext: return (long long)c->next;
-    case PqStart: return (long long)c->start;
-    case PqMemDropped: return (long long)c->mem_dropped;
-    case PqPackets: return (long long)c->packets;
-    case PqShortPackets: return (long long)c->short_packets;
-    case PqAbortedBeats: return (long long)c->aborted_beats;
-    default: return -1;
+    case PqUndelivered: return (long long)(accepted(s) - first->start) - crn_model_pe_query(s, PqDelivered);
+    case PqNext: return (long long)last->next;
+    case PqStart: return (long long)first->start;
+    default: return sum;
   }
 }
 

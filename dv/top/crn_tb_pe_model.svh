@@ -87,6 +87,7 @@ class pe_engine;
   longint unsigned aborts = 0;
   longint unsigned beats = 0;
   longint last_tx[8] = '{default: -1};
+  longint stream_beats[8] = '{default: 0};
   longint unsigned order_errors = 0;
   beat_rec_t beat_log[$];
   ctl_rec_t ctl_log[$];
@@ -245,6 +246,7 @@ class pe_engine;
     if (side.last && !side.abort) begin
       if (pkt_beats < MaxPacket && pkt_preempted) short_split++;
       beats += pkt_beats;
+      stream_beats[side.stream] += pkt_beats;
       last_tx[side.stream] = longint'(data[63:0]);
     end
     if (side.last) begin
