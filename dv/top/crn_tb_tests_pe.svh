@@ -101,6 +101,27 @@ task automatic pe_finish(longint unsigned timeout = 30000);
   end
 endtask
 
+// at the end of every test: once the engines are idle, every copy against the model, and the module
+// events owed to an engine that takes them
+task automatic pe_check_all();
+  longint unsigned start = cycle;
+  longint unsigned last_flit = cycle;
+  longint unsigned flits = pe_h[0].flits + pe_h[1].flits;
+  while (cycle - last_flit < 300 && cycle - start < 5000) begin
+    @(posedge clk);
+    if (pe_h[0].flits + pe_h[1].flits != flits || !pe_h[0].idle() || !pe_h[1].idle()) begin
+      flits = pe_h[0].flits + pe_h[1].flits;
+      last_flit = cycle;
+    end
+  end
+  for (int s = 0; s < A; s++)
+    if (crn_model_pe_final(s) != 0) tb_fail(crn_model_pe_error());
+  for (int e = 0; e < P; e++)
+    if (!pe_h[e].withhold && !pe_h[e].withhold_ctl && !pe_h[e].stall)
+      tb_check(pe_h[e].events_owed() == 0, $sformatf(
+               "pe%0d: %0d module events sent to it were never delivered", e, pe_h[e].events_owed()));
+endtask
+
 // expected copies are exact: no gap event, every beat delivered
 function automatic void pe_expect_whole(int s, string why);
   tb_check(crn_model_pe_query(s, PqUndelivered) == 0 && crn_model_pe_query(s, PqGapEvents) == 0,

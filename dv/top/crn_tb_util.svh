@@ -387,6 +387,7 @@ endfunction
 
 task automatic finish_test();
   wait_quiet(quiet_timeout);
+  pe_check_all();
   for (int s = 0; s < A; s++) begin
     if (!rings[s].used || !settle_check[s]) continue;
     tb_check(crn_model_query(s, QWritten) == crn_model_query(s, QAccepted), $sformatf(
