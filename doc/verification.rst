@@ -126,7 +126,10 @@ ends with an abort flit are undelivered. It checks:
   reached the engine, delivered or aborted, lies in a segment covered by a gap record in memory.
 
 Which beats go undelivered depends on timing, so the model takes the runs from the gap events and
-checks them as above. Module events to an engine are matched in order per module with what each
+checks them as above. A copy moved to the other engine or disabled is followed in epochs: the new
+engine's first flit or gap event must name a segment start at or after the commit, the old engine
+may still send the segments begun before the hand-over and no later beat, and each engine's part
+is checked as a copy of its own. Every top-level test ends with these checks for every copy. Module events to an engine are matched in order per module with what each
 module sent on that class. Where a test expects a copy to be whole, it also requires no gap
 event and no undelivered beat.
 
