@@ -233,11 +233,14 @@ pe_slow               The copies of pe_full_rate without memory stalls. pe0 then
                       pe0's copies must show abandoned segments and stay consistent.
 pe_preempt            Two copies to pe0 with every module sending pe0 events at its cap,      corner cases on the processing
                       until a control flit has been seen after each of beats 1 to 15 of a     link: a control flit before the
-                      packet and directly before a last beat. A stop from the module of one   last beat, a stop while a segment
-                      stream while its packets are preempted part way into a segment. Then    is split by preemption; the
-                      control flits at every beat position of inbound packets of 1 to 64      same on the inbound link of a
-                      beats of the other stream, and a stop after an event inside a 40-beat   copied stream
-                      packet. Both copies must arrive whole, ending with a short packet.
+                      packet and directly before a last beat, the stream rates changing in    last beat, a stop while a segment
+                      turn so that packets take every phase of the calendar. A stop from      is split by preemption; the
+                      the module of one stream while its packets are preempted, off a         same on the inbound link of a
+                      packet boundary. Then control flits at every beat position of inbound   copied stream
+                      packets of 1 to 64 beats of the other stream, and a stop after an
+                      event inside a 40-beat packet. Both copies must arrive whole, each
+                      ending with a short packet, and a control flit must fall inside a
+                      short packet.
 pe_r2                 Four copies, every module sending events to the host, pe0 and pe1 at    R2 with the engines live
                       its cap, and pe0 stalled with its credits withheld. Module register
                       accesses take at most 24 switch cycles plus module time, a flush from
