@@ -55,7 +55,11 @@ module crn_acq_in_stream #(
     output logic                            close_gap_o,
     input  logic                            desc_full_i,
     input  logic                            tail_open_gap_i,
-    input  logic                            tail_open_data_i
+    input  logic                            tail_open_data_i,
+
+    output logic                            stat_seg_drop_o,
+    output logic                            stat_gap_o,
+    output logic [crn_pkg::GapBeatBits-1:0] stat_gap_beats_o
 );
 
   import crn_pkg::*;
@@ -380,6 +384,11 @@ module crn_acq_in_stream #(
   logic [DropStepBits-1:0] drop_step;
 
   assign drop_step = mid_drop ? DropStepBits'(beat_q) + 1'b1 : DropStepBits'(drop);
+
+  // statistics: a segment counts once, when its first beat or the cut drops it
+  assign stat_seg_drop_o = (drop && first) || mid_drop;
+  assign stat_gap_o = (mid_drop && !to_gap_merge_i) || new_gap;
+  assign stat_gap_beats_o = GapBeatBits'(drop_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
