@@ -55,12 +55,16 @@ AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED
 register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
-processing sink            2      Takes every flit and returns its credit at once, or withholds
-                                  credits. Counts the beats of completed packets, aborts, gap events
-                                  and other messages, and checks that the delivered beats of each
-                                  stream come in send order. It does not check the rest of the
-                                  processing link rules. Advertises its credits again after its
-                                  ``port_rst_no`` bit.
+processing engine          2      Receive queues of 16 entries per lane, whose credits are advertised
+                                  after reset and returned per freed entry after a random delay.
+                                  Knobs free bulk entries at a fraction of the link rate, stall the
+                                  engine, or withhold the credits of either lane. Checks every flit
+                                  against a held credit, the sideband rules of bulk, abort and control
+                                  flits, and that packets of different streams never interleave.
+                                  Records every beat and control message with its cycle and its
+                                  position inside the packet it interrupts. Its
+                                  link state is reset by its ``port_rst_no`` bit, after which it
+                                  advertises its credits again.
 cover monitor              1      Cover groups over the switch's ports.
 statistics monitor         1      Counts the events of every statistics counter at the switch's
                                   ports and keeps the counters, periods and captures that the
@@ -110,11 +114,37 @@ per source                                             for one, host events are 
                                                        in order per module, completions are matched to
                                                        their barriers.
 Credits conserved per lane                             A credit returned beyond the advertised count, a
-                                                       message sent to a module without a credit, and a
+                                                       message sent to a module without a credit, a
+                                                       flit sent to an engine without a credit, and a
                                                        lane not back at its full count at the end fail.
 A flush never completes ahead of an unacknowledged      At every stop and flush completion every covered
 write                                                  beat, on whichever port, must be acknowledged.
 =====================================================  ==============================================
+
+The processing copy of a stream is followed by a second part of the model from the flits that
+each engine receives, against the stream's accepted beats. A bulk flit must carry a beat of its
+sideband's stream, uncorrupted and accepted after the copy began. The model holds the packet open
+until its last flit, and only then counts its beats as delivered, so the beats of a packet that
+ends with an abort flit are undelivered. It checks:
+
+* a packet begins at a multiple of 16 beats from its segment's start, holds consecutive beats of
+  one segment, at most 16, and is shorter only when it ends a segment cut off by a stop,
+* delivered beats of a stream rise in sequence order, each once,
+* a packet that skips undelivered beats comes after a gap event whose payload is the first of
+  them, and no packet holds a beat at or after a gap event already received,
+* gap events of a stream rise, name a beat that is accepted and not delivered, carry tag 0, and
+  arrive while no packet of the stream is open,
+* the beats of an aborted packet are covered by a gap event sent after the packet began,
+* at the end, the undelivered tail of the copy is covered by a gap event, and no beat that
+  reached the engine, delivered or aborted, lies in a segment covered by a gap record in memory.
+
+Which beats go undelivered depends on timing, so the model takes the runs from the gap events and
+checks them as above. A copy moved to the other engine or disabled is followed in epochs: the new
+engine's first flit or gap event must name a segment start at or after the commit, the old engine
+may still send the segments begun before the hand-over and no later beat, and each engine's part
+is checked as a copy of its own. Every top-level test ends with these checks for every copy. Module events to an engine are matched in order per module with what each
+module sent on that class. Where a test expects a copy to be whole, it also requires no gap
+event and no undelivered beat.
 
 Requester reads are checked byte by byte against a reference of the global address space, updated
 by each write when its response returns, with the address map of the specification
@@ -384,6 +414,43 @@ pe_copy               Three streams at 96 Gb/s copied to the engines, two of the
                       engines returning credits at once. Every accepted beat reaches its
                       engine once and in order in completed packets, with no abort and no
                       gap event, and the rings read back.
+pe_full_rate          Eight streams at 96 Gb/s into memory with the stall profile of the      processing copies at full rate
+                      specification, four of them copied, two to each engine, whose credits
+                      come back 0 to 3 cycles after each flit. No gap record is accepted,
+                      every copy must arrive whole, and each copy's rate at its engine is
+                      printed and must be at least 99% of the stream's.
+pe_slow               The copies of pe_full_rate without memory stalls. pe0 then frees one entry   target: 2% isolation for the
+                      every four cycles with credits late by up to 40 cycles, and then        engines
+                      stalls and withholds its credits. Memory rates of all eight streams
+                      and the rates of both copies to pe1, over 8,000-cycle windows, must
+                      change by under 2% against a window with both engines keeping up.
+                      pe0's copies must show abandoned segments and stay consistent.
+pe_preempt            Two copies to pe0 with every module sending pe0 events at its cap,      corner cases on the processing
+                      until a control flit has been seen after each of beats 1 to 15 of a     link: a control flit before the
+                      packet and directly before a last beat, the stream rates changing in    last beat, a stop while a segment
+                      turn so that packets take every phase of the calendar. A stop from      is split by preemption; the
+                      the module of one stream while its packets are preempted, off a         same on the inbound link of a
+                      packet boundary. Then control flits at every beat position of inbound   copied stream
+                      packets of 1 to 64 beats of the other stream, and a stop after an
+                      event inside a 40-beat packet. Both copies must arrive whole, each
+                      ending with a short packet, and a control flit must fall inside a
+                      short packet.
+pe_r2                 Four copies, every module sending events to the host, pe0 and pe1 at    R2 with the engines live
+                      its cap, and pe0 stalled with its credits withheld. Module register
+                      accesses take at most 24 switch cycles plus module time, a flush from
+                      every module completes, host events are read back in order, pe1 keeps
+                      taking events, and nothing is logged. pe0 then recovers and takes
+                      every event in order. With ``+one_copy`` each engine carries one copy.
+pe_s3                 Two copied streams on two memory ports. One port stalls three times     S3
+                      for 900 to 2,600 cycles, each stall starting at another beat of a
+                      segment, so segments are cut short and dropped while the engines keep
+                      up. The engine must see no beat of a dropped segment, no stale or
+                      skipped beat, and a gap event for every run of undelivered beats. The
+                      copy of the other stream must be whole.
+pe_babble             Four copies and all eight streams, then every module sending events to  control at its cap against the
+                      the host and both engines at its cap. Memory rates of all streams and   processing copies
+                      the rates of the copies must change by under 2%, and every copy must
+                      be whole. With ``+one_copy`` each engine carries one copy.
 pe_withhold           The same with pe0 withholding its credits for 3,000 cycles and every    processing copy best effort,
                       module sending 40 events to each engine. pe1 gets every beat of its     events to the engines
                       stream and no gap event, pe0 gets gap events and its delivered beats
@@ -435,6 +502,18 @@ while one port withholds ready or credits                                   +0.3
                                                                             +0.6%
 share of the leftover bandwidth at 1:1:2 and   within 5%                    host -0.5% to +1.4%, pe0 -1.4%    dwrr_quantum
 ``QUANTUM`` 32 per 10,000-cycle window                                      to +1.8%, pe1 -1.6% to +1.0%
+copy rate at the engine, two copies of 96 Gb/s  not given (the test asks    0.4160 to 0.4164 beats per       pe_full_rate
+per engine, memory stall profile               99% of 0.4167 beats per      cycle, no gap event
+                                               cycle)
+memory streams and pe1's copies while pe0 is   under 2%                     memory at most 0.06%, pe1's      pe_slow
+slow and while it is stalled                                                copies at most 0.39%
+memory streams and copies with every module    under 2%                     memory at most 0.06%, copies at  pe_babble
+sending events at its cap                                                   most 0.45%
+switch cycles of a module register access      24 cycles plus module time   12 cycles                        pe_r2
+with pe0 stalled and every module at its event
+cap
+beats of dropped segments reaching the engine  none                         none, 1,280 and 1,536 beats      pe_s3
+                                                                            dropped, 20 and 24 gap events
 =============================================  ===========================  ===============================  ============
 
 The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run
@@ -479,6 +558,10 @@ preemption                A control flit directly before the last beat of a pack
                           inside a packet
 requester bursts          Burst type, size and alignment, reads and writes
 memory order              A write response out of request order, read data interleaved across IDs
+processing link           Position of a control flit inside a bulk packet (between packets, after
+                          beats 1 to 15) crossed with its kind (module event, gap event); packet
+                          ends (16 beats, short after a stop, aborted), and a short packet with a
+                          control flit inside it
 ========================  ======================================================================
 
 Readings of the specification
@@ -538,6 +621,13 @@ The tests take these readings where the specification leaves room.
   the write always shows the new values.
 * The block has 205 statistics registers. The 203 counters of the specification do not include the
   ``HOLD`` registers of the ordering and containment units, which read 0.
+* A gap event covers a run of undelivered beats, which may span several dropped or abandoned
+  segments, as "Gap events" under "Processing egress" gives. The tests therefore require a gap
+  event for every run, not one per dropped segment.
+* The rates of the processing tests are beats per cycle over windows of 8,000 cycles, compared
+  with a window of the same length in which both engines keep up and no module sends events. A
+  slow engine frees one bulk entry every four cycles, below the two copies it receives, so its
+  copies are abandoned in part.
 
 Deliberately broken copies
 --------------------------
@@ -587,13 +677,14 @@ Containment is covered at the top level only where the tests above break a port.
 model does not follow the containment stop, so contain_stream ends the module's flow before the
 fault and does not arm the stream again. Beats arriving while the port is fenced and a new
 acquisition after the containment are covered by the unit testbench of the acquisition port
-only. No top-level test contains an engine, so the teardown of the processing copies is covered
-by the unit testbench of the circuit table only. The requirement's corner case of containment
-with reads outstanding on all four memory ports is not covered by a test. The processing link is
-checked at the top level only by the processing sink above, which does not compare gap events
-with the reference model. The rules of the processing link are checked by the unit test of the
-processing egress (``dv/unit/crn_xbar_pe``), described in "Careen-SW interface specification"
-under "Processing egress". A completion seen in ``STREAM_DONE`` is
+only. No top-level test contains an engine that carries a processing copy, so the teardown of the
+processing copies is covered by the unit testbench of the circuit table only. The top-level tests
+of the processing egress do not check the scheduling rules cycle by cycle (bucket levels, the
+order of two contexts, which slots are open to control flits). They check the outcome at the
+engine and the rates. No test sends an engine a message of the ordering or containment unit. The
+scheduling rules are checked by the unit test of the processing egress (``dv/unit/crn_xbar_pe``),
+described in "Careen-SW interface specification" under "Processing egress". A completion seen in
+``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
 

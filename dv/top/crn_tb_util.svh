@@ -89,7 +89,10 @@ task automatic stream_config(int s, int port, longint unsigned base, longint uns
   reg_write(stream_reg(RegStrCommit, s), 32'd1);
   commit_at = cycle;
   // the model learns of the change before the stream can take it at a segment boundary
-  if (expect_reject == 0) crn_model_configure(s, port, base, size, post);
+  if (expect_reject == 0) begin
+    crn_model_configure(s, port, base, size, post);
+    crn_model_pe_copy(s, pe, crn_model_query(s, QAccepted));
+  end
   // a commit cannot be decided before this read returns, so the change must show as pending
   reg_read(stream_reg(RegStrCommitStatus, s), status);
   tb_check(status[0], $sformatf(
@@ -384,6 +387,7 @@ endfunction
 
 task automatic finish_test();
   wait_quiet(quiet_timeout);
+  pe_check_all();
   for (int s = 0; s < A; s++) begin
     if (!rings[s].used || !settle_check[s]) continue;
     tb_check(crn_model_query(s, QWritten) == crn_model_query(s, QAccepted), $sformatf(

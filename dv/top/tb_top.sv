@@ -122,9 +122,9 @@ module tb_top;
         .rsp_i (pe_rsp[e])
     );
 
-    crn_tb_pe_sink #(
+    crn_tb_pe #(
         .Port(e)
-    ) u_sink (
+    ) u_pe (
         .clk_i(clk),
         .rst_ni(rst_n),
         .port_rst_ni(port_rst_n[8+e]),
@@ -279,13 +279,14 @@ module tb_top;
   `include "crn_tb_util.svh"
   `include "crn_tb_tests.svh"
   `include "crn_tb_tests_stats.svh"
+  `include "crn_tb_tests_pe.svh"
 
   // the models exist before the reset that starts them
   initial begin
     for (int p = 0; p < A; p++) acq_h[p] = new(p);
     for (int m = 0; m < M; m++) mem_h[m] = new(m);
     for (int r = 0; r < 3; r++) axi_h[r] = new(r);
-    for (int e = 0; e < P; e++) pe_h[e] = new();
+    for (int e = 0; e < P; e++) pe_h[e] = new(e);
     rst_n = 1'b0;
     @(posedge clk);
     seed = $get_initial_random_seed();
@@ -294,7 +295,11 @@ module tb_top;
     crn_model_init(seed);
     $display("test %s seed=%0d", test_name, seed);
     if (is_stats_test(test_name)) run_stats_test(test_name);
-    else run_test(test_name);
+    else begin
+      bit known;
+      run_test_pe(test_name, known);
+      if (!known) run_test(test_name);
+    end
     finish_test();
   end
 
