@@ -228,10 +228,13 @@ module crn_acq_in #(
       .issued_seq_i    (issued_seq_o)
   );
 
-  // A memory port is gone for the queue from the second cycle of its fence, when no burst of its
-  // bridge can still be issued.
+  // A memory port is lost to the stream from the second cycle of its fence, when its bridge can
+  // issue no more bursts, until the next entry is applied. Beats that the stream still takes for
+  // it before its containment stop are then dropped too, even after a short fence has ended.
   logic [Cfg.mem_ports-1:0] mem_fence_q;
   logic [Cfg.mem_ports-1:0] port_gone_q;
+  logic [Cfg.mem_ports-1:0] port_lost_q;
+  logic [Cfg.mem_ports-1:0] port_lost;
   logic drop_beat;
   logic [4:0] segbuf_beats;
 
@@ -239,11 +242,15 @@ module crn_acq_in #(
     if (!rst_ni) begin
       mem_fence_q <= '0;
       port_gone_q <= '0;
+      port_lost_q <= '0;
     end else begin
       mem_fence_q <= mem_fence_i;
       port_gone_q <= mem_fence_i & mem_fence_q;
+      port_lost_q <= port_lost;
     end
   end
+
+  assign port_lost = (entry_apply_o ? '0 : port_lost_q) | port_gone_q;
 
   assign segbuf_beats = drop_beat ? 5'd1 : issue_beats_i;
 
@@ -272,7 +279,7 @@ module crn_acq_in #(
       .data_issue_o    (data_issue),
       .issued_seq_o    (issued_seq_o),
       .port_busy_o     (port_busy_o),
-      .port_gone_i     (port_gone_q),
+      .port_gone_i     (port_lost),
       .drop_beat_o     (drop_beat)
   );
 
@@ -335,6 +342,8 @@ module crn_acq_in #(
   backlog_matches_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_valid_o && !desc_o.gap |-> 64'(desc_o.end_seq - desc_o.seq) <= 64'(backlog_o));
+  lost_port_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_o |-> !port_lost[desc_o.port]);
   quiet_only_when_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> fence_i);
   contain_pop_only_when_due :

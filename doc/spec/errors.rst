@@ -277,7 +277,8 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     disables the stream's entry (see below). Module register accesses to window a
                     complete with SLVERR, messages for node a are dropped by the control network
                     and no trigger word is sent to the port. The port is quiet when the
-                    containment barrier has completed, the descriptor queue is empty, no circuit
+                    containment barrier has completed, the descriptor queue is empty (the queue
+                    of a failed memory port is drained by the stream, see below), no circuit
                     context of the stream is in use except on a fenced memory port, no register
                     access to the module is open and the control network holds no message for
                     the module. The clear resets the link receiver with its FIFOs, framing,
@@ -315,7 +316,15 @@ An acquisition stream that is torn down is handled as follows:
 
 Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the
 memory port that holds them, unless that port failed. The writes queued for a failed memory port
-are dropped. A stream that is armed, triggered or stopping when a memory port holding one of its
+are dropped by the stream itself. From the second cycle of the memory port's fence, every
+descriptor of the stream's queue that names the port, and every descriptor that the stream queues
+for it later, is no longer shown to the bridges. The stream removes it from the head of the queue,
+a gap record at once and a data descriptor one beat a cycle, and its beats leave the segment
+buffer in their turn without being offered on the write data path. Bursts that the bridge issued
+before that cycle still take their beats from the segment buffer. A port stays lost to the stream
+after its fence ends, until the stream next applies an entry, so that beats taken before the
+containment stop reaches the stream are dropped even when the fence is short. The dropped beats
+count as issued, so the stream's issued count reaches its accepted count. A stream that is armed, triggered or stopping when a memory port holding one of its
 contexts fails reports the last acknowledged ring position in ``LAST_ADDR`` instead of the last
 accepted beat. The position F is taken in the cycle in which the fence of the memory port rises:
 the oldest unacknowledged sequence number of the stream's context on that port when the context
@@ -323,6 +332,25 @@ has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` i
 address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
 beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record
 final) rises only once it is in place, at most 70 cycles after the fence.
+
+The quiet report of a port never waits for another port's sequence. Each condition depends only
+on units that keep running while other ports are fenced or cleared, or on a port that the fence
+has already taken out of the condition:
+
+=============  ==================================================================================
+Port           What its quiet waits for
+=============  ==================================================================================
+acquisition a  The containment barrier, which completes with acknowledgements of healthy memory
+               ports or with an error once a memory port of the stream is fenced. The descriptor
+               queue, drained by the healthy ports' bridges and, for a lost memory port, by the
+               stream. The stream's contexts on healthy memory ports. The register block and the
+               control network, which end or drop the module's traffic at the fence
+memory m       The write bursts that the bridge queued before the fence, whose beats come from
+               the segment buffers, which neither the fence nor the clear of an acquisition port
+               stops, and from the shared write buffer. The acquisition side is not consulted
+processing q   The engine's control queues, emptied at the fence, and the requester's bursts,
+host           whose tags are answered by the memory or freed by the clear of a failed memory port
+=============  ==================================================================================
 
 Every request outstanding for a contained port completes exactly once. A module register access
 that is waiting for a tag, for the control network or for its response when the fence rises ends

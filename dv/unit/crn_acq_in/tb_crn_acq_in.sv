@@ -335,6 +335,8 @@ module tb_crn_acq_in;
 
   bit k_junk;
   bit fence_soon;
+  // the stream drains the queue of a failed memory port itself
+  bit port_lost;
   int unsigned junk_sent;
   logic next_valid;
   logic [DataBits-1:0] next_data;
@@ -851,7 +853,7 @@ module tb_crn_acq_in;
 
       if (desc_valid && !port_busy[desc.port]) fail("port_busy clear for the head's port");
       if (desc_valid && desc.end_seq < desc.seq) fail("head descriptor ends before it starts");
-      if (issued_seq != tb_issued && !issue)
+      if (issued_seq != tb_issued && !issue && !port_lost)
         fail($sformatf("issued_seq %0d, testbench issued %0d", issued_seq, tb_issued));
 
       if (entry_apply) begin
@@ -2236,6 +2238,91 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
+
+  // a failed memory port: the descriptors and beats queued for it are dropped by the stream, the
+  // beats already issued still go out in order, and the port is quiet under its own fence without
+  // any issue for the failed port
+  task automatic directed_mem_port_lost();
+    string name;
+    int unsigned errors_before;
+    longint unsigned start;
+    longint unsigned issued_at_fence;
+    longint unsigned accepted_at_fence;
+    int unsigned port;
+    name = "memory port lost with descriptors queued";
+    errors_before = errors;
+    port = pick(0, Cfg.mem_ports - 1);
+    default_knobs();
+    k_issue_percent = 20;
+    set_entry(make_entry(port, 64'ha0_0000, 8 * 4096, 100000), 1'b0);
+    do_arm();
+    traffic(pick(100, 300));
+    k_issue_percent = 0;
+    traffic(pick(30, 150));
+    k_bulk_on = 1'b0;
+    k_bar_flits_on = 1'b0;
+    k_ctl_on = 1'b0;
+    start = cycle;
+    while (pkt_open || exp_resp.size() != 0 || exp_event[0].size() != 0 ||
+           exp_event[1].size() != 0 || exp_event[2].size() != 0 || bar_plan.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: link did not stop", name);
+    end
+    @(negedge clk);
+    while (link_valid) @(negedge clk);
+    // beats still in the bulk fifo reach the stream
+    repeat (20) @(negedge clk);
+    issued_at_fence = issued_seq;
+    accepted_at_fence = accepted_seq;
+    if (accepted_at_fence == issued_at_fence) fail($sformatf("%s: no beat queued at the fence", name));
+    port_lost = 1'b1;
+    mem_fence[port] = 1'b1;
+    start = cycle;
+    // the open tail stays queued until the containment stop closes it
+    while (issued_seq != accepted_seq || backlog != 0 || out_q.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > 2 && desc_valid)
+        fail($sformatf("%s: descriptor of the failed port offered", name));
+      if (cycle - start > 2000) $fatal(1, "tb_crn_acq_in: %s: queue never drained", name);
+    end
+    if (issued_seq != accepted_at_fence || accepted_seq != accepted_at_fence)
+      fail($sformatf("%s: issued %0d, accepted %0d, %0d accepted at the fence", name, issued_seq,
+                     accepted_seq, accepted_at_fence));
+    tb_issued = accepted_at_fence;
+    port_lost = 1'b0;
+    $display("tb_crn_acq_in: %s: %0d beats dropped in %0d cycles", name,
+             accepted_at_fence - issued_at_fence, cycle - start);
+
+    // the acquisition port is quiet while the memory port stays fenced
+    @(negedge clk);
+    fence_soon = 1'b1;
+    @(negedge clk);
+    fence = 1'b1;
+    fence_soon = 1'b0;
+    start = cycle;
+    while (!quiet) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: port never quiet", name);
+    end
+    if (state != StStopped) fail($sformatf("%s: quiet with the stream %s", name, state.name()));
+    if (port_busy != '0) fail($sformatf("%s: quiet with descriptors queued", name));
+    @(negedge clk);
+    clear = 1'b1;
+    mem_fence[port] = 1'b0;
+    repeat (pick(1, 6)) @(negedge clk);
+    clear = 1'b0;
+    fence = 1'b0;
+
+    // a fresh run on the same port
+    default_knobs();
+    epoch_reset(pick(1, 4), make_entry(port, 64'hb0_0000, 4 * 4096, 100000));
+    traffic(300);
+    register_barrier(1'b1);
+    settle("acquisition after a lost memory port");
+    check_phase("acquisition after a lost memory port", 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // the run
 
@@ -2540,6 +2627,7 @@ module tb_crn_acq_in;
     settle("after reset in traffic");
     check_phase("after reset in traffic", 1'b0, 1'b1);
     directed_trigger_wrap();
+    directed_mem_port_lost();
   endtask
 
 endmodule
