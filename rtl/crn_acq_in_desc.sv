@@ -89,11 +89,12 @@ module crn_acq_in_desc #(
   // a closed data descriptor with nothing left leaves without an issue
   assign retire = !empty && !head_gap && head_closed && (head_remain == '0);
 
-  // A descriptor of a failed memory port is hidden from the bridges and drained here, a gap at
-  // once and data one beat a cycle, so that the segment buffer throws its beats away in order.
+  // A descriptor of a failed memory port is hidden from the bridges and drained here once it is
+  // closed, a gap at once and data one beat a cycle, so that the segment buffer throws its beats
+  // away in order. The open tail waits, because its segment can still be cut short.
   assign head_drop = !empty && (drop_q[head_q] || port_gone_i[port_q[head_q]]);
   assign drop_gap = head_drop && head_gap && head_closed;
-  assign drop_beat_o = head_drop && !head_gap && !retire && (head_remain != '0);
+  assign drop_beat_o = head_drop && !head_gap && head_closed && (head_remain != '0);
 
   assign desc_valid_o = !empty && !retire && !head_drop;
   assign desc_o.gap = head_gap;

@@ -908,9 +908,10 @@ module tb_crn_acq_in;
       end
       wdat_ready <= (stall_left == 0) && chance(k_wready_percent);
 
-      // completions in barrier order
+      // completions in barrier order, at once while a memory port of the stream is lost
       stop_done  <= 1'b0;
-      if (ord_q.size() != 0 && acked_position() >= ord_q[0].covered && !k_hold_done) begin
+      if (ord_q.size() != 0 && (acked_position() >= ord_q[0].covered || port_lost) &&
+          !k_hold_done) begin
         if (ord_delay != 0) ord_delay--;
         else begin
           if (!ord_q[0].flush) stop_done <= 1'b1;
@@ -2278,32 +2279,34 @@ module tb_crn_acq_in;
     port_lost = 1'b1;
     mem_fence[port] = 1'b1;
     start = cycle;
-    // the open tail stays queued until the containment stop closes it
-    while (issued_seq != accepted_seq || backlog != 0 || out_q.size() != 0) begin
-      @(posedge clk);
-      if (cycle - start > 2 && desc_valid)
-        fail($sformatf("%s: descriptor of the failed port offered", name));
-      if (cycle - start > 2000) $fatal(1, "tb_crn_acq_in: %s: queue never drained", name);
-    end
-    if (issued_seq != accepted_at_fence || accepted_seq != accepted_at_fence)
-      fail($sformatf("%s: issued %0d, accepted %0d, %0d accepted at the fence", name, issued_seq,
-                     accepted_seq, accepted_at_fence));
-    tb_issued = accepted_at_fence;
-    port_lost = 1'b0;
-    $display("tb_crn_acq_in: %s: %0d beats dropped in %0d cycles", name,
-             accepted_at_fence - issued_at_fence, cycle - start);
 
-    // the acquisition port is quiet while the memory port stays fenced
+    // the containment stop of the acquisition port closes the open tail, and the port is quiet
+    // once the stream has drained the queue of the failed memory port
     @(negedge clk);
     fence_soon = 1'b1;
     @(negedge clk);
     fence = 1'b1;
     fence_soon = 1'b0;
-    start = cycle;
     while (!quiet) begin
       @(posedge clk);
+      if (cycle - start > 2 && desc_valid)
+        fail($sformatf("%s: descriptor of the failed port offered", name));
       if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: port never quiet", name);
     end
+    if (issued_seq != accepted_at_fence || accepted_seq != accepted_at_fence)
+      fail($sformatf("%s: issued %0d, accepted %0d, %0d accepted at the fence", name, issued_seq,
+                     accepted_seq, accepted_at_fence));
+    if (backlog != 0) fail($sformatf("%s: quiet with %0d beats not issued", name, backlog));
+    // the beats issued before the fence still leave, in order, through the write data path
+    repeat (200) begin
+      if (out_q.size() == 0) break;
+      @(posedge clk);
+    end
+    if (out_q.size() != 0) fail($sformatf("%s: %0d issued beats never sent", name, out_q.size()));
+    $display("tb_crn_acq_in: %s: %0d beats dropped, quiet after %0d cycles", name,
+             accepted_at_fence - issued_at_fence, cycle - start);
+    tb_issued = accepted_at_fence;
+    port_lost = 1'b0;
     if (state != StStopped) fail($sformatf("%s: quiet with the stream %s", name, state.name()));
     if (port_busy != '0) fail($sformatf("%s: quiet with descriptors queued", name));
     @(negedge clk);
