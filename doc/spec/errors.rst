@@ -318,13 +318,16 @@ Accepted beats of a torn-down stream are written, or covered by a closing gap re
 memory port that holds them, unless that port failed. The writes queued for a failed memory port
 are dropped by the stream itself. From the second cycle of the memory port's fence, every
 descriptor of the stream's queue that names the port, and every descriptor that the stream queues
-for it later, is no longer shown to the bridges. The stream removes it from the head of the queue,
-a gap record at once and a data descriptor one beat a cycle, and its beats leave the segment
-buffer in their turn without being offered on the write data path. Bursts that the bridge issued
-before that cycle still take their beats from the segment buffer. A port stays lost to the stream
-after its fence ends, until the stream next applies an entry, so that beats taken before the
-containment stop reaches the stream are dropped even when the fence is short. The dropped beats
-count as issued, so the stream's issued count reaches its accepted count. A stream that is armed, triggered or stopping when a memory port holding one of its
+for it later, is no longer shown to the bridges. Bursts that the bridge issued before that cycle
+still take their beats from the segment buffer. The stream removes a hidden descriptor from the
+head of the queue once it is closed, a gap record at once and a data descriptor one beat a cycle,
+and its beats leave the segment buffer in their turn without being offered on the write data
+path. The open descriptor at the tail is closed by the containment stop. A port stays lost to the
+stream after its fence ends, until the stream next applies an entry, so that beats taken before
+the containment stop reaches the stream are dropped even when the fence is short. The dropped
+beats count as issued, so the stream's issued count reaches its accepted count.
+
+A stream that is armed, triggered or stopping when a memory port holding one of its
 contexts fails reports the last acknowledged ring position in ``LAST_ADDR`` instead of the last
 accepted beat. The position F is taken in the cycle in which the fence of the memory port rises:
 the oldest unacknowledged sequence number of the stream's context on that port when the context
@@ -347,9 +350,12 @@ acquisition a  The containment barrier, which completes with acknowledgements of
                control network, which end or drop the module's traffic at the fence
 memory m       The write bursts that the bridge queued before the fence, whose beats come from
                the segment buffers, which neither the fence nor the clear of an acquisition port
-               stops, and from the shared write buffer. The acquisition side is not consulted
-processing q   The engine's control queues, emptied at the fence, and the requester's bursts,
-host           whose tags are answered by the memory or freed by the clear of a failed memory port
+               stops, and from the shared write buffer
+processing q   The engine's control queues, emptied at the fence, and the requester's bursts as
+               for the host
+host           The requester's open bursts, which the memory ports answer or end with SLVERR at
+               their own fence, and its queued bursts, which the memory ports' schedulers keep
+               granting, fenced or not
 =============  ==================================================================================
 
 Every request outstanding for a contained port completes exactly once. A module register access
