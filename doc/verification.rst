@@ -386,6 +386,8 @@ write data queue not emptied while fenced             crn_req_br      cycle watc
 requester quiet without the write contexts            crn_req_br      quiet with bursts open, assertion
 memory bridge read beats not dropped while fenced     crn_mem_br      response passed on while fenced, assertion
 write buffer cells of a cleared requester kept        crn_xbar_queue  cell conservation assertion
+descriptors of a failed memory port not dropped       crn_acq_in      descriptor offered, assertion
+dropped beats offered on the write data path          crn_acq_in      write data beat never issued
 ====================================================  ==============  ========================================
 
 Not covered
