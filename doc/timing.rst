@@ -60,12 +60,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 45,197
-     - 12,127
-     - 24
-     - 14
-     - ``u_segbuf.read_ptr_q[1]`` to ``u_stream.trig_rec_o[31]``
-     - 6
+     - 46,521
+     - 12,415
+     - 57
+     - 63
+     - ``u_desc.head_q[0]`` to ``u_stream.trig_rec_o[27]``
+     - 4
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 18,183
