@@ -108,7 +108,7 @@ crn_acq_in (parameter ``Stream``)::
   stat_discard_o[31:0]                                               beats discarded while idle or stopped
   fence_i, clear_i, quiet_o                                          containment of this port
   teardown_i, teardown_ack_i (crn_ack_state_t)                       stop for a failed memory port (pulse)
-  mem_fence_i[M]                                                     memory ports whose queued writes are dropped
+  mem_fence_i[M], mem_quiet_i[M]                                     fence and bridge quiet of each memory port
 
 crn_circuit::
 

@@ -69,7 +69,8 @@ module crn_acq_in #(
     output logic quiet_o,
     input  logic teardown_i,
     input  crn_pkg::crn_ack_state_t teardown_ack_i,
-    input  logic [Cfg.mem_ports-1:0] mem_fence_i
+    input  logic [Cfg.mem_ports-1:0] mem_fence_i,
+    input  logic [Cfg.mem_ports-1:0] mem_quiet_i
 );
 
   import crn_pkg::*;
@@ -228,10 +229,10 @@ module crn_acq_in #(
       .issued_seq_i    (issued_seq_o)
   );
 
-  // A memory port is lost to the stream from the second cycle of its fence, when its bridge can
-  // issue no more bursts, until the next entry is applied. Beats that the stream still takes for
-  // it before its containment stop are then dropped too, even after a short fence has ended.
-  logic [Cfg.mem_ports-1:0] mem_fence_q;
+  // A fenced memory port is lost to the stream from the cycle after its bridge reports quiet, when
+  // the bridge can issue no more bursts, until the next entry is applied. A burst offered before
+  // the fence can still be granted and issued until then. Beats that the stream takes for the port
+  // before its containment stop are dropped too, even after a short fence has ended.
   logic [Cfg.mem_ports-1:0] port_gone_q;
   logic [Cfg.mem_ports-1:0] port_lost_q;
   logic [Cfg.mem_ports-1:0] port_lost;
@@ -240,12 +241,10 @@ module crn_acq_in #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_fence_q <= '0;
       port_gone_q <= '0;
       port_lost_q <= '0;
     end else begin
-      mem_fence_q <= mem_fence_i;
-      port_gone_q <= mem_fence_i & mem_fence_q;
+      port_gone_q <= mem_fence_i & mem_quiet_i;
       port_lost_q <= port_lost;
     end
   end
@@ -342,6 +341,8 @@ module crn_acq_in #(
   backlog_matches_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_valid_o && !desc_o.gap |-> 64'(desc_o.end_seq - desc_o.seq) <= 64'(backlog_o));
+  no_issue_when_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !port_lost[desc_o.port]);
   lost_port_not_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_o |-> !port_lost[desc_o.port]);
   quiet_only_when_fenced :

@@ -346,7 +346,8 @@ module crn_switch
         .quiet_o        (quiet_acq[s]),
         .teardown_i     (mem_stop[s]),
         .teardown_ack_i (mem_stop_ack[s]),
-        .mem_fence_i    (fence[PortMem0+:NumMem])
+        .mem_fence_i    (fence[PortMem0+:NumMem]),
+        .mem_quiet_i    (mem_br_quiet)
     );
   end
 

@@ -314,17 +314,17 @@ An acquisition stream that is torn down is handled as follows:
   every containment stop, it completes with an error and sends no message.
 * The stream stays disabled until software commits an enabled entry again, and must then be armed.
 
-Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the
-memory port that holds them, unless that port failed. The writes queued for a failed memory port
-are dropped by the stream itself. From the second cycle of the memory port's fence, every
-descriptor of the stream's queue that names the port, and every descriptor that the stream queues
-for it later, is no longer shown to the bridges. Bursts that the bridge issued before that cycle
-still take their beats from the segment buffer. The stream removes a hidden descriptor from the
-head of the queue once it is closed, a gap record at once and a data descriptor one beat a cycle,
-and its beats leave the segment buffer in their turn without being offered on the write data
-path. The open descriptor at the tail is closed by the containment stop. A port stays lost to the
-stream after its fence ends, until the stream next applies an entry, so that beats taken before
-the containment stop reaches the stream are dropped even when the fence is short. The dropped
+Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the memory
+port that holds them, unless that port failed. The writes queued for a failed memory port are
+dropped by the stream itself. A burst that the bridge offered before the fence can still be issued
+until the bridge reports quiet, and it takes its beats from the segment buffer. From the cycle after
+that report, every descriptor of the stream's queue that names the port, and every descriptor that
+the stream queues for it later, is no longer shown to the bridges. The stream removes a hidden
+descriptor from the head of the queue once it is closed, a gap record at once and a data descriptor
+one beat a cycle, and its beats leave the segment buffer in their turn without being offered on the
+write data path. The open descriptor at the tail is closed by the containment stop. A port stays
+lost to the stream after its fence ends, until the stream next applies an entry, so that beats taken
+before the containment stop reaches the stream are dropped even when the fence is short. The dropped
 beats count as issued, so the stream's issued count reaches its accepted count.
 
 A stream that is armed, triggered or stopping when a memory port holding one of its
@@ -345,9 +345,10 @@ Port           What its quiet waits for
 =============  ==================================================================================
 acquisition a  The containment barrier, which completes with acknowledgements of healthy memory
                ports or with an error once a memory port of the stream is fenced. The descriptor
-               queue, drained by the healthy ports' bridges and, for a lost memory port, by the
-               stream. The stream's contexts on healthy memory ports. The register block and the
-               control network, which end or drop the module's traffic at the fence
+               queue, drained by the healthy ports' bridges and, for a failed memory port, by the
+               stream once that port's bridge is quiet. The stream's contexts on healthy memory
+               ports. The register block and the control network, which end or drop the module's
+               traffic at the fence
 memory m       The write bursts that the bridge queued before the fence, whose beats come from
                the segment buffers, which neither the fence nor the clear of an acquisition port
                stops, and from the shared write buffer

@@ -73,6 +73,7 @@ module tb_crn_acq_in;
   logic teardown = 1'b0;
   crn_ack_state_t teardown_ack = '0;
   logic [Cfg.mem_ports-1:0] mem_fence = '0;
+  logic [Cfg.mem_ports-1:0] mem_quiet = '0;
   logic quiet;
 
   crn_acq_in #(
@@ -128,7 +129,8 @@ module tb_crn_acq_in;
       .quiet_o        (quiet),
       .teardown_i     (teardown),
       .teardown_ack_i (teardown_ack),
-      .mem_fence_i    (mem_fence)
+      .mem_fence_i    (mem_fence),
+      .mem_quiet_i    (mem_quiet)
   );
 
   // common
@@ -2275,9 +2277,21 @@ module tb_crn_acq_in;
     repeat (20) @(negedge clk);
     issued_at_fence = issued_seq;
     accepted_at_fence = accepted_seq;
-    if (accepted_at_fence == issued_at_fence) fail($sformatf("%s: no beat queued at the fence", name));
-    port_lost = 1'b1;
+    if (accepted_at_fence == issued_at_fence)
+      fail($sformatf("%s: no beat queued at the fence", name));
     mem_fence[port] = 1'b1;
+
+    // bursts offered before the fence can still be issued until the bridge is quiet
+    k_wait_bursts = 1'b0;
+    k_issue_percent = pick(50, 100);
+    repeat (pick(1, 4)) @(negedge clk);
+    k_issue_percent = 0;
+    @(negedge clk);
+    $display("tb_crn_acq_in: %s: %0d beats issued after the fence", name,
+             issued_seq - issued_at_fence);
+    issued_at_fence = issued_seq;
+    port_lost = 1'b1;
+    mem_quiet[port] = 1'b1;
     start = cycle;
 
     // the containment stop of the acquisition port closes the open tail, and the port is quiet
@@ -2312,6 +2326,7 @@ module tb_crn_acq_in;
     @(negedge clk);
     clear = 1'b1;
     mem_fence[port] = 1'b0;
+    mem_quiet[port] = 1'b0;
     repeat (pick(1, 6)) @(negedge clk);
     clear = 1'b0;
     fence = 1'b0;
