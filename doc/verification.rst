@@ -388,6 +388,7 @@ memory bridge read beats not dropped while fenced     crn_mem_br      response p
 write buffer cells of a cleared requester kept        crn_xbar_queue  cell conservation assertion
 descriptors of a failed memory port not dropped       crn_acq_in      descriptor offered, assertion
 dropped beats offered on the write data path          crn_acq_in      write data beat never issued
+drop started at the fence, not at bridge quiet        crn_acq_in      issued count passes the bridge's issues
 ====================================================  ==============  ========================================
 
 Not covered

@@ -2252,6 +2252,7 @@ module tb_crn_acq_in;
     longint unsigned issued_at_fence;
     longint unsigned accepted_at_fence;
     int unsigned port;
+    int unsigned gaps_queued;
     name = "memory port lost with descriptors queued";
     errors_before = errors;
     port = pick(0, Cfg.mem_ports - 1);
@@ -2260,8 +2261,9 @@ module tb_crn_acq_in;
     set_entry(make_entry(port, 64'ha0_0000, 8 * 4096, 100000), 1'b0);
     do_arm();
     traffic(pick(100, 300));
+    // long enough in some runs to fill the buffer, so that gap records are queued too
     k_issue_percent = 0;
-    traffic(pick(30, 150));
+    traffic(pick(30, 400));
     k_bulk_on = 1'b0;
     k_bar_flits_on = 1'b0;
     k_ctl_on = 1'b0;
@@ -2293,6 +2295,9 @@ module tb_crn_acq_in;
     port_lost = 1'b1;
     mem_quiet[port] = 1'b1;
     start = cycle;
+    gaps_queued = 0;
+    for (int unsigned index = 0; index < 16; index++)
+      if (dut.u_desc.valid_q[index] && dut.u_desc.gap_q[index]) gaps_queued++;
 
     // the containment stop of the acquisition port closes the open tail, and the port is quiet
     // once the stream has drained the queue of the failed memory port
@@ -2317,8 +2322,8 @@ module tb_crn_acq_in;
       @(posedge clk);
     end
     if (out_q.size() != 0) fail($sformatf("%s: %0d issued beats never sent", name, out_q.size()));
-    $display("tb_crn_acq_in: %s: %0d beats dropped, quiet after %0d cycles", name,
-             accepted_at_fence - issued_at_fence, cycle - start);
+    $display("tb_crn_acq_in: %s: %0d beats dropped, %0d gap records queued, quiet after %0d cycles",
+             name, accepted_at_fence - issued_at_fence, gaps_queued, cycle - start);
     tb_issued = accepted_at_fence;
     port_lost = 1'b0;
     if (state != StStopped) fail($sformatf("%s: quiet with the stream %s", name, state.name()));
