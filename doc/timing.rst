@@ -60,12 +60,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 46,521
-     - 12,415
-     - 57
-     - 63
-     - ``u_desc.head_q[0]`` to ``u_stream.trig_rec_o[27]``
-     - 4
+     - 46,299
+     - 12,411
+     - 111
+     - 9
+     - ``u_stream.fail_pos_q[0]`` to ``u_stream.fail_last_q[63]``
+     - 6
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 18,183
