@@ -11,6 +11,7 @@ class mem_model;
     int covered;
     longint unsigned ready;
     bit bad_last;
+    logic [1:0] resp;
   } burst_t;
 
   typedef struct {
@@ -34,6 +35,8 @@ class mem_model;
   int drop_b_id = -1;
   int unknown_id_count = 0;
   int bad_rlast_count = 0;
+  // beat whose RLAST is flipped in a burst marked bad
+  int bad_rlast_beat = 0;
   bit slverr_reads = 0;
   bit slverr_writes = 0;
   int spurious_b_id = 8'h7e;
@@ -152,6 +155,11 @@ class mem_model;
     return int'(addr[31:30]);
   endfunction
 
+  function logic [1:0] page_resp(logic [AddrBits-1:0] addr);
+    longint unsigned page = longint'(crn_ref_global(port, longint'(addr))) >> 12;
+    return mem_error_pages.exists(page) ? mem_error_pages[page] : RespOkay;
+  endfunction
+
   function longint unsigned latency();
     return cycle + longint'($urandom_range(lat_max, lat_min));
   endfunction
@@ -219,6 +227,7 @@ class mem_model;
       b.covered = 0;
       b.ready = 0;
       b.bad_last = 0;
+      b.resp = req_i.aw.id[7] ? RespOkay : page_resp(req_i.aw.addr);
       aw_q.push_back(b);
       writes_outstanding++;
       if (req_i.aw.id[7]) circuit_bursts++;
@@ -243,7 +252,7 @@ class mem_model;
         requester_write_beats++;
         beats_by_owner[owner_of(addr)]++;
       end
-      crn_mem_write(port, longint'(addr >> 6), w.data, w.strb);
+      if (aw_q[0].resp == RespOkay) crn_mem_write(port, longint'(addr >> 6), w.data, w.strb);
       tb_check(w.last == (aw_q[0].beat == aw_q[0].len), $sformatf(
                "mem %0d WLAST %0d on beat %0d of %0d", port, w.last, aw_q[0].beat, aw_q[0].len + 1
                ));
@@ -268,6 +277,7 @@ class mem_model;
       b.covered = 0;
       b.ready = latency();
       b.bad_last = 0;
+      b.resp = page_resp(req_i.ar.addr);
       if (bad_rlast_count > 0) begin
         b.bad_last = 1;
         bad_rlast_count--;
@@ -310,7 +320,7 @@ class mem_model;
         if (id >= 0) begin
           next.b_valid = 1'b1;
           next.b.id = MemIdBits'(id);
-          next.b.resp = slverr_writes && id < 128 ? RespSlverr : RespOkay;
+          next.b.resp = slverr_writes && id < 128 ? RespSlverr : b_q[id][0].resp;
         end
       end
     end
@@ -341,8 +351,8 @@ class mem_model;
         next.r_valid = 1'b1;
         next.r.id = MemIdBits'(id);
         next.r.data = data;
-        next.r.resp = slverr_reads ? RespSlverr : RespOkay;
-        next.r.last = (b.beat == b.len) ^ (b.bad_last && b.beat == 0);
+        next.r.resp = slverr_reads ? RespSlverr : b.resp;
+        next.r.last = (b.beat == b.len) ^ (b.bad_last && b.beat == bad_rlast_beat);
         r_cur = id;
       end
     end
