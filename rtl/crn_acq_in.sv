@@ -85,7 +85,8 @@ module crn_acq_in #(
     output logic quiet_o,
     input  logic teardown_i,
     input  crn_pkg::crn_ack_state_t teardown_ack_i,
-    input  logic [Cfg.mem_ports-1:0] mem_fence_i
+    input  logic [Cfg.mem_ports-1:0] mem_fence_i,
+    input  logic [Cfg.mem_ports-1:0] mem_quiet_i
 );
 
   import crn_pkg::*;
@@ -252,22 +253,27 @@ module crn_acq_in #(
       .issued_seq_i    (issued_seq_o)
   );
 
-  // A memory port is gone for the queue from the second cycle of its fence, when no burst of its
-  // bridge can still be issued.
-  logic [Cfg.mem_ports-1:0] mem_fence_q;
+  // A fenced memory port is lost to the stream from the cycle after its bridge reports quiet, when
+  // the bridge can issue no more bursts, until the next entry is applied. A burst offered before
+  // the fence can still be granted and issued until then. Beats that the stream takes for the port
+  // before its containment stop are dropped too, even after a short fence has ended.
   logic [Cfg.mem_ports-1:0] port_gone_q;
+  logic [Cfg.mem_ports-1:0] port_lost_q;
+  logic [Cfg.mem_ports-1:0] port_lost;
   logic drop_beat;
   logic [4:0] segbuf_beats;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_fence_q <= '0;
       port_gone_q <= '0;
+      port_lost_q <= '0;
     end else begin
-      mem_fence_q <= mem_fence_i;
-      port_gone_q <= mem_fence_i & mem_fence_q;
+      port_gone_q <= mem_fence_i & mem_quiet_i;
+      port_lost_q <= port_lost;
     end
   end
+
+  assign port_lost = (entry_apply_o ? '0 : port_lost_q) | port_gone_q;
 
   assign segbuf_beats = drop_beat ? 5'd1 : issue_beats_i;
 
@@ -296,7 +302,7 @@ module crn_acq_in #(
       .data_issue_o    (data_issue),
       .issued_seq_o    (issued_seq_o),
       .port_busy_o     (port_busy_o),
-      .port_gone_i     (port_gone_q),
+      .port_gone_i     (port_lost),
       .drop_beat_o     (drop_beat)
   );
 
@@ -409,6 +415,10 @@ module crn_acq_in #(
   backlog_matches_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_valid_o && !desc_o.gap |-> 64'(desc_o.end_seq - desc_o.seq) <= 64'(backlog_o));
+  no_issue_when_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !port_lost[desc_o.port]);
+  lost_port_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_o |-> !port_lost[desc_o.port]);
   quiet_only_when_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> fence_i);
   contain_pop_only_when_due :
