@@ -93,7 +93,9 @@ def main():
     new = mutate(text)
     with open(table, encoding="utf-8") as handle:
         rows = handle.read().strip().split("\n")
-    row_id = f"M{len(rows):02d}"
+    # ids are never reused, so a row that left the table keeps its number
+    last = max((int(row.split("\t")[0][1:]) for row in rows[1:]), default=0)
+    row_id = f"M{last + 1:02d}"
     with open(table, "a", encoding="utf-8") as handle:
         handle.write("\t".join([row_id, path, str(number), kind, text.strip(), new.strip(), test])
                      + "\n")
