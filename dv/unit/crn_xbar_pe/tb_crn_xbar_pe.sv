@@ -253,6 +253,7 @@ module tb_crn_xbar_pe;
           .rollback_i   (cut),
           .space_o      (space),
           .issue_i      (issue),
+          .issue_drop_i (1'b0),
           .issue_beats_i(issue_beats),
           .backlog_o    (mem_backlog),
           .wdat_valid_o (wdat_valid),
