@@ -5,7 +5,8 @@
 # mutant that does not build, or whose line is gone, is an error of the table, not a kill. A row
 # that survives passes only when dv/mutants/equiv/ID/ID.eqy proves it equivalent (the block of the
 # changed statement, taken out at the unit's sizes) or dv/mutants/waived.list (one line "ID reason")
-# waives it.
+# waives it. Every test of the table is first run on an unmutated copy, and a row whose test fails
+# there is not killed, whatever its mutant does.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -21,15 +22,9 @@ waived=dv/mutants/waived.list
 rm -rf "$out"
 mkdir -p "$out"
 
-run_row() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/$id
-  mkdir -p "$dir/src"
-  cp -r rtl dv sw "$dir/src/"
-  if ! python3 dv/mutants/apply.py "$dir/src/$file" "$line" "$old" "$new"; then
-    echo "gone" > "$dir/result"
-    return
-  fi
+# runs TEST on the sources in DIR/src and writes DIR/result, where survived means the test passed
+run_test() {
+  local dir=$1 test=$2
   local kind name seed files top dut
   IFS=: read -r kind name seed <<< "$test"
   if [ "$kind" = unit ]; then
@@ -63,8 +58,39 @@ run_row() {
     echo "survived" > "$dir/result"
   fi
 }
-export -f run_row
+
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$out/$id
+  mkdir -p "$dir/src"
+  cp -r rtl dv sw "$dir/src/"
+  if ! python3 dv/mutants/apply.py "$dir/src/$file" "$line" "$old" "$new"; then
+    echo "gone" > "$dir/result"
+    return
+  fi
+  run_test "$dir" "$test"
+}
+
+run_base() {
+  local test=$1
+  local dir=$out/base/${test//:/_}
+  mkdir -p "$dir/src"
+  cp -r rtl dv sw "$dir/src/"
+  run_test "$dir" "$test"
+}
+export -f run_test run_row run_base
 export out time_limit SIM
+
+# unmutated runs
+tail -n +2 "$table" | cut -f 7 | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'run_base "$@"' _
+base_failed=0
+for test in $(tail -n +2 "$table" | cut -f 7 | sort -u); do
+  result=$(cat "$out/base/${test//:/_}/result" 2> /dev/null || echo "not-run")
+  if [ "$result" != survived ]; then
+    echo "$test fails unmutated: $result"
+    base_failed=$((base_failed + 1))
+  fi
+done
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
@@ -76,6 +102,9 @@ failed=0
 while IFS=$'\t' read -r id file line class old new test; do
   result=$(cat "$out/$id/result" 2> /dev/null || echo "not-run")
   waiver=$(awk -v id="$id" '$1 == id {sub(/^[^ ]+ /, ""); print}' "$waived" 2> /dev/null || true)
+  if [ "$result" = killed ] && [ "$(cat "$out/base/${test//:/_}/result" 2> /dev/null)" != survived ]; then
+    result=test-fails-unmutated
+  fi
   case "$result" in
     killed) killed=$((killed + 1)) ;;
     survived)
@@ -98,5 +127,5 @@ while IFS=$'\t' read -r id file line class old new test; do
       ;;
   esac
 done < <(tail -n +2 "$table")
-echo "mutants: $killed killed, $equivalent proved equivalent, $failed not killed"
-[ "$failed" = 0 ]
+echo "mutants: $killed killed, $equivalent proved equivalent, $failed not killed, $base_failed tests failing unmutated"
+[ "$failed" = 0 ] && [ "$base_failed" = 0 ]
