@@ -465,7 +465,9 @@ joined the charge rule reached 4.2% in a window (seed 1) and missed the isolatio
 Known issues
 ------------
 
-No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
+The statistics test (stats) fails with both seeds. The ``MESSAGES`` counter of module 6 is 3 to 5
+above the count predicted from its control flits, and five undelivered engine events are counted
+as taken. The cause is not yet found, and the test is listed in ``dv/known_issues.list``.
 
 Cover points
 ------------
@@ -538,6 +540,81 @@ The tests take these readings where the specification leaves room.
   the write always shows the new values.
 * The block has 205 statistics registers. The 203 counters of the specification do not include the
   ``HOLD`` registers of the ordering and containment units, which read 0.
+
+One-line mutants
+----------------
+
+The mutant table holds one-line faults in the RTL, each with the line's old and new text and the
+test that must catch it. The draw script picks the lines of a unit with shuf, half of them from
+control logic, and takes each fault from a fixed list of operators. A row is applied to its own copy
+of the sources and found by its line number or, when edits above have moved it, by its text, which
+is unique in the file when drawn. ``make mutants`` first runs every test of the table on an
+unmutated copy, and a row whose test fails there is not counted as killed. A row is killed when its
+test fails its checks, an assertion or the cycle watchdog. A build error or a wall-clock time-out is
+never a kill. A row that survives must be proved equivalent by eqy (the block of the changed
+statement at the unit's sizes, under ``dv/mutants/equiv``) or be waived with a reason, and at most
+two rows may be waived.
+
+Every test of the table runs with seed 1. ``make mutants`` took 71 s with four jobs.
+
+=====  ====================  ========  ====================  =================
+Row    Module                Class     Test                  Result
+=====  ====================  ========  ====================  =================
+M01    crn_ctl_net           control   crn_ctl_net           killed
+M02    crn_ctl_net_arb       data      crn_ctl_net           killed
+M03    crn_ctl_net_bucket    data      crn_ctl_net           killed
+M04    crn_regs              control   crn_regs              killed
+M06    crn_req_br_wdata      control   crn_req_br            killed
+M07    crn_req_br            control   crn_req_br            killed
+M08    crn_req_br_wcmd       data      crn_req_br            proved equivalent
+M09    crn_req_br            data      crn_req_br            killed
+M11    crn_acq_in_stream     control   crn_acq_in            killed
+M12    crn_acq_in_stream     data      crn_acq_in            killed
+M13    crn_acq_in_link       data      crn_acq_in            killed
+M14    crn_circuit           control   crn_circuit           killed
+M16    crn_xbar_sched        control   crn_xbar_sched        killed
+M17    crn_xbar_sched        data      crn_xbar_sched        killed
+M18    crn_xbar_ledger       control   crn_xbar_sched        killed
+M19    crn_xbar_queue_bank   control   crn_xbar_queue        killed
+M20    crn_xbar_queue_bank   data      crn_xbar_queue        killed
+M21    crn_mem_br_ctx        control   crn_mem_br            killed
+M23    crn_mem_br_ctx        data      crn_mem_br            waived
+M24    crn_order             control   crn_order             killed
+M25    crn_order             data      crn_order             killed
+M27    crn_contain           data      crn_contain           killed
+M28    crn_tracker_mod       control   crn_tracker           killed
+M29    crn_tracker_mod       data      crn_tracker           killed
+M30    crn_tracker           data      crn_tracker           killed
+M31    crn_xbar_pe           control   crn_xbar_pe           killed
+M32    crn_xbar_pe           data      crn_xbar_pe           proved equivalent
+M33    crn_acq_in_pe         control   crn_acq_in            killed
+M34    crn_contain_seq       control   crn_contain           killed
+M35    crn_stats             data      stats_contain (top)   killed
+=====  ====================  ========  ====================  =================
+
+M08 changes a comparison in the merge of write responses whose outcome is the same for equal
+responses, and eqy proves it equivalent. M32 sets the RAM build of the two-entry
+message fifo in the processing egress, and eqy proves it equivalent to the flop build at the unit's
+width, with an unbounded engine from reset. M23 is waived because the reset value of
+``burst_ok_q`` cannot be seen, since ``ready_o`` also needs ``fresh_q``, which resets low and
+first rises in the cycle that reloads ``burst_ok_q``.
+
+Five rows have left the table because their lines are gone after the containment and statistics
+work. M05 (write response of the register block) gained the fence's SLVERR, M10 (data issue of the
+descriptor queue) gained the dropped beats, M15 (retiring check of the circuit table) became a
+field of a struct, and M22 (read data valid of the memory bridge) is now gated by a different
+ready. The reset statement of M26 (open packet of the acquisition containment) is now repeated in
+the new clear branch, so its text is no longer unique and the row can no longer be found. Its fault,
+applied by hand to the reset statement, was still caught by the unit test of the containment with
+seed 1. The M22 run under "Deliberately broken copies" used the line as it was then. Ids are not
+reused.
+
+To bring the table back to 30 rows, five were drawn from the units that are new or grew: the
+processing egress (M31, M32), the processing input of the acquisition port (M33), the
+containment sequencer (M34) and the statistics block (M35), three from control logic, so 15 of
+the 30 rows are control. They were committed before any run. The test first named for M35, the
+statistics test, fails on the unmutated design with seed 1 (module 6 messages and undelivered
+engine events), so the row names the containment statistics test, which catches it.
 
 Deliberately broken copies
 --------------------------
