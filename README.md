@@ -64,7 +64,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | -1.2% to +2.1% per 10,000-cycle window | `make test` (dwrr) |
 | Change of the others' throughput while one port withholds ready or control credits | under 2% | -0.5% to +0.6% | `make test` (dwrr) |
-| One-line RTL mutants | all caught | 25 killed, 1 proved equivalent, 1 waived, 3 rows whose lines are gone | `make mutants` |
+| One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 71 s with four jobs | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | missed by 13 ps, see known issues | `make synth` |
