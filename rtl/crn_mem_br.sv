@@ -95,6 +95,7 @@ module crn_mem_br #(
   typedef struct packed {
     w_kind_e kind;
     logic drop;
+    logic owed;
     logic [CtxBits-1:0] ctx;
     logic [StreamBits-1:0] stream;
     logic [LenBits-1:0] len;
@@ -385,6 +386,7 @@ module crn_mem_br #(
     wq_push_entry = '{
         kind: issue_circuit_q ? (issue_gap_q ? WGap : WData) : WReq,
         drop: issue_drop_q || fence_i,
+        owed: !fence_q || issue_circuit_q,
         ctx: issue_ctx_q,
         stream: issue_stream_q,
         len: issue_len_q,
@@ -628,20 +630,26 @@ module crn_mem_br #(
     mem_req_o.r_ready = rsp_ready;
   end
 
-  // W bursts queued before the fence still owe their beats
+  // Every W burst queued before the fence, and every circuit burst, still owes its beats. A
+  // circuit burst granted in the first fence cycle or taken from an offer is counted as it is
+  // queued, so that the streams are not left with issued beats after the clear.
   logic [WCountBits-1:0] owed_q;
+  logic owed_push;
+  logic owed_pop;
+
+  assign owed_push = wq_push && wq_push_entry.owed;
+  assign owed_pop = wq_pop && wq_head.owed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
-    end else if (!fence_q) begin
-      owed_q <= wq_count + WCountBits'(wq_push) - WCountBits'(wq_pop);
-    end else if (wq_pop && (owed_q != '0)) begin
-      owed_q <= owed_q - 1'b1;
+    end else begin
+      owed_q <= owed_q + WCountBits'(owed_push) - WCountBits'(owed_pop);
     end
   end
 
-  assign quiet_o = fence_i && fence_q && (owed_q == '0) && (circ_offer_q == '0);
+  assign quiet_o = fence_i && fence_q && (owed_q == '0) && (circ_offer_q == '0) &&
+      !(issue_valid_q && issue_circuit_q);
 
   logic unused_inputs;
   assign unused_inputs = ^{cdat_last_i, wb_i.last, w_out_count, wlen_count};
@@ -818,6 +826,25 @@ module crn_mem_br #(
   dropped_write_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_valid_q && issue_drop_q |-> !aw_push && !ar_push);
+
+  // circuit bursts queued, counted apart from the owed count
+  logic [WCountBits-1:0] circuit_queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      circuit_queued_q <= '0;
+    end else begin
+      circuit_queued_q <= circuit_queued_q + WCountBits'(wq_push && issue_circuit_q) -
+          WCountBits'(wq_pop && (wq_head.kind != WReq));
+    end
+  end
+
+  quiet_without_circuit_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |->
+      (circuit_queued_q == '0) && !(issue_valid_q && issue_circuit_q) && (circ_offer_q == '0) &&
+      !(grant_fire && grant_i.circuit));
+  owed_within_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q <= wq_count);
 
   check_log_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -223,7 +223,9 @@ write data                      the W queue keeps taking the beats of every queu
                                 ``cdat`` or ``wb`` in order and drops them, so the stream units and
                                 the write buffer see their data taken as usual
 ``ack_o``                       frozen: ``pending`` and ``oldest`` keep the last acknowledged
-                                position, and ``timeout`` does not rise
+                                position, and ``timeout`` does not rise. A circuit burst issued
+                                while nothing is outstanding shows ``pending`` with its own first
+                                sequence number, which leaves the position unchanged
 ==============================  ===================================================================
 
 The held requests and the finishing W beats follow the AXI4 rule that a valid stays high with
@@ -250,12 +252,17 @@ cycle before the fence rises is issued, and is then discarded by the fence. The 
 it with error.
 
 ``quiet_o`` is high while ``fence_i`` has been high since the cycle before, every W burst queued
-before the fence has had all its beats taken, and no circuit burst is on offer. A stream unit
-therefore must keep presenting the beats that were issued to it before the fence. ``clear_i``
-returns the circuit contexts to their reset state: ``ack_o`` shows nothing pending and no timeout
-from the cycle after the first clear cycle, and the contexts show no burst while the fence is
-high. The W queue is not cleared, because the beats of bursts granted during the fence may still
-be coming from the write buffer. Those bursts are marked dropped when they are queued, so their
+before the fence and every circuit burst granted since has had all its beats taken, and no circuit
+burst is on offer or waiting to be issued. A circuit burst granted in the first fence cycle, or
+taken from an offer later, therefore holds ``quiet_o`` low until its stream has delivered its beats,
+so the clear never leaves issued beats in a stream unit. A requester burst dropped by an earlier
+fence and still queued is not waited for. A stream unit must keep presenting every beat issued to
+it.
+
+``clear_i`` returns the circuit contexts to their reset state: ``ack_o`` shows nothing pending and
+no timeout from the cycle after the first clear cycle, and the contexts show no burst while the
+fence is high. The W queue is not cleared, because the beats of requester bursts granted during the fence
+may still be coming from the write buffer. Those bursts are marked dropped when they are queued, so their
 beats are taken and discarded after the fence falls. From the first cycle after the fence falls
 the bridge takes grants and sends requests as after the global reset.
 
@@ -281,7 +288,11 @@ high. After the clear it checks that nothing is pending, then runs circuit and r
 with every check of the unit test. A fenced requester's grants on a working port are checked the
 same way. Before each fence that follows a stall, a circuit burst is left on offer behind a full W
 queue, and the test checks that it stays shown through the fence and that its grant, once taken,
-is issued to its stream.
+is issued to its stream. Directed cases grant a circuit burst with nothing else queued in the cycle
+before the fence and in its first cycle, and offer none in the second, where the test checks that
+no burst is shown. In each case it checks that ``quiet_o`` stays low while the burst is granted or
+queued, that every beat issued for it is taken before ``quiet_o`` rises and none while it is high,
+and that no issued beat is left with the stream after the clear.
 
 Ordering
 ~~~~~~~~

@@ -1770,6 +1770,125 @@ module tb_crn_mem_br;
     end
   endtask
 
+  // A circuit burst granted in the cycle before the fence, in its first cycle or offered in the
+  // cycle after. The burst's beats must all be taken before quiet_o rises, quiet_o must not rise
+  // while it is granted or queued, and after the clear no issued beat may be left with the stream.
+  task automatic first_fence_grant_phase(int offset);
+    crn_ack_state_t [Ctxs-1:0] frozen;
+    int c;
+    int waited;
+    bit granted;
+    bit quiet_seen;
+    $display("phase: circuit grant %0d cycles from the first fence cycle, cycle %0d", offset, cycle);
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b1, StreamB);
+    arm_stream(streams[StreamA], 42);
+    arm_stream(streams[StreamB], 42);
+    req_enable = 1'b0;
+    circuit_enable = 1'b0;
+    p_aw = 90;
+    p_w = 90;
+    p_ar = 90;
+    p_b = 70;
+    c = -1;
+    waited = 0;
+    while (c < 0) begin
+      step();
+      if (!offer && !grant_prev && u_dut.wq_count == 0) begin
+        for (int k = 0; k < Ctxs; k++) if (c < 0 && ctx_cfg[k].valid && circ_ready[k]) c = k;
+      end
+      if (++waited > 2000) $fatal(1, "no circuit burst shown for the first fence cycle case");
+    end
+    circuit_enable = 1'b1;
+    for (int s = 0; s < Streams; s++) stop_stream(streams[s]);
+    // the shown burst settles while the descriptors stand still
+    repeat (4) fence_cycle(1'b0, -2, 1'b0, frozen, 1'b0);
+    if (!circ_ready[c]) fail("context stopped showing its burst before the fence");
+
+    granted = 1'b0;
+    for (int k = -1; k <= 1; k++) begin
+      next_fence = (k >= 0);
+      if (k == 0) frozen = ack;
+      if (k == offset && k <= 0) begin
+        offer = 1'b1;
+        offer_grant = '0;
+        offer_grant.circuit = 1'b1;
+        offer_grant.ctx = 1'(c);
+        offer_grant.cmd = new_cmd();
+        offer_len = circ_len[c];
+      end
+      fence_past_first = (k > 0);
+      fence_cycle(k >= 0, -2, k > 0, frozen, 1'b0);
+      if (k == offset && k <= 0) begin
+        if (!grant_prev) fail("directed circuit grant not taken");
+        granted = grant_prev;
+        tally($sformatf("fence_first_grant_%0d", offset + 1));
+      end
+      if (k == 1 && offset == 1) begin
+        if (circ_ready[c]) fail("circuit burst shown in the second fence cycle without an offer");
+        tally("fence_first_grant_2");
+      end
+      if (k >= 0 && mem_quiet && (granted || k == 0)) begin
+        fail($sformatf("quiet in fence cycle %0d with a circuit burst granted", k));
+      end
+    end
+    // A burst issued in the second fence cycle with none outstanding raises pending a cycle later,
+    // at its own first sequence number, so the state is taken once that has settled.
+    fence_cycle(1'b1, -2, 1'b1, frozen, 1'b0);
+    if (mem_quiet && granted) fail("quiet in the third fence cycle with a circuit burst granted");
+    frozen = ack;
+
+    // every beat issued for the burst is taken before quiet_o rises
+    waited = 0;
+    quiet_seen = 1'b0;
+    while (!quiet_seen) begin
+      fence_cycle(1'b1, -2, 1'b1, frozen, 1'b1);
+      if (mem_quiet) begin
+        quiet_seen = 1'b1;
+        if (grant_prev || issue != '0) fail("quiet with a circuit burst granted and not yet issued");
+        for (int s = 0; s < Streams; s++) begin
+          if (cdat_valid[s] && cdat_ready[s] && cdat_port[s] == MemPortBits'(Port)) begin
+            fail($sformatf("stream %0d beat taken in the cycle quiet rose", s));
+          end
+          if (streams[s].wq.size() > 0) begin
+            fail($sformatf("quiet with %0d issued beats of stream %0d not taken", streams[s].wq.size(), s));
+          end
+        end
+        if (u_dut.wq_count != 0) fail("quiet with a burst in the W queue");
+      end
+      if (++waited > 2000) $fatal(1, "the fenced port never became quiet in the first fence cycle case");
+    end
+    repeat (10 + rnd(20)) begin
+      fence_cycle(1'b1, -2, 1'b1, frozen, 1'b1);
+      if (!mem_quiet) fail("quiet fell while fenced");
+      if (cdat_ready != '0) fail("stream beat taken while quiet");
+    end
+    // the contexts are closed, so that nothing is shown for descriptors the model forgets
+    set_ctx(0, 1'b0, StreamA);
+    set_ctx(1, 1'b0, StreamB);
+    drive_ctx();
+    next_clear = 1'b1;
+    repeat (2 + rnd(4)) fence_cycle(1'b1, -2, 1'b1, frozen, 1'b0);
+    @(negedge clk);
+    next_clear = 1'b0;
+    next_fence = 1'b0;
+    mem_clear = 1'b0;
+    mem_fence = 1'b0;
+    fence_past_first = 1'b0;
+
+    // nothing issued to the streams is left for the port after the clear
+    repeat (20) fence_cycle(1'b0, -2, 1'b0, frozen, 1'b0);
+    for (int s = 0; s < Streams; s++) begin
+      if (streams[s].wq.size() > 0) fail($sformatf("stream %0d left holding %0d beats after the clear", s, streams[s].wq.size()));
+    end
+    if (u_dut.wq_count != 0 || cdat_ready != '0) fail("W queue still waiting for stream beats after the clear");
+    forget_models();
+    drive_idle();
+    backlog_prev = '0;
+    for (int k = 0; k < Ctxs; k++) ctx_prev[k] = '0;
+    basic_phase(500);
+  endtask
+
   task automatic basic_phase(int cycles);
     $display("phase: circuits and requesters, cycle %0d", cycle);
     set_ctx(0, 1'b1, StreamA);
@@ -1987,6 +2106,7 @@ module tb_crn_mem_br;
     fence_phase(2000, 1'b1);
     fence_phase(1000, 1'b0);
     fence_phase(1000, 1'b1);
+    for (int offset = -1; offset <= 1; offset++) first_fence_grant_phase(offset);
     set_ctx(0, 1'b1, StreamA);
     set_ctx(1, 1'b1, StreamB);
     basic_phase(1000);
@@ -2031,6 +2151,9 @@ module tb_crn_mem_br;
           "fence_fill_beat",
           "fence_circuit_offer_held",
           "fence_circuit_issue",
+          "fence_first_grant_0",
+          "fence_first_grant_1",
+          "fence_first_grant_2",
           "clear_quiet",
           "requester_fence"
       };
