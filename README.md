@@ -100,4 +100,3 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
-| Circuit burst granted in the first fence cycle | Found by reasoning and not reproduced. The memory bridge counts the write bursts it owes from the queue as it stands in the first cycle of the fence, so a circuit burst granted in that cycle enters the queue uncounted. The bridge can then report quiet with the burst queued, and the clear leaves its beats in the stream's segment buffer with no bridge to take them. |
