@@ -500,7 +500,8 @@ endfunction
 
 // With flushes, the stream target as the requirements state it: eight streams at 96 Gb/s, the
 // host and both engines saturating every memory port with reads and writes, every module sending
-// events and flushes at its token-bucket cap, host register traffic, and the memory stall profile.
+// events to the host and both engines and flushes at its token-bucket cap, host register traffic,
+// and the memory stall profile.
 task automatic test_stream_eight(bit flushes = 0);
   longint unsigned run = 36000;
   longint unsigned warm = 3000;
@@ -511,8 +512,10 @@ task automatic test_stream_eight(bit flushes = 0);
   longint unsigned stall0[M];
   longint unsigned checked;
   int flushes_total;
+  longint unsigned engine_events[P];
   void'($value$plusargs("run=%d", run));
   set_max_cycles(run + 60000);
+  if (flushes) pe_live();
   reset_dut();
   wait_link_credits();
   setup_eight(32 * 1024, 900);
@@ -522,7 +525,11 @@ task automatic test_stream_eight(bit flushes = 0);
     acq_h[s].mark_phase = 511;
     acq_h[s].backlog_limit = 64;
     acq_h[s].event_left[0] = 1 << 30;
-    if (flushes) acq_h[s].flush_left = 1 << 30;
+    if (flushes) begin
+      acq_h[s].flush_left = 1 << 30;
+      acq_h[s].event_left[1] = 1 << 30;
+      acq_h[s].event_left[2] = 1 << 30;
+    end
     stream_start(s);
   end
   start = cycle;
@@ -587,7 +594,7 @@ task automatic test_stream_eight(bit flushes = 0);
   stop_requesters();
   host_traffic_stop = 1;
   for (int s = 0; s < A; s++) begin
-    acq_h[s].event_left[0] = 0;
+    for (int c = 0; c < 3; c++) acq_h[s].event_left[c] = 0;
     acq_h[s].flush_left = 0;
     stop_bulk(s);
   end
@@ -626,6 +633,22 @@ task automatic test_stream_eight(bit flushes = 0);
     $display(
         "stream_eight: %0d beats checked, %0d stalls applied, %0d flushes completed, %0d host module register accesses in %0d cycles (make test)",
         checked, stalls_applied, flushes_total, host_accesses, cycle - start);
+
+    // every event sent to an engine arrived, in order per module
+    pe_check_all();
+    for (int e = 0; e < P; e++) begin
+      longint unsigned sent = 0;
+      engine_events[e] = 0;
+      for (int s = 0; s < A; s++) begin
+        sent += acq_h[s].event_sent[1+e].size();
+        engine_events[e] += pe_h[e].events_of[s];
+      end
+      tb_check(engine_events[e] > 0 && engine_events[e] == sent, $sformatf(
+               "pe%0d: %0d module events delivered of %0d sent", e, engine_events[e], sent));
+    end
+    $display(
+        "stream_eight: %0d module events delivered to pe0 and %0d to pe1, %0d host events read (make test)",
+        engine_events[0], engine_events[1], events_read);
   end
 endtask
 
@@ -1687,12 +1710,14 @@ task automatic dwrr_isolation(string label, int windows, int held_requester, bit
   end
 endtask
 
-// circuits take 27 slots each on every port, the requesters share what is left
+// circuits take 27 slots each on every port, the requesters share what is left, and streams 0
+// and 7 are copied to pe0, streams 2 and 5 to pe1
 task automatic dwrr_start();
-  setup_eight(64 * 1024, 0);
+  int copies[A] = '{0, -1, 1, -1, -1, 1, -1, 0};
+  pe_live();
+  pe_setup(copies);
   for (int s = 0; s < A; s++) stream_start(s);
   memory_mood(40, 120, 100, 1, 1);
-  for (int p = 0; p < 2; p++) pe_h[p].withhold = 0;
   for (int r = 0; r < 3; r++) begin
     axi_h[r].max_rd = 32;
     axi_h[r].max_wr = 32;
@@ -1720,12 +1745,18 @@ task automatic test_dwrr();
   longint unsigned base_leftover;
   longint unsigned stall_beats[3];
   longint unsigned stall_leftover;
+  pe_sample_t b0;
+  pe_sample_t b1;
+  pe_sample_t w0;
+  pe_sample_t w1;
   void'($value$plusargs("windows=%d", windows));
-  set_max_cycles(longint'(windows) * 7 * 10000 + 4 * 6000 + 60000);
+  set_max_cycles(longint'(windows) * 9 * 10000 + 6 * 6000 + 60000);
   reset_dut();
   wait_link_credits();
   dwrr_start();
+  b0 = pe_sample();
   dwrr_windows("plain", windows, base_beats, base_leftover);
+  b1 = pe_sample();
   for (int m = 0; m < M; m++) begin
     mem_h[m].refresh_period = 3600;
     mem_h[m].refresh_len = 100;
@@ -1752,7 +1783,33 @@ task automatic test_dwrr();
   dwrr_isolation("acquisition 0 withholding control credits", windows, -1, 0, base_beats,
                  base_leftover);
   acq_h[0].ctl_credit_hold = 0;
+  repeat (3000) @(posedge clk);
+
+  // pe1 holds back the flit credits of both lanes, then of the bulk lane only, while streams 2
+  // and 5 are copied to it
+  for (int phase = 0; phase < 2; phase++) begin
+    string label = phase == 0 ? "pe1 withholding flit credits" :
+        "pe1 withholding bulk flit credits";
+    longint unsigned taken;
+    pe_h[1].withhold = phase == 0;
+    pe_h[1].withhold_bulk = phase == 1;
+    repeat (3000) @(posedge clk);
+    w0 = pe_sample();
+    dwrr_isolation(label, windows, 2, 0, base_beats, base_leftover);
+    w1 = pe_sample();
+    pe_compare($sformatf("dwrr %s", label), b0, b1, w0, w1, 8'h81, 0.02);
+    taken = w1.received[2] + w1.received[5] - w0.received[2] - w0.received[5];
+    tb_check(taken <= 16, $sformatf("dwrr %s: pe1 took %0d beats without giving credits", label,
+                                    taken));
+    pe_h[1].withhold = 0;
+    pe_h[1].withhold_bulk = 0;
+    repeat (3000) @(posedge clk);
+  end
   dwrr_stop();
+  wait_quiet();
+  pe_finish();
+  for (int s = 0; s < A; s++)
+    if (copy_pe[s] == 0) pe_expect_whole(s, "dwrr");
 endtask
 
 // WEIGHTS at 1:1:2 and QUANTUM at 32 beats per unit of weight, written before the traffic starts
