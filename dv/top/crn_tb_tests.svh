@@ -593,6 +593,20 @@ task automatic test_stream_eight(bit flushes = 0);
       circuit0, mem_h[0].stall_cycles, acq_h[0].max_backlog);
   stop_requesters();
   host_traffic_stop = 1;
+  if (flushes) begin
+    // paced classes sent per module against one token every 20 cycles
+    for (int s = 0; s < A; s++) begin
+      longint unsigned paced = longint'((1 << 30) - acq_h[s].flush_left);
+      real rate;
+      for (int c = 0; c < 3; c++) paced += longint'((1 << 30) - acq_h[s].event_left[c]);
+      rate = real'(paced) * 20.0 / real'(cycle - start);
+      $display(
+          "stream_eight: module %0d sent %0d flushes and events in %0d cycles, %.3f of its bucket rate (make test)",
+          s, paced, cycle - start, rate);
+      tb_check(rate > 0.95, $sformatf(
+               "module %0d sent control at %.3f of its bucket rate, not at its cap", s, rate));
+    end
+  end
   for (int s = 0; s < A; s++) begin
     for (int c = 0; c < 3; c++) acq_h[s].event_left[c] = 0;
     acq_h[s].flush_left = 0;
