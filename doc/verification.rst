@@ -261,15 +261,18 @@ stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per
                       address.
 stream_eight_flush    The stream target. The same streams, with the host and both engines     target: no lost beat at 96 Gb/s
                       keeping 32 reads and 32 writes outstanding over every port, every       with saturating arbitrated
-                      module sending host events and flushes at its token-bucket cap, and     traffic, control at its cap and
-                      module register accesses from the host back to back. Each memory        1 us stalls
-                      port must move at least 0.95 read and write beats per unstalled
-                      cycle. The register port serves one access at a time, so the host
-                      reaches one module access in about 26 cycles, below the one in 20 of
-                      its bucket. Every written beat is checked by the model, every flush
-                      must complete without error, and the module backlog stays under 64
-                      beats. Prints the beats checked, the stalls applied and the flushes
-                      completed.
+                      module sending flushes and events to the host and to both engines at    traffic, control at its cap and
+                      its token-bucket cap, and module register accesses from the host back   1 us stalls
+                      to back. Each memory port must move at least 0.95 read and write beats
+                      per unstalled cycle, and each module must send its flushes and events
+                      at no less than 0.95 of one per 20 cycles. The register port serves
+                      one access at a time, so the host reaches one module access in about
+                      26 cycles, below the one in 20 of its bucket. Every written beat is
+                      checked by the model, every flush must complete without error, every
+                      event sent to an engine must reach it in order per module, and the
+                      module backlog stays under 64 beats. Prints the beats checked, the
+                      stalls applied, the flushes completed and the events delivered to each
+                      engine.
 stall_phase           One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
                       every fourth beat of a segment (seed 1) or at every beat (seed 2,
                       ``+phase_step=1``), and a 450-cycle stall followed by a refresh-like
@@ -371,10 +374,14 @@ reset_mid             Global reset in the middle of stream, requester, event and
                       first cycle after reset, reset values, and a full stream.
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
                       eight full-rate circuits leave, over 10,000-cycle windows, with and     R10, S5, S6
-                      without refresh-like stalls. Then, for three windows each, pe1
-                      withholding R ready, B ready and both, and acquisition module 0
-                      withholding control credits. A phase with pe1 withholding flit
-                      credits waits for the processing egress.
+                      without refresh-like stalls. Streams 0 and 7 are copied to pe0,
+                      streams 2 and 5 to pe1. Then, for three windows each, pe1 withholding
+                      R ready, B ready and both, acquisition module 0 withholding control
+                      credits, and pe1 withholding the flit credits of both lanes and of the
+                      bulk lane only. In the flit-credit phases the memory rate of every
+                      stream and the rate of the copies at pe0 must also change by under 2%
+                      against the plain windows, and pe1 may receive at most 16 beats in a
+                      phase.
 dwrr_quantum          ``WEIGHTS`` at 1:1:2 and ``QUANTUM`` at 32 written and read back        register-set weights and
                       before the traffic starts, then the dwrr traffic for two windows,       quantum
                       each share checked against the new weights.
@@ -419,8 +426,8 @@ pe_full_rate          Eight streams at 96 Gb/s into memory with the stall profil
                       come back 0 to 3 cycles after each flit. No gap record is accepted,
                       every copy must arrive whole, and each copy's rate at its engine is
                       printed and must be at least 99% of the stream's.
-pe_slow               The copies of pe_full_rate without memory stalls. pe0 then frees one entry   target: 2% isolation for the
-                      every four cycles with credits late by up to 40 cycles, and then        engines
+pe_slow               The copies of pe_full_rate without memory stalls. pe0 then frees one    target: 2% isolation for the
+                      entry every four cycles with credits late by up to 40 cycles, and then  engines
                       stalls and withholds its credits. Memory rates of all eight streams
                       and the rates of both copies to pe1, over 8,000-cycle windows, must
                       change by under 2% against a window with both engines keeping up.
@@ -457,7 +464,7 @@ pe_withhold           The same with pe0 withholding its credits for 3,000 cycles
                       in order, every event reaches its engine once and in order per
                       module, and the rings read back.
 pe_reconfig           Two copies fill pe0, a third is refused (``RejPortCircuits``) and       processing admission and
-                      accepted for pe1. A running copy is moved from pe0 to pe1 and then     hand-over
+                      accepted for pe1. A running copy is moved from pe0 to pe1 and then      hand-over
                       disabled through the registers. The copy must move and end at segment
                       boundaries, the two engines together get every beat up to its end
                       once and in order, and the other copy and the rings are untouched.
@@ -480,8 +487,11 @@ idle and under full bulk and event load
 trigger delivery                               8 cycles, same cycle at      8 cycles at every port, 38        trigger
                                                every port                   triggers
 beats lost, eight streams at 96 Gb/s with the  none                         none in 130,080 beats checked     stream_eight_flush
-stall profile, saturating requesters and                                    per run, 64 stalls, 12,944 and
-control at its cap                                                          12,991 flushes completed
+stall profile, saturating requesters and                                    per run, 64 stalls, 5,145
+control at its cap                                                          flushes completed, 5,136 events
+                                                                            delivered to each engine, every
+                                                                            module at 1.009 of its bucket
+                                                                            rate, in both runs
 beats lost, stalls of 450 cycles at every      none                         none in 66 stalls                 stall_phase
 phase of a segment (seed 2)
 beats lost, stalls of 585 cycles at every      none                         none in 66 stalls, at most 248    stall_phase
@@ -490,28 +500,33 @@ ring readout rate at 200 cycles of latency     not given                    1.00
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -1.1% to +0.6%, pe0 -1.2%    dwrr
-10,000-cycle window, with and without                                       to +1.2%, pe1 -1.2% to +2.1%
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -0.5% to +0.3%, pe0 -1.0%   dwrr
+10,000-cycle window, with and without                                       to +1.2%, pe1 -1.6% to +1.4%
 refresh-like stalls
-other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -0.4% to       dwrr
-while one port withholds ready or credits                                   +0.3%; B: -0.5% to +0.5%; R and
-                                                                            B: host and pe0 +15.6% to
-                                                                            +16.1%, host part of the two
-                                                                            +0.1% and +0.0%; acquisition 0
-                                                                            control credits: -0.3% to
-                                                                            +0.6%
-share of the leftover bandwidth at 1:1:2 and   within 5%                    host -0.5% to +1.4%, pe0 -1.4%    dwrr_quantum
-``QUANTUM`` 32 per 10,000-cycle window                                      to +1.8%, pe1 -1.6% to +1.0%
-copy rate at the engine, two copies of 96 Gb/s  not given (the test asks    0.4160 to 0.4164 beats per       pe_full_rate
-per engine, memory stall profile               99% of 0.4167 beats per      cycle, no gap event
+other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -0.2% to      dwrr
+while one port withholds ready or credits                                   +0.5%; B: -0.4% to +0.5%; R and
+                                                                            B: host and pe0 +15.5% to
+                                                                            +16.6%, host part of the two
+                                                                            -0.1% and -0.3%; acquisition 0
+                                                                            control credits: -0.2% to
+                                                                            +0.5%; pe1 withholding flit
+                                                                            credits of both lanes: -0.1% to
+                                                                            +0.1%, of the bulk lane: -0.2%
+                                                                            to +0.3%, memory streams at
+                                                                            most 0.10%, pe0's copies at
+                                                                            most 0.14%
+share of the leftover bandwidth at 1:1:2 and   within 5%                    host -1.1% to +0.1%, pe0 -0.2%   dwrr_quantum
+``QUANTUM`` 32 per 10,000-cycle window                                      to +1.0%, pe1 -0.7% to +0.5%
+copy rate at the engine, two copies of 96       not given (the test asks    0.4160 to 0.4164 beats per       pe_full_rate
+Gb/s per engine, memory stall profile          99% of 0.4167 beats per      cycle, no gap event
                                                cycle)
 memory streams and pe1's copies while pe0 is   under 2%                     memory at most 0.06%, pe1's      pe_slow
 slow and while it is stalled                                                copies at most 0.39%
 memory streams and copies with every module    under 2%                     memory at most 0.06%, copies at  pe_babble
 sending events at its cap                                                   most 0.45%
 switch cycles of a module register access      24 cycles plus module time   12 cycles                        pe_r2
-with pe0 stalled and every module at its event
-cap
+with pe0 stalled and every module at its
+event cap
 beats of dropped segments reaching the engine  none                         none, 1,280 and 1,536 beats      pe_s3
                                                                             dropped, 20 and 24 gap events
 =============================================  ===========================  ===============================  ============
@@ -539,7 +554,7 @@ grant that favours bursts for the port with the fewest tags, did not reduce it a
 Seeds 3 and 6 of the final test, run by hand, met both figures too (shares within 2.7%, isolation
 within 0.5%). With the final masters, the scheduler and ledger as they were before the tag wait
 joined the charge rule reached 4.2% in a window (seed 1) and missed the isolation figure with 2.3%
-(seed 2), against 2.1% and 0.6% now.
+(seed 2), against 1.6% and 0.5% now.
 
 Known issues
 ------------
@@ -599,6 +614,8 @@ The tests take these readings where the specification leaves room.
   leftover by 2% or more against the plain windows. Where the withheld share falls free (pe1
   withholding both R and B), the others may gain but must not lose 2% or more, and the host's
   part of the host and pe0 traffic must move by less than 2%.
+  When pe1 withholds its flit credits, its own requester traffic is printed and not checked,
+  because pe1 is the port that withholds.
 * A stream is armed, and stopped or flushed from a register, only while its link is quiet, so the
   model and the switch agree on the first and the last covered beat.
 * A commit cannot be decided before a read issued after its write response returns, so that read

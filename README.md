@@ -57,13 +57,13 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 
 | Figure | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, about 13,000 flushes completed | `make test` (stream_eight_flush) |
+| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,145 flushes completed, 5,136 module events delivered to each engine | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | -1.2% to +2.1% per 10,000-cycle window | `make test` (dwrr) |
-| Change of the others' throughput while one port withholds ready or control credits | under 2% | -0.5% to +0.6% | `make test` (dwrr) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | -1.6% to +1.4% per 10,000-cycle window | `make test` (dwrr) |
+| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.4% to +0.5%, and -0.2% to +0.3% with an engine withholding flit credits, memory streams and the other engine's copies within 0.14% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 25 killed, 1 proved equivalent, 1 waived, 3 rows whose lines are gone | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
@@ -92,7 +92,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 
 | Issue | Reason |
 | --- | --- |
-| No flit-credit case in dwrr | The test has no phase with an engine withholding flit credits, because the processing egress is not built and the link carries nothing. |
 | Processing link checked at the top level only in part | The top-level processing sink counts beats, aborts and gap events and checks the order of delivered beats, but does not compare gap events with the reference model. The full rules are checked by the unit test `dv/unit/crn_xbar_pe`. |
 | Engine containment waits for the stream's hand-over | The copies to a fenced engine are disabled at the stream's next segment boundary. A stream that is armed with its link idle in mid-segment holds the engine in the quiet phase until more beats arrive or the stream stops. |
 | Whole design misses 2222 ps by 13 ps | The circuit table's admission path, from its round-robin pointer to the context table, is too long in the merged design with processing contexts and containment. See `doc/timing.rst`. |
