@@ -120,6 +120,14 @@ module crn_circuit
   logic [Streams-1:0][Pes-1:0] failed_pe_of;
   logic [Streams-1:0] refused;
 
+  // admission pipeline: the pick, then its decision in the next cycle
+  logic [Streams-1:0] pick_eligible;
+  logic pick_valid_d;
+  logic [PickBits-1:0] pick_d;
+  logic pick_valid_q;
+  logic [PickBits-1:0] pick_q;
+  crn_circ_entry_t pick_entry_q;
+
   logic pick_valid;
   logic [PickBits-1:0] pick;
   crn_circ_entry_t pick_entry;
@@ -151,26 +159,50 @@ module crn_circuit
     assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s] || refused[s]);
   end
 
-  // Round-robin pick among waiting commits, skipping a stream refused this cycle. A stream whose
-  // teardown starts in this cycle may still be picked, because the fence arrives late. Its commit
-  // is then refused by the teardown and takes nothing.
+  // round-robin pick among waiting commits, passing over the one being decided
+  for (genvar s = 0; s < Streams; s++) begin : gen_eligible
+    assign pick_eligible[s] = request_q[s] && !commit_i[s] &&
+        !(pick_valid_q && (pick_q == PickBits'(s)));
+  end
+
   always_comb begin
-    pick_valid = 1'b0;
-    pick = last_pick_q;
+    pick_valid_d = 1'b0;
+    pick_d = last_pick_q;
     for (int unsigned step = 1; step <= Streams; step++) begin
       logic [PickBits:0] candidate;
       candidate = {1'b0, last_pick_q} + (PickBits + 1)'(step);
       if (candidate >= (PickBits + 1)'(Streams)) begin
         candidate = candidate - (PickBits + 1)'(Streams);
       end
-      if (!pick_valid && request_q[candidate[PickBits-1:0]] && !commit_i[candidate[PickBits-1:0]]) begin
-        pick_valid = 1'b1;
-        pick = candidate[PickBits-1:0];
+      if (!pick_valid_d && pick_eligible[candidate[PickBits-1:0]]) begin
+        pick_valid_d = 1'b1;
+        pick_d = candidate[PickBits-1:0];
       end
     end
   end
 
-  assign pick_entry = request_entry_q[pick];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_q <= '0;
+      pick_entry_q <= '0;
+      last_pick_q <= PickBits'(Streams - 1);
+    end else begin
+      pick_valid_q <= pick_valid_d;
+      pick_q <= pick_d;
+      pick_entry_q <= request_entry_q[pick_d];
+      if (pick_valid_d) begin
+        last_pick_q <= pick_d;
+      end
+    end
+  end
+
+  // The pick is decided in the next cycle unless its commit was refused by a teardown meanwhile
+  // or the stream commits again in that cycle, which passes it over and leaves it waiting. A
+  // stream whose teardown starts in the decision cycle is refused and takes nothing.
+  assign pick = pick_q;
+  assign pick_valid = pick_valid_q && request_q[pick_q] && !commit_i[pick_q];
+  assign pick_entry = pick_entry_q;
   assign pick_port  = pick_entry.mem_port;
 
   // port load without the picked stream
@@ -386,7 +418,6 @@ module crn_circuit
       next_q <= '0;
       done_q <= '0;
       reject_q <= {Streams{RejNone}};
-      last_pick_q <= PickBits'(Streams - 1);
     end else begin
       for (int unsigned s = 0; s < Streams; s++) begin
         done_q[s] <= 1'b0;
@@ -404,7 +435,6 @@ module crn_circuit
         end
       end
       if (pick_valid) begin
-        last_pick_q <= pick;
         request_q[pick] <= 1'b0;
         done_q[pick] <= 1'b1;
         reject_q[pick] <= decision;

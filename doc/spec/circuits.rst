@@ -17,12 +17,15 @@ A commit is a one-cycle pulse on ``commit_i[s]`` with the entry on ``commit_entr
 takes the entry. A commit made while ``commit_busy_o[s]`` is high is rejected with ``RejBusy`` in
 the next cycle and leaves the earlier change as it was.
 
-Any other commit waits for admission. One waiting commit is decided per cycle, in round-robin order
-of stream number starting after the stream decided last. A stream whose ``commit_i`` is high in a
-cycle is passed over in that cycle. ``commit_done_o[s]`` is high for one cycle when the decision is
-made, 2 to ``acq_ports`` + 1 cycles after the commit unless the stream commits again meanwhile, and ``commit_reject_o[s]`` gives its reason
-(``RejNone`` for an accepted commit) from that cycle until the stream's next decision. A rejected
-commit leaves the stream's entry, contexts and calendars untouched.
+Any other commit waits for admission, which takes two cycles. In every cycle one waiting commit is
+picked, in round-robin order of stream number starting after the stream picked last, and the
+commit picked in the cycle before is decided. The pick passes over a stream whose ``commit_i`` is
+high in that cycle and the stream being decided. A picked commit whose stream's ``commit_i`` is
+high in the cycle of its decision is not decided then and waits to be picked again.
+``commit_done_o[s]`` is high for one cycle in the cycle after the decision, 3 to ``acq_ports`` + 2
+cycles after the commit unless the stream commits again meanwhile, and ``commit_reject_o[s]``
+gives its reason (``RejNone`` for an accepted commit) from that cycle until the stream's next
+decision. A rejected commit leaves the stream's entry, contexts and calendars untouched.
 
 Admission
 ~~~~~~~~~

@@ -21,7 +21,7 @@ module tb_crn_circuit_case
   localparam int unsigned CalSlots = Cfg.cal_slots;
   localparam int unsigned RebuildCycles = 65;
   localparam int unsigned RetireCycles = 4;
-  localparam int unsigned DecideLimit = Streams + 1;
+  localparam int unsigned DecideLimit = Streams + 2;
   localparam int unsigned MaxErrors = 20;
   localparam longint unsigned LocalSpace = 64'd1 << LocalAddrBits;
 
@@ -111,6 +111,8 @@ module tb_crn_circuit_case
   bit m_pending[Streams];
   crn_circ_entry_t m_next[Streams];
   int unsigned m_last_pick;
+  bit m_pick_valid;
+  int unsigned m_pick;
   bit m_done[Streams];
   crn_reject_e m_reason[Streams];
   longint unsigned m_cycle;
@@ -261,6 +263,8 @@ module tb_crn_circuit_case
       apply_wait[s] = 0;
     end
     m_last_pick = Streams - 1;
+    m_pick_valid = 0;
+    m_pick = 0;
     m_cycle = 0;
     for (int unsigned s = 0; s < Streams; s++) begin
       m_teardown_q[s] = 0;
@@ -387,6 +391,7 @@ module tb_crn_circuit_case
     int unsigned next_reserved[Ports][Contexts];
     int unsigned next_stream[Ports][Contexts];
     int pick;
+    int next_pick;
     bit on_failed[Streams];
     bit teardown[Streams];
     bit teardown_start[Streams];
@@ -482,12 +487,23 @@ module tb_crn_circuit_case
       end
     end
 
-    // one waiting commit decided, round robin, a stream committing again waits
+    // The commit picked in the last cycle is decided unless it has been refused meanwhile or the
+    // stream commits again, which leaves it waiting. The next pick is made round robin, passing
+    // over the stream being decided and any stream committing again.
     pick = -1;
+    if (m_pick_valid && m_request[m_pick] && !commit[m_pick]) pick = m_pick;
+    next_pick = -1;
     for (int unsigned step = 1; step <= Streams; step++) begin
       int unsigned s;
       s = (m_last_pick + step) % Streams;
-      if ((pick < 0) && m_request[s] && !commit[s]) pick = s;
+      if ((next_pick < 0) && m_request[s] && !commit[s] && !(m_pick_valid && (m_pick == s))) begin
+        next_pick = s;
+      end
+    end
+    m_pick_valid = (next_pick >= 0);
+    if (next_pick >= 0) begin
+      m_pick = next_pick;
+      m_last_pick = next_pick;
     end
 
     for (int unsigned s = 0; s < Streams; s++) m_done[s] = 0;
@@ -498,7 +514,6 @@ module tb_crn_circuit_case
       entry = m_request_entry[pick];
       // a stream picked as its teardown starts is refused and takes nothing
       reason = (teardown[pick] || on_failed_pe[pick]) ? RejBusy : admit(pick, entry);
-      m_last_pick = pick;
       m_done[pick] = 1;
       m_reason[pick] = reason;
       if (reason == RejNone) begin
@@ -544,6 +559,8 @@ module tb_crn_circuit_case
         if (busy_now[s]) begin
           m_done[s]   = 1;
           m_reason[s] = RejBusy;
+          // a waiting commit passed over by a new one is bounded from the new one
+          m_request_age[s] = 0;
         end else begin
           m_request[s] = 1;
           m_request_entry[s] = commit_entry[s];
