@@ -68,12 +68,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 32
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 21,603
-     - 4,519
-     - 16
-     - 47
-     - ``commit_i[1]`` to ``ctx_q[90]``
-     - 3
+     - 21,759
+     - 4,641
+     - 19
+     - 7
+     - ``pick_entry_q[115]`` to ``ctx_q[153]``
+     - 4
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 160,916
@@ -196,22 +196,23 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 1,126,589
-     - 271,303
-     - -13
-     - -118
-     - ``u_circuit.last_pick_q[1]`` to ``u_circuit.ctx_q[105]``
-     - 128
+     - 1,140,063
+     - 274,363
+     - 19
+     - 66
+     - ``u_contain.u_seq.port_q[2]`` to ``acq_credit_o[3]``
+     - 211
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit meets the clock on its own, and the whole design misses it by 13 ps (see `Open paths`_). With
-100 ps held back, every unit meets it except ``crn_xbar``, which misses by 20 ps on the path from the
-port ``sw_cfg_i`` (the weights) to the port ``grant_o`` of a memory-port scheduler. That path has
-40% of the period between the two port delays of the constraints, and in the whole design both
-its ends are registers. It runs through the memory-port schedulers only, and the held-back build
+unit and the whole design meet the clock. With 100 ps held back, every unit and the whole design
+meet it except ``crn_xbar``, which misses by 20 ps on the path from the port ``sw_cfg_i`` (the
+weights) to the port ``grant_o`` of a memory-port scheduler. That path has 40% of the period
+between the two port delays of the constraints, and in the whole design both its ends are
+registers. It runs through the memory-port schedulers only, and the held-back build
 of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
-``crn_acq_in``, ``crn_circuit``, ``crn_order`` and ``crn_switch`` were measured on the design with
+``crn_circuit`` and ``crn_switch`` were measured after admission was split into a pick and a
+decision (see `Fixed paths`_), the rows of ``crn_acq_in`` and ``crn_order`` on the design with
 the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
 and ``crn_xbar_pe`` on the design with the processing egress but without containment. The other
 rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
@@ -222,22 +223,19 @@ their own.
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.
 
-Open paths
-----------
-
-The whole design misses 2222 ps on the admission path of ``crn_circuit``. It starts at the
-round-robin pointer of the waiting commits, selects the picked stream's entry and the contexts of
-its memory and processing ports, adds and compares their slot counts, and writes the admitted
-context into the table in the same cycle. Builds of the merged design differ by up to 150 ps on the
-paths into the context table. One build met the clock by 1 ps with the fence of a memory port on
-the pick of that path, and missed by 149 ps after a change that left the logic the same, and the
-fence was then taken off the pick. The path is to be cut by deciding the picked commit one cycle
-after the pick.
-
 Fixed paths
 -----------
 
-Before the last change the whole design missed 2222 ps by 93 ps on two kinds of path. One was the
+The whole design missed 2222 ps by 13 ps, and by 118 ps with 100 ps held back, on the admission
+path of ``crn_circuit``. It started at the round-robin pointer of the waiting commits, selected the
+picked stream's entry and the contexts of its memory and processing ports, added and compared
+their slot counts, and wrote the admitted context into the table in the same cycle. Builds of the
+merged design differed by up to 150 ps on the paths into the context table. The pick is now
+registered with the picked entry and decided in the next cycle, so the path into the table starts
+at the registered entry. In the unit's held-back build the latest path now runs from the port
+``commit_entry_i`` to the ring check taken with the commit.
+
+Before that, the whole design missed 2222 ps by 93 ps on two kinds of path. One was the
 64-bit difference of a descriptor's end and start sequence numbers in ``crn_mem_br``, loaded into
 the burst's beat count. The other was the sum of ring base and ring size in ``crn_circuit`` that
 checks that a ring ends inside the port's address space, which synthesis built as one ripple chain

@@ -67,7 +67,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | One-line RTL mutants | all caught | 25 killed, 1 proved equivalent, 1 waived, 3 rows whose lines are gone | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | missed by 13 ps, see known issues | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met, 19 ps slack (66 ps with 100 ps held back) | `make synth` |
 
 ## Build and test
 
@@ -95,7 +95,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | No flit-credit case in dwrr | The test has no phase with an engine withholding flit credits, because the processing egress is not built and the link carries nothing. |
 | Processing link checked at the top level only in part | The top-level processing sink counts beats, aborts and gap events and checks the order of delivered beats, but does not compare gap events with the reference model. The full rules are checked by the unit test `dv/unit/crn_xbar_pe`. |
 | Engine containment waits for the stream's hand-over | The copies to a fenced engine are disabled at the stream's next segment boundary. A stream that is armed with its link idle in mid-segment holds the engine in the quiet phase until more beats arrive or the stream stops. |
-| Whole design misses 2222 ps by 13 ps | The circuit table's admission path, from its round-robin pointer to the context table, is too long in the merged design with processing contexts and containment. See `doc/timing.rst`. |
 | Host control below its cap in the stream target | The register port serves one access at a time, so the host reaches one module register access in about 26 cycles in stream_eight_flush, below the one in 20 that its token bucket allows. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
