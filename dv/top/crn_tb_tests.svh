@@ -1435,14 +1435,21 @@ task automatic test_errors();
 
   // an engine returning a seventeenth bulk credit, and host bursts that break AXI4 rules; the
   // engine advertises the right count again after its reset
+  // the engine model's own limit check is off while it is set above 16 credits
   contain_mark(9);
-  pe_h[1].bulk_credits = 16;
+  pe_h[1].bulk_credits = 17;
   pe_h[1].ctl_credits = 0;
   pe_h[1].bulk_left = 17;
   pe_h[1].withhold = 0;
   repeat (40) @(posedge clk);
   expect_errlog(1, 9, "seventeenth bulk credit from pe1", 0);
-  wait_contained(9, "seventeenth bulk credit from pe1");
+  fork
+    begin
+      while (port_rst_n[9]) @(posedge clk);
+      pe_h[1].bulk_credits = 16;
+    end
+    wait_contained(9, "seventeenth bulk credit from pe1");
+  join
   contain_mark(10);
   axi_h[0].push_cmd(1, 5, region_of(0) + 64'hfc0, 1, 6, BurstIncr, 1, RespSlverr);
   wait_requesters(5000);
