@@ -157,3 +157,98 @@ Second review
        by the tags that used the port within the last 1,023 cycles also counts as waiting there.
      - unit test crn_xbar_sched: pe1 alone on port 1 for 450,000 cycles, then on port 0, gets its
        share there within 3.9%
+
+Third review
+------------
+
+This review covers port containment, the processing egress and the reworked barrier path, read
+against the requirements and the specification. The fixes are proposals and are not yet in the
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - T1
+     - Module 1 withholds its control-link credits, so a completion of stream 1 is offered and
+       waits. The single offer blocks every other stream's completion message, stream 2's eight
+       ordering slots stay held, and its post-trigger stop waits in the port, so stream 2 stays in
+       Stopping for as long as module 1 withholds.
+     - critical
+     - Proposed: free an ordering slot at completion, keep completion messages in a queue per
+       stream, and offer in round robin only streams whose destination queue has room.
+     - none yet
+   * - T2
+     - pe0 breaks while stream 0, copied to it, is Armed at beat 10 of a segment and its module
+       sends no bulk beat. The entry without the copy waits for a segment boundary, so pe0's
+       context never retires, port 8 never reports quiet, and every later containment waits for
+       the sequencer.
+     - critical
+     - Proposed: contexts of a fenced engine leave its calendar at the fence and are freed by its
+       clear, as for a failed memory port, and the engine's quiet does not wait for them.
+     - none yet
+   * - T3
+     - Acquisition port 0 breaks while stream 0 is copied to a healthy pe0 that withholds bulk
+       credits. The stopped stream's writer never needs the space, so the reader keeps its segment,
+       the pe0 context never retires and port 0 never reports quiet.
+     - critical
+     - Proposed: a torn-down stream's reader abandons its copied segments at once, with their gap
+       event, and the acquisition port's quiet does not wait for processing contexts.
+     - none yet
+   * - T4
+     - Stream 0's copy moves from pe0 to pe1. Segment S-1 (pe0) is abandoned and its gap event
+       waits, segment S (pe1) is abandoned and joins the run, and the one event goes to pe0. pe1
+       then receives segment S+1 with no gap event, so it splices samples without knowing.
+     - critical
+     - Proposed: end a run where its next undelivered beat belongs to another engine, and keep one
+       waiting gap event per stream and engine.
+     - none yet
+   * - T5
+     - pe0 withholds its control-lane credits while a gap event of stream 0 for pe0 waits. The
+       stream's packets to pe1 also wait, so pe1 gets nothing from stream 0 for as long as pe0
+       withholds, against the 2% isolation target.
+     - major
+     - Proposed: the same gap event per stream and engine as T4, so only packets to the engine
+       that owes the event wait.
+     - none yet
+   * - T6
+     - Memory port 1 times out and the sequencer takes it. The host then breaks a rule while its
+       tag 40, issued on port 1, waits for its error completion. The tracker never completes to a
+       fenced requester, so port 1's tracker quiet waits for the host, whose sequence waits for
+       port 1.
+     - critical
+     - Proposed: orphaning ends a pending error completion. The tag counts as complete for the
+       memory port's quiet and is freed by its clear.
+     - none yet
+   * - T7
+     - Stream 0 has an accepted move from port 0 to port 1, with a context reserved on port 1,
+       when port 1 fails. The teardown names only live and retiring contexts, so the change is
+       applied during the fence, the stream's writes queue for a port whose contexts the clear
+       then frees, and the stream never writes again.
+     - critical
+     - Proposed: a reserved context on a failed memory port drops the waiting change, as the
+       engine fence does for a copy, and the stream stays on its old port.
+     - none yet
+   * - T8
+     - Stream 0 moves from port 0 to port 1, and a timeout on port 1 stops it with an error while
+       port 0 still owes a write. After port 1's bring-up the stream is committed to port 2 and
+       armed, and port 0 then answers the old write with SLVERR. Every barrier of the new
+       acquisition completes with an error until the next arm.
+     - major
+     - Proposed: an error response marks the stream only when the burst's first sequence number is
+       at or above the first beat accepted after the last arm.
+     - none yet
+   * - T9
+     - A 1 us stall starts, and by cycle 120 module 0's flushes at its cap fill the ordering
+       unit and the port. The host writes flushes to ``CONTROL`` at cycles 130, 150 and 170. The
+       third waits to be placed, so the stream takes no bulk beat from cycle 170 to past 450 and
+       the link is held back for about 270 cycles, while the segment buffer has room.
+     - major
+     - Proposed: a register barrier that cannot be placed holds its register write response, not
+       the stream's bulk path.
+     - none yet
