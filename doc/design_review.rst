@@ -219,16 +219,16 @@ design.
    * - T6
      - Memory port 1 times out and the sequencer takes it. The host then breaks a rule while its
        tag 40, issued on port 1, waits for its error completion. The tracker never completes to a
-       fenced requester, so port 1's tracker quiet waits for the host, whose sequence waits for
-       port 1.
+       fenced requester, and nothing says that orphaning ends the wait, so port 1's tracker quiet
+       waits for the host, whose sequence waits for port 1.
      - critical
      - Proposed: orphaning ends a pending error completion. The tag counts as complete for the
        memory port's quiet and is freed by its clear.
      - none yet
    * - T7
      - Stream 0 has an accepted move from port 0 to port 1, with a context reserved on port 1,
-       when port 1 fails. The teardown names only live and retiring contexts, so the change is
-       applied during the fence, the stream's writes queue for a port whose contexts the clear
+       when port 1 fails. The teardown does not say that a reserved context counts, and if it
+       does not, the change is applied during the fence, the stream's writes queue for a port whose contexts the clear
        then frees, and the stream never writes again.
      - critical
      - Proposed: a reserved context on a failed memory port drops the waiting change, as the
@@ -251,4 +251,13 @@ design.
      - major
      - Proposed: a register barrier that cannot be placed holds its register write response, not
        the stream's bulk path.
+     - none yet
+   * - T10
+     - ``MEM_TIMEOUT`` is 0, which disables the circuit write timer, and memory port 1 holds back
+       the B of stream 3's writes. Acquisition port 3 breaks, and its quiet waits for the stream's
+       retiring context on port 1 and its descriptor queue, so the sequencer is held for as long
+       as the memory withholds.
+     - major
+     - Proposed: bound the circuit write wait during containment at 2^20 cycles when
+       ``MEM_TIMEOUT`` is 0, as the requester bridges already do.
      - none yet
