@@ -261,3 +261,13 @@ design.
      - Proposed: bound the circuit write wait during containment at 2^20 cycles when
        ``MEM_TIMEOUT`` is 0, as the requester bridges already do.
      - none yet
+   * - T11
+     - The host is the only requester on memory port 2 when it breaks a rule, and port 2 then stops
+       taking AR requests. The host's issued tags there become orphaned and are no longer timed,
+       so port 2 is never contained, the host's queued bursts there are never granted, and the
+       host's quiet, and with it the sequencer, waits for the memory.
+     - major
+     - Proposed: keep timing issued orphaned tags and report a memory timeout for their port, with
+       no completion to the requester.
+     - none yet
+
