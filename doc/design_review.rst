@@ -201,9 +201,10 @@ design.
        event, and the acquisition port's quiet does not wait for processing contexts.
      - none yet
    * - T4
-     - Stream 0's copy moves from pe0 to pe1. Segment S-1 (pe0) is abandoned and its gap event
-       waits, segment S (pe1) is abandoned and joins the run, and the one event goes to pe0. pe1
-       then receives segment S+1 with no gap event, so it splices samples without knowing.
+     - Stream 0's copy moves from pe1 to pe0 for segment S-1 and back to pe1 from S. S-1 is
+       abandoned and its gap event waits, S is dropped by the writer or abandoned meanwhile and
+       joins the run, and the one event goes to pe0. pe1 receives S+1 right after S-2 with no gap
+       event, so it splices samples without knowing.
      - critical
      - Proposed: end a run where its next undelivered beat belongs to another engine, and keep one
        waiting gap event per stream and engine.
