@@ -210,8 +210,9 @@ design.
        waiting gap event per stream and engine.
      - none yet
    * - T5
-     - pe0 withholds its control-lane credits while a gap event of stream 0 for pe0 waits. The
-       stream's packets to pe1 also wait, so pe1 gets nothing from stream 0 for as long as pe0
+     - pe0 withholds its control-lane credits while a gap event of stream 0 for pe0 waits, or its
+       bulk credits while the event waits behind an abort flit. The stream's packets to pe1 also
+       wait, so pe1 gets nothing from stream 0 for as long as pe0
        withholds, against the 2% isolation target.
      - major
      - Proposed: the same gap event per stream and engine as T4, so only packets to the engine
