@@ -192,7 +192,10 @@ requester counters but ``TAG_WAIT``    exact       Handshakes at the subordinate
                                                    the tag phase a cycle must count while all 64 tags are held by
                                                    bursts in flight at the memory, none of them pe1's, and a read
                                                    of pe1 accepted 16 or more cycles before waits.
-processing counters                    exact       Flits on ``pe_valid_o``. The egress is not built, so they are 0.
+processing counters                    exact       Flits on ``pe_valid_o``, counted in the cycle of the flit. At the
+                                                   end of the stats test ``BEATS``, ``ABORTS`` and ``GAP_EVENTS``
+                                                   must also equal what the engine model took, and ``EVENTS`` the
+                                                   engine events taken on the acquisition links.
 ``MESSAGES``                           bound       The take from a class FIFO is internal. A module's count lies
                                                    between its paced credits returned (less those of malformed
                                                    flits) plus its answered register accesses, and its ``CTL_*``
@@ -221,10 +224,13 @@ ordering and containment ``HOLD``      exact       Always 0.
 After a port's clear its ``NO_CREDIT`` counts the bulk credits as after the global reset, from the
 credits that the port advertises again, and the cycles of the clear count, because the port then
 holds no credit. A contained port's ``MESSAGES`` may fall short of its ``CTL_*`` counts by the
-messages that its clear dropped, at most the 18 entries of its class FIFOs. Events to an engine stay
-in their class FIFO while the processing egress is not built. The network takes one of them per
-engine into its output register, where it is counted in ``MESSAGES``, so the final sums allow one
-counted and undelivered event per engine. Error counts are checked at saturation (``0xffff``) for
+messages that its clear dropped, at most the 18 entries of its class FIFOs. An event to an engine
+is counted in ``MESSAGES`` when the network takes it, and up to three per engine may then wait
+between the class FIFO and the link (the network's output register and the two messages that the
+link holds). Before the final snapshot of the stats test the engines therefore return every credit
+and the test waits until each engine has taken every event sent to it and its link is idle. The
+final sums of ``MESSAGES`` must then equal the ``CTL_*`` totals exactly, and every engine event taken
+on an acquisition link must have appeared on its processing link. Error counts are checked at saturation (``0xffff``) for
 ``READ_ERRORS`` and the requester ``ERRORS``. A count that wraps (2^32 events) or a cycle count that
 saturates (2^32 cycles) is out of reach of a simulation and is not checked. The monitor also checks
 the answer time of every read of a switch, stream or statistics register (2 and 3 cycles after the
@@ -379,18 +385,20 @@ dwrr_quantum          ``WEIGHTS`` at 1:1:2 and ``QUANTUM`` at 32 written and rea
                       before the traffic starts, then the dwrr traffic for two windows,       quantum
                       each share checked against the new weights.
 stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
-                      rate on an idle port, engine events held by the absent egress, a        and clear
+                      rate on an idle port, stream 0 copied to pe0 and stream 2 to pe1, a     and clear
                       memory stall that drops segments while one stream takes a change at
                       every segment boundary, so its queue of segments and runs fills and
                       its link is held back, host and engine bursts with memory SLVERR and
                       DECERR pages and bursts above ``MEM_TOP``, module events at slow
                       bucket rates, module flushes, module register accesses with a stretch
-                      of slow host bucket, then a tag phase in which pe1 waits for a tag. No
-                      port breaks a rule, so nothing is contained. Snapshots every 800 to
-                      2,000 cycles under load: all groups with clear, some groups, no clear,
-                      the clear bit in an unstrobed byte, no group strobed, two captures
-                      back to back, a clear of no group and captures with a statistics read
-                      offered alongside at every offset, each followed by a read of all 205
+                      of slow host bucket, then a tag phase in which pe1 waits for a tag.
+                      Both engines return every credit, and the final snapshot waits until
+                      each has taken every event and copy sent to it. No port breaks a rule,
+                      so nothing is contained. Snapshots every 800 to 2,000 cycles under
+                      load: all groups with clear, some groups, no clear, the clear bit in
+                      an unstrobed byte, no group strobed, two captures back to back, a
+                      clear of no group and captures with a statistics read offered
+                      alongside at every offset, each followed by a read of all 205
                       registers. Every counter as in `Statistics`_, and every accepted burst
                       became the memory bursts of the specification.
 stats_reset           Bulk, events and requester traffic, snapshots, then a global reset in   reset requirement for the

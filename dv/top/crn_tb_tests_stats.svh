@@ -116,20 +116,22 @@ task automatic test_stats();
   void'($value$plusargs("run=%d", run));
   set_max_cycles(run + 120000);
   u_stats.enabled = 1;
+  pe_live();
   reset_dut();
   wait_link_credits();
   stats_snapshot(StatsAllGroups, 0, "after reset");
 
-  // streams 2s and 2s+1 on memory port s, the two on port 1 allowed to drop segments
+  // streams 2s and 2s+1 on memory port s, the two on port 1 allowed to drop segments, stream 0
+  // copied to pe0 and stream 2 to pe1
   reg_write(ra(RegMemTop), 32'(top_pages));
   u_stats.mem_top_pages = top_pages;
   for (int s = 0; s < streams; s++) begin
     crn_model_allow_gaps(s, s == 2 || s == 3);
-    stream_config(s, s / 2, 64'h0100_0000 * longint'(s % 2 + 1) + 64'h10_0000 * longint'(s),
-                  32 * 1024, 0);
+    pe_stream_config(s, s / 2, s == 0 ? 0 : (s == 2 ? 1 : -1),
+                     64'h0100_0000 * longint'(s % 2 + 1) + 64'h10_0000 * longint'(s), 32 * 1024);
   end
   for (int s = 0; s < streams; s++) begin
-    stream_arm(s);
+    pe_stream_arm(s);
     u_stats.arm_seq[s] = longint'(crn_model_query(s, QArmSeq));
   end
 
@@ -219,7 +221,7 @@ task automatic test_stats();
   stats_stop = 1;
   stop_requesters();
   for (int p = 0; p < A; p++) begin
-    acq_h[p].event_left[0] = 0;
+    for (int c = 0; c < 3; c++) acq_h[p].event_left[c] = 0;
     acq_h[p].flush_left = 0;
     stop_bulk(p);
   end
@@ -264,34 +266,48 @@ task automatic test_stats();
              u_stats.bursts_seen[r+1]
              ));
 
+  // every module event reaches its engine before the last period is taken
+  pe_drain(20000);
+
   // the last period, then every count against its total
   stats_snapshot(StatsAllGroups, 1, "final");
   u_stats.check_period_sums();
   u_stats.finalize(bounded);
   for (int s = 0; s < streams; s++) check_stream_record(s, 0);
-  // events for an engine wait in its class FIFO, and one of them may wait in the network's output
-  // register of that engine, taken and counted already
-  extra = 0;
   for (int p = 0; p < A; p++) begin
-    int engines = 0;
     sum = u_stats.period_sum(stats_index(4, p, 0));
     expected = 0;
     for (int k = 2; k <= 6; k++) expected += u_stats.total[stats_index(0, p, k)];
-    for (int q = 0; q < P; q++) begin
-      expected -= u_stats.pe_events_counted[p][q] - u_stats.pe_events_delivered[p][q];
-      if (u_stats.pe_events_counted[p][q] > u_stats.pe_events_delivered[p][q]) engines++;
-    end
-    tb_check(sum >= expected && sum <= expected + engines, $sformatf(
-             "module %0d MESSAGES add up to %0d, expected %0d to %0d from its control flits",
-             p,
-             sum,
-             expected,
-             expected + engines
-             ));
-    if (sum > expected) extra += sum - expected;
+    tb_check(sum == expected, $sformatf(
+             "module %0d MESSAGES add up to %0d, %0d control flits taken on its link", p, sum, expected));
+    for (int q = 0; q < P; q++)
+      tb_check(u_stats.pe_events_delivered[p][q] == u_stats.pe_events_counted[p][q], $sformatf(
+               "module %0d: %0d events for pe%0d taken on its link, %0d on the processing link",
+               p,
+               u_stats.pe_events_counted[p][q],
+               q,
+               u_stats.pe_events_delivered[p][q]
+               ));
   end
-  tb_check(extra <= P, $sformatf(
-           "%0d undelivered engine events counted as taken, more than one per engine", extra));
+  for (int q = 0; q < P; q++) begin
+    longint unsigned events = 0;
+    for (int p = 0; p < A; p++) events += u_stats.pe_events_counted[p][q];
+    tb_check(u_stats.period_sum(stats_index(3, q, 2)) == events, $sformatf(
+             "processing %0d EVENTS add up to %0d, %0d module events for it", q,
+             u_stats.period_sum(stats_index(3, q, 2)), events));
+    tb_check(u_stats.period_sum(stats_index(3, q, 0)) == pe_h[q].bulk_beats, $sformatf(
+             "processing %0d BEATS add up to %0d, the engine took %0d bulk flits", q,
+             u_stats.period_sum(stats_index(3, q, 0)), pe_h[q].bulk_beats));
+    tb_check(u_stats.period_sum(stats_index(3, q, 3)) == pe_h[q].aborts, $sformatf(
+             "processing %0d ABORTS add up to %0d, the engine took %0d abort flits", q,
+             u_stats.period_sum(stats_index(3, q, 3)), pe_h[q].aborts));
+    tb_check(u_stats.period_sum(stats_index(3, q, 4)) == pe_h[q].gap_events, $sformatf(
+             "processing %0d GAP_EVENTS add up to %0d, the engine took %0d gap events", q,
+             u_stats.period_sum(stats_index(3, q, 4)), pe_h[q].gap_events));
+    for (int k = 0; k < 3; k++)
+      tb_check(u_stats.period_sum(stats_index(3, q, k)) > 0, $sformatf(
+               "processing %0d: %s never counted", q, u_stats.name_of(stats_index(3, q, k))));
+  end
   tb_check(u_stats.period_sum(stats_index(4, 8, 0)) == u_stats.host_words, $sformatf(
            "host MESSAGES add up to %0d, %0d module requests seen on the control links",
            u_stats.period_sum(stats_index(4, 8, 0)),
@@ -347,6 +363,29 @@ task automatic test_stats();
       u_stats.snaps, bounded, u_stats.latency_checks, u_stats.overlapped_reads, crn_model_query(2, QGapCount) + crn_model_query(
       3, QGapCount), u_stats.tag_certain[2], u_stats.tag_possible[2], u_stats.hold_certain[7],
       u_stats.hold_possible[7]);
+  for (int q = 0; q < P; q++)
+    $display("stats: pe%0d BEATS %0d, PACKETS %0d, EVENTS %0d, ABORTS %0d, GAP_EVENTS %0d (make test)", q,
+             u_stats.period_sum(stats_index(3, q, 0)), u_stats.period_sum(stats_index(3, q, 1)),
+             u_stats.period_sum(stats_index(3, q, 2)), u_stats.period_sum(stats_index(3, q, 3)),
+             u_stats.period_sum(stats_index(3, q, 4)));
+endtask
+
+// the engines have taken every module event and every copy, and the links stay idle
+task automatic pe_drain(longint unsigned timeout);
+  longint unsigned start = cycle;
+  longint unsigned last_flit = cycle;
+  longint unsigned flits = pe_h[0].flits + pe_h[1].flits;
+  while ((cycle - last_flit < 300 || pe_h[0].events_owed() != 0 || pe_h[1].events_owed() != 0) &&
+         cycle - start < timeout) begin
+    @(posedge clk);
+    if (pe_h[0].flits + pe_h[1].flits != flits || !pe_h[0].idle() || !pe_h[1].idle()) begin
+      flits = pe_h[0].flits + pe_h[1].flits;
+      last_flit = cycle;
+    end
+  end
+  for (int e = 0; e < P; e++)
+    tb_check(pe_h[e].events_owed() == 0 && pe_h[e].idle(), $sformatf(
+             "pe%0d: %0d module events owed after %0d cycles", e, pe_h[e].events_owed(), cycle - start));
 endtask
 
 function automatic bit is_stats_test(string name);
