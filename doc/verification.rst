@@ -385,22 +385,25 @@ dwrr_quantum          ``WEIGHTS`` at 1:1:2 and ``QUANTUM`` at 32 written and rea
                       before the traffic starts, then the dwrr traffic for two windows,       quantum
                       each share checked against the new weights.
 stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
-                      rate on an idle port, stream 0 copied to pe0 and stream 2 to pe1, a     and clear
-                      memory stall that drops segments while one stream takes a change at
-                      every segment boundary, so its queue of segments and runs fills and
-                      its link is held back, host and engine bursts with memory SLVERR and
-                      DECERR pages and bursts above ``MEM_TOP``, module events at slow
-                      bucket rates, module flushes, module register accesses with a stretch
-                      of slow host bucket, then a tag phase in which pe1 waits for a tag.
-                      Both engines return every credit, and the final snapshot waits until
-                      each has taken every event and copy sent to it. No port breaks a rule,
-                      so nothing is contained. Snapshots every 800 to 2,000 cycles under
-                      load: all groups with clear, some groups, no clear, the clear bit in
-                      an unstrobed byte, no group strobed, two captures back to back, a
-                      clear of no group and captures with a statistics read offered
-                      alongside at every offset, each followed by a read of all 205
-                      registers. Every counter as in `Statistics`_, and every accepted burst
-                      became the memory bursts of the specification.
+                      rate on an idle port, stream 0 copied to pe0 and stream 2 to pe1, pe0   and clear
+                      freeing one entry in five cycles for 5,000 cycles so that its reader
+                      abandons segments, a memory stall that drops segments while one stream
+                      takes a change at every segment boundary, so its queue of segments and
+                      runs fills and its link is held back, host and engine bursts with
+                      memory SLVERR and DECERR pages and bursts above ``MEM_TOP``, module
+                      events at slow bucket rates, module flushes, module register accesses
+                      with a stretch of slow host bucket, then a tag phase in which pe1
+                      waits for a tag. Both engines return every credit, and the final
+                      snapshot waits until each has taken every event and copy sent to it.
+                      Each engine must see bulk flits, packets and events, pe0 also abort
+                      flits and gap events, and pe1 gap events. No port breaks a rule, so
+                      nothing is contained. Snapshots every 800 to 2,000 cycles under load:
+                      all groups with clear, some groups, no clear, the clear bit in an
+                      unstrobed byte, no group strobed, two captures back to back, a clear
+                      of no group and captures with a statistics read offered alongside at
+                      every offset, each followed by a read of all 205 registers. Every
+                      counter as in `Statistics`_, and every accepted burst became the
+                      memory bursts of the specification.
 stats_reset           Bulk, events and requester traffic, snapshots, then a global reset in   reset requirement for the
                       mid-traffic, a statistics read and a bulk beat in the first cycle       statistics
                       after it, every register at 0, and traffic and snapshots again,

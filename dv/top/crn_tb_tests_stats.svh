@@ -108,6 +108,7 @@ task automatic test_stats();
   int round = 0;
   int bounded;
   bit stalled = 0;
+  int slow_engine = 0;
   longint unsigned sum;
   longint unsigned expected;
   longint unsigned activity;
@@ -184,6 +185,15 @@ task automatic test_stats();
       fork
         stats_commits(2, cycle + length);
       join_none
+    end
+    // pe0 frees one entry in five cycles for a while, slower than its stream, so its reader
+    // abandons segments, with packets cut short by abort flits
+    if (slow_engine == 0 && cycle - start > run / 2) begin
+      pe_h[0].drain_den = 5;
+      slow_engine = 1;
+    end else if (slow_engine == 1 && cycle - start > run / 2 + 5000) begin
+      pe_h[0].drain_den = 1;
+      slow_engine = 2;
     end
     case (round % 8)
       3: stats_snapshot($urandom_range(StatsAllGroups, 1), 1, $sformatf("round %0d, some groups", round));
@@ -308,6 +318,9 @@ task automatic test_stats();
       tb_check(u_stats.period_sum(stats_index(3, q, k)) > 0, $sformatf(
                "processing %0d: %s never counted", q, u_stats.name_of(stats_index(3, q, k))));
   end
+  tb_check(u_stats.period_sum(stats_index(3, 0, 3)) > 0 && u_stats.period_sum(stats_index(3, 0, 4)) > 0,
+           "the slow engine saw no abort flit or no gap event");
+  tb_check(u_stats.period_sum(stats_index(3, 1, 4)) > 0, "the memory stall sent no gap event to pe1");
   tb_check(u_stats.period_sum(stats_index(4, 8, 0)) == u_stats.host_words, $sformatf(
            "host MESSAGES add up to %0d, %0d module requests seen on the control links",
            u_stats.period_sum(stats_index(4, 8, 0)),
