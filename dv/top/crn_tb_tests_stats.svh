@@ -112,7 +112,6 @@ task automatic test_stats();
   longint unsigned sum;
   longint unsigned expected;
   longint unsigned activity;
-  longint unsigned extra;
   logic [1:0] resp;
   void'($value$plusargs("run=%d", run));
   set_max_cycles(run + 120000);
