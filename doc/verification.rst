@@ -570,9 +570,7 @@ joined the charge rule reached 4.2% in a window (seed 1) and missed the isolatio
 Known issues
 ------------
 
-The statistics test (stats) fails with both seeds. The ``MESSAGES`` counter of module 6 is 3 to 5
-above the count predicted from its control flits, and five undelivered engine events are counted
-as taken. The cause is not yet found, and the test is listed in ``dv/known_issues.list``.
+No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
 
 Cover points
 ------------
