@@ -72,6 +72,7 @@ typedef struct {
   uint64_t total_gaps;
   int allow_gaps;
   int expect_error;
+  int torn;
   int last_was_gap[CRN_MEM_PORTS];
   beat_t *beats;
   uint64_t beat_cap;
@@ -524,12 +525,19 @@ static int all_acked_below(stream_t *st, uint64_t covered) {
   return 1;
 }
 
+long long crn_model_pending_covered(int s, int path);
+
 /* a completion seen for stream s; path 0 is a message to the module, 1 the register bit */
 int crn_model_completion(int s, int flush, int tag, int error, int path) {
   stream_t *st = &streams[s];
   const char *kind = flush ? "flush" : "stop";
   int i;
   barrier_t *b;
+  /* a stream torn down for a failed memory port is stopped by a stop the model cannot place */
+  if (st->torn && error && crn_model_pending_covered(s, path) < 0) {
+    if (!flush) st->state = StStopped;
+    return 0;
+  }
   if (path) {
     /* the register bit is sticky: take the newest barrier of the kind and every older one with it */
     for (i = st->bar_count - 1; i >= 0; i--)
@@ -564,6 +572,22 @@ int crn_model_completion(int s, int flush, int tag, int error, int path) {
     return fail("stream %d %s completed with %llu beats acknowledged, %llu covered", s, kind,
                 (unsigned long long)st->acked, (unsigned long long)b->covered);
   return 0;
+}
+
+/* containment: a stream torn down with its memory port, and the last beat a port acknowledged */
+void crn_model_teardown(int s) {
+  streams[s].torn = 1;
+  streams[s].expect_error = 1;
+}
+
+long long crn_model_acked_addr(int s, int port) {
+  stream_t *st = &streams[s];
+  uint64_t k = st->ack_ptr[port];
+  while (k > st->arm_seq) {
+    k--;
+    if (st->beats[k].port == port) return (long long)st->beats[k].addr;
+  }
+  return -1;
 }
 
 /* covered sequence of the oldest barrier not yet seen on a path, -1 if none */

@@ -12,6 +12,7 @@ class acq_module;
     crn_ctl_class_e cls;
     bit raw;
     bit use_credit;
+    bit breaks;
     crn_acq_side_t side;
     logic [511:0] data;
   } flit_t;
@@ -59,6 +60,19 @@ class acq_module;
   longint unsigned arm_tx = 0;
   longint unsigned last_raw_cycle = 0;
 
+  // faults and device reset
+  int overdraw = 0;
+  bit broken = 0;
+  longint unsigned break_cycle = 0;
+  longint unsigned dropped_beats = 0;
+  bit in_reset = 0;
+  int port_resets = 0;
+  longint unsigned reset_start = 0;
+  longint unsigned reset_end = 0;
+  int port_ups = 0;
+  longint unsigned port_up_cycle = 0;
+  bit expect_port_up = 0;
+
   // state seen by tests
   longint unsigned tx = 0;
   longint unsigned bulk_sent = 0;
@@ -105,6 +119,7 @@ class acq_module;
     f.cls = cls;
     f.raw = 0;
     f.use_credit = 1;
+    f.breaks = 0;
     f.side = '0;
     f.data = '0;
     ctl_q.push_back(f);
@@ -117,12 +132,13 @@ class acq_module;
   endfunction
 
   // a flit outside the rules: sent as given, credit spent only when use_credit is set
-  function void send_raw(crn_acq_side_t side, logic [511:0] data, bit use_credit);
+  function void send_raw(crn_acq_side_t side, logic [511:0] data, bit use_credit, bit breaks = 0);
     flit_t f;
     f.msg = data[63:0];
     f.cls = side.cls;
     f.raw = 1;
     f.use_credit = use_credit;
+    f.breaks = breaks;
     f.side = side;
     f.data = data;
     raw_q.push_back(f);
@@ -202,7 +218,14 @@ class acq_module;
         if (crn_model_completion(port, m.opcode == OpFlushDone, m.tag, m.payload[0], 0) != 0)
           tb_fail($sformatf("acq %0d: %s", port, crn_model_error()));
       end
-      OpPortUp: ;
+      OpPortUp: begin
+        tb_check(m.src == NodeContain && m.dst == port, $sformatf(
+                 "acq %0d: OpPortUp with src %0d dst %0d", port, m.src, m.dst));
+        tb_check(expect_port_up, $sformatf("acq %0d: OpPortUp with no port reset before it", port));
+        expect_port_up = 0;
+        port_ups++;
+        port_up_cycle = t.at;
+      end
       default:
       tb_fail($sformatf("acq %0d: unexpected message %s %016h", port, opcode_name(m.opcode), t.msg
               ));
@@ -221,6 +244,11 @@ class acq_module;
   function void model_flit(bit ctl, logic [63:0] msg, longint unsigned beat_tx, bit mark, int num);
     crn_ctl_msg_t m;
     int accepted;
+    // the fence drops every flit from the second cycle after the break on
+    if (broken && cycle >= break_cycle + 1) begin
+      if (!ctl) dropped_beats++;
+      return;
+    end
     if (!ctl) begin
       accepted = crn_model_bulk(port, beat_tx, mark, num);
       return;
@@ -252,6 +280,25 @@ class acq_module;
     acc = 0;
     mark_pending = 0;
     trig_count = 0;
+    broken = 0;
+    overdraw = 0;
+  endfunction
+
+  // the port reset output: the module drops its state and waits for the credits again
+  function void device_reset(bit low);
+    if (low && !in_reset) begin
+      port_resets++;
+      reset_start = cycle;
+    end
+    if (!low && in_reset) begin
+      reset_end = cycle;
+      expect_port_up = 1;
+    end
+    in_reset = low;
+    if (low) begin
+      reset();
+      mod_resp_drop = 0;
+    end
   endfunction
 
   function void step(input crn_acq_credit_t credit, input logic ctl_valid, input crn_acq_ctl_t ctl,
@@ -264,6 +311,7 @@ class acq_module;
     begin
       flit_t f;
       bit sent = 0;
+      bit no_credit;
       logic [511:0] beat;
       crn_acq_side_t sb;
       timed_msg_t t;
@@ -348,6 +396,10 @@ class acq_module;
       if (raw_q.size() > 0) begin
         f = raw_q.pop_front();
         last_raw_cycle = cycle;
+        if (f.breaks && !broken) begin
+          broken = 1;
+          break_cycle = cycle + 1;
+        end
         if (f.use_credit) begin
           if (f.side.ctl) take_credit(f.side.cls);
           else bulk_cr--;
@@ -417,7 +469,8 @@ class acq_module;
         next_len = $urandom_range(pkt_max, pkt_min);
         if (bulk_budget > 0 && bulk_budget < next_len) next_len = int'(bulk_budget);
       end
-      if (!sent && bulk_on && bulk_budget != 0 && bulk_cr > 0 &&
+      no_credit = bulk_cr == 0 && overdraw > 0 && !broken;
+      if (!sent && bulk_on && bulk_budget != 0 && (bulk_cr > 0 || no_credit) &&
           (in_pkt || !whole_packets ? acc >= rate_den : acc >= rate_den * next_len)) begin
         if (!in_pkt) begin
           in_pkt   = 1;
@@ -438,12 +491,19 @@ class acq_module;
           last_mark_num = mark_num;
           mark_pending = 0;
         end
-        model_flit(0, '0, tx, sb.mark, mark_num);
+        if (no_credit) begin
+          broken = 1;
+          break_cycle = cycle + 1;
+          overdraw--;
+          dropped_beats++;
+        end else begin
+          model_flit(0, '0, tx, sb.mark, mark_num);
+        end
         valid = 1'b1;
         data  = beat;
         side  = sb;
         acc -= rate_den;
-        bulk_cr--;
+        if (!no_credit) bulk_cr--;
         tx++;
         bulk_sent++;
         if (bulk_budget > 0) bulk_budget--;

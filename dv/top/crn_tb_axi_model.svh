@@ -15,6 +15,7 @@ class axi_manager;
     int beat;
     int serial;
     longint unsigned issued;
+    longint unsigned accepted;
     longint unsigned first_data;
     bit w_done;
     bit full_strb;
@@ -60,6 +61,34 @@ class axi_manager;
   int wr_outstanding = 0;
   int max_rd_seen = 0;
   int stalled_by_hazard = 0;
+
+  // faults, containment and device reset
+  bit contain_check = 0;
+  bit in_reset = 0;
+  int port_resets = 0;
+  int lost_at_reset = 0;
+  longint unsigned reset_start = 0;
+  longint unsigned reset_end = 0;
+  longint unsigned slverr_bursts = 0;
+  longint unsigned bad_serial = 0;
+  longint unsigned bad_cycle = 0;
+  bit bad_set = 0;
+  bit bad_write = 0;
+  longint unsigned bad_addr = 0;
+
+  typedef struct {
+    int serial;
+    bit write;
+    longint unsigned burst_lo;
+    longint unsigned burst_hi;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned issued;
+    longint unsigned accepted;
+    longint unsigned at;
+    logic [1:0] resp;
+  } contain_seen_t;
+  contain_seen_t contain_seen[$];
 
   cmd_t aw_pend[$];
   cmd_t ar_pend[$];
@@ -145,6 +174,7 @@ class axi_manager;
     c.beat = 0;
     c.serial = serial++;
     c.issued = 0;
+    c.accepted = 0;
     c.first_data = 0;
     c.w_done = 0;
     c.full_strb = full_strb;
@@ -207,6 +237,56 @@ class axi_manager;
           rd_out.size() == 0 && !(rand_on && rand_budget != 0);
   endfunction
 
+  // a burst that breaks an axi4 rule at its address handshake: rule 1 crosses 4 KiB, rule 5 uses
+  // burst type 3
+  function void push_bad(bit write, int id, int rule);
+    longint unsigned addr = region_base + region_size - 64;
+    logic [1:0] burst = rule == 5 ? 2'b11 : BurstIncr;
+    if (rule == 5) addr = region_base + 64'h100;
+    push_cmd(write, id, addr, 3, 6, burst, 1, RespSlverr);
+    bad_serial = longint'(serial - 1);
+    bad_addr = addr;
+    bad_write = write;
+    bad_set = 1;
+    bad_cycle = 0;
+  endfunction
+
+  // responses checked against the containment model once the break cycles are known
+  function void contain_note(cmd_t c, longint unsigned lo, longint unsigned hi, logic [1:0] resp);
+    contain_seen_t n;
+    n.serial = c.serial;
+    n.write = c.write;
+    n.burst_lo = c.lo;
+    n.burst_hi = c.hi;
+    n.lo = lo;
+    n.hi = hi;
+    n.issued = c.issued;
+    n.accepted = c.accepted;
+    n.at = cycle;
+    n.resp = resp;
+    contain_seen.push_back(n);
+  endfunction
+
+  function void stale_write(cmd_t c);
+    for (longint unsigned a = c.lo / 64 * 64; a < c.hi; a += 64)
+    crn_ref_stale(crn_ref_port(a), crn_ref_local(a));
+  endfunction
+
+  function void device_reset(bit low);
+    if (low && !in_reset) begin
+      port_resets++;
+      reset_start = cycle;
+      lost_at_reset += wr_out.size() + rd_out.size() + w_q.size();
+      foreach (wr_out[i]) stale_write(wr_out[i]);
+      reset();
+      aw_pend.delete();
+      ar_pend.delete();
+      rand_budget = 0;
+    end
+    if (!low && in_reset) reset_end = cycle;
+    in_reset = low;
+  endfunction
+
   function void apply_write(cmd_t c);
     for (int n = 0; n <= c.len; n++)
     crn_ref_write(longint'(beat_addr(c, n) / 64 * 64), beat_data(c, n), beat_strb(c, n));
@@ -217,6 +297,11 @@ class axi_manager;
     logic [63:0] known;
     logic [63:0] m = lanes(c, n);
     longint unsigned a = beat_addr(c, n);
+    if (contain_check) begin
+      contain_note(c, a / 64 * 64, a / 64 * 64 + 64, r.resp);
+      if (r.resp == RespSlverr) slverr_bursts += n == c.len;
+      if (c.resp != RespDecerr) c.resp = r.resp == RespSlverr ? RespSlverr : RespOkay;
+    end
     tb_check(r.resp == c.resp, $sformatf(
              "req %0d read id %0d at %h beat %0d resp %0d, expected %0d",
              requester,
@@ -285,9 +370,16 @@ class axi_manager;
                "req %0d R changed before ready", requester));
 
     // handshakes of the cycle just ended
-    if (req_q.aw_valid && rsp_i.aw_ready) next.aw_valid = 1'b0;
+    if (req_q.aw_valid && rsp_i.aw_ready) begin
+      next.aw_valid = 1'b0;
+      if (wr_out.size() > 0) wr_out[$].accepted = cycle;
+    end
+    if (bad_set && bad_cycle == 0 && (bad_write ? req_q.aw_valid && rsp_i.aw_ready && req_q.aw.addr == AddrBits'(bad_addr) :
+        req_q.ar_valid && rsp_i.ar_ready && req_q.ar.addr == AddrBits'(bad_addr)))
+      bad_cycle = cycle;
     if (req_q.ar_valid && rsp_i.ar_ready) begin
       next.ar_valid = 1'b0;
+      if (rd_out.size() > 0) rd_out[$].accepted = cycle;
     end
     if (req_q.w_valid && rsp_i.w_ready) begin
       next.w_valid = 1'b0;
@@ -313,6 +405,13 @@ class axi_manager;
         tb_fail($sformatf("req %0d B with id %0d and no write outstanding", requester, rsp_i.b.id));
       end else begin
         cmd_t c = wr_out[found];
+        if (contain_check) begin
+          contain_note(c, c.lo, c.hi, rsp_i.b.resp);
+          if (rsp_i.b.resp == RespSlverr) slverr_bursts++;
+          if (c.resp != RespDecerr) c.resp = rsp_i.b.resp == RespSlverr ? RespSlverr : RespOkay;
+          // a write cut short by containment leaves its lines unknown
+          if (c.resp != RespOkay) stale_write(c);
+        end
         tb_check(c.w_done, $sformatf("req %0d B id %0d before the last write beat", requester, c.id
                  ));
         tb_check(rsp_i.b.resp == c.resp, $sformatf(

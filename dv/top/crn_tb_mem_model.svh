@@ -39,6 +39,23 @@ class mem_model;
   int spurious_b_id = 8'h7e;
   window_t stalls[$];
 
+  // faults and device reset
+  bit mute = 0;
+  int unknown_r_count = 0;
+  int spurious_r_id = 8'h5e;
+  bit in_reset = 0;
+  int port_resets = 0;
+  longint unsigned reset_start = 0;
+  longint unsigned reset_end = 0;
+  longint unsigned last_r_done[256];
+  longint unsigned last_b_done[256];
+  int reads_lost = 0;
+  int writes_lost = 0;
+  longint unsigned unknown_r_seen = 0;
+  longint unsigned unknown_r_at = 0;
+  longint unsigned unknown_b_seen = 0;
+  longint unsigned unknown_b_at = 0;
+
   // statistics
   longint unsigned circuit_beats = 0;
   longint unsigned requester_write_beats = 0;
@@ -175,6 +192,26 @@ class mem_model;
     writes_outstanding = 0;
   endfunction
 
+  // the port reset output: every burst held is forgotten, the faults end and the contents stay
+  function void device_reset(bit low);
+    if (low && !in_reset) begin
+      port_resets++;
+      reset_start = cycle;
+      for (int id = 0; id < 256; id++)
+        for (int k = 0; k < r_q[id].size(); k++) reads_by_owner[owner_of(r_q[id][k].addr)]--;
+      reads_lost += reads_outstanding;
+      writes_lost += writes_outstanding;
+      reset();
+      mute = 0;
+      unknown_r_count = 0;
+      unknown_id_count = 0;
+      bad_rlast_count = 0;
+      drop_b_id = -1;
+    end
+    if (!low && in_reset) reset_end = cycle;
+    in_reset = low;
+  endfunction
+
   function void step(input crn_mem_req_t req_i, output crn_mem_rsp_t rsp_o);
     crn_mem_rsp_t next;
     bit stall = stalled();
@@ -287,29 +324,34 @@ class mem_model;
       next.b_valid = 1'b0;
       if (b_injected) begin
         b_injected = 0;
+        unknown_b_seen++;
+        unknown_b_at = cycle;
       end else if (b_q[id].size() > 0) begin
         burst_t b = b_q[id].pop_front();
         if (b_q[id].size() == 0) drop_id(b_ids, id);
         if (id >= 128) crn_model_circuit_ack(port, id & 7, b.covered);
+        if (contain_track && id >= 128) crn_contain_ack_note(port, id & 7, longint'(cycle));
+        if (contain_track && id < 128)
+          for (int k = 0; k <= b.len; k++)
+          crn_contain_mem_done(port, longint'(b.addr >> 6) + k, longint'(cycle));
         writes_outstanding--;
         last_b_cycle = cycle;
+        last_b_done[id] = cycle;
       end
     end
-    if (!next.b_valid && !stall) begin
-      int id;
-      if (unknown_id_count > 0) begin
+    // an injected response comes even in a stall
+    if (!next.b_valid && unknown_id_count > 0) begin
+      next.b_valid = 1'b1;
+      next.b.id = MemIdBits'(spurious_b_id);
+      next.b.resp = RespOkay;
+      unknown_id_count--;
+      b_injected = 1;
+    end else if (!next.b_valid && !stall && !mute) begin
+      int id = pick(b_ids, b_q, reorder, drop_b_id);
+      if (id >= 0) begin
         next.b_valid = 1'b1;
-        next.b.id = MemIdBits'(spurious_b_id);
-        next.b.resp = RespOkay;
-        unknown_id_count--;
-        b_injected = 1;
-      end else begin
-        id = pick(b_ids, b_q, reorder, drop_b_id);
-        if (id >= 0) begin
-          next.b_valid = 1'b1;
-          next.b.id = MemIdBits'(id);
-          next.b.resp = slverr_writes && id < 128 ? RespSlverr : RespOkay;
-        end
+        next.b.id = MemIdBits'(id);
+        next.b.resp = slverr_writes && id < 128 ? RespSlverr : RespOkay;
       end
     end
     if (drop_b_id >= 0) b_held[drop_b_id] = b_q[drop_b_id].size();
@@ -318,19 +360,37 @@ class mem_model;
     if (rsp_q.r_valid && req_i.r_ready) begin
       int id = rsp_q.r.id;
       next.r_valid = 1'b0;
-      read_beats++;
-      beats_by_owner[owner_of(r_q[id][0].addr)]++;
-      r_q[id][0].beat++;
-      if (r_q[id][0].beat > r_q[id][0].len) begin
-        reads_by_owner[owner_of(r_q[id][0].addr)]--;
-        void'(r_q[id].pop_front());
-        if (r_q[id].size() == 0) drop_id(r_ids, id);
-        reads_outstanding--;
-        r_bursts_done++;
-        r_cur = -1;
+      // an injected beat of an unknown ID completes nothing
+      if (r_q[id].size() == 0) begin
+        unknown_r_seen++;
+        unknown_r_at = cycle;
+      end else begin
+        read_beats++;
+        beats_by_owner[owner_of(r_q[id][0].addr)]++;
+        if (contain_track)
+          crn_contain_mem_done(port, longint'(r_q[id][0].addr >> 6) + r_q[id][0].beat,
+                               longint'(cycle));
+        r_q[id][0].beat++;
+        if (r_q[id][0].beat > r_q[id][0].len) begin
+          reads_by_owner[owner_of(r_q[id][0].addr)]--;
+          void'(r_q[id].pop_front());
+          if (r_q[id].size() == 0) drop_id(r_ids, id);
+          reads_outstanding--;
+          r_bursts_done++;
+          r_cur = -1;
+          last_r_done[id] = cycle;
+        end
       end
     end
-    if (!next.r_valid && !stall) begin
+    if (!next.r_valid && unknown_r_count > 0) begin
+      next.r_valid = 1'b1;
+      next.r.id = MemIdBits'(spurious_r_id);
+      next.r.data = '0;
+      next.r.resp = RespOkay;
+      next.r.last = 1'b1;
+      unknown_r_count--;
+    end
+    if (!next.r_valid && !stall && !mute) begin
       int id = (r_cur >= 0 && !interleave) ? r_cur : pick(r_ids, r_q, reorder, -1);
       if (id >= 0) begin
         logic [511:0] data;

@@ -3,6 +3,7 @@ module crn_tb_pe_sink #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic port_rst_ni,
     input logic valid_i,
     input logic [511:0] data_i,
     input crn_pkg::crn_pe_side_t side_i,
@@ -12,6 +13,10 @@ module crn_tb_pe_sink #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      credit_o <= '0;
+      pe_h[Port].bulk_left = pe_h[Port].bulk_credits;
+      pe_h[Port].ctl_left  = pe_h[Port].ctl_credits;
+    end else if (!port_rst_ni) begin
       credit_o <= '0;
       pe_h[Port].bulk_left = pe_h[Port].bulk_credits;
       pe_h[Port].ctl_left  = pe_h[Port].ctl_credits;

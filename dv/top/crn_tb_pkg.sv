@@ -124,6 +124,62 @@ package crn_tb_pkg;
     input int index
   );
 
+  // containment model
+  import "DPI-C" function void crn_contain_init(input int length);
+  import "DPI-C" function void crn_contain_set_length(input int length);
+  import "DPI-C" function string crn_contain_error();
+  import "DPI-C" function void crn_contain_break(
+    input int port,
+    input int cause,
+    input int detail,
+    input longint cycle
+  );
+  import "DPI-C" function int crn_contain_break_logged(
+    input int port,
+    input int cause,
+    input int detail,
+    input longint cycle,
+    input longint earliest,
+    input longint latest
+  );
+  import "DPI-C" function void crn_contain_mem_done(
+    input int port,
+    input longint line,
+    input longint cycle
+  );
+  import "DPI-C" function int crn_contain_expect(
+    input int requester,
+    input int write,
+    input longint burst_lo,
+    input longint burst_hi,
+    input longint lo,
+    input longint hi,
+    input longint accepted,
+    input longint now
+  );
+  import "DPI-C" function void crn_contain_ack_note(
+    input int port,
+    input int s,
+    input longint cycle
+  );
+  import "DPI-C" function longint crn_contain_last_acked(
+    input int port,
+    input int s,
+    input longint earlier
+  );
+  import "DPI-C" function int crn_contain_clear(
+    input int port,
+    input longint start,
+    input longint stop
+  );
+  import "DPI-C" function int crn_contain_final();
+  import "DPI-C" function int crn_contain_clears();
+  import "DPI-C" function longint crn_contain_clear_end(input int port);
+  import "DPI-C" function longint crn_contain_fence_from(input int port);
+  import "DPI-C" function void crn_model_teardown(input int s);
+
+  bit contain_track = 0;
+
   // model queries
   localparam int QAccepted = 0;
   localparam int QWritten = 1;

@@ -11,3 +11,4 @@ dv/top/crn_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/crn_model.c
 dv/model/crn_model_regs.c
+dv/model/crn_model_contain.c

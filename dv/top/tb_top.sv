@@ -80,6 +80,7 @@ module tb_top;
     ) u_acq (
         .clk_i(clk),
         .rst_ni(rst_n),
+        .port_rst_ni(port_rst_n[p]),
         .link_valid_o(acq_valid[p]),
         .link_data_o(acq_data[p]),
         .link_side_o(acq_side[p]),
@@ -96,6 +97,7 @@ module tb_top;
     ) u_mem (
         .clk_i (clk),
         .rst_ni(rst_n),
+        .port_rst_ni(port_rst_n[10+m]),
         .req_i (mem_req[m]),
         .rsp_o (mem_rsp[m])
     );
@@ -106,6 +108,7 @@ module tb_top;
   ) u_host (
       .clk_i (clk),
       .rst_ni(rst_n),
+      .port_rst_ni(1'b1),
       .req_o (host_req),
       .rsp_i (host_rsp)
   );
@@ -116,6 +119,7 @@ module tb_top;
     ) u_axi (
         .clk_i (clk),
         .rst_ni(rst_n),
+        .port_rst_ni(port_rst_n[8+e]),
         .req_o (pe_req[e]),
         .rsp_i (pe_rsp[e])
     );
@@ -125,6 +129,7 @@ module tb_top;
     ) u_sink (
         .clk_i(clk),
         .rst_ni(rst_n),
+        .port_rst_ni(port_rst_n[8+e]),
         .valid_i(pe_valid[e]),
         .data_i(pe_data[e]),
         .side_i(pe_side[e]),
@@ -236,15 +241,9 @@ module tb_top;
     end
   end
 
-  // no port reset while containment is not built
-  always @(posedge clk) begin
-    if (rst_n && port_rst_n !== '1) begin
-      tb_fail($sformatf("port reset asserted: %b", port_rst_n));
-    end
-  end
-
   `include "crn_tb_util.svh"
   `include "crn_tb_tests.svh"
+  `include "crn_tb_tests_contain.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -259,7 +258,11 @@ module tb_top;
     max_cycles_forced = $value$plusargs("max_cycles=%d", max_cycles);
     crn_model_init(seed);
     $display("test %s seed=%0d", test_name, seed);
-    run_test(test_name);
+    begin
+      bit contain_test;
+      run_contain(test_name, contain_test);
+      if (!contain_test) run_test(test_name);
+    end
     finish_test();
   end
 

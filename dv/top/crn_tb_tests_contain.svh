@@ -1,0 +1,603 @@
+// containment: fence and clear monitors, and the tests of the containment sequence
+localparam int NumPorts = 15;
+localparam int PortHostNum = 10;
+localparam int PortMemNum = 11;
+
+// fault kinds of the mid-traffic test
+typedef enum int {
+  FaultAcqOverflow,
+  FaultAcqMalformed,
+  FaultHostAxi,
+  FaultPe0Axi,
+  FaultMemTimeout,
+  FaultModTimeout,
+  FaultMemUnknownR,
+  FaultMemUnknownB
+} contain_fault_e;
+
+int contain_length = 64;
+bit contain_strict = 0;
+longint unsigned clear_from[NumPorts];
+longint unsigned clear_done[NumPorts];
+longint unsigned cleared_at[NumPorts] = '{default: 0};
+int clears_seen[NumPorts];
+logic [NumPorts-1:0] clear_was = '0;
+longint unsigned quiet_checks = 0;
+longint unsigned contain_resp_checked[3];
+
+// older fault tests contain ports without telling the model
+function automatic bit contain_unmodelled();
+  return test_name inside {"errors", "mem_errors", "mod_timeout", "no_bresp"};
+endfunction
+
+function automatic int reset_bit(int p);
+  if (p < 10) return p;
+  if (p == PortHostNum) return -1;
+  return p - 1;
+endfunction
+
+function automatic string port_name(int p);
+  if (p < 8) return $sformatf("acquisition port %0d", p);
+  if (p < 10) return $sformatf("pe%0d", p - 8);
+  if (p == PortHostNum) return "host";
+  return $sformatf("memory port %0d", p - PortMemNum);
+endfunction
+
+function automatic string sub_busy(crn_sub_rsp_t rsp);
+  if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) return "a ready";
+  if (rsp.b_valid || rsp.r_valid) return "a response";
+  return "";
+endfunction
+
+// what a fenced or cleared port shows that it must not, or "" when quiet
+function automatic string port_busy(int p, bit clear);
+  if (p < A) begin
+    if (acq_credit[p] != '0) return "a credit pulse";
+    if (acq_ctl_valid[p]) return "a control link word";
+  end else if (p < 10) begin
+    if (pe_valid[p-8]) return "a processing flit";
+    return sub_busy(pe_rsp[p-8]);
+  end else if (p == PortHostNum) begin
+    return sub_busy(host_rsp);
+  end else begin
+    int m = p - PortMemNum;
+    if (mem_req[m].aw_valid || mem_req[m].w_valid || mem_req[m].ar_valid) return "a request";
+    if (clear && (mem_req[m].b_ready || mem_req[m].r_ready)) return "RREADY or BREADY";
+    if (!clear && !(mem_req[m].b_ready && mem_req[m].r_ready)) return "RREADY or BREADY low";
+  end
+  return "";
+endfunction
+
+task automatic contain_cleared(int p, longint unsigned start, longint unsigned stop);
+  clears_seen[p]++;
+  clear_done[p] = stop;
+  cleared_at[p] = stop;
+  $display("containment: %s cleared in cycles %0d to %0d", port_name(p), start, stop - 1);
+  if (crn_contain_clear(p, longint'(start), longint'(stop)) == 0) return;
+  if (contain_strict) tb_fail(crn_contain_error());
+  else if (!contain_unmodelled())
+    tb_fail($sformatf("%s cleared in a test that expects no containment", port_name(p)));
+endtask
+
+// fence and clear as the ports show them; the fence is where the model puts it, two cycles after the
+// break, until the clear ends
+always @(posedge clk) begin
+  if (!rst_n) begin
+    clear_was = '0;
+  end else if (rst_seen) begin
+    logic [NumPorts-1:0] clear_now;
+    logic [NumPorts-1:0] fence_now;
+    clear_now = dut.port_clear;
+    for (int p = 0; p < NumPorts; p++) begin
+      longint from;
+      int b;
+      string busy;
+      from = contain_strict ? crn_contain_fence_from(p) : -1;
+      fence_now[p] = from >= 0 && cycle >= from && from > longint'(cleared_at[p]);
+      b = reset_bit(p);
+      if (clear_now[p] && !clear_was[p]) clear_from[p] = cycle;
+      if (!clear_now[p] && clear_was[p]) contain_cleared(p, clear_from[p], cycle);
+      if (b >= 0 && port_rst_n[b] !== !clear_now[p])
+        tb_fail($sformatf(
+                "port_rst_no[%0d] is %b while the clear of %s is %b", b, port_rst_n[b], port_name(p),
+                clear_now[p]));
+      if (fence_now[p] || clear_now[p]) begin
+        busy = port_busy(p, clear_now[p]);
+        quiet_checks++;
+        if (busy != "")
+          tb_fail($sformatf(
+                  "%s shows %s while %s", port_name(p), busy, clear_now[p] ? "cleared" : "fenced"));
+      end
+      // a requester subordinate takes its first burst at the second edge after the clear
+      if (!clear_now[p] && clear_was[p] && p >= 8 && p <= PortHostNum) begin
+        crn_sub_rsp_t rsp;
+        rsp = p == PortHostNum ? host_rsp : pe_rsp[p-8];
+        if (rsp.aw_ready || rsp.ar_ready || rsp.w_ready)
+          tb_fail($sformatf("%s ready in the first cycle after its clear", port_name(p)));
+      end
+    end
+    clear_was = clear_now;
+  end
+end
+
+// model, monitors and managers in containment mode
+task automatic contain_begin(int length = 64);
+  contain_length = length;
+  crn_contain_init(length);
+  contain_strict = 1;
+  contain_track = 1;
+  for (int r = 0; r < 3; r++) axi_h[r].contain_check = 1;
+endtask
+
+function automatic longint unsigned switch_cycle(longint unsigned tb_cycle);
+  return tb_cycle - reset_edge_cycle;
+endfunction
+
+// the head entry of the error log, which must be the given break; a cycle of -1 is not compared
+task automatic contain_expect_log(int port, int cause, int detail, longint tb_cycle, string what);
+  expect_errlog(cause, port, what, detail, tb_cycle < 0 ? -1 : longint'(switch_cycle(tb_cycle)));
+endtask
+
+// a timeout: the entry gives the cycle, which places the break for the model
+task automatic contain_expect_timeout(int port, int cause, int detail, longint unsigned earliest,
+                                      longint unsigned latest, string what);
+  logic [31:0] count;
+  logic [31:0] entry;
+  logic [31:0] time_value;
+  longint unsigned start = cycle;
+  do begin
+    reg_read(ra(RegErrlogCount), count);
+    if (count == 0) repeat (20) @(posedge clk);
+  end while (count == 0 && cycle - start < 40000);
+  if (count == 0) begin
+    tb_fail($sformatf("%s: nothing logged", what));
+    return;
+  end
+  reg_read(ra(RegErrlogEntry), entry);
+  reg_read(ra(RegErrlogTime), time_value);
+  tb_check(entry[31:28] == 4'(cause) && entry[27:24] == 4'(port) &&
+               (detail < 0 || entry[15:0] == 16'(detail)), $sformatf(
+           "%s: logged cause %0d port %0d detail %h, expected cause %0d port %0d detail %0d",
+           what,
+           entry[31:28],
+           entry[27:24],
+           entry[15:0],
+           cause,
+           port,
+           detail
+           ));
+  if (crn_contain_break_logged(
+          port, cause, entry[15:0], longint'(time_value) + longint'(reset_edge_cycle), earliest, latest
+      ) != 0)
+    tb_fail($sformatf("%s: %s", what, crn_contain_error()));
+endtask
+
+// wait for the clear of a port to end, and for OpPortUp where the port gets one
+task automatic contain_wait_sequence(int p, longint unsigned timeout = 30000);
+  longint unsigned start = cycle;
+  int ups0 = p < A ? acq_h[p].port_ups : 0;
+  while (clears_seen[p] == 0 && cycle - start < timeout) @(posedge clk);
+  tb_check(clears_seen[p] > 0, $sformatf(
+           "%s not cleared within %0d cycles of its break", port_name(p), timeout));
+  if (p < A) begin
+    while (acq_h[p].port_ups == ups0 && cycle - start < timeout) @(posedge clk);
+    tb_check(acq_h[p].port_ups > ups0, $sformatf(
+             "acquisition module %0d not sent OpPortUp after its clear", p));
+  end
+endtask
+
+// credits of an acquisition port come back in full after its clear, as after the global reset
+task automatic contain_check_credits(int p);
+  longint unsigned start = cycle;
+  while (!(acq_h[p].bulk_cr == 8 && acq_h[p].barrier_cr == 2 && acq_h[p].event_cr[0] == 4 &&
+           acq_h[p].event_cr[1] == 4 && acq_h[p].event_cr[2] == 4) && cycle - start < 200)
+    @(posedge clk);
+  tb_check(acq_h[p].bulk_cr == 8 && acq_h[p].barrier_cr == 2 && acq_h[p].event_cr[0] == 4,
+           $sformatf(
+           "acquisition port %0d holds %0d bulk, %0d barrier and %0d host event credits after its clear",
+           p,
+           acq_h[p].bulk_cr,
+           acq_h[p].barrier_cr,
+           acq_h[p].event_cr[0]
+           ));
+  tb_check(clear_done[p] + 10 >= cycle || acq_h[p].bulk_cr == 8, $sformatf(
+           "acquisition port %0d credits advertised %0d cycles after its clear",
+           p,
+           cycle - clear_done[p]
+           ));
+endtask
+
+// every response a manager saw, against the model, and every fence where the model puts it
+task automatic contain_verify();
+  int counts[3][4];
+  for (int r = 0; r < 3; r++) begin
+    for (int k = 0; k < 4; k++) counts[r][k] = 0;
+    foreach (axi_h[r].contain_seen[i]) begin
+      automatic int want = crn_contain_expect(
+          r,
+          axi_h[r].contain_seen[i].write,
+          longint'(axi_h[r].contain_seen[i].burst_lo),
+          longint'(axi_h[r].contain_seen[i].burst_hi),
+          longint'(axi_h[r].contain_seen[i].lo),
+          longint'(axi_h[r].contain_seen[i].hi),
+          longint'(axi_h[r].contain_seen[i].accepted),
+          longint'(axi_h[r].contain_seen[i].at)
+      );
+      automatic logic [1:0] resp = axi_h[r].contain_seen[i].resp;
+      contain_resp_checked[r]++;
+      if (want == -2) begin
+        counts[r][3]++;
+        tb_fail($sformatf(
+                "requester %0d %s at %h accepted in cycle %0d while its subordinate was fenced",
+                r,
+                axi_h[r].contain_seen[i].write ? "write" : "read",
+                axi_h[r].contain_seen[i].lo,
+                axi_h[r].contain_seen[i].accepted
+                ));
+      end else if (want < 0) begin
+        counts[r][2]++;
+        tb_check(resp == RespOkay || resp == RespSlverr, $sformatf(
+                 "requester %0d response %0d at %h", r, resp, axi_h[r].contain_seen[i].lo));
+      end else begin
+        counts[r][want == RespSlverr]++;
+        tb_check(resp == 2'(want), $sformatf(
+                 "requester %0d %s at %h (burst %h to %h, accepted in cycle %0d, ended in cycle %0d): response %0d, the containment model expects %0d",
+                 r,
+                 axi_h[r].contain_seen[i].write ? "write" : "read beat",
+                 axi_h[r].contain_seen[i].lo,
+                 axi_h[r].contain_seen[i].burst_lo,
+                 axi_h[r].contain_seen[i].burst_hi,
+                 axi_h[r].contain_seen[i].accepted,
+                 axi_h[r].contain_seen[i].at,
+                 resp,
+                 want
+                 ));
+      end
+    end
+    axi_h[r].contain_seen.delete();
+    if (counts[r][0] + counts[r][1] + counts[r][2] > 0)
+      $display(
+          "containment: requester %0d responses checked, %0d OKAY and %0d SLVERR expected, %0d either way",
+          r, counts[r][0], counts[r][1], counts[r][2]);
+  end
+  if (crn_contain_final() != 0) tb_fail(crn_contain_error());
+endtask
+
+// beats moved per requester and circuit beats written per stream over a window
+task automatic contain_window(longint unsigned length, output longint unsigned req[3],
+                              output longint unsigned str[8]);
+  longint unsigned req0[3];
+  longint unsigned str0[8];
+  for (int r = 0; r < 3; r++) req0[r] = beats_by_owner[r+1];
+  for (int s = 0; s < A; s++) str0[s] = longint'(crn_model_query(s, QWritten));
+  repeat (length) @(posedge clk);
+  for (int r = 0; r < 3; r++) req[r] = beats_by_owner[r+1] - req0[r];
+  for (int s = 0; s < A; s++) str[s] = longint'(crn_model_query(s, QWritten)) - str0[s];
+endtask
+
+// a port that is not contained keeps its throughput; a rise from freed bandwidth is no change
+function automatic void contain_isolation(string label, longint unsigned req_before[3],
+                                          longint unsigned req_after[3], int req_skip,
+                                          longint unsigned str_before[8],
+                                          longint unsigned str_after[8], int str_skip);
+  for (int r = 0; r < 3; r++) begin
+    real change;
+    if (req_skip[r] || req_before[r] == 0) continue;
+    change = 100.0 * (real'(req_after[r]) - real'(req_before[r])) / real'(req_before[r]);
+    $display(
+        "%s: requester %0d moved %0d beats before the containment and %0d after it, change %.2f%% (make test)",
+        label, r, req_before[r], req_after[r], change);
+    tb_check(change > -2.0, $sformatf(
+             "%s: requester %0d lost %.2f%% of its throughput outside the containment", label, r,
+             -change));
+  end
+  for (int s = 0; s < A; s++) begin
+    real change;
+    if (str_skip[s] || str_before[s] == 0) continue;
+    change = 100.0 * (real'(str_after[s]) - real'(str_before[s])) / real'(str_before[s]);
+    $display("%s: stream %0d wrote %0d beats before and %0d after, change %.2f%% (make test)",
+             label, s, str_before[s], str_after[s], change);
+    tb_check(change > -2.0 && change < 2.0, $sformatf(
+             "%s: stream %0d throughput changed by %.2f%% outside the containment", label, s,
+             change));
+  end
+endfunction
+
+// a stream completion of a contained port: stop bit (or flush bit) with the error bit
+task automatic contain_wait_done(int s, bit flush, longint unsigned timeout = 40000);
+  logic [31:0] done;
+  longint unsigned start = cycle;
+  int bit_index = flush ? 8 + s : s;
+  do begin
+    reg_read(ra(RegStreamDone), done);
+    if (!done[bit_index]) repeat (20) @(posedge clk);
+  end while (!done[bit_index] && cycle - start < timeout);
+  tb_check(done[bit_index] && done[16+s], $sformatf(
+           "stream %0d %s after containment: STREAM_DONE %h, expected the %s and error bits",
+           s,
+           flush ? "flush" : "stop",
+           done,
+           flush ? "flush" : "stop"
+           ));
+  if (!done[bit_index]) return;
+  if (crn_model_completion(s, flush, 0, done[16+s], 1) != 0) tb_fail(crn_model_error());
+  reg_write(ra(RegStreamDone), 32'(1) << bit_index | 32'(1) << (16 + s));
+endtask
+
+// the acquisition port's stream after its containment: stopped, record final, every beat written
+task automatic contain_check_acq_stream(int s);
+  logic [31:0] status;
+  reg_read(stream_reg(RegStrStatus, s), status);
+  tb_check(status[2:0] == StStopped && status[3], $sformatf(
+           "stream %0d after the containment of its port: STATUS %h, expected Stopped and final",
+           s,
+           status
+           ));
+  check_stream_record(s, 0);
+endtask
+
+// a stream torn down with its memory port: stopped with an error, LAST_ADDR at the last beat the port
+// acknowledged before its fence
+task automatic contain_check_torn_stream(int s, int m);
+  logic [31:0] status;
+  longint unsigned value;
+  longint expected_addr = crn_contain_last_acked(m, s, crn_contain_fence_from(PortMemNum + m));
+  reg_read(stream_reg(RegStrStatus, s), status);
+  tb_check(status[2:0] == StStopped && status[3], $sformatf(
+           "stream %0d torn down with memory port %0d: STATUS %h, expected Stopped and final",
+           s,
+           m,
+           status
+           ));
+  reg_read64(RegStrLastAddrLo, s, value);
+  tb_check(value == longint'(expected_addr), $sformatf(
+           "stream %0d torn down with memory port %0d: LAST_ADDR %h, the port acknowledged %h last before its fence",
+           s,
+           m,
+           value,
+           expected_addr
+           ));
+  settle_check[s] = 0;
+endtask
+
+// requester traffic at a steady offered load below the leftover bandwidth: one 16-beat burst every
+// period cycles, reads and writes in turn, each on the next page, so a slowdown shows as lost beats
+bit feed_on[3] = '{0, 0, 0};
+int feed_period = 96;
+longint unsigned feed_page[3] = '{0, 0, 0};
+
+task automatic contain_feed(int r);
+  while (feed_on[r]) begin
+    longint unsigned addr = region_of(r) + (feed_page[r] % 4096) * 4096 +
+        64'h40 * longint'(feed_page[r] % 48);
+    axi_h[r].push_cmd(feed_page[r] % 2, int'(feed_page[r] % 8), addr, 15, 6, BurstIncr);
+    feed_page[r]++;
+    repeat (feed_period) @(posedge clk);
+  end
+endtask
+
+function automatic void contain_requesters(int mask);
+  memory_mood(40, 120, 100, 1, 1);
+  for (int r = 0; r < 3; r++) begin
+    if (!mask[r]) continue;
+    axi_h[r].max_rd = 32;
+    axi_h[r].max_wr = 32;
+    axi_h[r].aw_valid_pct = 100;
+    axi_h[r].ar_valid_pct = 100;
+    axi_h[r].b_ready_pct = 100;
+    axi_h[r].r_ready_pct = 100;
+    axi_h[r].w_valid_pct = 100;
+    feed_on[r] = 1;
+    fork
+      automatic int rr = r;
+      contain_feed(rr);
+    join_none
+  end
+endfunction
+
+function automatic void contain_feed_stop();
+  for (int r = 0; r < 3; r++) feed_on[r] = 0;
+endfunction
+
+// a host or engine burst that breaks AXI4 at its address handshake
+task automatic contain_break_axi(int r, output longint unsigned at);
+  longint unsigned start = cycle;
+  axi_h[r].push_bad(0, 5, 1);
+  while (axi_h[r].bad_cycle == 0 && cycle - start < 20000) @(posedge clk);
+  tb_check(axi_h[r].bad_cycle != 0, $sformatf("requester %0d never issued its bad burst", r));
+  at = axi_h[r].bad_cycle;
+  feed_on[r] = 0;
+  crn_contain_break(r == 0 ? PortHostNum : 7 + r, 8, 2 << 8 | 1, longint'(at));
+endtask
+
+// a control flit outside the rules on an acquisition link: class 6 (malformed, rule 2), or a response
+// with no request outstanding (credit overflow of the response class)
+task automatic contain_break_acq(int p, bit overflow, output longint unsigned at);
+  crn_acq_side_t side = '0;
+  logic [511:0] data = '0;
+  side.ctl = 1'b1;
+  side.cls = overflow ? ClsResp : crn_ctl_class_e'(6);
+  side.first = 1'b1;
+  side.last = 1'b1;
+  data[63:0] = overflow ? make_msg(OpRegReadResp, p, NodeHost, 9, '0) :
+      make_msg(OpEvent, p, NodeHost, 0, '0);
+  acq_h[p].send_raw(side, data, 0, 1);
+  while (acq_h[p].raw_q.size() > 0) @(posedge clk);
+  @(posedge clk);
+  at = acq_h[p].break_cycle;
+  crn_contain_break(p, overflow ? 1 : 2, overflow ? 5 : 2, longint'(at));
+endtask
+
+// the stream of a contained acquisition port gets its containment stop after the last beat before
+// the fence
+task automatic contain_place_stop(int s, longint unsigned at);
+  while (cycle < at + 3) @(posedge clk);
+  acq_h[s].bulk_on = 0;
+  crn_model_expect_error(s, 1);
+  crn_model_barrier(s, 0, BarSrcRegister, 0);
+endtask
+
+// a write response with an ID outside the switch's space, or a read beat whose ID has no read
+task automatic contain_break_mem(int m, bit read, output longint unsigned at);
+  longint unsigned start = cycle;
+  longint unsigned seen0 = read ? mem_h[m].unknown_r_seen : mem_h[m].unknown_b_seen;
+  if (read) mem_h[m].unknown_r_count = 1;
+  else begin
+    mem_h[m].spurious_b_id = 8'h7e;
+    mem_h[m].unknown_id_count = 1;
+  end
+  while ((read ? mem_h[m].unknown_r_seen : mem_h[m].unknown_b_seen) == seen0 &&
+         cycle - start < 20000)
+    @(posedge clk);
+  at = read ? mem_h[m].unknown_r_at : mem_h[m].unknown_b_at;
+  crn_contain_break(PortMemNum + m, 5, read ? mem_h[m].spurious_r_id : 16'h100 | 16'h7e,
+                    longint'(at));
+endtask
+
+// streams of a memory port are torn down with it
+function automatic void contain_tear_down(int m);
+  for (int s = 0; s < A; s++) if (rings[s].used && rings[s].port == m) crn_model_teardown(s);
+endfunction
+
+// the other streams end with a stop and are checked
+task automatic contain_stop_streams(int mask);
+  for (int s = 0; s < A; s++) if (mask[s]) stop_bulk(s);
+  repeat (400) @(posedge clk);
+  for (int s = 0; s < A; s++) if (mask[s]) acq_h[s].send_barrier(0);
+  wait_all_done(mask, 0, 40000);
+endtask
+
+// one port contained in the middle of traffic on every other port
+task automatic test_contain_mid(contain_fault_e fault);
+  longint unsigned window = 20000;
+  longint unsigned req_before[3];
+  longint unsigned req_after[3];
+  longint unsigned str_before[8];
+  longint unsigned str_after[8];
+  longint unsigned at = 0;
+  int p;
+  int req_skip = 0;
+  int str_skip = 0;
+  int s_fault = -1;
+  int m_fault = -1;
+  string label;
+  void'($value$plusargs("window=%d", window));
+  set_max_cycles(3 * window + 120000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_start(s);
+  contain_requesters(3'b111);
+  repeat (3000) @(posedge clk);
+  contain_window(window, req_before, str_before);
+
+  case (fault)
+    FaultAcqOverflow, FaultAcqMalformed: begin
+      p = $urandom_range(A - 1);
+      s_fault = p;
+      str_skip[p] = 1;
+      label = fault == FaultAcqOverflow ? "contain_acq_overflow" : "contain_acq_malformed";
+      contain_break_acq(p, fault == FaultAcqOverflow, at);
+      contain_place_stop(p, at);
+    end
+    FaultHostAxi, FaultPe0Axi: begin
+      int r = fault == FaultHostAxi ? 0 : 1;
+      p = r == 0 ? PortHostNum : 8;
+      req_skip[r] = 1;
+      label = r == 0 ? "contain_host_axi" : "contain_pe0_axi";
+      contain_break_axi(r, at);
+    end
+    FaultMemTimeout: begin
+      m_fault = $urandom_range(M - 1);
+      p = PortMemNum + m_fault;
+      label = "contain_mem_timeout";
+      for (int s = 0; s < A; s++) if (rings[s].port == m_fault) str_skip[s] = 1;
+      reg_write(ra(RegMemTimeout), 32'd2000);
+      crn_contain_break(p, 4, -1, -1);
+      at = cycle;
+      mem_h[m_fault].mute = 1;
+      contain_tear_down(m_fault);
+    end
+    FaultModTimeout: begin
+      longint unsigned latency;
+      longint unsigned module_time;
+      p = $urandom_range(A - 1);
+      s_fault = p;
+      str_skip[p] = 1;
+      label = "contain_mod_timeout";
+      reg_write(ra(RegModTimeout), 32'd300);
+      // the module's link goes quiet first, so the model knows every beat before the fence
+      stop_bulk(p);
+      while (acq_h[p].in_pkt) @(posedge clk);
+      repeat (40) @(posedge clk);
+      crn_model_expect_error(p, 1);
+      crn_model_barrier(p, 0, BarSrcRegister, 0);
+      crn_contain_break(p, 3, 21, -1);
+      acq_h[p].mod_resp_drop = 1;
+      at = cycle;
+      module_access(p, 0, 21, 0, latency, module_time, RespSlverr);
+    end
+    default: $fatal(1, "fault %0d has no mid-traffic test", fault);
+  endcase
+  $display("%s: %s broken in cycle %0d", label, port_name(p), at);
+
+  // the break is logged once, with its cause and time
+  case (fault)
+    FaultAcqOverflow: contain_expect_log(p, 1, 5, longint'(at), "response without a request");
+    FaultAcqMalformed: contain_expect_log(p, 2, 2, longint'(at), "control flit of class 6");
+    FaultHostAxi, FaultPe0Axi: contain_expect_log(p, 8, 2 << 8 | 1, longint'(at), "read across 4 KiB");
+    FaultMemTimeout:
+    contain_expect_timeout(p, 4, -1, at, at + 2000 + 200, "memory that stopped answering");
+    FaultModTimeout:
+    contain_expect_timeout(p, 3, 21, at + 300, at + 300 + 80, "module that never answers");
+    default: ;
+  endcase
+  contain_wait_sequence(p);
+  expect_errlog_empty("after the containment");
+  repeat (300) @(posedge clk);
+  contain_window(window, req_after, str_after);
+  contain_isolation(label, req_before, req_after, req_skip, str_before, str_after, str_skip);
+
+  // the contained port and its stream
+  if (s_fault >= 0) begin
+    longint unsigned latency;
+    longint unsigned module_time;
+    contain_check_credits(s_fault);
+    contain_wait_done(s_fault, 0);
+    contain_check_acq_stream(s_fault);
+    acq_h[s_fault].mod_resp_drop = 0;
+    module_access(s_fault, 0, 5, 0, latency, module_time);
+  end
+  if (m_fault >= 0)
+    for (int s = 0; s < A; s++)
+    if (rings[s].port == m_fault) begin
+      contain_wait_done(s, 0);
+      contain_check_torn_stream(s, m_fault);
+      stop_bulk(s);
+    end
+  if (p == 8) tb_check(axi_h[1].lost_at_reset == 0, $sformatf(
+             "pe0 reset with %0d bursts still open, every open burst must complete before",
+             axi_h[1].lost_at_reset));
+  contain_feed_stop();
+  wait_requesters(40000);
+  contain_stop_streams(8'hff & ~str_skip);
+  contain_verify();
+  $display("%s: %s contained, %0d port cycles checked quiet while fenced or cleared", label,
+           port_name(p), quiet_checks);
+endtask
+
+// true when the name is a containment test, which then has run
+task automatic run_contain(string name, output bit found);
+  found = 1;
+  case (name)
+    "contain_acq_overflow": test_contain_mid(FaultAcqOverflow);
+    "contain_acq_malformed": test_contain_mid(FaultAcqMalformed);
+    "contain_host_axi": test_contain_mid(FaultHostAxi);
+    "contain_pe0_axi": test_contain_mid(FaultPe0Axi);
+    "contain_mem_timeout": test_contain_mid(FaultMemTimeout);
+    "contain_mod_timeout": test_contain_mid(FaultModTimeout);
+    default: found = 0;
+  endcase
+endtask
