@@ -240,7 +240,7 @@ class axi_manager;
   // a burst that breaks an axi4 rule at its address handshake: rule 1 crosses 4 KiB, rule 5 uses
   // burst type 3
   function void push_bad(bit write, int id, int rule);
-    longint unsigned addr = region_base + region_size - 64;
+    longint unsigned addr = region_base + 64'h7f_ffc0;
     logic [1:0] burst = rule == 5 ? 2'b11 : BurstIncr;
     if (rule == 5) addr = region_base + 64'h100;
     push_cmd(write, id, addr, 3, 6, burst, 1, RespSlverr);

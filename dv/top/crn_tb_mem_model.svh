@@ -41,6 +41,7 @@ class mem_model;
 
   // faults and device reset
   bit mute = 0;
+  int read_extra = 0;
   int unknown_r_count = 0;
   int spurious_r_id = 8'h5e;
   bit in_reset = 0;
@@ -301,7 +302,7 @@ class mem_model;
       b.len = req_i.ar.len;
       b.beat = 0;
       b.covered = 0;
-      b.ready = latency();
+      b.ready = latency() + longint'(read_extra);
       b.bad_last = 0;
       if (bad_rlast_count > 0) begin
         b.bad_last = 1;

@@ -23,6 +23,7 @@ longint unsigned cleared_at[NumPorts] = '{default: 0};
 int clears_seen[NumPorts];
 logic [NumPorts-1:0] clear_was = '0;
 longint unsigned quiet_checks = 0;
+bit quiet_reported[NumPorts];
 longint unsigned contain_resp_checked[3];
 
 // older fault tests contain ports without telling the model
@@ -70,6 +71,7 @@ endfunction
 
 task automatic contain_cleared(int p, longint unsigned start, longint unsigned stop);
   clears_seen[p]++;
+  quiet_reported[p] = 0;
   clear_done[p] = stop;
   cleared_at[p] = stop;
   $display("containment: %s cleared in cycles %0d to %0d", port_name(p), start, stop - 1);
@@ -104,9 +106,12 @@ always @(posedge clk) begin
       if (fence_now[p] || clear_now[p]) begin
         busy = port_busy(p, clear_now[p]);
         quiet_checks++;
-        if (busy != "")
+        if (busy != "" && !quiet_reported[p]) begin
+          quiet_reported[p] = 1;
           tb_fail($sformatf(
-                  "%s shows %s while %s", port_name(p), busy, clear_now[p] ? "cleared" : "fenced"));
+                  "%s shows %s while %s (reported once per sequence)", port_name(p), busy,
+                  clear_now[p] ? "cleared" : "fenced"));
+        end
       end
       // a requester subordinate takes its first burst at the second edge after the clear
       if (!clear_now[p] && clear_was[p] && p >= 8 && p <= PortHostNum) begin
@@ -588,6 +593,340 @@ task automatic test_contain_mid(contain_fault_e fault);
            port_name(p), quiet_checks);
 endtask
 
+// reads of the three requesters held at every memory port by a slow read path
+task automatic contain_hold_reads(int per_port[3]);
+  longint unsigned start = cycle;
+  int want = 0;
+  for (int m = 0; m < M; m++) mem_h[m].read_extra = 2500;
+  for (int r = 0; r < 3; r++) begin
+    axi_h[r].max_rd = 40;
+    axi_h[r].r_ready_pct = 100;
+    for (int k = 0; k < 4 * per_port[r]; k++)
+    axi_h[r].push_cmd(0, k % 8, region_of(r) + 64'h80_0000 + 64'h1000 * longint'(k), 15, 6,
+                      BurstIncr);
+    want += 4 * per_port[r];
+  end
+  while (cycle - start < 2000) begin
+    int held = 0;
+    for (int m = 0; m < M; m++) held += mem_h[m].reads_outstanding;
+    if (held == want) break;
+    @(posedge clk);
+  end
+  for (int m = 0; m < M; m++) begin
+    int owners[4] = '{0, 0, 0, 0};
+    for (int id = 0; id < 128; id++)
+      for (int k = 0; k < mem_h[m].r_q[id].size(); k++) owners[mem_h[m].owner_of(mem_h[m].r_q[id][k].addr)]++;
+    $display("containment: memory port %0d holds reads of the host %0d, pe0 %0d, pe1 %0d", m,
+             owners[1], owners[2], owners[3]);
+    for (int r = 0; r < 3; r++)
+      tb_check(owners[r+1] == per_port[r], $sformatf(
+               "memory port %0d holds %0d reads of requester %0d, expected %0d",
+               m,
+               owners[r+1],
+               r,
+               per_port[r]
+               ));
+  end
+endtask
+
+// requirement corner case: a host or engine subordinate contained with reads outstanding on all
+// four memory ports
+task automatic test_contain_req_reads(int r);
+  int per_port[3] = '{4, 4, 4};
+  int p = r == 0 ? PortHostNum : 7 + r;
+  longint unsigned at;
+  set_max_cycles(80000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_start(s);
+  memory_mood(40, 120, 100, 1, 1);
+  contain_hold_reads(per_port);
+  contain_break_axi(r, at);
+  $display("contain_req_reads: %s broken in cycle %0d with its reads held at every memory port",
+           port_name(p), at);
+  contain_expect_log(p, 8, 2 << 8 | 1, longint'(at), "read across 4 KiB");
+  contain_wait_sequence(p);
+  expect_errlog_empty("after the containment");
+  // the memory answers the orphaned reads later; none of them may reach the requester
+  repeat (3000) @(posedge clk);
+  for (int m = 0; m < M; m++) mem_h[m].read_extra = 0;
+  if (r > 0) tb_check(axi_h[r].lost_at_reset == 0, $sformatf(
+             "%s reset with %0d bursts still open, every open burst must complete before",
+             port_name(p),
+             axi_h[r].lost_at_reset
+             ));
+  wait_requesters(20000);
+  // the port works again on every memory port
+  for (int k = 0; k < 8; k++)
+    axi_h[r].push_cmd(0, k, region_of(r) + 64'h90_0000 + 64'h1000 * longint'(k), 15, 6, BurstIncr);
+  wait_requesters(20000);
+  contain_stop_streams(8'hff);
+  contain_verify();
+  $display("contain_req_reads: %s, %0d reads ended with SLVERR", port_name(p),
+           axi_h[r].slverr_bursts);
+endtask
+
+// requirement corner case: a memory port contained while the three requesters hold reads on it and on
+// the others
+task automatic test_contain_mem_reads();
+  int per_port[3] = '{4, 4, 4};
+  int m = $urandom_range(M - 1);
+  int p = PortMemNum + m;
+  longint unsigned at;
+  set_max_cycles(80000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_start(s);
+  memory_mood(40, 120, 100, 1, 1);
+  contain_hold_reads(per_port);
+  contain_tear_down(m);
+  contain_break_mem(m, 1, at);
+  $display("contain_mem_reads: %s broken in cycle %0d with reads of all three requesters held",
+           port_name(p), at);
+  contain_expect_log(p, 5, mem_h[m].spurious_r_id, longint'(at), "read beat of an unknown ID");
+  contain_wait_sequence(p);
+  expect_errlog_empty("after the containment");
+  for (int s = 0; s < A; s++)
+  if (rings[s].port == m) begin
+    contain_wait_done(s, 0);
+    contain_check_torn_stream(s, m);
+    stop_bulk(s);
+  end
+  repeat (3000) @(posedge clk);
+  for (int k = 0; k < M; k++) mem_h[k].read_extra = 0;
+  wait_requesters(20000);
+  // every requester reads the port again
+  for (int r = 0; r < 3; r++)
+    for (int k = 0; k < 4; k++)
+      axi_h[r].push_cmd(0, k, region_of(r) + 64'ha0_0000 + 64'h4000 * longint'(k) +
+                        64'h1000 * longint'(m), 15, 6, BurstIncr);
+  wait_requesters(20000);
+  contain_stop_streams(8'hff & ~(8'h3 << (2 * m)));
+  contain_verify();
+  $display("contain_mem_reads: %s, reads ended with SLVERR: host %0d, pe0 %0d, pe1 %0d",
+           port_name(p), axi_h[0].slverr_bursts, axi_h[1].slverr_bursts, axi_h[2].slverr_bursts);
+endtask
+
+// each port contained alone in mid-traffic, and an access in the first cycle after its clear
+task automatic test_contain_reset_each();
+  int order[$];
+  int torn = 0;
+  set_max_cycles(400000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_start(s);
+  contain_requesters(3'b111);
+  for (int p = 0; p < NumPorts; p++) order.push_back(p);
+  order.shuffle();
+  repeat (2000) @(posedge clk);
+  foreach (order[i]) begin
+    int p = order[i];
+    longint unsigned at;
+    longint unsigned first;
+    longint unsigned latency;
+    longint unsigned module_time;
+    int r = p == PortHostNum ? 0 : p - 7;
+    if (p < A) begin
+      contain_break_acq(p, 0, at);
+      contain_place_stop(p, at);
+      contain_expect_log(p, 2, 2, longint'(at), "control flit of class 6");
+    end else if (p <= PortHostNum) begin
+      contain_break_axi(r, at);
+      contain_expect_log(p, 8, 2 << 8 | 1, longint'(at), "read across 4 KiB");
+    end else begin
+      contain_tear_down(p - PortMemNum);
+      for (int s = 0; s < A; s++) if (rings[s].port == p - PortMemNum) torn[s] = 1;
+      contain_break_mem(p - PortMemNum, 0, at);
+      contain_expect_log(p, 5, 16'h17e, longint'(at), "write response of an unknown ID");
+    end
+    // the access goes out in the first cycle after the clear, whose length is known once it begins
+    while (!dut.port_clear[p] && cycle - at < 30000) @(posedge clk);
+    first = cycle + longint'(contain_length);
+    while (cycle + 1 < first) @(posedge clk);
+    if (p < A) begin
+      module_access(p, 0, 7, 0, latency, module_time);
+      contain_check_credits(p);
+    end else if (p <= PortHostNum) begin
+      if (r > 0) feed_on[r] = 0;
+      axi_h[r].push_cmd(0, 7, region_of(r) + 64'hb0_0000 + 64'h1000 * longint'(i), 15, 6, BurstIncr);
+      @(posedge clk);
+      while (axi_h[r].rd_out.size() > 0 && axi_h[r].rd_out[$].accepted == 0 && cycle < first + 100)
+        @(posedge clk);
+      if (axi_h[r].rd_out.size() > 0)
+        tb_check(axi_h[r].rd_out[$].accepted == first + 1, $sformatf(
+                 "%s: a read offered in the first cycle after the clear (%0d) taken in cycle %0d, expected %0d",
+                 port_name(p),
+                 first,
+                 axi_h[r].rd_out[$].accepted,
+                 first + 1
+                 ));
+    end else begin
+      axi_h[0].push_cmd(0, 6, region_of(0) + 64'hc0_0000 + 64'h4000 * longint'(i) +
+                        64'h1000 * longint'(p - PortMemNum), 15, 6, BurstIncr);
+    end
+    contain_wait_sequence(p);
+    tb_check(clear_done[p] == first, $sformatf(
+             "%s: clear ended in cycle %0d, expected %0d", port_name(p), clear_done[p], first));
+    if (p > A && p <= PortHostNum) begin
+      feed_on[r] = 1;
+      fork
+        automatic int rr = r;
+        contain_feed(rr);
+      join_none
+    end
+    repeat (500) @(posedge clk);
+  end
+  expect_errlog_empty("after every port was contained");
+  for (int s = 0; s < A; s++)
+  if (torn[s]) begin
+    contain_wait_done(s, 0);
+    settle_check[s] = 0;
+  end else begin
+    contain_wait_done(s, 0);
+    contain_check_acq_stream(s);
+  end
+  contain_feed_stop();
+  wait_requesters(40000);
+  contain_verify();
+  $display("contain_reset_each: fifteen ports contained in the order %p", order);
+endtask
+
+// a second and third break while a sequence runs, and a break on a port already fenced
+task automatic test_contain_second_break();
+  int a = $urandom_range(A - 1);
+  int m = $urandom_range(M - 1);
+  longint unsigned at_acq;
+  longint unsigned at_host;
+  longint unsigned at_mem;
+  longint unsigned extra;
+  set_max_cycles(120000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_start(s);
+  contain_requesters(3'b111);
+  repeat (3000) @(posedge clk);
+  contain_break_acq(a, 0, at_acq);
+  contain_place_stop(a, at_acq);
+  // the same port again while it is fenced: dropped, not logged
+  begin
+    crn_acq_side_t side = '0;
+    side.ctl = 1'b1;
+    side.cls = crn_ctl_class_e'(7);
+    side.first = 1'b1;
+    side.last = 1'b1;
+    acq_h[a].send_raw(side, '0, 0);
+    while (acq_h[a].raw_q.size() > 0) @(posedge clk);
+    extra = cycle;
+  end
+  contain_break_axi(0, at_host);
+  contain_tear_down(m);
+  contain_break_mem(m, 0, at_mem);
+  $display("contain_second_break: %s in cycle %0d, host in cycle %0d, %s in cycle %0d", port_name(
+           a), at_acq, at_host, port_name(PortMemNum + m), at_mem);
+  contain_expect_log(a, 2, 2, longint'(at_acq), "control flit of class 6");
+  contain_expect_log(PortHostNum, 8, 2 << 8 | 1, longint'(at_host), "host read across 4 KiB");
+  contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at_mem), "unknown write response ID");
+  contain_wait_sequence(a);
+  contain_wait_sequence(PortHostNum);
+  contain_wait_sequence(PortMemNum + m);
+  expect_errlog_empty("after three breaks and a break on a fenced port");
+  contain_check_credits(a);
+  for (int s = 0; s < A; s++)
+  if (rings[s].port == m) begin
+    contain_wait_done(s, 0);
+    contain_check_torn_stream(s, m);
+    stop_bulk(s);
+  end
+  contain_wait_done(a, 0);
+  if (rings[a].port != m) contain_check_acq_stream(a);
+  else settle_check[a] = 0;
+  feed_on[0] = 1;
+  fork
+    contain_feed(0);
+  join_none
+  repeat (3000) @(posedge clk);
+  contain_feed_stop();
+  wait_requesters(40000);
+  contain_stop_streams(8'hff & ~(8'h3 << (2 * m)) & ~(8'h1 << a));
+  contain_verify();
+endtask
+
+// a break while a flush waits on the stream: on its acquisition port, then on its memory port
+task automatic test_contain_barrier_wait();
+  int s = $urandom_range(A - 1);
+  int m = $urandom_range(M - 1);
+  int t;
+  longint unsigned at;
+  logic [31:0] done;
+  set_max_cycles(120000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  setup_eight(64 * 1024, 0);
+  for (int k = 0; k < A; k++) stream_start(k);
+  contain_requesters(3'b111);
+  repeat (3000) @(posedge clk);
+
+  // acquisition port: the flush waits behind a stalled memory port when the link breaks
+  mem_h[rings[s].port].add_stall(cycle + 10, 400);
+  repeat (40) @(posedge clk);
+  acq_h[s].send_barrier(1);
+  while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
+  repeat (30) @(posedge clk);
+  reg_read(ra(RegStreamDone), done);
+  tb_check(!done[8+s], $sformatf("stream %0d flush complete during the memory stall", s));
+  contain_break_acq(s, 0, at);
+  contain_place_stop(s, at);
+  contain_expect_log(s, 2, 2, longint'(at), "control flit of class 6");
+  contain_wait_sequence(s);
+  contain_wait_done(s, 1);
+  contain_wait_done(s, 0);
+  contain_check_acq_stream(s);
+
+  // memory port: a flush waits behind a stall of the port when the port breaks
+  t = -1;
+  for (int k = 0; k < A; k++) if (rings[k].port == m && k != s && t < 0) t = k;
+  if (t >= 0) begin
+    contain_tear_down(m);
+    mem_h[m].add_stall(cycle + 10, 400);
+    repeat (40) @(posedge clk);
+    acq_h[t].send_barrier(1);
+    while (acq_h[t].ctl_q.size() > 0) @(posedge clk);
+    repeat (30) @(posedge clk);
+    contain_break_mem(m, 0, at);
+    contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at), "unknown write response ID");
+    contain_wait_sequence(PortMemNum + m);
+    for (int k = 0; k < A; k++)
+    if (rings[k].port == m && k != s) begin
+      if (k == t) contain_wait_done(k, 1);
+      contain_wait_done(k, 0);
+      contain_check_torn_stream(k, m);
+      stop_bulk(k);
+    end
+  end
+  contain_feed_stop();
+  wait_requesters(40000);
+  begin
+    int healthy = 8'hff & ~(8'h1 << s);
+    for (int k = 0; k < A; k++) if (rings[k].port == m && t >= 0) healthy[k] = 0;
+    contain_stop_streams(healthy);
+  end
+  contain_verify();
+endtask
+
 // true when the name is a containment test, which then has run
 task automatic run_contain(string name, output bit found);
   found = 1;
@@ -598,6 +937,12 @@ task automatic run_contain(string name, output bit found);
     "contain_pe0_axi": test_contain_mid(FaultPe0Axi);
     "contain_mem_timeout": test_contain_mid(FaultMemTimeout);
     "contain_mod_timeout": test_contain_mid(FaultModTimeout);
+    "contain_host_reads": test_contain_req_reads(0);
+    "contain_pe0_reads": test_contain_req_reads(1);
+    "contain_mem_reads": test_contain_mem_reads();
+    "contain_reset_each": test_contain_reset_each();
+    "contain_second_break": test_contain_second_break();
+    "contain_barrier_wait": test_contain_barrier_wait();
     default: found = 0;
   endcase
 endtask
