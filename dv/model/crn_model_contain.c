@@ -166,20 +166,31 @@ int crn_contain_expect(int requester, int write, long long burst_lo, long long b
   for (unsigned long long g = (unsigned long long)lo / 64 * 64; g < (unsigned long long)hi; g += 64) {
     int m = gport(g);
     int p = PortMem0 + m;
-    if (!contained[p] || now < fence_from[p] || accepted >= clear_end[p] + Slack) continue;
-    if (accepted + Slack >= clear_end[p]) {
+    long long f = fence_from[p];
+    /* ended before the fence, or taken after the clear: untouched */
+    if (!contained[p] || now < f || accepted >= clear_end[p]) continue;
+    /* taken while the port was fenced: dropped or served after the clear */
+    if (accepted >= f) {
       want = worse(want, RespEither);
       continue;
     }
-    /* the piece of the burst on port m, all handed over before the fence, is not open */
-    int piece_done = 1;
-    for (unsigned long long h = (unsigned long long)burst_lo / 64 * 64; h < (unsigned long long)burst_hi; h += 64)
-      if (gport(h) == m && !mem_done_between(m, gline(h), accepted, fence_from[p])) piece_done = 0;
-    if (piece_done) continue;
-    if (!write && mem_done_between(m, gline(g), accepted, fence_from[p]))
-      want = worse(want, RespEither);
-    else
-      want = worse(want, RespSlverr);
+    /* open at the fence: what the memory handed over before it is delivered, the rest ends with SLVERR;
+       a response in the two cycles before the fence may be caught by either */
+    if (write) {
+      int done = 1, late = 0;
+      for (unsigned long long h = (unsigned long long)burst_lo / 64 * 64; h < (unsigned long long)burst_hi; h += 64) {
+        if (gport(h) != m) continue;
+        if (mem_done_between(m, gline(h), accepted, f - 2)) continue;
+        if (mem_done_between(m, gline(h), accepted, f)) late = 1;
+        else done = 0;
+      }
+      if (!done) want = worse(want, RespSlverr);
+      else if (late) want = worse(want, RespEither);
+    } else {
+      if (mem_done_between(m, gline(g), accepted, f - 2)) continue;
+      if (mem_done_between(m, gline(g), accepted, f)) want = worse(want, RespEither);
+      else want = worse(want, RespSlverr);
+    }
   }
   return want;
 }

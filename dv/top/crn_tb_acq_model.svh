@@ -70,6 +70,7 @@ class acq_module;
   longint unsigned reset_start = 0;
   longint unsigned reset_end = 0;
   int port_ups = 0;
+  longint unsigned first_credit_at = 0;
   longint unsigned port_up_cycle = 0;
   bit expect_port_up = 0;
 
@@ -289,6 +290,7 @@ class acq_module;
     if (low && !in_reset) begin
       port_resets++;
       reset_start = cycle;
+      first_credit_at = 0;
     end
     if (!low && in_reset) begin
       reset_end = cycle;
@@ -317,6 +319,7 @@ class acq_module;
       timed_msg_t t;
 
       // credits from the switch
+      if (credit.bulk && first_credit_at == 0) first_credit_at = cycle;
       if (credit.bulk) credit_in("bulk", bulk_cr, check_bulk_credit_max ? BulkCredits : 1 << 30);
       if (credit.barrier) credit_in("barrier", barrier_cr, BarrierCredits);
       if (credit.event_host) credit_in("event host", event_cr[0], EventCredits);

@@ -72,6 +72,7 @@ class axi_manager;
   longint unsigned slverr_bursts = 0;
   longint unsigned bad_serial = 0;
   longint unsigned bad_cycle = 0;
+  longint unsigned issue_at = 0;
   bit bad_set = 0;
   bit bad_write = 0;
   longint unsigned bad_addr = 0;
@@ -279,8 +280,6 @@ class axi_manager;
       lost_at_reset += wr_out.size() + rd_out.size() + w_q.size();
       foreach (wr_out[i]) stale_write(wr_out[i]);
       reset();
-      aw_pend.delete();
-      ar_pend.delete();
       rand_budget = 0;
     end
     if (!low && in_reset) reset_end = cycle;
@@ -457,7 +456,8 @@ class axi_manager;
     end
 
     // issue in order per channel, holding a burst that overlaps one in flight
-    if (!next.aw_valid && aw_pend.size() > 0 && wr_outstanding < max_wr && $urandom_range(
+    if (!next.aw_valid && aw_pend.size() > 0 && wr_outstanding < max_wr && cycle >= issue_at &&
+        $urandom_range(
             99
         ) < aw_valid_pct) begin
       if (hazard(aw_pend[0])) begin
@@ -477,7 +477,8 @@ class axi_manager;
         wr_outstanding++;
       end
     end
-    if (!next.ar_valid && ar_pend.size() > 0 && rd_outstanding < max_rd && $urandom_range(
+    if (!next.ar_valid && ar_pend.size() > 0 && rd_outstanding < max_rd && cycle >= issue_at &&
+        $urandom_range(
             99
         ) < ar_valid_pct) begin
       if (hazard(ar_pend[0])) begin

@@ -730,53 +730,74 @@ task automatic test_contain_reset_each();
   repeat (2000) @(posedge clk);
   foreach (order[i]) begin
     int p = order[i];
+    int r = p == PortHostNum ? 0 : p - 7;
     longint unsigned at;
     longint unsigned first;
     longint unsigned latency;
     longint unsigned module_time;
-    int r = p == PortHostNum ? 0 : p - 7;
     if (p < A) begin
       contain_break_acq(p, 0, at);
       contain_place_stop(p, at);
       contain_expect_log(p, 2, 2, longint'(at), "control flit of class 6");
     end else if (p <= PortHostNum) begin
-      contain_break_axi(r, at);
-      contain_expect_log(p, 8, 2 << 8 | 1, longint'(at), "read across 4 KiB");
+      // pe1 breaks on a write address, the others on a read address
+      if (p == 9) begin
+        longint unsigned start = cycle;
+        axi_h[r].push_bad(1, 5, 1);
+        while (axi_h[r].bad_cycle == 0 && cycle - start < 20000) @(posedge clk);
+        at = axi_h[r].bad_cycle;
+        feed_on[r] = 0;
+        crn_contain_break(p, 8, 1, longint'(at));
+        contain_expect_log(p, 8, 1, longint'(at), "write across 4 KiB");
+      end else begin
+        contain_break_axi(r, at);
+        contain_expect_log(p, 8, 2 << 8 | 1, longint'(at), "read across 4 KiB");
+      end
     end else begin
-      contain_tear_down(p - PortMemNum);
-      for (int s = 0; s < A; s++) if (rings[s].port == p - PortMemNum) torn[s] = 1;
-      contain_break_mem(p - PortMemNum, 0, at);
-      contain_expect_log(p, 5, 16'h17e, longint'(at), "write response of an unknown ID");
+      int m = p - PortMemNum;
+      contain_tear_down(m);
+      for (int s = 0; s < A; s++) if (rings[s].port == m) torn[s] = 1;
+      contain_break_mem(m, m % 2, at);
+      if (m % 2) contain_expect_log(p, 5, mem_h[m].spurious_r_id, longint'(at), "read beat of an unknown ID");
+      else contain_expect_log(p, 5, 16'h17e, longint'(at), "write response of an unknown ID");
     end
-    // the access goes out in the first cycle after the clear, whose length is known once it begins
+    // the clear's length is known once it begins, so the access can be offered in the first cycle
+    // after it
     while (!dut.port_clear[p] && cycle - at < 30000) @(posedge clk);
     first = cycle + longint'(contain_length);
-    while (cycle + 1 < first) @(posedge clk);
     if (p < A) begin
+      acq_h[p].event_left[0] = 1;
+      while (cycle + 1 < first) @(posedge clk);
       module_access(p, 0, 7, 0, latency, module_time);
+      tb_check(acq_h[p].first_credit_at == first, $sformatf(
+               "%s: first bulk credit after the clear in cycle %0d, expected %0d, the first cycle after it",
+               port_name(p),
+               acq_h[p].first_credit_at,
+               first
+               ));
       contain_check_credits(p);
-    end else if (p <= PortHostNum) begin
-      if (r > 0) feed_on[r] = 0;
-      axi_h[r].push_cmd(0, 7, region_of(r) + 64'hb0_0000 + 64'h1000 * longint'(i), 15, 6, BurstIncr);
-      @(posedge clk);
-      while (axi_h[r].rd_out.size() > 0 && axi_h[r].rd_out[$].accepted == 0 && cycle < first + 100)
+    end else begin
+      int q = p <= PortHostNum ? r : 0;
+      longint unsigned addr = p <= PortHostNum ? region_of(r) + 64'hb0_0000 + 64'h1000 * longint'(i) :
+          region_of(0) + 64'hc0_0000 + 64'h4000 * longint'(i) + 64'h1000 * longint'(p - PortMemNum);
+      axi_h[q].issue_at = first - 1;
+      axi_h[q].push_cmd(0, 7, addr, 15, 6, BurstIncr);
+      while (cycle < first + 100 && !(axi_h[q].rd_out.size() > 0 && axi_h[q].rd_out[$].addr == addr &&
+                                       axi_h[q].rd_out[$].accepted != 0))
         @(posedge clk);
-      if (axi_h[r].rd_out.size() > 0)
-        tb_check(axi_h[r].rd_out[$].accepted == first + 1, $sformatf(
-                 "%s: a read offered in the first cycle after the clear (%0d) taken in cycle %0d, expected %0d",
+      if (p <= PortHostNum)
+        tb_check(axi_h[q].rd_out.size() > 0 && axi_h[q].rd_out[$].accepted == first + 1, $sformatf(
+                 "%s: a read offered in the first cycle after the clear (%0d) not taken at the second edge, in cycle %0d",
                  port_name(p),
                  first,
-                 axi_h[r].rd_out[$].accepted,
                  first + 1
                  ));
-    end else begin
-      axi_h[0].push_cmd(0, 6, region_of(0) + 64'hc0_0000 + 64'h4000 * longint'(i) +
-                        64'h1000 * longint'(p - PortMemNum), 15, 6, BurstIncr);
+      axi_h[q].issue_at = 0;
     end
     contain_wait_sequence(p);
     tb_check(clear_done[p] == first, $sformatf(
              "%s: clear ended in cycle %0d, expected %0d", port_name(p), clear_done[p], first));
-    if (p > A && p <= PortHostNum) begin
+    if (p >= A && p <= PortHostNum) begin
       feed_on[r] = 1;
       fork
         automatic int rr = r;
@@ -785,6 +806,8 @@ task automatic test_contain_reset_each();
     end
     repeat (500) @(posedge clk);
   end
+  start_event_drain();
+  stop_event_drain();
   expect_errlog_empty("after every port was contained");
   for (int s = 0; s < A; s++)
   if (torn[s]) begin
