@@ -35,22 +35,37 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   words answered after a programmable module time. Counts trigger
                                   words and marks the next beat with the trigger number modulo 16.
                                   Sends events and flushes at its token-bucket cap, or single
-                                  barrier messages, when asked. Fault knobs for flits without credit
-                                  and for every malformed-flit rule.
+                                  barrier messages, when asked. Fault knobs for flits without credit,
+                                  a bulk beat sent with no credit left, every malformed-flit rule and
+                                  a register request never answered. A flit that breaks the link
+                                  marks the break, and the module no longer reports the flits that
+                                  the fence drops to the model. On its bit of ``port_rst_no`` the
+                                  module drops its state, and after the reset it waits for the
+                                  credits and expects ``OpPortUp`` from node 12.
 memory controller          4      AXI4 subordinate over a sparse byte memory. Random latency, write
                                   responses reordered across IDs, read data interleaved across IDs,
                                   random ready, refresh-like stalls and stall windows of any length.
-                                  Fault knobs for a write response that never comes, an unknown ID and
-                                  a wrong RLAST. Checks the AXI4 rules of the manager side and the
-                                  memory burst format of the specification.
+                                  Fault knobs for a write response that never comes, a memory that
+                                  stops answering, a read beat or write response of an unknown ID
+                                  (even in a stall), a wrong RLAST and extra read latency. Checks the
+                                  AXI4 rules of the manager side and the memory burst format of the
+                                  specification. On its bit of ``port_rst_no`` it forgets every burst
+                                  and fault and keeps its contents.
 AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
                                   aligned and unaligned, with random strobes, IDs and ready. A burst
                                   that overlaps one in flight waits, except writes of the same ID,
                                   whose order the switch must keep. Every read byte is checked.
+                                  Bursts that break an AXI4 rule at their address handshake, and a
+                                  hold that offers a burst in a chosen cycle. In containment mode
+                                  every response is recorded and checked against the containment
+                                  model once the break cycles are known, and a write that does not
+                                  end with OKAY leaves its lines unknown. The engines reset on their
+                                  bits of ``port_rst_no``.
 register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
 processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
+                                  Advertises its credits again after its port reset.
 cover monitor              1      Cover groups over the switch's ports.
 =========================  =====  ========================================================================
 
@@ -99,6 +114,44 @@ Credits conserved per lane                             A credit returned beyond 
 A flush never completes ahead of an unacknowledged      At every stop and flush completion every covered
 write                                                  beat, on whichever port, must be acknowledged.
 =====================================================  ==============================================
+
+Containment model
+~~~~~~~~~~~~~~~~~
+
+A second part of the model (``dv/model/crn_model_contain.c``) follows the containment sequence of
+"Containment sequence" in "Errors and containment". The tests tell it every break they cause, with
+the cycle of the offending transfer, or, for a timeout, the window in which the specification puts
+it. The logged time of a timeout is checked against that window and then places the break. From the
+breaks the model derives the fence of each port (from the second cycle after the break), and it
+checks every clear that the switch shows on ``port_clear`` and ``port_rst_no``: that it serves a
+break, starts after the fence, lasts the containment reset length, overlaps no other clear, and
+takes the waiting ports in turn after the port served last.
+
+======================================  ==========================================================
+Prediction                              Rule
+======================================  ==========================================================
+response of a requester burst           SLVERR when the burst was open at the fence of its
+                                        subordinate or of its memory port. On a failed memory port
+                                        a read beat that the memory handed over before the fence
+                                        ends with OKAY and its data. A burst taken while its port
+                                        was fenced may end either way, and one taken after the
+                                        clear ends with OKAY.
+a burst taken by a fenced subordinate   an error
+stream of a contained acquisition       stopped by the containment barrier after the last beat
+port                                    before the fence. Every accepted beat is written or covered
+                                        by a gap record, and its barriers complete with an error.
+stream on a failed memory port          torn down, stopped with an error. ``LAST_ADDR`` is the ring
+                                        address of the last beat the port acknowledged before its
+                                        fence, or 0.
+error log                               one entry per break, with cause, port, detail and time, and
+                                        none for a break on a port already fenced
+======================================  ==========================================================
+
+A monitor checks in every cycle of a fence or clear that the port is quiet: no credit pulse and no
+control word on an acquisition port, no ready, no response and no flit on a host or engine port,
+and no request on a memory port, whose RREADY and BREADY stay high in the fence and low in the
+clear. It also checks that each reset output equals the clear of its port in every cycle, and that
+a host or engine subordinate shows no ready in the first cycle after its clear.
 
 Requester reads are checked byte by byte against a reference of the global address space, updated
 by each write when its response returns, with the address map of the specification
@@ -187,6 +240,57 @@ dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandw
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
 seed from a random two-state initial state of the switch (stall_phase then at every phase).
+
+The containment tests run every stream at 96 Gb/s and every requester not broken at a steady load
+of one 16-beat burst every 96 cycles, reads and writes in turn, so that a requester that is slowed
+down moves fewer beats. Each one checks the whole sequence with the containment model and the
+monitors above, the log entry of each break, the credits and ``OpPortUp`` after the clear, and every
+beat, response and completion of the other ports.
+
+=========================  ===================================================================  ============================
+Test                       Stimulus and checks                                                  Covers
+=========================  ===================================================================  ============================
+contain_acq_overflow       A response with no request outstanding on a random acquisition       containment of each port
+                           port in mid-traffic. Beats, responses and completions of every       kind; target: the others
+                           other port checked, and the beats each other stream and requester    undisturbed, under 2%
+                           moves in 20,000 cycles before the break and after the sequence
+                           compared (under 2%). The port's stream stops after its last beat
+                           before the fence with every beat written, and the module answers
+                           again after its reset.
+contain_acq_malformed      The same with a control flit of class 6.                             as above
+contain_host_axi           A host read across 4 KiB: its open bursts end with SLVERR, bursts    as above
+                           offered during the fence wait, the host works again after the
+                           clear.
+contain_pe0_axi            The same on pe0, whose reset must find no burst open.                as above
+contain_mem_timeout        A memory port that stops answering: the timeout is logged in its     as above
+                           window, requester bursts open on the port end with SLVERR, its two
+                           streams are torn down with ``LAST_ADDR`` at the last acknowledged
+                           beat.
+contain_mod_timeout        A module that never answers a register read: SLVERR, the timeout     as above
+                           logged, and the port contained with its stream.
+contain_host_reads         The host holds four reads at every memory port (pe0 and pe1 too)     corner case: containment
+                           when it breaks. Its reads end with SLVERR, the memory's later        with reads outstanding on
+                           answers reach no requester, the engines' reads are correct, and      all four memory ports
+                           the host reads every port again.
+contain_pe0_reads          The same with pe0.                                                   as above
+contain_mem_reads          All three requesters hold four reads at every memory port when one   corner case, the other way
+                           port gets a read beat of an unknown ID. Reads on it end with
+                           SLVERR, reads on the others with their data, its streams are torn
+                           down, and every requester reads the port again.
+contain_reset_each         All fifteen ports contained one at a time in random order in         reset requirement, per port
+                           mid-traffic (a malformed flit, a read or write across 4 KiB, an
+                           unknown ID). In the first cycle after each clear: a module register
+                           read and the first credit of an acquisition port, a read offered to
+                           a host or engine subordinate (taken at the second edge), a host
+                           read of the memory port.
+contain_second_break       Breaks on an acquisition port, the host and a memory port a few      one port at a time, order
+                           cycles apart, and a second break on the fenced acquisition port:
+                           three entries, the clears in turn, nothing logged for the fenced
+                           port.
+contain_barrier_wait       A flush waiting behind a memory stall when its acquisition link      a break while a barrier
+                           breaks (flush and stop end with an error), then a flush waiting on   waits
+                           a stalled memory port when that port breaks.
+=========================  ===================================================================  ============================
 
 Measured figures
 ----------------
@@ -285,6 +389,15 @@ The tests take these readings where the specification leaves room.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
 * The depth of the host event store behind ``EVENT_COUNT`` is 16, as the register table gives.
+* The open bursts of a fenced host or engine subordinate end with SLVERR, as the requirements and
+  "Containment sequence" give, although the requester bridge's "Fence and clear" retires them
+  without a response. A write whose W beats were not all taken then cannot end without breaking
+  AXI4, and the testbench reports it.
+* A memory response handed over in the two cycles before a memory port's fence may be caught by the
+  fence or delivered, and a burst taken while its memory port is fenced may end either way. Every
+  other response of a requester is predicted exactly.
+* The containment reset length and the fence are checked at the ports: the fence from the second
+  cycle after the offending transfer, the clear from ``port_clear`` and ``port_rst_no``.
 
 Deliberately broken copies
 --------------------------
