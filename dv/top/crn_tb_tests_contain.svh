@@ -903,12 +903,15 @@ task automatic test_contain_barrier_wait();
   contain_requesters(3'b111);
   repeat (3000) @(posedge clk);
 
-  // acquisition port: the flush waits behind a stalled memory port when the link breaks
-  mem_h[rings[s].port].add_stall(cycle + 10, 400);
-  repeat (40) @(posedge clk);
+  // acquisition port: a flush and a stop wait behind a memory stall long enough to drop segments, so
+  // a gap run is open when the link breaks and the containment barrier closes it
+  for (int k = 0; k < A; k++) if (rings[k].port == rings[s].port) crn_model_allow_gaps(k, 1);
+  mem_h[rings[s].port].add_stall(cycle + 10, 1500);
+  repeat (1000) @(posedge clk);
   acq_h[s].send_barrier(1);
+  acq_h[s].send_barrier(0);
   while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
-  repeat (30) @(posedge clk);
+  repeat (200) @(posedge clk);
   reg_read(ra(RegStreamDone), done);
   tb_check(!done[8+s], $sformatf("stream %0d flush complete during the memory stall", s));
   contain_break_acq(s, 0, at);
@@ -918,6 +921,8 @@ task automatic test_contain_barrier_wait();
   contain_wait_done(s, 1);
   contain_wait_done(s, 0);
   contain_check_acq_stream(s);
+  $display("contain_barrier_wait: stream %0d, %0d gap records, %0d beats dropped", s,
+           crn_model_query(s, QGapCount), crn_model_query(s, QDropCount));
 
   // memory port: a flush waits behind a stall of the port when the port breaks
   t = -1;
