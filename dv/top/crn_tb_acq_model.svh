@@ -88,6 +88,8 @@ class acq_module;
   timed_msg_t rx_log[$];
   mod_access_t mod_log[$];
   logic [63:0] event_sent[NumEventClasses][$];
+  // events sent before a containment reset, which the clear may have dropped
+  logic [63:0] event_lost_ok[NumEventClasses][$];
   int event_seq[NumEventClasses] = '{0, 0, 0};
   int barrier_tag = 1;
   int max_backlog = 0;
@@ -220,8 +222,8 @@ class acq_module;
           tb_fail($sformatf("acq %0d: %s", port, crn_model_error()));
       end
       OpPortUp: begin
-        tb_check(m.src == NodeContain && m.dst == port, $sformatf(
-                 "acq %0d: OpPortUp with src %0d dst %0d", port, m.src, m.dst));
+        tb_check(m.src == NodeContain && m.dst == port && m.tag == 0 && m.payload == 0, $sformatf(
+                 "acq %0d: OpPortUp %016h", port, t.msg));
         tb_check(expect_port_up, $sformatf("acq %0d: OpPortUp with no port reset before it", port));
         expect_port_up = 0;
         port_ups++;
@@ -298,8 +300,17 @@ class acq_module;
     end
     in_reset = low;
     if (low) begin
-      reset();
+      port_reset();
       mod_resp_drop = 0;
+    end
+  endfunction
+
+  // a reset from containment: the module starts again as after the global reset
+  function void port_reset();
+    reset();
+    for (int c = 0; c < NumEventClasses; c++) begin
+      for (int i = 0; i < event_sent[c].size(); i++) event_lost_ok[c].push_back(event_sent[c][i]);
+      event_sent[c].delete();
     end
   endfunction
 

@@ -45,6 +45,7 @@ class mem_model;
   int unknown_r_count = 0;
   int spurious_r_id = 8'h5e;
   bit in_reset = 0;
+  bit in_port_reset = 0;
   int port_resets = 0;
   longint unsigned reset_start = 0;
   longint unsigned reset_end = 0;
@@ -211,6 +212,7 @@ class mem_model;
     end
     if (!low && in_reset) reset_end = cycle;
     in_reset = low;
+    in_port_reset = low;
   endfunction
 
   function void step(input crn_mem_req_t req_i, output crn_mem_rsp_t rsp_o);

@@ -12,11 +12,7 @@ module crn_tb_pe_sink #(
   import crn_tb_pkg::*;
 
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_o <= '0;
-      pe_h[Port].bulk_left = pe_h[Port].bulk_credits;
-      pe_h[Port].ctl_left  = pe_h[Port].ctl_credits;
-    end else if (!port_rst_ni) begin
+    if (!rst_ni || !port_rst_ni) begin
       credit_o <= '0;
       pe_h[Port].bulk_left = pe_h[Port].bulk_credits;
       pe_h[Port].ctl_left  = pe_h[Port].ctl_credits;

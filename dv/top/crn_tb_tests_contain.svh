@@ -31,7 +31,7 @@ function automatic bit contain_unmodelled();
   return test_name inside {"errors", "mem_errors", "mod_timeout", "no_bresp"};
 endfunction
 
-function automatic int reset_bit(int p);
+function automatic int rst_bit_of(int p);
   if (p < 10) return p;
   if (p == PortHostNum) return -1;
   return p - 1;
@@ -96,7 +96,7 @@ always @(posedge clk) begin
       string busy;
       from = contain_strict ? crn_contain_fence_from(p) : -1;
       fence_now[p] = from >= 0 && cycle >= from && from > longint'(cleared_at[p]);
-      b = reset_bit(p);
+      b = rst_bit_of(p);
       if (clear_now[p] && !clear_was[p]) clear_from[p] = cycle;
       if (!clear_now[p] && clear_was[p]) contain_cleared(p, clear_from[p], cycle);
       if (b >= 0 && port_rst_n[b] !== !clear_now[p])

@@ -241,6 +241,18 @@ module tb_top;
     end
   end
 
+  // port resets seen, for the tests that expect containment
+  int port_resets[14];
+  logic [13:0] port_rst_q = '1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_rst_q <= '1;
+    end else begin
+      for (int r = 0; r < 14; r++) if (port_rst_q[r] && !port_rst_n[r]) port_resets[r]++;
+      port_rst_q <= port_rst_n;
+    end
+  end
+
   `include "crn_tb_util.svh"
   `include "crn_tb_tests.svh"
   `include "crn_tb_tests_contain.svh"
