@@ -94,11 +94,11 @@ always @(posedge clk) begin
       longint from;
       int b;
       string busy;
-      from = contain_strict ? crn_contain_fence_from(p) : -1;
-      fence_now[p] = from >= 0 && cycle >= from && from > longint'(cleared_at[p]);
       b = rst_bit_of(p);
       if (clear_now[p] && !clear_was[p]) clear_from[p] = cycle;
       if (!clear_now[p] && clear_was[p]) contain_cleared(p, clear_from[p], cycle);
+      from = contain_strict ? crn_contain_fence_from(p) : -1;
+      fence_now[p] = from >= 0 && cycle >= from && from > longint'(cleared_at[p]);
       if (b >= 0 && port_rst_n[b] !== !clear_now[p])
         tb_fail($sformatf(
                 "port_rst_no[%0d] is %b while the clear of %s is %b", b, port_rst_n[b], port_name(p),
@@ -735,10 +735,10 @@ task automatic test_contain_reset_each();
     longint unsigned first;
     longint unsigned latency;
     longint unsigned module_time;
+    int clears0 = clears_seen[p];
     if (p < A) begin
       contain_break_acq(p, 0, at);
       contain_place_stop(p, at);
-      contain_expect_log(p, 2, 2, longint'(at), "control flit of class 6");
     end else if (p <= PortHostNum) begin
       // pe1 breaks on a write address, the others on a read address
       if (p == 9) begin
@@ -748,23 +748,20 @@ task automatic test_contain_reset_each();
         at = axi_h[r].bad_cycle;
         feed_on[r] = 0;
         crn_contain_break(p, 8, 1, longint'(at));
-        contain_expect_log(p, 8, 1, longint'(at), "write across 4 KiB");
       end else begin
         contain_break_axi(r, at);
-        contain_expect_log(p, 8, 2 << 8 | 1, longint'(at), "read across 4 KiB");
       end
     end else begin
       int m = p - PortMemNum;
       contain_tear_down(m);
       for (int s = 0; s < A; s++) if (rings[s].port == m) torn[s] = 1;
       contain_break_mem(m, m % 2, at);
-      if (m % 2) contain_expect_log(p, 5, mem_h[m].spurious_r_id, longint'(at), "read beat of an unknown ID");
-      else contain_expect_log(p, 5, 16'h17e, longint'(at), "write response of an unknown ID");
     end
     // the clear's length is known once it begins, so the access can be offered in the first cycle
     // after it
-    while (!dut.port_clear[p] && cycle - at < 30000) @(posedge clk);
-    first = cycle + longint'(contain_length);
+    while (!dut.port_clear[p] && clears_seen[p] == clears0 && cycle - at < 30000) @(posedge clk);
+    first = clear_from[p] + longint'(contain_length);
+    tb_check(cycle < first, $sformatf("%s: clear from cycle %0d began too early for the test", port_name(p), clear_from[p]));
     if (p < A) begin
       acq_h[p].event_left[0] = 1;
       while (cycle + 1 < first) @(posedge clk);
@@ -797,6 +794,12 @@ task automatic test_contain_reset_each();
     contain_wait_sequence(p);
     tb_check(clear_done[p] == first, $sformatf(
              "%s: clear ended in cycle %0d, expected %0d", port_name(p), clear_done[p], first));
+    if (p < A) contain_expect_log(p, 2, 2, longint'(at), "control flit of class 6");
+    else if (p == 9) contain_expect_log(p, 8, 1, longint'(at), "write across 4 KiB");
+    else if (p <= PortHostNum) contain_expect_log(p, 8, 2 << 8 | 1, longint'(at), "read across 4 KiB");
+    else if ((p - PortMemNum) % 2)
+      contain_expect_log(p, 5, mem_h[p-PortMemNum].spurious_r_id, longint'(at), "read beat of an unknown ID");
+    else contain_expect_log(p, 5, 16'h17e, longint'(at), "write response of an unknown ID");
     if (p >= A && p <= PortHostNum) begin
       feed_on[r] = 1;
       fork
