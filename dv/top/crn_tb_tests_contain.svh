@@ -309,7 +309,8 @@ function automatic void contain_isolation(string label, longint unsigned req_bef
 endfunction
 
 // a stream completion of a contained port: stop bit (or flush bit) with the error bit
-task automatic contain_wait_done(int s, bit flush, longint unsigned timeout = 40000);
+// the error bit is shared by the stream's completions, so it is left set while another is expected
+task automatic contain_wait_done(int s, bit flush, bit clear_error = 1, longint unsigned timeout = 40000);
   logic [31:0] done;
   longint unsigned start = cycle;
   int bit_index = flush ? 8 + s : s;
@@ -326,7 +327,7 @@ task automatic contain_wait_done(int s, bit flush, longint unsigned timeout = 40
            ));
   if (!done[bit_index]) return;
   if (crn_model_completion(s, flush, 0, done[16+s], 1) != 0) tb_fail(crn_model_error());
-  reg_write(ra(RegStreamDone), 32'(1) << bit_index | 32'(1) << (16 + s));
+  reg_write(ra(RegStreamDone), 32'(1) << bit_index | (clear_error ? 32'(1) << (16 + s) : 0));
 endtask
 
 // the acquisition port's stream after its containment: stopped, record final, every beat written
@@ -921,7 +922,7 @@ task automatic test_contain_barrier_wait();
   contain_place_stop(s, at);
   contain_expect_log(s, 2, 2, longint'(at), "control flit of class 6");
   contain_wait_sequence(s);
-  contain_wait_done(s, 1);
+  contain_wait_done(s, 1, 0);
   contain_wait_done(s, 0);
   contain_check_acq_stream(s);
   $display("contain_barrier_wait: stream %0d, %0d gap records, %0d beats dropped", s,
@@ -942,7 +943,7 @@ task automatic test_contain_barrier_wait();
     contain_wait_sequence(PortMemNum + m);
     for (int k = 0; k < A; k++)
     if (rings[k].port == m && k != s) begin
-      if (k == t) contain_wait_done(k, 1);
+      if (k == t) contain_wait_done(k, 1, 0);
       contain_wait_done(k, 0);
       contain_check_torn_stream(k, m);
       stop_bulk(k);
