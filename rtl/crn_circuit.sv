@@ -35,7 +35,8 @@ module crn_circuit
     input  logic [  Ports-1:0] mem_fence_i,
     input  logic [  Ports-1:0] mem_clear_i,
     output logic [Streams-1:0] quiet_o,
-    output logic [Streams-1:0] mem_stop_o
+    output logic [Streams-1:0] mem_stop_o,
+    output crn_ack_state_t [Streams-1:0] mem_stop_ack_o
 );
 
   localparam int unsigned PickBits = (Streams > 1) ? $clog2(Streams) : 1;
@@ -257,11 +258,11 @@ module crn_circuit
     // teardown drops the reservation of a waiting change, and a failed port's clear frees it all
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
-        if (teardown_start[ctx_q[m][c].stream] && (ctx_q[m][c].state != CtxFree)) begin
-          if (ctx_q[m][c].state == CtxReserved) begin
+        if (teardown_start[ctx_d[m][c].stream] && (ctx_d[m][c].state != CtxFree)) begin
+          if (ctx_d[m][c].state == CtxReserved) begin
             ctx_d[m][c].state = CtxFree;
           end else begin
-            ctx_d[m][c].reserved = ctx_q[m][c].slots;
+            ctx_d[m][c].reserved = ctx_d[m][c].slots;
           end
         end
         if (mem_clear_i[m]) begin
@@ -350,13 +351,29 @@ module crn_circuit
   assign teardown = stream_fence_i | on_failed_port;
   assign teardown_start = teardown & ~teardown_q;
 
+  // the acknowledge state of the failed port's context goes with the stop
+  crn_ack_state_t [Streams-1:0] failed_ack;
+
+  always_comb begin
+    failed_ack = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree)) begin
+          failed_ack[ctx_q[m][c].stream] = ack_i[m][c];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      teardown_q  <= '0;
-      mem_stop_o  <= '0;
+      teardown_q     <= '0;
+      mem_stop_o     <= '0;
+      mem_stop_ack_o <= '0;
     end else begin
-      teardown_q  <= teardown;
-      mem_stop_o  <= on_failed_port & ~teardown_q;
+      teardown_q     <= teardown;
+      mem_stop_o     <= on_failed_port & ~teardown_q;
+      mem_stop_ack_o <= failed_ack;
     end
   end
 
@@ -383,11 +400,12 @@ module crn_circuit
   // contexts and calendars
   for (genvar m = 0; m < Ports; m++) begin : gen_port
     logic [Contexts-1:0] live;
+    logic [Contexts-1:0] cal_live;
     logic [Contexts-1:0][4:0] slots;
 
     for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
-      assign live[c] = ((ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring)) &&
-          !mem_fence_i[m];
+      assign live[c] = (ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring);
+      assign cal_live[c] = live[c] && !mem_fence_i[m];
       assign slots[c] = ctx_q[m][c].slots;
       assign ctx_o[m][c].valid = live[c];
       assign ctx_o[m][c].retiring = (ctx_q[m][c].state == CtxRetiring);
@@ -400,7 +418,7 @@ module crn_circuit
     ) u_cal (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .ctx_valid_i(live),
+        .ctx_valid_i(cal_live),
         .ctx_slots_i(slots),
         .cal_valid_o(cal_valid_o[m]),
         .cal_ctx_o  (cal_ctx_o[m])
