@@ -343,11 +343,14 @@ task automatic contain_check_acq_stream(int s);
 endtask
 
 // a stream torn down with its memory port: stopped with an error, LAST_ADDR at the last beat the port
-// acknowledged before its fence
+// acknowledged before its fence; a write response in the two cycles before the fence may count or not
 task automatic contain_check_torn_stream(int s, int m);
   logic [31:0] status;
   longint unsigned value;
-  longint expected_addr = crn_contain_last_acked(m, s, crn_contain_fence_from(PortMemNum + m));
+  longint f = crn_contain_fence_from(PortMemNum + m);
+  longint late = crn_contain_last_acked(m, s, f);
+  longint early = crn_contain_last_acked(m, s, f - 2);
+  longint middle = crn_contain_last_acked(m, s, f - 1);
   reg_read(stream_reg(RegStrStatus, s), status);
   tb_check(status[2:0] == StStopped && status[3], $sformatf(
            "stream %0d torn down with memory port %0d: STATUS %h, expected Stopped and final",
@@ -356,12 +359,14 @@ task automatic contain_check_torn_stream(int s, int m);
            status
            ));
   reg_read64(RegStrLastAddrLo, s, value);
-  tb_check(value == longint'(expected_addr), $sformatf(
-           "stream %0d torn down with memory port %0d: LAST_ADDR %h, the port acknowledged %h last before its fence",
+  tb_check(value == longint'(late) || value == longint'(middle) || value == longint'(early),
+           $sformatf(
+           "stream %0d torn down with memory port %0d: LAST_ADDR %h, the port acknowledged %h last before its fence (%h two cycles earlier)",
            s,
            m,
            value,
-           expected_addr
+           late,
+           early
            ));
   settle_check[s] = 0;
 endtask
