@@ -419,10 +419,12 @@ M25    barrier completion          flush_lap     assertion in the ordering unit,
 Not covered
 -----------
 
-The containment sequence, the port resets and the processing egress are not built, so no test
-covers them. A protocol break is only checked to be logged, ``port_rst_no`` is checked to stay
-high and ``pe_valid_o`` to stay low. The requirement's corner case of containment with reads
-outstanding on all four memory ports waits for containment. Events to the processing engines are
+The processing egress is not built, so ``pe_valid_o`` is checked to stay low and ``OpPortUp`` to
+an engine is not seen. The containment model places the fence of a timeout only once its entry is
+read from the log, so the quiet ports of a timeout's fence are checked from then on, while its
+clear is checked in full. The model follows one containment per port in a test, and the port
+enable and containment reset length registers are not exercised (the tests use the reset length
+of 64). Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test
 will stall memory while the processing link keeps up, fill the segment buffer part way through a
 segment whose first beats a processing reader could already have taken, and check that the engine
