@@ -420,9 +420,9 @@ Not covered
 -----------
 
 The processing egress is not built, so ``pe_valid_o`` is checked to stay low and ``OpPortUp`` to
-an engine is not seen. The containment model places the fence of a timeout only once its entry is
-read from the log, so the quiet ports of a timeout's fence are checked from then on, while its
-clear is checked in full. The model follows one containment per port in a test, and the port
+an engine is not seen. The fence of a timeout is placed only once its entry is read from the log,
+so the monitor records what the port shows until then and checks it against the fence afterwards.
+The model follows one containment per port in a test, and the port
 enable and containment reset length registers are not exercised (the tests use the reset length
 of 64). Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test

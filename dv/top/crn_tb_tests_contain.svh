@@ -24,6 +24,12 @@ int clears_seen[NumPorts];
 logic [NumPorts-1:0] clear_was = '0;
 longint unsigned quiet_checks = 0;
 bit quiet_reported[NumPorts];
+
+// a port waiting for a timeout records the cycles in which it was busy, checked against its fence
+// once the log gives the timeout's cycle
+bit timeout_pending[NumPorts];
+longint unsigned busy_cycles[NumPorts][$];
+string busy_what[NumPorts][$];
 longint unsigned contain_resp_checked[3];
 
 // older fault tests contain ports without telling the model
@@ -103,6 +109,13 @@ always @(posedge clk) begin
         tb_fail($sformatf(
                 "port_rst_no[%0d] is %b while the clear of %s is %b", b, port_rst_n[b], port_name(p),
                 clear_now[p]));
+      if (timeout_pending[p] && !fence_now[p] && !clear_now[p]) begin
+        busy = port_busy(p, 0);
+        if (busy != "") begin
+          busy_cycles[p].push_back(cycle);
+          busy_what[p].push_back(busy);
+        end
+      end
       if (fence_now[p] || clear_now[p]) begin
         busy = port_busy(p, clear_now[p]);
         quiet_checks++;
@@ -175,6 +188,23 @@ task automatic contain_expect_timeout(int port, int cause, int detail, longint u
           port, cause, entry[15:0], longint'(time_value) + longint'(reset_edge_cycle), earliest, latest
       ) != 0)
     tb_fail($sformatf("%s: %s", what, crn_contain_error()));
+  // the fence of the timeout, looked at again now that its cycle is known
+  begin
+    longint from = crn_contain_fence_from(port);
+    timeout_pending[port] = 0;
+    for (int i = 0; i < busy_cycles[port].size(); i++) begin
+      quiet_checks++;
+      if (from >= 0 && busy_cycles[port][i] >= from &&
+          (clears_seen[port] == 0 || busy_cycles[port][i] < clear_from[port])) begin
+        tb_fail($sformatf(
+                "%s shows %s in cycle %0d while fenced", port_name(port), busy_what[port][i],
+                busy_cycles[port][i]));
+        break;
+      end
+    end
+    busy_cycles[port].delete();
+    busy_what[port].delete();
+  end
 endtask
 
 // wait for the clear of a port to end, and for OpPortUp where the port gets one
@@ -527,6 +557,7 @@ task automatic test_contain_mid(contain_fault_e fault);
       for (int s = 0; s < A; s++) if (rings[s].port == m_fault) str_skip[s] = 1;
       reg_write(ra(RegMemTimeout), 32'd2000);
       crn_contain_break(p, 4, -1, -1);
+      timeout_pending[p] = 1;
       at = cycle;
       mem_h[m_fault].mute = 1;
       contain_tear_down(m_fault);
@@ -546,6 +577,7 @@ task automatic test_contain_mid(contain_fault_e fault);
       crn_model_expect_error(p, 1);
       crn_model_barrier(p, 0, BarSrcRegister, 0);
       crn_contain_break(p, 3, 21, -1);
+      timeout_pending[p] = 1;
       acq_h[p].mod_resp_drop = 1;
       at = cycle;
       module_access(p, 0, 21, 0, latency, module_time, RespSlverr);
