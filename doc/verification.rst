@@ -143,8 +143,9 @@ port                                    before the fence. Every accepted beat is
 stream on a failed memory port          torn down, stopped with an error. ``LAST_ADDR`` is the ring
                                         address of the last beat the port acknowledged before its
                                         fence, or 0.
-error log                               one entry per break, with cause, port, detail and time, and
-                                        none for a break on a port already fenced
+error log                               one entry per break, with cause, port, detail and time,
+                                        also for a break on a port already fenced, which starts
+                                        nothing more
 ======================================  ==========================================================
 
 A monitor checks in every cycle of a fence or clear that the port is quiet: no credit pulse and no
@@ -285,8 +286,8 @@ contain_reset_each         All fifteen ports contained one at a time in random o
                            read of the memory port.
 contain_second_break       Breaks on an acquisition port, the host and a memory port a few      one port at a time, order
                            cycles apart, and a second break on the fenced acquisition port:
-                           three entries, the clears in turn, nothing logged for the fenced
-                           port.
+                           four entries, the clears in turn, and one clear only for the
+                           fenced port.
 contain_barrier_wait       A flush waiting behind a memory stall when its acquisition link      a break while a barrier
                            breaks (flush and stop end with an error), then a flush waiting on   waits
                            a stalled memory port when that port breaks.

@@ -883,7 +883,7 @@ task automatic test_contain_second_break();
   repeat (3000) @(posedge clk);
   contain_break_acq(a, 0, at_acq);
   contain_place_stop(a, at_acq);
-  // the same port again while it is fenced: dropped, not logged
+  // the same port again while it is fenced: dropped and logged, and it starts nothing more
   begin
     crn_acq_side_t side = '0;
     side.ctl = 1'b1;
@@ -892,7 +892,7 @@ task automatic test_contain_second_break();
     side.last = 1'b1;
     acq_h[a].send_raw(side, '0, 0);
     while (acq_h[a].raw_q.size() > 0) @(posedge clk);
-    extra = cycle;
+    extra = acq_h[a].last_raw_cycle + 1;
   end
   contain_break_axi(0, at_host);
   contain_tear_down(m);
@@ -900,12 +900,16 @@ task automatic test_contain_second_break();
   $display("contain_second_break: %s in cycle %0d, host in cycle %0d, %s in cycle %0d", port_name(
            a), at_acq, at_host, port_name(PortMemNum + m), at_mem);
   contain_expect_log(a, 2, 2, longint'(at_acq), "control flit of class 6");
+  contain_expect_log(a, 2, 2, longint'(extra), "control flit of class 7 on the fenced port");
   contain_expect_log(PortHostNum, 8, 2 << 8 | 1, longint'(at_host), "host read across 4 KiB");
   contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at_mem), "unknown write response ID");
   contain_wait_sequence(a);
   contain_wait_sequence(PortHostNum);
   contain_wait_sequence(PortMemNum + m);
   expect_errlog_empty("after three breaks and a break on a fenced port");
+  tb_check(clears_seen[a] == 1, $sformatf(
+           "%s cleared %0d times for a break and a second break while fenced", port_name(a),
+           clears_seen[a]));
   contain_check_credits(a);
   for (int s = 0; s < A; s++)
   if (rings[s].port == m) begin
