@@ -188,6 +188,20 @@ task automatic contain_expect_timeout(int port, int cause, int detail, longint u
           port, cause, entry[15:0], longint'(time_value) + longint'(reset_edge_cycle), earliest, latest
       ) != 0)
     tb_fail($sformatf("%s: %s", what, crn_contain_error()));
+  // other timeouts of the port may be logged up to the cycle before its fence, and none after
+  repeat (20) @(posedge clk);
+  do begin
+    logic [31:0] next_entry;
+    logic [31:0] next_time;
+    reg_read(ra(RegErrlogCount), count);
+    if (count == 0) break;
+    reg_read(ra(RegErrlogEntry), next_entry);
+    if (next_entry[31:28] != 4'(cause) || next_entry[27:24] != 4'(port)) break;
+    reg_read(ra(RegErrlogTime), next_time);
+    tb_check(next_time <= time_value + 1, $sformatf(
+             "%s: a second timeout of %s logged in cycle %0d, its fence rose in cycle %0d", what,
+             port_name(port), next_time, time_value + 2));
+  end while (1);
   // the fence of the timeout, looked at again now that its cycle is known
   begin
     longint from = crn_contain_fence_from(port);
