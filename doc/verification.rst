@@ -41,7 +41,8 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   marks the break, and the module no longer reports the flits that
                                   the fence drops to the model. On its bit of ``port_rst_no`` the
                                   module drops its state, and after the reset it waits for the
-                                  credits and expects ``OpPortUp`` from node 12.
+                                  credits and expects ``OpPortUp`` from node 12. Events it sent
+                                  before such a reset may be missing at the host.
 memory controller          4      AXI4 subordinate over a sparse byte memory. Random latency, write
                                   responses reordered across IDs, read data interleaved across IDs,
                                   random ready, refresh-like stalls and stall windows of any length.
@@ -65,7 +66,7 @@ register manager           1      AXI4-Lite accesses one at a time, with offsets
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
 processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
-                                  Advertises its credits again after its port reset.
+                                  Advertises its credits again after its ``port_rst_no`` bit.
 cover monitor              1      Cover groups over the switch's ports.
 =========================  =====  ========================================================================
 
@@ -220,17 +221,25 @@ modreg_events_full    Every module sends host events until the host event store 
 trigger               Runs of triggers, alone and under load. Every trigger word reaches      target: 8 cycles, same cycle at
                       every port exactly 8 cycles after the input, with the event as data.    every port
                       Trigger records with trigger numbers above 16.
-errors                Credit overflow of the response and host event classes, every           containment (logging part)
+errors                Credit overflow of the response and host event classes, every           containment
                       malformed-flit rule, each logged with cause, port, detail and the
                       cycle of the flit, raising ``irq_o[0]``, while a stream on another
-                      port runs. The faulty port then still carries a stream. A seventeenth
-                      credit from an engine and two host bursts that break AXI4 rules are
-                      logged too.
+                      port runs. After each break the port is reset exactly once, gets
+                      ``OpPortUp`` and its credits again. A malformed response ends its
+                      register access with SLVERR at the fence, without a timeout. The
+                      contained port then carries a stream again, and after a packet of 65
+                      beats the clear has closed the packet. A seventeenth credit from an
+                      engine and two host bursts that break AXI4 rules are logged and
+                      contain their ports too.
 mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
                       with no write, an early RLAST, each logged with cause, port and
                       detail. Memory SLVERR on reads and writes is forwarded and not logged.
+                      Each break contains the memory port, whose controller model is reset
+                      with it.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
-                      ``MOD_TIMEOUT``, the timeout logged, the late answer dropped.
+                      ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
+                      late answer is lost with the module's reset. Accesses after the
+                      containment succeed.
 reset_mid             Global reset in the middle of stream, requester, event and register     reset requirement
                       traffic, then a register read, a host read and a bulk beat in the
                       first cycle after reset, reset values, and a full stream.
