@@ -50,9 +50,10 @@ function automatic string port_name(int p);
   return $sformatf("memory port %0d", p - PortMemNum);
 endfunction
 
-function automatic string sub_busy(crn_sub_rsp_t rsp);
+// a fenced subordinate still ends its open bursts with SLVERR, so only a cleared one must be silent
+function automatic string sub_busy(crn_sub_rsp_t rsp, bit clear);
   if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) return "a ready";
-  if (rsp.b_valid || rsp.r_valid) return "a response";
+  if (clear && (rsp.b_valid || rsp.r_valid)) return "a response";
   return "";
 endfunction
 
@@ -63,9 +64,9 @@ function automatic string port_busy(int p, bit clear);
     if (acq_ctl_valid[p]) return "a control link word";
   end else if (p < 10) begin
     if (pe_valid[p-8]) return "a processing flit";
-    return sub_busy(pe_rsp[p-8]);
+    return sub_busy(pe_rsp[p-8], clear);
   end else if (p == PortHostNum) begin
-    return sub_busy(host_rsp);
+    return sub_busy(host_rsp, clear);
   end else begin
     int m = p - PortMemNum;
     if (mem_req[m].aw_valid || mem_req[m].w_valid || mem_req[m].ar_valid) return "a request";
@@ -509,9 +510,13 @@ task automatic contain_break_mem(int m, bit read, output longint unsigned at);
                     longint'(at));
 endtask
 
-// streams of a memory port are torn down with it
+// streams of a memory port are torn down with it; segments they drop while it fails are not written
 function automatic void contain_tear_down(int m);
-  for (int s = 0; s < A; s++) if (rings[s].used && rings[s].port == m) crn_model_teardown(s);
+  for (int s = 0; s < A; s++)
+  if (rings[s].used && rings[s].port == m) begin
+    crn_model_teardown(s);
+    crn_model_allow_gaps(s, 1);
+  end
 endfunction
 
 // the other streams end with a stop and are checked
