@@ -150,9 +150,9 @@ error log                               one entry per break, with cause, port, d
 ======================================  ==========================================================
 
 A monitor checks in every cycle of a fence or clear that the port is quiet: no credit pulse and no
-control word on an acquisition port, no ready, no response and no flit on a host or engine port,
-and no request on a memory port, whose RREADY and BREADY stay high in the fence and low in the
-clear. It also checks that each reset output equals the clear of its port in every cycle, and that
+control word on an acquisition port, no ready and no flit on a host or engine port, which may still
+end its open bursts in the fence but sends no response in the clear, and no request on a memory
+port, whose RREADY and BREADY stay high in the fence and low in the clear. It also checks that each reset output equals the clear of its port in every cycle, and that
 a host or engine subordinate shows no ready in the first cycle after its clear.
 
 Requester reads are checked byte by byte against a reference of the global address space, updated
