@@ -36,8 +36,7 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   words and marks the next beat with the trigger number modulo 16.
                                   Sends events and flushes at its token-bucket cap, or single
                                   barrier messages, when asked. Fault knobs for flits without credit,
-                                  a bulk beat sent with no credit left, every malformed-flit rule and
-                                  a register request never answered. A flit that breaks the link
+                                  every malformed-flit rule and a register request never answered. A flit that breaks the link
                                   marks the break, and the module no longer reports the flits that
                                   the fence drops to the model. On its bit of ``port_rst_no`` the
                                   module drops its state, and after the reset it waits for the

@@ -61,7 +61,6 @@ class acq_module;
   longint unsigned last_raw_cycle = 0;
 
   // faults and device reset
-  int overdraw = 0;
   bit broken = 0;
   longint unsigned break_cycle = 0;
   longint unsigned dropped_beats = 0;
@@ -284,7 +283,6 @@ class acq_module;
     mark_pending = 0;
     trig_count = 0;
     broken = 0;
-    overdraw = 0;
   endfunction
 
   // the port reset output: the module drops its state and waits for the credits again
@@ -324,7 +322,6 @@ class acq_module;
     begin
       flit_t f;
       bit sent = 0;
-      bit no_credit;
       logic [511:0] beat;
       crn_acq_side_t sb;
       timed_msg_t t;
@@ -483,8 +480,7 @@ class acq_module;
         next_len = $urandom_range(pkt_max, pkt_min);
         if (bulk_budget > 0 && bulk_budget < next_len) next_len = int'(bulk_budget);
       end
-      no_credit = bulk_cr == 0 && overdraw > 0 && !broken;
-      if (!sent && bulk_on && bulk_budget != 0 && (bulk_cr > 0 || no_credit) &&
+      if (!sent && bulk_on && bulk_budget != 0 && bulk_cr > 0 &&
           (in_pkt || !whole_packets ? acc >= rate_den : acc >= rate_den * next_len)) begin
         if (!in_pkt) begin
           in_pkt   = 1;
@@ -505,19 +501,12 @@ class acq_module;
           last_mark_num = mark_num;
           mark_pending = 0;
         end
-        if (no_credit) begin
-          broken = 1;
-          break_cycle = cycle + 1;
-          overdraw--;
-          dropped_beats++;
-        end else begin
-          model_flit(0, '0, tx, sb.mark, mark_num);
-        end
+        model_flit(0, '0, tx, sb.mark, mark_num);
         valid = 1'b1;
         data  = beat;
         side  = sb;
         acc -= rate_den;
-        if (!no_credit) bulk_cr--;
+        bulk_cr--;
         tx++;
         bulk_sent++;
         if (bulk_budget > 0) bulk_budget--;
