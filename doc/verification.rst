@@ -172,7 +172,11 @@ stream_one            One stream into its ring at 96 Gb/s, a trigger, the post-t
 regs                  Reset values, read-back of every RW register under its field mask,      register map and software header
                       byte strobes, read-only and write-only registers, unmapped addresses
                       (SLVERR), ``IRQ_STATUS`` and ``IRQ_ENABLE`` against ``irq_o``, and a
-                      module window write with partial strobes (SLVERR, no request).
+                      module window write with partial strobes (SLVERR, no request). The
+                      per-port settings and every statistics register are read at their
+                      reset values from the register table, through the offsets of the
+                      software header, and the containment and processing counters read 0
+                      after a snapshot.
 stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       target: no lost beat at 96 Gb/s;
                       port, the memory stall profile of the specification, host and           ring wrap on the trigger beat
                       processing traffic saturating every port, events at their cap. No gap
@@ -425,6 +429,30 @@ M22    memory read data valid      readout       assertion in the tracker, cycle
 M25    barrier completion          flush_lap     assertion in the ordering unit, completion with no barrier
 =====  ==========================  ============  ==========================================================
 
+The unit tests of the fence and clear were checked the same way. These are deliberate test bugs
+too, each applied to a copy and run with seed 1, and every run failed. The rows of the requester
+bridge were run against its unit test with the SLVERR completions of the fence.
+
+====================================================  ==============  ========================================
+Fault                                                 Unit test       Seen
+====================================================  ==============  ========================================
+tracker error completion stops one beat short         crn_tracker     port quiet with bursts incomplete
+tracker requester clear frees the issued tags         crn_tracker     tags left busy after the clear
+instead of the others
+tracker lookup not stopped by a memory fence          crn_tracker     assertion, memory data after the fence
+requester bridge ``ARREADY`` not gated by the fence   crn_req_br      assertion, ready high while fenced
+reorder buffer slot table not cleared                 crn_req_br      assertion, quiet falls in the clear
+fenced R beat already on offer turned to SLVERR       crn_req_br      R response differs, assertion
+fenced B given before the burst's last W beat         crn_req_br      B before all W beats were sent
+fenced bridge never retires                           crn_req_br      quiet low after the bound
+fenced wait bound one cycle too long                  crn_req_br      quiet low after the bound
+reorder slots not completed while fenced              crn_req_br      cycle watchdog
+write data queue not emptied while fenced             crn_req_br      cycle watchdog
+requester quiet without the write contexts            crn_req_br      quiet with bursts open, assertion
+memory bridge read beats not dropped while fenced     crn_mem_br      response passed on while fenced, assertion
+write buffer cells of a cleared requester kept        crn_xbar_queue  cell conservation assertion
+====================================================  ==============  ========================================
+
 Not covered
 -----------
 
@@ -441,3 +469,8 @@ receives only completely stored segments (plus the last partial one after a stop
 every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
+
+No top-level test yet compares the statistics counters with the model's own count of the same
+events. The ``regs`` test checks their reset values and addresses only, and the unit tests of
+``crn_regs`` and ``crn_acq_in`` check the counting, the snapshot and the clear against their own
+references.

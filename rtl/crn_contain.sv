@@ -260,8 +260,8 @@ module crn_contain #(
 
   logic unused_inputs;
   always_comb begin
-    unused_inputs = ^{sw_cfg_i.weight, sw_cfg_i.quota, sw_cfg_i.mem_timeout, sw_cfg_i.mod_timeout,
-                      sw_cfg_i.bucket_interval, sw_cfg_i.bucket_depth, sw_cfg_i.mem_top_pages};
+    unused_inputs = ^{sw_cfg_i.weight, sw_cfg_i.quantum, sw_cfg_i.quota, sw_cfg_i.mem_timeout,
+                      sw_cfg_i.mod_timeout, sw_cfg_i.bucket_interval, sw_cfg_i.bucket_depth, sw_cfg_i.mem_top_pages};
     for (int unsigned port = 0; port < NumMem; port++) begin
       for (int unsigned circuit = 0; circuit < NumCtx; circuit++) begin
         unused_inputs ^= ^{ack_i[port][circuit].pending, ack_i[port][circuit].oldest,

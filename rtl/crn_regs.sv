@@ -70,6 +70,15 @@ module crn_regs
     input  logic                      err_irq_i,
 
     output crn_sw_cfg_t sw_cfg_o,
+    output logic [ContainPorts-1:0] port_enable_o,
+
+    output crn_stat_snap_t                    stats_snap_o,
+    output logic           [StatWordBits-1:0] stats_rd_word_o,
+    input  logic           [LiteDataBits-1:0] stats_rd_data_i,
+    input  logic                              stats_rd_hit_i,
+    input  logic                              stats_rd_ready_i,
+    output logic           [StatWordBits-1:0] stats_wr_word_o,
+    input  logic                              stats_wr_hit_i,
 
     input  logic [Acq-1:0] fence_i,
     output logic [Acq-1:0] quiet_o
@@ -121,9 +130,8 @@ module crn_regs
   localparam int unsigned WeightBits = $bits(sw_cfg_o.weight[0]);
   localparam int unsigned QuotaBits = $bits(sw_cfg_o.quota[0]);
   localparam int unsigned TimeoutBits = $bits(sw_cfg_o.mem_timeout);
-  localparam int unsigned IntervalBits = $bits(sw_cfg_o.bucket_interval);
-  localparam int unsigned DepthBits = $bits(sw_cfg_o.bucket_depth);
-  localparam logic [15:0] ContainResetCycles = 16'd64;
+  localparam int unsigned IntervalBits = $bits(sw_cfg_o.bucket_interval[0]);
+  localparam int unsigned DepthBits = $bits(sw_cfg_o.bucket_depth[0]);
   localparam int unsigned BucketBits = IntervalBits + DepthBits;
   localparam logic [MemTopBits-1:0] MemTopReset = 29'h1000_0000;
   localparam logic [3*WeightBits-1:0] WeightsReset = 24'h01_02_04;
@@ -131,11 +139,13 @@ module crn_regs
   localparam logic [TimeoutBits-1:0] MemTimeoutReset = 20'h0_4000;
   localparam logic [TimeoutBits-1:0] ModTimeoutReset = 20'h0_1000;
   localparam logic [BucketBits-1:0] BucketReset = 12'h414;
+  localparam int unsigned AcqBuckets = BucketSources - 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RegionSwitch,
     RegionStream,
     RegionWindow,
+    RegionStats,
     RegionNone
   } region_e;
 
@@ -150,6 +160,7 @@ module crn_regs
     if (addr[LiteAddrBits-1:12] == '0) return RegionSwitch;
     if (addr[LiteAddrBits-1:12] == 20'h1 && 32'(addr[11:8]) < Acq) return RegionStream;
     if (addr[LiteAddrBits-1:16] == 16'h1 && 32'(addr[15:12]) < Acq) return RegionWindow;
+    if (addr[LiteAddrBits-1:12] == 20'h2) return RegionStats;
     return RegionNone;
   endfunction
 
@@ -225,6 +236,13 @@ module crn_regs
   logic [TimeoutBits-1:0] mem_timeout_q;
   logic [TimeoutBits-1:0] mod_timeout_q;
   logic [BucketBits-1:0] bucket_q;
+  logic [AcqBuckets-1:0][BucketBits-1:0] bucket_acq;
+  logic [$bits(sw_cfg_o.quantum)-1:0] quantum;
+  logic [$bits(sw_cfg_o.contain_reset_cycles)-1:0] contain_reset;
+  logic ports_rd_hit;
+  logic [WordBits-1:0] ports_rd_data;
+  logic ports_wr_hit;
+  logic ar_waited_q;
   logic irq_error_q;
   logic [IrqBits-1:0] irq_enable_q;
   logic [IrqBits-1:0] irq_status;
@@ -288,7 +306,9 @@ module crn_regs
   end
 
   // one access at a time, reads and writes take turns
-  assign read_go = (access_q == AccIdle) && ar_held_q && !r_valid_q;
+  // a statistics read waits a cycle for the registered copy of its word
+  assign read_go = (access_q == AccIdle) && ar_held_q && !r_valid_q &&
+      ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i));
   assign write_go = (access_q == AccIdle) && aw_held_q && w_held_q && !b_valid_q;
   assign read_start = read_go && (!write_go || !prefer_write_q);
   assign write_start = write_go && (!read_go || prefer_write_q);
@@ -323,7 +343,10 @@ module crn_regs
       OffEventLo: switch_read_data = event_valid ? event_head[WordBits-1:0] : '0;
       OffEventHi: switch_read_data = event_valid ? event_head[2*WordBits-1:WordBits] : '0;
       OffStreamDone: switch_read_data = stream_done_q;
-      default: switch_read_hit = 1'b0;
+      default: begin
+        switch_read_hit  = ports_rd_hit;
+        switch_read_data = ports_rd_data;
+      end
     endcase
   end
 
@@ -333,7 +356,7 @@ module crn_regs
           OffBucket, OffIrqStatus, OffIrqEnable, OffErrlogCount, OffErrlogEntry, OffErrlogTime,
           OffEventCount, OffEventLo, OffEventHi, OffStreamDone:
       switch_write_hit = 1'b1;
-      default: switch_write_hit = 1'b0;
+      default: switch_write_hit = ports_wr_hit;
     endcase
   end
 
@@ -349,6 +372,10 @@ module crn_regs
         read_hit  = stream_read_hit[read_stream];
         read_data = stream_read_data[read_stream];
       end
+      RegionStats: begin
+        read_hit  = stats_rd_hit_i;
+        read_data = stats_rd_data_i;
+      end
       default: ;
     endcase
   end
@@ -358,6 +385,7 @@ module crn_regs
       RegionSwitch: write_hit = switch_write_hit;
       RegionStream: write_hit = stream_write_hit[write_stream];
       RegionWindow: write_hit = (w_strb_q == '1);
+      RegionStats: write_hit = stats_wr_hit_i;
       default: write_hit = 1'b0;
     endcase
   end
@@ -670,11 +698,47 @@ module crn_regs
     end
     sw_cfg_o.mem_timeout = mem_timeout_q;
     sw_cfg_o.mod_timeout = mod_timeout_q;
-    sw_cfg_o.bucket_interval = bucket_q[IntervalBits-1:0];
-    sw_cfg_o.bucket_depth = bucket_q[IntervalBits+:DepthBits];
+    sw_cfg_o.bucket_interval[BucketHost] = bucket_q[IntervalBits-1:0];
+    sw_cfg_o.bucket_depth[BucketHost] = bucket_q[IntervalBits+:DepthBits];
+    for (int unsigned a = 0; a < AcqBuckets; a++) begin
+      sw_cfg_o.bucket_interval[a] = bucket_acq[a][IntervalBits-1:0];
+      sw_cfg_o.bucket_depth[a] = bucket_acq[a][IntervalBits+:DepthBits];
+    end
     sw_cfg_o.mem_top_pages = mem_top_q;
-    sw_cfg_o.contain_reset_cycles = ContainResetCycles;
+    sw_cfg_o.quantum = quantum;
+    sw_cfg_o.contain_reset_cycles = contain_reset;
   end
+
+  // per-port settings and the statistics snapshot
+  crn_regs_ports u_ports (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_i           (switch_write),
+      .wr_offset_i    (write_offset),
+      .wr_data_i      (w_data_q),
+      .wr_mask_i      (w_mask),
+      .wr_hit_o       (ports_wr_hit),
+      .rd_offset_i    (read_offset),
+      .rd_data_o      (ports_rd_data),
+      .rd_hit_o       (ports_rd_hit),
+      .quantum_o      (quantum),
+      .contain_reset_o(contain_reset),
+      .port_enable_o  (port_enable_o),
+      .bucket_acq_o   (bucket_acq),
+      .stats_snap_o   (stats_snap_o)
+  );
+
+  // address held since the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_waited_q <= 1'b0;
+    end else begin
+      ar_waited_q <= ar_held_q && !read_start;
+    end
+  end
+
+  assign stats_rd_word_o = ar_addr_q[2+:StatWordBits];
+  assign stats_wr_word_o = aw_addr_q[2+:StatWordBits];
 
 `ifndef SYNTHESIS
   initial begin
@@ -723,6 +787,11 @@ module crn_regs
       host_req_valid_o && !host_req_ready_i |=> $stable(
       host_req_msg_o
   ) && (host_req_valid_o || timeout_hit || fence_hit));
+  stats_read_address_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_start && (read_region == RegionStats) |-> $stable(
+      ar_addr_q
+  ));
   errlog_pop_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) errlog_pop_o |-> errlog_valid_i);
   close_after_response :
