@@ -149,8 +149,9 @@ error log                               one entry per break, with cause, port, d
 ======================================  ==========================================================
 
 A monitor checks in every cycle of a fence or clear that the port is quiet: no credit pulse and no
-control word on an acquisition port, no ready and no flit on a host or engine port, which may still
-end its open bursts in the fence but sends no response in the clear, and no request on a memory
+control word on an acquisition port, no address ready and no flit on a host or engine port, which
+may still take the W beats of its open writes and end its open bursts in the fence but shows no
+ready and no response in the clear, and no request on a memory
 port, whose RREADY and BREADY stay high in the fence and low in the clear. It also checks that each reset output equals the clear of its port in every cycle, and that
 a host or engine subordinate shows no ready in the first cycle after its clear.
 

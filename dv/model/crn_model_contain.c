@@ -43,6 +43,7 @@ static long long fence_from[CRN_PORTS];
 static long long clear_end[CRN_PORTS];
 static int contained[CRN_PORTS];
 static crn_map_t done_map;
+static crn_map_t req_map;
 static char contain_err[1024];
 
 /* last ring address acknowledged on a port for a stream, as of each acknowledgement */
@@ -81,6 +82,8 @@ void crn_contain_init(int length) {
   }
   free(done_map.slots);
   memset(&done_map, 0, sizeof done_map);
+  free(req_map.slots);
+  memset(&req_map, 0, sizeof req_map);
   memset(ack_note_count, 0, sizeof ack_note_count);
 }
 
@@ -121,10 +124,10 @@ int crn_contain_break_logged(int port, int cause, int detail, long long cycle, l
   return 0;
 }
 
-/* a read beat or write response of a memory port handed over in `cycle`; a line keeps its last seven */
-void crn_contain_mem_done(int port, long long line, long long cycle) {
+/* a line keeps the last seven cycles of an event */
+static void note_time(crn_map_t *map, int port, long long line, long long cycle) {
   long long times[8];
-  crn_line_t *l = crn_map_get(&done_map, done_key(port, (unsigned long long)line), 1);
+  crn_line_t *l = crn_map_get(map, done_key(port, (unsigned long long)line), 1);
   memcpy(times, l->data, sizeof times);
   if (!l->known) memset(times, 0xff, sizeof times);
   int n = (int)(l->known & 7);
@@ -133,15 +136,24 @@ void crn_contain_mem_done(int port, long long line, long long cycle) {
   memcpy(l->data, times, sizeof times);
 }
 
-/* the line was handed over by its memory in a cycle from `from` to before `to` */
-static int mem_done_between(int port, unsigned long long line, long long from, long long to) {
+/* a read beat or write response of a memory port handed over in `cycle` */
+void crn_contain_mem_done(int port, long long line, long long cycle) { note_time(&done_map, port, line, cycle); }
+
+/* a requester burst's address taken by the memory in `cycle`, for each of its lines */
+void crn_contain_mem_req(int port, long long line, long long cycle) { note_time(&req_map, port, line, cycle); }
+
+static int time_between(crn_map_t *map, int port, unsigned long long line, long long from, long long to) {
   long long times[8];
-  crn_line_t *l = crn_map_get(&done_map, done_key(port, line), 0);
+  crn_line_t *l = crn_map_get(map, done_key(port, line), 0);
   if (!l || !l->known) return 0;
   memcpy(times, l->data, sizeof times);
   for (int i = 0; i < 7; i++)
     if (times[i] >= from && times[i] < to) return 1;
   return 0;
+}
+
+static int mem_done_between(int port, unsigned long long line, long long from, long long to) {
+  return time_between(&done_map, port, line, from, to);
 }
 
 enum { Slack = 4 };
@@ -174,8 +186,16 @@ int crn_contain_expect(int requester, int write, long long burst_lo, long long b
       want = worse(want, RespEither);
       continue;
     }
-    /* open at the fence: what the memory handed over before it is delivered, the rest ends with SLVERR;
-       a response in the two cycles before the fence may be caught by either */
+    /* still queued in the switch at the fence: dropped with SLVERR, or served after the clear */
+    int requested = 0;
+    for (unsigned long long h = (unsigned long long)burst_lo / 64 * 64; h < (unsigned long long)burst_hi; h += 64)
+      if (gport(h) == m && time_between(&req_map, m, gline(h), accepted, f)) requested = 1;
+    if (!requested) {
+      want = worse(want, RespEither);
+      continue;
+    }
+    /* open at the memory at the fence: what the memory handed over before it is delivered, the rest ends
+       with SLVERR; a response in the two cycles before the fence may be caught by either */
     if (write) {
       int done = 1, late = 0;
       for (unsigned long long h = (unsigned long long)burst_lo / 64 * 64; h < (unsigned long long)burst_hi; h += 64) {

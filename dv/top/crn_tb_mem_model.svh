@@ -259,6 +259,9 @@ class mem_model;
       b.bad_last = 0;
       aw_q.push_back(b);
       writes_outstanding++;
+      if (contain_track && !req_i.aw.id[7])
+        for (int k = 0; k <= b.len; k++)
+        crn_contain_mem_req(port, longint'(b.addr >> 6) + k, longint'(cycle));
       if (req_i.aw.id[7]) circuit_bursts++;
     end
 
@@ -313,6 +316,9 @@ class mem_model;
       if (r_q[b.id].size() == 0) r_ids.push_back(b.id);
       r_q[b.id].push_back(b);
       reads_outstanding++;
+      if (contain_track)
+        for (int k = 0; k <= b.len; k++)
+        crn_contain_mem_req(port, longint'(b.addr >> 6) + k, longint'(cycle));
       reads_by_owner[owner_of(b.addr)]++;
       if (log_ar) begin
         ar_log_cycle.push_back(cycle);

@@ -153,6 +153,11 @@ package crn_tb_pkg;
     input longint line,
     input longint cycle
   );
+  import "DPI-C" function void crn_contain_mem_req(
+    input int port,
+    input longint line,
+    input longint cycle
+  );
   import "DPI-C" function int crn_contain_expect(
     input int requester,
     input int write,

@@ -50,10 +50,14 @@ function automatic string port_name(int p);
   return $sformatf("memory port %0d", p - PortMemNum);
 endfunction
 
-// a fenced subordinate still ends its open bursts with SLVERR, so only a cleared one must be silent
+// a fenced subordinate still takes the W beats of its open writes and ends its open bursts with
+// SLVERR, so only a cleared one must be silent
 function automatic string sub_busy(crn_sub_rsp_t rsp, bit clear);
-  if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) return "a ready";
-  if (clear && (rsp.b_valid || rsp.r_valid)) return "a response";
+  if (rsp.aw_ready) return "AWREADY";
+  if (clear && rsp.w_ready) return "WREADY";
+  if (rsp.ar_ready) return "ARREADY";
+  if (clear && rsp.b_valid) return "BVALID";
+  if (clear && rsp.r_valid) return "RVALID";
   return "";
 endfunction
 
@@ -69,8 +73,11 @@ function automatic string port_busy(int p, bit clear);
     return sub_busy(host_rsp, clear);
   end else begin
     int m = p - PortMemNum;
-    if (mem_req[m].aw_valid || mem_req[m].w_valid || mem_req[m].ar_valid) return "a request";
-    if (clear && (mem_req[m].b_ready || mem_req[m].r_ready)) return "RREADY or BREADY";
+    if (mem_req[m].aw_valid) return "AWVALID";
+    if (mem_req[m].w_valid) return "WVALID";
+    if (mem_req[m].ar_valid) return "ARVALID";
+    if (clear && mem_req[m].b_ready) return "BREADY";
+    if (clear && mem_req[m].r_ready) return "RREADY";
     if (!clear && !(mem_req[m].b_ready && mem_req[m].r_ready)) return "RREADY or BREADY low";
   end
   return "";
@@ -817,6 +824,8 @@ task automatic test_contain_reset_each();
     // the clear's length is known once it begins, so the access can be offered in the first cycle
     // after it
     while (!dut.port_clear[p] && clears_seen[p] == clears0 && cycle - at < 30000) @(posedge clk);
+    // the monitor notes the clear's first cycle at the same edge
+    @(posedge clk);
     first = clear_from[p] + longint'(contain_length);
     tb_check(cycle < first, $sformatf("%s: clear from cycle %0d began too early for the test", port_name(p), clear_from[p]));
     if (p < A) begin
@@ -886,7 +895,7 @@ endtask
 // a second and third break while a sequence runs, and a break on a port already fenced
 task automatic test_contain_second_break();
   int a = $urandom_range(A - 1);
-  int m = $urandom_range(M - 1);
+  int m = (a / 2 + 1 + $urandom_range(M - 2)) % M;
   longint unsigned at_acq;
   longint unsigned at_host;
   longint unsigned at_mem;
@@ -1019,6 +1028,45 @@ task automatic test_contain_barrier_wait();
   contain_verify();
 endtask
 
+// an acquisition port broken after its stream was torn down with its memory port
+task automatic test_contain_acq_after_mem();
+  int m = $urandom_range(M - 1);
+  int a = 2 * m + $urandom_range(1);
+  longint unsigned at;
+  set_max_cycles(60000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin();
+  reg_write(ra(RegIrqEnable), 32'h1);
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_start(s);
+  contain_requesters(3'b111);
+  repeat (2000) @(posedge clk);
+  contain_tear_down(m);
+  contain_break_mem(m, 0, at);
+  contain_wait_sequence(PortMemNum + m, 5000);
+  contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at), "unknown write response ID");
+  for (int s = 0; s < A; s++)
+  if (rings[s].port == m) begin
+    contain_wait_done(s, 0);
+    contain_check_torn_stream(s, m);
+  end
+  repeat (500) @(posedge clk);
+  $display("contain_acq_after_mem: %s failed in cycle %0d, now breaking %s", port_name(
+           PortMemNum + m), at, port_name(a));
+  contain_break_acq(a, 0, at);
+  while (cycle < at + 3) @(posedge clk);
+  acq_h[a].bulk_on = 0;
+  contain_wait_sequence(a, 5000);
+  contain_expect_log(a, 2, 2, longint'(at), "control flit of class 6");
+  contain_check_credits(a);
+  for (int s = 0; s < A; s++) if (rings[s].port == m) stop_bulk(s);
+  contain_feed_stop();
+  wait_requesters(40000);
+  contain_stop_streams(8'hff & ~(8'h3 << (2 * m)));
+  contain_verify();
+endtask
+
 // true when the name is a containment test, which then has run
 task automatic run_contain(string name, output bit found);
   found = 1;
@@ -1035,6 +1083,7 @@ task automatic run_contain(string name, output bit found);
     "contain_reset_each": test_contain_reset_each();
     "contain_second_break": test_contain_second_break();
     "contain_barrier_wait": test_contain_barrier_wait();
+    "contain_acq_after_mem": test_contain_acq_after_mem();
     default: found = 0;
   endcase
 endtask
