@@ -76,6 +76,7 @@ function automatic string port_busy(int p, bit clear);
     if (mem_req[m].aw_valid) return "AWVALID";
     if (mem_req[m].w_valid) return "WVALID";
     if (mem_req[m].ar_valid) return "ARVALID";
+    if (clear && mem_req[m].b_ready && mem_req[m].r_ready) return "RREADY and BREADY";
     if (clear && mem_req[m].b_ready) return "BREADY";
     if (clear && mem_req[m].r_ready) return "RREADY";
     if (!clear && !(mem_req[m].b_ready && mem_req[m].r_ready)) return "RREADY or BREADY low";
