@@ -53,7 +53,9 @@ First review
      - major
      - An age timer on each circuit context's oldest unacknowledged burst reports a memory
        response timeout, and the pending barrier completes with an error.
-     - top-level no_bresp, unit tests crn_mem_br and crn_order
+     - top-level no_bresp, unit tests crn_mem_br and crn_order; top-level contain_barrier_wait
+       breaks a memory port while a flush waits on it, which must complete with an error (fails,
+       see the known issues)
    * - R6
      - Admission double-counted a change that keeps a stream on its port, rejecting any
        reconfiguration at full load.
@@ -115,7 +117,8 @@ Second review
        Responses are always accepted, so they never wait behind an event.
      - top-level modreg_events_full: with the host event store full and every module's host
        events held back, register accesses to every module take 12 switch cycles; the events
-       then drain in order
+       then drain in order, and the containment monitor fails the test on any port clear that
+       no break caused
    * - S3
      - Discarding a partial segment already sent to a processing engine leaves the processing
        reader ahead of the write position.
