@@ -337,6 +337,14 @@ host and pe0 while pe1 withholds ready         neither lowered by 2% or     host
                                                under 2%                     the two from 0.663 to 0.646 and
                                                                             from 0.662 to 0.638 (see known
                                                                             issues)
+beats moved by every other requester and       changed by under 2%          requesters -0.96% to +1.44%,     contain_acq_overflow,
+stream in 20,000 cycles before a containment                                streams -0.12% to +0.08%         contain_acq_malformed,
+and in 20,000 cycles after it                                                                                contain_host_axi,
+                                                                                                             contain_pe0_axi,
+                                                                                                             contain_mod_timeout,
+                                                                                                             contain_mem_timeout (fails
+                                                                                                             on other checks, see
+                                                                                                             known issues)
 =============================================  ===========================  ===============================  ============
 
 Known issues
