@@ -230,17 +230,20 @@ task automatic contain_expect_timeout(int port, int cause, int detail, longint u
   end
 endtask
 
-// wait for the clear of a port to end, and for OpPortUp where the port gets one
+// wait for the clear of a port to end, and for OpPortUp where the port gets one: one notice for each
+// reset the module went through
 task automatic contain_wait_sequence(int p, longint unsigned timeout = 30000);
   longint unsigned start = cycle;
-  int ups0 = p < A ? acq_h[p].port_ups : 0;
   while (clears_seen[p] == 0 && cycle - start < timeout) @(posedge clk);
   tb_check(clears_seen[p] > 0, $sformatf(
            "%s not cleared within %0d cycles of its break", port_name(p), timeout));
   if (p < A) begin
-    while (acq_h[p].port_ups == ups0 && cycle - start < timeout) @(posedge clk);
-    tb_check(acq_h[p].port_ups > ups0, $sformatf(
-             "acquisition module %0d not sent OpPortUp after its clear", p));
+    while (!(acq_h[p].port_resets > 0 && acq_h[p].port_ups == acq_h[p].port_resets) &&
+           cycle - start < timeout)
+      @(posedge clk);
+    tb_check(acq_h[p].port_resets > 0 && acq_h[p].port_ups == acq_h[p].port_resets, $sformatf(
+             "acquisition module %0d got %0d OpPortUp notices after %0d resets", p,
+             acq_h[p].port_ups, acq_h[p].port_resets));
   end
 endtask
 
@@ -792,6 +795,13 @@ task automatic test_contain_reset_each();
   contain_requesters(3'b111);
   for (int p = 0; p < NumPorts; p++) order.push_back(p);
   order.shuffle();
+  // +mem_last: the memory ports after the others, so no stream is torn down before its own port
+  if ($test$plusargs("mem_last")) begin
+    int rest[$];
+    foreach (order[i]) if (order[i] < PortMemNum) rest.push_back(order[i]);
+    foreach (order[i]) if (order[i] >= PortMemNum) rest.push_back(order[i]);
+    order = rest;
+  end
   repeat (2000) @(posedge clk);
   foreach (order[i]) begin
     int p = order[i];
