@@ -34,7 +34,7 @@ longint unsigned contain_resp_checked[3];
 
 // older fault tests contain ports without telling the model
 function automatic bit contain_unmodelled();
-  return test_name inside {"errors", "mem_errors", "mod_timeout", "no_bresp"};
+  return test_name inside {"errors", "mem_errors", "mod_timeout", "no_bresp", "regs"};
 endfunction
 
 function automatic int rst_bit_of(int p);
@@ -151,6 +151,7 @@ end
 task automatic contain_begin(int length = 64);
   contain_length = length;
   crn_contain_init(length);
+  if (length != 64) reg_write(32'(crn_setting_addr(1)), 32'(length));
   contain_strict = 1;
   contain_track = 1;
   for (int r = 0; r < 3; r++) axi_h[r].contain_check = 1;
@@ -706,7 +707,8 @@ task automatic test_contain_req_reads(int r);
   set_max_cycles(80000);
   reset_dut();
   wait_link_credits();
-  contain_begin();
+  // a containment reset length of 0 acts as 1
+  contain_begin(r == 0 ? 64 : 0);
   reg_write(ra(RegIrqEnable), 32'h1);
   setup_eight(64 * 1024, 0);
   for (int s = 0; s < A; s++) stream_start(s);
@@ -788,7 +790,7 @@ task automatic test_contain_reset_each();
   set_max_cycles(400000);
   reset_dut();
   wait_link_credits();
-  contain_begin();
+  contain_begin(37);
   reg_write(ra(RegIrqEnable), 32'h1);
   setup_eight(64 * 1024, 0);
   for (int s = 0; s < A; s++) stream_start(s);
@@ -914,7 +916,7 @@ task automatic test_contain_second_break();
   set_max_cycles(120000);
   reset_dut();
   wait_link_credits();
-  contain_begin();
+  contain_begin(200);
   reg_write(ra(RegIrqEnable), 32'h1);
   setup_eight(64 * 1024, 0);
   for (int s = 0; s < A; s++) stream_start(s);
