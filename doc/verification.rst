@@ -468,9 +468,9 @@ Not covered
 The processing egress is not built, so ``pe_valid_o`` is checked to stay low and ``OpPortUp`` to
 an engine is not seen. The fence of a timeout is placed only once its entry is read from the log,
 so the monitor records what the port shows until then and checks it against the fence afterwards.
-The model follows one containment per port in a test, and the port
-enable and containment reset length registers are not exercised (the tests use the reset length
-of 64). Events to the processing engines are
+The model follows one containment per port in a test. The containment reset length is programmed
+to 0 (acting as 1), 37 and 200 in some tests and left at 64 in the others. ``PORT_ENABLE`` is
+written only by the register test, which the model does not follow. Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test
 will stall memory while the processing link keeps up, fill the segment buffer part way through a
 segment whose first beats a processing reader could already have taken, and check that the engine
