@@ -271,7 +271,10 @@ contain_acq_overflow       A response with no request outstanding on a random ac
                            compared (under 2%). The port's stream stops after its last beat
                            before the fence with every beat written, and the module answers
                            again after its reset.
-contain_acq_malformed      The same with a control flit of class 6.                             as above
+contain_acq_malformed      The same with a control flit of class 6, a module register read      as above
+                           open at the break (SLVERR with data 0 in the first cycles of the
+                           fence), one started in the fence, and a trigger in the fence that
+                           reaches the other seven ports in 8 cycles and not this one.
 contain_host_axi           A host read across 4 KiB: its open bursts end with SLVERR, bursts    as above
                            offered during the fence wait, the host works again after the
                            clear.

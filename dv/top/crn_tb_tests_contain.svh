@@ -567,12 +567,61 @@ task automatic test_contain_mid(contain_fault_e fault);
 
   case (fault)
     FaultAcqOverflow, FaultAcqMalformed: begin
+      bit open_access = fault == FaultAcqMalformed;
+      logic [31:0] data;
+      logic [1:0] resp;
+      longint unsigned ended = 0;
+      int trig_before[A];
       p = $urandom_range(A - 1);
       s_fault = p;
       str_skip[p] = 1;
       label = fault == FaultAcqOverflow ? "contain_acq_overflow" : "contain_acq_malformed";
+      // a register read of the module that is still open when the link breaks
+      if (open_access) begin
+        acq_h[p].mod_time = 3000;
+        fork
+          begin
+            u_lite.read(module_reg(p, 11), data, resp);
+            ended = cycle;
+          end
+        join_none
+        repeat (200) @(posedge clk);
+      end
       contain_break_acq(p, fault == FaultAcqOverflow, at);
+      // a trigger while the port is fenced reaches every other port and not this one
+      for (int k = 0; k < A; k++) trig_before[k] = acq_h[k].trig_cycle.size();
+      u_trig.fire(1);
       contain_place_stop(p, at);
+      repeat (20) @(posedge clk);
+      for (int k = 0; k < A; k++)
+        if (k == p)
+          tb_check(acq_h[k].trig_cycle.size() == trig_before[k], $sformatf(
+                   "fenced %s received a trigger word", port_name(k)));
+        else
+          tb_check(acq_h[k].trig_cycle.size() == trig_before[k] + 1 &&
+                       acq_h[k].trig_cycle[$] - u_trig.fired_at[$] == 8, $sformatf(
+                   "%s: trigger during another port's fence not delivered in 8 cycles", port_name(k)));
+      if (open_access) begin
+        while (ended == 0 && cycle < at + 2000) @(posedge clk);
+        tb_check(ended != 0 && resp == RespSlverr && data == 0, $sformatf(
+                 "register read open at the fence of %s: resp %0d data %h, expected SLVERR and 0",
+                 port_name(p), resp, data));
+        tb_check(ended != 0 && ended <= at + 2 + 8, $sformatf(
+                 "register read open at the fence of %s (cycle %0d) answered in cycle %0d",
+                 port_name(p), at + 2, ended));
+        $display("%s: the register read open at the fence (cycle %0d) ended in cycle %0d",
+                 label, at + 2, ended);
+        acq_h[p].mod_time = 8;
+        // an access that starts while the port is fenced ends at once
+        if (clears_seen[p] == 0) begin
+          longint unsigned asked = cycle;
+          u_lite.read(module_reg(p, 12), data, resp);
+          tb_check(resp == RespSlverr && data == 0 && (clears_seen[p] > 0 || cycle - asked < 20),
+                   $sformatf(
+                   "register read started while %s is fenced: resp %0d data %h after %0d cycles",
+                   port_name(p), resp, data, cycle - asked));
+        end
+      end
     end
     FaultHostAxi, FaultPe0Axi: begin
       int r = fault == FaultHostAxi ? 0 : 1;
