@@ -304,6 +304,13 @@ contain_second_break       Breaks on an acquisition port, the host and a memory 
                            cycles apart, and a second break on the fenced acquisition port:
                            four entries, the clears in turn, and one clear only for the
                            fenced port.
+contain_acq_after_mem      A memory port fails and its two streams are torn down, then the      a break after a teardown
+                           acquisition port of one of them breaks, and must be contained as
+                           any other.
+contain_port_enable        An acquisition port and pe1 disabled through ``PORT_ENABLE``: no     port enable
+                           log entry, both held in their clear with their resets asserted
+                           while the host's sequence runs, each cleared for the reset length
+                           more once enabled, in turn, and working again.
 contain_barrier_wait       A flush waiting behind a memory stall when its acquisition link      a break while a barrier
                            breaks (flush and stop end with an error), then a flush waiting on   waits
                            a stalled memory port when that port breaks.
@@ -472,8 +479,8 @@ The processing egress is not built, so ``pe_valid_o`` is checked to stay low and
 an engine is not seen. The fence of a timeout is placed only once its entry is read from the log,
 so the monitor records what the port shows until then and checks it against the fence afterwards.
 The model follows one containment per port in a test. The containment reset length is programmed
-to 0 (acting as 1), 37 and 200 in some tests and left at 64 in the others. ``PORT_ENABLE`` is
-written only by the register test, which the model does not follow. Events to the processing engines are
+to 0 (acting as 1), 37 and 200 in some tests and left at 64 in the others. The register test's
+writes to ``PORT_ENABLE`` are not followed by the model. Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test
 will stall memory while the processing link keeps up, fill the segment buffer part way through a
 segment whose first beats a processing reader could already have taken, and check that the engine

@@ -26,12 +26,15 @@ typedef struct {
   long long seq_end;
   int started;
   int logged;
+  int held;
+  long long release;
 } break_t;
 
 typedef struct {
   int port;
   long long start;
   long long end;
+  int held;
 } pulse_t;
 
 static break_t breaks[CRN_MAX_BREAKS];
@@ -101,6 +104,20 @@ void crn_contain_break(int port, int cause, int detail, long long cycle) {
   b->seq_end = -1;
   b->started = 0;
   b->logged = 0;
+  b->held = 0;
+  b->release = -1;
+}
+
+/* a port disabled through its enable: contained without a log entry and held in its clear until the
+   enable rises again in cycle `release` */
+void crn_contain_hold(int port) {
+  crn_contain_break(port, 0, 0, -1);
+  breaks[break_count - 1].held = 1;
+}
+
+void crn_contain_release(int port, long long release) {
+  for (int i = 0; i < break_count; i++)
+    if (breaks[i].port == port && breaks[i].held && breaks[i].release < 0) breaks[i].release = release;
 }
 
 /* a timeout whose cycle only the log gives: registered with cycle -1 before it happens, then placed at
@@ -240,8 +257,14 @@ long long crn_contain_last_acked(int port, int s, long long before) {
    programmed length, follow the previous clear and take the waiting ports in turn */
 int crn_contain_clear(int port, long long start, long long end) {
   long long length = reset_len == 0 ? 1 : reset_len;
-  long long prev_end = pulse_count > 0 ? pulses[pulse_count - 1].end : -1;
+  long long prev_end = -1;
+  int prev_port = CRN_PORTS - 1;
   int i;
+  for (int k = 0; k < pulse_count; k++)
+    if (!pulses[k].held) {
+      prev_end = pulses[k].end;
+      prev_port = pulses[k].port;
+    }
   for (i = 0; i < break_count; i++)
     if (!breaks[i].started && breaks[i].port == port) break;
   if (i == break_count) return fail("clear of port %d from cycle %lld with no break on it", port, start);
@@ -256,7 +279,19 @@ int crn_contain_clear(int port, long long start, long long end) {
     pulses[pulse_count].port = port;
     pulses[pulse_count].start = start;
     pulses[pulse_count].end = end;
+    pulses[pulse_count].held = b->held;
     pulse_count++;
+  }
+  /* a held port's clear goes on for the length once the sequencer takes it again after its enable rose,
+     and after the sequence that ended last */
+  if (b->held) {
+    long long after = b->release;
+    if (pulse_count > 1 && pulses[pulse_count - 2].end > after) after = pulses[pulse_count - 2].end;
+    if (b->release < 0 || end < after + length || end > after + length + 40)
+      return fail("clear of disabled port %d ended in cycle %lld, its enable rose in cycle %lld, the sequence "
+                  "before it ended in cycle %lld, and the clear then lasts %lld more cycles",
+                  port, end, b->release, after, length);
+    return 0;
   }
   if (b->cycle >= 0 && start < b->cycle + 3)
     return fail("clear of port %d from cycle %lld, its break was in cycle %lld and the fence comes first", port,
@@ -266,9 +301,9 @@ int crn_contain_clear(int port, long long start, long long end) {
                 length);
   if (start <= prev_end)
     return fail("clear of port %d from cycle %lld overlaps the sequence of port %d that ended in cycle %lld", port,
-                start, pulses[pulse_count - 2].port, prev_end);
+                start, prev_port, prev_end);
   /* ports already fenced when the sequencer became free are taken in turn after the last one served */
-  int last = pulse_count > 1 ? pulses[pulse_count - 2].port : CRN_PORTS - 1;
+  int last = prev_port;
   int want = -1;
   for (int k = 1; k <= CRN_PORTS && want < 0 && prev_end >= 0; k++) {
     int q = (last + k) % CRN_PORTS;
@@ -287,7 +322,8 @@ int crn_contain_clear(int port, long long start, long long end) {
 /* every break was served by exactly one clear */
 int crn_contain_final(void) {
   for (int i = 0; i < break_count; i++) {
-    if (breaks[i].cycle < 0) return fail("timeout expected on port %d was never logged", breaks[i].port);
+    if (breaks[i].cycle < 0 && !breaks[i].held)
+      return fail("timeout expected on port %d was never logged", breaks[i].port);
     if (!breaks[i].started)
       return fail("break on port %d in cycle %lld never cleared the port", breaks[i].port, breaks[i].cycle);
   }

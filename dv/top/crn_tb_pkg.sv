@@ -183,6 +183,11 @@ package crn_tb_pkg;
     input longint start,
     input longint stop
   );
+  import "DPI-C" function void crn_contain_hold(input int port);
+  import "DPI-C" function void crn_contain_release(
+    input int port,
+    input longint enabled
+  );
   import "DPI-C" function int crn_contain_final();
   import "DPI-C" function int crn_contain_clears();
   import "DPI-C" function longint crn_contain_clear_end(input int port);

@@ -1129,6 +1129,69 @@ task automatic test_contain_acq_after_mem();
   contain_verify();
 endtask
 
+// ports taken out of service through PORT_ENABLE: contained without a log entry, held in their clear
+// while another port's sequence runs, and brought up when enabled again
+task automatic test_contain_port_enable();
+  int a = $urandom_range(A - 1);
+  longint unsigned at;
+  longint unsigned enabled_at;
+  logic [31:0] enables = 32'h7fff & ~(32'(1) << a) & ~(32'(1) << 9);
+  set_max_cycles(80000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin(48);
+  reg_write(ra(RegIrqEnable), 32'h1);
+  setup_eight(64 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_start(s);
+  contain_requesters(3'b011);
+  repeat (3000) @(posedge clk);
+  // the module's link goes quiet first, so the model knows every beat before the fence
+  stop_bulk(a);
+  while (acq_h[a].in_pkt) @(posedge clk);
+  repeat (40) @(posedge clk);
+  crn_model_expect_error(a, 1);
+  crn_model_barrier(a, 0, BarSrcRegister, 0);
+  crn_contain_hold(a);
+  crn_contain_hold(9);
+  reg_write(32'(crn_setting_addr(2)), enables);
+  repeat (1500) @(posedge clk);
+  tb_check(dut.port_clear[a] && !port_rst_n[a] && dut.port_clear[9] && !port_rst_n[8+1], $sformatf(
+           "%s and pe1 not held in their clear while disabled: clear %b %b, reset %b %b",
+           port_name(a), dut.port_clear[a], dut.port_clear[9], port_rst_n[a], port_rst_n[9]));
+  contain_wait_done(a, 0);
+  // another port's sequence runs while both are held
+  contain_break_axi(0, at);
+  contain_wait_sequence(PortHostNum, 5000);
+  contain_expect_log(PortHostNum, 8, 2 << 8 | 1, longint'(at), "host read across 4 KiB");
+  expect_errlog_empty("with two ports disabled");
+  tb_check(clears_seen[a] == 0 && clears_seen[9] == 0 && !port_rst_n[a] && !port_rst_n[9],
+           "a disabled port left its clear while still disabled");
+  enabled_at = cycle;
+  crn_contain_release(a, longint'(enabled_at));
+  crn_contain_release(9, longint'(enabled_at));
+  reg_write(32'(crn_setting_addr(2)), 32'h7fff);
+  contain_wait_sequence(a, 5000);
+  while (clears_seen[9] == 0 && cycle - enabled_at < 5000) @(posedge clk);
+  tb_check(clears_seen[9] > 0, "pe1 not brought up after its enable rose");
+  contain_check_credits(a);
+  contain_check_acq_stream(a);
+  expect_errlog_empty("after the ports were enabled again");
+  // both work again
+  begin
+    longint unsigned latency;
+    longint unsigned module_time;
+    module_access(a, 0, 13, 0, latency, module_time);
+  end
+  for (int k = 0; k < 4; k++)
+    axi_h[2].push_cmd(0, k, region_of(2) + 64'hd0_0000 + 64'h1000 * longint'(k), 15, 6, BurstIncr);
+  contain_feed_stop();
+  wait_requesters(40000);
+  contain_stop_streams(8'hff & ~(8'h1 << a));
+  contain_verify();
+  $display("contain_port_enable: %s and pe1 held from enable write to cycle %0d", port_name(a),
+           clear_done[a]);
+endtask
+
 // true when the name is a containment test, which then has run
 task automatic run_contain(string name, output bit found);
   found = 1;
@@ -1146,6 +1209,7 @@ task automatic run_contain(string name, output bit found);
     "contain_second_break": test_contain_second_break();
     "contain_barrier_wait": test_contain_barrier_wait();
     "contain_acq_after_mem": test_contain_acq_after_mem();
+    "contain_port_enable": test_contain_port_enable();
     default: found = 0;
   endcase
 endtask
