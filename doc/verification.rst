@@ -125,7 +125,9 @@ it. The logged time of a timeout is checked against that window and then places 
 breaks the model derives the fence of each port (from the second cycle after the break), and it
 checks every clear that the switch shows on ``port_clear`` and ``port_rst_no``: that it serves a
 break, starts after the fence, lasts the containment reset length, overlaps no other clear, and
-takes the waiting ports in turn after the port served last.
+takes the waiting ports in turn after the port served last. A port disabled through
+``PORT_ENABLE`` has no break and no entry, and its clear must last until the sequencer takes it
+again after its enable rose, and the reset length more.
 
 ======================================  ==========================================================
 Prediction                              Rule
