@@ -1,9 +1,8 @@
-// containment: fence and clear monitors, and the tests of the containment sequence
 localparam int NumPorts = 15;
 localparam int PortHostNum = 10;
 localparam int PortMemNum = 11;
 
-// fault kinds of the mid-traffic test
+// mid-traffic faults
 typedef enum int {
   FaultAcqOverflow,
   FaultAcqMalformed,
@@ -25,14 +24,13 @@ logic [NumPorts-1:0] clear_was = '0;
 longint unsigned quiet_checks = 0;
 bit quiet_reported[NumPorts];
 
-// a port waiting for a timeout records the cycles in which it was busy, checked against its fence
-// once the log gives the timeout's cycle
+// a port awaiting a timeout records when it was busy, for its fence once the log places it
 bit timeout_pending[NumPorts];
 longint unsigned busy_cycles[NumPorts][$];
 string busy_what[NumPorts][$];
 longint unsigned contain_resp_checked[3];
 
-// older fault tests contain ports without telling the model
+// tests that contain ports without the model
 function automatic bit contain_unmodelled();
   return test_name inside {"errors", "mem_errors", "mod_timeout", "no_bresp", "regs"};
 endfunction
@@ -50,8 +48,7 @@ function automatic string port_name(int p);
   return $sformatf("memory port %0d", p - PortMemNum);
 endfunction
 
-// a fenced subordinate still takes the W beats of its open writes and ends its open bursts with
-// SLVERR, so only a cleared one must be silent
+// a fenced subordinate still drains open writes and ends open bursts with SLVERR
 function automatic string sub_busy(crn_sub_rsp_t rsp, bit clear);
   if (rsp.aw_ready) return "AWREADY";
   if (clear && rsp.w_ready) return "WREADY";
@@ -61,7 +58,7 @@ function automatic string sub_busy(crn_sub_rsp_t rsp, bit clear);
   return "";
 endfunction
 
-// what a fenced or cleared port shows that it must not, or "" when quiet
+// what a fenced or cleared port must not show
 function automatic string port_busy(int p, bit clear);
   if (p < A) begin
     if (acq_credit[p] != '0) return "a credit pulse";
@@ -96,8 +93,7 @@ task automatic contain_cleared(int p, longint unsigned start, longint unsigned s
     tb_fail($sformatf("%s cleared in a test that expects no containment", port_name(p)));
 endtask
 
-// fence and clear as the ports show them; the fence is where the model puts it, two cycles after the
-// break, until the clear ends
+// fence and clear monitor, fence placed by the model
 always @(posedge clk) begin
   if (!rst_n) begin
     clear_was = '0;
@@ -135,7 +131,7 @@ always @(posedge clk) begin
                   clear_now[p] ? "cleared" : "fenced"));
         end
       end
-      // a requester subordinate takes its first burst at the second edge after the clear
+      // no ready in the first cycle after the clear
       if (!clear_now[p] && clear_was[p] && p >= 8 && p <= PortHostNum) begin
         crn_sub_rsp_t rsp;
         rsp = p == PortHostNum ? host_rsp : pe_rsp[p-8];
@@ -147,7 +143,7 @@ always @(posedge clk) begin
   end
 end
 
-// model, monitors and managers in containment mode
+// containment mode
 task automatic contain_begin(int length = 64);
   contain_length = length;
   crn_contain_init(length);
@@ -161,12 +157,12 @@ function automatic longint unsigned switch_cycle(longint unsigned tb_cycle);
   return tb_cycle - reset_edge_cycle;
 endfunction
 
-// the head entry of the error log, which must be the given break; a cycle of -1 is not compared
+// head log entry of a break
 task automatic contain_expect_log(int port, int cause, int detail, longint tb_cycle, string what);
   expect_errlog(cause, port, what, detail, tb_cycle < 0 ? -1 : longint'(switch_cycle(tb_cycle)));
 endtask
 
-// a timeout: the entry gives the cycle, which places the break for the model
+// log entry of a timeout, which places its break
 task automatic contain_expect_timeout(int port, int cause, int detail, longint unsigned earliest,
                                       longint unsigned latest, string what);
   logic [31:0] count;
@@ -198,7 +194,7 @@ task automatic contain_expect_timeout(int port, int cause, int detail, longint u
           port, cause, entry[15:0], longint'(time_value) + longint'(reset_edge_cycle), earliest, latest
       ) != 0)
     tb_fail($sformatf("%s: %s", what, crn_contain_error()));
-  // other timeouts of the port may be logged up to the cycle before its fence, and none after
+  // more timeouts of the port only before its fence
   repeat (20) @(posedge clk);
   do begin
     logic [31:0] next_entry;
@@ -212,7 +208,7 @@ task automatic contain_expect_timeout(int port, int cause, int detail, longint u
              "%s: a second timeout of %s logged in cycle %0d, its fence rose in cycle %0d", what,
              port_name(port), next_time, time_value + 2));
   end while (1);
-  // the fence of the timeout, looked at again now that its cycle is known
+  // the fence, now that it is known
   begin
     longint from = crn_contain_fence_from(port);
     timeout_pending[port] = 0;
@@ -231,8 +227,7 @@ task automatic contain_expect_timeout(int port, int cause, int detail, longint u
   end
 endtask
 
-// wait for the clear of a port to end, and for OpPortUp where the port gets one: one notice for each
-// reset the module went through
+// end of a sequence, with one OpPortUp per module reset
 task automatic contain_wait_sequence(int p, longint unsigned timeout = 30000);
   longint unsigned start = cycle;
   while (clears_seen[p] == 0 && cycle - start < timeout) @(posedge clk);
@@ -248,7 +243,7 @@ task automatic contain_wait_sequence(int p, longint unsigned timeout = 30000);
   end
 endtask
 
-// credits of an acquisition port come back in full after its clear, as after the global reset
+// credits advertised again after the clear
 task automatic contain_check_credits(int p);
   longint unsigned start = cycle;
   while (!(acq_h[p].bulk_cr == 8 && acq_h[p].barrier_cr == 2 && acq_h[p].event_cr[0] == 4 &&
@@ -269,7 +264,7 @@ task automatic contain_check_credits(int p);
            ));
 endtask
 
-// every response a manager saw, against the model, and every fence where the model puts it
+// responses against the model
 task automatic contain_verify();
   int counts[3][4];
   for (int r = 0; r < 3; r++) begin
@@ -325,7 +320,7 @@ task automatic contain_verify();
   if (crn_contain_final() != 0) tb_fail(crn_contain_error());
 endtask
 
-// beats moved per requester and circuit beats written per stream over a window
+// throughput window
 task automatic contain_window(longint unsigned length, output longint unsigned req[3],
                               output longint unsigned str[8]);
   longint unsigned req0[3];
@@ -337,7 +332,7 @@ task automatic contain_window(longint unsigned length, output longint unsigned r
   for (int s = 0; s < A; s++) str[s] = longint'(crn_model_query(s, QWritten)) - str0[s];
 endtask
 
-// a port that is not contained keeps its throughput; a rise from freed bandwidth is no change
+// isolation of the other ports; a rise from freed bandwidth is no change
 function automatic void contain_isolation(string label, longint unsigned req_before[3],
                                           longint unsigned req_after[3], int req_skip,
                                           longint unsigned str_before[8],
@@ -365,8 +360,7 @@ function automatic void contain_isolation(string label, longint unsigned req_bef
   end
 endfunction
 
-// a stream completion of a contained port: stop bit (or flush bit) with the error bit
-// the error bit is shared by the stream's completions, so it is left set while another is expected
+// completion with error; the error bit is shared, so it stays set while another is expected
 task automatic contain_wait_done(int s, bit flush, bit clear_error = 1, longint unsigned timeout = 40000);
   logic [31:0] done;
   longint unsigned start = cycle;
@@ -387,7 +381,7 @@ task automatic contain_wait_done(int s, bit flush, bit clear_error = 1, longint 
   reg_write(ra(RegStreamDone), 32'(1) << bit_index | (clear_error ? 32'(1) << (16 + s) : 0));
 endtask
 
-// the acquisition port's stream after its containment: stopped, record final, every beat written
+// stream of a contained acquisition port
 task automatic contain_check_acq_stream(int s);
   logic [31:0] status;
   reg_read(stream_reg(RegStrStatus, s), status);
@@ -399,8 +393,8 @@ task automatic contain_check_acq_stream(int s);
   check_stream_record(s, 0);
 endtask
 
-// a stream torn down with its memory port: stopped with an error, LAST_ADDR at the last beat the port
-// acknowledged before its fence; a write response in the two cycles before the fence may count or not
+// stream torn down with its memory port; a write response in the two cycles before the fence may
+// count or not
 task automatic contain_check_torn_stream(int s, int m);
   logic [31:0] status;
   longint unsigned value;
@@ -428,8 +422,7 @@ task automatic contain_check_torn_stream(int s, int m);
   settle_check[s] = 0;
 endtask
 
-// requester traffic at a steady offered load below the leftover bandwidth: one 16-beat burst every
-// period cycles, reads and writes in turn, each on the next page, so a slowdown shows as lost beats
+// steady offered load below the leftover bandwidth, so a slowdown shows as lost beats
 bit feed_on[3] = '{0, 0, 0};
 int feed_period = 96;
 longint unsigned feed_page[3] = '{0, 0, 0};
@@ -467,7 +460,7 @@ function automatic void contain_feed_stop();
   for (int r = 0; r < 3; r++) feed_on[r] = 0;
 endfunction
 
-// a host or engine burst that breaks AXI4 at its address handshake
+// read across 4 KiB
 task automatic contain_break_axi(int r, output longint unsigned at);
   longint unsigned start = cycle;
   axi_h[r].push_bad(0, 5, 1);
@@ -478,8 +471,7 @@ task automatic contain_break_axi(int r, output longint unsigned at);
   crn_contain_break(r == 0 ? PortHostNum : 7 + r, 8, 2 << 8 | 1, longint'(at));
 endtask
 
-// a control flit outside the rules on an acquisition link: class 6 (malformed, rule 2), or a response
-// with no request outstanding (credit overflow of the response class)
+// control flit of class 6, or a response with no request
 task automatic contain_break_acq(int p, bit overflow, output longint unsigned at);
   crn_acq_side_t side = '0;
   logic [511:0] data = '0;
@@ -496,8 +488,7 @@ task automatic contain_break_acq(int p, bit overflow, output longint unsigned at
   crn_contain_break(p, overflow ? 1 : 2, overflow ? 5 : 2, longint'(at));
 endtask
 
-// the stream of a contained acquisition port gets its containment stop after the last beat before
-// the fence
+// containment stop after the last beat before the fence
 task automatic contain_place_stop(int s, longint unsigned at);
   while (cycle < at + 3) @(posedge clk);
   acq_h[s].bulk_on = 0;
@@ -505,7 +496,7 @@ task automatic contain_place_stop(int s, longint unsigned at);
   crn_model_barrier(s, 0, BarSrcRegister, 0);
 endtask
 
-// a write response with an ID outside the switch's space, or a read beat whose ID has no read
+// response with an unknown ID
 task automatic contain_break_mem(int m, bit read, output longint unsigned at);
   longint unsigned start = cycle;
   longint unsigned seen0 = read ? mem_h[m].unknown_r_seen : mem_h[m].unknown_b_seen;
@@ -522,7 +513,7 @@ task automatic contain_break_mem(int m, bit read, output longint unsigned at);
                     longint'(at));
 endtask
 
-// streams of a memory port are torn down with it; segments they drop while it fails are not written
+// teardown of a memory port's streams
 function automatic void contain_tear_down(int m);
   for (int s = 0; s < A; s++)
   if (rings[s].used && rings[s].port == m) begin
@@ -531,7 +522,7 @@ function automatic void contain_tear_down(int m);
   end
 endfunction
 
-// the other streams end with a stop and are checked
+// stop and check the other streams
 task automatic contain_stop_streams(int mask);
   for (int s = 0; s < A; s++) if (mask[s]) stop_bulk(s);
   repeat (400) @(posedge clk);
@@ -539,7 +530,7 @@ task automatic contain_stop_streams(int mask);
   wait_all_done(mask, 0, 40000);
 endtask
 
-// one port contained in the middle of traffic on every other port
+// one port contained mid-traffic
 task automatic test_contain_mid(contain_fault_e fault);
   longint unsigned window = 20000;
   longint unsigned req_before[3];
@@ -576,7 +567,7 @@ task automatic test_contain_mid(contain_fault_e fault);
       s_fault = p;
       str_skip[p] = 1;
       label = fault == FaultAcqOverflow ? "contain_acq_overflow" : "contain_acq_malformed";
-      // a register read of the module that is still open when the link breaks
+      // register read open at the break
       if (open_access) begin
         acq_h[p].mod_time = 3000;
         fork
@@ -588,7 +579,7 @@ task automatic test_contain_mid(contain_fault_e fault);
         repeat (200) @(posedge clk);
       end
       contain_break_acq(p, fault == FaultAcqOverflow, at);
-      // a trigger while the port is fenced reaches every other port and not this one
+      // trigger during the fence
       for (int k = 0; k < A; k++) trig_before[k] = acq_h[k].trig_cycle.size();
       u_trig.fire(1);
       contain_place_stop(p, at);
@@ -612,7 +603,7 @@ task automatic test_contain_mid(contain_fault_e fault);
         $display("%s: the register read open at the fence (cycle %0d) ended in cycle %0d",
                  label, at + 2, ended);
         acq_h[p].mod_time = 8;
-        // an access that starts while the port is fenced ends at once
+        // access started in the fence
         if (clears_seen[p] == 0) begin
           longint unsigned asked = cycle;
           u_lite.read(module_reg(p, 12), data, resp);
@@ -650,7 +641,7 @@ task automatic test_contain_mid(contain_fault_e fault);
       str_skip[p] = 1;
       label = "contain_mod_timeout";
       reg_write(ra(RegModTimeout), 32'd300);
-      // the module's link goes quiet first, so the model knows every beat before the fence
+      // quiet link, so the model knows the last beat
       stop_bulk(p);
       while (acq_h[p].in_pkt) @(posedge clk);
       repeat (40) @(posedge clk);
@@ -666,7 +657,7 @@ task automatic test_contain_mid(contain_fault_e fault);
   endcase
   $display("%s: %s broken in cycle %0d", label, port_name(p), at);
 
-  // the break is logged once, with its cause and time
+  // log entry
   case (fault)
     FaultAcqOverflow: contain_expect_log(p, 1, 5, longint'(at), "response without a request");
     FaultAcqMalformed: contain_expect_log(p, 2, 2, longint'(at), "control flit of class 6");
@@ -683,7 +674,7 @@ task automatic test_contain_mid(contain_fault_e fault);
   contain_window(window, req_after, str_after);
   contain_isolation(label, req_before, req_after, req_skip, str_before, str_after, str_skip);
 
-  // the contained port and its stream
+  // contained port and stream
   if (s_fault >= 0) begin
     longint unsigned latency;
     longint unsigned module_time;
@@ -711,7 +702,7 @@ task automatic test_contain_mid(contain_fault_e fault);
            port_name(p), quiet_checks);
 endtask
 
-// reads of the three requesters held at every memory port by a slow read path
+// reads held at every memory port
 task automatic contain_hold_reads(int per_port[3]);
   longint unsigned start = cycle;
   int want = 0;
@@ -747,8 +738,7 @@ task automatic contain_hold_reads(int per_port[3]);
   end
 endtask
 
-// requirement corner case: a host or engine subordinate contained with reads outstanding on all
-// four memory ports
+// subordinate contained with reads on all four memory ports
 task automatic test_contain_req_reads(int r);
   int per_port[3] = '{4, 4, 4};
   int p = r == 0 ? PortHostNum : 7 + r;
@@ -756,7 +746,7 @@ task automatic test_contain_req_reads(int r);
   set_max_cycles(80000);
   reset_dut();
   wait_link_credits();
-  // a containment reset length of 0 acts as 1
+  // length 0 acts as 1
   contain_begin(r == 0 ? 64 : 0);
   reg_write(ra(RegIrqEnable), 32'h1);
   setup_eight(64 * 1024, 0);
@@ -769,7 +759,7 @@ task automatic test_contain_req_reads(int r);
   contain_expect_log(p, 8, 2 << 8 | 1, longint'(at), "read across 4 KiB");
   contain_wait_sequence(p);
   expect_errlog_empty("after the containment");
-  // the memory answers the orphaned reads later; none of them may reach the requester
+  // orphaned reads answered later reach no one
   repeat (3000) @(posedge clk);
   for (int m = 0; m < M; m++) mem_h[m].read_extra = 0;
   if (r > 0) tb_check(axi_h[r].lost_at_reset == 0, $sformatf(
@@ -778,7 +768,7 @@ task automatic test_contain_req_reads(int r);
              axi_h[r].lost_at_reset
              ));
   wait_requesters(20000);
-  // the port works again on every memory port
+  // working again
   for (int k = 0; k < 8; k++)
     axi_h[r].push_cmd(0, k, region_of(r) + 64'h90_0000 + 64'h1000 * longint'(k), 15, 6, BurstIncr);
   wait_requesters(20000);
@@ -788,8 +778,7 @@ task automatic test_contain_req_reads(int r);
            axi_h[r].slverr_bursts);
 endtask
 
-// requirement corner case: a memory port contained while the three requesters hold reads on it and on
-// the others
+// memory port contained with reads of all requesters on every port
 task automatic test_contain_mem_reads();
   int per_port[3] = '{4, 4, 4};
   int m = $urandom_range(M - 1);
@@ -820,7 +809,7 @@ task automatic test_contain_mem_reads();
   repeat (3000) @(posedge clk);
   for (int k = 0; k < M; k++) mem_h[k].read_extra = 0;
   wait_requesters(20000);
-  // every requester reads the port again
+  // working again
   for (int r = 0; r < 3; r++)
     for (int k = 0; k < 4; k++)
       axi_h[r].push_cmd(0, k, region_of(r) + 64'ha0_0000 + 64'h4000 * longint'(k) +
@@ -832,7 +821,7 @@ task automatic test_contain_mem_reads();
            port_name(p), axi_h[0].slverr_bursts, axi_h[1].slverr_bursts, axi_h[2].slverr_bursts);
 endtask
 
-// each port contained alone in mid-traffic, and an access in the first cycle after its clear
+// every port reset alone, with an access in the first cycle after
 task automatic test_contain_reset_each();
   int order[$];
   int torn = 0;
@@ -866,7 +855,7 @@ task automatic test_contain_reset_each();
       contain_break_acq(p, 0, at);
       contain_place_stop(p, at);
     end else if (p <= PortHostNum) begin
-      // pe1 breaks on a write address, the others on a read address
+      // pe1 breaks on a write address
       if (p == 9) begin
         longint unsigned start = cycle;
         axi_h[r].push_bad(1, 5, 1);
@@ -883,10 +872,9 @@ task automatic test_contain_reset_each();
       for (int s = 0; s < A; s++) if (rings[s].port == m) torn[s] = 1;
       contain_break_mem(m, m % 2, at);
     end
-    // the clear's length is known once it begins, so the access can be offered in the first cycle
-    // after it
+    // first cycle after the clear
     while (!dut.port_clear[p] && clears_seen[p] == clears0 && cycle - at < 30000) @(posedge clk);
-    // the monitor notes the clear's first cycle at the same edge
+    // the monitor notes the clear at this edge
     @(posedge clk);
     first = clear_from[p] + longint'(contain_length);
     tb_check(cycle < first, $sformatf("%s: clear from cycle %0d began too early for the test", port_name(p), clear_from[p]));
@@ -954,7 +942,7 @@ task automatic test_contain_reset_each();
   $display("contain_reset_each: fifteen ports contained in the order %p", order);
 endtask
 
-// a second and third break while a sequence runs, and a break on a port already fenced
+// breaks during a sequence
 task automatic test_contain_second_break();
   int a = $urandom_range(A - 1);
   int m = (a / 2 + 1 + $urandom_range(M - 2)) % M;
@@ -973,7 +961,7 @@ task automatic test_contain_second_break();
   repeat (3000) @(posedge clk);
   contain_break_acq(a, 0, at_acq);
   contain_place_stop(a, at_acq);
-  // the same port again while it is fenced: dropped and logged, and it starts nothing more
+  // same port again while fenced: logged, starts nothing
   begin
     crn_acq_side_t side = '0;
     side.ctl = 1'b1;
@@ -1021,7 +1009,7 @@ task automatic test_contain_second_break();
   contain_verify();
 endtask
 
-// a break while a flush waits on the stream: on its acquisition port, then on its memory port
+// break while a barrier waits
 task automatic test_contain_barrier_wait();
   int s = $urandom_range(A - 1);
   int m = $urandom_range(M - 1);
@@ -1038,8 +1026,7 @@ task automatic test_contain_barrier_wait();
   contain_requesters(3'b111);
   repeat (3000) @(posedge clk);
 
-  // acquisition port: a flush and a stop wait behind a memory stall long enough to drop segments, so
-  // a gap run is open when the link breaks and the containment barrier closes it
+  // flush and stop behind a dropping stall, so the containment stop closes a gap run
   for (int k = 0; k < A; k++) if (rings[k].port == rings[s].port) crn_model_allow_gaps(k, 1);
   mem_h[rings[s].port].add_stall(cycle + 10, 1500);
   repeat (1000) @(posedge clk);
@@ -1059,7 +1046,7 @@ task automatic test_contain_barrier_wait();
   $display("contain_barrier_wait: stream %0d, %0d gap records, %0d beats dropped", s,
            crn_model_query(s, QGapCount), crn_model_query(s, QDropCount));
 
-  // memory port: a flush waits behind a stall of the port when the port breaks
+  // flush behind a stall of the failing memory port
   t = -1;
   for (int k = 0; k < A; k++) if (rings[k].port == m && k != s && t < 0) t = k;
   if (t >= 0) begin
@@ -1090,7 +1077,7 @@ task automatic test_contain_barrier_wait();
   contain_verify();
 endtask
 
-// an acquisition port broken after its stream was torn down with its memory port
+// acquisition break after a memory teardown
 task automatic test_contain_acq_after_mem();
   int m = $urandom_range(M - 1);
   int a = 2 * m + $urandom_range(1);
@@ -1129,8 +1116,7 @@ task automatic test_contain_acq_after_mem();
   contain_verify();
 endtask
 
-// ports taken out of service through PORT_ENABLE: contained without a log entry, held in their clear
-// while another port's sequence runs, and brought up when enabled again
+// ports disabled and enabled again
 task automatic test_contain_port_enable();
   int a = $urandom_range(A - 1);
   longint unsigned at;
@@ -1145,7 +1131,7 @@ task automatic test_contain_port_enable();
   for (int s = 0; s < A; s++) stream_start(s);
   contain_requesters(3'b011);
   repeat (3000) @(posedge clk);
-  // the module's link goes quiet first, so the model knows every beat before the fence
+  // quiet link, so the model knows the last beat
   stop_bulk(a);
   while (acq_h[a].in_pkt) @(posedge clk);
   repeat (40) @(posedge clk);
@@ -1159,7 +1145,7 @@ task automatic test_contain_port_enable();
            "%s and pe1 not held in their clear while disabled: clear %b %b, reset %b %b",
            port_name(a), dut.port_clear[a], dut.port_clear[9], port_rst_n[a], port_rst_n[9]));
   contain_wait_done(a, 0);
-  // another port's sequence runs while both are held
+  // another sequence while both are held
   contain_break_axi(0, at);
   contain_wait_sequence(PortHostNum, 5000);
   contain_expect_log(PortHostNum, 8, 2 << 8 | 1, longint'(at), "host read across 4 KiB");
@@ -1176,7 +1162,7 @@ task automatic test_contain_port_enable();
   contain_check_credits(a);
   contain_check_acq_stream(a);
   expect_errlog_empty("after the ports were enabled again");
-  // both work again
+  // working again
   begin
     longint unsigned latency;
     longint unsigned module_time;
@@ -1192,7 +1178,7 @@ task automatic test_contain_port_enable();
            clear_done[a]);
 endtask
 
-// true when the name is a containment test, which then has run
+// dispatch
 task automatic run_contain(string name, output bit found);
   found = 1;
   case (name)
