@@ -309,6 +309,9 @@ contain_second_break       Breaks on an acquisition port, the host and a memory 
 contain_acq_after_mem      A memory port fails and its two streams are torn down, then the      a break after a teardown
                            acquisition port of one of them breaks, and must be contained as
                            any other.
+contain_acq_with_mem       An acquisition port breaks a few cycles before the memory port of    two breaks on one stream
+                           its stream: both contained, the stream stopped with the last
+                           position the memory port acknowledged.
 contain_port_enable        An acquisition port and pe1 disabled through ``PORT_ENABLE``: no     port enable
                            log entry, both held in their clear with their resets asserted
                            while the host's sequence runs, each cleared for the reset length

@@ -1077,11 +1077,13 @@ task automatic test_contain_barrier_wait();
   contain_verify();
 endtask
 
-// acquisition break after a memory teardown
-task automatic test_contain_acq_after_mem();
+// acquisition break after a memory teardown, or a few cycles before its memory port fails
+task automatic test_contain_acq_after_mem(bit together);
   int m = $urandom_range(M - 1);
   int a = 2 * m + $urandom_range(1);
   longint unsigned at;
+  longint unsigned at_mem;
+  string label = together ? "contain_acq_with_mem" : "contain_acq_after_mem";
   set_max_cycles(60000);
   reset_dut();
   wait_link_credits();
@@ -1091,23 +1093,36 @@ task automatic test_contain_acq_after_mem();
   for (int s = 0; s < A; s++) stream_start(s);
   contain_requesters(3'b111);
   repeat (2000) @(posedge clk);
-  contain_tear_down(m);
-  contain_break_mem(m, 0, at);
+  if (together) begin
+    contain_break_acq(a, 0, at);
+    contain_place_stop(a, at);
+    contain_tear_down(m);
+    contain_break_mem(m, 0, at_mem);
+  end else begin
+    contain_tear_down(m);
+    contain_break_mem(m, 0, at_mem);
+    contain_wait_sequence(PortMemNum + m, 5000);
+    repeat (500) @(posedge clk);
+    contain_break_acq(a, 0, at);
+    while (cycle < at + 3) @(posedge clk);
+    acq_h[a].bulk_on = 0;
+  end
+  $display("%s: %s broken in cycle %0d, %s in cycle %0d", label, port_name(PortMemNum + m), at_mem,
+           port_name(a), at);
+  contain_wait_sequence(a, 5000);
   contain_wait_sequence(PortMemNum + m, 5000);
-  contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at), "unknown write response ID");
+  if (together) begin
+    contain_expect_log(a, 2, 2, longint'(at), "control flit of class 6");
+    contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at_mem), "unknown write response ID");
+  end else begin
+    contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at_mem), "unknown write response ID");
+    contain_expect_log(a, 2, 2, longint'(at), "control flit of class 6");
+  end
   for (int s = 0; s < A; s++)
   if (rings[s].port == m) begin
     contain_wait_done(s, 0);
     contain_check_torn_stream(s, m);
   end
-  repeat (500) @(posedge clk);
-  $display("contain_acq_after_mem: %s failed in cycle %0d, now breaking %s", port_name(
-           PortMemNum + m), at, port_name(a));
-  contain_break_acq(a, 0, at);
-  while (cycle < at + 3) @(posedge clk);
-  acq_h[a].bulk_on = 0;
-  contain_wait_sequence(a, 5000);
-  contain_expect_log(a, 2, 2, longint'(at), "control flit of class 6");
   contain_check_credits(a);
   for (int s = 0; s < A; s++) if (rings[s].port == m) stop_bulk(s);
   contain_feed_stop();
@@ -1194,7 +1209,8 @@ task automatic run_contain(string name, output bit found);
     "contain_reset_each": test_contain_reset_each();
     "contain_second_break": test_contain_second_break();
     "contain_barrier_wait": test_contain_barrier_wait();
-    "contain_acq_after_mem": test_contain_acq_after_mem();
+    "contain_acq_after_mem": test_contain_acq_after_mem(0);
+    "contain_acq_with_mem": test_contain_acq_after_mem(1);
     "contain_port_enable": test_contain_port_enable();
     default: found = 0;
   endcase
