@@ -412,12 +412,13 @@ task automatic contain_check_torn_stream(int s, int m);
   reg_read64(RegStrLastAddrLo, s, value);
   tb_check(value == longint'(late) || value == longint'(middle) || value == longint'(early),
            $sformatf(
-           "stream %0d torn down with memory port %0d: LAST_ADDR %h, the port acknowledged %h last before its fence (%h two cycles earlier)",
+           "stream %0d torn down with memory port %0d: LAST_ADDR %h, the port acknowledged %h last before its fence (%h two cycles earlier), last accepted %h",
            s,
            m,
            value,
            late,
-           early
+           early,
+           crn_model_query(s, QLastAddr)
            ));
   settle_check[s] = 0;
 endtask
