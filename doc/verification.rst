@@ -382,6 +382,28 @@ dwrr                  Some 10,000-cycle windows miss the 5% share target, pe1 by
                       part of the host and pe0 traffic falls by 2.6% and 3.6%.
 ====================  =========================================================================================
 
+The containment tests below fail on faults of the design that they found, each reduced to a short
+case. The monitor of the fence and clear also fails no_bresp and regs, which contain a memory port.
+
+=========================  ====================================================================================
+Test                       Issue
+=========================  ====================================================================================
+contain_mem_timeout        A failed memory port keeps RREADY and BREADY high in its clear. With an AW waiting
+                           for ready at the fence, AWVALID and WVALID fall without a handshake.
+contain_mem_reads          RREADY and BREADY high in the memory port's clear.
+contain_second_break       RREADY and BREADY high in the memory port's clear.
+contain_barrier_wait       The fence of a stalled memory port withdraws a waiting AWVALID and WVALID, and the
+                           assertions circuit_held of the scheduler and grant_needs_burst of the memory
+                           bridge fire. RREADY and BREADY high in the clear.
+contain_reset_each         An acquisition port whose stream was torn down with its memory port never becomes
+                           quiet, so the sequencer serves no later port.
+contain_acq_after_mem      The same, alone: the acquisition port is never cleared.
+contain_acq_with_mem       An acquisition port broken a few cycles before the memory port of its stream never
+                           becomes quiet, so neither is cleared, and the stream's ``LAST_ADDR`` shows its
+                           last accepted beat instead of the last acknowledged one.
+no_bresp, regs             RREADY and BREADY high while a memory port is cleared.
+=========================  ====================================================================================
+
 Cover points
 ------------
 
