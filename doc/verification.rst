@@ -287,15 +287,15 @@ contain_mem_timeout        A memory port that stops answering: the timeout is lo
                            beat.
 contain_mod_timeout        A module that never answers a register read: SLVERR, the timeout     as above
                            logged, and the port contained with its stream.
-contain_host_reads         The host holds four reads at every memory port (pe0 and pe1 too)     corner case: containment
-                           when it breaks. Its reads end with SLVERR, the memory's later        with reads outstanding on
-                           answers reach no requester, the engines' reads are correct, and      all four memory ports
-                           the host reads every port again.
+contain_host_reads         The host holds four reads and a write at every memory port (pe0      corner case: containment
+                           and pe1 too) when it breaks. Its bursts end with SLVERR, the         with reads outstanding on
+                           memory's later answers reach no requester, the engines' bursts       all four memory ports
+                           are correct, and the host reads every port again.
 contain_pe0_reads          The same with pe0.                                                   as above
-contain_mem_reads          All three requesters hold four reads at every memory port when one   corner case, the other way
-                           port gets a read beat of an unknown ID. Reads on it end with
-                           SLVERR, reads on the others with their data, its streams are torn
-                           down, and every requester reads the port again.
+contain_mem_reads          All three requesters hold four reads and a write at every memory     corner case, the other way
+                           port when one port gets a read beat of an unknown ID. Bursts on it
+                           end with SLVERR, those on the others with their data, its streams
+                           are torn down, and every requester reads the port again.
 contain_reset_each         All fifteen ports contained one at a time in random order in         reset requirement, per port
                            mid-traffic (a malformed flit, a read or write across 4 KiB, an
                            unknown ID). In the first cycle after each clear: a module register
@@ -453,8 +453,9 @@ The tests take these readings where the specification leaves room.
   without a response. A write whose W beats were not all taken then cannot end without breaking
   AXI4, and the testbench reports it.
 * A memory response handed over in the two cycles before a memory port's fence may be caught by the
-  fence or delivered, and a burst taken while its memory port is fenced may end either way. Every
-  other response of a requester is predicted exactly.
+  fence or delivered, a burst taken while its memory port is fenced may end either way, and so
+  may a response that a fenced subordinate gives in the first cycle of its fence. Every other
+  response of a requester is predicted exactly.
 * The containment reset length and the fence are checked at the ports: the fence from the second
   cycle after the offending transfer, the clear from ``port_clear`` and ``port_rst_no``.
 

@@ -189,7 +189,7 @@ int crn_contain_expect(int requester, int write, long long burst_lo, long long b
   int sub = requester == 0 ? PortHost : PortPe0 + requester - 1;
   int want = RespOkay;
   if (contained[sub] && now >= fence_from[sub]) {
-    if (accepted < fence_from[sub]) return now < fence_from[sub] + Slack ? RespEither : RespSlverr;
+    if (accepted < fence_from[sub]) return now < fence_from[sub] + 1 ? RespEither : RespSlverr;
     if (accepted < clear_end[sub]) return -2;
   }
   for (unsigned long long g = (unsigned long long)lo / 64 * 64; g < (unsigned long long)hi; g += 64) {

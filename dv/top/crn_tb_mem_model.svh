@@ -42,6 +42,7 @@ class mem_model;
   // faults and device reset
   bit mute = 0;
   int read_extra = 0;
+  int write_extra = 0;
   int unknown_r_count = 0;
   int spurious_r_id = 8'h5e;
   bit in_reset = 0;
@@ -291,7 +292,7 @@ class mem_model;
       aw_q[0].beat++;
       if (aw_q[0].beat > aw_q[0].len) begin
         burst_t b = aw_q.pop_front();
-        b.ready = latency();
+        b.ready = latency() + (b.id < 128 ? longint'(write_extra) : 0);
         if (b_q[b.id].size() == 0) b_ids.push_back(b.id);
         b_q[b.id].push_back(b);
       end

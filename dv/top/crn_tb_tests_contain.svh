@@ -703,16 +703,24 @@ task automatic test_contain_mid(contain_fault_e fault);
            port_name(p), quiet_checks);
 endtask
 
-// reads held at every memory port
+// reads held at every memory port, and one write of each requester at every port
 task automatic contain_hold_reads(int per_port[3]);
   longint unsigned start = cycle;
   int want = 0;
-  for (int m = 0; m < M; m++) mem_h[m].read_extra = 2500;
+  for (int m = 0; m < M; m++) begin
+    mem_h[m].read_extra = 2500;
+    mem_h[m].write_extra = 2500;
+  end
   for (int r = 0; r < 3; r++) begin
     axi_h[r].max_rd = 40;
     axi_h[r].r_ready_pct = 100;
+    axi_h[r].b_ready_pct = 100;
+    axi_h[r].w_valid_pct = 100;
     for (int k = 0; k < 4 * per_port[r]; k++)
     axi_h[r].push_cmd(0, k % 8, region_of(r) + 64'h80_0000 + 64'h1000 * longint'(k), 15, 6,
+                      BurstIncr);
+    for (int k = 0; k < 4; k++)
+    axi_h[r].push_cmd(1, 8 + k, region_of(r) + 64'h88_0000 + 64'h1000 * longint'(k), 7, 6,
                       BurstIncr);
     want += 4 * per_port[r];
   end
@@ -722,17 +730,23 @@ task automatic contain_hold_reads(int per_port[3]);
     if (held == want) break;
     @(posedge clk);
   end
+  repeat (200) @(posedge clk);
   for (int m = 0; m < M; m++) begin
-    int owners[4] = '{0, 0, 0, 0};
-    for (int id = 0; id < 128; id++)
-      for (int k = 0; k < mem_h[m].r_q[id].size(); k++) owners[mem_h[m].owner_of(mem_h[m].r_q[id][k].addr)]++;
-    $display("containment: memory port %0d holds reads of the host %0d, pe0 %0d, pe1 %0d", m,
-             owners[1], owners[2], owners[3]);
+    int reads[4] = '{0, 0, 0, 0};
+    int writes[4] = '{0, 0, 0, 0};
+    for (int id = 0; id < 128; id++) begin
+      for (int k = 0; k < mem_h[m].r_q[id].size(); k++) reads[mem_h[m].owner_of(mem_h[m].r_q[id][k].addr)]++;
+      for (int k = 0; k < mem_h[m].b_q[id].size(); k++) writes[mem_h[m].owner_of(mem_h[m].b_q[id][k].addr)]++;
+    end
+    $display(
+        "containment: memory port %0d holds reads of the host %0d, pe0 %0d, pe1 %0d, writes %0d, %0d, %0d",
+        m, reads[1], reads[2], reads[3], writes[1], writes[2], writes[3]);
     for (int r = 0; r < 3; r++)
-      tb_check(owners[r+1] == per_port[r], $sformatf(
-               "memory port %0d holds %0d reads of requester %0d, expected %0d",
+      tb_check(reads[r+1] == per_port[r] && writes[r+1] == 1, $sformatf(
+               "memory port %0d holds %0d reads and %0d writes of requester %0d, expected %0d and 1",
                m,
-               owners[r+1],
+               reads[r+1],
+               writes[r+1],
                r,
                per_port[r]
                ));
@@ -762,7 +776,10 @@ task automatic test_contain_req_reads(int r);
   expect_errlog_empty("after the containment");
   // orphaned reads answered later reach no one
   repeat (3000) @(posedge clk);
-  for (int m = 0; m < M; m++) mem_h[m].read_extra = 0;
+  for (int m = 0; m < M; m++) begin
+    mem_h[m].read_extra = 0;
+    mem_h[m].write_extra = 0;
+  end
   if (r > 0) tb_check(axi_h[r].lost_at_reset == 0, $sformatf(
              "%s reset with %0d bursts still open, every open burst must complete before",
              port_name(p),
@@ -808,7 +825,10 @@ task automatic test_contain_mem_reads();
     stop_bulk(s);
   end
   repeat (3000) @(posedge clk);
-  for (int k = 0; k < M; k++) mem_h[k].read_extra = 0;
+  for (int k = 0; k < M; k++) begin
+    mem_h[k].read_extra = 0;
+    mem_h[k].write_extra = 0;
+  end
   wait_requesters(20000);
   // working again
   for (int r = 0; r < 3; r++)
