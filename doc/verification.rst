@@ -178,8 +178,10 @@ regs                  Reset values, read-back of every RW register under its fie
                       module window write with partial strobes (SLVERR, no request). The
                       per-port settings and every statistics register are read at their
                       reset values from the register table, through the offsets of the
-                      software header, and the containment and processing counters read 0
-                      after a snapshot.
+                      software header. The ``PORT_ENABLE`` patterns disable ports, which
+                      are held and then brought back. Once every port is back in service,
+                      each ``CONTAINED`` counter equals the number of clears of its port,
+                      and the processing counters read 0 after a snapshot.
 stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       target: no lost beat at 96 Gb/s;
                       port, the memory stall profile of the specification, host and           ring wrap on the trigger beat
                       processing traffic saturating every port, events at their cap. No gap
@@ -237,6 +239,12 @@ errors                Credit overflow of the response and host event classes, ev
                       beats the clear has closed the packet. A seventeenth credit from an
                       engine and two host bursts that break AXI4 rules are logged and
                       contain their ports too.
+contain_stream        A malformed flit on a port whose stream has just sent its last beats,   containment of a running
+                      with another stream running. Every beat the port accepted is written    stream
+                      and acknowledged, the port is reset once and gets ``OpPortUp``,
+                      ``STREAM_DONE`` shows a stop with an error, the stream is Stopped with
+                      its record final, an arm is ignored while its entry is disabled, and
+                      the other stream's writes and record are checked.
 mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
                       with no write, an early RLAST, each logged with cause, port and
                       detail. Memory SLVERR on reads and writes is forwarded and not logged.
@@ -250,8 +258,11 @@ reset_mid             Global reset in the middle of stream, requester, event and
                       traffic, then a register read, a host read and a bulk beat in the
                       first cycle after reset, reset values, and a full stream.
 dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandwidth that     target: 5% share, 2% isolation;
-                      eight full-rate circuits leave, over 10,000-cycle windows, with and     R10
-                      without refresh-like stalls, then pe1 withholding ready.
+                      eight full-rate circuits leave, over 10,000-cycle windows, with and     R10, S5, S6
+                      without refresh-like stalls. Then, for three windows each, pe1
+                      withholding R ready, B ready and both, and acquisition module 0
+                      withholding control credits. A phase with pe1 withholding flit
+                      credits waits for the processing egress.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -344,6 +355,7 @@ ring readout rate at 200 cycles of latency     not given                    1.00
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
+<<<<<<< HEAD
 share of the leftover bandwidth at 4:2:1 per   within 5%                    host -5.2% to +2.5%, pe0 -4.3%    dwrr
 10,000-cycle window, with and without                                       to +4.2%, pe1 -6.8% to +12.6%
 refresh-like stalls                                                         (see known issues)
@@ -360,7 +372,44 @@ and in 20,000 cycles after it                                                   
                                                                                                              contain_mem_timeout (fails
                                                                                                              on other checks, see
                                                                                                              known issues)
+=======
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -1.1% to +0.6%, pe0 -1.2%    dwrr
+10,000-cycle window, with and without                                       to +1.2%, pe1 -1.2% to +2.1%
+refresh-like stalls
+other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -0.4% to       dwrr
+while one port withholds ready or credits                                   +0.3%; B: -0.5% to +0.5%; R and
+                                                                            B: host and pe0 +15.6% to
+                                                                            +16.1%, host part of the two
+                                                                            +0.1% and +0.0%; acquisition 0
+                                                                            control credits: -0.3% to
+                                                                            +0.6%
+>>>>>>> main
 =============================================  ===========================  ===============================  ============
+
+The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run
+by hand. The earlier masters kept at most four bursts pending in one list, so reads held back by
+their outstanding limit stopped the writes too, and the switch was short of requests. With masters
+that keep both channels pending, the earlier scheduler missed by up to 10% in a window. Every tag
+was then held, mostly by bursts waiting in the queues, and a requester often had no burst at one
+port while its next bursts waited for tags. The bursts the others were served there in the
+meantime went uncharged. Charging them (see "Requester arbitration" in the specification) brought
+every window within 5%, and charging bursts without credit down to the ledger's bound took the
+worst window from 2.8% to 1.7% in the same two runs. The tag grant kept the tags in proportion to
+the weights (32, 21 and 11) and was not at fault.
+
+The isolation figure then still moved by up to 2.4%, and by up to 2.1% in runs in which no port
+withheld anything. The requesters left 0% to 4% of the leftover unused, because one memory port
+ran out of requester bursts while the others held every queued one. Bursts taken page after page
+in turn reach every port equally often, but their random lengths let the beats queued for one
+port drift away from the others', and since every tag was held, the requesters could not send more
+to the port that fell behind. The masters now pick the port with the fewest beats so far, and the
+requesters then used the leftover to within 0.5% in every window without stalls. Two changes to the
+switch that were tried against this drift, a scheduler preference for the deepest queue and a tag
+grant that favours bursts for the port with the fewest tags, did not reduce it and were not kept.
+Seeds 3 and 6 of the final test, run by hand, met both figures too (shares within 2.7%, isolation
+within 0.5%). With the final masters, the scheduler and ledger as they were before the tag wait
+joined the charge rule reached 4.2% in a window (seed 1) and missed the isolation figure with 2.3%
+(seed 2), against 2.1% and 0.6% now.
 
 Known issues
 ------------
@@ -377,9 +426,6 @@ stream_eight_flush    With every module sending flushes at its token-bucket cap 
                       its place among the bulk beats, so the beats behind it wait too. The modules model
                       an acquisition front end that cannot wait, and the testbench allows each of them 64
                       beats of backlog.
-dwrr                  Some 10,000-cycle windows miss the 5% share target, pe1 by up to 12.6% and the host by
-                      up to 5.2%, with and without refresh-like stalls. While pe1 withholds ready the host's
-                      part of the host and pe0 traffic falls by 2.6% and 3.6%.
 ====================  =========================================================================================
 
 The containment tests below fail on faults of the design that they found, each reduced to a short
@@ -438,11 +484,21 @@ The tests take these readings where the specification leaves room.
   handshake, less the time from the module sampling the request to the switch sampling the
   response.
 * The shares of the 4:2:1 target are data beats (read and write) that each requester moves at
-  the memory ports per window, against weight over the sum of weights. Each burst of a requester goes
-  to a new page, so none waits on another in flight. A requester that
-  withholds ready must not lower the throughput of either other requester by 2% or more, and the
-  host's part of the two must move by less than 2%. Their throughput rises when the withheld
-  share falls free, and that rise is not counted as a change.
+  the memory ports per window, against weight over the sum of weights times the leftover
+  bandwidth. The leftover is counted at the memory models as port cycles outside memory stalls
+  less circuit beats. Reads and writes granted before a memory stall can complete together after
+  it, so in a window with stalls that count can fall below the beats the requesters moved, and
+  the leftover is then taken as those beats.
+* Each burst of a requester goes to a new page, so none waits on another in flight. Reads and
+  writes walk separate halves of the requester's region, and each burst goes to the next page of
+  the memory port with the fewest beats of that requester so far, so every port gets the same
+  share of reads and writes. Each requester keeps reads and writes pending on both channels, and
+  the switch holds back a burst of every requester in nearly every cycle (the test requires 9,000
+  cycles of 10,000).
+* A port that withholds ready or credits must not change another requester's beats per beat of
+  leftover by 2% or more against the plain windows. Where the withheld share falls free (pe1
+  withholding both R and B), the others may gain but must not lose 2% or more, and the host's
+  part of the host and pe0 traffic must move by less than 2%.
 * A stream is armed, and stopped or flushed from a register, only while its link is quiet, so the
   model and the switch agree on the first and the last covered beat.
 * A commit cannot be decided before a read issued after its write response returns, so that read
@@ -503,12 +559,22 @@ write buffer cells of a cleared requester kept        crn_xbar_queue  cell conse
 Not covered
 -----------
 
+<<<<<<< HEAD
 The processing egress is not built, so ``pe_valid_o`` is checked to stay low and ``OpPortUp`` to
 an engine is not seen. The fence of a timeout is placed only once its entry is read from the log,
 so the monitor records what the port shows until then and checks it against the fence afterwards.
 The model follows one containment per port in a test. The containment reset length is programmed
 to 0 (acting as 1), 37 and 200 in some tests and left at 64 in the others. The register test's
 writes to ``PORT_ENABLE`` are not followed by the model. Events to the processing engines are
+=======
+Containment is covered at the top level only where the tests above break a port. The reference
+model does not follow the containment stop, so contain_stream ends the module's flow before the
+fault and does not arm the stream again. Beats arriving while the port is fenced and a new
+acquisition after the containment are covered by the unit testbench of the acquisition port
+only. The bridges, the tracker and the processing egress do not yet act on the fence and
+clear of their ports, so the requirement's corner case of containment with reads outstanding on
+all four memory ports is not covered. ``pe_valid_o`` is checked to stay low. Events to the processing engines are
+>>>>>>> main
 sent but never delivered, so their order is not checked. When the processing egress lands, a test
 will stall memory while the processing link keeps up, fill the segment buffer part way through a
 segment whose first beats a processing reader could already have taken, and check that the engine

@@ -35,6 +35,7 @@ module crn_acq_in_link #(
     input  logic                           bar_pop_i,
 
     output crn_pkg::crn_acq_stat_t stat_o,
+
     input  logic fence_i,
     input  logic clear_i,
     output logic contain_due_o,
