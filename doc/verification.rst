@@ -355,24 +355,6 @@ ring readout rate at 200 cycles of latency     not given                    1.00
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-<<<<<<< HEAD
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -5.2% to +2.5%, pe0 -4.3%    dwrr
-10,000-cycle window, with and without                                       to +4.2%, pe1 -6.8% to +12.6%
-refresh-like stalls                                                         (see known issues)
-host and pe0 while pe1 withholds ready         neither lowered by 2% or     host +12.9% and +12.4%, pe0       dwrr
-                                               more, their ratio moved by   +21.7% and +24.8%, host part of
-                                               under 2%                     the two from 0.663 to 0.646 and
-                                                                            from 0.662 to 0.638 (see known
-                                                                            issues)
-beats moved by every other requester and       changed by under 2%          requesters -0.96% to +1.44%,     contain_acq_overflow,
-stream in 20,000 cycles before a containment                                streams -0.12% to +0.08%         contain_acq_malformed,
-and in 20,000 cycles after it                                                                                contain_host_axi,
-                                                                                                             contain_pe0_axi,
-                                                                                                             contain_mod_timeout,
-                                                                                                             contain_mem_timeout (fails
-                                                                                                             on other checks, see
-                                                                                                             known issues)
-=======
 share of the leftover bandwidth at 4:2:1 per   within 5%                    host -1.1% to +0.6%, pe0 -1.2%    dwrr
 10,000-cycle window, with and without                                       to +1.2%, pe1 -1.2% to +2.1%
 refresh-like stalls
@@ -383,7 +365,14 @@ while one port withholds ready or credits                                   +0.3
                                                                             +0.1% and +0.0%; acquisition 0
                                                                             control credits: -0.3% to
                                                                             +0.6%
->>>>>>> main
+beats moved by every other requester and       changed by under 2%          requesters -0.96% to +1.44%,     contain_acq_overflow,
+stream in 20,000 cycles before a containment                                streams -0.12% to +0.08%         contain_acq_malformed,
+and in 20,000 cycles after it                                                                                contain_host_axi,
+                                                                                                             contain_pe0_axi,
+                                                                                                             contain_mod_timeout,
+                                                                                                             contain_mem_timeout (fails
+                                                                                                             on other checks, see
+                                                                                                             known issues)
 =============================================  ===========================  ===============================  ============
 
 The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run
@@ -559,22 +548,12 @@ write buffer cells of a cleared requester kept        crn_xbar_queue  cell conse
 Not covered
 -----------
 
-<<<<<<< HEAD
 The processing egress is not built, so ``pe_valid_o`` is checked to stay low and ``OpPortUp`` to
 an engine is not seen. The fence of a timeout is placed only once its entry is read from the log,
 so the monitor records what the port shows until then and checks it against the fence afterwards.
 The model follows one containment per port in a test. The containment reset length is programmed
 to 0 (acting as 1), 37 and 200 in some tests and left at 64 in the others. The register test's
 writes to ``PORT_ENABLE`` are not followed by the model. Events to the processing engines are
-=======
-Containment is covered at the top level only where the tests above break a port. The reference
-model does not follow the containment stop, so contain_stream ends the module's flow before the
-fault and does not arm the stream again. Beats arriving while the port is fenced and a new
-acquisition after the containment are covered by the unit testbench of the acquisition port
-only. The bridges, the tracker and the processing egress do not yet act on the fence and
-clear of their ports, so the requirement's corner case of containment with reads outstanding on
-all four memory ports is not covered. ``pe_valid_o`` is checked to stay low. Events to the processing engines are
->>>>>>> main
 sent but never delivered, so their order is not checked. When the processing egress lands, a test
 will stall memory while the processing link keeps up, fill the segment buffer part way through a
 segment whose first beats a processing reader could already have taken, and check that the engine
