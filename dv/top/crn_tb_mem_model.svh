@@ -52,6 +52,7 @@ class mem_model;
   longint unsigned reset_end = 0;
   longint unsigned last_r_done[256];
   longint unsigned last_b_done[256];
+  longint unsigned filler_beats = 0;
   int reads_lost = 0;
   int writes_lost = 0;
   longint unsigned unknown_r_seen = 0;
@@ -274,7 +275,10 @@ class mem_model;
       int covered = 0;
       tb_check(strobed_known(w) && !$isunknown(w.strb) && !$isunknown(w.last), $sformatf(
                "mem %0d W beat with unknown strobes or strobed data", port));
-      if (aw_q[0].id >= 128) begin
+      // a beat with no strobe writes nothing, such as a filler that finishes a burst in a fence
+      if (aw_q[0].id >= 128 && w.strb == '0) begin
+        filler_beats++;
+      end else if (aw_q[0].id >= 128) begin
         if (crn_model_circuit_write(port, aw_q[0].id, longint'(addr), w.data, w.strb, covered) != 0)
           tb_fail($sformatf("mem %0d: %s", port, crn_model_error()));
         aw_q[0].covered += covered;

@@ -23,6 +23,8 @@ int clears_seen[NumPorts];
 logic [NumPorts-1:0] clear_was = '0;
 longint unsigned quiet_checks = 0;
 bit quiet_reported[NumPorts];
+crn_mem_req_t mem_was[M];
+logic [2:0] mem_ready_was[M];
 
 // a port awaiting a timeout records when it was busy, for its fence once the log places it
 bit timeout_pending[NumPorts];
@@ -32,7 +34,7 @@ longint unsigned contain_resp_checked[3];
 
 // tests that contain ports without the model
 function automatic bit contain_unmodelled();
-  return test_name inside {"errors", "mem_errors", "mod_timeout", "no_bresp", "regs"};
+  return test_name inside {"errors", "mem_errors", "mod_timeout", "no_bresp", "regs", "contain_stream"};
 endfunction
 
 function automatic int rst_bit_of(int p);
@@ -70,9 +72,15 @@ function automatic string port_busy(int p, bit clear);
     return sub_busy(host_rsp, clear);
   end else begin
     int m = p - PortMemNum;
-    if (mem_req[m].aw_valid) return "AWVALID";
-    if (mem_req[m].w_valid) return "WVALID";
-    if (mem_req[m].ar_valid) return "ARVALID";
+    // in the fence a request shown before stays until taken, and begun or owed W bursts are finished
+    if (clear && mem_req[m].aw_valid) return "AWVALID";
+    if (clear && mem_req[m].w_valid) return "WVALID";
+    if (clear && mem_req[m].ar_valid) return "ARVALID";
+    if (mem_req[m].aw_valid && !(mem_was[m].aw_valid && !mem_ready_was[m][0])) return "a new AW request";
+    if (mem_req[m].ar_valid && !(mem_was[m].ar_valid && !mem_ready_was[m][2])) return "a new AR request";
+    if (mem_req[m].w_valid && !(mem_was[m].w_valid && !mem_ready_was[m][1]) &&
+        mem_h[m].aw_q.size() == 0 && mem_h[m].w_hold.size() == 0)
+      return "a W beat of a burst neither begun nor owed";
     if (clear && mem_req[m].b_ready && mem_req[m].r_ready) return "RREADY and BREADY";
     if (clear && mem_req[m].b_ready) return "BREADY";
     if (clear && mem_req[m].r_ready) return "RREADY";
@@ -140,6 +148,10 @@ always @(posedge clk) begin
       end
     end
     clear_was = clear_now;
+    for (int m = 0; m < M; m++) begin
+      mem_was[m] = mem_req[m];
+      mem_ready_was[m] = {mem_rsp[m].ar_ready, mem_rsp[m].w_ready, mem_rsp[m].aw_ready};
+    end
   end
 end
 
@@ -523,6 +535,23 @@ function automatic void contain_tear_down(int m);
   end
 endfunction
 
+// requesters done, with what each still holds printed when one is not
+task automatic contain_wait_requesters(longint unsigned timeout);
+  wait_requesters(timeout);
+  for (int r = 0; r < 3; r++)
+  if (!axi_h[r].idle()) begin
+    $display("requester %0d: %0d reads and %0d writes open, %0d W bursts to send", r,
+             axi_h[r].rd_out.size(), axi_h[r].wr_out.size(), axi_h[r].w_q.size());
+    foreach (axi_h[r].rd_out[i])
+      $display("  read id %0d at %h accepted in cycle %0d, %0d beats of %0d", axi_h[r].rd_out[i].id,
+               axi_h[r].rd_out[i].addr, axi_h[r].rd_out[i].accepted, axi_h[r].rd_out[i].beat,
+               axi_h[r].rd_out[i].len + 1);
+    foreach (axi_h[r].wr_out[i])
+      $display("  write id %0d at %h accepted in cycle %0d, data sent %0d", axi_h[r].wr_out[i].id,
+               axi_h[r].wr_out[i].addr, axi_h[r].wr_out[i].accepted, axi_h[r].wr_out[i].w_done);
+  end
+endtask
+
 // stop and check the other streams
 task automatic contain_stop_streams(int mask);
   for (int s = 0; s < A; s++) if (mask[s]) stop_bulk(s);
@@ -696,7 +725,7 @@ task automatic test_contain_mid(contain_fault_e fault);
              "pe0 reset with %0d bursts still open, every open burst must complete before",
              axi_h[1].lost_at_reset));
   contain_feed_stop();
-  wait_requesters(40000);
+  contain_wait_requesters(40000);
   contain_stop_streams(8'hff & ~str_skip);
   contain_verify();
   $display("%s: %s contained, %0d port cycles checked quiet while fenced or cleared", label,
@@ -958,7 +987,7 @@ task automatic test_contain_reset_each();
     contain_check_acq_stream(s);
   end
   contain_feed_stop();
-  wait_requesters(40000);
+  contain_wait_requesters(40000);
   contain_verify();
   $display("contain_reset_each: fifteen ports contained in the order %p", order);
 endtask
@@ -1025,7 +1054,7 @@ task automatic test_contain_second_break();
   join_none
   repeat (3000) @(posedge clk);
   contain_feed_stop();
-  wait_requesters(40000);
+  contain_wait_requesters(40000);
   contain_stop_streams(8'hff & ~(8'h3 << (2 * m)) & ~(8'h1 << a));
   contain_verify();
 endtask
@@ -1078,6 +1107,8 @@ task automatic test_contain_barrier_wait();
     while (acq_h[t].ctl_q.size() > 0) @(posedge clk);
     repeat (30) @(posedge clk);
     contain_break_mem(m, 0, at);
+    $display("contain_barrier_wait: %s stalled from cycle %0d, broken in cycle %0d", port_name(
+             PortMemNum + m), mem_h[m].stalls[$].start, at);
     contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at), "unknown write response ID");
     contain_wait_sequence(PortMemNum + m);
     for (int k = 0; k < A; k++)
@@ -1089,7 +1120,7 @@ task automatic test_contain_barrier_wait();
     end
   end
   contain_feed_stop();
-  wait_requesters(40000);
+  contain_wait_requesters(40000);
   begin
     int healthy = 8'hff & ~(8'h1 << s);
     for (int k = 0; k < A; k++) if (rings[k].port == m && t >= 0) healthy[k] = 0;
@@ -1147,7 +1178,7 @@ task automatic test_contain_acq_after_mem(bit together);
   contain_check_credits(a);
   for (int s = 0; s < A; s++) if (rings[s].port == m) stop_bulk(s);
   contain_feed_stop();
-  wait_requesters(40000);
+  contain_wait_requesters(40000);
   contain_stop_streams(8'hff & ~(8'h3 << (2 * m)));
   contain_verify();
 endtask
@@ -1207,7 +1238,7 @@ task automatic test_contain_port_enable();
   for (int k = 0; k < 4; k++)
     axi_h[2].push_cmd(0, k, region_of(2) + 64'hd0_0000 + 64'h1000 * longint'(k), 15, 6, BurstIncr);
   contain_feed_stop();
-  wait_requesters(40000);
+  contain_wait_requesters(40000);
   contain_stop_streams(8'hff & ~(8'h1 << a));
   contain_verify();
   $display("contain_port_enable: %s and pe1 held from enable write to cycle %0d", port_name(a),
