@@ -153,8 +153,10 @@ error log                               one entry per break, with cause, port, d
 A monitor checks in every cycle of a fence or clear that the port is quiet: no credit pulse and no
 control word on an acquisition port, no address ready and no flit on a host or engine port, which
 may still take the W beats of its open writes and end its open bursts in the fence but shows no
-ready and no response in the clear, and no request on a memory
-port, whose RREADY and BREADY stay high in the fence and low in the clear. It also checks that each reset output equals the clear of its port in every cycle, and that
+ready and no response in the clear, and on a memory port no new request in the fence, where a
+request already shown may wait for its handshake and the W beats of bursts begun or owed are
+finished, and no request at all in the clear, with RREADY and BREADY high in the fence and low in
+the clear. A W beat without strobes writes nothing and is not compared with the model. It also checks that each reset output equals the clear of its port in every cycle, and that
 a host or engine subordinate shows no ready in the first cycle after its clear.
 
 Requester reads are checked byte by byte against a reference of the global address space, updated
