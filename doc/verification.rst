@@ -420,25 +420,18 @@ stream_eight_flush    With every module sending flushes at its token-bucket cap 
 ====================  =========================================================================================
 
 The containment tests below fail on faults of the design that they found, each reduced to a short
-case. The monitor of the fence and clear also fails no_bresp and regs, which contain a memory port.
+case.
 
 =========================  ====================================================================================
 Test                       Issue
 =========================  ====================================================================================
-contain_mem_timeout        A failed memory port keeps RREADY and BREADY high in its clear. With an AW waiting
-                           for ready at the fence, AWVALID and WVALID fall without a handshake.
-contain_mem_reads          RREADY and BREADY high in the memory port's clear.
-contain_second_break       RREADY and BREADY high in the memory port's clear.
-contain_barrier_wait       The fence of a stalled memory port withdraws a waiting AWVALID and WVALID, and the
-                           assertions circuit_held of the scheduler and grant_needs_burst of the memory
-                           bridge fire. RREADY and BREADY high in the clear.
-contain_reset_each         An acquisition port whose stream was torn down with its memory port never becomes
-                           quiet, so the sequencer serves no later port.
-contain_acq_after_mem      The same, alone: the acquisition port is never cleared.
-contain_acq_with_mem       An acquisition port broken a few cycles before the memory port of its stream never
-                           becomes quiet, so neither is cleared, and the stream's ``LAST_ADDR`` shows its
-                           last accepted beat instead of the last acknowledged one.
-no_bresp, regs             RREADY and BREADY high while a memory port is cleared.
+contain_barrier_wait       After a memory port fails in a stall, the assertions issue_only_when_valid and
+                           drop_not_issued of the stream's descriptor queue and issue_for_this_port and
+                           issue_data_within of the memory bridge fire, and four writes of pe1, two of them
+                           on healthy ports, never get a response.
+contain_acq_with_mem       A stream that is stopping under its acquisition port's containment when its memory
+                           port fails shows its last accepted beat in ``LAST_ADDR`` instead of the last beat
+                           the memory port acknowledged.
 =========================  ====================================================================================
 
 Cover points
