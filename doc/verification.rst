@@ -372,9 +372,7 @@ stream in 20,000 cycles before a containment                                stre
 and in 20,000 cycles after it                                                                                contain_host_axi,
                                                                                                              contain_pe0_axi,
                                                                                                              contain_mod_timeout,
-                                                                                                             contain_mem_timeout (fails
-                                                                                                             on other checks, see
-                                                                                                             known issues)
+                                                                                                             contain_mem_timeout
 =============================================  ===========================  ===============================  ============
 
 The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run
