@@ -885,13 +885,6 @@ task automatic test_contain_reset_each();
   contain_requesters(3'b111);
   for (int p = 0; p < NumPorts; p++) order.push_back(p);
   order.shuffle();
-  // +mem_last: the memory ports after the others, so no stream is torn down before its own port
-  if ($test$plusargs("mem_last")) begin
-    int rest[$];
-    foreach (order[i]) if (order[i] < PortMemNum) rest.push_back(order[i]);
-    foreach (order[i]) if (order[i] >= PortMemNum) rest.push_back(order[i]);
-    order = rest;
-  end
   repeat (2000) @(posedge clk);
   foreach (order[i]) begin
     int p = order[i];
