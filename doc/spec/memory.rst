@@ -227,8 +227,10 @@ The held requests and the finishing W beats follow the AXI4 rule that a valid st
 its payload until the handshake. They do not delay ``quiet_o``, so a memory that has stopped
 taking them cannot hold up the containment. Whatever is still held toward the memory when the
 clear begins is discarded, which is legal because the memory controller is reset with the clear
-(``port_rst_no``). The filler beats write no byte, and the writes they finish are completed with
-error or belong to a torn-down circuit, so their data is never relied on.
+(``port_rst_no``). The beats that finish a burst write no byte instead of carrying the burst's
+own data, because the W queue drains the stream units and the write buffer at their own pace and
+must not wait for the memory. The writes they finish are completed with error or belong to a
+torn-down circuit, so their contents are never relied on.
 
 During every cycle of the clear the manager port is quiet: ``AWVALID``, ``WVALID``, ``ARVALID``,
 ``RREADY`` and ``BREADY`` are low. The bridge's queues toward the memory, its count of W beats
@@ -274,8 +276,9 @@ second fence cycle, that every grant is reported dropped with its tag and length
 data is taken, that the beats owed by the streams are taken, and that ``quiet_o`` rises and stays
 high. After the clear it checks that nothing is pending, then runs circuit and requester traffic
 with every check of the unit test. A fenced requester's grants on a working port are checked the
-same way. A circuit burst held on offer through the fence is not produced by the unit test and is
-exercised only at the top level.
+same way. Before each fence that follows a stall, a circuit burst is left on offer behind a full W
+queue, and the test checks that it stays shown through the fence and that its grant, once taken,
+is issued to its stream.
 
 Ordering
 ~~~~~~~~
