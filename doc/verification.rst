@@ -486,10 +486,8 @@ The tests take these readings where the specification leaves room.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
 * The depth of the host event store behind ``EVENT_COUNT`` is 16, as the register table gives.
-* The open bursts of a fenced host or engine subordinate end with SLVERR, as the requirements and
-  "Containment sequence" give, although the requester bridge's "Fence and clear" retires them
-  without a response. A write whose W beats were not all taken then cannot end without breaking
-  AXI4, and the testbench reports it.
+* A write response of a fenced subordinate that comes before the burst's last W beat breaks AXI4
+  and is reported, whatever its response code.
 * A memory response handed over in the two cycles before a memory port's fence may be caught by the
   fence or delivered, a burst taken while its memory port is fenced may end either way, and so
   may a response that a fenced subordinate gives in the first cycle of its fence. Every other
