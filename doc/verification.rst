@@ -545,7 +545,7 @@ The processing egress is not built, so ``pe_valid_o`` is checked to stay low and
 an engine is not seen. The fence of a timeout is placed only once its entry is read from the log,
 so the monitor records what the port shows until then and checks it against the fence afterwards.
 The model follows one containment per port in a test. The containment reset length is programmed
-to 0 (acting as 1), 37 and 200 in some tests and left at 64 in the others. The register test's
+to 0 (acting as 1), 37, 48 and 200 in some tests and left at 64 in the others. The register test's
 writes to ``PORT_ENABLE`` are not followed by the model. Events to the processing engines are
 sent but never delivered, so their order is not checked. When the processing egress lands, a test
 will stall memory while the processing link keeps up, fill the segment buffer part way through a
