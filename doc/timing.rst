@@ -68,29 +68,45 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 4
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 18,183
-     - 3,837
-     - 49
-     - 25
-     - ``commit_entry_i[521]`` to ``request_ring_ok_q[4]``
-     - 9
+     - 21,603
+     - 4,519
+     - 16
+     - 47
+     - ``commit_i[1]`` to ``ctx_q[90]``
+     - 3
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 150,925
-     - 37,902
-     - 29
-     - 29
-     - ``u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[35]``
-     - 39
+     - 160,916
+     - 39,312
+     - 26
+     - -20
+     - ``u_queue.gen_req[2].gen_voq[1].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[46]``
+     - 18
      - ``make synth UNIT=crn_xbar``
-   * - crn_xbar_sched
-     - 713
-     - 119
-     - 27
-     - 60
-     - ``round_i`` to ``grant_o[0]``
+   * - crn_xbar_pe
+     - 4,519
+     - 705
+     - 0
+     - 6
+     - ``ctx_i[15]`` to ``beat_pop_o[4]``
      - 1
+     - ``make synth UNIT=crn_xbar_pe``
+   * - crn_xbar_sched
+     - 844
+     - 149
+     - 13
+     - 48
+     - ``round_i`` to ``grant_o[0]``
+     - 0
      - ``make synth UNIT=crn_xbar_sched``
+   * - crn_xbar_ledger
+     - 1,731
+     - 244
+     - 3
+     - 0
+     - ``backlog_i[0]`` to ``credit_q[2][5]``
+     - 0
+     - ``make synth UNIT=crn_xbar_ledger``
    * - crn_xbar_queue
      - 144,463
      - 37,382
@@ -132,11 +148,11 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 2
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 16,192
-     - 4,177
-     - 30
-     - 75
-     - ``slot_stream_q[1]`` to ``slot_ok_q[0]``
+     - 32,796
+     - 7,681
+     - 10
+     - 14
+     - ``head_covered_q[320]`` to ``write_error_cover_q[5]``
      - 2
      - ``make synth UNIT=crn_order``
    * - crn_contain
@@ -180,24 +196,43 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 930,844
-     - 233,255
-     - 33
-     - 33
-     - ``g_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_stream_q[1]`` to ``u_order.slot_ok_q[4]``
-     - 177
+     - 1,126,589
+     - 271,303
+     - -13
+     - -118
+     - ``u_circuit.last_pick_q[1]`` to ``u_circuit.ctx_q[105]``
+     - 128
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit meets the clock on its own, also with 100 ps held back, and so does the whole design. The
-whole-design row was measured on the design after the ring end check and the burst length subtract
-were shortened; before that change the whole design missed the clock by 93 ps on those two paths.
-The row is that of the design with the statistics counters, and its held-back build ended on a
-memory bridge's descriptor register to its burst length register. The statistics counters added
-12,044 registers to the whole design.
+unit meets the clock on its own, and the whole design misses it by 13 ps (see `Open paths`_). With
+100 ps held back, every unit meets it except ``crn_xbar``, which misses by 20 ps on the path from the
+port ``sw_cfg_i`` (the weights) to the port ``grant_o`` of a memory-port scheduler. That path has
+40% of the period between the two port delays of the constraints, and in the whole design both
+its ends are registers. It runs through the memory-port schedulers only, and the held-back build
+of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
+``crn_acq_in``, ``crn_circuit``, ``crn_order`` and ``crn_switch`` were measured on the design with
+the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
+and ``crn_xbar_pe`` on the design with the processing egress but without containment. The other
+rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
+two paths (see `Fixed paths`_). The rows of ``crn_xbar_sched`` and ``crn_xbar_ledger`` were measured after the
+ledger began to read ``QUANTUM``; the ledger forms its 8-by-8 products in a register stage of
+their own.
 ``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
 64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
 memory and under five minutes of processor time for one build.
+
+Open paths
+----------
+
+The whole design misses 2222 ps on the admission path of ``crn_circuit``. It starts at the
+round-robin pointer of the waiting commits, selects the picked stream's entry and the contexts of
+its memory and processing ports, adds and compares their slot counts, and writes the admitted
+context into the table in the same cycle. Builds of the merged design differ by up to 150 ps on the
+paths into the context table. One build met the clock by 1 ps with the fence of a memory port on
+the pick of that path, and missed by 149 ps after a change that left the logic the same, and the
+fence was then taken off the pick. The path is to be cut by deciding the picked commit one cycle
+after the pick.
 
 Fixed paths
 -----------

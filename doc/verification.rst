@@ -50,7 +50,8 @@ memory controller          4      AXI4 subordinate over a sparse byte memory. Ra
                                   (even in a stall), a wrong RLAST and extra read latency. Checks the
                                   AXI4 rules of the manager side and the memory burst format of the
                                   specification. On its bit of ``port_rst_no`` it forgets every burst
-                                  and fault and keeps its contents.
+                                  and fault and keeps its contents. Pages chosen by a test are
+                                  answered with SLVERR or DECERR and not written.
 AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
                                   aligned and unaligned, with random strobes, IDs and ready. A burst
                                   that overlaps one in flight waits, except writes of the same ID,
@@ -64,9 +65,16 @@ AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED
 register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
-processing sink            2      Checks that ``pe_valid_o`` stays low and can withhold credits.
-                                  Advertises its credits again after its ``port_rst_no`` bit.
+processing sink            2      Takes every flit and returns its credit at once, or withholds
+                                  credits. Counts the beats of completed packets, aborts, gap events
+                                  and other messages, and checks that the delivered beats of each
+                                  stream come in send order. It does not check the rest of the
+                                  processing link rules. Advertises its credits again after its
+                                  ``port_rst_no`` bit.
 cover monitor              1      Cover groups over the switch's ports.
+statistics monitor         1      Counts the events of every statistics counter at the switch's
+                                  ports and keeps the counters, periods and captures that the
+                                  switch must show (see `Statistics`_).
 =========================  =====  ========================================================================
 
 Every bulk beat describes itself: its first word is the module's send number, the second holds a
@@ -94,7 +102,10 @@ Which segments are dropped depends on timing, so the model takes the drops from 
 and checks them as above. A stream moved to another memory port is followed in the same way: its
 first write on the new port must start a segment accepted after the commit, and from that beat on
 the new port holds the stream's writes. The writes and write responses of each port are checked
-in order. Every write response of a circuit acknowledges the beats that its burst covered.
+in order. Every write response of a circuit acknowledges the beats that its burst covered. A
+response with SLVERR or DECERR also marks the stream at the first beat of its burst, and the model
+then expects the error bit on every completion whose covered count is above the lowest mark since
+the stream was armed, and on no other.
 
 The invariants below are checked in every test.
 
@@ -165,6 +176,84 @@ by each write when its response returns, with the address map of the specificati
 predicted for them. Lines of dropped segments are not checked on readback, and the readback
 reports how many it skipped.
 
+Statistics
+----------
+
+The statistics monitor watches the switch's ports and counts, for each of the 205 statistics
+registers, the events that the tables of the specification define, each in its counting cycle. It
+sees a snapshot in the cycle S in which the write's ``BVALID`` is first high, captures the counts of
+the selected groups with counting cycles before S, and clears them when bit 8 is strobed and set.
+The tests read the registers of the captured groups, and mostly all 205, right after each snapshot
+and compare them with the capture. Registers of groups that were not selected must read what they
+read before.
+
+Where the event is seen at a port, the count is predicted exactly in every period. Where the event
+happens inside the switch, the monitor keeps a lower and an upper bound from what the ports show,
+and the value read for a period must lie between them. At the end of a test, with every queue
+empty, the sum of the periods must equal the total that the specification gives.
+
+=====================================  ==========  ===============================================================
+Counters                               Check       Prediction
+=====================================  ==========  ===============================================================
+acquisition ``BULK_BEATS``,            exact       The credit counts and rules of "Checks" are applied to every
+``PACKETS``, ``CTL_*``,                            flit and credit pulse at the link, counted in cycle t+2.
+``PREEMPTIONS``, ``NO_CREDIT``                     ``CTL_RESP`` takes the response FIFO to have room, which holds
+                                                   because the modules answer only requests. A break in cycle t
+                                                   fences the port from cycle t+2, and its flits are not counted
+                                                   until the port's reset output rises again.
+acquisition ``SEG_DROPS``,             bound       Counted at the stream stage. The lower bound counts the gap
+``GAP_RECORDS``, ``GAP_BEATS``                     records written to memory before S, the upper bound the dropped
+                                                   beats, records and segments of all gap records whose beats
+                                                   arrived on the link before S. The sums must equal
+                                                   ``GAP_COUNT``, ``DROP_COUNT`` and the segments that the records
+                                                   cover.
+every memory port counter              exact       Handshakes at the port. The owner of a tag is known from the
+                                                   address, because each requester uses its own region.
+requester counters but ``TAG_WAIT``    exact       Handshakes at the subordinate, bridge answers included.
+``TAG_WAIT``                           bound       ``tag_req_o`` and ``tag_gnt_i`` are internal. A cycle can count
+                                                   only while a memory burst of an accepted burst, cut as the
+                                                   specification gives, has not yet appeared at memory. For pe1 in
+                                                   the tag phase a cycle must count while all 64 tags are held by
+                                                   bursts in flight at the memory, none of them pe1's, and a read
+                                                   of pe1 accepted 16 or more cycles before waits.
+processing counters                    exact       Flits on ``pe_valid_o``. The egress is not built, so they are 0.
+``MESSAGES``                           bound       The take from a class FIFO is internal. A module's count lies
+                                                   between its paced credits returned (less those of malformed
+                                                   flits) plus its answered register accesses, and its ``CTL_*``
+                                                   counts. The host's lies between the requests seen on the
+                                                   control links and the window accesses, the ordering unit's
+                                                   between the completions seen and the barriers sent, and the
+                                                   containment unit's is the notices seen. At the end the sums
+                                                   must equal the ``CTL_*`` totals, the requests, the completions
+                                                   and the notices.
+module ``HOLD``                        bound       ``pace_req_o`` and the bucket are internal. A cycle can count
+                                                   only if a paced credit is outstanding and no paced credit pulse
+                                                   follows, since a token would have been granted. It must count
+                                                   if a host event credit is owed, its flit 42 or more cycles old
+                                                   while the host event store had room, and no pulse follows.
+host ``HOLD``                          bound       A cycle can count from the address handshake of a window access
+                                                   to 3 cycles before its request is on the control link, and must
+                                                   count from 3 cycles after the handshake to 8 cycles before.
+ordering and containment ``HOLD``      exact       Always 0.
+``CONTAINED``                          exact or    An acquisition port's sequence is counted when its fence rises,
+                                       bound       in cycle t+2 for a break in cycle t that the monitor finds on
+                                                   the link itself, so it is predicted exactly. The breaks of the
+                                                   other ports are not followed, and their counts are bounded by
+                                                   the port resets seen. The sums must equal the port resets.
+=====================================  ==========  ===============================================================
+
+After a port's clear its ``NO_CREDIT`` counts the bulk credits as after the global reset, from the
+credits that the port advertises again, and the cycles of the clear count, because the port then
+holds no credit. A contained port's ``MESSAGES`` may fall short of its ``CTL_*`` counts by the
+messages that its clear dropped, at most the 18 entries of its class FIFOs. Events to an engine stay
+in their class FIFO while the processing egress is not built. The network takes one of them per
+engine into its output register, where it is counted in ``MESSAGES``, so the final sums allow one
+counted and undelivered event per engine. Error counts are checked at saturation (``0xffff``) for
+``READ_ERRORS`` and the requester ``ERRORS``. A count that wraps (2^32 events) or a cycle count that
+saturates (2^32 cycles) is out of reach of a simulation and is not checked. The monitor also checks
+the answer time of every read of a switch, stream or statistics register (2 and 3 cycles after the
+address handshake).
+
 Tests
 -----
 
@@ -180,17 +269,31 @@ regs                  Reset values, read-back of every RW register under its fie
                       module window write with partial strobes (SLVERR, no request). The
                       per-port settings and every statistics register are read at their
                       reset values from the register table, through the offsets of the
-                      software header. The ``PORT_ENABLE`` patterns disable ports, which
-                      are held and then brought back. Once every port is back in service,
-                      each ``CONTAINED`` counter equals the number of clears of its port,
-                      and the processing counters read 0 after a snapshot.
+                      software header. The ``PORT_ENABLE`` patterns disable ports, which are
+                      held and then brought back. Once every port is back in service, each
+                      ``CONTAINED`` counter equals the number of clears of its port, and the
+                      processing counters read 0 after a snapshot. ``STATS_SNAPSHOT`` reads
+                      0 after a write, writes to the counters are ignored, and every other
+                      word of the statistics block gets SLVERR. Each module's
+                      ``BUCKET_ACQn`` is set to its own rate (16 to 58 cycles per token,
+                      depth 1) while every module sends flushes, and its barrier credits
+                      over 3,000 cycles must match its own rate within 2.
 stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per memory       target: no lost beat at 96 Gb/s;
                       port, the memory stall profile of the specification, host and           ring wrap on the trigger beat
                       processing traffic saturating every port, events at their cap. No gap
                       record is accepted. Each trigger beat falls on the ring's last
                       address.
-stream_eight_flush    The same with every module also sending flushes at its token-bucket     target: control at its cap
-                      cap, sharing the bucket with its events.
+stream_eight_flush    The stream target. The same streams, with the host and both engines     target: no lost beat at 96 Gb/s
+                      keeping 32 reads and 32 writes outstanding over every port, every       with saturating arbitrated
+                      module sending host events and flushes at its token-bucket cap, and     traffic, control at its cap and
+                      module register accesses from the host back to back. Each memory        1 us stalls
+                      port must move at least 0.95 read and write beats per unstalled
+                      cycle. The register port serves one access at a time, so the host
+                      reaches one module access in about 26 cycles, below the one in 20 of
+                      its bucket. Every written beat is checked by the model, every flush
+                      must complete without error, and the module backlog stays under 64
+                      beats. Prints the beats checked, the stalls applied and the flushes
+                      completed.
 stall_phase           One circuit per memory port. Stalls of 450 and 585 cycles started at    R1
                       every fourth beat of a segment (seed 1) or at every beat (seed 2,
                       ``+phase_step=1``), and a 450-cycle stall followed by a refresh-like
@@ -200,8 +303,21 @@ long_stall            A stall longer than the buffer absorbs. Gap records checke
                       port unaffected.
 flush_lap             Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
                       the link and from a register.
+flush_backup          One stream at 96 Gb/s whose module sends flushes at its token-bucket    open barriers
+                      cap through a 1 us stall. At the end of the stall exactly ten flushes
+                      are open, the module has waited for barrier credits, the bulk link
+                      kept its rate through the stall, and the module's backlog stayed
+                      under 64 beats. After the stream is stopped and checked, it is armed
+                      again and its flushes back up behind a stall with the bulk lane
+                      quiet. One more flush sent without a credit is logged as a credit
+                      overflow of the barrier class and contains the port, and the open
+                      flushes and the containment stop complete with an error in
+                      ``STREAM_DONE`` and send no message.
 no_bresp              The memory never answers one circuit's writes. The timeout is logged    R5
-                      and the pending stop does not complete as a success.
+                      as the only entry, the pending stop does not complete as a success,
+                      and the memory port is contained as in mem_errors. The stream is
+                      Stopped with its record final and ``LAST_ADDR`` 0, as no write was
+                      acknowledged.
 preempt               Control flits of three classes at every beat position of packets of 1,  corner cases: a control flit
                       2, 3, 5, 16, 63 and 64 beats sent at link rate, a response inside a     preempting the last beat; a stop
                       packet, and a stop inside a packet in the middle of a segment.          while a segment is split
@@ -247,11 +363,29 @@ contain_stream        A malformed flit on a port whose stream has just sent its 
                       ``STREAM_DONE`` shows a stop with an error, the stream is Stopped with
                       its record final, an arm is ignored while its entry is disabled, and
                       the other stream's writes and record are checked.
-mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks
-                      with no write, an early RLAST, each logged with cause, port and
-                      detail. Memory SLVERR on reads and writes is forwarded and not logged.
-                      Each break contains the memory port, whose controller model is reset
-                      with it.
+mem_errors            Write responses with an ID outside the switch's space and for a tag     memory port checks,
+                      with no write, RLAST set on beat 0 and on beat 2 of a 4-beat read, and  containment of a memory port
+                      RLAST clear on its last beat, each logged with cause, port, detail
+                      (the memory ID) and the cycle of the response, and the beats after an
+                      early RLAST as unknown ID. Each break contains the memory port. The
+                      fence rises two cycles after the error and no request or W beat leaves
+                      while it is high. ``port_rst_no`` falls once, for exactly
+                      ``CONTAIN_RESET`` cycles (64, and 23 once) together with the clear,
+                      and the memory model is reset with it. A host read and write held by
+                      the memory at the break, and a read that arrives during the fence,
+                      complete once with SLVERR. A read with an early RLAST gets the beats
+                      up to it with the data from memory and SLVERR for the rest, and one
+                      whose last beat lacks RLAST completes normally. A write and a read
+                      then succeed on the port. Memory SLVERR on reads and writes is
+                      forwarded, not logged and contains nothing. The memory model stores a
+                      write that it answers with SLVERR, so the reference takes that write
+                      too.
+circuit_errors        One stream with flushes at the control cap. One circuit write gets      error responses to circuit
+                      SLVERR, and after a new arm one gets DECERR. The model predicts the     writes
+                      error bit of every completion message from the covered counts, and
+                      the stop that ends each round must set the error bit of
+                      ``STREAM_DONE`` with the trigger record final. A third round after
+                      another arm has no failed completion.
 mod_timeout           A module that never answers and one that answers late: SLVERR after     module timeout
                       ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
                       late answer is lost with the module's reset. Accesses after the
@@ -265,6 +399,55 @@ dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandw
                       withholding R ready, B ready and both, and acquisition module 0
                       withholding control credits. A phase with pe1 withholding flit
                       credits waits for the processing egress.
+dwrr_quantum          ``WEIGHTS`` at 1:1:2 and ``QUANTUM`` at 32 written and read back        register-set weights and
+                      before the traffic starts, then the dwrr traffic for two windows,       quantum
+                      each share checked against the new weights.
+stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
+                      rate on an idle port, engine events held by the absent egress, a        and clear
+                      memory stall that drops segments while one stream takes a change at
+                      every segment boundary, so its queue of segments and runs fills and
+                      its link is held back, host and engine bursts with memory SLVERR and
+                      DECERR pages and bursts above ``MEM_TOP``, module events at slow
+                      bucket rates, module flushes, module register accesses with a stretch
+                      of slow host bucket, then a tag phase in which pe1 waits for a tag. No
+                      port breaks a rule, so nothing is contained. Snapshots every 800 to
+                      2,000 cycles under load: all groups with clear, some groups, no clear,
+                      the clear bit in an unstrobed byte, no group strobed, two captures
+                      back to back, a clear of no group and captures with a statistics read
+                      offered alongside at every offset, each followed by a read of all 205
+                      registers. Every counter as in `Statistics`_, and every accepted burst
+                      became the memory bursts of the specification.
+stats_reset           Bulk, events and requester traffic, snapshots, then a global reset in   reset requirement for the
+                      mid-traffic, a statistics read and a bulk beat in the first cycle       statistics
+                      after it, every register at 0, and traffic and snapshots again,
+                      counted from cycle 0 after the reset.
+stats_saturate        The host reads SLVERR pages on memory ports 1 to 3 and both engines on  error count kind (E)
+                      port 0 until the host ``ERRORS`` and that port's ``READ_ERRORS`` pass
+                      65,536. Both must read ``0xffff`` while the other counts go on.
+stats_contain         A stream and bulk on two idle ports, with host and engine traffic. A    containment counters,
+                      flit inside a packet contains port 6, then port 7, then port 6 again:   ``CONTAIN_RESET``
+                      a control flit of class 5, a bulk beat of class 1 and a host event
+                      with a stop opcode, the last two on a credit. ``CONTAIN_RESET`` is 64
+                      cycles, then 37, then 64, and the port's reset output must be low for
+                      exactly that many cycles. The containment and acquisition groups are
+                      captured during the fence and the clear, and every group after the
+                      bring-up. Every counter as in `Statistics`_, exactly for the contained
+                      ports' links up to the fence and from the bring-up, and ``CONTAINED``
+                      adding up to the port resets seen.
+pe_copy               Three streams at 96 Gb/s copied to the engines, two of them to pe0,     processing copy, S3
+                      engines returning credits at once. Every accepted beat reaches its
+                      engine once and in order in completed packets, with no abort and no
+                      gap event, and the rings read back.
+pe_withhold           The same with pe0 withholding its credits for 3,000 cycles and every    processing copy best effort,
+                      module sending 40 events to each engine. pe1 gets every beat of its     events to the engines
+                      stream and no gap event, pe0 gets gap events and its delivered beats
+                      in order, every event reaches its engine once and in order per
+                      module, and the rings read back.
+pe_reconfig           Two copies fill pe0, a third is refused (``RejPortCircuits``) and       processing admission and
+                      accepted for pe1. A running copy is moved from pe0 to pe1 and then     hand-over
+                      disabled through the registers. The copy must move and end at segment
+                      boundaries, the two engines together get every beat up to its end
+                      once and in order, and the other copy and the rings are untouched.
 ====================  ======================================================================  ================================
 
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
@@ -347,8 +530,9 @@ switch cycles of a module register access,     24 cycles plus module time   12 c
 idle and under full bulk and event load
 trigger delivery                               8 cycles, same cycle at      8 cycles at every port, 38        trigger
                                                every port                   triggers
-beats lost, eight streams at 96 Gb/s with the  none                         none                              stream_eight
-stall profile and saturating requesters
+beats lost, eight streams at 96 Gb/s with the  none                         none in 130,080 beats checked     stream_eight_flush
+stall profile, saturating requesters and                                    per run, 64 stalls, 12,944 and
+control at its cap                                                          12,991 flushes completed
 beats lost, stalls of 450 cycles at every      none                         none in 66 stalls                 stall_phase
 phase of a segment (seed 2)
 beats lost, stalls of 585 cycles at every      none                         none in 66 stalls, at most 248    stall_phase
@@ -367,6 +551,8 @@ while one port withholds ready or credits                                   +0.3
                                                                             +0.1% and +0.0%; acquisition 0
                                                                             control credits: -0.3% to
                                                                             +0.6%
+share of the leftover bandwidth at 1:1:2 and   within 5%                    host -0.5% to +1.4%, pe0 -1.4%    dwrr_quantum
+``QUANTUM`` 32 per 10,000-cycle window                                      to +1.8%, pe1 -1.6% to +1.0%
 beats moved by every other requester and       changed by under 2%          requesters -0.96% to +1.44%,     contain_acq_overflow,
 stream in 20,000 cycles before a containment                                streams -0.12% to +0.08%         contain_acq_malformed,
 and in 20,000 cycles after it                                                                                contain_host_axi,
@@ -403,19 +589,7 @@ joined the charge rule reached 4.2% in a window (seed 1) and missed the isolatio
 Known issues
 ------------
 
-These tests fail and are listed in ``dv/known_issues.list``, so they do not fail ``make test``.
-
-====================  =========================================================================================
-Test                  Issue
-====================  =========================================================================================
-stream_eight_flush    With every module sending flushes at its token-bucket cap beside its events, the
-                      acquisition ports hold the bulk links back, and the modules' backlog passes 64 beats
-                      eight times per module in the first 5,000 cycles, during the 1 us stall and outside
-                      it. A flush that cannot enter the ordering unit's queue of four per stream waits in
-                      its place among the bulk beats, so the beats behind it wait too. The modules model
-                      an acquisition front end that cannot wait, and the testbench allows each of them 64
-                      beats of backlog.
-====================  =========================================================================================
+No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
 
 The containment tests below fail on faults of the design that they found, each reduced to a short
 case.
@@ -494,6 +668,23 @@ The tests take these readings where the specification leaves room.
   response of a requester is predicted exactly.
 * The containment reset length and the fence are checked at the ports: the fence from the second
   cycle after the offending transfer, the clear from ``port_clear`` and ``port_rst_no``.
+* A read whose last beat comes from memory with ``RLAST`` clear has had every beat delivered, since
+  the tracker counts the beats of an issued burst by its length, so the error completion of the
+  containment adds nothing and the requester gets the burst from memory with OKAY.
+* An event of cycle t is captured by a snapshot when t is before S, where S is the first cycle in
+  which the write's ``BVALID`` is high, and cycles are counted as the switch samples them (a
+  signal high in cycle t is seen at the rising edge that ends it).
+* The host event store takes an event while it holds fewer than 16, so a freed host event entry
+  is taken within 40 cycles while the events sent less those read stay at 14 or fewer.
+* A stream that waits at a segment boundary can take a change before a read issued right after
+  the commit's write response, so the statistics test, which commits while a stream waits, does
+  not require that read to show the change pending.
+* A statistics read whose address is taken in the same cycle as the data and address of a
+  ``STATS_SNAPSHOT`` write may be served before the write, answering in the third cycle with the
+  old values, or after it, answering in cycle S + 4 or later with the new ones. A read taken after
+  the write always shows the new values.
+* The block has 205 statistics registers. The 203 counters of the specification do not include the
+  ``HOLD`` registers of the ordering and containment units, which read 0.
 
 Deliberately broken copies
 --------------------------
@@ -541,21 +732,25 @@ dropped beats offered on the write data path          crn_acq_in      write data
 Not covered
 -----------
 
-The processing egress is not built, so ``pe_valid_o`` is checked to stay low and ``OpPortUp`` to
-an engine is not seen. The fence of a timeout is placed only once its entry is read from the log,
-so the monitor records what the port shows until then and checks it against the fence afterwards.
-The model follows one containment per port in a test. The containment reset length is programmed
-to 0 (acting as 1), 37, 48 and 200 in some tests and left at 64 in the others. The register test's
-writes to ``PORT_ENABLE`` are not followed by the model. Events to the processing engines are
-sent but never delivered, so their order is not checked. When the processing egress lands, a test
-will stall memory while the processing link keeps up, fill the segment buffer part way through a
-segment whose first beats a processing reader could already have taken, and check that the engine
-receives only completely stored segments (plus the last partial one after a stop), a gap event for
-every dropped segment, and no stale or skipped beat. A completion seen in ``STREAM_DONE`` is
+The fence of a timeout is placed only once its entry is read from the log, so the monitor records
+what the port shows until then and checks it against the fence afterwards. The model follows one
+containment per port in a test. The containment reset length is programmed to 0 (acting as 1),
+37, 48 and 200 in some tests and left at 64 in the others. The register test's writes to
+``PORT_ENABLE`` are not followed by the model. No top-level test contains an engine that carries a
+processing copy, so the teardown of the processing copies is covered by the unit testbench of the
+circuit table only, and ``OpPortUp`` to an engine is not checked. The processing link is checked
+at the top level only by the processing sink above, which does not compare gap events with the
+reference model. The rules of the processing link are checked by the unit test of the processing
+egress (``dv/unit/crn_xbar_pe``), described in "Careen-SW interface specification" under
+"Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
 
-No top-level test yet compares the statistics counters with the model's own count of the same
-events. The ``regs`` test checks their reset values and addresses only, and the unit tests of
-``crn_regs`` and ``crn_acq_in`` check the counting, the snapshot and the clear against their own
-references.
+The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
+``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period
+and against exact totals at the end only, as `Statistics`_ gives. The lower bound of ``TAG_WAIT``
+is taken for pe1 in the tag phase only, because elsewhere a requester may wait for a reorder slot
+rather than a tag. The unit tests of ``crn_regs`` and ``crn_acq_in`` check those counters cycle by
+cycle against their own references. The statistics monitor finds the protocol breaks of the
+acquisition links only, so ``CONTAINED`` of a processing or memory port is bounded by the resets of
+that port seen during the whole test, and no statistics test contains those ports or the host.

@@ -52,6 +52,22 @@ module crn_acq_in #(
 
     output logic [Cfg.mem_ports-1:0] port_busy_o,
 
+    output logic                                pe_pkt_ready_o,
+    output logic                                pe_pkt_port_o,
+    output logic [                         4:0] pe_pkt_len_o,
+    output logic [                         8:0] pe_backlog_o,
+    input  logic                                pe_pkt_grant_i,
+    output logic                                pe_beat_valid_o,
+    output logic [       crn_pkg::DataBits-1:0] pe_beat_data_o,
+    input  logic                                pe_beat_pop_i,
+    output logic                                pe_abort_o,
+    output logic                                pe_gap_valid_o,
+    output logic                                pe_gap_port_o,
+    output logic [    crn_pkg::PayloadBits-1:0] pe_gap_seq_o,
+    input  logic                                pe_gap_ready_i,
+    input  logic [            Cfg.pe_ports-1:0] pe_fence_i,
+    output logic [            Cfg.pe_ports-1:0] pe_busy_o,
+
     output logic [crn_pkg::SeqBits-1:0] accepted_seq_o,
     output logic [crn_pkg::SeqBits-1:0] issued_seq_o,
 
@@ -75,6 +91,7 @@ module crn_acq_in #(
   import crn_pkg::*;
 
   localparam int unsigned BeatAddrBits = LocalAddrBits - 6;
+  localparam int unsigned PtrBits = $clog2(Cfg.seg_buf_beats) + 1;
 
   // a stop ends the same way with an error, which crn_regs reports
   logic unused_done_error;
@@ -114,6 +131,7 @@ module crn_acq_in #(
   logic contain_due;
   logic contain_pop;
   logic barriers_idle;
+  logic bar_free;
 
   crn_acq_in_link #(
       .Cfg(Cfg)
@@ -141,6 +159,7 @@ module crn_acq_in #(
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
       .bar_pop_i     (bar_pop),
+      .bar_free_i    (bar_free),
       .stat_o        (link_stat),
       .fence_i       (fence_i),
       .clear_i       (clear_i),
@@ -154,6 +173,7 @@ module crn_acq_in #(
   logic [DataBits-1:0] wr_data;
   logic [MemPortBits-1:0] wr_port;
   logic rollback;
+  logic seg_drop;
   logic space;
   logic push;
   logic push_gap;
@@ -169,7 +189,9 @@ module crn_acq_in #(
   logic tail_open_data;
   logic data_issue;
 
-  crn_acq_in_stream u_stream (
+  crn_acq_in_stream #(
+      .Cfg(Cfg)
+  ) u_stream (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .bulk_valid_i    (bulk_valid),
@@ -181,6 +203,7 @@ module crn_acq_in #(
       .bar_stop_i      (bar_stop),
       .bar_tag_i       (bar_tag),
       .bar_pop_o       (bar_pop),
+      .bar_free_o      (bar_free),
       .barrier_valid_o (barrier_valid_o),
       .barrier_o       (barrier_o),
       .barrier_ready_i (barrier_ready_i),
@@ -205,6 +228,7 @@ module crn_acq_in #(
       .wr_data_o       (wr_data),
       .wr_port_o       (wr_port),
       .rollback_o      (rollback),
+      .seg_drop_o      (seg_drop),
       .space_i         (space),
       .push_o          (push),
       .push_gap_o      (push_gap),
@@ -283,6 +307,13 @@ module crn_acq_in #(
       .drop_beat_o     (drop_beat)
   );
 
+  logic pe_free;
+  logic pe_read;
+  logic [PtrBits-2:0] pe_addr;
+  logic [DataBits-1:0] pe_data;
+  logic [PtrBits-1:0] write_ptr;
+  logic [PtrBits-1:0] read_ptr;
+
   crn_acq_in_segbuf #(
       .Cfg(Cfg)
   ) u_segbuf (
@@ -302,7 +333,50 @@ module crn_acq_in #(
       .wdat_data_o  (wdat_data_o),
       .wdat_last_o  (wdat_last_o),
       .wdat_port_o  (wdat_port_o),
-      .wdat_ready_i (wdat_ready_i)
+      .wdat_ready_i (wdat_ready_i),
+      .pe_free_o    (pe_free),
+      .pe_read_i    (pe_read),
+      .pe_addr_i    (pe_addr),
+      .pe_data_o    (pe_data),
+      .write_ptr_o  (write_ptr),
+      .read_ptr_o   (read_ptr)
+  );
+
+  // processing copy
+  crn_acq_in_pe #(
+      .Cfg(Cfg)
+  ) u_pe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .copy_i       (entry_next_i.enable && entry_next_i.pe_enable),
+      .copy_port_i  (entry_next_i.pe_port),
+      .apply_i      (entry_apply_o),
+      .admit_i      (wr_first),
+      .drop_i       (seg_drop),
+      .cut_i        (rollback),
+      .close_i      (close_tail),
+      .seq_i        (accepted_seq_o[PayloadBits-1:0]),
+      .free_i       (pe_free),
+      .read_o       (pe_read),
+      .addr_o       (pe_addr),
+      .data_i       (pe_data),
+      .write_ptr_i  (write_ptr),
+      .read_ptr_i   (read_ptr),
+      .pkt_ready_o  (pe_pkt_ready_o),
+      .pkt_port_o   (pe_pkt_port_o),
+      .pkt_len_o    (pe_pkt_len_o),
+      .backlog_o    (pe_backlog_o),
+      .pkt_grant_i  (pe_pkt_grant_i),
+      .beat_valid_o (pe_beat_valid_o),
+      .beat_data_o  (pe_beat_data_o),
+      .beat_pop_i   (pe_beat_pop_i),
+      .abort_o      (pe_abort_o),
+      .gap_valid_o  (pe_gap_valid_o),
+      .gap_port_o   (pe_gap_port_o),
+      .gap_seq_o    (pe_gap_seq_o),
+      .gap_ready_i  (pe_gap_ready_i),
+      .fence_i      (pe_fence_i),
+      .busy_o       (pe_busy_o)
   );
 
   // a failed memory port stops the stream where it stands

@@ -172,11 +172,8 @@ module crn_switch
   logic                                                      contain_valid;
   crn_ctl_msg_t                                              contain_msg;
   logic                                                      contain_ready;
-  // the processing egress is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [NumPe-1:0]                               pe_ctl_valid;
   crn_ctl_msg_t    [NumPe-1:0]                               pe_ctl_msg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            [NumPe-1:0]                               pe_ctl_ready;
   logic                                                      mod_open;
   logic            [StreamBits-1:0]                          mod_port;
@@ -248,16 +245,29 @@ module crn_switch
     end
   end
 
-  assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs & quiet_mem_req;
-  assign quiet_acq[14:NumAcq] = '1;
-  assign quiet_circuit[14:NumAcq] = '1;
-  assign quiet_order[14:NumAcq] = '1;
-  for (genvar p = NumAcq; p < 15; p++) begin : g_ctl_quiet
-    if ((p < int'(PortPe0)) || (p >= int'(PortPe0) + NumPe)) begin : g_tie
-      assign quiet_ctl[p] = 1'b1;
-    end
-  end
-  assign quiet_regs[14:NumAcq] = '1;
+  // processing egress
+  crn_circ_ctx_t   [NumPe-1:0][NumCtx-1:0]                   pe_ctx;
+  logic            [NumPe-1:0]                               pe_cal_valid;
+  logic            [NumPe-1:0]                               pe_cal_ctx;
+  logic            [NumAcq-1:0][NumPe-1:0]                   pe_port_busy;
+  logic            [NumAcq-1:0]                              pe_pkt_ready;
+  logic            [NumAcq-1:0]                              pe_pkt_port;
+  logic            [NumAcq-1:0][4:0]                         pe_pkt_len;
+  logic            [NumAcq-1:0][8:0]                         pe_backlog;
+  logic            [NumAcq-1:0]                              pe_pkt_grant;
+  logic            [NumAcq-1:0]                              pe_beat_valid;
+  logic            [NumAcq-1:0][DataBits-1:0]                pe_beat_data;
+  logic            [NumAcq-1:0]                              pe_beat_pop;
+  logic            [NumAcq-1:0]                              pe_abort;
+  logic            [NumAcq-1:0]                              pe_gap_valid;
+  logic            [NumAcq-1:0]                              pe_gap_port;
+  logic            [NumAcq-1:0][PayloadBits-1:0]             pe_gap_seq;
+  logic            [NumAcq-1:0]                              pe_gap_ready;
+
+  // containment of the processing ports
+  logic            [NumPe-1:0]                               pe_quiet;
+  logic            [14:0]                                    quiet_pe;
+
 
   // statistics and per-port settings
   crn_acq_stat_t   [NumAcq-1:0]                              acq_stat;
@@ -270,6 +280,18 @@ module crn_switch
   logic            [StatWordBits-1:0]                        stats_wr_word;
   logic                                                      stats_wr_hit;
   logic            [14:0]                                    contain_start;
+
+  assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs &
+      quiet_mem_req & quiet_pe;
+  assign quiet_acq[14:NumAcq] = '1;
+  assign quiet_circuit[14:PortHost] = '1;
+  assign quiet_order[14:NumAcq] = '1;
+  for (genvar p = NumAcq; p < 15; p++) begin : g_ctl_quiet
+    if ((p < int'(PortPe0)) || (p >= int'(PortPe0) + NumPe)) begin : g_tie
+      assign quiet_ctl[p] = 1'b1;
+    end
+  end
+  assign quiet_regs[14:NumAcq] = '1;
 
   // acquisition ports
   for (genvar s = 0; s < NumAcq; s++) begin : g_acq
@@ -333,6 +355,21 @@ module crn_switch
         .wdat_port_o    (wdat_port[s]),
         .wdat_ready_i   (wdat_ready[s]),
         .port_busy_o    (port_busy[s]),
+        .pe_pkt_ready_o (pe_pkt_ready[s]),
+        .pe_pkt_port_o  (pe_pkt_port[s]),
+        .pe_pkt_len_o   (pe_pkt_len[s]),
+        .pe_backlog_o   (pe_backlog[s]),
+        .pe_pkt_grant_i (pe_pkt_grant[s]),
+        .pe_beat_valid_o(pe_beat_valid[s]),
+        .pe_beat_data_o (pe_beat_data[s]),
+        .pe_beat_pop_i  (pe_beat_pop[s]),
+        .pe_abort_o     (pe_abort[s]),
+        .pe_gap_valid_o (pe_gap_valid[s]),
+        .pe_gap_port_o  (pe_gap_port[s]),
+        .pe_gap_seq_o   (pe_gap_seq[s]),
+        .pe_gap_ready_i (pe_gap_ready[s]),
+        .pe_fence_i     (fence[PortPe0+:NumPe]),
+        .pe_busy_o      (pe_port_busy[s]),
         .accepted_seq_o (accepted_seq[s]),
         .issued_seq_o   (issued_seq[s]),
         .stop_done_i    (stop_done[s]),
@@ -366,13 +403,19 @@ module crn_switch
       .entry_apply_i  (entry_apply),
       .acq_port_busy_i(port_busy),
       .ack_i          (ack),
+      .pe_port_busy_i (pe_port_busy),
       .ctx_o          (ctx),
       .cal_valid_o    (cal_valid),
       .cal_ctx_o      (cal_ctx),
+      .pe_ctx_o       (pe_ctx),
+      .pe_cal_valid_o (pe_cal_valid),
+      .pe_cal_ctx_o   (pe_cal_ctx),
       .stream_fence_i (fence[PortAcq0+:NumAcq]),
       .mem_fence_i    (fence[PortMem0+:NumMem]),
       .mem_clear_i    (port_clear[PortMem0+:NumMem]),
+      .pe_fence_i     (fence[PortPe0+:NumPe]),
       .quiet_o        (quiet_circuit[NumAcq-1:0]),
+      .pe_quiet_o     (quiet_circuit[PortPe0+:NumPe]),
       .mem_stop_o     (mem_stop),
       .mem_stop_ack_o (mem_stop_ack)
   );
@@ -407,8 +450,39 @@ module crn_switch
       .req_fence_i   (req_fence),
       .req_clear_i   (req_clear),
       .req_quiet_o   (req_queue_quiet),
-      .sw_cfg_i      (sw_cfg)
+      .sw_cfg_i      (sw_cfg),
+      .pe_ctx_i       (pe_ctx),
+      .pe_cal_valid_i (pe_cal_valid),
+      .pe_cal_ctx_i   (pe_cal_ctx),
+      .pe_pkt_ready_i (pe_pkt_ready),
+      .pe_pkt_port_i  (pe_pkt_port),
+      .pe_pkt_len_i   (pe_pkt_len),
+      .pe_backlog_i   (pe_backlog),
+      .pe_pkt_grant_o (pe_pkt_grant),
+      .pe_beat_valid_i(pe_beat_valid),
+      .pe_beat_data_i (pe_beat_data),
+      .pe_beat_pop_o  (pe_beat_pop),
+      .pe_abort_i     (pe_abort),
+      .pe_gap_valid_i (pe_gap_valid),
+      .pe_gap_port_i  (pe_gap_port),
+      .pe_gap_seq_i   (pe_gap_seq),
+      .pe_gap_ready_o (pe_gap_ready),
+      .pe_msg_valid_i (pe_ctl_valid),
+      .pe_msg_i       (pe_ctl_msg),
+      .pe_msg_ready_o (pe_ctl_ready),
+      .pe_valid_o     (pe_valid_o),
+      .pe_data_o      (pe_data_o),
+      .pe_side_o      (pe_side_o),
+      .pe_credit_i    (pe_credit_i),
+      .pe_fence_i     (fence[PortPe0+:NumPe]),
+      .pe_clear_i     (port_clear[PortPe0+:NumPe]),
+      .pe_quiet_o     (pe_quiet)
   );
+
+  always_comb begin
+    quiet_pe = '1;
+    quiet_pe[PortPe0+:NumPe] = pe_quiet;
+  end
 
   // memory ports
   for (genvar m = 0; m < NumMem; m++) begin : g_mem
@@ -559,8 +633,6 @@ module crn_switch
   );
 
   // control network
-  assign pe_ctl_ready = '0;
-
   crn_ctl_net #(
       .Cfg(Cfg)
   ) u_ctl_net (
@@ -777,9 +849,5 @@ module crn_switch
       .contain_start_o(contain_start)
   );
 
-  // processing egress not built
-  assign pe_valid_o = '0;
-  assign pe_data_o  = '0;
-  assign pe_side_o  = '0;
 
 endmodule

@@ -140,11 +140,11 @@ outstanding bursts of stream s                   acknowledged, and leaves ``ack_
 any other B with ID bit 7 set                    dropped, no state changes
 ===============================================  ====================================================
 
-A circuit write that gets SLVERR or DECERR is acknowledged like one that gets OKAY. The bridge does
-not report it further, because ``crn_ack_state_t`` has no field for it, and a barrier that covers
-the write completes without error. The response can be seen on the memory port, where the
-protocol checker does not count it as a protocol break. The dropped responses are reported by the
-protocol checker as unknown ID or unexpected B (see "Errors and containment").
+A circuit write that gets SLVERR or DECERR is acknowledged like one that gets OKAY, and ``error`` of
+its context's ``ack_o`` is set for one cycle, so that the ordering unit completes the barriers that
+cover it with an error (see "Acknowledged floor" under `Stop and flush barriers`_). The protocol
+checker does not count such a response as a protocol break. The dropped responses are reported by
+the protocol checker as unknown ID or unexpected B (see "Errors and containment").
 
 Acknowledge state
 ~~~~~~~~~~~~~~~~~
@@ -162,6 +162,9 @@ oldest        first sequence number of the oldest outstanding burst (for a gap r
               ``first_seq``). 0 while pending is clear
 timeout       set when the oldest outstanding burst has waited too long, as below, and held until
               the global reset
+error         the write response that acknowledges the oldest outstanding burst, taken on the
+              memory port in the cycle before, has SLVERR or DECERR. Set for that one cycle, in
+              which ``pending`` and ``oldest`` still show the burst
 ============  ==========================================================================================
 
 With ``T = MEM_TIMEOUT`` (``sw_cfg_i.mem_timeout``) not zero, a burst issued in cycle i (``issue_o``
@@ -271,8 +274,8 @@ most two of those beats carry data and the others write nothing, that AW lengths
 pair up, and that no valid or ready is shown during the clear. It waits for the owed bursts to
 finish before the clear and checks that none is left open when the clear begins. In every fenced
 cycle it checks that no response leaves the bridge, that ``ack_o`` stays as it was in the first
-fence cycle although ``MEM_TIMEOUT`` is then set to 1, that no circuit burst is shown from the
-second fence cycle, that every grant is reported dropped with its tag and length and its write
+fence cycle although ``MEM_TIMEOUT`` is then set to 1, that no circuit burst other than one on
+offer is shown from the second fence cycle, that every grant is reported dropped with its tag and length and its write
 data is taken, that the beats owed by the streams are taken, and that ``quiet_o`` rises and stays
 high. After the clear it checks that nothing is pending, then runs circuit and requester traffic
 with every check of the unit test. A fenced requester's grants on a working port are checked the

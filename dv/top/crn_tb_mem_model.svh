@@ -11,6 +11,7 @@ class mem_model;
     int covered;
     longint unsigned ready;
     bit bad_last;
+    logic [1:0] resp;
   } burst_t;
 
   typedef struct {
@@ -34,8 +35,12 @@ class mem_model;
   int drop_b_id = -1;
   int unknown_id_count = 0;
   int bad_rlast_count = 0;
+  // beat whose RLAST is flipped in a burst marked bad
+  int bad_rlast_beat = 0;
   bit slverr_reads = 0;
   bit slverr_writes = 0;
+  int circuit_error_count = 0;
+  bit circuit_error_decerr = 0;
   int spurious_b_id = 8'h7e;
   window_t stalls[$];
 
@@ -62,6 +67,7 @@ class mem_model;
 
   // statistics
   longint unsigned circuit_beats = 0;
+  longint unsigned circuit_errors = 0;
   longint unsigned requester_write_beats = 0;
   longint unsigned read_beats = 0;
   longint unsigned stall_cycles = 0;
@@ -171,6 +177,11 @@ class mem_model;
     return int'(addr[31:30]);
   endfunction
 
+  function logic [1:0] page_resp(logic [AddrBits-1:0] addr);
+    longint unsigned page = longint'(crn_ref_global(port, longint'(addr))) >> 12;
+    return mem_error_pages.exists(page) ? mem_error_pages[page] : RespOkay;
+  endfunction
+
   function longint unsigned latency();
     return cycle + longint'($urandom_range(lat_max, lat_min));
   endfunction
@@ -259,6 +270,7 @@ class mem_model;
       b.covered = 0;
       b.ready = 0;
       b.bad_last = 0;
+      b.resp = req_i.aw.id[7] ? RespOkay : page_resp(req_i.aw.addr);
       aw_q.push_back(b);
       writes_outstanding++;
       if (contain_track && !req_i.aw.id[7])
@@ -289,7 +301,7 @@ class mem_model;
         requester_write_beats++;
         beats_by_owner[owner_of(addr)]++;
       end
-      crn_mem_write(port, longint'(addr >> 6), w.data, w.strb);
+      if (aw_q[0].resp == RespOkay) crn_mem_write(port, longint'(addr >> 6), w.data, w.strb);
       tb_check(w.last == (aw_q[0].beat == aw_q[0].len), $sformatf(
                "mem %0d WLAST %0d on beat %0d of %0d", port, w.last, aw_q[0].beat, aw_q[0].len + 1
                ));
@@ -314,6 +326,7 @@ class mem_model;
       b.covered = 0;
       b.ready = latency() + longint'(read_extra);
       b.bad_last = 0;
+      b.resp = page_resp(req_i.ar.addr);
       if (bad_rlast_count > 0) begin
         b.bad_last = 1;
         bad_rlast_count--;
@@ -343,6 +356,7 @@ class mem_model;
       end else if (b_q[id].size() > 0) begin
         burst_t b = b_q[id].pop_front();
         if (b_q[id].size() == 0) drop_id(b_ids, id);
+        if (id >= 128 && rsp_q.b.resp != RespOkay) crn_model_circuit_error(port, id & 7);
         if (id >= 128) crn_model_circuit_ack(port, id & 7, b.covered);
         if (contain_track && id >= 128) crn_contain_ack_note(port, id & 7, longint'(cycle));
         if (contain_track && id < 128)
@@ -365,7 +379,12 @@ class mem_model;
       if (id >= 0) begin
         next.b_valid = 1'b1;
         next.b.id = MemIdBits'(id);
-        next.b.resp = slverr_writes && id < 128 ? RespSlverr : RespOkay;
+        next.b.resp = slverr_writes && id < 128 ? RespSlverr : b_q[id][0].resp;
+        if (id >= 128 && circuit_error_count > 0) begin
+          next.b.resp = circuit_error_decerr ? RespDecerr : RespSlverr;
+          circuit_error_count--;
+          circuit_errors++;
+        end
       end
     end
     if (drop_b_id >= 0) b_held[drop_b_id] = b_q[drop_b_id].size();
@@ -413,8 +432,8 @@ class mem_model;
         next.r_valid = 1'b1;
         next.r.id = MemIdBits'(id);
         next.r.data = data;
-        next.r.resp = slverr_reads ? RespSlverr : RespOkay;
-        next.r.last = (b.beat == b.len) ^ (b.bad_last && b.beat == 0);
+        next.r.resp = slverr_reads ? RespSlverr : b.resp;
+        next.r.last = (b.beat == b.len) ^ (b.bad_last && b.beat == bad_rlast_beat);
         r_cur = id;
       end
     end

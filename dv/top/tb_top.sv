@@ -168,6 +168,31 @@ module tb_top;
       .mem_rsp_i(mem_rsp)
   );
 
+  crn_tb_stats #(
+      .A(A),
+      .M(M),
+      .P(P)
+  ) u_stats (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .acq_valid_i(acq_valid),
+      .acq_data_i(acq_data),
+      .acq_side_i(acq_side),
+      .acq_credit_i(acq_credit),
+      .acq_ctl_valid_i(acq_ctl_valid),
+      .acq_ctl_i(acq_ctl),
+      .pe_valid_i(pe_valid),
+      .pe_data_i(pe_data),
+      .pe_side_i(pe_side),
+      .sub_req_i({pe_req, host_req}),
+      .sub_rsp_i({pe_rsp, host_rsp}),
+      .reg_req_i(reg_req),
+      .reg_rsp_i(reg_rsp),
+      .mem_req_i(mem_req),
+      .mem_rsp_i(mem_rsp),
+      .port_rst_ni(port_rst_n)
+  );
+
   // the clock edge that ends cycle 0 after a global reset
   longint unsigned reset_edge_cycle = 0;
   logic rst_seen = 1'b0;
@@ -256,6 +281,7 @@ module tb_top;
   `include "crn_tb_util.svh"
   `include "crn_tb_tests.svh"
   `include "crn_tb_tests_contain.svh"
+  `include "crn_tb_tests_stats.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -273,7 +299,10 @@ module tb_top;
     begin
       bit contain_test;
       run_contain(test_name, contain_test);
-      if (!contain_test) run_test(test_name);
+      if (!contain_test) begin
+        if (is_stats_test(test_name)) run_stats_test(test_name);
+        else run_test(test_name);
+      end
     end
     finish_test();
   end

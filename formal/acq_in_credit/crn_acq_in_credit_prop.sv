@@ -8,7 +8,8 @@ module crn_acq_in_credit_prop (
     input logic                   [                  2:0] event_ready_i,
     input logic                   [                  3:0] pace_grant_i,
     input logic                                           bulk_ready_i,
-    input logic                                           bar_pop_i
+    input logic                                           bar_pop_i,
+    input logic                                           bar_free_i
 );
 
   import crn_pkg::*;
@@ -67,7 +68,12 @@ module crn_acq_in_credit_prop (
       .bar_stop_o    (bar_stop),
       .bar_tag_o     (bar_tag),
       .bar_pop_i     (bar_pop_i),
-      .stat_o        ()
+      .bar_free_i    (bar_free_i),
+      .stat_o        (),
+      .fence_i       (1'b0),
+      .clear_i       (1'b0),
+      .contain_due_o (),
+      .contain_pop_i (1'b0)
   );
 
   // class order: bulk, barrier, event host, event pe0, event pe1
@@ -113,7 +119,7 @@ module crn_acq_in_credit_prop (
   always_comb begin
     stored[0] = CountBits'(dut.bulk_count);
     owed[0]   = CountBits'(dut.bulk_owed_q);
-    stored[1] = CountBits'(dut.bar_count);
+    stored[1] = CountBits'(dut.bar_count) + CountBits'(dut.bar_placed_q);
     for (int unsigned index = 2; index < Classes; index++) begin
       stored[index] = CountBits'(dut.event_count[index-2]);
     end
@@ -145,6 +151,7 @@ module crn_acq_in_credit_prop (
       end
       assume ((pace_grant_i & ~pace_req) == '0);
       assume (!bar_pop_i || bar_due);
+      assume (!bar_free_i || (dut.bar_placed_q != '0));
     end
   end
 

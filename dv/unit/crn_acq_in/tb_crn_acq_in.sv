@@ -74,6 +74,23 @@ module tb_crn_acq_in;
   crn_ack_state_t teardown_ack = '0;
   logic [Cfg.mem_ports-1:0] mem_fence = '0;
   logic quiet;
+  // a processing copy taken at random keeps the read port shared with the memory reader
+  logic pe_pkt_ready;
+  logic [4:0] pe_pkt_len;
+  logic pe_beat_valid;
+  logic pe_gap_valid;
+  logic pe_abort;
+  logic pe_take;
+  logic pe_pop;
+  int pe_owed;
+
+  assign pe_pop = pe_beat_valid && pe_take && (pe_owed != 0);
+
+  always_ff @(posedge clk) begin
+    pe_take <= ($urandom_range(0, 3) != 0);
+    if (!rst_n || pe_abort) pe_owed <= 0;
+    else pe_owed <= pe_owed + ((pe_pkt_ready && pe_take) ? int'(pe_pkt_len) : 0) - int'(pe_pop);
+  end
 
   crn_acq_in #(
       .Cfg   (Cfg),
@@ -115,6 +132,21 @@ module tb_crn_acq_in;
       .wdat_port_o    (wdat_port),
       .wdat_ready_i   (wdat_ready),
       .port_busy_o    (port_busy),
+      .pe_pkt_ready_o (pe_pkt_ready),
+      .pe_pkt_port_o  (),
+      .pe_pkt_len_o   (pe_pkt_len),
+      .pe_backlog_o   (),
+      .pe_pkt_grant_i (pe_pkt_ready && pe_take),
+      .pe_beat_valid_o(pe_beat_valid),
+      .pe_beat_data_o (),
+      .pe_beat_pop_i  (pe_pop),
+      .pe_abort_o     (pe_abort),
+      .pe_gap_valid_o (pe_gap_valid),
+      .pe_gap_port_o  (),
+      .pe_gap_seq_o   (),
+      .pe_gap_ready_i (pe_gap_valid && pe_take),
+      .pe_fence_i     ('0),
+      .pe_busy_o      (),
       .accepted_seq_o (accepted_seq),
       .issued_seq_o   (issued_seq),
       .stop_done_i    (stop_done),
@@ -322,6 +354,7 @@ module tb_crn_acq_in;
   int unsigned merged_gaps;
   int unsigned reg_stops_running;
   int unsigned queue_full_holds;
+  int unsigned held_bars_checked;
   int unsigned hold_cycles;
   int unsigned bulk_overflows;
   int unsigned event_overflows;
@@ -966,6 +999,8 @@ module tb_crn_acq_in;
     end else if (req_entry && !entry_pending) begin
       entry_pending <= 1'b1;
       entry_next <= req_entry_value;
+      entry_next.pe_enable <= ($urandom_range(0, 1) != 0);
+      entry_next.pe_port <= 1'($urandom_range(0, 1));
       pending_cycle = cycle;
       req_entry = 1'b0;
       if (entry_running)
@@ -1740,6 +1775,7 @@ module tb_crn_acq_in;
     rst_n <= 1'b1;
     entry_pending <= 1'b1;
     entry_next <= first_entry;
+    entry_next.pe_enable <= 1'b1;
     pending_cycle = cycle;
     entry_running = 1'b0;
     arm <= 1'b1;
@@ -2360,6 +2396,7 @@ module tb_crn_acq_in;
     $display("tb_crn_acq_in: statistics events checked at %0d phase ends", stat_checks);
     if (stat_checks == 0) fail("statistics events were never checked");
     // every scenario must have been reached, or the run proves nothing about it
+    if (held_bars_checked == 0) fail("placed barriers were never held");
     if (bulk_overflows == 0) fail("no bulk beat was sent without a credit");
     if (event_overflows == 0) fail("no event was sent without a credit");
     if (flits_malformed == 0) fail("no malformed flit was sent");
@@ -2556,12 +2593,34 @@ module tb_crn_acq_in;
     set_entry(make_entry(2, 64'h300_0000, 4 * 4096, 0), 1'b0);
     do_arm();
     traffic(300);
-    // barriers held back stall the bulk lane, events held back use up their class: overflows
+    // placed barriers held back keep their credits and leave the bulk lane running
+    k_error_percent = 0;
     k_bready_percent = 0;
     k_event_ready_percent = 0;
     for (int unsigned index = 0; index < 6; index++)
       bar_plan.push_back('{pos: sent.size() + 10 + 3 * index, cyc: 0, stop: 1'b0,
                          tag: MsgTagBits'(index + 20)});
+    wait_cycles(150);
+    begin
+      int unsigned sent_before;
+      sent_before = sent.size();
+      wait_cycles(150);
+      if (sent.size() < sent_before + 20)
+        fail($sformatf(
+             "%0d bulk beats sent in 150 cycles with barriers held", sent.size() - sent_before));
+      if (paced_cr[0] != 0 || bar_plan.size() != 6 - int'(Cfg.barrier_credits))
+        fail($sformatf(
+             "barrier credits %0d, %0d barriers sent, while placed barriers are held",
+             paced_cr[0],
+             6 - bar_plan.size()
+             ));
+      held_bars_checked++;
+    end
+    // a register flush beyond its slots waits and holds the bulk lane: overflows
+    for (int unsigned index = 0; index < 3; index++) begin
+      req_flush = 1'b1;
+      wait_cycles(3);
+    end
     k_error_percent = 10;
     wait_cycles(300);
     k_error_percent = 0;
