@@ -599,8 +599,7 @@ Test                       Issue
 =========================  ====================================================================================
 contain_barrier_wait       After a memory port fails in a stall, the assertions issue_only_when_valid and
                            drop_not_issued of the stream's descriptor queue and issue_for_this_port and
-                           issue_data_within of the memory bridge fire, and four writes of pe1, two of them
-                           on healthy ports, never get a response.
+                           issue_data_within of the memory bridge fire.
 contain_acq_with_mem       A stream that is stopping under its acquisition port's containment when its memory
                            port fails shows its last accepted beat in ``LAST_ADDR`` instead of the last beat
                            the memory port acknowledged.
