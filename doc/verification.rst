@@ -35,23 +35,33 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   words answered after a programmable module time. Counts trigger
                                   words and marks the next beat with the trigger number modulo 16.
                                   Sends events and flushes at its token-bucket cap, or single
-                                  barrier messages, when asked. Fault knobs for flits without credit
-                                  and for every malformed-flit rule. Its ``port_rst_no`` bit resets
-                                  it as the global reset does, and events it sent before such a
-                                  reset may be missing at the host. Counts ``OpPortUp`` notices.
+                                  barrier messages, when asked. Fault knobs for flits without credit,
+                                  every malformed-flit rule and a register request never answered. A flit that breaks the link
+                                  marks the break, and the module no longer reports the flits that
+                                  the fence drops to the model. On its bit of ``port_rst_no`` the
+                                  module drops its state, and after the reset it waits for the
+                                  credits and expects ``OpPortUp`` from node 12. Events it sent
+                                  before such a reset may be missing at the host.
 memory controller          4      AXI4 subordinate over a sparse byte memory. Random latency, write
                                   responses reordered across IDs, read data interleaved across IDs,
                                   random ready, refresh-like stalls and stall windows of any length.
-                                  Fault knobs for a write response that never comes, an unknown ID and
-                                  a wrong RLAST. Pages chosen by a test are answered with SLVERR or
-                                  DECERR and not written. Its ``port_rst_no`` bit resets it and
-                                  drops the bursts it holds, and its contents stay. Checks the AXI4
-                                  rules of the manager side and the memory burst format of the
-                                  specification.
+                                  Fault knobs for a write response that never comes, a memory that
+                                  stops answering, a read beat or write response of an unknown ID
+                                  (even in a stall), a wrong RLAST and extra read latency. Checks the
+                                  AXI4 rules of the manager side and the memory burst format of the
+                                  specification. On its bit of ``port_rst_no`` it forgets every burst
+                                  and fault and keeps its contents. Pages chosen by a test are
+                                  answered with SLVERR or DECERR and not written.
 AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED bursts of every size,
                                   aligned and unaligned, with random strobes, IDs and ready. A burst
                                   that overlaps one in flight waits, except writes of the same ID,
                                   whose order the switch must keep. Every read byte is checked.
+                                  Bursts that break an AXI4 rule at their address handshake, and a
+                                  hold that offers a burst in a chosen cycle. In containment mode
+                                  every response is recorded and checked against the containment
+                                  model once the break cycles are known, and a write that does not
+                                  end with OKAY leaves its lines unknown. The engines reset on their
+                                  bits of ``port_rst_no``.
 register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
                                   software header through the C side, so the header is tested.
 trigger source             1      Timestamped trigger events, single or in runs.
@@ -145,6 +155,50 @@ may still send the segments begun before the hand-over and no later beat, and ea
 is checked as a copy of its own. Every top-level test ends with these checks for every copy. Module events to an engine are matched in order per module with what each
 module sent on that class. Where a test expects a copy to be whole, it also requires no gap
 event and no undelivered beat.
+
+Containment model
+~~~~~~~~~~~~~~~~~
+
+A second part of the model (``dv/model/crn_model_contain.c``) follows the containment sequence of
+"Containment sequence" in "Errors and containment". The tests tell it every break they cause, with
+the cycle of the offending transfer, or, for a timeout, the window in which the specification puts
+it. The logged time of a timeout is checked against that window and then places the break. From the
+breaks the model derives the fence of each port (from the second cycle after the break), and it
+checks every clear that the switch shows on ``port_clear`` and ``port_rst_no``: that it serves a
+break, starts after the fence, lasts the containment reset length, overlaps no other clear, and
+takes the waiting ports in turn after the port served last. A port disabled through
+``PORT_ENABLE`` has no break and no entry, and its clear must last until the sequencer takes it
+again after its enable rose, and the reset length more.
+
+======================================  ==========================================================
+Prediction                              Rule
+======================================  ==========================================================
+response of a requester burst           SLVERR when the burst was open at the fence of its
+                                        subordinate or of its memory port. On a failed memory port
+                                        a read beat that the memory handed over before the fence
+                                        ends with OKAY and its data. A burst taken while its port
+                                        was fenced may end either way, and one taken after the
+                                        clear ends with OKAY.
+a burst taken by a fenced subordinate   an error
+stream of a contained acquisition       stopped by the containment barrier after the last beat
+port                                    before the fence. Every accepted beat is written or covered
+                                        by a gap record, and its barriers complete with an error.
+stream on a failed memory port          torn down, stopped with an error. ``LAST_ADDR`` is the ring
+                                        address of the last beat the port acknowledged before its
+                                        fence, or 0.
+error log                               one entry per break, with cause, port, detail and time,
+                                        also for a break on a port already fenced, which starts
+                                        nothing more
+======================================  ==========================================================
+
+A monitor checks in every cycle of a fence or clear that the port is quiet: no credit pulse and no
+control word on an acquisition port, no address ready and no flit on a host or engine port, which
+may still take the W beats of its open writes and end its open bursts in the fence but shows no
+ready and no response in the clear, and on a memory port no new request in the fence, where a
+request already shown may wait for its handshake and the W beats of bursts begun or owed are
+finished, and no request at all in the clear, with RREADY and BREADY high in the fence and low in
+the clear. A W beat without strobes writes nothing and is not compared with the model. It also checks that each reset output equals the clear of its port in every cycle, and that
+a host or engine subordinate shows no ready in the first cycle after its clear.
 
 Requester reads are checked byte by byte against a reference of the global address space, updated
 by each write when its response returns, with the address map of the specification
@@ -484,6 +538,70 @@ pe_reconfig           Two copies fill pe0, a third is refused (``RejPortCircuits
 Each test runs twice in ``make test``: with its first seed in four states, and with its second
 seed from a random two-state initial state of the switch (stall_phase then at every phase).
 
+The containment tests run every stream at 96 Gb/s and every requester not broken at a steady load
+of one 16-beat burst every 96 cycles, reads and writes in turn, so that a requester that is slowed
+down moves fewer beats. Each one checks the whole sequence with the containment model and the
+monitors above, the log entry of each break, the credits and ``OpPortUp`` after the clear, and every
+beat, response and completion of the other ports.
+
+=========================  ===================================================================  ============================
+Test                       Stimulus and checks                                                  Covers
+=========================  ===================================================================  ============================
+contain_acq_overflow       A response with no request outstanding on a random acquisition       containment of each port
+                           port in mid-traffic. Beats, responses and completions of every       kind; target: the others
+                           other port checked, and the beats each other stream and requester    undisturbed, under 2%
+                           moves in 20,000 cycles before the break and after the sequence
+                           compared (under 2%). The port's stream stops after its last beat
+                           before the fence with every beat written, and the module answers
+                           again after its reset.
+contain_acq_malformed      The same with a control flit of class 6, a module register read      as above
+                           open at the break (SLVERR with data 0 in the first cycles of the
+                           fence), one started in the fence, and a trigger in the fence that
+                           reaches the other seven ports in 8 cycles and not this one.
+contain_host_axi           A host read across 4 KiB: its open bursts end with SLVERR, bursts    as above
+                           offered during the fence wait, the host works again after the
+                           clear.
+contain_pe0_axi            The same on pe0, whose reset must find no burst open.                as above
+contain_mem_timeout        A memory port that stops answering: the timeout is logged in its     as above
+                           window, requester bursts open on the port end with SLVERR, its two
+                           streams are torn down with ``LAST_ADDR`` at the last acknowledged
+                           beat.
+contain_mod_timeout        A module that never answers a register read: SLVERR, the timeout     as above
+                           logged, and the port contained with its stream.
+contain_host_reads         The host holds four reads and a write at every memory port (pe0      corner case: containment
+                           and pe1 too) when it breaks. Its bursts end with SLVERR, the         with reads outstanding on
+                           memory's later answers reach no requester, the engines' bursts       all four memory ports
+                           are correct, and the host reads every port again.
+contain_pe0_reads          The same with pe0.                                                   as above
+contain_mem_reads          All three requesters hold four reads and a write at every memory     corner case, the other way
+                           port when one port gets a read beat of an unknown ID. Bursts on it
+                           end with SLVERR, those on the others with their data, its streams
+                           are torn down, and every requester reads the port again.
+contain_reset_each         All fifteen ports contained one at a time in random order in         reset requirement, per port
+                           mid-traffic (a malformed flit, a read or write across 4 KiB, an
+                           unknown ID). In the first cycle after each clear: a module register
+                           read and the first credit of an acquisition port, a read offered to
+                           a host or engine subordinate (taken at the second edge), a host
+                           read of the memory port.
+contain_second_break       Breaks on an acquisition port, the host and a memory port a few      one port at a time, order
+                           cycles apart, and a second break on the fenced acquisition port:
+                           four entries, the clears in turn, and one clear only for the
+                           fenced port.
+contain_acq_after_mem      A memory port fails and its two streams are torn down, then the      a break after a teardown
+                           acquisition port of one of them breaks, and must be contained as
+                           any other.
+contain_acq_with_mem       An acquisition port breaks a few cycles before the memory port of    two breaks on one stream
+                           its stream: both contained, the stream stopped with the last
+                           position the memory port acknowledged.
+contain_port_enable        An acquisition port and pe1 disabled through ``PORT_ENABLE``: no     port enable
+                           log entry, both held in their clear with their resets asserted
+                           while the host's sequence runs, each cleared for the reset length
+                           more once enabled, in turn, and working again.
+contain_barrier_wait       A flush waiting behind a memory stall when its acquisition link      a break while a barrier
+                           breaks (flush and stop end with an error), then a flush waiting on   waits
+                           a stalled memory port when that port breaks.
+=========================  ===================================================================  ============================
+
 Measured figures
 ----------------
 
@@ -540,6 +658,12 @@ with pe0 stalled and every module at its
 event cap
 beats of dropped segments reaching the engine  none                         none, 1,280 and 1,536 beats      pe_s3
                                                                             dropped, 20 and 24 gap events
+beats moved by every other requester and       changed by under 2%          requesters -0.96% to +1.44%,     contain_acq_overflow,
+stream in 20,000 cycles before a containment                                streams -0.12% to +0.08%         contain_acq_malformed,
+and in 20,000 cycles after it                                                                                contain_host_axi,
+                                                                                                             contain_pe0_axi,
+                                                                                                             contain_mod_timeout,
+                                                                                                             contain_mem_timeout
 =============================================  ===========================  ===============================  ============
 
 The dwrr figures were traced with probes of the queue heads, the tag grant and the ledger, run
@@ -571,6 +695,20 @@ Known issues
 ------------
 
 No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
+
+The containment tests below fail on faults of the design that they found, each reduced to a short
+case.
+
+=========================  ====================================================================================
+Test                       Issue
+=========================  ====================================================================================
+contain_barrier_wait       After a memory port fails in a stall, the assertions issue_only_when_valid and
+                           drop_not_issued of the stream's descriptor queue and issue_for_this_port and
+                           issue_data_within of the memory bridge fire.
+contain_acq_with_mem       A stream that is stopping under its acquisition port's containment when its memory
+                           port fails shows its last accepted beat in ``LAST_ADDR`` instead of the last beat
+                           the memory port acknowledged.
+=========================  ====================================================================================
 
 Cover points
 ------------
@@ -632,6 +770,14 @@ The tests take these readings where the specification leaves room.
 * A commit cannot be decided before a read issued after its write response returns, so that read
   must show the change pending.
 * The depth of the host event store behind ``EVENT_COUNT`` is 16, as the register table gives.
+* A write response of a fenced subordinate that comes before the burst's last W beat breaks AXI4
+  and is reported, whatever its response code.
+* A memory response handed over in the two cycles before a memory port's fence may be caught by the
+  fence or delivered, a burst taken while its memory port is fenced may end either way, and so
+  may a response that a fenced subordinate gives in the first cycle of its fence. Every other
+  response of a requester is predicted exactly.
+* The containment reset length and the fence are checked at the ports: the fence from the second
+  cycle after the offending transfer, the clear from ``port_clear`` and ``port_rst_no``.
 * A read whose last beat comes from memory with ``RLAST`` clear has had every beat delivered, since
   the tracker counts the beats of an issued burst by its length, so the error completion of the
   containment adds nothing and the requester gets the burst from memory with OKAY.
@@ -779,18 +925,20 @@ drop started at the fence, not at bridge quiet        crn_acq_in      issued cou
 Not covered
 -----------
 
-Containment is covered at the top level only where the tests above break a port. The reference
-model does not follow the containment stop, so contain_stream ends the module's flow before the
-fault and does not arm the stream again. Beats arriving while the port is fenced and a new
-acquisition after the containment are covered by the unit testbench of the acquisition port
-only. No top-level test contains an engine that carries a processing copy, so the teardown of the
-processing copies is covered by the unit testbench of the circuit table only. The top-level tests
-of the processing egress do not check the scheduling rules cycle by cycle (bucket levels, the
-order of two contexts, which slots are open to control flits). They check the outcome at the
-engine and the rates. No test sends an engine a message of the ordering or containment unit. The
-scheduling rules are checked by the unit test of the processing egress (``dv/unit/crn_xbar_pe``),
-described in "Careen-SW interface specification" under "Processing egress". A completion seen in
-``STREAM_DONE`` is
+The fence of a timeout is placed only once its entry is read from the log, so the monitor records
+what the port shows until then and checks it against the fence afterwards. The model follows one
+containment per port in a test. The containment reset length is programmed to 0 (acting as 1),
+37, 48 and 200 in some tests and left at 64 in the others. The register test's writes to
+``PORT_ENABLE`` are not followed by the model. The reference model does not follow the
+containment stop of a running stream, so contain_stream ends the module's flow before the fault
+and does not arm the stream again. No top-level test contains an engine that carries a processing
+copy, so the teardown of the processing copies is covered by the unit testbench of the circuit
+table only, and ``OpPortUp`` to an engine is not checked. The top-level tests of the processing
+egress do not check the scheduling rules cycle by cycle (bucket levels, the order of two
+contexts, which slots are open to control flits). They check the outcome at the engine and the
+rates. No test sends an engine a message of the ordering unit. The scheduling rules are checked by
+the unit test of the processing egress (``dv/unit/crn_xbar_pe``), described in "Careen-SW
+interface specification" under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
 

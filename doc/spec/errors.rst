@@ -279,8 +279,8 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     containment barrier has completed, the descriptor queue is empty (the queue
                     of a failed memory port is drained by the stream, see below), no circuit
                     context of the stream is in use except on a fenced memory port or engine, no
-                    register access to the module is open and the control network holds no message for
-                    the module. The clear resets the link receiver with its FIFOs, framing,
+                    register access to the module is open and the control network holds no
+                    message for the module. The clear resets the link receiver with its FIFOs, framing,
                     credits and pacing, the port's trigger count, and the count of control-link
                     credits held for the module. The stream keeps its state, its sequence
                     numbers, its counts and its trigger record

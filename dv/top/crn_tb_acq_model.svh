@@ -12,6 +12,7 @@ class acq_module;
     crn_ctl_class_e cls;
     bit raw;
     bit use_credit;
+    bit breaks;
     crn_acq_side_t side;
     logic [511:0] data;
   } flit_t;
@@ -59,6 +60,19 @@ class acq_module;
   longint unsigned arm_tx = 0;
   longint unsigned last_raw_cycle = 0;
 
+  // faults and device reset
+  bit broken = 0;
+  longint unsigned break_cycle = 0;
+  longint unsigned dropped_beats = 0;
+  bit in_reset = 0;
+  int port_resets = 0;
+  longint unsigned reset_start = 0;
+  longint unsigned reset_end = 0;
+  int port_ups = 0;
+  longint unsigned first_credit_at = 0;
+  longint unsigned port_up_cycle = 0;
+  bit expect_port_up = 0;
+
   // state seen by tests
   longint unsigned tx = 0;
   longint unsigned bulk_sent = 0;
@@ -68,7 +82,6 @@ class acq_module;
   int event_cr[NumEventClasses] = '{0, 0, 0};
   int resp_cr = 0;
   int trig_count = 0;
-  int port_ups = 0;
   longint unsigned trig_cycle[$];
   logic [63:0] trig_word[$];
   timed_msg_t rx_log[$];
@@ -108,6 +121,7 @@ class acq_module;
     f.cls = cls;
     f.raw = 0;
     f.use_credit = 1;
+    f.breaks = 0;
     f.side = '0;
     f.data = '0;
     ctl_q.push_back(f);
@@ -120,12 +134,13 @@ class acq_module;
   endfunction
 
   // a flit outside the rules: sent as given, credit spent only when use_credit is set
-  function void send_raw(crn_acq_side_t side, logic [511:0] data, bit use_credit);
+  function void send_raw(crn_acq_side_t side, logic [511:0] data, bit use_credit, bit breaks = 0);
     flit_t f;
     f.msg = data[63:0];
     f.cls = side.cls;
     f.raw = 1;
     f.use_credit = use_credit;
+    f.breaks = breaks;
     f.side = side;
     f.data = data;
     raw_q.push_back(f);
@@ -208,7 +223,10 @@ class acq_module;
       OpPortUp: begin
         tb_check(m.src == NodeContain && m.dst == port && m.tag == 0 && m.payload == 0, $sformatf(
                  "acq %0d: OpPortUp %016h", port, t.msg));
+        tb_check(expect_port_up, $sformatf("acq %0d: OpPortUp with no port reset before it", port));
+        expect_port_up = 0;
         port_ups++;
+        port_up_cycle = t.at;
       end
       default:
       tb_fail($sformatf("acq %0d: unexpected message %s %016h", port, opcode_name(m.opcode), t.msg
@@ -228,6 +246,11 @@ class acq_module;
   function void model_flit(bit ctl, logic [63:0] msg, longint unsigned beat_tx, bit mark, int num);
     crn_ctl_msg_t m;
     int accepted;
+    // the fence drops every flit from the second cycle after the break on
+    if (broken && cycle >= break_cycle + 1) begin
+      if (!ctl) dropped_beats++;
+      return;
+    end
     if (!ctl) begin
       accepted = crn_model_bulk(port, beat_tx, mark, num);
       return;
@@ -259,6 +282,25 @@ class acq_module;
     acc = 0;
     mark_pending = 0;
     trig_count = 0;
+    broken = 0;
+  endfunction
+
+  // the port reset output: the module drops its state and waits for the credits again
+  function void device_reset(bit low);
+    if (low && !in_reset) begin
+      port_resets++;
+      reset_start = cycle;
+      first_credit_at = 0;
+    end
+    if (!low && in_reset) begin
+      reset_end = cycle;
+      expect_port_up = 1;
+    end
+    in_reset = low;
+    if (low) begin
+      port_reset();
+      mod_resp_drop = 0;
+    end
   endfunction
 
   // a reset from containment: the module starts again as after the global reset
@@ -285,6 +327,7 @@ class acq_module;
       timed_msg_t t;
 
       // credits from the switch
+      if (credit.bulk && first_credit_at == 0) first_credit_at = cycle;
       if (credit.bulk) credit_in("bulk", bulk_cr, check_bulk_credit_max ? BulkCredits : 1 << 30);
       if (credit.barrier) credit_in("barrier", barrier_cr, BarrierCredits);
       if (credit.event_host) credit_in("event host", event_cr[0], EventCredits);
@@ -364,6 +407,10 @@ class acq_module;
       if (raw_q.size() > 0) begin
         f = raw_q.pop_front();
         last_raw_cycle = cycle;
+        if (f.breaks && !broken) begin
+          broken = 1;
+          break_cycle = cycle + 1;
+        end
         if (f.use_credit) begin
           if (f.side.ctl) take_credit(f.side.cls);
           else bulk_cr--;

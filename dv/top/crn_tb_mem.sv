@@ -11,14 +11,15 @@ module crn_tb_mem #(
   import crn_tb_pkg::*;
 
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni || !port_rst_ni) begin
-      if (port_rst_ni == 1'b0 && rst_ni && !mem_h[Port].in_port_reset) mem_h[Port].port_resets++;
-      mem_h[Port].in_port_reset = rst_ni && !port_rst_ni;
+    if (!rst_ni) begin
       mem_h[Port].reset();
+      rsp_o <= '0;
+    end else if (!port_rst_ni) begin
+      mem_h[Port].device_reset(1);
       rsp_o <= '0;
     end else begin
       crn_mem_rsp_t rsp;
-      mem_h[Port].in_port_reset = 1'b0;
+      mem_h[Port].device_reset(0);
       mem_h[Port].step(req_i, rsp);
       rsp_o <= rsp;
     end

@@ -13,3 +13,4 @@ dv/top/tb_top.sv
 dv/model/crn_model.c
 dv/model/crn_model_regs.c
 dv/model/crn_model_pe.c
+dv/model/crn_model_contain.c

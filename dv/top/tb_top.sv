@@ -108,6 +108,7 @@ module tb_top;
   ) u_host (
       .clk_i (clk),
       .rst_ni(rst_n),
+      .port_rst_ni(1'b1),
       .req_o (host_req),
       .rsp_i (host_rsp)
   );
@@ -118,6 +119,7 @@ module tb_top;
     ) u_axi (
         .clk_i (clk),
         .rst_ni(rst_n),
+        .port_rst_ni(port_rst_n[8+e]),
         .req_o (pe_req[e]),
         .rsp_i (pe_rsp[e])
     );
@@ -278,6 +280,7 @@ module tb_top;
 
   `include "crn_tb_util.svh"
   `include "crn_tb_tests.svh"
+  `include "crn_tb_tests_contain.svh"
   `include "crn_tb_tests_stats.svh"
   `include "crn_tb_tests_pe.svh"
 
@@ -294,11 +297,17 @@ module tb_top;
     max_cycles_forced = $value$plusargs("max_cycles=%d", max_cycles);
     crn_model_init(seed);
     $display("test %s seed=%0d", test_name, seed);
-    if (is_stats_test(test_name)) run_stats_test(test_name);
-    else begin
+    begin
+      bit contain_test;
       bit known;
-      run_test_pe(test_name, known);
-      if (!known) run_test(test_name);
+      run_contain(test_name, contain_test);
+      if (!contain_test) begin
+        if (is_stats_test(test_name)) run_stats_test(test_name);
+        else begin
+          run_test_pe(test_name, known);
+          if (!known) run_test(test_name);
+        end
+      end
     end
     finish_test();
   end
