@@ -128,9 +128,10 @@ crn_circuit::
   ctx_o[M][C] (crn_circ_ctx_t)                                       contexts of each memory port
   cal_valid_o[M], cal_ctx_o[M]                                       calendar slot of this cycle
   pe_ctx_o[P][C], pe_cal_valid_o[P], pe_cal_ctx_o[P]                 the same for each processing port
-  stream_fence_i[A], mem_fence_i[M], mem_clear_i[M], pe_fence_i[P]   containment
+  stream_fence_i[A], mem_fence_i[M], mem_clear_i[M]                 containment of streams and memory ports
+  pe_fence_i[P], pe_clear_i[P]                                       containment of engines
   quiet_o[A]                                                         no context, commit or change of the stream
-  pe_quiet_o[P]                                                      no processing context on the engine
+  pe_quiet_o[P]                                                      tied high, contexts wait for the clear
   mem_stop_o[A], mem_stop_ack_o[A] (crn_ack_state_t)                 teardown for a failed memory port (pulse)
 
 crn_xbar::

@@ -189,9 +189,13 @@ design.
        context never retires, port 8 never reports quiet, and every later containment waits for
        the sequencer.
      - critical
-     - Proposed: contexts of a fenced engine leave its calendar at the fence and are freed by its
-       clear, as for a failed memory port, and the engine's quiet does not wait for them.
-     - none yet
+     - Real in the circuit table, whose engine quiet waited for every context on the engine.
+       Contexts of a fenced engine now leave its calendar at the fence and are freed by its clear,
+       as for a failed memory port, and the table ties the engine's quiet high. The reader's side
+       (abandoning the copy to a fenced engine) is the processing egress's.
+     - ``dv/unit/crn_circuit`` directed step "a fenced engine" (seeds 1 to 3), and the
+       assertions ``fenced_engine_freed``, ``fenced_engine_off_calendar`` and
+       ``fenced_engine_quiet``
    * - T3
      - Acquisition port 0 breaks while stream 0 is copied to a healthy pe0 that withholds bulk
        credits. The stopped stream's writer never needs the space, so the reader keeps its segment,
@@ -233,9 +237,13 @@ design.
        does not, the change is applied during the fence, the stream's writes queue for a port whose contexts the clear
        then frees, and the stream never writes again.
      - critical
-     - Proposed: a reserved context on a failed memory port drops the waiting change, as the
-       engine fence does for a copy, and the stream stays on its old port.
-     - none yet
+     - Not real as written in the circuit table, which counted a reserved context as a context
+       on the failed port and so tore the stream down (stopped, although its old port was
+       healthy). The reserved context now drops the waiting change at the fence, the stream keeps
+       its entry in force and its circuit on the old port, and the change is reported with
+       ``RejBusy``. A stream that takes the change in the first cycle of the fence is torn down.
+     - ``dv/unit/crn_circuit`` directed step "a move whose target port fails" (seeds 1 to 3),
+       and the assertions ``no_reservation_on_failed_port`` and ``dropped_move_keeps_entry``
    * - T8
      - Stream 0 moves from port 0 to port 1, and a timeout on port 1 stops it with an error while
        port 0 still owes a write. After port 1's bring-up the stream is committed to port 2 and

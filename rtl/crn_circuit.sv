@@ -42,6 +42,7 @@ module crn_circuit
     input  logic           [  Ports-1:0] mem_fence_i,
     input  logic           [  Ports-1:0] mem_clear_i,
     input  logic           [    Pes-1:0] pe_fence_i,
+    input  logic           [    Pes-1:0] pe_clear_i,
     output logic           [Streams-1:0] quiet_o,
     output logic           [    Pes-1:0] pe_quiet_o,
     output logic           [Streams-1:0] mem_stop_o,
@@ -93,6 +94,7 @@ module crn_circuit
 
   logic [Streams-1:0] pending_q;
   crn_circ_entry_t [Streams-1:0] next_q;
+  crn_circ_entry_t [Streams-1:0] active_q;
   logic [Streams-1:0] done_q;
   crn_reject_e [Streams-1:0] reject_q;
   logic [PickBits-1:0] last_pick_q;
@@ -119,6 +121,11 @@ module crn_circuit
   logic [Streams-1:0] pe_teardown_start;
   logic [Streams-1:0][Pes-1:0] failed_pe_of;
   logic [Streams-1:0] refused;
+
+  // streams whose waiting move has its reserved context on a failed memory port lose the change
+  logic [Streams-1:0] on_failed_move;
+  logic [Streams-1:0] move_drop;
+  crn_circ_entry_t [Streams-1:0] handed;
 
   // admission pipeline: the pick, then its decision in the next cycle
   logic [Streams-1:0] pick_eligible;
@@ -372,13 +379,14 @@ module crn_circuit
       end
     end
 
-    // Teardown drops the reservation of a waiting change, and a failed memory port's clear frees
-    // all of its contexts. A stream being torn down is never admitted, so the stream is taken
-    // from the registered table to keep the drop off the admission path.
+    // Teardown and a dropped move free the reservation of the waiting change, and the clear of a
+    // failed memory port or engine frees all of its contexts. A stream being torn down is never
+    // admitted, so the stream is taken from the registered table to keep the drop off the
+    // admission path.
     for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         logic drop;
-        drop = teardown_start[ctx_q[m][c].stream];
+        drop = teardown_start[ctx_q[m][c].stream] || move_drop[ctx_q[m][c].stream];
         if (m >= Ports) begin
           drop = drop || (pe_teardown_start[ctx_q[m][c].stream] && pe_fence_i[m-Ports]);
         end
@@ -390,7 +398,7 @@ module crn_circuit
             ctx_d[m][c].reserved = ctx_d[m][c].slots;
           end
         end
-        if ((m < Ports) && mem_clear_i[m]) begin
+        if ((m < Ports) ? mem_clear_i[m] : pe_clear_i[m-Ports]) begin
           ctx_d[m][c].state = CtxFree;
         end
       end
@@ -416,6 +424,7 @@ module crn_circuit
       request_ring_ok_q <= '0;
       pending_q <= '0;
       next_q <= '0;
+      active_q <= '0;
       done_q <= '0;
       reject_q <= {Streams{RejNone}};
     end else begin
@@ -432,6 +441,7 @@ module crn_circuit
         end
         if (entry_apply_i[s] && pending_q[s]) begin
           pending_q[s] <= 1'b0;
+          active_q[s]  <= next_q[s];
         end
       end
       if (pick_valid) begin
@@ -444,18 +454,19 @@ module crn_circuit
         end
       end
 
-      // a torn-down stream takes a disable of its entry, a stream that loses its processing copy
-      // takes the entry without it, and a waiting commit of either is refused
+      // A dropped move leaves the entry in force and reports the change as refused. A torn-down
+      // stream takes a disable of its entry, a stream that loses its processing copy takes the
+      // entry without it, and a waiting commit of either is refused.
       for (int unsigned s = 0; s < Streams; s++) begin
-        if (pe_teardown_start[s]) begin
-          pending_q[s] <= 1'b1;
-          if (failed_pe_of[s][next_q[s].pe_port]) begin
-            next_q[s].pe_enable <= 1'b0;
-          end
+        if (move_drop[s]) begin
+          pending_q[s] <= 1'b0;
+          next_q[s] <= handed[s];
+          done_q[s] <= 1'b1;
+          reject_q[s] <= RejBusy;
         end
-        if (teardown_start[s]) begin
+        if (teardown_start[s] || pe_teardown_start[s]) begin
           pending_q[s] <= 1'b1;
-          next_q[s].enable <= 1'b0;
+          next_q[s] <= handed[s];
         end
         if ((teardown_start[s] || pe_teardown_start[s]) && request_q[s]) begin
           request_q[s] <= 1'b0;
@@ -469,10 +480,13 @@ module crn_circuit
   // containment teardown
   always_comb begin
     on_failed_port = '0;
+    on_failed_move = '0;
     failed_pe_of = '0;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
-        if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree)) begin
+        if (mem_fence_i[m] && (ctx_q[m][c].state == CtxReserved)) begin
+          on_failed_move[ctx_q[m][c].stream] = 1'b1;
+        end else if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree)) begin
           on_failed_port[ctx_q[m][c].stream] = 1'b1;
         end
       end
@@ -494,6 +508,24 @@ module crn_circuit
   assign pe_teardown_start = on_failed_pe & ~on_failed_pe_q;
   assign refused = teardown | on_failed_pe;
 
+  // A move whose reserved context is on a failed port is dropped unless the stream takes it in
+  // the same cycle, in which case the stream is torn down from the next cycle as for any live
+  // context there. Teardown takes precedence and frees the reservation itself.
+  assign move_drop = on_failed_move & ~entry_apply_i & ~teardown;
+
+  // the entry handed to the stream by containment
+  always_comb begin
+    for (int unsigned s = 0; s < Streams; s++) begin
+      handed[s] = move_drop[s] ? active_q[s] : next_q[s];
+      if (pe_teardown_start[s] && failed_pe_of[s][handed[s].pe_port]) begin
+        handed[s].pe_enable = 1'b0;
+      end
+      if (teardown_start[s]) begin
+        handed[s].enable = 1'b0;
+      end
+    end
+  end
+
   // the acknowledge state of the failed port's context goes with the stop
   crn_ack_state_t [Streams-1:0] failed_ack;
 
@@ -501,7 +533,8 @@ module crn_circuit
     failed_ack = '0;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
-        if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree)) begin
+        if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree) &&
+            (ctx_q[m][c].state != CtxReserved)) begin
           failed_ack[ctx_q[m][c].stream] = ack_i[m][c];
         end
       end
@@ -523,8 +556,9 @@ module crn_circuit
   end
 
   // A stream is quiet once its disable has been taken and it holds no context, except on a failed
-  // port, whose own sequence frees it and may wait behind this port in the sequencer. An engine is
-  // quiet once every processing context on it has retired.
+  // port, whose own sequence frees it and may wait behind this port in the sequencer. The contexts
+  // of a fenced engine have left its calendar and are freed by its clear, so the table holds
+  // nothing the engine's quiet must wait for.
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
       quiet_o[s] = !request_q[s] && !pending_q[s];
@@ -539,15 +573,9 @@ module crn_circuit
         end
       end
     end
-    for (int unsigned q = 0; q < Pes; q++) begin
-      pe_quiet_o[q] = 1'b1;
-      for (int unsigned c = 0; c < Contexts; c++) begin
-        if (ctx_q[Ports+q][c].state != CtxFree) begin
-          pe_quiet_o[q] = 1'b0;
-        end
-      end
-    end
   end
+
+  assign pe_quiet_o = '1;
 
   assign commit_busy_o = request_q | pending_q;
   assign commit_done_o = done_q;
@@ -570,7 +598,7 @@ module crn_circuit
       if (m < Ports) begin : gen_mem
         assign cal_live[c] = live[c] && !mem_fence_i[m];
       end else begin : gen_pe
-        assign cal_live[c] = live[c];
+        assign cal_live[c] = live[c] && !pe_fence_i[m-Ports];
       end
       assign slots[c] = ctx_q[m][c].slots;
       assign ctx_all[m][c].valid = live[c];
@@ -678,6 +706,33 @@ module crn_circuit
           pe_fence_i[q] && (ctx_q[Ports+q][c].state == CtxFree) |=>
           (ctx_q[Ports+q][c].state == CtxFree));
     end
+    fenced_engine_freed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pe_clear_i[q] |=> (ctx_q[Ports+q][0].state == CtxFree) &&
+                          (ctx_q[Ports+q][1].state == CtxFree));
+    fenced_engine_off_calendar :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pe_fence_i[q] |-> !pe_cal_valid_o[q]);
+    fenced_engine_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pe_fence_i[q] |-> pe_quiet_o[q]);
+  end
+
+  // a reservation on a failed memory port lasts one cycle, and the dropped change leaves the
+  // stream with its entry in force
+  for (genvar m = 0; m < Ports; m++) begin : gen_move_sva
+    for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
+      no_reservation_on_failed_port :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mem_fence_i[m] && (ctx_q[m][c].state == CtxReserved) |=>
+          (ctx_q[m][c].state != CtxReserved));
+    end
+    failed_port_off_calendar :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mem_fence_i[m] |-> !cal_valid_o[m]);
+  end
+  for (genvar s = 0; s < Streams; s++) begin : gen_drop_sva
+    dropped_move_keeps_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        move_drop[s] && !pe_teardown_start[s] |=>
+        !pending_q[s] && (next_q[s] == $past(active_q[s])) && (stream_reserved[s] == '0));
   end
 `endif
 

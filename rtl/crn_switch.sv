@@ -415,6 +415,7 @@ module crn_switch
       .mem_fence_i    (fence[PortMem0+:NumMem]),
       .mem_clear_i    (port_clear[PortMem0+:NumMem]),
       .pe_fence_i     (fence[PortPe0+:NumPe]),
+      .pe_clear_i     (port_clear[PortPe0+:NumPe]),
       .quiet_o        (quiet_circuit[NumAcq-1:0]),
       .pe_quiet_o     (quiet_circuit[PortPe0+:NumPe]),
       .mem_stop_o     (mem_stop),

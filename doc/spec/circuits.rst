@@ -89,7 +89,9 @@ disable                                         the old context is retiring
 ==============================================  =================================================
 
 ``entry_next_o[s]`` keeps the entry after the hand-over, so it shows the stream's active entry
-until the next acceptance. After reset no stream holds a context, nothing is pending and
+until the next acceptance. A move whose reserved context is on a memory port that fails before the
+hand-over is dropped, as "Containment sequence" states, and ``entry_next_o[s]`` then shows the
+active entry again. After reset no stream holds a context, nothing is pending and
 ``entry_next_o`` is all zero, a disabled entry. A pulse on ``entry_apply_i[s]`` while nothing is
 pending is not allowed.
 
@@ -111,8 +113,8 @@ still in flight as pending no later than three cycles after the stream's port bu
 While its context on a port is retiring, a stream cannot be committed to that port again
 (``RejBusy``), but it can be committed to any other port or disabled. A stream never holds two
 contexts of one port. Software tears a circuit down by committing a disabled entry. Containment
-tears circuits down as "Containment sequence" states, and the clear of a failed memory port frees
-that port's contexts.
+tears circuits down as "Containment sequence" states, and the clear of a failed memory port or a
+fenced engine frees that port's contexts.
 
 Contexts
 ~~~~~~~~
@@ -365,4 +367,9 @@ The unit test of the circuit table (``dv/unit/crn_circuit``, seeds 1 and 2, and 
 initial state) compares the table cycle by cycle with a reference model of the rules above,
 including every context field and every calendar slot, in ``CrnCfgFull``, ``CrnCfgReduced`` and a
 configuration with 40 slots per port, with random commits, hand-overs, stream busy flags and
-acknowledge states, resets under traffic and a commit in the first cycle after reset.
+acknowledge states, resets under traffic and a commit in the first cycle after reset. Directed
+steps hold a stream copied to an engine short of its segment boundary while the engine is fenced,
+and check that the engine is quiet and off its calendar at once and that its clear frees the
+contexts (finding T2 of "Design review"). They fence the target port of a move that waits for
+hand-over, and check that the stream keeps its entry and its circuit on the old port and that the
+change is reported with ``RejBusy`` (finding T7).

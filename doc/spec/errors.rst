@@ -288,10 +288,11 @@ processing q        The engine's link sends no flit and its AXI4 subordinate tak
                     Open bursts of the subordinate complete with SLVERR. The processing copies to
                     the engine are torn down, so the circuit table disables the copy in the entry
                     of every stream copied to the engine (see `Processing egress`_), while the
-                    streams keep writing memory. The port is quiet when the link has no packet in
-                    progress and no gap event waiting, no burst of the subordinate is outstanding
-                    and no processing context is left on the engine. The clear resets the link's
-                    credit counts, credit buckets and packet state. Messages for node 8 + q
+                    streams keep writing memory. The engine's contexts leave its calendar at the
+                    fence and are freed by its clear. The port is quiet when the link has no
+                    packet in progress and no gap event waiting and no burst of the subordinate is
+                    outstanding. The clear resets the link's credit counts, credit buckets and
+                    packet state. Messages for node 8 + q
                     waiting in the control network's queues are dropped, so a port-up notice never
                     waits behind an older one that the engine did not take
 host                The AXI4 subordinate takes no transfer, and open bursts complete with SLVERR.
@@ -303,8 +304,9 @@ memory m            The bridge starts no new request or W burst. A request or W 
                     are taken and dropped until the clear, during which the manager port shows no
                     valid and no ready. Requester bursts routed to port m, open or arriving
                     during the fence, complete with SLVERR. Their tags stay held until the memory
-                    answers or the clear. Every stream with a circuit context on port m is torn
-                    down. The clear resets the bridge and frees the port's held tags
+                    answers or the clear. Every stream with a live or retiring circuit context on
+                    port m is torn down. A move to port m that waits for hand-over is dropped
+                    (see below). The clear resets the bridge and frees the port's held tags
 ==================  =============================================================================
 
 An acquisition stream that is torn down is handled as follows:
@@ -322,6 +324,14 @@ An acquisition stream that is torn down is handled as follows:
   a containment stop placed after the beats accepted before the stop reaches the stream. Like
   every containment stop, it completes with an error and sends no message.
 * The stream stays disabled until software commits an enabled entry again, and must then be armed.
+
+A stream whose accepted change waits for hand-over with its reserved context on a failed memory
+port is not torn down. In the cycle after the fence rises, the change is dropped, its reserved
+contexts are free, a raised reserved count is back at the slot count, the pending flag is low and
+``commit_done_o[s]`` shows ``RejBusy``, so ``COMMIT_STATUS`` reports the change as refused. The
+stream keeps its entry in force and its circuit on the old port. If the stream takes the change in
+the first cycle of the fence, its context on the failed port is live from the next cycle and the
+stream is torn down.
 
 Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the memory
 port that holds them, unless that port failed. The writes queued for a failed memory port are
@@ -362,7 +372,8 @@ memory m       The write bursts that the bridge queued before the fence, whose b
                the segment buffers, which neither the fence nor the clear of an acquisition port
                stops, and from the shared write buffer
 processing q   The engine's control queues, emptied at the fence, and the requester's bursts as
-               for the host
+               for the host. Not its circuit contexts, which leave the calendar at the fence and
+               are freed by its clear
 host           The requester's open bursts, which the memory ports answer or end with SLVERR at
                their own fence, and its queued bursts, which the memory ports' schedulers keep
                granting, fenced or not

@@ -165,14 +165,15 @@ memory. In the cycle after the fence rises, every stream that holds a processing
 engine is handed its entry again with ``pe_enable`` clear where the entry's copy goes to this
 engine. A waiting change whose copy goes to this engine loses the copy and its reserved context
 on the engine, and a waiting change that moves the copy to the other engine keeps it. The stream
-takes the entry at its next segment boundary, or at once when it is idle or stopped, and the
-engine's contexts then retire as for a disabled copy, once the stream's reader holds no segment,
-packet or gap event for the engine. A commit of the stream that waits for admission when the fence
-rises is rejected with ``RejBusy``. While the engine is fenced, a commit of a stream that still
-holds a context on it is rejected with ``RejBusy``, and so is a commit of any stream whose copy
-goes to the engine. The circuit table
-reports the engine quiet once no processing context is left on it. The copy stays disabled after
-the engine is brought up, until software commits it again.
+takes the entry at its next segment boundary, or at once when it is idle or stopped. The engine's
+contexts leave its calendar at the fence and are freed by its clear, so the engine's containment
+never waits for a segment boundary of a stream copied to it (finding T2 of "Design review"). A
+context can still retire before the clear once its stream has taken the entry. A commit of the
+stream that waits for admission when the fence rises is rejected with ``RejBusy``. While the
+engine is fenced, a commit of a stream that still holds a context on it is rejected with
+``RejBusy``, and so is a commit of any stream whose copy goes to the engine. The circuit table
+holds nothing the engine's quiet must wait for. The copy stays disabled after the engine is
+brought up, until software commits it again.
 
 Measured results
 ~~~~~~~~~~~~~~~~

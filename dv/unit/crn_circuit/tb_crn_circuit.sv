@@ -58,7 +58,7 @@ module tb_crn_circuit_case
 
   assign dut_rst_n = rst_ni && local_rst_n;
 
-  // containment hooks, the fence of every port and the clear of the memory ports
+  // containment hooks, the fence and the clear of every port
   logic [Streams-1:0] stream_fence = '0;
   logic [Ports-1:0] mem_fence = '0;
   logic [Ports-1:0] mem_clear = '0;
@@ -93,6 +93,7 @@ module tb_crn_circuit_case
       .mem_fence_i    (mem_fence[MemPorts-1:0]),
       .mem_clear_i    (mem_clear[MemPorts-1:0]),
       .pe_fence_i     (mem_fence[Ports-1:MemPorts]),
+      .pe_clear_i     (mem_clear[Ports-1:MemPorts]),
       .quiet_o        (stream_quiet),
       .pe_quiet_o     (pe_quiet),
       .mem_stop_o     (mem_stop),
@@ -110,6 +111,7 @@ module tb_crn_circuit_case
   int unsigned m_request_age[Streams];
   bit m_pending[Streams];
   crn_circ_entry_t m_next[Streams];
+  crn_circ_entry_t m_active[Streams];
   int unsigned m_last_pick;
   bit m_pick_valid;
   int unsigned m_pick;
@@ -134,6 +136,7 @@ module tb_crn_circuit_case
   bit release_fences;
   int unsigned teardowns;
   int unsigned mem_failures;
+  int unsigned move_drops;
 
   // stimulus settings and requests from the directed steps
   bit random_commits;
@@ -258,6 +261,7 @@ module tb_crn_circuit_case
       m_request[s] = 0;
       m_pending[s] = 0;
       m_next[s] = '0;
+      m_active[s] = '0;
       m_done[s] = 0;
       m_reason[s] = RejNone;
       apply_wait[s] = 0;
@@ -284,11 +288,8 @@ module tb_crn_circuit_case
     return 1;
   endfunction
 
-  // an engine is quiet once no processing context is left on it
+  // the contexts of a fenced engine wait for its clear, so the table never holds its quiet back
   function automatic bit m_pe_quiet(input int unsigned q);
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      if (m_state[MemPorts+q][c] != MFree) return 0;
-    end
     return 1;
   endfunction
 
@@ -318,8 +319,8 @@ module tb_crn_circuit_case
       end
       if (entry_pending[s] != m_pending[s]) begin
         fail($sformatf("stream %0d: pending %0b", s, entry_pending[s]));
-      end else if (m_pending[s] && (entry_next[s] != m_next[s])) begin
-        fail($sformatf("stream %0d: pending entry differs", s));
+      end else if (entry_next[s] != m_next[s]) begin
+        fail($sformatf("stream %0d: next entry differs", s));
       end
     end
     for (int unsigned q = 0; q < Pes; q++) begin
@@ -358,8 +359,8 @@ module tb_crn_circuit_case
           expect_owner = -1;
         end
       end
-      // a failed memory port's circuits leave its calendar at the fence
-      if ((m < MemPorts) && mem_fence[m]) expect_owner = -1;
+      // the circuits of a failed memory port or engine leave its calendar at the fence
+      if (mem_fence[m]) expect_owner = -1;
       if (cal_valid[m] != (expect_owner >= 0)) begin
         fail($sformatf(
              "port %0d slot %0d: calendar valid %0b, model owner %0d (%0d, %0d)",
@@ -399,11 +400,14 @@ module tb_crn_circuit_case
     bit failed_pe[Streams][Pes];
     bit on_failed_pe[Streams];
     bit pe_start[Streams];
+    bit on_failed_move[Streams];
+    bit move_drop[Streams];
 
     // teardown of streams whose acquisition port is fenced or whose memory port failed, and of
     // the processing copies to a fenced engine
     for (int unsigned s = 0; s < Streams; s++) begin
       on_failed[s] = 0;
+      on_failed_move[s] = 0;
       on_failed_pe[s] = 0;
       failed_ack[s] = '0;
       for (int unsigned q = 0; q < Pes; q++) failed_pe[s][q] = 0;
@@ -411,7 +415,9 @@ module tb_crn_circuit_case
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         if (mem_fence[m] && (m_state[m][c] != MFree)) begin
-          if (m < MemPorts) begin
+          if ((m < MemPorts) && (m_state[m][c] == MReserved)) begin
+            on_failed_move[m_stream[m][c]] = 1;
+          end else if (m < MemPorts) begin
             on_failed[m_stream[m][c]] = 1;
             failed_ack[m_stream[m][c]] = ack[m][c];
           end else begin
@@ -431,6 +437,9 @@ module tb_crn_circuit_case
       pe_start[s] = on_failed_pe[s] && !m_pe_teardown_q[s];
       if (pe_start[s]) pe_teardowns++;
       m_pe_teardown_q[s] = on_failed_pe[s];
+      // a move reserved on a failed port is dropped unless the stream takes it in this cycle
+      move_drop[s] = on_failed_move[s] && !entry_apply[s] && !teardown[s];
+      if (move_drop[s]) move_drops++;
     end
 
     for (int unsigned s = 0; s < Streams; s++) begin
@@ -554,7 +563,10 @@ module tb_crn_circuit_case
         if (m_request_age[s] > DecideLimit) fail($sformatf("stream %0d: commit not decided", s));
       end
       if (pick == s) m_request[s] = 0;
-      if (entry_apply[s] && pending_now[s]) m_pending[s] = 0;
+      if (entry_apply[s] && pending_now[s]) begin
+        m_pending[s] = 0;
+        m_active[s]  = m_next[s];
+      end
       if (commit[s]) begin
         if (busy_now[s]) begin
           m_done[s]   = 1;
@@ -573,6 +585,20 @@ module tb_crn_circuit_case
     // A stream that loses its processing copy takes its entry without the copy to the fenced
     // engine, and only its reservation there is dropped.
     for (int unsigned s = 0; s < Streams; s++) begin
+      if (move_drop[s]) begin
+        m_pending[s] = 0;
+        m_next[s] = m_active[s];
+        m_done[s] = 1;
+        m_reason[s] = RejBusy;
+        for (int unsigned m = 0; m < Ports; m++) begin
+          for (int unsigned c = 0; c < Contexts; c++) begin
+            if ((next_state[m][c] != MFree) && (next_stream[m][c] == s)) begin
+              if (next_state[m][c] == MReserved) next_state[m][c] = MFree;
+              else next_reserved[m][c] = next_slots[m][c];
+            end
+          end
+        end
+      end
       if (!teardown_start[s] && !pe_start[s]) continue;
       if (m_request[s]) begin
         m_request[s] = 0;
@@ -594,7 +620,7 @@ module tb_crn_circuit_case
         end
       end
     end
-    for (int unsigned m = 0; m < MemPorts; m++) begin
+    for (int unsigned m = 0; m < Ports; m++) begin
       if (mem_clear[m]) begin
         for (int unsigned c = 0; c < Contexts; c++) next_state[m][c] = MFree;
       end
@@ -628,7 +654,7 @@ module tb_crn_circuit_case
       int unsigned second;
       first  = ((m_state[m][0] == MLive) || (m_state[m][0] == MRetiring)) ? m_slots[m][0] : 0;
       second = ((m_state[m][1] == MLive) || (m_state[m][1] == MRetiring)) ? m_slots[m][1] : 0;
-      if ((m < MemPorts) && mem_fence[m]) begin
+      if (mem_fence[m]) begin
         first  = 0;
         second = 0;
       end
@@ -754,12 +780,17 @@ module tb_crn_circuit_case
           mem_failures++;
         end
       end
-      // engines: fenced, and released a while after they report quiet, as the sequencer does
+      // engines: fenced, and cleared a while after they report quiet, as the sequencer does
       if (fence_permille != 0 || release_fences) for (int unsigned q = 0; q < Pes; q++) begin
-        if (mem_fence[MemPorts+q]) begin
+        if (mem_clear[MemPorts+q]) begin
+          if ($urandom_range(0, 2) == 0) begin
+            mem_clear[MemPorts+q] <= 1'b0;
+            mem_fence[MemPorts+q] <= 1'b0;
+          end
+        end else if (mem_fence[MemPorts+q]) begin
           if (!pe_quiet[q]) pe_fence_wait[q] = $urandom_range(1, 70);
           else if (pe_fence_wait[q] != 0) pe_fence_wait[q]--;
-          else mem_fence[MemPorts+q] <= 1'b0;
+          else mem_clear[MemPorts+q] <= 1'b1;
         end else if ($urandom_range(0, 9999) < fence_permille / 2) begin
           mem_fence[MemPorts+q] <= 1'b1;
           pe_fence_wait[q] = $urandom_range(1, 70);
@@ -868,6 +899,7 @@ module tb_crn_circuit_case
 
   task automatic directed();
     int unsigned c;
+    int unsigned seen;
     int unsigned slots;
     int unsigned second;
     slots  = Cfg.circ_max_slots;
@@ -995,6 +1027,40 @@ module tb_crn_circuit_case
       commit_expect(2, make_entry(1, 1, 4, 64'h0), RejNone);
       wait_applied(2);
       mem_failures++;
+      repeat (RebuildCycles + 70) @(posedge clk_i);
+
+      // A move whose target port fails before the hand-over is dropped. The stream keeps its
+      // entry in force and its circuit on the old port, the change is reported as refused, and
+      // the stream live on the failed port is torn down.
+      apply_hold[2] = 1'b1;
+      commit_expect(2, make_entry(1, 3, 4, 64'h0), RejNone);
+      seen = results[2];
+      @(posedge clk_i);
+      mem_fence[3] <= 1'b1;
+      repeat (3) @(posedge clk_i);
+      if (entry_pending[2] || !entry_next[2].enable || (entry_next[2].mem_port != 2'd1)) begin
+        fail("a move to a failed port did not leave the entry in force");
+      end
+      if ((results[2] != seen + 1) || (result_reason[2] != RejBusy)) begin
+        fail("a move dropped at the fence of its target port was not reported as refused");
+      end
+      find_ctx(2, 3, c);
+      if (ctx_found) fail("a dropped move kept its reserved context");
+      find_ctx(2, 1, c);
+      if (!ctx_found || (m_state[1][c] != MLive) || !ctx[1][c].valid || ctx[1][c].retiring) begin
+        fail("a dropped move lost the circuit on the old port");
+      end
+      apply_hold[2] = 1'b0;
+      repeat (70) @(posedge clk_i);
+      mem_clear[3] <= 1'b1;
+      repeat (3) @(posedge clk_i);
+      mem_clear[3] <= 1'b0;
+      mem_fence[3] <= 1'b0;
+      @(posedge clk_i);
+      wait_applied(0);
+      commit_expect(2, make_entry(1, 3, 4, 64'h0), RejNone);
+      wait_applied(2);
+      mem_failures++;
     end
 
     // every stream commits in the same cycle
@@ -1080,8 +1146,9 @@ module tb_crn_circuit_case
     if (!ctx_found || (m_state[1][c] != MLive)) fail("disabling the copy lost the memory circuit");
     repeat (RebuildCycles + 70) @(posedge clk_i);
 
-    // a fenced engine: the copies to it are disabled in the entries in force, commits to it are
-    // refused, and it is quiet once its readers hold nothing more for it
+    // A fenced engine: the copies to it are disabled in the entries in force and commits to it
+    // are refused. Its contexts leave the calendar and the engine is quiet while the streams
+    // copied to it wait for a segment boundary that does not come. The clear frees the contexts.
     hold_busy[2][MemPorts+1] = 1'b1;
     apply_hold[0] = 1'b1;
     apply_hold[2] = 1'b1;
@@ -1093,25 +1160,32 @@ module tb_crn_circuit_case
         fail($sformatf("stream %0d: copy to a fenced engine not handed a disable", s));
       end
     end
-    if (pe_quiet[1]) fail("engine quiet with copies in force");
     commit_expect(1, make_pe_entry(1, 1, 1), RejBusy);
+    repeat (CalSlots) begin
+      @(posedge clk_i);
+      if (!pe_quiet[1]) fail("engine not quiet while a stream copied to it waits for a boundary");
+      if (cal_valid[MemPorts+1]) fail("fenced engine still has calendar slots");
+    end
+    find_ctx(0, MemPorts + 1, c);
+    if (!ctx_found) fail("copy context on a fenced engine freed before its clear");
+    mem_clear[MemPorts+1] <= 1'b1;
+    repeat (3) @(posedge clk_i);
+    mem_clear[MemPorts+1] <= 1'b0;
+    mem_fence[MemPorts+1] <= 1'b0;
+    @(posedge clk_i);
+    for (int unsigned s = 0; s <= 2; s += 2) begin
+      find_ctx(s, MemPorts + 1, c);
+      if (ctx_found || ctx[MemPorts+1][0].valid || ctx[MemPorts+1][1].valid) begin
+        fail($sformatf("stream %0d: copy context on a fenced engine not freed by its clear", s));
+      end
+    end
     apply_hold[0] = 1'b0;
     apply_hold[2] = 1'b0;
     wait_applied(0);
     wait_applied(2);
-    repeat (RetireCycles + 4) @(posedge clk_i);
-    find_ctx(0, MemPorts + 1, c);
-    if (ctx_found) fail("copy context on a fenced engine not retired");
-    find_ctx(2, MemPorts + 1, c);
-    if (!ctx_found) fail("copy context retired while its reader was busy");
+    hold_busy[2][MemPorts+1] = 1'b0;
     find_ctx(0, 0, c);
     if (!ctx_found || (m_state[0][c] != MLive)) fail("engine containment lost a memory circuit");
-    if (pe_quiet[1]) fail("engine quiet while a reader holds copies for it");
-    hold_busy[2][MemPorts+1] = 1'b0;
-    repeat (RetireCycles + 4) @(posedge clk_i);
-    if (!pe_quiet[1]) fail("engine not quiet after its copies retired");
-    mem_fence[MemPorts+1] <= 1'b0;
-    @(posedge clk_i);
     commit_expect(1, make_pe_entry(1, 1, 1), RejNone);
     wait_applied(1);
     pe_failures++;
@@ -1132,6 +1206,7 @@ module tb_crn_circuit_case
     release_fences = 0;
     teardowns = 0;
     mem_failures = 0;
+    move_drops = 0;
     pe_teardowns = 0;
     pe_failures = 0;
     for (int unsigned q = 0; q < Pes; q++) pe_fence_wait[q] = 0;
@@ -1166,6 +1241,7 @@ module tb_crn_circuit_case
     release_fences = 0;
     if (teardowns == 0 || mem_failures == 0) fail("no stream torn down or memory port failed");
     if (pe_teardowns == 0 || pe_failures == 0) fail("no processing copy torn down");
+    if (Directed && (move_drops == 0)) fail("no move dropped at the fence of its target port");
 
     // a commit in the first cycle after a reset
     local_rst_n <= 1'b0;
@@ -1190,9 +1266,10 @@ module tb_crn_circuit_case
     end
     if (retirements == 0 || swaps == 0 || moves == 0) fail("no retirement, swap or move seen");
     $display(
-        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d copy teardowns",
+        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d copy teardowns, %0d dropped moves",
         CaseId, reason_count[0], reason_count[1], reason_count[2], reason_count[3],
-        reason_count[4], reason_count[5], moves, retirements, swaps, teardowns, pe_teardowns);
+        reason_count[4], reason_count[5], moves, retirements, swaps, teardowns, pe_teardowns,
+        move_drops);
     done_o = 1'b1;
   end
 
