@@ -93,7 +93,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Issue | Reason |
 | --- | --- |
 | Processing link checked at the top level only in part | The top-level processing sink counts beats, aborts and gap events and checks the order of delivered beats, but does not compare gap events with the reference model. The full rules are checked by the unit test `dv/unit/crn_xbar_pe`. |
-| Engine containment waits for the stream's hand-over | The copies to a fenced engine are disabled at the stream's next segment boundary. A stream that is armed with its link idle in mid-segment holds the engine in the quiet phase until more beats arrive or the stream stops. |
 | Host control below its cap in the stream target | The register port serves one access at a time, so the host reaches one module register access in about 26 cycles in stream_eight_flush, below the one in 20 that its token bucket allows. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
