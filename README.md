@@ -46,12 +46,14 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 - AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
   log and interrupts.
 - Per-port settings (DWRR weights and quantum, write-buffer quotas, a token bucket per control
-  source, timeouts, port enables, containment reset length) and 203 statistics counters per port,
-  read as a consistent set through a snapshot that can also clear them.
-- Protocol checkers on every acquisition link, memory port and AXI4 subordinate, and containment
-  of a port that breaks the protocol: fenced, its stream stopped and its circuits torn down, its
-  outstanding module accesses ended with SLVERR, cleared and reset for a programmed length, then
-  brought back up with its credits and an `OpPortUp` notice, one port at a time.
+  source, timeouts, port enables, containment reset length) and 203 statistics counters over the
+  ports, read as a consistent set through a snapshot that can also clear them.
+- Protocol checkers on every acquisition link, processing link, memory port and AXI4
+  subordinate, and containment of any of the 15 ports that breaks the protocol while the others
+  run: the port is fenced, its circuits are torn down, every request outstanding for it ends with
+  SLVERR exactly once, a failed memory's late responses are drained, and the port is cleared and
+  reset for a programmed length, then brought back up with its credits and an `OpPortUp` notice,
+  one port at a time.
 
 ## Measured results
 
