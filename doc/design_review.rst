@@ -224,9 +224,16 @@ design.
        fenced requester, and nothing says that orphaning ends the wait, so port 1's tracker quiet
        waits for the host, whose sequence waits for port 1.
      - critical
-     - Proposed: orphaning ends a pending error completion. The tag counts as complete for the
-       memory port's quiet and is freed by its clear.
-     - none yet
+     - Not a deadlock in the design. The tracker already let the error completion of an orphaned
+       tag finish without a beat, one tag per cycle behind the port's other waiting tags, so port
+       1 became quiet. The rule is now stated in the specification, and orphaning ends a pending
+       error completion at once, so a memory port is quiet in the cycle after the requester's
+       fence. The tag stays busy until the port's clear.
+     - unit test crn_tracker, two directed rounds that fence a memory port with six reads of one
+       requester issued and fence the requester in the next cycle. The port must be quiet in the
+       next cycle. The previous design passes the same rounds with a bound of 128 cycles and
+       fails the one-cycle bound. Assertions quiet_never_waits_on_fenced_requester and
+       orphan_owes_nothing
    * - T7
      - Stream 0 has an accepted move from port 0 to port 1, with a context reserved on port 1,
        when port 1 fails. The teardown does not say that a reserved context counts, and if it
@@ -269,7 +276,11 @@ design.
        so port 2 is never contained, the host's queued bursts there are never granted, and the
        host's quiet, and with it the sequencer, waits for the memory.
      - major
-     - Proposed: keep timing issued orphaned tags and report a memory timeout for their port, with
-       no completion to the requester.
-     - none yet
+     - Issued orphaned tags stay timed. Their timeout is reported as a memory timeout of their
+       port, which contains the port, and the port's clear frees them. No completion goes to the
+       requester, and a tag that is orphaned and then held by its port's fence is not timed.
+     - unit test crn_tracker, two directed rounds in which a fenced requester's issued bursts on
+       one port are never answered. Each must time out once on that port, and the port's fence
+       and clear free them. The previous design reports no timeout and fails. Assertion
+       issued_tag_timed
 

@@ -378,7 +378,7 @@ module crn_tracker
     for (int unsigned t = 0; t < Tags; t++) begin
       mark_orphan[t] = busy_q[t] && !free_mask[t] && req_fence_i[owner_q[t]];
       mark_fence[t] = busy_q[t] && !free_mask[t] && issued_q[t] && !done_q[t] && !errpend_q[t] &&
-          !orphan_q[t] && mem_fence_i[port_q[t]];
+          mem_fence_i[port_q[t]];
       mark_release[t] = busy_q[t] && !free_mask[t] &&
           ((mem_clear_i[port_q[t]] && issued_q[t]) || (req_clear_i[owner_q[t]] && !issued_q[t]));
     end
@@ -420,7 +420,9 @@ module crn_tracker
           if (mark_orphan[t]) begin
             orphan_q[t] <= 1'b1;
           end
-          if (eng_finish_mask[t]) begin
+          // an orphaned tag owes no completion, so it never holds back its port's quiet
+          if (eng_finish_mask[t] || (mark_orphan[t] && errpend_q[t]) ||
+              (mark_fence[t] && (orphan_q[t] || mark_orphan[t]))) begin
             errpend_q[t] <= 1'b0;
             done_q[t] <= 1'b1;
           end else if (mark_fence[t] || (mark_drop[t] && !orphan_q[t] && !mark_orphan[t])) begin
@@ -452,10 +454,10 @@ module crn_tracker
       eng_owner[m] = owner_q[eng_tag[m]];
       eng_slot[m] = slot_q[eng_tag[m]];
       eng_beat[m] = beat_q[eng_tag[m]];
-      eng_emit[m] = eng_valid[m] && !orphan_q[eng_tag[m]] &&
+      eng_emit[m] = eng_valid[m] &&
           (eng_write[m] ? !wr_hit[m] : (!rd_hit[m] && !full_q[eng_tag[m]]));
-      eng_finish[m] = eng_valid[m] && (orphan_q[eng_tag[m]] || (eng_write[m] ? !wr_hit[m] :
-          (!rd_hit[m] && (full_q[eng_tag[m]] || (eng_beat[m] == len_q[eng_tag[m]])))));
+      eng_finish[m] = eng_valid[m] && (eng_write[m] ? !wr_hit[m] :
+          (!rd_hit[m] && (full_q[eng_tag[m]] || (eng_beat[m] == len_q[eng_tag[m]]))));
       for (int unsigned t = 0; t < Tags; t++) begin
         if (eng_valid[m] && (eng_tag[m] == TagBits'(t))) begin
           eng_step_mask[t] = eng_emit[m] && !eng_write[m];
@@ -604,7 +606,8 @@ module crn_tracker
       scan_tag_q <= scan_ptr_q;
       for (int unsigned t = 0; t < Tags; t++) begin
         if (scan_ptr_q == TagBits'(t)) begin
-          scan_valid_q <= busy_q[t] && !expired_q[t] && !errpend_q[t] && !done_q[t] && !orphan_q[t];
+          scan_valid_q <= busy_q[t] && !expired_q[t] && !errpend_q[t] && !done_q[t] &&
+              (issued_q[t] || !orphan_q[t]);
           scan_start_q <= start_q[t];
         end
       end
@@ -736,6 +739,17 @@ module crn_tracker
   issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((mark_issue | mark_drop) & (issued_q | release_q)) == '0);
+  orphan_owes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (errpend_q & orphan_q) == '0);
+  for (genvar t = 0; t < Tags; t++) begin : gen_tag_checks
+    quiet_never_waits_on_fenced_requester :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        errpend_q[t] |-> !req_fence_q[owner_q[t]]);
+    issued_tag_timed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (scan_ptr_q == TagBits'(t)) && busy_q[t] && issued_q[t] && !errpend_q[t] && !done_q[t] &&
+        !expired_q[t] |=> scan_valid_q);
+  end
   for (genvar r = 0; r < Reqs; r++) begin : gen_fence_checks
     nothing_to_fenced_requester :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

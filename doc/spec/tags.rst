@@ -184,15 +184,16 @@ on ``bresp_*`` with SLVERR.
 ==========================================  ==========================================================
 Case                                        Outcome
 ==========================================  ==========================================================
-port m fenced, tag busy on port m, issued   error completion. The tag stays busy until the port is
-                                            cleared
+port m fenced, tag busy on port m, issued   error completion, or none if the tag is orphaned. The
+                                            tag stays busy until the port is cleared
 burst of port m reported dropped            error completion, then the tag is freed
 response on port m while fenced             dropped, no effect on any tag
 response for a tag waiting to be freed      dropped, no effect on any tag
 port m cleared                              every issued busy tag of port m is freed
 requester r fenced                          tags of r are not granted, ``rob_valid_o[r]`` and
                                             ``bresp_valid_o[r]`` stay low, and every busy tag of r
-                                            becomes orphaned
+                                            becomes orphaned. An error completion that a tag of r
+                                            waits for, or has begun, ends at once
 response for an orphaned tag                frees the tag as usual and is not delivered
 orphaned tag reported dropped               freed, no completion
 requester r cleared                         every busy tag of r that is not issued is freed
@@ -207,8 +208,11 @@ beats. The fence stops the lookup of the port's responses from the cycle in whic
 
 Tags freed by a clear or after an error completion are freed one per cycle for the whole tracker,
 lowest tag first, from the cycle after they qualify. An orphaned tag that is issued on a port that
-is later cleared is freed by that clear. A tag that waits for an error completion, or that was
-orphaned, is not timed, and one that is held after its error completion is not timed either.
+is later cleared is freed by that clear. A tag that waits for an error completion, or is held
+after it, is not timed, nor is an orphaned tag that was never issued. An orphaned tag that was
+issued stays timed, because a memory that never answers it would otherwise hold it busy forever,
+and the queued bursts of other tags for that port would never be granted. Its timeout is reported
+and contains the memory port as for any other tag, and the port's clear frees it.
 
 A held tag is freed by the memory's answer only where the answer is still looked up. The answers
 of a fenced memory port are dropped, so the issued tags of that port are freed by the port's clear
@@ -222,7 +226,10 @@ issued tag of port m waits for an error completion, so the error completions of 
 port held at the fence have all left. Bursts that reach the bridge later, while the fence is high,
 are dropped and completed with error as they come. ``req_quiet_o[r]`` is high in a cycle when
 ``req_fence_i[r]`` was high in the cycle before. The tracker never drives a completion to a fenced
-requester.
+requester, so a tag of r that waits for an error completion no longer waits from the cycle after
+``req_fence_i[r]`` is first high. The quiet of a memory port therefore never waits for a fenced
+requester, and a requester that breaks a rule while the containment of one of its memory ports is
+in progress cannot hold that containment.
 
 The unit test of the tracker fences each memory port in turn, and one at random once more, with
 reads and writes outstanding on all four ports, some reads partly answered, and bursts that are
@@ -234,7 +241,13 @@ beat index arrives once and in order, with memory data only for the beats the me
 the fence and SLVERR with zero data for the rest, that each write gets one response, that a tag
 is freed only when its rule allows and is free in the end, that held tags are still busy when
 ``mem_quiet_o`` rises, that a fenced requester sees no beat, response or grant, and that no
-timeout is reported.
+timeout is reported. Two directed cases follow. In the first, a memory port is fenced with six
+reads of one requester issued on it, and the requester is fenced in the next cycle while most of
+their error beats still wait. The port must be quiet in the cycle after the requester's fence, and
+the tags must stay busy until its clear. In the second, a requester has bursts issued on a memory
+port that never answers, and more waiting, when it is fenced. Each issued burst must be reported
+once as a memory timeout of that port, no other timeout may be reported, and the port's fence and
+clear must free them.
 
 Shared write buffer and quotas
 ------------------------------

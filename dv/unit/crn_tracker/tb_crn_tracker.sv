@@ -998,6 +998,7 @@ module tb_crn_tracker;
     int next_beat;
     int n_bresp;
     bit bresp_error;
+    bit reported;
   } ctag_s;
 
   ctag_s ct[Tags];
@@ -1008,6 +1009,8 @@ module tb_crn_tracker;
   int unsigned n_held_frees;
   int unsigned n_partial;
   int unsigned n_bad_rlast;
+  int unsigned n_orphan_timeouts;
+  int orphan_timeout_port = -1;
   logic [Tags-1:0] busy_seen;
 
   function automatic bit ct_complete(int t);
@@ -1096,7 +1099,20 @@ module tb_crn_tracker;
         end
       end
       busy_seen = tag_busy;
-      if (err_valid) fail("memory timeout during containment");
+      // only an issued burst of a fenced requester on the port under test may time out
+      if (err_valid) begin
+        automatic int t = int'(err.info);
+        if (orphan_timeout_port < 0 || err.cause != ErrMemTimeout ||
+            err.port != PortMem0 + PortIdBits'(orphan_timeout_port) || t >= Tags) begin
+          fail("memory timeout during containment");
+        end else if (!ct[t].busy || !ct[t].issued || ct[t].port != orphan_timeout_port ||
+                     !req_fence[ct[t].owner] || ct[t].reported) begin
+          fail($sformatf("memory timeout for tag %0d, which is not an unanswered orphaned burst", t));
+        end else begin
+          ct[t].reported = 1;
+          n_orphan_timeouts++;
+        end
+      end
     end
   end
 
@@ -1379,6 +1395,125 @@ module tb_crn_tracker;
     if (tag_busy != '0) fail($sformatf("tags still busy after requester %0d was cleared: %h", q, tag_busy));
   endtask
 
+  // Memory port p is taken by the sequencer while requester q has reads on it that wait for
+  // their error completion, and q is fenced in the next cycle. Orphaning must end those
+  // completions, so p is quiet although the tracker never completes to q.
+  task automatic ct_orphan_pending_round(int q, int p);
+    int mine[$];
+    int t;
+    int waited;
+    int waiting_at_fence;
+    for (int i = 0; i < 6; i++) begin
+      ct_get(q, 1'b0, p, 15, t);
+      mine.push_back(t);
+    end
+    ct_report(mine, 0);
+    ct_wait(2);
+
+    @(negedge clk);
+    mem_fence[p] = 1'b1;
+    foreach (mine[i]) ct[mine[i]].failed = 1;
+    @(negedge clk);
+    req_fence[q] = 1'b1;
+    waiting_at_fence = 0;
+    foreach (mine[i]) if (!ct_complete(mine[i])) waiting_at_fence++;
+    if (waiting_at_fence < 2) fail($sformatf("only %0d error completions wait when requester %0d is fenced", waiting_at_fence, q));
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > 1) begin
+        fail($sformatf("port %0d not quiet in the cycle after requester %0d was fenced", p, q));
+        break;
+      end
+    end while (!mem_quiet[p]);
+    foreach (mine[i]) if (!tag_busy[mine[i]]) fail($sformatf("orphaned tag %0d freed before the clear of port %0d", mine[i], p));
+
+    @(negedge clk);
+    mem_clear[p] = 1'b1;
+    foreach (mine[i]) ct[mine[i]].cleared = 1;
+    ct_wait(2);
+    @(negedge clk);
+    mem_clear[p] = 1'b0;
+    mem_fence[p] = 1'b0;
+    ct_wait(Tags + 10);
+    foreach (mine[i]) if (ct[mine[i]].busy) fail($sformatf("tag %0d still busy after port %0d was cleared", mine[i], p));
+    @(negedge clk);
+    req_clear[q] = 1'b1;
+    ct_wait(2);
+    @(negedge clk);
+    req_clear[q] = 1'b0;
+    req_fence[q] = 1'b0;
+    ct_wait(4);
+    if (tag_busy != '0) fail($sformatf("tags still busy after requester %0d was cleared: %h", q, tag_busy));
+    n_held_frees += mine.size();
+  endtask
+
+  // Requester q alone has bursts issued on memory port p, which stops answering, and q is
+  // fenced. The issued orphaned bursts must still time out, so p is contained and its clear
+  // frees them.
+  task automatic ct_orphan_timeout_round(int q, int p);
+    int mine[$], queued[$];
+    int t;
+    int waited;
+    int reports;
+    for (int i = 0; i < 4; i++) begin
+      ct_get(q, i % 2, p, $urandom_range(0, 15), t);
+      mine.push_back(t);
+    end
+    for (int i = 0; i < 2; i++) begin
+      ct_get(q, 1'b0, p, 3, t);
+      queued.push_back(t);
+    end
+    ct_report(mine, 0);
+
+    @(negedge clk);
+    req_fence[q] = 1'b1;
+    orphan_timeout_port = p;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      reports = 0;
+      foreach (mine[i]) reports += ct[mine[i]].reported;
+      if (++waited > int'(sw_cfg.mem_timeout) + 2 * Tags + 10) begin
+        fail($sformatf("%0d of %0d orphaned bursts on port %0d timed out", reports, mine.size(), p));
+        break;
+      end
+    end while (reports != mine.size());
+
+    // the containment of the memory port
+    @(negedge clk);
+    mem_fence[p] = 1'b1;
+    foreach (mine[i]) ct[mine[i]].failed = 1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > 2 * Tags) begin
+        fail($sformatf("port %0d not quiet after its timeout", p));
+        break;
+      end
+    end while (!mem_quiet[p]);
+    ct_report(queued, 1);
+    @(negedge clk);
+    mem_clear[p] = 1'b1;
+    foreach (mine[i]) ct[mine[i]].cleared = 1;
+    ct_wait(2);
+    @(negedge clk);
+    mem_clear[p] = 1'b0;
+    mem_fence[p] = 1'b0;
+    ct_wait(Tags + 10);
+    foreach (mine[i]) if (ct[mine[i]].busy) fail($sformatf("timed out tag %0d not freed by the clear of port %0d", mine[i], p));
+    foreach (queued[i]) if (ct[queued[i]].busy) fail($sformatf("dropped tag %0d not freed", queued[i]));
+    orphan_timeout_port = -1;
+    @(negedge clk);
+    req_clear[q] = 1'b1;
+    ct_wait(2);
+    @(negedge clk);
+    req_clear[q] = 1'b0;
+    req_fence[q] = 1'b0;
+    ct_wait(4);
+    if (tag_busy != '0) fail($sformatf("tags still busy after requester %0d was cleared: %h", q, tag_busy));
+  endtask
+
   task automatic contain_phase();
     set_modes(ReqIdle, ReqIdle, ReqIdle);
     drain(3000);
@@ -1396,11 +1531,16 @@ module tb_crn_tracker;
     for (int f = 0; f < Ports; f++) ct_memory_round(f);
     for (int q = 0; q < Reqs; q++) ct_requester_round(q);
     ct_memory_round($urandom_range(0, Ports - 1));
+    ct_orphan_pending_round(0, 1 % Ports);
+    ct_orphan_pending_round($urandom_range(0, Reqs - 1), $urandom_range(0, Ports - 1));
+    ct_orphan_timeout_round(0, 2 % Ports);
+    ct_orphan_timeout_round($urandom_range(0, Reqs - 1), $urandom_range(0, Ports - 1));
     $display("tb_crn_tracker: containment %0d error beats, %0d error responses, %0d dropped bursts, %0d partial bursts",
              n_error_beats, n_error_bresps, n_dropped, n_partial);
     $display("tb_crn_tracker: containment %0d held tags freed by clears, %0d orphaned or dropped tags freed, %0d bursts with RLAST broken",
              n_held_frees, n_orphan_frees, n_bad_rlast);
-    if (n_error_beats == 0 || n_error_bresps == 0 || n_dropped == 0 || n_partial == 0 || n_held_frees == 0 ||
+    $display("tb_crn_tracker: containment %0d orphaned bursts timed out", n_orphan_timeouts);
+    if (n_orphan_timeouts == 0 || n_error_beats == 0 || n_error_bresps == 0 || n_dropped == 0 || n_partial == 0 || n_held_frees == 0 ||
         n_bad_rlast == 0)
       fail("a containment case was not reached");
     apply_reset(2);
