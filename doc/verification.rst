@@ -751,6 +751,8 @@ tracker error completion stops one beat short         crn_tracker     port quiet
 tracker requester clear frees the issued tags         crn_tracker     tags left busy after the clear
 instead of the others
 tracker lookup not stopped by a memory fence          crn_tracker     assertion, memory data after the fence
+tracker issued orphaned tags not timed                crn_tracker     assertion, orphans never time out
+tracker orphaned completions end one tag a cycle      crn_tracker     assertion, port quiet late
 requester bridge ``ARREADY`` not gated by the fence   crn_req_br      assertion, ready high while fenced
 reorder buffer slot table not cleared                 crn_req_br      assertion, quiet falls in the clear
 fenced R beat already on offer turned to SLVERR       crn_req_br      R response differs, assertion
