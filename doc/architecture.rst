@@ -215,6 +215,7 @@ crn_ctl_net::
   pace_req_i[A][4], pace_grant_o[A][4]
   host_req_valid_i, host_req_msg_i, host_req_ready_o                 from crn_regs, destination in the message
   order_valid_i, order_msg_i, order_ready_o
+  order_room_o[A]                                                    room in each ordering queue, to crn_order
   contain_valid_i, contain_msg_i, contain_ready_o
   acq_ctl_valid_o[A], acq_ctl_o[A] (crn_acq_ctl_t), acq_ctl_credit_i[A]
   pe_ctl_valid_o[2], pe_ctl_msg_o[2], pe_ctl_ready_i[2]              to the processing egress
@@ -232,8 +233,10 @@ crn_order::
   barrier_valid_i[A], barrier_i[A], barrier_ready_o[A]
   issued_seq_i[A], ctx_i[M][C], ack_i[M][C]
   arm_i[A]                                                           arming clears a lost-write mark (pulse)
+  accepted_seq_i[A]                                                  first beat of the acquisition at an arm
   stop_done_o[A], flush_done_o[A], done_error_o[A]                  (pulses)
   msg_valid_o, msg_o (crn_ctl_msg_t), msg_ready_i                    completions to modules
+  msg_room_i[A]                                                      room in the network's queue of each stream
   stream_fence_i[A], mem_fence_i[M], quiet_o[A]                      containment
 
 crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::

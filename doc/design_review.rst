@@ -180,9 +180,13 @@ design.
        ordering slots stay held, and its post-trigger stop waits in the port, so stream 2 stays in
        Stopping for as long as module 1 withholds.
      - critical
-     - Proposed: free an ordering slot at completion, keep completion messages in a queue per
-       stream, and offer in round robin only streams whose destination queue has room.
-     - none yet
+     - The control network gives the ordering unit the room of each of its destination queues,
+       and the unit offers in round robin only streams whose queue has room, passing over for one
+       cycle the stream of the message just offered. An offered message is taken at once, so a
+       withholding module holds only its own stream's slots and messages.
+     - top-level withheld_completions (module 0 withholds while stream 1's flushes at their cap
+       complete), unit test crn_order (directed case of withheld credits); both fail on the unit
+       before the fix
    * - T2
      - pe0 breaks while stream 0, copied to it, is Armed at beat 10 of a segment and its module
        sends no bulk beat. The entry without the copy waits for a segment boundary, so pe0's
@@ -242,9 +246,11 @@ design.
        armed, and port 0 then answers the old write with SLVERR. Every barrier of the new
        acquisition completes with an error until the next arm.
      - major
-     - Proposed: an error response marks the stream only when the burst's first sequence number is
-       at or above the first beat accepted after the last arm.
-     - none yet
+     - The ordering unit records the stream's accepted count at each arm, and an error response
+       marks the stream only when the burst's first sequence number is at or above it.
+     - unit test crn_order, directed re-arm case (an old port's SLVERR after the arm leaves the
+       flush clean, an error of the new acquisition still marks it), which fails on the unit before
+       the fix
    * - T9
      - A 1 us stall starts, and by cycle 120 module 0's flushes at its cap fill the ordering
        unit and the port. The host writes flushes to ``CONTROL`` at cycles 130, 150 and 170. The

@@ -292,6 +292,10 @@ flush_backup          One stream at 96 Gb/s whose module sends flushes at its to
                       overflow of the barrier class and contains the port, and the open
                       flushes and the containment stop complete with an error in
                       ``STREAM_DONE`` and send no message.
+withheld_completions  Modules 0 and 1 send flushes at their cap on two ports while module 0  completion messages
+                      withholds its control-link credits. Stream 1's flushes all complete
+                      and stream 0 keeps its ordering slots full, then its completions
+                      follow once the credits return.
 no_bresp              The memory never answers one circuit's writes. The timeout is logged    R5
                       as the only entry, the pending stop does not complete as a success,
                       and the memory port is contained as in mem_errors. The stream is

@@ -28,6 +28,7 @@ module crn_ctl_net
     input  logic         order_valid_i,
     input  crn_ctl_msg_t order_msg_i,
     output logic         order_ready_o,
+    output logic [Acq-1:0] order_room_o,
 
     input  logic         contain_valid_i,
     input  crn_ctl_msg_t contain_msg_i,
@@ -132,6 +133,7 @@ module crn_ctl_net
   assign in_msg = {contain_msg_i, order_msg_i, host_req_msg_i};
   assign in_open = {1'b1, 1'b1, host_ok};
   assign {contain_ready_o, order_ready_o, host_req_ready_o} = in_ready;
+  assign order_room_o = queue_push_ready[1][Acq-1:0];
 
   for (genvar x = 0; x < Sources; x++) begin : gen_source
     // a message for no known node is taken and dropped

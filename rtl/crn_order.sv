@@ -15,6 +15,7 @@ module crn_order #(
     input crn_pkg::crn_circ_ctx_t  [  Ports-1:0][            Ctxs-1:0] ctx_i,
     input crn_pkg::crn_ack_state_t [  Ports-1:0][            Ctxs-1:0] ack_i,
     input logic                    [Streams-1:0]                       arm_i,
+    input logic                    [Streams-1:0][crn_pkg::SeqBits-1:0] accepted_seq_i,
 
     output logic [Streams-1:0] stop_done_o,
     output logic [Streams-1:0] flush_done_o,
@@ -23,6 +24,7 @@ module crn_order #(
     output logic                  msg_valid_o,
     output crn_pkg::crn_ctl_msg_t msg_o,
     input  logic                  msg_ready_i,
+    input  logic    [Streams-1:0] msg_room_i,
 
     input  logic [Streams-1:0] stream_fence_i,
     input  logic [  Ports-1:0] mem_fence_i,
@@ -153,7 +155,9 @@ module crn_order #(
 
   // Write errors. Each slot keeps the first sequence number of an errored burst until its stream
   // takes it, one slot per stream and cycle. A stream keeps the lowest one since it was armed, and
-  // its barriers wait while a merge is under way, so none completes ahead of its error.
+  // its barriers wait while a merge is under way, so none completes ahead of its error. A burst
+  // below the first beat accepted since the arm belongs to the previous acquisition and is not
+  // marked.
   logic [Slots-1:0] error_pending_q;
   logic [Slots-1:0][SeqBits-1:0] error_seq_q;
   logic [Slots-1:0][StreamBits-1:0] error_stream_q;
@@ -166,6 +170,10 @@ module crn_order #(
   logic [Streams-1:0] write_error_merged_q;
   logic [Streams-1:0] write_error_cover_q;
   logic [Streams-1:0] error_busy;
+  logic [Streams-1:0][SeqBits-1:0] arm_seq_q;
+  logic [Streams-1:0][SeqBits-1:0] arm_start;
+  logic [Streams-1:0] merge_keep;
+  logic [Streams-1:0] merge_lower;
 
   assign error_new = slot_valid_q & slot_error_q;
 
@@ -183,6 +191,10 @@ module crn_order #(
         end
       end
       error_busy[stream] = merge_valid[stream] || write_error_merged_q[stream];
+      arm_start[stream] = arm_i[stream] ? accepted_seq_i[stream] : arm_seq_q[stream];
+      merge_keep[stream] = merge_valid[stream] && (merge_seq[stream] >= arm_start[stream]);
+      merge_lower[stream] = !write_error_valid_q[stream] || arm_i[stream] ||
+          (merge_seq[stream] < write_error_seq_q[stream]);
     end
   end
 
@@ -193,6 +205,7 @@ module crn_order #(
       write_error_valid_q <= '0;
       write_error_merged_q <= '0;
       write_error_cover_q <= '0;
+      arm_seq_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (error_new[slot] && (!error_pending_q[slot] || error_take[slot])) begin
@@ -203,11 +216,13 @@ module crn_order #(
         end
       end
       for (int unsigned stream = 0; stream < Streams; stream++) begin
-        if (merge_valid[stream] &&
-            (!write_error_valid_q[stream] || (merge_seq[stream] < write_error_seq_q[stream]))) begin
+        if (merge_keep[stream] && merge_lower[stream]) begin
           write_error_valid_q[stream] <= 1'b1;
-        end else if (arm_i[stream] && !merge_valid[stream]) begin
+        end else if (arm_i[stream]) begin
           write_error_valid_q[stream] <= 1'b0;
+        end
+        if (arm_i[stream]) begin
+          arm_seq_q[stream] <= accepted_seq_i[stream];
         end
         write_error_merged_q[stream] <= merge_valid[stream];
         write_error_cover_q[stream]  <= write_error_valid_q[stream] &&
@@ -223,8 +238,7 @@ module crn_order #(
       end
     end
     for (int unsigned stream = 0; stream < Streams; stream++) begin
-      if (merge_valid[stream] &&
-          (!write_error_valid_q[stream] || (merge_seq[stream] < write_error_seq_q[stream]))) begin
+      if (merge_keep[stream] && merge_lower[stream]) begin
         write_error_seq_q[stream] <= merge_seq[stream];
       end
     end
@@ -248,7 +262,9 @@ module crn_order #(
     end
   end
 
-  // completion messages
+  // Completion messages. A stream is offered only while its queue in the control network has room,
+  // so a module that withholds its credits holds back only its own messages. The room does not
+  // yet show the message in the output register, so its stream waits a cycle.
   logic [StreamBits-1:0] rr_q;
   logic msg_load;
   logic [StreamBits-1:0] msg_stream;
@@ -259,7 +275,8 @@ module crn_order #(
   always_comb begin
     for (int unsigned stream = 0; stream < Streams; stream++) begin
       sendable[stream] = (held_q[stream] != waiting_q[stream]) &&
-          (entry_q[stream][send_q[stream]].source != BarContain) && !stream_fence_i[stream];
+          (entry_q[stream][send_q[stream]].source != BarContain) && !stream_fence_i[stream] &&
+          msg_room_i[stream] && !(msg_valid_o && (msg_o.dst == NodeBits'(stream)));
       silent[stream] = (held_q[stream] != waiting_q[stream]) &&
           ((entry_q[stream][send_q[stream]].source == BarContain) || stream_fence_i[stream]);
     end
@@ -445,6 +462,17 @@ module crn_order #(
         (error_stream_q[slot] == slot_stream_q[slot]) &&
         (slot_oldest_q[slot] >= error_seq_q[slot]));
   end
+
+  for (genvar stream = 0; stream < Streams; stream++) begin : gen_mark_sva
+    // a kept write error belongs to the acquisition since the last arm
+    error_since_arm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_error_valid_q[stream] |-> (write_error_seq_q[stream] >= arm_seq_q[stream]));
+  end
+
+  msg_offered_with_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      msg_load |-> msg_room_i[msg_stream]);
 
   msg_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

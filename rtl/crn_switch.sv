@@ -169,6 +169,7 @@ module crn_switch
   logic                                                      order_valid;
   crn_ctl_msg_t                                              order_msg;
   logic                                                      order_ready;
+  logic                                      [NumAcq-1:0]    order_room;
   logic                                                      contain_valid;
   crn_ctl_msg_t                                              contain_msg;
   logic                                                      contain_ready;
@@ -652,6 +653,7 @@ module crn_switch
       .host_req_ready_o  (host_req_ready),
       .order_valid_i     (order_valid),
       .order_msg_i       (order_msg),
+      .order_room_o      (order_room),
       .order_ready_o     (order_ready),
       .contain_valid_i   (contain_valid),
       .contain_msg_i     (contain_msg),
@@ -693,12 +695,14 @@ module crn_switch
       .ctx_i          (ctx),
       .ack_i          (ack),
       .arm_i          (arm),
+      .accepted_seq_i (accepted_seq),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),
       .msg_valid_o    (order_valid),
       .msg_o          (order_msg),
       .msg_ready_i    (order_ready),
+      .msg_room_i     (order_room),
       .stream_fence_i (fence[PortAcq0+:NumAcq]),
       .mem_fence_i    (fence[PortMem0+:NumMem]),
       .quiet_o        (quiet_order[NumAcq-1:0])

@@ -30,7 +30,10 @@ also waits for the old port.
 A write response with SLVERR or DECERR acknowledges its burst like OKAY, so the floor moves past
 it, and marks the stream with a write error at the burst's first sequence number (for a gap
 record, its ``first_seq``). A stream keeps the lowest such number since it was last armed, and the
-next arm clears it. A barrier whose covered count is above the marked number still waits until the
+next arm clears it. Only a burst of the current acquisition marks the stream, that is a burst whose
+first sequence number is at or above the stream's accepted count at its last arm. An error
+response to a write of an earlier acquisition, still owed by an old port when the stream is armed
+again, acknowledges its burst and marks nothing. A barrier whose covered count is above the marked number still waits until the
 floor reaches its covered count, and then completes with an error. A barrier whose covered count
 is at or below it completes with success, even if the error response came first. Covered counts
 never go down within a stream, so every later barrier reports the error too, until the stream is
@@ -62,9 +65,9 @@ containment stop in the port   1           hand-over to the ordering unit
 A module barrier holds its barrier credit from the flit until its hand-over, and the credit is
 then returned through the token bucket. A module can therefore have at most ten barriers open,
 eight in the ordering unit and two in the port. While the ordering unit holds eight barriers of the
-stream, the module gets no barrier credit back until the oldest of them completes. Its bulk lane,
-responses and events are not held. A barrier flit sent without a credit is a credit overflow and is
-dropped (see `Checks`_).
+stream, the module gets no barrier credit back until the message of the oldest of them has left.
+Its bulk lane, responses and events are not held. A barrier flit sent without a credit is a
+credit overflow and is dropped (see `Checks`_).
 
 A register stop or flush is placed at once while fewer than two register barriers of the stream
 wait in the port. Otherwise it waits to be placed, and the stream takes no bulk beat while it
@@ -104,11 +107,17 @@ no message, because the module is being reset.
 Each completion sends ``OpStopDone`` or ``OpFlushDone`` to the module of the stream with the tag of
 the barrier (0 for a register or post-trigger barrier) and the error flag in payload bit 0, and
 sets the stream's bit of ``STREAM_DONE`` (stop, flush, and error). Completions of one stream
-leave in the order of the barriers' places. Completions of different streams have no order. The
-messages of the streams are offered in round robin, one at a time, and an offered message waits
-until the control network takes it, so a module that withholds its control-link credits delays
-the completion messages of the other streams once its own queue in the network is full. The
-``STREAM_DONE`` bits and the end of Stopping do not wait for the message. A stop completion also
+leave in the order of the barriers' places. Completions of different streams have no order.
+
+The messages of the streams are offered in round robin, one at a time, among the streams whose
+queue of the ordering unit in the control network has room, so the network takes an offered
+message in the cycle in which it is offered. A stream whose message was offered in the previous
+cycle is passed over for one cycle, because its queue's room does not yet show that message. A
+module that withholds its control-link credits therefore holds back only its own stream. Once its
+queue in the network is full, the stream's completed barriers keep their places in the ordering
+unit until their messages leave, and its later barriers wait in the port, while the barriers and
+messages of every other stream go on. The ``STREAM_DONE`` bits and the end of Stopping do not
+wait for the message. A stop completion also
 ends the stream's Stopping state and makes its trigger record final.
 
 Containment

@@ -29,7 +29,9 @@ The register block, the ordering unit and the containment unit each have one vir
 destination node (the eight acquisition modules and both engines), ``ctl_queue_depth`` messages
 deep (4). A source is ready when the queue of its message's destination has room and, for the
 register block, when the host bucket holds a token. A destination that stops taking messages
-therefore holds back only the messages addressed to it. A message addressed to any other node is
+therefore holds back only the messages addressed to it. The room of each of the ordering unit's
+queues is also given to the ordering unit, which offers a message only when its queue has room
+(see `Completion`_). A message addressed to any other node is
 accepted and dropped. The sources never send one, and an assertion checks this.
 
 Delivery

@@ -2403,6 +2403,56 @@ endtask
 // Flushes at the module's token-bucket cap through a 1 us stall. The barriers back up, the bulk
 // link keeps its full rate, and the module is held back by its barrier credits alone: at the end of
 // the stall it has exactly the barriers open that the ordering unit and its credits hold.
+// Module 0 withholds its control-link credits while modules 0 and 1 send flushes at their cap.
+// Stream 1's completions must keep leaving while stream 0's wait.
+task automatic test_withheld_completions();
+  localparam int OrderDepth = 8;
+  int port0 = $urandom_range(M - 1);
+  int port1 = (port0 + 1) % M;
+  int open0;
+  int open1;
+  longint unsigned sent1;
+  longint unsigned sent1_at_hold;
+  set_max_cycles(40000);
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(0, 0);
+  crn_model_allow_gaps(1, 0);
+  stream_config(0, port0, 64'h0500_0000, 32 * 1024, 0);
+  stream_config(1, port1, 64'h0600_0000, 32 * 1024, 0);
+  stream_arm(0);
+  stream_arm(1);
+  acq_h[0].backlog_limit = 64;
+  acq_h[1].backlog_limit = 64;
+  stream_start(0);
+  stream_start(1);
+  acq_h[0].ctl_credit_hold = 1;
+  acq_h[0].flush_left = 1 << 30;
+  acq_h[1].flush_left = 1 << 30;
+  sent1_at_hold = acq_h[1].ctl_sent;
+  repeat (3000) @(posedge clk);
+  acq_h[1].flush_left = 0;
+  sent1 = acq_h[1].ctl_sent - sent1_at_hold;
+  repeat (300) @(posedge clk);
+  open0 = int'(crn_model_query(0, QBarriers));
+  open1 = int'(crn_model_query(1, QBarriers));
+  tb_check(open0 >= OrderDepth, $sformatf(
+           "withholding module 0 has %0d flushes open, expected its ordering slots full", open0));
+  tb_check(sent1 >= 40 && open1 == 0, $sformatf(
+           "module 1 sent %0d flushes while module 0 withheld, %0d still open", sent1, open1));
+
+  // module 0 returns its credits and its completions follow
+  acq_h[0].flush_left = 0;
+  acq_h[0].ctl_credit_hold = 0;
+  stop_bulk(0);
+  stop_bulk(1);
+  wait_quiet();
+  tb_check(crn_model_query(0, QBarriers) == 0, $sformatf(
+           "stream 0: %0d flushes open after its credits returned", crn_model_query(0, QBarriers)));
+  $display("withheld_completions: ports %0d and %0d, %0d flushes of stream 1 completed, %0d of stream 0 open while withholding",
+           port0, port1, sent1, open0);
+endtask
+
 task automatic test_flush_backup();
   localparam int OrderDepth = 8;
   localparam int BarrierCredits = 2;
@@ -2577,6 +2627,7 @@ task automatic run_test(string name);
     "long_stall": test_long_stall();
     "flush_lap": test_flush_lap();
     "flush_backup": test_flush_backup();
+    "withheld_completions": test_withheld_completions();
     "circuit_errors": test_circuit_errors();
     "no_bresp": test_no_bresp();
     "preempt": test_preempt();

@@ -40,6 +40,7 @@ module tb_crn_order;
   longint cycle;
   int errors;
   int unsigned seed;
+  bit directed;
 
   logic [Streams-1:0] barrier_valid;
   crn_barrier_t [Streams-1:0] barrier;
@@ -54,6 +55,8 @@ module tb_crn_order;
   logic msg_valid;
   crn_ctl_msg_t msg;
   logic msg_ready;
+  logic [Streams-1:0] msg_room;
+  logic [Streams-1:0][SeqBits-1:0] accepted_seq;
 
   // containment hooks
   logic [Streams-1:0] stream_fence = '0;
@@ -72,12 +75,14 @@ module tb_crn_order;
       .ctx_i          (ctx),
       .ack_i          (ack),
       .arm_i          (arm),
+      .accepted_seq_i (accepted_seq),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),
       .msg_valid_o    (msg_valid),
       .msg_o          (msg),
       .msg_ready_i    (msg_ready),
+      .msg_room_i     (msg_room),
       .stream_fence_i (stream_fence),
       .mem_fence_i    (mem_fence),
       .quiet_o        (quiet)
@@ -108,6 +113,13 @@ module tb_crn_order;
   longint arm_cycle[Streams];
   longint timeout_cycle[Streams];
   bit write_error[Streams];
+  seq_t arm_seq[Streams];
+  bit room_block[Streams];
+  bit last_valid;
+  bit last_taken;
+  logic [Streams-1:0] last_room;
+  int dir_done[Streams];
+  int dir_error[Streams];
   seq_t write_error_seq[Streams];
   longint write_error_cycle[Streams];
   int contain_recent[Streams];
@@ -215,6 +227,8 @@ module tb_crn_order;
       timeout_cycle[stream] = -1000;
       write_error[stream] = 0;
       write_error_seq[stream] = 0;
+      arm_seq[stream] = 0;
+      room_block[stream] = 0;
       write_error_cycle[stream] = -1000;
       contain_recent[stream] = 0;
       head_cycle[stream] = cycle;
@@ -252,6 +266,8 @@ module tb_crn_order;
   task automatic drive();
     for (int stream = 0; stream < Streams; stream++) begin
       issued_seq[stream] = issued[stream];
+      accepted_seq[stream] = accepted[stream];
+      msg_room[stream] = !room_block[stream] && $urandom_range(0, 99) < ready_percent;
       barrier_valid[stream] = offer[stream];
       barrier[stream] = '0;
       if (offer[stream]) begin
@@ -275,7 +291,24 @@ module tb_crn_order;
         ack[port][c].error = error_shown[slot];
       end
     end
-    msg_ready = $urandom_range(0, 99) < ready_percent;
+    // the network takes a message while its destination queue has room
+    msg_ready = msg_valid ? msg_room[msg.dst] : 1'b1;
+  endtask
+
+  // an error response marks the stream only for a burst of the acquisition since the last arm
+  task automatic take_error(int slot);
+    int stream = slot_stream[slot];
+    if (burst_start[slot][0] >= arm_seq[stream] &&
+        (!write_error[stream] || burst_start[slot][0] < write_error_seq[stream])) begin
+      write_error_seq[stream] = burst_start[slot][0];
+      write_error[stream] = 1;
+    end
+    write_error_cycle[stream] = cycle;
+    error_shown[slot] = 0;
+    n_write_errors++;
+    void'(burst_start[slot].pop_front());
+    void'(burst_due[slot].pop_front());
+    void'(burst_error[slot].pop_front());
   endtask
 
   // one cycle of stimulus, in the state after the clock edge
@@ -366,17 +399,7 @@ module tb_crn_order;
       end
       // an error response is shown for one cycle with its burst still the oldest
       if (error_shown[slot]) begin
-        int stream = slot_stream[slot];
-        if (!write_error[stream] || burst_start[slot][0] < write_error_seq[stream]) begin
-          write_error_seq[stream] = burst_start[slot][0];
-        end
-        write_error[stream] = 1;
-        write_error_cycle[stream] = cycle;
-        error_shown[slot] = 0;
-        n_write_errors++;
-        void'(burst_start[slot].pop_front());
-        void'(burst_due[slot].pop_front());
-        void'(burst_error[slot].pop_front());
+        take_error(slot);
       end else if (slot_valid[slot] && !slot_timeout[slot] && !slot_stalled[slot] &&
           burst_start[slot].size() != 0 && burst_due[slot][0] <= cycle) begin
         if (burst_error[slot][0]) begin
@@ -438,9 +461,21 @@ module tb_crn_order;
 
   // check what the unit did in the cycle that ends now
   task automatic check();
+    // a message is loaded only for a destination whose queue had room
+    if (msg_valid && (!last_valid || last_taken) && int'(msg.dst) < Streams &&
+        !last_room[msg.dst]) begin
+      fail($sformatf("message to node %0d offered while its queue was full", msg.dst));
+    end
+    last_taken = msg_valid && msg_ready;
+    last_valid = msg_valid;
+    last_room = msg_room;
+
     for (int stream = 0; stream < Streams; stream++) begin
       bit   done = stop_done[stream] || flush_done[stream];
       seq_t floor = floor_of(stream);
+
+      if (done) dir_done[stream]++;
+      if (done_error[stream]) dir_error[stream]++;
 
       if (done_error[stream] && !done)
         fail($sformatf("stream %0d: error without completion", stream));
@@ -600,7 +635,10 @@ module tb_crn_order;
         lost[stream] = 0;
         arm_cycle[stream] = cycle;
       end
-      if (arm[stream]) write_error[stream] = 0;
+      if (arm[stream]) begin
+        write_error[stream] = 0;
+        arm_seq[stream] = accepted[stream];
+      end
     end
   endtask
 
@@ -699,6 +737,179 @@ module tb_crn_order;
     n_contains++;
   endtask
 
+  // one cycle of a directed case: the inputs set so far hold for the cycle, then the unit is checked
+  task automatic step(int cycles);
+    repeat (cycles) begin
+      drive();
+      @(posedge clk);
+      cycle++;
+      check();
+      @(negedge clk);
+      arm = '0;
+    end
+  endtask
+
+  // offer a barrier whose writes are all acknowledged, once the previous one was handed over
+  task automatic offer_clean(int stream, int tag, inout int count);
+    if (!offer[stream]) begin
+      offer[stream] = 1;
+      offer_bar[stream] = '{
+          flush: 1,
+          source: BarModule,
+          tag: MsgTagBits'(tag),
+          covered: floor_of(stream),
+          push_cycle: 0
+      };
+      count++;
+    end
+  endtask
+
+  // Module 0 withholds its control-link credits, so its queue in the network stays full. The
+  // completions of stream 1 must still leave and its barriers must keep being handed over.
+  task automatic directed_withheld_credits();
+    int blocked = 0;
+    int other = 1;
+    int sent_blocked = 0;
+    int sent_other = 0;
+    int waited = 0;
+    ready_percent = 100;
+    @(negedge clk);
+    room_block[blocked] = 1;
+    dir_done[other] = 0;
+    for (int k = 0; k < 400; k++) begin
+      if (sent_blocked < Depth + 4) offer_clean(blocked, 32 + sent_blocked, sent_blocked);
+      if (sent_other < 3 * Depth) offer_clean(other, 16 + sent_other, sent_other);
+      step(1);
+    end
+    if (dir_done[other] != 3 * Depth || offer[other] || queue[other].size() != 0 ||
+        expected[other].size() != 0) begin
+      fail($sformatf(
+           "withheld credits: stream %0d completed %0d of %0d barriers, %0d messages still owed",
+           other,
+           dir_done[other],
+           3 * Depth,
+           expected[other].size()
+           ));
+    end
+    if (held[blocked] != Depth || barrier_ready[blocked]) begin
+      fail($sformatf("withheld credits: stream %0d holds %0d barriers, ready %0d", blocked,
+                     held[blocked], barrier_ready[blocked]));
+    end
+
+    // the module returns its credits and the held messages leave in order
+    room_block[blocked] = 0;
+    while ((offer[blocked] || queue[blocked].size() != 0 || expected[blocked].size() != 0) &&
+           waited < 400) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 400) fail("withheld credits: stream 0 did not drain after its credits returned");
+  endtask
+
+  // Stream 1 is re-armed while its old port still owes a write of the previous acquisition. An
+  // error response to that write must not mark the new acquisition, and an error of a burst of
+  // the new acquisition must.
+  task automatic directed_rearm_error();
+    int s = 1;
+    int old_slot = -1;
+    int new_slot = -1;
+    seq_t owed;
+    seq_t fresh;
+    ready_percent = 100;
+    @(negedge clk);
+
+    // the stream's writes so far are acknowledged and its contexts retire
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_stream[slot] == s) begin
+        burst_start[slot].delete();
+        burst_due[slot].delete();
+        burst_error[slot].delete();
+        error_shown[slot] = 0;
+        slot_valid[slot] = 0;
+      end
+    end
+    home[s] = -1;
+    step(4);
+
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (!slot_valid[slot] && old_slot < 0) old_slot = slot;
+      else if (!slot_valid[slot] && new_slot < 0) new_slot = slot;
+    end
+    if (old_slot < 0 || new_slot < 0) begin
+      fail("re-arm: no two free contexts");
+      return;
+    end
+
+    // previous acquisition, a write owed on the old port
+    slot_valid[old_slot] = 1;
+    slot_stream[old_slot] = s;
+    slot_timeout[old_slot] = 0;
+    owed = issued[s];
+    burst_start[old_slot].push_back(owed);
+    burst_due[old_slot].push_back(cycle + 100000);
+    burst_error[old_slot].push_back(1);
+    accepted[s] += 4;
+    issued[s] += 4;
+    step(4);
+
+    // committed to a new port and armed, then beats of the new acquisition written there
+    slot_valid[new_slot] = 1;
+    slot_stream[new_slot] = s;
+    slot_timeout[new_slot] = 0;
+    home[s] = new_slot;
+    arm[s] = 1;
+    step(1);
+    accepted[s] += 8;
+    burst_start[new_slot].push_back(issued[s]);
+    burst_due[new_slot].push_back(cycle);
+    burst_error[new_slot].push_back(0);
+    issued[s] += 8;
+    step(3);
+    void'(burst_start[new_slot].pop_front());
+    void'(burst_due[new_slot].pop_front());
+    void'(burst_error[new_slot].pop_front());
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h21, covered: accepted[s], push_cycle: 0};
+    step(10);
+
+    // the old port answers the owed write with SLVERR and its context retires
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    error_shown[old_slot] = 1;
+    step(1);
+    take_error(old_slot);
+    slot_valid[old_slot] = 0;
+    step(30);
+    if (dir_done[s] != 1 || dir_error[s] != 0) begin
+      fail($sformatf("re-arm: %0d completions, %0d with error, after an error of write %0h owed before the arm",
+                     dir_done[s], dir_error[s], owed));
+    end
+
+    // an error of the new acquisition still marks the stream
+    fresh = issued[s];
+    accepted[s] += 4;
+    burst_start[new_slot].push_back(fresh);
+    burst_due[new_slot].push_back(cycle);
+    burst_error[new_slot].push_back(1);
+    issued[s] += 4;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h22, covered: accepted[s], push_cycle: 0};
+    step(4);
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    error_shown[new_slot] = 1;
+    step(1);
+    take_error(new_slot);
+    step(30);
+    if (dir_done[s] != 1 || dir_error[s] != 1) begin
+      fail($sformatf("re-arm: %0d completions, %0d with error, after an error of write %0h",
+                     dir_done[s], dir_error[s], fresh));
+    end
+    home[s] = -1;
+    slot_valid[new_slot] = 0;
+    step(4);
+  endtask
+
   function automatic bit drained();
     for (int stream = 0; stream < Streams; stream++) begin
       if (queue[stream].size() != 0 || expected[stream].size() != 0 || offer[stream]) return 0;
@@ -776,7 +987,9 @@ module tb_crn_order;
     end
     drive();
 
-    for (int phase = 0; cycle < RunCycles; phase++) begin
+    // +directed runs only the directed cases after the first barriers
+    directed = $test$plusargs("directed");
+    for (int phase = 0; cycle < RunCycles && !directed; phase++) begin
       set_mix(phase);
       repeat (RunCycles / 10) begin
         @(posedge clk);
@@ -842,6 +1055,8 @@ module tb_crn_order;
       cycle++;
       check();
     end
+    directed_withheld_credits();
+    directed_rearm_error();
     contain_hooks();
 
     $display(
@@ -851,9 +1066,9 @@ module tb_crn_order;
     $display(
         "tb_crn_order: %0d write error responses, %0d completions covering one, %0d clean completions after one",
         n_write_errors, n_error_covered, n_error_clean);
-    if (n_done < 500 || n_error == 0 || n_moves == 0 || n_timeouts == 0 || n_full == 0 ||
+    if (!directed && (n_done < 500 || n_error == 0 || n_moves == 0 || n_timeouts == 0 || n_full == 0 ||
         n_jumps == 0 || n_long_waits == 0 || n_resets == 0 || n_error_covered == 0 ||
-        n_error_clean == 0) begin
+        n_error_clean == 0)) begin
       fail("traffic did not reach every case");
     end
     if (errors != 0) $fatal(1, "tb_crn_order: %0d errors", errors);
