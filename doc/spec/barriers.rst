@@ -28,20 +28,20 @@ on the old port until the last write there is acknowledged, so a barrier placed 
 also waits for the old port.
 
 A write response with SLVERR or DECERR acknowledges its burst like OKAY, so the floor moves past
-it, and marks the stream with a write error at the burst's first sequence number (for a gap
-record, its ``first_seq``). A stream keeps the lowest such number since it was last armed, and the
-next arm clears it. Only a burst of the current acquisition marks the stream, that is a burst whose
-first sequence number is at or above the stream's accepted count at its last arm. An error
-response to a write of an earlier acquisition, still owed by an old port when the stream is armed
-again, acknowledges its burst and marks nothing. A barrier whose covered count is above the marked number still waits until the
-floor reaches its covered count, and then completes with an error. A barrier whose covered count
-is at or below it completes with success, even if the error response came first. Covered counts
-never go down within a stream, so every later barrier reports the error too, until the stream is
-armed again. The error is reported as for any other error completion (see `Completion`_), and a
-stop that completes this way still ends Stopping and makes the trigger record final. A barrier of
-a stream that has just had an error response completes two cycles later than it would otherwise,
-and one cycle more for every other context of the stream whose error response waits to be taken
-in the same cycles.
+it, and marks the stream with a write error at the burst's first sequence number (for a gap record,
+its ``first_seq``). A stream keeps the lowest such number since it was last armed, and the next arm
+clears it. Only a burst of the current acquisition marks the stream, that is a burst whose first
+sequence number is at or above the stream's accepted count at its last arm. An error response to a
+write of an earlier acquisition, still owed by an old port when the stream is armed again,
+acknowledges its burst and marks nothing. A barrier whose covered count is above the marked number
+still waits until the floor reaches its covered count, and then completes with an error. A barrier
+whose covered count is at or below it completes with success, even if the error response came
+first. Covered counts never go down within a stream, so every later barrier reports the error too,
+until the stream is armed again. The error is reported as for any other error completion (see
+`Completion`_), and a stop that completes this way still ends Stopping and makes the trigger record
+final. A barrier of a stream that has just had an error response completes two cycles later than it
+would otherwise, and one cycle more for every other context of the stream whose error response
+waits to be taken in the same cycles.
 
 Open barriers
 ~~~~~~~~~~~~~
@@ -110,15 +110,14 @@ sets the stream's bit of ``STREAM_DONE`` (stop, flush, and error). Completions o
 leave in the order of the barriers' places. Completions of different streams have no order.
 
 The messages of the streams are offered in round robin, one at a time, among the streams whose
-queue of the ordering unit in the control network has room, so the network takes an offered
-message in the cycle in which it is offered. A stream whose message was offered in the previous
-cycle is passed over for one cycle, because its queue's room does not yet show that message. A
-module that withholds its control-link credits therefore holds back only its own stream. Once its
-queue in the network is full, the stream's completed barriers keep their places in the ordering
-unit until their messages leave, and its later barriers wait in the port, while the barriers and
-messages of every other stream go on. The ``STREAM_DONE`` bits and the end of Stopping do not
-wait for the message. A stop completion also
-ends the stream's Stopping state and makes its trigger record final.
+queue of the ordering unit in the control network has room, so the network takes an offered message
+in the cycle in which it is offered. A stream whose message was offered in the previous cycle is
+passed over for one cycle, because its queue's room does not yet show that message. A module that
+withholds its control-link credits therefore holds back only its own stream. Once its queue in the
+network is full, the stream's completed barriers keep their places in the ordering unit until their
+messages leave, and its later barriers wait in the port, while the barriers and messages of every
+other stream go on. The ``STREAM_DONE`` bits and the end of Stopping do not wait for the message. A
+stop completion also ends the stream's Stopping state and makes its trigger record final.
 
 Containment
 ~~~~~~~~~~~
