@@ -71,6 +71,7 @@ module crn_acq_in_stream #(
 
     input logic                          teardown_i,
     input crn_pkg::crn_ack_state_t       teardown_ack_i,
+    input logic                          mem_fail_i,
     input logic [crn_pkg::SeqBits-1:0]   issued_seq_i
 );
 
@@ -462,7 +463,7 @@ module crn_acq_in_stream #(
   logic done_wait_q;
   logic fail_pending;
 
-  assign fail_take = teardown_i && !idle_or_stopped && !arm_take;
+  assign fail_take = (teardown_i || mem_fail_i) && !idle_or_stopped && !arm_take;
   assign fail_pending = fail_take || fail_take_q || (fail_calc_q && !fail_none_q) || fail_busy_q;
   assign fail_zero = fail_calc_q && fail_none_q;
   assign fail_rem_shift = {fail_rem_q[SegAddrBits-1:0], fail_div_q[SegCountBits-1]};

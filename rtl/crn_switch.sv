@@ -298,8 +298,17 @@ module crn_switch
     logic [NumMem-1:0] issue_by_port;
     logic [NumMem-1:0][4:0] beats_by_port;
     logic [NumMem-1:0] ready_by_port;
+    logic [NumMem-1:0] ctx_fence;
 
     for (genvar m = 0; m < NumMem; m++) begin : g_port
+      always_comb begin
+        ctx_fence[m] = 1'b0;
+        for (int c = 0; c < NumCtx; c++) begin
+          if (fence[PortMem0+m] && ctx[m][c].valid && (ctx[m][c].stream == StreamBits'(s))) begin
+            ctx_fence[m] = 1'b1;
+          end
+        end
+      end
       assign issue_by_port[m] = mem_issue[m][s];
       assign beats_by_port[m] = mem_issue[m][s] ? mem_issue_beats[m][s] : '0;
       assign ready_by_port[m] = cdat_ready[m][s];
@@ -384,7 +393,8 @@ module crn_switch
         .teardown_i     (mem_stop[s]),
         .teardown_ack_i (mem_stop_ack[s]),
         .mem_fence_i    (fence[PortMem0+:NumMem]),
-        .mem_quiet_i    (mem_br_quiet)
+        .mem_quiet_i    (mem_br_quiet),
+        .ctx_fence_i    (ctx_fence)
     );
   end
 

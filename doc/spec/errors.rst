@@ -343,7 +343,10 @@ the oldest unacknowledged sequence number of the stream's context on that port w
 has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` is then the ring
 address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
 beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record
-final) rises only once it is in place, at most 70 cycles after the fence.
+final) rises only once it is in place, at most 70 cycles after the fence. The rule holds whatever
+stop the stream is in, including the containment stop of its own acquisition port, because the
+record is not final until that stop completes. A record that is already final keeps its
+``LAST_ADDR``.
 
 The quiet report of a port never waits for another port's sequence. Each condition depends only
 on units that keep running while other ports are fenced or cleared, or on a port that the fence

@@ -74,6 +74,7 @@ module tb_crn_acq_in;
   crn_ack_state_t teardown_ack = '0;
   logic [Cfg.mem_ports-1:0] mem_fence = '0;
   logic [Cfg.mem_ports-1:0] mem_quiet = '0;
+  logic [Cfg.mem_ports-1:0] ctx_fence = '0;
   logic quiet;
   // a processing copy taken at random keeps the read port shared with the memory reader
   logic pe_pkt_ready;
@@ -162,7 +163,8 @@ module tb_crn_acq_in;
       .teardown_i     (teardown),
       .teardown_ack_i (teardown_ack),
       .mem_fence_i    (mem_fence),
-      .mem_quiet_i    (mem_quiet)
+      .mem_quiet_i    (mem_quiet),
+      .ctx_fence_i    (ctx_fence)
   );
 
   // common
@@ -2278,6 +2280,91 @@ module tb_crn_acq_in;
   endtask
 
 
+
+  // a memory port holding the stream's context fails while the stream is stopping under its
+  // acquisition port's containment stop, so no teardown reaches the stream, and the record still
+  // reports the last acknowledged beat
+  task automatic directed_mem_fail_while_stopping();
+    string name;
+    int unsigned errors_before;
+    longint unsigned start;
+    longint unsigned arm_acc;
+    longint unsigned acked;
+    longint unsigned ring_beats;
+    longint unsigned base;
+    int unsigned port;
+    logic [LocalAddrBits-1:0] want;
+    name = "memory port failed while stopping";
+    errors_before = errors;
+    default_knobs();
+    port = pick(0, Cfg.mem_ports - 1);
+    base = 64'h98_0000 + 64'h1000 * longint'(pick(0, 15));
+    ring_beats = 64 * longint'(pick(1, 3));
+    set_entry(make_entry(port, base, ring_beats * 64, 100000), 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(300, 600));
+    quiet_link();
+    k_ctl_on = 1'b0;
+    start = cycle;
+    while (pkt_open || exp_resp.size() != 0 || exp_event[0].size() != 0 ||
+           exp_event[1].size() != 0 || exp_event[2].size() != 0 || bar_plan.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: link did not stop", name);
+    end
+    @(negedge clk);
+    while (link_valid) @(negedge clk);
+
+    // containment of the acquisition port, its stop held open
+    k_hold_done = 1'b1;
+    fence_soon = 1'b1;
+    @(negedge clk);
+    acked = arm_acc + longint'(pick(1, int'(accepted_seq - arm_acc)));
+    want = LocalAddrBits'(base + ((acked - 1 - arm_acc) % ring_beats) * 64);
+    fence = 1'b1;
+    fence_soon = 1'b0;
+    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
+                       teardown: 1'b1, last_addr: want});
+    k_junk = 1'b1;
+    start = cycle;
+    while (state != StStopping) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: stream never stopping", name);
+    end
+
+    // the memory port fails with the stop still open
+    repeat (pick(1, 8)) @(negedge clk);
+    if (trig_rec.done) fail($sformatf("%s: record final with the stop held", name));
+    ctx_fence[port] = 1'b1;
+    teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0};
+    repeat (pick(2, 6)) @(negedge clk);
+    k_hold_done = 1'b0;
+    start = cycle;
+    while (!trig_rec.done) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: record never final", name);
+    end
+    if (trig_rec.last_addr != want)
+      fail($sformatf("%s: last address %h when final, expected %h (acknowledged %0d, arm %0d)",
+                     name, trig_rec.last_addr, want, acked, arm_acc));
+    while (!quiet) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: port never quiet", name);
+    end
+    k_junk = 1'b0;
+    @(negedge clk);
+    clear = 1'b1;
+    repeat (pick(1, 6)) @(negedge clk);
+    clear = 1'b0;
+    fence = 1'b0;
+    ctx_fence = '0;
+    teardown_ack = '0;
+    @(negedge clk);
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   // a failed memory port: the descriptors and beats queued for it are dropped by the stream, the
   // beats already issued still go out in order, and the port is quiet under its own fence without
   // any issue for the failed port
@@ -2679,6 +2766,7 @@ module tb_crn_acq_in;
     directed_teardown(1'b0);
     directed_teardown(1'b0);
     directed_teardown(1'b1);
+    directed_mem_fail_while_stopping();
 
     // phase 7: a packet of 65 beats, then reset in mid-traffic and a short acquisition
     default_knobs();
