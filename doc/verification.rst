@@ -774,6 +774,8 @@ write buffer cells of a cleared requester kept        crn_xbar_queue  cell conse
 descriptors of a failed memory port not dropped       crn_acq_in      descriptor offered, assertion
 dropped beats offered on the write data path          crn_acq_in      write data beat never issued
 drop started at the fence, not at bridge quiet        crn_acq_in      issued count passes the bridge's issues
+drop started in the second fence cycle               crn_acq_in      descriptor hidden before bridge quiet
+memory failure while stopping not recorded            crn_acq_in      last address of the final record
 ====================================================  ==============  ========================================
 
 Not covered

@@ -2404,7 +2404,17 @@ module tb_crn_acq_in;
     accepted_at_fence = accepted_seq;
     if (accepted_at_fence == issued_at_fence)
       fail($sformatf("%s: no beat queued at the fence", name));
+
+    // the queue stays shown under the fence until the bridge is quiet, because the bridge can
+    // still issue a burst that it offered before the fence
+    k_issue_percent = 0;
+    repeat (2) @(negedge clk);
+    if (!desc_valid) fail($sformatf("%s: no descriptor shown before the fence", name));
     mem_fence[port] = 1'b1;
+    repeat (pick(3, 8)) begin
+      @(negedge clk);
+      if (!desc_valid) fail($sformatf("%s: descriptor hidden before the bridge was quiet", name));
+    end
 
     // bursts offered before the fence can still be issued until the bridge is quiet
     k_wait_bursts = 1'b0;
@@ -2473,7 +2483,7 @@ module tb_crn_acq_in;
   // the run
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = $get_initial_random_seed();
     rng_state = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15);
     void'(rand32());
     cycle = 0;
