@@ -796,6 +796,11 @@ described in "Careen-SW interface specification" under "Processing egress". A co
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
 
+The unit testbenches of ``crn_circuit``, ``crn_ctl_net``, ``crn_fifo``, ``crn_order`` and
+``crn_ram_1r1w`` take their own seed from ``+seed=N`` and otherwise use 1, and their seed lists
+pass no ``+seed``. Their listed seeds therefore differ only in the initial state and the defines,
+not in the stimulus.
+
 The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
 ``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period
 and against exact totals at the end only, as `Statistics`_ gives. The lower bound of ``TAG_WAIT``
