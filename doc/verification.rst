@@ -926,6 +926,8 @@ write buffer cells of a cleared requester kept        crn_xbar_queue  cell conse
 descriptors of a failed memory port not dropped       crn_acq_in      descriptor offered, assertion
 dropped beats offered on the write data path          crn_acq_in      write data beat never issued
 drop started at the fence, not at bridge quiet        crn_acq_in      issued count passes the bridge's issues
+drop started in the second fence cycle               crn_acq_in      descriptor hidden before bridge quiet
+memory failure while stopping not recorded            crn_acq_in      last address of the final record
 ====================================================  ==============  ========================================
 
 Not covered
@@ -947,6 +949,11 @@ the unit test of the processing egress (``dv/unit/crn_xbar_pe``), described in "
 interface specification" under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
+
+The unit testbenches of ``crn_circuit``, ``crn_ctl_net``, ``crn_fifo``, ``crn_order`` and
+``crn_ram_1r1w`` take their own seed from ``+seed=N`` and otherwise use 1, and their seed lists
+pass no ``+seed``. Their listed seeds therefore differ only in the initial state and the defines,
+not in the stimulus.
 
 The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
 ``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period
