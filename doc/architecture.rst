@@ -173,6 +173,7 @@ crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
   tag_issue_drop_o
   fence_i, clear_i, quiet_o                                          memory port containment
   req_fence_i[R]                                                     grants of these requesters are dropped
+  acq_fence_i[A]                                                     circuit write timer bound during containment
   sw_cfg_i
 
 crn_req_br (parameter ``Requester``, types ``sub_req_t``, ``sub_rsp_t``)::

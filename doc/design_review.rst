@@ -260,9 +260,10 @@ design.
        retiring context on port 1 and its descriptor queue, so the sequencer is held for as long
        as the memory withholds.
      - major
-     - Proposed: bound the circuit write wait during containment at 2^20 cycles when
-       ``MEM_TIMEOUT`` is 0, as the requester bridges already do.
-     - none yet
+     - While the acquisition port of a context's stream is fenced and ``MEM_TIMEOUT`` is 0, the
+       context's write timer runs with a bound of 2^20 cycles, and its timeout contains the memory
+       port, which releases the acquisition port's quiet.
+     - crn_mem_br unit test, containment bound phase
    * - T11
      - The host is the only requester on memory port 2 when it breaks a rule, and port 2 then stops
        taking AR requests. The host's issued tags there become orphaned and are no longer timed,

@@ -761,6 +761,8 @@ reorder slots not completed while fenced              crn_req_br      cycle watc
 write data queue not emptied while fenced             crn_req_br      cycle watchdog
 requester quiet without the write contexts            crn_req_br      quiet with bursts open, assertion
 memory bridge read beats not dropped while fenced     crn_mem_br      response passed on while fenced, assertion
+circuit write timer off during an acquisition fence   crn_mem_br      acknowledge timeout differs
+circuit write bound set by another stream's fence     crn_mem_br      acknowledge timeout differs
 write buffer cells of a cleared requester kept        crn_xbar_queue  cell conservation assertion
 descriptors of a failed memory port not dropped       crn_acq_in      descriptor offered, assertion
 dropped beats offered on the write data path          crn_acq_in      write data beat never issued

@@ -57,6 +57,7 @@ module crn_mem_br #(
     input  logic                     fence_i,
     input  logic                     clear_i,
     input  logic [Cfg.req_ports-1:0] req_fence_i,
+    input  logic [Cfg.acq_ports-1:0] acq_fence_i,
     output logic                     quiet_o,
 
     input crn_pkg::crn_sw_cfg_t sw_cfg_i
@@ -288,6 +289,7 @@ module crn_mem_br #(
         .ack_take_i    (ctx_take[c]),
         .fence_i       (fence_i),
         .clear_i       (clear_i),
+        .acq_fence_i   (acq_fence_i),
         .sw_cfg_i      (sw_cfg_i),
         .ack_o         (ack_o[c])
     );

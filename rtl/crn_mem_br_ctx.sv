@@ -37,8 +37,9 @@ module crn_mem_br_ctx #(
     input  logic                           ack_take_i,
 
     // containment
-    input logic fence_i,
-    input logic clear_i,
+    input logic                     fence_i,
+    input logic                     clear_i,
+    input logic [Cfg.acq_ports-1:0] acq_fence_i,
 
     input  crn_pkg::crn_sw_cfg_t    sw_cfg_i,
     output crn_pkg::crn_ack_state_t ack_o
@@ -287,6 +288,40 @@ module crn_mem_br_ctx #(
 
   assign ack_match_o = ack_valid_i && out_valid && (owner_q == ack_stream_i);
 
+  // The containment of the owner's acquisition port waits for these bursts, so while it is fenced
+  // the timer runs with the containment bound even when MEM_TIMEOUT is 0.
+  localparam logic [AgeBits-1:0] ContainBound = AgeBits'(1) << (AgeBits - 1);
+
+  logic contain_q;
+  logic owner_fenced;
+  logic [AgeBits-1:0] limit;
+
+  always_comb begin
+    owner_fenced = 1'b0;
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      if (owner_q == StreamBits'(stream)) begin
+        owner_fenced = acq_fence_i[stream];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      contain_q <= 1'b0;
+    end else if (clear_i) begin
+      contain_q <= 1'b0;
+    end else begin
+      contain_q <= owner_fenced;
+    end
+  end
+
+  always_comb begin
+    limit = AgeBits'(sw_cfg_i.mem_timeout);
+    if ((sw_cfg_i.mem_timeout == '0) && contain_q) begin
+      limit = ContainBound;
+    end
+  end
+
   // age of the oldest burst, modulo the width of the cycle counter
   logic [AgeBits-1:0] age_q;
   logic age_valid_q;
@@ -305,8 +340,7 @@ module crn_mem_br_ctx #(
       // the timer stops while the port is fenced
       age_q <= now_q - out_time;
       age_valid_q <= out_valid && !ack_take_i && !fence_i;
-      if (age_valid_q && !fence_i && (sw_cfg_i.mem_timeout != '0) &&
-          (age_q > AgeBits'(sw_cfg_i.mem_timeout))) begin
+      if (age_valid_q && !fence_i && (limit != '0) && (age_q > limit)) begin
         timeout_q <= 1'b1;
       end
     end
@@ -347,6 +381,12 @@ module crn_mem_br_ctx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) hold_i |=> $stable(
       {burst_ok_q, burst_len_q, burst_gap_q, burst_seq_q}
   ));
+  contain_bound_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (limit == '0) || ((limit <= ContainBound) && (limit >= AgeBits'(sw_cfg_i.mem_timeout))));
+  no_timeout_while_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      !timeout_q && (limit == '0) |=> !timeout_q);
   known_controls :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {hold_i, grant_i, issue_i, sent_i, ack_take_i, ready_o, ack_o.error}

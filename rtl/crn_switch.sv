@@ -529,6 +529,7 @@ module crn_switch
         .fence_i       (mem_fence[m]),
         .clear_i       (mem_clear[m]),
         .req_fence_i   (req_fence),
+        .acq_fence_i   (fence[PortAcq0+:NumAcq]),
         .quiet_o       (mem_br_quiet[m]),
         .sw_cfg_i      (sw_cfg)
     );

@@ -175,6 +175,13 @@ disables the timer. Ages are counted modulo 2^21 cycles. If ``MEM_TIMEOUT`` is c
 limit while a burst has been outstanding for more than 2^21 cycles, that burst can be timed up to
 2^21 cycles late. The containment unit logs a circuit write timeout in the cycle ``timeout`` rises.
 
+The containment of an acquisition port waits for the circuit writes of its stream, so a memory
+that withholds B would otherwise hold up the sequencer for good. When ``MEM_TIMEOUT`` is 0, T is
+therefore 2^20 in every cycle x for which ``acq_fence_i[s]`` was high in cycle x-1, with s the
+stream of the context's outstanding bursts. A burst that has waited longer than 2^20 cycles when
+the fence rises times out in the second cycle after the rise. A nonzero ``MEM_TIMEOUT`` is used as
+it is. The timeout then contains the memory port, which releases the acquisition port's quiet.
+
 The ordering unit takes a stream's acknowledged floor as the lesser of its issued sequence number
 and the ``oldest`` of every pending context of that stream, on every port. ``pending`` is set in the
 same cycle as the issued sequence number moves past the burst, so the floor never passes an
@@ -194,7 +201,8 @@ Fence and clear
 ~~~~~~~~~~~~~~~
 
 Each bridge has ``fence_i``, ``clear_i`` and ``quiet_o`` for its memory port (containment port
-11 + m), and ``req_fence_i`` with the fences of the three requesters.
+11 + m), ``req_fence_i`` with the fences of the three requesters, and ``acq_fence_i`` with the
+fences of the acquisition ports, which only set the timer's bound as above.
 
 ==============================  ===================================================================
 Memory port fenced, cycle f on  Behaviour
@@ -317,7 +325,10 @@ of a memory with random latency, reordering across IDs, interleaved reads, long 
 channel, error responses, stray IDs and a response that never comes. It checks every AW, AR and W
 beat against bursts computed from the descriptors and the grants, every routed response, the
 acknowledge state in every cycle, the exact timeout cycle across a sweep of limits, and that every
-accepted beat of the port is written once or covered by exactly one gap record.
+accepted beat of the port is written once or covered by exactly one gap record. With
+``MEM_TIMEOUT`` at 0 and one stream's B withheld, it fences another stream's acquisition port for
+2^20 + 200 cycles, where no timeout may rise, and then the stream's own, where the timeout must
+rise in the exact cycle.
 
 ==========================================================  ====================  ==========
 Figure                                                      Result                Measured by

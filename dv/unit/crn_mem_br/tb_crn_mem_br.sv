@@ -23,6 +23,7 @@ module tb_crn_mem_br;
   localparam int StreamOff = (Streams > 3) ? 3 : -1;
   localparam longint unsigned CycleLimit = 400_000;
   localparam int StallLimit = 3_000;
+  localparam longint ContainBound = 64'd1 << 20;
 
   // clock, reset, dut
   logic clk = 1'b0;
@@ -65,6 +66,7 @@ module tb_crn_mem_br;
   logic mem_fence;
   logic mem_clear;
   logic [Cfg.req_ports-1:0] req_fence;
+  logic [Cfg.acq_ports-1:0] acq_fence;
   logic mem_quiet;
 
 
@@ -108,6 +110,7 @@ module tb_crn_mem_br;
       .fence_i       (mem_fence),
       .clear_i       (mem_clear),
       .req_fence_i   (req_fence),
+      .acq_fence_i   (acq_fence),
       .quiet_o       (mem_quiet),
       .sw_cfg_i      (sw_cfg)
   );
@@ -178,6 +181,9 @@ module tb_crn_mem_br;
   longint unsigned stall_until = 0;
   longint unsigned next_stall = 0;
   bit never_answer[int];
+  bit [Streams-1:0] next_acq_fence = '0;
+  bit [Streams-1:0] acq_fence_prev = '0;
+  longint unsigned cycle_limit = CycleLimit;
 
   // expected data of one stream beat, and the gap record after the specification's table
   function automatic logic [DataBits-1:0] beat_data(int s, longint unsigned seq);
@@ -1116,11 +1122,15 @@ module tb_crn_mem_br;
 
   // acknowledge reference: responses of the last cycle leave, issues of this cycle join
   function automatic void ack_updates(bit [Streams-1:0] issued_now);
-    int timeout = int'(sw_cfg.mem_timeout);
     for (int c = 0; c < Ctxs; c++) begin
+      // with MEM_TIMEOUT at 0, the fence of the owner's acquisition port in the last cycle
+      // applies the containment bound
+      longint timeout = longint'(sw_cfg.mem_timeout);
+      bit bound = timeout == 0 && ref_out[c].size() > 0 && acq_fence_prev[ref_owner[c]];
+      if (bound) timeout = ContainBound;
       if (timeout != 0 && ref_out[c].size() > 0 &&
-          ref_out[c][0].issued_at + longint'(timeout) + 2 <= cycle) begin
-        if (!exp_timeout[c]) tally("timeout");
+          ref_out[c][0].issued_at + timeout + 2 <= cycle) begin
+        if (!exp_timeout[c]) tally(bound ? "contain_timeout" : "timeout");
         exp_timeout[c] = 1'b1;
       end
     end
@@ -1167,6 +1177,7 @@ module tb_crn_mem_br;
 
     for (int s = 0; s < Streams; s++) backlog_prev[s] = backlog[s];
     for (int c = 0; c < Ctxs; c++) ctx_prev[c] = ctx_cfg[c];
+    acq_fence_prev = acq_fence;
   endfunction
 
   function automatic void check_reset_outputs();
@@ -1202,7 +1213,7 @@ module tb_crn_mem_br;
   task automatic step();
     @(negedge clk);
     cycle++;
-    if (cycle > CycleLimit) $fatal(1, "cycle limit reached");
+    if (cycle > cycle_limit) $fatal(1, "cycle limit reached");
     if (rst_n && work_left() && cycle - last_progress > longint'(StallLimit) && !stalled() &&
         never_answer.size() == 0) begin
       $fatal(1, "no progress for %0d cycles", StallLimit);
@@ -1225,6 +1236,7 @@ module tb_crn_mem_br;
     drive_streams();
     drive_memory();
     drive_wb();
+    acq_fence = next_acq_fence;
     #1;
     drive_grant();
     #1;
@@ -1315,6 +1327,8 @@ module tb_crn_mem_br;
     sched_wait_left = 0;
     never_answer.delete();
     stall_until = 0;
+    next_acq_fence = '0;
+    acq_fence_prev = '0;
   endfunction
 
   function automatic void set_ctx(int c, bit valid, int s);
@@ -2022,6 +2036,38 @@ module tb_crn_mem_br;
     sw_cfg.mem_timeout = 20'd0;
   endtask
 
+  // With MEM_TIMEOUT at 0 the memory withholds one stream's write responses, and the stream's
+  // acquisition port is then fenced. The containment bound must time the context out.
+  task automatic contain_bound_phase();
+    int victim;
+    $display("phase: containment bound with the timer disabled, cycle %0d", cycle);
+    sw_cfg.mem_timeout = 20'd0;
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b1, StreamB);
+    victim = ctx_of(StreamA);
+    arm_stream(streams[StreamA], 40);
+    arm_stream(streams[StreamB], 40);
+    req_enable = 1'b1;
+    run(300);
+    never_answer[128+StreamA] = 1'b1;
+    run(3000);
+    req_enable = 1'b0;
+    if (ref_out[victim].size() == 0) fail("no withheld circuit write before the fence");
+    if (exp_timeout[victim]) fail("timeout with the timer disabled and no fence");
+    // the fence of another stream leaves the timer off, the stream's own fence starts it at once
+    next_acq_fence[StreamB] = 1'b1;
+    cycle_limit += longint'(ContainBound) + 10_000;
+    run(int'(ContainBound) + 200);
+    if (exp_timeout[victim]) fail("containment timeout from the fence of another stream");
+    next_acq_fence[StreamA] = 1'b1;
+    run(100);
+    if (!exp_timeout[victim]) fail("no containment timeout after a withheld response");
+    if (exp_timeout[ctx_of(StreamB)]) fail("containment timeout of a context that was answered");
+    apply_reset(3);
+    setup_streams();
+    first_cycle_access();
+  endtask
+
   // a memory that never answers one circuit, then a reset in mid-traffic
   task automatic timeout_phase(int cycles);
     $display("phase: circuit write timeout and reset, cycle %0d", cycle);
@@ -2086,6 +2132,7 @@ module tb_crn_mem_br;
     mem_fence = 1'b0;
     mem_clear = 1'b0;
     req_fence = '0;
+    acq_fence = '0;
     drive_idle();
     apply_reset(4);
     setup_streams();
@@ -2111,6 +2158,7 @@ module tb_crn_mem_br;
     set_ctx(1, 1'b1, StreamB);
     basic_phase(1000);
     throughput_phase();
+    contain_bound_phase();
 
     foreach (cov[k]) $display("covered %s: %0d", k, cov[k]);
     begin
@@ -2140,6 +2188,7 @@ module tb_crn_mem_br;
           "r_circuit_id",
           "read_done",
           "timeout",
+          "contain_timeout",
           "timeout_edge",
           "memory_stall",
           "reset_in_traffic",
