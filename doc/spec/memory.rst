@@ -178,9 +178,11 @@ limit while a burst has been outstanding for more than 2^21 cycles, that burst c
 The containment of an acquisition port waits for the circuit writes of its stream, so a memory
 that withholds B would otherwise hold up the sequencer for good. When ``MEM_TIMEOUT`` is 0, T is
 therefore 2^20 in every cycle x for which ``acq_fence_i[s]`` was high in cycle x-1, with s the
-stream of the context's outstanding bursts. A burst that has waited longer than 2^20 cycles when
-the fence rises times out in the second cycle after the rise. A nonzero ``MEM_TIMEOUT`` is used as
-it is. The timeout then contains the memory port, which releases the acquisition port's quiet.
+stream of the context's outstanding bursts. An oldest burst whose age modulo 2^21 is above 2^20
+when the fence rises times out in the second cycle after the rise, and a context with bursts
+outstanding times out within 2^20 + 3 cycles of the rise in every case. A nonzero
+``MEM_TIMEOUT`` is used as it is. The timeout then contains the memory port, which releases the
+acquisition port's quiet.
 
 The ordering unit takes a stream's acknowledged floor as the lesser of its issued sequence number
 and the ``oldest`` of every pending context of that stream, on every port. ``pending`` is set in the
