@@ -98,6 +98,7 @@ crn_acq_in (parameter ``Stream``)::
   trig_valid_i, trig_ts_i[63:0]                                      trigger, same cycle as the link
   entry_next_i (crn_circ_entry_t), entry_pending_i, entry_apply_o    configuration hand-over (apply is a pulse)
   arm_i, stop_i, flush_i                                             register controls (pulses)
+  reg_return_o[1:0]                                                  register barrier slots given back
   desc_valid_o, desc_o (crn_desc_t)                                  head descriptor
   issue_i, issue_beats_i[4:0]                                        burst issued from the head (pulse)
   backlog_o[8:0]                                                     beats stored and not issued
@@ -242,6 +243,7 @@ crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
   reg_req_i, reg_rsp_o, irq_o[2:0]
   commit_o[A], commit_entry_o[A], commit_busy_i[A], commit_done_i[A], commit_reject_i[A]
   arm_o[A], stop_o[A], flush_o[A]
+  reg_return_i[A][1:0]                                               register barrier slots given back
   state_i[A], trig_rec_i[A], accepted_seq_i[A], stat_discard_i[A]
   stop_done_i[A], flush_done_i[A], done_error_i[A]
   host_req_valid_o, host_req_msg_o, host_req_ready_i

@@ -251,9 +251,11 @@ design.
        third waits to be placed, so the stream takes no bulk beat from cycle 170 to past 450 and
        the link is held back for about 270 cycles, while the segment buffer has room.
      - major
-     - Proposed: a register barrier that cannot be placed holds its register write response, not
-       the stream's bulk path.
-     - none yet
+     - The register port counts each stream's two register barrier slots, which the stream gives
+       back at each hand-over, and refuses with SLVERR a ``CONTROL`` stop or flush that finds no
+       free slot, so the third flush no longer holds the bulk path.
+     - crn_regs unit test, refused control writes; crn_acq_in unit test, register slots given
+       back
    * - T10
      - ``MEM_TIMEOUT`` is 0, which disables the circuit write timer, and memory port 1 holds back
        the B of stream 3's writes. Acquisition port 3 breaks, and its quiet waits for the stream's

@@ -763,6 +763,8 @@ requester quiet without the write contexts            crn_req_br      quiet with
 memory bridge read beats not dropped while fenced     crn_mem_br      response passed on while fenced, assertion
 circuit write timer off during an acquisition fence   crn_mem_br      acknowledge timeout differs
 circuit write bound set by another stream's fence     crn_mem_br      acknowledge timeout differs
+stop or flush write not refused without a free slot   crn_regs        pulse without a free slot, assertion
+hand-over of a module barrier gives a register slot   crn_acq_in      slot given back that was never taken
 write buffer cells of a cleared requester kept        crn_xbar_queue  cell conservation assertion
 descriptors of a failed memory port not dropped       crn_acq_in      descriptor offered, assertion
 dropped beats offered on the write data path          crn_acq_in      write data beat never issued

@@ -34,9 +34,10 @@ module crn_acq_in #(
     input  logic                     entry_pending_i,
     output logic                     entry_apply_o,
 
-    input logic arm_i,
-    input logic stop_i,
-    input logic flush_i,
+    input  logic       arm_i,
+    input  logic       stop_i,
+    input  logic       flush_i,
+    output logic [1:0] reg_return_o,
 
     output logic                     desc_valid_o,
     output crn_pkg::crn_desc_t       desc_o,
@@ -217,6 +218,7 @@ module crn_acq_in #(
       .stop_i          (stop_i),
       .flush_i         (flush_i),
       .stop_done_i     (stop_done_i),
+      .reg_return_o    (reg_return_o),
       .state_o         (state_o),
       .trig_rec_o      (trig_rec_o),
       .stat_discard_o  (stat_discard_o),

@@ -32,6 +32,7 @@ module crn_acq_in_stream #(
     input logic stop_i,
     input logic flush_i,
     input logic stop_done_i,
+    output logic [1:0] reg_return_o,
 
     output crn_pkg::crn_stream_state_e                        state_o,
     output crn_pkg::crn_trig_rec_t                            trig_rec_o,
@@ -184,6 +185,10 @@ module crn_acq_in_stream #(
   assign bar_entry.covered = accepted_seq_o;
   assign bar_out = barrier_valid_o && barrier_ready_i;
   assign bar_free_o = bar_out && (barrier_o.source == BarModule);
+
+  // register slots given back: a hand-over, and a pulse merged with one still waiting
+  assign reg_return_o = 2'(bar_out && (barrier_o.source == BarRegister)) +
+      2'(flush_i && flush_pending_q) + 2'(stop_i && stop_pending_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -28,6 +28,7 @@ module crn_regs
     output logic [Acq-1:0] arm_o,
     output logic [Acq-1:0] stop_o,
     output logic [Acq-1:0] flush_o,
+    input  logic [Acq-1:0][1:0] reg_return_i,
 
     input crn_stream_state_e [Acq-1:0]              state_i,
     input crn_trig_rec_t     [Acq-1:0]              trig_rec_i,
@@ -669,6 +670,7 @@ module crn_regs
         .arm_o          (arm_o[s]),
         .stop_o         (stop_o[s]),
         .flush_o        (flush_o[s]),
+        .reg_return_i   (reg_return_i[s]),
         .state_i        (state_i[s]),
         .trig_rec_i     (trig_rec_i[s]),
         .accepted_seq_i (accepted_seq_i[s]),

@@ -26,6 +26,7 @@ module crn_regs_stream
     output logic arm_o,
     output logic stop_o,
     output logic flush_o,
+    input  logic [1:0] reg_return_i,
 
     input crn_stream_state_e               state_i,
     input crn_trig_rec_t                   trig_rec_i,
@@ -95,9 +96,33 @@ module crn_regs_stream
   endfunction
 
   assign rd_hit_o = offset_hit(rd_word_i);
-  assign wr_hit_o = offset_hit(wr_word_i);
   assign write_word = {wr_word_i, 2'b00};
   assign strobed = wr_data_i & wr_mask_i;
+
+  // A stop or flush takes a register barrier slot of the stream. A CONTROL write asking for more
+  // slots than are free is refused, so that the stream never waits for a slot on its bulk path.
+  localparam int unsigned RegisterSlots = 2;
+  localparam int unsigned SlotCountBits = 2;
+
+  logic [SlotCountBits-1:0] slots_free_q;
+  logic [SlotCountBits-1:0] slots_need;
+  logic control_write;
+  logic control_refused;
+
+  assign control_write = (write_word == OffControl);
+  assign slots_need = SlotCountBits'(strobed[CtlStop]) + SlotCountBits'(strobed[CtlFlush]);
+  assign control_refused = control_write && (slots_need > slots_free_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_free_q <= SlotCountBits'(RegisterSlots);
+    end else begin
+      slots_free_q <= slots_free_q - ((wr_i && control_write && !control_refused) ? slots_need : '0) +
+          reg_return_i;
+    end
+  end
+
+  assign wr_hit_o = offset_hit(wr_word_i) && !control_refused;
 
   // staging copy and controls
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -131,9 +156,9 @@ module crn_regs_stream
           OffPostCount: post_count_q <= merge(post_count_q, wr_data_i, wr_mask_i);
           OffCommit: commit_q <= strobed[0];
           OffControl: begin
-            arm_q   <= strobed[CtlArm];
-            stop_q  <= strobed[CtlStop];
-            flush_q <= strobed[CtlFlush];
+            arm_q   <= strobed[CtlArm] && !control_refused;
+            stop_q  <= strobed[CtlStop] && !control_refused;
+            flush_q <= strobed[CtlFlush] && !control_refused;
           end
           default: ;
         endcase
@@ -221,6 +246,11 @@ module crn_regs_stream
       (commit_o || arm_o || stop_o || flush_o) |-> $past(
       wr_i
   ));
+  slots_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slots_free_q) <= RegisterSlots);
+  pulses_have_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_i && control_write && !control_refused |-> slots_need <= slots_free_q);
 `endif
 
 endmodule

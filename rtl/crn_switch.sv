@@ -76,6 +76,7 @@ module crn_switch
   logic            [NumAcq-1:0]                              arm;
   logic            [NumAcq-1:0]                              stop;
   logic            [NumAcq-1:0]                              flush;
+  logic            [NumAcq-1:0][1:0]                         reg_return;
   logic            [NumAcq-1:0]                              desc_valid;
   crn_desc_t       [NumAcq-1:0]                              desc;
   logic            [NumAcq-1:0]                              issue;
@@ -344,6 +345,7 @@ module crn_switch
         .arm_i          (arm[s]),
         .stop_i         (stop[s]),
         .flush_i        (flush[s]),
+        .reg_return_o   (reg_return[s]),
         .desc_valid_o   (desc_valid[s]),
         .desc_o         (desc[s]),
         .issue_i        (issue[s]),
@@ -724,6 +726,7 @@ module crn_switch
       .arm_o             (arm),
       .stop_o            (stop),
       .flush_o           (flush),
+      .reg_return_i      (reg_return),
       .state_i           (state),
       .trig_rec_i        (trig_rec),
       .accepted_seq_i    (accepted_seq),

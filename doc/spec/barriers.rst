@@ -66,9 +66,14 @@ stream, the module gets no barrier credit back until the oldest of them complete
 responses and events are not held. A barrier flit sent without a credit is a credit overflow and is
 dropped (see `Checks`_).
 
-A register stop or flush is placed at once while fewer than two register barriers of the stream
-wait in the port. Otherwise it waits to be placed, and the stream takes no bulk beat while it
-waits. A post-trigger stop always finds its place, because a stream has at most one. A
+Each stream has two register barrier slots. The register port counts the free slots and refuses
+a ``CONTROL`` write that asks for more barriers than are free (see `Register port behaviour`_), so
+the bulk path never waits for a register slot. The stream gives a slot back in the cycle in which
+a register barrier is handed over, and for a stop or flush pulse merged with one of its kind still
+waiting to be placed (``reg_return_o``), and the register port counts it from the next cycle. A
+register stop or flush is therefore placed at once, unless another barrier of the stream is placed
+in the same cycle. A pulse that finds both slots taken, which the register port never sends,
+waits to be placed, and the stream takes no bulk beat while it waits. A post-trigger stop always finds its place, because a stream has at most one. A
 containment stop is placed when the previous one of the stream has been handed over, and the
 stream takes no bulk beat while it waits (see `Containment sequence`_).
 

@@ -148,6 +148,10 @@ later of the AW and W handshakes for a write). The ready outputs are registered.
 during reset and rise at the first rising edge after reset, so an access presented in the first
 cycle after reset is taken at the second edge.
 
+A ``CONTROL`` write whose stop and flush bits ask for more register barriers than the stream has
+free slots (see `Open barriers`_) is refused. It is answered with SLVERR at the usual time and
+has no effect, its arm bit included, so software writes it again after a completion.
+
 A statistics register answers in the third cycle after the address handshake. A read of a
 statistics register that follows a write to ``STATS_SNAPSHOT`` waits until the captured values
 can be read, so its ``RVALID`` rises in cycle S + 4 at the earliest, where S is the cycle in which

@@ -47,6 +47,7 @@ module tb_crn_acq_in;
   logic arm;
   logic stop;
   logic flush;
+  logic [1:0] reg_return;
   logic desc_valid;
   crn_desc_t desc;
   logic issue;
@@ -122,6 +123,7 @@ module tb_crn_acq_in;
       .arm_i          (arm),
       .stop_i         (stop),
       .flush_i        (flush),
+      .reg_return_o   (reg_return),
       .desc_valid_o   (desc_valid),
       .desc_o         (desc),
       .issue_i        (issue),
@@ -1639,6 +1641,21 @@ module tb_crn_acq_in;
     while (sent.size() < target) @(posedge clk);
   endtask
 
+  // register barrier slots: every slot a stop or flush takes is given back exactly once
+  longint unsigned slots_taken;
+  longint unsigned slots_returned;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slots_taken = 0;
+      slots_returned = 0;
+    end else begin
+      slots_taken += longint'(stop) + longint'(flush);
+      slots_returned += longint'(reg_return);
+      if (slots_returned > slots_taken) fail("register slot given back that was never taken");
+    end
+  end
+
   task automatic settle(string name);
     longint unsigned start;
     start = cycle;
@@ -1664,6 +1681,9 @@ module tb_crn_acq_in;
       if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s did not drain", name);
     end
     wait_cycles(40);
+    if (slots_returned != slots_taken)
+      fail($sformatf("%s: %0d register slots taken, %0d given back", name, slots_taken,
+                     slots_returned));
     for (int unsigned index = 0; index < PacedClasses; index++)
       if (paced_cr[index] != paced_depth[index])
         fail($sformatf("%s: paced class %0d holds %0d credits at rest", name, index, paced_cr[index]

@@ -164,6 +164,7 @@ module tb_crn_regs;
   logic [Acq-1:0] arm;
   logic [Acq-1:0] stop;
   logic [Acq-1:0] flush;
+  logic [Acq-1:0][1:0] reg_return;
   crn_stream_state_e [Acq-1:0] state;
   crn_trig_rec_t [Acq-1:0] trig_rec;
   logic [Acq-1:0][63:0] accepted_seq;
@@ -279,6 +280,7 @@ module tb_crn_regs;
       .arm_o             (arm),
       .stop_o            (stop),
       .flush_o           (flush),
+      .reg_return_i      (reg_return),
       .state_i           (state),
       .trig_rec_i        (trig_rec),
       .accepted_seq_i    (accepted_seq),
@@ -1053,6 +1055,47 @@ module tb_crn_regs;
     end
   end
 
+  // register barrier slots of the streams: two each, given back one or two cycles after the
+  // pulse unless the test holds them
+  localparam int RegisterSlots = 2;
+  int slots_free[Acq];
+  longint slot_due[Acq][$];
+  bit hold_returns = 1'b0;
+  int slots_refused = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Acq; s++) begin
+        slots_free[s] = RegisterSlots;
+        slot_due[s].delete();
+      end
+    end else begin
+      for (int s = 0; s < Acq; s++) begin
+        int need;
+        need = int'(stop[s]) + int'(flush[s]);
+        if (need > 0 && need > slots_free[s]) begin
+          fail($sformatf("stream %0d: %0d barrier pulses with %0d slots free", s, need,
+                         slots_free[s]));
+        end
+        slots_free[s] -= need;
+        repeat (need) slot_due[s].push_back(cycle + longint'($urandom_range(1, 2)));
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int s = 0; s < Acq; s++) begin
+      int back;
+      back = 0;
+      while (rst_n && !hold_returns && slot_due[s].size() > 0 && slot_due[s][0] <= cycle) begin
+        void'(slot_due[s].pop_front());
+        back++;
+      end
+      slots_free[s] += back;
+      reg_return[s] = 2'(back);
+    end
+  end
+
   // helpers
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
@@ -1382,6 +1425,33 @@ module tb_crn_regs;
   function automatic logic [31:0] rejected_bit(int s);
     return 32'(last_reason[s] != RejNone);
   endfunction
+
+  // Two flushes take the stream's register slots and the stream gives none back. A third flush,
+  // and a stop with an arm, must be refused with no pulse, and a flush must go through once a slot
+  // is given back.
+  task automatic test_control_refused();
+    int s;
+    s = $urandom_range(0, Acq - 1);
+    idle(4);
+    hold_returns = 1'b1;
+    for (int t = 0; t < Acq; t++) control_seen[t] = '0;
+    expect_write(stream_addr(s, 32'h20), 32'h4, 4'hf, RespOkay, "CONTROL flush 1");
+    expect_write(stream_addr(s, 32'h20), 32'h4, 4'hf, RespOkay, "CONTROL flush 2");
+    idle(2);
+    control_seen[s] = '0;
+    expect_write(stream_addr(s, 32'h20), 32'h4, 4'hf, RespSlverr, "CONTROL flush without a slot");
+    expect_write(stream_addr(s, 32'h20), 32'h3, 4'hf, RespSlverr, "CONTROL stop without a slot");
+    idle(40);
+    if (control_seen[s] != 3'b000) fail("control pulse sent while the stream has no register slot");
+    expect_write(stream_addr(s, 32'h20), 32'h1, 4'hf, RespOkay, "CONTROL arm alone");
+    hold_returns = 1'b0;
+    idle(4);
+    control_seen[s] = '0;
+    expect_write(stream_addr(s, 32'h20), 32'h4, 4'hf, RespOkay, "CONTROL flush after a slot");
+    idle(2);
+    if (control_seen[s] != 3'b100) fail("flush gave no pulse after a slot was given back");
+    slots_refused++;
+  endtask
 
   task automatic test_stream_done();
     logic [31:0] expect_done;
@@ -1985,6 +2055,7 @@ module tb_crn_regs;
     test_access_types();
     test_unmapped();
     test_streams();
+    test_control_refused();
     test_stream_done();
     test_events();
     test_errlog();
@@ -2003,6 +2074,7 @@ module tb_crn_regs;
     $display("tb_crn_regs: register block cycles in a module read: %0d out, %0d back",
              measured_out, measured_back);
     if (measured_out < 0) fail("module read cycles were not measured");
+    if (slots_refused == 0) fail("no control write was refused for a register slot");
     if (errors != 0) $fatal(1, "tb_crn_regs: %0d errors", errors);
     $display("TEST PASSED crn_regs seed=%0d", seed);
     $finish;
