@@ -165,8 +165,8 @@ Third review
 ------------
 
 This review covers port containment, the processing egress and the reworked barrier path, read
-against the requirements and the specification. The fixes are proposals and are not yet in the
-design.
+against the requirements and the specification. A fix that begins with "Proposed" is not yet in
+the design.
 
 .. list-table::
    :header-rows: 1
@@ -275,18 +275,21 @@ design.
        third waits to be placed, so the stream takes no bulk beat from cycle 170 to past 450 and
        the link is held back for about 270 cycles, while the segment buffer has room.
      - major
-     - Proposed: a register barrier that cannot be placed holds its register write response, not
-       the stream's bulk path.
-     - none yet
+     - The register port counts each stream's two register barrier slots, which the stream gives
+       back at each hand-over, and refuses with SLVERR a ``CONTROL`` stop or flush that finds no
+       free slot, so the third flush no longer holds the bulk path.
+     - crn_regs unit test, refused control writes; crn_acq_in unit test, register slots given
+       back
    * - T10
      - ``MEM_TIMEOUT`` is 0, which disables the circuit write timer, and memory port 1 holds back
        the B of stream 3's writes. Acquisition port 3 breaks, and its quiet waits for the stream's
        retiring context on port 1 and its descriptor queue, so the sequencer is held for as long
        as the memory withholds.
      - major
-     - Proposed: bound the circuit write wait during containment at 2^20 cycles when
-       ``MEM_TIMEOUT`` is 0, as the requester bridges already do.
-     - none yet
+     - While the acquisition port of a context's stream is fenced and ``MEM_TIMEOUT`` is 0, the
+       context's write timer runs with a bound of 2^20 cycles, and its timeout contains the memory
+       port, which releases the acquisition port's quiet.
+     - crn_mem_br unit test, containment bound phase
    * - T11
      - The host is the only requester on memory port 2 when it breaks a rule, and port 2 then stops
        taking AR requests. The host's issued tags there become orphaned and are no longer timed,

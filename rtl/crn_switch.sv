@@ -76,6 +76,7 @@ module crn_switch
   logic            [NumAcq-1:0]                              arm;
   logic            [NumAcq-1:0]                              stop;
   logic            [NumAcq-1:0]                              flush;
+  logic            [NumAcq-1:0][1:0]                         reg_return;
   logic            [NumAcq-1:0]                              desc_valid;
   crn_desc_t       [NumAcq-1:0]                              desc;
   logic            [NumAcq-1:0]                              issue;
@@ -354,6 +355,7 @@ module crn_switch
         .arm_i          (arm[s]),
         .stop_i         (stop[s]),
         .flush_i        (flush[s]),
+        .reg_return_o   (reg_return[s]),
         .desc_valid_o   (desc_valid[s]),
         .desc_o         (desc[s]),
         .issue_i        (issue[s]),
@@ -541,6 +543,7 @@ module crn_switch
         .fence_i       (mem_fence[m]),
         .clear_i       (mem_clear[m]),
         .req_fence_i   (req_fence),
+        .acq_fence_i   (fence[PortAcq0+:NumAcq]),
         .quiet_o       (mem_br_quiet[m]),
         .sw_cfg_i      (sw_cfg)
     );
@@ -738,6 +741,7 @@ module crn_switch
       .arm_o             (arm),
       .stop_o            (stop),
       .flush_o           (flush),
+      .reg_return_i      (reg_return),
       .state_i           (state),
       .trig_rec_i        (trig_rec),
       .accepted_seq_i    (accepted_seq),
