@@ -197,27 +197,31 @@ design.
        credits. The stopped stream's writer never needs the space, so the reader keeps its segment,
        the pe0 context never retires and port 0 never reports quiet.
      - critical
-     - Proposed: a torn-down stream's reader abandons its copied segments at once, with their gap
-       event, and the acquisition port's quiet does not wait for processing contexts.
-     - none yet
+     - The reader abandons every copied segment while the stream's acquisition port is fenced,
+       with gap events to engines that are not fenced, and a waiting gap event no longer holds the
+       stream's processing contexts then, so they retire.
+     - none yet. The fix has a concurrent assertion (abandon while stopped) but no directed case
+       with an acquisition fence, since the unit test drives no acquisition fence.
    * - T4
      - Stream 0's copy moves from pe1 to pe0 for segment S-1 and back to pe1 from S. S-1 is
        abandoned and its gap event waits, S is dropped by the writer or abandoned meanwhile and
        joins the run, and the one event goes to pe0. pe1 receives S+1 right after S-2 with no gap
        event, so it splices samples without knowing.
      - critical
-     - Proposed: end a run where its next undelivered beat belongs to another engine, and keep one
-       waiting gap event per stream and engine.
-     - none yet
+     - Runs and gap events are kept per stream and engine. A loss for one engine joins only that
+       engine's waiting event, and packets wait only for the event of their own engine.
+     - ``crn_xbar_pe`` unit test, whose coverage check is now per engine. The earlier reader fails
+       it with seed 1 (pe0 beat left without a gap event to pe0) with the same phases.
    * - T5
      - pe0 withholds its control-lane credits while a gap event of stream 0 for pe0 waits, or its
        bulk credits while the event waits behind an abort flit. The stream's packets to pe1 also
        wait, so pe1 gets nothing from stream 0 for as long as pe0
        withholds, against the 2% isolation target.
      - major
-     - Proposed: the same gap event per stream and engine as T4, so only packets to the engine
-       that owes the event wait.
-     - none yet
+     - The gap event per stream and engine of T4. A stream's packets wait only for the gap event
+       of their own engine.
+     - none yet. No directed case holds one engine's control credits while the other is checked
+       for progress.
    * - T6
      - Memory port 1 times out and the sequencer takes it. The host then breaks a rule while its
        tag 40, issued on port 1, waits for its error completion. The tracker never completes to a

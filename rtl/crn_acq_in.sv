@@ -61,10 +61,9 @@ module crn_acq_in #(
     output logic [       crn_pkg::DataBits-1:0] pe_beat_data_o,
     input  logic                                pe_beat_pop_i,
     output logic                                pe_abort_o,
-    output logic                                pe_gap_valid_o,
-    output logic                                pe_gap_port_o,
-    output logic [    crn_pkg::PayloadBits-1:0] pe_gap_seq_o,
-    input  logic                                pe_gap_ready_i,
+    output logic [            Cfg.pe_ports-1:0] pe_gap_valid_o,
+    output logic [            Cfg.pe_ports-1:0][crn_pkg::PayloadBits-1:0] pe_gap_seq_o,
+    input  logic [            Cfg.pe_ports-1:0] pe_gap_ready_i,
     input  logic [            Cfg.pe_ports-1:0] pe_fence_i,
     output logic [            Cfg.pe_ports-1:0] pe_busy_o,
 
@@ -371,9 +370,9 @@ module crn_acq_in #(
       .beat_pop_i   (pe_beat_pop_i),
       .abort_o      (pe_abort_o),
       .gap_valid_o  (pe_gap_valid_o),
-      .gap_port_o   (pe_gap_port_o),
       .gap_seq_o    (pe_gap_seq_o),
       .gap_ready_i  (pe_gap_ready_i),
+      .stop_i       (fence_i),
       .fence_i      (pe_fence_i),
       .busy_o       (pe_busy_o)
   );

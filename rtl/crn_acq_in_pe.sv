@@ -38,12 +38,12 @@ module crn_acq_in_pe #(
     input  logic                         beat_pop_i,
     output logic                         abort_o,
 
-    // gap events
-    output logic                            gap_valid_o,
-    output logic                            gap_port_o,
-    output logic [crn_pkg::PayloadBits-1:0] gap_seq_o,
-    input  logic                            gap_ready_i,
+    // gap events, one per engine
+    output logic [Cfg.pe_ports-1:0]                           gap_valid_o,
+    output logic [Cfg.pe_ports-1:0][crn_pkg::PayloadBits-1:0] gap_seq_o,
+    input  logic [Cfg.pe_ports-1:0]                           gap_ready_i,
 
+    input  logic                    stop_i,
     input  logic [Cfg.pe_ports-1:0] fence_i,
     output logic [Cfg.pe_ports-1:0] busy_o
 );
@@ -110,9 +110,8 @@ module crn_acq_in_pe #(
   logic [LenBits-1:0] pkt_left_q;
   logic [LenBits-1:0] pkt_len_q;
   logic pending_q;
-  logic gap_valid_q;
-  logic gap_port_q;
-  logic [PayloadBits-1:0] gap_seq_q;
+  logic [Cfg.pe_ports-1:0] gap_valid_q;
+  logic [Cfg.pe_ports-1:0][PayloadBits-1:0] gap_seq_q;
 
   logic head_data;
   logic head_fenced;
@@ -158,7 +157,8 @@ module crn_acq_in_pe #(
       LenBits'(to_send);
 
   // head handling: dropped runs and uncopied segments pass, copies are sent or abandoned
-  assign abandon = head_data && (to_send != '0) && (overwrite || queue_full || head_fenced);
+  assign abandon = head_data && (to_send != '0) &&
+      (overwrite || queue_full || head_fenced || stop_i);
   assign drain = head_data && (to_send == '0);
   assign skip = !empty && (head.gap || (!head.copy && head_complete));
   assign pop = abandon || drain || skip;
@@ -173,8 +173,8 @@ module crn_acq_in_pe #(
       head.seq + PayloadBits'(PtrBits'(done_next - head.ptr));
 
   // a packet is offered once all its beats are read, and waits while a gap event waits
-  assign pkt_ready_o = head_data && (to_send != '0) && !abandon && !granted_q && !gap_valid_q &&
-      !head_fenced && (staged >= PtrBits'(next_len));
+  assign pkt_ready_o = head_data && (to_send != '0) && !abandon && !granted_q &&
+      !gap_valid_q[head.port] && !head_fenced && (staged >= PtrBits'(next_len));
   assign pkt_port_o = head.port;
   assign pkt_len_o = next_len;
   assign backlog_o = BacklogBits'(PtrBits'(write_ptr_i - done_ptr_q));
@@ -242,28 +242,29 @@ module crn_acq_in_pe #(
       .count_o     (buf_count)
   );
 
-  // one waiting gap event; later losses join it until it is sent
-  logic gap_take;
+  // one waiting gap event per engine; later losses for that engine join it until it is sent
+  logic [Cfg.pe_ports-1:0] gap_take;
+  logic [Cfg.pe_ports-1:0] gap_start;
 
-  assign gap_take = gap_valid_q && gap_ready_i;
+  for (genvar q = 0; q < Cfg.pe_ports; q++) begin : gen_gap
+    assign gap_take[q] = gap_valid_q[q] && gap_ready_i[q];
+    assign gap_start[q] = gap_add && (head.port == 1'(q)) && (!gap_valid_q[q] || gap_take[q]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_valid_q <= 1'b0;
-      gap_port_q  <= 1'b0;
-      gap_seq_q   <= '0;
-    end else if (gap_add && (!gap_valid_q || gap_take)) begin
-      gap_valid_q <= 1'b1;
-      gap_port_q  <= head.port;
-      gap_seq_q   <= gap_add_seq;
-    end else if (gap_take || (gap_valid_q && fence_i[gap_port_q])) begin
-      gap_valid_q <= 1'b0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gap_valid_q[q] <= 1'b0;
+        gap_seq_q[q]   <= '0;
+      end else if (gap_start[q]) begin
+        gap_valid_q[q] <= 1'b1;
+        gap_seq_q[q]   <= gap_add_seq;
+      end else if (gap_take[q] || fence_i[q]) begin
+        gap_valid_q[q] <= 1'b0;
+      end
     end
-  end
 
-  assign gap_valid_o = gap_valid_q && !fence_i[gap_port_q];
-  assign gap_port_o  = gap_port_q;
-  assign gap_seq_o   = gap_seq_q;
+    assign gap_valid_o[q] = gap_valid_q[q] && !fence_i[q];
+    assign gap_seq_o[q]   = gap_seq_q[q];
+  end
 
   // record queue
   logic push;
@@ -316,8 +317,9 @@ module crn_acq_in_pe #(
     if (granted_q && !empty) begin
       busy_o[head.port] = 1'b1;
     end
-    if (gap_valid_q) begin
-      busy_o[gap_port_q] = 1'b1;
+    // a stopped port's waiting gap events do not hold its contexts, they are sent later
+    if (!stop_i) begin
+      busy_o |= gap_valid_q;
     end
   end
 
@@ -362,11 +364,21 @@ module crn_acq_in_pe #(
       beat_valid_o && !beat_pop_i && !abandon |=> beat_valid_o && $stable(
       beat_data_o
   ));
-  gap_held :
+  for (genvar q = 0; q < Cfg.pe_ports; q++) begin : gen_gap_sva
+    gap_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gap_valid_o[q] && !gap_ready_i[q] && !fence_i[q] |=> gap_valid_q[q] && $stable(
+        gap_seq_o[q]
+    ));
+    gap_ready_when_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gap_ready_i[q] |-> gap_valid_o[q]);
+    no_packet_behind_gap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pkt_grant_i && (pkt_port_o == 1'(q)) |-> !gap_valid_q[q]);
+  end
+  stop_abandons :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gap_valid_o && !gap_ready_i && !fence_i[gap_port_q] |=> gap_valid_q && $stable(
-      gap_seq_o
-  ));
+      stop_i && head_data && (to_send != '0) |-> abandon);
   read_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_o |-> free_i);
 `endif

@@ -259,10 +259,9 @@ module crn_switch
   logic            [NumAcq-1:0][DataBits-1:0]                pe_beat_data;
   logic            [NumAcq-1:0]                              pe_beat_pop;
   logic            [NumAcq-1:0]                              pe_abort;
-  logic            [NumAcq-1:0]                              pe_gap_valid;
-  logic            [NumAcq-1:0]                              pe_gap_port;
-  logic            [NumAcq-1:0][PayloadBits-1:0]             pe_gap_seq;
-  logic            [NumAcq-1:0]                              pe_gap_ready;
+  logic            [NumAcq-1:0][NumPe-1:0]                   pe_gap_valid;
+  logic            [NumAcq-1:0][NumPe-1:0][PayloadBits-1:0]  pe_gap_seq;
+  logic            [NumAcq-1:0][NumPe-1:0]                   pe_gap_ready;
 
   // containment of the processing ports
   logic            [NumPe-1:0]                               pe_quiet;
@@ -365,7 +364,6 @@ module crn_switch
         .pe_beat_pop_i  (pe_beat_pop[s]),
         .pe_abort_o     (pe_abort[s]),
         .pe_gap_valid_o (pe_gap_valid[s]),
-        .pe_gap_port_o  (pe_gap_port[s]),
         .pe_gap_seq_o   (pe_gap_seq[s]),
         .pe_gap_ready_i (pe_gap_ready[s]),
         .pe_fence_i     (fence[PortPe0+:NumPe]),
@@ -465,7 +463,6 @@ module crn_switch
       .pe_beat_pop_o  (pe_beat_pop),
       .pe_abort_i     (pe_abort),
       .pe_gap_valid_i (pe_gap_valid),
-      .pe_gap_port_i  (pe_gap_port),
       .pe_gap_seq_i   (pe_gap_seq),
       .pe_gap_ready_o (pe_gap_ready),
       .pe_msg_valid_i (pe_ctl_valid),

@@ -60,10 +60,9 @@ module crn_xbar
     input  logic           [Streams-1:0][   DataBits-1:0] pe_beat_data_i,
     output logic           [Streams-1:0]                  pe_beat_pop_o,
     input  logic           [Streams-1:0]                  pe_abort_i,
-    input  logic           [Streams-1:0]                  pe_gap_valid_i,
-    input  logic           [Streams-1:0]                  pe_gap_port_i,
-    input  logic           [Streams-1:0][PayloadBits-1:0] pe_gap_seq_i,
-    output logic           [Streams-1:0]                  pe_gap_ready_o,
+    input  logic           [Streams-1:0][    Pes-1:0]                  pe_gap_valid_i,
+    input  logic           [Streams-1:0][    Pes-1:0][PayloadBits-1:0] pe_gap_seq_i,
+    output logic           [Streams-1:0][    Pes-1:0]                  pe_gap_ready_o,
     input  logic           [    Pes-1:0]                  pe_msg_valid_i,
     input  crn_ctl_msg_t   [    Pes-1:0]                  pe_msg_i,
     output logic           [    Pes-1:0]                  pe_msg_ready_o,
@@ -156,6 +155,17 @@ module crn_xbar
   logic [Pes-1:0][Streams-1:0] pe_grant;
   logic [Pes-1:0][Streams-1:0] pe_pop;
   logic [Pes-1:0][Streams-1:0] pe_gap_ready;
+  logic [Pes-1:0][Streams-1:0] pe_gap_valid;
+  logic [Pes-1:0][Streams-1:0][PayloadBits-1:0] pe_gap_seq;
+
+  // gap events by engine
+  for (genvar q = 0; q < Pes; q++) begin : gen_gap
+    for (genvar s = 0; s < Streams; s++) begin : gen_stream
+      assign pe_gap_valid[q][s] = pe_gap_valid_i[s][q];
+      assign pe_gap_seq[q][s] = pe_gap_seq_i[s][q];
+      assign pe_gap_ready_o[s][q] = pe_gap_ready[q][s];
+    end
+  end
 
   for (genvar q = 0; q < Pes; q++) begin : gen_pe
     crn_xbar_pe #(
@@ -176,9 +186,8 @@ module crn_xbar
         .beat_data_i  (pe_beat_data_i),
         .beat_pop_o   (pe_pop[q]),
         .abort_i      (pe_abort_i),
-        .gap_valid_i  (pe_gap_valid_i),
-        .gap_port_i   (pe_gap_port_i),
-        .gap_seq_i    (pe_gap_seq_i),
+        .gap_valid_i  (pe_gap_valid[q]),
+        .gap_seq_i    (pe_gap_seq[q]),
         .gap_ready_o  (pe_gap_ready[q]),
         .msg_valid_i  (pe_msg_valid_i[q]),
         .msg_i        (pe_msg_i[q]),
@@ -196,11 +205,9 @@ module crn_xbar
   always_comb begin
     pe_pkt_grant_o = '0;
     pe_beat_pop_o  = '0;
-    pe_gap_ready_o = '0;
     for (int unsigned q = 0; q < Pes; q++) begin
       pe_pkt_grant_o |= pe_grant[q];
       pe_beat_pop_o  |= pe_pop[q];
-      pe_gap_ready_o |= pe_gap_ready[q];
     end
   end
 
@@ -225,12 +232,11 @@ module crn_xbar
   );
 
 `ifndef SYNTHESIS
-  // a stream's packets, beats and gap events are taken by one link at a time
+  // a stream's packets and beats are taken by one link at a time
   for (genvar s = 0; s < Streams; s++) begin : gen_pe_sva
     pe_one_link :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        $onehot0({pe_grant[1][s], pe_grant[0][s]}) && $onehot0({pe_pop[1][s], pe_pop[0][s]}) &&
-        $onehot0({pe_gap_ready[1][s], pe_gap_ready[0][s]}));
+        $onehot0({pe_grant[1][s], pe_grant[0][s]}) && $onehot0({pe_pop[1][s], pe_pop[0][s]}));
   end
 `endif
 

@@ -29,7 +29,6 @@ module crn_xbar_pe
 
     // gap events of the readers and messages of the control network
     input  logic         [Streams-1:0]                  gap_valid_i,
-    input  logic         [Streams-1:0]                  gap_port_i,
     input  logic         [Streams-1:0][PayloadBits-1:0] gap_seq_i,
     output logic         [Streams-1:0]                  gap_ready_o,
     input  logic                                        msg_valid_i,
@@ -162,7 +161,7 @@ module crn_xbar_pe
   assign ctl_open = run && (ctl_credit_q != '0) && !(cal_valid_i && backlogged[cal_ctx_i]);
 
   for (genvar s = 0; s < Streams; s++) begin : gen_gap
-    assign ctl_request[s] = ctl_open && gap_valid_i[s] && (gap_port_i[s] == 1'(Port)) &&
+    assign ctl_request[s] = ctl_open && gap_valid_i[s] &&
         !(pkt_active_q && (pkt_stream_q == StreamBits'(s)));
     assign gap_ready_o[s] = ctl_grant[s];
   end
@@ -339,7 +338,7 @@ module crn_xbar_pe
 
   logic [Streams-1:0] gap_here;
   for (genvar s = 0; s < Streams; s++) begin : gen_quiet
-    assign gap_here[s] = gap_valid_i[s] && (gap_port_i[s] == 1'(Port));
+    assign gap_here[s] = gap_valid_i[s];
   end
   assign quiet_o = !pkt_active_q && !valid_q && (gap_here == '0) && !msg_here;
 

@@ -22,7 +22,7 @@ up by the memory path (finding S3 of "Design review").
 Every beat of a copied segment is either delivered or undelivered. A beat is delivered when it is
 sent in a packet that ends with ``last`` and without ``abort``. Undelivered beats are those of
 dropped segments and those of abandoned segments from the first beat not yet delivered, which
-includes the beats of an aborted packet. Delivered beats of one stream reach the engine in
+includes the beats of an aborted packet. Delivered beats of one stream reach each engine in
 sequence order, each exactly once.
 
 Packets
@@ -98,7 +98,9 @@ full. It abandons that segment while it still has undelivered beats:
    (256 beats) behind the next write position and the memory reader has already read it, so
    that the writer's next beat takes its entry;
 #. in a cycle in which the reader holds 8 segments and dropped runs, to make room for the next;
-#. in every cycle in which its processing port is fenced.
+#. in every cycle in which its processing port is fenced;
+#. in every cycle in which the stream's acquisition port is fenced, so that a torn-down stream
+   holds no copied segment while its engine withholds credits.
 
 A packet of the abandoned segment that has started and has not sent its last flit sends no
 further beat. If at least one of its flits was sent, its next bulk flit is an abort flit
@@ -114,21 +116,26 @@ The engine learns of undelivered beats from gap events. A gap event is a control
 opcode ``OpGapEvent``, ``src`` the stream number, ``dst`` the engine's node, ``tag`` 0 and payload
 bits 43:0 equal to bits 43:0 of the sequence number of the first undelivered beat of its run.
 
-The reader handles its segments in sequence order. An undelivered beat that it reaches while no
-gap event of the stream waits begins a run, and the gap event of the run waits from then on.
-Every later undelivered beat that the reader reaches before that event is sent joins the run, so
-segments dropped or abandoned while an event waits produce no event of their own. After the event
-is sent, the next undelivered beat begins a new run. A run never holds a delivered beat, because
-no packet of the stream starts while its gap event waits. Every undelivered beat is therefore
-covered by exactly one gap event, the first undelivered beat after a delivered beat (or after the
-start of the stream) is always the payload of an event, and a stream has at most one gap event
-waiting. Sequence numbers are those of ``ACCEPTED``, so a run may span a stop and the next arm, and
-segments that are not copied lie between copied ones without ending a run.
+Runs are kept for each stream and engine apart. The reader handles its segments in sequence
+order, and an undelivered beat belongs to the engine its segment was copied to. An undelivered
+beat that it reaches while no gap event of the stream for that engine waits begins a run, and the
+gap event of the run waits from then on. Every later undelivered beat for the same engine that the
+reader reaches before that event is sent joins the run, so segments dropped or abandoned while an
+event waits produce no event of their own. After the event is sent, the next undelivered beat for
+the engine begins a new run. A run never holds a delivered beat, because no packet of the stream
+for an engine starts while the stream's gap event for that engine waits. Every undelivered beat is
+therefore covered by exactly one gap event to its own engine, the first undelivered beat for an
+engine after a beat delivered to it (or after the start of the stream) is always the payload of an
+event to that engine, and a stream has at most one gap event waiting for each engine. Sequence
+numbers are those of ``ACCEPTED``, so a run may span a stop and the next arm, and segments that are
+not copied to the engine, including those copied to the other engine, lie between its segments
+without ending its run.
 
-A gap event is sent after the last flit (``last`` or abort) of every packet of its stream started
-before the run began, and before the first flit of every packet holding beats after the run. A
-run goes to the processing port of its first segment. The packets of a stream wait while its gap
-event waits, even if they are for the other link.
+A gap event is sent after the last flit (``last`` or abort) of every packet of its stream on its
+link started before the run began, and before the first flit of every packet of the stream for the
+engine holding beats after the run. The packets of the stream for the other engine do not wait for
+it, so an engine that withholds its credits holds back only its own copies. The order of a gap
+event and the packets on the other link is not defined.
 
 Order
 ~~~~~
@@ -159,6 +166,12 @@ and gap events and control messages for the engine are dropped. While the port i
 link's credit counts, credit buckets and packet state return to their reset values, and the engine
 advertises its credits again after its reset. The egress reports the port quiet while no packet is
 in progress on the link and no stream holds a gap event for it.
+
+While the acquisition port of a stream is fenced, its reader abandons every copied segment at once
+(rule 4 of `Abandoned segments and aborted packets`_), with gap events to the engines that are not
+fenced. A gap event of the stream that still waits then no longer holds the stream's processing
+contexts, so they retire while an engine withholds its credits. The event stays waiting, and is
+sent once the engine returns a control credit, because the port's clear does not reset the reader.
 
 The circuits of a fenced engine are torn down, while the streams copied to it keep writing
 memory. In the cycle after the fence rises, every stream that holds a processing context on the
@@ -191,7 +204,7 @@ that a beat is the right beat of a completely stored copied segment, the order o
 that no control flit takes a slot of a circuit with a packet in progress, and the order and
 payload of gap events. At the end it checks that every copied beat was delivered once or covered
 by exactly one gap event, that every message arrived once and in order, and that control flits
-fell inside packets and directly before a packet's last beat (415 of them with seed 1).
+fell inside packets and directly before a packet's last beat (434 of them with seed 1).
 
 ==========================================  ===================================================
 Phase (20,000 cycles each)                  Result, seed 1

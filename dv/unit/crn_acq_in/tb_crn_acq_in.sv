@@ -79,7 +79,7 @@ module tb_crn_acq_in;
   logic pe_pkt_ready;
   logic [4:0] pe_pkt_len;
   logic pe_beat_valid;
-  logic pe_gap_valid;
+  logic [1:0] pe_gap_valid;
   logic pe_abort;
   logic pe_take;
   logic pe_pop;
@@ -143,9 +143,8 @@ module tb_crn_acq_in;
       .pe_beat_pop_i  (pe_pop),
       .pe_abort_o     (pe_abort),
       .pe_gap_valid_o (pe_gap_valid),
-      .pe_gap_port_o  (),
       .pe_gap_seq_o   (),
-      .pe_gap_ready_i (pe_gap_valid && pe_take),
+      .pe_gap_ready_i (pe_gap_valid & {2{pe_take}}),
       .pe_fence_i     ('0),
       .pe_busy_o      (),
       .accepted_seq_o (accepted_seq),

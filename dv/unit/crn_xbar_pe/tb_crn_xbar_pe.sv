@@ -81,9 +81,10 @@ module tb_crn_xbar_pe;
   logic [Streams-1:0] beat_valid;
   logic [Streams-1:0][DataBits-1:0] beat_data;
   logic [Streams-1:0] abort;
-  logic [Streams-1:0] gap_valid;
-  logic [Streams-1:0] gap_port;
-  logic [Streams-1:0][PayloadBits-1:0] gap_seq;
+  logic [Streams-1:0][Pes-1:0] gap_valid;
+  logic [Streams-1:0][Pes-1:0][PayloadBits-1:0] gap_seq;
+  logic [Pes-1:0][Streams-1:0] gap_valid_link;
+  logic [Pes-1:0][Streams-1:0][PayloadBits-1:0] gap_seq_link;
   logic [Pes-1:0][Streams-1:0] grant;
   logic [Pes-1:0][Streams-1:0] pop;
   logic [Pes-1:0][Streams-1:0] gap_ready;
@@ -298,9 +299,9 @@ module tb_crn_xbar_pe;
           .beat_pop_i  (pop[0][s] || pop[1][s]),
           .abort_o     (abort[s]),
           .gap_valid_o (gap_valid[s]),
-          .gap_port_o  (gap_port[s]),
           .gap_seq_o   (gap_seq[s]),
-          .gap_ready_i (gap_ready[0][s] || gap_ready[1][s]),
+          .gap_ready_i ({gap_ready[1][s], gap_ready[0][s]}),
+          .stop_i      (1'b0),
           .fence_i     (fence),
           .busy_o      (busy[s])
       );
@@ -315,10 +316,16 @@ module tb_crn_xbar_pe;
       assign beat_valid[s] = 1'b0;
       assign beat_data[s] = '0;
       assign abort[s] = 1'b0;
-      assign gap_valid[s] = 1'b0;
-      assign gap_port[s] = 1'b0;
+      assign gap_valid[s] = '0;
       assign gap_seq[s] = '0;
       assign busy[s] = '0;
+    end
+  end
+
+  for (genvar q = 0; q < Pes; q++) begin : gen_gap_link
+    for (genvar s = 0; s < Streams; s++) begin : gen_gap_stream
+      assign gap_valid_link[q][s] = gap_valid[s][q];
+      assign gap_seq_link[q][s] = gap_seq[s][q];
     end
   end
 
@@ -351,7 +358,8 @@ module tb_crn_xbar_pe;
   longint delivered_last[Active];
   bit delivered[Active][longint];
   bit gap_at[Active][longint];
-  longint gap_last[Active];
+  longint gap_last[Active][Pes];
+  longint delivered_here[Active][Pes];
   longint msgs_sent[Pes];
   longint msgs_seen[Pes];
   longint aborts_seen;
@@ -403,9 +411,8 @@ module tb_crn_xbar_pe;
         .beat_data_i  (beat_data),
         .beat_pop_o   (pop[q]),
         .abort_i      (abort),
-        .gap_valid_i  (gap_valid),
-        .gap_port_i   (gap_port),
-        .gap_seq_i    (gap_seq),
+        .gap_valid_i  (gap_valid_link[q]),
+        .gap_seq_i    (gap_seq_link[q]),
         .gap_ready_o  (gap_ready[q]),
         .msg_valid_i  (msg_valid[q]),
         .msg_i        (msg[q]),
@@ -504,12 +511,12 @@ module tb_crn_xbar_pe;
         else if (segs[s][seg_of[s][seq]].port != q) fail($sformatf(
             "stream %0d: gap event at %0d on link %0d, its segment's is %0d", s, seq, q,
             segs[s][seg_of[s][seq]].port));
-        else if (seq <= delivered_last[s] || seq <= gap_last[s] || open_stream[q] == s)
+        else if (seq <= delivered_here[s][q] || seq <= gap_last[s][q] || open_stream[q] == s)
           fail($sformatf(
-              "stream %0d: gap event at %0d out of order (delivered to %0d, last gap %0d)", s,
-              seq, delivered_last[s], gap_last[s]));
+              "stream %0d: gap event at %0d on link %0d out of order (delivered to %0d, last gap %0d)",
+              s, seq, q, delivered_here[s][q], gap_last[s][q]));
         gap_at[s][seq] = 1;
-        gap_last[s] = seq;
+        gap_last[s][q] = seq;
       end else begin
         if (m.opcode != OpEvent || longint'(m.payload) != msgs_seen[q])
           fail($sformatf("link %0d: message %h, expected number %0d", q, m, msgs_seen[q]));
@@ -564,6 +571,7 @@ module tb_crn_xbar_pe;
         if (open_beats[q][k] <= delivered_last[s]) fail($sformatf("stream %0d: beat delivered twice", s));
         delivered[s][open_beats[q][k]] = 1;
         delivered_last[s] = open_beats[q][k];
+        delivered_here[s][q] = open_beats[q][k];
       end
       pkts_seen++;
       open_beats[q].delete();
@@ -576,26 +584,28 @@ module tb_crn_xbar_pe;
     return (seq == start + 15) || (seq == segs[s][id].start + segs[s][id].len - 1);
   endfunction
 
-  // every copied beat is delivered or covered by exactly one gap event
+  // every copied beat is delivered or covered by exactly one gap event to its own engine
   task automatic check_coverage();
     for (int s = 0; s < Active; s++) begin
-      bit prev_delivered;
+      bit prev_delivered[Pes];
       longint undelivered;
       longint runs;
-      prev_delivered = 1;
+      int q;
+      prev_delivered = '{default: 1};
       undelivered = 0;
       runs = 0;
       for (longint seq = 0; seq < accepted[s]; seq++) begin
         if (!segs[s][seg_of[s][seq]].copy) continue;
+        q = int'(segs[s][seg_of[s][seq]].port);
         if (delivered[s].exists(seq)) begin
           if (gap_at[s].exists(seq)) fail($sformatf("stream %0d: gap event at delivered beat %0d", s, seq));
-          prev_delivered = 1;
+          prev_delivered[q] = 1;
         end else begin
           undelivered++;
-          if (prev_delivered && !gap_at[s].exists(seq))
-            fail($sformatf("stream %0d: undelivered beat %0d without a gap event", s, seq));
+          if (prev_delivered[q] && !gap_at[s].exists(seq))
+            fail($sformatf("stream %0d: undelivered beat %0d without a gap event to link %0d", s, seq, q));
           if (gap_at[s].exists(seq)) runs++;
-          prev_delivered = 0;
+          prev_delivered[q] = 0;
         end
       end
       $display("stream %0d: %0d beats accepted, %0d copied beats undelivered in %0d gap events", s,
@@ -670,7 +680,10 @@ module tb_crn_xbar_pe;
       copy_now[s] = 1;
       port_now[s] = link_of(s);
       delivered_last[s] = -1;
-      gap_last[s] = -1;
+      for (int q = 0; q < Pes; q++) begin
+        gap_last[s][q] = -1;
+        delivered_here[s][q] = -1;
+      end
     end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);

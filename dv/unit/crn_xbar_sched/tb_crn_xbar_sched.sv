@@ -82,7 +82,6 @@ module tb_crn_xbar_wrap
       .pe_beat_pop_o  (),
       .pe_abort_i     ('0),
       .pe_gap_valid_i ('0),
-      .pe_gap_port_i  ('0),
       .pe_gap_seq_i   ('0),
       .pe_gap_ready_o (),
       .pe_msg_valid_i ('0),
