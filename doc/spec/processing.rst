@@ -203,7 +203,7 @@ from this section. On every flit it checks the flit format, the packet rules, th
 that a beat is the right beat of a completely stored copied segment, the order of delivered beats,
 that no control flit takes a slot of a circuit with a packet in progress, and the order and
 payload of gap events. At the end it checks that every copied beat was delivered once or covered
-by exactly one gap event, that every message arrived once and in order, and that control flits
+by exactly one gap event to its own engine, that every message arrived once and in order, and that control flits
 fell inside packets and directly before a packet's last beat (434 of them with seed 1).
 
 ==========================================  ===================================================
