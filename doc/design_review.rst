@@ -162,8 +162,8 @@ Third review
 ------------
 
 This review covers port containment, the processing egress and the reworked barrier path, read
-against the requirements and the specification. The fixes are proposals and are not yet in the
-design.
+against the requirements and the specification. The fixes of rows T3 to T5 are in the design,
+and the others are proposals.
 
 .. list-table::
    :header-rows: 1
@@ -200,8 +200,8 @@ design.
      - The reader abandons every copied segment while the stream's acquisition port is fenced,
        with gap events to engines that are not fenced, and a waiting gap event no longer holds the
        stream's processing contexts then, so they retire.
-     - none yet. The fix has a concurrent assertion (abandon while stopped) but no directed case
-       with an acquisition fence, since the unit test drives no acquisition fence.
+     - ``crn_xbar_pe`` unit test, teardown case (pe0 holds back both lanes, stream 0 stops and
+       its acquisition port is fenced). The earlier reader fails it.
    * - T4
      - Stream 0's copy moves from pe1 to pe0 for segment S-1 and back to pe1 from S. S-1 is
        abandoned and its gap event waits, S is dropped by the writer or abandoned meanwhile and
@@ -211,7 +211,7 @@ design.
      - Runs and gap events are kept per stream and engine. A loss for one engine joins only that
        engine's waiting event, and packets wait only for the event of their own engine.
      - ``crn_xbar_pe`` unit test, whose coverage check is now per engine. The earlier reader fails
-       it with seed 1 (pe0 beat left without a gap event to pe0) with the same phases.
+       it with seed 1 in its final check (a pe0 beat that no gap event to pe0 covers).
    * - T5
      - pe0 withholds its control-lane credits while a gap event of stream 0 for pe0 waits, or its
        bulk credits while the event waits behind an abort flit. The stream's packets to pe1 also
@@ -220,8 +220,9 @@ design.
      - major
      - The gap event per stream and engine of T4. A stream's packets wait only for the gap event
        of their own engine.
-     - none yet. No directed case holds one engine's control credits while the other is checked
-       for progress.
+     - ``crn_xbar_pe`` unit test, isolation case (pe0 holds back both lanes while it owes stream 0
+       a gap event, and the copy moves to pe1). The earlier reader sends no packet of stream 0 to
+       pe1 in 4,000 cycles, the fixed one 91.
    * - T6
      - Memory port 1 times out and the sequencer takes it. The host then breaks a rule while its
        tag 40, issued on port 1, waits for its error completion. The tracker never completes to a

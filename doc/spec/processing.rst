@@ -202,12 +202,13 @@ hand-overs. The checker is written
 from this section. On every flit it checks the flit format, the packet rules, the credit count,
 that a beat is the right beat of a completely stored copied segment, the order of delivered beats,
 that no control flit takes a slot of a circuit with a packet in progress, and the order and
-payload of gap events. At the end it checks that every copied beat was delivered once or covered
-by exactly one gap event to its own engine, that every message arrived once and in order, and that control flits
-fell inside packets and directly before a packet's last beat (434 of them with seed 1).
+payload of gap events for each engine. At the end it checks that every copied beat was delivered
+once or covered by exactly one gap event to its own engine, that every message arrived once and in
+order, and that control flits fell inside packets and directly before a packet's last beat (679 of
+them with seed 1).
 
 ==========================================  ===================================================
-Phase (20,000 cycles each)                  Result, seed 1
+Phase (20,000 cycles each, cases shorter)   Result, seed 1
 ==========================================  ===================================================
 engines return credits at once, messages    1,550 packets on both links, no abort and no gap
 at 5% of each link                          event, so two copies at 96 Gb/s share one link
@@ -216,6 +217,13 @@ cycles at a time, stops, copy changes and
 moves
 memory stalls                               cut and dropped segments reported by gap events
 all of it, messages at 40% of each link     no error
+isolation case: pe0 holds back both lanes   91 packets of stream 0 on pe1 in 4,000 cycles
+while it owes stream 0 a gap event, and     while the event for pe0 waits (at least 20
+stream 0 then moves to pe1, no memory       required)
+stalls
+teardown case: pe0 holds back both lanes,   the reader holds nothing for pe0 5 cycles after
+stream 0 stops and its acquisition port is  the fence (at most 200 allowed), and its gap event
+fenced                                      reaches pe0 once pe0 returns credits
 pe1 fenced under traffic, cleared           no flit while fenced, quiet, flits again after
 ==========================================  ===================================================
 
@@ -234,3 +242,8 @@ abandoned
 no abandonment when the writer reaches the oldest undelivered      gap event out of order, packet
 beat                                                               start
 =================================================================  ================================
+
+The reader of the earlier design, which kept one gap event per stream for both engines and held
+its copied segments while the acquisition port was fenced, fails the test with seed 1 in the
+isolation case, in the teardown case, and in the final check with a beat for pe0 that no gap event
+to pe0 covers.

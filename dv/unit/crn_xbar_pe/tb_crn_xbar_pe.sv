@@ -72,6 +72,13 @@ module tb_crn_xbar_pe;
   bit msgs_on = 0;
   bit [Pes-1:0] fence;
   bit [Pes-1:0] clear;
+  int port0_set = -1;
+  bit stall_off = 0;
+  bit [Pes-1:0] hold_bulk;
+  bit [Pes-1:0] hold_ctl;
+  bit [Active-1:0] writer_off;
+  bit [Active-1:0] stop_one;
+  bit [Active-1:0] acq_stop;
 
   // streams: writer, segment buffer, memory reader and processing reader
   logic [Streams-1:0] pkt_ready;
@@ -196,7 +203,8 @@ module tb_crn_xbar_pe;
           // memory side, paced like a circuit of 27 slots: bursts of up to 16 beats, issued
           // no further than a full buffer less one segment ahead of the reader, so a cut segment
           // never holds an issued beat
-          if ($urandom_range(999) < stall_permille) stall_q <= !stall_q;
+          if (stall_off) stall_q <= 1'b0;
+          else if ($urandom_range(999) < stall_permille) stall_q <= !stall_q;
           if (mem_credit < 256 * 64) mem_credit += Slots;
           issue <= 1'b0;
           begin
@@ -231,11 +239,12 @@ module tb_crn_xbar_pe;
             storing_q <= first ? space : (storing_q && space);
           end
           if (stop_now) beat_q <= '0;
-          arrive_q <= writers_on && ($urandom_range(arrive_den - 1) < arrive_num);
-          stop_q <= stop_all || (writers_on && ($urandom_range(999) < stop_permille));
+          arrive_q <= writers_on && !writer_off[s] && ($urandom_range(arrive_den - 1) < arrive_num);
+          stop_q <= stop_all || stop_one[s] || (writers_on && ($urandom_range(999) < stop_permille));
           apply_q <= (apply_q && !apply_now) || ($urandom_range(999) < apply_permille);
           // stream 0 also holds a context on link 1, so its copy moves between the engines
-          if (s == 0 && apply_now && moves_on) port_q <= 1'($urandom_range(1));
+          if (s == 0 && port0_set >= 0) port_q <= 1'(port0_set);
+          else if (s == 0 && apply_now && moves_on) port_q <= 1'($urandom_range(1));
           else if (s == 0 && !moves_on) port_q <= 1'(link_of(s));
           if (copy_all) copy_q <= 1'b1;
           else if (apply_now && writers_on) copy_q <= $urandom_range(3) != 0;
@@ -301,7 +310,7 @@ module tb_crn_xbar_pe;
           .gap_valid_o (gap_valid[s]),
           .gap_seq_o   (gap_seq[s]),
           .gap_ready_i ({gap_ready[1][s], gap_ready[0][s]}),
-          .stop_i      (1'b0),
+          .stop_i      (acq_stop[s]),
           .fence_i     (fence),
           .busy_o      (busy[s])
       );
@@ -366,6 +375,7 @@ module tb_crn_xbar_pe;
   longint gaps_seen;
   longint ctl_preempts;
   longint moved_pkts;
+  longint pkts_on[Active][Pes];
   longint ctl_before_last;
   longint flits_seen[Pes];
 
@@ -446,7 +456,8 @@ module tb_crn_xbar_pe;
         if ($urandom_range(999) < withhold_permille) withhold[q] = !withhold[q];
         for (int lane = 0; lane < 2; lane++) begin
           bit give;
-          give = !fence[q] && !withhold[q] && owed[q][lane] > 0 && $urandom_range(99) < return_pct;
+          give = !fence[q] && !withhold[q] && owed[q][lane] > 0 && $urandom_range(99) < return_pct &&
+              !((lane == 0) ? hold_bulk[q] : hold_ctl[q]);
           if (give) owed[q][lane]--;
           if (lane == 0) link_credit[q].bulk <= give;
           else link_credit[q].ctl <= give;
@@ -555,6 +566,7 @@ module tb_crn_xbar_pe;
         fail($sformatf("stream %0d: packet starts at beat %0d of its segment", s,
                        seq - segs[s][id].start));
       if (q != link_of(s)) moved_pkts++;
+      pkts_on[s][q]++;
       open_stream[q] = s;
       open_start[q] = seq;
       open_count[q] = 0;
@@ -649,6 +661,68 @@ module tb_crn_xbar_pe;
     if (waited >= 20000) fail($sformatf("%s: readers never went idle", what));
   endtask
 
+  task automatic apply_port0(int port);
+    port0_set = port;
+    apply_permille = 1000;
+    repeat (200) @(posedge clk);
+    apply_permille = 0;
+  endtask
+
+  // pe0 owes stream 0 a gap event and returns no credit, while the copy has moved to pe1
+  task automatic isolation_case();
+    int held_for = 0;
+    longint pkts_before;
+    apply_port0(0);
+    repeat (1000) @(posedge clk);
+    hold_bulk[0] = 1;
+    hold_ctl[0] = 1;
+    for (int k = 0; k < 20000 && held_for < 300; k++) begin
+      @(posedge clk);
+      held_for = gap_valid[0][0] ? held_for + 1 : 0;
+    end
+    if (held_for < 300) fail("isolation case: no gap event of stream 0 held by pe0");
+    apply_port0(1);
+    pkts_before = pkts_on[0][1];
+    repeat (4000) @(posedge clk);
+    if (!gap_valid[0][0]) fail("isolation case: pe0 took its gap event without a control credit");
+    if (pkts_on[0][1] - pkts_before < 20)
+      fail($sformatf("isolation case: %0d packets of stream 0 on pe1 while pe0 withheld its credits",
+                     pkts_on[0][1] - pkts_before));
+    $display("isolation case: %0d packets of stream 0 on pe1 while pe0 withheld its credits",
+             pkts_on[0][1] - pkts_before);
+    hold_bulk[0] = 0;
+    hold_ctl[0] = 0;
+    repeat (2000) @(posedge clk);
+  endtask
+
+  // the acquisition port of stream 0 is fenced while pe0 holds back every credit
+  task automatic teardown_case();
+    int waited = 0;
+    apply_port0(0);
+    repeat (1000) @(posedge clk);
+    hold_bulk[0] = 1;
+    hold_ctl[0] = 1;
+    repeat (600) @(posedge clk);
+    writer_off[0] = 1;
+    stop_one[0] = 1;
+    repeat (100) @(posedge clk);
+    stop_one[0] = 0;
+    if (!busy[0][0]) fail("teardown case: stream 0 held nothing for pe0 before its stop");
+    acq_stop[0] <= 1'b1;
+    while (waited < 200 && busy[0][0]) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (busy[0][0]) fail("teardown case: stopped stream 0 still holds work for pe0");
+    else $display("teardown case: stream 0 released pe0 %0d cycles after its stop", waited);
+    repeat (100) @(posedge clk);
+    acq_stop[0] <= 1'b0;
+    hold_bulk[0] = 0;
+    hold_ctl[0] = 0;
+    writer_off[0] = 0;
+    repeat (2000) @(posedge clk);
+  endtask
+
   task automatic phase(string name, longint cycles);
     longint aborts_before = aborts_seen;
     longint gaps_before = gaps_seen;
@@ -668,6 +742,8 @@ module tb_crn_xbar_pe;
     for (int q = 0; q < Pes; q++) begin
       for (int c = 0; c < Contexts; c++) ctx_stream[q][c] = -1;
       withhold[q] = 0;
+      hold_bulk[q] = 0;
+      hold_ctl[q] = 0;
       open_stream[q] = -1;
       msgs_sent[q] = 0;
       msgs_seen[q] = 0;
@@ -680,7 +756,11 @@ module tb_crn_xbar_pe;
       copy_now[s] = 1;
       port_now[s] = link_of(s);
       delivered_last[s] = -1;
+      writer_off[s] = 0;
+      stop_one[s] = 0;
+      acq_stop[s] = 0;
       for (int q = 0; q < Pes; q++) begin
+        pkts_on[s][q] = 0;
         gap_last[s][q] = -1;
         delivered_here[s][q] = -1;
       end
@@ -726,6 +806,25 @@ module tb_crn_xbar_pe;
     msg_pct = 40;
     return_pct = 30;
     phase("mixed", PhaseCycles);
+
+    // directed cases from a quiet start
+    withhold_permille = 0;
+    stall_permille = 0;
+    stop_permille = 0;
+    return_pct = 100;
+    msg_pct = 40;
+    moves_on = 0;
+    copy_all = 1;
+    stall_off = 1;
+    for (int q = 0; q < Pes; q++) withhold[q] = 0;
+    repeat (2000) @(posedge clk);
+    isolation_case();
+    teardown_case();
+    port0_set = -1;
+    stall_off = 0;
+    msg_pct = 40;
+    return_pct = 30;
+    moves_on = 1;
 
     // stop, drain and check
     writers_on = 0;
