@@ -108,7 +108,7 @@ crn_acq_in (parameter ``Stream``)::
   pe_pkt_grant_i                                                     packet started on its link (pulse)
   pe_beat_valid_o, pe_beat_data_o[511:0], pe_beat_pop_i              staged beats, in packet order
   pe_abort_o                                                         started packet abandoned (pulse)
-  pe_gap_valid_o, pe_gap_port_o, pe_gap_seq_o[43:0], pe_gap_ready_i  waiting gap event
+  pe_gap_valid_o[P], pe_gap_seq_o[P][43:0], pe_gap_ready_i[P]       waiting gap event per engine
   pe_fence_i[P], pe_busy_o[P]                                        fenced processing ports, work held per port
   accepted_seq_o[63:0], issued_seq_o[63:0]
   stop_done_i, done_error_i                                          stop barrier completed (pulse)
@@ -147,7 +147,7 @@ crn_xbar::
   pe_ctx_i[P][C], pe_cal_valid_i[P], pe_cal_ctx_i[P]
   pe_pkt_ready_i[A], pe_pkt_port_i[A], pe_pkt_len_i[A], pe_backlog_i[A], pe_pkt_grant_o[A]
   pe_beat_valid_i[A], pe_beat_data_i[A][511:0], pe_beat_pop_o[A], pe_abort_i[A]
-  pe_gap_valid_i[A], pe_gap_port_i[A], pe_gap_seq_i[A][43:0], pe_gap_ready_o[A]
+  pe_gap_valid_i[A][P], pe_gap_seq_i[A][P][43:0], pe_gap_ready_o[A][P]
   pe_msg_valid_i[P], pe_msg_i[P] (crn_ctl_msg_t), pe_msg_ready_o[P]  messages for the engines
   pe_valid_o[P], pe_data_o[P], pe_side_o[P], pe_credit_i[P]          processing links
   pe_fence_i[P], pe_clear_i[P], pe_quiet_o[P]                        containment of ports 8 and 9
@@ -312,7 +312,10 @@ waits on the segment buffer within a packet. The reader's positions (read, oldes
 are buffer pointers one bit wider than the buffer index, like those of the segment buffer, and
 the writer is never held back by them. The abandonment test compares the oldest undelivered
 position with the write and memory-read positions in registers only, so it adds no path from the
-stream stage. One gap event waits per stream, with the sequence number and port of its run.
+stream stage. One gap event waits per stream and engine, with the sequence number of its run,
+so the packets for one engine never wait for the other's event. While the acquisition port is
+fenced (``fence_i`` of ``crn_acq_in``), the head is abandoned in every cycle, and the waiting gap
+events no longer count in ``pe_busy_o``, so the stream's processing contexts can retire.
 
 ``crn_xbar_pe`` holds the link's two credit buckets, a packet register (stream, length, flits
 sent, abort), the two credit counts of the link, a round-robin arbiter over the gap events of the
