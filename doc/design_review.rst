@@ -165,8 +165,7 @@ Third review
 ------------
 
 This review covers port containment, the processing egress and the reworked barrier path, read
-against the requirements and the specification. A fix that begins with "Proposed" is not yet in
-the design.
+against the requirements and the specification. Every fix below is in the design.
 
 .. list-table::
    :header-rows: 1
