@@ -955,9 +955,16 @@ read by polling, so it is checked against the acknowledged writes at the time of
 only the completion message to the module is checked at the cycle it arrives.
 
 The unit testbenches of ``crn_circuit``, ``crn_ctl_net``, ``crn_fifo``, ``crn_order`` and
-``crn_ram_1r1w`` take their own seed from ``+seed=N`` and otherwise use 1, and their seed lists
-pass no ``+seed``. Their listed seeds therefore differ only in the initial state and the defines,
-not in the stimulus.
+``crn_ram_1r1w`` take their own seed from ``+seed=N`` and otherwise use 1. The test runner passes
+each listed seed as ``+seed=N``, so the listed seeds differ in the stimulus as well as in the initial
+state and the defines.
+
+The ordering unit's testbench requires its random traffic to reach every case it counts, and runs
+directed cases after the traffic drains. One of them completes with success a barrier whose covered
+count is at or below a write that got an error response first, while an older write on another
+context of the stream was still owed. The random traffic reaches that case only a few times per run
+in the reduced configuration, because an error response to a write of an earlier acquisition no
+longer marks the stream.
 
 The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
 ``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period

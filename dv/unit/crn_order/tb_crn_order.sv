@@ -910,6 +910,80 @@ module tb_crn_order;
     step(4);
   endtask
 
+  // Stream 1 moves to a second context while a write below its barrier is still owed on the
+  // first. A write past the barrier gets an error response first, and the barrier must still
+  // complete with success once the owed write is acknowledged.
+  task automatic directed_later_error();
+    int s = 1;
+    int old_slot = -1;
+    int new_slot = -1;
+    seq_t later;
+    ready_percent = 100;
+    @(negedge clk);
+
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (!slot_valid[slot] && old_slot < 0) old_slot = slot;
+      else if (!slot_valid[slot] && new_slot < 0) new_slot = slot;
+    end
+    if (old_slot < 0 || new_slot < 0 || home[s] >= 0) begin
+      fail("later error: no two free contexts");
+      return;
+    end
+
+    // a write owed on the first context, and the barrier that covers it
+    slot_valid[old_slot] = 1;
+    slot_stream[old_slot] = s;
+    slot_timeout[old_slot] = 0;
+    home[s] = old_slot;
+    arm[s] = 1;
+    step(1);
+    accepted[s] += 4;
+    burst_start[old_slot].push_back(issued[s]);
+    burst_due[old_slot].push_back(cycle + 100000);
+    burst_error[old_slot].push_back(0);
+    issued[s] += 4;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 0, source: BarModule, tag: 6'h23, covered: accepted[s], push_cycle: 0};
+    step(4);
+
+    // the stream moves on and its next write fails
+    slot_valid[new_slot] = 1;
+    slot_stream[new_slot] = s;
+    slot_timeout[new_slot] = 0;
+    home[s] = new_slot;
+    later = issued[s];
+    accepted[s] += 4;
+    burst_start[new_slot].push_back(later);
+    burst_due[new_slot].push_back(cycle);
+    burst_error[new_slot].push_back(1);
+    issued[s] += 4;
+    step(4);
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    error_shown[new_slot] = 1;
+    step(1);
+    take_error(new_slot);
+    step(10);
+    if (dir_done[s] != 0) fail("later error: barrier completed before its write was acknowledged");
+
+    // the owed write is acknowledged and its context retires
+    void'(burst_start[old_slot].pop_front());
+    void'(burst_due[old_slot].pop_front());
+    void'(burst_error[old_slot].pop_front());
+    slot_valid[old_slot] = 0;
+    step(30);
+    if (dir_done[s] != 1 || dir_error[s] != 0) begin
+      fail($sformatf("later error: %0d completions, %0d with error, after an error of write %0h",
+                     dir_done[s], dir_error[s], later));
+    end
+
+    // a new acquisition clears the error
+    home[s] = -1;
+    slot_valid[new_slot] = 0;
+    arm[s] = 1;
+    step(4);
+  endtask
+
   function automatic bit drained();
     for (int stream = 0; stream < Streams; stream++) begin
       if (queue[stream].size() != 0 || expected[stream].size() != 0 || offer[stream]) return 0;
@@ -1057,6 +1131,7 @@ module tb_crn_order;
     end
     directed_withheld_credits();
     directed_rearm_error();
+    directed_later_error();
     contain_hooks();
 
     $display(
