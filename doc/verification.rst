@@ -959,12 +959,12 @@ The unit testbenches of ``crn_circuit``, ``crn_ctl_net``, ``crn_fifo``, ``crn_or
 each listed seed as ``+seed=N``, so the listed seeds differ in the stimulus as well as in the initial
 state and the defines.
 
-The ordering unit's testbench requires its random traffic to reach every case it counts, and runs
-directed cases after the traffic drains. One of them completes with success a barrier whose covered
+The ordering unit's testbench fails unless every case it counts is reached, and it runs directed
+cases after the random traffic drains. One of them completes with success a barrier whose covered
 count is at or below a write that got an error response first, while an older write on another
-context of the stream was still owed. The random traffic reaches that case only a few times per run
-in the reduced configuration, because an error response to a write of an earlier acquisition no
-longer marks the stream.
+context of the stream was still owed. The random traffic of the reduced configuration reaches that
+case at most a few times per run, and in most seeds not at all, because an error response to a
+write of an earlier acquisition no longer marks the stream.
 
 The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
 ``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period
