@@ -376,10 +376,22 @@ task automatic test_pe_preempt();
     while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
     acq_h[s].ctl_pos = (phase + 30) % 16 == 0 ? 31 : 30;
   end
+  // the other modules keep events to pe0 waiting and pe0 drains one beat in four while the short
+  // packet goes out, so the packet waits for bulk credits across free slots of the calendar and an
+  // event takes one of them whatever the calendar phase of the stop
+  for (int p = 0; p < A; p++) if (p != s) acq_h[p].event_left[1] = 1 << 30;
+  pe_h[0].drain_num = 1;
+  pe_h[0].drain_den = 4;
   acq_h[s].send_barrier(0);
   while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
   acq_h[s].ctl_pos = -1;
   stop_bulk(s);
+  begin
+    longint unsigned limit = cycle + 5000;
+    while (pe_h[0].short_split == 0 && cycle < limit) @(posedge clk);
+  end
+  for (int p = 0; p < A; p++) acq_h[p].event_left[1] = 0;
+  pe_h[0].drain_den = 1;
   wait_quiet();
   pe_finish();
   pe_expect_whole(s, "pe_preempt");
