@@ -94,8 +94,10 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 
 | Issue | Reason |
 | --- | --- |
-| Processing link checked at the top level only in part | The top-level processing sink counts beats, aborts and gap events and checks the order of delivered beats, but does not compare gap events with the reference model. The full rules are checked by the unit test `dv/unit/crn_xbar_pe`. |
 | Host control below its cap in the stream target | The register port serves one access at a time, so the host reaches one module register access in about 26 cycles in stream_eight_flush, below the one in 20 that its token bucket allows. |
+| Engine containment with a live copy is tested per unit only | No top-level test contains an engine while a stream is copied to it. The teardown of the copies is checked by the unit tests of the circuit table and the processing egress. |
+| The containment model follows one containment per port in a test | The top-level reference model of containment does not follow a second containment of the same port, so no top-level test breaks one port twice. |
+| One register barrier slot return is untested | A register stop or flush that merges with a waiting barrier of its kind gives its slot back, and no test reaches that merge. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
