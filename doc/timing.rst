@@ -196,12 +196,13 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 1,140,063
-     - 274,363
-     - 19
-     - 66
-     - ``u_contain.u_seq.port_q[2]`` to ``acq_credit_o[3]``
-     - 211
+     - 1,147,385
+     - 276,075
+     - 110
+     - 72
+     - ``g_mem[1].u_mem_br.gen_ctx[0].u_ctx.u_outstanding`` read pointer to the context's
+       ``age_q``
+     - 220
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
@@ -211,8 +212,9 @@ weights) to the port ``grant_o`` of a memory-port scheduler. That path has 40% o
 between the two port delays of the constraints, and in the whole design both its ends are
 registers. It runs through the memory-port schedulers only, and the held-back build
 of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
-``crn_circuit`` and ``crn_switch`` were measured after admission was split into a pick and a
-decision (see `Fixed paths`_), the rows of ``crn_acq_in`` and ``crn_order`` on the design with
+``crn_circuit`` was measured after admission was split into a pick and a decision (see `Fixed
+paths`_). The ``crn_switch`` row was measured on the feature-complete design, with the fixes of
+the third design review, and its held-back build ended on the same path. The rows of ``crn_acq_in`` and ``crn_order`` on the design with
 the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
 and ``crn_xbar_pe`` on the design with the processing egress but without containment. The other
 rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
