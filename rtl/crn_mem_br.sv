@@ -230,8 +230,11 @@ module crn_mem_br #(
   // A requester burst of a fenced port or requester is dropped here, and every requester grant is
   // reported so that the tracker knows which tags reached the memory.
   logic grant_drop;
+  logic [2**ReqBits-1:0] req_fence_pad;
 
-  assign grant_drop = fence_i || req_fence_i[grant_i.cmd.requester];
+  // requester ids above the last requester never occur; the pad keeps the select in range
+  assign req_fence_pad = (2**ReqBits)'(req_fence_i);
+  assign grant_drop = fence_i || req_fence_pad[grant_i.cmd.requester];
   assign tag_issue_valid_o = grant_fire && !grant_i.circuit;
   assign tag_issue_o = grant_i.cmd.tag;
   assign tag_issue_len_o = grant_i.cmd.len;

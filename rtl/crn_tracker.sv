@@ -86,6 +86,12 @@ module crn_tracker
   logic [Tags-1:0] write_q;
   logic [Tags-1:0] expired_q;
   logic [Tags-1:0][ReqBits-1:0] owner_q;
+  logic [2**ReqBits-1:0] req_fence_pad;
+  logic [2**ReqBits-1:0] req_clear_pad;
+
+  // owner ids above the last requester never occur; the pads keep the selects in range
+  assign req_fence_pad = (2**ReqBits)'(req_fence_i);
+  assign req_clear_pad = (2**ReqBits)'(req_clear_i);
   logic [Tags-1:0][MemPortBits-1:0] port_q;
   logic [Tags-1:0][SlotBits-1:0] slot_q;
   logic [Tags-1:0][BeatBits-1:0] beat_q;
@@ -376,11 +382,11 @@ module crn_tracker
       end
     end
     for (int unsigned t = 0; t < Tags; t++) begin
-      mark_orphan[t] = busy_q[t] && !free_mask[t] && req_fence_i[owner_q[t]];
+      mark_orphan[t] = busy_q[t] && !free_mask[t] && req_fence_pad[owner_q[t]];
       mark_fence[t] = busy_q[t] && !free_mask[t] && issued_q[t] && !done_q[t] && !errpend_q[t] &&
           mem_fence_i[port_q[t]];
       mark_release[t] = busy_q[t] && !free_mask[t] &&
-          ((mem_clear_i[port_q[t]] && issued_q[t]) || (req_clear_i[owner_q[t]] && !issued_q[t]));
+          ((mem_clear_i[port_q[t]] && issued_q[t]) || (req_clear_pad[owner_q[t]] && !issued_q[t]));
     end
   end
 

@@ -55,6 +55,10 @@ module crn_xbar_queue_bank
   logic [Cells-1:0][CellBits-1:0] link_q;
   logic [Cells-1:0][ReqBits-1:0] cell_owner_q;
   logic [Cells-1:0] clear_cells;
+  logic [2**ReqBits-1:0] clear_pad;
+
+  // owner ids above the last requester never occur; the pad keeps the select in range
+  assign clear_pad = (2**ReqBits)'(clear_i);
   logic free_any;
   logic [CellBits-1:0] free_cell;
 
@@ -181,7 +185,7 @@ module crn_xbar_queue_bank
   // A cleared requester gives back every cell it holds, its data without a command included.
   always_comb begin
     for (int unsigned c = 0; c < Cells; c++) begin
-      clear_cells[c] = !free_q[c] && clear_i[cell_owner_q[c]];
+      clear_cells[c] = !free_q[c] && clear_pad[cell_owner_q[c]];
     end
   end
 
