@@ -159,7 +159,7 @@ event and no undelivered beat.
 Containment model
 ~~~~~~~~~~~~~~~~~
 
-A second part of the model (``dv/model/crn_model_contain.c``) follows the containment sequence of
+A third part of the model (``dv/model/crn_model_contain.c``) follows the containment sequence of
 "Containment sequence" in "Errors and containment". The tests tell it every break they cause, with
 the cycle of the offending transfer, or, for a timeout, the window in which the specification puts
 it. The logged time of a timeout is checked against that window and then places the break. From the
