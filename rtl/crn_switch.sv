@@ -222,15 +222,13 @@ module crn_switch
   logic            [NumMem-1:0][BurstLenBits-1:0]            tag_issue_len;
   logic            [NumMem-1:0]                              tag_issue_drop;
 
-  // requester 0 is the host (port 10), requesters 1 and 2 the engines (ports 8 and 9)
+  // requester 0 is the host, requesters 1 and 2 the engines
   function automatic int unsigned req_port(int unsigned r);
-    return (r == 0) ? 10 : 7 + r;
+    return (r == 0) ? int'(PortHost) : int'(PortPe0) + r - 1;
   endfunction
 
-  for (genvar m = 0; m < NumMem; m++) begin : g_mem_contain
-    assign mem_fence[m] = fence[11+m];
-    assign mem_clear[m] = port_clear[11+m];
-  end
+  assign mem_fence = fence[PortMem0+:NumMem];
+  assign mem_clear = port_clear[PortMem0+:NumMem];
 
   for (genvar r = 0; r < NumReq; r++) begin : g_req_contain
     assign req_fence[r] = fence[req_port(r)];
@@ -240,7 +238,7 @@ module crn_switch
   always_comb begin
     quiet_mem_req = '1;
     for (int unsigned m = 0; m < NumMem; m++) begin
-      quiet_mem_req[11+m] = mem_br_quiet[m] && mem_tag_quiet[m];
+      quiet_mem_req[int'(PortMem0)+m] = mem_br_quiet[m] && mem_tag_quiet[m];
     end
     for (int unsigned r = 0; r < NumReq; r++) begin
       quiet_mem_req[req_port(r)] = req_br_quiet[r] && req_tag_quiet[r] && req_queue_quiet[r];
@@ -268,7 +266,6 @@ module crn_switch
   // containment of the processing ports
   logic            [NumPe-1:0]                               pe_quiet;
   logic            [14:0]                                    quiet_pe;
-
 
   // statistics and per-port settings
   crn_acq_stat_t   [NumAcq-1:0]                              acq_stat;
@@ -782,7 +779,6 @@ module crn_switch
   );
 
   // statistics counters, fed by taps on the ports and the units
-
   crn_stats #(
       .Cfg      (Cfg),
       .sub_req_t(sub_req_t),
@@ -865,6 +861,5 @@ module crn_switch
       .contain_ready_i(contain_ready),
       .contain_start_o(contain_start)
   );
-
 
 endmodule
