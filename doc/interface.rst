@@ -272,7 +272,8 @@ groups into its register in one cycle, and reads return these copies. The counte
 time and are never read directly.
 
 A write to ``STATS_SNAPSHOT`` selects group g with bit g, and bit 8 asks for a clear. Only bits of
-strobed bytes act. Let S be the cycle in which the write's ``BVALID`` rises. The register of each
+strobed bytes act. Let S be the cycle after the start of the write (see `Register port behaviour`_), which is the
+cycle in which its ``BVALID`` rises when no older write response is owed. The register of each
 counter of a selected group then holds the number of its events whose counting cycle (given in the
 tables below) is before S, since the last clear of the group or the global reset. With bit 8 set,
 the counters of the selected groups restart from 0 at the same time, and events whose counting
@@ -281,7 +282,7 @@ period, including events of the cycles around the write. Groups that are not sel
 counting and keep their registers. A write with no group bit set does nothing.
 
 A statistics register reads the value captured by the last snapshot of its group, and 0 before the
-first. A read that the register port serves after a snapshot write returns the new values, because
+first. A read that the register port starts after a snapshot write returns the new values, because
 it waits until they are captured (see `Register port behaviour`_). Writes to statistics registers
 are ignored with OKAY. Every other address of the block from ``0x2000`` to ``0x2fff`` gets
 SLVERR. The global reset clears every counter and register. A port reset by containment clears

@@ -95,41 +95,114 @@ next cycle without a trigger. A run of triggers holds messages back for as long 
 Module register access
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An AXI4-Lite access to the window of module p becomes one control request. crn_regs takes the
-address (and, for a write, the data) and then:
+An AXI4-Lite access to the window of module p becomes one control request. The register port
+holds up to ``mod_tags`` module accesses outstanding (4, and 2 at the reduced size), one per
+module tag, so that the host can keep the control network busy up to its token bucket. An access
+to the window of module p starts as given in `Register port behaviour`_, and in its start cycle
+crn_regs:
 
-#. opens a module tag at crn_tracker (``mod_open_o`` and ``mod_port_o``, granted with
-   ``mod_tag_i`` in the cycle of ``mod_ready_i``),
-#. sends ``OpRegRead`` or ``OpRegWrite`` with ``src`` 10, ``dst`` p and ``tag``
-   {serial number (4 bits), module tag (2 bits)} on ``host_req``, with the register index in
-   payload bits 41:32 and the write data in bits 31:0,
-#. waits for the outcome below, and answers the access.
+#. opens a module tag at crn_tracker (``mod_open_o`` and ``mod_port_o``). ``mod_open_o`` is raised
+   only in a cycle with ``mod_ready_i`` high, and the tag is the one on ``mod_tag_i``,
+#. places the request in the request queue, which holds ``mod_tags`` entries and sends them in the
+   order in which their accesses started.
+
+The request at the head of the queue is offered on ``host_req`` from the cycle after its start, as
+``OpRegRead`` or ``OpRegWrite`` with ``src`` 10, ``dst`` p and ``tag`` {serial number (4 bits),
+module tag (2 bits)}, with the register index in payload bits 41:32 and the write data in bits
+31:0. The serial number of a module tag counts the accesses that were given that tag, from 0 after
+reset, and wraps from 15 to 0. An access is sent in the cycle of its handshake on ``host_req``.
+It then waits for one of the outcomes below, and it ends in the cycle of that outcome.
 
 ==============================================================  ===========  ==================
-Outcome                                                         Response     Module tag
+Outcome in cycle c                                              Response     Module tag
 ==============================================================  ===========  ==================
-response with the request's tag from module p, the matching     OKAY         closed
-response opcode and the error bit clear
+``fence_i[p]`` high                                             SLVERR       closed
+``mod_timeout_i`` for the tag, ``fence_i[p]`` low               SLVERR       freed by crn_tracker
+response from module p with the tag (serial number and          OKAY         closed
+module tag) of a sent access, the matching response opcode
+and the error bit clear, and neither a fence nor a timeout
 the same, with the error bit set or another response opcode     SLVERR       closed
-``mod_timeout_i`` for the tag, also in the cycle of a response  SLVERR       freed by crn_tracker
 ==============================================================  ===========  ==================
 
-The read data of an OKAY read is the response's payload bits 31:0. On a timeout, crn_regs reports
-the module timeout to the containment unit (``err_valid_o``, cause 3, port p, detail the register
-index). A request that the network has not yet accepted when its tag times out is withdrawn, so
-``host_req_valid_o`` may fall without a handshake in that case only. Any response whose tag or
-source does not match the waiting access, or that comes while no access waits, is dropped and
-closes nothing. The serial number changes with every access, so a late response to a timed-out
-access is dropped even when the next access gets the same module tag.
+The fence and the timeout end an access whether it has been sent or still waits in the request
+queue. The fence wins over a timeout and a response in the same cycle, and the timeout wins over
+a response. Each access therefore ends exactly once. The read data of an OKAY read is the
+response's payload bits 31:0, and every SLVERR read returns 0. An access that ends in cycle c is
+answered on its channel from cycle c+1, in its turn (see `Register port behaviour`_).
 
-The switch's own cycles in a read of a module register, with every handshake taken at once, are
-listed below. The crn_regs figure is measured by its unit test under ``make test``, and the
-crn_ctl_net figures are checked exactly by its unit test.
+On a timeout, crn_regs reports the module timeout to the containment unit in cycle c+1
+(``err_valid_o``, cause 3, port p, detail the register index), which then contains port p.
+crn_tracker reports at most one timeout per cycle, so at most one report is made per cycle. An
+access ended by the fence is not reported.
+
+A request that has not been sent when its access ends is withdrawn. If it is at the head of the
+queue, ``host_req_valid_o`` falls in cycle c without a handshake, which happens in this case
+only, and the entry leaves the queue at the end of cycle c. A withdrawn entry further back leaves
+the queue when it reaches the head, in a cycle in which ``host_req_valid_o`` is low. A response is
+dropped and closes nothing when its tag, serial number or source does not match an access that
+has been sent and has not ended. A late response to an access that timed out never ends another
+access. Its report fences module p a few cycles later (see "Containment sequence"), and the link
+then drops the module's messages until the module has been reset. In the cycles before the fence,
+a later access with the same module tag has another serial number.
+
+The closes of tags are sent on ``mod_close_o`` and ``mod_close_tag_o`` one per cycle, the lowest
+tag first, from the cycle after the access ended. A close that is still to be sent when crn_tracker
+reports a timeout of its tag is dropped, because the timeout has already freed the tag, and the
+timeout ends no access in that case. A tag is free for a new access only once crn_tracker has
+freed it.
+
+The request queue sends every module request in the order in which the accesses started, also
+to different modules. The control network keeps the order of messages from one source to one
+destination, so a module sees the requests of the register port in the order in which their
+accesses started. A request for a module whose virtual queue is full, or that waits for a token of
+the host bucket, holds back the requests behind it. The outcomes where accesses meet are listed
+below, for accesses A and B where A started first.
+
+======================================================  =============================================
+Case                                                    Outcome
+======================================================  =============================================
+A and B to the same module register, or to different    the module receives A's request before B's.
+registers of one module                                 A write A followed by a read B returns the
+                                                        value written by A, if the module handles its
+                                                        requests in order, which is the module's part.
+                                                        Two writes leave B's value
+A and B to different modules                            A's request is sent first. The module
+                                                        responses may come in either order, and each
+                                                        access ends with its own response
+A a module access, B a switch, stream or statistics     B takes effect (a write) or samples its value
+register access                                         (a read) in its own start cycle, as if A were
+                                                        not outstanding. Whether B's write takes
+                                                        effect before or after A's at the module is
+                                                        free. B's response waits behind A's when both
+                                                        are on one channel
+A times out, B outstanding to the same module           A ends with SLVERR and is reported. B ends
+                                                        with its response, or with SLVERR when the
+                                                        containment started by A's report fences
+                                                        the module
+A outstanding, module p fenced in cycle c               every access to module p that has a tag ends
+                                                        with SLVERR in cycle c, sent or not. Accesses
+                                                        to other modules are not affected
+an access to the window of a module whose fence is      the access ends with SLVERR in its start
+high in its start cycle                                 cycle. It takes no module tag, sends no
+                                                        request and waits for no free tag
+every module tag in use, or the request queue full      a new module access does not start until a
+                                                        tag is free and the queue has room, and the
+                                                        later accesses of its channel wait behind it.
+                                                        The other channel goes on
+======================================================  =============================================
+
+A write to ``MOD_TIMEOUT`` applies to the tags already open, and a write to ``BUCKET`` to the
+requests already queued, both from their start cycle. A ``PORT_ENABLE`` write that disables an
+acquisition port starts its containment, and the fence then ends the port's accesses as above.
+
+The switch's own cycles in a read of a module register, with every handshake taken at once and
+no older access waiting, are listed below. The crn_regs figure is measured by its unit test under
+``make test``, and the crn_ctl_net figures are checked exactly by its unit test.
 
 ==============================================================  ==============
 Step                                                            Cycles
 ==============================================================  ==============
-crn_regs, address handshake to request accepted by crn_ctl_net  3
+crn_regs, address handshake to request accepted by crn_ctl_net  2
 crn_ctl_net, request accepted to word on the control link       2
 crn_acq_in, response flit to response class valid               its own figure
 crn_ctl_net, response class handshake to ``host_rsp_valid_o``   1
@@ -139,25 +212,57 @@ crn_regs, ``host_rsp_valid_o`` to R valid                       1
 Waiting can add up to two cycles of link arbitration (one message of each other source ahead),
 one cycle per trigger word, and the time until the module returns a message-lane credit, which
 is module time. A host that sends requests faster than its bucket refills also waits for
-tokens. Bulk traffic shares no queue, arbiter or credit with any of these steps.
+tokens. Accesses that start later never lengthen these steps, because the request queue and the
+response order only hold back younger accesses. Bulk traffic shares no queue, arbiter or credit
+with any of these steps.
 
 Register port behaviour
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The register port serves one access at a time, and reads and writes take turns when both wait.
-A switch or stream register answers in the second cycle after the address handshake (after the
-later of the AW and W handshakes for a write). The ready outputs are registered. They are low
-during reset and rise at the first rising edge after reset, so an access presented in the first
-cycle after reset is taken at the second edge.
+Each channel holds one access after its address handshake (after both the AW and the W handshake
+for a write), and its ready output is low while the held access has not started. An access is
+waiting in cycle c when it is held from an earlier cycle and has not started. A waiting access can
+start in cycle c when:
+
+* fewer than ``2 * mod_tags`` accesses of its channel (8, and 4 at the reduced size) have started
+  and not yet had their response taken with an R or B handshake before cycle c,
+* for a read of a statistics register, it was already waiting in cycle c-1 and the captured
+  values can be read (see below),
+* for an access to the window of a module whose fence is low in cycle c, and which for a write
+  has every strobe set, a module tag is free (``mod_ready_i``) and the request queue holds fewer
+  than ``mod_tags`` entries.
+
+At most one access starts in a cycle. When a read and a write can both start, the one of the
+other kind than the access that started last goes first, and a read goes first after reset. The
+order of accesses is the order of their starts. AXI4-Lite sets no order between reads and writes,
+so a read whose AR handshake follows the B handshake of a write starts after that write, while a
+read and a write that wait together start in the turn given here.
+
+A switch, stream or statistics register takes effect (a write) or samples its value (a read) in
+the start cycle of its access, and so do the removal of the head entry by a read of
+``ERRLOG_TIME`` or ``EVENT_HI`` and the snapshot of a ``STATS_SNAPSHOT`` write. Such an access ends
+in its start cycle, as does a window write whose strobes are not all set (SLVERR, no request) and
+a window access to a fenced module. A module access ends as given in `Module register access`_.
+
+R responses are given in the order in which the reads started, and B responses in the order in
+which the writes started, each access answered exactly once. The response of an access that ended
+in cycle c is valid from cycle c+1 when every older response of its channel has been taken before
+c+1, and otherwise from the cycle after the R or B handshake of the older response before it. A
+switch or stream register therefore answers in the second cycle after the address handshake when
+nothing waits ahead of it. The ready outputs are registered, so a channel takes a new access at
+the earliest in the second cycle after its previous handshake. They are low during reset and rise
+at the first rising edge after reset, so an access presented in the first cycle after reset is
+taken at the second edge.
 
 A ``CONTROL`` write whose stop and flush bits ask for more register barriers than the stream has
 free slots (see `Open barriers`_) is refused. It is answered with SLVERR at the usual time and
 has no effect, its arm bit included, so software writes it again after a completion.
 
-A statistics register answers in the third cycle after the address handshake. A read of a
-statistics register that follows a write to ``STATS_SNAPSHOT`` waits until the captured values
-can be read, so its ``RVALID`` rises in cycle S + 4 at the earliest, where S is the cycle in which
-the write's ``BVALID`` rises.
+A statistics register answers in the third cycle after the address handshake when nothing waits
+ahead of it. A read of a statistics register that starts after a write to ``STATS_SNAPSHOT`` waits
+until the captured values can be read, so it starts in cycle S + 3 at the earliest and its
+``RVALID`` rises in cycle S + 4 at the earliest, where S is the cycle after the start of the
+write.
 
 Address bits 1:0 are ignored. Writes to switch and stream registers honour the byte strobes, and
 ``COMMIT`` and ``CONTROL`` act only on bits of strobed bytes. Bits outside the fields of the

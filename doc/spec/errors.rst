@@ -382,9 +382,11 @@ host           The requester's open bursts, which the memory ports answer or end
                granting, fenced or not
 =============  ==================================================================================
 
-Every request outstanding for a contained port completes exactly once. A module register access
-that is waiting for a tag, for the control network or for its response when the fence rises ends
-with SLVERR (read data 0) on the AXI4-Lite port in the next cycle, and its tag is freed. An access
-that the register block takes while the port is fenced is not sent, and its SLVERR response is
-valid three cycles after its address handshake when no other access is in progress.
-No module timeout is logged for either, and a response that the module sends later is ignored.
+Every request outstanding for a contained port completes exactly once. Every module register
+access to the port that holds a module tag, whether its request waits in the register block's
+request queue or has been sent, ends with SLVERR (read data 0) in the first cycle of the fence,
+and its tag is closed. An access to the port that starts while the port is fenced takes no tag,
+is not sent and ends with SLVERR in its start cycle, so an access that waited for a free tag when
+the fence rose ends this way. Each is answered in its turn on its channel, from the cycle after it
+ended (see "Register port behaviour"). No module timeout is logged for either, and a response that
+the module sends later is ignored.

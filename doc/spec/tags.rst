@@ -121,19 +121,21 @@ owner while it is busy.
 Module request tags
 ~~~~~~~~~~~~~~~~~~~
 
-The register block opens a module request tag for every access to a module register window. There
-are ``mod_tags`` module tags (4).
+The register block opens a module request tag for every access to the window of a module that is
+not fenced, and holds up to ``mod_tags`` of them at once (4, and 2 at the reduced size).
 
 ================================  ==================================================================
 Signal                            Meaning
 ================================  ==================================================================
 ``mod_open_i``, ``mod_ready_o``   open a tag, valid and ready. ``mod_ready_o`` is high while a tag is
-                                  free, and the tag opened in a handshake is on ``mod_tag_o``
+                                  free, and the tag opened in a handshake is on ``mod_tag_o``. The
+                                  register block raises ``mod_open_i`` only while ``mod_ready_o`` is
+                                  high, at most once per cycle
 ``mod_port_i``                    module port of the request. The tracker does not use it, since the
                                   register block reports module timeouts itself
-``mod_close_i``                   pulse: the response for tag ``mod_close_tag_i`` arrived, and the tag
-                                  is free from the next cycle. A close of a tag that is not open is
-                                  ignored
+``mod_close_i``                   pulse: the access of tag ``mod_close_tag_i`` ended by its response
+                                  or by the fence of its module, and the tag is free from the next
+                                  cycle. A close of a tag that is not open is ignored
 ``mod_timeout_o``                 pulse: tag ``mod_timeout_tag_o`` timed out and is free from this cycle
 ================================  ==================================================================
 
