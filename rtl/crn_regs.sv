@@ -28,7 +28,7 @@ module crn_regs
     output logic [Acq-1:0] arm_o,
     output logic [Acq-1:0] stop_o,
     output logic [Acq-1:0] flush_o,
-    input  logic [Acq-1:0][1:0] reg_return_i,
+    input logic [Acq-1:0][1:0] reg_return_i,
 
     input crn_stream_state_e [Acq-1:0]              state_i,
     input crn_trig_rec_t     [Acq-1:0]              trig_rec_i,
@@ -44,10 +44,7 @@ module crn_regs
     input  logic         host_req_ready_i,
 
     input logic         host_rsp_valid_i,
-    // every response comes to the host, its destination is not checked
-    // verilator lint_off UNUSEDSIGNAL
     input crn_ctl_msg_t host_rsp_msg_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     input  logic         host_event_valid_i,
     input  crn_ctl_msg_t host_event_msg_i,
@@ -90,10 +87,14 @@ module crn_regs
   localparam int unsigned OffsetBits = 8;
   localparam int unsigned SwitchOffsetBits = 12;
   localparam int unsigned StreamIndexBits = (Acq > 1) ? $clog2(Acq) : 1;
-  localparam int unsigned TagSerialBits = MsgTagBits - ModTagBits;
+  localparam int unsigned ModTags = Cfg.mod_tags;
+  localparam int unsigned OrderDepth = 2 * ModTags;
+  localparam int unsigned SlotBits = $clog2(OrderDepth);
+  localparam int unsigned Modules = 2 ** ModPortBits;
   localparam int unsigned EventCountBits = $clog2(Cfg.event_fifo_depth + 1);
   localparam int unsigned ErrlogCountBits = $clog2(Cfg.errlog_depth + 1);
   localparam int unsigned MsgWidth = $bits(crn_ctl_msg_t);
+  localparam int unsigned NoData = 1;
   localparam int unsigned StreamDoneStop = 0;
   localparam int unsigned StreamDoneFlush = 8;
   localparam int unsigned StreamDoneError = 16;
@@ -150,13 +151,6 @@ module crn_regs
     RegionNone
   } region_e;
 
-  typedef enum logic [1:0] {
-    AccIdle,
-    AccOpen,
-    AccSend,
-    AccWait
-  } access_e;
-
   function automatic region_e region_of(logic [LiteAddrBits-1:8] addr);
     if (addr[LiteAddrBits-1:12] == '0) return RegionSwitch;
     if (addr[LiteAddrBits-1:12] == 20'h1 && 32'(addr[11:8]) < Acq) return RegionStream;
@@ -185,14 +179,8 @@ module crn_regs
   logic [WordBits-1:0] w_data_q;
   logic [StrobeBits-1:0] w_strb_q;
   logic [WordBits-1:0] w_mask;
-  logic b_valid_q;
-  logic [1:0] b_resp_q;
-  logic r_valid_q;
-  logic [WordBits-1:0] r_data_q;
-  logic [1:0] r_resp_q;
 
   // access sequencing
-  access_e access_q;
   logic prefer_write_q;
   logic read_go;
   logic write_go;
@@ -213,22 +201,35 @@ module crn_regs
   logic switch_write;
 
   // module window access
-  logic mod_write_q;
-  logic [ModPortBits-1:0] mod_port_q;
-  logic [ModRegIndexBits-1:0] mod_index_q;
-  logic [WordBits-1:0] mod_data_q;
-  logic [ModTagBits-1:0] mod_tag_q;
-  logic [TagSerialBits-1:0] serial_q;
-  logic [MsgTagBits-1:0] msg_tag;
-  logic rsp_hit;
-  logic rsp_error;
-  logic timeout_hit;
-  logic mod_finish;
-  logic fence_hit;
-  logic mod_close_q;
-  logic [ModTagBits-1:0] mod_close_tag_q;
-  logic err_valid_q;
-  crn_err_t err_q;
+  logic [Modules-1:0] fence;
+  logic [ModPortBits-1:0] read_port;
+  logic [ModPortBits-1:0] write_port;
+  logic read_window;
+  logic write_window;
+  logic mod_room;
+  logic mod_queue_room;
+  logic read_send;
+  logic write_send;
+  logic mod_open;
+  logic [Acq-1:0] mod_quiet;
+  logic [ModTags-1:0] mod_end;
+  logic [ModTags-1:0] mod_end_write;
+  logic [ModTags-1:0][SlotBits-1:0] mod_end_slot;
+  logic [ModTags-1:0][1:0] mod_end_resp;
+  logic [ModTags-1:0][WordBits-1:0] mod_end_data;
+  logic [ModTags-1:0][NoData-1:0] mod_end_no_data;
+
+  // response order
+  logic r_room;
+  logic b_room;
+  logic [SlotBits-1:0] r_slot;
+  logic [SlotBits-1:0] b_slot;
+  logic r_valid;
+  logic [1:0] r_resp;
+  logic [WordBits-1:0] r_data;
+  logic b_valid;
+  logic [1:0] b_resp;
+  logic [NoData-1:0] b_unused;
 
   // switch registers
   logic [MemTopBits-1:0] mem_top_q;
@@ -306,19 +307,41 @@ module crn_regs
     assign w_mask[8*b+:8] = {8{w_strb_q[b]}};
   end
 
-  // one access at a time, reads and writes take turns
+  // one start a cycle, reads and writes take turns
   // a statistics read waits a cycle for the registered copy of its word
-  assign read_go = (access_q == AccIdle) && ar_held_q && !r_valid_q &&
-      ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i));
-  assign write_go = (access_q == AccIdle) && aw_held_q && w_held_q && !b_valid_q;
+  // a module access waits for a tag and request queue room unless its module is fenced
+  assign fence = Modules'(fence_i);
+  assign read_port = ar_addr_q[12+:ModPortBits];
+  assign write_port = aw_addr_q[12+:ModPortBits];
+  assign read_window = (read_region == RegionWindow);
+  assign write_window = (write_region == RegionWindow) && write_hit;
+  assign mod_room = mod_ready_i && mod_queue_room;
+  assign read_go = ar_held_q && r_room &&
+      ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i)) &&
+      (!read_window || fence[read_port] || mod_room);
+  assign write_go = aw_held_q && w_held_q && b_room &&
+      (!write_window || fence[write_port] || mod_room);
   assign read_start = read_go && (!write_go || !prefer_write_q);
   assign write_start = write_go && (!read_go || prefer_write_q);
+  assign read_send = read_start && read_window && !fence[read_port];
+  assign write_send = write_start && write_window && !fence[write_port];
+  assign mod_open = read_send || write_send;
 
-  assign read_region = region_of(ar_addr_q[LiteAddrBits-1:8]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_write_q <= 1'b0;
+    end else if (read_start) begin
+      prefer_write_q <= 1'b1;
+    end else if (write_start) begin
+      prefer_write_q <= 1'b0;
+    end
+  end
+
+  assign read_region  = region_of(ar_addr_q[LiteAddrBits-1:8]);
   assign write_region = region_of(aw_addr_q[LiteAddrBits-1:8]);
-  assign read_stream = ar_addr_q[8+:StreamIndexBits];
+  assign read_stream  = ar_addr_q[8+:StreamIndexBits];
   assign write_stream = aw_addr_q[8+:StreamIndexBits];
-  assign read_offset = {ar_addr_q[SwitchOffsetBits-1:2], 2'b00};
+  assign read_offset  = {ar_addr_q[SwitchOffsetBits-1:2], 2'b00};
   assign write_offset = {aw_addr_q[SwitchOffsetBits-1:2], 2'b00};
 
   // switch register reads
@@ -401,164 +424,100 @@ module crn_regs
   assign errlog_pop_o = errlog_pop;
 
   // module window access
-  assign msg_tag = {serial_q, mod_tag_q};
-  assign rsp_hit = (access_q == AccWait) && host_rsp_valid_i && (host_rsp_msg_i.tag == msg_tag) &&
-      (host_rsp_msg_i.src == NodeBits'(mod_port_q));
-  assign rsp_error = host_rsp_msg_i.payload[PayloadErrorBit] ||
-      (host_rsp_msg_i.opcode != (mod_write_q ? OpRegWriteResp : OpRegReadResp));
-  // a timeout wins over a response in the same cycle, and a request still waiting at the
-  // network is withdrawn
-  assign timeout_hit = ((access_q == AccSend) || (access_q == AccWait)) && mod_timeout_i &&
-      (mod_timeout_tag_i == mod_tag_q);
-  // an access to a fenced module ends at once with SLVERR, and is not a timeout
-  assign fence_hit = ((access_q == AccOpen) || (access_q == AccSend) || (access_q == AccWait)) &&
-      fence_i[mod_port_q];
-  assign mod_finish = timeout_hit || rsp_hit || fence_hit;
+  assign mod_open_o = mod_open;
+  assign mod_port_o = read_send ? read_port : write_port;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      access_q       <= AccIdle;
-      prefer_write_q <= 1'b0;
-      mod_write_q    <= 1'b0;
-      mod_port_q     <= '0;
-      mod_tag_q      <= '0;
-      serial_q       <= '0;
-      b_valid_q      <= 1'b0;
-      b_resp_q       <= RespOkay;
-      r_valid_q      <= 1'b0;
-      r_resp_q       <= RespOkay;
-      mod_close_q    <= 1'b0;
-      err_valid_q    <= 1'b0;
-    end else begin
-      mod_close_q <= 1'b0;
-      err_valid_q <= 1'b0;
-      if (b_valid_q && reg_req_i.b_ready) begin
-        b_valid_q <= 1'b0;
-      end
-      if (r_valid_q && reg_req_i.r_ready) begin
-        r_valid_q <= 1'b0;
-      end
-      if (read_start) begin
-        prefer_write_q <= 1'b1;
-      end else if (write_start) begin
-        prefer_write_q <= 1'b0;
-      end
+  crn_regs_mod #(
+      .Cfg     (Cfg),
+      .SlotBits(SlotBits)
+  ) u_mod (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .open_i           (mod_open),
+      .open_tag_i       (mod_tag_i),
+      .open_write_i     (write_send),
+      .open_port_i      (mod_port_o),
+      .open_index_i     (read_send ? ar_addr_q[2+:ModRegIndexBits] : aw_addr_q[2+:ModRegIndexBits]),
+      .open_data_i      (w_data_q),
+      .open_slot_i      (read_send ? r_slot : b_slot),
+      .room_o           (mod_queue_room),
+      .host_req_valid_o (host_req_valid_o),
+      .host_req_msg_o   (host_req_msg_o),
+      .host_req_ready_i (host_req_ready_i),
+      .host_rsp_valid_i (host_rsp_valid_i),
+      .host_rsp_msg_i   (host_rsp_msg_i),
+      .mod_close_o      (mod_close_o),
+      .mod_close_tag_o  (mod_close_tag_o),
+      .mod_timeout_i    (mod_timeout_i),
+      .mod_timeout_tag_i(mod_timeout_tag_i),
+      .fence_i          (fence_i),
+      .quiet_o          (mod_quiet),
+      .end_o            (mod_end),
+      .end_write_o      (mod_end_write),
+      .end_slot_o       (mod_end_slot),
+      .end_resp_o       (mod_end_resp),
+      .end_data_o       (mod_end_data),
+      .err_valid_o      (err_valid_o),
+      .err_o            (err_o)
+  );
 
-      case (access_q)
-        AccIdle: begin
-          if (read_start) begin
-            if (read_region == RegionWindow) begin
-              access_q    <= AccOpen;
-              mod_write_q <= 1'b0;
-              mod_port_q  <= ar_addr_q[12+:ModPortBits];
-            end else begin
-              r_valid_q <= 1'b1;
-              r_resp_q  <= read_hit ? RespOkay : RespSlverr;
-            end
-          end else if (write_start) begin
-            if (write_region == RegionWindow && write_hit) begin
-              access_q    <= AccOpen;
-              mod_write_q <= 1'b1;
-              mod_port_q  <= aw_addr_q[12+:ModPortBits];
-            end else begin
-              b_valid_q <= 1'b1;
-              b_resp_q  <= write_hit ? RespOkay : RespSlverr;
-            end
-          end
-        end
-        AccOpen: begin
-          if (mod_ready_i) begin
-            access_q  <= AccSend;
-            mod_tag_q <= mod_tag_i;
-          end
-        end
-        AccSend: begin
-          if (timeout_hit) begin
-            access_q <= AccIdle;
-          end else if (host_req_ready_i) begin
-            access_q <= AccWait;
-          end
-        end
-        AccWait: begin
-          if (mod_finish) begin
-            access_q <= AccIdle;
-          end
-        end
-        default: access_q <= AccIdle;
-      endcase
-      if (fence_hit) begin
-        access_q <= AccIdle;
-      end
-
-      if (mod_finish) begin
-        serial_q    <= serial_q + 1'b1;
-        mod_close_q <= !timeout_hit && (access_q != AccOpen);
-        err_valid_q <= timeout_hit && !fence_hit;
-        if (mod_write_q) begin
-          b_valid_q <= 1'b1;
-          b_resp_q  <= (timeout_hit || rsp_error || fence_hit) ? RespSlverr : RespOkay;
-        end else begin
-          r_valid_q <= 1'b1;
-          r_resp_q  <= (timeout_hit || rsp_error || fence_hit) ? RespSlverr : RespOkay;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_data_q        <= '0;
-      mod_index_q     <= '0;
-      mod_data_q      <= '0;
-      mod_close_tag_q <= '0;
-      err_q           <= '0;
-    end else begin
-      if (access_q == AccIdle && read_start) begin
-        r_data_q    <= read_data;
-        mod_index_q <= ar_addr_q[2+:ModRegIndexBits];
-        mod_data_q  <= '0;
-      end else if (access_q == AccIdle && write_start) begin
-        mod_index_q <= aw_addr_q[2+:ModRegIndexBits];
-        mod_data_q  <= w_data_q;
-      end else if (mod_finish && !mod_write_q) begin
-        r_data_q <= (timeout_hit || rsp_error || fence_hit) ? '0 :
-            host_rsp_msg_i.payload[WordBits-1:0];
-      end
-      if (timeout_hit) begin
-        err_q.cause <= ErrModuleTimeout;
-        err_q.port  <= PortIdBits'(mod_port_q);
-        err_q.info  <= ErrInfoBits'(mod_index_q);
-      end
-      if (mod_finish) begin
-        mod_close_tag_q <= mod_tag_q;
-      end
-    end
-  end
-
-  assign mod_open_o = (access_q == AccOpen) && !fence_i[mod_port_q];
-
+  // a held access to a window counts until it starts
   always_comb begin
     for (int unsigned port = 0; port < Acq; port++) begin
-      quiet_o[port] = (access_q == AccIdle) || (mod_port_q != ModPortBits'(port));
+      quiet_o[port] = mod_quiet[port] &&
+          !(ar_held_q && read_window && read_port == ModPortBits'(port)) &&
+          !(aw_held_q && w_held_q && write_window && write_port == ModPortBits'(port));
     end
   end
-  assign mod_port_o = mod_port_q;
-  assign mod_close_o = mod_close_q;
-  assign mod_close_tag_o = mod_close_tag_q;
-  assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
 
-  always_comb begin
-    host_req_msg_o = '0;
-    host_req_msg_o.opcode = mod_write_q ? OpRegWrite : OpRegRead;
-    host_req_msg_o.src = NodeBits'(NodeHost);
-    host_req_msg_o.dst = NodeBits'(mod_port_q);
-    host_req_msg_o.tag = msg_tag;
-    host_req_msg_o.payload[PayloadIndexLsb+:ModRegIndexBits] = mod_index_q;
-    host_req_msg_o.payload[WordBits-1:0] = mod_data_q;
-  end
+  // responses in the order of the starts of each channel
+  crn_regs_order #(
+      .Depth   (OrderDepth),
+      .DataBits(WordBits),
+      .Tags    (ModTags)
+  ) u_read_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (read_start),
+      .push_done_i(!read_send),
+      .push_resp_i(read_hit ? RespOkay : RespSlverr),
+      .push_data_i(read_data),
+      .push_slot_o(r_slot),
+      .room_o     (r_room),
+      .end_i      (mod_end & ~mod_end_write),
+      .end_slot_i (mod_end_slot),
+      .end_resp_i (mod_end_resp),
+      .end_data_i (mod_end_data),
+      .valid_o    (r_valid),
+      .resp_o     (r_resp),
+      .data_o     (r_data),
+      .ready_i    (reg_req_i.r_ready)
+  );
 
-  assign host_req_valid_o = (access_q == AccSend) && !timeout_hit;
+  assign mod_end_no_data = '0;
+
+  crn_regs_order #(
+      .Depth   (OrderDepth),
+      .DataBits(NoData),
+      .Tags    (ModTags)
+  ) u_write_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (write_start),
+      .push_done_i(!write_send),
+      .push_resp_i((write_hit && write_region != RegionWindow) ? RespOkay : RespSlverr),
+      .push_data_i(NoData'(0)),
+      .push_slot_o(b_slot),
+      .room_o     (b_room),
+      .end_i      (mod_end & mod_end_write),
+      .end_slot_i (mod_end_slot),
+      .end_resp_i (mod_end_resp),
+      .end_data_i (mod_end_no_data),
+      .valid_o    (b_valid),
+      .resp_o     (b_resp),
+      .data_o     (b_unused),
+      .ready_i    (reg_req_i.b_ready)
+  );
 
   // switch register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -684,11 +643,11 @@ module crn_regs
     reg_rsp_o.aw_ready = aw_ready_q;
     reg_rsp_o.w_ready = w_ready_q;
     reg_rsp_o.ar_ready = ar_ready_q;
-    reg_rsp_o.b_valid = b_valid_q;
-    reg_rsp_o.b_resp = b_resp_q;
-    reg_rsp_o.r_valid = r_valid_q;
-    reg_rsp_o.r_resp = r_resp_q;
-    reg_rsp_o.r_data = r_data_q;
+    reg_rsp_o.b_valid = b_valid;
+    reg_rsp_o.b_resp = b_resp;
+    reg_rsp_o.r_valid = r_valid;
+    reg_rsp_o.r_resp = r_resp;
+    reg_rsp_o.r_data = r_data;
   end
 
   // switch-wide settings
@@ -779,16 +738,11 @@ module crn_regs
   ) && $stable(
       reg_req_i.w_strb
   ));
-  open_held :
+  open_with_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mod_open_o |-> mod_ready_i);
+  open_of_live_module :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mod_open_o && !mod_ready_i |=> (mod_open_o && $stable(
-      mod_port_o
-  )) || fence_i[mod_port_o]);
-  request_held_until_timeout :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_req_valid_o && !host_req_ready_i |=> $stable(
-      host_req_msg_o
-  ) && (host_req_valid_o || timeout_hit || fence_hit));
+      mod_open_o |-> !fence[mod_port_o] && 32'(mod_port_o) < Acq);
   stats_read_address_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_start && (read_region == RegionStats) |-> $stable(
@@ -796,15 +750,15 @@ module crn_regs
   ));
   errlog_pop_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) errlog_pop_o |-> errlog_valid_i);
-  close_after_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mod_close_o |-> $past(rsp_hit || fence_hit));
   window_strobes_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (access_q == AccOpen) && $past(
-      access_q == AccIdle
-  ) && mod_write_q |-> $past(
-      w_strb_q
-  ) == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_send |-> w_strb_q == '1);
+  start_of_held_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_start |-> ar_held_q && r_room);
+  start_of_held_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_start |-> aw_held_q && w_held_q && b_room);
+  ready_while_nothing_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_o.ar_ready |-> !ar_held_q);
 `endif
 
 endmodule

@@ -31,6 +31,8 @@ rtl/crn_ctl_net.sv
 rtl/crn_order.sv
 rtl/crn_regs_stream.sv
 rtl/crn_regs_ports.sv
+rtl/crn_regs_order.sv
+rtl/crn_regs_mod.sv
 rtl/crn_regs.sv
 rtl/crn_contain_log.sv
 rtl/crn_contain_acq.sv

@@ -191,6 +191,11 @@ every module tag in use, or the request queue full      a new module access does
                                                         The other channel goes on
 ======================================================  =============================================
 
+``quiet_o[p]`` is low while an access to module p holds a module tag, and while an access to the
+window of module p is held at the port and has not started. An access held there when the fence
+rises starts without a tag as soon as its channel has room (see `Register port behaviour`_), so
+the containment of the module never waits for a free tag.
+
 A write to ``MOD_TIMEOUT`` applies to the tags already open, and a write to ``BUCKET`` to the
 requests already queued, both from their start cycle. A ``PORT_ENABLE`` write that disables an
 acquisition port starts its containment, and the fence then ends the port's accesses as above.

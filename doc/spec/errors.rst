@@ -387,6 +387,6 @@ access to the port that holds a module tag, whether its request waits in the reg
 request queue or has been sent, ends with SLVERR (read data 0) in the first cycle of the fence,
 and its tag is closed. An access to the port that starts while the port is fenced takes no tag,
 is not sent and ends with SLVERR in its start cycle, so an access that waited for a free tag when
-the fence rose ends this way. Each is answered in its turn on its channel, from the cycle after it
+the fence rose ends this way, and the port is not quiet before it has started. Each is answered in its turn on its channel, from the cycle after it
 ended (see "Register port behaviour"). No module timeout is logged for either, and a response that
 the module sends later is ignored.

@@ -775,6 +775,7 @@ module tb_crn_regs;
   int open_port;
   int last_freed;
   bit reuse_tag;
+  bit concurrent;
 
   initial begin
     int unsigned local_seed;
@@ -789,7 +790,7 @@ module tb_crn_regs;
       @(negedge clk);
       free.delete();
       for (int t = 0; t < int'(ModTags); t++) if (!tag_busy[t]) free.push_back(t);
-      mod_ready = rst_n && mod_open && free.size() != 0 && ($urandom_range(0, 99) < open_percent);
+      mod_ready = rst_n && free.size() != 0 && ($urandom_range(0, 99) < open_percent);
       mod_tag   = (free.size() != 0) ? 2'(free[$urandom_range(0, free.size()-1)]) : 2'(0);
       if (!tag_busy[last_freed] && (reuse_tag || $urandom_range(0, 1) == 0)) begin
         mod_tag = 2'(last_freed);
@@ -815,10 +816,11 @@ module tb_crn_regs;
         last_freed = mod_timeout_tag;
         timeouts++;
       end
-      if (mod_close) begin
+      // a close in the cycle of the tag's timeout is ignored by the tracker
+      if (mod_close && !(mod_timeout && mod_timeout_tag == mod_close_tag)) begin
         if (!tag_busy[mod_close_tag])
           fail($sformatf("close of tag %0d, which is not open", mod_close_tag));
-        if (mod_close_tag != 2'(open_tag)) fail("close of another tag than the access's");
+        if (!concurrent && mod_close_tag != 2'(open_tag)) fail("close of another tag than the access's");
         tag_busy[mod_close_tag] = 1'b0;
         last_freed = mod_close_tag;
         closes++;
@@ -1626,7 +1628,7 @@ module tb_crn_regs;
     end
     if (want == RespOkay && measure) begin
       // the block's own cycles given in the specification's round-trip table
-      if (request_cycle - ar_accept_cycle != 3 || r_valid_cycle - response_cycle != 1) begin
+      if (request_cycle - ar_accept_cycle != 2 || r_valid_cycle - response_cycle != 1) begin
         fail($sformatf(
              "module read took %0d cycles out and %0d back in the register block",
              request_cycle - ar_accept_cycle,
