@@ -836,6 +836,72 @@ module tb_crn_regs;
     end
   end
 
+  // several accesses outstanding: scripted drivers on every channel, a module model that answers
+  // out of order, and the outcome of every access worked out from what the models saw
+  typedef struct {
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    int gap;
+    longint aw_cycle;
+    longint w_cycle;
+    longint hs_cycle;
+    longint valid_cycle;
+    longint done_cycle;
+    logic [1:0] resp;
+    logic [31:0] rdata;
+  } cc_item_t;
+
+  typedef struct {
+    longint req_cycle;
+    longint rsp_cycle;
+    longint timeout_cycle;
+    logic [31:0] data;
+    bit error;
+  } cc_req_t;
+
+  typedef enum int {
+    CcNormal,
+    CcError,
+    CcMute
+  } cc_mode_e;
+
+  cc_item_t cc_rd[$];
+  cc_item_t cc_wr[$];
+  int cc_ready_percent;
+  cc_mode_e cc_mode[Acq];
+  int cc_delay_min[Acq];
+  int cc_delay_max[Acq];
+  int cc_index;
+  cc_req_t cc_req[int];
+  logic [31:0] cc_wdata[int];
+  logic [31:0] cc_mem[int];
+  crn_ctl_msg_t cc_rsp[$];
+  longint cc_rsp_due[$];
+  int cc_rsp_key[$];
+  int cc_rsp_key_now;
+  int cc_tag_key[ModTags];
+  bit cc_fenced[Acq][longint];
+  crn_err_t cc_err[$];
+  longint cc_pop_cycle;
+  longint cc_pops;
+  int cc_rd_seq_last;
+  int cc_wr_seq_last;
+  int cc_key_seq[int];
+  longint cc_checked;
+  logic [5:0] cc_tag_msg[ModTags];
+  typedef struct {
+    int tag;
+    longint id;
+    int port;
+    longint cycle;
+  } cc_open_t;
+  cc_open_t cc_opens[$];
+  longint cc_open_id[ModTags];
+  longint cc_open_count;
+  longint cc_both;
+
+
   // network and module model
   typedef enum int {
     ModNormal,
@@ -876,7 +942,7 @@ module tb_crn_regs;
       if (host_rsp_valid && live && host_rsp_msg.tag == live_tag) begin
         response_cycle = cycle;
       end
-      if (host_req_valid && host_req_ready) begin
+      if (!concurrent && host_req_valid && host_req_ready) begin
         crn_ctl_msg_t m;
         crn_ctl_msg_t r;
         int index;
@@ -939,7 +1005,40 @@ module tb_crn_regs;
       @(negedge clk);
       host_req_ready = rst_n && ($urandom_range(0, 99) < net_ready_percent);
       host_rsp_valid = 1'b0;
+      cc_rsp_key_now = -1;
       if (!rst_n) continue;
+      if (concurrent) begin
+        int due;
+        // any answer that is due, so that answers overtake each other
+        due = -1;
+        foreach (cc_rsp_due[i]) begin
+          if (cc_rsp_due[i] <= cycle && (due < 0 || $urandom_range(0, 1) == 0)) due = i;
+        end
+        if (due >= 0) begin
+          host_rsp_valid = 1'b1;
+          host_rsp_msg = cc_rsp[due];
+          cc_rsp_key_now = cc_rsp_key[due];
+          cc_rsp.delete(due);
+          cc_rsp_due.delete(due);
+          cc_rsp_key.delete(due);
+        end else if ($urandom_range(0, 99) < stray_percent) begin
+          // a response that matches no outstanding access: another serial number
+          host_rsp_valid = 1'b1;
+          host_rsp_msg = '0;
+          host_rsp_msg.opcode = ($urandom_range(0, 1) == 0) ? OpRegReadResp : OpRegWriteResp;
+          host_rsp_msg.src = NodeBits'($urandom_range(0, Acq - 1));
+          host_rsp_msg.dst = NodeBits'(NodeHost);
+          host_rsp_msg.payload = {$urandom, $urandom};
+          host_rsp_msg.tag = 6'($urandom_range(0, ModTags - 1));
+          if (tag_busy[host_rsp_msg.tag[1:0]] && cc_tag_key[host_rsp_msg.tag[1:0]] >= 0) begin
+            host_rsp_msg.tag = cc_tag_msg[host_rsp_msg.tag[1:0]] ^ 6'b10_0000;
+            if ($urandom_range(0, 1) == 0) begin
+              host_rsp_msg.src = NodeBits'(tag_port[host_rsp_msg.tag[1:0]]);
+            end
+          end
+        end
+        continue;
+      end
       if (rsp_queue.size() != 0 && rsp_due[0] <= cycle) begin
         host_rsp_valid = 1'b1;
         host_rsp_msg   = rsp_queue.pop_front();
@@ -1818,6 +1917,657 @@ module tb_crn_regs;
     if (opens != closes + timeouts) fail("tags opened and freed do not match after the fences");
   endtask
 
+  function automatic logic [31:0] cc_value(int port, int index);
+    return 32'ha500_0000 ^ (32'(port) << 16) ^ 32'(index * 7919);
+  endfunction
+
+  function automatic cc_item_t cc_new(logic [31:0] addr, logic [31:0] data, logic [3:0] strb,
+                                      int gap);
+    cc_item_t item;
+    item.addr = addr;
+    item.data = data;
+    item.strb = strb;
+    item.gap = gap;
+    item.aw_cycle = -1;
+    item.w_cycle = -1;
+    item.hs_cycle = -1;
+    item.valid_cycle = -1;
+    item.done_cycle = -1;
+    item.resp = 2'bxx;
+    item.rdata = 'x;
+    return item;
+  endfunction
+
+  function automatic bit cc_is_window(logic [31:0] addr);
+    return addr[31:16] == 16'h1;
+  endfunction
+
+  // a fresh register index for every window access, so that each names its own request
+  function automatic cc_item_t cc_window(bit write, int port, int gap);
+    int index;
+    logic [31:0] data;
+    index = cc_index;
+    cc_index = (cc_index + 1) % 1024;
+    data = $urandom;
+    if (write) begin
+      cc_wdata[1024+index] = data;
+      cc_req.delete(1024 + index);
+    end else begin
+      cc_req.delete(index);
+    end
+    cc_key_seq[write*1024+index] = write ? cc_wr.size() : cc_rd.size();
+    return cc_new(window_addr(port, index), data, 4'hf, gap);
+  endfunction
+
+  // a scripted run: every access is driven in turn after its gap, and the run ends when every
+  // response is taken
+  task automatic cc_run(int limit);
+    longint deadline;
+    deadline = cycle + limit;
+    cc_rd_seq_last = -1;
+    cc_wr_seq_last = -1;
+    fork
+      begin
+        for (int n = 0; n < cc_rd.size(); n++) begin
+          reg_req.ar_valid = 1'b0;
+          repeat (cc_rd[n].gap) @(negedge clk);
+          reg_req.ar_valid = 1'b1;
+          reg_req.ar_addr  = cc_rd[n].addr;
+          reg_req.ar_prot  = 3'b000;
+          do @(posedge clk); while (!reg_rsp.ar_ready && cycle < deadline);
+          cc_rd[n].hs_cycle = cycle;
+          @(negedge clk);
+        end
+        reg_req.ar_valid = 1'b0;
+      end
+      begin
+        for (int n = 0; n < cc_wr.size(); n++) begin
+          reg_req.aw_valid = 1'b0;
+          repeat ($urandom_range(0, cc_wr[n].gap)) @(negedge clk);
+          reg_req.aw_valid = 1'b1;
+          reg_req.aw_addr  = cc_wr[n].addr;
+          reg_req.aw_prot  = 3'b000;
+          do @(posedge clk); while (!reg_rsp.aw_ready && cycle < deadline);
+          cc_wr[n].aw_cycle = cycle;
+          @(negedge clk);
+        end
+        reg_req.aw_valid = 1'b0;
+      end
+      begin
+        for (int n = 0; n < cc_wr.size(); n++) begin
+          reg_req.w_valid = 1'b0;
+          repeat (cc_wr[n].gap) @(negedge clk);
+          reg_req.w_valid = 1'b1;
+          reg_req.w_data  = cc_wr[n].data;
+          reg_req.w_strb  = cc_wr[n].strb;
+          do @(posedge clk); while (!reg_rsp.w_ready && cycle < deadline);
+          cc_wr[n].w_cycle = cycle;
+          @(negedge clk);
+        end
+        reg_req.w_valid = 1'b0;
+      end
+      begin
+        int n;
+        n = 0;
+        while (n < cc_rd.size() && cycle < deadline) begin
+          @(negedge clk);
+          reg_req.r_ready = ($urandom_range(0, 99) < cc_ready_percent);
+          @(posedge clk);
+          if (reg_rsp.r_valid) begin
+            if (cc_rd[n].hs_cycle < 0) fail("R before the address of its read");
+            if (cc_rd[n].valid_cycle < 0) cc_rd[n].valid_cycle = cycle;
+            if (reg_req.r_ready) begin
+              cc_rd[n].resp = reg_rsp.r_resp;
+              cc_rd[n].rdata = reg_rsp.r_data;
+              cc_rd[n].done_cycle = cycle;
+              n++;
+            end
+          end
+        end
+        @(negedge clk);
+        reg_req.r_ready = 1'b0;
+      end
+      begin
+        int n;
+        n = 0;
+        while (n < cc_wr.size() && cycle < deadline) begin
+          @(negedge clk);
+          reg_req.b_ready = ($urandom_range(0, 99) < cc_ready_percent);
+          @(posedge clk);
+          if (reg_rsp.b_valid) begin
+            if (cc_wr[n].aw_cycle < 0 || cc_wr[n].w_cycle < 0) fail("B before its write");
+            if (cc_wr[n].valid_cycle < 0) cc_wr[n].valid_cycle = cycle;
+            if (reg_req.b_ready) begin
+              cc_wr[n].resp = reg_rsp.b_resp;
+              cc_wr[n].done_cycle = cycle;
+              n++;
+            end
+          end
+        end
+        @(negedge clk);
+        reg_req.b_ready = 1'b0;
+      end
+    join
+    if (cycle >= deadline) fail("accesses still outstanding at the end of the run");
+    // nothing more is answered
+    repeat (20) begin
+      @(posedge clk);
+      if (reg_rsp.r_valid || reg_rsp.b_valid) fail("response with no access outstanding");
+    end
+    @(negedge clk);
+    foreach (cc_wr[n]) cc_wr[n].hs_cycle = (cc_wr[n].aw_cycle > cc_wr[n].w_cycle) ?
+        cc_wr[n].aw_cycle : cc_wr[n].w_cycle;
+  endtask
+
+  // the cycle in which a window access ended, by the first of fence, timeout and response
+  function automatic bit cc_fenced_in(int port, longint from, longint to);
+    for (longint c = from; c <= to; c++) if (cc_fenced[port].exists(c)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit cc_take_report(int port, int index);
+    foreach (cc_err[i]) begin
+      if (cc_err[i].port == PortIdBits'(port) && cc_err[i].info == ErrInfoBits'(index)) begin
+        cc_err.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the expected response of a window access, and its read data
+  function automatic void cc_expect_window(cc_item_t item, bit write, output logic [1:0] resp,
+                                           output logic [31:0] data, output bit known);
+    int port;
+    int index;
+    int key;
+    cc_req_t r;
+    longint stop;
+    port = int'(item.addr[15:12]);
+    index = int'(item.addr[11:2]);
+    key = write * 1024 + index;
+    resp = RespSlverr;
+    data = '0;
+    known = 1'b1;
+    if (write && item.strb != 4'hf) begin
+      if (cc_req.exists(key)) fail("partial window write sent a request");
+      return;
+    end
+    if (!cc_req.exists(key)) begin
+      // never sent: a fence while it waited, or a timeout before the network took it
+      if (!cc_take_report(port, index) &&
+          !cc_fenced_in(port, item.hs_cycle, item.valid_cycle)) begin
+        fail($sformatf("window %0d index %0d: not sent, with neither fence nor timeout", port,
+                       index));
+      end
+      return;
+    end
+    r = cc_req[key];
+    stop = r.rsp_cycle;
+    if (r.timeout_cycle >= 0 && (stop < 0 || r.timeout_cycle <= stop)) stop = r.timeout_cycle;
+    if (stop < 0) stop = item.valid_cycle;
+    if (cc_fenced_in(port, r.req_cycle, stop)) return;
+    if (r.timeout_cycle >= 0 && (r.rsp_cycle < 0 || r.timeout_cycle <= r.rsp_cycle)) begin
+      if (!cc_take_report(port, index)) begin
+        fail($sformatf("window %0d index %0d: timeout not reported", port, index));
+      end
+      return;
+    end
+    if (r.rsp_cycle < 0) begin
+      fail($sformatf("window %0d index %0d: answered with no response or timeout", port, index));
+      known = 1'b0;
+      return;
+    end
+    resp = r.error ? RespSlverr : RespOkay;
+    data = (r.error || write) ? '0 : r.data;
+  endfunction
+
+  task automatic cc_check();
+    logic [1:0] resp;
+    logic [31:0] data;
+    bit known;
+    foreach (cc_rd[n]) begin
+      if (cc_rd[n].done_cycle < 0) continue;
+      if (cc_is_window(cc_rd[n].addr)) begin
+        cc_expect_window(cc_rd[n], 1'b0, resp, data, known);
+      end else if (cc_rd[n].addr == 32'h000) begin
+        resp = RespOkay;
+        data = 32'h4352_4e53;
+        known = 1'b1;
+      end else if (cc_rd[n].addr == 32'h0fc) begin
+        resp = RespSlverr;
+        data = cc_rd[n].rdata;
+        known = 1'b1;
+      end else begin
+        // the errlog read, whose value the errlog test checks
+        resp = RespOkay;
+        data = cc_rd[n].rdata;
+        known = 1'b1;
+      end
+      if (known && (cc_rd[n].resp !== resp || cc_rd[n].rdata !== data)) begin
+        fail($sformatf("read %0d of %h: %0d %h, expected %0d %h", n, cc_rd[n].addr, cc_rd[n].resp,
+                       cc_rd[n].rdata, resp, data));
+      end
+      if (n > 0 && cc_rd[n].valid_cycle <= cc_rd[n-1].done_cycle) fail("R out of order");
+      cc_checked++;
+    end
+    foreach (cc_wr[n]) begin
+      if (cc_wr[n].done_cycle < 0) continue;
+      if (cc_is_window(cc_wr[n].addr)) begin
+        cc_expect_window(cc_wr[n], 1'b1, resp, data, known);
+      end else begin
+        resp = RespOkay;
+        known = 1'b1;
+      end
+      if (known && cc_wr[n].resp !== resp) begin
+        fail($sformatf("write %0d of %h: %0d, expected %0d", n, cc_wr[n].addr, cc_wr[n].resp,
+                       resp));
+      end
+      if (n > 0 && cc_wr[n].valid_cycle <= cc_wr[n-1].done_cycle) fail("B out of order");
+      cc_checked++;
+    end
+    if (cc_err.size() != 0) fail($sformatf("%0d module timeouts reported for no access",
+                                           cc_err.size()));
+    cc_err.delete();
+  endtask
+
+  task automatic cc_begin();
+    concurrent = 1'b1;
+    cc_key_seq.delete();
+    cc_opens.delete();
+    cc_rd.delete();
+    cc_wr.delete();
+    cc_err.delete();
+    cc_rsp.delete();
+    cc_rsp_due.delete();
+    cc_rsp_key.delete();
+    for (int p = 0; p < Acq; p++) begin
+      cc_mode[p] = CcNormal;
+      cc_delay_min[p] = 1;
+      cc_delay_max[p] = 40;
+      cc_fenced[p].delete();
+    end
+    cc_ready_percent = 100;
+  endtask
+
+  // every tag free again, and each opened one freed once
+  task automatic cc_end();
+    idle(80);
+    for (int t = 0; t < int'(ModTags); t++) if (tag_busy[t]) fail("tag still open after the run");
+    if (opens != closes + timeouts) fail("tags opened and freed do not match");
+    for (int p = 0; p < Acq; p++) if (!quiet[p]) fail("port not quiet after the run");
+    cc_rsp.delete();
+    cc_rsp_due.delete();
+    cc_rsp_key.delete();
+    concurrent = 1'b0;
+  endtask
+
+  // network and module model of the runs
+  always @(posedge clk) begin
+    if (rst_n && concurrent) begin
+      if (host_rsp_valid && cc_rsp_key_now >= 0 && cc_req.exists(cc_rsp_key_now) &&
+          cc_req[cc_rsp_key_now].rsp_cycle < 0) begin
+        cc_req[cc_rsp_key_now].rsp_cycle = cycle;
+      end
+      if (mod_timeout && cc_tag_key[mod_timeout_tag] >= 0 &&
+          cc_req.exists(cc_tag_key[mod_timeout_tag])) begin
+        cc_req[cc_tag_key[mod_timeout_tag]].timeout_cycle = cycle;
+      end
+      if (mod_timeout) cc_tag_key[mod_timeout_tag] = -1;
+      if (mod_close) cc_tag_key[mod_close_tag] = -1;
+      for (int p = 0; p < Acq; p++) if (fence[p]) cc_fenced[p][cycle] = 1'b1;
+      if (err_valid) cc_err.push_back(err);
+      if (mod_timeout && fence[tag_port[mod_timeout_tag]]) cc_both++;
+      if (errlog_pop) begin
+        cc_pop_cycle = cycle;
+        cc_pops++;
+      end
+      if (host_req_valid && host_req_ready) begin
+        crn_ctl_msg_t m;
+        crn_ctl_msg_t r;
+        int port;
+        int index;
+        int key;
+        int delay;
+        m = host_req_msg;
+        port = int'(m.dst);
+        index = int'(m.payload[41:32]);
+        key = (m.opcode == OpRegWrite) * 1024 + index;
+        if (m.src != NodeBits'(NodeHost)) fail("request source is not the host");
+        if (m.dst >= NodeBits'(Acq)) fail("request to a node that is no module");
+        if (fence[port]) fail("request sent to a fenced module");
+        if (!tag_busy[m.tag[1:0]] || tag_port[m.tag[1:0]] != port) begin
+          fail("request carries a tag that is not open for its module");
+        end
+        if (cc_req.exists(key)) fail($sformatf("second request for window index %0d", index));
+        // requests leave in the order of the opens, and only an ended access is passed over
+        begin
+          bit found;
+          found = 1'b0;
+          while (cc_opens.size() != 0 && !found) begin
+            cc_open_t o;
+            o = cc_opens.pop_front();
+            if (o.id == cc_open_id[m.tag[1:0]] && o.tag == int'(m.tag[1:0])) begin
+              found = 1'b1;
+            end else if (tag_busy[o.tag] && cc_open_id[o.tag] == o.id &&
+                         !cc_fenced_in(o.port, o.cycle, cycle)) begin
+              fail($sformatf("request of tag %0d sent ahead of the older access of tag %0d",
+                             m.tag[1:0], o.tag));
+            end
+          end
+          if (!found) fail("request for a tag with no open waiting to be sent");
+        end
+        if (!cc_key_seq.exists(key)) fail("request for no access of the run");
+        // each channel's requests follow its address handshakes
+        if (m.opcode == OpRegWrite) begin
+          if (cc_key_seq[key] <= cc_wr_seq_last) fail("write request out of order");
+          cc_wr_seq_last = cc_key_seq[key];
+        end else begin
+          if (cc_key_seq[key] <= cc_rd_seq_last) fail("read request out of order");
+          cc_rd_seq_last = cc_key_seq[key];
+        end
+        cc_req[key] = '{req_cycle: cycle, rsp_cycle: -1, timeout_cycle: -1, data: '0,
+                        error: (cc_mode[port] == CcError)};
+        cc_tag_key[m.tag[1:0]] = key;
+        cc_tag_msg[m.tag[1:0]] = m.tag;
+        r = '0;
+        r.src = m.dst;
+        r.dst = NodeBits'(NodeHost);
+        r.tag = m.tag;
+        if (m.opcode == OpRegWrite) begin
+          r.opcode = OpRegWriteResp;
+          if (m.payload[31:0] != cc_wdata[key]) fail("window write request with other data");
+          cc_mem[port*1024+index] = m.payload[31:0];
+        end else begin
+          r.opcode = OpRegReadResp;
+          if (m.payload[31:0] != 0) fail("read request with data");
+          if (!cc_mem.exists(port * 1024 + index)) cc_mem[port*1024+index] = cc_value(port, index);
+          r.payload[31:0] = cc_mem[port*1024+index];
+          cc_req[key].data = r.payload[31:0];
+        end
+        r.payload[PayloadErrorBit] = (cc_mode[port] == CcError);
+        // a mute module answers after the timeout, and the late answer must be dropped
+        delay = $urandom_range(cc_delay_min[port], cc_delay_max[port]);
+        if (cc_mode[port] == CcMute) delay = int'(sw_cfg.mod_timeout) + $urandom_range(1, 20);
+        cc_rsp.push_back(r);
+        cc_rsp_due.push_back(cycle + delay);
+        cc_rsp_key.push_back(key);
+      end
+      if (mod_open && mod_ready) begin
+        cc_open_count++;
+        cc_open_id[mod_tag] = cc_open_count;
+        cc_opens.push_back('{tag: int'(mod_tag), id: cc_open_count, port: int'(mod_port),
+                             cycle: cycle});
+      end
+    end
+  end
+
+  // runs of random accesses, out-of-order answers, backpressure, a mute and an erring module
+  task automatic cc_random(int reads, int writes, int max_gap);
+    for (int n = 0; n < reads; n++) begin
+      int pick;
+      pick = $urandom_range(0, 9);
+      if (pick < 7) cc_rd.push_back(cc_window(1'b0, $urandom_range(0, Acq - 1),
+                                              $urandom_range(0, max_gap)));
+      else if (pick < 9) cc_rd.push_back(cc_new(32'h000, 0, 4'hf, $urandom_range(0, max_gap)));
+      else cc_rd.push_back(cc_new(32'h0fc, 0, 4'hf, $urandom_range(0, max_gap)));
+    end
+    for (int n = 0; n < writes; n++) begin
+      int pick;
+      cc_item_t item;
+      pick = $urandom_range(0, 9);
+      if (pick < 7) begin
+        cc_wr.push_back(cc_window(1'b1, $urandom_range(0, Acq - 1), $urandom_range(0, max_gap)));
+      end else if (pick < 8) begin
+        item = cc_window(1'b1, $urandom_range(0, Acq - 1), $urandom_range(0, max_gap));
+        item.strb = 4'($urandom_range(0, 14));
+        cc_wr.push_back(item);
+      end else begin
+        cc_wr.push_back(cc_new(32'h018, $urandom, 4'hf, $urandom_range(0, max_gap)));
+      end
+    end
+  endtask
+
+  task automatic test_outstanding();
+    int p;
+    int q;
+    logic [31:0] value;
+    logic [31:0] weights;
+    longint first_rsp;
+    expect_write(32'h024, 32'd150, 4'hf, RespOkay, "MOD_TIMEOUT");
+    for (int t = 0; t < int'(ModTags); t++) cc_tag_key[t] = -1;
+
+    // the block's own cycles with accesses queued behind the measured read
+    cc_begin();
+    open_percent = 100;
+    net_ready_percent = 100;
+    for (int n = 0; n < 6; n++) cc_rd.push_back(cc_window(1'b0, n % Acq, 0));
+    cc_delay_min[0] = 6;
+    cc_delay_max[0] = 6;
+    cc_run(400);
+    cc_check();
+    if (cc_req[int'(cc_rd[0].addr[11:2])].req_cycle - cc_rd[0].hs_cycle != 2 ||
+        cc_rd[0].valid_cycle - cc_req[int'(cc_rd[0].addr[11:2])].rsp_cycle != 1) begin
+      fail($sformatf("module read with reads behind it took %0d cycles out and %0d back",
+                     cc_req[int'(cc_rd[0].addr[11:2])].req_cycle - cc_rd[0].hs_cycle,
+                     cc_rd[0].valid_cycle - cc_req[int'(cc_rd[0].addr[11:2])].rsp_cycle));
+    end
+    cc_end();
+
+    // a write and then a read of the same module register, both outstanding
+    cc_begin();
+    p = $urandom_range(0, Acq - 1);
+    cc_wr.push_back(cc_window(1'b1, p, 0));
+    cc_rd.push_back(cc_new(window_addr(p, int'(cc_wr[0].addr[11:2])), 0, 4'hf, 1));
+    cc_key_seq[int'(cc_wr[0].addr[11:2])] = 0;
+    cc_req.delete(int'(cc_wr[0].addr[11:2]));
+    cc_run(400);
+    cc_check();
+    if (cc_rd[0].rdata !== cc_wr[0].data || cc_rd[0].resp !== RespOkay) begin
+      fail("read behind a write of the same module register did not return the written value");
+    end
+    if (cc_rd[0].hs_cycle <= cc_wr[0].hs_cycle) fail("read was not taken after the write");
+    cc_end();
+
+    // switch registers behind an outstanding module read: the errlog read removes its entry
+    // at once and answers after the module read, the switch write acts and answers at once
+    errlog_enable = 1'b1;
+    errlog_percent = 100;
+    while (errlog_q.size() == 0) idle(1);
+    errlog_enable = 1'b0;
+    errlog_percent = 10;
+    cc_begin();
+    p = $urandom_range(0, Acq - 1);
+    cc_delay_min[p] = 40;
+    cc_delay_max[p] = 40;
+    cc_rd.push_back(cc_window(1'b0, p, 0));
+    cc_rd.push_back(cc_new(32'h058, 0, 4'hf, 0));
+    weights = $urandom & 32'h00ff_ffff;
+    cc_wr.push_back(cc_new(32'h018, weights, 4'hf, 6));
+    cc_pop_cycle = -1;
+    cc_run(400);
+    cc_check();
+    if (cc_pop_cycle < 0 || cc_pop_cycle != cc_rd[1].hs_cycle + 1 ||
+        cc_pop_cycle >= cc_rd[0].valid_cycle) begin
+      fail("errlog read behind a module read did not take effect in its own cycle");
+    end
+    if (cc_wr[0].valid_cycle != cc_wr[0].hs_cycle + 2 ||
+        cc_wr[0].valid_cycle >= cc_rd[0].valid_cycle)
+      fail("switch write behind a module read did not answer at once");
+    if ({sw_cfg.weight[2], sw_cfg.weight[1], sw_cfg.weight[0]} != weights[23:0])
+      fail("switch write behind a module read had no effect");
+    cc_end();
+    while (errlog_q.size() != 0) begin
+      expect_read(32'h058, errlog_q[0][63:32], RespOkay, "ERRLOG_TIME drain");
+    end
+    expect_write(32'h040, 32'h1, 4'hf, RespOkay, "IRQ_STATUS clear");
+
+    // every module tag in use: the next read waits at the port and the one behind it is not
+    // taken, while the write channel goes on
+    cc_begin();
+    p = $urandom_range(0, Acq - 1);
+    cc_delay_min[p] = 60;
+    cc_delay_max[p] = 60;
+    for (int n = 0; n < int'(ModTags) + 2; n++) cc_rd.push_back(cc_window(1'b0, p, 0));
+    cc_wr.push_back(cc_new(32'h018, weights, 4'hf, 10));
+    cc_run(1000);
+    cc_check();
+    first_rsp = -1;
+    for (int n = 0; n < int'(ModTags); n++) begin
+      longint c;
+      c = cc_req[int'(cc_rd[n].addr[11:2])].rsp_cycle;
+      if (first_rsp < 0 || c < first_rsp) first_rsp = c;
+    end
+    if (cc_req[int'(cc_rd[ModTags].addr[11:2])].req_cycle <= first_rsp ||
+        cc_rd[ModTags+1].hs_cycle <= first_rsp) begin
+      fail("a read went ahead with every module tag in use");
+    end
+    if (cc_wr[0].valid_cycle != cc_wr[0].hs_cycle + 2 || cc_wr[0].done_cycle >= first_rsp)
+      fail("the write channel waited for a module tag");
+    cc_end();
+
+    // accesses to a module that is fenced while several are outstanding, the others unharmed
+    cc_begin();
+    p = $urandom_range(0, Acq - 1);
+    q = (p + 1) % Acq;
+    cc_delay_min[p] = 30;
+    cc_delay_max[p] = 30;
+    cc_delay_min[q] = 30;
+    cc_delay_max[q] = 30;
+    for (int n = 0; n < 3; n++) cc_rd.push_back(cc_window(1'b0, p, 0));
+    cc_rd.push_back(cc_window(1'b0, q, 0));
+    cc_wr.push_back(cc_window(1'b1, p, 0));
+    fork
+      cc_run(600);
+      begin
+        idle(14);
+        fence[p] = 1'b1;
+        idle(10);
+        fence[p] = 1'b0;
+      end
+    join
+    cc_check();
+    for (int n = 0; n < 3; n++) if (cc_rd[n].resp !== RespSlverr) fail("fenced read not SLVERR");
+    if (cc_wr[0].resp !== RespSlverr) fail("fenced write not SLVERR");
+    if (cc_rd[3].resp !== RespOkay) fail("read of another module harmed by the fence");
+    cc_end();
+
+    // the request queue full of requests that the network holds, one withdrawn by a fence: the
+    // next access waits for room although its tag is free, and the withdrawn one is never sent
+    cc_begin();
+    p = $urandom_range(0, Acq - 1);
+    q = (p + 1) % Acq;
+    open_percent = 100;
+    net_ready_percent = 0;
+    cc_rd.push_back(cc_window(1'b0, q, 0));
+    cc_rd.push_back(cc_window(1'b0, p, 0));
+    for (int n = 0; n < int'(ModTags) - 1; n++) cc_rd.push_back(cc_window(1'b0, q, 0));
+    fork
+      cc_run(600);
+      begin
+        longint opened;
+        idle(3 * ModTags);
+        fence[p] = 1'b1;
+        idle(2);
+        fence[p] = 1'b0;
+        opened = cc_open_count;
+        idle(20);
+        if (cc_open_count != opened || tag_busy.sum() with (int'(item)) == int'(ModTags)) begin
+          fail("access opened with the request queue full, or the withdrawn tag not freed");
+        end
+        net_ready_percent = 100;
+      end
+    join
+    cc_check();
+    if (cc_rd[1].resp !== RespSlverr || cc_req.exists(int'(cc_rd[1].addr[11:2])))
+      fail("withdrawn access was sent or not answered with SLVERR");
+    cc_end();
+    open_percent = 70;
+    net_ready_percent = 70;
+
+    // the fence rises in the cycle of the access's timeout: SLVERR, and no timeout reported
+    expect_write(32'h024, 32'd100, 4'hf, RespOkay, "MOD_TIMEOUT");
+    for (int n = 0; n < 3; n++) begin
+      longint both;
+      cc_begin();
+      p = $urandom_range(0, Acq - 1);
+      cc_mode[p] = CcMute;
+      both = cc_both;
+      cc_rd.push_back(cc_window(1'b0, p, 0));
+      if (n == 1) cc_wr.push_back(cc_window(1'b1, p, 0));
+      fork
+        cc_run(600);
+        begin
+          // the tag model reports a tag at the falling edge at which its age reaches the limit
+          bit done;
+          done = 1'b0;
+          while (!done) begin
+            @(negedge clk);
+            for (int t = 0; t < int'(ModTags); t++) begin
+              if (tag_busy[t] && tag_port[t] == p &&
+                  tag_age[t] == longint'(sw_cfg.mod_timeout)) begin
+                done = 1'b1;
+              end
+            end
+            if (done) fence[p] = 1'b1;
+          end
+          idle(4);
+          fence[p] = 1'b0;
+        end
+      join
+      cc_check();
+      if (cc_both == both) fail("fence and timeout did not meet in one cycle");
+      if (cc_rd[0].resp !== RespSlverr) fail("access fenced at its timeout not SLVERR");
+      cc_end();
+    end
+    expect_write(32'h024, 32'd150, 4'hf, RespOkay, "MOD_TIMEOUT");
+
+    // random runs: a mute module whose answers come after the timeout, an erring module,
+    // stray responses, backpressure on every channel
+    for (int run = 0; run < 6; run++) begin
+      cc_begin();
+      cc_mode[$urandom_range(0, Acq - 1)] = CcMute;
+      cc_mode[$urandom_range(0, Acq - 1)] = CcError;
+      cc_ready_percent = (run % 3 == 0) ? 15 : $urandom_range(40, 100);
+      net_ready_percent = $urandom_range(30, 100);
+      open_percent = $urandom_range(60, 100);
+      stray_percent = 3;
+      cc_random(120, 120, (run % 2 == 0) ? 0 : 4);
+      cc_run(40000);
+      cc_check();
+      stray_percent = 0;
+      cc_end();
+    end
+
+    // random runs with fences of random modules, raised and dropped under traffic
+    expect_write(32'h024, 32'd2000, 4'hf, RespOkay, "MOD_TIMEOUT");
+    for (int run = 0; run < 6; run++) begin
+      cc_begin();
+      cc_ready_percent = $urandom_range(30, 100);
+      net_ready_percent = (run % 2 == 0) ? $urandom_range(5, 30) : $urandom_range(30, 100);
+      open_percent = 100;
+      cc_random(150, 150, 2);
+      fork
+        cc_run(40000);
+        begin
+          repeat (12) begin
+            int f;
+            idle($urandom_range(5, 60));
+            f = $urandom_range(0, Acq - 1);
+            fence[f] = 1'b1;
+            idle($urandom_range(1, 30));
+            fence[f] = 1'b0;
+          end
+        end
+      join
+      cc_check();
+      cc_end();
+    end
+    net_ready_percent = 70;
+    open_percent = 70;
+    ready_percent = 100;
+  endtask
+
   // mixed accesses against the models, with backpressure everywhere
   // statistics: snapshots and clears under random events, checked against the reference counts
   task automatic stats_snapshot(logic [31:0] data, logic [3:0] strb);
@@ -2028,6 +2778,17 @@ module tb_crn_regs;
     measure = 1'b0;
     no_delay = 1'b0;
     reuse_tag = 1'b0;
+    concurrent = 1'b0;
+    cc_index = 0;
+    cc_checked = 0;
+    cc_pops = 0;
+    cc_rsp_key_now = -1;
+    for (int t = 0; t < int'(ModTags); t++) begin
+      cc_tag_key[t] = -1;
+      cc_open_id[t] = -1;
+    end
+    cc_open_count = 0;
+    cc_both = 0;
     last_freed = 0;
     for (int s = 0; s < Acq; s++) last_reason[s] = RejNone;
     stat_percent = 0;
@@ -2063,6 +2824,7 @@ module tb_crn_regs;
     test_errlog();
     test_windows();
     test_fence();
+    test_outstanding();
     ready_percent = 60;
     test_mixed(150);
     ready_percent = 100;
@@ -2075,6 +2837,7 @@ module tb_crn_regs;
              stat_events, stat_snapshots, stat_reads);
     $display("tb_crn_regs: register block cycles in a module read: %0d out, %0d back",
              measured_out, measured_back);
+    $display("tb_crn_regs: %0d responses checked with several accesses outstanding", cc_checked);
     if (measured_out < 0) fail("module read cycles were not measured");
     if (slots_refused == 0) fail("no control write was refused for a register slot");
     if (errors != 0) $fatal(1, "tb_crn_regs: %0d errors", errors);
