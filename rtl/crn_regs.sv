@@ -188,6 +188,8 @@ module crn_regs
   logic write_start;
   region_e read_region;
   region_e write_region;
+  region_e ar_region_q;
+  region_e aw_region_q;
   logic [StreamIndexBits-1:0] read_stream;
   logic [StreamIndexBits-1:0] write_stream;
   logic [SwitchOffsetBits-1:0] read_offset;
@@ -211,6 +213,9 @@ module crn_regs
   logic read_send;
   logic write_send;
   logic mod_open;
+  logic read_turn;
+  logic write_turn;
+  logic read_ready;
   logic [Acq-1:0] mod_quiet;
   logic [ModTags-1:0] mod_end;
   logic [ModTags-1:0] mod_end_write;
@@ -273,16 +278,18 @@ module crn_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_held_q  <= 1'b0;
-      w_held_q   <= 1'b0;
-      ar_held_q  <= 1'b0;
+      aw_held_q <= 1'b0;
+      w_held_q <= 1'b0;
+      ar_held_q <= 1'b0;
       aw_ready_q <= 1'b0;
-      w_ready_q  <= 1'b0;
+      w_ready_q <= 1'b0;
       ar_ready_q <= 1'b0;
-      aw_addr_q  <= '0;
-      ar_addr_q  <= '0;
-      w_data_q   <= '0;
-      w_strb_q   <= '0;
+      aw_addr_q <= '0;
+      ar_addr_q <= '0;
+      aw_region_q <= RegionSwitch;
+      ar_region_q <= RegionSwitch;
+      w_data_q <= '0;
+      w_strb_q <= '0;
     end else begin
       aw_held_q  <= (aw_held_q || aw_take) && !write_start;
       w_held_q   <= (w_held_q || w_take) && !write_start;
@@ -290,15 +297,18 @@ module crn_regs
       aw_ready_q <= !((aw_held_q || aw_take) && !write_start);
       w_ready_q  <= !((w_held_q || w_take) && !write_start);
       ar_ready_q <= !((ar_held_q || ar_take) && !read_start);
+      // the region is decoded as the address is taken, out of the start paths
       if (aw_take) begin
-        aw_addr_q <= reg_req_i.aw_addr[LiteAddrBits-1:2];
+        aw_addr_q   <= reg_req_i.aw_addr[LiteAddrBits-1:2];
+        aw_region_q <= region_of(reg_req_i.aw_addr[LiteAddrBits-1:8]);
       end
       if (w_take) begin
         w_data_q <= reg_req_i.w_data;
         w_strb_q <= reg_req_i.w_strb;
       end
       if (ar_take) begin
-        ar_addr_q <= reg_req_i.ar_addr[LiteAddrBits-1:2];
+        ar_addr_q   <= reg_req_i.ar_addr[LiteAddrBits-1:2];
+        ar_region_q <= region_of(reg_req_i.ar_addr[LiteAddrBits-1:8]);
       end
     end
   end
@@ -337,8 +347,8 @@ module crn_regs
     end
   end
 
-  assign read_region  = region_of(ar_addr_q[LiteAddrBits-1:8]);
-  assign write_region = region_of(aw_addr_q[LiteAddrBits-1:8]);
+  assign read_region  = ar_region_q;
+  assign write_region = aw_region_q;
   assign read_stream  = ar_addr_q[8+:StreamIndexBits];
   assign write_stream = aw_addr_q[8+:StreamIndexBits];
   assign read_offset  = {ar_addr_q[SwitchOffsetBits-1:2], 2'b00};
@@ -423,9 +433,15 @@ module crn_regs
       event_valid;
   assign errlog_pop_o = errlog_pop;
 
-  // module window access
-  assign mod_open_o = mod_open;
-  assign mod_port_o = read_send ? read_port : write_port;
+  // module window access, with the open and its port written out flat to keep the paths from
+  // fence_i and mod_ready_i short. The turn is the read's when it can go while a tag is free.
+  assign read_turn = ar_held_q && r_room && (!prefer_write_q || !(aw_held_q && w_held_q && b_room));
+  assign write_turn = aw_held_q && w_held_q && b_room && (prefer_write_q || !read_ready);
+  assign read_ready = ar_held_q && r_room &&
+      ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i));
+  assign mod_open_o = mod_room && ((read_window && read_turn && !fence[read_port]) ||
+                                   (write_window && write_turn && !fence[write_port]));
+  assign mod_port_o = (read_window && read_turn) ? read_port : write_port;
 
   crn_regs_mod #(
       .Cfg     (Cfg),
@@ -738,11 +754,20 @@ module crn_regs
   ) && $stable(
       reg_req_i.w_strb
   ));
+  open_written_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mod_open_o == mod_open && (!mod_open || mod_port_o == (read_send ? read_port : write_port)));
   open_with_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mod_open_o |-> mod_ready_i);
   open_of_live_module :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mod_open_o |-> !fence[mod_port_o] && 32'(mod_port_o) < Acq);
+  region_of_held_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ar_held_q |-> ar_region_q == region_of(
+      ar_addr_q[LiteAddrBits-1:8]
+  )) and(aw_held_q |-> aw_region_q == region_of(
+      aw_addr_q[LiteAddrBits-1:8]
+  )));
   stats_read_address_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_start && (read_region == RegionStats) |-> $stable(

@@ -73,10 +73,13 @@ module crn_regs_mod
 
   // request queue, in the order of the starts
   entry_t [Tags-1:0] queue_q;
-  logic [QueueBits-1:0] head_q;
+  logic [QueueBits-1:0] first_q;
   logic [QueueBits-1:0] tail_q;
   logic [CountBits-1:0] count_q;
   entry_t head;
+  entry_t head_q;
+  entry_t tail;
+  logic [QueueBits-1:0] head_next;
   logic head_live;
   logic head_end;
   logic push;
@@ -102,7 +105,7 @@ module crn_regs_mod
 
   // request at the head, withdrawn when its access ends first. A withdrawn entry has fewer
   // than Tags entries behind it, so no later access on its tag has its serial number
-  assign head = queue_q[head_q];
+  assign head = head_q;
   assign head_live = (count_q != '0) && live_q[head.tag] && !sent_q[head.tag] &&
       (serial_q[head.tag] == head.serial);
   assign head_end = fence[port_q[head.tag]] || (mod_timeout_i && mod_timeout_tag_i == head.tag);
@@ -208,21 +211,25 @@ module crn_regs_mod
     end
   end
 
+  // the head entry is kept in a register of its own, out of the request valid path
+  assign tail = '{tag: open_tag_i, serial: uses_q[open_tag_i]};
+  assign head_next = pop ? ((32'(first_q) == Tags - 1) ? '0 : first_q + 1'b1) : first_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_q <= '0;
-      head_q  <= '0;
+      first_q <= '0;
       tail_q  <= '0;
       count_q <= '0;
+      head_q  <= '0;
     end else begin
       if (push) begin
-        queue_q[tail_q] <= '{tag: open_tag_i, serial: uses_q[open_tag_i]};
+        queue_q[tail_q] <= tail;
         tail_q <= (32'(tail_q) == Tags - 1) ? '0 : tail_q + 1'b1;
       end
-      if (pop) begin
-        head_q <= (32'(head_q) == Tags - 1) ? '0 : head_q + 1'b1;
-      end
+      first_q <= head_next;
       count_q <= count_q + CountBits'(push) - CountBits'(pop);
+      head_q  <= (count_q == CountBits'(pop)) ? tail : queue_q[head_next];
     end
   end
 
@@ -282,6 +289,9 @@ module crn_regs_mod
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(timeout_end) <= 1);
   one_response_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(rsp_end) <= 1);
+  head_register_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q != '0 |-> head_q == queue_q[first_q]);
   queue_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Tags);
   send_of_live_access :
