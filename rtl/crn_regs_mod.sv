@@ -53,6 +53,7 @@ module crn_regs_mod
   localparam int unsigned QueueBits = (Tags > 1) ? $clog2(Tags) : 1;
   localparam int unsigned CountBits = $clog2(Tags + 1);
   localparam int unsigned Modules = 2 ** ModPortBits;
+  localparam int unsigned TagIndexBits = (Tags > 1) ? $clog2(Tags) : 1;
 
   typedef struct packed {
     logic [ModTagBits-1:0] tag;
@@ -80,6 +81,11 @@ module crn_regs_mod
   entry_t head_q;
   entry_t tail;
   logic [QueueBits-1:0] head_next;
+  logic [TagIndexBits-1:0] head_index;
+  logic [TagIndexBits-1:0] rsp_index;
+  logic [TagIndexBits-1:0] open_index;
+  logic [TagIndexBits-1:0] timeout_index;
+  logic [TagIndexBits-1:0] close_index;
   logic head_live;
   logic head_end;
   logic push;
@@ -103,12 +109,18 @@ module crn_regs_mod
 
   assign fence = Modules'(fence_i);
 
+  // per-tag tables hold only the tags in use
+  assign head_index = head.tag[TagIndexBits-1:0];
+  assign open_index = open_tag_i[TagIndexBits-1:0];
+  assign timeout_index = mod_timeout_tag_i[TagIndexBits-1:0];
+  assign close_index = close_tag[TagIndexBits-1:0];
+
   // request at the head, withdrawn when its access ends first. A withdrawn entry has fewer
   // than Tags entries behind it, so no later access on its tag has its serial number
   assign head = head_q;
-  assign head_live = (count_q != '0) && live_q[head.tag] && !sent_q[head.tag] &&
-      (serial_q[head.tag] == head.serial);
-  assign head_end = fence[port_q[head.tag]] || (mod_timeout_i && mod_timeout_tag_i == head.tag);
+  assign head_live = (count_q != '0) && live_q[head_index] && !sent_q[head_index] &&
+      (serial_q[head_index] == head.serial);
+  assign head_end = fence[port_q[head_index]] || (mod_timeout_i && mod_timeout_tag_i == head.tag);
   assign host_req_valid_o = head_live && !head_end;
   assign send = host_req_valid_o && host_req_ready_i;
   assign pop = (count_q != '0) && (send || !head_live || head_end);
@@ -117,19 +129,20 @@ module crn_regs_mod
 
   always_comb begin
     host_req_msg_o = '0;
-    host_req_msg_o.opcode = write_q[head.tag] ? OpRegWrite : OpRegRead;
+    host_req_msg_o.opcode = write_q[head_index] ? OpRegWrite : OpRegRead;
     host_req_msg_o.src = NodeBits'(NodeHost);
-    host_req_msg_o.dst = NodeBits'(port_q[head.tag]);
+    host_req_msg_o.dst = NodeBits'(port_q[head_index]);
     host_req_msg_o.tag = {head.serial, head.tag};
-    host_req_msg_o.payload[PayloadIndexLsb+:ModRegIndexBits] = index_q[head.tag];
-    host_req_msg_o.payload[WordBits-1:0] = data_q[head.tag];
+    host_req_msg_o.payload[PayloadIndexLsb+:ModRegIndexBits] = index_q[head_index];
+    host_req_msg_o.payload[WordBits-1:0] = data_q[head_index];
   end
 
   // the fence wins over a timeout, and a timeout over a response
   assign rsp_tag = host_rsp_msg_i.tag[ModTagBits-1:0];
   assign rsp_serial = host_rsp_msg_i.tag[MsgTagBits-1:ModTagBits];
+  assign rsp_index = rsp_tag[TagIndexBits-1:0];
   assign rsp_error = host_rsp_msg_i.payload[PayloadErrorBit] ||
-      (host_rsp_msg_i.opcode != (write_q[rsp_tag] ? OpRegWriteResp : OpRegReadResp));
+      (host_rsp_msg_i.opcode != (write_q[rsp_index] ? OpRegWriteResp : OpRegReadResp));
 
   always_comb begin
     for (int unsigned tag = 0; tag < Tags; tag++) begin
@@ -212,7 +225,7 @@ module crn_regs_mod
   end
 
   // the head entry is kept in a register of its own, out of the request valid path
-  assign tail = '{tag: open_tag_i, serial: uses_q[open_tag_i]};
+  assign tail = '{tag: open_tag_i, serial: uses_q[open_index]};
   assign head_next = pop ? ((32'(first_q) == Tags - 1) ? '0 : first_q + 1'b1) : first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,8 +255,8 @@ module crn_regs_mod
       err_valid_q <= (timeout_end != '0);
       if (timeout_end != '0) begin
         err_q.cause <= ErrModuleTimeout;
-        err_q.port  <= PortIdBits'(port_q[mod_timeout_tag_i]);
-        err_q.info  <= ErrInfoBits'(index_q[mod_timeout_tag_i]);
+        err_q.port  <= PortIdBits'(port_q[timeout_index]);
+        err_q.info  <= ErrInfoBits'(index_q[timeout_index]);
       end
     end
   end
@@ -272,8 +285,8 @@ module crn_regs_mod
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_i |-> room_o);
   open_of_free_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      open_i |-> 32'(open_tag_i) < Tags && ((!live_q[open_tag_i] && !close_q[open_tag_i]) ||
-      timeout_now[open_tag_i]));
+      open_i |-> 32'(open_tag_i) < Tags && ((!live_q[open_index] && !close_q[open_index]) ||
+      timeout_now[open_index]));
   open_of_live_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       open_i |-> 32'(open_port_i) < Acq && !fence[open_port_i]);
@@ -284,7 +297,7 @@ module crn_regs_mod
   )) || head_end);
   close_of_ended_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mod_close_o |-> !live_q[mod_close_tag_o] && !open_mask[mod_close_tag_o]);
+      mod_close_o |-> !live_q[close_index] && !open_mask[close_index]);
   one_timeout_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(timeout_end) <= 1);
   one_response_end :
@@ -296,7 +309,7 @@ module crn_regs_mod
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Tags);
   send_of_live_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send |-> live_q[head.tag] && !sent_q[head.tag] && !end_o[head.tag]);
+      send |-> live_q[head_index] && !sent_q[head_index] && !end_o[head_index]);
   response_of_sent_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_end != '0 |-> (rsp_end & sent_q & live_q) == rsp_end);
