@@ -164,12 +164,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 8
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 11,167
-     - 2,579
-     - 371
-     - 237
-     - ``stats_rd_ready_i`` to ``errlog_pop_o``
-     - 1
+     - 14,129
+     - 3,059
+     - 171
+     - 36
+     - ``fence_i[5]`` to ``u_mod.write_q[0]``
+     - 6
      - ``make synth UNIT=crn_regs``
    * - crn_stats
      - 52,566
@@ -216,7 +216,9 @@ of the unit met by 29 ps before the processing link schedulers were added to it.
 paths`_). The ``crn_switch`` row was measured on the feature-complete design, with the fixes of
 the third design review, and its held-back build ended on the same path. The rows of ``crn_acq_in`` and ``crn_order`` on the design with
 the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
-and ``crn_xbar_pe`` on the design with the processing egress but without containment. The other
+and ``crn_xbar_pe`` on the design with the processing egress but without containment. The ``crn_regs`` row was measured with several module register accesses outstanding, and its
+held-back build ends on the path from the port ``fence_i`` to the port ``errlog_pop_o``, which has
+40% of the period between the port delays. The other
 rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
 two paths (see `Fixed paths`_). The rows of ``crn_xbar_sched`` and ``crn_xbar_ledger`` were measured after the
 ledger began to read ``QUANTUM``; the ledger forms its 8-by-8 products in a register stage of
@@ -227,6 +229,12 @@ memory and under five minutes of processor time for one build.
 
 Fixed paths
 -----------
+
+The register block with several module register accesses outstanding met 2222 ps with 100 ps held
+back by only 5 ps, on paths from the held address through its region decode, which fans out to
+every read multiplexer, and from the request queue's head pointer to ``host_req_valid_o``. The
+regions are now decoded as the address is taken and the head entry is kept in a register of its
+own, which gives 36 ps.
 
 The whole design missed 2222 ps by 13 ps, and by 118 ps with 100 ps held back, on the admission
 path of ``crn_circuit``. It started at the round-robin pointer of the waiting commits, selected the

@@ -127,7 +127,7 @@ the same, with the error bit set or another response opcode     SLVERR       clo
 The fence and the timeout end an access whether it has been sent or still waits in the request
 queue. The fence wins over a timeout and a response in the same cycle, and the timeout wins over
 a response. Each access therefore ends exactly once. The read data of an OKAY read is the
-response's payload bits 31:0, and every SLVERR read returns 0. An access that ends in cycle c is
+response's payload bits 31:0, and a module read that ends with SLVERR returns 0. An access that ends in cycle c is
 answered on its channel from cycle c+1, in its turn (see `Register port behaviour`_).
 
 On a timeout, crn_regs reports the module timeout to the containment unit in cycle c+1
