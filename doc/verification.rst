@@ -325,9 +325,9 @@ stream_eight_flush    The stream target. The same streams, with the host and bot
                       its token-bucket cap, and module register accesses from the host back   1 us stalls
                       to back. Each memory port must move at least 0.95 read and write beats
                       per unstalled cycle, and each module must send its flushes and events
-                      at no less than 0.95 of one per 20 cycles. The register port serves
-                      one access at a time, so the host reaches one module access in about
-                      26 cycles, below the one in 20 of its bucket. Every written beat is
+                      at no less than 0.95 of one per 20 cycles. The register manager
+                      issues one access at a time, so the host reaches one module access in
+                      about 25 cycles, below the one in 20 of its bucket. Every written beat is
                       checked by the model, every flush must complete without error, every
                       event sent to an engine must reach it in order per module, and the
                       module backlog stays under 64 beats. Prints the beats checked, the
@@ -617,7 +617,7 @@ both of its runs (seed 1 in four states, seed 2 from a random initial state).
 =============================================  ===========================  ===============================  ============
 Figure                                         Target                       Result                           Test
 =============================================  ===========================  ===============================  ============
-switch cycles of a module register access,     24 cycles plus module time   12 cycles, idle and loaded        modreg
+switch cycles of a module register access,     24 cycles plus module time   11 cycles, idle and loaded        modreg
 idle and under full bulk and event load
 trigger delivery                               8 cycles, same cycle at      8 cycles at every port, 38        trigger
                                                every port                   triggers

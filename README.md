@@ -62,7 +62,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,145 flushes completed, 5,136 module events delivered to each engine | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
-| Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles | `make test` (modreg) |
+| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | -1.6% to +1.4% per 10,000-cycle window | `make test` (dwrr) |
 | Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.4% to +0.5%, and -0.2% to +0.3% with an engine withholding flit credits, memory streams and the other engine's copies within 0.14% | `make test` (dwrr) |
@@ -94,7 +94,7 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 
 | Issue | Reason |
 | --- | --- |
-| Host control below its cap in the stream target | The register port serves one access at a time, so the host reaches one module register access in about 26 cycles in stream_eight_flush, below the one in 20 that its token bucket allows. |
+| Host control below its cap in the stream target | The register port holds up to four module accesses outstanding, but the testbench's register manager issues one access at a time, so the host reaches one module register access in about 25 cycles in stream_eight_flush, below the one in 20 that its token bucket allows. |
 | Engine containment with a live copy is tested per unit only | No top-level test contains an engine while a stream is copied to it. The teardown of the copies is checked by the unit tests of the circuit table and the processing egress. |
 | The containment model follows one containment per port in a test | The top-level reference model of containment does not follow a second containment of the same port, so no top-level test breaks one port twice. |
 | One register barrier slot return is untested | A register stop or flush that merges with a waiting barrier of its kind gives its slot back, and no test reaches that merge. |
