@@ -936,6 +936,24 @@ drop started in the second fence cycle               crn_acq_in      descriptor 
 memory failure while stopping not recorded            crn_acq_in      last address of the final record
 ====================================================  ==============  ========================================
 
+The unit test of the register block with several module accesses outstanding was checked the same
+way. These are deliberate test bugs, each applied to a copy of the register block and run with seed
+1, and every run failed.
+
+====================================================  ========================================
+Fault                                                 Seen
+====================================================  ========================================
+response matched without its serial number            read data of another access
+response matched without its source module            SLVERR where OKAY was due
+response given before its access ended                SLVERR where OKAY was due
+timeout wins over a fence in the same cycle           timeout reported for a fenced access
+withdrawn request sent when it reaches the head       request sent ahead of an older access
+request queue room not checked                        assertion, request queue head overwritten
+port quiet while an access to it waits to start       port quiet with an access open to it
+close kept after the tag's timeout                    close of a tag that is not open
+timeout reported with another tag's register index    timeout not reported with its index
+====================================================  ========================================
+
 Not covered
 -----------
 
