@@ -1974,7 +1974,8 @@ module tb_crn_regs;
           reg_req.ar_valid = 1'b1;
           reg_req.ar_addr  = cc_rd[n].addr;
           reg_req.ar_prot  = 3'b000;
-          do @(posedge clk); while (!reg_rsp.ar_ready && cycle < deadline);
+          do @(posedge clk); while (!reg_rsp.ar_ready && cycle < deadline && rst_n);
+          if (!rst_n) break;
           cc_rd[n].hs_cycle = cycle;
           @(negedge clk);
         end
@@ -1987,7 +1988,8 @@ module tb_crn_regs;
           reg_req.aw_valid = 1'b1;
           reg_req.aw_addr  = cc_wr[n].addr;
           reg_req.aw_prot  = 3'b000;
-          do @(posedge clk); while (!reg_rsp.aw_ready && cycle < deadline);
+          do @(posedge clk); while (!reg_rsp.aw_ready && cycle < deadline && rst_n);
+          if (!rst_n) break;
           cc_wr[n].aw_cycle = cycle;
           @(negedge clk);
         end
@@ -2000,7 +2002,8 @@ module tb_crn_regs;
           reg_req.w_valid = 1'b1;
           reg_req.w_data  = cc_wr[n].data;
           reg_req.w_strb  = cc_wr[n].strb;
-          do @(posedge clk); while (!reg_rsp.w_ready && cycle < deadline);
+          do @(posedge clk); while (!reg_rsp.w_ready && cycle < deadline && rst_n);
+          if (!rst_n) break;
           cc_wr[n].w_cycle = cycle;
           @(negedge clk);
         end
@@ -2009,7 +2012,7 @@ module tb_crn_regs;
       begin
         int n;
         n = 0;
-        while (n < cc_rd.size() && cycle < deadline) begin
+        while (n < cc_rd.size() && cycle < deadline && rst_n) begin
           @(negedge clk);
           reg_req.r_ready = ($urandom_range(0, 99) < cc_ready_percent);
           @(posedge clk);
@@ -2030,7 +2033,7 @@ module tb_crn_regs;
       begin
         int n;
         n = 0;
-        while (n < cc_wr.size() && cycle < deadline) begin
+        while (n < cc_wr.size() && cycle < deadline && rst_n) begin
           @(negedge clk);
           reg_req.b_ready = ($urandom_range(0, 99) < cc_ready_percent);
           @(posedge clk);
@@ -2048,6 +2051,8 @@ module tb_crn_regs;
         reg_req.b_ready = 1'b0;
       end
     join
+    // a reset ends the run
+    if (!rst_n) return;
     if (cycle >= deadline) fail("accesses still outstanding at the end of the run");
     // nothing more is answered
     repeat (20) begin
@@ -2731,6 +2736,47 @@ module tb_crn_regs;
     end
   endtask
 
+  // reset with several module accesses outstanding and responses waiting in both orders: nothing
+  // is answered after it, the module's answers that come later are dropped, every tag is free
+  // and a read in the first cycle after it is taken
+  task automatic test_reset_outstanding();
+    int p;
+    cc_begin();
+    p = $urandom_range(0, Acq - 1);
+    cc_delay_min[p] = 60;
+    cc_delay_max[p] = 80;
+    cc_ready_percent = 10;
+    open_percent = 100;
+    net_ready_percent = 100;
+    for (int n = 0; n < 3; n++) begin
+      cc_rd.push_back(cc_window(1'b0, p, 0));
+      cc_rd.push_back(cc_new(32'h000, 0, 4'hf, 0));
+      cc_wr.push_back(cc_window(1'b1, p, 0));
+      cc_wr.push_back(cc_new(32'h018, $urandom, 4'hf, 0));
+    end
+    reset_at = cycle + 30;
+    cc_run(400);
+    if (rst_n) fail("no reset in the run");
+    reg_req = '0;
+    while (rst_n) @(negedge clk);
+    repeat (3) @(negedge clk);
+    reset_release_with_access(1'b0);
+    if (cc_rsp.size() == 0) fail("no module answer left to come after the reset");
+    repeat (100) begin
+      @(posedge clk);
+      if (reg_rsp.r_valid || reg_rsp.b_valid) fail("response after the reset to an older access");
+      if (host_req_valid || mod_open || mod_close) fail("module access after the reset");
+    end
+    @(negedge clk);
+    if (cc_rsp.size() != 0) fail("module answers still to come");
+    for (int t = 0; t < int'(ModTags); t++) if (tag_busy[t]) fail("tag open after the reset");
+    for (int s = 0; s < Acq; s++) if (!quiet[s]) fail("port not quiet after the reset");
+    check_reset_values("after reset with accesses outstanding");
+    concurrent = 1'b0;
+    open_percent = 70;
+    net_ready_percent = 70;
+  endtask
+
   // reset while a module access waits for its response
   task automatic test_reset_mid_access();
     mod_mode = ModMute;
@@ -2829,6 +2875,7 @@ module tb_crn_regs;
     test_mixed(150);
     ready_percent = 100;
     test_reset_mid_access();
+    test_reset_outstanding();
     test_stats();
 
     $display("tb_crn_regs: %0d module requests, %0d tags opened, %0d timeouts, %0d events",
