@@ -43,8 +43,9 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   completed with an error when a covered write got SLVERR or DECERR.
 - Control network with a virtual queue per source, class and destination, token buckets, and a
   trigger broadcast that reaches all eight ports in exactly 8 cycles.
-- AXI4-Lite registers (`sw/crn_regs.h`), module register windows with timeouts, host events, error
-  log and interrupts.
+- AXI4-Lite registers (`sw/crn_regs.h`), module register windows with up to four accesses
+  outstanding and a timeout each, answered in order per channel, host events, error log and
+  interrupts.
 - Per-port settings (DWRR weights and quantum, write-buffer quotas, a token bucket per control
   source, timeouts, port enables, containment reset length) and 203 statistics counters over the
   ports, read as a consistent set through a snapshot that can also clear them.
