@@ -776,6 +776,7 @@ module tb_crn_regs;
   int last_freed;
   bit reuse_tag;
   bit concurrent;
+  longint reopened;
 
   initial begin
     int unsigned local_seed;
@@ -788,13 +789,6 @@ module tb_crn_regs;
     mod_timeout_tag = '0;
     forever begin
       @(negedge clk);
-      free.delete();
-      for (int t = 0; t < int'(ModTags); t++) if (!tag_busy[t]) free.push_back(t);
-      mod_ready = rst_n && free.size() != 0 && ($urandom_range(0, 99) < open_percent);
-      mod_tag   = (free.size() != 0) ? 2'(free[$urandom_range(0, free.size()-1)]) : 2'(0);
-      if (!tag_busy[last_freed] && (reuse_tag || $urandom_range(0, 1) == 0)) begin
-        mod_tag = 2'(last_freed);
-      end
       mod_timeout = 1'b0;
       for (int t = 0; t < int'(ModTags); t++) begin
         if (rst_n && tag_busy[t] && sw_cfg.mod_timeout != 0 && tag_age[t] >= sw_cfg.mod_timeout) begin
@@ -802,6 +796,18 @@ module tb_crn_regs;
           mod_timeout_tag = 2'(t);
           break;
         end
+      end
+      // as in the tracker, a tag is free again in the cycle of its timeout
+      free.delete();
+      for (int t = 0; t < int'(ModTags); t++) begin
+        if (!tag_busy[t] || (mod_timeout && mod_timeout_tag == 2'(t))) free.push_back(t);
+      end
+      mod_ready = rst_n && free.size() != 0 && ($urandom_range(0, 99) < open_percent);
+      mod_tag   = (free.size() != 0) ? 2'(free[$urandom_range(0, free.size()-1)]) : 2'(0);
+      if (mod_timeout && $urandom_range(0, 1) == 0) begin
+        mod_tag = mod_timeout_tag;
+      end else if (!tag_busy[last_freed] && (reuse_tag || $urandom_range(0, 1) == 0)) begin
+        mod_tag = 2'(last_freed);
       end
     end
   end
@@ -825,6 +831,7 @@ module tb_crn_regs;
         last_freed = mod_close_tag;
         closes++;
       end
+      if (mod_open && mod_ready && mod_timeout && mod_tag == mod_timeout_tag) reopened++;
       if (mod_open && mod_ready) begin
         tag_busy[mod_tag] = 1'b1;
         tag_port[mod_tag] = mod_port;
@@ -2827,6 +2834,7 @@ module tb_crn_regs;
     concurrent = 1'b0;
     cc_index = 0;
     cc_checked = 0;
+    reopened = 0;
     cc_pops = 0;
     cc_rsp_key_now = -1;
     for (int t = 0; t < int'(ModTags); t++) begin
@@ -2885,6 +2893,8 @@ module tb_crn_regs;
     $display("tb_crn_regs: register block cycles in a module read: %0d out, %0d back",
              measured_out, measured_back);
     $display("tb_crn_regs: %0d responses checked with several accesses outstanding", cc_checked);
+    $display("tb_crn_regs: %0d tags opened again in the cycle of their timeout", reopened);
+    if (reopened == 0) fail("no tag was opened again in the cycle of its timeout");
     if (measured_out < 0) fail("module read cycles were not measured");
     if (slots_refused == 0) fail("no control write was refused for a register slot");
     if (errors != 0) $fatal(1, "tb_crn_regs: %0d errors", errors);
