@@ -127,8 +127,9 @@ the same, with the error bit set or another response opcode     SLVERR       clo
 The fence and the timeout end an access whether it has been sent or still waits in the request
 queue. The fence wins over a timeout and a response in the same cycle, and the timeout wins over
 a response. Each access therefore ends exactly once. The read data of an OKAY read is the
-response's payload bits 31:0, and a module read that ends with SLVERR returns 0. An access that ends in cycle c is
-answered on its channel from cycle c+1, in its turn (see `Register port behaviour`_).
+response's payload bits 31:0, and a module read that ends with SLVERR returns 0. An access that
+ends in cycle c is answered on its channel from cycle c+1, in its turn (see `Register port
+behaviour`_).
 
 On a timeout, crn_regs reports the module timeout to the containment unit in cycle c+1
 (``err_valid_o``, cause 3, port p, detail the register index), which then contains port p.
@@ -197,7 +198,7 @@ rises starts without a tag as soon as its channel has room (see `Register port b
 the containment of the module never waits for a free tag.
 
 A write to ``MOD_TIMEOUT`` applies to the tags already open, and a write to ``BUCKET`` to the
-requests already queued, both from their start cycle. A ``PORT_ENABLE`` write that disables an
+requests already queued, both from the cycle after the write starts. A ``PORT_ENABLE`` write that disables an
 acquisition port starts its containment, and the fence then ends the port's accesses as above.
 
 The switch's own cycles in a read of a module register, with every handshake taken at once and
