@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 20
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top crn_acq_in_reassembly_prop crn_pkg.sv crn_fifo.sv crn_acq_in_link.sv crn_acq_in_reassembly_prop.sv

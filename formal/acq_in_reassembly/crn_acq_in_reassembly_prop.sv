@@ -1,4 +1,6 @@
-module crn_acq_in_reassembly_prop (
+module crn_acq_in_reassembly_prop #(
+    parameter bit Strengthen = 1'b1
+) (
     input logic clk_i,
 
     input logic                                           link_valid_i,
@@ -9,13 +11,13 @@ module crn_acq_in_reassembly_prop (
     input logic                   [                  3:0] pace_grant_i,
     input logic                                           bulk_ready_i,
     input logic                                           bar_pop_i,
-    input logic                                           bar_free_i
+    input logic                                           bar_free_i,
+    input logic                                           pick_i
 );
 
   import crn_pkg::*;
 
   localparam crn_cfg_t Cfg = CrnCfgReduced;
-  localparam int unsigned BeatBits = 8;
   localparam int unsigned CountBits = 8;
   localparam int unsigned PacketBits = $clog2(SegmentBeats + 1);
   localparam int unsigned TagDataBits = 8;
@@ -107,41 +109,119 @@ module crn_acq_in_reassembly_prop (
   assign framing_ok = (link_side_i.cls == ClsResp) && (link_side_i.first == !packet_open_q) &&
       (link_side_i.first || (packet_beats_q != PacketBits'(SegmentBeats)));
 
-  // One beat is tracked. Its number and contents are the free initial values of two registers
-  // that never change, and no other beat carries the same contents.
-  logic [BeatBits-1:0] tracked_number;
+  // One beat is tracked, the one sent in the first cycle in which the solver raises pick_i. Its
+  // contents are the free initial value of a register that never changes, and no other beat
+  // carries the same contents.
+  localparam int unsigned Slots = Cfg.bulk_credits;
+  localparam int unsigned PtrBits = $clog2(Slots);
+  localparam int unsigned SlotCountBits = $clog2(Slots + 1);
+  localparam int unsigned FlightBits = $clog2(Slots + 2);
+
   logic [TagBits-1:0] tracked_tag;
-  logic [BeatBits:0] sent_q;
-  logic [BeatBits:0] delivered_q;
   logic [TagBits-1:0] send_tag;
   logic [TagBits-1:0] pop_tag;
+  logic tracked_send;
   logic pop_tracked;
+  logic [FlightBits-1:0] flight_q;
+  logic tracking_q;
+  logic done_q;
+  logic [FlightBits-1:0] ahead_q;
 
   // The tag is the sideband and the low data bits. Every data bit takes the same path through the
   // receiver, and the rest are left out to keep the solver fast.
   assign send_tag = {link_data_i[TagDataBits-1:0], link_side_i.mark, link_side_i.trig_id};
   assign pop_tag = {bulk_data[TagDataBits-1:0], bulk_mark, bulk_trig_id};
-  assign pop_tracked = (delivered_q == {1'b0, tracked_number});
+  assign tracked_send = bulk_send && pick_i && !tracking_q && !done_q;
+  assign pop_tracked = tracking_q && (ahead_q == '0);
 
   always_ff @(posedge clk_i) begin
-    tracked_number <= tracked_number;
     tracked_tag <= tracked_tag;
   end
 
-  // counters stop one past the tracked beat
+  // beats in the link, and those of them ahead of the tracked beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q <= '0;
-      delivered_q <= '0;
+      flight_q <= '0;
+      tracking_q <= 1'b0;
+      done_q <= 1'b0;
+      ahead_q <= '0;
     end else begin
-      if (bulk_send && (sent_q <= {1'b0, tracked_number})) begin
-        sent_q <= sent_q + 1'b1;
-      end
-      if (bulk_pop && (delivered_q <= {1'b0, tracked_number})) begin
-        delivered_q <= delivered_q + 1'b1;
+      flight_q <= flight_q + FlightBits'(bulk_send) - FlightBits'(bulk_pop);
+      if (tracked_send) begin
+        tracking_q <= 1'b1;
+        ahead_q <= flight_q - FlightBits'(bulk_pop);
+      end else if (tracking_q && bulk_pop) begin
+        if (ahead_q == '0) begin
+          tracking_q <= 1'b0;
+          done_q <= 1'b1;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
       end
     end
   end
+
+  // Link state that makes the property inductive. The bulk path is the input register followed
+  // by the two fifos in step, and each stored beat sits at its distance from the read pointer.
+  logic in_bulk;
+  logic [SlotCountBits-1:0] stored;
+  logic [PtrBits-1:0] read_ptr;
+  logic [TagBits-1:0] in_tag;
+  logic [TagBits-1:0] slot_tag[Slots];
+  logic [PtrBits-1:0] slot_place[Slots];
+
+  assign in_bulk  = dut.in_valid_q && !dut.in_side_q.ctl;
+  assign stored   = dut.bulk_count;
+  assign read_ptr = dut.u_bulk_data.gen_flops.read_ptr_q;
+  assign in_tag   = {dut.in_data_q[TagDataBits-1:0], dut.in_side_q.mark, dut.in_side_q.trig_id};
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      slot_tag[slot] = {
+        dut.u_bulk_data.gen_flops.data_q[slot][TagDataBits-1:0],
+        dut.u_bulk_side.gen_flops.data_q[slot]
+      };
+      slot_place[slot] = PtrBits'(slot) - read_ptr;
+    end
+  end
+
+  logic credits_match;
+  logic fifos_in_step;
+  logic framing_match;
+  logic counts_match;
+  logic [Slots-1:0] slot_ok;
+  logic in_ok;
+
+  assign credits_match = (held_q <= CountBits'(Slots)) &&
+      (CountBits'(dut.bulk_held_q) == held_q + CountBits'(in_bulk)) &&
+      (CountBits'(dut.bulk_held_q) + CountBits'(dut.bulk_owed_q) + CountBits'(stored) ==
+       CountBits'(Slots));
+
+  assign fifos_in_step = (dut.bulk_side_count == stored) &&
+      (dut.u_bulk_side.gen_flops.read_ptr_q == read_ptr) &&
+      (dut.u_bulk_data.gen_flops.write_ptr_q == read_ptr + PtrBits'(stored)) &&
+      (dut.u_bulk_side.gen_flops.write_ptr_q == read_ptr + PtrBits'(stored));
+
+  assign framing_match = in_bulk ?
+      ((dut.in_side_q.cls == ClsResp) && (dut.in_side_q.first == !dut.packet_open_q) &&
+       (dut.in_side_q.first || (dut.packet_beats_q != PacketBits'(SegmentBeats))) &&
+       (packet_open_q == !dut.in_side_q.last) &&
+       (packet_beats_q == (dut.in_side_q.first ? PacketBits'(1) : dut.packet_beats_q + 1'b1))) :
+      ((packet_open_q == dut.packet_open_q) && (packet_beats_q == dut.packet_beats_q));
+
+  assign counts_match = (flight_q == FlightBits'(stored) + FlightBits'(in_bulk)) &&
+      !(tracking_q && done_q) && (!tracking_q || (ahead_q < flight_q));
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      slot_ok[slot] = (SlotCountBits'(slot_place[slot]) >= stored) ||
+          ((slot_tag[slot] == tracked_tag) ==
+           (tracking_q && (ahead_q == FlightBits'(slot_place[slot]))));
+    end
+  end
+
+  assign in_ok = !in_bulk ||
+      ((in_tag == tracked_tag) == (tracking_q && (ahead_q == FlightBits'(stored))));
 
 `ifdef FORMAL
   always_comb begin
@@ -149,7 +229,7 @@ module crn_acq_in_reassembly_prop (
       assume (!link_valid_i);
     end else begin
       assume (!bulk_send || ((held_q != '0) && framing_ok));
-      assume (!bulk_send || ((send_tag == tracked_tag) == (sent_q == {1'b0, tracked_number})));
+      assume (!bulk_send || ((send_tag == tracked_tag) == tracked_send));
       assume ((pace_grant_i & ~pace_req) == '0);
       assume (!bar_pop_i || bar_due);
       assume (!bar_free_i || (dut.bar_placed_q != '0));
@@ -160,7 +240,19 @@ module crn_acq_in_reassembly_prop (
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (!bulk_pop || ((pop_tag == tracked_tag) == pop_tracked));
-      assert (delivered_q <= sent_q);
+      assert (!bulk_pop || (flight_q != '0));
+    end
+  end
+
+  // the invariants, which a bounded run leaves out to check the property alone
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && Strengthen) begin
+      assert (credits_match);
+      assert (fifos_in_step);
+      assert (framing_match);
+      assert (counts_match);
+      assert (slot_ok == '1);
+      assert (in_ok);
     end
   end
 `else
@@ -168,7 +260,10 @@ module crn_acq_in_reassembly_prop (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bulk_pop |-> (pop_tag == tracked_tag) == pop_tracked);
   no_beat_from_nowhere :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) delivered_q <= sent_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bulk_pop |-> flight_q != '0);
+  link_state_inductive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credits_match && fifos_in_step && framing_match && counts_match && slot_ok == '1 && in_ok);
 `endif
 
 endmodule
