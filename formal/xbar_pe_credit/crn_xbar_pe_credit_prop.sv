@@ -1,4 +1,6 @@
-module crn_xbar_pe_credit_prop (
+module crn_xbar_pe_credit_prop #(
+    parameter bit Strengthen = 1'b1
+) (
     input logic clk_i,
 
     input crn_pkg::crn_circ_ctx_t [crn_pkg::CrnCfgFull.port_max_circuits-1:0] ctx_i,
@@ -158,6 +160,14 @@ module crn_xbar_pe_credit_prop (
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         assert (!arrive[lane] || (entries_q[lane] + owed_q[lane] < advertised[lane]));
         assert (total[lane] == advertised[lane]);
+      end
+    end
+  end
+
+  // the invariant, which a bounded run leaves out to check the property alone
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && Strengthen) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
         assert (bounded[lane]);
       end
     end
