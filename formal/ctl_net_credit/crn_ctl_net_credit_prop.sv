@@ -1,4 +1,6 @@
-module crn_ctl_net_credit_prop (
+module crn_ctl_net_credit_prop #(
+    parameter bit Strengthen = 1'b1
+) (
     input logic clk_i,
 
     input logic                  [crn_pkg::CrnCfgFull.acq_ports-1:0]      resp_valid_i,
@@ -159,6 +161,14 @@ module crn_ctl_net_credit_prop (
       for (int unsigned link = 0; link < Links; link++) begin
         assert (!arrive[link] || (entries_q[link] + owed_q[link] < advertised[link]));
         assert (total[link] == advertised[link]);
+      end
+    end
+  end
+
+  // the invariant, which a bounded run leaves out to check the property alone
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && Strengthen) begin
+      for (int unsigned link = 0; link < Links; link++) begin
         assert (bounded[link]);
       end
     end

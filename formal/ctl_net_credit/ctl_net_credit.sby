@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top crn_ctl_net_credit_prop crn_pkg.sv crn_fifo.sv crn_ctl_net_arb.sv crn_ctl_net_bucket.sv crn_ctl_net.sv crn_ctl_net_credit_prop.sv
