@@ -1,0 +1,62 @@
+#!/bin/sh
+# deliberate test faults: each is applied to a copy of the rtl under the build folder, and the
+# proof's property checked on it to a bounded depth must fail
+# usage: formal/planted.sh BUILD_DIR
+set -u
+build=$(realpath -m "${1:-build}/formal/planted")
+depth=20
+status=0
+
+plant() {
+  name=$1
+  proof=$2
+  file=$3
+  old=$4
+  new=$5
+  copy=$build/$name
+  rm -rf "$copy"
+  mkdir -p "$copy/formal"
+  cp -r rtl "$copy/rtl"
+  cp -r "formal/$proof" "$copy/formal/$proof"
+
+  found=$(grep -cF -- "$old" "$copy/$file")
+  if [ "$found" != 1 ]; then
+    printf '%-5s %-24s old text found %s times in %s\n' ERROR "$name" "$found" "$file"
+    status=1
+    return
+  fi
+  OLD=$old NEW=$new perl -pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$copy/$file"
+
+  # the proof's own files, run as a bounded check of the property alone, without the invariants,
+  # so that a failure comes with a trace from reset
+  sby_file=$(ls "$copy/formal/$proof"/*.sby)
+  sed -i -e '/^depth /d' -e "s/^mode .*/mode bmc\ndepth $depth/" \
+    -e 's/^read_slang /read_slang -G Strengthen=0 /' "$sby_file"
+  (cd "$copy/formal/$proof" && sby -f -d run "$(basename "$sby_file")" > ../../run.log 2>&1)
+  result=$(cut -d' ' -f1 "$copy/formal/$proof/run/status" 2>/dev/null)
+  [ -n "$result" ] || result=ERROR
+  failed=$(sed -n 's/.*failed assertion .* at \([^:]*\):\([0-9]*\)\.[^ ]* step \([0-9]*\)$/\1:\2 (step \3)/p' \
+    "$copy/run.log" | tr '\n' ' ')
+  if [ "$result" = FAIL ]; then
+    printf '%-5s %-24s %s\n' FAIL "$name" "$failed"
+  else
+    printf '%-5s %-24s not caught\n' "$result" "$name"
+    status=1
+  fi
+}
+
+plant reassembly_ctl_as_bulk acq_in_reassembly rtl/crn_acq_in_link.sv \
+  'assign in_bulk = in_valid_q && !in_side_q.ctl;' \
+  'assign in_bulk = in_valid_q;'
+plant reassembly_last_dropped acq_in_reassembly rtl/crn_acq_in_link.sv \
+  'assign bulk_push   = bulk_used && !bulk_bad;' \
+  'assign bulk_push   = bulk_used && !bulk_bad && !(in_side_q.last && in_data_q[0]);'
+plant pe_abort_without_credit xbar_pe_credit rtl/crn_xbar_pe.sv \
+  "assign abort_flit = pkt_active_q && pkt_abort_q && (pkt_sent_q != '0) && bulk_open;" \
+  "assign abort_flit = pkt_active_q && pkt_abort_q && (pkt_sent_q != '0) && run && !send_ctl;"
+plant ctl_pulse_lost_on_send ctl_net_credit rtl/crn_ctl_net.sv \
+  'end else if (!acq_ctl_credit_i[a] && link_send[a]) begin' \
+  'end else if (link_send[a]) begin'
+
+if [ $status != 0 ]; then echo "planted: FAILED"; else echo "planted: every fault caught"; fi
+exit $status
