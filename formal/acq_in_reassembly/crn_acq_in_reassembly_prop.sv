@@ -20,8 +20,7 @@ module crn_acq_in_reassembly_prop #(
   localparam crn_cfg_t Cfg = CrnCfgReduced;
   localparam int unsigned CountBits = 8;
   localparam int unsigned PacketBits = $clog2(SegmentBeats + 1);
-  localparam int unsigned TagDataBits = 8;
-  localparam int unsigned TagBits = TagDataBits + 1 + TrigIdBits;
+  localparam int unsigned TagBits = DataBits + 1 + TrigIdBits;
 
   // reset in the first cycle only
   logic rst_ni;
@@ -127,10 +126,9 @@ module crn_acq_in_reassembly_prop #(
   logic done_q;
   logic [FlightBits-1:0] ahead_q;
 
-  // The tag is the sideband and the low data bits. Every data bit takes the same path through the
-  // receiver, and the rest are left out to keep the solver fast.
-  assign send_tag = {link_data_i[TagDataBits-1:0], link_side_i.mark, link_side_i.trig_id};
-  assign pop_tag = {bulk_data[TagDataBits-1:0], bulk_mark, bulk_trig_id};
+  // the tag is the whole beat, data and sideband
+  assign send_tag = {link_data_i, link_side_i.mark, link_side_i.trig_id};
+  assign pop_tag = {bulk_data, bulk_mark, bulk_trig_id};
   assign tracked_send = bulk_send && pick_i && !tracking_q && !done_q;
   assign pop_tracked = tracking_q && (ahead_q == '0);
 
@@ -173,13 +171,12 @@ module crn_acq_in_reassembly_prop #(
   assign in_bulk  = dut.in_valid_q && !dut.in_side_q.ctl;
   assign stored   = dut.bulk_count;
   assign read_ptr = dut.u_bulk_data.gen_flops.read_ptr_q;
-  assign in_tag   = {dut.in_data_q[TagDataBits-1:0], dut.in_side_q.mark, dut.in_side_q.trig_id};
+  assign in_tag   = {dut.in_data_q, dut.in_side_q.mark, dut.in_side_q.trig_id};
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       slot_tag[slot] = {
-        dut.u_bulk_data.gen_flops.data_q[slot][TagDataBits-1:0],
-        dut.u_bulk_side.gen_flops.data_q[slot]
+        dut.u_bulk_data.gen_flops.data_q[slot], dut.u_bulk_side.gen_flops.data_q[slot]
       };
       slot_place[slot] = PtrBits'(slot) - read_ptr;
     end
