@@ -392,6 +392,15 @@ module tb_crn_ctl_net;
     in_msg[0] = src_msg[0];
   endtask
 
+  // credits of each control link: the switch's, a word on the link, a pulse on its way and the
+  // module's entries held and owed add up to the module's depth
+  for (genvar a = 0; a < Acq; a++) begin : gen_credit_sva
+    link_credits_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n || clear[a])
+        int'(dut.credit_q[a]) + int'(acq_ctl_valid[a] && !acq_ctl[a].trig) + int'(acq_ctl_credit[a]) +
+        mod_used[a] + mod_return[a] == mod_depth[a]);
+  end
+
   // monitor: reads every signal as it was in the cycle that this edge ends
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -465,6 +465,15 @@ module tb_crn_xbar_pe;
       end
     end
 
+    // The switch's credits and a flit on the link add up to the credits that the engine has
+    // returned and not seen used. A pulse that meets the fence is lost until the clear.
+    bulk_credits_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n || fence[q] || fence_q[q] || clear[q])
+        held[q][0] == int'(dut.bulk_credit_q) + int'(link_valid[q] && !link_side[q].ctl));
+    ctl_credits_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n || fence[q] || fence_q[q] || clear[q])
+        held[q][1] == int'(dut.ctl_credit_q) + int'(link_valid[q] && link_side[q].ctl));
+
     // message source
     always @(posedge clk) begin
       if (!rst_n) begin
