@@ -35,8 +35,8 @@ plant() {
   (cd "$copy/formal/$proof" && sby -f -d run "$(basename "$sby_file")" > ../../run.log 2>&1)
   result=$(cut -d' ' -f1 "$copy/formal/$proof/run/status" 2>/dev/null)
   [ -n "$result" ] || result=ERROR
-  failed=$(sed -n 's/.*failed assertion .* at \([^:]*\):\([0-9]*\)\.[^ ]* step \([0-9]*\)$/\1:\2 (step \3)/p' \
-    "$copy/run.log" | tr '\n' ' ')
+  pattern='s/.*failed assertion.* at \([^:]*\):\([0-9]*\)\.[^ ]* step \([0-9]*\)$/\1:\2 (step \3)/p'
+  failed=$(sed -n "$pattern" "$copy/run.log" | tr '\n' ' ')
   if [ "$result" = FAIL ]; then
     printf '%-5s %-24s %s\n' FAIL "$name" "$failed"
   else

@@ -138,8 +138,8 @@ module crn_ctl_net_credit_prop #(
 
   always_comb begin
     for (int unsigned link = 0; link < Links; link++) begin
-      bounded[link] = (CountBits'(dut.credit_q[link]) <= advertised[link]) && (entries_q[link] <= advertised[link]) &&
-          (owed_q[link] <= advertised[link]);
+      bounded[link] = (CountBits'(dut.credit_q[link]) <= advertised[link]) &&
+          (entries_q[link] <= advertised[link]) && (owed_q[link] <= advertised[link]);
     end
   end
 

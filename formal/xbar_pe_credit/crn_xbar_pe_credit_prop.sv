@@ -137,8 +137,8 @@ module crn_xbar_pe_credit_prop #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      bounded[lane] = (switch_held[lane] <= advertised[lane]) && (entries_q[lane] <= advertised[lane]) &&
-          (owed_q[lane] <= advertised[lane]);
+      bounded[lane] = (switch_held[lane] <= advertised[lane]) &&
+          (entries_q[lane] <= advertised[lane]) && (owed_q[lane] <= advertised[lane]);
     end
   end
 
