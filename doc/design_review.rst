@@ -32,9 +32,9 @@ First review
      - critical
      - Separately credited classes (response, barrier, events per destination). Responses are
        exempt from the token bucket and their credit comes with the request.
-     - top-level modreg: every module at its event cap, pe0 withholding credits, 12 switch cycles
+     - top-level modreg: every module at its event cap, pe0 withholding credits, 11 switch cycles
        per register access. top-level pe_r2: the same with both engines live and pe0 stalled,
-       12 switch cycles per register access, a flush from every module completing within 145
+       11 switch cycles per register access, a flush from every module completing within 145
        cycles, host and pe1 events flowing and nothing logged
    * - R3
      - Moving a running stream to another memory port strands its backlog on the old port or
@@ -118,7 +118,7 @@ Second review
      - Responses and host events from a module travel in separate queues to the register block.
        Responses are always accepted, so they never wait behind an event.
      - top-level modreg_events_full: with the host event store full and every module's host
-       events held back, register accesses to every module take 12 switch cycles; the events
+       events held back, register accesses to every module take 11 switch cycles; the events
        then drain in order, and the containment monitor fails the test on any port clear that
        no break caused
    * - S3

@@ -659,7 +659,7 @@ memory streams and pe1's copies while pe0 is   under 2%                     memo
 slow and while it is stalled                                                copies at most 0.39%
 memory streams and copies with every module    under 2%                     memory at most 0.06%, copies at  pe_babble
 sending events at its cap                                                   most 0.45%
-switch cycles of a module register access      24 cycles plus module time   12 cycles                        pe_r2
+switch cycles of a module register access      24 cycles plus module time   11 cycles                        pe_r2
 with pe0 stalled and every module at its
 event cap
 beats of dropped segments reaching the engine  none                         none, 1,280 and 1,536 beats      pe_s3
