@@ -29,7 +29,13 @@ The register block, the ordering unit and the containment unit each have one vir
 destination node (the eight acquisition modules and both engines), ``ctl_queue_depth`` messages
 deep (4). A source is ready when the queue of its message's destination has room and, for the
 register block, when the host bucket holds a token. A destination that stops taking messages
-therefore holds back only the messages addressed to it. The room of each of the ordering unit's
+therefore holds back only the messages of the ordering and containment units that are addressed
+to it. The register block sends its requests in the order in which their accesses started (see
+`Module register access`_), so a request whose queue is full also holds back its later requests
+to other nodes. Its live accesses alone never fill a queue, because it holds at most
+``mod_tags`` of them and ``mod_tags`` is not above ``ctl_queue_depth``, which an assertion
+checks. A queue for module p is full only while it still holds requests of accesses that timed
+out, and the containment of module p that follows the timeout drops them. The room of each of the ordering unit's
 queues is also given to the ordering unit, which offers a message only when its queue has room
 (see `Completion`_). A message addressed to any other node is
 accepted and dropped. The sources never send one, and an assertion checks this.
@@ -65,8 +71,9 @@ own register (``BUCKET_ACQ0`` to ``BUCKET_ACQ7`` for the modules, ``BUCKET`` for
 bucket's timer adds one token to it every ``[7:0]`` cycles of its register, and the bucket holds
 at most ``[11:8]`` tokens. Zero in either field acts as 1. Every bucket is full after reset. Each
 timer counts from the first cycle after reset (cycle 0), so its first token is added at the end of
-the cycle numbered one less than the interval. A write to a bucket register takes effect at once,
-and lowering the depth removes the tokens above the new depth. With the reset values a source gets
+the cycle numbered one less than the interval. A write to a bucket register is in force from the
+cycle after its start (see `Register port behaviour`_), and lowering the depth removes the tokens
+above the new depth. With the reset values a source gets
 at most one token every 20 cycles on average, or 5% of a link, after a burst of four.
 
 A port's bucket paces the credit returns of its barrier class and its three event classes.
@@ -116,12 +123,12 @@ It then waits for one of the outcomes below, and it ends in the cycle of that ou
 ==============================================================  ===========  ==================
 Outcome in cycle c                                              Response     Module tag
 ==============================================================  ===========  ==================
-``fence_i[p]`` high                                             SLVERR       closed
+``fence_i[p]`` high                                             SLVERR       closed, see below
 ``mod_timeout_i`` for the tag, ``fence_i[p]`` low               SLVERR       freed by crn_tracker
-response from module p with the tag (serial number and          OKAY         closed
+response from module p with the tag (serial number and          OKAY         closed, see below
 module tag) of a sent access, the matching response opcode
 and the error bit clear, and neither a fence nor a timeout
-the same, with the error bit set or another response opcode     SLVERR       closed
+the same, with the error bit set or another response opcode     SLVERR       closed, see below
 ==============================================================  ===========  ==================
 
 The fence and the timeout end an access whether it has been sent or still waits in the request
@@ -131,10 +138,19 @@ response's payload bits 31:0, and a module read that ends with SLVERR returns 0.
 ends in cycle c is answered on its channel from cycle c+1, in its turn (see `Register port
 behaviour`_).
 
-On a timeout, crn_regs reports the module timeout to the containment unit in cycle c+1
-(``err_valid_o``, cause 3, port p, detail the register index), which then contains port p.
-crn_tracker reports at most one timeout per cycle, so at most one report is made per cycle. An
-access ended by the fence is not reported.
+A timeout pulse in cycle c is for the access that held the tag in cycle c-1, and it ends that
+access only if the access has not ended before cycle c. A pulse for a tag whose access has already
+ended, by its response or by the fence, ends nothing and is not reported, whether the close of
+the tag has been sent or not. An access that is given the tag in cycle c itself is not affected
+by the pulse.
+
+When a timeout ends an access that has been sent, crn_regs reports the module timeout to the
+containment unit in cycle c+1 (``err_valid_o``, cause 3, port p, detail the register index), which
+then contains port p. crn_tracker reports at most one timeout per cycle, so at most one report is
+made per cycle. An access whose tag times out before its request is sent ends with SLVERR and is
+not reported, because its request never reached the module. This is also the case when the
+request waited for the host bucket or for room in the control network. An access ended by the
+fence is not reported.
 
 A request that has not been sent when its access ends is withdrawn. If it is at the head of the
 queue, ``host_req_valid_o`` falls in cycle c without a handshake, which happens in this case
@@ -147,10 +163,13 @@ then drops the module's messages until the module has been reset. In the cycles 
 a later access with the same module tag has another serial number.
 
 The closes of tags are sent on ``mod_close_o`` and ``mod_close_tag_o`` one per cycle, the lowest
-tag first, from the cycle after the access ended. A close that is still to be sent when crn_tracker
-reports a timeout of its tag is dropped, because the timeout has already freed the tag, and the
-timeout ends no access in that case. A tag is free for a new access only once crn_tracker has
-freed it.
+tag first, from the cycle after the access ended. A close is never sent in the cycle of a timeout
+pulse for its tag or later. The pulse has already freed the tag at crn_tracker, which may hand it
+to a new access in that same cycle, so the close is dropped. This also applies to an access that
+the fence ends in the cycle of its tag's pulse: it ends by the fence and is not reported, and its
+tag is freed by the pulse and not closed. A tag is free for a new access only once crn_tracker
+has freed it, and crn_tracker frees every tag exactly once, by its close or by its pulse (see
+"Module request tags").
 
 The request queue sends every module request in the order in which the accesses started, also
 to different modules. The control network keeps the order of messages from one source to one
@@ -184,21 +203,26 @@ A outstanding, module p fenced in cycle c               every access to module p
                                                         with SLVERR in cycle c, sent or not. Accesses
                                                         to other modules are not affected
 an access to the window of a module whose fence is      the access ends with SLVERR in its start
-high in its start cycle                                 cycle. It takes no module tag, sends no
-                                                        request and waits for no free tag
+high in its start cycle, or in a cycle in which the     cycle, also when the module has been brought
+access was held                                         up again since. It takes no module tag, sends
+                                                        no request and waits for no free tag
 every module tag in use, or the request queue full      a new module access does not start until a
                                                         tag is free and the queue has room, and the
                                                         later accesses of its channel wait behind it.
                                                         The other channel goes on
 ======================================================  =============================================
 
-``quiet_o[p]`` is low while an access to module p holds a module tag, and while an access to the
-window of module p is held at the port and has not started. An access held there when the fence
-rises starts without a tag as soon as its channel has room (see `Register port behaviour`_), so
-the containment of the module never waits for a free tag.
+``quiet_o[p]`` is low while an access to module p holds a module tag. It does not depend on the
+accesses held at the port, nor on the host taking responses. An access held at the port while
+``fence_i[p]`` is high is marked, and when it starts, as soon as its channel has room (see
+`Register port behaviour`_), it ends with SLVERR without a tag, whatever the fence is by then.
+The containment of a module therefore never waits for a free tag, for room on a channel or for
+the host.
 
 A write to ``MOD_TIMEOUT`` applies to the tags already open, and a write to ``BUCKET`` to the
-requests already queued, both from the cycle after the write starts. A ``PORT_ENABLE`` write that disables an
+requests already queued, both from the cycle after the write starts, as for every switch
+register (see `Register port behaviour`_). The timeout pulses that follow such a write are given
+in "Module request tags". A ``PORT_ENABLE`` write that disables an
 acquisition port starts its containment, and the fence then ends the port's accesses as above.
 
 The switch's own cycles in a read of a module register, with every handshake taken at once and
@@ -234,9 +258,9 @@ start in cycle c when:
   and not yet had their response taken with an R or B handshake before cycle c,
 * for a read of a statistics register, it was already waiting in cycle c-1 and the captured
   values can be read (see below),
-* for an access to the window of a module whose fence is low in cycle c, and which for a write
-  has every strobe set, a module tag is free (``mod_ready_i``) and the request queue holds fewer
-  than ``mod_tags`` entries.
+* for an access to the window of a module whose fence is low in cycle c and was low in every
+  cycle in which the access was held, and which for a write has every strobe set, a module tag is
+  free (``mod_ready_i``) and the request queue holds fewer than ``mod_tags`` entries.
 
 At most one access starts in a cycle. When a read and a write can both start, the one of the
 other kind than the access that started last goes first, and a read goes first after reset. The
@@ -246,9 +270,11 @@ read and a write that wait together start in the turn given here.
 
 A switch, stream or statistics register takes effect (a write) or samples its value (a read) in
 the start cycle of its access, and so do the removal of the head entry by a read of
-``ERRLOG_TIME`` or ``EVENT_HI`` and the snapshot of a ``STATS_SNAPSHOT`` write. Such an access ends
-in its start cycle, as does a window write whose strobes are not all set (SLVERR, no request) and
-a window access to a fenced module. A module access ends as given in `Module register access`_.
+``ERRLOG_TIME`` or ``EVENT_HI`` and the snapshot of a ``STATS_SNAPSHOT`` write. A write taking
+effect in cycle s means that the register holds the new value from cycle s+1, and every unit that
+uses the setting sees it from cycle s+1. Such an access ends in its start cycle, as does a window
+write whose strobes are not all set (SLVERR, no request) and a window access whose module's fence
+is high in its start cycle or was high while it was held (SLVERR, no tag and no request). A module access ends as given in `Module register access`_.
 
 R responses are given in the order in which the reads started, and B responses in the order in
 which the writes started, each access answered exactly once. The response of an access that ended

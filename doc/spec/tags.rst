@@ -135,7 +135,8 @@ Signal                            Meaning
                                   register block reports module timeouts itself
 ``mod_close_i``                   pulse: the access of tag ``mod_close_tag_i`` ended by its response
                                   or by the fence of its module, and the tag is free from the next
-                                  cycle. A close of a tag that is not open is ignored
+                                  cycle. A close of a tag that is not open is ignored. The register
+                                  block never closes a tag in the cycle of its timeout pulse
 ``mod_timeout_o``                 pulse: tag ``mod_timeout_tag_o`` timed out and is free from this cycle
 ================================  ==================================================================
 
@@ -144,12 +145,28 @@ that was just closed or timed out is handed out again as late as possible. This 
 that a late response after a timeout matches a new request, although the register block must still
 drop it by its own bookkeeping.
 
-With ``L`` the value of ``sw_cfg_i.mod_timeout`` (register ``MOD_TIMEOUT``), a tag opened in cycle o
-that is still open after cycle o+L, with no close in any cycle up to o+L, expires. The expiry is
-reported on ``mod_timeout_o`` in cycle o+L+1, and a close in that cycle or later is ignored. When
-several tags expire together the lowest tag is reported first and the others one per cycle after
-it, each still open until its pulse. ``L`` = 0 disables the module timers, and an open tag then
-waits for its close.
+With ``L`` the value of ``sw_cfg_i.mod_timeout`` (register ``MOD_TIMEOUT``) in a cycle, a tag
+opened in cycle o is expired in a cycle x when it is still open in x, has no close in x, ``L`` is
+not 0 and x is at least o+L. In every cycle the lowest expired tag is freed and reported on
+``mod_timeout_o`` in the next cycle, and the other tags stay open. A tag with no close is
+therefore reported in cycle o+L+1 at the earliest, and when several tags expire together the
+lowest is reported first and the others one per cycle after it, each still open until the cycle
+before its pulse.
+
+Expiry is decided afresh in every cycle with the ``L`` of that cycle, and the age of a tag always
+counts from its open. A change of ``MOD_TIMEOUT`` is in force from the cycle after the write
+starts, and it applies to the open tags, including those that wait for their pulse. A tag that
+waits for its pulse when ``L`` is raised above its age, or set to 0, is not reported then and stays
+open until its close or until it expires under a later ``L``. A lowered ``L`` can make several tags
+expire in one cycle. ``L`` = 0 disables the module timers, and an open tag then waits for its
+close.
+
+A close frees an open tag in every cycle up to the one in which the tag is picked for its pulse,
+and the pulse is then not sent. A close in the cycle of the pulse finds the tag free and is
+ignored, also when the tag is opened again in that cycle. A later close would free whichever
+access holds the tag by then, and the register block sends none. Every opened tag is therefore freed exactly once,
+by its close or by its pulse, whatever ``L`` does in between, and no tag can stay held while its
+access has ended.
 
 Tracker reset
 ~~~~~~~~~~~~~
