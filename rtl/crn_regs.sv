@@ -208,6 +208,10 @@ module crn_regs
   logic [ModPortBits-1:0] write_port;
   logic read_window;
   logic write_window;
+  logic ar_fenced_q;
+  logic aw_fenced_q;
+  logic read_fenced;
+  logic write_fenced;
   logic mod_room;
   logic mod_queue_room;
   logic read_send;
@@ -326,16 +330,30 @@ module crn_regs
   assign read_window = (read_region == RegionWindow);
   assign write_window = (write_region == RegionWindow) && write_hit;
   assign mod_room = mod_ready_i && mod_queue_room;
+  assign read_fenced = fence[read_port] || ar_fenced_q;
+  assign write_fenced = fence[write_port] || aw_fenced_q;
   assign read_go = ar_held_q && r_room &&
       ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i)) &&
-      (!read_window || fence[read_port] || mod_room);
+      (!read_window || read_fenced || mod_room);
   assign write_go = aw_held_q && w_held_q && b_room &&
-      (!write_window || fence[write_port] || mod_room);
+      (!write_window || write_fenced || mod_room);
   assign read_start = read_go && (!write_go || !prefer_write_q);
   assign write_start = write_go && (!read_go || prefer_write_q);
-  assign read_send = read_start && read_window && !fence[read_port];
-  assign write_send = write_start && write_window && !fence[write_port];
+  assign read_send = read_start && read_window && !read_fenced;
+  assign write_send = write_start && write_window && !write_fenced;
   assign mod_open = read_send || write_send;
+
+  // A held window access that saw its module fenced ends with SLVERR when it starts, even once
+  // the module is up again, so that the module's quiet never waits for room on the channel.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_fenced_q <= 1'b0;
+      aw_fenced_q <= 1'b0;
+    end else begin
+      ar_fenced_q <= ar_held_q && !read_start && read_window && read_fenced;
+      aw_fenced_q <= aw_held_q && w_held_q && !write_start && write_window && write_fenced;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,8 +457,8 @@ module crn_regs
   assign write_turn = aw_held_q && w_held_q && b_room && (prefer_write_q || !read_ready);
   assign read_ready = ar_held_q && r_room &&
       ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i));
-  assign mod_open_o = mod_room && ((read_window && read_turn && !fence[read_port]) ||
-                                   (write_window && write_turn && !fence[write_port]));
+  assign mod_open_o = mod_room && ((read_window && read_turn && !read_fenced) ||
+                                   (write_window && write_turn && !write_fenced));
   assign mod_port_o = (read_window && read_turn) ? read_port : write_port;
 
   crn_regs_mod #(
@@ -477,14 +495,7 @@ module crn_regs
       .err_o            (err_o)
   );
 
-  // a held access to a window counts until it starts
-  always_comb begin
-    for (int unsigned port = 0; port < Acq; port++) begin
-      quiet_o[port] = mod_quiet[port] &&
-          !(ar_held_q && read_window && read_port == ModPortBits'(port)) &&
-          !(aw_held_q && w_held_q && write_window && write_port == ModPortBits'(port));
-    end
-  end
+  assign quiet_o = mod_quiet;
 
   // responses in the order of the starts of each channel
   crn_regs_order #(
@@ -784,6 +795,10 @@ module crn_regs
       write_start |-> aw_held_q && w_held_q && b_room);
   ready_while_nothing_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_o.ar_ready |-> !ar_held_q);
+  fenced_mark_of_held_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ar_fenced_q |-> ar_held_q && read_window) and (aw_fenced_q |-> aw_held_q && w_held_q &&
+      write_window));
 `endif
 
 endmodule

@@ -97,6 +97,8 @@ module crn_regs_mod
   logic [Tags-1:0] fence_end;
   logic [Tags-1:0] timeout_now;
   logic [Tags-1:0] timeout_end;
+  logic [Tags-1:0] timeout_report;
+  logic [Tags-1:0] close_ready;
   logic [Tags-1:0] rsp_end;
   logic [Tags-1:0] open_mask;
   logic [Tags-1:0] close_mask;
@@ -152,6 +154,7 @@ module crn_regs_mod
       rsp_end[tag] = live_q[tag] && sent_q[tag] && host_rsp_valid_i &&
           (rsp_tag == ModTagBits'(tag)) && (rsp_serial == serial_q[tag]) &&
           (host_rsp_msg_i.src == NodeBits'(port_q[tag])) && !fence_end[tag] && !timeout_now[tag];
+      timeout_report[tag] = timeout_end[tag] && sent_q[tag];
       open_mask[tag] = open_i && (open_tag_i == ModTagBits'(tag));
       end_o[tag] = fence_end[tag] || timeout_end[tag] || rsp_end[tag];
       end_write_o[tag] = write_q[tag];
@@ -162,20 +165,23 @@ module crn_regs_mod
     end
   end
 
-  // closes, lowest tag first
+  // closes, lowest tag first. The timeout pulse of a tag has already freed it at the
+  // tracker, which may hand it out again in the same cycle, so its close is never sent.
+  assign close_ready = close_q & ~timeout_now;
+
   always_comb begin
     close_tag = '0;
     for (int tag = Tags - 1; tag >= 0; tag--) begin
-      if (close_q[tag]) begin
+      if (close_ready[tag]) begin
         close_tag = ModTagBits'(tag);
       end
     end
     for (int unsigned tag = 0; tag < Tags; tag++) begin
-      close_mask[tag] = close_q[tag] && (close_tag == ModTagBits'(tag));
+      close_mask[tag] = close_ready[tag] && (close_tag == ModTagBits'(tag));
     end
   end
 
-  assign mod_close_o = (close_q != '0);
+  assign mod_close_o = (close_ready != '0);
   assign mod_close_tag_o = close_tag;
 
   // a timed-out tag is already free at the tracker, so its close is dropped
@@ -246,14 +252,14 @@ module crn_regs_mod
     end
   end
 
-  // timeout report, at most one a cycle
+  // timeout report of a sent access, at most one a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_q       <= '0;
     end else begin
-      err_valid_q <= (timeout_end != '0);
-      if (timeout_end != '0) begin
+      err_valid_q <= (timeout_report != '0);
+      if (timeout_report != '0) begin
         err_q.cause <= ErrModuleTimeout;
         err_q.port  <= PortIdBits'(port_q[timeout_index]);
         err_q.info  <= ErrInfoBits'(index_q[timeout_index]);
@@ -281,6 +287,12 @@ module crn_regs_mod
     else $fatal(1, "module tag count does not fit the tag number");
   end
 
+  // live accesses alone can then never fill a virtual queue of the network
+  initial begin
+    assert (Cfg.mod_tags <= Cfg.ctl_queue_depth)
+    else $fatal(1, "more module tags than control queue entries");
+  end
+
   open_with_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_i |-> room_o);
   open_of_free_tag :
@@ -297,7 +309,10 @@ module crn_regs_mod
   )) || head_end);
   close_of_ended_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mod_close_o |-> !live_q[close_index] && !open_mask[close_index]);
+      mod_close_o |-> !live_q[close_index] && !open_mask[close_index] && !timeout_now[close_index]);
+  report_of_sent_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timeout_report == (timeout_end & sent_q));
   one_timeout_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(timeout_end) <= 1);
   one_response_end :
