@@ -822,8 +822,10 @@ module tb_crn_regs;
         last_freed = mod_timeout_tag;
         timeouts++;
       end
-      // a close in the cycle of the tag's timeout is ignored by the tracker
-      if (mod_close && !(mod_timeout && mod_timeout_tag == mod_close_tag)) begin
+      // the pulse has freed the tag, which may be opened again in this cycle
+      if (mod_close && mod_timeout && mod_timeout_tag == mod_close_tag) begin
+        fail($sformatf("close of tag %0d in the cycle of its timeout", mod_close_tag));
+      end else if (mod_close) begin
         if (!tag_busy[mod_close_tag])
           fail($sformatf("close of tag %0d, which is not open", mod_close_tag));
         if (!concurrent && mod_close_tag != 2'(open_tag)) fail("close of another tag than the access's");
@@ -907,6 +909,9 @@ module tb_crn_regs;
   longint cc_open_id[ModTags];
   longint cc_open_count;
   longint cc_both;
+  bit cc_unsent_timeout[Acq][longint];
+  int cc_tag_port[ModTags];
+  longint cc_pulse_after_end;
 
 
   // network and module model
@@ -1831,12 +1836,22 @@ module tb_crn_regs;
       window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespOkay);
     end
 
-    // the network holds the request until the tag times out: withdrawn, SLVERR
+    // the network holds the request until the tag times out: withdrawn, SLVERR, and not
+    // reported, because the request never reached the module
     mod_mode = ModMute;
     net_ready_percent = 0;
-    window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespSlverr);
-    idle(3);
-    if (host_req_valid) fail("request still offered after its timeout");
+    for (int n = 0; n < 2; n++) begin
+      longint timed;
+      timed = timeouts;
+      err_seen = 1'b0;
+      if (n == 0) window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespSlverr);
+      else window_write($urandom_range(0, Acq - 1), $urandom_range(0, 1023), $urandom, 4'hf,
+                        RespSlverr);
+      idle(3);
+      if (host_req_valid) fail("request still offered after its timeout");
+      if (timeouts != timed + 1) fail("unsent access ended without the tag timing out");
+      if (err_seen) fail("timeout of an access that was never sent reported");
+    end
     net_ready_percent = 70;
     mod_mode = ModNormal;
     window_read($urandom_range(0, Acq - 1), $urandom_range(0, 1023), RespOkay);
@@ -1902,7 +1917,8 @@ module tb_crn_regs;
           if (n == 3) idle(20);
           else while (requests == requests_before) idle(1);
           idle($urandom_range(1, 30));
-          if (quiet[p]) fail("port quiet with an access open to it");
+          if (n != 3 && quiet[p]) fail("port quiet with an access open to it");
+          if (n == 3 && !quiet[p]) fail("port not quiet with only an access held at the port");
           fence[p] = 1'b1;
           started = cycle;
         end
@@ -2077,6 +2093,11 @@ module tb_crn_regs;
     return 1'b0;
   endfunction
 
+  function automatic bit cc_unsent_timeout_in(int port, longint from, longint to);
+    for (longint c = from; c <= to; c++) if (cc_unsent_timeout[port].exists(c)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit cc_take_report(int port, int index);
     foreach (cc_err[i]) begin
       if (cc_err[i].port == PortIdBits'(port) && cc_err[i].info == ErrInfoBits'(index)) begin
@@ -2106,8 +2127,9 @@ module tb_crn_regs;
       return;
     end
     if (!cc_req.exists(key)) begin
-      // never sent: a fence while it waited, or a timeout before the network took it
-      if (!cc_take_report(port, index) &&
+      // never sent: a fence while it was held or waited, or a timeout before the network took
+      // it, which is not reported
+      if (!cc_unsent_timeout_in(port, item.hs_cycle, item.valid_cycle) &&
           !cc_fenced_in(port, item.hs_cycle, item.valid_cycle)) begin
         fail($sformatf("window %0d index %0d: not sent, with neither fence nor timeout", port,
                        index));
@@ -2198,6 +2220,7 @@ module tb_crn_regs;
       cc_delay_min[p] = 1;
       cc_delay_max[p] = 40;
       cc_fenced[p].delete();
+      cc_unsent_timeout[p].delete();
     end
     cc_ready_percent = 100;
   endtask
@@ -2224,6 +2247,17 @@ module tb_crn_regs;
       if (mod_timeout && cc_tag_key[mod_timeout_tag] >= 0 &&
           cc_req.exists(cc_tag_key[mod_timeout_tag])) begin
         cc_req[cc_tag_key[mod_timeout_tag]].timeout_cycle = cycle;
+      end
+      // a tag opened whose request has not been sent
+      if (mod_timeout && cc_tag_key[mod_timeout_tag] == -2) begin
+        cc_unsent_timeout[cc_tag_port[mod_timeout_tag]][cycle] = 1'b1;
+      end
+      // a pulse for an access that its response has already ended
+      if (mod_timeout && cc_tag_key[mod_timeout_tag] >= 0 &&
+          cc_req.exists(cc_tag_key[mod_timeout_tag]) &&
+          cc_req[cc_tag_key[mod_timeout_tag]].rsp_cycle >= 0 &&
+          cc_req[cc_tag_key[mod_timeout_tag]].rsp_cycle < cycle) begin
+        cc_pulse_after_end++;
       end
       if (mod_timeout) cc_tag_key[mod_timeout_tag] = -1;
       if (mod_close) cc_tag_key[mod_close_tag] = -1;
@@ -2308,6 +2342,8 @@ module tb_crn_regs;
       if (mod_open && mod_ready) begin
         cc_open_count++;
         cc_open_id[mod_tag] = cc_open_count;
+        cc_tag_key[mod_tag] = -2;
+        cc_tag_port[mod_tag] = int'(mod_port);
         cc_opens.push_back('{tag: int'(mod_tag), id: cc_open_count, port: int'(mod_port),
                              cycle: cycle});
       end
@@ -2578,6 +2614,107 @@ module tb_crn_regs;
     net_ready_percent = 70;
     open_percent = 70;
     ready_percent = 100;
+  endtask
+
+  // Every response slot of both channels is taken by accesses that wait behind module q's
+  // answer, so the next access to module p is held at the port. Module p is fenced and brought
+  // up again while it is held. Its quiet must not wait for it, and it must end with SLVERR
+  // without a tag or a request when it starts, after the module is up again.
+  task automatic test_fence_held();
+    int p;
+    int q;
+    int window;
+    longint opened;
+    expect_write(32'h024, 32'd0, 4'hf, RespOkay, "MOD_TIMEOUT");
+    window = int'(ModTags) / 2;
+    for (int round = 0; round < 2; round++) begin
+      cc_begin();
+      open_percent = 100;
+      net_ready_percent = 100;
+      p = $urandom_range(0, Acq - 1);
+      q = (p + 1 + $urandom_range(0, Acq - 2)) % Acq;
+      cc_delay_min[q] = 300;
+      cc_delay_max[q] = 300;
+      for (int n = 0; n < window; n++) cc_rd.push_back(cc_window(1'b0, q, 0));
+      for (int n = 0; n < window; n++) cc_wr.push_back(cc_window(1'b1, q, 0));
+      for (int n = window; n < 2 * int'(ModTags); n++) begin
+        cc_rd.push_back(cc_new(32'h000, 0, 4'hf, 0));
+        cc_wr.push_back(cc_new(32'h018, 32'h0001_0101, 4'hf, 0));
+      end
+      cc_rd.push_back(cc_window(1'b0, p, 0));
+      cc_wr.push_back(cc_window(1'b1, p, 0));
+      fork
+        cc_run(2000);
+        begin
+          while (cc_rd[2*ModTags].hs_cycle < 0 || cc_wr[2*ModTags].w_cycle < 0 ||
+                 cc_wr[2*ModTags].aw_cycle < 0) begin
+            idle(1);
+          end
+          idle($urandom_range(1, 20));
+          opened = cc_open_count;
+          fence[p] = 1'b1;
+          idle(2);
+          if (!quiet[p]) fail("fenced port not quiet while an access to it is held at the port");
+          idle((round == 0) ? 1 : $urandom_range(2, 40));
+          fence[p] = 1'b0;
+          if (reg_rsp.ar_ready || reg_rsp.aw_ready) fail("held accesses started too early");
+        end
+      join
+      cc_check();
+      if (cc_rd[2*ModTags].resp !== RespSlverr || cc_rd[2*ModTags].rdata !== '0 ||
+          cc_req.exists(int'(cc_rd[2*ModTags].addr[11:2]))) begin
+        fail("read held at the fence was sent or not answered with SLVERR");
+      end
+      if (cc_wr[2*ModTags].resp !== RespSlverr ||
+          cc_req.exists(1024 + int'(cc_wr[2*ModTags].addr[11:2]))) begin
+        fail("write held at the fence was sent or not answered with SLVERR");
+      end
+      if (cc_open_count != opened) fail("access held at the fence took a tag");
+      if (cc_rd[0].resp !== RespOkay || cc_wr[0].resp !== RespOkay)
+        fail("accesses to the other module harmed by the fence");
+      cc_end();
+    end
+    open_percent = 70;
+    net_ready_percent = 70;
+  endtask
+
+  // Module answers that come around the timeout, with MOD_TIMEOUT lowered, raised and set to 0
+  // under traffic, so that timeout pulses meet accesses that their responses have just ended.
+  // Such a pulse ends nothing and is not reported, no close is sent in the cycle of its tag's
+  // pulse, and every tag is free at the end.
+  task automatic test_pulse_after_end();
+    longint hits;
+    hits = cc_pulse_after_end;
+    expect_write(32'h024, 32'd40, 4'hf, RespOkay, "MOD_TIMEOUT");
+    for (int run = 0; run < 6; run++) begin
+      cc_begin();
+      open_percent = 100;
+      net_ready_percent = (run % 2 == 0) ? 100 : 60;
+      cc_ready_percent = $urandom_range(50, 100);
+      for (int p = 0; p < Acq; p++) begin
+        cc_delay_min[p] = 30;
+        cc_delay_max[p] = 44;
+      end
+      for (int n = 0; n < 60; n++) begin
+        cc_rd.push_back(cc_window(1'b0, $urandom_range(0, Acq - 1), $urandom_range(0, 3)));
+        if (n % 12 == 11) begin
+          cc_wr.push_back(cc_new(32'h024, (run == 5 && n == 35) ? 0 : $urandom_range(30, 45),
+                                 4'hf, $urandom_range(0, 20)));
+        end else begin
+          cc_wr.push_back(cc_window(1'b1, $urandom_range(0, Acq - 1), $urandom_range(0, 3)));
+        end
+      end
+      cc_run(20000);
+      cc_check();
+      cc_end();
+      expect_write(32'h024, 32'd40, 4'hf, RespOkay, "MOD_TIMEOUT");
+    end
+    $display("tb_crn_regs: %0d timeout pulses met an access already ended by its response",
+             cc_pulse_after_end - hits);
+    if (cc_pulse_after_end == hits) fail("no timeout pulse met an access already ended");
+    open_percent = 70;
+    net_ready_percent = 70;
+    cc_ready_percent = 100;
   endtask
 
   // mixed accesses against the models, with backpressure everywhere
@@ -2879,6 +3016,8 @@ module tb_crn_regs;
     test_windows();
     test_fence();
     test_outstanding();
+    test_fence_held();
+    test_pulse_after_end();
     ready_percent = 60;
     test_mixed(150);
     ready_percent = 100;
