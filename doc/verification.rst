@@ -949,10 +949,28 @@ response given before its access ended                SLVERR where OKAY was due
 timeout wins over a fence in the same cycle           timeout reported for a fenced access
 withdrawn request sent when it reaches the head       request sent ahead of an older access
 request queue room not checked                        assertion, request queue head overwritten
-port quiet while an access to it waits to start       port quiet with an access open to it
 close kept after the tag's timeout                    close of a tag that is not open
 timeout reported with another tag's register index    timeout not reported with its index
 ====================================================  ========================================
+
+The same unit test was run with seed 1 against the register block as it was before the changes
+that keep a module's quiet free of the accesses held at the port, leave the timeout of an unsent
+access unreported and never send a close in the cycle of its tag's timeout. That design failed
+with each of the following, and the current one passes all three listed seeds.
+
+=======================================================  ==============================================
+Behaviour of the earlier design                          Seen
+=======================================================  ==============================================
+quiet low while an access to the module is held at the   port not quiet with only an access held at the
+port                                                     port, fenced port not quiet while an access to
+                                                         it is held at the port
+held access started with a tag once the fence fell       access held at the fence took a tag, read and
+                                                         write held at the fence sent
+timeout of an access never sent reported                 timeout of an access that was never sent
+                                                         reported
+close sent in the cycle of its tag's timeout pulse       close of a tag in the cycle of its timeout,
+                                                         assertion ``close_of_ended_access``
+=======================================================  ==============================================
 
 Not covered
 -----------
