@@ -308,3 +308,53 @@ against the requirements and the specification. Every fix below is in the design
        and clear free them. The previous design reports no timeout and fails. Assertion
        issued_tag_timed
 
+
+Fourth review
+-------------
+
+This review covers several module register accesses outstanding at the register port, read
+against the requirements and the specification. Every fix below is in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - U1
+     - ``MOD_TIMEOUT`` is 0 and module 1 never answers four reads. Four switch register reads
+       wait behind them, so the read channel has eight accesses started and a read of module 0
+       is held at the port. Module 0 breaks, but its quiet waits for the held read, which starts
+       only once module 1 answers, so port 0 is retaken every 4,096 cycles and never reset. The
+       same follows from a host that holds ``RREADY`` or ``BREADY`` low.
+     - major
+     - A module's quiet counts only the accesses that hold a module tag. A held window access
+       that sees its module's fence ends with SLVERR without a tag when it starts, even after
+       the module is brought up again.
+     - unit test crn_regs, accesses held at a fenced module's port on both channels, with the
+       fence dropped before they start. The previous design fails it
+   * - U2
+     - ``BUCKET`` gives one token in 255 cycles and ``MOD_TIMEOUT`` is 200. The third of three
+       reads to module 3 waits for a token past its tag's timeout, and the timeout is reported,
+       so module 3 is contained and its stream torn down although the request never left.
+     - major
+     - An access whose tag times out before its request is sent ends with SLVERR and is not
+       reported.
+     - unit test crn_regs, reads and writes held by the network until their timeout, and the
+       random runs with a slow network. The previous design fails it
+   * - U3
+     - ``MOD_TIMEOUT`` is lowered so that four open tags of module 2 expire together and are
+       reported one per cycle. Tag 3's response ends its access before its pulse. The text let the
+       pulse report a timeout of the answered access, end a new access given tag 3, or, with
+       ``MOD_TIMEOUT`` set to 0 before the pulse, leave tag 3 held for ever.
+     - major
+     - A pulse applies only to the access that held the tag in the cycle before it, and ends
+       nothing when that access has ended. The tracker takes a close up to the cycle in which the
+       tag is picked for its pulse, so every tag is freed once by its close or its pulse, and the
+       register block sends no close in the cycle of its tag's pulse.
+     - unit test crn_regs, module answers around the timeout with ``MOD_TIMEOUT`` rewritten, 0
+       included, under traffic. It counts the pulses that meet an answered access, and the
+       previous design fails it by a close in the cycle of its tag's pulse
