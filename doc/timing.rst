@@ -164,12 +164,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 8
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 14,129
-     - 3,059
-     - 171
-     - 36
-     - ``fence_i[5]`` to ``u_mod.write_q[0]``
-     - 6
+     - 14,200
+     - 3,061
+     - 116
+     - 128
+     - ``fence_i[0]`` to ``errlog_pop_o``
+     - 7
      - ``make synth UNIT=crn_regs``
    * - crn_stats
      - 52,566
@@ -216,9 +216,10 @@ of the unit met by 29 ps before the processing link schedulers were added to it.
 paths`_). The ``crn_switch`` row was measured on the feature-complete design, with the fixes of
 the third design review, and its held-back build ended on the same path. The rows of ``crn_acq_in`` and ``crn_order`` on the design with
 the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
-and ``crn_xbar_pe`` on the design with the processing egress but without containment. The ``crn_regs`` row was measured with several module register accesses outstanding, and its
-held-back build ends on the path from the port ``fence_i`` to the port ``errlog_pop_o``, which has
-40% of the period between the port delays. The other
+and ``crn_xbar_pe`` on the design with the processing egress but without containment. The ``crn_regs`` row was measured with several module register accesses outstanding and the
+fence marks of the held window accesses. Its latest path runs between two ports and has 40% of the
+period between the port delays, and its held-back build ends on the path from the held read
+address to the read response store, so the two builds differ in their mapping. The other
 rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
 two paths (see `Fixed paths`_). The rows of ``crn_xbar_sched`` and ``crn_xbar_ledger`` were measured after the
 ledger began to read ``QUANTUM``; the ledger forms its 8-by-8 products in a register stage of
