@@ -219,7 +219,7 @@ the processing egress, containment and the barrier rework together, and the rows
 and ``crn_xbar_pe`` on the design with the processing egress but without containment. The ``crn_regs`` row was measured with several module register accesses outstanding and the
 fence marks of the held window accesses. Its latest path runs between two ports and has 40% of the
 period between the port delays, and its held-back build ends on the path from the held read
-address to the read response store, so the two builds differ in their mapping. The other
+address to the read response store. The other
 rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
 two paths (see `Fixed paths`_). The rows of ``crn_xbar_sched`` and ``crn_xbar_ledger`` were measured after the
 ledger began to read ``QUANTUM``; the ledger forms its 8-by-8 products in a register stage of
