@@ -235,7 +235,7 @@ The register block with several module register accesses outstanding met 2222 ps
 back by only 5 ps, on paths from the held address through its region decode, which fans out to
 every read multiplexer, and from the request queue's head pointer to ``host_req_valid_o``. The
 regions are now decoded as the address is taken and the head entry is kept in a register of its
-own, which gives 36 ps.
+own, which gave 36 ps, and 128 ps with the fence marks of the held window accesses.
 
 The whole design missed 2222 ps by 13 ps, and by 118 ps with 100 ps held back, on the admission
 path of ``crn_circuit``. It started at the round-robin pointer of the waiting commits, selected the
