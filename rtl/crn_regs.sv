@@ -335,8 +335,7 @@ module crn_regs
   assign read_go = ar_held_q && r_room &&
       ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i)) &&
       (!read_window || read_fenced || mod_room);
-  assign write_go = aw_held_q && w_held_q && b_room &&
-      (!write_window || write_fenced || mod_room);
+  assign write_go = aw_held_q && w_held_q && b_room && (!write_window || write_fenced || mod_room);
   assign read_start = read_go && (!write_go || !prefer_write_q);
   assign write_start = write_go && (!read_go || prefer_write_q);
   assign read_send = read_start && read_window && !read_fenced;

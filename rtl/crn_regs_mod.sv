@@ -311,8 +311,7 @@ module crn_regs_mod
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mod_close_o |-> !live_q[close_index] && !open_mask[close_index] && !timeout_now[close_index]);
   report_of_sent_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      timeout_report == (timeout_end & sent_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_report == (timeout_end & sent_q));
   one_timeout_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(timeout_end) <= 1);
   one_response_end :
