@@ -42,7 +42,6 @@ static int break_count;
 static pulse_t pulses[CRN_MAX_BREAKS];
 static int pulse_count;
 static long long reset_len;
-static long long fence_from[CRN_PORTS];
 static long long clear_end[CRN_PORTS];
 static int contained[CRN_PORTS];
 static crn_map_t done_map;
@@ -79,7 +78,6 @@ void crn_contain_init(int length) {
   pulse_count = 0;
   reset_len = length;
   for (int p = 0; p < CRN_PORTS; p++) {
-    fence_from[p] = -1;
     clear_end[p] = -1;
     contained[p] = 0;
   }
@@ -131,7 +129,6 @@ int crn_contain_break_logged(int port, int cause, int detail, long long cycle, l
   breaks[i].cause = cause;
   breaks[i].detail = detail;
   breaks[i].cycle = cycle;
-  if (breaks[i].started) fence_from[port] = cycle + 2;
   if (cycle < earliest || cycle > latest)
     return fail("port %d cause %d logged in cycle %lld, the specification gives cycles %lld to %lld", port, cause,
                 cycle, earliest, latest);
@@ -181,6 +178,22 @@ static int worse(int a, int b) {
   return RespOkay;
 }
 
+/* the containment of a port that a burst accepted in cycle `accepted` and ended in cycle `now` met: the first
+   sequence of the port whose fence came by `now` and whose clear ended after `accepted` */
+static int met_containment(int port, long long accepted, long long now, long long *fence, long long *end) {
+  for (int i = 0; i < break_count; i++) {
+    const break_t *b = &breaks[i];
+    long long f;
+    if (b->port != port || !b->started) continue;
+    f = b->cycle >= 0 ? b->cycle + 2 : b->seq_start;
+    if (now < f || accepted >= b->seq_end) continue;
+    *fence = f;
+    *end = b->seq_end;
+    return 1;
+  }
+  return 0;
+}
+
 /* expected response for the lines lo to hi of a burst covering burst_lo to burst_hi, accepted by the
    switch in cycle `accepted` and ended at the manager in cycle `now`; -2 for a burst the fenced port
    should never have taken */
@@ -188,16 +201,15 @@ int crn_contain_expect(int requester, int write, long long burst_lo, long long b
                        long long accepted, long long now) {
   int sub = requester == 0 ? PortHost : PortPe0 + requester - 1;
   int want = RespOkay;
-  if (contained[sub] && now >= fence_from[sub]) {
-    if (accepted < fence_from[sub]) return now < fence_from[sub] + 1 ? RespEither : RespSlverr;
-    if (accepted < clear_end[sub]) return -2;
+  long long f, e;
+  if (met_containment(sub, accepted, now, &f, &e)) {
+    if (accepted < f) return now < f + 1 ? RespEither : RespSlverr;
+    return -2;
   }
   for (unsigned long long g = (unsigned long long)lo / 64 * 64; g < (unsigned long long)hi; g += 64) {
     int m = gport(g);
-    int p = PortMem0 + m;
-    long long f = fence_from[p];
     /* ended before the fence, or taken after the clear: untouched */
-    if (!contained[p] || now < f || accepted >= clear_end[p]) continue;
+    if (!met_containment(PortMem0 + m, accepted, now, &f, &e)) continue;
     /* taken while the port was fenced: dropped or served after the clear */
     if (accepted >= f) {
       want = worse(want, RespEither);
@@ -272,7 +284,6 @@ int crn_contain_clear(int port, long long start, long long end) {
   b->started = 1;
   b->seq_start = start;
   b->seq_end = end;
-  fence_from[port] = b->cycle >= 0 ? b->cycle + 2 : start;
   clear_end[port] = end;
   contained[port] = 1;
   if (pulse_count < CRN_MAX_BREAKS) {

@@ -20,7 +20,8 @@ enum {
   PqMemDropped = 6,
   PqPackets = 7,
   PqShortPackets = 8,
-  PqAbortedBeats = 9
+  PqAbortedBeats = 9,
+  PqTorn = 10
 };
 
 #define GAP_LOW_BITS 44
@@ -48,6 +49,8 @@ typedef struct {
   uint64_t packets;
   uint64_t short_packets;
   uint64_t mem_dropped;
+  /* torn down by the containment of its engine */
+  int torn;
   /* packet in progress */
   int open;
   int open_pe;
@@ -214,6 +217,8 @@ int crn_model_pe_flit(int pe, int s, const svBitVecVal *data, int first, int las
   int off;
   svBitVecVal want[16];
   if (c == NULL) return pe_fail("pe%d: bulk flit of stream %d, which has no processing copy to pe%d", pe, s, pe);
+  if (c->torn)
+    return pe_fail("pe%d: bulk flit of stream %d after the copy was torn down by the engine's containment", pe, s);
   if (abort) {
     if (!c->open || c->open_pe != pe)
       return pe_fail("pe%d: abort flit of stream %d with no packet of the stream in progress", pe, s);
@@ -324,6 +329,8 @@ int crn_model_pe_gap(int pe, int s, long long payload, int tag) {
   uint64_t low = (uint64_t)payload & low_mask;
   uint64_t first;
   if (c == NULL) return pe_fail("pe%d: gap event for stream %d, which has no copy to pe%d", pe, s, pe);
+  if (c->torn)
+    return pe_fail("pe%d: gap event for stream %d after the copy was torn down by the engine's containment", pe, s);
   if (tag != 0) return pe_fail("pe%d: gap event for stream %d with tag %d", pe, s, tag);
   if (c->open)
     return pe_fail("pe%d: gap event for stream %d inside a packet of the stream from %llu", pe, s,
@@ -346,6 +353,18 @@ int crn_model_pe_gap(int pe, int s, long long payload, int tag) {
   }
   c->gaps[c->gap_count++] = first;
   return 0;
+}
+
+/* the engine's containment tears down the copy of stream s to it: a packet in progress ends without a flit, the
+   beats not yet delivered are lost without a gap event, and the copy stays off until software commits it again */
+void crn_model_pe_teardown(int s, int pe) {
+  copy_t *c = epoch_of(s, pe);
+  if (c == NULL) return;
+  if (c->open) add_span(c, c->open_first, c->open_count);
+  c->open = 0;
+  c->abort_owed = 0;
+  c->torn = 1;
+  crn_model_pe_copy(s, -1, (long long)accepted(s));
 }
 
 /* first segment start at or after seq, or the accepted count */
@@ -373,7 +392,7 @@ static int final_epoch(int s, int i) {
   if (c->open)
     return pe_fail("pe%d: stream %d packet from %llu never ended", c->pe, s, (unsigned long long)c->open_first);
   if (settle_abort(s, c)) return 1;
-  if (end > c->next && !gap_seen(c, c->next))
+  if (!c->torn && end > c->next && !gap_seen(c, c->next))
     return pe_fail("pe%d: stream %d sequence %llu to %llu never delivered, and no gap event from %llu", c->pe, s,
                    (unsigned long long)c->next, (unsigned long long)(end - 1), (unsigned long long)c->next);
   if (later && later->on && (later->resolved ? later->start > end : accepted(s) > end) && !gap_seen(c, c->next))
@@ -417,6 +436,7 @@ long long crn_model_pe_query(int s, int what) {
       case PqPackets: sum += (long long)c->packets; break;
       case PqShortPackets: sum += (long long)c->short_packets; break;
       case PqAbortedBeats: sum += (long long)c->aborted_beats; break;
+      case PqTorn: sum += c->torn; break;
       default: break;
     }
   }

@@ -20,6 +20,10 @@ import "DPI-C" function int crn_model_pe_gap(
   input int tag
 );
 import "DPI-C" function int crn_model_pe_final(input int s);
+import "DPI-C" function void crn_model_pe_teardown(
+  input int s,
+  input int pe
+);
 import "DPI-C" function longint crn_model_pe_query(
   input int s,
   input int what
@@ -35,6 +39,7 @@ localparam int PqMemDropped = 6;
 localparam int PqPackets = 7;
 localparam int PqShortPackets = 8;
 localparam int PqAbortedBeats = 9;
+localparam int PqTorn = 10;
 
 class pe_engine;
   int port;
@@ -97,6 +102,8 @@ class pe_engine;
   bit pkt_preempted = 0;
   longint unsigned idle_between[8];
   longint unsigned last_bulk_at = 0;
+  int port_ups = 0;
+  longint unsigned port_up_at = 0;
 
   // private state
   longint unsigned bulk_pulses[$];
@@ -191,7 +198,12 @@ class pe_engine;
         else if (crn_model_pe_gap(port, m.src, longint'(m.payload), m.tag) != 0)
           tb_fail(crn_model_pe_error());
       end
-      OpPortUp: ;
+      OpPortUp: begin
+        if (m.src != NodeBits'(NodeContain) || m.tag != 0 || m.payload != 0)
+          fail($sformatf("OpPortUp %016h, expected source %0d, tag 0 and payload 0", word, NodeContain));
+        port_ups++;
+        port_up_at = cycle;
+      end
       default: fail($sformatf("unexpected message %s %016h", opcode_name(m.opcode), word));
     endcase
   endfunction
