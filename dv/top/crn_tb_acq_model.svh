@@ -48,6 +48,7 @@ class acq_module;
   bit mod_resp_error = 0;
   int mod_resp_opcode = 0;
   bit mod_resp_drop = 0;
+  int mod_drop_count = 0;
   int mod_resp_extra = 0;
   bit ctl_credit_hold = 0;
   int event_left[NumEventClasses] = '{0, 0, 0};
@@ -211,8 +212,12 @@ class acq_module;
         a.sent = 0;
         if (a.write) regfile[a.index] = a.data;
         else a.data = reg_value(a.index);
-        if (!mod_resp_drop) pending_access.push_back(a);
-        else mod_log.push_back(a);
+        if (!mod_resp_drop && mod_drop_count == 0) begin
+          pending_access.push_back(a);
+        end else begin
+          if (!mod_resp_drop) mod_drop_count--;
+          mod_log.push_back(a);
+        end
       end
       OpStopDone, OpFlushDone: begin
         tb_check(m.src == NodeOrder && m.dst == port, $sformatf(

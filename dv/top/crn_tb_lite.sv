@@ -29,6 +29,8 @@ module crn_tb_lite (
     serving++;
   endfunction
 
+  `include "crn_tb_lite_pipe.svh"
+
   task automatic write(input logic [31:0] addr, input logic [31:0] data, output logic [1:0] resp,
                        input logic [3:0] strb = 4'hf);
     int aw_delay = $urandom_range(skew_max);
@@ -36,6 +38,13 @@ module crn_tb_lite (
     bit aw_done = 0;
     bit w_done = 0;
     longint unsigned start;
+    if (pipe_on) begin
+      int id = pipe_post(1, addr, data, strb);
+      pipe_wait(id);
+      resp = pipe[id].resp;
+      last_latency = pipe[id].answered - pipe[id].offered;
+      return;
+    end
     lock();
     req_o.aw_addr <= addr;
     req_o.aw_prot <= '0;
@@ -69,6 +78,14 @@ module crn_tb_lite (
 
   task automatic read(input logic [31:0] addr, output logic [31:0] data, output logic [1:0] resp);
     longint unsigned accepted = 0;
+    if (pipe_on) begin
+      int id = pipe_post(0, addr);
+      pipe_wait(id);
+      data = pipe[id].rdata;
+      resp = pipe[id].resp;
+      last_latency = pipe[id].answered - pipe[id].taken;
+      return;
+    end
     lock();
     req_o.ar_addr  <= addr;
     req_o.ar_prot  <= '0;

@@ -458,19 +458,8 @@ task automatic wait_all_done(int mask, bit flush, longint unsigned timeout);
            "streams %b of %b completed within %0d cycles", seen, mask, timeout));
 endtask
 
-// host register traffic: module register accesses back to back through the register port
-bit host_traffic_stop = 0;
+// module register accesses of the host, kept at its bucket cap in stream_eight_flush
 int host_accesses = 0;
-
-task automatic host_register_traffic();
-  longint unsigned latency;
-  longint unsigned module_time;
-  while (!host_traffic_stop) begin
-    module_access($urandom_range(A - 1), $urandom_range(1), $urandom_range(1023), $urandom, latency,
-                  module_time);
-    host_accesses++;
-  end
-endtask
 
 // stall windows seen on every memory port, counted at their first cycle
 int stalls_applied = 0;
@@ -513,6 +502,7 @@ task automatic test_stream_eight(bit flushes = 0);
   longint unsigned checked;
   int flushes_total;
   longint unsigned engine_events[P];
+  longint unsigned cap_from;
   void'($value$plusargs("run=%d", run));
   set_max_cycles(run + 60000);
   if (flushes) pe_live();
@@ -549,10 +539,10 @@ task automatic test_stream_eight(bit flushes = 0);
   end
   start_event_drain();
   if (flushes) begin
-    host_traffic_stop = 0;
-    stall_count_stop  = 0;
+    host_cap_stop = 0;
+    stall_count_stop = 0;
     fork
-      host_register_traffic();
+      host_control_at_cap();
       count_stalls();
     join_none
   end
@@ -562,8 +552,10 @@ task automatic test_stream_eight(bit flushes = 0);
     busy0[m]  = mem_h[m].circuit_beats + mem_h[m].requester_write_beats + mem_h[m].read_beats;
     stall0[m] = mem_h[m].stall_cycles;
   end
+  cap_from = cycle;
   repeat (run - warm) @(posedge clk);
   if (flushes) begin
+    host_cap_rate(cap_from, cycle);
     // every port moved a beat in nearly every cycle it was not stalled
     for (int m = 0; m < M; m++) begin
       longint unsigned busy = mem_h[m].circuit_beats + mem_h[m].requester_write_beats +
@@ -592,7 +584,8 @@ task automatic test_stream_eight(bit flushes = 0);
       "stream_eight: %0d circuit beats written, %0d stall cycles on port 0, largest module backlog %0d (make test)",
       circuit0, mem_h[0].stall_cycles, acq_h[0].max_backlog);
   stop_requesters();
-  host_traffic_stop = 1;
+  host_cap_stop = 1;
+  while (host_cap_running) @(posedge clk);
   if (flushes) begin
     // paced classes sent per module against one token every 20 cycles
     for (int s = 0; s < A; s++) begin
@@ -1124,6 +1117,7 @@ endtask
 task automatic test_modreg();
   longint unsigned worst_idle = 0;
   longint unsigned worst_load = 0;
+  longint unsigned worst_queued = 0;
   set_max_cycles(120000);
   reset_dut();
   wait_link_credits();
@@ -1145,6 +1139,7 @@ task automatic test_modreg();
   start_event_drain();
   repeat (500) @(posedge clk);
   modreg_round("loaded", 120, worst_load);
+  modreg_queued_round("queued", 60, worst_queued);
   for (int s = 0; s < A; s++) begin
     acq_h[s].event_left[0] = 0;
     acq_h[s].event_left[1] = 0;
@@ -1153,8 +1148,8 @@ task automatic test_modreg();
   stop_event_drain();
   host_events_drained = 1;
   $display(
-      "modreg: switch share of a module register access %0d cycles idle, %0d cycles under load, target 24 (make test)",
-      worst_idle, worst_load);
+      "modreg: switch share of a module register access %0d cycles idle, %0d cycles under load, %0d cycles under load with accesses queued behind it, target 24 (make test)",
+      worst_idle, worst_load, worst_queued);
   for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
 endtask
 

@@ -14,3 +14,4 @@ dv/model/crn_model.c
 dv/model/crn_model_regs.c
 dv/model/crn_model_pe.c
 dv/model/crn_model_contain.c
+dv/model/crn_model_host.c

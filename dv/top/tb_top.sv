@@ -282,6 +282,7 @@ module tb_top;
   `include "crn_tb_tests.svh"
   `include "crn_tb_tests_contain.svh"
   `include "crn_tb_tests_contain_more.svh"
+  `include "crn_tb_tests_host.svh"
   `include "crn_tb_tests_stats.svh"
   `include "crn_tb_tests_pe.svh"
 
@@ -303,6 +304,7 @@ module tb_top;
       bit known;
       run_contain(test_name, contain_test);
       if (!contain_test) run_contain_more(test_name, contain_test);
+      if (!contain_test) run_host_test(test_name, contain_test);
       if (!contain_test) begin
         if (is_stats_test(test_name)) run_stats_test(test_name);
         else begin
