@@ -38,14 +38,21 @@ module crn_tb_lite (
     bit aw_done = 0;
     bit w_done = 0;
     longint unsigned start;
+    bit locked = 0;
+    if (!pipe_on) begin
+      lock();
+      locked = 1;
+    end
+    // the pipelined manager may have taken the port while this access waited for it
     if (pipe_on) begin
-      int id = pipe_post(1, addr, data, strb);
+      int id;
+      if (locked) unlock();
+      id = pipe_post(1, addr, data, strb);
       pipe_wait(id);
       resp = pipe[id].resp;
       last_latency = pipe[id].answered - pipe[id].offered;
       return;
     end
-    lock();
     req_o.aw_addr <= addr;
     req_o.aw_prot <= '0;
     req_o.w_data  <= data;
@@ -78,15 +85,21 @@ module crn_tb_lite (
 
   task automatic read(input logic [31:0] addr, output logic [31:0] data, output logic [1:0] resp);
     longint unsigned accepted = 0;
+    bit locked = 0;
+    if (!pipe_on) begin
+      lock();
+      locked = 1;
+    end
     if (pipe_on) begin
-      int id = pipe_post(0, addr);
+      int id;
+      if (locked) unlock();
+      id = pipe_post(0, addr);
       pipe_wait(id);
       data = pipe[id].rdata;
       resp = pipe[id].resp;
       last_latency = pipe[id].answered - pipe[id].taken;
       return;
     end
-    lock();
     req_o.ar_addr  <= addr;
     req_o.ar_prot  <= '0;
     req_o.ar_valid <= 1'b1;

@@ -188,13 +188,16 @@ task automatic test_modreg_pipe();
   tb_check(module_time_of(k[1], host_log_from[q]) >= 0, "modreg_pipe: the fast module saw no request");
 
   // a switch register behind a module access: it takes effect at its own start, its response waits
+  // behind the module access on its channel
   acq_h[p].mod_time = 200;
   k[0] = host_post(p, 0, index);
   k[1] = u_lite.pipe_post(0, ra(RegId));
+  while (!u_lite.pipe[k[1]].done) @(posedge clk);
+  host_wait_all();
   k[2] = host_post(p, 1, (index + 2) % 1024, 32'h6666_0000);
   k[3] = u_lite.pipe_post(1, ra(RegIrqEnable), 32'h3);
   k[4] = u_lite.pipe_post(0, ra(RegIrqEnable), '0, 4'hf, k[3]);
-  while (!(u_lite.pipe[k[1]].done && u_lite.pipe[k[3]].done && u_lite.pipe[k[4]].done)) @(posedge clk);
+  while (!(u_lite.pipe[k[3]].done && u_lite.pipe[k[4]].done)) @(posedge clk);
   host_wait_all();
   tb_check(u_lite.pipe[k[1]].rdata == 32'h4352_4e53 && u_lite.pipe[k[1]].resp == RespOkay, $sformatf(
            "modreg_pipe: ID read behind a module read gave %h response %0d", u_lite.pipe[k[1]].rdata,
@@ -205,8 +208,9 @@ task automatic test_modreg_pipe();
            "modreg_pipe: the IRQ_ENABLE write was answered before the older module write");
   tb_check(u_lite.pipe[k[4]].rdata[2:0] == 3'h3 && u_lite.pipe[k[4]].answered < u_lite.pipe[k[3]].answered,
            $sformatf(
-           "modreg_pipe: IRQ_ENABLE read %h in cycle %0d, its write behind a module write answered in cycle %0d",
-           u_lite.pipe[k[4]].rdata, u_lite.pipe[k[4]].answered, u_lite.pipe[k[3]].answered));
+           "modreg_pipe: IRQ_ENABLE read %h in cycle %0d, its write (taken in cycle %0d, started by cycle %0d) behind a module write (taken in cycle %0d) answered in cycle %0d",
+           u_lite.pipe[k[4]].rdata, u_lite.pipe[k[4]].answered, u_lite.pipe[k[3]].taken,
+           u_lite.pipe[k[3]].started_by, host_taken(k[2]), u_lite.pipe[k[3]].answered));
   reg_write(ra(RegIrqEnable), 32'h1);
 
   // a module contained with accesses outstanding, and one to another module between them
@@ -320,6 +324,10 @@ endfunction
 
 // switch share of a module read with accesses queued behind it, under the load of the caller
 task automatic modreg_queued_round(string label, int rounds, ref longint unsigned worst);
+  // the host event drain reads back to back, so it pauses and no switch register read waits ahead
+  bit drain_was_on = !drain_stop;
+  drain_stop = 1;
+  repeat (200) @(posedge clk);
   host_begin();
   for (int r = 0; r < rounds; r++) begin
     int p = $urandom_range(A - 1);
@@ -348,6 +356,7 @@ task automatic modreg_queued_round(string label, int rounds, ref longint unsigne
     if (module_time >= 0 && latency - longint'(module_time) > worst) worst = latency - longint'(module_time);
   end
   host_end();
+  if (drain_was_on) start_event_drain();
 endtask
 
 // the broken side of a containment stays silent for the whole sequence, and the next port's
@@ -469,10 +478,17 @@ task automatic test_contain_silent();
     stall_from = cycle + 2;
     mem_h[m].add_stall(stall_from, 30000);
     for (int s = 0; s < A; s++) if (rings[s].port == m) crn_model_allow_gaps(s, 1);
-    for (int k = 0; k < 8; k++)
-      axi_h[0].push_cmd(0, k, region_of(0) + 64'h60_0000 + 64'h4000 * longint'(k) + 64'h1000 * longint'(m), 15,
-                        6, BurstIncr);
+    // more reads than the port's request queue holds, so that some wait for its scheduler
+    for (int k = 0; k < 20; k++)
+      axi_h[0].push_cmd(0, k % 16, region_of(0) + 64'h60_0000 + 64'h4000 * longint'(k) + 64'h1000 * longint'(m),
+                        15, 6, BurstIncr);
     repeat (300) @(posedge clk);
+    begin
+      int open_m = 0;
+      foreach (axi_h[0].rd_out[i]) if (((axi_h[0].rd_out[i].addr >> 12) & 3) == m) open_m++;
+      $display("contain_silent: memory port %0d stalled %0d, AR shown %0d, %0d reads outstanding there; host reads open to it %0d",
+               m, mem_h[m].stalled(), mem_req[m].ar_valid, mem_h[m].reads_outstanding, open_m);
+    end
     contain_break_axi(0, at);
     // the host is taken in the cycle its fence rises, the sequencer being free
     taken = at + 2;
