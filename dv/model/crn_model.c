@@ -349,6 +349,23 @@ void crn_model_barrier(int s, int flush, int source, int tag) {
   add_barrier(st, flush, source, tag, st->seq);
 }
 
+/* a register stop or flush that never becomes a barrier of its own, refused by the register port or merged
+   into one of its kind still waiting to be placed: the newest register barrier of that kind with no
+   completion is taken out */
+int crn_model_barrier_void(int s, int flush) {
+  stream_t *st = &streams[s];
+  for (int i = st->bar_count - 1; i >= 0; i--) {
+    barrier_t *b = &st->bars[i];
+    if (b->source == BarRegister && b->flush == flush && !b->done_msg && !b->done_reg) {
+      b->done_msg = 1;
+      b->done_reg = 1;
+      return 0;
+    }
+  }
+  return fail("stream %d: a register %s refused or merged with no register %s left open", s, flush ? "flush" : "stop",
+              flush ? "flush" : "stop");
+}
+
 void crn_model_trigger(int n, long long ts) {
   if (n >= 0 && n < 4096) {
     trig_hist[n] = (uint64_t)ts;

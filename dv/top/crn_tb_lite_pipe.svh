@@ -66,8 +66,10 @@ endfunction
 // the port passes from one access at a time to the pipelined manager and back
 task automatic pipe_start();
   lock();
-  pipe_on = 1;
+  // a handshake of the access before belongs to it, not to the pipelined manager
   req_o <= '0;
+  @(posedge clk_i);
+  pipe_on = 1;
   unlock();
 endtask
 

@@ -24,6 +24,10 @@ import "DPI-C" function int crn_host_arrival(
 );
 import "DPI-C" function int crn_host_final();
 import "DPI-C" function string crn_host_error();
+import "DPI-C" function int crn_model_barrier_void(
+  input int s,
+  input int flush
+);
 
 typedef struct {
   int pipe_id;
@@ -524,12 +528,109 @@ task automatic test_contain_silent();
   contain_verify();
 endtask
 
+// register completions (tag 0) of stop (0) or flush (1) that a module received from log entry `from`
+function automatic int register_completions(int s, bit flush, int from);
+  int n = 0;
+  for (int i = from; i < acq_h[s].rx_log.size(); i++) begin
+    crn_ctl_msg_t m = acq_h[s].rx_log[i].msg;
+    if (m.opcode == (flush ? OpFlushDone : OpStopDone) && m.tag == 0) n++;
+  end
+  return n;
+endfunction
+
+// CONTROL writes with stop and flush back to back while the module places flushes of its own, so that
+// a register flush meets one still waiting to be placed and gives its slot back
+task automatic test_reg_barrier_merge();
+  int s = $urandom_range(A - 1);
+  int rx_from;
+  int pulses[2] = '{0, 0};
+  int merged[2];
+  int refused = 0;
+  int attempts = 0;
+  longint unsigned start;
+  set_max_cycles(100000);
+  reset_dut();
+  wait_link_credits();
+  stream_config(s, s / 2, 64'h0200_0000, 64 * 1024, 0);
+  stream_arm(s);
+  stream_start(s, 640);
+  wait_bulk_sent(s, 640);
+  while (acq_h[s].in_pkt) @(posedge clk);
+  repeat (200) @(posedge clk);
+  // the module's bucket gives a token every cycle, so its barrier credits come back at once
+  reg_write(32'(crn_setting_addr(4 + s)), 32'h0000_0f01);
+  rx_from = acq_h[s].rx_log.size();
+  u_lite.pipe_start();
+  acq_h[s].flush_left = 1 << 30;
+  start = cycle;
+  while (cycle - start < 12000) begin
+    int w[2];
+    logic [31:0] kinds[3] = '{32'h2, 32'h4, 32'h6};
+    logic [31:0] bits[2];
+    // mostly a stop or a flush twice, the second taking the slot that the first left free
+    bits[0] = kinds[$urandom_range(2)];
+    bits[1] = $urandom_range(3) == 0 ? kinds[$urandom_range(1)] : (bits[0] == 32'h6 ? 32'h4 : bits[0]);
+    for (int i = 0; i < 2; i++) begin
+      w[i] = u_lite.pipe_post(1, stream_reg(RegStrControl, s), bits[i]);
+      if (bits[i][1]) crn_model_barrier(s, 0, BarSrcRegister, 0);
+      if (bits[i][2]) crn_model_barrier(s, 1, BarSrcRegister, 0);
+    end
+    attempts++;
+    for (int i = 0; i < 2; i++) begin
+      u_lite.pipe_wait(w[i]);
+      if (u_lite.pipe[w[i]].resp == RespOkay) begin
+        pulses[0] += bits[i][1];
+        pulses[1] += bits[i][2];
+      end else begin
+        refused++;
+        tb_check(u_lite.pipe[w[i]].resp == RespSlverr, $sformatf(
+                 "reg_barrier_merge: CONTROL write response %0d", u_lite.pipe[w[i]].resp));
+        if (bits[i][1] && crn_model_barrier_void(s, 0) != 0) tb_fail(crn_model_error());
+        if (bits[i][2] && crn_model_barrier_void(s, 1) != 0) tb_fail(crn_model_error());
+      end
+    end
+    repeat ($urandom_range(4)) @(posedge clk);
+  end
+  acq_h[s].flush_left = 0;
+  u_lite.pipe_stop();
+  repeat (1000) @(posedge clk);
+
+  // pulses that left no completion of their own were merged
+  for (int k = 0; k < 2; k++) begin
+    int done = register_completions(s, k, rx_from);
+    merged[k] = pulses[k] - done;
+    tb_check(merged[k] >= 0, $sformatf(
+             "reg_barrier_merge: %0d register %s completions for %0d accepted pulses", done,
+             k ? "flush" : "stop", pulses[k]));
+    for (int n = 0; n < merged[k]; n++) if (crn_model_barrier_void(s, k) != 0) tb_fail(crn_model_error());
+  end
+  $display(
+      "reg_barrier_merge: stream %0d, %0d pairs of CONTROL writes, %0d refused, %0d stop and %0d flush pulses, %0d stops and %0d flushes merged, %0d module flushes",
+      s, attempts, refused, pulses[0], pulses[1], merged[0], merged[1], flushes_done(s) - register_completions(s, 1, 0));
+  tb_check(merged[0] + merged[1] > 0, $sformatf(
+           "reg_barrier_merge: no register stop or flush met one of its kind waiting to be placed in %0d attempts",
+           attempts));
+
+  // both slots free again: a stop and a flush in one write are taken, twice
+  for (int k = 0; k < 2; k++) begin
+    int from = acq_h[s].rx_log.size();
+    longint unsigned asked = cycle;
+    crn_model_barrier(s, 0, BarSrcRegister, 0);
+    crn_model_barrier(s, 1, BarSrcRegister, 0);
+    reg_write(stream_reg(RegStrControl, s), 32'h6);
+    while (register_completions(s, 1, from) + register_completions(s, 0, from) < 2 && cycle - asked < 2000)
+      @(posedge clk);
+  end
+  reg_write(32'(crn_setting_addr(4 + s)), 32'h0000_0414);
+endtask
+
 // dispatch
 task automatic run_host_test(string name, output bit found);
   found = 1;
   case (name)
     "modreg_pipe": test_modreg_pipe();
     "contain_silent": test_contain_silent();
+    "reg_barrier_merge": test_reg_barrier_merge();
     default: found = 0;
   endcase
 endtask
