@@ -62,8 +62,12 @@ AXI4 manager               3      Host, pe0 and pe1. Random INCR, WRAP and FIXED
                                   model once the break cycles are known, and a write that does not
                                   end with OKAY leaves its lines unknown. The engines reset on their
                                   bits of ``port_rst_no``.
-register manager           1      AXI4-Lite accesses one at a time, with offsets taken from the
-                                  software header through the C side, so the header is tested.
+register manager           1      AXI4-Lite accesses one at a time, or several outstanding on each
+                                  channel with the responses taken in order per channel, with
+                                  offsets taken from the software header through the C side, so the
+                                  header is tested. An access can be held back until an older one
+                                  has started, which the manager sees when the older one's channel
+                                  is ready again.
 trigger source             1      Timestamped trigger events, single or in runs.
 processing engine          2      Receive queues of 16 entries per lane, whose credits are advertised
                                   after reset and returned per freed entry after a random delay.
@@ -153,7 +157,10 @@ checks them as above. A copy moved to the other engine or disabled is followed i
 engine's first flit or gap event must name a segment start at or after the commit, the old engine
 may still send the segments begun before the hand-over and no later beat, and each engine's part
 is checked as a copy of its own. Every top-level test ends with these checks for every copy. Module events to an engine are matched in order per module with what each
-module sent on that class. Where a test expects a copy to be whole, it also requires no gap
+module sent on that class. When an engine is contained, the test tells the model at its fence, and
+the copies to it are torn down. A packet open at the fence ends without a flit, the beats not
+delivered are lost without a gap event, and a later flit or gap event of the stream on that engine
+is an error until software commits the copy again. Where a test expects a copy to be whole, it also requires no gap
 event and no undelivered beat.
 
 Containment model
@@ -166,7 +173,10 @@ it. The logged time of a timeout is checked against that window and then places 
 breaks the model derives the fence of each port (from the second cycle after the break), and it
 checks every clear that the switch shows on ``port_clear`` and ``port_rst_no``: that it serves a
 break, starts after the fence, lasts the containment reset length, overlaps no other clear, and
-takes the waiting ports in turn after the port served last. A port disabled through
+takes the waiting ports in turn after the port served last. A port can be contained several times
+in a test. A requester burst is then checked against the first sequence of its port, or of a
+memory port it used, whose fence came before the burst ended and whose clear ended after the
+burst was accepted. A port disabled through
 ``PORT_ENABLE`` has no break and no entry, and its clear must last until the sequencer takes it
 again after its enable rose, and the reset length more.
 
@@ -205,6 +215,35 @@ by each write when its response returns, with the address map of the specificati
 (``local = {global[39:14], global[11:0]}``, port ``global[13:12]``). Ring lines hold what the model
 predicted for them. Lines of dropped segments are not checked on readback, and the readback
 reports how many it skipped.
+
+Module register accesses
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fourth part of the model (``dv/model/crn_model_host.c``) predicts the outcome of module register
+accesses that are outstanding together, from "Module register access" in "Control network". The
+tests register each access in the order in which it starts. Accesses on one channel start in the
+order of their address handshakes, and an access to a register that has an access of the other
+kind outstanding is held back until that one has started.
+
+===========================================  ===============================================================
+Case                                         Prediction
+===========================================  ===============================================================
+access ended by its response                 OKAY. A read returns the value of the last write to its register
+                                             that started before it, or the module's value when none did
+access whose response the module drops       SLVERR with data 0, the timeout logged in its window and the
+                                             module contained
+access to a module that is fenced before     SLVERR with data 0, sent or not
+its response, or that starts in the fence
+access that may end either way               its response, or SLVERR with data 0
+write that did not end with its response     may or may not have reached the module, so a later read of its
+                                             register may return either value
+===========================================  ===============================================================
+
+At the end every request that each module received is matched, in arrival order, with the accesses
+to that module. A request may not overtake an access of its own channel, or an access of the other
+channel to the same register, that ended with its response. Every access that ended with its
+response must have reached its module. The manager takes the responses of a channel in the order
+of its handshakes, so a response out of order shows as a wrong response or wrong data.
 
 Statistics
 ----------
@@ -322,12 +361,14 @@ stream_eight          All eight streams at 96 Gb/s, two circuits of 27 slots per
 stream_eight_flush    The stream target. The same streams, with the host and both engines     target: no lost beat at 96 Gb/s
                       keeping 32 reads and 32 writes outstanding over every port, every       with saturating arbitrated
                       module sending flushes and events to the host and to both engines at    traffic, control at its cap and
-                      its token-bucket cap, and module register accesses from the host back   1 us stalls
-                      to back. Each memory port must move at least 0.95 read and write beats
-                      per unstalled cycle, and each module must send its flushes and events
-                      at no less than 0.95 of one per 20 cycles. The register port serves
-                      one access at a time, so the host reaches one module access in about
-                      26 cycles, below the one in 20 of its bucket. Every written beat is
+                      its token-bucket cap, and the host keeping six module register          1 us stalls
+                      accesses outstanding, each checked by the model. Each memory port must
+                      move at least 0.95 read and write beats per unstalled cycle, and each
+                      module must send its flushes and events at no less than 0.95 of one
+                      per 20 cycles. The host's requests that reach the modules over the
+                      measured window must number at least the tokens its bucket adds in
+                      the window less one, and at most those tokens plus the bucket depth
+                      and one, and their rate is printed. Every written beat is
                       checked by the model, every flush must complete without error, every
                       event sent to an engine must reach it in order per module, and the
                       module backlog stays under 64 beats. Prints the beats checked, the
@@ -352,7 +393,7 @@ flush_backup          One stream at 96 Gb/s whose module sends flushes at its to
                       overflow of the barrier class and contains the port, and the open
                       flushes and the containment stop complete with an error in
                       ``STREAM_DONE`` and send no message.
-withheld_completions  Modules 0 and 1 send flushes at their cap on two ports while module 0  completion messages
+withheld_completions  Modules 0 and 1 send flushes at their cap on two ports while module 0   completion messages
                       withholds its control-link credits. Stream 1's flushes all complete
                       and stream 0 keeps its ordering slots full, then its completions
                       follow once the credits return.
@@ -382,6 +423,26 @@ tags                  Host and pe0 each hold 32 reads at a slow memory, then pe1
 modreg                Module register reads and writes on every port, idle and under full     target: 24 cycles plus module
                       bulk load with every module sending events at its cap and pe0           time; R2
                       withholding credits. The switch's share of each access is checked.
+                      Under the same load, 60 reads are measured with 3 to 6 accesses to
+                      random modules queued behind each, started after it, and the host
+                      event drain paused so that no switch register read waits ahead.
+modreg_pipe           Module accesses outstanding together on both channels, each checked     accesses that meet on one
+                      by the model: writes and reads of one register (two writes leave the    register or resource
+                      second value), a slow and a fast module (responses in start order), a
+                      switch register read behind a module read and a switch register write
+                      behind a module write (the write takes effect at its start, a read of
+                      it on the other channel returns first, its response waits), three
+                      accesses to a module that is contained (SLVERR with data 0, the
+                      oldest answered within two cycles of the fence) with one to another
+                      module between them, one started in the fence, and a module that
+                      drops the response of one of two outstanding accesses (the timeout
+                      logged in its window, the port contained, the other access OKAY).
+reg_barrier_merge     The module sends flushes with a token every cycle while the host        register barrier slot return
+                      writes ``CONTROL`` in pairs back to back (stop, flush, or both, then
+                      mostly the same kind again). A pulse accepted with OKAY that leaves no
+                      completion of its own was merged, and at least one merge must occur.
+                      Afterwards a write asking for a stop and a flush together must be
+                      taken twice, so both slots came back.
 modreg_events_full    Every module sends host events until the host event store holds its     second design review S2
                       depth and every module's host events wait for credit. Reads and writes
                       of registers of every module then each take at most 24 switch cycles
@@ -606,6 +667,32 @@ contain_port_enable        An acquisition port and pe1 disabled through ``PORT_E
 contain_barrier_wait       A flush waiting behind a memory stall when its acquisition link      a break while a barrier
                            breaks (flush and stop end with an error), then a flush waiting on   waits
                            a stalled memory port when that port breaks.
+contain_pe_copy            An engine breaks an AXI4 rule while two streams are copied to it     engine containment with a
+                           and one of its packets is on the link. Its link sends no flit in     live copy
+                           the fence and no abort flit, its copies are torn down without gap
+                           events, a commit of a copy to it in the fence is refused with
+                           ``RejBusy``, it gets one ``OpPortUp`` after its clear, no copy
+                           reaches it after the bring-up until one is committed again, and
+                           that copy then arrives. The other engine's copies arrive whole.
+contain_acq_copy           The acquisition port of a copied stream breaks while a packet of     gap events and abort flits
+                           the stream is on its engine's link. The packet ends with an abort    of a contained stream
+                           flit, the tail of the copy is covered by a gap event, and the other
+                           copies arrive whole.
+contain_repeat             The host is contained twice, an acquisition port twice with its      repeated containment
+                           stream committed and armed again in between, and a second
+                           acquisition port breaks during the first one's second sequence and
+                           is cleared after it. Each port gets one clear and one ``OpPortUp``
+                           per break.
+contain_silent             The broken side stays silent for the whole sequence: a module that   bounded quiet waits
+                           never answers an open register read with ``MOD_TIMEOUT`` at 0 (the
+                           read ends with SLVERR at the fence), an engine that returns no
+                           credit with a copy on its link, and a memory port that takes no
+                           request with ``MEM_TIMEOUT`` at 0 while the host has 20 reads for
+                           it. After each, another acquisition port breaks and must be served.
+                           Behind the silent memory the host is not cleared, and the other
+                           port's clear starts after the host's wait of 4,096 cycles expired
+                           and within 1,500 cycles of it. The host is cleared once the memory
+                           moves.
 =========================  ===================================================================  ============================
 
 Measured figures
@@ -932,7 +1019,7 @@ write buffer cells of a cleared requester kept        crn_xbar_queue  cell conse
 descriptors of a failed memory port not dropped       crn_acq_in      descriptor offered, assertion
 dropped beats offered on the write data path          crn_acq_in      write data beat never issued
 drop started at the fence, not at bridge quiet        crn_acq_in      issued count passes the bridge's issues
-drop started in the second fence cycle               crn_acq_in      descriptor hidden before bridge quiet
+drop started in the second fence cycle                crn_acq_in      descriptor hidden before bridge quiet
 memory failure while stopping not recorded            crn_acq_in      last address of the final record
 ====================================================  ==============  ========================================
 
@@ -940,14 +1027,11 @@ Not covered
 -----------
 
 The fence of a timeout is placed only once its entry is read from the log, so the monitor records
-what the port shows until then and checks it against the fence afterwards. The model follows one
-containment per port in a test. The containment reset length is programmed to 0 (acting as 1),
+what the port shows until then and checks it against the fence afterwards. The containment reset length is programmed to 0 (acting as 1),
 37, 48 and 200 in some tests and left at 64 in the others. The register test's writes to
 ``PORT_ENABLE`` are not followed by the model. The reference model does not follow the
 containment stop of a running stream, so contain_stream ends the module's flow before the fault
-and does not arm the stream again. No top-level test contains an engine that carries a processing
-copy, so the teardown of the processing copies is covered by the unit testbench of the circuit
-table only, and ``OpPortUp`` to an engine is not checked. The top-level tests of the processing
+and does not arm the stream again. The top-level tests of the processing
 egress do not check the scheduling rules cycle by cycle (bucket levels, the order of two
 contexts, which slots are open to control flits). They check the outcome at the engine and the
 rates. No test sends an engine a message of the ordering unit. The scheduling rules are checked by

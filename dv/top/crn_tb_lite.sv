@@ -39,6 +39,7 @@ module crn_tb_lite (
     bit w_done = 0;
     longint unsigned start;
     bit locked = 0;
+    while (pipe_closing) @(posedge clk_i);
     if (!pipe_on) begin
       lock();
       locked = 1;
@@ -86,6 +87,7 @@ module crn_tb_lite (
   task automatic read(input logic [31:0] addr, output logic [31:0] data, output logic [1:0] resp);
     longint unsigned accepted = 0;
     bit locked = 0;
+    while (pipe_closing) @(posedge clk_i);
     if (!pipe_on) begin
       lock();
       locked = 1;

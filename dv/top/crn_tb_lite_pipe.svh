@@ -16,6 +16,7 @@ typedef struct {
 } pipe_access_t;
 
 bit pipe_on = 0;
+bit pipe_closing = 0;
 int pipe_r_ready_pct = 100;
 int pipe_b_ready_pct = 100;
 pipe_access_t pipe[$];
@@ -74,11 +75,14 @@ task automatic pipe_start();
 endtask
 
 task automatic pipe_stop();
+  // accesses asked for from now on wait for the port to pass back
+  pipe_closing = 1;
   do begin
     while (!pipe_idle()) @(posedge clk_i);
     @(posedge clk_i);
   end while (!pipe_idle());
   pipe_on = 0;
+  pipe_closing = 0;
 endtask
 
 function automatic bit pipe_may_offer(int id);
