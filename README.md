@@ -94,10 +94,8 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 
 | Issue | Reason |
 | --- | --- |
-| Host control below its cap in the stream target | The register port serves one access at a time, so the host reaches one module register access in about 26 cycles in stream_eight_flush, below the one in 20 that its token bucket allows. |
-| Engine containment with a live copy is tested per unit only | No top-level test contains an engine while a stream is copied to it. The teardown of the copies is checked by the unit tests of the circuit table and the processing egress. |
-| The containment model follows one containment per port in a test | The top-level reference model of containment does not follow a second containment of the same port, so no top-level test breaks one port twice. |
-| One register barrier slot return is untested | A register stop or flush that merges with a waiting barrier of its kind gives its slot back, and no test reaches that merge. |
+| Several module register accesses outstanding are not built | The register port serves one access at a time. stream_eight_flush, modreg, modreg_pipe and reg_barrier_merge expect it to hold one module access per module tag and answer in order, so the host reaches its control cap. |
+| An engine's link sends a flit in the first cycle of its fence | contain_pe_copy sees a bulk flit on the fenced engine's link two cycles after the break, the cycle in which the fence rises. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
