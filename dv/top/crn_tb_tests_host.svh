@@ -307,6 +307,7 @@ endtask
 
 // requests that reached the modules from cycle w0 to w1, against one per bucket interval
 function automatic void host_cap_rate(longint unsigned w0, longint unsigned w1);
+  // the host bucket at its reset value, which the test leaves alone
   logic [31:0] bucket = 32'h0000_0414;
   int interval = bucket[7:0] == 0 ? 1 : int'(bucket[7:0]);
   int depth = bucket[11:8] == 0 ? 1 : int'(bucket[11:8]);
