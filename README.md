@@ -94,7 +94,8 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 
 | Issue | Reason |
 | --- | --- |
-| Several module register accesses outstanding are not built | The register port serves one access at a time. stream_eight_flush, modreg, modreg_pipe and reg_barrier_merge expect it to hold one module access per module tag and answer in order, so the host reaches its control cap. |
+| Several module register accesses outstanding are not built | The register port serves one access at a time. stream_eight_flush, modreg and modreg_pipe expect it to hold one module access per module tag and answer in order, so the host reaches its control cap. |
+| The quiet wait of the containment sequencer is not bounded | contain_silent breaks a port while the host's containment waits for a memory port that takes no request, and the sequencer never serves that port. |
 | An engine's link sends a flit in the first cycle of its fence | contain_pe_copy sees a bulk flit on the fenced engine's link two cycles after the break, the cycle in which the fence rises. |
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
