@@ -1041,13 +1041,13 @@ read by polling, so it is checked against the acknowledged writes at the time of
 only the completion message to the module is checked at the cycle it arrives.
 
 A register stop or flush that merges into a waiting one of its kind is not visible at the ports.
-reg_barrier_merge counts a merge for every pulse accepted with OKAY that leaves no completion of
-its own, so it cannot tell a merge from a pulse that the stream lost, and only the two writes at
-its end show that the slots came back. Merges are rare in its traffic, and the test fails when a run
-reaches none. The quiet limit of the sequencer is tested behind a silent
-memory port for the host only, not for an engine or a held port, and the late response of a module
-to an access that timed out is never sent, since the module model drops it for good. The tests of
-several outstanding module accesses run at the full size (four module tags) only.
+reg_barrier_merge counts a merge for every pulse accepted with OKAY that leaves no completion of its
+own, so it cannot tell a merge from a pulse that the stream lost, and only the two writes at its end
+show that the slots came back. Merges are rare in its traffic, and the test fails when a run reaches
+none. The quiet limit of the sequencer is tested behind a silent memory port for the host only, not
+for an engine or a held port, and the late response of a module to an access that timed out is never
+sent, since the module model drops it for good. The tests of several outstanding module accesses run
+at the full size (four module tags) only.
 
 The unit testbenches of ``crn_circuit``, ``crn_ctl_net``, ``crn_fifo``, ``crn_order`` and
 ``crn_ram_1r1w`` take their own seed from ``+seed=N`` and otherwise use 1. The test runner passes
