@@ -118,7 +118,7 @@ always @(posedge clk_i) begin
       if (pipe_rd_wait.size() == 0) begin
         tb_fail("register R response with no read outstanding");
       end else begin
-        int id = pipe_rd_wait.pop_front();
+        automatic int id = pipe_rd_wait.pop_front();
         pipe[id].rdata = rsp_i.r_data;
         pipe[id].resp = rsp_i.r_resp;
         pipe[id].answered = cycle;
@@ -131,7 +131,7 @@ always @(posedge clk_i) begin
       if (pipe_wr_wait.size() == 0) begin
         tb_fail("register B response with no write outstanding");
       end else begin
-        int id = pipe_wr_wait.pop_front();
+        automatic int id = pipe_wr_wait.pop_front();
         pipe[id].resp = rsp_i.b_resp;
         pipe[id].answered = cycle;
         if (pipe[id].started_by == 0) pipe[id].started_by = cycle;

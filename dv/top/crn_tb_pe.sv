@@ -46,7 +46,7 @@ module crn_tb_pe #(
     end else begin
       crn_pe_credit_t credit;
       if (valid_i && side_i.ctl) begin
-        crn_ctl_msg_t m = data_i[63:0];
+        automatic crn_ctl_msg_t m = data_i[63:0];
         position = pe_h[Port].in_pkt ? pe_h[Port].pkt_beats : -1;
         kind = m.opcode == OpGapEvent;
         link_cg.sample();

@@ -285,9 +285,6 @@ task automatic test_modreg_pipe();
 endtask
 
 // host accesses in a loop, keeping `depth` outstanding, until host_cap_stop
-bit host_cap_stop = 0;
-bit host_cap_running = 0;
-
 task automatic host_control_at_cap(int depth = 6);
   host_cap_running = 1;
   host_begin();

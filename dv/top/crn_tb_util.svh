@@ -1,3 +1,7 @@
+// host loop at its cap
+bit host_cap_stop = 0;
+bit host_cap_running = 0;
+
 typedef struct {
   bit used;
   int port;
