@@ -174,6 +174,8 @@ module crn_order #(
   logic [Streams-1:0][SeqBits-1:0] arm_start;
   logic [Streams-1:0] merge_keep;
   logic [Streams-1:0] merge_lower;
+  logic [Slots-1:0] error_stale;
+  logic [Slots-1:0] error_load;
 
   assign error_new = slot_valid_q & slot_error_q;
 
@@ -198,6 +200,16 @@ module crn_order #(
     end
   end
 
+  // A held error of an earlier acquisition gives way to a new one, which would be lost otherwise
+  // while the merge serves another slot of the stream.
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      error_stale[slot] = error_seq_q[slot] < arm_start[error_stream_q[slot]];
+      error_load[slot] = error_new[slot] &&
+          (!error_pending_q[slot] || error_take[slot] || error_stale[slot]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_pending_q <= '0;
@@ -208,7 +220,7 @@ module crn_order #(
       arm_seq_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (error_new[slot] && (!error_pending_q[slot] || error_take[slot])) begin
+        if (error_load[slot]) begin
           error_pending_q[slot] <= 1'b1;
           error_stream_q[slot]  <= slot_stream_q[slot];
         end else if (error_take[slot]) begin
@@ -233,7 +245,7 @@ module crn_order #(
 
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (error_new[slot] && (!error_pending_q[slot] || error_take[slot])) begin
+      if (error_load[slot]) begin
         error_seq_q[slot] <= slot_oldest_q[slot];
       end
     end
@@ -458,7 +470,7 @@ module crn_order #(
     // a context answers in issue order, and a merge ends long before it could serve another stream
     error_slot_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        error_new[slot] && error_pending_q[slot] && !error_take[slot] |->
+        error_new[slot] && error_pending_q[slot] && !error_take[slot] && !error_stale[slot] |->
         (error_stream_q[slot] == slot_stream_q[slot]) &&
         (slot_oldest_q[slot] >= error_seq_q[slot]));
   end

@@ -910,6 +910,91 @@ module tb_crn_order;
     step(4);
   endtask
 
+  // Stream 1 is re-armed while two contexts each owe a write of the previous acquisition. Both
+  // answer SLVERR in the same cycle, and the second context answers a write of the new acquisition
+  // with SLVERR in the next cycle, while its first error still waits for the merge. The barrier
+  // that covers the new write must complete with an error.
+  task automatic directed_rearm_error_held();
+    int s = 1;
+    int first_slot = -1;
+    int second_slot = -1;
+    seq_t fresh;
+    ready_percent = 100;
+    @(negedge clk);
+
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_stream[slot] == s) begin
+        burst_start[slot].delete();
+        burst_due[slot].delete();
+        burst_error[slot].delete();
+        error_shown[slot] = 0;
+        slot_valid[slot] = 0;
+      end
+    end
+    home[s] = -1;
+    step(4);
+
+    // the first context is merged first, so the second is the one whose error waits
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (!slot_valid[slot] && first_slot < 0) first_slot = slot;
+      else if (!slot_valid[slot] && second_slot < 0) second_slot = slot;
+    end
+    if (first_slot < 0 || second_slot < 0) begin
+      fail("held re-arm error: no two free contexts");
+      return;
+    end
+
+    // previous acquisition, one write owed on each context
+    for (int k = 0; k < 2; k++) begin
+      int slot = (k == 0) ? first_slot : second_slot;
+      slot_valid[slot] = 1;
+      slot_stream[slot] = s;
+      slot_timeout[slot] = 0;
+      burst_start[slot].push_back(issued[s]);
+      burst_due[slot].push_back(cycle + 100000);
+      burst_error[slot].push_back(1);
+      accepted[s] += 4;
+      issued[s] += 4;
+    end
+    home[s] = second_slot;
+    step(4);
+
+    // armed, then a write of the new acquisition behind the owed one on the second context
+    arm[s] = 1;
+    step(1);
+    fresh = issued[s];
+    accepted[s] += 4;
+    burst_start[second_slot].push_back(fresh);
+    burst_due[second_slot].push_back(cycle + 100000);
+    burst_error[second_slot].push_back(1);
+    issued[s] += 4;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h24, covered: accepted[s], push_cycle: 0};
+    step(6);
+
+    // both owed writes fail together, then the new one on the second context
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    error_shown[first_slot] = 1;
+    error_shown[second_slot] = 1;
+    step(1);
+    take_error(first_slot);
+    take_error(second_slot);
+    error_shown[second_slot] = 1;
+    step(1);
+    take_error(second_slot);
+    step(30);
+    if (dir_done[s] != 1 || dir_error[s] != 1) begin
+      fail($sformatf("held re-arm error: %0d completions, %0d with error, after an error of write %0h",
+                     dir_done[s], dir_error[s], fresh));
+    end
+
+    home[s] = -1;
+    slot_valid[first_slot] = 0;
+    slot_valid[second_slot] = 0;
+    step(4);
+  endtask
+
   // Stream 1 moves to a second context while a write below its barrier is still owed on the
   // first. A write past the barrier gets an error response first, and the barrier must still
   // complete with success once the owed write is acknowledged.
@@ -1131,6 +1216,7 @@ module tb_crn_order;
     end
     directed_withheld_credits();
     directed_rearm_error();
+    directed_rearm_error_held();
     directed_later_error();
     contain_hooks();
 
