@@ -1,0 +1,15 @@
+rtl/crn_pkg.sv
+rtl/crn_fifo.sv
+rtl/crn_ram_1r1w.sv
+-v rtl/macro/fakeregfile_128x64.sv
+-v rtl/macro/fakeregfile_64x64.sv
+-v rtl/macro/fakeregfile_32x46.sv
+rtl/crn_order.sv
+rtl/crn_tracker_grant.sv
+rtl/crn_tracker_mod.sv
+rtl/crn_tracker.sv
+rtl/crn_req_br_rob.sv
+formal/order_flush/crn_order_flush_prop.sv
+formal/tracker_tags/crn_tracker_tags_prop.sv
+formal/req_br_rob/crn_req_br_rob_prop.sv
+dv/unit/crn_formal_props/tb_crn_formal_props.sv

@@ -1,0 +1,260 @@
+module tb_crn_formal_props;
+
+  localparam int Cycles = 40000;
+  localparam int Streams = 2;
+  localparam int OrderSlots = 2;
+  localparam int Reqs = 3;
+  localparam int Ports = 2;
+  // sequence bits of the ordering harness, and the cycles of one run from its reset
+  localparam int BeatBits = 8;
+  localparam int OrderRunCycles = 1500;
+
+  logic clk = 1'b0;
+  int unsigned seed;
+  int cycle;
+
+  always #5 clk = !clk;
+
+  // random inputs, drawn after every rising edge
+  logic [Streams-1:0] order_accept;
+  logic [Streams-1:0] order_bar_new;
+  logic [Streams-1:0] order_bar_flush;
+  logic [Streams-1:0][1:0] order_bar_source;
+  logic [Streams-1:0][5:0] order_bar_tag;
+  logic [Streams-1:0][BeatBits-1:0] order_bar_covered;
+  logic [Streams-1:0] order_arm;
+  logic [OrderSlots-1:0] order_slot_set;
+  logic [OrderSlots-1:0] order_slot_valid;
+  logic [OrderSlots-1:0] order_slot_stream;
+  logic [OrderSlots-1:0] order_form;
+  logic [OrderSlots-1:0] order_form_long;
+  logic [OrderSlots-1:0] order_ack;
+  logic [OrderSlots-1:0] order_ack_error;
+  logic order_msg_ready;
+  logic [Streams-1:0] order_msg_room;
+  logic [Streams-1:0] order_stream_fence;
+  logic [Streams-1:0] order_watch;
+
+  logic [Reqs-1:0] tags_req_new;
+  logic [Reqs-1:0] tags_req_write;
+  logic [Reqs-1:0][1:0] tags_req_port;
+  logic [Ports-1:0] tags_rd_valid;
+  logic [Ports-1:0][7:0] tags_rd_id;
+  logic [Ports-1:0] tags_rd_last;
+  logic [Ports-1:0][1:0] tags_rd_resp;
+  logic [Ports-1:0] tags_wr_valid;
+  logic [Ports-1:0][7:0] tags_wr_id;
+  logic [Ports-1:0][1:0] tags_wr_resp;
+  logic [Ports-1:0] tags_issue;
+  logic [Ports-1:0][5:0] tags_issue_tag;
+  logic [Ports-1:0][3:0] tags_issue_len;
+  logic [Ports-1:0] tags_issue_drop;
+  logic [Ports-1:0] tags_mem_step;
+  logic [Reqs-1:0] tags_req_step;
+
+  logic rob_alloc;
+  logic [1:0] rob_alloc_id;
+  logic [1:0] rob_alloc_port;
+  logic rob_alloc_long;
+  logic rob_alloc_last;
+  logic [1:0] rob_alloc_err;
+  logic rob_mark;
+  logic rob_mark_later;
+  logic [Ports-1:0] rob_beat;
+  logic [Ports-1:0][4:0] rob_beat_slot;
+  logic rob_r_ready;
+
+  crn_order_flush_prop #(
+      .Streams (Streams),
+      .BeatBits(BeatBits)
+  ) u_order (
+      .clk_i         (clk),
+      .accept_i      (order_accept),
+      .bar_new_i     (order_bar_new),
+      .bar_flush_i   (order_bar_flush),
+      .bar_source_i  (order_bar_source),
+      .bar_tag_i     (order_bar_tag),
+      .bar_covered_i (order_bar_covered),
+      .arm_i         (order_arm),
+      .slot_set_i    (order_slot_set),
+      .slot_valid_i  (order_slot_valid),
+      .slot_stream_i (order_slot_stream),
+      .form_i        (order_form),
+      .form_long_i   (order_form_long),
+      .ack_i         (order_ack),
+      .ack_error_i   (order_ack_error),
+      .msg_ready_i   (order_msg_ready),
+      .msg_room_i    (order_msg_room),
+      .stream_fence_i(order_stream_fence),
+      .watch_i       (order_watch)
+  );
+
+  crn_tracker_tags_prop #(
+      .Reqs(Reqs)
+  ) u_tags (
+      .clk_i       (clk),
+      .req_new_i   (tags_req_new),
+      .req_write_i (tags_req_write),
+      .req_port_i  (tags_req_port),
+      .rd_valid_i  (tags_rd_valid),
+      .rd_id_i     (tags_rd_id),
+      .rd_last_i   (tags_rd_last),
+      .rd_resp_i   (tags_rd_resp),
+      .wr_valid_i  (tags_wr_valid),
+      .wr_id_i     (tags_wr_id),
+      .wr_resp_i   (tags_wr_resp),
+      .issue_i     (tags_issue),
+      .issue_tag_i (tags_issue_tag),
+      .issue_len_i (tags_issue_len),
+      .issue_drop_i(tags_issue_drop),
+      .mem_step_i  (tags_mem_step),
+      .req_step_i  (tags_req_step)
+  );
+
+  crn_req_br_rob_prop u_rob (
+      .clk_i       (clk),
+      .alloc_i     (rob_alloc),
+      .alloc_id_i  (rob_alloc_id),
+      .alloc_port_i(rob_alloc_port),
+      .alloc_long_i(rob_alloc_long),
+      .alloc_last_i(rob_alloc_last),
+      .alloc_err_i (rob_alloc_err),
+      .mark_i      (rob_mark),
+      .mark_later_i(rob_mark_later),
+      .beat_i      (rob_beat),
+      .beat_slot_i (rob_beat_slot),
+      .r_ready_i   (rob_r_ready)
+  );
+
+  function automatic bit chance(int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  task automatic draw();
+    for (int s = 0; s < Streams; s++) begin
+      order_accept[s] = chance(20);
+      order_bar_new[s] = chance(20);
+      order_bar_flush[s] = chance(50);
+      order_bar_source[s] = 2'($urandom);
+      order_bar_tag[s] = 6'($urandom);
+      order_bar_covered[s] = u_order.accepted_q[s] - BeatBits'($urandom_range(0, 3));
+      order_arm[s] = chance(2);
+      order_msg_room[s] = chance(80);
+      order_stream_fence[s] = chance(2);
+      order_watch[s] = chance(30);
+    end
+    for (int slot = 0; slot < OrderSlots; slot++) begin
+      order_slot_set[slot] = chance(5);
+      order_slot_valid[slot] = chance(80);
+      order_slot_stream[slot] = 1'($urandom);
+      order_form[slot] = chance(40);
+      order_form_long[slot] = chance(50);
+      order_ack[slot] = chance(30);
+      order_ack_error[slot] = chance(15);
+    end
+    order_msg_ready = chance(80);
+
+    for (int r = 0; r < Reqs; r++) begin
+      tags_req_new[r]   = chance(40);
+      tags_req_write[r] = chance(50);
+      tags_req_port[r]  = 2'($urandom);
+      tags_req_step[r]  = chance(1);
+    end
+    for (int m = 0; m < Ports; m++) begin
+      tags_rd_valid[m] = chance(40);
+      tags_rd_id[m] = chance(90) ? 8'($urandom_range(0, 3)) : 8'($urandom);
+      tags_rd_last[m] = chance(50);
+      tags_rd_resp[m] = 2'($urandom);
+      tags_wr_valid[m] = chance(30);
+      tags_wr_id[m] = chance(90) ? 8'($urandom_range(0, 3)) : 8'($urandom);
+      tags_wr_resp[m] = 2'($urandom);
+      tags_issue[m] = chance(40);
+      tags_issue_tag[m] = 6'($urandom_range(0, 3));
+      tags_issue_len[m] = 4'($urandom_range(0, 3));
+      tags_issue_drop[m] = chance(5);
+      tags_mem_step[m] = chance(1);
+    end
+
+    rob_alloc = chance(30);
+    rob_alloc_id = 2'($urandom);
+    rob_alloc_port = 2'($urandom_range(0, Ports - 1));
+    rob_alloc_long = chance(50);
+    rob_alloc_last = chance(50);
+    rob_alloc_err = chance(10) ? 2'($urandom) : 2'b00;
+    rob_mark = chance(20);
+    rob_mark_later = chance(30);
+    for (int m = 0; m < Ports; m++) begin
+      rob_beat[m] = chance(60);
+      rob_beat_slot[m] = 5'($urandom_range(0, 3));
+    end
+    rob_r_ready = chance(70);
+  endtask
+
+  // the watched beat of each stream for the next run of the ordering harness
+  task automatic pick_order_beats();
+    for (int s = 0; s < Streams; s++) begin
+      u_order.watched_beat[s] = BeatBits'($urandom_range(0, 40));
+    end
+  endtask
+
+  // events that the harness checks, so that a run that checked nothing fails
+  int order_done;
+  int order_done_error;
+  int tags_freed;
+  int tags_write_done;
+  int rob_marked;
+
+  always @(posedge clk) begin
+    if (u_order.rst_ni) begin
+      for (int s = 0; s < Streams; s++) begin
+        order_done += int'(u_order.watched_done[s]);
+        order_done_error += int'(u_order.watched_done[s] && u_order.done_error[s]);
+      end
+      tags_freed += int'(u_tags.freed);
+      tags_write_done += int'(u_tags.write_done_own);
+      rob_marked += int'(u_rob.out_later);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    order_done = 0;
+    order_done_error = 0;
+    tags_freed = 0;
+    tags_write_done = 0;
+    rob_marked = 0;
+
+    // the watched tag and id, which a proof leaves to the solver
+    u_tags.watched = 2'($urandom);
+    pick_order_beats();
+    u_rob.watched = 2'($urandom);
+    draw();
+    for (cycle = 0; cycle < Cycles; cycle++) begin
+      @(posedge clk);
+      #1 draw();
+      // the ordering harness runs out of sequence numbers, so it is reset for a fresh run
+      if (cycle % OrderRunCycles == OrderRunCycles - 1) begin
+        @(negedge clk);
+        force u_order.rst_ni = 1'b0;
+        pick_order_beats();
+        @(negedge clk);
+        release u_order.rst_ni;
+      end
+    end
+
+    $display("tb_crn_formal_props: %0d watched completions (%0d with error)", order_done,
+             order_done_error);
+    $display("tb_crn_formal_props: %0d frees of tag %0d (%0d by write response)", tags_freed,
+             u_tags.watched, tags_write_done);
+    $display("tb_crn_formal_props: %0d beats of a later tracked burst of id %0d", rob_marked,
+             u_rob.watched);
+    if (order_done < 50 || order_done_error == 0 || tags_freed < 20 || tags_write_done == 0 ||
+        rob_marked == 0) begin
+      $fatal(1, "tb_crn_formal_props: the checked events were not reached");
+    end
+    $display("TEST PASSED crn_formal_props seed=%0d", seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,20 @@
+[tasks]
+streams1
+streams2
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+streams1: read_slang -D SYNTHESIS -D FORMAL -G Streams=1 --top crn_order_flush_prop crn_pkg.sv crn_order.sv crn_order_flush_prop.sv
+streams2: read_slang -D SYNTHESIS -D FORMAL -G Streams=2 --top crn_order_flush_prop crn_pkg.sv crn_order.sv crn_order_flush_prop.sv
+prep -top crn_order_flush_prop
+
+[files]
+../../rtl/crn_pkg.sv
+../../rtl/crn_order.sv
+crn_order_flush_prop.sv
