@@ -147,3 +147,174 @@ Simulation of the harness assertions
 The concurrent assertions in the harnesses are written for simulation, but no testbench drives a
 harness yet, so they have not run in the simulator. The unit's own conservation assertions run in
 the unit tests of ``crn_acq_in``.
+
+Flush ordering, tag ownership and read order
+--------------------------------------------
+
+Three further harnesses prove the ordering rule of "Stop and flush barriers", the tag rules of
+"Tags, completion routing and timeouts" and the read order of one AXI ID. They follow the pattern
+above, with one difference. The proofs of ``crn_order`` and ``crn_req_br_rob`` are k-induction
+proofs, and each harness carries, besides its checks, invariants that tie the unit's queues and
+pipeline registers to the harness's own record. The invariants are asserted like the checks, so
+they are proved as well and can only strengthen the induction, never assume a result. The
+harnesses build their stimulus from free inputs and legalize it themselves, with few ``assume``
+statements, so that a random testbench can drive them too.
+
+=====================  ===================  ====================================  ===================  =========
+Proof                  Unit                 Size                                  Mode, engine         Depth
+=====================  ===================  ====================================  ===================  =========
+order_flush_streams1   ``crn_order``        1 stream, 2 contexts, 3-bit beats     prove, k-induction   unbounded
+order_flush_streams2   ``crn_order``        2 streams, 2 contexts, 3-bit beats    prove, k-induction   unbounded
+tracker_tags_reqs2     ``crn_tracker``      4 tags, 2 requesters, 2 ports         prove, abc pdr       unbounded
+tracker_tags_reqs3     ``crn_tracker``      4 tags, 3 requesters, 2 ports         prove, abc pdr       unbounded
+req_br_rob             ``crn_req_br_rob``   4 slots, 2 ports, 2-bit IDs           prove, k-induction   unbounded
+=====================  ===================  ====================================  ===================  =========
+
+The k-induction proofs use the smtbmc engine with bitwuzla, at an induction depth of 6 cycles for
+``crn_order`` and 4 for the reorder buffer. The sizes are the smallest at which the cases of each
+rule meet. Two contexts let a stream move between memory ports and let the error responses of
+two contexts meet in the unit's merge, and two streams share the contexts and the merge. Four
+tags is the least the tag search allows (one per group), and with two or three requesters two
+bursts can ask for one freed tag. Four reorder slots hold two tracked bursts of one ID with
+others of any ID between them. The unit's own widths are kept, so ``crn_order`` compares 64-bit
+sequence numbers, while the harness numbers the beats of each stream from 0 to 7.
+
+Results
+~~~~~~~
+
+The results are those of one run of each proof with the commands of ``make formal``, one proof
+at a time, on a shared build machine under heavy load.
+
+=====================  ======  ========
+Proof                  Result  Run time
+=====================  ======  ========
+order_flush_streams1   PASS    30 s
+order_flush_streams2   PASS    88 s
+tracker_tags_reqs2     PASS    29 s
+tracker_tags_reqs3     PASS    39 s
+req_br_rob             PASS    69 s
+=====================  ======  ========
+
+Flush ordering
+~~~~~~~~~~~~~~
+
+The harness of ``crn_order`` plays the acquisition port and the memory bridge. Each stream
+accepts beats, up to sequence number 7, and places stops and flushes in order of their covered
+counts, each covering at most the beats accepted so far and at least the accepted count at the
+last arm. Each memory context belongs to one stream, holds up to two bursts of one or two beats in
+issue order and answers them in that order with OKAY, SLVERR or DECERR. A burst counts as issued
+in the cycle it is formed, as the unit expects. An arm comes only while the unit holds no barrier
+of the stream and none waits in the port. The completion messages may wait for room, and the
+stream fence is free.
+
+One barrier of each stream is watched, chosen by the solver at its hand-over, and one beat of
+each stream is watched, its number chosen by the solver. Every completion must name a barrier
+that the unit holds. When the watched barrier completes it must be its turn, it must be of its
+own kind (stop or flush), the burst that holds the watched beat must have been acknowledged if
+the beat is below the covered count, and the error flag must be set exactly when the lowest
+errored burst since the arm starts below the covered count. A burst below the accepted count at
+the arm belongs to the acquisition before and marks nothing. Because the beat and the barrier are
+free, the checks hold for every beat and every barrier. The concurrent assertions
+``completes_open_barrier``, ``completes_in_order``, ``completes_after_covered_writes``,
+``error_from_covered_writes`` and ``invariants_hold`` in the harness state the same.
+
+The unit keeps one error response per context until the merge takes it, one context per stream
+and cycle, and assumes that a context does not pass to another stream while its error waits (the
+unit's assertion ``error_slot_in_order``). The harness hands a context to another stream only when
+the unit holds no error of it. Without that, the proof finds a trace in which one context of a
+stream answers an error in every cycle, so that the error of its other context waits, that
+context passes to a second stream and answers an error for it, and the second stream's error is
+lost. Whether the memory bridge and circuit table can hand a context over within the wait is not
+shown here.
+
+Left out: memory response timeouts, the fence of a failed memory port and the containment
+barrier, which complete a barrier with an error at once by rule, the content of the completion
+messages, and streams that accept more than 7 beats. The proof covers every trace of any length
+in which each stream accepts at most 7 beats.
+
+Tag ownership
+~~~~~~~~~~~~~
+
+The harness of ``crn_tracker`` raises tag requests that stay up with their fields until granted,
+each naming the requester's count of its grants as the reorder slot, so the open bursts of a
+requester have distinct slots. The memory side is free, including responses with any ID, on any
+port, with any ``RLAST``, which covers a memory that breaks the protocol. The memory bridges
+report each granted burst at most once, on the tag's own port, and not after a clear of its owner
+or its port. Each memory port and requester goes through containment in the order fence, clear
+and bring-up, and the clear starts only once the tracker reports the port quiet. The memory and
+module timers are off and the weights are equal, because a timeout only reports a tag, which stays
+busy and owned, and the weights only order the grants.
+
+One tag is watched, chosen by the solver. It must be granted to one requester at a time and only
+while it is free, be busy from the cycle after its grant until it is freed, and be freed only in
+the cycle in which its completion reaches its owner (a write response with its tag, or a read
+beat with its slot, on its port) or after containment of its owner or its port or a drop of its
+burst. A write completion with its tag must go to its owner on its port, once for each grant. The
+concurrent assertions ``tag_one_owner``, ``tag_busy_as_granted``, ``tag_freed_with_cause`` and
+``tag_write_done_once`` in the harness state the same.
+
+Left out: that every granted tag is freed in the end, which depends on the memory and is bounded
+by the timers and containment, a count of read beats per grant, because a read's last beat is not
+visible at the tracker's ports, the module request tags and the timers.
+
+Read order of one ID
+~~~~~~~~~~~~~~~~~~~~
+
+The harness of ``crn_req_br_rob`` allocates bursts of one or two full-width beats of any ID,
+some with an allocation error (SLVERR). Each memory beat comes from the slot's own port, in burst
+order, and only for a slot that still waits for it. The output is stalled at random. Two bursts of
+one ID chosen by the solver are tracked: a first one, and a later one allocated while beats of the
+first are still due. Their memory beats carry EXOKAY and DECERR and every other beat OKAY, so the
+response code names the burst at the output. A beat of the later burst may leave only after every
+beat of the first, the first's beats leave only while they are due, and the last of them carries
+``RLAST`` as allocated. The concurrent assertion ``same_id_in_order`` in the harness states the
+same.
+
+The reorder banks are cut out of the proof, so their read data is free, because the property does
+not depend on data. Left out: narrow transfers, ``drop_i`` and ``clear_i`` (containment), and the
+data. The write ordering of ``crn_req_br_wcmd`` for one ID has no proof yet.
+
+Simulation of these harnesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit test ``crn_formal_props`` (``make test``, seeds 1 and 2) drives the three harnesses
+with random inputs for 40,000 cycles, so their concurrent assertions and invariants run in the
+simulator together with the units' own assertions. The ordering harness runs with two streams and
+8-bit beat numbers there, and it is reset every 1,500 cycles because its beat numbers stop at the
+top. The test fails if the watched completions, the frees of the watched tag or the beats of a
+later tracked burst were not reached.
+
+Deliberate test faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each proof was also run against a copy of its unit with one planted fault. These are deliberate
+test bugs, applied to copies in the build folder and never to the design.
+
+==================  ========  ================================================  ================================  ====================  =============
+Unit                Signal    Old text                                          New text                          Proof                 Result
+==================  ========  ================================================  ================================  ====================  =============
+``crn_order``       floor_ok  ``!head_fresh_q[stream] && !error_busy[stream]``  ``!error_busy[stream]``           order_flush_streams1  fails, step 6
+``crn_tracker``     wr_hit    ``(port_q[t] == MemPortBits'(m));``               ``1'b1;``                         tracker_tags_reqs2    fails, step 5
+``crn_req_br_rob``  wait_row  ``(slot_q[t].id == alloc_id_i)``                  ``(slot_q[t].id != alloc_id_i)``  req_br_rob            fails, step 9
+==================  ========  ================================================  ================================  ====================  =============
+
+On a faulty copy the tracker proof ends with a counterexample. The two k-induction proofs end
+undecided there, because their base case reaches only 6 and 4 cycles and the faulty unit breaks
+the invariants, so each fault was also run as a bounded check (abc bmc3) of the harness's checks,
+which fails at the step given: ``completes_after_covered_writes`` for ``crn_order``, and
+``same_id_in_order`` for the reorder buffer. The random test ``crn_formal_props`` fails on each
+of the three copies through the same assertions.
+
+Findings
+~~~~~~~~
+
+The ordering proof found one fault in ``crn_order``, which is fixed. A stream is armed while two
+of its contexts each owe a write of the previous acquisition. Both answer SLVERR in the same
+cycle. The merge takes the first context and the second one's error waits. In the next cycle the
+second context answers a write of the new acquisition with SLVERR. The unit kept the waiting error
+and dropped the new one, then discarded the waiting one as older than the arm, so a flush that
+covered the new write completed with success. A waiting error below the arm now gives way to a
+new one. The directed case ``directed_rearm_error_held`` of the unit test of ``crn_order`` fails
+on the unit before the fix and passes after it. On the unit before the fix the proof ends
+undecided and a bounded check of the harness's checks fails ``error_from_covered_writes`` at step
+11. The random test ``crn_formal_props`` does not reach this case.
