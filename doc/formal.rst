@@ -151,8 +151,8 @@ the unit tests of ``crn_acq_in``.
 Flush ordering, tag ownership and read order
 --------------------------------------------
 
-Three further harnesses prove the ordering rule of "Stop and flush barriers", the tag rules of
-"Tags, completion routing and timeouts" and the read order of one AXI ID. They follow the pattern
+Four further harnesses check the ordering rule of "Stop and flush barriers", the tag rules of
+"Tags, completion routing and timeouts", and the read order and the write order of one AXI ID. They follow the pattern
 above, with one difference. The proofs of ``crn_order`` and ``crn_req_br_rob`` are k-induction
 proofs, and each harness carries, besides its checks, invariants that tie the unit's queues and
 pipeline registers to the harness's own record. The invariants are asserted like the checks, so
@@ -168,6 +168,7 @@ order_flush_streams2   ``crn_order``        2 streams, 2 contexts, 3-bit beats  
 tracker_tags_reqs2     ``crn_tracker``      4 tags, 2 requesters, 2 ports         prove, abc pdr       unbounded
 tracker_tags_reqs3     ``crn_tracker``      4 tags, 3 requesters, 2 ports         prove, abc pdr       unbounded
 req_br_rob             ``crn_req_br_rob``   4 slots, 2 ports, 2-bit IDs           prove, k-induction   unbounded
+req_br_wcmd            ``crn_req_br_wcmd``  4 tags, 2 bursts, 2 ports, 1-bit IDs  bmc, abc bmc3        12 cycles
 =====================  ===================  ====================================  ===================  =========
 
 The k-induction proofs use the smtbmc engine with bitwuzla, at an induction depth of 6 cycles for
@@ -193,6 +194,7 @@ order_flush_streams2   PASS    88 s
 tracker_tags_reqs2     PASS    29 s
 tracker_tags_reqs3     PASS    39 s
 req_br_rob             PASS    69 s
+req_br_wcmd            PASS    41 s
 =====================  ======  ========
 
 Flush ordering
@@ -272,17 +274,38 @@ same.
 
 The reorder banks are cut out of the proof, so their read data is free, because the property does
 not depend on data. Left out: narrow transfers, ``drop_i`` and ``clear_i`` (containment), and the
-data. The write ordering of ``crn_req_br_wcmd`` for one ID has no proof yet.
+data.
+
+Write order of one ID
+~~~~~~~~~~~~~~~~~~~~~
+
+The harness of ``crn_req_br_wcmd`` offers chunks of AXI write bursts of one ID bit, each of one or
+two memory bursts of one or two beats, on two pages and the first four beats of a page, with the
+data of a chunk done ahead of its command. An AXI burst stays within one page, so its memory
+bursts share a memory port. Tags are granted while free, commands are taken at random, and the
+memory answers a command it has taken with a write response on its port, in any order. The
+harness records the ID, port, page and beats of each tag. With ``req_max_tags`` set to 2, two AXI
+bursts can be open at once. A command may reach the memory only if no write of the same ID that
+the memory has taken and not yet answered overlaps it on the same port and page. The concurrent
+assertion ``same_id_overlap_waits`` in the harness states the same.
+
+This check is bounded. An induction proof with abc pdr had not converged after four minutes, and
+no invariants were written for it, so the check is a bounded model check to a depth of 12 cycles,
+which takes 41 s here and 170 s at a depth of 13. At that depth a chunk can be taken, granted,
+sent and answered, and a second overlapping chunk of the same ID can reach the command queue, so
+the first hazard is within reach, but longer sequences of writes are not. Left out: the order of
+the B responses, ``drop_i`` and ``clear_i``, and addresses beyond the first four beats of two
+pages.
 
 Simulation of these harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit test ``crn_formal_props`` (``make test``, seeds 1 and 2) drives the three harnesses
+The unit test ``crn_formal_props`` (``make test``, seeds 1 and 2) drives the four harnesses
 with random inputs for 40,000 cycles, so their concurrent assertions and invariants run in the
 simulator together with the units' own assertions. The ordering harness runs with two streams and
 8-bit beat numbers there, and it is reset every 1,500 cycles because its beat numbers stop at the
-top. The test fails if the watched completions, the frees of the watched tag or the beats of a
-later tracked burst were not reached.
+top. The test fails if the watched completions, the frees of the watched tag, the beats of a later
+tracked burst or a write held back by an overlapping one were not reached.
 
 Deliberate test faults
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -290,20 +313,21 @@ Deliberate test faults
 Each proof was also run against a copy of its unit with one planted fault. These are deliberate
 test bugs, applied to copies in the build folder and never to the design.
 
-==================  ========  ================================================  ================================  ====================  =============
-Unit                Signal    Old text                                          New text                          Proof                 Result
-==================  ========  ================================================  ================================  ====================  =============
-``crn_order``       floor_ok  ``!head_fresh_q[stream] && !error_busy[stream]``  ``!error_busy[stream]``           order_flush_streams1  fails, step 6
-``crn_tracker``     wr_hit    ``(port_q[t] == MemPortBits'(m));``               ``1'b1;``                         tracker_tags_reqs2    fails, step 5
-``crn_req_br_rob``  wait_row  ``(slot_q[t].id == alloc_id_i)``                  ``(slot_q[t].id != alloc_id_i)``  req_br_rob            fails, step 9
-==================  ========  ================================================  ================================  ====================  =============
+===================  =========  ================================================  =================================  ====================  =============
+Unit                 Signal     Old text                                          New text                           Proof                 Result
+===================  =========  ================================================  =================================  ====================  =============
+``crn_order``        floor_ok   ``!head_fresh_q[stream] && !error_busy[stream]``  ``!error_busy[stream]``            order_flush_streams1  fails, step 6
+``crn_tracker``      wr_hit     ``(port_q[t] == MemPortBits'(m));``               ``1'b1;``                          tracker_tags_reqs2    fails, step 5
+``crn_req_br_rob``   wait_row   ``(slot_q[t].id == alloc_id_i)``                  ``(slot_q[t].id != alloc_id_i)``   req_br_rob            fails, step 9
+``crn_req_br_wcmd``  grant_pop  ``grant_valid && !hazard && cmd_push_ready``      ``grant_valid && cmd_push_ready``  req_br_wcmd           fails, step 7
+===================  =========  ================================================  =================================  ====================  =============
 
-On a faulty copy the tracker proof ends with a counterexample. The two k-induction proofs end
+On a faulty copy the tracker proof and the bounded write-order check end with a counterexample. The two k-induction proofs end
 undecided there, because their base case reaches only 6 and 4 cycles and the faulty unit breaks
 the invariants, so each fault was also run as a bounded check (abc bmc3) of the harness's checks,
 which fails at the step given: ``completes_after_covered_writes`` for ``crn_order``, and
 ``same_id_in_order`` for the reorder buffer. The random test ``crn_formal_props`` fails on each
-of the three copies through the same assertions.
+of the four copies through the same assertions.
 
 Findings
 ~~~~~~~~

@@ -9,7 +9,9 @@ rtl/crn_tracker_grant.sv
 rtl/crn_tracker_mod.sv
 rtl/crn_tracker.sv
 rtl/crn_req_br_rob.sv
+rtl/crn_req_br_wcmd.sv
 formal/order_flush/crn_order_flush_prop.sv
 formal/tracker_tags/crn_tracker_tags_prop.sv
 formal/req_br_rob/crn_req_br_rob_prop.sv
+formal/req_br_wcmd/crn_req_br_wcmd_prop.sv
 dv/unit/crn_formal_props/tb_crn_formal_props.sv

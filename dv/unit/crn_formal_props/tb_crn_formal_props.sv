@@ -64,6 +64,22 @@ module tb_crn_formal_props;
   logic [Ports-1:0][4:0] rob_beat_slot;
   logic rob_r_ready;
 
+  logic wcmd_chunk_new;
+  logic wcmd_chunk_id;
+  logic [1:0] wcmd_chunk_port;
+  logic wcmd_chunk_page;
+  logic [1:0] wcmd_chunk_beat;
+  logic wcmd_chunk_long;
+  logic wcmd_chunk_two;
+  logic wcmd_chunk_err;
+  logic wcmd_done;
+  logic wcmd_gnt;
+  logic [1:0] wcmd_gnt_tag;
+  logic wcmd_cmd_ready;
+  logic [Ports-1:0] wcmd_bresp;
+  logic [Ports-1:0][1:0] wcmd_bresp_tag;
+  logic wcmd_b_ready;
+
   crn_order_flush_prop #(
       .Streams (Streams),
       .BeatBits(BeatBits)
@@ -124,6 +140,25 @@ module tb_crn_formal_props;
       .beat_i      (rob_beat),
       .beat_slot_i (rob_beat_slot),
       .r_ready_i   (rob_r_ready)
+  );
+
+  crn_req_br_wcmd_prop u_wcmd (
+      .clk_i       (clk),
+      .chunk_new_i (wcmd_chunk_new),
+      .chunk_id_i  (wcmd_chunk_id),
+      .chunk_port_i(wcmd_chunk_port),
+      .chunk_page_i(wcmd_chunk_page),
+      .chunk_beat_i(wcmd_chunk_beat),
+      .chunk_long_i(wcmd_chunk_long),
+      .chunk_two_i (wcmd_chunk_two),
+      .chunk_err_i (wcmd_chunk_err),
+      .done_i      (wcmd_done),
+      .gnt_i       (wcmd_gnt),
+      .gnt_tag_i   (wcmd_gnt_tag),
+      .cmd_ready_i (wcmd_cmd_ready),
+      .bresp_i     (wcmd_bresp),
+      .bresp_tag_i (wcmd_bresp_tag),
+      .b_ready_i   (wcmd_b_ready)
   );
 
   function automatic bit chance(int percent);
@@ -188,6 +223,24 @@ module tb_crn_formal_props;
       rob_beat_slot[m] = 5'($urandom_range(0, 3));
     end
     rob_r_ready = chance(70);
+
+    wcmd_chunk_new = chance(50);
+    wcmd_chunk_id = 1'($urandom);
+    wcmd_chunk_port = 2'($urandom_range(0, Ports - 1));
+    wcmd_chunk_page = chance(20);
+    wcmd_chunk_beat = 2'($urandom);
+    wcmd_chunk_long = chance(50);
+    wcmd_chunk_two = chance(30);
+    wcmd_chunk_err = chance(5);
+    wcmd_done = chance(60);
+    wcmd_gnt = chance(60);
+    wcmd_gnt_tag = 2'($urandom);
+    wcmd_cmd_ready = chance(70);
+    for (int m = 0; m < Ports; m++) begin
+      wcmd_bresp[m] = chance(30);
+      wcmd_bresp_tag[m] = 2'($urandom);
+    end
+    wcmd_b_ready = chance(70);
   endtask
 
   // the watched beat of each stream for the next run of the ordering harness
@@ -203,6 +256,7 @@ module tb_crn_formal_props;
   int tags_freed;
   int tags_write_done;
   int rob_marked;
+  int wcmd_held;
 
   always @(posedge clk) begin
     if (u_order.rst_ni) begin
@@ -213,6 +267,7 @@ module tb_crn_formal_props;
       tags_freed += int'(u_tags.freed);
       tags_write_done += int'(u_tags.write_done_own);
       rob_marked += int'(u_rob.out_later);
+      wcmd_held += int'(u_wcmd.dut.grant_valid && u_wcmd.dut.hazard);
     end
   end
 
@@ -224,6 +279,7 @@ module tb_crn_formal_props;
     tags_freed = 0;
     tags_write_done = 0;
     rob_marked = 0;
+    wcmd_held = 0;
 
     // the watched tag and id, which a proof leaves to the solver
     u_tags.watched = 2'($urandom);
@@ -249,8 +305,9 @@ module tb_crn_formal_props;
              u_tags.watched, tags_write_done);
     $display("tb_crn_formal_props: %0d beats of a later tracked burst of id %0d", rob_marked,
              u_rob.watched);
+    $display("tb_crn_formal_props: %0d cycles a write waited for an overlapping one", wcmd_held);
     if (order_done < 50 || order_done_error == 0 || tags_freed < 20 || tags_write_done == 0 ||
-        rob_marked == 0) begin
+        rob_marked == 0 || wcmd_held == 0) begin
       $fatal(1, "tb_crn_formal_props: the checked events were not reached");
     end
     $display("TEST PASSED crn_formal_props seed=%0d", seed);
