@@ -139,14 +139,6 @@ function automatic void pe_expect_whole(int s, string why);
            ));
 endfunction
 
-// per-stream counts at the memory ports and the engines, for rate windows
-typedef struct {
-  longint unsigned at;
-  longint unsigned written[A];
-  longint unsigned received[A];
-  longint unsigned events[P];
-} pe_sample_t;
-
 function automatic pe_sample_t pe_sample();
   pe_sample_t r;
   r.at = cycle;

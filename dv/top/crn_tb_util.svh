@@ -8,6 +8,15 @@ typedef struct {
 } ring_t;
 
 ring_t rings[A];
+
+// per-stream counts at the memory ports and the engines, for rate windows
+typedef struct {
+  longint unsigned at;
+  longint unsigned written[A];
+  longint unsigned received[A];
+  longint unsigned events[P];
+} pe_sample_t;
+
 bit check_credits_at_end[A];
 bit settle_check[A] = '{default: 1};
 bit mem_quiet_check[M] = '{default: 1};
