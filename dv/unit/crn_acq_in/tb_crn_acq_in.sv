@@ -1839,7 +1839,7 @@ module tb_crn_acq_in;
     longint unsigned start;
     seen  = obs_bars.size();
     start = cycle;
-    bar_plan.push_back('{pos: sent.size(), cyc: 0, stop: stop_kind, tag: tag});
+    bar_plan.push_back('{default: '0, pos: sent.size(), cyc: 0, stop: stop_kind, tag: tag});
     k_bar_flits_on = 1'b1;
     while (obs_bars.size() == seen) begin
       @(posedge clk);
@@ -2279,7 +2279,7 @@ module tb_crn_acq_in;
     want = none_acked ? '0 : LocalAddrBits'(base + ((acked - 1 - arm_acc) % ring_beats) * 64);
     @(negedge clk);
     teardown = 1'b1;
-    teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0};
+    teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0, error: 1'b0};
     mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
                        teardown: 1'b1, last_addr: want});
     @(negedge clk);
@@ -2355,7 +2355,7 @@ module tb_crn_acq_in;
     repeat (pick(1, 8)) @(negedge clk);
     if (trig_rec.done) fail($sformatf("%s: record final with the stop held", name));
     ctx_fence[port] = 1'b1;
-    teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0};
+    teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0, error: 1'b0};
     repeat (pick(2, 6)) @(negedge clk);
     k_hold_done = 1'b0;
     start = cycle;
@@ -2582,7 +2582,7 @@ module tb_crn_acq_in;
     set_entry(make_entry(2, 64'h80_0000, 8 * 4096, 3000), 1'b0);
     do_arm();
     for (int unsigned index = 0; index < 6; index++)
-      bar_plan.push_back('{pos: sent.size() + 100 + index * 150, cyc: 0, stop: 1'b0,
+      bar_plan.push_back('{default: '0, pos: sent.size() + 100 + index * 150, cyc: 0, stop: 1'b0,
                          tag: MsgTagBits'(index + 1)});
     traffic(500);
     quiet_link();
@@ -2590,7 +2590,7 @@ module tb_crn_acq_in;
     traffic(600);
     register_barrier(1'b0);
     traffic(300);
-    bar_plan.push_back('{pos: sent.size() + 37, cyc: 0, stop: 1'b1, tag: 6'h2a});
+    bar_plan.push_back('{default: '0, pos: sent.size() + 37, cyc: 0, stop: 1'b1, tag: 6'h2a});
     traffic(400);
     settle("module and register barriers");
     check_phase("module and register barriers", 1'b0, 1'b0);
@@ -2603,7 +2603,7 @@ module tb_crn_acq_in;
       @(posedge clk);
       if (state != StStopped) fail("stop while stopped changed the state");
     end
-    bar_plan.push_back('{pos: sent.size(), cyc: 0, stop: 1'b1, tag: 6'h05});
+    bar_plan.push_back('{default: '0, pos: sent.size(), cyc: 0, stop: 1'b1, tag: 6'h05});
     k_bar_flits_on = 1'b1;
     repeat (60) begin
       @(posedge clk);
@@ -2636,7 +2636,7 @@ module tb_crn_acq_in;
     set_entry(make_entry(0, 64'h100_0000, 2 * 4096, 200), 1'b0);
     do_arm();
     for (int unsigned index = 0; index < 14; index++)
-      bar_plan.push_back('{pos: sent.size() + 150 + index * 290, cyc: 0, stop: 1'b0,
+      bar_plan.push_back('{default: '0, pos: sent.size() + 150 + index * 290, cyc: 0, stop: 1'b0,
                          tag: MsgTagBits'(index + 40)});
     traffic(1000);
     register_barrier(1'b0);
@@ -2657,7 +2657,8 @@ module tb_crn_acq_in;
     k_ctl_percent   = 5;
     set_entry(make_entry(3, 64'h180_0000, 8 * 4096, 100000), 1'b0);
     do_arm();
-    bar_plan.push_back('{pos: sent.size() + BufBeats + 100, cyc: 0, stop: 1'b0, tag: 6'h33});
+    bar_plan.push_back('{default: '0, pos: sent.size() + BufBeats + 100, cyc: 0, stop: 1'b0,
+                       tag: 6'h33});
     traffic(BufBeats + 3 * 64 + 10);
     quiet_link();
     register_barrier(1'b1);
@@ -2683,8 +2684,8 @@ module tb_crn_acq_in;
     set_entry(make_entry(2, 64'h1c0_0000, 8 * 4096, 100000), 1'b0);
     do_arm();
     for (int unsigned index = 0; index < 20; index++)
-      bar_plan.push_back('{pos: sent.size() + BufBeats + 10 + 3 * index, cyc: 0, stop: 1'b0,
-                         tag: MsgTagBits'(index)});
+      bar_plan.push_back('{default: '0, pos: sent.size() + BufBeats + 10 + 3 * index, cyc: 0,
+                         stop: 1'b0, tag: MsgTagBits'(index)});
     k_bulk_on = 1'b1;
     k_bar_flits_on = 1'b1;
     begin
@@ -2734,7 +2735,7 @@ module tb_crn_acq_in;
     k_bready_percent = 0;
     k_event_ready_percent = 0;
     for (int unsigned index = 0; index < 6; index++)
-      bar_plan.push_back('{pos: sent.size() + 10 + 3 * index, cyc: 0, stop: 1'b0,
+      bar_plan.push_back('{default: '0, pos: sent.size() + 10 + 3 * index, cyc: 0, stop: 1'b0,
                          tag: MsgTagBits'(index + 20)});
     wait_cycles(150);
     begin
@@ -2779,7 +2780,7 @@ module tb_crn_acq_in;
       k_ctl_on = 1'b1;
       do_arm();
       traffic(1500);
-      bar_plan.push_back('{pos: sent.size() + 20, cyc: 0, stop: 1'b1, tag: 6'h11});
+      bar_plan.push_back('{default: '0, pos: sent.size() + 20, cyc: 0, stop: 1'b1, tag: 6'h11});
       traffic(100);
       settle("module stop after stalls");
       check_phase("module stop after stalls", 1'b0, 1'b0);
