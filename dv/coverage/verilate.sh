@@ -1,15 +1,10 @@
 #!/usr/bin/env bash
-# usage: verilate.sh build -f LIST --top TOP --out DIR [+define+NAME[=VALUE] ..]
+# usage: verilate.sh build -f LIST --top TOP --out DIR [+define+NAME ..]
 #        verilate.sh run --out DIR --seed N [--random-init] [+ARG ..] --dat FILE
-#
-# build makes DIR/sim with line, branch and user coverage, assertions and timing, and compiles
-# the C sources of the list as DPI-C code. run passes +seed=N and the plusargs, writes the
-# coverage data to FILE and exits non-zero unless the run ends cleanly with a TEST PASSED line.
-# A +define+ given to run must be one that the build had, and is otherwise ignored.
-#
-# --random-init starts every variable without an initializer from a random two-state value seeded
-# by N. Verilator cannot limit this to the device under test, so the testbench's own variables
-# start random too, where the simulator randomizes one module only.
+# a run fails unless the test exits cleanly, prints TEST PASSED and writes its coverage data.
+# a +define+ given to run must match the build's, and is dropped there.
+# --random-init gives every variable without an initializer a random start, the testbench's
+# too, because Verilator cannot limit it to the device under test as the simulator does.
 set -euo pipefail
 
 verilator=${VERILATOR:-verilator}
