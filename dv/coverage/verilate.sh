@@ -110,12 +110,19 @@ build() {
   done
 
   # lint belongs to make lint, so warnings only inform here
-  "$verilator" --binary --timing --assert \
+  "$verilator" --cc --exe --main --timing --assert \
     --coverage-line --coverage-user \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
-    --top-module "$top" --Mdir "$out/obj" -o sim -j "$jobs" -MAKEFLAGS -s --quiet \
+    --top-module "$top" --Mdir "$out/obj" -o sim -j "$jobs" --quiet \
     "${defines[@]}" "${sv_args[@]}" "${objects[@]}"
+
+  # Verilator inlines every task of a testbench into one coroutine, and the compiler takes far
+  # longer to optimize that file than the simulation saves, so files past 3 MB are not optimized
+  local large
+  large=$(find "$out/obj" -maxdepth 1 -name '*.cpp' -size +3M -printf '%f\n' | sed 's/\.cpp$/.o/' | tr '\n' ' ')
+  make -C "$out/obj" -s -j "$jobs" -f "V$top.mk" -f "$(cd "$(dirname "$0")" && pwd)/large.mk" \
+    LARGE_OBJS="$large" sim
 
   mv "$out/obj/sim" "$out/sim"
   printf '%s\n' "${defines[@]}" > "$out/defines"
