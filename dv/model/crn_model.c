@@ -384,6 +384,32 @@ static int barrier_in_segment(const stream_t *st, uint64_t seq, int off) {
   return 0;
 }
 
+/* gap records by where their run began and ended, for the cover monitor */
+enum { GapFromSegment, GapFromBarrier, GapStarts };
+enum { GapToSegment, GapToBarrier, GapToStop, GapToCut, GapEnds };
+static long long gap_paths[GapStarts][GapEnds];
+static long long gap_runs_long;
+
+static int gap_end(const stream_t *st, uint64_t end) {
+  if (end == st->seq && (st->state == StStopping || st->state == StStopped)) return GapToStop;
+  if (end < st->seq && st->beats[end].seg_off == 0) return GapToSegment;
+  if (is_barrier_place(st, end)) return GapToBarrier;
+  return GapToCut;
+}
+
+long long crn_model_gap_path(int start, int end) {
+  if (start < 0 || start >= GapStarts || end < 0 || end >= GapEnds) return 0;
+  return gap_paths[start][end];
+}
+
+long long crn_model_gap_runs_long(void) { return gap_runs_long; }
+
+/* the trigger beat took the ring's last line, so the next beat wraps to the base */
+int crn_model_trig_wrap(int s) {
+  const stream_t *st = &streams[s];
+  return st->trig_seen && st->size != 0 && st->beats[st->trig_seq].addr == st->base + st->size - CRN_LINE_BYTES;
+}
+
 /* next beat that port `port` must write, or st->seq if none is left */
 static uint64_t next_on_port(stream_t *st, int port, uint64_t from) {
   while (from < st->seq && st->beats[from].port != port) from++;
@@ -480,6 +506,8 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
     for (uint64_t k = pos; k < end; k++) st->beats[k].dropped = 1;
     st->wr_ptr[port] = end;
     st->written += beats;
+    gap_paths[exp->seg_off == 0 ? GapFromSegment : GapFromBarrier][gap_end(st, end)]++;
+    if (beats > CRN_SEG_BEATS) gap_runs_long++;
     st->last_was_gap[port] = 1;
     st->gap_count++;
     st->drop_count += beats;

@@ -35,6 +35,7 @@ typedef struct {
   long long start;
   long long end;
   int held;
+  long long fence;
 } pulse_t;
 
 static break_t breaks[CRN_MAX_BREAKS];
@@ -280,6 +281,7 @@ int crn_contain_clear(int port, long long start, long long end) {
     pulses[pulse_count].start = start;
     pulses[pulse_count].end = end;
     pulses[pulse_count].held = b->held;
+    pulses[pulse_count].fence = b->cycle >= 0 ? b->cycle + 2 : -1;
     pulse_count++;
   }
   /* a held port's clear goes on for the length once the sequencer takes it again after its enable rose,
@@ -331,6 +333,11 @@ int crn_contain_final(void) {
 }
 
 int crn_contain_clears(void) { return pulse_count; }
+
+/* clear i as the cover monitor sees it: its port, whether it held a disabled port, and its fence */
+int crn_contain_clear_port(int i) { return i < pulse_count ? pulses[i].port : -1; }
+int crn_contain_clear_held(int i) { return i < pulse_count ? pulses[i].held : 0; }
+long long crn_contain_clear_fence(int i) { return i < pulse_count ? pulses[i].fence : -1; }
 
 long long crn_contain_clear_end(int port) { return contained[port] ? clear_end[port] : -1; }
 
