@@ -6,21 +6,27 @@ module crn_tb_cover #(
     input logic clk_i,
     input logic rst_ni,
     input logic [A-1:0] acq_valid_i,
+    input logic [A-1:0][511:0] acq_data_i,
     input crn_pkg::crn_acq_side_t [A-1:0] acq_side_i,
     input logic [A-1:0] acq_ctl_valid_i,
     input crn_pkg::crn_acq_ctl_t [A-1:0] acq_ctl_i,
     input crn_pkg::crn_sub_req_t [P:0] sub_req_i,
     input crn_pkg::crn_sub_rsp_t [P:0] sub_rsp_i,
     input crn_pkg::crn_mem_req_t [M-1:0] mem_req_i,
-    input crn_pkg::crn_mem_rsp_t [M-1:0] mem_rsp_i
+    input crn_pkg::crn_mem_rsp_t [M-1:0] mem_rsp_i,
+    input crn_pkg::crn_lite_req_t reg_req_i,
+    input crn_pkg::crn_lite_rsp_t reg_rsp_i,
+    input logic [13:0] port_rst_ni
 );
   import crn_pkg::*;
+  import crn_tb_pkg::*;
 
   // control flit position inside a bulk packet
   int position;
   int cls;
   bit before_last;
   bit stop_split;
+  bit flush_split;
 
 
   covergroup cg_ctl_position;
@@ -37,6 +43,7 @@ module crn_tb_cover #(
   covergroup cg_preempt;
     cp_before_last: coverpoint before_last {bins hit = {1};}
     cp_stop_split: coverpoint stop_split {bins hit = {1};}
+    cp_flush_split: coverpoint flush_split {bins hit = {1};}
   endgroup
 
   // requester bursts by type, size and alignment
@@ -62,15 +69,75 @@ module crn_tb_cover #(
     cp_r_interleaved: coverpoint r_interleaved {bins hit = {1};}
   endgroup
 
+  // corner cases of the test plan
+  bit reconfig_running;
+  bit trigger_wrap;
+
+  covergroup cg_corner;
+    cp_reconfig_running: coverpoint reconfig_running {bins hit = {1};}
+    cp_trigger_wrap: coverpoint trigger_wrap {bins hit = {1};}
+  endgroup
+
+  // containment by port kind, and reads outstanding on every memory port at the break
+  int contain_kind;
+  int reads_kind;
+
+  covergroup cg_contain;
+    cp_kind: coverpoint contain_kind {
+      bins acquisition = {0};
+      bins processing0 = {1};
+      bins processing1 = {2};
+      bins host = {3};
+      bins memory = {4};
+      bins disabled = {5};
+    }
+  endgroup
+
+  covergroup cg_contain_reads;
+    cp_kind: coverpoint reads_kind {bins requester = {0}; bins memory = {1};}
+  endgroup
+
+  // gap records by where their run began and ended
+  int gap_start;
+  int gap_end;
+  bit gap_long;
+
+  covergroup cg_gap;
+    cp_start: coverpoint gap_start {bins segment = {0}; bins after_barrier = {1};}
+    cp_end: coverpoint gap_end {
+      bins segment = {0};
+      bins barrier = {1};
+      bins stop = {2};
+      bins cut = {3};
+    }
+    cp_long: coverpoint gap_long {bins hit = {1};}
+  endgroup
+
+  // requester arbitration seen at the memory ports
+  int requester;
+  int outcome;
+
+  covergroup cg_dwrr;
+    cp_requester: coverpoint requester {bins host = {0}; bins pe0 = {1}; bins pe1 = {2};}
+    cp_outcome: coverpoint outcome {bins won = {0}; bins waited = {1};}
+    cx_requester_outcome: cross cp_requester, cp_outcome;
+  endgroup
+
   cg_ctl_position ctl_position_cg = new();
   cg_preempt preempt_cg = new();
   cg_axi axi_cg = new();
   cg_mem mem_cg = new();
+  cg_corner corner_cg = new();
+  cg_contain contain_cg = new();
+  cg_contain_reads contain_reads_cg = new();
+  cg_gap gap_cg = new();
+  cg_dwrr dwrr_cg = new();
 
   bit [A-1:0] open_packet;
   int beats[A];
   bit [A-1:0] ctl_inside;
   bit [A-1:0] stop_inside;
+  bit [A-1:0] flush_inside;
   logic [7:0] first_aw_id[M][$];
   int r_open[M];
 
@@ -79,6 +146,7 @@ module crn_tb_cover #(
       open_packet <= '0;
       ctl_inside  <= '0;
       stop_inside <= '0;
+      flush_inside <= '0;
       for (int p = 0; p < A; p++) beats[p] = 0;
       for (int m = 0; m < M; m++) begin
         first_aw_id[m].delete();
@@ -92,15 +160,20 @@ module crn_tb_cover #(
           cls = int'(acq_side_i[p].cls);
           ctl_position_cg.sample();
           if (open_packet[p]) begin
+            crn_ctl_msg_t msg;
+            msg = acq_data_i[p][MsgBits-1:0];
             ctl_inside[p] <= 1'b1;
-            if (acq_side_i[p].cls == ClsBarrier) stop_inside[p] <= 1'b1;
+            if (acq_side_i[p].cls == ClsBarrier && msg.opcode == OpStop) stop_inside[p] <= 1'b1;
+            if (acq_side_i[p].cls == ClsBarrier && msg.opcode == OpFlush) flush_inside[p] <= 1'b1;
           end
         end else begin
           before_last = ctl_inside[p] && acq_side_i[p].last;
           stop_split  = stop_inside[p];
-          if (before_last || stop_split) preempt_cg.sample();
-          ctl_inside[p]  <= 1'b0;
-          stop_inside[p] <= 1'b0;
+          flush_split = flush_inside[p];
+          if (before_last || stop_split || flush_split) preempt_cg.sample();
+          ctl_inside[p]   <= 1'b0;
+          stop_inside[p]  <= 1'b0;
+          flush_inside[p] <= 1'b0;
           open_packet[p] <= !acq_side_i[p].last;
           beats[p] = acq_side_i[p].last ? 0 : beats[p] + 1;
         end
@@ -140,6 +213,173 @@ module crn_tb_cover #(
           if (r_interleaved) mem_cg.sample();
           r_open[m] = mem_rsp_i[m].r.last ? -1 : int'(mem_rsp_i[m].r.id);
         end
+      end
+    end
+  end
+
+  // memory bursts of a requester burst, as the requester bridge cuts it
+  function automatic int memory_bursts(crn_sub_ax_t ax);
+    longint unsigned bytes = 64'd1 << ax.size;
+    longint unsigned addr = longint'(ax.addr);
+    longint unsigned aligned = addr / bytes * bytes;
+    longint unsigned total = bytes * (longint'(ax.len) + 1);
+    longint unsigned lines;
+    if (ax.size > 3'd6 || ax.burst == 2'b11) return 0;
+    if (ax.burst == BurstWrap && (!(ax.len inside {8'd1, 8'd3, 8'd7, 8'd15}) || addr % bytes != 0)) return 0;
+    if (ax.burst == BurstIncr && (aligned + longint'(ax.len) * bytes) >> 12 != addr >> 12) return 0;
+    if (ax.burst == BurstFixed) return 1;
+    if (ax.burst == BurstWrap) return total <= 64 || addr % total == 0 ? 1 : 2;
+    lines = (aligned + longint'(ax.len) * bytes + bytes - 1) / 64 - addr / 64 + 1;
+    return int'((lines + 15) / 16);
+  endfunction
+
+  localparam int History = 8192;
+
+  logic [LiteAddrBits-1:0] commit_addr[A];
+  longint unsigned last_beat[A];
+  bit [A-1:0] wrap_seen;
+  int clears_seen;
+  int reads_open[M];
+  bit reads_everywhere[History];
+  longint unsigned bursts_expected[P+1];
+  longint unsigned bursts_issued[P+1];
+  int bursts_open[P+1];
+  longint gap_seen[2][4];
+  longint gap_long_seen;
+
+  initial for (int s = 0; s < A; s++) commit_addr[s] = LiteAddrBits'(crn_reg_addr(int'(RegStrCommit), s));
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrap_seen <= '0;
+      clears_seen = 0;
+      for (int s = 0; s < A; s++) last_beat[s] = 0;
+      for (int m = 0; m < M; m++) reads_open[m] = 0;
+      for (int r = 0; r <= P; r++) begin
+        bursts_expected[r] = 0;
+        bursts_issued[r] = 0;
+        bursts_open[r] = 0;
+      end
+    end else begin
+      // commit while the stream's link carries bulk
+      for (int s = 0; s < A; s++) if (acq_valid_i[s] && !acq_side_i[s].ctl) last_beat[s] = cycle;
+      if (reg_req_i.aw_valid && reg_rsp_i.aw_ready)
+        for (int s = 0; s < A; s++)
+          if (reg_req_i.aw_addr == commit_addr[s] && last_beat[s] != 0 && cycle - last_beat[s] < 32) begin
+            reconfig_running = 1;
+            trigger_wrap = 0;
+            corner_cg.sample();
+          end
+
+      // trigger beat on the ring's last line
+      for (int s = 0; s < A; s++)
+        if (!wrap_seen[s] && crn_model_trig_wrap(s) != 0) begin
+          wrap_seen[s] <= 1'b1;
+          reconfig_running = 0;
+          trigger_wrap = 1;
+          corner_cg.sample();
+        end
+
+      // reads outstanding at each memory port, forgotten by its reset
+      for (int m = 0; m < M; m++) begin
+        if (!port_rst_ni[10+m]) reads_open[m] = 0;
+        else begin
+          if (mem_req_i[m].ar_valid && mem_rsp_i[m].ar_ready) reads_open[m]++;
+          if (mem_rsp_i[m].r_valid && mem_req_i[m].r_ready && mem_rsp_i[m].r.last && reads_open[m] > 0)
+            reads_open[m]--;
+        end
+      end
+      reads_everywhere[cycle%History] = 1;
+      for (int m = 0; m < M; m++) if (reads_open[m] == 0) reads_everywhere[cycle%History] = 0;
+
+      // each clear the containment model accepted
+      if (crn_contain_clears() < clears_seen) clears_seen = crn_contain_clears();
+      while (clears_seen < crn_contain_clears()) begin
+        int port;
+        longint fence;
+        port  = crn_contain_clear_port(clears_seen);
+        fence = crn_contain_clear_fence(clears_seen);
+        if (crn_contain_clear_held(clears_seen) != 0) contain_kind = 5;
+        else if (port < A) contain_kind = 0;
+        else if (port < A + P) contain_kind = port - A + 1;
+        else if (port == A + P) contain_kind = 3;
+        else contain_kind = 4;
+        contain_cg.sample();
+        // the break is two cycles before the fence
+        if (contain_kind != 0 && contain_kind != 5 && fence >= 2 && longint'(cycle) - fence + 2 < History &&
+            reads_everywhere[(fence-2)%History]) begin
+          reads_kind = contain_kind == 4 ? 1 : 0;
+          contain_reads_cg.sample();
+        end
+        clears_seen++;
+      end
+
+      // gap records as the model placed them
+      for (int b = 0; b < 2; b++)
+        for (int e = 0; e < 4; e++) begin
+          longint count;
+          count = crn_model_gap_path(b, e);
+          if (count < gap_seen[b][e]) gap_seen[b][e] = count;
+          if (count > gap_seen[b][e]) begin
+            gap_seen[b][e] = count;
+            gap_start = b;
+            gap_end = e;
+            gap_long = 0;
+            gap_cg.sample();
+          end
+        end
+      if (crn_model_gap_runs_long() != gap_long_seen) begin
+        gap_long_seen = crn_model_gap_runs_long();
+        gap_long = 1;
+        gap_cg.sample();
+      end
+
+      // requester bursts accepted and not yet issued to memory
+      for (int r = 0; r <= P; r++) begin
+        if (sub_req_i[r].ar_valid && sub_rsp_i[r].ar_ready) begin
+          bursts_expected[r] += longint'(memory_bursts(sub_req_i[r].ar));
+          bursts_open[r]++;
+        end
+        if (sub_req_i[r].aw_valid && sub_rsp_i[r].aw_ready) begin
+          bursts_expected[r] += longint'(memory_bursts(sub_req_i[r].aw));
+          bursts_open[r]++;
+        end
+      end
+      for (int m = 0; m < M; m++) begin
+        int owners[2];
+        owners[0] = -1;
+        owners[1] = -1;
+        if (mem_req_i[m].aw_valid && mem_rsp_i[m].aw_ready && !mem_req_i[m].aw.id[7])
+          owners[0] = int'(mem_req_i[m].aw.addr[31:30]) - 1;
+        if (mem_req_i[m].ar_valid && mem_rsp_i[m].ar_ready && !mem_req_i[m].ar.id[7])
+          owners[1] = int'(mem_req_i[m].ar.addr[31:30]) - 1;
+        for (int k = 0; k < 2; k++) begin
+          int winner;
+          bit contested;
+          winner = owners[k];
+          contested = 0;
+          if (winner < 0 || winner > P) continue;
+          for (int r = 0; r <= P; r++) begin
+            if (r == winner || bursts_expected[r] <= bursts_issued[r]) continue;
+            contested = 1;
+            requester = r;
+            outcome = 1;
+            dwrr_cg.sample();
+          end
+          if (contested) begin
+            requester = winner;
+            outcome = 0;
+            dwrr_cg.sample();
+          end
+          bursts_issued[winner]++;
+        end
+      end
+      for (int r = 0; r <= P; r++) begin
+        if (sub_rsp_i[r].r_valid && sub_req_i[r].r_ready && sub_rsp_i[r].r.last && bursts_open[r] > 0)
+          bursts_open[r]--;
+        if (sub_rsp_i[r].b_valid && sub_req_i[r].b_ready && bursts_open[r] > 0) bursts_open[r]--;
+        // an idle requester has nothing left to issue, whatever the bridge answered itself
+        if (bursts_open[r] == 0 || bursts_issued[r] > bursts_expected[r]) bursts_issued[r] = bursts_expected[r];
       end
     end
   end

@@ -196,6 +196,15 @@ package crn_tb_pkg;
   import "DPI-C" function int crn_contain_clears();
   import "DPI-C" function longint crn_contain_clear_end(input int port);
   import "DPI-C" function longint crn_contain_fence_from(input int port);
+  import "DPI-C" function int crn_contain_clear_port(input int index);
+  import "DPI-C" function int crn_contain_clear_held(input int index);
+  import "DPI-C" function longint crn_contain_clear_fence(input int index);
+  import "DPI-C" function longint crn_model_gap_path(
+    input int start,
+    input int stop
+  );
+  import "DPI-C" function longint crn_model_gap_runs_long();
+  import "DPI-C" function int crn_model_trig_wrap(input int s);
   import "DPI-C" function void crn_model_teardown(input int s);
 
   bit contain_track = 0;

@@ -159,13 +159,17 @@ module tb_top;
       .clk_i(clk),
       .rst_ni(rst_n),
       .acq_valid_i(acq_valid),
+      .acq_data_i(acq_data),
       .acq_side_i(acq_side),
       .acq_ctl_valid_i(acq_ctl_valid),
       .acq_ctl_i(acq_ctl),
       .sub_req_i({pe_req, host_req}),
       .sub_rsp_i({pe_rsp, host_rsp}),
       .mem_req_i(mem_req),
-      .mem_rsp_i(mem_rsp)
+      .mem_rsp_i(mem_rsp),
+      .reg_req_i(reg_req),
+      .reg_rsp_i(reg_rsp),
+      .port_rst_ni(port_rst_n)
   );
 
   crn_tb_stats #(
