@@ -31,7 +31,7 @@ SIM_SOURCES := $(RTL_PKGS) $(RTL_MODULES)
 SYN_SOURCES := $(MACRO_DEFINE) $(RTL_PKGS) $(RTL_MODULES)
 endif
 
-.PHONY: all lint elab test formal mutants synth model check-tools clean
+.PHONY: all lint elab test coverage formal mutants synth model check-tools clean
 
 all: lint elab test
 
@@ -59,6 +59,9 @@ elab:
 
 test:
 	@SIM="$(SIM)" BUILD_DIR="$(BUILD_DIR)" JOBS="$(JOBS)" dv/run_tests.sh
+
+coverage:
+	@BUILD_DIR="$(BUILD_DIR)" JOBS="$(JOBS)" VERILATOR="$(VERILATOR)" dv/coverage/run.sh
 
 formal:
 	@formal/run.sh $(BUILD_DIR)
@@ -107,7 +110,7 @@ model:
 
 check-tools:
 	@status=0; \
-	for tool in $(SIM_EXE) $(SYN_EXE) $(VERILATOR) $(SLANG) eqy yosys sby python3; do \
+	for tool in $(SIM_EXE) $(SYN_EXE) $(VERILATOR) verilator_coverage $(SLANG) eqy yosys sby python3 perl; do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH"; status=1; }; \
 	done; \
 	exit $$status
