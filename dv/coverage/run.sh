@@ -27,7 +27,12 @@ command -v verilator_coverage > /dev/null || fail_setup "verilator_coverage is n
 command -v python3 > /dev/null || fail_setup "python3 is not on PATH"
 [ -x "$verilate" ] || fail_setup "$verilate is missing"
 
-rm -rf "$out"
+# REUSE_BUILDS=1 keeps the builds of an earlier run whose sources have not changed since
+if [ "${REUSE_BUILDS:-0}" = 1 ]; then
+  rm -rf "$out/dat" "$out/runs" "$out/annotated"
+else
+  rm -rf "$out"
+fi
 mkdir -p "$out/dat" "$out/runs"
 
 declare -A build_of
@@ -46,6 +51,10 @@ add_build() {
     builds+=("$key")
     {
       printf 'cd %q\n' "$root"
+      if [ "${REUSE_BUILDS:-0}" = 1 ]; then
+        printf '[ "$(cat %q 2>/dev/null)" = 0 ] && [ -x %q ] && exit 0\n' "$out/build/$key.exit" \
+          "$out/build/$key/sim"
+      fi
       printf '%q ' "$verilate" build -f "$files" --top "$top" --out "$out/build/$key" "$@"
       printf '> %q 2>&1\n' "$out/build/$key.log"
       printf 'echo $? > %q\n' "$out/build/$key.exit"

@@ -115,6 +115,7 @@ build() {
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$top" --Mdir "$out/obj" -o sim -j "$jobs" --quiet \
+    "$(cd "$(dirname "$0")" && pwd)/testbench.vlt" \
     "${defines[@]}" "${sv_args[@]}" "${objects[@]}"
 
   # Verilator inlines every task of a testbench into one coroutine, and the compiler takes far
