@@ -697,6 +697,55 @@ within 0.5%). With the final masters, the scheduler and ledger as they were befo
 joined the charge rule reached 4.2% in a window (seed 1) and missed the isolation figure with 2.3%
 (seed 2), against 1.6% and 0.5% now.
 
+Line and branch coverage
+------------------------
+
+The simulator counts no line or branch coverage, so ``make coverage`` runs the same testbenches,
+reference model and test lists under Verilator 5.052. ``dv/coverage/verilate.sh`` builds each
+testbench once per set of defines, with assertions and line and user coverage on, and runs one
+test with its seed. The testbench files are built without line coverage
+(``dv/coverage/testbench.vlt``), which keeps the build short and leaves their cover groups and
+cover properties in place. A run from a random initial state gives every variable without an
+initializer a random value, the testbench's too. ``dv/coverage/run.sh`` runs every test and seed of
+``make test`` in parallel (``JOBS``), merges the data files with ``verilator_coverage`` and hands the
+merged file to ``dv/coverage/report.py``.
+
+The report counts the code points of the shipped RTL only (``rtl/*.sv``, without the macro models
+of ``rtl/macro``). A point is hit when any instance of its module hit it. Each file belongs to the
+unit whose file name is the shortest prefix of its own (``crn_acq_in_link.sv`` to ``crn_acq_in``),
+and every unit and the total must reach 90% of its lines and 90% of its branches. The figures are
+taken from the point types of the data file, as Verilator records them:
+
+=============  ================================================================================
+Point type     What Verilator places
+=============  ================================================================================
+line           Each run of statements of a process (``block``), each case item, and each arm of
+               an ``if`` ... ``else if`` chain (``elsif``, ``if`` and ``else``)
+branch         Both arms of a single ``if``, with or without an ``else`` (an absent ``else`` is
+               an arm of its own), and both arms of a conditional operator (``cond_then``,
+               ``cond_else``)
+=============  ================================================================================
+
+The lcov file that ``verilator_coverage --write-info`` writes does not follow these types. It
+gives a ``BRDA`` record for every source line that holds more than one point of any type and a
+plain ``DA`` record for every other line, and it always gives ``BRH:0``. The report therefore reads the data
+file itself and ignores the lcov branch records.
+
+``make coverage`` fails when a run fails, when a data file is missing, when a line of the data or
+of the exclusion list is not understood, when a figure is under 90%, when a bin of
+``dv/coverage/cover_points.list`` is missing from the data, or when any cover bin of the data is
+not hit. A figure or bin named in ``dv/known_issues.list`` (``coverage.UNIT.line``,
+``coverage.UNIT.branch`` or ``cover.BIN``) is printed as ``KNOWN`` with its value instead.
+Exclusions are kept in ``dv/coverage/exclusions.list``, one rule a line with the text of the
+excluded line, which must still match, and the reason. Reachable logic is never excluded.
+The code points not hit are written to ``holes.txt`` and an annotated copy of the sources to
+``annotated/`` in the build folder.
+
+No full run of ``make coverage`` has finished yet, so no line, branch or cover point figure is
+given against the 90% target, and no exclusion has been written. A build of the top-level
+testbench under Verilator puts every test into one initial process, which the compiler takes
+several minutes to compile even without optimization.
+
 Known issues
 ------------
 
@@ -719,20 +768,48 @@ contain_acq_with_mem       A stream that is stopping under its acquisition port'
 Cover points
 ------------
 
+The cover monitor and the engine models hold the cover groups. They watch the switch's ports and
+the testbench's own state (the reference model and the containment model over DPI-C), never a
+signal inside the switch. Each bin below is listed in ``dv/coverage/cover_points.list``, and
+``make coverage`` fails when one of them is missing from the merged data or when any bin of the
+data is not hit.
+
 ========================  ======================================================================
 Cover group               Points
 ========================  ======================================================================
 control flit position     Position inside the bulk packet (between packets, beats 1 to 4, middle,
                           beats 60 to 63) crossed with the five classes
-preemption                A control flit directly before the last beat of a packet, a barrier
-                          inside a packet
+preemption                A control flit directly before the last beat of a packet, a stop inside
+                          a packet and a flush inside a packet, each followed by a later beat of
+                          that packet
+corner cases              A ``COMMIT`` write of a stream while its link carried a bulk beat in the
+                          last 32 cycles. A trigger beat that the reference model placed on the
+                          last line of its ring, so that the next beat wraps.
+containment               Each clear that the containment model accepted, by kind of port
+                          (acquisition, pe0, pe1, host, memory, and a port held through
+                          ``PORT_ENABLE``). Separately, a break of a requester and of a memory
+                          port in a cycle in which every memory port held a read burst that had
+                          not returned its last beat.
+gap records               Each gap record the reference model accepted, by how its run began (at
+                          a segment's first beat, after a barrier inside the segment) and ended
+                          (at a segment boundary, at a barrier, at the end of a stopped stream,
+                          at the cut of a segment that holds a barrier), and a run longer than one
+                          segment
+requester arbitration     For host, pe0 and pe1, a memory burst won while another requester
+                          waited, and a wait while another requester's burst was issued
 requester bursts          Burst type, size and alignment, reads and writes
 memory order              A write response out of request order, read data interleaved across IDs
 processing link           Position of a control flit inside a bulk packet (between packets, after
                           beats 1 to 15) crossed with its kind (module event, gap event); packet
-                          ends (16 beats, short after a stop, aborted), and a short packet with a
-                          control flit inside it
+                          ends (16 beats, short after a stop, aborted), a short packet with a
+                          control flit inside it, and a gap event after an aborted packet of its
+                          stream or for beats that were never sent
 ========================  ======================================================================
+
+The deficit of the arbitration is internal, so the arbitration bins are taken at the memory ports.
+A requester waits while a memory burst of an accepted burst, cut as the specification gives, has
+not appeared at any memory port. The count is set back whenever the requester has no burst open,
+because a burst that the bridge answers itself never reaches memory.
 
 Readings of the specification
 -----------------------------

@@ -74,12 +74,13 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 ## Build and test
 
 ```
-make lint elab test mutants formal
+make lint elab test mutants formal coverage
 ```
 
-This is the command CI runs (`.ci/run`). `make model` runs the two protocol models of the stop and
-flush barriers, and `make synth UNIT=<module>` synthesizes one unit or the whole design; neither
-runs in CI. The tools that run each step and their versions are listed in `tools/README.rst`.
+This is the command CI runs (`.ci/run`). `make coverage` runs every test of `make test` again
+under Verilator for line, branch and cover point coverage (see `doc/verification.rst`). `make
+model` runs the two protocol models of the stop and flush barriers, and `make synth UNIT=<module>`
+synthesizes one unit or the whole design; neither runs in CI. The tools that run each step and their versions are listed in `tools/README.rst`.
 
 ## Documents
 
@@ -98,6 +99,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Engine containment with a live copy is tested per unit only | No top-level test contains an engine while a stream is copied to it. The teardown of the copies is checked by the unit tests of the circuit table and the processing egress. |
 | The containment model follows one containment per port in a test | The top-level reference model of containment does not follow a second containment of the same port, so no top-level test breaks one port twice. |
 | One register barrier slot return is untested | A register stop or flush that merges with a waiting barrier of its kind gives its slot back, and no test reaches that merge. |
-| Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
+| Coverage figures not measured | `make coverage` is built and reads line, branch and cover bin figures from the merged Verilator data, but no full run of it has finished yet, so the 90% line and branch targets and the cover points are unmeasured (see `doc/verification.rst`). |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
