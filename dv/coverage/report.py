@@ -175,7 +175,7 @@ def main():
 
     def judge(name, kind, pair):
         value = figure(pair)
-        text = f"{value:6.2f}% ({pair[0]}/{pair[1]})"
+        text = f"{value:6.2f}% {pair[0]:>6}/{pair[1]:<6}"
         if value >= TARGET:
             return "PASS ", text
         entry = f"coverage.{name}.{kind}"
@@ -185,18 +185,18 @@ def main():
         failures.append(f"{kind} coverage of {name} {value:.2f}%, under {TARGET:.0f}%")
         return "FAIL ", text
 
-    print(f"{'unit':<16} {'line':>26} {'branch':>26}")
+    print(f"{'unit':<16} {'line':<27} branch")
     for unit in sorted(units):
         cells = []
         for kind in ("line", "branch"):
             verdict, text = judge(unit, kind, units[unit][kind])
             cells.append(f"{verdict} {text}")
-        print(f"{unit:<16} {cells[0]:>26} {cells[1]:>26}")
+        print(f"{unit:<16} {cells[0]:<27} {cells[1]}")
     cells = []
     for kind in ("line", "branch"):
         verdict, text = judge("total", kind, totals[kind])
         cells.append(f"{verdict} {text}")
-    print(f"{'total':<16} {cells[0]:>26} {cells[1]:>26}")
+    print(f"{'total':<16} {cells[0]:<27} {cells[1]}")
     print(f"excluded: {excluded['line']} line and {excluded['branch']} branch points by "
           f"{len(exclusions)} rules of {args.exclusions}")
 
