@@ -75,12 +75,13 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 ## Build and test
 
 ```
-make lint elab test mutants formal
+make lint elab test mutants formal coverage
 ```
 
-This is the command CI runs (`.ci/run`). `make model` runs the two protocol models of the stop and
-flush barriers, and `make synth UNIT=<module>` synthesizes one unit or the whole design; neither
-runs in CI. The tools that run each step and their versions are listed in `tools/README.rst`.
+This is the command CI runs (`.ci/run`). `make coverage` runs every test of `make test` again
+under Verilator for line, branch and cover point coverage (see `doc/verification.rst`). `make
+model` runs the two protocol models of the stop and flush barriers, and `make synth UNIT=<module>`
+synthesizes one unit or the whole design; neither runs in CI. The tools that run each step and their versions are listed in `tools/README.rst`.
 
 ## Documents
 
@@ -96,6 +97,6 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Issue | Reason |
 | --- | --- |
 | An engine's link sends a flit in the first cycle of its fence | contain_pe_copy sees a bulk flit on the fenced engine's link two cycles after the break, the cycle in which the fence rises. |
-| Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
+| Coverage figures not measured | `make coverage` is built and reads line, branch and cover bin figures from the merged Verilator data, but no full run of it has finished yet, so the 90% line and branch targets and the cover points are unmeasured (see `doc/verification.rst`). |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
