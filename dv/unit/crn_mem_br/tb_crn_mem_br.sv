@@ -1210,7 +1210,53 @@ module tb_crn_mem_br;
   // ------------------------------------------------------------------------------------------
   // cycle and phases
 
+  // every cycle runs in the one process below, so the cycle code is built once: Verilator copies
+  // a task into each call, and a copy in every phase kept its build from finishing
+  typedef struct packed {
+    logic fence;
+    logic port_fenced;
+    logic check_circuits;
+    logic check_frozen;
+  } cycle_kind_t;
+
+  cycle_kind_t cycle_kind;
+  int cycle_requester;
+  crn_ack_state_t [Ctxs-1:0] cycle_frozen;
+  longint unsigned cycles_asked = 0;
+  longint unsigned cycles_done = 0;
+
+  task automatic next_cycle(cycle_kind_t kind, int requester, crn_ack_state_t [Ctxs-1:0] frozen);
+    cycle_kind = kind;
+    cycle_requester = requester;
+    cycle_frozen = frozen;
+    cycles_asked++;
+    wait (cycles_done == cycles_asked);
+  endtask
+
   task automatic step();
+    next_cycle('0, 0, '0);
+  endtask
+
+  task automatic fence_cycle(bit port_fenced, int grant_requester, bit check_circuits,
+                             crn_ack_state_t [Ctxs-1:0] frozen, bit check_frozen);
+    next_cycle('{fence: 1'b1, port_fenced: port_fenced, check_circuits: check_circuits,
+                 check_frozen: check_frozen}, grant_requester, frozen);
+  endtask
+
+  initial begin
+    forever begin
+      wait (cycles_asked != cycles_done);
+      if (cycle_kind.fence) begin
+        fence_cycle_body(cycle_kind.port_fenced, cycle_requester, cycle_kind.check_circuits,
+                         cycle_frozen, cycle_kind.check_frozen);
+      end else begin
+        step_body();
+      end
+      cycles_done++;
+    end
+  end
+
+  task automatic step_body();
     @(negedge clk);
     cycle++;
     if (cycle > cycle_limit) $fatal(1, "cycle limit reached");
@@ -1515,8 +1561,8 @@ module tb_crn_mem_br;
   // One cycle of a fenced port, driven by hand: the stream units present the beats they were
   // issued, the write buffer the data of granted writes, the memory answers at random, and the
   // scheduler offers requester bursts, all of which must be dropped.
-  task automatic fence_cycle(bit port_fenced, int grant_requester, bit check_circuits,
-                             crn_ack_state_t [Ctxs-1:0] frozen, bit check_frozen);
+  task automatic fence_cycle_body(bit port_fenced, int grant_requester, bit check_circuits,
+                                  crn_ack_state_t [Ctxs-1:0] frozen, bit check_frozen);
     logic [Ctxs-1:0] offered;
     @(negedge clk);
     cycle++;
