@@ -237,6 +237,23 @@ q + N + 1 to u    ``fence[p]`` and ``port_clear[p]`` low. For an acquisition por
 
 The sequence ends in cycle u, and the sequencer is free again from cycle u + 1.
 
+The wait for ``port_quiet[p]`` is bounded by the quiet limit, ``ContainQuietCycles`` (4096 cycles,
+a constant of the package). If ``port_quiet[p]`` is low in every cycle from c + 1 to
+c + 4096, the wait expires in cycle c + 4096. Port p is then waiting again from cycle c + 4097
+and the sequencer is free from that cycle, so it takes the next waiting port in its order, and p
+only after every other port that waits. Nothing of p is cleared or reset on the expiry.
+``fence[p]`` stays high throughout, and a held port stays held with its clear and reset output
+asserted. What had not gone quiet carries on under the fence and ends exactly once, as it would
+have without the expiry. When p is taken again in a later cycle c', its wait starts afresh and
+is bounded again from c' + 1. The expiry is not logged. It can only be reached while another unit
+waits for a memory port or a device (see `Quiet waits`_), and it keeps a port whose quiet never
+comes from holding up the containment of the other ports.
+
+Each reset output is driven straight from a flop. ``port_rst_no`` of port p falls in cycle
+q + 1, the first cycle of ``port_clear[p]``, and rises in cycle q + N + 1, the cycle after its
+last, so it is low in exactly the cycles in which ``port_clear[p]`` is high and never falls
+outside its own port's clear. Every bit is high in cycle 0.
+
 =================  ======  ===============================
 Port               p       Reset output
 =================  ======  ===============================
@@ -381,6 +398,48 @@ host           The requester's open bursts, which the memory ports answer or end
                their own fence, and its queued bursts, which the memory ports' schedulers keep
                granting, fenced or not
 =============  ==================================================================================
+
+Quiet waits
+^^^^^^^^^^^
+
+Every term of ``port_quiet`` is bounded, by the fence itself or by a timer of the switch, so no
+quiet wait depends on a device that has stopped answering. The table lists, for each port kind,
+what a term can wait on beyond the units of the switch, and what ends the wait. ``MEM_TIMEOUT``
+is L below, and the module timer (``MOD_TIMEOUT``) bounds none of them.
+
+=============  ========================================  ================================================
+Port           Term and what it can wait on              What ends the wait
+=============  ========================================  ================================================
+acquisition a  Register block, a module that never       The fence. The access ends with SLVERR in the
+               answers a register access                 next cycle, also when ``MOD_TIMEOUT`` is 0
+acquisition a  Control network, a module that returns    The fence. Messages for the module are taken
+               no control-link credit                    from the queues and dropped
+acquisition a  Containment barrier, circuit contexts     The circuit write timer of the memory port, T =
+               and ordering unit, a memory that never    L, or 2^20 while the acquisition port is fenced
+               acknowledges a circuit write              when L is 0. Its timeout fences the memory port,
+                                                         and the barrier completes with an error
+acquisition a  Descriptor queue, a memory that takes no  The same timer, which runs from each burst's
+               AW or W                                   issue, so the bursts ahead of the queue in the
+                                                         bridge time out
+memory m       Owed W bursts, a memory that takes no W   Nothing to wait for. A fenced bridge takes owed
+                                                         beats from the segment buffers and the shared
+                                                         write buffer and drops them, one a cycle
+memory m       Tags with an error completion pending     Nothing to wait for. The tracker's completion
+                                                         engine ends them without the memory
+processing q   Link packet, gap events and control       The fence. The packet ends at the fence and
+               queues, an engine that returns no credit  the queues are emptied
+processing q,  Requester bridge, a device that takes no  The bridge's wait limit, L or 2^20 when L is 0,
+host           response or sends no W data               which retires the open bursts (Access from
+                                                         the host and engines, Fence)
+processing q,  Queued bursts, a memory port that takes   The memory tag timer, L from the tag's grant.
+host           no AR or AW                               Its timeout fences the memory port, which then
+                                                         grants and drops the queued bursts
+=============  ========================================  ================================================
+
+With ``MEM_TIMEOUT`` at 0 the memory tag timers are off, so the last wait has no bound: the
+containment of the host or an engine whose bursts are queued for a memory port that takes no
+request waits until that memory moves. The quiet limit then lets the sequencer serve every other
+port in turn, and the port is taken again after each of them.
 
 Every request outstanding for a contained port completes exactly once. A module register access
 that is waiting for a tag, for the control network or for its response when the fence rises ends
