@@ -9,8 +9,8 @@ module crn_contain #(
     localparam int unsigned NumMem = Cfg.mem_ports,
     localparam int unsigned NumCtx = Cfg.port_max_circuits,
     localparam int unsigned NumErr = 2,
-    localparam int unsigned NumPorts = 15,
-    localparam int unsigned NumResets = 14
+    localparam int unsigned NumPorts = crn_pkg::ContainPorts,
+    localparam int unsigned NumResets = crn_pkg::ContainResets
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -1,6 +1,6 @@
 module crn_contain_seq #(
-    localparam int unsigned NumPorts = 15,
-    localparam int unsigned NumResets = 14,
+    localparam int unsigned NumPorts = crn_pkg::ContainPorts,
+    localparam int unsigned NumResets = crn_pkg::ContainResets,
     localparam int unsigned LengthBits = 16
 ) (
     input logic clk_i,
@@ -27,6 +27,7 @@ module crn_contain_seq #(
   localparam int unsigned PortBits = $clog2(NumPorts);
   localparam int unsigned PortSpace = 1 << PortBits;
   localparam logic [PortBits-1:0] LastPort = PortBits'(NumPorts - 1);
+  localparam logic [LengthBits-1:0] QuietLimit = LengthBits'(ContainQuietCycles);
 
   typedef enum logic [1:0] {
     SeqIdle  = 2'd0,
@@ -36,11 +37,23 @@ module crn_contain_seq #(
   } seq_state_e;
 
   seq_state_e state_q;
+  seq_state_e state_d;
   logic [PortBits-1:0] port_q;
+  logic [PortBits-1:0] port_d;
   logic [PortBits-1:0] last_q;
+  logic [PortBits-1:0] last_d;
   logic [LengthBits-1:0] count_q;
+  logic [LengthBits-1:0] count_d;
   logic [NumPorts-1:0] wait_q;
+  logic [NumPorts-1:0] wait_d;
   logic [NumPorts-1:0] held_q;
+  logic [NumPorts-1:0] held_d;
+  logic [NumResets-1:0] rst_q;
+
+  // reset output r belongs to port r below the host and to port r + 1 above it
+  function automatic int unsigned reset_port(int unsigned r);
+    return (r < int'(PortHost)) ? r : r + 1;
+  endfunction
 
   // ports in the sequence
   logic [NumPorts-1:0] serving;
@@ -91,10 +104,12 @@ module crn_contain_seq #(
 
   // reset length, 0 acts as 1
   logic [LengthBits-1:0] length;
+  logic quiet_expired;
   logic clear_end;
   logic has_notice;
 
   assign length = (length_i == '0) ? LengthBits'(1) : length_i;
+  assign quiet_expired = (state_q == SeqQuiet) && !quiet_all[port_q] && (count_q == LengthBits'(1));
   assign clear_end = (state_q == SeqClear) && (count_q == LengthBits'(1));
   assign has_notice = (port_q < PortHost);
 
@@ -107,6 +122,57 @@ module crn_contain_seq #(
     end
   end
 
+  always_comb begin
+    state_d = state_q;
+    port_d  = port_q;
+    last_d  = last_q;
+    count_d = count_q;
+    wait_d  = wait_q | start | resume;
+    held_d  = held_q;
+
+    unique case (state_q)
+      SeqIdle: begin
+        if (pick_valid) begin
+          state_d = SeqQuiet;
+          port_d = pick;
+          last_d = pick;
+          count_d = QuietLimit;
+          wait_d[pick] = 1'b0;
+        end
+      end
+      SeqQuiet: begin
+        if (quiet_all[port_q]) begin
+          state_d = SeqClear;
+          count_d = length;
+          held_d[port_q] = 1'b0;
+        end else if (quiet_expired) begin
+          // the port waits again, so a quiet that never comes holds up no other port
+          state_d = SeqIdle;
+          wait_d[port_q] = 1'b1;
+        end else begin
+          count_d = count_q - 1'b1;
+        end
+      end
+      SeqClear: begin
+        count_d = count_q - 1'b1;
+        if (clear_end) begin
+          if (enable_all[port_q]) begin
+            state_d = SeqUp;
+          end else begin
+            state_d = SeqIdle;
+            held_d[port_q] = 1'b1;
+          end
+        end
+      end
+      SeqUp: begin
+        if (!has_notice || msg_ready_i) begin
+          state_d = SeqIdle;
+        end
+      end
+      default: state_d = SeqIdle;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SeqIdle;
@@ -116,44 +182,28 @@ module crn_contain_seq #(
       wait_q  <= '0;
       held_q  <= '0;
     end else begin
-      wait_q <= wait_q | start | resume;
-
-      unique case (state_q)
-        SeqIdle: begin
-          if (pick_valid) begin
-            state_q <= SeqQuiet;
-            port_q <= pick;
-            last_q <= pick;
-            wait_q[pick] <= 1'b0;
-          end
-        end
-        SeqQuiet: begin
-          if (quiet_all[port_q]) begin
-            state_q <= SeqClear;
-            count_q <= length;
-            held_q[port_q] <= 1'b0;
-          end
-        end
-        SeqClear: begin
-          count_q <= count_q - 1'b1;
-          if (clear_end) begin
-            if (enable_all[port_q]) begin
-              state_q <= SeqUp;
-            end else begin
-              state_q <= SeqIdle;
-              held_q[port_q] <= 1'b1;
-            end
-          end
-        end
-        SeqUp: begin
-          if (!has_notice || msg_ready_i) begin
-            state_q <= SeqIdle;
-          end
-        end
-        default: state_q <= SeqIdle;
-      endcase
+      state_q <= state_d;
+      port_q  <= port_d;
+      last_q  <= last_d;
+      count_q <= count_d;
+      wait_q  <= wait_d;
+      held_q  <= held_d;
     end
   end
+
+  // reset outputs from flops, loaded with the next cycle's clear; the host has none
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_q <= '1;
+    end else begin
+      for (int unsigned r = 0; r < NumResets; r++) begin
+        rst_q[r] <= !(held_d[reset_port(r)] ||
+            ((state_d == SeqClear) && (port_d == PortBits'(reset_port(r)))));
+      end
+    end
+  end
+
+  assign rst_no = rst_q;
 
   // port up notice from node 12
   always_comb begin
@@ -164,14 +214,15 @@ module crn_contain_seq #(
     msg_o.dst = NodeBits'(port_q);
   end
 
-  // reset outputs, the host has none
+`ifndef SYNTHESIS
+  logic [NumResets-1:0] reset_clear;
+
   always_comb begin
     for (int unsigned r = 0; r < NumResets; r++) begin
-      rst_no[r] = !clear_o[(r < int'(PortHost)) ? r : r + 1];
+      reset_clear[r] = clear_o[reset_port(r)];
     end
   end
 
-`ifndef SYNTHESIS
   one_port_in_sequence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(serving));
   served_port_not_waiting :
@@ -181,6 +232,16 @@ module crn_contain_seq #(
   clear_after_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == SeqQuiet && quiet_i[port_q] |=> clear_o[$past(port_q)]);
+  expired_port_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      quiet_expired |=> state_q == SeqIdle && wait_q[$past(port_q)] && fence_o[$past(port_q)]);
+  quiet_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SeqQuiet |-> count_q != '0 && count_q <= QuietLimit);
+  reset_falls_in_own_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (~rst_no & ~reset_clear) == '0);
+  reset_follows_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_no == ~reset_clear);
   notice_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(msg_o));

@@ -326,6 +326,11 @@ package crn_pkg;
   localparam logic [PortIdBits-1:0] PortHost = 4'd10;
   localparam logic [PortIdBits-1:0] PortMem0 = 4'd11;
 
+  // containment ports, every one but the host with a reset output
+  localparam int unsigned ContainPorts = 15;
+  localparam int unsigned ContainResets = ContainPorts - 1;
+  localparam int unsigned ContainQuietCycles = 4096;
+
   typedef struct packed {
     crn_err_cause_e cause;
     logic [PortIdBits-1:0] port;
@@ -505,7 +510,6 @@ package crn_pkg;
   localparam int unsigned StatGroupCtl = 4;
   localparam int unsigned StatGroupContain = 5;
   localparam int unsigned StatWordBits = 10;
-  localparam int unsigned ContainPorts = 15;
 
   typedef struct packed {
     logic valid;

@@ -158,6 +158,8 @@ module tb_crn_contain;
   int sq_ended[15];
   int sq_notices[15];
   int sq_held_count;
+  int sq_expired[15];
+  localparam int SqQuietLimit = 4096;
 
   function automatic void sq_reset();
     foreach (sq_wait[p]) begin
@@ -223,6 +225,7 @@ module tb_crn_contain;
             sq_port = cand;
             sq_last = cand;
             sq_wait[cand] = 1'b0;
+            sq_count = SqQuietLimit;
           end
         end
       end
@@ -231,6 +234,13 @@ module tb_crn_contain;
           sq_phase = SqClear;
           sq_count = length;
           sq_held[sq_port] = 1'b0;
+        end else if (sq_count == 1) begin
+          // quiet limit reached: the port waits again and the sequencer is free
+          sq_phase = SqFree;
+          sq_wait[sq_port] = 1'b1;
+          sq_expired[sq_port]++;
+        end else begin
+          sq_count--;
         end
       end
       SqClear: begin
@@ -2317,6 +2327,119 @@ module tb_crn_contain;
     drain("sequencer, port enable");
   endtask
 
+  // a port whose quiet never comes: after the quiet limit the next waiting port is served
+  task automatic seq_quiet_limit();
+    int p;
+    int q;
+    int rst_bit;
+    int low;
+    int served;
+    int limit;
+    bit cleared_silent;
+    bit fence_dropped;
+    pulse_reset();
+    sw_cfg.contain_reset_cycles = 16'd6;
+    contain_ready = 1'b1;
+    port_quiet = '1;
+    p = PortMem;
+    q = (A > 3) ? 3 : 0;
+    rst_bit = sq_reset_bit(p);
+    next_cycle();
+    port_quiet[p] = 1'b0;
+    seq_break(p);
+    run(8);
+    // the other port breaks while the silent one is served, and again after each bring-up
+    served = 0;
+    cleared_silent = 1'b0;
+    fence_dropped = 1'b0;
+    low = 0;
+    limit = 3 * SqQuietLimit + 400;
+    seq_break(q);
+    for (int k = 0; k < limit; k++) begin
+      next_cycle();
+      if (port_clear[p] || !port_rst_n[rst_bit]) cleared_silent = 1'b1;
+      if (!fence[p]) fence_dropped = 1'b1;
+      if (!fence[q] && sq_ended[q] > served) begin
+        served = sq_ended[q];
+        seq_break(q);
+      end
+      if (k == SqQuietLimit + 60 && served == 0)
+        fail("the next waiting port was not served once the quiet limit was reached");
+    end
+    if (cleared_silent) fail("a port was cleared or reset before its quiet");
+    if (fence_dropped) fail("the fence of a port waiting for its quiet fell");
+    if (served < 3) fail($sformatf("the waiting port was served %0d times behind a silent one", served));
+    seen_kind["seq quiet limit"] = 1;
+    // quiet at last: cleared once for the reset length, then brought up
+    port_quiet[p] = 1'b1;
+    for (int k = 0; k < SqQuietLimit + 200; k++) begin
+      next_cycle();
+      if (!port_rst_n[rst_bit]) low++;
+    end
+    if (low != 6) fail($sformatf("reset of port %0d low for %0d cycles, reset length 6", p, low));
+    if (fence[p]) fail("the port was not brought up after its quiet");
+    drain("sequencer, quiet limit");
+
+    // a held port whose quiet never comes stays held when its wait ends
+    pulse_reset();
+    sw_cfg.contain_reset_cycles = 16'd4;
+    contain_ready = 1'b1;
+    port_quiet = '1;
+    p = (P > 1) ? PortPe + 1 : PortPe;
+    rst_bit = sq_reset_bit(p);
+    next_cycle();
+    port_enable[p] = 1'b0;
+    run(40);
+    if (!sq_held[p] || !port_clear[p]) fail("disabled port not held cleared");
+    port_quiet[p] = 1'b0;
+    port_enable[p] = 1'b1;
+    cleared_silent = 1'b1;
+    for (int k = 0; k < SqQuietLimit + 100; k++) begin
+      next_cycle();
+      if (!port_clear[p] || port_rst_n[rst_bit] || !fence[p]) cleared_silent = 1'b0;
+    end
+    if (!cleared_silent) fail("a held port left its clear while its quiet wait ran out");
+    if (sq_expired[p] == 0) fail("the held port's quiet wait did not run out");
+    port_quiet[p] = 1'b1;
+    run(SqQuietLimit + 100);
+    if (fence[p] || port_clear[p] || !port_rst_n[rst_bit]) fail("held port not brought up");
+    seen_kind["seq quiet limit held"] = 1;
+    drain("sequencer, quiet limit of a held port");
+  endtask
+
+  // quiet that changes seldom, so waits run out among breaks, enables and refused notices
+  task automatic seq_random_slow(int cycles);
+    int expired;
+    pulse_reset();
+    port_quiet = '1;
+    contain_ready = 1'b1;
+    foreach (sq_expired[p]) sq_expired[p] = 0;
+    for (int k = 0; k < cycles; k++) begin
+      if (k % 5000 == 0) sw_cfg.contain_reset_cycles = 16'(rnd(8));
+      for (int p = 0; p < 15; p++) begin
+        if (rnd(2500) == 0) port_quiet[p] = !port_quiet[p];
+        if (rnd(8000) == 0) port_enable[p] = !port_enable[p];
+      end
+      contain_ready = chance(70);
+      if (chance(1)) begin
+        int p;
+        p = int'(rnd(15));
+        if (seq_can_break(p)) seq_break(p);
+      end
+      next_cycle();
+    end
+    port_enable = '1;
+    port_quiet = '1;
+    contain_ready = 1'b1;
+    seq_wait_free(3 * SqQuietLimit);
+    expired = 0;
+    foreach (sq_expired[p]) expired += sq_expired[p];
+    $display("sequencer random, slow quiet: %0d quiet waits ran out", expired);
+    if (expired == 0) fail("no quiet wait ran out in the slow random phase");
+    seen_kind["seq quiet limit random"] = 1;
+    drain("sequencer, random slow quiet");
+  endtask
+
   task automatic seq_random(int cycles);
     int notices;
     pulse_reset();
@@ -2474,6 +2597,8 @@ module tb_crn_contain;
     seq_order();
     seq_enable();
     seq_random(20000);
+    seq_quiet_limit();
+    seq_random_slow(60000);
     pulse_reset();
     random_contained("random with containment", 8000);
     seq_wait_free(5000);
@@ -2501,6 +2626,9 @@ module tb_crn_contain;
           "seq length 0",
           "seq enable",
           "seq disable in clear",
+          "seq quiet limit",
+          "seq quiet limit held",
+          "seq quiet limit random",
           "clear in random traffic",
           "data ahead, length kept",
           "data ahead, length broken",
