@@ -116,7 +116,7 @@ crn_acq_in (parameter ``Stream``)::
   state_o (crn_stream_state_e), trig_rec_o (crn_trig_rec_t)
   stat_discard_o[31:0]                                               beats discarded while idle or stopped
   fence_i, clear_i, quiet_o                                          containment of this port
-  teardown_i, teardown_ack_i (crn_ack_state_t)                       stop for a failed memory port (pulse)
+  teardown_i, mem_fail_i, teardown_ack_i (crn_ack_state_t)           stop and failure of a memory port (pulses)
   mem_fence_i[M], mem_quiet_i[M]                                     fence and bridge quiet of each memory port
 
 crn_circuit::
@@ -133,7 +133,8 @@ crn_circuit::
   pe_fence_i[P], pe_clear_i[P]                                       containment of engines
   quiet_o[A]                                                         no context, commit or change of the stream
   pe_quiet_o[P]                                                      tied high, contexts wait for the clear
-  mem_stop_o[A], mem_stop_ack_o[A] (crn_ack_state_t)                 teardown for a failed memory port (pulse)
+  mem_stop_o[A], mem_fail_o[A], mem_stop_ack_o[A] (crn_ack_state_t)  teardown output: stop and failure of a
+                                                                     memory port (pulses), acknowledge state
 
 crn_xbar::
 

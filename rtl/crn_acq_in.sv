@@ -84,10 +84,10 @@ module crn_acq_in #(
     input  logic clear_i,
     output logic quiet_o,
     input  logic teardown_i,
+    input  logic mem_fail_i,
     input  crn_pkg::crn_ack_state_t teardown_ack_i,
     input  logic [Cfg.mem_ports-1:0] mem_fence_i,
-    input  logic [Cfg.mem_ports-1:0] mem_quiet_i,
-    input  logic [Cfg.mem_ports-1:0] ctx_fence_i
+    input  logic [Cfg.mem_ports-1:0] mem_quiet_i
 );
 
   import crn_pkg::*;
@@ -191,22 +191,6 @@ module crn_acq_in #(
   logic tail_open_data;
   logic data_issue;
 
-  // A memory port that fails while holding a context of the stream sets the record's last
-  // position, even when the stream is already stopping for another reason and gets no teardown.
-  // The pulse is registered to line up with the teardown and its acknowledge state.
-  logic [Cfg.mem_ports-1:0] ctx_fence_q;
-  logic mem_fail_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_fence_q <= '0;
-      mem_fail_q <= 1'b0;
-    end else begin
-      ctx_fence_q <= ctx_fence_i;
-      mem_fail_q <= (ctx_fence_i & ~ctx_fence_q) != '0;
-    end
-  end
-
   crn_acq_in_stream #(
       .Cfg(Cfg)
   ) u_stream (
@@ -268,7 +252,7 @@ module crn_acq_in #(
       .barriers_idle_o (barriers_idle),
       .teardown_i      (teardown_i),
       .teardown_ack_i  (teardown_ack_i),
-      .mem_fail_i      (mem_fail_q),
+      .mem_fail_i      (mem_fail_i),
       .issued_seq_i    (issued_seq_o)
   );
 

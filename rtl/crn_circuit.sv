@@ -46,6 +46,7 @@ module crn_circuit
     output logic           [Streams-1:0] quiet_o,
     output logic           [    Pes-1:0] pe_quiet_o,
     output logic           [Streams-1:0] mem_stop_o,
+    output logic           [Streams-1:0] mem_fail_o,
     output crn_ack_state_t [Streams-1:0] mem_stop_ack_o
 );
 
@@ -541,16 +542,42 @@ module crn_circuit
     end
   end
 
+  // A failure is shown for every memory port that fails under a live or retiring context of the
+  // stream, also when the stream is already torn down and gets no stop, because the stream takes
+  // its last acknowledged position from it.
+  logic [Streams-1:0][Ports-1:0] failed_ctx;
+  logic [Streams-1:0][Ports-1:0] failed_ctx_q;
+  logic [Streams-1:0] mem_fail;
+
+  always_comb begin
+    failed_ctx = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (mem_fence_i[m] && ((ctx_q[m][c].state == CtxLive) ||
+                               (ctx_q[m][c].state == CtxRetiring))) begin
+          failed_ctx[ctx_q[m][c].stream][m] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < Streams; s++) begin
+      mem_fail[s] = (failed_ctx[s] & ~failed_ctx_q[s]) != '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       teardown_q     <= '0;
       on_failed_pe_q <= '0;
+      failed_ctx_q   <= '0;
       mem_stop_o     <= '0;
+      mem_fail_o     <= '0;
       mem_stop_ack_o <= '0;
     end else begin
       teardown_q     <= teardown;
       on_failed_pe_q <= on_failed_pe;
+      failed_ctx_q   <= failed_ctx;
       mem_stop_o     <= on_failed_port & ~teardown_q;
+      mem_fail_o     <= mem_fail;
       mem_stop_ack_o <= failed_ack;
     end
   end
@@ -694,6 +721,8 @@ module crn_circuit
   pick_in_teardown_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_valid && refused[pick] |-> teardown_start[pick] || pe_teardown_start[pick]);
+  stop_with_failure :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mem_stop_o & ~mem_fail_o) == '0);
   for (genvar m = 0; m < Ports; m++) begin : gen_clear_sva
     failed_port_freed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -204,6 +204,7 @@ module crn_switch
   logic            [14:0]                                    quiet_ctl;
   logic            [14:0]                                    quiet_regs;
   logic            [NumAcq-1:0]                              mem_stop;
+  logic            [NumAcq-1:0]                              mem_fail;
   crn_ack_state_t  [NumAcq-1:0]                              mem_stop_ack;
 
   // containment of memory ports and requesters
@@ -296,17 +297,8 @@ module crn_switch
     logic [NumMem-1:0] issue_by_port;
     logic [NumMem-1:0][4:0] beats_by_port;
     logic [NumMem-1:0] ready_by_port;
-    logic [NumMem-1:0] ctx_fence;
 
     for (genvar m = 0; m < NumMem; m++) begin : g_port
-      always_comb begin
-        ctx_fence[m] = 1'b0;
-        for (int c = 0; c < NumCtx; c++) begin
-          if (fence[PortMem0+m] && ctx[m][c].valid && (ctx[m][c].stream == StreamBits'(s))) begin
-            ctx_fence[m] = 1'b1;
-          end
-        end
-      end
       assign issue_by_port[m] = mem_issue[m][s];
       assign beats_by_port[m] = mem_issue[m][s] ? mem_issue_beats[m][s] : '0;
       assign ready_by_port[m] = cdat_ready[m][s];
@@ -389,10 +381,10 @@ module crn_switch
         .clear_i        (port_clear[PortAcq0+s]),
         .quiet_o        (quiet_acq[s]),
         .teardown_i     (mem_stop[s]),
+        .mem_fail_i     (mem_fail[s]),
         .teardown_ack_i (mem_stop_ack[s]),
         .mem_fence_i    (fence[PortMem0+:NumMem]),
-        .mem_quiet_i    (mem_br_quiet),
-        .ctx_fence_i    (ctx_fence)
+        .mem_quiet_i    (mem_br_quiet)
     );
   end
 
@@ -427,6 +419,7 @@ module crn_switch
       .quiet_o        (quiet_circuit[NumAcq-1:0]),
       .pe_quiet_o     (quiet_circuit[PortPe0+:NumPe]),
       .mem_stop_o     (mem_stop),
+      .mem_fail_o     (mem_fail),
       .mem_stop_ack_o (mem_stop_ack)
   );
 

@@ -116,6 +116,33 @@ contexts of one port. Software tears a circuit down by committing a disabled ent
 tears circuits down as "Containment sequence" states, and the clear of a failed memory port or a
 fenced engine frees that port's contexts.
 
+Teardown output
+~~~~~~~~~~~~~~~
+
+The table tells each stream unit when a memory port fails under one of the stream's contexts.
+Port m fails under a context of stream s in cycle t when, in cycle t, ``mem_fence_i[m]`` is high
+and port m holds a live or retiring context of s, and this was not the case in cycle t-1. The
+outputs are registered and show cycle t in cycle t+1.
+
+======================  ===========================================================================
+Output                  Meaning in cycle t+1
+======================  ===========================================================================
+``mem_stop_o[s]``       a memory port failed under a context of stream s in cycle t, and the stream
+                        was not torn down in cycle t-1 (its acquisition port was not fenced and no
+                        fenced memory port held a live or retiring context of it). The stream is
+                        torn down and places its containment stop
+``mem_fail_o[s]``       some memory port failed under a context of stream s in cycle t, whether the
+                        stream was torn down already or not. Every ``mem_stop_o[s]`` pulse comes
+                        with one
+``mem_stop_ack_o[s]``   the acknowledge state (``ack_i``) in cycle t of the stream's live or
+                        retiring context on a fenced memory port, the one on the highest-numbered
+                        port when there are several. 0 when there is none
+======================  ===========================================================================
+
+The stream takes the last acknowledged position of its trigger record from ``mem_fail_o`` and
+``mem_stop_ack_o`` (see `Containment sequence`_), so a memory port that fails after the stream's
+own acquisition port was fenced, or after another memory port of the stream failed, still sets it.
+
 Contexts
 ~~~~~~~~
 

@@ -75,7 +75,7 @@ module tb_crn_acq_in;
   crn_ack_state_t teardown_ack = '0;
   logic [Cfg.mem_ports-1:0] mem_fence = '0;
   logic [Cfg.mem_ports-1:0] mem_quiet = '0;
-  logic [Cfg.mem_ports-1:0] ctx_fence = '0;
+  logic mem_fail = 1'b0;
   logic quiet;
   // a processing copy taken at random keeps the read port shared with the memory reader
   logic pe_pkt_ready;
@@ -162,10 +162,10 @@ module tb_crn_acq_in;
       .clear_i        (clear),
       .quiet_o        (quiet),
       .teardown_i     (teardown),
+      .mem_fail_i     (mem_fail),
       .teardown_ack_i (teardown_ack),
       .mem_fence_i    (mem_fence),
-      .mem_quiet_i    (mem_quiet),
-      .ctx_fence_i    (ctx_fence)
+      .mem_quiet_i    (mem_quiet)
   );
 
   // common
@@ -2354,9 +2354,13 @@ module tb_crn_acq_in;
     // the memory port fails with the stop still open
     repeat (pick(1, 8)) @(negedge clk);
     if (trig_rec.done) fail($sformatf("%s: record final with the stop held", name));
-    ctx_fence[port] = 1'b1;
     teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0};
-    repeat (pick(2, 6)) @(negedge clk);
+    // the circuit table shows the failure one cycle after the fence
+    @(negedge clk);
+    mem_fail = 1'b1;
+    @(negedge clk);
+    mem_fail = 1'b0;
+    repeat (pick(2, 6) - 2) @(negedge clk);
     k_hold_done = 1'b0;
     start = cycle;
     while (!trig_rec.done) begin
@@ -2376,7 +2380,6 @@ module tb_crn_acq_in;
     repeat (pick(1, 6)) @(negedge clk);
     clear = 1'b0;
     fence = 1'b0;
-    ctx_fence = '0;
     teardown_ack = '0;
     @(negedge clk);
     settle(name);

@@ -65,6 +65,7 @@ module tb_crn_circuit_case
   logic [Streams-1:0] stream_quiet;
   logic [Pes-1:0] pe_quiet;
   logic [Streams-1:0] mem_stop;
+  logic [Streams-1:0] mem_fail;
   crn_ack_state_t [Streams-1:0] mem_stop_ack;
 
   crn_circuit #(
@@ -97,6 +98,7 @@ module tb_crn_circuit_case
       .quiet_o        (stream_quiet),
       .pe_quiet_o     (pe_quiet),
       .mem_stop_o     (mem_stop),
+      .mem_fail_o     (mem_fail),
       .mem_stop_ack_o (mem_stop_ack)
   );
 
@@ -131,6 +133,9 @@ module tb_crn_circuit_case
   int unsigned pe_teardowns;
   int unsigned pe_failures;
   bit m_mem_stop[Streams];
+  bit m_mem_fail[Streams];
+  bit m_failed_q[Streams][Ports];
+  int unsigned fail_only;
   crn_ack_state_t m_mem_stop_ack[Streams];
   int unsigned fence_permille;
   bit release_fences;
@@ -274,7 +279,9 @@ module tb_crn_circuit_case
       m_teardown_q[s] = 0;
       m_pe_teardown_q[s] = 0;
       m_mem_stop[s] = 0;
+      m_mem_fail[s] = 0;
       m_mem_stop_ack[s] = '0;
+      for (int unsigned m = 0; m < Ports; m++) m_failed_q[s][m] = 0;
     end
   endfunction
 
@@ -311,9 +318,13 @@ module tb_crn_circuit_case
       end
       if (mem_stop[s] != m_mem_stop[s]) begin
         fail($sformatf("stream %0d: teardown stop %0b, model %0b", s, mem_stop[s], m_mem_stop[s]));
-      end else if (m_mem_stop[s] && (mem_stop_ack[s] != m_mem_stop_ack[s])) begin
-        fail($sformatf("stream %0d: acknowledge state with the teardown stop differs", s));
+      end else if (mem_fail[s] != m_mem_fail[s]) begin
+        fail($sformatf("stream %0d: memory port failure %0b, model %0b", s, mem_fail[s],
+                       m_mem_fail[s]));
+      end else if ((m_mem_stop[s] || m_mem_fail[s]) && (mem_stop_ack[s] != m_mem_stop_ack[s])) begin
+        fail($sformatf("stream %0d: acknowledge state with the teardown differs", s));
       end
+      if (m_mem_fail[s] && !m_mem_stop[s]) fail_only++;
       if (stream_quiet[s] != m_quiet(s)) begin
         fail($sformatf("stream %0d: quiet %0b, model %0b", s, stream_quiet[s], m_quiet(s)));
       end
@@ -402,6 +413,7 @@ module tb_crn_circuit_case
     bit pe_start[Streams];
     bit on_failed_move[Streams];
     bit move_drop[Streams];
+    bit failed_now[Streams][Ports];
 
     // teardown of streams whose acquisition port is fenced or whose memory port failed, and of
     // the processing copies to a fenced engine
@@ -411,6 +423,7 @@ module tb_crn_circuit_case
       on_failed_pe[s] = 0;
       failed_ack[s] = '0;
       for (int unsigned q = 0; q < Pes; q++) failed_pe[s][q] = 0;
+      for (int unsigned m = 0; m < Ports; m++) failed_now[s][m] = 0;
     end
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
@@ -419,6 +432,7 @@ module tb_crn_circuit_case
             on_failed_move[m_stream[m][c]] = 1;
           end else if (m < MemPorts) begin
             on_failed[m_stream[m][c]] = 1;
+            failed_now[m_stream[m][c]][m] = 1;
             failed_ack[m_stream[m][c]] = ack[m][c];
           end else begin
             failed_pe[m_stream[m][c]][m-MemPorts] = 1;
@@ -432,6 +446,12 @@ module tb_crn_circuit_case
       teardown_start[s] = teardown[s] && !m_teardown_q[s];
       if (teardown_start[s]) teardowns++;
       m_mem_stop[s] = on_failed[s] && !m_teardown_q[s];
+      // every memory port that fails under a context of the stream, torn down already or not
+      m_mem_fail[s] = 0;
+      for (int unsigned m = 0; m < MemPorts; m++) begin
+        if (failed_now[s][m] && !m_failed_q[s][m]) m_mem_fail[s] = 1;
+        m_failed_q[s][m] = failed_now[s][m];
+      end
       m_mem_stop_ack[s] = failed_ack[s];
       m_teardown_q[s] = teardown[s];
       pe_start[s] = on_failed_pe[s] && !m_pe_teardown_q[s];
@@ -1206,6 +1226,7 @@ module tb_crn_circuit_case
     release_fences = 0;
     teardowns = 0;
     mem_failures = 0;
+    fail_only = 0;
     move_drops = 0;
     pe_teardowns = 0;
     pe_failures = 0;
@@ -1241,6 +1262,7 @@ module tb_crn_circuit_case
     release_fences = 0;
     if (teardowns == 0 || mem_failures == 0) fail("no stream torn down or memory port failed");
     if (pe_teardowns == 0 || pe_failures == 0) fail("no processing copy torn down");
+    if (fail_only == 0) fail("no memory port failed under a stream already torn down");
     if (Directed && (move_drops == 0)) fail("no move dropped at the fence of its target port");
 
     // a commit in the first cycle after a reset
@@ -1266,10 +1288,10 @@ module tb_crn_circuit_case
     end
     if (retirements == 0 || swaps == 0 || moves == 0) fail("no retirement, swap or move seen");
     $display(
-        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d copy teardowns, %0d dropped moves",
+        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d failures without a stop, %0d copy teardowns, %0d dropped moves",
         CaseId, reason_count[0], reason_count[1], reason_count[2], reason_count[3],
-        reason_count[4], reason_count[5], moves, retirements, swaps, teardowns, pe_teardowns,
-        move_drops);
+        reason_count[4], reason_count[5], moves, retirements, swaps, teardowns, fail_only,
+        pe_teardowns, move_drops);
     done_o = 1'b1;
   end
 
