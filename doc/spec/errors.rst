@@ -419,8 +419,8 @@ acquisition a  Containment barrier, circuit contexts     The circuit write timer
                acknowledges a circuit write              when L is 0. Its timeout fences the memory port,
                                                          and the barrier completes with an error
 acquisition a  Descriptor queue, a memory that takes no  The same timer, which runs from each burst's
-               AW or W                                   issue, so the bursts ahead of the queue in the
-                                                         bridge time out
+               AW or W                                   issue, so the stream's bursts ahead of the
+                                                         queue in the bridge time out
 memory m       Owed W bursts, a memory that takes no W   Nothing to wait for. A fenced bridge takes owed
                                                          beats from the segment buffers and the shared
                                                          write buffer and drops them, one a cycle
@@ -429,17 +429,20 @@ memory m       Tags with an error completion pending     Nothing to wait for. Th
 processing q   Link packet, gap events and control       The fence. The packet ends at the fence and
                queues, an engine that returns no credit  the queues are emptied
 processing q,  Requester bridge, a device that takes no  The bridge's wait limit, L or 2^20 when L is 0,
-host           response or sends no W data               which retires the open bursts (Access from
-                                                         the host and engines, Fence)
+host           response or sends no W data               which retires the open bursts (see `Host and
+                                                         processing memory access`_)
 processing q,  Queued bursts, a memory port that takes   The memory tag timer, L from the tag's grant.
 host           no AR or AW                               Its timeout fences the memory port, which then
                                                          grants and drops the queued bursts
 =============  ========================================  ================================================
 
-With ``MEM_TIMEOUT`` at 0 the memory tag timers are off, so the last wait has no bound: the
-containment of the host or an engine whose bursts are queued for a memory port that takes no
-request waits until that memory moves. The quiet limit then lets the sequencer serve every other
-port in turn, and the port is taken again after each of them.
+With ``MEM_TIMEOUT`` at 0 the memory tag timers are off and the circuit write timers run only for
+the bursts of a stream whose acquisition port is fenced. A memory port that takes no request can
+then hold a quiet wait without bound. This is the case for the host or an engine whose bursts are
+queued for that port, and for an acquisition port whose descriptors wait behind bursts of other
+streams or requesters there. The wait ends when the memory moves. The quiet limit lets the
+sequencer serve every other port in the meantime, and the waiting port is taken again after each
+of them.
 
 Every request outstanding for a contained port completes exactly once. A module register access
 that is waiting for a tag, for the control network or for its response when the fence rises ends

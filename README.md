@@ -101,3 +101,4 @@ runs in CI. The tools that run each step and their versions are listed in `tools
 | Coverage target is not built | Line and branch coverage under Verilator does not run yet, and no run reads the cover groups. |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
+| A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
