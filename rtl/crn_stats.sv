@@ -95,24 +95,49 @@ module crn_stats
   localparam int unsigned ReqTagWait = 4;
   localparam int unsigned ReqErrors = 5;
 
-  // address of a word in the block: group, instance, counter
+  // address of a word in the block: group, instance and counter, or in the control group
+  // source and register
+  localparam int unsigned GroupBits = 3;
+  localparam int unsigned SlotBits = $clog2(Slots);
+  localparam int unsigned OffsetBits = $clog2(Offsets);
+  localparam int unsigned SourceBits = $clog2(CtlSlots);
+
+  typedef struct packed {
+    logic [GroupBits-1:0] group;
+    logic [SlotBits-1:0] slot;
+    logic [OffsetBits-1:0] offset;
+  } word_addr_t;
+
+  typedef struct packed {
+    logic [GroupBits-1:0] group;
+    logic [SourceBits-1:0] source;
+    logic hold;
+  } ctl_addr_t;
+
+  typedef union packed {
+    word_addr_t word;
+    ctl_addr_t ctl;
+  } stat_addr_t;
+
+  localparam logic [GroupBits-1:0] GroupAcq = GroupBits'(StatGroupAcq);
+  localparam logic [GroupBits-1:0] GroupMem = GroupBits'(StatGroupMem);
+  localparam logic [GroupBits-1:0] GroupReq = GroupBits'(StatGroupReq);
+  localparam logic [GroupBits-1:0] GroupPe = GroupBits'(StatGroupPe);
+  localparam logic [GroupBits-1:0] GroupCtl = GroupBits'(StatGroupCtl);
+  localparam logic [GroupBits-1:0] GroupContain = GroupBits'(StatGroupContain);
+
   function automatic logic word_hit(logic [StatWordBits-1:0] word);
-    logic [2:0] group;
-    logic [2:0] slot;
-    logic [3:0] offset;
-    logic [5:0] source;
-    group  = word[9:7];
-    slot   = word[6:4];
-    offset = word[3:0];
-    source = word[6:1];
-    case (group)
-      3'd0: return (32'(slot) < Acq) && (32'(offset) < AcqCounters);
-      3'd1: return (32'(slot) < Mem) && (32'(offset) < MemCounters);
-      3'd2: return (32'(slot) < Req) && (32'(offset) < ReqCounters);
-      3'd3: return (32'(slot) < Pe) && (32'(offset) < PeCounters);
-      3'd4:
-      return (32'(source) < Acq) || ((32'(source) >= BucketHost) && (32'(source) < CtlSources));
-      3'd5: return (slot == '0) && (32'(offset) < ContainPorts);
+    stat_addr_t addr;
+    addr = stat_addr_t'(word);
+    case (addr.word.group)
+      GroupAcq: return (32'(addr.word.slot) < Acq) && (32'(addr.word.offset) < AcqCounters);
+      GroupMem: return (32'(addr.word.slot) < Mem) && (32'(addr.word.offset) < MemCounters);
+      GroupReq: return (32'(addr.word.slot) < Req) && (32'(addr.word.offset) < ReqCounters);
+      GroupPe: return (32'(addr.word.slot) < Pe) && (32'(addr.word.offset) < PeCounters);
+      GroupCtl:
+      return (32'(addr.ctl.source) < Acq) ||
+          ((32'(addr.ctl.source) >= BucketHost) && (32'(addr.ctl.source) < CtlSources));
+      GroupContain: return (addr.word.slot == '0) && (32'(addr.word.offset) < ContainPorts);
       default: return 1'b0;
     endcase
   endfunction
@@ -539,15 +564,18 @@ module crn_stats
   logic [WordBits-1:0] rd_data_q;
   logic rd_hit_q;
   logic [WordBits-1:0] rd_select;
+  stat_addr_t rd_addr;
+
+  assign rd_addr = stat_addr_t'(rd_word_i);
 
   always_comb begin
-    case (rd_word_i[9:7])
-      3'd0: rd_select = acq_word[rd_word_i[6:4]][rd_word_i[3:0]];
-      3'd1: rd_select = mem_word[rd_word_i[6:4]][rd_word_i[3:0]];
-      3'd2: rd_select = req_word[rd_word_i[6:4]][rd_word_i[3:0]];
-      3'd3: rd_select = pe_word[rd_word_i[6:4]][rd_word_i[3:0]];
-      3'd4: rd_select = ctl_word[rd_word_i[6:1]][rd_word_i[0]];
-      3'd5: rd_select = contain_word[rd_word_i[3:0]];
+    case (rd_addr.word.group)
+      GroupAcq: rd_select = acq_word[rd_addr.word.slot][rd_addr.word.offset];
+      GroupMem: rd_select = mem_word[rd_addr.word.slot][rd_addr.word.offset];
+      GroupReq: rd_select = req_word[rd_addr.word.slot][rd_addr.word.offset];
+      GroupPe: rd_select = pe_word[rd_addr.word.slot][rd_addr.word.offset];
+      GroupCtl: rd_select = ctl_word[rd_addr.ctl.source][rd_addr.ctl.hold];
+      GroupContain: rd_select = contain_word[rd_addr.word.offset];
       default: rd_select = '0;
     endcase
   end
@@ -573,6 +601,8 @@ module crn_stats
     else $fatal(1, "statistics blocks hold eight instances");
     assert (Acq <= BucketHost)
     else $fatal(1, "acquisition sources overlap the host source");
+    assert ($bits(word_addr_t) == StatWordBits && $bits(ctl_addr_t) == StatWordBits)
+    else $fatal(1, "statistics word address fields do not fill the word");
   end
 
   clear_needs_snapshot :
