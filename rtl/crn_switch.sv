@@ -41,7 +41,7 @@ module crn_switch
     input logic                trig_valid_i,
     input logic [MsgBits-1:0]  trig_event_i,
 
-    output logic [13:0] port_rst_no
+    output logic [ContainResets-1:0] port_rst_no
 );
 
   localparam int unsigned NumAcq = Cfg.acq_ports;
@@ -152,10 +152,11 @@ module crn_switch
   logic            [NumReq-1:0][MemPortBits-1:0]             req_wdat_port;
   crn_w_t          [NumReq-1:0]                              req_wdat;
   logic            [NumReq-1:0]                              req_wdat_ready;
-  // read by the containment sequence, which is not built yet
+  // The statistics read the tag owners. The busy flags are not read, because containment takes
+  // the tracker's own quiet reports.
+  logic            [Cfg.mem_tags-1:0][ReqBits-1:0]           tag_owner;
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [Cfg.mem_tags-1:0]                        tag_busy;
-  logic            [Cfg.mem_tags-1:0][ReqBits-1:0]           tag_owner;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // control side
@@ -191,24 +192,24 @@ module crn_switch
   logic            [63:0]                                    errlog;
   logic                                                      errlog_pop;
   logic                                                      err_irq;
-  logic            [14:0]                                    port_clear;
+  logic            [ContainPorts-1:0]                        port_clear;
   logic            [NumAcq-1:0][MsgBits-1:0]                 acq_msg_tap;
 
   // containment: fence, clear and the quiet report of every unit
-  logic            [14:0]                                    fence;
-  logic            [14:0]                                    port_quiet;
-  logic            [14:0]                                    port_enable;
-  logic            [14:0]                                    quiet_acq;
-  logic            [14:0]                                    quiet_circuit;
-  logic            [14:0]                                    quiet_order;
-  logic            [14:0]                                    quiet_ctl;
-  logic            [14:0]                                    quiet_regs;
+  logic            [ContainPorts-1:0]                        fence;
+  logic            [ContainPorts-1:0]                        port_quiet;
+  logic            [ContainPorts-1:0]                        port_enable;
+  logic            [ContainPorts-1:0]                        quiet_acq;
+  logic            [ContainPorts-1:0]                        quiet_circuit;
+  logic            [ContainPorts-1:0]                        quiet_order;
+  logic            [ContainPorts-1:0]                        quiet_ctl;
+  logic            [ContainPorts-1:0]                        quiet_regs;
   logic            [NumAcq-1:0]                              mem_stop;
   logic            [NumAcq-1:0]                              mem_fail;
   crn_ack_state_t  [NumAcq-1:0]                              mem_stop_ack;
 
   // containment of memory ports and requesters
-  logic            [14:0]                                    quiet_mem_req;
+  logic            [ContainPorts-1:0]                        quiet_mem_req;
   logic            [NumMem-1:0]                              mem_fence;
   logic            [NumMem-1:0]                              mem_clear;
   logic            [NumMem-1:0]                              mem_br_quiet;
@@ -231,7 +232,7 @@ module crn_switch
   assign mem_fence = fence[PortMem0+:NumMem];
   assign mem_clear = port_clear[PortMem0+:NumMem];
 
-  for (genvar r = 0; r < NumReq; r++) begin : g_req_contain
+  for (genvar r = 0; r < NumReq; r++) begin : gen_req_contain
     assign req_fence[r] = fence[req_port(r)];
     assign req_clear[r] = port_clear[req_port(r)];
   end
@@ -266,7 +267,7 @@ module crn_switch
 
   // containment of the processing ports
   logic            [NumPe-1:0]                               pe_quiet;
-  logic            [14:0]                                    quiet_pe;
+  logic            [ContainPorts-1:0]                        quiet_pe;
 
   // statistics and per-port settings
   crn_acq_stat_t   [NumAcq-1:0]                              acq_stat;
@@ -278,27 +279,27 @@ module crn_switch
   logic                                                      stats_rd_ready;
   logic            [StatWordBits-1:0]                        stats_wr_word;
   logic                                                      stats_wr_hit;
-  logic            [14:0]                                    contain_start;
+  logic            [ContainPorts-1:0]                        contain_start;
 
   assign port_quiet = quiet_acq & quiet_circuit & quiet_order & quiet_ctl & quiet_regs &
       quiet_mem_req & quiet_pe;
-  assign quiet_acq[14:NumAcq] = '1;
-  assign quiet_circuit[14:PortHost] = '1;
-  assign quiet_order[14:NumAcq] = '1;
-  for (genvar p = NumAcq; p < 15; p++) begin : g_ctl_quiet
-    if ((p < int'(PortPe0)) || (p >= int'(PortPe0) + NumPe)) begin : g_tie
+  assign quiet_acq[ContainPorts-1:NumAcq] = '1;
+  assign quiet_circuit[ContainPorts-1:PortHost] = '1;
+  assign quiet_order[ContainPorts-1:NumAcq] = '1;
+  for (genvar p = NumAcq; p < ContainPorts; p++) begin : gen_ctl_quiet
+    if ((p < int'(PortPe0)) || (p >= int'(PortPe0) + NumPe)) begin : gen_tie
       assign quiet_ctl[p] = 1'b1;
     end
   end
-  assign quiet_regs[14:NumAcq] = '1;
+  assign quiet_regs[ContainPorts-1:NumAcq] = '1;
 
   // acquisition ports
-  for (genvar s = 0; s < NumAcq; s++) begin : g_acq
+  for (genvar s = 0; s < NumAcq; s++) begin : gen_acq
     logic [NumMem-1:0] issue_by_port;
     logic [NumMem-1:0][4:0] beats_by_port;
     logic [NumMem-1:0] ready_by_port;
 
-    for (genvar m = 0; m < NumMem; m++) begin : g_port
+    for (genvar m = 0; m < NumMem; m++) begin : gen_port
       assign issue_by_port[m] = mem_issue[m][s];
       assign beats_by_port[m] = mem_issue[m][s] ? mem_issue_beats[m][s] : '0;
       assign ready_by_port[m] = cdat_ready[m][s];
@@ -487,7 +488,7 @@ module crn_switch
   end
 
   // memory ports
-  for (genvar m = 0; m < NumMem; m++) begin : g_mem
+  for (genvar m = 0; m < NumMem; m++) begin : gen_mem
     crn_mem_br #(
         .Cfg      (Cfg),
         .Port     (m),
@@ -540,12 +541,12 @@ module crn_switch
   assign sub_req[0] = host_req_i;
   assign host_rsp_o = sub_rsp[0];
 
-  for (genvar q = 0; q < NumPe; q++) begin : g_pe_sub
+  for (genvar q = 0; q < NumPe; q++) begin : gen_pe_sub
     assign sub_req[1+q] = pe_req_i[q];
     assign pe_rsp_o[q]  = sub_rsp[1+q];
   end
 
-  for (genvar r = 0; r < NumReq; r++) begin : g_req
+  for (genvar r = 0; r < NumReq; r++) begin : gen_req
     crn_req_br #(
         .Cfg      (Cfg),
         .Requester(r),
