@@ -245,9 +245,9 @@ only after every other port that waits. Nothing of p is cleared or reset on the 
 ``fence[p]`` stays high throughout, and a held port stays held with its clear and reset output
 asserted. What had not gone quiet carries on under the fence and ends exactly once, as it would
 have without the expiry. When p is taken again in a later cycle c', its wait starts afresh and
-is bounded again from c' + 1. The expiry is not logged. It can only be reached while another unit
-waits for a memory port or a device (see `Quiet waits`_), and it keeps a port whose quiet never
-comes from holding up the containment of the other ports.
+is bounded again from c' + 1. The expiry is not logged. It is reached only while a unit waits for a
+memory port or a device (see `Quiet waits`_), and it keeps a port whose quiet does not come from
+holding up the containment of the other ports.
 
 Each reset output is driven straight from a flop. ``port_rst_no`` of port p falls in cycle
 q + 1, the first cycle of ``port_clear[p]``, and rises in cycle q + N + 1, the cycle after its
