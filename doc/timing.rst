@@ -45,7 +45,9 @@ slack is not used here.
 Results
 -------
 
-Runs on the committed design. The run time is that of the build at 2222 ps.
+Runs on the committed design. The run time is that of the build at 2222 ps. The builds of
+``crn_acq_in``, ``crn_circuit``, ``crn_contain`` and ``crn_switch`` ran on two cores, the others on
+eight.
 
 .. list-table::
    :header-rows: 1
@@ -60,20 +62,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 51,554
-     - 13,862
-     - 23
-     - 32
-     - ``u_desc.count_q[0]`` to ``u_stream.trig_rec_o[30]``
-     - 32
+     - 53,077
+     - 14,191
+     - 14
+     - 35
+     - ``u_stream.fail_count_q[0]`` to ``u_stream.trig_rec_o[101]``
+     - 21
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 21,759
-     - 4,641
-     - 19
-     - 7
-     - ``pick_entry_q[115]`` to ``ctx_q[153]``
-     - 4
+     - 24,649
+     - 5,625
+     - 1
+     - 34
+     - ``commit_entry_i[403]`` to ``request_ring_ok_q[3]``
+     - 8
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 160,916
@@ -156,12 +158,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 2
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 40,912
-     - 8,990
-     - 25
+     - 41,491
+     - 9,004
      - 8
-     - ``u_log.last_q[1]`` to ``u_log.slot_q[1673]``
-     - 8
+     - 14
+     - ``u_log.last_q[3]`` to ``u_log.slot_q[785]``
+     - 33
      - ``make synth UNIT=crn_contain``
    * - crn_regs
      - 11,167
@@ -196,13 +198,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 1,147,385
-     - 276,075
-     - 110
-     - 72
-     - ``g_mem[1].u_mem_br.gen_ctx[0].u_ctx.u_outstanding`` read pointer to the context's
-       ``age_q``
-     - 220
+     - 1,145,964
+     - 276,090
+     - 98
+     - 88
+     - ``u_contain.stream_q[5]`` to ``u_order.slot_ok_q[1]``
+     - 386
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
