@@ -46,8 +46,7 @@ Results
 -------
 
 Runs on the committed design. The run time is that of the build at 2222 ps. The builds of
-``crn_acq_in``, ``crn_circuit``, ``crn_contain`` and ``crn_switch`` ran on two cores, the others on
-eight.
+``crn_acq_in``, ``crn_circuit``, ``crn_contain`` and ``crn_switch`` ran on two cores.
 
 .. list-table::
    :header-rows: 1
