@@ -124,23 +124,35 @@ Port m fails under a context of stream s in cycle t when, in cycle t, ``mem_fenc
 and port m holds a live or retiring context of s, and this was not the case in cycle t-1. The
 outputs are registered and show cycle t in cycle t+1.
 
+Stream s is torn down in cycle t when its acquisition port is fenced in cycle t
+(``stream_fence_i[s]``) or a fenced memory port holds a live or retiring context of s in cycle t.
+This is a condition of each cycle. It holds for as long as such a fence lasts and ends with it, or
+with the clear that frees the context. The teardown of "Containment sequence" (entry disabled,
+change dropped, barriers ended with an error) is made once, in the first cycle of the condition,
+and commits of s are rejected in every cycle in which it holds.
+
 ======================  ===========================================================================
 Output                  Meaning in cycle t+1
 ======================  ===========================================================================
-``mem_stop_o[s]``       a memory port failed under a context of stream s in cycle t, and the stream
-                        was not torn down in cycle t-1 (its acquisition port was not fenced and no
-                        fenced memory port held a live or retiring context of it). The stream is
-                        torn down and places its containment stop
-``mem_fail_o[s]``       some memory port failed under a context of stream s in cycle t, whether the
-                        stream was torn down already or not. Every ``mem_stop_o[s]`` pulse comes
-                        with one
-``mem_stop_ack_o[s]``   the acknowledge state (``ack_i``) in cycle t of the stream's live or
-                        retiring context on a fenced memory port, the one on the highest-numbered
-                        port when there are several. 0 when there is none
+``mem_stop_o[s]``       a memory port failed under a context of stream s in cycle t, and stream s
+                        was not torn down in cycle t-1. The stream places its containment stop
+``mem_fail_o[s]``       some memory port failed under a context of stream s in cycle t, whether
+                        stream s was torn down in cycle t-1 or not. Every ``mem_stop_o[s]`` pulse
+                        comes with one
+``mem_stop_ack_o[s]``   the acknowledge state (``ack_i``) in cycle t of the live and retiring
+                        contexts of stream s on fenced memory ports, merged as below. All zero when
+                        there is none
 ======================  ===========================================================================
 
+The merged acknowledge state has ``pending`` high when any of these contexts has writes
+outstanding, and ``oldest`` is then the lowest ``oldest`` among the contexts with writes
+outstanding. It is 0 when ``pending`` is low. ``timeout`` and ``error`` are each high when they
+are high for any of these contexts. A context that holds older unacknowledged beats therefore
+decides ``oldest`` whatever its port number, and a port that fails in the same cycle as another,
+or after it while the earlier port is still fenced, never hides the older beats.
+
 The stream takes the last acknowledged position of its trigger record from ``mem_fail_o`` and
-``mem_stop_ack_o`` (see `Containment sequence`_), so a memory port that fails after the stream's
+``mem_stop_ack_o`` (see "Containment sequence"), so a memory port that fails after the stream's
 own acquisition port was fenced, or after another memory port of the stream failed, still sets it.
 
 Contexts

@@ -252,7 +252,16 @@ holding up the containment of the other ports.
 Each reset output is driven straight from a flop. ``port_rst_no`` of port p falls in cycle
 q + 1, the first cycle of ``port_clear[p]``, and rises in cycle q + N + 1, the cycle after its
 last, so it is low in exactly the cycles in which ``port_clear[p]`` is high and never falls
-outside its own port's clear. Every bit is high in cycle 0.
+outside its own port's clear. Every bit is high while ``rst_ni`` is low and in cycle 0, so the
+reset outputs carry only the containment clear, and the devices take the global reset from their
+own reset input.
+
+A device sees its reset output high first at the rising edge that ends cycle q + N + 1, so it can
+raise a valid toward the switch in cycle q + N + 2 at the earliest, as AXI4 requires after a
+reset. The switch's side of the port leaves the clear one cycle earlier, in q + N + 1, so no
+transfer of the device meets logic of the switch in reset. On memory port m the switch keeps ``AWVALID``, ``WVALID`` and ``ARVALID`` low in
+every cycle of the clear and in cycle q + N + 1, so its first request after the clear is shown
+in cycle q + N + 2 at the earliest.
 
 =================  ======  ===============================
 Port               p       Reset output
@@ -365,15 +374,23 @@ beats count as issued, so the stream's issued count reaches its accepted count.
 
 A stream that is armed, triggered or stopping when a memory port holding one of its
 contexts fails reports the last acknowledged ring position in ``LAST_ADDR`` instead of the last
-accepted beat. The position F is taken in the cycle in which the fence of the memory port rises:
-the oldest unacknowledged sequence number of the stream's context on that port when the context
-has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` is then the ring
-address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
-beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record
-final) rises only once it is in place, at most 70 cycles after the fence. The rule holds whatever
-stop the stream is in, including the containment stop of its own acquisition port, because the
-record is not final until that stop completes. A record that is already final keeps its
-``LAST_ADDR``.
+accepted beat. Each failure under the stream (``mem_fail_o[s]``, see "Teardown output") gives a
+position, taken in the cycle in which the fence of the memory port rises: the lowest oldest
+unacknowledged sequence number among the stream's live and retiring contexts on fenced memory
+ports that have writes outstanding, and the stream's issued count when none has. Ports that fail
+in the same cycle give one position. The record uses F, the lowest position of every failure since
+the stream was last armed, so a port that fails later, up to the cycle in which the record becomes
+final, can lower F and never raises it. ``LAST_ADDR`` is then the ring address of the beat
+numbered F - 1, or 0 when F is not above the sequence number of the first beat accepted after the
+arm. The address is computed one bit a cycle, and ``STATUS.3`` (record final) rises only once it
+is in place, at most 70 cycles after the last fence. The rule holds whatever stop the stream is
+in, including the containment stop of its own acquisition port, because the record is not final
+until that stop completes. A record that is already final keeps its ``LAST_ADDR``.
+
+For example, stream s moving from memory port 0 to port 1 has beats 1000 to 1099 outstanding on
+its retiring context on port 0, and beats 1100 to 1199 acknowledged on its live context on port 1,
+with an issued count of 1200. Whether ports 0 and 1 fail in the same cycle, or one of them fails
+two cycles after the other, F is 1000 and ``LAST_ADDR`` is the address of beat 999.
 
 The quiet report of a port never waits for another port's sequence. Each condition depends only
 on units that keep running while other ports are fenced or cleared, or on a port that the fence
@@ -410,8 +427,15 @@ is L below, and the module timer (``MOD_TIMEOUT``) bounds none of them.
 =============  ========================================  ================================================
 Port           Term and what it can wait on              What ends the wait
 =============  ========================================  ================================================
-acquisition a  Register block, a module that never       The fence. The access ends with SLVERR in the
-               answers a register access                 next cycle, also when ``MOD_TIMEOUT`` is 0
+acquisition a  Register block, a module that never       The fence. Every access to the module that
+               answers a register access                 holds a module tag ends with SLVERR in the
+                                                         first cycle of the fence, also when
+                                                         ``MOD_TIMEOUT`` is 0. ``quiet_o[a]`` waits
+                                                         only for these tags. It does not wait for the
+                                                         host to take responses, nor for an access held
+                                                         at the port that has not started, also when
+                                                         it is held behind a full response queue. Such
+                                                         an access ends with SLVERR in its start cycle
 acquisition a  Control network, a module that returns    The fence. Messages for the module are taken
                no control-link credit                    from the queues and dropped
 acquisition a  Containment barrier, circuit contexts     The circuit write timer of the memory port, T =
@@ -444,9 +468,11 @@ streams or requesters there. The wait ends when the memory moves. The quiet limi
 sequencer serve every other port in the meantime, and the waiting port is taken again after each
 of them.
 
-Every request outstanding for a contained port completes exactly once. A module register access
-that is waiting for a tag, for the control network or for its response when the fence rises ends
-with SLVERR (read data 0) on the AXI4-Lite port in the next cycle, and its tag is freed. An access
-that the register block takes while the port is fenced is not sent, and its SLVERR response is
-valid three cycles after its address handshake when no other access is in progress.
-No module timeout is logged for either, and a response that the module sends later is ignored.
+Every request outstanding for a contained port completes exactly once. Every module register
+access to the port that holds a module tag, whether its request waits in the register block's
+request queue or has been sent, ends with SLVERR (read data 0) in the first cycle of the fence,
+and its tag is closed. An access to the window of a fenced module takes no tag, is not sent and
+ends with SLVERR in its start cycle. An access that was held at the port when the fence rose ends
+this way whenever it starts, also after the port has been brought up. Each is answered in its
+turn on its channel, from the cycle after it ended (see "Register port behaviour"). No module
+timeout is logged for either, and a response that the module sends later is ignored.
