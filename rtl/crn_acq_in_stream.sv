@@ -446,12 +446,15 @@ module crn_acq_in_stream #(
   // The failure of the memory port loses its unacknowledged writes, so the record reports the
   // last acknowledged ring position. Its segment within the ring is found by a shift-subtract
   // remainder over the segment count, one bit a cycle, and the record is final only after it.
+  // The lowest position since the arm is kept, because beats lost on a port that failed earlier
+  // stay lost when another port fails later.
   localparam int unsigned SegCountBits = SeqBits - SegBeatBits;
   localparam int unsigned StepBits = $clog2(SegCountBits + 1);
 
   logic [SeqBits-1:0] arm_seq_q;
   logic fail_take;
   logic fail_take_q;
+  logic [SeqBits-1:0] fail_pos_new;
   logic [SeqBits-1:0] fail_pos_q;
   logic fail_calc_q;
   logic [SeqBits-1:0] fail_last_q;
@@ -469,6 +472,7 @@ module crn_acq_in_stream #(
   logic fail_pending;
 
   assign fail_take = (teardown_i || mem_fail_i) && !idle_or_stopped && !arm_take;
+  assign fail_pos_new = teardown_ack_i.pending ? teardown_ack_i.oldest : issued_seq_i;
   assign fail_pending = fail_take || fail_take_q || (fail_calc_q && !fail_none_q) || fail_busy_q;
   assign fail_zero = fail_calc_q && fail_none_q;
   assign fail_rem_shift = {fail_rem_q[SegAddrBits-1:0], fail_div_q[SegCountBits-1]};
@@ -479,7 +483,7 @@ module crn_acq_in_stream #(
     if (!rst_ni) begin
       arm_seq_q <= '0;
       fail_take_q <= 1'b0;
-      fail_pos_q <= '0;
+      fail_pos_q <= '1;
       fail_calc_q <= 1'b0;
       fail_last_q <= '0;
       fail_none_q <= 1'b0;
@@ -492,8 +496,10 @@ module crn_acq_in_stream #(
     end else begin
       fail_take_q <= fail_take;
       fail_calc_q <= fail_take_q && !arm_take;
-      if (fail_take) begin
-        fail_pos_q <= teardown_ack_i.pending ? teardown_ack_i.oldest : issued_seq_i;
+      if (arm_take) begin
+        fail_pos_q <= '1;
+      end else if (fail_take && (fail_pos_new < fail_pos_q)) begin
+        fail_pos_q <= fail_pos_new;
       end
       if (fail_take_q) begin
         fail_last_q <= fail_pos_q + ~arm_seq_q;

@@ -527,19 +527,62 @@ module crn_circuit
     end
   end
 
-  // the acknowledge state of the failed port's context goes with the stop
+  // The failed contexts of a stream are merged so that the oldest unacknowledged beat wins
+  // whatever its port number. The lowest oldest is found by a tree to keep the compare depth at
+  // the log of the context count.
+  localparam int unsigned FailLevels = $clog2(Ports * Contexts);
+  localparam int unsigned FailSlots = 2 ** FailLevels;
+  localparam int unsigned FailNodes = 2 * FailSlots - 1;
+
   crn_ack_state_t [Streams-1:0] failed_ack;
 
-  always_comb begin
-    failed_ack = '0;
-    for (int unsigned m = 0; m < Ports; m++) begin
-      for (int unsigned c = 0; c < Contexts; c++) begin
-        if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree) &&
-            (ctx_q[m][c].state != CtxReserved)) begin
-          failed_ack[ctx_q[m][c].stream] = ack_i[m][c];
+  for (genvar s = 0; s < Streams; s++) begin : gen_failed_ack
+    logic [FailSlots-1:0] held;
+    logic [FailNodes-1:0] node_pending;
+    logic [SeqBits-1:0] node_oldest[FailNodes];
+    crn_ack_state_t merged;
+
+    // leaves
+    for (genvar i = 0; i < FailSlots; i++) begin : gen_leaf
+      if (i < Ports * Contexts) begin : gen_context
+        localparam int unsigned M = i / Contexts;
+        localparam int unsigned C = i % Contexts;
+
+        assign held[i] = mem_fence_i[M] && ((ctx_q[M][C].state == CtxLive) ||
+                                            (ctx_q[M][C].state == CtxRetiring)) &&
+            (ctx_q[M][C].stream == StreamBits'(s));
+        assign node_pending[FailSlots-1+i] = held[i] && ack_i[M][C].pending;
+        assign node_oldest[FailSlots-1+i] = ack_i[M][C].oldest;
+      end else begin : gen_pad
+        assign held[i] = 1'b0;
+        assign node_pending[FailSlots-1+i] = 1'b0;
+        assign node_oldest[FailSlots-1+i] = '0;
+      end
+    end
+
+    // lowest oldest among the pending
+    for (genvar n = 0; n < FailSlots - 1; n++) begin : gen_node
+      logic take_left;
+
+      assign take_left = node_pending[2*n+1] &&
+          (!node_pending[2*n+2] || (node_oldest[2*n+1] <= node_oldest[2*n+2]));
+      assign node_pending[n] = node_pending[2*n+1] || node_pending[2*n+2];
+      assign node_oldest[n] = take_left ? node_oldest[2*n+1] : node_oldest[2*n+2];
+    end
+
+    always_comb begin
+      merged = '0;
+      merged.pending = node_pending[0];
+      merged.oldest = node_pending[0] ? node_oldest[0] : '0;
+      for (int unsigned i = 0; i < Ports * Contexts; i++) begin
+        if (held[i]) begin
+          merged.timeout |= ack_i[i/Contexts][i%Contexts].timeout;
+          merged.error |= ack_i[i/Contexts][i%Contexts].error;
         end
       end
     end
+
+    assign failed_ack[s] = merged;
   end
 
   // A failure is shown for every memory port that fails under a live or retiring context of the
