@@ -815,6 +815,9 @@ module crn_mem_br #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |->
       !mem_req_o.aw_valid && !mem_req_o.w_valid && !mem_req_o.ar_valid &&
       !mem_req_o.b_ready && !mem_req_o.r_ready);
+  no_request_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i ##1 !clear_i |->
+      !mem_req_o.aw_valid && !mem_req_o.w_valid && !mem_req_o.ar_valid);
   wlen_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_push |-> wlen_push_ready);
   circuit_offer_taken_before_clear :
