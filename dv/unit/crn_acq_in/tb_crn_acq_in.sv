@@ -2300,6 +2300,83 @@ module tb_crn_acq_in;
 
 
 
+  // Two memory ports of the stream fail two cycles apart, before the record is final. The record
+  // keeps the older unacknowledged position whichever failure brings it, so the later failure
+  // lowers the position (older_first low) or leaves it alone (older_first high).
+  task automatic directed_two_failures(bit older_first);
+    string name;
+    int unsigned errors_before;
+    longint unsigned start;
+    longint unsigned arm_acc;
+    longint unsigned span;
+    longint unsigned older;
+    longint unsigned newer;
+    longint unsigned ring_beats;
+    longint unsigned base;
+    logic [LocalAddrBits-1:0] want;
+    name = older_first ? "two failures, older first" : "two failures, older last";
+    errors_before = errors;
+    default_knobs();
+    base = 64'ha0_0000 + 64'h1000 * longint'(pick(0, 15));
+    ring_beats = 64 * longint'(pick(1, 3));
+    set_entry(make_entry(pick(0, Cfg.mem_ports - 1), base, ring_beats * 64, 100000), 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(300, 600));
+    quiet_link();
+    span  = accepted_seq - arm_acc;
+    older = arm_acc + longint'(pick(1, int'(span / 2)));
+    newer = arm_acc + longint'(pick(int'(span / 2) + 1, int'(span)));
+    want  = LocalAddrBits'(base + ((older - 1 - arm_acc) % ring_beats) * 64);
+
+    // the first failure tears the stream down, the second only fails
+    @(negedge clk);
+    teardown = 1'b1;
+    mem_fail = 1'b1;
+    teardown_ack = '{
+        pending: 1'b1,
+        oldest: older_first ? older : newer,
+        timeout: 1'b0,
+        error: 1'b0
+    };
+    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
+                       teardown: 1'b1, last_addr: want});
+    @(negedge clk);
+    teardown = 1'b0;
+    mem_fail = 1'b0;
+    teardown_ack = '0;
+    @(negedge clk);
+    if (trig_rec.done) fail($sformatf("%s: record final before the second failure", name));
+    mem_fail = 1'b1;
+    teardown_ack = '{
+        pending: 1'b1,
+        oldest: older_first ? newer : older,
+        timeout: 1'b0,
+        error: 1'b0
+    };
+    @(negedge clk);
+    mem_fail = 1'b0;
+    teardown_ack = '0;
+    start = cycle;
+    while (!trig_rec.done) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: record never final", name);
+    end
+    if (trig_rec.last_addr != want)
+      fail($sformatf(
+           "%s: last address %h when final, expected %h (oldest %0d and %0d, arm %0d)",
+           name,
+           trig_rec.last_addr,
+           want,
+           older,
+           newer,
+           arm_acc
+           ));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   // a memory port holding the stream's context fails while the stream is stopping under its
   // acquisition port's containment stop, so no teardown reaches the stream, and the record still
   // reports the last acknowledged beat
@@ -2799,6 +2876,8 @@ module tb_crn_acq_in;
     directed_teardown(1'b0);
     directed_teardown(1'b1);
     directed_mem_fail_while_stopping();
+    directed_two_failures(1'b1);
+    directed_two_failures(1'b0);
 
     // phase 7: a packet of 65 beats, then reset in mid-traffic and a short acquisition
     default_knobs();

@@ -136,6 +136,7 @@ module tb_crn_circuit_case
   bit m_mem_fail[Streams];
   bit m_failed_q[Streams][Ports];
   int unsigned fail_only;
+  int unsigned pair_failures;
   crn_ack_state_t m_mem_stop_ack[Streams];
   int unsigned fence_permille;
   bit release_fences;
@@ -151,6 +152,8 @@ module tb_crn_circuit_case
   int unsigned ack_permille;
   bit hold_busy[Streams][Ports];
   bit hold_ack[Ports][Contexts];
+  bit oldest_hold[Ports][Contexts];
+  logic [SeqBits-1:0] oldest_set[Ports][Contexts];
   bit want_commit[Streams];
   bit release_with_commit;
   crn_circ_entry_t want_entry[Streams];
@@ -433,7 +436,14 @@ module tb_crn_circuit_case
           end else if (m < MemPorts) begin
             on_failed[m_stream[m][c]] = 1;
             failed_now[m_stream[m][c]][m] = 1;
-            failed_ack[m_stream[m][c]] = ack[m][c];
+            // the oldest unacknowledged beat over every failed port of the stream
+            if (ack[m][c].pending && (!failed_ack[m_stream[m][c]].pending ||
+                                      ack[m][c].oldest < failed_ack[m_stream[m][c]].oldest)) begin
+              failed_ack[m_stream[m][c]].oldest = ack[m][c].oldest;
+            end
+            failed_ack[m_stream[m][c]].pending |= ack[m][c].pending;
+            failed_ack[m_stream[m][c]].timeout |= ack[m][c].timeout;
+            failed_ack[m_stream[m][c]].error |= ack[m][c].error;
           end else begin
             failed_pe[m_stream[m][c]][m-MemPorts] = 1;
             on_failed_pe[m_stream[m][c]] = 1;
@@ -820,8 +830,9 @@ module tb_crn_circuit_case
 
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned c = 0; c < Contexts; c++) begin
-          ack[m][c].oldest  <= {$urandom(), $urandom()};
-          ack[m][c].timeout <= 1'b0;
+          ack[m][c].oldest  <= oldest_hold[m][c] ? oldest_set[m][c] : {$urandom(), $urandom()};
+          ack[m][c].timeout <= $urandom_range(0, 1);
+          ack[m][c].error   <= $urandom_range(0, 1);
           if (hold_ack[m][c]) ack[m][c].pending <= 1'b1;
           else if ($urandom_range(0, 999) < ack_permille) ack[m][c].pending <= !ack[m][c].pending;
           else if (ack_permille == 0) ack[m][c].pending <= 1'b0;
@@ -894,7 +905,10 @@ module tb_crn_circuit_case
       for (int unsigned m = 0; m < Ports; m++) hold_busy[s][m] = 1'b0;
     end
     for (int unsigned m = 0; m < Ports; m++) begin
-      for (int unsigned c = 0; c < Contexts; c++) hold_ack[m][c] = 1'b0;
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        hold_ack[m][c] = 1'b0;
+        oldest_hold[m][c] = 1'b0;
+      end
     end
   endtask
 
@@ -915,6 +929,104 @@ module tb_crn_circuit_case
         c = k;
       end
     end
+  endtask
+
+  // Stream 2 moves from the retiring port, which keeps older beats unacknowledged, to the live
+  // port. The live port fails gap cycles after the retiring port (before it when negative). The
+  // last failure must show the retiring context's oldest beat, whichever port is higher.
+  localparam logic [SeqBits-1:0] RetireOldest = SeqBits'(1000);
+  localparam logic [SeqBits-1:0] LiveOldest = SeqBits'(1150);
+
+  task automatic fail_pair(input int unsigned retire_port, input int unsigned live_port,
+                           input int gap, input bit live_pending);
+    int unsigned c_old;
+    int unsigned c_new;
+    int unsigned pulses;
+    crn_ack_state_t last_ack;
+    int unsigned first_port;
+    int unsigned second_port;
+
+    repeat (RetireCycles + 4) @(posedge clk_i);
+    commit_expect(2, make_entry(1, retire_port, 4, 64'h40_0000), RejNone);
+    wait_applied(2);
+    repeat (RetireCycles + 4) @(posedge clk_i);
+    find_ctx(2, retire_port, c_old);
+    if (!ctx_found) begin
+      fail("stream 2 not live on the first port of the pair");
+      return;
+    end
+    hold_ack[retire_port][c_old] = 1'b1;
+    oldest_hold[retire_port][c_old] = 1'b1;
+    oldest_set[retire_port][c_old] = RetireOldest;
+    repeat (2) @(posedge clk_i);
+    commit_expect(2, make_entry(1, live_port, 4, 64'h80_0000), RejNone);
+    wait_applied(2);
+    repeat (4) @(posedge clk_i);
+    find_ctx(2, retire_port, c_old);
+    if (!ctx_found || (m_state[retire_port][c_old] != MRetiring)) begin
+      fail("moved stream has no retiring context before the pair fails");
+    end
+    find_ctx(2, live_port, c_new);
+    if (!ctx_found || (m_state[live_port][c_new] != MLive)) begin
+      fail("moved stream has no live context before the pair fails");
+    end
+    hold_ack[live_port][c_new] = live_pending;
+    oldest_hold[live_port][c_new] = 1'b1;
+    oldest_set[live_port][c_new] = LiveOldest;
+    repeat (3) @(posedge clk_i);
+
+    // the fences, then the failure pulses of the stream
+    first_port = (gap < 0) ? live_port : retire_port;
+    second_port = (gap < 0) ? retire_port : live_port;
+    pulses = 0;
+    last_ack = '0;
+    mem_fence[first_port] <= 1'b1;
+    if (gap == 0) mem_fence[second_port] <= 1'b1;
+    for (int unsigned k = 0; k < 8; k++) begin
+      @(posedge clk_i);
+      if ((gap != 0) && (k == 1)) mem_fence[second_port] <= 1'b1;
+      if (mem_fail[2]) begin
+        pulses++;
+        last_ack = mem_stop_ack[2];
+      end
+    end
+    if (pulses != ((gap == 0) ? 1 : 2)) begin
+      fail($sformatf("pair %0d/%0d gap %0d: %0d failure pulses", retire_port, live_port, gap, pulses
+           ));
+    end
+    if (!last_ack.pending || (last_ack.oldest != RetireOldest)) begin
+      fail($sformatf(
+           "pair %0d/%0d gap %0d: last failure shows oldest %0d pending %0b, expected %0d",
+           retire_port,
+           live_port,
+           gap,
+           last_ack.oldest,
+           last_ack.pending,
+           RetireOldest
+           ));
+    end
+
+    // clear both ports and release the stream
+    repeat (10) @(posedge clk_i);
+    mem_clear[retire_port] <= 1'b1;
+    mem_clear[live_port]   <= 1'b1;
+    repeat (3) @(posedge clk_i);
+    mem_clear[retire_port] <= 1'b0;
+    mem_clear[live_port]   <= 1'b0;
+    mem_fence[retire_port] <= 1'b0;
+    mem_fence[live_port]   <= 1'b0;
+    hold_ack[retire_port][c_old] = 1'b0;
+    hold_ack[live_port][c_new] = 1'b0;
+    oldest_hold[retire_port][c_old] = 1'b0;
+    oldest_hold[live_port][c_new] = 1'b0;
+    @(posedge clk_i);
+    find_ctx(2, retire_port, c_old);
+    if (ctx_found) fail("retiring context of a failed pair not freed by its clear");
+    find_ctx(2, live_port, c_new);
+    if (ctx_found) fail("live context of a failed pair not freed by its clear");
+    mem_failures += 2;
+    pair_failures++;
+    repeat (RebuildCycles + 70) @(posedge clk_i);
   endtask
 
   task automatic directed();
@@ -1081,6 +1193,14 @@ module tb_crn_circuit_case
       commit_expect(2, make_entry(1, 3, 4, 64'h0), RejNone);
       wait_applied(2);
       mem_failures++;
+
+      // two failed ports under one moving stream, in both port orders and timings
+      for (int unsigned order = 0; order < 2; order++) begin
+        for (int gap = -2; gap <= 2; gap += 2) begin
+          fail_pair((order == 0) ? 1 : 3, (order == 0) ? 3 : 1, gap,
+                    (gap == 0) ? order : 1 - order);
+        end
+      end
     end
 
     // every stream commits in the same cycle
@@ -1227,6 +1347,7 @@ module tb_crn_circuit_case
     teardowns = 0;
     mem_failures = 0;
     fail_only = 0;
+    pair_failures = 0;
     move_drops = 0;
     pe_teardowns = 0;
     pe_failures = 0;
@@ -1264,6 +1385,7 @@ module tb_crn_circuit_case
     if (pe_teardowns == 0 || pe_failures == 0) fail("no processing copy torn down");
     if (fail_only == 0) fail("no memory port failed under a stream already torn down");
     if (Directed && (move_drops == 0)) fail("no move dropped at the fence of its target port");
+    if (Directed && (Ports >= 4) && (pair_failures != 6)) fail("not every failed pair was run");
 
     // a commit in the first cycle after a reset
     local_rst_n <= 1'b0;
