@@ -134,7 +134,8 @@ crn_circuit::
   quiet_o[A]                                                         no context, commit or change of the stream
   pe_quiet_o[P]                                                      tied high, contexts wait for the clear
   mem_stop_o[A], mem_fail_o[A], mem_stop_ack_o[A] (crn_ack_state_t)  teardown output: stop and failure of a
-                                                                     memory port (pulses), acknowledge state
+                                                                     memory port (pulses), merged acknowledge
+                                                                     state of the failed contexts
 
 crn_xbar::
 

@@ -308,3 +308,18 @@ against the requirements and the specification. Every fix below is in the design
        and clear free them. The previous design reports no timeout and fails. Assertion
        issued_tag_timed
 
+   * - T12
+     - Stream 0 moves from memory port 0 to port 1. Its retiring context on port 0 has beats 1000
+       to 1099 unacknowledged, its live context on port 1 has beats 1100 to 1199 acknowledged, and
+       1,200 beats are issued. Ports 0 and 1 fail in the same cycle, or two cycles apart before the
+       record is final. The teardown output shows the state of the higher-numbered port, and a
+       later failure replaces the position, so ``LAST_ADDR`` claims beat 1199 although port 0
+       dropped the B responses of beats 1000 to 1099.
+     - major
+     - The teardown output merges the failed contexts of the stream and shows the lowest oldest
+       unacknowledged sequence number among them. The stream keeps the lowest position of every
+       failure since its arm until the record is final, so a later failure never raises it.
+     - unit test crn_circuit, directed pairs of failed ports with the older beats on the lower and
+       on the higher port, failing in one cycle and two cycles apart in either order. Unit test
+       crn_acq_in, two failures two cycles apart with the older position first and last. The
+       previous design fails both

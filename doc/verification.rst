@@ -934,6 +934,8 @@ dropped beats offered on the write data path          crn_acq_in      write data
 drop started at the fence, not at bridge quiet        crn_acq_in      issued count passes the bridge's issues
 drop started in the second fence cycle               crn_acq_in      descriptor hidden before bridge quiet
 memory failure while stopping not recorded            crn_acq_in      last address of the final record
+teardown output shows the highest fenced port         crn_circuit     acknowledge state differs, pair oldest
+later failure replaces the last position              crn_acq_in      last address of the final record
 ====================================================  ==============  ========================================
 
 Not covered
