@@ -128,7 +128,7 @@ Stream s is torn down in cycle t when its acquisition port is fenced in cycle t
 (``stream_fence_i[s]``) or a fenced memory port holds a live or retiring context of s in cycle t.
 This is a condition of each cycle. It holds for as long as such a fence lasts and ends with it, or
 with the clear that frees the context. The teardown of "Containment sequence" (entry disabled,
-change dropped, barriers ended with an error) is made once, in the first cycle of the condition,
+change dropped, barriers ended with an error) starts once, in the first cycle of the condition,
 and commits of s are rejected in every cycle in which it holds.
 
 ======================  ===========================================================================
