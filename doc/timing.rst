@@ -61,20 +61,20 @@ Runs on the committed design. The run time is that of the build at 2222 ps. The 
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 53,077
+     - 53,090
      - 14,191
-     - 14
-     - 35
-     - ``u_stream.fail_count_q[0]`` to ``u_stream.trig_rec_o[101]``
-     - 21
+     - 38
+     - 41
+     - ``u_desc.head_q[2]`` to ``u_desc.issued_q[59]``
+     - 50
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 24,649
+     - 31,122
      - 5,625
-     - 1
-     - 34
-     - ``commit_entry_i[403]`` to ``request_ring_ok_q[3]``
-     - 8
+     - 14
+     - 13
+     - ``pick_entry_q[113]`` to ``ctx_q[90]``
+     - 36
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 160,916
