@@ -528,61 +528,56 @@ module crn_circuit
   end
 
   // The failed contexts of a stream are merged so that the oldest unacknowledged beat wins
-  // whatever its port number. The lowest oldest is found by a tree to keep the compare depth at
-  // the log of the context count.
-  localparam int unsigned FailLevels = $clog2(Ports * Contexts);
-  localparam int unsigned FailSlots = 2 ** FailLevels;
-  localparam int unsigned FailNodes = 2 * FailSlots - 1;
+  // whatever its port number. The acknowledge state arrives late in the cycle, so every pair of
+  // contexts is compared once, in parallel and for all streams, and each stream only selects.
+  localparam int unsigned FailContexts = Ports * Contexts;
 
+  crn_ack_state_t [FailContexts-1:0] fail_ack;
+  logic [FailContexts-1:0][FailContexts-1:0] fail_before;
   crn_ack_state_t [Streams-1:0] failed_ack;
 
-  for (genvar s = 0; s < Streams; s++) begin : gen_failed_ack
-    logic [FailSlots-1:0] held;
-    logic [FailNodes-1:0] node_pending;
-    logic [SeqBits-1:0] node_oldest[FailNodes];
-    crn_ack_state_t merged;
+  assign fail_ack = ack_i;
 
-    // leaves
-    for (genvar i = 0; i < FailSlots; i++) begin : gen_leaf
-      if (i < Ports * Contexts) begin : gen_context
-        localparam int unsigned M = i / Contexts;
-        localparam int unsigned C = i % Contexts;
-
-        assign held[i] = mem_fence_i[M] && ((ctx_q[M][C].state == CtxLive) ||
-                                            (ctx_q[M][C].state == CtxRetiring)) &&
-            (ctx_q[M][C].stream == StreamBits'(s));
-        assign node_pending[FailSlots-1+i] = held[i] && ack_i[M][C].pending;
-        assign node_oldest[FailSlots-1+i] = ack_i[M][C].oldest;
-      end else begin : gen_pad
-        assign held[i] = 1'b0;
-        assign node_pending[FailSlots-1+i] = 1'b0;
-        assign node_oldest[FailSlots-1+i] = '0;
+  // fail_before[i][j]: context i is older than j, ties to the lower index
+  for (genvar i = 0; i < FailContexts; i++) begin : gen_fail_row
+    for (genvar j = 0; j < FailContexts; j++) begin : gen_fail_col
+      if (i < j) begin : gen_compare
+        assign fail_before[i][j] = fail_ack[i].oldest <= fail_ack[j].oldest;
+      end else if (i > j) begin : gen_mirror
+        assign fail_before[i][j] = !fail_before[j][i];
+      end else begin : gen_self
+        assign fail_before[i][j] = 1'b1;
       end
     end
+  end
 
-    // lowest oldest among the pending
-    for (genvar n = 0; n < FailSlots - 1; n++) begin : gen_node
-      logic take_left;
+  always_comb begin
+    for (int unsigned s = 0; s < Streams; s++) begin
+      logic [FailContexts-1:0] held;
+      logic [FailContexts-1:0] pending;
+      logic [FailContexts-1:0] wins;
 
-      assign take_left = node_pending[2*n+1] &&
-          (!node_pending[2*n+2] || (node_oldest[2*n+1] <= node_oldest[2*n+2]));
-      assign node_pending[n] = node_pending[2*n+1] || node_pending[2*n+2];
-      assign node_oldest[n] = take_left ? node_oldest[2*n+1] : node_oldest[2*n+2];
-    end
+      for (int unsigned i = 0; i < FailContexts; i++) begin
+        held[i] = mem_fence_i[i/Contexts] &&
+            ((ctx_q[i/Contexts][i%Contexts].state == CtxLive) ||
+             (ctx_q[i/Contexts][i%Contexts].state == CtxRetiring)) &&
+            (ctx_q[i/Contexts][i%Contexts].stream == StreamBits'(s));
+        pending[i] = held[i] && fail_ack[i].pending;
+      end
+      for (int unsigned i = 0; i < FailContexts; i++) begin
+        wins[i] = pending[i] && ((~pending | fail_before[i]) == '1);
+      end
 
-    always_comb begin
-      merged = '0;
-      merged.pending = node_pending[0];
-      merged.oldest = node_pending[0] ? node_oldest[0] : '0;
-      for (int unsigned i = 0; i < Ports * Contexts; i++) begin
+      failed_ack[s] = '0;
+      failed_ack[s].pending = pending != '0;
+      for (int unsigned i = 0; i < FailContexts; i++) begin
+        if (wins[i]) failed_ack[s].oldest |= fail_ack[i].oldest;
         if (held[i]) begin
-          merged.timeout |= ack_i[i/Contexts][i%Contexts].timeout;
-          merged.error |= ack_i[i/Contexts][i%Contexts].error;
+          failed_ack[s].timeout |= fail_ack[i].timeout;
+          failed_ack[s].error |= fail_ack[i].error;
         end
       end
     end
-
-    assign failed_ack[s] = merged;
   end
 
   // A failure is shown for every memory port that fails under a live or retiring context of the
