@@ -69,12 +69,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps. The 
      - 50
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 31,122
+     - 27,862
      - 5,625
-     - 14
-     - 13
-     - ``pick_entry_q[113]`` to ``ctx_q[90]``
-     - 36
+     - 4
+     - 3
+     - ``pick_entry_q[113]`` to ``ctx_q[15]``
+     - 23
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 160,916
@@ -197,24 +197,28 @@ Runs on the committed design. The run time is that of the build at 2222 ps. The 
      - 1
      - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 1,145,964
+     - 1,153,663
      - 276,090
-     - 98
-     - 88
-     - ``u_contain.stream_q[5]`` to ``u_order.slot_ok_q[1]``
-     - 386
+     - 75
+     - -73
+     - ``u_contain.stream_q[16]`` to ``u_order.slot_ok_q[5]``
+     - 825
      - ``make synth UNIT=crn_switch``
 
 The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit and the whole design meet the clock. With 100 ps held back, every unit and the whole design
-meet it except ``crn_xbar``, which misses by 20 ps on the path from the port ``sw_cfg_i`` (the
+unit and the whole design meet the clock. With 100 ps held back, the whole design misses it by
+73 ps on a path from the read pointer of a virtual output queue in ``crn_xbar`` to the burst
+length register of ``crn_tracker``. Neither unit changed since the previous held-back build of the
+whole design, which met it with 88 ps to spare, so the difference is that of two builds of a
+slightly different design, and this path is not fixed yet. Every unit meets it except
+``crn_xbar``, which misses by 20 ps on the path from the port ``sw_cfg_i`` (the
 weights) to the port ``grant_o`` of a memory-port scheduler. That path has 40% of the period
 between the two port delays of the constraints, and in the whole design both its ends are
 registers. It runs through the memory-port schedulers only, and the held-back build
 of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
 ``crn_circuit`` was measured after admission was split into a pick and a decision (see `Fixed
 paths`_). The ``crn_switch`` row was measured on the feature-complete design, with the fixes of
-the third design review, and its held-back build ended on the same path. The rows of ``crn_acq_in`` and ``crn_order`` on the design with
+the third design review and the merged teardown acknowledge state. The rows of ``crn_acq_in`` and ``crn_order`` on the design with
 the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
 and ``crn_xbar_pe`` on the design with the processing egress but without containment. The other
 rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
@@ -227,6 +231,14 @@ memory and under five minutes of processor time for one build.
 
 Fixed paths
 -----------
+
+The whole design missed 2222 ps by 169 ps when the teardown output of ``crn_circuit`` first merged
+the failed contexts of a stream. The path ran from the outstanding-burst queue of a circuit
+context in ``crn_mem_br``, through that context's acknowledge state, into a per-stream tree of
+three 64-bit compares that picked the lowest oldest position, and ended at ``mem_stop_ack_o``.
+Every pair of contexts is now compared once, in parallel and for all streams, and each stream
+selects the context that is older than every other pending one, so the path holds one compare.
+The whole design then met the clock with 75 ps of slack, and the unit took 3,260 fewer cells.
 
 The whole design missed 2222 ps by 13 ps, and by 118 ps with 100 ps held back, on the admission
 path of ``crn_circuit``. It started at the round-robin pointer of the waiting commits, selected the

@@ -69,7 +69,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 71 s with four jobs | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met, 110 ps slack (72 ps with 100 ps held back) | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met, 75 ps slack (missed by 73 ps with 100 ps held back) | `make synth` |
 
 ## Build and test
 
