@@ -312,8 +312,9 @@ against the requirements and the specification. Every fix below is in the design
 Fourth review
 -------------
 
-This review covers several module register accesses outstanding at the register port, read
-against the requirements and the specification. Every fix below is in the design.
+This review covers several module register accesses outstanding at the register port, and the
+containment sequencer's quiet limit, its port resets from flops and the circuit table's teardown
+output, read against the requirements and the specification. Every fix below is in the design.
 
 .. list-table::
    :header-rows: 1
@@ -358,3 +359,18 @@ against the requirements and the specification. Every fix below is in the design
      - unit test crn_regs, module answers around the timeout with ``MOD_TIMEOUT`` rewritten, 0
        included, under traffic. It counts the pulses that meet an answered access, and the
        previous design fails it by a close in the cycle of its tag's pulse
+   * - U4
+     - Stream 0 moves from memory port 0 to port 1. Its retiring context on port 0 has beats 1000
+       to 1099 unacknowledged, its live context on port 1 has beats 1100 to 1199 acknowledged, and
+       1,200 beats are issued. Ports 0 and 1 fail in the same cycle, or two cycles apart before the
+       record is final. The teardown output shows the state of the higher-numbered port, and a
+       later failure replaces the position, so ``LAST_ADDR`` claims beat 1199 although port 0
+       dropped the B responses of beats 1000 to 1099.
+     - major
+     - The teardown output merges the failed contexts of the stream and shows the lowest oldest
+       unacknowledged sequence number among them. The stream keeps the lowest position of every
+       failure since its arm until the record is final, so a later failure never raises it.
+     - unit test crn_circuit, directed pairs of failed ports with the older beats on the lower and
+       on the higher port, failing in one cycle and two cycles apart in either order. Unit test
+       crn_acq_in, two failures two cycles apart with the older position first and last. The
+       previous design fails both

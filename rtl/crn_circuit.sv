@@ -46,6 +46,7 @@ module crn_circuit
     output logic           [Streams-1:0] quiet_o,
     output logic           [    Pes-1:0] pe_quiet_o,
     output logic           [Streams-1:0] mem_stop_o,
+    output logic           [Streams-1:0] mem_fail_o,
     output crn_ack_state_t [Streams-1:0] mem_stop_ack_o
 );
 
@@ -526,18 +527,78 @@ module crn_circuit
     end
   end
 
-  // the acknowledge state of the failed port's context goes with the stop
+  // The failed contexts of a stream are merged so that the oldest unacknowledged beat wins
+  // whatever its port number. The acknowledge state arrives late in the cycle, so every pair of
+  // contexts is compared once, in parallel and for all streams, and each stream only selects.
+  localparam int unsigned FailContexts = Ports * Contexts;
+
+  crn_ack_state_t [FailContexts-1:0] fail_ack;
+  logic [FailContexts-1:0][FailContexts-1:0] fail_before;
   crn_ack_state_t [Streams-1:0] failed_ack;
 
+  assign fail_ack = ack_i;
+
+  // fail_before[i][j]: context i is older than j, ties to the lower index
+  for (genvar i = 0; i < FailContexts; i++) begin : gen_fail_row
+    for (genvar j = 0; j < FailContexts; j++) begin : gen_fail_col
+      if (i < j) begin : gen_compare
+        assign fail_before[i][j] = fail_ack[i].oldest <= fail_ack[j].oldest;
+      end else if (i > j) begin : gen_mirror
+        assign fail_before[i][j] = !fail_before[j][i];
+      end else begin : gen_self
+        assign fail_before[i][j] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
-    failed_ack = '0;
-    for (int unsigned m = 0; m < Ports; m++) begin
-      for (int unsigned c = 0; c < Contexts; c++) begin
-        if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree) &&
-            (ctx_q[m][c].state != CtxReserved)) begin
-          failed_ack[ctx_q[m][c].stream] = ack_i[m][c];
+    for (int unsigned s = 0; s < Streams; s++) begin
+      logic [FailContexts-1:0] held;
+      logic [FailContexts-1:0] pending;
+      logic [FailContexts-1:0] wins;
+
+      for (int unsigned i = 0; i < FailContexts; i++) begin
+        held[i] = mem_fence_i[i/Contexts] &&
+            ((ctx_q[i/Contexts][i%Contexts].state == CtxLive) ||
+             (ctx_q[i/Contexts][i%Contexts].state == CtxRetiring)) &&
+            (ctx_q[i/Contexts][i%Contexts].stream == StreamBits'(s));
+        pending[i] = held[i] && fail_ack[i].pending;
+      end
+      for (int unsigned i = 0; i < FailContexts; i++) begin
+        wins[i] = pending[i] && ((~pending | fail_before[i]) == '1);
+      end
+
+      failed_ack[s] = '0;
+      failed_ack[s].pending = pending != '0;
+      for (int unsigned i = 0; i < FailContexts; i++) begin
+        if (wins[i]) failed_ack[s].oldest |= fail_ack[i].oldest;
+        if (held[i]) begin
+          failed_ack[s].timeout |= fail_ack[i].timeout;
+          failed_ack[s].error |= fail_ack[i].error;
         end
       end
+    end
+  end
+
+  // A failure is shown for every memory port that fails under a live or retiring context of the
+  // stream, also when the stream is already torn down and gets no stop, because the stream takes
+  // its last acknowledged position from it.
+  logic [Streams-1:0][Ports-1:0] failed_ctx;
+  logic [Streams-1:0][Ports-1:0] failed_ctx_q;
+  logic [Streams-1:0] mem_fail;
+
+  always_comb begin
+    failed_ctx = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (mem_fence_i[m] && ((ctx_q[m][c].state == CtxLive) ||
+                               (ctx_q[m][c].state == CtxRetiring))) begin
+          failed_ctx[ctx_q[m][c].stream][m] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < Streams; s++) begin
+      mem_fail[s] = (failed_ctx[s] & ~failed_ctx_q[s]) != '0;
     end
   end
 
@@ -545,12 +606,16 @@ module crn_circuit
     if (!rst_ni) begin
       teardown_q     <= '0;
       on_failed_pe_q <= '0;
+      failed_ctx_q   <= '0;
       mem_stop_o     <= '0;
+      mem_fail_o     <= '0;
       mem_stop_ack_o <= '0;
     end else begin
       teardown_q     <= teardown;
       on_failed_pe_q <= on_failed_pe;
+      failed_ctx_q   <= failed_ctx;
       mem_stop_o     <= on_failed_port & ~teardown_q;
+      mem_fail_o     <= mem_fail;
       mem_stop_ack_o <= failed_ack;
     end
   end
@@ -694,6 +759,8 @@ module crn_circuit
   pick_in_teardown_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_valid && refused[pick] |-> teardown_start[pick] || pe_teardown_start[pick]);
+  stop_with_failure :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mem_stop_o & ~mem_fail_o) == '0);
   for (genvar m = 0; m < Ports; m++) begin : gen_clear_sva
     failed_port_freed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,7 +46,7 @@ AXI4 subordinate             3 per port   AXI4 protocol, one source each for AW,
 memory manager               2 per port   R channel (unknown ID, wrong RLAST), B channel (unknown ID,
                                           unexpected B)
 memory tag timer             1            memory timeout, reported by the tracker
-module request timer         1            module timeout, reported by the register block
+module request timer         1            module timeout of a sent request, reported by the register block
 circuit write timer          2 per port   memory timeout, one source per circuit context
 ===========================  ===========  ==========================================================
 
@@ -237,6 +237,32 @@ q + N + 1 to u    ``fence[p]`` and ``port_clear[p]`` low. For an acquisition por
 
 The sequence ends in cycle u, and the sequencer is free again from cycle u + 1.
 
+The wait for ``port_quiet[p]`` is bounded by the quiet limit, ``ContainQuietCycles`` (4096 cycles,
+a constant of the package). If ``port_quiet[p]`` is low in every cycle from c + 1 to
+c + 4096, the wait expires in cycle c + 4096. Port p is then waiting again from cycle c + 4097
+and the sequencer is free from that cycle, so it takes the next waiting port in its order, and p
+only after every other port that waits. Nothing of p is cleared or reset on the expiry.
+``fence[p]`` stays high throughout, and a held port stays held with its clear and reset output
+asserted. What had not gone quiet carries on under the fence and ends exactly once, as it would
+have without the expiry. When p is taken again in a later cycle c', its wait starts afresh and
+is bounded again from c' + 1. The expiry is not logged. It is reached only while a unit waits for a
+memory port or a device (see `Quiet waits`_), and it keeps a port whose quiet does not come from
+holding up the containment of the other ports.
+
+Each reset output is driven straight from a flop. ``port_rst_no`` of port p falls in cycle
+q + 1, the first cycle of ``port_clear[p]``, and rises in cycle q + N + 1, the cycle after its
+last, so it is low in exactly the cycles in which ``port_clear[p]`` is high and never falls
+outside its own port's clear. Every bit is high while ``rst_ni`` is low and in cycle 0, so the
+reset outputs carry only the containment clear, and the devices take the global reset from their
+own reset input.
+
+A device sees its reset output high first at the rising edge that ends cycle q + N + 1, so it can
+raise a valid toward the switch in cycle q + N + 2 at the earliest, as AXI4 requires after a
+reset. The switch's side of the port leaves the clear one cycle earlier, in q + N + 1, so no
+transfer of the device meets logic of the switch in reset. On memory port m the switch keeps ``AWVALID``, ``WVALID`` and ``ARVALID`` low in
+every cycle of the clear and in cycle q + N + 1, so its first request after the clear is shown
+in cycle q + N + 2 at the earliest.
+
 =================  ======  ===============================
 Port               p       Reset output
 =================  ======  ===============================
@@ -348,15 +374,23 @@ beats count as issued, so the stream's issued count reaches its accepted count.
 
 A stream that is armed, triggered or stopping when a memory port holding one of its
 contexts fails reports the last acknowledged ring position in ``LAST_ADDR`` instead of the last
-accepted beat. The position F is taken in the cycle in which the fence of the memory port rises:
-the oldest unacknowledged sequence number of the stream's context on that port when the context
-has writes outstanding, and the stream's issued count otherwise. ``LAST_ADDR`` is then the ring
-address of the beat numbered F - 1, or 0 when F is not above the sequence number of the first
-beat accepted after the arm. The address is computed one bit a cycle, and ``STATUS.3`` (record
-final) rises only once it is in place, at most 70 cycles after the fence. The rule holds whatever
-stop the stream is in, including the containment stop of its own acquisition port, because the
-record is not final until that stop completes. A record that is already final keeps its
-``LAST_ADDR``.
+accepted beat. Each failure under the stream (``mem_fail_o[s]``, see "Teardown output") gives a
+position, taken in the cycle in which the fence of the memory port rises: the lowest oldest
+unacknowledged sequence number among the stream's live and retiring contexts on fenced memory
+ports that have writes outstanding, and the stream's issued count when none has. Ports that fail
+in the same cycle give one position. The record uses F, the lowest position of every failure since
+the stream was last armed, so a port that fails later, up to the cycle in which the record becomes
+final, can lower F and never raises it. ``LAST_ADDR`` is then the ring address of the beat
+numbered F - 1, or 0 when F is not above the sequence number of the first beat accepted after the
+arm. The address is computed one bit a cycle, and ``STATUS.3`` (record final) rises only once it
+is in place, at most 70 cycles after the last fence. The rule holds whatever stop the stream is
+in, including the containment stop of its own acquisition port, because the record is not final
+until that stop completes. A record that is already final keeps its ``LAST_ADDR``.
+
+For example, stream s moving from memory port 0 to port 1 has beats 1000 to 1099 outstanding on
+its retiring context on port 0, and beats 1100 to 1199 acknowledged on its live context on port 1,
+with an issued count of 1200. Whether ports 0 and 1 fail in the same cycle, or one of them fails
+two cycles after the other, F is 1000 and ``LAST_ADDR`` is the address of beat 999.
 
 The quiet report of a port never waits for another port's sequence. Each condition depends only
 on units that keep running while other ports are fenced or cleared, or on a port that the fence
@@ -382,11 +416,65 @@ host           The requester's open bursts, which the memory ports answer or end
                granting, fenced or not
 =============  ==================================================================================
 
+Quiet waits
+^^^^^^^^^^^
+
+Every term of ``port_quiet`` is bounded, by the fence itself or by a timer of the switch, so no
+quiet wait depends on a device that has stopped answering. The table lists, for each port kind,
+what a term can wait on beyond the units of the switch, and what ends the wait. ``MEM_TIMEOUT``
+is L below, and the module timer (``MOD_TIMEOUT``) bounds none of them.
+
+=============  ========================================  ================================================
+Port           Term and what it can wait on              What ends the wait
+=============  ========================================  ================================================
+acquisition a  Register block, a module that never       The fence. Every access to the module that
+               answers a register access                 holds a module tag ends with SLVERR in the
+                                                         first cycle of the fence, also when
+                                                         ``MOD_TIMEOUT`` is 0. ``quiet_o[a]`` waits
+                                                         only for these tags. It does not wait for the
+                                                         host to take responses, nor for an access held
+                                                         at the port that has not started, also when
+                                                         it is held behind a full response queue. Such
+                                                         an access ends with SLVERR in its start cycle
+acquisition a  Control network, a module that returns    The fence. Messages for the module are taken
+               no control-link credit                    from the queues and dropped
+acquisition a  Containment barrier, circuit contexts     The circuit write timer of the memory port, T =
+               and ordering unit, a memory that never    L, or 2^20 while the acquisition port is fenced
+               acknowledges a circuit write              when L is 0. Its timeout fences the memory port,
+                                                         and the barrier completes with an error
+acquisition a  Descriptor queue, a memory that takes no  The same timer, which runs from each burst's
+               AW or W                                   issue, so the stream's bursts ahead of the
+                                                         queue in the bridge time out
+memory m       Owed W bursts, a memory that takes no W   Nothing to wait for. A fenced bridge takes owed
+                                                         beats from the segment buffers and the shared
+                                                         write buffer and drops them, one a cycle
+memory m       Tags with an error completion pending     Nothing to wait for. The tracker's completion
+                                                         engine ends them without the memory
+processing q   Link packet, gap events and control       The fence. The packet ends at the fence and
+               queues, an engine that returns no credit  the queues are emptied
+processing q,  Requester bridge, a device that takes no  The bridge's wait limit, L or 2^20 when L is 0,
+host           response or sends no W data               which retires the open bursts (see `Host and
+                                                         processing memory access`_)
+processing q,  Queued bursts, a memory port that takes   The memory tag timer, L from the tag's grant.
+host           no AR or AW                               Its timeout fences the memory port, which then
+                                                         grants and drops the queued bursts
+=============  ========================================  ================================================
+
+With ``MEM_TIMEOUT`` at 0 the memory tag timers are off and the circuit write timers run only for
+the bursts of a stream whose acquisition port is fenced. A memory port that takes no request can
+then hold a quiet wait without bound. This is the case for the host or an engine whose bursts are
+queued for that port, and for an acquisition port whose descriptors wait behind bursts of other
+streams or requesters there. The wait ends when the memory moves. The quiet limit lets the
+sequencer serve every other port in the meantime, and the waiting port is taken again after each
+of them.
+
 Every request outstanding for a contained port completes exactly once. Every module register
 access to the port that holds a module tag, whether its request waits in the register block's
-request queue or has been sent, ends with SLVERR (read data 0) in the first cycle of the fence,
-and its tag is closed. An access to the port that starts while the port is fenced takes no tag,
-is not sent and ends with SLVERR in its start cycle, so an access that waited for a free tag when
-the fence rose ends this way, and the port is not quiet before it has started. Each is answered in its turn on its channel, from the cycle after it
-ended (see "Register port behaviour"). No module timeout is logged for either, and a response that
-the module sends later is ignored.
+request queue or has been sent, ends with SLVERR (read data 0) in the first cycle of the fence.
+Its tag is closed, or freed instead by a timeout pulse of the tag in that cycle. An access to the
+port that is held at the register port in a cycle in which the port is fenced, or that starts
+while it is fenced, takes no tag, is not sent and ends with SLVERR in its start cycle, even when
+the port has been brought up by then. The port's quiet waits for neither such an access nor the
+host taking responses. Each is answered in its turn on its channel, from the cycle after it ended
+(see "Register port behaviour"). No module timeout is logged for either, and a response that the
+module sends later is ignored.

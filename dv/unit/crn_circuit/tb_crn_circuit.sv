@@ -65,6 +65,7 @@ module tb_crn_circuit_case
   logic [Streams-1:0] stream_quiet;
   logic [Pes-1:0] pe_quiet;
   logic [Streams-1:0] mem_stop;
+  logic [Streams-1:0] mem_fail;
   crn_ack_state_t [Streams-1:0] mem_stop_ack;
 
   crn_circuit #(
@@ -97,6 +98,7 @@ module tb_crn_circuit_case
       .quiet_o        (stream_quiet),
       .pe_quiet_o     (pe_quiet),
       .mem_stop_o     (mem_stop),
+      .mem_fail_o     (mem_fail),
       .mem_stop_ack_o (mem_stop_ack)
   );
 
@@ -131,6 +133,10 @@ module tb_crn_circuit_case
   int unsigned pe_teardowns;
   int unsigned pe_failures;
   bit m_mem_stop[Streams];
+  bit m_mem_fail[Streams];
+  bit m_failed_q[Streams][Ports];
+  int unsigned fail_only;
+  int unsigned pair_failures;
   crn_ack_state_t m_mem_stop_ack[Streams];
   int unsigned fence_permille;
   bit release_fences;
@@ -146,6 +152,8 @@ module tb_crn_circuit_case
   int unsigned ack_permille;
   bit hold_busy[Streams][Ports];
   bit hold_ack[Ports][Contexts];
+  bit oldest_hold[Ports][Contexts];
+  logic [SeqBits-1:0] oldest_set[Ports][Contexts];
   bit want_commit[Streams];
   bit release_with_commit;
   crn_circ_entry_t want_entry[Streams];
@@ -274,7 +282,9 @@ module tb_crn_circuit_case
       m_teardown_q[s] = 0;
       m_pe_teardown_q[s] = 0;
       m_mem_stop[s] = 0;
+      m_mem_fail[s] = 0;
       m_mem_stop_ack[s] = '0;
+      for (int unsigned m = 0; m < Ports; m++) m_failed_q[s][m] = 0;
     end
   endfunction
 
@@ -311,9 +321,13 @@ module tb_crn_circuit_case
       end
       if (mem_stop[s] != m_mem_stop[s]) begin
         fail($sformatf("stream %0d: teardown stop %0b, model %0b", s, mem_stop[s], m_mem_stop[s]));
-      end else if (m_mem_stop[s] && (mem_stop_ack[s] != m_mem_stop_ack[s])) begin
-        fail($sformatf("stream %0d: acknowledge state with the teardown stop differs", s));
+      end else if (mem_fail[s] != m_mem_fail[s]) begin
+        fail($sformatf("stream %0d: memory port failure %0b, model %0b", s, mem_fail[s],
+                       m_mem_fail[s]));
+      end else if ((m_mem_stop[s] || m_mem_fail[s]) && (mem_stop_ack[s] != m_mem_stop_ack[s])) begin
+        fail($sformatf("stream %0d: acknowledge state with the teardown differs", s));
       end
+      if (m_mem_fail[s] && !m_mem_stop[s]) fail_only++;
       if (stream_quiet[s] != m_quiet(s)) begin
         fail($sformatf("stream %0d: quiet %0b, model %0b", s, stream_quiet[s], m_quiet(s)));
       end
@@ -402,6 +416,7 @@ module tb_crn_circuit_case
     bit pe_start[Streams];
     bit on_failed_move[Streams];
     bit move_drop[Streams];
+    bit failed_now[Streams][Ports];
 
     // teardown of streams whose acquisition port is fenced or whose memory port failed, and of
     // the processing copies to a fenced engine
@@ -411,6 +426,7 @@ module tb_crn_circuit_case
       on_failed_pe[s] = 0;
       failed_ack[s] = '0;
       for (int unsigned q = 0; q < Pes; q++) failed_pe[s][q] = 0;
+      for (int unsigned m = 0; m < Ports; m++) failed_now[s][m] = 0;
     end
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
@@ -419,7 +435,15 @@ module tb_crn_circuit_case
             on_failed_move[m_stream[m][c]] = 1;
           end else if (m < MemPorts) begin
             on_failed[m_stream[m][c]] = 1;
-            failed_ack[m_stream[m][c]] = ack[m][c];
+            failed_now[m_stream[m][c]][m] = 1;
+            // the oldest unacknowledged beat over every failed port of the stream
+            if (ack[m][c].pending && (!failed_ack[m_stream[m][c]].pending ||
+                                      ack[m][c].oldest < failed_ack[m_stream[m][c]].oldest)) begin
+              failed_ack[m_stream[m][c]].oldest = ack[m][c].oldest;
+            end
+            failed_ack[m_stream[m][c]].pending |= ack[m][c].pending;
+            failed_ack[m_stream[m][c]].timeout |= ack[m][c].timeout;
+            failed_ack[m_stream[m][c]].error |= ack[m][c].error;
           end else begin
             failed_pe[m_stream[m][c]][m-MemPorts] = 1;
             on_failed_pe[m_stream[m][c]] = 1;
@@ -432,6 +456,12 @@ module tb_crn_circuit_case
       teardown_start[s] = teardown[s] && !m_teardown_q[s];
       if (teardown_start[s]) teardowns++;
       m_mem_stop[s] = on_failed[s] && !m_teardown_q[s];
+      // every memory port that fails under a context of the stream, torn down already or not
+      m_mem_fail[s] = 0;
+      for (int unsigned m = 0; m < MemPorts; m++) begin
+        if (failed_now[s][m] && !m_failed_q[s][m]) m_mem_fail[s] = 1;
+        m_failed_q[s][m] = failed_now[s][m];
+      end
       m_mem_stop_ack[s] = failed_ack[s];
       m_teardown_q[s] = teardown[s];
       pe_start[s] = on_failed_pe[s] && !m_pe_teardown_q[s];
@@ -800,8 +830,9 @@ module tb_crn_circuit_case
 
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned c = 0; c < Contexts; c++) begin
-          ack[m][c].oldest  <= {$urandom(), $urandom()};
-          ack[m][c].timeout <= 1'b0;
+          ack[m][c].oldest  <= oldest_hold[m][c] ? oldest_set[m][c] : {$urandom(), $urandom()};
+          ack[m][c].timeout <= $urandom_range(0, 1);
+          ack[m][c].error   <= $urandom_range(0, 1);
           if (hold_ack[m][c]) ack[m][c].pending <= 1'b1;
           else if ($urandom_range(0, 999) < ack_permille) ack[m][c].pending <= !ack[m][c].pending;
           else if (ack_permille == 0) ack[m][c].pending <= 1'b0;
@@ -874,7 +905,10 @@ module tb_crn_circuit_case
       for (int unsigned m = 0; m < Ports; m++) hold_busy[s][m] = 1'b0;
     end
     for (int unsigned m = 0; m < Ports; m++) begin
-      for (int unsigned c = 0; c < Contexts; c++) hold_ack[m][c] = 1'b0;
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        hold_ack[m][c] = 1'b0;
+        oldest_hold[m][c] = 1'b0;
+      end
     end
   endtask
 
@@ -895,6 +929,104 @@ module tb_crn_circuit_case
         c = k;
       end
     end
+  endtask
+
+  // Stream 2 moves from the retiring port, which keeps older beats unacknowledged, to the live
+  // port. The live port fails gap cycles after the retiring port (before it when negative). The
+  // last failure must show the retiring context's oldest beat, whichever port is higher.
+  localparam logic [SeqBits-1:0] RetireOldest = SeqBits'(1000);
+  localparam logic [SeqBits-1:0] LiveOldest = SeqBits'(1150);
+
+  task automatic fail_pair(input int unsigned retire_port, input int unsigned live_port,
+                           input int gap, input bit live_pending);
+    int unsigned c_old;
+    int unsigned c_new;
+    int unsigned pulses;
+    crn_ack_state_t last_ack;
+    int unsigned first_port;
+    int unsigned second_port;
+
+    repeat (RetireCycles + 4) @(posedge clk_i);
+    commit_expect(2, make_entry(1, retire_port, 4, 64'h40_0000), RejNone);
+    wait_applied(2);
+    repeat (RetireCycles + 4) @(posedge clk_i);
+    find_ctx(2, retire_port, c_old);
+    if (!ctx_found) begin
+      fail("stream 2 not live on the first port of the pair");
+      return;
+    end
+    hold_ack[retire_port][c_old] = 1'b1;
+    oldest_hold[retire_port][c_old] = 1'b1;
+    oldest_set[retire_port][c_old] = RetireOldest;
+    repeat (2) @(posedge clk_i);
+    commit_expect(2, make_entry(1, live_port, 4, 64'h80_0000), RejNone);
+    wait_applied(2);
+    repeat (4) @(posedge clk_i);
+    find_ctx(2, retire_port, c_old);
+    if (!ctx_found || (m_state[retire_port][c_old] != MRetiring)) begin
+      fail("moved stream has no retiring context before the pair fails");
+    end
+    find_ctx(2, live_port, c_new);
+    if (!ctx_found || (m_state[live_port][c_new] != MLive)) begin
+      fail("moved stream has no live context before the pair fails");
+    end
+    hold_ack[live_port][c_new] = live_pending;
+    oldest_hold[live_port][c_new] = 1'b1;
+    oldest_set[live_port][c_new] = LiveOldest;
+    repeat (3) @(posedge clk_i);
+
+    // the fences, then the failure pulses of the stream
+    first_port = (gap < 0) ? live_port : retire_port;
+    second_port = (gap < 0) ? retire_port : live_port;
+    pulses = 0;
+    last_ack = '0;
+    mem_fence[first_port] <= 1'b1;
+    if (gap == 0) mem_fence[second_port] <= 1'b1;
+    for (int unsigned k = 0; k < 8; k++) begin
+      @(posedge clk_i);
+      if ((gap != 0) && (k == 1)) mem_fence[second_port] <= 1'b1;
+      if (mem_fail[2]) begin
+        pulses++;
+        last_ack = mem_stop_ack[2];
+      end
+    end
+    if (pulses != ((gap == 0) ? 1 : 2)) begin
+      fail($sformatf("pair %0d/%0d gap %0d: %0d failure pulses", retire_port, live_port, gap, pulses
+           ));
+    end
+    if (!last_ack.pending || (last_ack.oldest != RetireOldest)) begin
+      fail($sformatf(
+           "pair %0d/%0d gap %0d: last failure shows oldest %0d pending %0b, expected %0d",
+           retire_port,
+           live_port,
+           gap,
+           last_ack.oldest,
+           last_ack.pending,
+           RetireOldest
+           ));
+    end
+
+    // clear both ports and release the stream
+    repeat (10) @(posedge clk_i);
+    mem_clear[retire_port] <= 1'b1;
+    mem_clear[live_port]   <= 1'b1;
+    repeat (3) @(posedge clk_i);
+    mem_clear[retire_port] <= 1'b0;
+    mem_clear[live_port]   <= 1'b0;
+    mem_fence[retire_port] <= 1'b0;
+    mem_fence[live_port]   <= 1'b0;
+    hold_ack[retire_port][c_old] = 1'b0;
+    hold_ack[live_port][c_new] = 1'b0;
+    oldest_hold[retire_port][c_old] = 1'b0;
+    oldest_hold[live_port][c_new] = 1'b0;
+    @(posedge clk_i);
+    find_ctx(2, retire_port, c_old);
+    if (ctx_found) fail("retiring context of a failed pair not freed by its clear");
+    find_ctx(2, live_port, c_new);
+    if (ctx_found) fail("live context of a failed pair not freed by its clear");
+    mem_failures += 2;
+    pair_failures++;
+    repeat (RebuildCycles + 70) @(posedge clk_i);
   endtask
 
   task automatic directed();
@@ -1061,6 +1193,14 @@ module tb_crn_circuit_case
       commit_expect(2, make_entry(1, 3, 4, 64'h0), RejNone);
       wait_applied(2);
       mem_failures++;
+
+      // two failed ports under one moving stream, in both port orders and timings
+      for (int unsigned order = 0; order < 2; order++) begin
+        for (int gap = -2; gap <= 2; gap += 2) begin
+          fail_pair((order == 0) ? 1 : 3, (order == 0) ? 3 : 1, gap,
+                    (gap == 0) ? order : 1 - order);
+        end
+      end
     end
 
     // every stream commits in the same cycle
@@ -1206,6 +1346,8 @@ module tb_crn_circuit_case
     release_fences = 0;
     teardowns = 0;
     mem_failures = 0;
+    fail_only = 0;
+    pair_failures = 0;
     move_drops = 0;
     pe_teardowns = 0;
     pe_failures = 0;
@@ -1241,7 +1383,9 @@ module tb_crn_circuit_case
     release_fences = 0;
     if (teardowns == 0 || mem_failures == 0) fail("no stream torn down or memory port failed");
     if (pe_teardowns == 0 || pe_failures == 0) fail("no processing copy torn down");
+    if (fail_only == 0) fail("no memory port failed under a stream already torn down");
     if (Directed && (move_drops == 0)) fail("no move dropped at the fence of its target port");
+    if (Directed && (Ports >= 4) && (pair_failures != 6)) fail("not every failed pair was run");
 
     // a commit in the first cycle after a reset
     local_rst_n <= 1'b0;
@@ -1266,10 +1410,10 @@ module tb_crn_circuit_case
     end
     if (retirements == 0 || swaps == 0 || moves == 0) fail("no retirement, swap or move seen");
     $display(
-        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d copy teardowns, %0d dropped moves",
+        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d failures without a stop, %0d copy teardowns, %0d dropped moves",
         CaseId, reason_count[0], reason_count[1], reason_count[2], reason_count[3],
-        reason_count[4], reason_count[5], moves, retirements, swaps, teardowns, pe_teardowns,
-        move_drops);
+        reason_count[4], reason_count[5], moves, retirements, swaps, teardowns, fail_only,
+        pe_teardowns, move_drops);
     done_o = 1'b1;
   end
 

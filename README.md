@@ -70,7 +70,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 71 s with four jobs | `make mutants` |
 | Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
 | Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met, 110 ps slack (72 ps with 100 ps held back) | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met, 75 ps slack (missed by 73 ps with 100 ps held back) | `make synth` |
 
 ## Build and test
 
@@ -100,3 +100,4 @@ synthesizes one unit or the whole design; neither runs in CI. The tools that run
 | Coverage figures not measured | `make coverage` is built and reads line, branch and cover bin figures from the merged Verilator data, but no full run of it has finished yet, so the 90% line and branch targets and the cover points are unmeasured (see `doc/verification.rst`). |
 | Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
 | No layout | `make pnr` is not built. |
+| A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
