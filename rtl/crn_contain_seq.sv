@@ -41,6 +41,7 @@ module crn_contain_seq #(
   logic [LengthBits-1:0] count_q;
   logic [NumPorts-1:0] wait_q;
   logic [NumPorts-1:0] held_q;
+  logic [NumPorts-1:0] fence_q;
 
   // ports in the sequence
   logic [NumPorts-1:0] serving;
@@ -55,7 +56,7 @@ module crn_contain_seq #(
     end
   end
 
-  assign fence_o = wait_q | held_q | serving;
+  assign fence_o = fence_q;
   assign clear_o = held_q | in_clear;
   assign start   = (break_i | ~enable_i) & ~fence_o;
   assign resume  = held_q & enable_i & ~wait_q & ~serving;
@@ -97,6 +98,24 @@ module crn_contain_seq #(
   assign length = (length_i == '0) ? LengthBits'(1) : length_i;
   assign clear_end = (state_q == SeqClear) && (count_q == LengthBits'(1));
   assign has_notice = (port_q < PortHost);
+
+  // The fence leaves a flop of its own, because the processing egress gates its link output
+  // with it in the same cycle. It follows waiting, held and served ports.
+  logic [NumPorts-1:0] released;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      released[p] = clear_end && enable_all[port_q] && (port_q == PortBits'(p));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= '0;
+    end else begin
+      fence_q <= (fence_q | start) & ~released;
+    end
+  end
 
   // a sequence starts in the cycle its fence rises
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,6 +195,8 @@ module crn_contain_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(serving));
   served_port_not_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (serving & wait_q) == '0);
+  fence_follows_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q == (wait_q | held_q | serving));
   clear_only_when_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (clear_o & ~fence_o) == '0);
   clear_after_quiet :

@@ -332,7 +332,9 @@ module crn_xbar_pe
     end
   end
 
-  assign link_valid_o = valid_q;
+  // The flit in the register was decided a cycle before the fence rose, so it is dropped here.
+  // The fence comes straight from a flop of the containment unit.
+  assign link_valid_o = valid_q && !fence_i;
   assign link_side_o  = side_q;
   assign link_data_o  = data_q;
 
@@ -384,6 +386,8 @@ module crn_xbar_pe
     bucket_capped :
     assert property (@(posedge clk_i) disable iff (!rst_ni) bucket_q[c] <= BucketMax);
   end
+  no_flit_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |-> !link_valid_o);
   quiet_when_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !link_valid_o);
 `endif
