@@ -344,7 +344,6 @@ module tb_crn_xbar_pe;
   logic [Pes-1:0] cal_ctx;
   logic [Pes-1:0] cal_valid_q;
   logic [Pes-1:0] cal_ctx_q;
-  logic [Pes-1:0] fence_q;
   logic [Pes-1:0] msg_valid;
   crn_ctl_msg_t [Pes-1:0] msg;
   logic [Pes-1:0] msg_ready;
@@ -495,7 +494,7 @@ module tb_crn_xbar_pe;
     side = link_side[q];
     data = link_data[q];
     flits_seen[q]++;
-    if (fence_q[q]) fail($sformatf("link %0d: flit while fenced", q));
+    if (fence[q]) fail($sformatf("link %0d: flit in a fenced cycle", q));
     if (side.ctl) begin
       m = data[MsgBits-1:0];
       if (!side.first || !side.last || side.abort || side.stream != 0 || data[DataBits-1:MsgBits] != 0)
@@ -629,7 +628,6 @@ module tb_crn_xbar_pe;
     if (!rst_n) begin
       cal_valid_q <= '0;
       cal_ctx_q <= '0;
-      fence_q <= '0;
     end else begin
       for (int q = 0; q < Pes; q++) begin
         if (link_valid[q]) check_flit(q);
@@ -640,11 +638,45 @@ module tb_crn_xbar_pe;
       end
       cal_valid_q <= cal_valid;
       cal_ctx_q <= cal_ctx;
-      fence_q <= fence;
     end
   end
 
   always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
+
+  // bulk flits decided on link 1 since its packet began, a pop in a grant cycle ends the old one
+  int pops_in_pkt;
+  longint fences_on_flit;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear[1] || grant[1] != '0) pops_in_pkt <= 0;
+    else if (pop[1] != '0) pops_in_pkt <= pops_in_pkt + 1;
+  end
+
+  // link 1 is fenced in the cycle its output register holds the flit at this position of a
+  // packet, then cleared and brought up
+  task automatic fence_on_flit(int position);
+    int waited = 0;
+    bit found = 0;
+    while (waited < 20000 && !found) begin
+      @(posedge clk);
+      waited++;
+      found = (pop[1] != '0) && (pops_in_pkt == position);
+    end
+    if (!found) begin
+      fail($sformatf("fence case: no bulk flit at position %0d of a packet on link 1", position));
+      return;
+    end
+    fence[1] <= 1'b1;
+    fences_on_flit++;
+    repeat (2) @(posedge clk);
+    for (int k = 0; k < 200 && !quiet[1]; k++) @(posedge clk);
+    if (!quiet[1]) fail($sformatf("fence case %0d: link 1 not quiet while fenced", position));
+    repeat (20) @(posedge clk);
+    clear[1] <= 1'b1;
+    repeat (8) @(posedge clk);
+    clear[1] <= 1'b0;
+    fence[1] <= 1'b0;
+  endtask
 
   initial begin
     clk = 1'b0;
@@ -873,6 +905,15 @@ module tb_crn_xbar_pe;
       repeat (4000) @(posedge clk);
       if (flits_seen[1] == flits_before) fail("link 1 sent nothing after its clear");
     end
+
+    // fence rising with a flit of a packet in the output register, at every position
+    return_pct = 100;
+    msg_pct = 0;
+    fences_on_flit = 0;
+    for (int position = 0; position < MaxBurstBeats; position++) fence_on_flit(position);
+    $display("fence case: link 1 fenced on a decided flit at %0d packet positions", fences_on_flit);
+    return_pct = 50;
+    repeat (2000) @(posedge clk);
 
     $display("%0d packets, %0d aborts, %0d gap events, %0d control flits inside packets, %0d memory beats",
              pkts_seen, aborts_seen, gaps_seen, ctl_preempts, mem_checked);
