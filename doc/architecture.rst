@@ -60,6 +60,11 @@ port, and ``crn_switch`` ANDs these reports into ``port_quiet[14:0]``. A unit wi
 for a port reports it quiet. The sequence itself is given in "Containment sequence" of the
 interface specification.
 
+Each bit of ``fence[14:0]`` is the output of a flop in ``crn_contain``. The bits of ports 8 and 9
+reach ``crn_xbar_pe`` without further logic, and it gates its registered link valid with them, so
+a flit decided in the cycle before the fence rises is not sent. The link valid is thus one gate
+behind two flops.
+
 Wrappers
 --------
 
