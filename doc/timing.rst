@@ -84,12 +84,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 18
      - ``make synth UNIT=crn_xbar``
    * - crn_xbar_pe
-     - 4,519
+     - 4,563
      - 705
-     - 0
      - 6
-     - ``ctx_i[15]`` to ``beat_pop_o[4]``
-     - 1
+     - 8
+     - ``ctx_i[5]`` to ``gap_ready_o[6]``
+     - 7
      - ``make synth UNIT=crn_xbar_pe``
    * - crn_xbar_sched
      - 844
@@ -156,12 +156,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - 2
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 40,912
-     - 8,990
-     - 25
-     - 8
-     - ``u_log.last_q[1]`` to ``u_log.slot_q[1673]``
-     - 8
+     - 42,121
+     - 9,005
+     - 1
+     - 43
+     - ``u_log.last_q[3]`` to ``u_log.slot_q[336]``
+     - 139
      - ``make synth UNIT=crn_contain``
    * - crn_regs
      - 11,167
