@@ -226,6 +226,9 @@ teardown case: pe0 holds back both lanes,   the reader holds nothing for pe0 5 c
 stream 0 stops and its acquisition port is  the fence (at most 200 allowed), and its gap event
 fenced                                      reaches pe0 once pe0 returns credits
 pe1 fenced under traffic, cleared           no flit while fenced, quiet, flits again after
+pe1 fenced in the cycle after the egress    16 fences, no flit in a fenced cycle, quiet each
+decided a bulk flit, once at each of the    time, and the next flit after the clear begins a
+16 positions of a packet, then cleared      packet
 ==========================================  ===================================================
 
 The test was also run by hand on copies of the design with one deliberate test bug each, none of
@@ -248,3 +251,6 @@ The reader of the earlier design, which kept one gap event per stream for both e
 its copied segments while the acquisition port was fenced, fails the test with seed 1 in the
 isolation case, in the teardown case, and in the final check with a beat for pe0 that no gap event
 to pe0 covers.
+
+The egress of the earlier design, which sent a flit decided in the cycle before the fence in the
+first cycle of the fence, fails the test with seed 1 at each of the 16 fences.
