@@ -85,12 +85,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps. The 
      - 18
      - ``make synth UNIT=crn_xbar``
    * - crn_xbar_pe
-     - 4,519
+     - 4,563
      - 705
-     - 0
      - 6
-     - ``ctx_i[15]`` to ``beat_pop_o[4]``
-     - 1
+     - 8
+     - ``ctx_i[5]`` to ``gap_ready_o[6]``
+     - 7
      - ``make synth UNIT=crn_xbar_pe``
    * - crn_xbar_sched
      - 844
@@ -157,12 +157,12 @@ Runs on the committed design. The run time is that of the build at 2222 ps. The 
      - 2
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 41,491
-     - 9,004
-     - 8
-     - 14
-     - ``u_log.last_q[3]`` to ``u_log.slot_q[785]``
-     - 33
+     - 42,121
+     - 9,005
+     - 1
+     - 43
+     - ``u_log.last_q[3]`` to ``u_log.slot_q[336]``
+     - 139
      - ``make synth UNIT=crn_contain``
    * - crn_regs
      - 14,200
