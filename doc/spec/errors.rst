@@ -46,7 +46,8 @@ AXI4 subordinate             3 per port   AXI4 protocol, one source each for AW,
 memory manager               2 per port   R channel (unknown ID, wrong RLAST), B channel (unknown ID,
                                           unexpected B)
 memory tag timer             1            memory timeout, reported by the tracker
-module request timer         1            module timeout of a sent request, reported by the register block
+module request timer         1            module timeout of a sent request, reported by the register
+                                          block
 circuit write timer          2 per port   memory timeout, one source per circuit context
 ===========================  ===========  ==========================================================
 
