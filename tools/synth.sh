@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: synth.sh --top TOP --sdc FILE --out DIR [--lib FILE..] [--dont-use PATTERN..]
-#                 [+define+NAME..] [-v FILE..] SOURCES | -f LIST
+#                 [--for-check] [+define+NAME..] [-v FILE..] SOURCES | -f LIST
 set -euo pipefail
 
 syn=${SYN_EXE:-gatesyn}
@@ -12,6 +12,7 @@ dont_use=()
 defines=()
 library_files=()
 sources=()
+for_check=0
 
 usage() {
   echo "usage: synth.sh --top TOP --sdc FILE --out DIR [--lib FILE..] [--dont-use PATTERN..] SOURCES" >&2
@@ -76,6 +77,10 @@ while [ $# -gt 0 ]; do
       dont_use+=("$2")
       shift 2
       ;;
+    --for-check)
+      for_check=1
+      shift
+      ;;
     *)
       add_word "$1"
       shift
@@ -92,6 +97,7 @@ done
 
 mkdir -p "$out"
 rm -f "$out"/{netlist.v,summary.txt,report.txt,estimate.txt,paths.txt,memories.txt,cells.txt,synth.log}
+rm -rf "$out"/{reference.v,reference.v.boxes,findings.txt,stages}
 
 # the first library sets the units, so the macros' come last in the list given
 script=$out/synth.tcl
@@ -116,7 +122,13 @@ script=$out/synth.tcl
   echo
   echo "set_design_rules -same_polarity"
   printf 'read_sdc -read_dir {%s} {%s}\n' "$(dirname "$sdc")" "$sdc"
-  echo "synthesize"
+  # the stages guide equivalence checking and the reference is what it proves against
+  if [ "$for_check" = 1 ]; then
+    printf 'synthesize -stages {%s}\n' "$out/stages"
+    printf 'write_reference -findings {%s} {%s}\n' "$out/findings.txt" "$out/reference.v"
+  else
+    echo "synthesize"
+  fi
   printf 'report_results > {%s}\n' "$out/report.txt"
   printf 'report_estimate -path_count 4 > {%s}\n' "$out/estimate.txt"
   printf 'report_checks -path_count 10 > {%s}\n' "$out/paths.txt"

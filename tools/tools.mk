@@ -10,6 +10,9 @@ SIM := tools/sim.sh
 SIM_FLAGS ?=
 export SIM_FLAGS
 
+# a netlist runs on the cell models without their timing
+SIM_GATE_FLAGS := -nospecify
+
 # synthesis read of the design: $(ELAB) --top TOP [--macro FILE..] [+define+NAME..] SOURCES
 ELAB := tools/elab.sh
 
@@ -19,3 +22,11 @@ EQ := $(EQ_EXE)
 
 # synthesis of one unit: $(SYNTH) --top TOP --sdc FILE --out DIR [--lib FILE..] [--dont-use PATTERN..] SOURCES
 SYNTH := tools/synth.sh
+
+# layout of one unit by the stock flow on the router:
+# $(LAYOUT) --unit TOP --config FILE --netlist FILE --sdc FILE --work DIR [--cores N] [--report FILE]
+LAYOUT := tools/layout.sh
+
+# equivalence of a routed netlist and its RTL:
+# $(EQUIV) --top TOP --synth DIR --netlist FILE --out DIR --clock NAME [--lib FILE..]
+EQUIV := tools/equiv.sh
