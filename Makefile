@@ -31,7 +31,7 @@ SIM_SOURCES := $(RTL_PKGS) $(RTL_MODULES)
 SYN_SOURCES := $(MACRO_DEFINE) $(RTL_PKGS) $(RTL_MODULES)
 endif
 
-.PHONY: all lint elab test formal mutants synth model check-tools clean
+.PHONY: all lint elab test formal mutants synth pnr gate model check-tools clean
 
 all: lint elab test
 
@@ -76,13 +76,66 @@ SYN_CELL_LIBS := $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.l
 SYN_MACRO_LIBS := $(patsubst rtl/macro/%.sv,$(SYN_LIB_DIR)/%.lib,$(MACRO_MODELS))
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC ?= $(firstword $(wildcard syn/$(UNIT).sdc) syn/crn_switch.sdc)
+SYN_FLAGS ?=
 SYN_OUT ?= $(BUILD_DIR)/synth/$(UNIT)-$(basename $(notdir $(SYN_SDC)))
 
 synth:
-	@$(SYNTH) --top $(UNIT) --sdc $(SYN_SDC) --out $(SYN_OUT) \
+	@$(SYNTH) $(SYN_FLAGS) --top $(UNIT) --sdc $(SYN_SDC) --out $(SYN_OUT) \
 	  $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
 	  $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
 	  $(SYN_SOURCES)
+
+# layout of each unit that the switch instantiates, outside CI
+PNR_UNITS := crn_acq_in crn_circuit crn_xbar crn_mem_br crn_req_br crn_tracker crn_ctl_net crn_order \
+  crn_regs crn_stats crn_contain
+ifeq ($(origin UNIT),command line)
+PNR_RUN := $(UNIT)
+else
+PNR_RUN := $(PNR_UNITS)
+endif
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/crn_switch.sdc
+PNR_CORES ?= 4
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_RUN); do \
+	  dir=$(PNR_DIR)/$$unit; \
+	  echo "pnr $$unit"; \
+	  $(SYNTH) --for-check --top $$unit --sdc $(PNR_SDC) --out $$dir/synth \
+	    $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+	    $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
+	    $(SYN_SOURCES) > /dev/null || { status=1; continue; }; \
+	  $(LAYOUT) --unit $$unit --config $(PNR_CONFIG) --netlist $$dir/synth/netlist.v --sdc $(PNR_SDC) \
+	    --work $$dir/layout --cores $(PNR_CORES) --report syn/pnr/corners.tcl || { status=1; continue; }; \
+	  $(EQUIV) --top $$unit --synth $$dir/synth --out $$dir/equiv --clock clk_i \
+	    --netlist $$dir/layout/results/asap7/$$unit/base/6_final.v \
+	    $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) || status=1; \
+	done; \
+	syn/pnr/summary.py $(PNR_DIR) $(PNR_RUN) || status=1; \
+	exit $$status
+
+# the synthesized switch in the simulator with the platform's cell models, outside CI
+GATE_NETLIST ?= $(BUILD_DIR)/synth/crn_switch-crn_switch/netlist.v
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_CELLS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_TEST ?= stream_one
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GATE_DIR); \
+	sed 's/^module crn_switch(/module crn_switch_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/crn_switch_netlist.v; \
+	grep -q '^module crn_switch_netlist(' $(GATE_DIR)/crn_switch_netlist.v || { echo "gate: no module crn_switch in $(GATE_NETLIST)"; exit 1; }; \
+	status=0; \
+	echo "gate reset check"; \
+	$(SIM) -f dv/gate/files.f --top tb_gate --seed 1 $(SIM_GATE_FLAGS) \
+	  $(addprefix -v ,$(GATE_CELLS) $(MACRO_MODELS)) $(GATE_DIR)/crn_switch_netlist.v || status=1; \
+	echo "gate $(GATE_TEST)"; \
+	$(SIM) -f dv/gate/files.f --top tb_top --seed 1 $(SIM_GATE_FLAGS) \
+	  $(addprefix -v ,$(GATE_CELLS) $(MACRO_MODELS)) $(GATE_DIR)/crn_switch_netlist.v \
+	  +test=$(GATE_TEST) +seed=1 || status=1; \
+	exit $$status
 
 model:
 	@test -n "$(MODELS)" || { echo "model: no model in model/"; exit 1; }

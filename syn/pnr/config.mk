@@ -1,0 +1,28 @@
+# layout of one unit on ASAP7, the unit's netlist given by the caller
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+# slow corner for the repairs, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# register-file macros that the RAM wrapper places, at their one corner
+PNR_MACROS ?=
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# the units have thousands of port bits, so pins sit one track apart
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
