@@ -55,30 +55,53 @@ module tb_gate;
       .port_rst_no     (port_rst_n)
   );
 
-  // payloads: data words that come out of the RAM macros and mean nothing while their valid is low
+  // payloads: the contents of a message or an AXI channel, which mean nothing while its valid is low
+  crn_acq_ctl_t [A-1:0] acq_ctl_control;
   crn_sub_rsp_t host_rsp_control;
   crn_sub_rsp_t [P-1:0] pe_rsp_control;
   crn_mem_req_t [M-1:0] mem_req_control;
 
+  function automatic crn_sub_rsp_t sub_rsp_control(crn_sub_rsp_t rsp);
+    sub_rsp_control = rsp;
+    sub_rsp_control.b.id = '0;
+    sub_rsp_control.b.resp = '0;
+    sub_rsp_control.r.id = '0;
+    sub_rsp_control.r.data = '0;
+    sub_rsp_control.r.resp = '0;
+    sub_rsp_control.r.last = '0;
+  endfunction
+
   always_comb begin
-    host_rsp_control = host_rsp;
-    host_rsp_control.r.data = '0;
-    pe_rsp_control = pe_rsp;
+    acq_ctl_control = acq_ctl;
+    for (int p = 0; p < A; p++) acq_ctl_control[p].data = '0;
+    host_rsp_control = sub_rsp_control(host_rsp);
+    for (int e = 0; e < P; e++) pe_rsp_control[e] = sub_rsp_control(pe_rsp[e]);
     mem_req_control = mem_req;
-    for (int e = 0; e < P; e++) pe_rsp_control[e].r.data = '0;
-    for (int m = 0; m < M; m++) mem_req_control[m].w.data = '0;
+    for (int m = 0; m < M; m++) begin
+      mem_req_control[m].aw = '0;
+      mem_req_control[m].w = '0;
+      mem_req_control[m].ar = '0;
+    end
   end
 
+  int cycle = 0;
   int errors = 0;
+  int unknown[string];
 
   task automatic check_known(string name, logic [4095:0] value, int bits);
     for (int b = 0; b < bits; b++) begin
       if ($isunknown(value[b])) begin
         errors++;
-        if (errors <= 20) $display("x after reset: %s bit %0d", name, b);
+        if (!unknown.exists(name)) begin
+          unknown[name] = 0;
+          $display("x after reset: %s bit %0d, first seen at cycle %0d", name, b, cycle);
+        end
+        unknown[name]++;
       end
     end
   endtask
+
+  always @(posedge clk) cycle++;
 
   initial begin
     repeat (ResetCycles) @(posedge clk);
@@ -87,7 +110,7 @@ module tb_gate;
       @(negedge clk);
       check_known("acq_credit_o", 4096'(acq_credit), $bits(acq_credit));
       check_known("acq_ctl_valid_o", 4096'(acq_ctl_valid), $bits(acq_ctl_valid));
-      check_known("acq_ctl_o", 4096'(acq_ctl), $bits(acq_ctl));
+      check_known("acq_ctl_o", 4096'(acq_ctl_control), $bits(acq_ctl_control));
       check_known("pe_valid_o", 4096'(pe_valid), $bits(pe_valid));
       check_known("pe_side_o", 4096'(pe_side), $bits(pe_side));
       check_known("host_rsp_o", 4096'(host_rsp_control), $bits(host_rsp_control));
@@ -97,6 +120,7 @@ module tb_gate;
       check_known("mem_req_o", 4096'(mem_req_control), $bits(mem_req_control));
       check_known("port_rst_no", 4096'(port_rst_n), $bits(port_rst_n));
     end
+    foreach (unknown[name]) $display("%s: %0d unknown bit-cycles", name, unknown[name]);
     if (errors != 0) $error("%0d output bits unknown in the %0d cycles after reset", errors, CheckCycles);
     else $display("gate reset: every control output known for %0d cycles after reset", CheckCycles);
     $finish;
