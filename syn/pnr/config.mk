@@ -18,8 +18,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# floorplan
-export CORE_UTILIZATION ?= 45
+# floorplan, with a larger die where the ports outnumber the pin sites of one at 45%
+ifneq ($(filter $(UNIT),crn_contain crn_stats crn_tracker),)
+export CORE_UTILIZATION = 25
+else
+export CORE_UTILIZATION = 45
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
