@@ -3,6 +3,7 @@
 set -euo pipefail
 
 pnr=${PNR_EXE:-laypnr}
+hooks=$(dirname "$(realpath "$0")")
 unit=""
 config=""
 netlist=""
@@ -57,7 +58,7 @@ flow() {
     cd "$work"
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" \
       UNIT="$unit" PNR_NETLIST="$results/1_2_yosys.v" PNR_SDC="$sdc" PNR_MACROS="$macros" \
-      OPENROAD_EXE="$exe" NUM_CORES="$cores" \
+      OPENROAD_EXE="$exe" NUM_CORES="$cores" POST_SYNTH_TCL="$hooks/align_clocks.tcl" \
       -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$@"
   )
 }
