@@ -103,10 +103,13 @@ pnr:
 	for unit in $(PNR_RUN); do \
 	  dir=$(PNR_DIR)/$$unit; \
 	  echo "pnr $$unit"; \
+	  mkdir -p $$dir; \
 	  $(SYNTH) --for-check --top $$unit --sdc $(PNR_SDC) --out $$dir/synth \
 	    $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
 	    $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
-	    $(SYN_SOURCES) > /dev/null || { status=1; continue; }; \
+	    $(SYN_SOURCES) > $$dir/synth.out 2>&1 || { \
+	      test -s $$dir/synth/summary.txt || { cat $$dir/synth.out; status=1; continue; }; \
+	      echo "pnr $$unit: the synthesis estimate misses the clock, layout goes on"; }; \
 	  $(LAYOUT) --unit $$unit --config $(PNR_CONFIG) --netlist $$dir/synth/netlist.v --sdc $(PNR_SDC) \
 	    --work $$dir/layout --cores $(PNR_CORES) --report syn/pnr/corners.tcl || { status=1; continue; }; \
 	  $(EQUIV) --top $$unit --synth $$dir/synth --out $$dir/equiv --clock clk_i \
