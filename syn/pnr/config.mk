@@ -15,11 +15,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_MACROS ?=
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# the macros' pins face one side on M4, so where they fill the die their columns get room between
+ifneq ($(filter $(UNIT),crn_req_br crn_xbar),)
+export MACRO_PLACE_HALO = 10 2
+else
 export MACRO_PLACE_HALO = 2 2
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
-# floorplan, with a larger die where the ports outnumber the pin sites of one at 45%
-ifneq ($(filter $(UNIT),crn_contain crn_stats crn_tracker),)
+# floorplan, with a larger die where the ports outnumber the pin sites of one at 45%, or the
+# macros take most of it
+ifneq ($(filter $(UNIT),crn_contain crn_stats crn_tracker crn_req_br crn_xbar),)
 export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 45
