@@ -1,12 +1,33 @@
 Careen-SW timing
 ================
 
-Each unit is synthesized on its own at the slow corner of ASAP7 against one clock, ``clk_i``, at
-2222 ps (450 MHz). The results below are estimates of synthesis. Layout and sign-off timing at both
-corners are a separate step of the release.
+The design has one clock, ``clk_i``, at 2222 ps (450 MHz) on ASAP7. Each unit is synthesized on
+its own and as part of the whole design at the slow corner (``make synth``), and each unit that
+``crn_switch`` instantiates is laid out on its own and timed at the slow and the fast corner
+(``make pnr``). The whole design is not laid out in one piece (see `Layout`_).
 
-Set-up
-------
+Constraints
+-----------
+
+``syn/crn_switch.sdc`` holds the clock and the port delays, and is the one set of constraints of
+synthesis and layout. Every input but the clock has a maximum and a minimum input delay, and every
+output has a maximum and a minimum output delay. Inputs arrive 30% of the period after the clock
+edge and outputs are needed 30% of the period before the next one, so a path from an input port to
+an output port has 40% of the period. The minimum delays are 40 ps on the inputs and -20 ps on the
+outputs. The reset input is timed like any other input, as recovery and removal at the registers.
+
+The port delays refer to a virtual clock, ``clk_port``, of the same period. A unit's neighbours
+sit on the same clock tree as its own registers, so layout gives ``clk_port`` the arrival of the
+tree at the unit's registers (see ``tools/README.rst``). Without it, a unit with a deep tree pays
+the tree's insertion delay on every path to an output, and the fast corner asks for hundreds of
+picoseconds of hold buffers on every path from an input. Synthesis times with ideal clocks, where
+the two clocks are alike.
+
+The constraints hold no false path, multicycle path or other timing exception.
+``syn/crn_margin.sdc`` adds a setup uncertainty of 100 ps on both clocks to the same constraints.
+
+Synthesis
+---------
 
 ``make synth UNIT=<module>`` synthesizes one module as the top, with its default parameters
 (``CrnCfgFull``, stream, port and requester 0). ``UNIT`` defaults to ``crn_switch``. The design is
@@ -14,7 +35,8 @@ read as the synthesis build (``CRN_RAM_MACRO`` defined), so every array above 4,
 register-file macros. The results go to ``build/synth/<unit>-<constraints>/``, where
 ``summary.txt`` holds cells, registers, area, slack, the ends of the latest path and the run time.
 The target fails when synthesis fails, when its result cannot be read, or when the clock is
-missed.
+missed. ``SYN_SDC`` selects other constraints, and a file ``syn/<unit>.sdc`` is used by default
+where one exists.
 
 The standard cells are the regular-threshold NLDM libraries at the SS corner. The macros'
 Liberty files are passed last and exist at the platform's one corner only, so macro timing is not
@@ -22,30 +44,19 @@ that of the slow corner. The cells that the platform bars (the weakest drive str
 flops and clock gates) are not used, and every register keeps the polarity of the RTL so that
 equivalence checking can pair them.
 
-``syn/crn_switch.sdc`` holds the clock and the port delays. Inputs arrive 30% of the period after
-the clock edge and outputs are needed 30% of the period before the next one, so a path from an
-input port to an output port has 40% of the period. ``syn/crn_margin.sdc`` adds a setup uncertainty of 100 ps to the same
-constraints. ``SYN_SDC`` selects it, and a file ``syn/<unit>.sdc`` is used by default where one
-exists.
-
-Reading the slack
------------------
-
 The slack is that of the estimate of the layout (wires, clock tree and buffers at the ports).
 Synthesis spends the time that a path does not need on smaller cells, so a unit that meets the
 clock shows a slack near zero whatever its logic depth, and the latest path of such a build is
 only one of many near that figure. Margin is therefore measured by a second build under
 ``syn/crn_margin.sdc``. A slack of zero or more there means that the unit meets 2222 ps with at
-least 100 ps to spare.
+least 100 ps to spare. The build folder also holds a timing report with ideal clocks and wire
+loads by fan-out alone, before buffers are added. Its slack is not used here.
 
-The build folder also holds a timing report with ideal clocks and wire loads by fan-out alone,
-before buffers are added. It shows long delays on nets of high fan-out that layout repairs, and its
-slack is not used here.
+Synthesis results
+-----------------
 
-Results
--------
-
-Runs on the committed design. The run time is that of the build at 2222 ps.
+Runs on the committed design, at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``).
+The run time is that of the build at 2222 ps, on a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -60,170 +71,372 @@ Runs on the committed design. The run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 51,554
-     - 13,862
-     - 23
-     - 32
-     - ``u_desc.count_q[0]`` to ``u_stream.trig_rec_o[30]``
-     - 32
+     - 52,984
+     - 14,196
+     - 89
+     - 26
+     - ``u_stream.arm_seq_q[0]`` to ``u_stream.fail_last_q[63]``
+     - 24
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 21,759
-     - 4,641
-     - 19
-     - 7
-     - ``pick_entry_q[115]`` to ``ctx_q[153]``
-     - 4
+     - 24,914
+     - 5,585
+     - -11
+     - 24
+     - ``commit_entry_i[285]`` to ``request_ring_ok_q[2]``
+     - 9
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 160,916
-     - 39,312
-     - 26
-     - -20
-     - ``u_queue.gen_req[2].gen_voq[1].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[46]``
-     - 18
+     - 167,433
+     - 40,704
+     - 60
+     - 4
+     - ``pe_ctx_i[16]`` to ``pe_pkt_grant_o[6]``
+     - 53
      - ``make synth UNIT=crn_xbar``
-   * - crn_xbar_pe
-     - 4,519
-     - 705
-     - 0
-     - 6
-     - ``ctx_i[15]`` to ``beat_pop_o[4]``
-     - 1
-     - ``make synth UNIT=crn_xbar_pe``
-   * - crn_xbar_sched
-     - 844
-     - 149
-     - 13
-     - 48
-     - ``round_i`` to ``grant_o[0]``
-     - 0
-     - ``make synth UNIT=crn_xbar_sched``
-   * - crn_xbar_ledger
-     - 1,731
-     - 244
-     - 3
-     - 0
-     - ``backlog_i[0]`` to ``credit_q[2][5]``
-     - 0
-     - ``make synth UNIT=crn_xbar_ledger``
-   * - crn_xbar_queue
-     - 144,463
-     - 37,382
-     - 10
-     - 2
-     - ``sw_cfg_i[109]`` to ``gen_port[2].u_bank.held_q[7]``
-     - 27
-     - ``make synth UNIT=crn_xbar_queue``
    * - crn_mem_br
-     - 29,735
-     - 7,669
-     - 3
-     - 15
-     - ``gen_ctx[1].u_ctx.in_desc_q[102]`` to ``gen_ctx[1].u_ctx.burst_beats_q[62]``
-     - 5
+     - 40,139
+     - 10,511
+     - 43
+     - 31
+     - ``clear_i`` to ``mem_req_o[76]``
+     - 17
      - ``make synth UNIT=crn_mem_br``
    * - crn_req_br
-     - 61,083
-     - 12,318
-     - 41
-     - 12
-     - ``u_wr_split.u_ax_fifo.gen_flops.read_ptr_q`` to ``u_wr_split.gen_seg_q[4]``
-     - 12
+     - 60,121
+     - 12,355
+     - 18
+     - 3
+     - ``fence_i`` to ``u_rob.wait_q[483]``
+     - 21
      - ``make synth UNIT=crn_req_br``
    * - crn_tracker
-     - 32,090
-     - 6,825
-     - 30
-     - 2
-     - ``scan_ptr_q[1]`` to ``err_q[1]``
-     - 11
+     - 45,010
+     - 7,548
+     - 12
+     - 5
+     - ``port_q[123]`` to ``ended_q[26]``
+     - 29
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
-     - 33,958
+     - 34,216
      - 9,464
-     - 3
-     - 5
-     - ``resp_valid_i[4]`` to ``resp_ready_o[5]``
-     - 2
+     - 12
+     - 8
+     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[13]``
+     - 6
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 32,796
-     - 7,681
-     - 10
-     - 14
-     - ``head_covered_q[320]`` to ``write_error_cover_q[5]``
+     - 34,457
+     - 8,193
      - 2
+     - 4
+     - ``slot_stream_q[5]`` to ``slot_ok_q[1]``
+     - 6
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 40,912
+     - 40,909
      - 8,990
-     - 25
-     - 8
-     - ``u_log.last_q[1]`` to ``u_log.slot_q[1673]``
-     - 8
+     - 48
+     - 33
+     - ``u_log.last_q[1]`` to ``u_log.slot_valid_q[19]``
+     - 13
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 11,167
-     - 2,579
-     - 371
-     - 237
+     - 11,263
+     - 2,595
+     - 294
+     - 230
      - ``stats_rd_ready_i`` to ``errlog_pop_o``
-     - 1
+     - 4
      - ``make synth UNIT=crn_regs``
    * - crn_stats
-     - 52,566
+     - 52,605
      - 13,102
-     - 204
-     - 239
-     - ``snap_q[7]`` to a counter of ``gen_acq[5]``
-     - 7
+     - 143
+     - 206
+     - ``snap_q[7]`` to ``gen_acq[0].gen_counter[10].gen_used.u_counter.count_q[5]``
+     - 9
      - ``make synth UNIT=crn_stats``
-   * - crn_fifo
-     - 1,015
-     - 263
-     - 643
-     - 543
-     - ``clear_i`` to ``gen_flops.data_q[1][57]``
-     - 0
-     - ``make synth UNIT=crn_fifo``
-   * - crn_ram_1r1w
-     - 542
-     - 1
-     - 558
-     - 458
-     - ``gen_macro.read_row_q`` to ``rdata_o[198]``
-     - 1
-     - ``make synth UNIT=crn_ram_1r1w``
    * - crn_switch
-     - 1,147,385
+     - 1,145,302
      - 276,075
-     - 110
-     - 72
-     - ``g_mem[1].u_mem_br.gen_ctx[0].u_ctx.u_outstanding`` read pointer to the context's
-       ``age_q``
-     - 220
-     - ``make synth UNIT=crn_switch``
+     - 73
+     - -48
+     - ``u_contain.stream_q[3]`` to ``u_order.slot_ok_q[1]``
+     - 352
+     - ``make synth``
 
-The held-back column was measured by the same target with ``SYN_SDC=syn/crn_margin.sdc``. Every
-unit and the whole design meet the clock. With 100 ps held back, every unit and the whole design
-meet it except ``crn_xbar``, which misses by 20 ps on the path from the port ``sw_cfg_i`` (the
-weights) to the port ``grant_o`` of a memory-port scheduler. That path has 40% of the period
-between the two port delays of the constraints, and in the whole design both its ends are
-registers. It runs through the memory-port schedulers only, and the held-back build
-of the unit met by 29 ps before the processing link schedulers were added to it. The rows of
-``crn_circuit`` was measured after admission was split into a pick and a decision (see `Fixed
-paths`_). The ``crn_switch`` row was measured on the feature-complete design, with the fixes of
-the third design review, and its held-back build ended on the same path. The rows of ``crn_acq_in`` and ``crn_order`` on the design with
-the processing egress, containment and the barrier rework together, and the rows of ``crn_xbar``
-and ``crn_xbar_pe`` on the design with the processing egress but without containment. The other
-rows were measured on earlier designs whose units they cover are unchanged. Before the ring end check and the burst length subtract were shortened, the whole design missed the clock by 93 ps on those
-two paths (see `Fixed paths`_). The rows of ``crn_xbar_sched`` and ``crn_xbar_ledger`` were measured after the
-ledger began to read ``QUANTUM``; the ledger forms its 8-by-8 products in a register stage of
-their own.
-``crn_fifo`` and ``crn_ram_1r1w`` are measured at their default parameters (a flop FIFO of 4 by
-64 bits and a RAM of 256 by 512 bits in sixteen macros). The whole design takes about 3 GB of
-memory and under five minutes of processor time for one build.
+Every unit meets 2222 ps but ``crn_circuit``, which misses by 11 ps on the path from the port
+``commit_entry_i`` to the ring check taken with a commit, a sum of ring base and ring size above
+the low 12 bits and a test of its carry. The same unit meets with 100 ps held back (24 ps), so the
+miss lies within the spread of builds of one text. The whole design meets 2222 ps with 73 ps to
+spare, and misses by 48 ps with 100 ps held back, on a path from a virtual output queue's read
+pointer in ``crn_xbar`` through a memory-port scheduler's grant to the burst length that
+``crn_tracker`` keeps. ``crn_xbar`` alone meets with 100 ps held back (4 ps), and its latest path
+there runs to the port ``pe_pkt_grant_o``.
+
+Layout
+------
+
+``make pnr`` lays out each unit that ``crn_switch`` instantiates, one after the other, and
+``make pnr UNIT=<module>`` lays out one. Each unit is laid out whole, with its default parameters,
+as in synthesis. The whole design, at about 1.15 million cells, is not laid out in one piece: the
+layout is taken unit by unit, and the paths between units are those of the whole-design synthesis
+above. Each unit goes through four steps, in ``build/pnr/<unit>/``:
+
+#. Synthesis as in ``make synth``, which also keeps what equivalence checking needs.
+#. The stock OpenROAD-flow-scripts flow on ASAP7 from the synthesized netlist, with
+   ``syn/pnr/config.mk`` and ``syn/crn_switch.sdc``: floorplan, macro placement, placement,
+   clock tree, repair, global and detailed routing, fill and the GDS merge. The repairs work at
+   the slow corner (``CORNER = WC``) and the design is timed at the slow and the fast corner
+   (``CORNERS = WC BC``).
+#. ``syn/pnr/corners.tcl`` times the routed design on its extracted parasitics at each corner,
+   and counts the signal nets with two or more pins that have no wire.
+#. Equivalence checking proves the routed netlist equal to the unit's RTL. Only a proof counts as
+   a pass, and a check that ends undecided fails.
+
+``syn/pnr/summary.py`` then prints one line per unit: cells (without taps and fill), macros, area,
+utilisation, worst and total negative slack of setup and hold at each corner, the router's DRC
+count, unrouted nets, the equivalence result and the run times. It fails on a missing report or
+section and on a line that it cannot read. A unit passes with every net routed, no DRC violation
+from the router, no negative setup or hold slack at either corner and a proof of equivalence, and
+``make pnr`` fails if any unit does not.
+
+The RAM wrapper places the platform's register-file macros (``fakeregfile_128x64`` and
+``fakeregfile_32x46`` in the units laid out here), which the configuration reads from the
+platform by the names in the netlist. The macros' Liberty files exist at one corner only, so both
+corners time the macros alike. The die is square, with the cells at 45% of the core and a halo of
+2 um around each macro. Pins sit one routing track apart. ``crn_contain``, ``crn_stats`` and
+``crn_tracker`` have from 9,000 to 11,000 port bits, more than the pin sites at the edge of such a
+die, and are laid out at 25%. In ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar`` the macros take
+most of the area. Every macro has its 212 pins on M4 along one side, and at 45% with a halo of
+2 um neither ``crn_acq_in`` (28 macros) nor ``crn_req_br`` (128 macros) routed without
+violations. These three units are laid out at 25%, with a halo of 10 um across the pin side.
+
+The fast library's XOR2x2 and XNOR2x2 cells carry a non-unate arc from ``A`` to ``Y`` beside
+the two unate arcs that the slow library has. The timer links these cells to the slow library and
+passes that extra arc by at the fast corner, so hold there is timed on the unate arcs alone.
+
+Layout results
+--------------
+
+Runs of ``make pnr UNIT=<module>`` on the committed design, two at a time with four threads each,
+on a machine shared with other jobs. Cells count the standard cells placed, buffers of the
+repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
+their share of the core. Worst negative slack is given per corner, followed by the total negative
+slack where it is below zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 6 8 6 12 12 5 5 9 7 12
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util.
+     - Setup WNS, slow / fast (ps)
+     - Hold WNS, slow / fast (ps)
+     - DRC
+     - Open nets
+     - Equivalence
+     - Layout (s)
+     - Make target
+   * - crn_acq_in
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=crn_acq_in``
+   * - crn_circuit
+     - 37,944
+     - 0
+     - 5,070
+     - 57.7%
+     - 163.0 / 610.2
+     - 16.9 / 11.5
+     - 0
+     - 0
+     - equivalent
+     - 205
+     - ``make pnr UNIT=crn_circuit``
+   * - crn_xbar
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=crn_xbar``
+   * - crn_mem_br
+     - 58,726
+     - 0
+     - 7,602
+     - 57.1%
+     - 309.2 / 570.8
+     - 30.8 / 16.0
+     - 0
+     - 0
+     - equivalent
+     - 343
+     - ``make pnr UNIT=crn_mem_br``
+   * - crn_req_br
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=crn_req_br``
+   * - crn_tracker
+     - 77,532
+     - 0
+     - 8,574
+     - 35.5%
+     - 200.0 / 495.3
+     - 46.2 / -73.5 (TNS -93,426)
+     - 0
+     - 0
+     - equivalent
+     - 413
+     - ``make pnr UNIT=crn_tracker``
+   * - crn_ctl_net
+     - 45,119
+     - 0
+     - 6,014
+     - 53.8%
+     - 138.6 / 482.8
+     - 31.7 / 12.5
+     - 0
+     - 0
+     - equivalent
+     - 209
+     - ``make pnr UNIT=crn_ctl_net``
+   * - crn_order
+     - 45,010
+     - 0
+     - 6,192
+     - 53.0%
+     - 224.2 / 860.8
+     - 20.6 / 15.0
+     - 0
+     - 0
+     - equivalent
+     - 241
+     - ``make pnr UNIT=crn_order``
+   * - crn_contain
+     - 54,512
+     - 0
+     - 7,252
+     - 30.1%
+     - 719.2 / 1143.5
+     - 40.9 / 17.6
+     - 0
+     - 0
+     - equivalent
+     - 294
+     - ``make pnr UNIT=crn_contain``
+   * - crn_regs
+     - 19,216
+     - 0
+     - 2,403
+     - 62.1%
+     - 573.3 / 705.2
+     - 22.0 / 12.3
+     - 0
+     - 0
+     - equivalent
+     - 155
+     - ``make pnr UNIT=crn_regs``
+   * - crn_stats
+     - 59,504
+     - 0
+     - 9,259
+     - 27.0%
+     - 422.9 / 615.7
+     - 53.9 / 20.3
+     - 0
+     - 0
+     - equivalent
+     - 235
+     - ``make pnr UNIT=crn_stats``
+
+``crn_circuit`` passes in layout although its synthesis estimate misses 2222 ps by 11 ps: the
+repairs of layout close that path, and ``make pnr`` lays out a unit whose estimate misses.
+
+Hold at the fast corner fails on the output ports ``rob_data_o`` of ``crn_tracker``, which the
+registers of its read-data buffer drive. The virtual clock of the ports has one latency for both
+corners, the arrival of the slow corner's tree at the registers. At the fast corner the tree
+reaches the registers about 80 ps sooner, so the hold check at an output asks the data to change
+that much later than a neighbour on the same tree would need. The hold repair inserts buffers up
+to its limit (about 11,000) and stops there. Timing each corner in a mode of its own, with the
+virtual clock following that corner's tree, would take this pessimism away, and is not done. The
+check stands as failed.
+
+``crn_xbar`` (about 170,000 cells and 160 macros of 128 by 64 bits) was not carried to the end.
+Its run at 45% with a macro halo of 2 um was stopped in detailed routing, for lack of time, with
+14,592 routing violations left in the fifth pass, most of them M4 spacing beside the macros'
+pins, which lie on M4 along one side. Placement, clock tree and global routing had taken
+41 minutes. After global routing it missed setup at the slow corner by 177 ps (1,777 ps in all),
+worst from the port ``pe_clear_i`` into a processing-link scheduler and on the paths to the port
+``pe_pkt_grant_o``. The hold repairs had inserted about 68,000 buffers in two rounds, each
+stopping at its limit, with 128 ps of hold left at the fast corner on the output ports
+``grant_o`` and ``pe_pkt_grant_o``, the pessimism described above. Its routed netlist was not
+checked for equivalence. The configuration now lays out ``crn_xbar``, ``crn_req_br`` and
+``crn_acq_in`` at 25% with a halo of 10 um across the macros' pin side, and ``crn_xbar`` has not
+been run with it.
+
+REQ_BR_TEXT
+
+Gate-level simulation
+---------------------
+
+``make gate`` runs the netlist of ``make synth`` (the whole design, in
+``build/synth/crn_switch-crn_switch/``) in the simulator with the platform's RVT cell models,
+without their timing, and the models of the register-file macros in ``rtl/macro/``. A wrapper in
+``dv/gate/`` gives the netlist the parameters and ports of ``crn_switch``, so the top-level
+testbench runs on it unchanged. The wrapper holds the two internal vectors that the containment
+tests read at zero, so those tests do not run on the netlist. ``GATE_TEST`` selects the test,
+``stream_one`` by default.
+
+``tb_gate`` starts the netlist from unknown register values with every input idle and known,
+holds reset for 16 cycles and checks every output bit for 64 cycles after reset. It leaves out
+the payloads, which are the contents of a control message (``acq_ctl_o`` data) and of the AXI
+channels (the AW, W and AR fields of ``mem_req_o``, and the B and R fields but the valids and
+readies of ``host_rsp_o`` and ``pe_rsp_o``) and the flit data of ``pe_data_o``. A payload means
+nothing while its valid is low, and much of it comes from the macros, whose contents are unknown
+until written. Every valid, ready, credit, side-band flag, interrupt, port reset and register
+response bit is checked. With the payloads included the check fails on the control message data,
+the memory ports' address channels and the R channels' ID, response and last bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Run
+     - Result
+   * - ``tb_gate``
+     - every output but the payloads known in the 64 cycles after reset
+   * - ``tb_top``, ``stream_one``, seed 1
+     - passes, 46,652 checks in 7,642 cycles
+
+``make gate`` took 2 minutes 41 seconds of wall-clock time for both runs on a shared machine,
+compiling the 1.15 million cells included. No other top-level test was run on the netlist.
 
 Fixed paths
 -----------
