@@ -79,7 +79,7 @@ module tb_gate;
     mem_req_control = mem_req;
     for (int m = 0; m < M; m++) begin
       mem_req_control[m].aw = '0;
-      mem_req_control[m].w = '0;
+      mem_req_control[m].w  = '0;
       mem_req_control[m].ar = '0;
     end
   end
@@ -121,7 +121,8 @@ module tb_gate;
       check_known("port_rst_no", 4096'(port_rst_n), $bits(port_rst_n));
     end
     foreach (unknown[name]) $display("%s: %0d unknown bit-cycles", name, unknown[name]);
-    if (errors != 0) $error("%0d output bits unknown in the %0d cycles after reset", errors, CheckCycles);
+    if (errors != 0)
+      $error("%0d output bits unknown in the %0d cycles after reset", errors, CheckCycles);
     else $display("gate reset: every control output known for %0d cycles after reset", CheckCycles);
     $finish;
   end
