@@ -244,7 +244,7 @@ slack where it is below zero.
      - Layout (s)
      - Make target
    * - crn_acq_in
-     - not laid out
+     - not routed
      -
      -
      -
@@ -268,7 +268,7 @@ slack where it is below zero.
      - 205
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
-     - not laid out
+     - not routed
      -
      -
      -
@@ -292,7 +292,7 @@ slack where it is below zero.
      - 343
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
-     - not laid out
+     - not routed
      -
      -
      -
@@ -401,7 +401,14 @@ checked for equivalence. The configuration now lays out ``crn_xbar``, ``crn_req_
 ``crn_acq_in`` at 25% with a halo of 10 um across the macros' pin side, and ``crn_xbar`` has not
 been run with it.
 
-REQ_BR_TEXT
+``crn_acq_in`` and ``crn_req_br`` do not route. At 45% with a halo of 2 um, detailed routing
+left 1,537 violations in ``crn_acq_in`` and 13,980 in ``crn_req_br`` after their last pass, most
+of them spacing and shorts on M4 where the macros' pins are hemmed in by the macros and the
+supply straps, and the flow stops there with nets unrouted. At 25% with a halo of 10 um across
+the pin side, ``crn_acq_in`` still left 1,531, on M4 along the pin side of one column of macros.
+The supply grid over and beside the macros and the access to their pins are where
+the floorplan has to be worked on next. No timing, DRC count or equivalence result exists for
+these two units, and the table shows them as not routed. The same holds for ``crn_xbar``.
 
 Gate-level simulation
 ---------------------

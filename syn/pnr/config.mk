@@ -16,7 +16,7 @@ PNR_MACROS ?=
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # the macros' pins face one side on M4, so where they fill the die their columns get room between
-ifneq ($(filter $(UNIT),crn_req_br crn_xbar),)
+ifneq ($(filter $(UNIT),crn_acq_in crn_req_br crn_xbar),)
 export MACRO_PLACE_HALO = 10 2
 else
 export MACRO_PLACE_HALO = 2 2
@@ -25,7 +25,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan, with a larger die where the ports outnumber the pin sites of one at 45%, or the
 # macros take most of it
-ifneq ($(filter $(UNIT),crn_contain crn_stats crn_tracker crn_req_br crn_xbar),)
+ifneq ($(filter $(UNIT),crn_contain crn_stats crn_tracker crn_acq_in crn_req_br crn_xbar),)
 export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 45
