@@ -376,8 +376,9 @@ slack where it is below zero.
      - 235
      - ``make pnr UNIT=crn_stats``
 
-``crn_circuit`` passes in layout although its synthesis estimate misses 2222 ps by 11 ps: the
-repairs of layout close that path, and ``make pnr`` lays out a unit whose estimate misses.
+``crn_circuit`` passes in layout although its synthesis estimate misses 2222 ps by 11 ps, because
+the repairs of layout close that path. ``make pnr`` goes on to the layout of a unit whose estimate
+misses, and reports the miss.
 
 Hold at the fast corner fails on the output ports ``rob_data_o`` of ``crn_tracker``, which the
 registers of its read-data buffer drive. The virtual clock of the ports has one latency for both
