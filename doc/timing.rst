@@ -406,7 +406,8 @@ been run with it.
 left 1,537 violations in ``crn_acq_in`` and 13,980 in ``crn_req_br`` after their last pass, most
 of them spacing and shorts on M4 where the macros' pins are hemmed in by the macros and the
 supply straps, and the flow stops there with nets unrouted. At 25% with a halo of 10 um across
-the pin side, ``crn_acq_in`` still left 1,531, on M4 along the pin side of one column of macros.
+the pin side, ``crn_acq_in`` still left 1,531, on M4 along the pin side of one column of macros,
+and ``crn_req_br`` left 16,486.
 The supply grid over and beside the macros and the access to their pins are where
 the floorplan has to be worked on next. No timing, DRC count or equivalence result exists for
 these two units, and the table shows them as not routed. The same holds for ``crn_xbar``.
