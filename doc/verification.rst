@@ -741,8 +741,13 @@ excluded line, which must still match, and the reason. Reachable logic is never 
 The code points not hit are written to ``holes.txt`` and an annotated copy of the sources to
 ``annotated/`` in the build folder.
 
-No full run of ``make coverage`` has finished yet, so no line, branch or cover point figure is
-given against the 90% target, and no exclusion has been written. A build of the top-level
+No full run of ``make coverage`` has finished yet, so no figure is given against the 90% target
+for the whole suite, and no exclusion has been written. A run of ``make coverage`` restricted to
+the 114 top-level runs (``RUNS``, without the unit tests) passed every run in 726 s with two jobs
+on a build already made, and gave 97.01% of line points and 97.26% of branch points in total.
+Every unit but ``crn_stats`` (67.65% of line points) was at 90% or more, and 205 of 210 cover bins
+were hit. Not hit were a gap record ending at the end of a stopped stream and a gap event after
+beats 1, 9, 12 and 14 of a processing packet. A build of the top-level
 testbench under Verilator puts every test into one initial process, which the compiler takes
 several minutes to compile even without optimization.
 
