@@ -1011,7 +1011,7 @@ module tb_crn_tracker;
   int unsigned n_bad_rlast;
   int unsigned n_orphan_timeouts;
   int orphan_timeout_port = -1;
-  logic [Tags-1:0] busy_seen;
+  logic [Tags-1:0] busy_seen = '0;
 
   function automatic bit ct_complete(int t);
     return ct[t].write ? (ct[t].n_bresp == 1) : (ct[t].next_beat == ct[t].len + 1);
