@@ -1,14 +1,17 @@
 Careen-SW formal proofs
 =======================
 
-Three properties of the requirements' verification and sign-off section are proved with
-SymbiYosys at small sizes: credit conservation on the acquisition link, preemption reassembly of
-bulk beats, and the service bound of the round-robin arbiter. A fourth proof shows that a
-statistics counter neither loses nor counts twice an event across its snapshots and clears. Each proof is a small harness in
-``formal/<name>/`` that instantiates one unit, constrains its inputs with ``assume`` and checks
-the property with immediate assertions, because the formal front end takes no implication or
-sequence operators. The same property is written as concurrent SVA, in the unit or in the harness
-outside ``FORMAL``, for simulation.
+The properties of the requirements' verification and sign-off section that simulation misses
+most easily are proved with SymbiYosys at small sizes: credit conservation on the acquisition
+link, the processing link and the acquisition control links, preemption reassembly of bulk beats,
+the service bound of the round-robin arbiter, flush ordering, exclusive ownership of memory tags,
+and the read order of one AXI ID in the reorder buffer. Same-ID write ordering is checked to a
+bounded depth. A further proof shows that a statistics counter neither loses nor counts twice an
+event across its snapshots and clears. Each proof is a small harness in ``formal/<name>/`` that
+instantiates one unit, constrains its inputs with ``assume`` and checks the property with
+immediate assertions, because the formal front end takes no implication or sequence operators.
+The same property is written as concurrent SVA, in the unit or in the harness outside
+``FORMAL``, for simulation.
 
 ``make formal`` runs every ``formal/*/*.sby`` file and every task in it, prints one line per proof
 with its result, mode, engine, depth and run time, and fails when any proof fails, errors or ends
@@ -58,23 +61,29 @@ and increments of 0 to 3 in every cycle. The full-size counters differ only in w
 Results
 -------
 
-The results are those of one ``make formal`` run, on a machine that ran other jobs at the same
-time (load average about 67 on 8 cores), so the times are longer than on an idle core. The whole
-run took about 130 s.
+The results are those of one ``make formal`` run of the whole set, on a machine that ran other
+jobs at the same time (load average about 40 on 8 cores), so the times are longer than on an idle
+core. The whole run took about 4 minutes.
 
 ======================  ======  ========
 Proof                   Result  Run time
 ======================  ======  ========
-acq_in_credit           PASS    21 s
-acq_in_reassembly       PASS    68 s
+acq_in_credit           PASS    13 s
+acq_in_reassembly       PASS    60 s
 ctl_net_arb_count3      PASS    1 s
-ctl_net_arb_count4      PASS    2 s
+ctl_net_arb_count4      PASS    1 s
 ctl_net_arb_count5      PASS    1 s
 ctl_net_arb_count8      PASS    2 s
 ctl_net_arb_count11     PASS    2 s
-ctl_net_credit          PASS    24 s
-stats_counter_wrap      PASS    2 s
+ctl_net_credit          PASS    20 s
+order_flush_streams1    PASS    18 s
+order_flush_streams2    PASS    37 s
+req_br_rob              PASS    27 s
+req_br_wcmd             PASS    25 s
+stats_counter_wrap      PASS    1 s
 stats_counter_saturate  PASS    2 s
+tracker_tags_reqs2      PASS    12 s
+tracker_tags_reqs3      PASS    16 s
 xbar_pe_credit          PASS    3 s
 ======================  ======  ========
 
@@ -263,9 +272,11 @@ counters.
 Simulation of the harness assertions
 ------------------------------------
 
-The concurrent assertions in the harnesses are written for simulation, but no testbench drives a
-harness yet, so they have not run in the simulator. The unit's own conservation assertions run in
-the unit tests of ``crn_acq_in``.
+The concurrent assertions in the harnesses of the acquisition link, the arbiter and the counters
+are written for simulation, but no testbench drives those harnesses, so they have not run in the
+simulator. The unit's own conservation assertions run in the unit tests of ``crn_acq_in``. The
+harnesses of flush ordering, tag ownership and the reorder buffer are driven with random inputs by
+the unit test ``crn_formal_props`` under ``make test``, so their concurrent assertions run there.
 
 The sums of the processing link and the control links are also asserted in the unit testbenches,
 over their engine and module models: ``bulk_credits_conserved`` and ``ctl_credits_conserved`` in
@@ -304,23 +315,6 @@ tags is the least the tag search allows (one per group), and with two or three r
 bursts can ask for one freed tag. Four reorder slots hold two tracked bursts of one ID with
 others of any ID between them. The unit's own widths are kept, so ``crn_order`` compares 64-bit
 sequence numbers, while the harness numbers the beats of each stream from 0 to 7.
-
-Results
-~~~~~~~
-
-The results are those of one run of each proof with the commands of ``make formal``, one proof
-at a time, on a shared build machine under heavy load.
-
-=====================  ======  ========
-Proof                  Result  Run time
-=====================  ======  ========
-order_flush_streams1   PASS    30 s
-order_flush_streams2   PASS    88 s
-tracker_tags_reqs2     PASS    29 s
-tracker_tags_reqs3     PASS    39 s
-req_br_rob             PASS    69 s
-req_br_wcmd            PASS    41 s
-=====================  ======  ========
 
 Flush ordering
 ~~~~~~~~~~~~~~
