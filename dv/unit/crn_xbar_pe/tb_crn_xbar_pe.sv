@@ -344,6 +344,7 @@ module tb_crn_xbar_pe;
   logic [Pes-1:0] cal_ctx;
   logic [Pes-1:0] cal_valid_q;
   logic [Pes-1:0] cal_ctx_q;
+  logic [Pes-1:0] fence_q;
   logic [Pes-1:0] msg_valid;
   crn_ctl_msg_t [Pes-1:0] msg;
   logic [Pes-1:0] msg_ready;
@@ -637,6 +638,7 @@ module tb_crn_xbar_pe;
     if (!rst_n) begin
       cal_valid_q <= '0;
       cal_ctx_q <= '0;
+      fence_q <= '0;
     end else begin
       for (int q = 0; q < Pes; q++) begin
         if (link_valid[q]) check_flit(q);
@@ -647,6 +649,7 @@ module tb_crn_xbar_pe;
       end
       cal_valid_q <= cal_valid;
       cal_ctx_q <= cal_ctx;
+      fence_q <= fence;
     end
   end
 
