@@ -256,16 +256,16 @@ slack where it is below zero.
      -
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
-     - 37,944
+     - 40,144
      - 0
-     - 5,070
-     - 57.7%
-     - 163.0 / 610.2
-     - 16.9 / 11.5
+     - 5,421
+     - 56.1%
+     - 91.7 / 576.2
+     - 17.4 / 10.0
      - 0
      - 0
      - equivalent
-     - 205
+     - 193
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
      - not routed
@@ -328,40 +328,40 @@ slack where it is below zero.
      - 209
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
-     - 45,010
+     - 47,965
      - 0
-     - 6,192
-     - 53.0%
-     - 224.2 / 860.8
-     - 20.6 / 15.0
+     - 6,566
+     - 52.5%
+     - 138.0 / 763.1
+     - 22.1 / 12.8
      - 0
      - 0
      - equivalent
-     - 241
+     - 133
      - ``make pnr UNIT=crn_order``
    * - crn_contain
-     - 54,512
+     - 55,464
      - 0
-     - 7,252
-     - 30.1%
-     - 719.2 / 1143.5
-     - 40.9 / 17.6
+     - 7,469
+     - 30.4%
+     - 678.6 / 1108.7
+     - 37.7 / 22.1
      - 0
      - 0
      - equivalent
-     - 294
+     - 687
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 19,216
+     - 22,274
      - 0
-     - 2,403
-     - 62.1%
-     - 573.3 / 705.2
-     - 22.0 / 12.3
+     - 2,848
+     - 59.4%
+     - 338.5 / 590.9
+     - 13.1 / 11.8
      - 0
      - 0
      - equivalent
-     - 155
+     - 622
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
      - 59,504

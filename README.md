@@ -60,28 +60,35 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 
 | Figure | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,145 flushes completed, 5,136 module events delivered to each engine | `make test` (stream_eight_flush) |
+| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,342 flushes completed, 5,336 module events delivered to pe0 | `make test` (stream_eight_flush) |
+| Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 6 writes outstanding | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
-| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles | `make test` (modreg) |
+| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, and 9 with accesses queued behind it | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | -1.6% to +1.4% per 10,000-cycle window | `make test` (dwrr) |
-| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.4% to +0.5%, and -0.2% to +0.3% with an engine withholding flit credits, memory streams and the other engine's copies within 0.14% | `make test` (dwrr) |
-| One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 71 s with four jobs | `make mutants` |
-| Credit conservation, round-robin service bound | proved | proved by induction | `make formal` |
-| Preemption reassembly | proved | bounded check to depth 20 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met, 75 ps slack (missed by 73 ps with 100 ps held back) | `make synth` |
+| 4:2:1 shares of the leftover bandwidth | within 5% | -1.2% to +2.1% per 10,000-cycle window | `make test` (dwrr, dwrr_quantum) |
+| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.5% to +0.9% | `make test` (dwrr) |
+| One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 95 s with eight jobs | `make mutants` |
+| Credit conservation on the acquisition link, the processing link and the acquisition control links, round-robin service bound, preemption reassembly, flush ordering, memory tag ownership, read order of one AXI ID | proved | 16 proofs by induction or PDR at small sizes | `make formal` |
+| Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met, 73 ps slack (missed by 48 ps with 100 ps held back) | `make synth` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | 7 of 11 units pass (crn_regs, crn_circuit, crn_contain, crn_ctl_net, crn_stats, crn_order, crn_mem_br), crn_tracker misses fast-corner hold by 73.5 ps, crn_acq_in, crn_req_br and crn_xbar do not route | `make pnr` |
+| Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,145,302-cell netlist, every control output known | `make gate` |
+| Line and branch coverage | 90% each, every cover point hit | not measured in full (see known issues) | `make coverage` |
 
 ## Build and test
 
 ```
-make lint elab test mutants formal coverage
+make lint elab test mutants formal
 ```
 
 This is the command CI runs (`.ci/run`). `make coverage` runs every test of `make test` again
-under Verilator for line, branch and cover point coverage (see `doc/verification.rst`). `make
-model` runs the two protocol models of the stop and flush barriers, and `make synth UNIT=<module>`
-synthesizes one unit or the whole design; neither runs in CI. The tools that run each step and their versions are listed in `tools/README.rst`.
+under Verilator for line, branch and cover point coverage (see `doc/verification.rst`), and is not
+part of CI yet. `make pnr` lays out each unit (`UNIT=<module>` for one) and `make gate` runs the
+synthesized switch in the simulator (see `doc/timing.rst`). `make model` runs the two protocol
+models of the stop and flush barriers, and `make synth UNIT=<module>` synthesizes one unit or the
+whole design. None of these runs in CI. The tools that run each step and their versions are
+listed in `tools/README.rst`.
 
 ## Documents
 
@@ -89,15 +96,21 @@ synthesizes one unit or the whole design; neither runs in CI. The tools that run
 - `doc/architecture.rst`: units, their interfaces, clock and reset.
 - `doc/design_review.rst`: design review findings and the tests that cover them.
 - `doc/verification.rst`: the top-level testbench, reference model and test plan.
-- `doc/timing.rst`: synthesis results per unit.
+- `doc/timing.rst`: synthesis and layout results per unit.
 - `doc/formal.rst`: the formal proofs.
 
 ## Known issues
 
+Release 1.0 is not declared: the layout and the coverage target below are not met.
+
 | Issue | Reason |
 | --- | --- |
-| An engine's link sends a flit in the first cycle of its fence | contain_pe_copy sees a bulk flit on the fenced engine's link two cycles after the break, the cycle in which the fence rises. |
-| Coverage figures not measured | `make coverage` is built and reads line, branch and cover bin figures from the merged Verilator data, but no full run of it has finished yet, so the 90% line and branch targets and the cover points are unmeasured (see `doc/verification.rst`). |
-| Preemption reassembly is proved to depth 20 only | The induction proof did not finish; see `doc/formal.rst`. |
-| No layout | `make pnr` is not built. |
+| Layout incomplete | crn_acq_in and crn_req_br do not route (spacing and shorts on M4 at the macros' pins, at 45% and at 25% utilisation), the layout of crn_xbar was stopped in detailed routing with 14,592 violations, and crn_tracker misses hold at the fast corner by 73.5 ps because the port clock takes the slow corner's tree arrival at both corners. See `doc/timing.rst`. |
+| Coverage not measured in full, and not in CI | The Verilator build of the top-level testbench took 58 minutes on a loaded machine, and that of the crn_req_br unit testbench did not finish. The top-level runs alone gave 97.0% of line points and 97.3% of branch points over the RTL, with crn_stats at 67.7% of its line points, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
+| Verilator misses a returning branch | Verilator 5.052 records no coverage for an if, else-if or case branch of a function that ends in `return`, so such branches of crn_contain_axi, crn_circuit, crn_regs and crn_stats show as missed although they run. |
 | A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
+| A write error may be lost when a context passes to another stream while the error waits | The ordering unit holds one error per context, and its assertion `error_slot_in_order` assumes that a context is not handed to another stream while its error waits for the merge. The flush ordering proof assumes the same. Whether the circuit table and the memory bridge can hand a context over that fast is not shown. |
+| Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
+| Credit conservation across a containment is not proved | The credit proofs of the acquisition, processing and control links hold the fence and clear low. Containment is checked in simulation only. |
+| A register barrier merge is reached by chance | No port can hold a register stop or flush waiting long enough to merge, so reg_barrier_merge reaches merges at random and infers them from completions. It shows that the slots come back, and fails if a run reaches no merge. |
+| Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0 and only stream_one runs on the synthesized switch. |
