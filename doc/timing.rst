@@ -71,28 +71,28 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 52,984
-     - 14,196
-     - 89
-     - 26
-     - ``u_stream.arm_seq_q[0]`` to ``u_stream.fail_last_q[63]``
-     - 24
+     - 52,933
+     - 14,191
+     - 34
+     - 15
+     - ``u_stream.fail_count_q[0]`` to ``u_stream.trig_rec_o[101]``
+     - 19
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 24,914
-     - 5,585
-     - -11
-     - 24
-     - ``commit_entry_i[285]`` to ``request_ring_ok_q[2]``
-     - 9
+     - 28,141
+     - 5,625
+     - 2
+     - 14
+     - ``mem_fence_i[2]`` to ``ctx_q[61]``
+     - 8
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 167,433
+     - 167,257
      - 40,704
-     - 60
-     - 4
-     - ``pe_ctx_i[16]`` to ``pe_pkt_grant_o[6]``
-     - 53
+     - 49
+     - 28
+     - ``u_ledger.quantum_q[1][0]`` to ``grant_o[44]``
+     - 35
      - ``make synth UNIT=crn_xbar``
    * - crn_mem_br
      - 40,139
@@ -127,28 +127,28 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 6
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 34,457
+     - 37,710
      - 8,193
-     - 2
-     - 4
-     - ``slot_stream_q[5]`` to ``slot_ok_q[1]``
-     - 6
+     - 33
+     - 11
+     - ``arm_i[7]`` to ``error_stream_q[11]``
+     - 10
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 40,909
-     - 8,990
-     - 48
-     - 33
-     - ``u_log.last_q[1]`` to ``u_log.slot_valid_q[19]``
+     - 41,491
+     - 9,019
      - 13
+     - 16
+     - ``u_log.last_q[5]`` to ``u_log.slot_q[1532]``
+     - 35
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 11,263
-     - 2,595
-     - 294
-     - 230
-     - ``stats_rd_ready_i`` to ``errlog_pop_o``
-     - 4
+     - 14,169
+     - 3,061
+     - 56
+     - 37
+     - ``fence_i[0]`` to ``u_read_order.data_q[235]``
+     - 6
      - ``make synth UNIT=crn_regs``
    * - crn_stats
      - 52,605
@@ -159,22 +159,21 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 9
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,145,302
-     - 276,075
-     - 73
-     - -48
-     - ``u_contain.stream_q[3]`` to ``u_order.slot_ok_q[1]``
-     - 352
+     - 1,161,781
+     - 276,607
+     - -63
+     - -32
+     - ``u_xbar.u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[1]`` to ``u_tracker.len_q[0]``
+     - 174
      - ``make synth``
 
-Every unit meets 2222 ps but ``crn_circuit``, which misses by 11 ps on the path from the port
-``commit_entry_i`` to the ring check taken with a commit, a sum of ring base and ring size above
-the low 12 bits and a test of its carry. The same unit meets with 100 ps held back (24 ps), so the
-miss lies within the spread of builds of one text. The whole design meets 2222 ps with 73 ps to
-spare, and misses by 48 ps with 100 ps held back, on a path from a virtual output queue's read
-pointer in ``crn_xbar`` through a memory-port scheduler's grant to the burst length that
-``crn_tracker`` keeps. ``crn_xbar`` alone meets with 100 ps held back (4 ps), and its latest path
-there runs to the port ``pe_pkt_grant_o``.
+Every unit meets 2222 ps. The whole design misses 2222 ps by 63 ps, and by 32 ps with 100 ps held
+back, on a path from a virtual output queue's read pointer in ``crn_xbar`` through a memory-port
+scheduler's grant to the burst length that ``crn_tracker`` keeps. Synthesis puts the miss within
+the 3% by which layouts part from its estimate, and the build with 100 ps held back, which meets
+2222 ps with 68 ps to spare, shows that the spread of builds of one text is larger than the miss.
+The path crosses two units and is not yet shortened in the RTL. Runs of the design before the last
+changes of the register port and containment met 2222 ps with 73 to 110 ps to spare.
 
 Layout
 ------
@@ -376,9 +375,8 @@ slack where it is below zero.
      - 235
      - ``make pnr UNIT=crn_stats``
 
-``crn_circuit`` passes in layout although its synthesis estimate misses 2222 ps by 11 ps, because
-the repairs of layout close that path. ``make pnr`` goes on to the layout of a unit whose estimate
-misses, and reports the miss.
+``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
+reports the miss, because the repairs of layout can close such a path.
 
 Hold at the fast corner fails on the output ports ``rob_data_o`` of ``crn_tracker``, which the
 registers of its read-data buffer drive. The virtual clock of the ports has one latency for both
