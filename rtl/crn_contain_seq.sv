@@ -114,24 +114,6 @@ module crn_contain_seq #(
   assign clear_end = (state_q == SeqClear) && (count_q == LengthBits'(1));
   assign has_notice = (port_q < PortHost);
 
-  // The fence leaves a flop of its own, because the processing egress gates its link output
-  // with it in the same cycle. It follows waiting, held and served ports.
-  logic [NumPorts-1:0] released;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      released[p] = clear_end && enable_all[port_q] && (port_q == PortBits'(p));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_q <= '0;
-    end else begin
-      fence_q <= (fence_q | start) & ~released;
-    end
-  end
-
   // a sequence starts in the cycle its fence rises
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,11 +192,22 @@ module crn_contain_seq #(
     end
   end
 
-  // reset outputs from flops, loaded with the next cycle's clear; the host has none
+  // Fence and reset outputs leave flops loaded from the next state, because the processing egress
+  // gates its link output with the fence in the same cycle. The host has no reset output.
+  logic [NumPorts-1:0] serving_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      serving_d[p] = (state_d inside {SeqQuiet, SeqClear}) && (port_d == PortBits'(p));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rst_q <= '1;
+      fence_q <= '0;
+      rst_q   <= '1;
     end else begin
+      fence_q <= wait_d | held_d | serving_d;
       for (int unsigned r = 0; r < NumResets; r++) begin
         rst_q[r] <= !(held_d[reset_port(r)] ||
             ((state_d == SeqClear) && (port_d == PortBits'(reset_port(r)))));
