@@ -332,9 +332,7 @@ module crn_regs
   assign mod_room = mod_ready_i && mod_queue_room;
   assign read_fenced = fence[read_port] || ar_fenced_q;
   assign write_fenced = fence[write_port] || aw_fenced_q;
-  assign read_go = ar_held_q && r_room &&
-      ((read_region != RegionStats) || (ar_waited_q && stats_rd_ready_i)) &&
-      (!read_window || read_fenced || mod_room);
+  assign read_go = read_ready && (!read_window || read_fenced || mod_room);
   assign write_go = aw_held_q && w_held_q && b_room && (!write_window || write_fenced || mod_room);
   assign read_start = read_go && (!write_go || !prefer_write_q);
   assign write_start = write_go && (!read_go || prefer_write_q);

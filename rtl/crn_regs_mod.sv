@@ -68,8 +68,8 @@ module crn_regs_mod
   logic [Tags-1:0][ModRegIndexBits-1:0] index_q;
   logic [Tags-1:0][WordBits-1:0] data_q;
   logic [Tags-1:0][SlotBits-1:0] slot_q;
-  logic [Tags-1:0][SerialBits-1:0] serial_q;
   logic [Tags-1:0][SerialBits-1:0] uses_q;
+  logic [Tags-1:0][SerialBits-1:0] serial;
   logic [Tags-1:0] close_q;
 
   // request queue, in the order of the starts
@@ -77,7 +77,6 @@ module crn_regs_mod
   logic [QueueBits-1:0] first_q;
   logic [QueueBits-1:0] tail_q;
   logic [CountBits-1:0] count_q;
-  entry_t head;
   entry_t head_q;
   entry_t tail;
   logic [QueueBits-1:0] head_next;
@@ -112,17 +111,23 @@ module crn_regs_mod
   assign fence = Modules'(fence_i);
 
   // per-tag tables hold only the tags in use
-  assign head_index = head.tag[TagIndexBits-1:0];
+  assign head_index = head_q.tag[TagIndexBits-1:0];
   assign open_index = open_tag_i[TagIndexBits-1:0];
   assign timeout_index = mod_timeout_tag_i[TagIndexBits-1:0];
   assign close_index = close_tag[TagIndexBits-1:0];
 
+  // the serial number of a tag's access is the count of accesses given the tag, less one
+  always_comb begin
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      serial[tag] = uses_q[tag] - 1'b1;
+    end
+  end
+
   // request at the head, withdrawn when its access ends first. A withdrawn entry has fewer
   // than Tags entries behind it, so no later access on its tag has its serial number
-  assign head = head_q;
   assign head_live = (count_q != '0) && live_q[head_index] && !sent_q[head_index] &&
-      (serial_q[head_index] == head.serial);
-  assign head_end = fence[port_q[head_index]] || (mod_timeout_i && mod_timeout_tag_i == head.tag);
+      (serial[head_index] == head_q.serial);
+  assign head_end = fence[port_q[head_index]] || (mod_timeout_i && mod_timeout_tag_i == head_q.tag);
   assign host_req_valid_o = head_live && !head_end;
   assign send = host_req_valid_o && host_req_ready_i;
   assign pop = (count_q != '0) && (send || !head_live || head_end);
@@ -134,7 +139,7 @@ module crn_regs_mod
     host_req_msg_o.opcode = write_q[head_index] ? OpRegWrite : OpRegRead;
     host_req_msg_o.src = NodeBits'(NodeHost);
     host_req_msg_o.dst = NodeBits'(port_q[head_index]);
-    host_req_msg_o.tag = {head.serial, head.tag};
+    host_req_msg_o.tag = {head_q.serial, head_q.tag};
     host_req_msg_o.payload[PayloadIndexLsb+:ModRegIndexBits] = index_q[head_index];
     host_req_msg_o.payload[WordBits-1:0] = data_q[head_index];
   end
@@ -152,7 +157,7 @@ module crn_regs_mod
       timeout_now[tag] = mod_timeout_i && (mod_timeout_tag_i == ModTagBits'(tag));
       timeout_end[tag] = live_q[tag] && timeout_now[tag] && !fence_end[tag];
       rsp_end[tag] = live_q[tag] && sent_q[tag] && host_rsp_valid_i &&
-          (rsp_tag == ModTagBits'(tag)) && (rsp_serial == serial_q[tag]) &&
+          (rsp_tag == ModTagBits'(tag)) && (rsp_serial == serial[tag]) &&
           (host_rsp_msg_i.src == NodeBits'(port_q[tag])) && !fence_end[tag] && !timeout_now[tag];
       timeout_report[tag] = timeout_end[tag] && sent_q[tag];
       open_mask[tag] = open_i && (open_tag_i == ModTagBits'(tag));
@@ -187,21 +192,19 @@ module crn_regs_mod
   // a timed-out tag is already free at the tracker, so its close is dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q   <= '0;
-      sent_q   <= '0;
-      close_q  <= '0;
-      uses_q   <= '0;
-      serial_q <= '0;
+      live_q  <= '0;
+      sent_q  <= '0;
+      close_q <= '0;
+      uses_q  <= '0;
     end else begin
       for (int unsigned tag = 0; tag < Tags; tag++) begin
         if (open_mask[tag]) begin
-          live_q[tag]   <= 1'b1;
-          sent_q[tag]   <= 1'b0;
-          serial_q[tag] <= uses_q[tag];
-          uses_q[tag]   <= uses_q[tag] + 1'b1;
+          live_q[tag] <= 1'b1;
+          sent_q[tag] <= 1'b0;
+          uses_q[tag] <= uses_q[tag] + 1'b1;
         end else if (end_o[tag]) begin
           live_q[tag] <= 1'b0;
-        end else if (send && head.tag == ModTagBits'(tag)) begin
+        end else if (send && head_q.tag == ModTagBits'(tag)) begin
           sent_q[tag] <= 1'b1;
         end
         close_q[tag] <= ((close_q[tag] && !close_mask[tag]) || fence_end[tag] || rsp_end[tag]) &&
