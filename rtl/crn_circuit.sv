@@ -534,9 +534,22 @@ module crn_circuit
 
   crn_ack_state_t [FailContexts-1:0] fail_ack;
   logic [FailContexts-1:0][FailContexts-1:0] fail_before;
+  logic [Streams-1:0][FailContexts-1:0] fail_held;
   crn_ack_state_t [Streams-1:0] failed_ack;
 
   assign fail_ack = ack_i;
+
+  // live or retiring contexts of each stream on a fenced memory port
+  always_comb begin
+    for (int unsigned s = 0; s < Streams; s++) begin
+      for (int unsigned i = 0; i < FailContexts; i++) begin
+        fail_held[s][i] = mem_fence_i[i/Contexts] &&
+            ((ctx_q[i/Contexts][i%Contexts].state == CtxLive) ||
+             (ctx_q[i/Contexts][i%Contexts].state == CtxRetiring)) &&
+            (ctx_q[i/Contexts][i%Contexts].stream == StreamBits'(s));
+      end
+    end
+  end
 
   // fail_before[i][j]: context i is older than j, ties to the lower index
   for (genvar i = 0; i < FailContexts; i++) begin : gen_fail_row
@@ -553,16 +566,11 @@ module crn_circuit
 
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
-      logic [FailContexts-1:0] held;
       logic [FailContexts-1:0] pending;
       logic [FailContexts-1:0] wins;
 
       for (int unsigned i = 0; i < FailContexts; i++) begin
-        held[i] = mem_fence_i[i/Contexts] &&
-            ((ctx_q[i/Contexts][i%Contexts].state == CtxLive) ||
-             (ctx_q[i/Contexts][i%Contexts].state == CtxRetiring)) &&
-            (ctx_q[i/Contexts][i%Contexts].stream == StreamBits'(s));
-        pending[i] = held[i] && fail_ack[i].pending;
+        pending[i] = fail_held[s][i] && fail_ack[i].pending;
       end
       for (int unsigned i = 0; i < FailContexts; i++) begin
         wins[i] = pending[i] && ((~pending | fail_before[i]) == '1);
@@ -572,7 +580,7 @@ module crn_circuit
       failed_ack[s].pending = pending != '0;
       for (int unsigned i = 0; i < FailContexts; i++) begin
         if (wins[i]) failed_ack[s].oldest |= fail_ack[i].oldest;
-        if (held[i]) begin
+        if (fail_held[s][i]) begin
           failed_ack[s].timeout |= fail_ack[i].timeout;
           failed_ack[s].error |= fail_ack[i].error;
         end
@@ -588,16 +596,10 @@ module crn_circuit
   logic [Streams-1:0] mem_fail;
 
   always_comb begin
-    failed_ctx = '0;
-    for (int unsigned m = 0; m < Ports; m++) begin
-      for (int unsigned c = 0; c < Contexts; c++) begin
-        if (mem_fence_i[m] && ((ctx_q[m][c].state == CtxLive) ||
-                               (ctx_q[m][c].state == CtxRetiring))) begin
-          failed_ctx[ctx_q[m][c].stream][m] = 1'b1;
-        end
-      end
-    end
     for (int unsigned s = 0; s < Streams; s++) begin
+      for (int unsigned m = 0; m < Ports; m++) begin
+        failed_ctx[s][m] = fail_held[s][m*Contexts+:Contexts] != '0;
+      end
       mem_fail[s] = (failed_ctx[s] & ~failed_ctx_q[s]) != '0;
     end
   end
