@@ -79,12 +79,12 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 19
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 28,141
+     - 27,651
      - 5,625
-     - 2
-     - 14
-     - ``mem_fence_i[2]`` to ``ctx_q[61]``
-     - 8
+     - 42
+     - 13
+     - ``commit_entry_i[757]`` to ``request_ring_ok_q[6]``
+     - 16
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 167,257
@@ -135,20 +135,20 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 10
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 41,491
+     - 41,635
      - 9,019
-     - 13
-     - 16
-     - ``u_log.last_q[5]`` to ``u_log.slot_q[1532]``
      - 35
+     - 37
+     - ``u_log.last_q[3]`` to ``u_log.slot_q[1308]``
+     - 40
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 14,169
-     - 3,061
-     - 56
-     - 37
-     - ``fence_i[0]`` to ``u_read_order.data_q[235]``
-     - 6
+     - 14,117
+     - 3,045
+     - 23
+     - 1
+     - ``fence_i[0]`` to ``u_mod.uses_q[15]``
+     - 10
      - ``make synth UNIT=crn_regs``
    * - crn_stats
      - 52,605
