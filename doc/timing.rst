@@ -255,16 +255,16 @@ slack where it is below zero.
      -
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
-     - 40,144
+     - 41,356
      - 0
-     - 5,421
-     - 56.1%
-     - 91.7 / 576.2
-     - 17.4 / 10.0
+     - 5,491
+     - 57.3%
+     - 154.5 / 605.3
+     - 32.9 / 8.9
      - 0
      - 0
      - equivalent
-     - 193
+     - 385
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
      - not routed
@@ -339,28 +339,28 @@ slack where it is below zero.
      - 133
      - ``make pnr UNIT=crn_order``
    * - crn_contain
-     - 55,464
+     - 56,480
      - 0
-     - 7,469
-     - 30.4%
-     - 678.6 / 1108.7
-     - 37.7 / 22.1
+     - 7,527
+     - 30.6%
+     - 673.6 / 1085.0
+     - 36.0 / 15.7
      - 0
      - 0
      - equivalent
-     - 687
+     - 542
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 22,274
+     - 22,137
      - 0
-     - 2,848
-     - 59.4%
-     - 338.5 / 590.9
-     - 13.1 / 11.8
+     - 2,817
+     - 59.2%
+     - 387.3 / 615.6
+     - 19.8 / 12.2
      - 0
      - 0
      - equivalent
-     - 622
+     - 187
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
      - 59,504
