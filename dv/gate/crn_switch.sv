@@ -41,12 +41,12 @@ module crn_switch
     input logic               trig_valid_i,
     input logic [MsgBits-1:0] trig_event_i,
 
-    output logic [13:0] port_rst_no
+    output logic [ContainResets-1:0] port_rst_no
 );
 
   // the containment tests read these two inside the design, and they do not run on the netlist
-  logic [14:0] port_clear;
-  logic [14:0] fence;
+  logic [ContainPorts-1:0] port_clear;
+  logic [ContainPorts-1:0] fence;
 
   assign port_clear = '0;
   assign fence = '0;

@@ -22,7 +22,7 @@ module tb_gate;
   crn_lite_rsp_t reg_rsp;
   logic [2:0] irq;
   crn_mem_req_t [M-1:0] mem_req;
-  logic [13:0] port_rst_n;
+  logic [ContainResets-1:0] port_rst_n;
 
   always #1 clk = ~clk;
 
