@@ -27,6 +27,7 @@ module crn_tb_cover #(
   bit before_last;
   bit stop_split;
   bit flush_split;
+  bit pe_before_last;
 
 
   covergroup cg_ctl_position;
@@ -44,6 +45,7 @@ module crn_tb_cover #(
     cp_before_last: coverpoint before_last {bins hit = {1};}
     cp_stop_split: coverpoint stop_split {bins hit = {1};}
     cp_flush_split: coverpoint flush_split {bins hit = {1};}
+    cp_pe_before_last: coverpoint pe_before_last {bins hit = {1};}
   endgroup
 
   // requester bursts by type, size and alignment
@@ -170,6 +172,7 @@ module crn_tb_cover #(
           before_last = ctl_inside[p] && acq_side_i[p].last;
           stop_split  = stop_inside[p];
           flush_split = flush_inside[p];
+          pe_before_last = 0;
           if (before_last || stop_split || flush_split) preempt_cg.sample();
           ctl_inside[p]   <= 1'b0;
           stop_inside[p]  <= 1'b0;
@@ -246,6 +249,7 @@ module crn_tb_cover #(
   int bursts_open[P+1];
   longint gap_seen[2][4];
   longint gap_long_seen;
+  int pe_last_seen[P];
 
   initial for (int s = 0; s < A; s++) commit_addr[s] = LiteAddrBits'(crn_reg_addr(int'(RegStrCommit), s));
 
@@ -260,12 +264,27 @@ module crn_tb_cover #(
         bursts_issued[r] = 0;
         bursts_open[r] = 0;
       end
+      // the engines keep their counts across a reset
+      for (int e = 0; e < P; e++) if (pe_h[e] != null) pe_last_seen[e] = pe_h[e].preempt_last;
     end else begin
-      // commit while the stream's link carries bulk
+      // a control flit directly before the last beat of a processing packet, as the engine took it
+      for (int e = 0; e < P; e++)
+        if (pe_h[e].preempt_last > pe_last_seen[e]) begin
+          pe_last_seen[e] = pe_h[e].preempt_last;
+          before_last = 0;
+          stop_split = 0;
+          flush_split = 0;
+          pe_before_last = 1;
+          preempt_cg.sample();
+        end
+
+
+      // commit of a running stream while its link carries bulk
       for (int s = 0; s < A; s++) if (acq_valid_i[s] && !acq_side_i[s].ctl) last_beat[s] = cycle;
       if (reg_req_i.aw_valid && reg_rsp_i.aw_ready)
         for (int s = 0; s < A; s++)
-          if (reg_req_i.aw_addr == commit_addr[s] && last_beat[s] != 0 && cycle - last_beat[s] < 32) begin
+          if (reg_req_i.aw_addr == commit_addr[s] && last_beat[s] != 0 && cycle - last_beat[s] < 32 &&
+              crn_model_query(s, QState) inside {StArmed, StTriggered}) begin
             reconfig_running = 1;
             trigger_wrap = 0;
             corner_cg.sample();
