@@ -289,6 +289,7 @@ module tb_top;
   `include "crn_tb_tests_host.svh"
   `include "crn_tb_tests_stats.svh"
   `include "crn_tb_tests_pe.svh"
+  `include "crn_tb_tests_cover.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -313,6 +314,7 @@ module tb_top;
         if (is_stats_test(test_name)) run_stats_test(test_name);
         else begin
           run_test_pe(test_name, known);
+          if (!known) run_test_cover(test_name, known);
           if (!known) run_test(test_name);
         end
       end
