@@ -693,6 +693,18 @@ contain_silent             The broken side stays silent for the whole sequence: 
                            port's clear starts after the host's wait of 4,096 cycles expired
                            and within 1,500 cycles of it. The host is cleared once the memory
                            moves.
+cover_gap_stop             Three streams drop segments behind memory ports stalled for 5,000    gap record ended by a stop
+                           cycles, in packets of 64 beats that keep to the segments. Each is
+                           stopped at a segment boundary while its run is open: by its module
+                           after a flush inside the run, by the post-trigger count of a
+                           trigger beat that starts a segment, and by a register with its link
+                           quiet. The last gap record of each stream must end at its stop, and
+                           the completions, trigger records, counts and rings are checked.
+cover_pe_gap_position      Two copies on each engine while the engines free entries slowly or   gap events at every packet
+                           hold back their bulk credits, at a new pace every 1,000 to 2,000     position
+                           cycles, until a gap event has arrived after each of beats 1 to 15
+                           of a packet of the other stream (at most 150,000 cycles). Every
+                           copy must then be consistent with the model and have lost beats.
 =========================  ===================================================================  ============================
 
 Measured figures
@@ -859,10 +871,12 @@ control flit position     Position inside the bulk packet (between packets, beat
                           beats 60 to 63) crossed with the five classes
 preemption                A control flit directly before the last beat of a packet, a stop inside
                           a packet and a flush inside a packet, each followed by a later beat of
-                          that packet
-corner cases              A ``COMMIT`` write of a stream while its link carried a bulk beat in the
-                          last 32 cycles. A trigger beat that the reference model placed on the
-                          last line of its ring, so that the next beat wraps.
+                          that packet. A control flit directly before the last beat of a
+                          processing packet, as the engine model took it.
+corner cases              A ``COMMIT`` write of a stream that the reference model holds Armed or
+                          Triggered while its link carried a bulk beat in the last 32 cycles. A
+                          trigger beat that the reference model placed on the last line of its
+                          ring, so that the next beat wraps.
 containment               Each clear that the containment model accepted, by kind of port
                           (acquisition, pe0, pe1, host, memory, and a port held through
                           ``PORT_ENABLE``). Separately, a break of a requester and of a memory
@@ -888,6 +902,21 @@ The deficit of the arbitration is internal, so the arbitration bins are taken at
 A requester waits while a memory burst of an accepted burst, cut as the specification gives, has
 not appeared at any memory port. The count is set back whenever the requester has no burst open,
 because a burst that the bridge answers itself never reaches memory.
+
+The corner cases of the requirements map to these bins: a control flit before the last beat to the
+preemption group (both links), a stop while a segment is split by preemption to the stop inside a
+packet and to the short processing packet with a control flit inside it, shadow reconfiguration
+while a stream runs and the ring wrap on the trigger beat to the corner cases, reads outstanding on
+all four memory ports and every port kind to the containment groups, the gap and abort paths to
+the gap record, packet end and gap event groups, and each requester winning and waiting to the
+arbitration group.
+
+A gap record is classified when the reference model accepts it, from the beats around its run, so
+a run that ends at an applied configuration change counts as one that ends at a segment boundary,
+where every change is applied. A gap record ends at the stop only if the segment before the stop
+was cut short or dropped. A segment admitted behind a stalled memory port stores beats until the
+buffer is full again, so a stop that falls before that point leaves the segment written and the
+run ended at its start. cover_gap_stop therefore stops each stream at a segment boundary.
 
 Readings of the specification
 -----------------------------
