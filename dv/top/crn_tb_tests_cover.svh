@@ -5,10 +5,8 @@ function automatic longint gap_records_to_stop();
   return crn_model_gap_path(0, GapEndStop) + crn_model_gap_path(1, GapEndStop);
 endfunction
 
-// Three streams drop segments behind stalled memory ports and are stopped at a segment boundary
-// while a run is open: by the module after a flush inside the run, by the post-trigger count and by
-// a register. Packets of 64 beats keep the link's packets on the segments, and the segment before
-// each stop is cut short or dropped, so its run is still open at the stop.
+// three streams behind stalled memory ports, stopped at a segment boundary while their runs of
+// dropped beats are open: by the module after a flush, by the post-trigger count and by a register
 task automatic test_cover_gap_stop();
   int ports[3];
   int first = $urandom_range(M - 1);
@@ -29,10 +27,12 @@ task automatic test_cover_gap_stop();
   for (int s = 0; s < 3; s++) begin
     ports[s] = (first + s) % M;
     crn_model_allow_gaps(s, 1);
-    stream_config(s, ports[s], 64'h0400_0000 + 64'h10_0000 * longint'(s), 64 * 1024, s == 1 ? post : 0);
+    stream_config(s, ports[s], 64'h0400_0000 + 64'h10_0000 * longint'(s), 64 * 1024,
+                  s == 1 ? post : 0);
   end
   for (int s = 0; s < 3; s++) stream_arm(s);
-  // the trigger beat starts a segment, so the post-trigger stop ends one
+  // packets of 64 beats keep to the segments, and the trigger beat starts one, so every stop ends a
+  // segment. A run is open at such a stop, because the segment before it is cut short or dropped.
   acq_h[1].mark_on_trigger = 1;
   acq_h[1].mark_modulo = 64;
   acq_h[1].mark_phase = 0;
@@ -61,7 +61,8 @@ task automatic test_cover_gap_stop();
   stop_bulk(0);
   while (crn_model_query(1, QState) != StStopping && cycle - start < stall - 1000) @(posedge clk);
   tb_check(cycle - start < stall - 1000, $sformatf(
-           "cover_gap_stop: the stops came %0d cycles into a %0d-cycle stall", cycle - start, stall));
+           "cover_gap_stop: the stops came %0d cycles into a %0d-cycle stall", cycle - start, stall
+           ));
 
   wait_stream_done(0, 1, 40000);
   wait_stream_done(0, 0, 40000);
@@ -77,14 +78,15 @@ task automatic test_cover_gap_stop();
   end
   tb_check(gap_records_to_stop() - before_stop == 3, $sformatf(
            "cover_gap_stop: %0d gap records ended at the stop of their stream, expected one for each of 3",
-           gap_records_to_stop() - before_stop));
+           gap_records_to_stop() - before_stop
+           ));
   for (int s = 0; s < 3; s++) readback_ring(s);
   $display(
       "cover_gap_stop: ports %0d %0d %0d, gap records %0d %0d %0d, beats dropped %0d %0d %0d, %0d records ended at a stop, %0d of them begun after a barrier",
       ports[0], ports[1], ports[2], crn_model_query(0, QGapCount), crn_model_query(1, QGapCount),
-      crn_model_query(2, QGapCount), crn_model_query(0, QDropCount), crn_model_query(1, QDropCount),
-      crn_model_query(2, QDropCount), gap_records_to_stop() - before_stop,
-      crn_model_gap_path(1, GapEndStop) - before_barrier_stop);
+      crn_model_query(2, QGapCount), crn_model_query(0, QDropCount), crn_model_query(1, QDropCount
+      ), crn_model_query(2, QDropCount), gap_records_to_stop() - before_stop, crn_model_gap_path(
+      1, GapEndStop) - before_barrier_stop);
 endtask
 
 // gap events after every beat position of a packet of another stream on the same link: two copies
@@ -145,8 +147,9 @@ task automatic test_cover_pe_gap_position();
   wait_quiet();
   pe_finish();
   for (int k = 1; k < MaxPacket; k++)
-    tb_check(seen[k] > 0, $sformatf(
-             "cover_pe_gap_position: no gap event after beat %0d of a packet in %0d phases", k, phases));
+    tb_check(
+        seen[k] > 0, $sformatf(
+        "cover_pe_gap_position: no gap event after beat %0d of a packet in %0d phases", k, phases));
   for (int s = 0; s < 4; s++)
     tb_check(crn_model_pe_query(s, PqGapEvents) > 0, $sformatf(
              "cover_pe_gap_position: the copy of stream %0d to pe%0d lost nothing", s, copies[s]));
