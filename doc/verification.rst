@@ -700,11 +700,14 @@ cover_gap_stop             Three streams drop segments behind memory ports stall
                            trigger beat that starts a segment, and by a register with its link
                            quiet. The last gap record of each stream must end at its stop, and
                            the completions, trigger records, counts and rings are checked.
-cover_pe_gap_position      Two copies on each engine while the engines free entries slowly or   gap events at every packet
-                           hold back their bulk credits, at a new pace every 1,000 to 2,000     position
-                           cycles, until a gap event has arrived after each of beats 1 to 15
-                           of a packet of the other stream (at most 150,000 cycles). Every
-                           copy must then be consistent with the model and have lost beats.
+cover_pe_gap_position      Two copies on each engine, which free entries slowly at a new pace   gap events at every packet
+                           every 1,000 to 2,000 cycles. In half the phases an engine withholds  position
+                           its bulk credits once the credits the switch holds take the packet
+                           on its link to a beat position not yet seen, so the other copy
+                           falls behind inside that packet. The test runs until a gap event
+                           has arrived after each of beats 1 to 15 of a packet of the other
+                           stream (at most 150,000 cycles). Every copy must then be consistent
+                           with the model and have lost beats.
 =========================  ===================================================================  ============================
 
 Measured figures

@@ -96,6 +96,8 @@ task automatic test_cover_pe_gap_position();
   int copies[A] = '{0, 0, 1, 1, -1, -1, -1, -1};
   int seen[MaxPacket];
   int scanned[P];
+  bit freeze[P];
+  int target[P];
   int phases = 0;
   bit missing;
   longint unsigned start;
@@ -116,16 +118,33 @@ task automatic test_cover_pe_gap_position();
 
   start = cycle;
   do begin
+    longint unsigned phase_end;
+    int wanted[$];
+    for (int k = 1; k < MaxPacket; k++) if (seen[k] == 0) wanted.push_back(k);
+
     // a new pace for each engine and stream
     for (int e = 0; e < P; e++) begin
       pe_h[e].drain_num = 1;
       pe_h[e].drain_den = 2 + $urandom_range(3);
       pe_h[e].delay_min = $urandom_range(10);
       pe_h[e].delay_max = pe_h[e].delay_min + $urandom_range(40);
-      pe_h[e].withhold_bulk = $urandom_range(3) == 0;
+      pe_h[e].withhold_bulk = 0;
+      freeze[e] = $urandom_range(1) == 0;
+      target[e] = wanted[$urandom_range(wanted.size()-1)];
     end
     for (int s = 0; s < 4; s++) acq_h[s].rate_num = 3 + $urandom_range(2);
-    repeat (1000 + $urandom_range(1000)) @(posedge clk);
+
+    // A frozen engine withholds its bulk credits once the credits the switch holds take the
+    // packet on its link to the target beat. The other copy then falls behind and its gap events
+    // arrive inside that packet.
+    phase_end = cycle + 1000 + $urandom_range(1000);
+    while (cycle < phase_end) begin
+      @(posedge clk);
+      for (int e = 0; e < P; e++)
+      if (freeze[e] && !pe_h[e].withhold_bulk && pe_h[e].in_pkt &&
+            pe_h[e].pkt_beats + pe_h[e].bulk_held == target[e])
+        pe_h[e].withhold_bulk = 1;
+    end
     phases++;
     for (int e = 0; e < P; e++) begin
       for (int i = scanned[e]; i < pe_h[e].ctl_log.size(); i++) begin
