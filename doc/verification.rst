@@ -849,7 +849,12 @@ the 114 top-level runs (``RUNS``, without the unit tests) passed every run in 72
 on a build already made, and gave 97.01% of line points and 97.26% of branch points in total.
 Every unit but ``crn_stats`` (67.65% of line points) was at 90% or more, and 205 of 210 cover bins
 were hit. Not hit were a gap record ending at the end of a stopped stream and a gap event after
-beats 1, 9, 12 and 14 of a processing packet. A build of the top-level
+beats 1, 9, 12 and 14 of a processing packet. The tests cover_gap_stop and cover_pe_gap_position
+were added for these bins. Their sample conditions, that of the bin for a control flit before the
+last beat of a processing packet (reached by pe_preempt) and that of the narrowed bin for a commit
+of a running stream (reached by reconfig) were counted in the simulator with seed 1, and for the
+two new tests also with seed 2 from a random initial state. Each bin was reached. None of these
+runs has been made under Verilator yet, so no merged data shows them. A build of the top-level
 testbench under Verilator puts every test into one initial process, which the compiler takes
 several minutes to compile even without optimization.
 
