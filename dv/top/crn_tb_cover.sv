@@ -278,7 +278,6 @@ module crn_tb_cover #(
           preempt_cg.sample();
         end
 
-
       // commit of a running stream while its link carries bulk
       for (int s = 0; s < A; s++) if (acq_valid_i[s] && !acq_side_i[s].ctl) last_beat[s] = cycle;
       if (reg_req_i.aw_valid && reg_rsp_i.aw_ready)
