@@ -204,6 +204,24 @@ module tb_crn_order;
     return count;
   endfunction
 
+  // the circuit table never gives a stream two contexts of one port
+  function automatic bit port_held(int stream, int port);
+    for (int c = 0; c < Ctxs; c++) begin
+      if (slot_valid[port*Ctxs+c] && slot_stream[port*Ctxs+c] == stream) return 1;
+    end
+    return 0;
+  endfunction
+
+  // a free context on a port where the stream holds none, searched from the top or the bottom
+  function automatic int free_slot(int stream, bit from_top, int avoid_port);
+    for (int k = 0; k < Slots; k++) begin
+      int slot = from_top ? Slots - 1 - k : k;
+      if (!slot_valid[slot] && !port_held(stream, slot / Ctxs) && slot / Ctxs != avoid_port)
+        return slot;
+    end
+    return -1;
+  endfunction
+
   task automatic env_reset();
     for (int stream = 0; stream < Streams; stream++) begin
       // a few streams start far up the sequence space, past bit 63 too
@@ -376,14 +394,13 @@ module tb_crn_order;
           ) == 1 && $urandom_range(
               0, 999
           ) < move_percent) begin
-        for (int free = 0; free < Slots; free++) begin
-          if (!slot_valid[free] && home[stream] == slot) begin
-            slot_valid[free] = 1;
-            slot_stream[free] = stream;
-            slot_timeout[free] = 0;
-            home[stream] = free;
-            n_moves++;
-          end
+        int free = free_slot(stream, 0, -1);
+        if (free >= 0) begin
+          slot_valid[free] = 1;
+          slot_stream[free] = stream;
+          slot_timeout[free] = 0;
+          home[stream] = free;
+          n_moves++;
         end
       end
 
@@ -448,12 +465,11 @@ module tb_crn_order;
     // a stream without a context gets one back when it is armed and a context is free
     for (int stream = 0; stream < active_streams; stream++) begin
       if (home[stream] < 0 && (arm[stream] || !lost[stream])) begin
-        for (int free = 0; free < Slots; free++) begin
-          if (!slot_valid[free] && home[stream] < 0) begin
-            slot_valid[free] = 1;
-            slot_stream[free] = stream;
-            home[stream] = free;
-          end
+        int free = free_slot(stream, 0, -1);
+        if (free >= 0) begin
+          slot_valid[free] = 1;
+          slot_stream[free] = stream;
+          home[stream] = free;
         end
       end
     end
@@ -831,10 +847,8 @@ module tb_crn_order;
     home[s] = -1;
     step(4);
 
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (!slot_valid[slot] && old_slot < 0) old_slot = slot;
-      else if (!slot_valid[slot] && new_slot < 0) new_slot = slot;
-    end
+    old_slot = free_slot(s, 1, -1);
+    if (old_slot >= 0) new_slot = free_slot(s, 1, old_slot / Ctxs);
     if (old_slot < 0 || new_slot < 0) begin
       fail("re-arm: no two free contexts");
       return;
@@ -935,10 +949,8 @@ module tb_crn_order;
     step(4);
 
     // the first context is merged first, so the second is the one whose error waits
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (!slot_valid[slot] && first_slot < 0) first_slot = slot;
-      else if (!slot_valid[slot] && second_slot < 0) second_slot = slot;
-    end
+    first_slot = free_slot(s, 0, -1);
+    if (first_slot >= 0) second_slot = free_slot(s, 0, first_slot / Ctxs);
     if (first_slot < 0 || second_slot < 0) begin
       fail("held re-arm error: no two free contexts");
       return;
@@ -1006,10 +1018,8 @@ module tb_crn_order;
     ready_percent = 100;
     @(negedge clk);
 
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (!slot_valid[slot] && old_slot < 0) old_slot = slot;
-      else if (!slot_valid[slot] && new_slot < 0) new_slot = slot;
-    end
+    old_slot = free_slot(s, 1, -1);
+    if (old_slot >= 0) new_slot = free_slot(s, 1, old_slot / Ctxs);
     if (old_slot < 0 || new_slot < 0 || home[s] >= 0) begin
       fail("later error: no two free contexts");
       return;
@@ -1066,6 +1076,141 @@ module tb_crn_order;
     home[s] = -1;
     slot_valid[new_slot] = 0;
     arm[s] = 1;
+    step(4);
+  endtask
+
+  // Stream 1 holds contexts on two ports. The lower port answers an error in every cycle, so the
+  // merge keeps serving it, while the upper port answers the stream's last write there with an
+  // error and retires. After the circuit table's four idle cycles and a reservation, the upper
+  // context passes to stream 0, whose first write there also fails. Both errors must reach
+  // their barriers.
+  task automatic directed_handover_error();
+    int s = 1;
+    int t = 0;
+    int low_slot;
+    int high_slot;
+    int run = 24;
+    seq_t handed;
+    ready_percent = 100;
+    @(negedge clk);
+
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_stream[slot] == s) begin
+        burst_start[slot].delete();
+        burst_due[slot].delete();
+        burst_error[slot].delete();
+        error_shown[slot] = 0;
+        slot_valid[slot] = 0;
+      end
+    end
+    home[s] = -1;
+    step(4);
+
+    // the upper context on a port where stream 0 holds none, the lower one on a port below it
+    high_slot = -1;
+    low_slot = -1;
+    for (int slot = Slots - 1; slot >= 0 && high_slot < 0; slot--) begin
+      if (!slot_valid[slot] && !port_held(t, slot / Ctxs) && slot / Ctxs > 0) high_slot = slot;
+    end
+    for (int slot = 0; high_slot >= 0 && slot < (high_slot / Ctxs) * Ctxs && low_slot < 0; slot++) begin
+      if (!slot_valid[slot]) low_slot = slot;
+    end
+    if (low_slot < 0 || high_slot < 0) begin
+      fail("handover: no free contexts on two ports");
+      return;
+    end
+
+    // the earlier writes of stream 0 are formed and acknowledged
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_stream[slot] == t) begin
+        burst_start[slot].delete();
+        burst_due[slot].delete();
+        burst_error[slot].delete();
+        error_shown[slot] = 0;
+      end
+    end
+    gap_from[t].delete();
+    gap_to[t].delete();
+    issued[t] = accepted[t];
+    step(4);
+
+    // both streams start a new acquisition, so no earlier error marks them
+    arm[s] = 1;
+    arm[t] = 1;
+    step(1);
+    if (lost[t] || write_error[t] || write_error[s]) begin
+      fail("handover: stream 0 or 1 still marked after the arm");
+      return;
+    end
+
+    // the stream's writes: one on the upper port, a run on the lower one
+    slot_valid[high_slot] = 1;
+    slot_stream[high_slot] = s;
+    slot_timeout[high_slot] = 0;
+    slot_valid[low_slot] = 1;
+    slot_stream[low_slot] = s;
+    slot_timeout[low_slot] = 0;
+    home[s] = low_slot;
+    accepted[s] += 4;
+    burst_start[high_slot].push_back(issued[s]);
+    burst_due[high_slot].push_back(cycle + 100000);
+    burst_error[high_slot].push_back(1);
+    issued[s] += 4;
+    for (int k = 0; k < run; k++) begin
+      accepted[s] += 1;
+      burst_start[low_slot].push_back(issued[s]);
+      burst_due[low_slot].push_back(cycle + 100000);
+      burst_error[low_slot].push_back(1);
+      issued[s] += 1;
+    end
+    step(4);
+
+    // the upper port fails the last write there while the lower one starts its run of errors
+    dir_done[t]  = 0;
+    dir_error[t] = 0;
+    for (int k = 0; k < run; k++) begin
+      error_shown[low_slot] = 1;
+      if (k == 0) error_shown[high_slot] = 1;
+      // retiring context freed after four idle cycles, then reserved for stream 0 for a cycle
+      if (k == 5) slot_valid[high_slot] = 0;
+      if (k == 7) begin
+        slot_valid[high_slot] = 1;
+        slot_stream[high_slot] = t;
+        slot_timeout[high_slot] = 0;
+        handed = issued[t];
+        accepted[t] += 4;
+        burst_start[high_slot].push_back(handed);
+        burst_due[high_slot].push_back(cycle + 100000);
+        burst_error[high_slot].push_back(1);
+        issued[t] += 4;
+        offer[t] = 1;
+        offer_bar[t] = '{flush: 1, source: BarModule, tag: 6'h25, covered: accepted[t], push_cycle: 0};
+      end
+      if (k == 12) error_shown[high_slot] = 1;
+      step(1);
+      take_error(low_slot);
+      if (k == 0 || k == 12) take_error(high_slot);
+    end
+    step(30);
+    if (dir_done[t] != 1 || dir_error[t] != 1) begin
+      fail($sformatf("handover: stream 0 %0d completions, %0d with error, after an error of write %0h",
+                     dir_done[t], dir_error[t], handed));
+    end
+
+    // the stream's own barrier reports its errors too
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h26, covered: accepted[s], push_cycle: 0};
+    step(30);
+    if (dir_done[s] != 1 || dir_error[s] != 1) begin
+      fail($sformatf("handover: stream 1 %0d completions, %0d with error", dir_done[s],
+                     dir_error[s]));
+    end
+
+    home[s] = -1;
+    slot_valid[low_slot] = 0;
+    slot_valid[high_slot] = 0;
     step(4);
   endtask
 
@@ -1218,6 +1363,7 @@ module tb_crn_order;
     directed_rearm_error();
     directed_rearm_error_held();
     directed_later_error();
+    directed_handover_error();
     contain_hooks();
 
     $display(
