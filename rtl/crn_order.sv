@@ -153,16 +153,17 @@ module crn_order #(
     end
   end
 
-  // Write errors. Each slot keeps the first sequence number of an errored burst until its stream
-  // takes it, one slot per stream and cycle. A stream keeps the lowest one since it was armed, and
-  // its barriers wait while a merge is under way, so none completes ahead of its error. A burst
-  // below the first beat accepted since the arm belongs to the previous acquisition and is not
-  // marked.
-  logic [Slots-1:0] error_pending_q;
-  logic [Slots-1:0][SeqBits-1:0] error_seq_q;
-  logic [Slots-1:0][StreamBits-1:0] error_stream_q;
-  logic [Slots-1:0] error_new;
-  logic [Slots-1:0] error_take;
+  // Write errors. Each stream keeps, for each memory port, the first sequence number of an
+  // errored burst until the merge takes it, one port per stream and cycle. The hold is per stream
+  // and not per context because a context can pass to another stream while an error of the first
+  // waits. A stream keeps the lowest number since it was armed, and its barriers wait while a
+  // merge is under way, so none completes ahead of its error. A burst below the first beat
+  // accepted since the arm belongs to the previous acquisition and is not marked.
+  logic [Streams-1:0][Ports-1:0] error_pending_q;
+  logic [Streams-1:0][Ports-1:0][SeqBits-1:0] error_seq_q;
+  logic [Streams-1:0][Ports-1:0] error_new;
+  logic [Streams-1:0][Ports-1:0][SeqBits-1:0] error_new_seq;
+  logic [Streams-1:0][Ports-1:0] error_take;
   logic [Streams-1:0] merge_valid;
   logic [Streams-1:0][SeqBits-1:0] merge_seq;
   logic [Streams-1:0] write_error_valid_q;
@@ -174,22 +175,36 @@ module crn_order #(
   logic [Streams-1:0][SeqBits-1:0] arm_start;
   logic [Streams-1:0] merge_keep;
   logic [Streams-1:0] merge_lower;
-  logic [Slots-1:0] error_stale;
-  logic [Slots-1:0] error_load;
+  logic [Streams-1:0][Ports-1:0] error_stale;
+  logic [Streams-1:0][Ports-1:0] error_load;
 
-  assign error_new = slot_valid_q & slot_error_q;
+  // a stream holds at most one context of a port, so at most one matches
+  always_comb begin
+    error_new = '0;
+    error_new_seq = '0;
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        for (int unsigned ctx = 0; ctx < Ctxs; ctx++) begin
+          if (slot_valid_q[port*Ctxs+ctx] && slot_error_q[port*Ctxs+ctx] &&
+              (slot_stream_q[port*Ctxs+ctx] == StreamBits'(stream))) begin
+            error_new[stream][port] = 1'b1;
+            error_new_seq[stream][port] = slot_oldest_q[port*Ctxs+ctx];
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     error_take  = '0;
     merge_valid = '0;
     merge_seq   = '0;
     for (int unsigned stream = 0; stream < Streams; stream++) begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (!merge_valid[stream] && error_pending_q[slot] &&
-            (error_stream_q[slot] == StreamBits'(stream))) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (!merge_valid[stream] && error_pending_q[stream][port]) begin
           merge_valid[stream] = 1'b1;
-          merge_seq[stream] = error_seq_q[slot];
-          error_take[slot] = 1'b1;
+          merge_seq[stream] = error_seq_q[stream][port];
+          error_take[stream][port] = 1'b1;
         end
       end
       error_busy[stream] = merge_valid[stream] || write_error_merged_q[stream];
@@ -201,33 +216,34 @@ module crn_order #(
   end
 
   // A held error of an earlier acquisition gives way to a new one, which would be lost otherwise
-  // while the merge serves another slot of the stream.
+  // while the merge serves another port of the stream.
   always_comb begin
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      error_stale[slot] = error_seq_q[slot] < arm_start[error_stream_q[slot]];
-      error_load[slot] = error_new[slot] &&
-          (!error_pending_q[slot] || error_take[slot] || error_stale[slot]);
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        error_stale[stream][port] = error_seq_q[stream][port] < arm_start[stream];
+        error_load[stream][port] = error_new[stream][port] &&
+            (!error_pending_q[stream][port] || error_take[stream][port] ||
+             error_stale[stream][port]);
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_pending_q <= '0;
-      error_stream_q <= '0;
       write_error_valid_q <= '0;
       write_error_merged_q <= '0;
       write_error_cover_q <= '0;
       arm_seq_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (error_load[slot]) begin
-          error_pending_q[slot] <= 1'b1;
-          error_stream_q[slot]  <= slot_stream_q[slot];
-        end else if (error_take[slot]) begin
-          error_pending_q[slot] <= 1'b0;
-        end
-      end
       for (int unsigned stream = 0; stream < Streams; stream++) begin
+        for (int unsigned port = 0; port < Ports; port++) begin
+          if (error_load[stream][port]) begin
+            error_pending_q[stream][port] <= 1'b1;
+          end else if (error_take[stream][port]) begin
+            error_pending_q[stream][port] <= 1'b0;
+          end
+        end
         if (merge_keep[stream] && merge_lower[stream]) begin
           write_error_valid_q[stream] <= 1'b1;
         end else if (arm_i[stream]) begin
@@ -244,12 +260,12 @@ module crn_order #(
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (error_load[slot]) begin
-        error_seq_q[slot] <= slot_oldest_q[slot];
-      end
-    end
     for (int unsigned stream = 0; stream < Streams; stream++) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (error_load[stream][port]) begin
+          error_seq_q[stream][port] <= error_new_seq[stream][port];
+        end
+      end
       if (merge_keep[stream] && merge_lower[stream]) begin
         write_error_seq_q[stream] <= merge_seq[stream];
       end
@@ -466,13 +482,25 @@ module crn_order #(
         (!done_error_o[stream] || stop_done_o[stream] || flush_done_o[stream]));
   end
 
-  for (genvar slot = 0; slot < Slots; slot++) begin : gen_error_sva
-    // a context answers in issue order, and a merge ends long before it could serve another stream
-    error_slot_in_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        error_new[slot] && error_pending_q[slot] && !error_take[slot] && !error_stale[slot] |->
-        (error_stream_q[slot] == slot_stream_q[slot]) &&
-        (slot_oldest_q[slot] >= error_seq_q[slot]));
+  for (genvar port = 0; port < Ports; port++) begin : gen_port_sva
+    // the circuit table gives a stream at most one context of a port
+    for (genvar first = 0; first < Ctxs; first++) begin : gen_first
+      for (genvar second = first + 1; second < Ctxs; second++) begin : gen_second
+        one_context_per_port :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            ctx_i[port][first].valid && ctx_i[port][second].valid |->
+            (ctx_i[port][first].stream != ctx_i[port][second].stream));
+      end
+    end
+
+    // a stream's writes on one port are answered in issue order, whichever context held them
+    for (genvar stream = 0; stream < Streams; stream++) begin : gen_stream
+      error_port_in_order :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          error_new[stream][port] && error_pending_q[stream][port] &&
+          !error_take[stream][port] && !error_stale[stream][port] |->
+          (error_new_seq[stream][port] >= error_seq_q[stream][port]));
+    end
   end
 
   for (genvar stream = 0; stream < Streams; stream++) begin : gen_mark_sva
