@@ -107,9 +107,7 @@ module crn_order_flush_prop #(
   end
 
   // Memory contexts. Each slot holds the bursts of one stream in issue order and answers them in
-  // that order. A slot changes its stream only while it holds no burst and the unit holds no error
-  // response of it, which the unit assumes (its assertion error_slot_in_order).
-  logic [Slots-1:0] slot_error_held;
+  // that order. A slot changes its stream, in any cycle, only while it holds no burst.
   logic [Slots-1:0] slot_valid_q;
   logic [Slots-1:0] slot_stream_q;
   logic [Slots-1:0][InFlight-1:0][BeatBits-1:0] burst_first_q;
@@ -152,7 +150,6 @@ module crn_order_flush_prop #(
       issued_q <= issued_next;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (slot_set_i[slot] && (burst_count_q[slot] == '0) && !form[slot] &&
-            !slot_error_held[slot] &&
             (32'(slot_stream_i[slot]) < Streams)) begin
           slot_valid_q[slot]  <= slot_valid_i[slot];
           slot_stream_q[slot] <= slot_stream_i[slot];
@@ -170,8 +167,6 @@ module crn_order_flush_prop #(
       end
     end
   end
-
-  assign slot_error_held = dut.error_pending_q | dut.error_new;
 
   crn_circ_ctx_t  [Ports-1:0][0:0] ctx;
   crn_ack_state_t [Ports-1:0][0:0] ack_state;
@@ -434,16 +429,15 @@ module crn_order_flush_prop #(
              watched_flush_q[s]);
       end
 
-      // errors held in the unit, in its input stage, its slots and its kept mark, against the
-      // harness's lowest errored burst
+      // errors held in the unit, in its input stage, its holds per port and its kept mark,
+      // against the harness's lowest errored burst
       dut_errored[s] = dut.write_error_valid_q[s];
       dut_errored_first[s] = dut.write_error_seq_q[s];
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (dut.error_pending_q[slot] && (32'(dut.error_stream_q[slot]) == s) &&
-            (dut.error_seq_q[slot] >= dut.arm_seq_q[s]) &&
-            (!dut_errored[s] || (dut.error_seq_q[slot] < dut_errored_first[s]))) begin
+        if (dut.error_pending_q[s][slot] && (dut.error_seq_q[s][slot] >= dut.arm_seq_q[s]) &&
+            (!dut_errored[s] || (dut.error_seq_q[s][slot] < dut_errored_first[s]))) begin
           dut_errored[s] = 1'b1;
-          dut_errored_first[s] = dut.error_seq_q[slot];
+          dut_errored_first[s] = dut.error_seq_q[s][slot];
         end
         if (dut.slot_valid_q[slot] && dut.slot_error_q[slot] &&
             (32'(dut.slot_stream_q[slot]) == s) && (dut.slot_oldest_q[slot] >= dut.arm_seq_q[s]) &&
@@ -456,21 +450,23 @@ module crn_order_flush_prop #(
           (!errored_q[s] || (dut_errored_first[s] == SeqBits'(errored_first_q[s]))) &&
           (!dut.write_error_valid_q[s] || (dut.write_error_seq_q[s] >= dut.arm_seq_q[s]));
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        // a context answers in issue order, so a held error is older than what the slot still owes
-        if (dut.error_pending_q[slot]) begin
-          error_ok[s] = error_ok[s] &&
-              (dut.error_stream_q[slot] == StreamBits'(slot_stream_q[slot])) &&
-              ((burst_count_q[slot] == '0) ||
-               (dut.error_seq_q[slot] < SeqBits'(burst_first_q[slot][0]))) &&
-              (!dut.slot_error_q[slot] || (dut.error_seq_q[slot] < dut.slot_oldest_q[slot]));
+        // The bursts of a stream on one port are answered in issue order, even across a change of
+        // the context's stream, so a held error is older than what the port still owes the stream.
+        if (dut.error_pending_q[s][slot]) begin
+          error_ok[s] = error_ok[s] && (dut.error_seq_q[s][slot] < SeqBits'(issued_q[s]));
+          if ((32'(slot_stream_q[slot]) == s) && (burst_count_q[slot] != '0)) begin
+            error_ok[s] = error_ok[s] &&
+                (dut.error_seq_q[s][slot] < SeqBits'(burst_first_q[slot][0]));
+          end
+          if (dut.slot_valid_q[slot] && dut.slot_error_q[slot] &&
+              (32'(dut.slot_stream_q[slot]) == s)) begin
+            error_ok[s] = error_ok[s] && (dut.error_seq_q[s][slot] < dut.slot_oldest_q[slot]);
+          end
         end
         if (dut.slot_error_q[slot]) begin
           error_ok[s] = error_ok[s] &&
               ((burst_count_q[slot] == '0) ||
                (dut.slot_oldest_q[slot] < SeqBits'(burst_first_q[slot][0])));
-        end
-        if (dut.error_pending_q[slot] && (32'(dut.error_stream_q[slot]) == s)) begin
-          error_ok[s] = error_ok[s] && (dut.error_seq_q[slot] < SeqBits'(issued_q[s]));
         end
       end
     end
