@@ -339,19 +339,24 @@ free, the checks hold for every beat and every barrier. The concurrent assertion
 ``completes_open_barrier``, ``completes_in_order``, ``completes_after_covered_writes``,
 ``error_from_covered_writes`` and ``invariants_hold`` in the harness state the same.
 
-The unit keeps one error response per context until the merge takes it, one context per stream
-and cycle, and assumes that a context does not pass to another stream while its error waits (the
-unit's assertion ``error_slot_in_order``). The harness hands a context to another stream only when
-the unit holds no error of it. Without that, the proof finds a trace in which one context of a
-stream answers an error in every cycle, so that the error of its other context waits, that
-context passes to a second stream and answers an error for it, and the second stream's error is
-lost. Whether the memory bridge and circuit table can hand a context over within the wait is not
-shown here.
+The unit holds the error responses of each stream per memory port until the merge takes them, one
+port per stream and cycle. The harness hands a context to another stream in any cycle in which the
+context holds no burst, also while the unit still holds an error of the old owner. The harness's
+contexts answer in issue order, and each port has one context, so the two input rules that the
+unit relies on (see `Write errors`_ below) hold by construction.
 
 Left out: memory response timeouts, the fence of a failed memory port and the containment
 barrier, which complete a barrier with an error at once by rule, the content of the completion
 messages, and streams that accept more than 7 beats. The proof covers every trace of any length
 in which each stream accepts at most 7 beats.
+
+Write errors
+~~~~~~~~~~~~
+
+The unit's assertions ``one_context_per_port`` and ``error_port_in_order`` check the two input rules
+in every simulation that contains the unit: two valid contexts of one memory port never name the
+same stream, and an error response that arrives while an earlier one of the same stream and port
+waits is never for an earlier burst, unless the waiting one is older than the stream's last arm.
 
 Tag ownership
 ~~~~~~~~~~~~~
@@ -461,3 +466,17 @@ new one. The directed case ``directed_rearm_error_held`` of the unit test of ``c
 on the unit before the fix and passes after it. On the unit before the fix the proof ends
 undecided and a bounded check of the harness's checks fails ``error_from_covered_writes`` at step
 11. The random test ``crn_formal_props`` does not reach this case.
+
+The ordering unit used to hold one error response per context, and the proof held only with a
+harness that gave a context to another stream once the unit held no error of it. Without that
+restriction the proof found a trace in which one context of a stream answers an error in every
+cycle, so that the merge keeps taking it and the error of the stream's other context waits. That
+other context then passes to a second stream and answers an error for it, and the unit dropped the
+second stream's error. The directed case ``directed_handover_error`` of the unit test of
+``crn_order`` drives that case with the circuit table's retirement timing (four idle cycles, then
+a cycle reserved) and a run of 24 error responses. On the unit before the fix it fails
+``error_slot_in_order`` and completes the second stream's flush with success, on every listed
+seed. Whether the memory bridge can answer a context's errors back to back for the length of a
+hand-over and a new stream's first write was not shown at the top level. The unit now holds the
+errors per stream and memory port, the harness hands contexts over freely, and both
+``order_flush`` proofs pass (19 s and 46 s, each run on its own after the results above).

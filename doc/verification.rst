@@ -1172,6 +1172,11 @@ count is at or below a write that got an error response first, while an older wr
 context of the stream was still owed. The random traffic of the reduced configuration reaches that
 case at most a few times per run, and in most seeds not at all, because an error response to a
 write of an earlier acquisition no longer marks the stream.
+Another directed case hands a context to a second stream while an error response of the first
+stream on it still waits for the merge, because another context of the first stream answers an
+error in every cycle, and then fails the second stream's first write there. Both streams' flushes
+must complete with an error. The environment of the testbench keeps a stream to one context per
+memory port, as the circuit table does.
 
 The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
 ``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period

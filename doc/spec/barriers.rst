@@ -40,8 +40,16 @@ first. Covered counts never go down within a stream, so every later barrier repo
 until the stream is armed again. The error is reported as for any other error completion (see
 `Completion`_), and a stop that completes this way still ends Stopping and makes the trigger record
 final. A barrier of a stream that has just had an error response completes two cycles later than it
-would otherwise, and one cycle more for every other context of the stream whose error response
+would otherwise, and one cycle more for every other memory port whose error response for the stream
 waits to be taken in the same cycles.
+
+An error response marks the stream that owned the burst, whatever becomes of its context. A context
+can be freed and given to another stream, or to the same stream again, in any cycle after its last
+response, and an error response of the new owner on it marks the new owner, while the mark of the
+old owner still waits to be taken. The ordering unit holds the marks of each stream per memory
+port and relies on two rules of its inputs: a stream never holds two contexts of one memory port
+(see `Retirement`_), and the bursts of a stream on one memory port are answered in the order in
+which they were formed.
 
 Open barriers
 ~~~~~~~~~~~~~

@@ -110,7 +110,6 @@ Release 1.0 is not declared: the layout, the whole-design timing and the coverag
 | Coverage not measured in full, and not in CI | The Verilator build of the top-level testbench took 58 minutes on a loaded machine, and that of the crn_req_br unit testbench did not finish. The top-level runs alone gave 97.0% of line points and 97.3% of branch points over the RTL, with crn_stats at 67.7% of its line points, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
 | Verilator misses a returning branch | Verilator 5.052 records no coverage for an if, else-if or case branch of a function that ends in `return`, so such branches of crn_contain_axi, crn_circuit, crn_regs and crn_stats show as missed although they run. |
 | A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
-| A write error may be lost when a context passes to another stream while the error waits | The ordering unit holds one error per context, and its assertion `error_slot_in_order` assumes that a context is not handed to another stream while its error waits for the merge. The flush ordering proof assumes the same. Whether the circuit table and the memory bridge can hand a context over that fast is not shown. |
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is not proved | The credit proofs of the acquisition, processing and control links hold the fence and clear low. Containment is checked in simulation only. |
 | A register barrier merge is reached by chance | No port can hold a register stop or flush waiting long enough to merge, so reg_barrier_merge reaches merges at random and infers them from completions. It shows that the slots come back, and fails if a run reaches no merge. |
