@@ -127,12 +127,12 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 6
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 37,710
-     - 8,193
-     - 33
-     - 11
-     - ``arm_i[7]`` to ``error_stream_q[11]``
-     - 10
+     - 40,606
+     - 9,729
+     - 21
+     - 22
+     - ``slot_stream_q[8]`` to ``slot_ok_q[2]``
+     - 60
      - ``make synth UNIT=crn_order``
    * - crn_contain
      - 41,635
@@ -174,6 +174,8 @@ the 3% by which layouts part from its estimate, and the build with 100 ps held b
 2222 ps with 68 ps to spare, shows that the spread of builds of one text is larger than the miss.
 The path crosses two units and is not yet shortened in the RTL. Runs of the design before the last
 changes of the register port and containment met 2222 ps with 73 to 110 ps to spare.
+The row of ``crn_switch`` was not run again after ``crn_order`` came to hold its write errors per
+stream and memory port, which added 2,896 cells and 1,536 registers to that unit.
 
 Layout
 ------
