@@ -329,16 +329,16 @@ slack where it is below zero.
      - 209
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
-     - 47,965
+     - 51,497
      - 0
-     - 6,566
-     - 52.5%
-     - 138.0 / 763.1
-     - 22.1 / 12.8
+     - 7,203
+     - 52.4%
+     - 152.5 / 807.9
+     - 26.2 / 25.3
      - 0
      - 0
      - equivalent
-     - 133
+     - 421
      - ``make pnr UNIT=crn_order``
    * - crn_contain
      - 56,480
@@ -376,6 +376,9 @@ slack where it is below zero.
      - equivalent
      - 235
      - ``make pnr UNIT=crn_stats``
+
+The row of ``crn_order`` is of a later run on its own, with two threads (``PNR_CORES=2``), after
+the unit came to hold its write errors per stream and memory port.
 
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
 reports the miss, because the repairs of layout can close such a path.
