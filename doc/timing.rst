@@ -159,23 +159,25 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 9
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,161,781
-     - 276,607
-     - -63
-     - -32
-     - ``u_xbar.u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[1]`` to ``u_tracker.len_q[0]``
-     - 174
+     - 1,158,672
+     - 278,127
+     - 39
+     - -91
+     - ``gen_mem[1].u_mem_br.gen_ctx[1].u_ctx.u_outstanding.gen_flops.read_ptr_q[4]`` to ``gen_mem[1].u_mem_br.gen_ctx[1].u_ctx.age_q[19]``
+     - 455
      - ``make synth``
 
-Every unit meets 2222 ps. The whole design misses 2222 ps by 63 ps, and by 32 ps with 100 ps held
-back, on a path from a virtual output queue's read pointer in ``crn_xbar`` through a memory-port
-scheduler's grant to the burst length that ``crn_tracker`` keeps. Synthesis puts the miss within
-the 3% by which layouts part from its estimate, and the build with 100 ps held back, which meets
-2222 ps with 68 ps to spare, shows that the spread of builds of one text is larger than the miss.
-The path crosses two units and is not yet shortened in the RTL. Runs of the design before the last
-changes of the register port and containment met 2222 ps with 73 to 110 ps to spare.
-The row of ``crn_switch`` was not run again after ``crn_order`` came to hold its write errors per
-stream and memory port, which added 2,896 cells and 1,536 registers to that unit.
+Every unit meets 2222 ps. The whole design meets 2222 ps with 39 ps to spare, on a path inside a
+memory bridge context from the read pointer of its outstanding bursts to its age register. With
+100 ps held back it misses by 91 ps, so that build meets 2222 ps with 9 ps to spare, on a path
+from a virtual output queue's read pointer in ``crn_xbar`` through a memory-port scheduler's grant
+to the burst length that ``crn_tracker`` keeps. The run before ``crn_order`` came to hold its write
+errors per stream and memory port (2,896 cells and 1,536 registers more in that unit) missed
+2222 ps by 63 ps on that path, and its build with 100 ps held back met 2222 ps with 68 ps to
+spare. Synthesis puts such a miss within the 3% by which layouts part from its estimate, and the
+runs show a spread between builds larger than the margin. The path crosses two units and is
+not yet shortened in the RTL. Runs of the design before the last changes of the register port and
+containment met 2222 ps with 73 to 110 ps to spare.
 
 Layout
 ------
