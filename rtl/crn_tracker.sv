@@ -106,6 +106,16 @@ module crn_tracker
   logic [Tags-1:0] release_q;
   logic [Tags-1:0] full_q;
   logic [Tags-1:0] ended_q;
+
+  // bridge reports of the last cycle and the state that includes them
+  logic [Ports-1:0][Tags-1:0] report_hit_q;
+  logic [Ports-1:0] report_drop_q;
+  logic [Ports-1:0][BeatBits-1:0] report_len_q;
+  logic [Tags-1:0] issued_now;
+  logic [Tags-1:0][BeatBits-1:0] len_now;
+  logic [Tags-1:0] errpend_now;
+  logic [Tags-1:0] release_now;
+
   logic [Ports-1:0] mem_fence_q;
   logic [Reqs-1:0] req_fence_q;
   logic [Reqs-1:0] tag_req;
@@ -277,18 +287,18 @@ module crn_tracker
       for (int unsigned t = 0; t < Tags; t++) begin
         if (rd_tag[m] == TagBits'(t)) begin
           rd_hit[m] = rd_valid_q[m] && (rd_id_q[m][MemIdBits-1-:IdHighBits] == '0) &&
-              busy_q[t] && !write_q[t] && !done_q[t] && !release_q[t] &&
-              !(issued_q[t] && ended_q[t]) && (port_q[t] == MemPortBits'(m));
+              busy_q[t] && !write_q[t] && !done_q[t] && !release_now[t] &&
+              !(issued_now[t] && ended_q[t]) && (port_q[t] == MemPortBits'(m));
           rd_owner[m] = owner_q[t];
           rd_orphan[m] = orphan_q[t];
-          rd_issued[m] = issued_q[t];
-          rd_len[m] = len_q[t];
+          rd_issued[m] = issued_now[t];
+          rd_len[m] = len_now[t];
           rd_slot[m] = slot_q[t];
           rd_beat[m] = beat_q[t];
         end
         if (wr_tag[m] == TagBits'(t)) begin
           wr_hit[m] = wr_valid_q[m] && (wr_id_q[m][MemIdBits-1-:IdHighBits] == '0) &&
-              busy_q[t] && write_q[t] && !done_q[t] && !release_q[t] &&
+              busy_q[t] && write_q[t] && !done_q[t] && !release_now[t] &&
               (port_q[t] == MemPortBits'(m));
           wr_owner[m] = owner_q[t];
           wr_orphan[m] = orphan_q[t];
@@ -366,27 +376,58 @@ module crn_tracker
     end
   end
 
-  // Containment marks. A fence marks the issued tags of its port for an error completion, a
-  // bridge's drop report marks one tag, and a requester fence orphans the requester's tags.
+  // The bridges' burst reports are registered as they arrive, because they come at the end of
+  // the scheduler's grant, and are taken into the tag table one cycle later. Every reader looks
+  // through the reports of the last cycle, so the table behaves as if written on arrival. A
+  // report is only for a busy tag, which cannot be granted, so a tag that is still busy was not
+  // freed in the cycle of its report.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_hit_q  <= '0;
+      report_drop_q <= '0;
+      report_len_q  <= '0;
+    end else begin
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned t = 0; t < Tags; t++) begin
+          report_hit_q[m][t] <= issue_valid_i[m] && (issue_tag_i[m] == TagBits'(t));
+        end
+      end
+      report_drop_q <= issue_drop_i;
+      report_len_q  <= issue_len_i;
+    end
+  end
+
   always_comb begin
     mark_issue = '0;
-    mark_drop = '0;
-    mark_len = '0;
+    mark_drop  = '0;
+    mark_len   = '0;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned t = 0; t < Tags; t++) begin
-        if (issue_valid_i[m] && (issue_tag_i[m] == TagBits'(t))) begin
-          mark_issue[t] = !issue_drop_i[m];
-          mark_drop[t] = issue_drop_i[m];
-          mark_len[t] = issue_len_i[m];
+        if (report_hit_q[m][t]) begin
+          mark_issue[t] = busy_q[t] && !report_drop_q[m];
+          mark_drop[t]  = busy_q[t] && report_drop_q[m];
+          mark_len[t]   = report_len_q[m];
         end
       end
     end
     for (int unsigned t = 0; t < Tags; t++) begin
+      issued_now[t] = issued_q[t] || mark_issue[t];
+      len_now[t] = (mark_issue[t] || mark_drop[t]) ? mark_len[t] : len_q[t];
+      errpend_now[t] = errpend_q[t] || (mark_drop[t] && !orphan_q[t]);
+      release_now[t] = release_q[t] || mark_drop[t];
+    end
+  end
+
+  // Containment marks. A fence marks the issued tags of its port for an error completion, a
+  // bridge's drop report marks one tag, and a requester fence orphans the requester's tags.
+  always_comb begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       mark_orphan[t] = busy_q[t] && !free_mask[t] && req_fence_pad[owner_q[t]];
-      mark_fence[t] = busy_q[t] && !free_mask[t] && issued_q[t] && !done_q[t] && !errpend_q[t] &&
-          mem_fence_i[port_q[t]];
+      mark_fence[t] = busy_q[t] && !free_mask[t] && issued_now[t] && !done_q[t] &&
+          !errpend_now[t] && mem_fence_i[port_q[t]];
       mark_release[t] = busy_q[t] && !free_mask[t] &&
-          ((mem_clear_i[port_q[t]] && issued_q[t]) || (req_clear_pad[owner_q[t]] && !issued_q[t]));
+          ((mem_clear_i[port_q[t]] && issued_now[t]) ||
+           (req_clear_pad[owner_q[t]] && !issued_now[t]));
     end
   end
 
@@ -401,6 +442,7 @@ module crn_tracker
       full_q <= '0;
       ended_q <= '0;
     end else begin
+      len_q <= len_now;
       for (int unsigned t = 0; t < Tags; t++) begin
         if (gnt_mask[t] || free_mask[t]) begin
           issued_q[t] <= 1'b0;
@@ -417,26 +459,21 @@ module crn_tracker
           if (full_mask[t] || ended_mask[t]) begin
             ended_q[t] <= 1'b1;
           end
-          if (mark_issue[t]) begin
-            issued_q[t] <= 1'b1;
-          end
-          if (mark_issue[t] || mark_drop[t]) begin
-            len_q[t] <= mark_len[t];
-          end
+          issued_q[t] <= issued_now[t];
           if (mark_orphan[t]) begin
             orphan_q[t] <= 1'b1;
           end
           // an orphaned tag owes no completion, so it never holds back its port's quiet
-          if (eng_finish_mask[t] || (mark_orphan[t] && errpend_q[t]) ||
+          if (eng_finish_mask[t] || (mark_orphan[t] && errpend_now[t]) ||
               (mark_fence[t] && (orphan_q[t] || mark_orphan[t]))) begin
             errpend_q[t] <= 1'b0;
             done_q[t] <= 1'b1;
-          end else if (mark_fence[t] || (mark_drop[t] && !orphan_q[t] && !mark_orphan[t])) begin
+          end else if (mark_fence[t]) begin
             errpend_q[t] <= 1'b1;
+          end else begin
+            errpend_q[t] <= errpend_now[t];
           end
-          if (mark_drop[t] || mark_release[t]) begin
-            release_q[t] <= 1'b1;
-          end
+          release_q[t] <= release_now[t] || mark_release[t];
         end
       end
     end
@@ -451,7 +488,7 @@ module crn_tracker
       eng_valid[m] = 1'b0;
       eng_tag[m] = '0;
       for (int t = Tags - 1; t >= 0; t--) begin
-        if (errpend_q[t] && (port_q[t] == MemPortBits'(m))) begin
+        if (errpend_now[t] && (port_q[t] == MemPortBits'(m))) begin
           eng_valid[m] = 1'b1;
           eng_tag[m] = TagBits'(t);
         end
@@ -463,7 +500,7 @@ module crn_tracker
       eng_emit[m] = eng_valid[m] &&
           (eng_write[m] ? !wr_hit[m] : (!rd_hit[m] && !full_q[eng_tag[m]]));
       eng_finish[m] = eng_valid[m] && (eng_write[m] ? !wr_hit[m] :
-          (!rd_hit[m] && (full_q[eng_tag[m]] || (eng_beat[m] == len_q[eng_tag[m]]))));
+          (!rd_hit[m] && (full_q[eng_tag[m]] || (eng_beat[m] == len_now[eng_tag[m]]))));
       for (int unsigned t = 0; t < Tags; t++) begin
         if (eng_valid[m] && (eng_tag[m] == TagBits'(t))) begin
           eng_step_mask[t] = eng_emit[m] && !eng_write[m];
@@ -486,7 +523,7 @@ module crn_tracker
         if (rd_hit[m] && rd_issued[m] && (rd_beat[m] == rd_len[m]) && (rd_tag[m] == TagBits'(t))) begin
           full_mask[t] = 1'b1;
         end
-        if (eng_emit[m] && !eng_write[m] && (eng_beat[m] == len_q[eng_tag[m]]) &&
+        if (eng_emit[m] && !eng_write[m] && (eng_beat[m] == len_now[eng_tag[m]]) &&
             (eng_tag[m] == TagBits'(t))) begin
           full_mask[t] = 1'b1;
         end
@@ -499,7 +536,7 @@ module crn_tracker
     rel_valid = 1'b0;
     rel_tag = '0;
     for (int t = Tags - 1; t >= 0; t--) begin
-      if (release_q[t] && busy_q[t] && !errpend_q[t]) begin
+      if (release_now[t] && busy_q[t] && !errpend_now[t]) begin
         rel_valid = 1'b1;
         rel_tag = TagBits'(t);
       end
@@ -524,7 +561,7 @@ module crn_tracker
     for (int unsigned m = 0; m < Ports; m++) begin
       mem_quiet_o[m] = mem_fence_q[m];
       for (int unsigned t = 0; t < Tags; t++) begin
-        if (errpend_q[t] && issued_q[t] && (port_q[t] == MemPortBits'(m))) begin
+        if (errpend_now[t] && issued_now[t] && (port_q[t] == MemPortBits'(m))) begin
           mem_quiet_o[m] = 1'b0;
         end
       end
@@ -612,8 +649,8 @@ module crn_tracker
       scan_tag_q <= scan_ptr_q;
       for (int unsigned t = 0; t < Tags; t++) begin
         if (scan_ptr_q == TagBits'(t)) begin
-          scan_valid_q <= busy_q[t] && !expired_q[t] && !errpend_q[t] && !done_q[t] &&
-              (issued_q[t] || !orphan_q[t]);
+          scan_valid_q <= busy_q[t] && !expired_q[t] && !errpend_now[t] && !done_q[t] &&
+              (issued_now[t] || !orphan_q[t]);
           scan_start_q <= start_q[t];
         end
       end
@@ -691,12 +728,24 @@ module crn_tracker
 
 `ifndef SYNTHESIS
   logic [Reqs-1:0][HeldBits-1:0] held_count;
+  logic [Tags-1:0] report_in;
 
   always_comb begin
     held_count = '0;
     for (int unsigned t = 0; t < Tags; t++) begin
       if (busy_q[t]) begin
         held_count[owner_q[t]] = held_count[owner_q[t]] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    report_in = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (issue_valid_i[m] && (issue_tag_i[m] == TagBits'(t))) begin
+          report_in[t] = 1'b1;
+        end
       end
     end
   end
@@ -735,25 +784,26 @@ module crn_tracker
 
   // containment
   error_completion_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (errpend_q & ~busy_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (errpend_now & ~busy_q) == '0);
   release_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (release_q & ~busy_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (release_now & ~busy_q) == '0);
   done_issued_or_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~issued_q & ~release_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (done_q & ~issued_now & ~release_now) == '0);
   issue_of_busy_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ((mark_issue | mark_drop) & ~busy_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (report_in & ~busy_q) == '0);
   issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((mark_issue | mark_drop) & (issued_q | release_q)) == '0);
+      (report_in & (issued_now | release_now)) == '0);
   orphan_owes_nothing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (errpend_q & orphan_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (errpend_now & orphan_q) == '0);
   for (genvar t = 0; t < Tags; t++) begin : gen_tag_checks
     quiet_never_waits_on_fenced_requester :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        errpend_q[t] |-> !req_fence_q[owner_q[t]]);
+        errpend_now[t] |-> !req_fence_q[owner_q[t]]);
     issued_tag_timed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (scan_ptr_q == TagBits'(t)) && busy_q[t] && issued_q[t] && !errpend_q[t] && !done_q[t] &&
+        (scan_ptr_q == TagBits'(t)) && busy_q[t] && issued_now[t] && !errpend_now[t] && !done_q[t] &&
         !expired_q[t] |=> scan_valid_q);
   end
   for (genvar r = 0; r < Reqs; r++) begin : gen_fence_checks
