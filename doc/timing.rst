@@ -111,12 +111,12 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 21
      - ``make synth UNIT=crn_req_br``
    * - crn_tracker
-     - 45,010
-     - 7,548
-     - 12
-     - 5
-     - ``port_q[123]`` to ``ended_q[26]``
-     - 29
+     - 45,655
+     - 7,824
+     - 2
+     - 10
+     - ``req_clear_i[1]`` to ``beat_q[79]``
+     - 72
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
      - 34,216
@@ -159,21 +159,20 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 9
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,161,781
-     - 276,607
-     - -63
-     - -32
-     - ``u_xbar.u_queue.gen_req[0].gen_voq[2].u_voq.gen_flops.read_ptr_q[1]`` to ``u_tracker.len_q[0]``
-     - 174
+     - 1,157,935
+     - 276,867
+     - 114
+     - 56
+     - ``gen_acq[0].u_acq_in.u_pe.head_q[2]`` to ``gen_acq[5].u_acq_in.u_pe.gap_seq_q[87]``
+     - 1,372
      - ``make synth``
 
-Every unit meets 2222 ps. The whole design misses 2222 ps by 63 ps, and by 32 ps with 100 ps held
-back, on a path from a virtual output queue's read pointer in ``crn_xbar`` through a memory-port
-scheduler's grant to the burst length that ``crn_tracker`` keeps. Synthesis puts the miss within
-the 3% by which layouts part from its estimate, and the build with 100 ps held back, which meets
-2222 ps with 68 ps to spare, shows that the spread of builds of one text is larger than the miss.
-The path crosses two units and is not yet shortened in the RTL. Runs of the design before the last
-changes of the register port and containment met 2222 ps with 73 to 110 ps to spare.
+Every unit and the whole design meet 2222 ps, also with 100 ps held back. The latest path of the
+whole design runs between the processing readers of two streams in ``crn_acq_in``, and that of its
+held-back build from ``crn_contain`` to ``crn_order``. The path from the memory-port schedulers to
+the burst lengths that ``crn_tracker`` keeps, which missed 2222 ps before, is described under
+`Fixed paths`_. The tracker's own held-back build now has its latest path from the registered burst
+reports to the error completion state.
 
 Layout
 ------
@@ -448,16 +447,27 @@ compiling the 1.15 million cells included. No other top-level test was run on th
 Fixed paths
 -----------
 
-The whole design missed 2222 ps by 13 ps, and by 118 ps with 100 ps held back, on the admission
-path of ``crn_circuit``. It started at the round-robin pointer of the waiting commits, selected the
-picked stream's entry and the contexts of its memory and processing ports, added and compared
-their slot counts, and wrote the admitted context into the table in the same cycle. Builds of the
-merged design differed by up to 150 ps on the paths into the context table. The pick is now
+The whole design missed 2222 ps by 63 ps, and by 32 ps with 100 ps held back, on a path from a
+virtual output queue's read pointer in ``crn_xbar`` through a memory-port scheduler's grant and the
+burst report of ``crn_mem_br`` to the burst length that ``crn_tracker`` keeps for each tag. The
+tracker decoded the report by tag and wrote the tag's length, issued, error and release state in
+the cycle of the grant. It now registers the report as it arrives, decoded by tag, and applies it
+to the tag table in the next cycle. Every reader of that state looks through the reports of the
+cycle before, so the tracker behaves at its ports as it did, and the paths from the grant end at
+the report registers. The paths from the report registers into the table's lookups stay inside
+the tracker. A build of the design just before this change, whose other units had changed since
+the miss was found, met 2222 ps with 69 ps to spare and had its latest path in ``crn_acq_in``.
+
+Before that, the whole design missed 2222 ps by 13 ps, and by 118 ps with 100 ps held back, on the
+admission path of ``crn_circuit``. It started at the round-robin pointer of the waiting commits,
+selected the picked stream's entry and the contexts of its memory and processing ports, added and
+compared their slot counts, and wrote the admitted context into the table in the same cycle. Builds
+of the merged design differed by up to 150 ps on the paths into the context table. The pick is now
 registered with the picked entry and decided in the next cycle, so the path into the table starts
 at the registered entry. In the unit's held-back build the latest path now runs from the port
 ``commit_entry_i`` to the ring check taken with the commit.
 
-Before that, the whole design missed 2222 ps by 93 ps on two kinds of path. One was the
+Earlier, the whole design missed 2222 ps by 93 ps on two kinds of path. One was the
 64-bit difference of a descriptor's end and start sequence numbers in ``crn_mem_br``, loaded into
 the burst's beat count. The other was the sum of ring base and ring size in ``crn_circuit`` that
 checks that a ring ends inside the port's address space, which synthesis built as one ripple chain
