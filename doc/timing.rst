@@ -172,7 +172,8 @@ whole design runs between the processing readers of two streams in ``crn_acq_in`
 held-back build from ``crn_contain`` to ``crn_order``. The path from the memory-port schedulers to
 the burst lengths that ``crn_tracker`` keeps, which missed 2222 ps before, is described under
 `Fixed paths`_. The tracker's own held-back build now has its latest path from the registered burst
-reports to the error completion state.
+reports to the error completion state. Two builds of the whole design at 2222 ps from the same
+text gave the same cells, area, slack and latest path.
 
 Layout
 ------
