@@ -68,7 +68,7 @@ module crn_acq_in_link #(
   } bar_entry_t;
 
   function automatic logic [PacedCountBits-1:0] paced_depth(int unsigned index);
-    return (index == PacedBarrier) ? PacedCountBits'(Cfg.barrier_credits) :
+    paced_depth = (index == PacedBarrier) ? PacedCountBits'(Cfg.barrier_credits) :
         PacedCountBits'(Cfg.event_credits);
   endfunction
 

@@ -243,7 +243,7 @@ module crn_circuit
   // a same-port change counts the larger of its slot counts
   function automatic logic [LoadBits-1:0] slots_of(input logic own_live, input logic [4:0] own_slots,
                                                     input logic [4:0] slots);
-    return (own_live && (own_slots > slots)) ? LoadBits'(own_slots) : LoadBits'(slots);
+    slots_of = (own_live && (own_slots > slots)) ? LoadBits'(own_slots) : LoadBits'(slots);
   endfunction
 
   // the admission check of one port
@@ -252,13 +252,14 @@ module crn_circuit
                                            input logic [LoadBits-1:0] other_slots,
                                            input logic [LoadBits-1:0] slots);
     if (own_retiring) begin
-      return RejBusy;
+      check_of = RejBusy;
     end else if ((other_circuits + 1'b1) > MaxCircuits) begin
-      return RejPortCircuits;
+      check_of = RejPortCircuits;
     end else if ((other_slots + slots) > MaxSlots) begin
-      return RejPortSlots;
+      check_of = RejPortSlots;
+    end else begin
+      check_of = RejNone;
     end
-    return RejNone;
   endfunction
 
   // the processing ports' part of the table, indexed by the entry's one-bit processing port

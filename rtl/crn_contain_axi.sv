@@ -58,7 +58,7 @@ module crn_contain_axi #(
   } ahead_t;
 
   function automatic logic len_pow2(input logic [LenBits-1:0] len);
-    return (len == 8'd0) || (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
+    len_pow2 = (len == 8'd0) || (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
   endfunction
 
   // address channel rules, lowest number first
@@ -77,32 +77,34 @@ module crn_contain_axi #(
     exclusive_bad = !len_pow2(len) || (bytes > ExclusiveMax);
     exclusive_bad |= (addr & (bytes[11:0] - 12'd1)) != '0;
     if ((burst == BurstIncr) && (span > PageBytes)) begin
-      return RuleCross4k;
+      ax_rule = RuleCross4k;
     end else if ((burst == BurstWrap) && !(len_pow2(len) && (len != '0))) begin
-      return RuleWrapLen;
+      ax_rule = RuleWrapLen;
     end else if ((burst == BurstWrap) && ((addr & size_mask) != '0)) begin
-      return RuleWrapAlign;
+      ax_rule = RuleWrapAlign;
     end else if (size > MaxSize) begin
-      return RuleSize;
+      ax_rule = RuleSize;
     end else if (burst == 2'b11) begin
-      return RuleBurstType;
+      ax_rule = RuleBurstType;
     end else if ((burst == BurstFixed) && (len > 8'd15)) begin
-      return RuleFixedLen;
+      ax_rule = RuleFixedLen;
     end else if (lock && exclusive_bad) begin
-      return RuleExclusive;
+      ax_rule = RuleExclusive;
     end else if (!cache[1] && (cache[3:2] != '0)) begin
-      return RuleCache;
+      ax_rule = RuleCache;
+    end else begin
+      ax_rule = RuleNone;
     end
-    return RuleNone;
   endfunction
 
   function automatic rule_e lowest(input rule_e first, input rule_e second);
     if (first == RuleNone) begin
-      return second;
+      lowest = second;
     end else if ((second != RuleNone) && (second < first)) begin
-      return second;
+      lowest = second;
+    end else begin
+      lowest = first;
     end
-    return first;
   endfunction
 
   // input register and the held payloads
@@ -188,11 +190,12 @@ module crn_contain_axi #(
 
   function automatic rule_e hold_rule(input logic dropped, input logic changed);
     if (dropped) begin
-      return RuleValidDropped;
+      hold_rule = RuleValidDropped;
     end else if (changed) begin
-      return RulePayload;
+      hold_rule = RulePayload;
+    end else begin
+      hold_rule = RuleNone;
     end
-    return RuleNone;
   endfunction
 
   // address channels

@@ -82,11 +82,11 @@ module crn_contain_mem #(
 
   // the switch's memory ID space: tags, then circuits with the top bit set
   function automatic logic is_tag(input logic [MemIdBits-1:0] id);
-    return id < MemIdBits'(Tags);
+    is_tag = id < MemIdBits'(Tags);
   endfunction
 
   function automatic logic is_circuit(input logic [MemIdBits-1:0] id);
-    return id[CircuitBit] && (id[CircuitBit-1:0] < CircuitBit'(Circuits));
+    is_circuit = id[CircuitBit] && (id[CircuitBit-1:0] < CircuitBit'(Circuits));
   endfunction
 
   // reads, one burst per tag

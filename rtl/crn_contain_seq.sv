@@ -53,7 +53,7 @@ module crn_contain_seq #(
 
   // reset output r belongs to port r below the host and to port r + 1 above it
   function automatic int unsigned reset_port(int unsigned r);
-    return (r < int'(PortHost)) ? r : r + 1;
+    reset_port = (r < int'(PortHost)) ? r : r + 1;
   endfunction
 
   // ports in the sequence

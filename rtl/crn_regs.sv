@@ -152,16 +152,22 @@ module crn_regs
   } region_e;
 
   function automatic region_e region_of(logic [LiteAddrBits-1:8] addr);
-    if (addr[LiteAddrBits-1:12] == '0) return RegionSwitch;
-    if (addr[LiteAddrBits-1:12] == 20'h1 && 32'(addr[11:8]) < Acq) return RegionStream;
-    if (addr[LiteAddrBits-1:16] == 16'h1 && 32'(addr[15:12]) < Acq) return RegionWindow;
-    if (addr[LiteAddrBits-1:12] == 20'h2) return RegionStats;
-    return RegionNone;
+    if (addr[LiteAddrBits-1:12] == '0) begin
+      region_of = RegionSwitch;
+    end else if (addr[LiteAddrBits-1:12] == 20'h1 && 32'(addr[11:8]) < Acq) begin
+      region_of = RegionStream;
+    end else if (addr[LiteAddrBits-1:16] == 16'h1 && 32'(addr[15:12]) < Acq) begin
+      region_of = RegionWindow;
+    end else if (addr[LiteAddrBits-1:12] == 20'h2) begin
+      region_of = RegionStats;
+    end else begin
+      region_of = RegionNone;
+    end
   endfunction
 
   function automatic logic [WordBits-1:0] merge(logic [WordBits-1:0] old, logic [WordBits-1:0] data,
                                                 logic [WordBits-1:0] mask);
-    return (old & ~mask) | (data & mask);
+    merge = (old & ~mask) | (data & mask);
   endfunction
 
   // channel holding registers

@@ -44,11 +44,11 @@ module crn_regs_ports
 
   function automatic logic [WordBits-1:0] merge(logic [WordBits-1:0] old, logic [WordBits-1:0] data,
                                                 logic [WordBits-1:0] mask);
-    return (old & ~mask) | (data & mask);
+    merge = (old & ~mask) | (data & mask);
   endfunction
 
   function automatic logic is_bucket(logic [OffsetBits-1:0] offset);
-    return (offset >= OffBucketAcq) && (offset <= OffBucketAcqLast);
+    is_bucket = (offset >= OffBucketAcq) && (offset <= OffBucketAcqLast);
   endfunction
 
   logic [QuantumBits-1:0] quantum_q;

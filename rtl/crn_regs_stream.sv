@@ -87,12 +87,12 @@ module crn_regs_stream
   logic [WordBits-1:0] strobed;
 
   function automatic logic offset_hit(logic [WordIndexBits-1:0] word);
-    return ({word, 2'b00} <= OffDiscardCount);
+    offset_hit = ({word, 2'b00} <= OffDiscardCount);
   endfunction
 
   function automatic logic [WordBits-1:0] merge(logic [WordBits-1:0] old, logic [WordBits-1:0] data,
                                                 logic [WordBits-1:0] mask);
-    return (old & ~mask) | (data & mask);
+    merge = (old & ~mask) | (data & mask);
   endfunction
 
   assign rd_hit_o = offset_hit(rd_word_i);

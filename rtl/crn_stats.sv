@@ -130,28 +130,31 @@ module crn_stats
     stat_addr_t addr;
     addr = stat_addr_t'(word);
     case (addr.word.group)
-      GroupAcq: return (32'(addr.word.slot) < Acq) && (32'(addr.word.offset) < AcqCounters);
-      GroupMem: return (32'(addr.word.slot) < Mem) && (32'(addr.word.offset) < MemCounters);
-      GroupReq: return (32'(addr.word.slot) < Req) && (32'(addr.word.offset) < ReqCounters);
-      GroupPe: return (32'(addr.word.slot) < Pe) && (32'(addr.word.offset) < PeCounters);
+      GroupAcq: word_hit = (32'(addr.word.slot) < Acq) && (32'(addr.word.offset) < AcqCounters);
+      GroupMem: word_hit = (32'(addr.word.slot) < Mem) && (32'(addr.word.offset) < MemCounters);
+      GroupReq: word_hit = (32'(addr.word.slot) < Req) && (32'(addr.word.offset) < ReqCounters);
+      GroupPe: word_hit = (32'(addr.word.slot) < Pe) && (32'(addr.word.offset) < PeCounters);
       GroupCtl:
-      return (32'(addr.ctl.source) < Acq) ||
+      word_hit = (32'(addr.ctl.source) < Acq) ||
           ((32'(addr.ctl.source) >= BucketHost) && (32'(addr.ctl.source) < CtlSources));
-      GroupContain: return (addr.word.slot == '0) && (32'(addr.word.offset) < ContainPorts);
-      default: return 1'b0;
+      GroupContain: word_hit = (addr.word.slot == '0) && (32'(addr.word.offset) < ContainPorts);
+      default: word_hit = 1'b0;
     endcase
   endfunction
 
   // memory port source: circuits, then the owner of the tag
   function automatic logic [MemSources-1:0] source_of(logic [MemIdBits-1:0] id,
                                                       logic [ReqBits-1:0] owner);
-    if (id[MemIdBits-1]) return MemSources'(1);
-    case (owner)
-      2'd0: return MemSources'(2);
-      2'd1: return MemSources'(4);
-      2'd2: return MemSources'(8);
-      default: return '0;
-    endcase
+    if (id[MemIdBits-1]) begin
+      source_of = MemSources'(1);
+    end else begin
+      case (owner)
+        2'd0: source_of = MemSources'(2);
+        2'd1: source_of = MemSources'(4);
+        2'd2: source_of = MemSources'(8);
+        default: source_of = '0;
+      endcase
+    end
   endfunction
 
   // snapshot: captured one cycle after the request, reads wait one more cycle for the copies

@@ -226,7 +226,7 @@ module crn_switch
 
   // requester 0 is the host, requesters 1 and 2 the engines
   function automatic int unsigned req_port(int unsigned r);
-    return (r == 0) ? int'(PortHost) : int'(PortPe0) + r - 1;
+    req_port = (r == 0) ? int'(PortHost) : int'(PortPe0) + r - 1;
   endfunction
 
   assign mem_fence = fence[PortMem0+:NumMem];
