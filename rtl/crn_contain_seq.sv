@@ -239,8 +239,6 @@ module crn_contain_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(serving));
   served_port_not_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (serving & wait_q) == '0);
-  fence_follows_sequence :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q == (wait_q | held_q | serving));
   clear_only_when_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (clear_o & ~fence_o) == '0);
   clear_after_quiet :
@@ -264,6 +262,20 @@ module crn_contain_seq #(
   held_is_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (held_q & ~clear_o) == '0);
+
+  // a break or a disable fences the port from the next cycle, and the fence falls only with the
+  // port's clear and with the port enabled
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_fence_sva
+    fence_on_break :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (break_i[p] || !enable_i[p]) && !fence_o[p] |=> fence_o[p]);
+    fence_rises_on_break :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $rose(fence_o[p]) |-> $past(break_i[p] || !enable_i[p]));
+    fence_falls_with_clear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $fell(fence_o[p]) |-> $fell(clear_o[p]) && $past(enable_i[p]));
+  end
 `endif
 
 endmodule

@@ -285,6 +285,25 @@ module crn_regs_mod
   end
 
 `ifndef SYNTHESIS
+  // the report due for a timeout of a sent access to a module that is not fenced
+  logic report_due_q;
+  crn_err_t report_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_due_q <= 1'b0;
+      report_expected_q <= '0;
+    end else begin
+      report_due_q <= mod_timeout_i && (32'(mod_timeout_tag_i) < Tags) && live_q[timeout_index] &&
+          sent_q[timeout_index] && !fence[port_q[timeout_index]];
+      report_expected_q <= '{
+          cause: ErrModuleTimeout,
+          port: PortIdBits'(port_q[timeout_index]),
+          info: ErrInfoBits'(index_q[timeout_index])
+      };
+    end
+  end
+
   initial begin
     assert (Tags >= 1 && Tags <= 2 ** ModTagBits)
     else $fatal(1, "module tag count does not fit the tag number");
@@ -313,8 +332,10 @@ module crn_regs_mod
   close_of_ended_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mod_close_o |-> !live_q[close_index] && !open_mask[close_index] && !timeout_now[close_index]);
-  report_of_sent_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_report == (timeout_end & sent_q));
+  sent_timeout_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o == report_due_q);
+  report_names_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o |-> err_o == report_expected_q);
   one_timeout_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(timeout_end) <= 1);
   one_response_end :

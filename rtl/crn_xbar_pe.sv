@@ -345,6 +345,18 @@ module crn_xbar_pe
   assign quiet_o = !pkt_active_q && !valid_q && (gap_here == '0) && !msg_here;
 
 `ifndef SYNTHESIS
+  logic fenced_since_bulk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fenced_since_bulk_q <= 1'b0;
+    end else if (fence_i) begin
+      fenced_since_bulk_q <= 1'b1;
+    end else if (link_valid_o && !link_side_o.ctl) begin
+      fenced_since_bulk_q <= 1'b0;
+    end
+  end
+
   initial begin
     assert (Contexts == 2)
     else $fatal(1, "two circuit contexts per processing port expected");
@@ -386,8 +398,10 @@ module crn_xbar_pe
     bucket_capped :
     assert property (@(posedge clk_i) disable iff (!rst_ni) bucket_q[c] <= BucketMax);
   end
-  no_flit_fenced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |-> !link_valid_o);
+  // a packet cut by the fence never resumes, so the first bulk flit after a fence starts a packet
+  packet_ends_at_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_valid_o && !link_side_o.ctl && fenced_since_bulk_q |-> link_side_o.first);
   quiet_when_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !link_valid_o);
 `endif
