@@ -135,28 +135,28 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 10
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 41,635
+     - 41,609
      - 9,019
-     - 35
-     - 37
-     - ``u_log.last_q[3]`` to ``u_log.slot_q[1308]``
-     - 40
+     - 3
+     - 4
+     - ``u_log.last_q[5]`` to ``u_log.slot_q[953]``
+     - 172
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 14,117
+     - 14,002
      - 3,045
-     - 23
-     - 1
+     - 2
+     - 57
      - ``fence_i[0]`` to ``u_mod.uses_q[15]``
-     - 10
+     - 7
      - ``make synth UNIT=crn_regs``
    * - crn_stats
-     - 52,605
+     - 52,649
      - 13,102
-     - 143
-     - 206
-     - ``snap_q[7]`` to ``gen_acq[0].gen_counter[10].gen_used.u_counter.count_q[5]``
-     - 9
+     - 274
+     - 219
+     - ``snap_q[7]`` to ``gen_acq[5].gen_counter[1].gen_used.u_counter.count_q[15]``
+     - 17
      - ``make synth UNIT=crn_stats``
    * - crn_switch
      - 1,161,781

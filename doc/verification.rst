@@ -813,6 +813,9 @@ branch         Both arms of a single ``if``, with or without an ``else`` (an abs
                ``cond_else``)
 =============  ================================================================================
 
+Verilator never marks a point as hit in a branch that returns from a function, so no function of
+the RTL returns from inside a branch. Each function writes its result and has one exit, at its end.
+
 The lcov file that ``verilator_coverage --write-info`` writes does not follow these types. It
 gives a ``BRDA`` record for every source line that holds more than one point of any type and a
 plain ``DA`` record for every other line, and it always gives ``BRH:0``. The report therefore reads the data
@@ -833,8 +836,9 @@ for the whole suite, no exclusion has been written, and ``make coverage`` is not
 the 114 top-level runs (``RUNS``, without the unit tests) passed every run in 726 s with two jobs
 on a build already made, and gave 97.01% of line points and 97.26% of branch points in total.
 Every unit but ``crn_stats`` (67.65% of line points) was at 90% or more, and 205 of 210 cover bins
-were hit. Not hit were a gap record ending at the end of a stopped stream and a gap event after
-beats 1, 9, 12 and 14 of a processing packet. A build of the top-level
+were hit. That run predates the rule above, and the branches of the two functions of
+``crn_stats`` were among its missed points. Not hit were a gap record ending at the end of a
+stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet. A build of the top-level
 testbench under Verilator puts every test into one initial process, which the compiler takes
 several minutes to compile even without optimization.
 
