@@ -221,7 +221,8 @@ Layout results
 --------------
 
 Runs of ``make pnr UNIT=<module>`` on the committed design, two at a time with four threads each,
-on a machine shared with other jobs. Cells count the standard cells placed, buffers of the
+on a machine shared with other jobs. ``crn_contain``, ``crn_regs`` and ``crn_stats`` were run one
+at a time with two threads (``PNR_CORES=2``). Cells count the standard cells placed, buffers of the
 repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
 their share of the core. Worst negative slack is given per corner, followed by the total negative
 slack where it is below zero.
@@ -339,40 +340,40 @@ slack where it is below zero.
      - 133
      - ``make pnr UNIT=crn_order``
    * - crn_contain
-     - 56,480
+     - 53,011
      - 0
-     - 7,527
-     - 30.6%
-     - 673.6 / 1085.0
-     - 36.0 / 15.7
+     - 7,274
+     - 29.5%
+     - 681.3 / 1139.3
+     - 35.6 / 18.9
      - 0
      - 0
      - equivalent
-     - 542
+     - 385
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 22,137
+     - 23,730
      - 0
-     - 2,817
-     - 59.2%
-     - 387.3 / 615.6
-     - 19.8 / 12.2
+     - 2,965
+     - 62.3%
+     - 347.3 / 588.9
+     - 36.1 / 14.4
      - 0
      - 0
      - equivalent
-     - 187
+     - 222
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
-     - 59,504
+     - 59,382
      - 0
-     - 9,259
+     - 9,257
      - 27.0%
-     - 422.9 / 615.7
-     - 53.9 / 20.3
+     - 421.9 / 610.9
+     - 54.3 / 17.0
      - 0
      - 0
      - equivalent
-     - 235
+     - 442
      - ``make pnr UNIT=crn_stats``
 
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
