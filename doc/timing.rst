@@ -135,28 +135,28 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 60
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 41,635
+     - 41,609
      - 9,019
-     - 35
-     - 37
-     - ``u_log.last_q[3]`` to ``u_log.slot_q[1308]``
-     - 40
+     - 3
+     - 4
+     - ``u_log.last_q[5]`` to ``u_log.slot_q[953]``
+     - 172
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 14,117
+     - 14,002
      - 3,045
-     - 23
-     - 1
+     - 2
+     - 57
      - ``fence_i[0]`` to ``u_mod.uses_q[15]``
-     - 10
+     - 7
      - ``make synth UNIT=crn_regs``
    * - crn_stats
-     - 52,605
+     - 52,649
      - 13,102
-     - 143
-     - 206
-     - ``snap_q[7]`` to ``gen_acq[0].gen_counter[10].gen_used.u_counter.count_q[5]``
-     - 9
+     - 274
+     - 219
+     - ``snap_q[7]`` to ``gen_acq[5].gen_counter[1].gen_used.u_counter.count_q[15]``
+     - 17
      - ``make synth UNIT=crn_stats``
    * - crn_switch
      - 1,157,935
@@ -221,7 +221,8 @@ Layout results
 --------------
 
 Runs of ``make pnr UNIT=<module>`` on the committed design, two at a time with four threads each,
-on a machine shared with other jobs. Cells count the standard cells placed, buffers of the
+on a machine shared with other jobs. ``crn_contain``, ``crn_regs`` and ``crn_stats`` were run one
+at a time with two threads (``PNR_CORES=2``). Cells count the standard cells placed, buffers of the
 repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
 their share of the core. Worst negative slack is given per corner, followed by the total negative
 slack where it is below zero.
@@ -339,40 +340,40 @@ slack where it is below zero.
      - 421
      - ``make pnr UNIT=crn_order``
    * - crn_contain
-     - 56,480
+     - 53,011
      - 0
-     - 7,527
-     - 30.6%
-     - 673.6 / 1085.0
-     - 36.0 / 15.7
+     - 7,274
+     - 29.5%
+     - 681.3 / 1139.3
+     - 35.6 / 18.9
      - 0
      - 0
      - equivalent
-     - 542
+     - 385
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 22,137
+     - 23,730
      - 0
-     - 2,817
-     - 59.2%
-     - 387.3 / 615.6
-     - 19.8 / 12.2
+     - 2,965
+     - 62.3%
+     - 347.3 / 588.9
+     - 36.1 / 14.4
      - 0
      - 0
      - equivalent
-     - 187
+     - 222
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
-     - 59,504
+     - 59,382
      - 0
-     - 9,259
+     - 9,257
      - 27.0%
-     - 422.9 / 615.7
-     - 53.9 / 20.3
+     - 421.9 / 610.9
+     - 54.3 / 17.0
      - 0
      - 0
      - equivalent
-     - 235
+     - 442
      - ``make pnr UNIT=crn_stats``
 
 The row of ``crn_order`` is of a later run on its own, with two threads (``PNR_CORES=2``), after
