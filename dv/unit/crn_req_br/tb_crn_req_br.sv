@@ -894,7 +894,25 @@ module tb_crn_req_br;
     ar_fired = 1'b0;
   endfunction
 
+  // every cycle runs in the one process below, so the cycle code is built once: Verilator copies
+  // a task into each call, and a copy at every call of step kept its build from finishing
+  longint unsigned cycles_asked = 0;
+  longint unsigned cycles_done = 0;
+
   task automatic step();
+    cycles_asked++;
+    wait (cycles_done == cycles_asked);
+  endtask
+
+  initial begin
+    forever begin
+      wait (cycles_asked != cycles_done);
+      step_body();
+      cycles_done++;
+    end
+  end
+
+  task automatic step_body();
     @(negedge clk);
     cycle++;
     if (cycle > CycleLimit) $fatal(1, "cycle limit reached");
