@@ -23,6 +23,9 @@ export MACRO_PLACE_HALO = 2 2
 endif
 export GDS_ALLOW_EMPTY = fake.*
 
+# each macro's pins onto the M4 tracks and between two M5 tracks, after the macro placer
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_tracks.tcl
+
 # floorplan, with a larger die where the ports outnumber the pin sites of one at 45%, or the
 # macros take most of it
 ifneq ($(filter $(UNIT),crn_contain crn_stats crn_tracker crn_acq_in crn_req_br crn_xbar),)
