@@ -25,6 +25,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # each macro's pins onto the M4 tracks and between two M5 tracks, after the macro placer
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_tracks.tcl
+# and no M5 signal track just inside a macro's pin edge, once the supply grid is in
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))macro_keepout.tcl
 
 # floorplan, with a larger die where the ports outnumber the pin sites of one at 45%, or the
 # macros take most of it

@@ -1,0 +1,65 @@
+# The router can run M5 over a register file and drop a via onto one of its pins from a track just
+# inside the macro, where the via's M4 enclosure shorts the macro's own supply bar beside the pin.
+# The two M5 tracks inside each pin edge are therefore closed to signal wires along the macro.
+
+proc macro_keepout_add { } {
+  set block [ord::get_db_block]
+  set layer [[ord::get_db_tech] findLayer M5]
+  set half_width [expr { [$layer getWidth] / 2 }]
+  set origin ""
+  foreach grid [$block getTrackGrids] {
+    if { [$grid getTechLayer] == $layer && [$grid getNumGridPatternsX] == 1 } {
+      lassign [$grid getGridPatternX 0] origin lines step
+    }
+  }
+  if { $origin == "" } {
+    error "macro_keepout: M5 has no single pattern of vertical tracks"
+  }
+  set count 0
+
+  foreach inst [$block getInsts] {
+    if { ![[$inst getMaster] isBlock] } {
+      continue
+    }
+    set box [$inst getBBox]
+
+    # pin edge from the signal pins
+    set left 0
+    set right 0
+    foreach iterm [$inst getITerms] {
+      if { [$iterm getSigType] != "SIGNAL" } {
+        continue
+      }
+      set pin [$iterm getBBox]
+      if { [$pin xMin] == [$box xMin] } {
+        incr left
+      } elseif { [$pin xMax] == [$box xMax] } {
+        incr right
+      } else {
+        error "macro_keepout: [$inst getName] has a pin off its left and right edges"
+      }
+    }
+    if { $left > 0 && $right > 0 } {
+      error "macro_keepout: [$inst getName] has pins on both edges"
+    }
+    if { $left > 0 } {
+      set first [expr { [$box xMin] + 1 }]
+      set last [expr { [$box xMin] + 2 * $step }]
+    } else {
+      set first [expr { [$box xMax] - 2 * $step }]
+      set last [expr { [$box xMax] - 1 }]
+    }
+
+    # every track centre inside the macro within two pitches of the edge
+    set track [expr { $origin + (($first - $origin + $step - 1) / $step) * $step }]
+    while { $track <= $last } {
+      odb::dbObstruction_create $block $layer [expr { $track - $half_width }] [$box yMin] \
+        [expr { $track + $half_width }] [$box yMax]
+      incr count
+      set track [expr { $track + $step }]
+    }
+  }
+  puts "macro_keepout: $count M5 tracks closed beside macro pins"
+}
+
+macro_keepout_add
