@@ -1,6 +1,7 @@
 # The router can run M5 over a register file and drop a via onto one of its pins from a track just
 # inside the macro, where the via's M4 enclosure shorts the macro's own supply bar beside the pin.
-# The two M5 tracks inside each pin edge are therefore closed to signal wires along the macro.
+# The two M5 tracks inside each pin edge are therefore closed to signal wires along the macro,
+# where no supply strap takes them already.
 
 proc macro_keepout_add { } {
   set block [ord::get_db_block]
@@ -14,6 +15,22 @@ proc macro_keepout_add { } {
   }
   if { $origin == "" } {
     error "macro_keepout: M5 has no single pattern of vertical tracks"
+  }
+  set reach [expr { $half_width + [$layer getSpacing] }]
+
+  # supply straps on M5, which already take the tracks they cover
+  set straps {}
+  foreach net [$block getNets] {
+    if { [$net getSigType] ni {POWER GROUND} } {
+      continue
+    }
+    foreach swire [$net getSWires] {
+      foreach shape [$swire getWires] {
+        if { ![$shape isVia] && [$shape getTechLayer] == $layer } {
+          lappend straps [list [$shape xMin] [$shape yMin] [$shape xMax] [$shape yMax]]
+        }
+      }
+    }
   }
   set count 0
 
@@ -53,9 +70,18 @@ proc macro_keepout_add { } {
     # every track centre inside the macro within two pitches of the edge
     set track [expr { $origin + (($first - $origin + $step - 1) / $step) * $step }]
     while { $track <= $last } {
-      odb::dbObstruction_create $block $layer [expr { $track - $half_width }] [$box yMin] \
-        [expr { $track + $half_width }] [$box yMax]
-      incr count
+      set taken 0
+      foreach strap $straps {
+        lassign $strap xlo ylo xhi yhi
+        if { $xlo - $reach < $track && $track < $xhi + $reach && $ylo < [$box yMax] && [$box yMin] < $yhi } {
+          set taken 1
+        }
+      }
+      if { !$taken } {
+        odb::dbObstruction_create $block $layer [expr { $track - $half_width }] [$box yMin] \
+          [expr { $track + $half_width }] [$box yMax]
+        incr count
+      }
       set track [expr { $track + $step }]
     }
   }
