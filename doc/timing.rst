@@ -209,9 +209,23 @@ corners time the macros alike. The die is square, with the cells at 45% of the c
 2 um around each macro. Pins sit one routing track apart. ``crn_contain``, ``crn_stats`` and
 ``crn_tracker`` have from 9,000 to 11,000 port bits, more than the pin sites at the edge of such a
 die, and are laid out at 25%. In ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar`` the macros take
-most of the area. Every macro has its 212 pins on M4 along one side, and at 45% with a halo of
-2 um neither ``crn_acq_in`` (28 macros) nor ``crn_req_br`` (128 macros) routed without
-violations. These three units are laid out at 25%, with a halo of 10 um across the pin side.
+most of the area. These three units are laid out at 25%, with a halo of 10 um across the macros'
+pin side.
+
+Each macro has its signal pins on M4 along one edge, 0.024 um wide, and its own M4 supply bars
+start 0.024 um inside the pins in ``fakeregfile_128x64`` and 0.072 um inside them in
+``fakeregfile_32x46``. The router takes a pin through a via to an M5 track, and the via's M4
+enclosure reaches 0.023 um to each side of the track. Where an M5 track crosses a pin of a
+``fakeregfile_128x64``, that enclosure comes within 0.024 um of a bar or overlaps it. The macro
+placer leaves the pin edge at any offset from the M5 tracks, so such a macro routes or not by
+where it lands, whatever its orientation. Two layout scripts in ``syn/pnr/`` take this away:
+
+* ``macro_tracks.tcl`` runs after macro placement. It moves each macro by less than half a track
+  so that its pins lie on M4 tracks and midway between two M5 tracks. The nearest M5 track then
+  lies 0.012 um outside the pin edge, where a via overlaps the pin and stays clear of the bars.
+* ``macro_keepout.tcl`` runs once the supply grid is built. It closes the two M5 tracks inside
+  each pin edge to signal wires over the height of the macro, where a supply strap does not take
+  them already, because the router otherwise comes down onto a pin from over the macro there.
 
 The fast library's XOR2x2 and XNOR2x2 cells carry a non-unate arc from ``A`` to ``Y`` beside
 the two unate arcs that the slow library has. The timer links these cells to the slow library and
@@ -221,7 +235,8 @@ Layout results
 --------------
 
 Runs of ``make pnr UNIT=<module>`` on the committed design, two at a time with four threads each,
-on a machine shared with other jobs. Cells count the standard cells placed, buffers of the
+on a machine shared with other jobs. ``crn_acq_in`` and ``crn_req_br`` were laid out one at a
+time with four threads, on a machine shared with other jobs. Cells count the standard cells placed, buffers of the
 repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
 their share of the core. Worst negative slack is given per corner, followed by the total negative
 slack where it is below zero.
@@ -243,16 +258,16 @@ slack where it is below zero.
      - Layout (s)
      - Make target
    * - crn_acq_in
-     - not routed
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 75,875
+     - 28
+     - 15,876
+     - 28.9%
+     - 79.2 / 453.9
+     - 43.3 / 6.2
+     - 0
+     - 0
+     - equivalent
+     - 679
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
      - 41,356
@@ -400,15 +415,15 @@ checked for equivalence. The configuration now lays out ``crn_xbar``, ``crn_req_
 ``crn_acq_in`` at 25% with a halo of 10 um across the macros' pin side, and ``crn_xbar`` has not
 been run with it.
 
-``crn_acq_in`` and ``crn_req_br`` do not route. At 45% with a halo of 2 um, detailed routing
-left 1,537 violations in ``crn_acq_in`` and 13,980 in ``crn_req_br`` after their last pass, most
-of them spacing and shorts on M4 where the macros' pins are hemmed in by the macros and the
-supply straps, and the flow stops there with nets unrouted. At 25% with a halo of 10 um across
-the pin side, ``crn_acq_in`` still left 1,531, on M4 along the pin side of one column of macros,
-and ``crn_req_br`` left 16,486.
-The supply grid over and beside the macros and the access to their pins are where
-the floorplan has to be worked on next. No timing, DRC count or equivalence result exists for
-these two units, and the table shows them as not routed. The same holds for ``crn_xbar``.
+Without the two macro scripts, ``crn_acq_in`` and ``crn_req_br`` did not route. At 25% with a
+halo of 10 um across the pin side, detailed routing stopped with 1,531 violations in
+``crn_acq_in`` and 16,486 in ``crn_req_br``, nearly all of them spacing, end-of-line and shorts on
+M4 between pin wires and the macros' supply bars. In ``crn_acq_in``, an M5 track crossed the pins
+of 9 of the 16 macros of 128 by 64 bits. Five of them held 1,464 of the violations, and the four
+at the right edge of the die none. The other 7 held 38, and the 12 macros of 32 by 46 bits held
+none. In ``crn_req_br``, the 63 macros whose pins an M5 track crossed held 13,692 of the
+violations, and the other 65 held 2,265. Every macro had its pins on M4 tracks, in each of the
+four orientations that the placer used. ``crn_xbar`` has not been laid out with the two scripts.
 
 Gate-level simulation
 ---------------------
