@@ -423,7 +423,18 @@ of 9 of the 16 macros of 128 by 64 bits. Five of them held 1,464 of the violatio
 at the right edge of the die none. The other 7 held 38, and the 12 macros of 32 by 46 bits held
 none. In ``crn_req_br``, the 63 macros whose pins an M5 track crossed held 13,692 of the
 violations, and the other 65 held 2,265. Every macro had its pins on M4 tracks, in each of the
-four orientations that the placer used. ``crn_xbar`` has not been laid out with the two scripts.
+four orientations that the placer used.
+
+With the two scripts, ``crn_acq_in`` routes without a violation. ``crn_req_br`` still does not.
+Its run was stopped in the tenth pass of detailed routing, after 23 minutes of it. The count fell
+from 27,221 violations after the first pass to 8,850 after the eighth, and rose to 10,078 after
+the ninth. Of the 8,850, 8,326 are M4 spacing. The router's report of that pass places 7,183 of
+its 8,466 such markers between a signal wire that ends 0.023 um outside a macro's pin edge and
+the supply bar that starts 0.048 um inside it, mostly on tracks without a pin. The bars are
+0.096 um tall, and the M4 spacing table asks 0.072 um beside a shape wider than 0.024 um, where
+these wires leave 0.071 um. The table shows ``crn_req_br`` as not routed, and no timing, DRC
+count or equivalence result exists for it. ``crn_xbar`` has not been laid out with the two
+scripts.
 
 Gate-level simulation
 ---------------------
