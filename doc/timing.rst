@@ -267,7 +267,7 @@ slack where it is below zero.
      - 0
      - 0
      - equivalent
-     - 679
+     - 330
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
      - 41,356
