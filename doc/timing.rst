@@ -217,9 +217,8 @@ start 0.024 um inside the pins in ``fakeregfile_128x64`` and 0.072 um inside the
 ``fakeregfile_32x46``. The router takes a pin through a via to an M5 track, and the via's M4
 enclosure reaches 0.023 um to each side of the track. Where an M5 track crosses a pin of a
 ``fakeregfile_128x64``, that enclosure comes closer to a bar than the M4 spacing of 0.024 um,
-or overlaps it. The macro
-placer leaves the pin edge at any offset from the M5 tracks, so such a macro routes or not by
-where it lands, whatever its orientation. Two layout scripts in ``syn/pnr/`` take this away:
+or overlaps it. The macro placer leaves the pin edge at any offset from the M5 tracks, so such a
+macro routes or not by where it lands, whatever its orientation. Two layout scripts in ``syn/pnr/`` take this away:
 
 * ``macro_tracks.tcl`` runs after macro placement. It moves each macro by less than half a track
   so that its pins lie on M4 tracks and midway between two M5 tracks. The nearest M5 track then
