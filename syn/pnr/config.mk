@@ -7,9 +7,18 @@ export SDC_FILE = $(PNR_SDC)
 
 # slow corner for the repairs, fast corner for hold
 export CORNER = WC
-export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Each corner is timed in a mode of its own, set up after every step loads the design, so that
+# the port clock can follow that corner's tree. CORNERS stays unset, as the flow would put both
+# corners into one mode.
+export TIMING_CORNERS = WC BC
+PNR_MODES := $(dir $(DESIGN_CONFIG))modes.tcl
+PNR_STEPS := SYNTH FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT GLOBAL_PLACE \
+  RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL DENSITY_FILL \
+  FINAL_REPORT
+$(foreach step,$(PNR_STEPS),$(eval export PRE_$(step)_TCL = $(PNR_MODES)))
 
 # register-file macros that the RAM wrapper places, at their one corner
 PNR_MACROS ?=
