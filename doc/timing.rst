@@ -23,6 +23,13 @@ the tree's insertion delay on every path to an output, and the fast corner asks 
 picoseconds of hold buffers on every path from an input. Synthesis times with ideal clocks, where
 the two clocks are alike.
 
+Layout times each corner in a mode of its own, and in each mode ``clk_port`` takes the arrival of
+that corner's tree. A die is at one corner as a whole, so a neighbour's registers are clocked by
+the fast tree whenever the unit's own are, and a hold check at a port then compares the data with
+the edge that such a neighbour sees. One latency for both corners, the slow tree's arrival, would
+ask the data at the fast corner to hold about 80 ps past that edge. Both modes hold the same
+budgets, minimum delays and clock.
+
 The constraints hold no false path, multicycle path or other timing exception.
 ``syn/crn_margin.sdc`` adds a setup uncertainty of 100 ps on both clocks to the same constraints.
 
@@ -189,9 +196,11 @@ above. Each unit goes through four steps, in ``build/pnr/<unit>/``:
    ``syn/pnr/config.mk`` and ``syn/crn_switch.sdc``: floorplan, macro placement, placement,
    clock tree, repair, global and detailed routing, fill and the GDS merge. The repairs work at
    the slow corner (``CORNER = WC``) and the design is timed at the slow and the fast corner
-   (``CORNERS = WC BC``).
+   (``TIMING_CORNERS = WC BC``), each in a mode of its own that ``syn/pnr/modes.tcl`` sets up
+   after every step has loaded the design.
 #. ``syn/pnr/corners.tcl`` times the routed design on its extracted parasitics at each corner,
-   and counts the signal nets with two or more pins that have no wire.
+   in the same modes, and counts the signal nets with two or more pins that have no wire. It
+   fails if a corner does not have a mode of its own.
 #. Equivalence checking proves the routed netlist equal to the unit's RTL. Only a proof counts as
    a pass, and a check that ends undecided fails.
 
@@ -303,16 +312,16 @@ slack where it is below zero.
      -
      - ``make pnr UNIT=crn_req_br``
    * - crn_tracker
-     - 77,532
+     - 53,480
      - 0
-     - 8,574
-     - 35.5%
-     - 200.0 / 495.3
-     - 46.2 / -73.5 (TNS -93,426)
+     - 6,787
+     - 28.1%
+     - 342.0 / 625.0
+     - 35.6 / 26.9
      - 0
      - 0
      - equivalent
-     - 413
+     - 699
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
      - 45,119
@@ -378,14 +387,14 @@ slack where it is below zero.
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
 reports the miss, because the repairs of layout can close such a path.
 
-Hold at the fast corner fails on the output ports ``rob_data_o`` of ``crn_tracker``, which the
-registers of its read-data buffer drive. The virtual clock of the ports has one latency for both
-corners, the arrival of the slow corner's tree at the registers. At the fast corner the tree
-reaches the registers about 80 ps sooner, so the hold check at an output asks the data to change
-that much later than a neighbour on the same tree would need. The hold repair inserts buffers up
-to its limit (about 11,000) and stops there. Timing each corner in a mode of its own, with the
-virtual clock following that corner's tree, would take this pessimism away, and is not done. The
-check stands as failed.
+Hold at the fast corner failed on the output ports ``rob_data_o`` of ``crn_tracker``, which the
+registers of its read-data buffer drive, by 73.5 ps (TNS -93,426 ps) while the port clock had one
+latency for both corners, the arrival of the slow corner's tree. The fast tree reaches the
+registers about 80 ps sooner, so the check asked the data to change that much later than a
+neighbour on the same tree needs, and the hold repair stopped at its limit of buffers with the
+unit at 77,532 cells. With each corner in a mode of its own, ``crn_tracker`` meets hold at the
+fast corner by 26.9 ps, on the path from ``u_mod.timeout_q`` through an inverter and the output
+buffer to ``mod_timeout_o``, and has 53,480 cells, of which 437 are hold buffers.
 
 ``crn_xbar`` (about 170,000 cells and 160 macros of 128 by 64 bits) was not carried to the end.
 Its run at 45% with a macro halo of 2 um was stopped in detailed routing, for lack of time, with
