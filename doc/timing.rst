@@ -229,11 +229,13 @@ passes that extra arc by at the fast corner, so hold there is timed on the unate
 Layout results
 --------------
 
-Runs of ``make pnr UNIT=<module>`` on the committed design, two at a time with four threads each,
-on a machine shared with other jobs. Cells count the standard cells placed, buffers of the
-repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
-their share of the core. Worst negative slack is given per corner, followed by the total negative
-slack where it is below zero.
+Runs of ``make pnr UNIT=<module>`` on the committed design, with each corner in a mode of its
+own, one unit at a time with four threads, on a machine shared with other jobs that kept it loaded
+well beyond its cores. The rows of ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar`` come from
+earlier runs with one port-clock latency for both corners (see below). Cells count the standard
+cells placed, buffers of the repairs included, without taps and fill. Area is that of the cells
+and macros, and utilisation their share of the core. Worst negative slack is given per corner,
+followed by the total negative slack where it is below zero.
 
 .. list-table::
    :header-rows: 1
@@ -264,16 +266,16 @@ slack where it is below zero.
      -
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
-     - 41,356
+     - 33,683
      - 0
-     - 5,491
-     - 57.3%
-     - 154.5 / 605.3
-     - 32.9 / 8.9
+     - 4,846
+     - 50.6%
+     - 170.6 / 668.0
+     - 47.2 / 33.3
      - 0
      - 0
      - equivalent
-     - 385
+     - 475
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
      - not routed
@@ -288,16 +290,16 @@ slack where it is below zero.
      -
      - ``make pnr UNIT=crn_xbar``
    * - crn_mem_br
-     - 58,726
+     - 51,231
      - 0
-     - 7,602
-     - 57.1%
-     - 309.2 / 570.8
-     - 30.8 / 16.0
+     - 6,965
+     - 52.3%
+     - 314.1 / 651.8
+     - 49.9 / 30.4
      - 0
      - 0
      - equivalent
-     - 343
+     - 407
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
      - not routed
@@ -324,64 +326,64 @@ slack where it is below zero.
      - 699
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
-     - 45,119
+     - 39,734
      - 0
-     - 6,014
-     - 53.8%
-     - 138.6 / 482.8
-     - 31.7 / 12.5
+     - 5,573
+     - 49.8%
+     - 327.7 / 614.0
+     - 20.4 / 21.4
      - 0
      - 0
      - equivalent
-     - 209
+     - 421
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
-     - 47,965
+     - 43,061
      - 0
-     - 6,566
-     - 52.5%
-     - 138.0 / 763.1
-     - 22.1 / 12.8
+     - 6,152
+     - 49.2%
+     - 155.3 / 873.7
+     - 17.2 / 24.7
      - 0
      - 0
      - equivalent
-     - 133
+     - 521
      - ``make pnr UNIT=crn_order``
    * - crn_contain
-     - 56,480
+     - 46,928
      - 0
-     - 7,527
-     - 30.6%
-     - 673.6 / 1085.0
-     - 36.0 / 15.7
+     - 6,702
+     - 27.3%
+     - 712.8 / 1187.2
+     - 11.0 / 18.6
      - 0
      - 0
      - equivalent
-     - 542
+     - 287
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 22,137
+     - 19,372
      - 0
-     - 2,817
-     - 59.2%
-     - 387.3 / 615.6
-     - 19.8 / 12.2
+     - 2,580
+     - 54.2%
+     - 428.2 / 663.2
+     - 28.0 / 35.0
      - 0
      - 0
      - equivalent
-     - 187
+     - 331
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
-     - 59,504
+     - 58,054
      - 0
-     - 9,259
-     - 27.0%
-     - 422.9 / 615.7
-     - 53.9 / 20.3
+     - 9,131
+     - 26.6%
+     - 543.7 / 752.7
+     - 20.6 / 24.1
      - 0
      - 0
      - equivalent
-     - 235
+     - 288
      - ``make pnr UNIT=crn_stats``
 
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
@@ -394,7 +396,10 @@ registers about 80 ps sooner, so the check asked the data to change that much la
 neighbour on the same tree needs, and the hold repair stopped at its limit of buffers with the
 unit at 77,532 cells. With each corner in a mode of its own, ``crn_tracker`` meets hold at the
 fast corner by 26.9 ps, on the path from ``u_mod.timeout_q`` through an inverter and the output
-buffer to ``mod_timeout_o``, and has 53,480 cells, of which 437 are hold buffers.
+buffer to ``mod_timeout_o``, and has 53,480 cells, of which 437 are hold buffers. The seven
+units that passed before pass again with the modes, with 0 to 407 hold buffers each and 2% to 19%
+fewer cells than in their earlier runs. Some of those runs were of an earlier state of the RTL, so
+not all of that difference comes from the modes.
 
 ``crn_xbar`` (about 170,000 cells and 160 macros of 128 by 64 bits) was not carried to the end.
 Its run at 45% with a macro halo of 2 um was stopped in detailed routing, for lack of time, with
