@@ -72,7 +72,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, round-robin service bound, preemption reassembly, flush ordering, memory tag ownership, read order of one AXI ID | proved | 16 proofs by induction or PDR at small sizes | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | missed by 63 ps (by 32 ps with 100 ps held back), see known issues | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | 7 of 11 units pass (crn_regs, crn_circuit, crn_contain, crn_ctl_net, crn_stats, crn_order, crn_mem_br), crn_tracker misses fast-corner hold by 73.5 ps, crn_acq_in, crn_req_br and crn_xbar do not route | `make pnr` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | 8 of 11 units pass (crn_regs, crn_circuit, crn_contain, crn_ctl_net, crn_stats, crn_order, crn_mem_br, crn_tracker), crn_acq_in, crn_req_br and crn_xbar do not route | `make pnr` |
 | Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,145,302-cell netlist, every control output known | `make gate` |
 | Line and branch coverage | 90% each, every cover point hit | not measured in full (see known issues) | `make coverage` |
 
@@ -105,7 +105,7 @@ Release 1.0 is not declared: the layout, the whole-design timing and the coverag
 
 | Issue | Reason |
 | --- | --- |
-| Layout incomplete | crn_acq_in and crn_req_br do not route (spacing and shorts on M4 at the macros' pins, at 45% and at 25% utilisation), the layout of crn_xbar was stopped in detailed routing with 14,592 violations, and crn_tracker misses hold at the fast corner by 73.5 ps because the port clock takes the slow corner's tree arrival at both corners. See `doc/timing.rst`. |
+| Layout incomplete | crn_acq_in and crn_req_br do not route (spacing and shorts on M4 at the macros' pins, at 45% and at 25% utilisation), and the layout of crn_xbar was stopped in detailed routing with 14,592 violations. See `doc/timing.rst`. |
 | The whole design misses 2222 ps by 63 ps in the synthesis estimate | The path runs from a virtual output queue's read pointer in crn_xbar through a memory-port scheduler's grant to the tracker's burst length register. It lies within the 3% spread of the estimate (the build with 100 ps held back meets 2222 ps with 68 ps to spare), and is not yet shortened in the RTL. Every unit meets 2222 ps on its own. See `doc/timing.rst`. |
 | Coverage not measured in full, and not in CI | The Verilator build of the top-level testbench took 58 minutes on a loaded machine, and that of the crn_req_br unit testbench did not finish. The top-level runs alone gave 97.0% of line points and 97.3% of branch points over the RTL, with crn_stats at 67.7% of its line points, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
 | Verilator misses a returning branch | Verilator 5.052 records no coverage for an if, else-if or case branch of a function that ends in `return`, so such branches of crn_contain_axi, crn_circuit, crn_regs and crn_stats show as missed although they run. |
