@@ -323,7 +323,7 @@ followed by the total negative slack where it is below zero.
      - 0
      - 0
      - equivalent
-     - 699
+     - 359
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
      - 39,734
