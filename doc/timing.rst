@@ -23,6 +23,13 @@ the tree's insertion delay on every path to an output, and the fast corner asks 
 picoseconds of hold buffers on every path from an input. Synthesis times with ideal clocks, where
 the two clocks are alike.
 
+Layout times each corner in a mode of its own, and in each mode ``clk_port`` takes the arrival of
+that corner's tree. A die is at one corner as a whole, so a neighbour's registers are clocked by
+the fast tree whenever the unit's own are, and a hold check at a port then compares the data with
+the edge that such a neighbour sees. One latency for both corners, the slow tree's arrival, would
+ask the data at the fast corner to hold about 80 ps past that edge. Both modes hold the same
+budgets, minimum delays and clock.
+
 The constraints hold no false path, multicycle path or other timing exception.
 ``syn/crn_margin.sdc`` adds a setup uncertainty of 100 ps on both clocks to the same constraints.
 
@@ -189,9 +196,11 @@ above. Each unit goes through four steps, in ``build/pnr/<unit>/``:
    ``syn/pnr/config.mk`` and ``syn/crn_switch.sdc``: floorplan, macro placement, placement,
    clock tree, repair, global and detailed routing, fill and the GDS merge. The repairs work at
    the slow corner (``CORNER = WC``) and the design is timed at the slow and the fast corner
-   (``CORNERS = WC BC``).
+   (``TIMING_CORNERS = WC BC``), each in a mode of its own that ``syn/pnr/modes.tcl`` sets up
+   after every step has loaded the design.
 #. ``syn/pnr/corners.tcl`` times the routed design on its extracted parasitics at each corner,
-   and counts the signal nets with two or more pins that have no wire.
+   in the same modes, and counts the signal nets with two or more pins that have no wire. It
+   fails if a corner does not have a mode of its own.
 #. Equivalence checking proves the routed netlist equal to the unit's RTL. Only a proof counts as
    a pass, and a check that ends undecided fails.
 
@@ -234,13 +243,13 @@ passes that extra arc by at the fast corner, so hold there is timed on the unate
 Layout results
 --------------
 
-Runs of ``make pnr UNIT=<module>`` on the committed design, two at a time with four threads each,
-on a machine shared with other jobs. ``crn_contain``, ``crn_regs`` and ``crn_stats`` were run one
-at a time with two threads (``PNR_CORES=2``), and ``crn_acq_in`` one at a time with four.
-Cells count the standard cells placed, buffers of the
-repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
-their share of the core. Worst negative slack is given per corner, followed by the total negative
-slack where it is below zero.
+Runs of ``make pnr UNIT=<module>`` on the committed design, with each corner in a mode of its
+own, one unit at a time with four threads, on a machine shared with other jobs that kept it loaded
+well beyond its cores. The rows of ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar`` come from
+runs with one port-clock latency for both corners (see below). Cells count the standard
+cells placed, buffers of the repairs included, without taps and fill. Area is that of the cells
+and macros, and utilisation their share of the core. Worst negative slack is given per corner,
+followed by the total negative slack where it is below zero.
 
 .. list-table::
    :header-rows: 1
@@ -271,16 +280,16 @@ slack where it is below zero.
      - 330
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
-     - 41,356
+     - 33,683
      - 0
-     - 5,491
-     - 57.3%
-     - 154.5 / 605.3
-     - 32.9 / 8.9
+     - 4,846
+     - 50.6%
+     - 170.6 / 668.0
+     - 47.2 / 33.3
      - 0
      - 0
      - equivalent
-     - 385
+     - 475
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
      - not routed
@@ -295,16 +304,16 @@ slack where it is below zero.
      -
      - ``make pnr UNIT=crn_xbar``
    * - crn_mem_br
-     - 58,726
+     - 51,231
      - 0
-     - 7,602
-     - 57.1%
-     - 309.2 / 570.8
-     - 30.8 / 16.0
+     - 6,965
+     - 52.3%
+     - 314.1 / 651.8
+     - 49.9 / 30.4
      - 0
      - 0
      - equivalent
-     - 343
+     - 407
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
      - not routed
@@ -319,76 +328,76 @@ slack where it is below zero.
      -
      - ``make pnr UNIT=crn_req_br``
    * - crn_tracker
-     - 77,532
+     - 53,480
      - 0
-     - 8,574
-     - 35.5%
-     - 200.0 / 495.3
-     - 46.2 / -73.5 (TNS -93,426)
+     - 6,787
+     - 28.1%
+     - 342.0 / 625.0
+     - 35.6 / 26.9
      - 0
      - 0
      - equivalent
-     - 413
+     - 359
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
-     - 45,119
+     - 39,734
      - 0
-     - 6,014
-     - 53.8%
-     - 138.6 / 482.8
-     - 31.7 / 12.5
-     - 0
-     - 0
-     - equivalent
-     - 209
-     - ``make pnr UNIT=crn_ctl_net``
-   * - crn_order
-     - 51,497
-     - 0
-     - 7,203
-     - 52.4%
-     - 152.5 / 807.9
-     - 26.2 / 25.3
+     - 5,573
+     - 49.8%
+     - 327.7 / 614.0
+     - 20.4 / 21.4
      - 0
      - 0
      - equivalent
      - 421
+     - ``make pnr UNIT=crn_ctl_net``
+   * - crn_order
+     - 43,061
+     - 0
+     - 6,152
+     - 49.2%
+     - 155.3 / 873.7
+     - 17.2 / 24.7
+     - 0
+     - 0
+     - equivalent
+     - 521
      - ``make pnr UNIT=crn_order``
    * - crn_contain
-     - 53,011
+     - 46,928
      - 0
-     - 7,274
-     - 29.5%
-     - 681.3 / 1139.3
-     - 35.6 / 18.9
+     - 6,702
+     - 27.3%
+     - 712.8 / 1187.2
+     - 11.0 / 18.6
      - 0
      - 0
      - equivalent
-     - 385
+     - 287
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 23,730
+     - 19,372
      - 0
-     - 2,965
-     - 62.3%
-     - 347.3 / 588.9
-     - 36.1 / 14.4
+     - 2,580
+     - 54.2%
+     - 428.2 / 663.2
+     - 28.0 / 35.0
      - 0
      - 0
      - equivalent
-     - 222
+     - 331
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
-     - 59,382
+     - 58,054
      - 0
-     - 9,257
-     - 27.0%
-     - 421.9 / 610.9
-     - 54.3 / 17.0
+     - 9,131
+     - 26.6%
+     - 543.7 / 752.7
+     - 20.6 / 24.1
      - 0
      - 0
      - equivalent
-     - 442
+     - 288
      - ``make pnr UNIT=crn_stats``
 
 The row of ``crn_order`` is of a later run on its own, with two threads (``PNR_CORES=2``), after
@@ -397,14 +406,17 @@ the unit came to hold its write errors per stream and memory port.
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
 reports the miss, because the repairs of layout can close such a path.
 
-Hold at the fast corner fails on the output ports ``rob_data_o`` of ``crn_tracker``, which the
-registers of its read-data buffer drive. The virtual clock of the ports has one latency for both
-corners, the arrival of the slow corner's tree at the registers. At the fast corner the tree
-reaches the registers about 80 ps sooner, so the hold check at an output asks the data to change
-that much later than a neighbour on the same tree would need. The hold repair inserts buffers up
-to its limit (about 11,000) and stops there. Timing each corner in a mode of its own, with the
-virtual clock following that corner's tree, would take this pessimism away, and is not done. The
-check stands as failed.
+Hold at the fast corner failed on the output ports ``rob_data_o`` of ``crn_tracker``, which the
+registers of its read-data buffer drive, by 73.5 ps (TNS -93,426 ps) while the port clock had one
+latency for both corners, the arrival of the slow corner's tree. The fast tree reaches the
+registers about 80 ps sooner, so the check asked the data to change that much later than a
+neighbour on the same tree needs, and the hold repair stopped at its limit of buffers with the
+unit at 77,532 cells. With each corner in a mode of its own, ``crn_tracker`` meets hold at the
+fast corner by 26.9 ps, on the path from ``u_mod.timeout_q`` through an inverter and the output
+buffer to ``mod_timeout_o``, and has 53,480 cells, of which 437 are hold buffers. The seven
+units that passed before pass again with the modes, with 0 to 407 hold buffers each and 2% to 19%
+fewer cells than in their earlier runs. Some of those runs were of an earlier state of the RTL, so
+not all of that difference comes from the modes.
 
 ``crn_xbar`` (about 170,000 cells and 160 macros of 128 by 64 bits) was not carried to the end.
 Its run at 45% with a macro halo of 2 um was stopped in detailed routing, for lack of time, with
