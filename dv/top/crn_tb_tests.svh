@@ -2611,37 +2611,129 @@ task automatic test_circuit_errors();
 endtask
 
 task automatic run_test(string name);
+  // a process per test, because Verilator inlines every task that one process calls into one
+  // function, and the C++ compiler takes too long over one function that holds every test
   case (name)
-    "stream_one": test_stream_one();
-    "pe_copy": test_pe_copy();
-    "pe_withhold": test_pe_withhold();
-    "pe_reconfig": test_pe_reconfig();
-    "stream_eight": test_stream_eight();
-    "stream_eight_flush": test_stream_eight(1);
-    "stall_phase": test_stall_phase();
-    "long_stall": test_long_stall();
-    "flush_lap": test_flush_lap();
-    "flush_backup": test_flush_backup();
-    "withheld_completions": test_withheld_completions();
-    "circuit_errors": test_circuit_errors();
-    "no_bresp": test_no_bresp();
-    "preempt": test_preempt();
-    "host_rand": test_host_rand();
-    "same_id_wr": test_same_id_wr();
-    "readout": test_readout();
-    "tags": test_tags();
-    "modreg": test_modreg();
-    "modreg_events_full": test_modreg_events_full();
-    "trigger": test_trigger();
-    "errors": test_errors();
-    "contain_stream": test_contain_stream();
-    "mod_timeout": test_mod_timeout();
-    "reset_mid": test_reset_mid();
-    "dwrr": test_dwrr();
-    "dwrr_quantum": test_dwrr_quantum();
-    "mem_errors": test_mem_errors();
-    "reconfig": test_reconfig();
-    "regs": test_regs();
+    "stream_one":
+    fork
+      test_stream_one();
+    join
+    "pe_copy":
+    fork
+      test_pe_copy();
+    join
+    "pe_withhold":
+    fork
+      test_pe_withhold();
+    join
+    "pe_reconfig":
+    fork
+      test_pe_reconfig();
+    join
+    "stream_eight":
+    fork
+      test_stream_eight();
+    join
+    "stream_eight_flush":
+    fork
+      test_stream_eight(1);
+    join
+    "stall_phase":
+    fork
+      test_stall_phase();
+    join
+    "long_stall":
+    fork
+      test_long_stall();
+    join
+    "flush_lap":
+    fork
+      test_flush_lap();
+    join
+    "flush_backup":
+    fork
+      test_flush_backup();
+    join
+    "withheld_completions":
+    fork
+      test_withheld_completions();
+    join
+    "circuit_errors":
+    fork
+      test_circuit_errors();
+    join
+    "no_bresp":
+    fork
+      test_no_bresp();
+    join
+    "preempt":
+    fork
+      test_preempt();
+    join
+    "host_rand":
+    fork
+      test_host_rand();
+    join
+    "same_id_wr":
+    fork
+      test_same_id_wr();
+    join
+    "readout":
+    fork
+      test_readout();
+    join
+    "tags":
+    fork
+      test_tags();
+    join
+    "modreg":
+    fork
+      test_modreg();
+    join
+    "modreg_events_full":
+    fork
+      test_modreg_events_full();
+    join
+    "trigger":
+    fork
+      test_trigger();
+    join
+    "errors":
+    fork
+      test_errors();
+    join
+    "contain_stream":
+    fork
+      test_contain_stream();
+    join
+    "mod_timeout":
+    fork
+      test_mod_timeout();
+    join
+    "reset_mid":
+    fork
+      test_reset_mid();
+    join
+    "dwrr":
+    fork
+      test_dwrr();
+    join
+    "dwrr_quantum":
+    fork
+      test_dwrr_quantum();
+    join
+    "mem_errors":
+    fork
+      test_mem_errors();
+    join
+    "reconfig":
+    fork
+      test_reconfig();
+    join
+    "regs":
+    fork
+      test_regs();
+    join
     default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask

@@ -1242,22 +1242,68 @@ endtask
 // dispatch
 task automatic run_contain(string name, output bit found);
   found = 1;
+  // a process per test, as in run_test
   case (name)
-    "contain_acq_overflow": test_contain_mid(FaultAcqOverflow);
-    "contain_acq_malformed": test_contain_mid(FaultAcqMalformed);
-    "contain_host_axi": test_contain_mid(FaultHostAxi);
-    "contain_pe0_axi": test_contain_mid(FaultPe0Axi);
-    "contain_mem_timeout": test_contain_mid(FaultMemTimeout);
-    "contain_mod_timeout": test_contain_mid(FaultModTimeout);
-    "contain_host_reads": test_contain_req_reads(0);
-    "contain_pe0_reads": test_contain_req_reads(1);
-    "contain_mem_reads": test_contain_mem_reads();
-    "contain_reset_each": test_contain_reset_each();
-    "contain_second_break": test_contain_second_break();
-    "contain_barrier_wait": test_contain_barrier_wait();
-    "contain_acq_after_mem": test_contain_acq_after_mem(0);
-    "contain_acq_with_mem": test_contain_acq_after_mem(1);
-    "contain_port_enable": test_contain_port_enable();
+    "contain_acq_overflow":
+    fork
+      test_contain_mid(FaultAcqOverflow);
+    join
+    "contain_acq_malformed":
+    fork
+      test_contain_mid(FaultAcqMalformed);
+    join
+    "contain_host_axi":
+    fork
+      test_contain_mid(FaultHostAxi);
+    join
+    "contain_pe0_axi":
+    fork
+      test_contain_mid(FaultPe0Axi);
+    join
+    "contain_mem_timeout":
+    fork
+      test_contain_mid(FaultMemTimeout);
+    join
+    "contain_mod_timeout":
+    fork
+      test_contain_mid(FaultModTimeout);
+    join
+    "contain_host_reads":
+    fork
+      test_contain_req_reads(0);
+    join
+    "contain_pe0_reads":
+    fork
+      test_contain_req_reads(1);
+    join
+    "contain_mem_reads":
+    fork
+      test_contain_mem_reads();
+    join
+    "contain_reset_each":
+    fork
+      test_contain_reset_each();
+    join
+    "contain_second_break":
+    fork
+      test_contain_second_break();
+    join
+    "contain_barrier_wait":
+    fork
+      test_contain_barrier_wait();
+    join
+    "contain_acq_after_mem":
+    fork
+      test_contain_acq_after_mem(0);
+    join
+    "contain_acq_with_mem":
+    fork
+      test_contain_acq_after_mem(1);
+    join
+    "contain_port_enable":
+    fork
+      test_contain_port_enable();
+    join
     default: found = 0;
   endcase
 endtask

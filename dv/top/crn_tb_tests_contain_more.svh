@@ -285,10 +285,20 @@ endtask
 // dispatch
 task automatic run_contain_more(string name, output bit found);
   found = 1;
+  // a process per test, as in run_test
   case (name)
-    "contain_pe_copy": test_contain_pe_copy();
-    "contain_acq_copy": test_contain_acq_copy();
-    "contain_repeat": test_contain_repeat();
+    "contain_pe_copy":
+    fork
+      test_contain_pe_copy();
+    join
+    "contain_acq_copy":
+    fork
+      test_contain_acq_copy();
+    join
+    "contain_repeat":
+    fork
+      test_contain_repeat();
+    join
     default: found = 0;
   endcase
 endtask

@@ -625,10 +625,20 @@ endtask
 // dispatch
 task automatic run_host_test(string name, output bit found);
   found = 1;
+  // a process per test, as in run_test
   case (name)
-    "modreg_pipe": test_modreg_pipe();
-    "contain_silent": test_contain_silent();
-    "reg_barrier_merge": test_reg_barrier_merge();
+    "modreg_pipe":
+    fork
+      test_modreg_pipe();
+    join
+    "contain_silent":
+    fork
+      test_contain_silent();
+    join
+    "reg_barrier_merge":
+    fork
+      test_reg_barrier_merge();
+    join
     default: found = 0;
   endcase
 endtask

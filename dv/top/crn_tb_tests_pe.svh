@@ -561,13 +561,32 @@ endtask
 // tests of the processing egress; `known` is 0 for any other name
 task automatic run_test_pe(string name, output bit known);
   known = 1;
+  // a process per test, as in run_test
   case (name)
-    "pe_full_rate": test_pe_full_rate();
-    "pe_slow": test_pe_slow();
-    "pe_preempt": test_pe_preempt();
-    "pe_r2": test_pe_r2();
-    "pe_s3": test_pe_s3();
-    "pe_babble": test_pe_babble();
+    "pe_full_rate":
+    fork
+      test_pe_full_rate();
+    join
+    "pe_slow":
+    fork
+      test_pe_slow();
+    join
+    "pe_preempt":
+    fork
+      test_pe_preempt();
+    join
+    "pe_r2":
+    fork
+      test_pe_r2();
+    join
+    "pe_s3":
+    fork
+      test_pe_s3();
+    join
+    "pe_babble":
+    fork
+      test_pe_babble();
+    join
     default: known = 0;
   endcase
 endtask

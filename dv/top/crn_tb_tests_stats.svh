@@ -406,11 +406,24 @@ function automatic bit is_stats_test(string name);
 endfunction
 
 task automatic run_stats_test(string name);
+  // a process per test, as in run_test
   case (name)
-    "stats": test_stats();
-    "stats_reset": test_stats_reset();
-    "stats_saturate": test_stats_saturate();
-    "stats_contain": test_stats_contain();
+    "stats":
+    fork
+      test_stats();
+    join
+    "stats_reset":
+    fork
+      test_stats_reset();
+    join
+    "stats_saturate":
+    fork
+      test_stats_saturate();
+    join
+    "stats_contain":
+    fork
+      test_stats_contain();
+    join
     default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask
