@@ -797,6 +797,14 @@ initializer a random value, the testbench's too. ``dv/coverage/run.sh`` runs eve
 ``make test`` in parallel (``JOBS``), merges the data files with ``verilator_coverage`` and hands the
 merged file to ``dv/coverage/report.py``.
 
+Verilator inlines every task that a process calls, so the dispatch tasks of the top-level
+testbench start each test in a process of its own (a ``fork`` of one statement). Each test then
+becomes a coroutine of its own in the generated C++, and Verilator spreads them over many files
+(``--output-groups 0``, ``--output-split-cfuncs 5000``). ``verilate.sh`` compiles a file whose
+code is mostly coroutines without optimization (``dv/coverage/coroutines.awk`` picks them, and
+``dv/coverage/coroutines.mk`` sets the options), and the rest of the model with Verilator's own
+options (``-Os``). None of the C++ options depends on the machine.
+
 The report counts the code points of the shipped RTL only (``rtl/*.sv``, without the macro models
 of ``rtl/macro``). A point is hit when any instance of its module hit it. Each file belongs to the
 unit whose file name is the shortest prefix of its own (``crn_acq_in_link.sv`` to ``crn_acq_in``),

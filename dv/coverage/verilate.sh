@@ -93,6 +93,8 @@ build() {
   command -v "$verilator" > /dev/null || fail "$verilator is not on PATH"
 
   read_list "$list" 0
+  local here
+  here=$(cd "$(dirname "$0")" && pwd)
   mkdir -p "$out"
   out=$(cd "$out" && pwd)
   rm -rf "$out/obj" "$out/sim" "$out/defines"
@@ -115,15 +117,18 @@ build() {
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$top" --Mdir "$out/obj" -o sim -j "$jobs" --quiet \
-    "$(cd "$(dirname "$0")" && pwd)/testbench.vlt" \
+    --output-groups 0 --output-split-cfuncs 5000 \
+    "$here/testbench.vlt" \
     "${defines[@]}" "${sv_args[@]}" "${objects[@]}"
 
-  # Verilator inlines every task of a testbench into one coroutine, and the compiler takes far
-  # longer to optimize that file than the simulation saves, so files past 3 MB are not optimized
-  local large
-  large=$(find "$out/obj" -maxdepth 1 -name '*.cpp' -size +3M -printf '%f\n' | sed 's/\.cpp$/.o/' | tr '\n' ' ')
-  make -C "$out/obj" -s -j "$jobs" -f "V$top.mk" -f "$(cd "$(dirname "$0")" && pwd)/large.mk" \
-    LARGE_OBJS="$large" sim
+  # Verilator inlines every task that a test calls into the test's coroutine, so the testbench
+  # processes hold more code than the switch, and the compiler takes far longer to optimize them
+  # than the simulation saves. A file that is mostly coroutines is compiled without optimization.
+  local waiting
+  waiting=$(cd "$out/obj" && find . -maxdepth 1 -name "V${top}*.cpp" ! -name '*__Slow*' -print0 |
+    xargs -0 -r awk -f "$here/coroutines.awk" | sed 's|^\./||; s/\.cpp$/.o/' | tr '\n' ' ')
+  make -C "$out/obj" -s -j "$jobs" -f "V$top.mk" -f "$here/coroutines.mk" \
+    COROUTINE_OBJS="$waiting" sim
 
   mv "$out/obj/sim" "$out/sim"
   printf '%s\n' "${defines[@]}" > "$out/defines"
