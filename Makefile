@@ -166,7 +166,8 @@ model:
 
 check-tools:
 	@status=0; \
-	for tool in $(SIM_EXE) $(SYN_EXE) $(VERILATOR) verilator_coverage $(SLANG) eqy yosys sby python3 perl; do \
+	for tool in $(SIM_EXE) $(SYN_EXE) $(VERILATOR) verilator_coverage $(SLANG) eqy yosys sby python3 perl \
+	  $(CC) c++; do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH"; status=1; }; \
 	done; \
 	exit $$status
