@@ -837,19 +837,40 @@ The code points not hit are written to ``holes.txt`` and an annotated copy of th
 ``annotated/`` in the build folder.
 
 No full run of ``make coverage`` has finished yet, so no figure is given against the 90% target
-for the whole suite, no exclusion has been written, and ``make coverage`` is not part of CI. A run of ``make coverage`` restricted to
-the 114 top-level runs (``RUNS``, without the unit tests) passed every run in 726 s with two jobs
-on a build already made, and gave 97.01% of line points and 97.26% of branch points in total.
-Every unit but ``crn_stats`` (67.65% of line points) was at 90% or more, and 205 of 210 cover bins
-were hit. Not hit were a gap record ending at the end of a stopped stream and a gap event after
-beats 1, 9, 12 and 14 of a processing packet. A build of the top-level
-testbench under Verilator puts every test into one initial process, which the compiler takes
-several minutes to compile even without optimization.
+for the whole suite, no exclusion has been written, and ``make coverage`` is not part of CI.
+
+The build of the top-level testbench with a process per test (``verilate.sh build`` with four
+jobs, no compiler cache) took 61 minutes of wall clock on a machine shared with 30 to 60 other
+jobs, in which the compiler used 1,263 s of CPU time over 251 files (44 s for the largest) and
+Verilator itself about 190 s. On four idle cores that comes to about 8.5 minutes, which is an
+estimate from the CPU times and not a measured run. The earlier build with one process took 58
+minutes on a loaded machine, and its largest file held 43 MB of C++. No unit testbench was built
+for these figures.
+
+A run of ``make coverage`` restricted to the 126 top-level runs (``RUNS``, without the unit tests)
+on that build took 971 s with three jobs on the same loaded machine. It passed 124 runs and gave
+97.29% of line points and 97.63% of branch points in total. Every unit but ``crn_stats`` (67.65% of
+line points) was at 90% or more, and 205 of 210 cover bins were hit. Not hit were a gap record
+ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing
+packet. Two runs that pass in the simulator failed under Verilator, as listed in the known issues
+below.
 
 Known issues
 ------------
 
-No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
+No test of the suite is known to fail in the simulator, and ``dv/known_issues.list`` is empty.
+Two runs fail under Verilator only, and are not yet explained:
+
+========================================  ==========================================================
+Run                                       Failure under Verilator
+========================================  ==========================================================
+contain_silent, seed 1                    The engine model reports a gap event for stream 4 on pe1
+                                          after the copy was torn down by the engine's containment
+                                          (cycle 4351).
+reg_barrier_merge, seed 2, random start   No register stop or flush met one of its kind waiting in
+                                          1,490 attempts. The test reaches merges by chance, and
+                                          Verilator draws other random values than the simulator.
+========================================  ==========================================================
 
 Cover points
 ------------

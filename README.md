@@ -107,7 +107,8 @@ Release 1.0 is not declared: the layout, the whole-design timing and the coverag
 | --- | --- |
 | Layout incomplete | crn_acq_in and crn_req_br do not route (spacing and shorts on M4 at the macros' pins, at 45% and at 25% utilisation), the layout of crn_xbar was stopped in detailed routing with 14,592 violations, and crn_tracker misses hold at the fast corner by 73.5 ps because the port clock takes the slow corner's tree arrival at both corners. See `doc/timing.rst`. |
 | The whole design misses 2222 ps by 63 ps in the synthesis estimate | The path runs from a virtual output queue's read pointer in crn_xbar through a memory-port scheduler's grant to the tracker's burst length register. It lies within the 3% spread of the estimate (the build with 100 ps held back meets 2222 ps with 68 ps to spare), and is not yet shortened in the RTL. Every unit meets 2222 ps on its own. See `doc/timing.rst`. |
-| Coverage not measured in full, and not in CI | The Verilator build of the top-level testbench took 58 minutes on a loaded machine, and that of the crn_req_br unit testbench did not finish. The top-level runs alone gave 97.0% of line points and 97.3% of branch points over the RTL, with crn_stats at 67.7% of its line points, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
+| Coverage not measured in full, and not in CI | The top-level testbench now builds under Verilator with each test in a process of its own, about 8.5 minutes on four idle cores as estimated from the CPU times of one build (61 minutes on a loaded machine). No unit testbench has been built with it, so no full run of `make coverage` has finished. The 126 top-level runs alone (`make coverage` with `RUNS`) gave 97.3% of line points and 97.6% of branch points over the RTL, with crn_stats at 67.7% of its line points, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
+| Two runs fail under Verilator only | contain_silent with seed 1 (a gap event on pe1 for a copy already torn down by the engine's containment) and reg_barrier_merge with seed 2 from a random start (no merge reached). Both pass in the simulator, and neither is yet traced to its cause. |
 | Verilator misses a returning branch | Verilator 5.052 records no coverage for an if, else-if or case branch of a function that ends in `return`, so such branches of crn_contain_axi, crn_circuit, crn_regs and crn_stats show as missed although they run. |
 | A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
 | A write error may be lost when a context passes to another stream while the error waits | The ordering unit holds one error per context, and its assertion `error_slot_in_order` assumes that a context is not handed to another stream while its error waits for the merge. The flush ordering proof assumes the same. Whether the circuit table and the memory bridge can hand a context over that fast is not shown. |
