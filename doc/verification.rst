@@ -812,6 +812,14 @@ initializer a random value, the testbench's too. ``dv/coverage/run.sh`` runs eve
 ``make test`` in parallel (``JOBS``), merges the data files with ``verilator_coverage`` and hands the
 merged file to ``dv/coverage/report.py``.
 
+Verilator inlines every task that a process calls, so the dispatch tasks of the top-level
+testbench start each test in a process of its own (a ``fork`` of one statement). Each test then
+becomes a coroutine of its own in the generated C++, and Verilator spreads them over many files
+(``--output-groups 0``, ``--output-split-cfuncs 5000``). ``verilate.sh`` compiles a file whose
+code is mostly coroutines without optimization (``dv/coverage/coroutines.awk`` picks them, and
+``dv/coverage/coroutines.mk`` sets the options), and the rest of the model with Verilator's own
+options (``-Os``). None of the C++ options depends on the machine.
+
 The report counts the code points of the shipped RTL only (``rtl/*.sv``, without the macro models
 of ``rtl/macro``). A point is hit when any instance of its module hit it. Each file belongs to the
 unit whose file name is the shortest prefix of its own (``crn_acq_in_link.sv`` to ``crn_acq_in``),
@@ -847,25 +855,45 @@ The code points not hit are written to ``holes.txt`` and an annotated copy of th
 ``annotated/`` in the build folder.
 
 No full run of ``make coverage`` has finished yet, so no figure is given against the 90% target
-for the whole suite, no exclusion has been written, and ``make coverage`` is not part of CI. A run of ``make coverage`` restricted to
-the 114 top-level runs (``RUNS``, without the unit tests) passed every run in 726 s with two jobs
-on a build already made, and gave 97.01% of line points and 97.26% of branch points in total.
-Every unit but ``crn_stats`` (67.65% of line points) was at 90% or more, and 205 of 210 cover bins
-were hit. That run predates the rule above, and the branches of the two functions of
-``crn_stats`` were among its missed points. Not hit were a gap record ending at the end of a stopped stream and a gap event after
-beats 1, 9, 12 and 14 of a processing packet. The tests cover_gap_stop and cover_pe_gap_position
-were added for these bins. Their sample conditions, that of the bin for a control flit before the
-last beat of a processing packet (reached by pe_preempt) and that of the narrowed bin for a commit
-of a running stream (reached by reconfig) were counted in the simulator with seed 1, and for the
-two new tests also with seed 2 from a random initial state. Each bin was reached. None of these
-runs has been made under Verilator yet, so no merged data shows them. A build of the top-level
-testbench under Verilator puts every test into one initial process, which the compiler takes
-several minutes to compile even without optimization.
+for the whole suite, no exclusion has been written, and ``make coverage`` is not part of CI.
+
+The build of the top-level testbench with a process per test (``verilate.sh build`` with four
+jobs, no compiler cache) took 61 minutes of wall clock on a machine shared with 30 to 60 other
+jobs, in which the compiler used 1,263 s of CPU time over 251 files (44 s for the largest) and
+Verilator itself about 190 s. On four idle cores that comes to about 8.5 minutes, which is an
+estimate from the CPU times and not a measured run. The earlier build with one process took 58
+minutes on a loaded machine, and its largest file held 43 MB of C++. No unit testbench was built
+for these figures.
+
+A run of ``make coverage`` restricted to the 126 top-level runs (``RUNS``, without the unit tests)
+on that build took 971 s with three jobs on the same loaded machine. It passed 124 runs and gave
+97.29% of line points and 97.63% of branch points in total. Every unit but ``crn_stats`` (67.65% of
+line points) was at 90% or more, and 205 of 210 cover bins were hit. Not hit were a gap record
+ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing
+packet. Two runs that pass in the simulator failed under Verilator, as listed in the known issues
+below.
+
+That run predates the single-exit rule above, and the tests cover_gap_stop and
+cover_pe_gap_position, which were added for the missed bins. Their sample conditions were
+counted in the simulator with seed 1 and with seed 2 from a random initial state, and each bin
+was reached.
 
 Known issues
 ------------
 
-No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
+No test of the suite is known to fail in the simulator, and ``dv/known_issues.list`` is empty.
+Two runs fail under Verilator only, and are not yet explained:
+
+========================================  ==========================================================
+Run                                       Failure under Verilator
+========================================  ==========================================================
+contain_silent, seed 1                    The engine model reports a gap event for stream 4 on pe1
+                                          after the copy was torn down by the engine's containment
+                                          (cycle 4351).
+reg_barrier_merge, seed 2, random start   No register stop or flush met one of its kind waiting in
+                                          1,490 attempts. The test reaches merges by chance, and
+                                          Verilator draws other random values than the simulator.
+========================================  ==========================================================
 
 Cover points
 ------------

@@ -106,7 +106,8 @@ Release 1.0 is not declared: the layout and the coverage target below are not me
 | Issue | Reason |
 | --- | --- |
 | Layout incomplete | crn_req_br does not route (M4 spacing between wires and the supply bars at the register files' pin edges), and crn_xbar, with the same macros, has not been laid out with the macro alignment. See `doc/timing.rst`. |
-| Coverage not measured in full, and not in CI | The Verilator build of the top-level testbench took 58 minutes on a loaded machine, and that of the crn_req_br unit testbench did not finish. The top-level runs alone gave 97.0% of line points and 97.3% of branch points over the RTL, with crn_stats at 67.7% of its line points before its functions had a single exit, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
+| Coverage not measured in full, and not in CI | The top-level testbench now builds under Verilator with each test in a process of its own, about 8.5 minutes on four idle cores as estimated from the CPU times of one build (61 minutes on a loaded machine). No unit testbench has been built with it, so no full run of `make coverage` has finished. The 126 top-level runs alone (`make coverage` with `RUNS`) gave 97.3% of line points and 97.6% of branch points over the RTL, with crn_stats at 67.7% of its line points, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
+| Two runs fail under Verilator only | contain_silent with seed 1 (a gap event on pe1 for a copy already torn down by the engine's containment) and reg_barrier_merge with seed 2 from a random start (no merge reached). Both pass in the simulator, and neither is yet traced to its cause. |
 | A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is not proved | The credit proofs of the acquisition, processing and control links hold the fence and clear low. Containment is checked in simulation only. |
