@@ -181,9 +181,16 @@ endtask
 // tests that reach cover bins no other test reaches; `known` is 0 for any other name
 task automatic run_test_cover(string name, output bit known);
   known = 1;
+  // a process per test, as in run_test
   case (name)
-    "cover_gap_stop": test_cover_gap_stop();
-    "cover_pe_gap_position": test_cover_pe_gap_position();
+    "cover_gap_stop":
+    fork
+      test_cover_gap_stop();
+    join
+    "cover_pe_gap_position":
+    fork
+      test_cover_pe_gap_position();
+    join
     default: known = 0;
   endcase
 endtask
