@@ -848,7 +848,9 @@ file itself and ignores the lcov branch records.
 of the exclusion list is not understood, when a figure is under 90%, when a bin of
 ``dv/coverage/cover_points.list`` is missing from the data, or when any cover bin of the data is
 not hit. A figure or bin named in ``dv/known_issues.list`` (``coverage.UNIT.line``,
-``coverage.UNIT.branch`` or ``cover.BIN``) is printed as ``KNOWN`` with its value instead.
+``coverage.UNIT.branch`` or ``cover.BIN``) is printed as ``KNOWN`` with its value instead. A run
+that fails under Verilator alone is named there as ``verilator.TEST`` or ``verilator.RUN``, so
+that ``make test`` still fails on it in the simulator.
 Exclusions are kept in ``dv/coverage/exclusions.list``, one rule a line with the text of the
 excluded line, which must still match, and the reason. Reachable logic is never excluded.
 The code points not hit are written to ``holes.txt`` and an annotated copy of the sources to

@@ -181,7 +181,10 @@ for id in "${ids[@]}"; do
   name=${run_name[$id]}
   dir=$out/runs/$id
   status=$(cat "$dir/exit" 2> /dev/null || echo missing)
-  reason=${known_reason[$id]:-${known_reason[$name]:-}}
+  # verilator.RUN or verilator.TEST names a run that fails under Verilator alone, which make test
+  # still runs as usual
+  reason=${known_reason[verilator.$id]:-${known_reason[verilator.$name]:-}}
+  reason=${reason:-${known_reason[$id]:-${known_reason[$name]:-}}}
   if [ "$status" = 0 ] && grep -q "TEST PASSED" "$dir/sim.log" && [ -s "$out/dat/$id.dat" ]; then
     passed=$((passed + 1))
     dats+=("$out/dat/$id.dat")
