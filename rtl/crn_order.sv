@@ -114,6 +114,18 @@ module crn_order #(
   logic [Slots-1:0] slot_valid_d_q;
   logic [Slots-1:0][StreamBits-1:0] slot_stream_d_q;
 
+  // Each slot is compared with the head of every stream and the stream then picks one bit, which
+  // keeps the select of the context's stream out of the 64-bit compare.
+  logic [Slots-1:0][Streams-1:0] slot_reached;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        slot_reached[slot][stream] = (slot_oldest_q[slot] >= head_covered_q[stream]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_ok_q <= '0;
@@ -125,8 +137,7 @@ module crn_order #(
         issued_ok_q[stream] <= (issued_q[stream] >= head_covered_q[stream]);
       end
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        slot_ok_q[slot] <= !slot_pending_q[slot] ||
-            (slot_oldest_q[slot] >= head_covered_q[slot_stream_q[slot]]);
+        slot_ok_q[slot] <= !slot_pending_q[slot] || slot_reached[slot][slot_stream_q[slot]];
       end
       slot_valid_d_q  <= slot_valid_q;
       slot_stream_d_q <= slot_stream_q;
