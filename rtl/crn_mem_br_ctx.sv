@@ -56,7 +56,6 @@ module crn_mem_br_ctx #(
   localparam int unsigned OffsetBits = $clog2(SegmentBeats);
   localparam int unsigned FormBits = 8;
   localparam int unsigned OutDepth = 32;
-  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
   localparam int unsigned OutWidth = SeqBits + AgeBits;
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned SettleBits = 2;
@@ -126,29 +125,70 @@ module crn_mem_br_ctx #(
     end
   end
 
-  // outstanding bursts: first sequence number and issue time
-  logic out_push_ready;
+  // Outstanding bursts, first sequence number and issue time. The oldest is held in a register
+  // ahead of the queue, so the age and the acknowledge state start at a flop and not at the
+  // queue's read select. A burst issued while the queue is empty goes straight to that register.
+  localparam int unsigned QueueDepth = OutDepth - 1;
+  localparam int unsigned QueueCountBits = $clog2(QueueDepth + 1);
+
   logic out_valid;
   logic [SeqBits-1:0] out_seq;
   logic [AgeBits-1:0] out_time;
-  logic [OutCountBits-1:0] out_count;
+  logic out_pop;
+  logic out_load;
+  logic out_full;
+  logic out_push_ready;
+  logic queue_push;
+  logic queue_push_ready;
+  logic queue_valid;
+  logic [SeqBits-1:0] queue_seq;
+  logic [AgeBits-1:0] queue_time;
+  logic [QueueCountBits-1:0] queue_count;
+
+  assign out_pop = out_valid && ack_take_i;
+  assign out_load = out_pop || !out_valid;
+  assign queue_push = issue_i && !(out_load && !queue_valid);
+  assign out_full = (queue_count == QueueCountBits'(QueueDepth));
+  assign out_push_ready = !clear_i && !out_full;
 
   crn_fifo #(
       .Width(OutWidth),
-      .Depth(OutDepth),
+      .Depth(QueueDepth),
       .Ram  (1'b0)
   ) u_outstanding (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
-      .push_valid_i(issue_i),
-      .push_ready_o(out_push_ready),
+      .push_valid_i(queue_push),
+      .push_ready_o(queue_push_ready),
       .push_data_i ({issue_seq_i, now_q}),
-      .pop_valid_o (out_valid),
-      .pop_ready_i (ack_take_i),
-      .pop_data_o  ({out_seq, out_time}),
-      .count_o     (out_count)
+      .pop_valid_o (queue_valid),
+      .pop_ready_i (out_pop),
+      .pop_data_o  ({queue_seq, queue_time}),
+      .count_o     (queue_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid <= 1'b0;
+    end else if (clear_i) begin
+      out_valid <= 1'b0;
+    end else if (out_load) begin
+      out_valid <= queue_valid || issue_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      if (queue_valid) begin
+        out_seq  <= queue_seq;
+        out_time <= queue_time;
+      end else begin
+        out_seq  <= issue_seq_i;
+        out_time <= now_q;
+      end
+    end
+  end
 
   // beats formed and not yet sent
   logic [UnsentBits-1:0] unsent_q;
@@ -193,8 +233,7 @@ module crn_mem_br_ctx #(
     if (in_desc_q.gap) begin
       form_len = FormBits'(1);
     end
-    form_ok = in_valid_q && (out_count != OutCountBits'(OutDepth)) &&
-        (in_desc_q.gap ? in_desc_q.closed : (form_len != '0));
+    form_ok = in_valid_q && !out_full && (in_desc_q.gap ? in_desc_q.closed : (form_len != '0));
   end
 
   // A granted context shows no burst until the descriptor update of its issue has come back
@@ -361,6 +400,10 @@ module crn_mem_br_ctx #(
 
   outstanding_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> out_push_ready);
+  queue_push_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> queue_push_ready);
+  queue_behind_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid |-> out_valid);
   ack_needs_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_take_i |-> ack_match_o);
   one_owner_while_pending :
