@@ -20,7 +20,6 @@ module crn_contain_log #(
   localparam int unsigned StampBits = 32;
   localparam int unsigned DropBits = 8;
   localparam int unsigned DetailBits = ErrInfoBits - DropBits;
-  localparam int unsigned SourceBits = (Sources > 1) ? $clog2(Sources) : 1;
   localparam int unsigned DropSumBits = DropBits + 1;
   localparam int unsigned CountBits = $clog2(Cfg.errlog_depth + 1);
   localparam logic [DropSumBits-1:0] DropMax = DropSumBits'({DropBits{1'b1}});
@@ -86,36 +85,30 @@ module crn_contain_log #(
     end
   end
 
-  // round robin over the waiting slots
-  logic [SourceBits-1:0] last_q;
-  logic [SourceBits-1:0] winner;
-  logic found_high;
-  logic found_low;
+  // Round robin over the waiting slots. The sources above the last winner are kept as a mask,
+  // so the pick is one-hot from registers with no index compare or decode.
+  logic [Sources-1:0] above_q;
+  logic [Sources-1:0] above_waiting;
+  logic [Sources-1:0] candidates;
+  logic [Sources-1:0] below;
   logic [Sources-1:0] pick;
   logic push_valid;
   logic push_ready;
   logic push;
 
+  assign above_waiting = slot_valid_q & above_q;
+  assign candidates = (above_waiting != '0) ? above_waiting : slot_valid_q;
+
+  // lowest candidate wins
+  logic earlier;
+
   always_comb begin
-    pick = '0;
-    winner = '0;
-    found_high = 1'b0;
-    found_low = 1'b0;
+    earlier = 1'b0;
     for (int unsigned source = 0; source < Sources; source++) begin
-      if (!found_high && slot_valid_q[source] && (SourceBits'(source) > last_q)) begin
-        found_high = 1'b1;
-        winner = SourceBits'(source);
-      end
+      below[source] = earlier;
+      earlier = earlier || candidates[source];
     end
-    for (int unsigned source = 0; source < Sources; source++) begin
-      if (!found_high && !found_low && slot_valid_q[source]) begin
-        found_low = 1'b1;
-        winner = SourceBits'(source);
-      end
-    end
-    for (int unsigned source = 0; source < Sources; source++) begin
-      pick[source] = (found_high || found_low) && (winner == SourceBits'(source));
-    end
+    pick = candidates & ~below;
   end
 
   assign push_valid = |slot_valid_q;
@@ -124,9 +117,9 @@ module crn_contain_log #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= '0;
+      above_q <= ~Sources'(1);
     end else if (push) begin
-      last_q <= winner;
+      above_q <= below;
     end
   end
 
