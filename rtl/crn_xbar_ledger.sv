@@ -58,6 +58,8 @@ module crn_xbar_ledger
   logic [Reqs-1:0][WeightBits-1:0] weight_q;
   logic [Reqs-1:0][QuantumBits-1:0] product_q;
   wide_t quantum_q[Reqs];
+  wide_t quantum_neg_q[Reqs];
+  wide_t quantum_last_q[Reqs];
   wide_t floor_q[Reqs];
   logic [Reqs-1:0] small_q;
   logic [Reqs-1:0][BurstBits-1:0] age_part_q;
@@ -80,11 +82,13 @@ module crn_xbar_ledger
     if (!rst_ni) begin
       unit_q <= UnitBits'(UnitZero);
       for (int unsigned r = 0; r < Reqs; r++) begin
-        weight_q[r]  <= WeightBits'(1);
+        weight_q[r] <= WeightBits'(1);
         product_q[r] <= QuantumBits'(UnitZero);
         quantum_q[r] <= wide_t'(UnitZero);
-        floor_q[r]   <= -wide_t'(InflightMax);
-        small_q[r]   <= 1'b1;
+        quantum_neg_q[r] <= -wide_t'(UnitZero);
+        quantum_last_q[r] <= wide_t'(MaxBurst) - wide_t'(UnitZero);
+        floor_q[r] <= -wide_t'(InflightMax);
+        small_q[r] <= 1'b1;
       end
     end else begin
       unit_q <= (sw_cfg_i.quantum == '0) ? UnitBits'(UnitZero) : sw_cfg_i.quantum;
@@ -92,6 +96,8 @@ module crn_xbar_ledger
         weight_q[r] <= (sw_cfg_i.weight[r] == '0) ? WeightBits'(1) : sw_cfg_i.weight[r];
         product_q[r] <= QuantumBits'(weight_q[r]) * QuantumBits'(unit_q);
         quantum_q[r] <= wide_t'({1'b0, product_q[r]});
+        quantum_neg_q[r] <= -wide_t'({1'b0, product_q[r]});
+        quantum_last_q[r] <= wide_t'(MaxBurst) - wide_t'({1'b0, product_q[r]});
         floor_q[r]   <= (product_q[r] > QuantumBits'(InflightMax)) ?
             -wide_t'({1'b0, product_q[r]}) : -wide_t'(InflightMax);
         small_q[r] <= (product_q[r] <= QuantumBits'(MaxBurst));
@@ -99,13 +105,15 @@ module crn_xbar_ledger
     end
   end
 
-  // credit as it stands and as a refill would leave it, compared beside the refill decision
+  // Credit as it stands and as a refill would leave it, compared beside the refill decision.
+  // The refill flags compare the credit with bounds taken from the quantum a stage earlier, so
+  // no adder sits ahead of the grant.
   for (genvar r = 0; r < Reqs; r++) begin : gen_flags
     assign topped[r] = wide_t'(credit_q[r]) + quantum_q[r];
     assign positive[r] = (credit_q[r] > credit_t'(0));
-    assign positive_refill[r] = (topped[r] > wide_t'(0));
+    assign positive_refill[r] = (wide_t'(credit_q[r]) > quantum_neg_q[r]);
     assign last_now[r] = (credit_q[r] <= credit_t'(MaxBurst));
-    assign last_refill[r] = (topped[r] <= wide_t'(MaxBurst)) || small_q[r];
+    assign last_refill[r] = (wide_t'(credit_q[r]) <= quantum_last_q[r]) || small_q[r];
   end
 
   // a round ends when no port with two requesters waiting has one with credit left
@@ -274,6 +282,10 @@ module crn_xbar_ledger
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (positive_o[r] == (check_base[r] > wide_t'(0))) &&
                      (last_burst[r] == (check_base[r] <= wide_t'(MaxBurst))));
+    quantum_bounds_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (quantum_neg_q[r] == -quantum_q[r]) &&
+                     (quantum_last_q[r] == wide_t'(MaxBurst) - quantum_q[r]));
     quantum_positive :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (quantum_q[r] > wide_t'(0)) && (floor_q[r] <= -wide_t'(InflightMax)));
