@@ -87,20 +87,20 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 16
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 167,257
-     - 40,704
-     - 49
-     - 28
-     - ``u_ledger.quantum_q[1][0]`` to ``grant_o[44]``
-     - 35
+     - 168,245
+     - 40,785
+     - 69
+     - 50
+     - ``pe_clear_i[1]`` to ``pe_pkt_grant_o[2]``
+     - 207
      - ``make synth UNIT=crn_xbar``
    * - crn_mem_br
-     - 40,139
+     - 40,699
      - 10,511
-     - 43
-     - 31
-     - ``clear_i`` to ``mem_req_o[76]``
-     - 17
+     - 13
+     - 2
+     - ``fence_i`` to ``gen_ctx[0].u_ctx.u_outstanding.gen_flops.data_q[9][72]``
+     - 21
      - ``make synth UNIT=crn_mem_br``
    * - crn_req_br
      - 60,121
@@ -127,20 +127,20 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 6
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 40,606
+     - 42,298
      - 9,729
-     - 21
      - 22
-     - ``slot_stream_q[8]`` to ``slot_ok_q[2]``
-     - 60
+     - 66
+     - ``arm_i[5]`` to ``error_seq_q[1416]``
+     - 47
      - ``make synth UNIT=crn_order``
    * - crn_contain
-     - 41,609
-     - 9,019
-     - 3
-     - 4
-     - ``u_log.last_q[5]`` to ``u_log.slot_q[953]``
-     - 172
+     - 40,180
+     - 9,051
+     - 33
+     - 20
+     - ``u_log.slot_valid_q[37]`` to ``u_log.slot_q[1709]``
+     - 29
      - ``make synth UNIT=crn_contain``
    * - crn_regs
      - 14,002
@@ -159,21 +159,25 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 17
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,157,935
-     - 276,867
-     - 114
-     - 56
-     - ``gen_acq[0].u_acq_in.u_pe.head_q[2]`` to ``gen_acq[5].u_acq_in.u_pe.gap_seq_q[87]``
-     - 1,372
+     - 1,164,800
+     - 278,516
+     - 34
+     - -23
+     - ``gen_mem[0].u_mem_br.gen_ctx[1].u_ctx.in_desc_q[134]`` to ``gen_mem[0].u_mem_br.gen_ctx[1].u_ctx.burst_beats_q[62]``
+     - 975
      - ``make synth``
 
-Every unit and the whole design meet 2222 ps, also with 100 ps held back. The latest path of the
-whole design runs between the processing readers of two streams in ``crn_acq_in``, and that of its
-held-back build from ``crn_contain`` to ``crn_order``. The path from the memory-port schedulers to
-the burst lengths that ``crn_tracker`` keeps, which missed 2222 ps before, is described under
-`Fixed paths`_. The tracker's own held-back build now has its latest path from the registered burst
-reports to the error completion state. Two builds of the whole design at 2222 ps from the same
-text gave the same cells, area, slack and latest path.
+Every unit meets 2222 ps, also with 100 ps held back. The whole design meets 2222 ps with 34 ps
+to spare, and its latest path is the 64-bit beat count of a burst in ``crn_mem_br``. With 100 ps
+held back it misses by 23 ps, on a path from a virtual output queue's read pointer in ``crn_xbar``
+to a requester's credit in the ledger. A change anywhere in the text moves these figures by tens of
+picoseconds. The build just before the ledger change of `Fixed paths`_ missed 2222 ps by 16 ps,
+between the processing readers of two streams in ``crn_acq_in``, and met it with 53 ps to spare
+with 100 ps held back, on the beat count in ``crn_mem_br``. The path from the memory-port
+schedulers to the burst lengths that ``crn_tracker`` keeps, which missed 2222 ps before, is
+described under `Fixed paths`_. The tracker's own held-back build now has its latest path from the
+registered burst reports to the error completion state. Two builds of the whole design at 2222 ps
+from the same text gave the same cells, area, slack and latest path.
 
 Layout
 ------
@@ -451,6 +455,42 @@ compiling the 1.15 million cells included. No other top-level test was run on th
 
 Fixed paths
 -----------
+
+The whole design then missed 2222 ps by less than 1 ps, and by 50 ps with 100 ps held back. The
+reported paths ran from a requester's quantum in the ledger of ``crn_xbar`` to a memory-port
+scheduler's wait count, and from the round-robin pointer of the error log in ``crn_contain`` to the
+log's queue. The estimate listed a deeper one from a context's stream number in ``crn_order`` to
+the context's floor flag, and two from the read pointer of a memory context's outstanding queue in
+``crn_mem_br``. Four changes followed, none of which moves a port's behaviour by a cycle, and the
+top-level tests that reach them report the same checks and cycles as before.
+With all four, the whole design meets 2222 ps with 34 ps to spare and misses by 23 ps with 100 ps
+held back (see `Synthesis results`_).
+
+In ``crn_order`` the stream number of each memory context selected the covered count of that
+stream's head barrier, and the 64-bit compare with the context's oldest burst followed the select.
+Each context's oldest burst is now compared with the head of every stream, and the stream number
+selects one of the eight results. The unit's held-back build went from 22 ps to 66 ps of slack,
+and its latest path there is now the compare itself.
+
+In ``crn_mem_br`` the age of a context's oldest outstanding burst and the acknowledge state read by
+``crn_order`` and ``crn_circuit`` came from the read select of the 32-entry outstanding queue. The
+oldest burst is now held in a register ahead of a 31-entry queue, and a burst issued while the
+queue is empty is written straight into that register. A context still holds 32 bursts and shows
+a burst in the cycle after its issue. The unit's builds no longer list the age, but its held-back
+build now has its latest path on the 64-bit beat count of a burst, with 2 ps left, where the build
+before the change had 70 ps on that unchanged path. Its build at 2222 ps went from 43 ps to 13 ps,
+on a path from the port ``fence_i`` into the outstanding queue.
+
+The error log of ``crn_contain`` took the next source by comparing each source's index with the
+last winner, encoded the winner and decoded it again to select the entry. It now keeps the sources
+above the last winner as a mask and picks the lowest waiting source one-hot, in the same order as
+before. The unit's slack went from 3 ps to 33 ps, and from 4 ps to 20 ps with 100 ps held back.
+
+The ledger of ``crn_xbar`` added the quantum to each requester's credit before it compared the
+result for the refill flags that gate the grant. It now registers the negated quantum and 16 beats
+less the quantum beside the quantum, in the same stage, and compares the credit with them.
+The unit's slack went from 49 ps to 69 ps, and from 28 ps to 50 ps with 100 ps held back, and
+neither build of the unit has its latest path in the ledger any longer.
 
 The whole design missed 2222 ps by 63 ps, and by 32 ps with 100 ps held back, on a path from a
 virtual output queue's read pointer in ``crn_xbar`` through a memory-port scheduler's grant and the
