@@ -536,13 +536,15 @@ function automatic int register_completions(int s, bit flush, int from);
   return n;
 endfunction
 
-// CONTROL writes with stop and flush back to back while the module places flushes of its own, so that
-// a register flush meets one still waiting to be placed and gives its slot back
+// register stops and flushes that meet one of their kind still waiting to be placed and give its slot
+// back, first against pairs of module flushes, then mixed at random with the module's flushes
 task automatic test_reg_barrier_merge();
+  localparam int SweepOffsets = 24;
   int s = $urandom_range(A - 1);
   int rx_from;
   int pulses[2] = '{0, 0};
   int merged[2];
+  int swept[2];
   int refused = 0;
   int attempts = 0;
   longint unsigned start;
@@ -559,6 +561,47 @@ task automatic test_reg_barrier_merge();
   reg_write(32'(crn_setting_addr(4 + s)), 32'h0000_0f01);
   rx_from = acq_h[s].rx_log.size();
   u_lite.pipe_start();
+
+  // Two module flushes sent back to back are placed in consecutive cycles, and a register pulse
+  // that meets the first waits for both, long enough for the next pulse of its kind to find it
+  // waiting. The write time is swept across the flushes, one offset a pair, so that a merge is
+  // reached whatever the latencies of the two paths.
+  for (int k = 0; k < 2 * SweepOffsets; k++) begin
+    int w[2];
+    bit flush = k % 2;
+    longint unsigned write_at;
+    longint unsigned limit = cycle + 2000;
+    while (!(acq_h[s].barrier_cr == 2 && acq_h[s].flush_left == 0 && u_lite.pipe_idle()) && cycle < limit)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    write_at = cycle + longint'(k / 2);
+    for (int i = 0; i < 2; i++) begin
+      w[i] = u_lite.pipe_post(1, stream_reg(RegStrControl, s), flush ? 32'h4 : 32'h2, 4'hf, -1, write_at);
+      crn_model_barrier(s, flush, BarSrcRegister, 0);
+    end
+    repeat (SweepOffsets / 2) @(posedge clk);
+    acq_h[s].flush_left = 2;
+    attempts++;
+    for (int i = 0; i < 2; i++) begin
+      u_lite.pipe_wait(w[i]);
+      if (u_lite.pipe[w[i]].resp == RespOkay) begin
+        pulses[flush]++;
+      end else begin
+        refused++;
+        tb_check(u_lite.pipe[w[i]].resp == RespSlverr, $sformatf(
+                 "reg_barrier_merge: CONTROL write response %0d", u_lite.pipe[w[i]].resp));
+        if (crn_model_barrier_void(s, flush) != 0) tb_fail(crn_model_error());
+      end
+    end
+  end
+  repeat (500) @(posedge clk);
+  for (int k = 0; k < 2; k++) swept[k] = pulses[k] - register_completions(s, k, rx_from);
+  $display("reg_barrier_merge: %0d offsets of a pair of writes against two module flushes, %0d stops and %0d flushes merged",
+           SweepOffsets, swept[0], swept[1]);
+  tb_check(swept[0] > 0 && swept[1] > 0, $sformatf(
+           "reg_barrier_merge: a register pulse held by two module flushes met one of its kind at none of %0d offsets, %0d stops and %0d flushes merged",
+           SweepOffsets, swept[0], swept[1]));
+
   acq_h[s].flush_left = 1 << 30;
   start = cycle;
   while (cycle - start < 12000) begin
