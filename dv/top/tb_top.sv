@@ -290,6 +290,7 @@ module tb_top;
   `include "crn_tb_tests_stats.svh"
   `include "crn_tb_tests_pe.svh"
   `include "crn_tb_tests_cover.svh"
+  `include "crn_tb_tests_vfail.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -310,6 +311,7 @@ module tb_top;
       run_contain(test_name, contain_test);
       if (!contain_test) run_contain_more(test_name, contain_test);
       if (!contain_test) run_host_test(test_name, contain_test);
+      if (!contain_test) run_vfail_test(test_name, contain_test);
       if (!contain_test) begin
         if (is_stats_test(test_name)) run_stats_test(test_name);
         else begin
