@@ -303,6 +303,14 @@ module crn_acq_in_pe #(
       end else if (cut_i) begin
         records_q[tail].gap <= 1'b1;
       end
+      // A copy to a fenced engine is dropped from every record held, the open one included, so
+      // that a segment still being stored at the fence is not sent or reported after the clear.
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        if ((CountBits'(SlotBits'(slot - 32'(head_q))) < count_q) && records_q[slot].copy &&
+            fence_i[records_q[slot].port] && !(push && (SlotBits'(slot) == next_slot))) begin
+          records_q[slot].copy <= 1'b0;
+        end
+      end
     end
   end
 

@@ -162,7 +162,9 @@ Containment
 Processing port p (8 or 9) is fenced by the containment unit from the cycle after the break until
 its clear ends. While it is fenced, the link sends no flit and counts no credit pulse, a packet in
 progress on it ends without a further flit, segments copied to it are abandoned without gap events,
-and gap events and control messages for the engine are dropped. While the port is cleared, the
+and gap events and control messages for the engine are dropped. A segment still being stored
+loses its copy to the port in the first fenced cycle, so it is neither sent nor reported when it
+completes after the clear. While the port is cleared, the
 link's credit counts, credit buckets and packet state return to their reset values, and the engine
 advertises its credits again after its reset. The egress reports the port quiet while no packet is
 in progress on the link and no stream holds a gap event for it.
