@@ -437,7 +437,10 @@ modreg_pipe           Module accesses outstanding together on both channels, eac
                       module between them, one started in the fence, and a module that
                       drops the response of one of two outstanding accesses (the timeout
                       logged in its window, the port contained, the other access OKAY).
-reg_barrier_merge     The module sends flushes with a token every cycle while the host        register barrier slot return
+reg_barrier_merge     A sweep first sends a pair of ``CONTROL`` writes of one kind across     register barrier slot return
+                      two module flushes sent back to back, at 24 offsets and for stops and
+                      flushes in turn, and must merge at least one stop and one flush. The
+                      module then sends flushes with a token every cycle while the host
                       writes ``CONTROL`` in pairs back to back (stop, flush, or both, then
                       mostly the same kind again). A pulse accepted with OKAY that leaves no
                       completion of its own was merged, and at least one merge must occur.
@@ -693,6 +696,10 @@ contain_silent             The broken side stays silent for the whole sequence: 
                            port's clear starts after the host's wait of 4,096 cycles expired
                            and within 1,500 cycles of it. The host is cleared once the memory
                            moves.
+contain_pe_open_segment    One stream is copied to an engine, which breaks 1 to 4 beats into a  engine contained with a
+                           segment and is cleared before that segment is stored whole. No flit  segment still being
+                           and no gap event may reach the engine after its clear, and the test  stored
+                           fails unless the segment was still open when the clear ended.
 cover_gap_stop             Three streams drop segments behind memory ports stalled for 5,000    gap record ended by a stop
                            cycles, in packets of 64 beats that keep to the segments. Each is
                            stopped at a segment boundary while its run is open: by its module
@@ -883,19 +890,14 @@ was reached.
 Known issues
 ------------
 
-No test of the suite is known to fail in the simulator, and ``dv/known_issues.list`` is empty.
-Two runs fail under Verilator only, and are not yet explained:
+No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
 
-========================================  ==========================================================
-Run                                       Failure under Verilator
-========================================  ==========================================================
-contain_silent, seed 1                    The engine model reports a gap event for stream 4 on pe1
-                                          after the copy was torn down by the engine's containment
-                                          (cycle 4351).
-reg_barrier_merge, seed 2, random start   No register stop or flush met one of its kind waiting in
-                                          1,490 attempts. The test reaches merges by chance, and
-                                          Verilator draws other random values than the simulator.
-========================================  ==========================================================
+Two runs once failed under Verilator alone. contain_silent with seed 1 reached a segment that was
+still being stored when its engine was fenced, and the reader sent a gap event for it after the
+engine's clear. That was a fault of the reader, which kept the copy of an incomplete segment through
+the fence. The test contain_pe_open_segment builds the case on purpose and failed in the simulator
+too, and the reader now drops the copy in the first fenced cycle. reg_barrier_merge with seed 2
+from a random start reached no merge by chance, and now reaches merges by a sweep of offsets.
 
 Cover points
 ------------
@@ -1226,8 +1228,8 @@ only the completion message to the module is checked at the cycle it arrives.
 A register stop or flush that merges into a waiting one of its kind is not visible at the ports.
 reg_barrier_merge counts a merge for every pulse accepted with OKAY that leaves no completion of its
 own, so it cannot tell a merge from a pulse that the stream lost, and only the two writes at its end
-show that the slots came back. Merges are rare in its traffic, and the test fails when a run reaches
-none. The quiet limit of the sequencer is tested behind a silent memory port for the host only, not
+show that the slots came back. Its sweep reaches merges at fixed offsets, and the test fails when it
+reaches no stop merge or no flush merge. The quiet limit of the sequencer is tested behind a silent memory port for the host only, not
 for an engine or a held port, and the late response of a module to an access that timed out is never
 sent, since the module model drops it for good. The tests of several outstanding module accesses run
 at the full size (four module tags) only.
