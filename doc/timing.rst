@@ -78,12 +78,12 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 52,933
+     - 53,263
      - 14,191
-     - 34
-     - 15
-     - ``u_stream.fail_count_q[0]`` to ``u_stream.trig_rec_o[101]``
-     - 19
+     - 37
+     - 43
+     - ``entry_pending_i`` to ``u_stream.ring_last_q[25]``
+     - 30
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 27,651
@@ -166,21 +166,22 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 17
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,164,800
-     - 278,516
-     - 34
-     - -23
-     - ``gen_mem[0].u_mem_br.gen_ctx[1].u_ctx.in_desc_q[134]`` to ``gen_mem[0].u_mem_br.gen_ctx[1].u_ctx.burst_beats_q[62]``
-     - 975
+     - 1,164,962
+     - 278,500
+     - 55
+     - 51
+     - ``gen_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_desc_q[134]`` to ``gen_mem[2].u_mem_br.gen_ctx[0].u_ctx.burst_beats_q[63]``
+     - 159
      - ``make synth``
 
-Every unit meets 2222 ps, also with 100 ps held back. The whole design meets 2222 ps with 34 ps
-to spare, and its latest path is the 64-bit beat count of a burst in ``crn_mem_br``. With 100 ps
-held back it misses by 23 ps, on a path from a virtual output queue's read pointer in ``crn_xbar``
-to a requester's credit in the ledger. A change anywhere in the text moves these figures by tens of
-picoseconds. The build just before the ledger change of `Fixed paths`_ missed 2222 ps by 16 ps,
-between the processing readers of two streams in ``crn_acq_in``, and met it with 53 ps to spare
-with 100 ps held back, on the beat count in ``crn_mem_br``. The path from the memory-port
+Every unit meets 2222 ps, also with 100 ps held back. The whole design meets 2222 ps with 55 ps
+to spare, and with 51 ps to spare with 100 ps held back. Its latest path in both builds is the
+64-bit beat count of a burst in ``crn_mem_br``. A change anywhere in the text moves these figures by
+tens of picoseconds. Before the fix of the processing reader's copy at a fence, which changed only
+``crn_acq_in``, the design met 2222 ps with 34 ps to spare and missed by 23 ps with 100 ps
+held back, on a path from a virtual output queue's read pointer in ``crn_xbar`` to a requester's
+credit in the ledger. The build just before the ledger change of `Fixed paths`_ missed 2222 ps by
+16 ps, between the processing readers of two streams in ``crn_acq_in``. The path from the memory-port
 schedulers to the burst lengths that ``crn_tracker`` keeps, which missed 2222 ps before, is
 described under `Fixed paths`_. The tracker's own held-back build now has its latest path from the
 registered burst reports to the error completion state. Two builds of the whole design at 2222 ps
@@ -486,10 +487,10 @@ the memory ports' address channels and the R channels' ID, response and last bit
    * - ``tb_gate``
      - every output but the payloads known in the 64 cycles after reset
    * - ``tb_top``, ``stream_one``, seed 1
-     - passes, 46,652 checks in 7,642 cycles
+     - passes, 46,751 checks in 7,602 cycles
 
-``make gate`` took 2 minutes 41 seconds of wall-clock time for both runs on a shared machine,
-compiling the 1.15 million cells included. No other top-level test was run on the netlist.
+``make gate`` took 1 minute 43 seconds of wall-clock time for both runs on a shared machine,
+compiling the 1,164,962 cells of the netlist of ``make synth`` on the committed design. No other top-level test was run on the netlist.
 
 Fixed paths
 -----------

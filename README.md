@@ -107,9 +107,8 @@ Release 1.0 is not declared: the layout and the coverage target below are not me
 | --- | --- |
 | Layout incomplete | crn_req_br does not route (M4 spacing between wires and the supply bars at the register files' pin edges), and crn_xbar, with the same macros, has not been laid out with the macro alignment. See `doc/timing.rst`. |
 | Coverage not measured in full, and not in CI | The top-level testbench now builds under Verilator with each test in a process of its own, about 8.5 minutes on four idle cores as estimated from the CPU times of one build (61 minutes on a loaded machine). No unit testbench has been built with it, so no full run of `make coverage` has finished. The 126 top-level runs alone (`make coverage` with `RUNS`) gave 97.3% of line points and 97.6% of branch points over the RTL, with crn_stats at 67.7% of its line points, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
-| Two runs fail under Verilator only | contain_silent with seed 1 (a gap event on pe1 for a copy already torn down by the engine's containment) and reg_barrier_merge with seed 2 from a random start (no merge reached). Both pass in the simulator, and neither is yet traced to its cause. |
 | A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is not proved | The credit proofs of the acquisition, processing and control links hold the fence and clear low. Containment is checked in simulation only. |
-| A register barrier merge is reached by chance | No port can hold a register stop or flush waiting long enough to merge, so reg_barrier_merge reaches merges at random and infers them from completions. It shows that the slots come back, and fails if a run reaches no merge. |
+| A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0 and only stream_one runs on the synthesized switch. |
