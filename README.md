@@ -71,9 +71,9 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 95 s with eight jobs | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, round-robin service bound, preemption reassembly, flush ordering, memory tag ownership, read order of one AXI ID | proved | 16 proofs by induction or PDR at small sizes | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met with 34 ps to spare (missed by 23 ps with 100 ps held back) | `make synth` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met with 55 ps to spare (51 ps with 100 ps held back) | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | 9 of 11 units pass (crn_regs, crn_circuit, crn_contain, crn_ctl_net, crn_stats, crn_order, crn_mem_br, crn_tracker, crn_acq_in), crn_req_br and crn_xbar do not route | `make pnr` |
-| Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,145,302-cell netlist, every control output known | `make gate` |
+| Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,164,962-cell netlist, every control output known | `make gate` |
 | Line and branch coverage | 90% each, every cover point hit | not measured in full (see known issues) | `make coverage` |
 
 ## Build and test
