@@ -2,6 +2,11 @@
 # inside the macro, where the via's M4 enclosure shorts the macro's own supply bar beside the pin.
 # The two M5 tracks inside each pin edge are therefore closed to signal wires along the macro,
 # where no supply strap takes them already.
+#
+# The M5 track just outside the pin edge is closed as well. A via there covers only part of the pin
+# and needs an M4 patch, which the router times against the bar as a shape of its own and cannot
+# clear, and all the pins of a macro would share that one track. From the next track out, an M4
+# wire runs along the pin's track over the whole pin.
 
 proc macro_keepout_add { } {
   set block [ord::get_db_block]
@@ -60,14 +65,14 @@ proc macro_keepout_add { } {
       error "macro_keepout: [$inst getName] has pins on both edges"
     }
     if { $left > 0 } {
-      set first [expr { [$box xMin] + 1 }]
+      set first [expr { [$box xMin] - $step }]
       set last [expr { [$box xMin] + 2 * $step }]
     } else {
       set first [expr { [$box xMax] - 2 * $step }]
-      set last [expr { [$box xMax] - 1 }]
+      set last [expr { [$box xMax] + $step }]
     }
 
-    # every track centre inside the macro within two pitches of the edge
+    # every track centre within two pitches inside the edge and one outside it
     set track [expr { $origin + (($first - $origin + $step - 1) / $step) * $step }]
     while { $track <= $last } {
       set taken 0
@@ -85,7 +90,7 @@ proc macro_keepout_add { } {
       set track [expr { $track + $step }]
     }
   }
-  puts "macro_keepout: $count M5 tracks closed beside macro pins"
+  puts "macro_keepout: $count M5 tracks closed at macro pin edges"
 }
 
 macro_keepout_add
