@@ -21,6 +21,12 @@ export MACRO_PLACE_HALO = 10 2
 else
 export MACRO_PLACE_HALO = 2 2
 endif
+
+# In these units hold at the macros' pins and at the ports fell by as much as 13 ps from the
+# estimate of global routing to the routed design, so their repairs pad hold by 20 ps.
+ifneq ($(filter $(UNIT),crn_acq_in crn_req_br crn_xbar),)
+export HOLD_SLACK_MARGIN = 20
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # each macro's pins onto the M4 tracks and between two M5 tracks, after the macro placer
