@@ -21,9 +21,8 @@ proc macro_keepout_add { } {
   if { $origin == "" } {
     error "macro_keepout: M5 has no single pattern of vertical tracks"
   }
-  set reach [expr { $half_width + [$layer getSpacing] }]
 
-  # supply straps on M5, which already take the tracks they cover
+  # supply straps on M5, which already take the tracks within their spacing
   set straps {}
   foreach net [$block getNets] {
     if { [$net getSigType] ni {POWER GROUND} } {
@@ -32,7 +31,9 @@ proc macro_keepout_add { } {
     foreach swire [$net getSWires] {
       foreach shape [$swire getWires] {
         if { ![$shape isVia] && [$shape getTechLayer] == $layer } {
-          lappend straps [list [$shape xMin] [$shape yMin] [$shape xMax] [$shape yMax]]
+          set spacing [$layer getSpacing [$shape getDX] [$shape getDY]]
+          lappend straps [list [$shape xMin] [$shape yMin] [$shape xMax] [$shape yMax] \
+            [expr { $half_width + $spacing }]]
         }
       }
     }
@@ -77,7 +78,7 @@ proc macro_keepout_add { } {
     while { $track <= $last } {
       set taken 0
       foreach strap $straps {
-        lassign $strap xlo ylo xhi yhi
+        lassign $strap xlo ylo xhi yhi reach
         if { $xlo - $reach < $track && $track < $xhi + $reach && $ylo < [$box yMax] && [$box yMin] < $yhi } {
           set taken 1
         }
