@@ -210,7 +210,10 @@ corners time the macros alike. The die is square, with the cells at 45% of the c
 ``crn_tracker`` have from 9,000 to 11,000 port bits, more than the pin sites at the edge of such a
 die, and are laid out at 25%. In ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar`` the macros take
 most of the area. These three units are laid out at 25%, with a halo of 10 um across the macros'
-pin side.
+pin side, and their repairs pad hold by 20 ps (``HOLD_SLACK_MARGIN``). In a run of ``crn_req_br``
+without that margin, hold fell by as much as 13 ps from the estimate of global routing to the
+routed design, and missed by 2.0 ps at the slow corner on a write address pin of a macro and by
+13.1 ps at the fast corner on the output port ``wdat_valid_o``.
 
 Each macro has its signal pins on M4 along one edge, 0.024 um wide, and its own M4 supply bars
 start 0.024 um inside the pins in ``fakeregfile_128x64`` and 0.072 um inside them in
@@ -221,11 +224,17 @@ or overlaps it. The macro placer leaves the pin edge at any offset from the M5 t
 macro routes or not by where it lands, whatever its orientation. Two layout scripts in ``syn/pnr/`` take this away:
 
 * ``macro_tracks.tcl`` runs after macro placement. It moves each macro by less than half a track
-  so that its pins lie on M4 tracks and midway between two M5 tracks. The nearest M5 track then
-  lies 0.012 um outside the pin edge, where a via overlaps the pin and stays clear of the bars.
+  so that its pins lie on M4 tracks and midway between two M5 tracks. The nearest M5 tracks then
+  lie 0.012 um outside and 0.036 um inside the pin edge, and none crosses a pin.
 * ``macro_keepout.tcl`` runs once the supply grid is built. It closes the two M5 tracks inside
-  each pin edge to signal wires over the height of the macro, where a supply strap does not take
-  them already, because the router otherwise comes down onto a pin from over the macro there.
+  each pin edge to signal wires over the height of the macro, but where a track lies within the
+  spacing of a supply strap, because the router otherwise comes down onto a pin from over the
+  macro there. It closes the M5 track 0.012 um outside the pin edge in the same way. A via on that track covers
+  only part of the pin, and the router adds an M4 patch beside it to reach the minimum area. While
+  it routes, the router holds that patch as a shape of its own against the wide spacing of
+  0.072 um to a bar, which it misses by 0.001 um, and every pin of the macro would be reached on
+  that one track. With the track closed, each pin is reached by an M4 wire along its own track
+  that covers the whole pin, from a via 0.060 um or more outside the edge.
 
 The fast library's XOR2x2 and XNOR2x2 cells carry a non-unate arc from ``A`` to ``Y`` beside
 the two unate arcs that the slow library has. The timer links these cells to the slow library and
@@ -236,7 +245,8 @@ Layout results
 
 Runs of ``make pnr UNIT=<module>`` on the committed design, two at a time with four threads each,
 on a machine shared with other jobs. ``crn_contain``, ``crn_regs`` and ``crn_stats`` were run one
-at a time with two threads (``PNR_CORES=2``), and ``crn_acq_in`` one at a time with four.
+at a time with two threads (``PNR_CORES=2``), and ``crn_acq_in`` and ``crn_req_br`` one at a time
+with four.
 Cells count the standard cells placed, buffers of the
 repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
 their share of the core. Worst negative slack is given per corner, followed by the total negative
@@ -307,16 +317,16 @@ slack where it is below zero.
      - 343
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
-     - not routed
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 129,806
+     - 128
+     - 52,120
+     - 29.0%
+     - 13.6 / 305.6
+     - 17.0 / -7.0 (TNS -16.7)
+     - 0
+     - 0
+     - equivalent
+     - 763
      - ``make pnr UNIT=crn_req_br``
    * - crn_tracker
      - 77,532
@@ -406,6 +416,12 @@ to its limit (about 11,000) and stops there. Timing each corner in a mode of its
 virtual clock following that corner's tree, would take this pessimism away, and is not done. The
 check stands as failed.
 
+Hold at the fast corner also fails on five output ports of ``crn_req_br``: ``tag_req_o`` by
+7.0 ps and ``sub_rsp_o`` bits 1, 137, 209 and 2 by 4.1 ps to 0.3 ps. These ports are timed
+against the same virtual clock, and the hold repair after global routing ended with no end missing
+hold on its estimate. Hold between registers and at the macros' pins is met at the fast corner with
+30.4 ps to spare, and every check at the slow corner is met. The check stands as failed.
+
 ``crn_xbar`` (about 170,000 cells and 160 macros of 128 by 64 bits) was not carried to the end.
 Its run at 45% with a macro halo of 2 um was stopped in detailed routing, for lack of time, with
 14,592 routing violations left in the fifth pass, most of them M4 spacing beside the macros'
@@ -429,16 +445,26 @@ none. In ``crn_req_br``, the 63 macros whose pins an M5 track crossed held 13,69
 violations, and the other 65 held 2,265. Every macro had its pins on M4 tracks, in each of the
 four orientations that the placer used.
 
-With the two scripts, ``crn_acq_in`` routes without a violation. ``crn_req_br`` still does not.
-Its run was stopped in the tenth pass of detailed routing, after 23 minutes of it. The count fell
-from 27,221 violations after the first pass to 8,850 after the eighth, and rose to 10,078 after
-the ninth. Of the 8,850, 8,326 are M4 spacing. The router's report of that pass places 7,183 of
-its 8,466 such markers between a signal wire that ends 0.023 um outside a macro's pin edge and
-the supply bar that starts 0.048 um inside it, mostly on tracks without a pin. The bars are
-0.096 um tall, and the M4 spacing table asks 0.072 um beside a shape wider than 0.024 um, where
-these wires leave 0.071 um. The table shows ``crn_req_br`` as not routed, and no timing, DRC
-count or equivalence result exists for it. ``crn_xbar`` has not been laid out with the two
-scripts.
+With the two scripts as first written, which closed only the M5 tracks inside the pin edge,
+``crn_acq_in`` routed without a violation and ``crn_req_br`` did not. That run was stopped in the
+tenth pass of detailed routing, after 23 minutes of it. The count fell from 27,221 violations
+after the first pass to 8,850 after the eighth, and rose to 10,078 after the ninth. Of the 8,850,
+8,326 are M4 spacing. The router's report of the ninth pass places 7,183 of its 8,466 such markers
+between an M4 shape that ends 0.023 um outside a macro's pin edge and the supply bar that starts
+0.048 um inside it, 0.071 um apart where the spacing table asks 0.072 um beside a shape wider than
+0.024 um. Every one of them lies on the track of a pin, 4,787 where the track runs beside a bar and
+2,396 where the edge of its wire touches the edge of a bar. Such a pin was reached by a via on the M5 track 0.012 um
+outside the edge, and the shape is the patch that gives the via's M4 enclosure its minimum area.
+The router counts that patch against the bar while it routes, but the check at the end of the
+route takes the patch, the enclosure and the pin as one shape and does not. Closing the M4 tracks
+without a pin beside each bar at the pin edge, tried first, left the M4 spacing of the passes as it
+was. A trial route from the
+global routes of that run, outside ``make pnr`` and cut short after its second pass, ended with
+4,982 violations at that check, most of them M2 and M5 line ends and V4 cut spacing, many at the
+vias on that one M5 track, which every pin of a macro shared. With that track closed as well,
+the same trial ended with 137 after its third pass, and went on to none. ``crn_req_br`` then
+routed in ``make pnr`` without a violation (see the table). ``crn_xbar`` has not been laid out
+with the two scripts.
 
 Gate-level simulation
 ---------------------
