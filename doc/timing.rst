@@ -269,16 +269,16 @@ slack where it is below zero.
      - Layout (s)
      - Make target
    * - crn_acq_in
-     - 75,875
+     - 82,346
      - 28
-     - 15,876
-     - 28.9%
-     - 79.2 / 453.9
-     - 43.3 / 6.2
+     - 16,443
+     - 30.0%
+     - 36.8 / 408.6
+     - 54.7 / 32.2
      - 0
      - 0
      - equivalent
-     - 330
+     - 224
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
      - 41,356
@@ -463,7 +463,8 @@ global routes of that run, outside ``make pnr`` and cut short after its second p
 4,982 violations at that check, most of them M2 and M5 line ends and V4 cut spacing, many at the
 vias on that one M5 track, which every pin of a macro shared. With that track closed as well,
 the same trial ended with 137 after its third pass, and went on to none. ``crn_req_br`` then
-routed in ``make pnr`` without a violation (see the table). ``crn_xbar`` has not been laid out
+routed in ``make pnr`` without a violation (see the table), and ``crn_acq_in`` still routes
+without one. ``crn_xbar`` has not been laid out
 with the two scripts.
 
 Gate-level simulation
