@@ -226,15 +226,15 @@ macro routes or not by where it lands, whatever its orientation. Two layout scri
 * ``macro_tracks.tcl`` runs after macro placement. It moves each macro by less than half a track
   so that its pins lie on M4 tracks and midway between two M5 tracks. The nearest M5 tracks then
   lie 0.012 um outside and 0.036 um inside the pin edge, and none crosses a pin.
-* ``macro_keepout.tcl`` runs once the supply grid is built. It closes the two M5 tracks inside
-  each pin edge to signal wires over the height of the macro, but where a track lies within the
-  spacing of a supply strap, because the router otherwise comes down onto a pin from over the
-  macro there. It closes the M5 track 0.012 um outside the pin edge in the same way. A via on that track covers
+* ``macro_keepout.tcl`` runs once the supply grid is built. It closes the two M5 tracks inside each
+  pin edge to signal wires over the height of the macro, but where a track lies within the spacing
+  of a supply strap, because the router otherwise comes down onto a pin from over the macro there.
+  It closes the M5 track 0.012 um outside the pin edge in the same way. A via on that track covers
   only part of the pin, and the router adds an M4 patch beside it to reach the minimum area. While
-  it routes, the router holds that patch as a shape of its own against the wide spacing of
-  0.072 um to a bar, which it misses by 0.001 um, and every pin of the macro would be reached on
-  that one track. With the track closed, each pin is reached by an M4 wire along its own track
-  that covers the whole pin, from a via 0.060 um or more outside the edge.
+  it routes, the router holds that patch as a shape of its own against the wide spacing of 0.072 um
+  to a bar, which it misses by 0.001 um, and every pin of the macro would be reached on that one
+  track. With the track closed, the nearest via lies 0.060 um outside the edge, and the router
+  reaches a pin by an M4 wire along the pin's track.
 
 The fast library's XOR2x2 and XNOR2x2 cells carry a non-unate arc from ``A`` to ``Y`` beside
 the two unate arcs that the slow library has. The timer links these cells to the slow library and
@@ -447,25 +447,23 @@ four orientations that the placer used.
 
 With the two scripts as first written, which closed only the M5 tracks inside the pin edge,
 ``crn_acq_in`` routed without a violation and ``crn_req_br`` did not. That run was stopped in the
-tenth pass of detailed routing, after 23 minutes of it. The count fell from 27,221 violations
-after the first pass to 8,850 after the eighth, and rose to 10,078 after the ninth. Of the 8,850,
-8,326 are M4 spacing. The router's report of the ninth pass places 7,183 of its 8,466 such markers
-between an M4 shape that ends 0.023 um outside a macro's pin edge and the supply bar that starts
-0.048 um inside it, 0.071 um apart where the spacing table asks 0.072 um beside a shape wider than
-0.024 um. Every one of them lies on the track of a pin, 4,787 where the track runs beside a bar and
-2,396 where the edge of its wire touches the edge of a bar. Such a pin was reached by a via on the M5 track 0.012 um
-outside the edge, and the shape is the patch that gives the via's M4 enclosure its minimum area.
-The router counts that patch against the bar while it routes, but the check at the end of the
-route takes the patch, the enclosure and the pin as one shape and does not. Closing the M4 tracks
-without a pin beside each bar at the pin edge, tried first, left the M4 spacing of the passes as it
-was. A trial route from the
-global routes of that run, outside ``make pnr`` and cut short after its second pass, ended with
-4,982 violations at that check, most of them M2 and M5 line ends and V4 cut spacing, many at the
-vias on that one M5 track, which every pin of a macro shared. With that track closed as well,
-the same trial ended with 137 after its third pass, and went on to none. ``crn_req_br`` then
-routed in ``make pnr`` without a violation (see the table), and ``crn_acq_in`` still routes
-without one. ``crn_xbar`` has not been laid out
-with the two scripts.
+tenth pass of detailed routing, after 23 minutes of it. The count fell from 27,221 violations after
+the first pass to 8,850 after the eighth, and rose to 10,078 after the ninth. Of the 8,850, 8,326
+are M4 spacing. The router's report of the ninth pass places 7,183 of its 8,466 such markers between
+an M4 shape that ends 0.023 um outside a macro's pin edge and the supply bar that starts 0.048 um
+inside it, 0.071 um apart where the spacing table asks 0.072 um beside a shape wider than 0.024 um.
+Every one of them lies on the track of a pin, 4,787 where the track runs beside a bar and 2,396
+where the edge of its wire touches the edge of a bar. Such a pin was reached by a via on the M5
+track 0.012 um outside the edge, and the shape is the patch that gives the via's M4 enclosure its
+minimum area. The router counts that patch against the bar while it routes, but the check at the end
+of the route takes the patch, the enclosure and the pin as one shape and does not. Closing the M4
+tracks without a pin beside each bar at the pin edge, tried first, left the M4 spacing of the passes
+as it was. A trial route from the global routes of that run, outside ``make pnr`` and cut short
+after its second pass, ended with 4,982 violations at that check, most of them M2 and M5 line ends
+and V4 cut spacing, many at the vias on that one M5 track, which every pin of a macro shared. With
+that track closed as well, the same trial ended with 137 after its third pass, and went on to none.
+``crn_req_br`` then routed in ``make pnr`` without a violation (see the table), and ``crn_acq_in``
+still routes without one. ``crn_xbar`` has not been laid out with the two scripts.
 
 Gate-level simulation
 ---------------------
