@@ -245,8 +245,8 @@ Layout results
 
 Runs of ``make pnr UNIT=<module>`` on the committed design, two at a time with four threads each,
 on a machine shared with other jobs. ``crn_contain``, ``crn_regs`` and ``crn_stats`` were run one
-at a time with two threads (``PNR_CORES=2``), and ``crn_acq_in`` and ``crn_req_br`` one at a time
-with four.
+at a time with two threads (``PNR_CORES=2``), and ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar``
+one at a time with four.
 Cells count the standard cells placed, buffers of the
 repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
 their share of the core. Worst negative slack is given per corner, followed by the total negative
@@ -293,16 +293,16 @@ slack where it is below zero.
      - 385
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
-     - not routed
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 288,168
+     - 160
+     - 81,390
+     - 29.4%
+     - 28.5 / 357.5
+     - -70.6 (TNS -518.5) / -131.6 (TNS -3,570.0)
+     - 0
+     - 0
+     - equivalent
+     - 1,140
      - ``make pnr UNIT=crn_xbar``
    * - crn_mem_br
      - 58,726
@@ -431,9 +431,12 @@ worst from the port ``pe_clear_i`` into a processing-link scheduler and on the p
 ``pe_pkt_grant_o``. The hold repairs had inserted about 68,000 buffers in two rounds, each
 stopping at its limit, with 128 ps of hold left at the fast corner on the output ports
 ``grant_o`` and ``pe_pkt_grant_o``, the pessimism described above. Its routed netlist was not
-checked for equivalence. The configuration now lays out ``crn_xbar``, ``crn_req_br`` and
-``crn_acq_in`` at 25% with a halo of 10 um across the macros' pin side, and ``crn_xbar`` has not
-been run with it.
+checked for equivalence. With the present configuration (25%, a halo of 10 um across the macros'
+pin side, both macro scripts and the hold margin), ``crn_xbar`` routes without a violation and its
+routed netlist is proved equivalent, but hold fails at both corners, by 70.6 ps at the slow corner
+and by 131.6 ps at the fast one (see the table). After global routing the repairs had inserted
+about 82,000 hold buffers, and 224 ends still missed hold, the worst by 157.0 ps. Which ends miss
+hold in the routed design was not looked at.
 
 Without the two macro scripts, ``crn_acq_in`` and ``crn_req_br`` did not route. At 25% with a
 halo of 10 um across the pin side, detailed routing stopped with 1,531 violations in
@@ -463,7 +466,7 @@ after its second pass, ended with 4,982 violations at that check, most of them M
 and V4 cut spacing, many at the vias on that one M5 track, which every pin of a macro shared. With
 that track closed as well, the same trial ended with 137 after its third pass, and went on to none.
 ``crn_req_br`` then routed in ``make pnr`` without a violation (see the table), and ``crn_acq_in``
-still routes without one. ``crn_xbar`` has not been laid out with the two scripts.
+still routes without one.
 
 Gate-level simulation
 ---------------------

@@ -72,7 +72,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, round-robin service bound, preemption reassembly, flush ordering, memory tag ownership, read order of one AXI ID | proved | 16 proofs by induction or PDR at small sizes | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met with 114 ps to spare (56 ps with 100 ps held back) | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | 8 of 11 units pass (crn_regs, crn_circuit, crn_contain, crn_ctl_net, crn_stats, crn_order, crn_mem_br, crn_acq_in), crn_tracker and crn_req_br miss fast-corner hold at output ports by 73.5 ps and 7.0 ps, crn_xbar is not laid out to the end | `make pnr` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | 8 of 11 units pass (crn_regs, crn_circuit, crn_contain, crn_ctl_net, crn_stats, crn_order, crn_mem_br, crn_acq_in), crn_tracker and crn_req_br miss fast-corner hold at output ports by 73.5 ps and 7.0 ps, crn_xbar misses hold by 70.6 ps (slow) and 131.6 ps (fast) | `make pnr` |
 | Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,145,302-cell netlist, every control output known | `make gate` |
 | Line and branch coverage | 90% each, every cover point hit | not measured in full (see known issues) | `make coverage` |
 
@@ -105,7 +105,7 @@ Release 1.0 is not declared: the layout and the coverage target below are not me
 
 | Issue | Reason |
 | --- | --- |
-| Layout incomplete | The layout of crn_xbar was stopped in detailed routing with 14,592 violations, before the register-file scripts that let crn_acq_in and crn_req_br route, and has not been run with them. crn_tracker misses hold at the fast corner by 73.5 ps and crn_req_br by 7.0 ps, both at output ports, which are timed against a port clock that takes the slow corner's tree arrival at both corners. See `doc/timing.rst`. |
+| Layout incomplete | crn_xbar routes without a violation and is proved equivalent, but misses hold by 70.6 ps at the slow corner and 131.6 ps at the fast one. crn_tracker misses hold at the fast corner by 73.5 ps and crn_req_br by 7.0 ps, both at output ports, which are timed against a port clock that takes the slow corner's tree arrival at both corners. See `doc/timing.rst`. |
 | Coverage not measured in full, and not in CI | The Verilator build of the top-level testbench took 58 minutes on a loaded machine, and that of the crn_req_br unit testbench did not finish. The top-level runs alone gave 97.0% of line points and 97.3% of branch points over the RTL, with crn_stats at 67.7% of its line points before its functions had a single exit, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
 | A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
