@@ -2,6 +2,11 @@
 # inside the macro, where the via's M4 enclosure shorts the macro's own supply bar beside the pin.
 # The two M5 tracks inside each pin edge are therefore closed to signal wires along the macro,
 # where no supply strap takes them already.
+#
+# The M5 track just outside the pin edge is closed as well. A via there covers only part of the pin
+# and needs an M4 patch, which the router times against the bar as a shape of its own and cannot
+# clear, and all the pins of a macro would share that one track. From the next track out, an M4
+# wire runs along the pin's track over the whole pin.
 
 proc macro_keepout_add { } {
   set block [ord::get_db_block]
@@ -16,9 +21,8 @@ proc macro_keepout_add { } {
   if { $origin == "" } {
     error "macro_keepout: M5 has no single pattern of vertical tracks"
   }
-  set reach [expr { $half_width + [$layer getSpacing] }]
 
-  # supply straps on M5, which already take the tracks they cover
+  # supply straps on M5, which already take the tracks within their spacing
   set straps {}
   foreach net [$block getNets] {
     if { [$net getSigType] ni {POWER GROUND} } {
@@ -27,7 +31,9 @@ proc macro_keepout_add { } {
     foreach swire [$net getSWires] {
       foreach shape [$swire getWires] {
         if { ![$shape isVia] && [$shape getTechLayer] == $layer } {
-          lappend straps [list [$shape xMin] [$shape yMin] [$shape xMax] [$shape yMax]]
+          set spacing [$layer getSpacing [$shape getDX] [$shape getDY]]
+          lappend straps [list [$shape xMin] [$shape yMin] [$shape xMax] [$shape yMax] \
+            [expr { $half_width + $spacing }]]
         }
       }
     }
@@ -60,19 +66,19 @@ proc macro_keepout_add { } {
       error "macro_keepout: [$inst getName] has pins on both edges"
     }
     if { $left > 0 } {
-      set first [expr { [$box xMin] + 1 }]
+      set first [expr { [$box xMin] - $step }]
       set last [expr { [$box xMin] + 2 * $step }]
     } else {
       set first [expr { [$box xMax] - 2 * $step }]
-      set last [expr { [$box xMax] - 1 }]
+      set last [expr { [$box xMax] + $step }]
     }
 
-    # every track centre inside the macro within two pitches of the edge
+    # every track centre within two pitches inside the edge and one outside it
     set track [expr { $origin + (($first - $origin + $step - 1) / $step) * $step }]
     while { $track <= $last } {
       set taken 0
       foreach strap $straps {
-        lassign $strap xlo ylo xhi yhi
+        lassign $strap xlo ylo xhi yhi reach
         if { $xlo - $reach < $track && $track < $xhi + $reach && $ylo < [$box yMax] && [$box yMin] < $yhi } {
           set taken 1
         }
@@ -85,7 +91,7 @@ proc macro_keepout_add { } {
       set track [expr { $track + $step }]
     }
   }
-  puts "macro_keepout: $count M5 tracks closed beside macro pins"
+  puts "macro_keepout: $count M5 tracks closed at macro pin edges"
 }
 
 macro_keepout_add
