@@ -863,29 +863,47 @@ excluded line, which must still match, and the reason. Reachable logic is never 
 The code points not hit are written to ``holes.txt`` and an annotated copy of the sources to
 ``annotated/`` in the build folder.
 
-No full run of ``make coverage`` has finished yet, so no figure is given against the 90% target
-for the whole suite, no exclusion has been written, and ``make coverage`` is not part of CI.
+Coverage results
+~~~~~~~~~~~~~~~~
 
-The build of the top-level testbench with a process per test (``verilate.sh build`` with four
-jobs, no compiler cache) took 61 minutes of wall clock on a machine shared with 30 to 60 other
-jobs, in which the compiler used 1,263 s of CPU time over 251 files (44 s for the largest) and
-Verilator itself about 190 s. On four idle cores that comes to about 8.5 minutes, which is an
-estimate from the CPU times and not a measured run. The earlier build with one process took 58
-minutes on a loaded machine, and its largest file held 43 MB of C++. No unit testbench was built
-for these figures.
+``make coverage`` on the committed design (``JOBS=8``) built 28 testbenches and passed all 192
+runs, the 128 top-level runs and the 64 unit runs of ``make test``. It took 2,130 s of wall
+clock, 1,020 s of it for the builds, on a machine shared with other jobs at a load of about 30.
+No exclusion is written. Every cover bin of the data is hit, the 211 bins of
+``dv/coverage/cover_points.list`` among them.
 
-A run of ``make coverage`` restricted to the 126 top-level runs (``RUNS``, without the unit tests)
-on that build took 971 s with three jobs on the same loaded machine. It passed 124 runs and gave
-97.29% of line points and 97.63% of branch points in total. Every unit but ``crn_stats`` (67.65% of
-line points) was at 90% or more, and 205 of 210 cover bins were hit. Not hit were a gap record
-ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing
-packet. Two runs that pass in the simulator failed under Verilator, as listed in the known issues
-below.
+=============  ========================  ========================
+Unit           Lines                     Branches
+=============  ========================  ========================
+crn_acq_in     100.00% (117 of 117)      100.00% (198 of 198)
+crn_circuit    100.00% (66 of 66)        100.00% (114 of 114)
+crn_contain    99.41% (169 of 170)       100.00% (90 of 90)
+crn_ctl_net    100.00% (42 of 42)        97.62% (41 of 42)
+crn_fifo       100.00% (15 of 15)        100.00% (30 of 30)
+crn_mem_br     100.00% (65 of 65)        100.00% (94 of 94)
+crn_order      100.00% (57 of 57)        100.00% (56 of 56)
+crn_ram_1r1w   100.00% (8 of 8)          100.00% (8 of 8)
+crn_regs       100.00% (151 of 151)      99.12% (113 of 114)
+crn_req_br     100.00% (133 of 133)      100.00% (120 of 120)
+crn_stats      100.00% (34 of 34)        100.00% (38 of 38)
+crn_switch     100.00% (7 of 7)          100.00% (4 of 4)
+crn_tracker    100.00% (111 of 111)      99.11% (111 of 112)
+crn_xbar       100.00% (139 of 139)      99.38% (159 of 160)
+Total          99.91% (1,114 of 1,115)   99.66% (1,176 of 1,180)
+=============  ========================  ========================
 
-That run predates the single-exit rule above, and the tests cover_gap_stop and
-cover_pe_gap_position, which were added for the missed bins. Their sample conditions were
-counted in the simulator with seed 1 and with seed 2 from a random initial state, and each bin
-was reached.
+Five points are not hit, and none is excluded. Whether each can be reached by a test was not
+examined for this run.
+
+================================  ============  ================================================
+File and line                     Point         Code
+================================  ============  ================================================
+``crn_contain_seq.sv``, 173       line          ``default: state_d = SeqIdle;``
+``crn_ctl_net.sv``, 303           branch, else  ``if (credit_q[a] != '1)``
+``crn_regs.sv``, 605              branch, else  ``if (32'(errlog_count_q) < Cfg.errlog_depth)``
+``crn_tracker_mod.sv``, 91        branch, else  ``end else if (age_q[k] != AgeMax)``
+``crn_xbar_ledger.sv``, 170       branch, if    ``end else if (next_refill[r] > quantum_q[r])``
+================================  ============  ================================================
 
 Known issues
 ------------

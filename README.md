@@ -74,17 +74,17 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met with 55 ps to spare (51 ps with 100 ps held back) | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | 9 of 11 units pass (crn_regs, crn_circuit, crn_contain, crn_ctl_net, crn_stats, crn_order, crn_mem_br, crn_tracker, crn_acq_in), crn_req_br and crn_xbar do not route | `make pnr` |
 | Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,164,962-cell netlist, every control output known | `make gate` |
-| Line and branch coverage | 90% each, every cover point hit | not measured in full (see known issues) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 99.91% of lines and 99.66% of branches, every unit at 97% or more, 211 of 211 cover bins, no exclusion | `make coverage` |
 
 ## Build and test
 
 ```
-make lint elab test mutants formal
+make lint elab test mutants formal coverage
 ```
 
 This is the command CI runs (`.ci/run`). `make coverage` runs every test of `make test` again
-under Verilator for line, branch and cover point coverage (see `doc/verification.rst`), and is not
-part of CI yet. `make pnr` lays out each unit (`UNIT=<module>` for one) and `make gate` runs the
+under Verilator for line, branch and cover point coverage (see `doc/verification.rst`). `make pnr`
+lays out each unit (`UNIT=<module>` for one) and `make gate` runs the
 synthesized switch in the simulator (see `doc/timing.rst`). `make model` runs the two protocol
 models of the stop and flush barriers, and `make synth UNIT=<module>` synthesizes one unit or the
 whole design. None of these runs in CI. The tools that run each step and their versions are
@@ -101,12 +101,11 @@ listed in `tools/README.rst`.
 
 ## Known issues
 
-Release 1.0 is not declared: the layout and the coverage target below are not met.
+Release 1.0 is not declared: the layout below is not complete.
 
 | Issue | Reason |
 | --- | --- |
 | Layout incomplete | crn_req_br does not route (M4 spacing between wires and the supply bars at the register files' pin edges), and crn_xbar, with the same macros, has not been laid out with the macro alignment. See `doc/timing.rst`. |
-| Coverage not measured in full, and not in CI | The top-level testbench now builds under Verilator with each test in a process of its own, about 8.5 minutes on four idle cores as estimated from the CPU times of one build (61 minutes on a loaded machine). No unit testbench has been built with it, so no full run of `make coverage` has finished. The 126 top-level runs alone (`make coverage` with `RUNS`) gave 97.3% of line points and 97.6% of branch points over the RTL, with crn_stats at 67.7% of its line points, and hit 205 of 210 cover bins: a gap record ending at the end of a stopped stream and a gap event after beats 1, 9, 12 and 14 of a processing packet were not hit. |
 | A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is not proved | The credit proofs of the acquisition, processing and control links hold the fence and clear low. Containment is checked in simulation only. |
