@@ -60,14 +60,14 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 
 | Figure | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,342 flushes completed, 5,336 module events delivered to pe0 | `make test` (stream_eight_flush) |
-| Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 6 writes outstanding | `make test` (stream_eight_flush) |
+| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,352 flushes completed, 5,352 module events delivered to pe0 | `make test` (stream_eight_flush) |
+| Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 5 writes outstanding | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
-| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, and 9 with accesses queued behind it | `make test` (modreg) |
+| Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles, and 9 with accesses queued behind it | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | -1.2% to +2.1% per 10,000-cycle window | `make test` (dwrr, dwrr_quantum) |
-| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.5% to +0.9% | `make test` (dwrr) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | -1.9% to +2.8% per 10,000-cycle window | `make test` (dwrr, dwrr_quantum) |
+| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.6% to +0.5% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 95 s with eight jobs | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, round-robin service bound, preemption reassembly, flush ordering, memory tag ownership, read order of one AXI ID | proved | 16 proofs by induction or PDR at small sizes | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
