@@ -721,7 +721,12 @@ Measured figures
 ----------------
 
 Every figure below was printed by the test named, run under ``make test``, and the result covers
-both of its runs (seed 1 in four states, seed 2 from a random initial state).
+both of its runs (seed 1 in four states, seed 2 from a random initial state). The runs were made
+on an earlier text of the design, before the write errors of the ordering unit were held per
+stream, the tracker registered the bridges' burst reports, the memory bridge contexts held their
+oldest burst in a register, the ledger precomputed its refill bounds and the processing reader
+dropped a fenced engine's copy from an open segment. The README's measured results give the
+figures of seed 1 on the committed design for the rows they share.
 
 =============================================  ===========================  ===============================  ============
 Figure                                         Target                       Result                           Test
