@@ -258,12 +258,14 @@ Layout results
 --------------
 
 Runs of ``make pnr UNIT=<module>`` on the committed design, with each corner in a mode of its
-own, one unit at a time with four threads, on a machine shared with other jobs that kept it loaded
-well beyond its cores. The rows of ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar`` come from
-runs with one port-clock latency for both corners (see below). Cells count the standard
-cells placed, buffers of the repairs included, without taps and fill. Area is that of the cells
-and macros, and utilisation their share of the core. Worst negative slack is given per corner,
-followed by the total negative slack where it is below zero.
+own, on a machine shared with other jobs that kept it loaded well beyond its cores. ``crn_tracker``,
+``crn_order``, ``crn_mem_br``, ``crn_contain``, ``crn_req_br`` and ``crn_xbar`` were run with four
+threads, the others with three, up to four units at a time. Every unit passes: every net routed,
+no violation from the router, no negative setup or hold slack at either corner, and the routed
+netlist proved equal to the RTL. Cells count the standard cells placed, buffers of the repairs
+included, without taps and fill. Area is that of the cells and macros, and utilisation their
+share of the core. Worst negative slack is given per corner, followed by the total negative slack
+where it is below zero.
 
 .. list-table::
    :header-rows: 1
@@ -282,16 +284,16 @@ followed by the total negative slack where it is below zero.
      - Layout (s)
      - Make target
    * - crn_acq_in
-     - 82,346
+     - 62,294
      - 28
-     - 16,443
-     - 30.0%
-     - 36.8 / 408.6
-     - 54.7 / 32.2
+     - 14,747
+     - 26.9%
+     - 181.3 / 673.2
+     - 50.7 / 17.4
      - 0
      - 0
      - equivalent
-     - 224
+     - 969
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
      - 33,683
@@ -303,55 +305,55 @@ followed by the total negative slack where it is below zero.
      - 0
      - 0
      - equivalent
-     - 475
+     - 882
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
-     - 288,168
+     - 210,871
      - 160
-     - 81,390
-     - 29.4%
-     - 28.5 / 357.5
-     - -70.6 (TNS -518.5) / -131.6 (TNS -3,570.0)
+     - 74,174
+     - 26.7%
+     - 104.3 / 494.7
+     - 10.3 / 5.8
      - 0
      - 0
      - equivalent
-     - 1,140
+     - 2,222
      - ``make pnr UNIT=crn_xbar``
    * - crn_mem_br
-     - 51,231
+     - 51,735
      - 0
-     - 6,965
-     - 52.3%
-     - 314.1 / 651.8
-     - 49.9 / 30.4
+     - 6,963
+     - 52.0%
+     - 295.9 / 701.9
+     - 49.0 / 31.4
      - 0
      - 0
      - equivalent
-     - 407
+     - 507
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
-     - 129,806
+     - 87,802
      - 128
-     - 52,120
-     - 29.0%
-     - 13.6 / 305.6
-     - 17.0 / -7.0 (TNS -16.7)
+     - 48,141
+     - 26.8%
+     - 275.1 / 555.2
+     - 38.0 / 16.6
      - 0
      - 0
      - equivalent
-     - 763
+     - 1,367
      - ``make pnr UNIT=crn_req_br``
    * - crn_tracker
-     - 53,480
+     - 53,995
      - 0
-     - 6,787
+     - 6,921
      - 28.1%
-     - 342.0 / 625.0
-     - 35.6 / 26.9
+     - 275.9 / 610.6
+     - 15.1 / 27.7
      - 0
      - 0
      - equivalent
-     - 359
+     - 815
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
      - 39,734
@@ -363,96 +365,74 @@ followed by the total negative slack where it is below zero.
      - 0
      - 0
      - equivalent
-     - 421
+     - 177
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
-     - 43,061
+     - 48,767
      - 0
-     - 6,152
-     - 49.2%
-     - 155.3 / 873.7
-     - 17.2 / 24.7
+     - 7,008
+     - 49.1%
+     - 155.5 / 883.4
+     - 16.1 / 22.6
      - 0
      - 0
      - equivalent
-     - 521
+     - 309
      - ``make pnr UNIT=crn_order``
    * - crn_contain
-     - 46,928
+     - 44,978
      - 0
-     - 6,702
-     - 27.3%
-     - 712.8 / 1187.2
-     - 11.0 / 18.6
+     - 6,499
+     - 27.1%
+     - 578.2 / 1193.4
+     - 14.3 / 22.8
      - 0
      - 0
      - equivalent
-     - 287
+     - 805
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 19,372
+     - 19,205
      - 0
-     - 2,580
-     - 54.2%
-     - 428.2 / 663.2
-     - 28.0 / 35.0
+     - 2,576
+     - 54.1%
+     - 428.5 / 663.3
+     - 46.6 / 34.6
      - 0
      - 0
      - equivalent
-     - 331
+     - 816
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
-     - 58,054
+     - 57,575
      - 0
-     - 9,131
+     - 9,119
      - 26.6%
-     - 543.7 / 752.7
-     - 20.6 / 24.1
+     - 524.0 / 757.6
+     - 18.0 / 23.2
      - 0
      - 0
      - equivalent
-     - 288
+     - 225
      - ``make pnr UNIT=crn_stats``
-
-The row of ``crn_order`` is of a later run on its own, with two threads (``PNR_CORES=2``), after
-the unit came to hold its write errors per stream and memory port.
 
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
 reports the miss, because the repairs of layout can close such a path.
 
-Hold at the fast corner failed on the output ports ``rob_data_o`` of ``crn_tracker``, which the
-registers of its read-data buffer drive, by 73.5 ps (TNS -93,426 ps) while the port clock had one
-latency for both corners, the arrival of the slow corner's tree. The fast tree reaches the
-registers about 80 ps sooner, so the check asked the data to change that much later than a
-neighbour on the same tree needs, and the hold repair stopped at its limit of buffers with the
-unit at 77,532 cells. With each corner in a mode of its own, ``crn_tracker`` meets hold at the
-fast corner by 26.9 ps, on the path from ``u_mod.timeout_q`` through an inverter and the output
-buffer to ``mod_timeout_o``, and has 53,480 cells, of which 437 are hold buffers. The seven
-units that passed before pass again with the modes, with 0 to 407 hold buffers each and 2% to 19%
-fewer cells than in their earlier runs. Some of those runs were of an earlier state of the RTL, so
-not all of that difference comes from the modes.
+Before each corner had a mode of its own, hold at the fast corner failed on output ports that
+registers drive directly: on ``rob_data_o`` of ``crn_tracker`` by 73.5 ps (TNS -93,426 ps), on
+``tag_req_o`` and ``sub_rsp_o`` of ``crn_req_br`` by up to 7.0 ps, and in ``crn_xbar`` by 70.6 ps
+at the slow corner and 131.6 ps at the fast one. The port clock then had one latency for both
+corners, the arrival of the slow corner's tree, while the fast tree reaches the registers about
+80 ps sooner, so the check asked the data to change that much later than a neighbour on the same
+tree needs. The hold repair of ``crn_tracker`` stopped at its limit of buffers with the unit at
+77,532 cells, and that of ``crn_xbar`` inserted about 82,000 buffers after global routing. With
+the modes, every unit meets hold at both corners, ``crn_xbar`` by 5.8 ps at the fast corner.
 
-Hold at the fast corner also fails on five output ports of ``crn_req_br``: ``tag_req_o`` by
-7.0 ps and ``sub_rsp_o`` bits 1, 137, 209 and 2 by 4.1 ps to 0.3 ps. These ports are timed
-against the same virtual clock, and the hold repair after global routing ended with no end missing
-hold on its estimate. Hold between registers and at the macros' pins is met at the fast corner with
-30.4 ps to spare, and every check at the slow corner is met. The check stands as failed.
-
-``crn_xbar`` (about 170,000 cells and 160 macros of 128 by 64 bits) was not carried to the end.
-Its run at 45% with a macro halo of 2 um was stopped in detailed routing, for lack of time, with
-14,592 routing violations left in the fifth pass, most of them M4 spacing beside the macros'
-pins, which lie on M4 along one side. Placement, clock tree and global routing had taken
-41 minutes. After global routing it missed setup at the slow corner by 177 ps (1,777 ps in all),
-worst from the port ``pe_clear_i`` into a processing-link scheduler and on the paths to the port
-``pe_pkt_grant_o``. The hold repairs had inserted about 68,000 buffers in two rounds, each
-stopping at its limit, with 128 ps of hold left at the fast corner on the output ports
-``grant_o`` and ``pe_pkt_grant_o``, the pessimism described above. Its routed netlist was not
-checked for equivalence. With the present configuration (25%, a halo of 10 um across the macros'
-pin side, both macro scripts and the hold margin), ``crn_xbar`` routes without a violation and its
-routed netlist is proved equivalent, but hold fails at both corners, by 70.6 ps at the slow corner
-and by 131.6 ps at the fast one (see the table). After global routing the repairs had inserted
-about 82,000 hold buffers, and 224 ends still missed hold, the worst by 157.0 ps. Which ends miss
-hold in the routed design was not looked at.
+``crn_xbar`` (about 170,000 cells before layout and 160 macros of 128 by 64 bits) is the largest
+unit. Its first run, at 45% with a macro halo of 2 um and without the macro scripts below, was
+stopped in detailed routing with 14,592 violations, most of them M4 spacing beside the macros'
+pins. With the present configuration it routes without a violation in 2,222 s of layout.
 
 Without the two macro scripts, ``crn_acq_in`` and ``crn_req_br`` did not route. At 25% with a
 halo of 10 um across the pin side, detailed routing stopped with 1,531 violations in
