@@ -72,7 +72,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, round-robin service bound, preemption reassembly, flush ordering, memory tag ownership, read order of one AXI ID | proved | 16 proofs by induction or PDR at small sizes | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met with 55 ps to spare (51 ps with 100 ps held back) | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | 9 of 11 units pass (crn_regs, crn_circuit, crn_contain, crn_ctl_net, crn_stats, crn_order, crn_mem_br, crn_tracker, crn_acq_in), crn_req_br and crn_xbar do not route | `make pnr` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst hold 5.8 ps (crn_xbar, fast corner), worst setup 104.3 ps (crn_xbar, slow corner) | `make pnr` |
 | Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,164,962-cell netlist, every control output known | `make gate` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 99.91% of lines and 99.66% of branches, every unit at 97% or more, 211 of 211 cover bins, no exclusion | `make coverage` |
 
@@ -99,14 +99,23 @@ listed in `tools/README.rst`.
 - `doc/timing.rst`: synthesis and layout results per unit.
 - `doc/formal.rst`: the formal proofs.
 
-## Known issues
+## Release 1.0
 
-Release 1.0 is not declared: the layout below is not complete.
+This is release 1.0 of the block, with every feature listed above. Its known issues below hold
+no known data corruption or hang. For the release, on the committed text: `make lint`, `make elab`,
+`make test` (192 runs), `make mutants` (30 rows), `make formal` (17 proofs), `make coverage`,
+`make synth` of the whole design and of `crn_acq_in`, `make pnr UNIT=<module>` for each of the 11
+units and `make gate`. Not run for it: a layout of the whole design in one piece, any top-level
+test on the netlist other than stream_one, `make model` (the protocol models), and a new synthesis
+of the units other than `crn_acq_in`, whose rows in `doc/timing.rst` are of earlier runs. The
+figures of the test plan's table in `doc/verification.rst` come from an earlier text and say so;
+the table above was taken from `make test` on the committed text.
+
+## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Layout incomplete | crn_req_br does not route (M4 spacing between wires and the supply bars at the register files' pin edges), and crn_xbar, with the same macros, has not been laid out with the macro alignment. See `doc/timing.rst`. |
-| A containment can wait for a stalled memory without bound when `MEM_TIMEOUT` is 0 | With the memory tag timers off, a memory port that takes no request holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification). The quiet limit keeps the other ports' containment going. |
+| A stalled memory holds a containment while `MEM_TIMEOUT` is 0 | With the memory tag timers off, as the specification allows, a memory port that takes no request is never found to have failed. It then holds the quiet of the host or an engine with bursts queued for it, and of an acquisition port whose descriptors wait behind other bursts there (see "Quiet waits" in the specification), until it moves. The quiet limit of 4,096 cycles keeps the other ports' containment going, and the other ports keep running. With the timers on, every quiet wait is bounded. |
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is not proved | The credit proofs of the acquisition, processing and control links hold the fence and clear low. Containment is checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
