@@ -62,7 +62,10 @@ loads by fan-out alone, before buffers are added. Its slack is not used here.
 Synthesis results
 -----------------
 
-Runs on the committed design, at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``).
+Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). The rows of
+``crn_acq_in`` and ``crn_switch`` are of the committed design. Each other row is of a run made
+after the last change of that unit's own RTL described in this document, and was not repeated
+for the release.
 The run time is that of the build at 2222 ps, on a machine shared with other jobs.
 
 .. list-table::
