@@ -875,7 +875,9 @@ Coverage results
 runs, the 128 top-level runs and the 64 unit runs of ``make test``. It took 2,130 s of wall
 clock, 1,020 s of it for the builds, on a machine shared with other jobs at a load of about 30.
 No exclusion is written. Every cover bin of the data is hit, the 211 bins of
-``dv/coverage/cover_points.list`` among them.
+``dv/coverage/cover_points.list`` among them. In a later run of ``.ci/run`` on a clean clone, with
+layout runs sharing the machine for its first 20 minutes, ``make coverage`` took 1,160 s (740 s of
+builds) with the same figures, and the whole run took 2,242 s.
 
 =============  ========================  ========================
 Unit           Lines                     Branches
