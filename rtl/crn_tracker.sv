@@ -376,6 +376,17 @@ module crn_tracker
     end
   end
 
+  // report decode per memory port
+  logic [Ports-1:0][Tags-1:0] report_hit;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        report_hit[m][t] = issue_valid_i[m] && (issue_tag_i[m] == TagBits'(t));
+      end
+    end
+  end
+
   // The bridges' burst reports are registered as they arrive, because they come at the end of
   // the scheduler's grant, and are taken into the tag table one cycle later. Every reader looks
   // through the reports of the last cycle, so the table behaves as if written on arrival. A
@@ -387,11 +398,7 @@ module crn_tracker
       report_drop_q <= '0;
       report_len_q  <= '0;
     end else begin
-      for (int unsigned m = 0; m < Ports; m++) begin
-        for (int unsigned t = 0; t < Tags; t++) begin
-          report_hit_q[m][t] <= issue_valid_i[m] && (issue_tag_i[m] == TagBits'(t));
-        end
-      end
+      report_hit_q  <= report_hit;
       report_drop_q <= issue_drop_i;
       report_len_q  <= issue_len_i;
     end
@@ -742,11 +749,7 @@ module crn_tracker
   always_comb begin
     report_in = '0;
     for (int unsigned m = 0; m < Ports; m++) begin
-      for (int unsigned t = 0; t < Tags; t++) begin
-        if (issue_valid_i[m] && (issue_tag_i[m] == TagBits'(t))) begin
-          report_in[t] = 1'b1;
-        end
-      end
+      report_in |= report_hit[m];
     end
   end
 
