@@ -274,6 +274,15 @@ module crn_acq_in_pe #(
   assign merge = drop_i && (count_q >= CountBits'(2)) && records_q[tail].gap &&
       (records_q[tail].copy == copy_q) && (records_q[tail].port == port_q);
 
+  // slots that hold a record
+  logic [Depth-1:0] slot_held;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      slot_held[slot] = CountBits'(SlotBits'(slot - 32'(head_q))) < count_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
@@ -306,8 +315,8 @@ module crn_acq_in_pe #(
       // A copy to a fenced engine is dropped from every record held, the open one included, so
       // that a segment still being stored at the fence is not sent or reported after the clear.
       for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if ((CountBits'(SlotBits'(slot - 32'(head_q))) < count_q) && records_q[slot].copy &&
-            fence_i[records_q[slot].port] && !(push && (SlotBits'(slot) == next_slot))) begin
+        if (slot_held[slot] && records_q[slot].copy && fence_i[records_q[slot].port] &&
+            !(push && (SlotBits'(slot) == next_slot))) begin
           records_q[slot].copy <= 1'b0;
         end
       end
@@ -318,7 +327,7 @@ module crn_acq_in_pe #(
   always_comb begin
     busy_o = '0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if ((CountBits'(SlotBits'(slot - 32'(head_q))) < count_q) && records_q[slot].copy) begin
+      if (slot_held[slot] && records_q[slot].copy) begin
         busy_o[records_q[slot].port] = 1'b1;
       end
     end
