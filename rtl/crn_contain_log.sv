@@ -90,7 +90,7 @@ module crn_contain_log #(
   logic [Sources-1:0] above_q;
   logic [Sources-1:0] above_waiting;
   logic [Sources-1:0] candidates;
-  logic [Sources-1:0] below;
+  logic [Sources-1:0] above_pick;
   logic [Sources-1:0] pick;
   logic push_valid;
   logic push_ready;
@@ -105,10 +105,10 @@ module crn_contain_log #(
   always_comb begin
     earlier = 1'b0;
     for (int unsigned source = 0; source < Sources; source++) begin
-      below[source] = earlier;
+      above_pick[source] = earlier;
       earlier = earlier || candidates[source];
     end
-    pick = candidates & ~below;
+    pick = candidates & ~above_pick;
   end
 
   assign push_valid = |slot_valid_q;
@@ -119,7 +119,7 @@ module crn_contain_log #(
     if (!rst_ni) begin
       above_q <= ~Sources'(1);
     end else if (push) begin
-      above_q <= below;
+      above_q <= above_pick;
     end
   end
 
