@@ -17,7 +17,6 @@ rm -rf "$out"
 mkdir -p "$out"
 
 declare -A run_name
-declare -A known_reason
 ids=()
 notes=()
 
@@ -26,33 +25,24 @@ fail_setup() {
   exit 2
 }
 
+# shellcheck source=dv/test_lists.sh
+. dv/test_lists.sh
+
 # one run folder with its own script
 add_run() {
   local name=$1 files=$2 top=$3 dut=$4 seed=$5
   shift 5
-  local id="$name.s$seed"
+  parse_run "$name" "$seed" "$@"
+  local id=$run_id
   local -a sim_args=(-f "$files" --top "$top" --seed "$seed")
   local word
-  for word in "$@"; do
-    case "$word" in
-      random-init)
-        sim_args+=(--random-init "$dut")
-        id+=".random-init"
-        ;;
-      +define+*)
-        sim_args+=("$word")
-        id+=".${word#+define+}"
-        ;;
-      +test=*) sim_args+=("$word") ;;
-      +*)
-        sim_args+=("$word")
-        id+=".${word#+}"
-        ;;
-      *) fail_setup "$name: unknown word '$word'" ;;
-    esac
+  for word in "${run_words[@]}"; do
+    if [ "$word" = random-init ]; then
+      sim_args+=(--random-init "$dut")
+    else
+      sim_args+=("$word")
+    fi
   done
-  id=${id//[^A-Za-z0-9_.=-]/_}
-  [ -z "${run_name[$id]:-}" ] || fail_setup "run $id is listed twice"
   run_name[$id]=$name
   ids+=("$id")
 
@@ -68,48 +58,13 @@ add_run() {
   } > "$dir/run.sh"
 }
 
-is_number() {
-  [[ $1 =~ ^[0-9]+$ ]]
-}
-
-# unit tests, seeds lines: SEED [random-init] [+ARG ..]
-for dir in dv/unit/*/; do
-  [ -d "$dir" ] || continue
-  name=$(basename "$dir")
-  [ -f "$dir/files.f" ] || fail_setup "$dir has no files.f"
-  [ -f "$dir/tb_$name.sv" ] || fail_setup "$dir has no tb_$name.sv"
-  if [ -f "$dir/seeds" ]; then
-    lines=$(grep -v -E '^[[:space:]]*(#|$)' "$dir/seeds" || true)
-    [ -n "$lines" ] || fail_setup "$dir/seeds lists no seed"
-  else
-    lines=1
-  fi
-  while read -r seed words; do
-    is_number "$seed" || fail_setup "$dir/seeds: '$seed' is not a seed"
-    # shellcheck disable=SC2086
-    add_run "$name" "$dir/files.f" "tb_$name" "$name" "$seed" $words
-  done <<< "$lines"
-done
-
-# top-level tests, lines: NAME SEED [random-init] [+ARG ..]
+list_unit_runs
 if [ -f "$top_list" ]; then
-  [ -f dv/top/files.f ] || fail_setup "dv/top/files.f is missing"
-  while read -r name seed words; do
-    is_number "${seed:-}" || fail_setup "$top_list: no seed for '$name'"
-    # shellcheck disable=SC2086
-    add_run "$name" dv/top/files.f tb_top crn_switch "$seed" "+test=$name" $words
-  done < <(grep -v -E '^[[:space:]]*(#|$)' "$top_list" || true)
+  list_top_runs "$top_list"
 else
   notes+=("no top-level tests: $top_list does not exist")
 fi
-
-# known issues, lines: NAME REASON, where NAME is a test, a unit or a run
-if [ -f "$known_list" ]; then
-  while read -r name reason; do
-    [ -n "$reason" ] || fail_setup "$known_list: '$name' has no reason"
-    known_reason[$name]=$reason
-  done < <(grep -v -E '^[[:space:]]*(#|$)' "$known_list" || true)
-fi
+read_known_issues "$known_list"
 
 [ "${#ids[@]}" -gt 0 ] || fail_setup "no tests found"
 

@@ -23,6 +23,9 @@ fail_setup() {
   exit 2
 }
 
+# shellcheck source=dv/test_lists.sh
+. dv/test_lists.sh
+
 command -v verilator_coverage > /dev/null || fail_setup "verilator_coverage is not on PATH"
 command -v python3 > /dev/null || fail_setup "python3 is not on PATH"
 [ -x "$verilate" ] || fail_setup "$verilate is missing"
@@ -65,30 +68,19 @@ add_build() {
 
 # one run folder with its own script, named as make test names it
 add_run() {
-  local name=$1 files=$2 top=$3 seed=$4
-  shift 4
-  local id="$name.s$seed" word
+  # the module under test ($4) is not passed on
+  local name=$1 files=$2 top=$3 seed=$5
+  shift 5
+  parse_run "$name" "$seed" "$@"
+  local id=$run_id word
   local -a defines=() run_args=()
-  for word in "$@"; do
+  for word in "${run_words[@]}"; do
     case "$word" in
-      random-init)
-        run_args+=(--random-init)
-        id+=".random-init"
-        ;;
-      +define+*)
-        defines+=("$word")
-        id+=".${word#+define+}"
-        ;;
-      +test=*) run_args+=("$word") ;;
-      +*)
-        run_args+=("$word")
-        id+=".${word#+}"
-        ;;
-      *) fail_setup "$name: unknown word '$word'" ;;
+      random-init) run_args+=(--random-init) ;;
+      +define+*) defines+=("$word") ;;
+      *) run_args+=("$word") ;;
     esac
   done
-  id=${id//[^A-Za-z0-9_.=-]/_}
-  [ -z "${run_name[$id]:-}" ] || fail_setup "run $id is listed twice"
   if [ -n "$only" ] && ! [[ $id =~ $only ]]; then
     skipped=$((skipped + 1))
     return
@@ -110,43 +102,10 @@ add_run() {
   } > "$dir/run.sh"
 }
 
-is_number() {
-  [[ $1 =~ ^[0-9]+$ ]]
-}
-
-# unit tests, seeds lines: SEED [random-init] [+ARG ..]
-for dir in dv/unit/*/; do
-  [ -d "$dir" ] || continue
-  name=$(basename "$dir")
-  [ -f "$dir/files.f" ] || fail_setup "$dir has no files.f"
-  if [ -f "$dir/seeds" ]; then
-    lines=$(grep -v -E '^[[:space:]]*(#|$)' "$dir/seeds" || true)
-    [ -n "$lines" ] || fail_setup "$dir/seeds lists no seed"
-  else
-    lines=1
-  fi
-  while read -r seed words; do
-    is_number "$seed" || fail_setup "$dir/seeds: '$seed' is not a seed"
-    # shellcheck disable=SC2086
-    add_run "$name" "$dir/files.f" "tb_$name" "$seed" $words
-  done <<< "$lines"
-done
-
-# top-level tests, lines: NAME SEED [random-init] [+ARG ..]
+list_unit_runs
 [ -f "$top_list" ] || fail_setup "$top_list is missing"
-while read -r name seed words; do
-  is_number "${seed:-}" || fail_setup "$top_list: no seed for '$name'"
-  # shellcheck disable=SC2086
-  add_run "$name" dv/top/files.f tb_top "$seed" "+test=$name" $words
-done < <(grep -v -E '^[[:space:]]*(#|$)' "$top_list" || true)
-
-declare -A known_reason
-if [ -f "$known_list" ]; then
-  while read -r name reason; do
-    [ -n "$reason" ] || fail_setup "$known_list: '$name' has no reason"
-    known_reason[$name]=$reason
-  done < <(grep -v -E '^[[:space:]]*(#|$)' "$known_list" || true)
-fi
+list_top_runs "$top_list"
+read_known_issues "$known_list"
 
 # the top level first, since its build takes longest
 mkdir -p "$out/build"
