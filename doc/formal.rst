@@ -127,7 +127,7 @@ of ``make formal``.
      - ``assign abort_flit = pkt_active_q && pkt_abort_q && (pkt_sent_q != '0) && bulk_open;``
      - ``assign abort_flit = pkt_active_q && pkt_abort_q && (pkt_sent_q != '0) && run && !send_ctl;``
      - xbar_pe_credit
-     - fails at step 6, ``flit_has_entry`` and ``credits_conserved``
+     - fails at step 6, ``arrival_has_entry`` and ``credits_conserved``
    * - ``crn_ctl_net``
      - ``end else if (!acq_ctl_credit_i[a] && link_send[a]) begin``
      - ``end else if (link_send[a]) begin``
@@ -163,7 +163,8 @@ Credit conservation on the processing link
 ------------------------------------------
 
 The harness of ``crn_xbar_pe`` at full size (eight streams, two circuit contexts) models the
-engine. For each lane, bulk and control, the engine has a number of receive entries chosen by the
+engine with the receiver model in ``formal/common``, which the harness of the control links
+shares. For each lane, bulk and control, the engine has a number of receive entries chosen by the
 solver, from 0 to the 16 that the specification allows, held in a register without reset. The
 engine owes the credit of every entry from reset, returns a credit pulse in any cycle in which it
 owes one, and frees a held entry in any cycle. Every flit on the link takes an entry of its lane,
@@ -173,7 +174,7 @@ beats and aborts, gap events and network messages) are free in every cycle.
 At every cycle the switch's credits of the lane, plus a flit of the lane on the link, plus the
 entries that the engine holds, plus the credits that it owes, must equal its entries
 (``credits_conserved``). A flit may arrive only while the engine has an entry whose credit it
-has returned and that no earlier flit has taken (``flit_has_entry``). A flit sent without a
+has returned and that no earlier flit has taken (``arrival_has_entry``). A flit sent without a
 credit, or a pulse counted twice or not at all, breaks one of the two. The switch's credits are
 read from inside the unit and everything else at its ports. Each count staying within the
 engine's entries (``counts_bounded``) makes the sum inductive.
@@ -199,7 +200,7 @@ the bucket settings.
 On every link, at every cycle, the switch's credits, plus a message word on the link, plus the
 entries that the module holds, plus the credits that it owes, must equal its entries
 (``credits_conserved``), and a message word may arrive only while the module has an entry whose
-credit it has returned and that no earlier word has taken (``word_has_entry``). The switch's
+credit it has returned and that no earlier word has taken (``arrival_has_entry``). The switch's
 credits are read from inside the unit. Each count staying within the module's entries
 (``counts_bounded``) makes the sum inductive. The eight links share the trigger pipeline and the
 virtual queues' sources, so they are proved together rather than as one link.

@@ -18,6 +18,7 @@ plant() {
   mkdir -p "$copy/formal"
   cp -r rtl "$copy/rtl"
   cp -r "formal/$proof" "$copy/formal/$proof"
+  cp -r formal/common "$copy/formal/common"
 
   found=$(grep -cF -- "$old" "$copy/$file")
   if [ "$found" != 1 ]; then

@@ -94,95 +94,30 @@ module crn_ctl_net_credit_prop #(
       .pe_quiet_o        ()
   );
 
-  // The receive entries of each module are the free initial value of a register that never
-  // changes. A module advertises each entry once after reset and again each time it frees it,
-  // and frees entries at will. Trigger words take no entry.
-  logic [CountBits-1:0] advertised[Links];
+  // Each module is a receiver with one credited lane. A message word takes an entry, a trigger
+  // word does not.
   logic [Links-1:0] arrive;
-  logic [CountBits-1:0] entries_q[Links];
-  logic [CountBits-1:0] owed_q[Links];
-  logic [CountBits-1:0] total[Links];
+  logic [Links-1:0][CountBits-1:0] switch_held;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      advertised[link] <= advertised[link];
-    end
-  end
-
-  // the reset advertisement is the initial owed count
-  always_ff @(posedge clk_i) begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      if (!rst_ni) begin
-        entries_q[link] <= '0;
-        owed_q[link] <= advertised[link];
-      end else begin
-        entries_q[link] <= entries_q[link] + CountBits'(arrive[link]) -
-            CountBits'(module_free_i[link]);
-        owed_q[link] <= owed_q[link] - CountBits'(module_pulse_i[link]) +
-            CountBits'(module_free_i[link]);
-      end
-    end
-  end
-
-  // switch credits, the word on the link, module entries and credits not yet returned
   always_comb begin
     for (int unsigned link = 0; link < Links; link++) begin
       arrive[link] = acq_ctl_valid[link] && !acq_ctl[link].trig;
-      total[link] = CountBits'(dut.credit_q[link]) + CountBits'(arrive[link]) + entries_q[link] +
-          owed_q[link];
+      switch_held[link] = CountBits'(dut.credit_q[link]);
     end
   end
 
-  // every count within the advertisement makes the sum inductive
-  logic [Links-1:0] bounded;
-
-  always_comb begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      bounded[link] = (CountBits'(dut.credit_q[link]) <= advertised[link]) &&
-          (entries_q[link] <= advertised[link]) && (owed_q[link] <= advertised[link]);
-    end
-  end
-
-`ifdef FORMAL
-  always_comb begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      assume (advertised[link] <= CountBits'(MaxCredits));
-      if (rst_ni) begin
-        assume (!module_pulse_i[link] || (owed_q[link] != '0));
-        assume (!module_free_i[link] || (entries_q[link] != '0));
-      end
-    end
-  end
-
-  // every message word finds an entry whose credit the module returned, and no credit is lost
-  // or counted twice
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      for (int unsigned link = 0; link < Links; link++) begin
-        assert (!arrive[link] || (entries_q[link] + owed_q[link] < advertised[link]));
-        assert (total[link] == advertised[link]);
-      end
-    end
-  end
-
-  // the invariant, which a bounded run leaves out to check the property alone
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && Strengthen) begin
-      for (int unsigned link = 0; link < Links; link++) begin
-        assert (bounded[link]);
-      end
-    end
-  end
-`else
-  for (genvar link = 0; link < Links; link++) begin : gen_sva
-    word_has_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        arrive[link] |-> entries_q[link] + owed_q[link] < advertised[link]);
-    credits_conserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) total[link] == advertised[link]);
-    counts_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bounded[link]);
-  end
-`endif
+  crn_credit_receiver #(
+      .Lanes     (Links),
+      .CountBits (CountBits),
+      .MaxCredits(MaxCredits),
+      .Strengthen(Strengthen)
+  ) u_module (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .arrive_i(arrive),
+      .pulse_i (module_pulse_i),
+      .free_i  (module_free_i),
+      .held_i  (switch_held)
+  );
 
 endmodule

@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top crn_ctl_net_credit_prop crn_pkg.sv crn_fifo.sv crn_ctl_net_arb.sv crn_ctl_net_bucket.sv crn_ctl_net.sv crn_ctl_net_credit_prop.sv
+read_slang -D SYNTHESIS -D FORMAL --top crn_ctl_net_credit_prop crn_pkg.sv crn_fifo.sv crn_ctl_net_arb.sv crn_ctl_net_bucket.sv crn_ctl_net.sv crn_credit_receiver.sv crn_ctl_net_credit_prop.sv
 prep -top crn_ctl_net_credit_prop
 
 [files]
@@ -15,4 +15,5 @@ prep -top crn_ctl_net_credit_prop
 ../../rtl/crn_ctl_net_arb.sv
 ../../rtl/crn_ctl_net_bucket.sv
 ../../rtl/crn_ctl_net.sv
+../common/crn_credit_receiver.sv
 crn_ctl_net_credit_prop.sv

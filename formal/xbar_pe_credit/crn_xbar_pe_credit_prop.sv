@@ -89,99 +89,28 @@ module crn_xbar_pe_credit_prop #(
       .quiet_o      ()
   );
 
-  // The engine's receive entries per lane are the free initial values of two registers that
-  // never change. The engine advertises each entry once after reset and again each time it
-  // frees it, and frees entries at will.
-  logic [CountBits-1:0] advertised[Lanes];
+  // The engine is a receiver with a bulk and a control lane, and every flit on the link takes an
+  // entry of its lane.
   logic [Lanes-1:0] arrive;
-  logic [CountBits-1:0] switch_held[Lanes];
-  logic [CountBits-1:0] entries_q[Lanes];
-  logic [CountBits-1:0] owed_q[Lanes];
-  logic [CountBits-1:0] total[Lanes];
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      advertised[lane] <= advertised[lane];
-    end
-  end
+  logic [Lanes-1:0][CountBits-1:0] switch_held;
 
   assign arrive[LaneBulk] = link_valid && !link_side.ctl;
   assign arrive[LaneCtl] = link_valid && link_side.ctl;
   assign switch_held[LaneBulk] = CountBits'(dut.bulk_credit_q);
   assign switch_held[LaneCtl] = CountBits'(dut.ctl_credit_q);
 
-  // the reset advertisement is the initial owed count
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (!rst_ni) begin
-        entries_q[lane] <= '0;
-        owed_q[lane] <= advertised[lane];
-      end else begin
-        entries_q[lane] <= entries_q[lane] + CountBits'(arrive[lane]) -
-            CountBits'(engine_free_i[lane]);
-        owed_q[lane] <= owed_q[lane] - CountBits'(engine_pulse_i[lane]) +
-            CountBits'(engine_free_i[lane]);
-      end
-    end
-  end
-
-  // switch credits, the flit on the link, engine entries and credits not yet returned
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      total[lane] = switch_held[lane] + CountBits'(arrive[lane]) + entries_q[lane] + owed_q[lane];
-    end
-  end
-
-  // every count within the advertisement makes the sum inductive
-  logic [Lanes-1:0] bounded;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      bounded[lane] = (switch_held[lane] <= advertised[lane]) &&
-          (entries_q[lane] <= advertised[lane]) && (owed_q[lane] <= advertised[lane]);
-    end
-  end
-
-`ifdef FORMAL
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      assume (advertised[lane] <= CountBits'(MaxCredits));
-      if (rst_ni) begin
-        assume (!engine_pulse_i[lane] || (owed_q[lane] != '0));
-        assume (!engine_free_i[lane] || (entries_q[lane] != '0));
-      end
-    end
-  end
-
-  // every flit finds an entry whose credit the engine returned, and no credit is lost or
-  // counted twice
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        assert (!arrive[lane] || (entries_q[lane] + owed_q[lane] < advertised[lane]));
-        assert (total[lane] == advertised[lane]);
-      end
-    end
-  end
-
-  // the invariant, which a bounded run leaves out to check the property alone
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && Strengthen) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        assert (bounded[lane]);
-      end
-    end
-  end
-`else
-  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_sva
-    flit_has_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        arrive[lane] |-> entries_q[lane] + owed_q[lane] < advertised[lane]);
-    credits_conserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) total[lane] == advertised[lane]);
-    counts_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bounded[lane]);
-  end
-`endif
+  crn_credit_receiver #(
+      .Lanes     (Lanes),
+      .CountBits (CountBits),
+      .MaxCredits(MaxCredits),
+      .Strengthen(Strengthen)
+  ) u_engine (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .arrive_i(arrive),
+      .pulse_i (engine_pulse_i),
+      .free_i  (engine_free_i),
+      .held_i  (switch_held)
+  );
 
 endmodule
