@@ -1195,6 +1195,12 @@ drop started in the second fence cycle                crn_acq_in      descriptor
 memory failure while stopping not recorded            crn_acq_in      last address of the final record
 teardown output shows the highest fenced port         crn_circuit     acknowledge state differs, pair oldest
 later failure replaces the last position              crn_acq_in      last address of the final record
+packet ended neither by the fence nor by the clear    crn_xbar_pe     assertion ``packet_ends_at_fence``, packet
+                                                                      not continued, link not quiet while fenced
+port fence raised one cycle after its break           crn_contain     fence differs from the model, assertions
+                                                                      ``fence_on_break``, ``fence_rises_on_break``
+port fence dropped when its clear starts              crn_contain     fence differs from the model, assertions
+                                                                      ``fence_falls_with_clear``, ``clear_only_when_fenced``
 ====================================================  ==============  ========================================
 
 The unit test of the register block with several module accesses outstanding was checked the same
@@ -1212,6 +1218,10 @@ withdrawn request sent when it reaches the head       request sent ahead of an o
 request queue room not checked                        assertion, request queue head overwritten
 close kept after the tag's timeout                    close of a tag that is not open
 timeout reported with another tag's register index    timeout not reported with its index
+timeout of an unsent access reported                  assertion ``sent_timeout_reported``, timeout of an
+                                                      access that was never sent reported
+timeout reported with the closing tag's index         assertion ``report_names_access``, timeout not
+                                                      reported with its index
 ====================================================  ========================================
 
 The same unit test was run with seed 1 against the register block as it was before the changes
