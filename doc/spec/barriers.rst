@@ -181,13 +181,86 @@ Gap runs ended by barriers (B1 and B2) are not bounded by the segment buffer. Wi
 in flight the message model needs four descriptor entries for five beats. The acquisition port
 holds the link back when its descriptor queue is full (see the stream path section).
 
+Multicast of a stream to up to four rings, one per memory port, is not built yet. Its barrier
+rules were checked with a third model (multicast.m) before the ordering unit is changed, and the
+rules below were fixed by it. Each ring has its own reader of the descriptor queue and its own
+circuit context on its port, and writes with the stream's AXI ID. None of these counterexamples
+is a test yet. Each is given as the stimulus and the wrong outcome that the model showed without
+the rule, with mem0 and mem1 for memory ports 0 and 1 and beats numbered from the arm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 44
+
+   * - Rule
+     - Rule and failing case without it
+     - Counterexample
+   * - B7
+     - A ring reader keeps its own issued position, which passes over descriptors outside its
+       ring set. The floor is the lowest issued position of every reader that still owes a
+       descriptor, a removed ring's reader included, and the acknowledged position of every
+       context that holds writes. A floor taken over the rings in force alone passes the writes
+       that a removed ring still owes.
+     - A stream on mem0 is moved to mem1 while beats 0 and 1 are unread for mem0, and a flush
+       is placed after beat 1. The flush completes when the hand-over segment starts, before
+       either write to mem0 is issued.
+   * - B8
+     - A ring added on a port where a removed ring of the stream still drains takes over that
+       context and its reader, which issues the removed ring's descriptors before the new
+       ring's. Two contexts of the stream on one port share its AXI ID, so a write response can
+       be credited to the wrong one.
+     - A stream on mem0 is moved to mem1 while beats 0 and 1 are unread for mem0, so segment 1
+       is dropped. It is moved back to mem0 while the write of beat 1 is owed there, with a
+       flush after beat 3. The write of beat 1 gets SLVERR, and the response is credited to the
+       new context, whose first write is beat 4. The stream is marked at beat 4 and the flush
+       completes with success.
+   * - B9
+     - A ring reader issues a beat of the segment still being filled only while the free space
+       of the segment buffer covers the rest of that segment. This also holds for the added ring
+       of a move. A move now has two readers, so the single reader in formation order of B6 no
+       longer keeps the new port behind the old one.
+     - A stream on mem0 is moved to mem1 while mem0 has not read beat 1. mem1 writes beat 2, the
+       first beat of the hand-over segment, at once. Beat 3 finds the buffer full, the segment
+       becomes a gap, and mem1 holds the data of beat 2 under a gap record.
+   * - B10
+     - Every hand-over ends the open gap run, so a gap descriptor holds exactly one ring set.
+       A run that goes on across a hand-over gives its gap record to the rings of the old set
+       only.
+     - Rings on mem0 and mem1, segment 1 dropped in a stall, and the mem0 ring removed at
+       segment 2, which is dropped too. The gap record of mem0 covers segment 2, which mem0 no
+       longer writes, and mem1 alone should have a record of it.
+   * - B11
+     - Fencing a memory port cancels every pending change that places a ring on that port, and
+       admission refuses such a change while the port is fenced.
+     - Rings on mem0 and mem1, a move of the stream to mem1 alone committed, and mem1 fenced
+       before the hand-over. The hand-over places the only ring on the fenced port. Every later
+       segment becomes a gap that is never written, and the stream neither writes nor stops
+       (the model deadlocks).
+   * - B12
+     - Fencing a memory port marks the stream with an error at the lowest beat that the lost
+       ring owes, or at the accepted count if it owes none, like an error response at that
+       beat. A barrier covering only beats below it completes with success. A later barrier
+       still waits for the floor of the other rings and then completes with an error, so the
+       other rings' writes are ordered as before. Only the loss of the last ring tears the
+       stream down, with its barriers failed at once.
+     - Rings on mem0 and mem1 and a flush after beat 0. mem0 acknowledges beat 0 and mem1 is
+       fenced while it owes beat 0. Without the mark the flush completes with success.
+
+A removed ring holds buffer space until it has read its last descriptor, and a lost ring frees
+its space in the cycle its port is fenced. The model reached B7 and B12 as failing cases by
+taking the rule out of a copy, and B8 to B11 by the switches named under `Model checking`_.
+With two hand-overs and one barrier the model needs four descriptor entries for six beats. An
+earlier version with two barriers overflowed four entries and needed five.
+
 Model checking
 ~~~~~~~~~~~~~~
 
 The barrier ordering was checked with two Murphi models in ``model/`` before the ordering unit was
-written. ``make model`` builds each model with rumur, compiles it with ``-O2 -mcx16`` and runs it.
-The quiescent end state of each model flips a ghost bit, so that it is not taken for a deadlock,
-while a state from which nothing can move still is.
+written, and multicast with a third before the ordering unit is changed for it. ``make model``
+builds each model with rumur, compiles it with ``-O2 -mcx16`` and runs it, and fails on an error,
+a cover statement that is not reached, or a run past five minutes. The quiescent end state of
+each model flips a ghost bit, so that it is not taken for a deadlock, while a state from which
+nothing can move still is.
 
 =============  ====================================================================================
 Model          Contents
@@ -206,36 +279,73 @@ write_pipe.m   The write pipeline cycle by cycle: descriptor queue, burst format
                age timers, the registered floor and barrier completion, a move, and stream
                teardown on a timeout. Each memory port stalls, accepts, or accepts and responds in
                any cycle.
+multicast.m    Messages of one stream written to rings on two memory ports: ring set in force and
+               pending change, hand-over at a segment boundary with rings added, removed and
+               re-added, segment admission, segments cut short, whole-segment drop and gap runs,
+               descriptors with their ring set and an issued count per reader, the segment buffer
+               freed at the oldest beat still owed, the read rule of B9, one context per port and
+               reader with writes answered in order per port and credited by AXI ID, error
+               responses, the fence of a memory port, the floor and a barrier.
 =============  ====================================================================================
 
-Both models check that every accepted beat is written exactly once, in sequence order, or is
-covered by exactly one gap record, that the segment buffer returns the right beat, and that no
-barrier completes with success ahead of an unacknowledged covered write. stream_msg.m also checks
-that completions leave in order and that credits are conserved per lane and class, and finds any
-state from
-which nothing can move (a run first decides whether the module will break the link, so that this
+stream_msg.m and write_pipe.m check that every accepted beat is written exactly once, in sequence
+order, or is covered by exactly one gap record, that the segment buffer returns the right beat,
+and that no barrier completes with success ahead of an unacknowledged covered write. stream_msg.m
+also checks that completions leave in order and that credits are conserved per lane and class,
+and finds any state from which nothing can move (a run first decides whether the module will break the link, so that this
 escape does not hide a stuck state). write_pipe.m checks, as liveness properties, that from every
 reachable state every flush can still complete and every stored beat can still be written. It
 also checks that, while no beat has been dropped, the accepted count stays within the buffer plus
 the writes in flight of the floor.
 
+multicast.m checks that every ring writes, in sequence order, exactly the beats of the segments
+for which it was in force, or their gap records, that every write response is credited to the
+context that issued the write, that a stream holds one context per port and no ring on a fenced
+port, and that the buffer stays within its size. No barrier completes before every covered write
+of every ring is acknowledged, except that the loss of the last ring fails the barriers at once.
+A barrier completes with an error exactly when a covered write got an error response or was lost
+with its port, or when it covers the position of a lost ring (B12). A state from which nothing
+can move fails the run. Twelve cover statements make the run fail unless it reaches each of these
+cases: a ring added, a ring removed with writes owed, a ring re-added where its removed ring
+drains, a hand-over with a gap run open, a segment cut short with two rings in its set, a port
+answering while the other owes writes, a fence with a change onto the port pending, a fence of a
+port that holds only a draining ring, a fence after which the other ring keeps writing, and a
+barrier completing with success over writes of both ports, with an error over a lost write while
+another ring writes, and with an error over an error response.
+
 ==============  =============================================================  ============  ========
 Model           Size                                                           States        Run time
 ==============  =============================================================  ============  ========
-stream_msg.m    5 beats, segments of 2 beats, buffer of 2 beats, packets of     7,482,887     42 s
+stream_msg.m    5 beats, segments of 2 beats, buffer of 2 beats, packets of     7,482,887     103 s
                 1 or 2 beats, bursts of up to 2 beats, 2 bulk credits, 1
                 barrier credit, 2 module barriers and the post-trigger stop
                 (count 1), barrier queue of 2, 2 memory ports with 2 writes
                 in flight each, 1 move, 1 timeout, 1 link break
-write_pipe.m    8 beats, segments of 2 beats, buffer of 4 beats, bursts of up   252,194       55 s
+write_pipe.m    8 beats, segments of 2 beats, buffer of 4 beats, bursts of up   252,194       57 s
                 to 2 beats, formed-beat limit 2, per port 1 formed burst, 1
                 burst in W and 1 awaiting its response, age limit 4 cycles,
                 2 flushes, barrier queue of 2, 2 memory ports, 1 move
+multicast.m     6 beats, segments of 2 beats, buffer of 2 beats, 1-beat data    1,072,480     22 s
+                writes and gap records of any length, 2 memory ports with 2
+                writes in flight each, a ring on port 0 or on both ports at
+                the start, 2 ring-set changes, 1 barrier, descriptor queue
+                of 4, one fault (an error response or a port fence)
 ==============  =============================================================  ============  ========
 
-The run times were measured with the commands of ``make model`` on a shared build machine. Both
-models report no error. Setting ``BARRIER_CLOSES_GAP`` to false in stream_msg.m reproduces B1 as a
-deadlock in about one second.
+The figures are those of one run of ``make model`` on the committed text, on a build machine
+shared with other jobs that kept it loaded well beyond its cores. Every model reports no error
+and reaches every cover statement. In an earlier run of the same two release models on a lightly
+loaded machine, stream_msg.m took 18 s and write_pipe.m 33 s, with the same state counts. Setting
+``BARRIER_CLOSES_GAP`` to false in stream_msg.m reproduces B1 as a deadlock in about one second.
+
+Each of the switches ``TAKE_OVER``, ``FAST_RING_WAITS``, ``GAP_SAME_SET`` and ``CANCEL_ON_FENCE``
+in multicast.m, set to false, takes out the rule of B8, B9, B10 and B11 in that order, and the
+model then fails in under a second. Without the read rule it fails the check that no ring writes
+a beat of a segment that is then dropped, and without the gap rule the check that a ring writes
+only beats that it owes. Without the cancel, the hand-over fails the check that no ring sits on a
+fenced port, and with that check taken out of a copy the model deadlocks as in B11. Without the
+take-over, the hand-over fails the check of one context per port, and with that check and the
+credit check taken out of a copy, the flush of B8 completes with success over the failed write.
 
 Narrow sequence numbers. With ``SEQ_NARROW`` set, write_pipe.m compares sequence numbers modulo
 16, which covers the 8 beats of buffer and writes in flight of the model, and runs 11 beats with an
@@ -254,3 +364,12 @@ stop, beat data (a beat is identified by its sequence number), error responses f
 the containment sequence after the port clear. In stream_msg.m the bulk credit returns as its entry
 is freed, and only the barrier class models the return path. write_pipe.m has no link protocol
 break and no stop.
+
+multicast.m leaves out the link and its credits (a beat is accepted and placed in its segment in
+one step), stops, register barriers, more than one barrier, the processing reader, bursts of more
+than one data beat, the read port and its oldest-first order, bandwidth and the calendars, slot
+counts and every admission check but the refusal of a fenced port, the bring-up of a fenced port
+(it stays fenced), re-arming, ring addresses and the trigger record, several streams, and a
+response timeout other than the fence. It starts with a ring on port 0 alone or on both ports,
+which covers the start with a ring on port 1 alone by symmetry. A run holds at most one fault,
+so an error response and a fence never meet in one run.
