@@ -62,11 +62,12 @@ loads by fan-out alone, before buffers are added. Its slack is not used here.
 Synthesis results
 -----------------
 
-Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). The rows of
-``crn_acq_in`` and ``crn_switch`` are of the committed design. Each other row is of a run made
-after the last change of that unit's own RTL described in this document, and was not repeated
-for the release.
-The run time is that of the build at 2222 ps, on a machine shared with other jobs.
+Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). Every row is of the
+committed design. The rows of ``crn_acq_in`` and ``crn_switch`` were run for the release. The other
+units were synthesized again on the same text after the release, two builds at a time. Each gave
+the cells, registers, slack and latest path at 2222 ps and the slack with 100 ps held back of its
+earlier row, so only their run times changed. The run time is that of the build at 2222 ps, on
+a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +95,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 42
      - 13
      - ``commit_entry_i[757]`` to ``request_ring_ok_q[6]``
-     - 16
+     - 4
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 168,245
@@ -102,7 +103,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 69
      - 50
      - ``pe_clear_i[1]`` to ``pe_pkt_grant_o[2]``
-     - 207
+     - 17
      - ``make synth UNIT=crn_xbar``
    * - crn_mem_br
      - 40,699
@@ -110,7 +111,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 13
      - 2
      - ``fence_i`` to ``gen_ctx[0].u_ctx.u_outstanding.gen_flops.data_q[9][72]``
-     - 21
+     - 3
      - ``make synth UNIT=crn_mem_br``
    * - crn_req_br
      - 60,121
@@ -118,7 +119,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 18
      - 3
      - ``fence_i`` to ``u_rob.wait_q[483]``
-     - 21
+     - 7
      - ``make synth UNIT=crn_req_br``
    * - crn_tracker
      - 45,655
@@ -126,7 +127,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 2
      - 10
      - ``req_clear_i[1]`` to ``beat_q[79]``
-     - 72
+     - 19
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
      - 34,216
@@ -134,7 +135,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 12
      - 8
      - ``pe_ctl_ready_i[0]`` to ``event_ready_o[13]``
-     - 6
+     - 2
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
      - 42,298
@@ -142,7 +143,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 22
      - 66
      - ``arm_i[5]`` to ``error_seq_q[1416]``
-     - 47
+     - 5
      - ``make synth UNIT=crn_order``
    * - crn_contain
      - 40,180
@@ -150,7 +151,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 33
      - 20
      - ``u_log.slot_valid_q[37]`` to ``u_log.slot_q[1709]``
-     - 29
+     - 6
      - ``make synth UNIT=crn_contain``
    * - crn_regs
      - 14,002
@@ -158,7 +159,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 2
      - 57
      - ``fence_i[0]`` to ``u_mod.uses_q[15]``
-     - 7
+     - 2
      - ``make synth UNIT=crn_regs``
    * - crn_stats
      - 52,649
@@ -166,7 +167,7 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 274
      - 219
      - ``snap_q[7]`` to ``gen_acq[5].gen_counter[1].gen_used.u_counter.count_q[15]``
-     - 17
+     - 3
      - ``make synth UNIT=crn_stats``
    * - crn_switch
      - 1,164,962
