@@ -71,6 +71,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 95 s with eight jobs | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, round-robin service bound, preemption reassembly, flush ordering, memory tag ownership, read order of one AXI ID | proved | 16 proofs by induction or PDR at small sizes | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
+| Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, 103 s, 57 s and 22 s on a loaded machine | `make model` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met with 55 ps to spare (51 ps with 100 ps held back) | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst hold 5.8 ps (crn_xbar, fast corner), worst setup 104.3 ps (crn_xbar, slow corner) | `make pnr` |
 | Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,164,962-cell netlist, every control output known | `make gate` |
@@ -85,10 +86,11 @@ make lint elab test mutants formal coverage
 This is the command CI runs (`.ci/run`). `make coverage` runs every test of `make test` again
 under Verilator for line, branch and cover point coverage (see `doc/verification.rst`). `make pnr`
 lays out each unit (`UNIT=<module>` for one) and `make gate` runs the
-synthesized switch in the simulator (see `doc/timing.rst`). `make model` runs the two protocol
-models of the stop and flush barriers, and `make synth UNIT=<module>` synthesizes one unit or the
-whole design. None of these runs in CI. The tools that run each step and their versions are
-listed in `tools/README.rst`.
+synthesized switch in the simulator (see `doc/timing.rst`). `make model` runs the protocol
+models of the stop and flush barriers, two of release 1.0 and one of multicast to several rings,
+which is not built yet, and `make synth UNIT=<module>` synthesizes one unit or the whole design.
+None of these runs in CI. The tools that run each step and their versions are listed in
+`tools/README.rst`.
 
 ## Documents
 
@@ -107,7 +109,9 @@ no known data corruption or hang. For the release, on the committed text: `make 
 `make synth` of the whole design and of `crn_acq_in`, `make pnr UNIT=<module>` for each of the 11
 units and `make gate`. Not run for it: a layout of the whole design in one piece, any top-level
 test on the netlist other than stream_one, `make model` (the protocol models), and a new synthesis
-of the units other than `crn_acq_in`, whose rows in `doc/timing.rst` are of earlier runs. The
+of the units other than `crn_acq_in`. `make model` and the synthesis of those units were run
+after the release on the same text of the design. The two models of release 1.0 pass, and each unit's synthesis gave the figures of its
+earlier row in `doc/timing.rst`, whose rows are therefore all of the committed text. The
 figures of the test plan's table in `doc/verification.rst` come from an earlier text and say so;
 the table above was taken from `make test` on the committed text.
 
