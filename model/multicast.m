@@ -349,7 +349,7 @@ begin
 end;
 endruleset;
 
--- register block; admission refuses a ring on a fenced port
+-- register block, whose admission refuses a ring on a fenced port
 ruleset m0: boolean; m1: boolean do
   rule "ring set change committed"
     !torn & !pending & changes < N_CHG & (m0 | m1) &
@@ -521,7 +521,7 @@ ruleset p: port_t; c: slot_t; e: boolean do
   endrule;
 endruleset;
 
--- containment fences a memory port; its rings and their owed writes are lost
+-- containment fences a memory port, and its rings and their owed writes are lost
 ruleset p: port_t do
   rule "memory port fenced"
     faults = 0 & !fenced[p] & !torn &
