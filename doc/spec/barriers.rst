@@ -372,4 +372,6 @@ counts and every admission check but the refusal of a fenced port, the bring-up 
 (it stays fenced), re-arming, ring addresses and the trigger record, several streams, and a
 response timeout other than the fence. It starts with a ring on port 0 alone or on both ports,
 which covers the start with a ring on port 1 alone by symmetry. A run holds at most one fault,
-so an error response and a fence never meet in one run.
+so an error response and a fence never meet in one run. A version with two barriers, a barrier
+queue of two and five descriptor entries reached 5,547,324 states with no error in 141 s and in
+205 s on the loaded machine, too close to the five-minute limit to be kept in ``make model``.
