@@ -665,6 +665,66 @@ task automatic test_reg_barrier_merge();
   reg_write(32'(crn_setting_addr(4 + s)), 32'h0000_0414);
 endtask
 
+// A module read left open for more than 2^20 cycles with the module timers off, then MOD_TIMEOUT
+// set to 4096. The age of a tag counts from its open, so the read has long passed the new limit
+// and ends at once. An age kept modulo 2^20 would read about 1,000 and end some 3,000 cycles later.
+task automatic test_mod_old_tag();
+  localparam longint unsigned Held = (longint'(1) << 20) + 1000;
+  localparam int Limit = 4096;
+  int p = $urandom_range(A - 1);
+  int index = $urandom_range(1023);
+  int k;
+  int w;
+  longint unsigned taken;
+  longint unsigned b_at;
+  longint unsigned r_at;
+  set_max_cycles(Held + 60000);
+  reset_dut();
+  wait_link_credits();
+  contain_begin();
+  reg_write(ra(RegModTimeout), 32'h0);
+  host_begin();
+  acq_h[p].mod_drop_count = 1;
+  k = host_post(p, 0, index);
+  crn_host_lost(host_ops[k].model_id);
+  crn_contain_break(p, 3, index, -1);
+  timeout_pending[p] = 1;
+  while (host_taken(k) == 0) @(posedge clk);
+  taken = host_taken(k);
+  while (cycle < taken + Held) @(posedge clk);
+  tb_check(!host_done(k), $sformatf(
+           "mod_old_tag: read of module %0d answered in cycle %0d with MOD_TIMEOUT 0, %0d cycles after its address",
+           p, host_answered(k), host_answered(k) - taken));
+  tb_check(acq_h[p].mod_log.size() == host_log_from[p] + 1, $sformatf(
+           "mod_old_tag: module %0d received %0d requests, expected the one read", p,
+           acq_h[p].mod_log.size() - host_log_from[p]));
+
+  // the write starts in the cycle before its B response and is in force from the next, so the tag
+  // expires then, its pulse follows a cycle later and the read is answered in the cycle after that
+  w = u_lite.pipe_post(1, ra(RegModTimeout), 32'(Limit));
+  u_lite.pipe_wait(w);
+  b_at = u_lite.pipe[w].answered;
+  tb_check(u_lite.pipe[w].resp == RespOkay, $sformatf(
+           "mod_old_tag: MOD_TIMEOUT write resp %0d", u_lite.pipe[w].resp));
+  host_wait(k, 5000);
+  r_at = host_answered(k);
+  tb_check(host_done(k) && r_at == b_at + 2, $sformatf(
+           "mod_old_tag: read open for %0d cycles answered in cycle %0d, the MOD_TIMEOUT %0d write in cycle %0d, expected cycle %0d",
+           b_at - taken, r_at, Limit, b_at, b_at + 2));
+  // crn_regs reports the timeout in the cycle after the read ends, the cycle of its R response
+  contain_expect_timeout(p, 3, index, b_at + 2, b_at + 2, "module read open past 2^20 cycles");
+  contain_wait_sequences(p, 1);
+  contain_check_credits(p);
+
+  // the module answers again, and the timers run at the new limit
+  k = host_post(p, 0, (index + 1) % 1024);
+  host_wait(k);
+  host_end();
+  contain_verify();
+  $display("mod_old_tag: module %0d read open for %0d cycles ended %0d cycles after the MOD_TIMEOUT write",
+           p, r_at - taken, r_at - b_at);
+endtask
+
 // dispatch
 task automatic run_host_test(string name, output bit found);
   found = 1;
@@ -681,6 +741,10 @@ task automatic run_host_test(string name, output bit found);
     "reg_barrier_merge":
     fork
       test_reg_barrier_merge();
+    join
+    "mod_old_tag":
+    fork
+      test_mod_old_tag();
     join
     default: found = 0;
   endcase
