@@ -497,6 +497,12 @@ mod_timeout           A module that never answers and one that answers late: SLV
                       ``MOD_TIMEOUT``, the timeout logged and the port contained, so the
                       late answer is lost with the module's reset. Accesses after the
                       containment succeed.
+mod_old_tag           A module read held for 2^20 + 1,000 cycles with ``MOD_TIMEOUT`` 0,      module timeout age past the
+                      which must stay open, then ``MOD_TIMEOUT`` written to 4096 on the       register's range
+                      other channel. The tag's age counts from its open, so the read must
+                      end with SLVERR two cycles after the write's response, with the
+                      timeout logged in that cycle and the port contained as the model
+                      predicts. A following read of the module succeeds.
 reset_mid             Global reset in the middle of stream, requester, event and register     reset requirement
                       traffic, then a register read, a host read and a bulk beat in the
                       first cycle after reset, reset values, and a full stream.
