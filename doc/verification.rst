@@ -877,46 +877,53 @@ The code points not hit are written to ``holes.txt`` and an annotated copy of th
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` on the committed design (``JOBS=8``) built 28 testbenches and passed all 192
-runs, the 128 top-level runs and the 64 unit runs of ``make test``. It took 2,130 s of wall
-clock, 1,020 s of it for the builds, on a machine shared with other jobs at a load of about 30.
-No exclusion is written. Every cover bin of the data is hit, the 211 bins of
-``dv/coverage/cover_points.list`` among them. In a later run of ``.ci/run`` on a clean clone, with
-layout runs sharing the machine for its first 20 minutes, ``make coverage`` took 1,160 s (740 s of
-builds) with the same figures, and the whole run took 2,242 s.
+``make coverage`` on the committed design (``JOBS=3``) built 28 testbenches and passed all 194
+runs, the 130 top-level runs and the 64 unit runs of ``make test``. It took 3,719 s of wall
+clock, 1,731 s of it for the builds, on a machine shared with other jobs at a load of 30 to 50.
+Every line and branch point is hit except the 1 line and 6 branch points that the 4 rules of
+``dv/coverage/exclusions.list`` leave out. Every cover bin of the data is hit, the 211 bins of
+``dv/coverage/cover_points.list`` among them. The two runs of mod_old_tag each took 550 s of
+processor time and 1,120 s of wall clock, close to the limit of 1,200 s that ``make coverage``
+sets for one run, while the simulator runs the test in under 30 s.
+
+Before mod_old_tag and the exclusions, ``make coverage`` with ``JOBS=8`` took 2,130 s (1,020 s of
+builds), and within a run of ``.ci/run`` on a clean clone it took 1,160 s (740 s of builds) of the
+2,242 s of the whole run. Those runs left the five points of the second table below unhit.
 
 =============  ========================  ========================
 Unit           Lines                     Branches
 =============  ========================  ========================
 crn_acq_in     100.00% (117 of 117)      100.00% (198 of 198)
 crn_circuit    100.00% (66 of 66)        100.00% (114 of 114)
-crn_contain    99.41% (169 of 170)       100.00% (90 of 90)
-crn_ctl_net    100.00% (42 of 42)        97.62% (41 of 42)
+crn_contain    100.00% (169 of 169)      100.00% (90 of 90)
+crn_ctl_net    100.00% (42 of 42)        100.00% (40 of 40)
 crn_fifo       100.00% (15 of 15)        100.00% (30 of 30)
 crn_mem_br     100.00% (65 of 65)        100.00% (94 of 94)
 crn_order      100.00% (57 of 57)        100.00% (56 of 56)
 crn_ram_1r1w   100.00% (8 of 8)          100.00% (8 of 8)
-crn_regs       100.00% (151 of 151)      99.12% (113 of 114)
+crn_regs       100.00% (151 of 151)      100.00% (112 of 112)
 crn_req_br     100.00% (133 of 133)      100.00% (120 of 120)
 crn_stats      100.00% (34 of 34)        100.00% (38 of 38)
 crn_switch     100.00% (7 of 7)          100.00% (4 of 4)
-crn_tracker    100.00% (111 of 111)      99.11% (111 of 112)
-crn_xbar       100.00% (139 of 139)      99.38% (159 of 160)
-Total          99.91% (1,114 of 1,115)   99.66% (1,176 of 1,180)
+crn_tracker    100.00% (111 of 111)      100.00% (112 of 112)
+crn_xbar       100.00% (139 of 139)      100.00% (158 of 158)
+Total          100.00% (1,114 of 1,114)  100.00% (1,174 of 1,174)
 =============  ========================  ========================
 
-Five points are not hit, and none is excluded. Whether each can be reached by a test was not
-examined for this run.
+Of the five points that the earlier runs left unhit, one is reachable and is now hit by
+mod_old_tag, and four cannot be reached and are excluded. Each rule of the exclusion list gives
+the invariant that keeps its point out. An exclusion covers a whole line, so the rules for the
+three branch points also leave out the other arm of their line, which is taken.
 
-================================  ============  ================================================
-File and line                     Point         Code
-================================  ============  ================================================
-``crn_contain_seq.sv``, 173       line          ``default: state_d = SeqIdle;``
-``crn_ctl_net.sv``, 303           branch, else  ``if (credit_q[a] != '1)``
-``crn_regs.sv``, 605              branch, else  ``if (32'(errlog_count_q) < Cfg.errlog_depth)``
-``crn_tracker_mod.sv``, 91        branch, else  ``end else if (age_q[k] != AgeMax)``
-``crn_xbar_ledger.sv``, 170       branch, if    ``end else if (next_refill[r] > quantum_q[r])``
-================================  ============  ================================================
+================================  ============  ================================================  ====================================================
+File and line                     Point         Code                                              Outcome
+================================  ============  ================================================  ====================================================
+``crn_contain_seq.sv``, 173       line          ``default: state_d = SeqIdle;``                   excluded, every value of the 2-bit state has an item
+``crn_ctl_net.sv``, 303           branch, else  ``if (credit_q[a] != '1)``                        excluded, needs a module with over 255 entries
+``crn_regs.sv``, 605              branch, else  ``if (32'(errlog_count_q) < Cfg.errlog_depth)``   excluded, the log never pushes when full
+``crn_tracker_mod.sv``, 91        branch, else  ``end else if (age_q[k] != AgeMax)``              hit by mod_old_tag
+``crn_xbar_ledger.sv``, 170       branch, if    ``end else if (next_refill[r] > quantum_q[r])``   excluded, a refill never exceeds the quantum
+================================  ============  ================================================  ====================================================
 
 Known issues
 ------------
