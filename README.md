@@ -74,7 +74,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met with 55 ps to spare (51 ps with 100 ps held back) | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst hold 5.8 ps (crn_xbar, fast corner), worst setup 104.3 ps (crn_xbar, slow corner) | `make pnr` |
 | Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,164,962-cell netlist, every control output known | `make gate` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 99.91% of lines and 99.66% of branches, every unit at 97% or more, 211 of 211 cover bins, no exclusion | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,114) and branches (1,174), 211 of 211 cover bins, 1 line and 6 branch points excluded as unreachable | `make coverage` |
 
 ## Build and test
 
