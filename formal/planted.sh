@@ -1,6 +1,7 @@
 #!/bin/sh
 # deliberate test faults: each is applied to a copy of the rtl under the build folder, and the
 # proof's property checked on it to a bounded depth must fail
+# the old text may span lines, and a proof with tasks names the task to run
 # usage: formal/planted.sh BUILD_DIR
 set -u
 build=$(realpath -m "${1:-build}/formal/planted")
@@ -13,26 +14,27 @@ plant() {
   file=$3
   old=$4
   new=$5
+  task=${6:-}
   copy=$build/$name
   rm -rf "$copy"
   mkdir -p "$copy/formal"
   cp -r rtl "$copy/rtl"
   cp -r "formal/$proof" "$copy/formal/$proof"
 
-  found=$(grep -cF -- "$old" "$copy/$file")
+  found=$(OLD=$old perl -0777 -ne 'print scalar(() = /\Q$ENV{OLD}\E/g)' "$copy/$file")
   if [ "$found" != 1 ]; then
     printf '%-5s %-24s old text found %s times in %s\n' ERROR "$name" "$found" "$file"
     status=1
     return
   fi
-  OLD=$old NEW=$new perl -pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$copy/$file"
+  OLD=$old NEW=$new perl -0777 -pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$copy/$file"
 
   # the proof's own files, run as a bounded check of the property alone, without the invariants,
-  # so that a failure comes with a trace from reset
+  # so that a failure comes with a trace from reset, and with abc bmc3 where the proof uses pdr
   sby_file=$(ls "$copy/formal/$proof"/*.sby)
   sed -i -e '/^depth /d' -e "s/^mode .*/mode bmc\ndepth $depth/" \
-    -e 's/^read_slang /read_slang -G Strengthen=0 /' "$sby_file"
-  (cd "$copy/formal/$proof" && sby -f -d run "$(basename "$sby_file")" > ../../run.log 2>&1)
+    -e 's/^read_slang /read_slang -G Strengthen=0 /' -e 's/^abc pdr$/abc bmc3/' "$sby_file"
+  (cd "$copy/formal/$proof" && sby -f -d run "$(basename "$sby_file")" $task > ../../run.log 2>&1)
   result=$(cut -d' ' -f1 "$copy/formal/$proof/run/status" 2>/dev/null)
   [ -n "$result" ] || result=ERROR
   pattern='s/.*failed assertion.* at \([^:]*\):\([0-9]*\)\.[^ ]* step \([0-9]*\)$/\1:\2 (step \3)/p'
@@ -57,6 +59,51 @@ plant pe_abort_without_credit xbar_pe_credit rtl/crn_xbar_pe.sv \
 plant ctl_pulse_lost_on_send ctl_net_credit rtl/crn_ctl_net.sv \
   'end else if (!acq_ctl_credit_i[a] && link_send[a]) begin' \
   'end else if (link_send[a]) begin'
+
+plant advert_late_after_clear acq_in_contain rtl/crn_acq_in_link.sv \
+  "paced_advert[index] = run_q && !fence_i && (paced_advert_q[index] != '0);" \
+  "paced_advert[index] = run_q && !fence_i && !fence_q && (paced_advert_q[index] != '0);" \
+  barrier
+plant bulk_pulse_while_fenced acq_in_contain rtl/crn_acq_in_link.sv \
+  "assign bulk_pulse = run_q && !fence_i && (bulk_owed_q != '0);" \
+  "assign bulk_pulse = run_q && (bulk_owed_q != '0);" bulk
+plant bulk_owed_kept_by_clear acq_in_contain rtl/crn_acq_in_link.sv \
+  "end else if (clear_i) begin
+      bulk_owed_q <= BulkCredits;" \
+  "end else if (clear_i) begin
+      bulk_owed_q <= bulk_owed_q + BulkCredits;" bulk
+plant grant_lost_at_fence acq_in_contain rtl/crn_acq_in_link.sv \
+  'paced_grant_q <= paced_take | (paced_grant_q & {PacedClasses{fence_i}});' \
+  'paced_grant_q <= paced_take;' events
+plant pe_pulse_counted_fenced xbar_pe_contain rtl/crn_xbar_pe.sv \
+  "assign bulk_pulse = link_credit_i.bulk && run && !((bulk_credit_q == CreditMax) && !send_bulk);" \
+  "assign bulk_pulse = link_credit_i.bulk && !((bulk_credit_q == CreditMax) && !send_bulk);"
+plant pe_credit_kept_by_clear xbar_pe_contain rtl/crn_xbar_pe.sv \
+  "end else if (clear_i) begin
+      bulk_credit_q <= '0;" \
+  "end else if (clear_i) begin
+      bulk_credit_q <= bulk_credit_q;"
+plant pe_count_short xbar_pe_contain rtl/crn_xbar_pe.sv \
+  "localparam logic [CreditBits-1:0] CreditMax = CreditBits'(LinkCredits);" \
+  "localparam logic [CreditBits-1:0] CreditMax = CreditBits'(LinkCredits - 1);"
+plant pe_flit_sent_fenced xbar_pe_contain rtl/crn_xbar_pe.sv \
+  'assign link_valid_o = valid_q && !fence_i;' \
+  'assign link_valid_o = valid_q;'
+plant ctl_credit_kept_by_clear ctl_net_contain rtl/crn_ctl_net.sv \
+  "end else if (clear_i[a]) begin
+        link_valid_q[a] <= 1'b0;
+        link_trig_q[a]  <= 1'b0;
+        credit_q[a]     <= '0;" \
+  "end else if (clear_i[a]) begin
+        link_valid_q[a] <= 1'b0;
+        link_trig_q[a]  <= 1'b0;
+        credit_q[a]     <= credit_q[a];"
+plant ctl_count_short ctl_net_contain rtl/crn_ctl_net.sv \
+  "if (credit_q[a] != '1) begin" \
+  "if (credit_q[a] < CreditBits'(8)) begin"
+plant ctl_pulse_lost_fenced ctl_net_contain rtl/crn_ctl_net.sv \
+  'if (acq_ctl_credit_i[a] && !link_send[a]) begin' \
+  'if (acq_ctl_credit_i[a] && !link_send[a] && !fence_i[a]) begin'
 
 if [ $status != 0 ]; then echo "planted: FAILED"; else echo "planted: every fault caught"; fi
 exit $status

@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL --top crn_xbar_pe_contain_prop crn_pkg.sv crn_fifo.sv crn_ctl_net_arb.sv crn_xbar_pe.sv crn_xbar_pe_contain_prop.sv
+prep -top crn_xbar_pe_contain_prop
+
+[files]
+../../rtl/crn_pkg.sv
+../../rtl/crn_fifo.sv
+../../rtl/crn_ctl_net_arb.sv
+../../rtl/crn_xbar_pe.sv
+crn_xbar_pe_contain_prop.sv
