@@ -76,8 +76,8 @@ plant grant_lost_at_fence acq_in_contain rtl/crn_acq_in_link.sv \
   'paced_grant_q <= paced_take | (paced_grant_q & {PacedClasses{fence_i}});' \
   'paced_grant_q <= paced_take;' events
 plant pe_pulse_counted_fenced xbar_pe_contain rtl/crn_xbar_pe.sv \
-  "assign bulk_pulse = link_credit_i.bulk && run && !((bulk_credit_q == CreditMax) && !send_bulk);" \
-  "assign bulk_pulse = link_credit_i.bulk && !((bulk_credit_q == CreditMax) && !send_bulk);"
+  "link_credit_i.bulk && run && !((bulk_credit_q == CreditMax) && !send_bulk);" \
+  "link_credit_i.bulk && !((bulk_credit_q == CreditMax) && !send_bulk);"
 plant pe_credit_kept_by_clear xbar_pe_contain rtl/crn_xbar_pe.sv \
   "end else if (clear_i) begin
       bulk_credit_q <= '0;" \

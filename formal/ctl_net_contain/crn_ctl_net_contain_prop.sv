@@ -228,21 +228,28 @@ module crn_ctl_net_contain_prop #(
     end
   end
 `else
+  // the model takes its reset at the first edge, so the checks start one edge later
+  logic checked_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    checked_q <= rst_ni;
+  end
+
   for (genvar link = 0; link < Links; link++) begin : gen_sva
     full_count_after_bring_up :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checked_q)
         !fence[link] && !arrive[link] && entries_q[link] == '0 && owed_q[link] == '0 |->
         switch_held[link] == advertised[link]);
     cleared_to_zero :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checked_q)
         cleared_q[link] |-> switch_held[link] == '0);
     word_has_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checked_q)
         arrive[link] |-> entries_q[link] + owed_q[link] < advertised[link]);
     credits_conserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) total[link] == advertised[link]);
+    assert property (@(posedge clk_i) disable iff (!checked_q) total[link] == advertised[link]);
     counts_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bounded[link]);
+    assert property (@(posedge clk_i) disable iff (!checked_q) bounded[link]);
   end
 `endif
 

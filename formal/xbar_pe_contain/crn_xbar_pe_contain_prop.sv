@@ -250,23 +250,31 @@ module crn_xbar_pe_contain_prop #(
     end
   end
 `else
+  // the model takes its reset at the first edge, so the checks start one edge later
+  logic checked_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    checked_q <= rst_ni;
+  end
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_sva
     full_count_after_bring_up :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checked_q)
         !fence && !arrive[lane] && entries_q[lane] == '0 && owed_q[lane] == '0 |->
         switch_held[lane] == advertised[lane]);
     fenced_pulse_not_counted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checked_q)
         fenced_q && !cleared_q |-> switch_held[lane] <= held_before_q[lane]);
     cleared_to_zero :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) cleared_q |-> switch_held[lane] == '0);
+    assert property (@(posedge clk_i) disable iff (!checked_q)
+        cleared_q |-> switch_held[lane] == '0);
     flit_has_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checked_q)
         arrive[lane] |-> entries_q[lane] + owed_q[lane] + lost_q[lane] < advertised[lane]);
     credits_conserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) total[lane] == advertised[lane]);
+    assert property (@(posedge clk_i) disable iff (!checked_q) total[lane] == advertised[lane]);
     counts_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bounded[lane]);
+    assert property (@(posedge clk_i) disable iff (!checked_q) bounded[lane]);
   end
 `endif
 

@@ -161,6 +161,136 @@ module tb_crn_formal_props;
       .b_ready_i   (wcmd_b_ready)
   );
 
+  // containment harnesses of the three credited links
+  localparam int AcqLinks = 8;
+  localparam int PeStreams = 8;
+  localparam int PeMsgPercent = 20;
+
+  logic acq_link_valid;
+  logic [crn_pkg::DataBits-1:0] acq_link_data;
+  crn_pkg::crn_acq_side_t acq_link_side;
+  logic acq_resp_ready;
+  logic [2:0] acq_event_ready;
+  logic [3:0] acq_pace_grant;
+  logic acq_bulk_ready;
+  logic acq_bar_pop;
+  logic acq_bar_free;
+  logic acq_contain_pop;
+  logic acq_fence_rise;
+  logic acq_clear_start;
+  logic acq_clear_end;
+
+  crn_pkg::crn_circ_ctx_t [1:0] pe_ctx;
+  logic pe_cal_valid;
+  logic pe_cal_ctx;
+  logic [PeStreams-1:0] pe_pkt_ready;
+  logic [PeStreams-1:0] pe_pkt_port;
+  logic [PeStreams-1:0][4:0] pe_pkt_len;
+  logic [PeStreams-1:0][8:0] pe_backlog;
+  logic [PeStreams-1:0] pe_beat_valid;
+  logic [PeStreams-1:0][crn_pkg::DataBits-1:0] pe_beat_data;
+  logic [PeStreams-1:0] pe_abort;
+  logic [PeStreams-1:0] pe_gap_valid;
+  logic [PeStreams-1:0][crn_pkg::PayloadBits-1:0] pe_gap_seq;
+  logic pe_msg_valid;
+  crn_pkg::crn_ctl_msg_t pe_msg;
+  logic pe_msg_waits;
+  logic [1:0] pe_engine_pulse;
+  logic [1:0] pe_engine_free;
+  logic [1:0][4:0] pe_engine_entries;
+  logic pe_fence_rise;
+  logic pe_clear_start;
+  logic pe_clear_end;
+
+  logic [AcqLinks-1:0] ctl_resp_valid;
+  crn_pkg::crn_ctl_msg_t [AcqLinks-1:0] ctl_resp_msg;
+  logic [AcqLinks-1:0][2:0] ctl_event_valid;
+  crn_pkg::crn_ctl_msg_t [AcqLinks-1:0][2:0] ctl_event_msg;
+  logic [AcqLinks-1:0][3:0] ctl_pace_req;
+  logic [2:0] ctl_in_valid;
+  crn_pkg::crn_ctl_msg_t [2:0] ctl_in_msg;
+  logic [2:0] ctl_in_waits;
+  logic [1:0] ctl_pe_ready;
+  logic ctl_host_event_ready;
+  logic ctl_trig_valid;
+  logic [crn_pkg::MsgBits-1:0] ctl_trig_event;
+  crn_pkg::crn_sw_cfg_t ctl_sw_cfg;
+  logic [AcqLinks-1:0] ctl_module_pulse;
+  logic [AcqLinks-1:0] ctl_module_free;
+  logic [AcqLinks-1:0][7:0] ctl_module_entries;
+  logic [AcqLinks-1:0] ctl_fence_rise;
+  logic [AcqLinks-1:0] ctl_clear_start;
+  logic [AcqLinks-1:0] ctl_clear_end;
+  logic [1:0] ctl_pe_fence;
+
+  crn_acq_in_contain_prop u_acq_contain (
+      .clk_i        (clk),
+      .link_valid_i (acq_link_valid),
+      .link_data_i  (acq_link_data),
+      .link_side_i  (acq_link_side),
+      .resp_ready_i (acq_resp_ready),
+      .event_ready_i(acq_event_ready),
+      .pace_grant_i (acq_pace_grant),
+      .bulk_ready_i (acq_bulk_ready),
+      .bar_pop_i    (acq_bar_pop),
+      .bar_free_i   (acq_bar_free),
+      .contain_pop_i(acq_contain_pop),
+      .fence_rise_i (acq_fence_rise),
+      .clear_start_i(acq_clear_start),
+      .clear_end_i  (acq_clear_end)
+  );
+
+  crn_xbar_pe_contain_prop u_pe_contain (
+      .clk_i           (clk),
+      .ctx_i           (pe_ctx),
+      .cal_valid_i     (pe_cal_valid),
+      .cal_ctx_i       (pe_cal_ctx),
+      .pkt_ready_i     (pe_pkt_ready),
+      .pkt_port_i      (pe_pkt_port),
+      .pkt_len_i       (pe_pkt_len),
+      .backlog_i       (pe_backlog),
+      .beat_valid_i    (pe_beat_valid),
+      .beat_data_i     (pe_beat_data),
+      .abort_i         (pe_abort),
+      .gap_valid_i     (pe_gap_valid),
+      .gap_seq_i       (pe_gap_seq),
+      .msg_valid_i     (pe_msg_valid),
+      .msg_i           (pe_msg),
+      .engine_pulse_i  (pe_engine_pulse),
+      .engine_free_i   (pe_engine_free),
+      .engine_entries_i(pe_engine_entries),
+      .fence_rise_i    (pe_fence_rise),
+      .clear_start_i   (pe_clear_start),
+      .clear_end_i     (pe_clear_end)
+  );
+
+  crn_ctl_net_contain_prop u_ctl_contain (
+      .clk_i             (clk),
+      .resp_valid_i      (ctl_resp_valid),
+      .resp_msg_i        (ctl_resp_msg),
+      .event_valid_i     (ctl_event_valid),
+      .event_msg_i       (ctl_event_msg),
+      .pace_req_i        (ctl_pace_req),
+      .host_req_valid_i  (ctl_in_valid[0]),
+      .host_req_msg_i    (ctl_in_msg[0]),
+      .order_valid_i     (ctl_in_valid[1]),
+      .order_msg_i       (ctl_in_msg[1]),
+      .contain_valid_i   (ctl_in_valid[2]),
+      .contain_msg_i     (ctl_in_msg[2]),
+      .pe_ctl_ready_i    (ctl_pe_ready),
+      .host_event_ready_i(ctl_host_event_ready),
+      .trig_valid_i      (ctl_trig_valid),
+      .trig_event_i      (ctl_trig_event),
+      .sw_cfg_i          (ctl_sw_cfg),
+      .module_pulse_i    (ctl_module_pulse),
+      .module_free_i     (ctl_module_free),
+      .module_entries_i  (ctl_module_entries),
+      .fence_rise_i      (ctl_fence_rise),
+      .clear_start_i     (ctl_clear_start),
+      .clear_end_i       (ctl_clear_end),
+      .pe_fence_i        (ctl_pe_fence)
+  );
+
   function automatic bit chance(int percent);
     return $urandom_range(0, 99) < percent;
   endfunction
@@ -241,7 +371,146 @@ module tb_crn_formal_props;
       wcmd_bresp_tag[m] = 2'($urandom);
     end
     wcmd_b_ready = chance(70);
+    // acquisition link: any flit, mostly well formed, a bulk beat leaves only when no barrier
+    // is due, and a barrier only when due
+    acq_link_valid = chance(60);
+    acq_link_data = {16{$urandom}};
+    acq_link_side = crn_pkg::crn_acq_side_t'($urandom);
+    acq_link_side.ctl = chance(40);
+    acq_link_side.mark = chance(5);
+    if (acq_link_side.ctl) begin
+      acq_link_side.cls = crn_pkg::crn_ctl_class_e'(chance(90) ? $urandom_range(1, 4) :
+                                                     $urandom_range(0, 7));
+      acq_link_side.first = chance(95);
+      acq_link_side.last = chance(95);
+      acq_link_data[crn_pkg::MsgBits-1-:6] = acq_opcode(acq_link_side.cls);
+    end else begin
+      acq_link_side.cls = crn_pkg::crn_ctl_class_e'(chance(95) ? 0 : $urandom_range(1, 7));
+      acq_link_side.first = chance(30);
+      acq_link_side.last = chance(30);
+    end
+    acq_resp_ready = chance(70);
+    acq_event_ready = 3'($urandom);
+    acq_pace_grant = 4'($urandom);
+    acq_bulk_ready = chance(60) && !u_acq_contain.dut.bar_due_o;
+    acq_bar_pop = chance(50) && u_acq_contain.dut.bar_due_o;
+    acq_bar_free = chance(30);
+    acq_contain_pop = chance(50);
+    acq_fence_rise = chance(1);
+    acq_clear_start = chance(10);
+    acq_clear_end = chance(20);
+
+    // processing link: the network's message is held until taken
+    for (int c = 0; c < 2; c++) begin
+      pe_ctx[c] = crn_pkg::crn_circ_ctx_t'($urandom);
+      pe_ctx[c].valid = chance(90);
+      pe_ctx[c].retiring = 1'b0;
+    end
+    pe_cal_valid = chance(50);
+    pe_cal_ctx = 1'($urandom);
+    for (int s = 0; s < PeStreams; s++) begin
+      pe_pkt_ready[s] = chance(50);
+      pe_pkt_port[s] = chance(70) ? 1'b0 : 1'b1;
+      pe_pkt_len[s] = 5'($urandom_range(1, crn_pkg::MaxBurstBeats));
+      pe_backlog[s] = 9'($urandom);
+      pe_beat_valid[s] = chance(70);
+      pe_beat_data[s] = {16{$urandom}};
+      pe_abort[s] = chance(2);
+      pe_gap_valid[s] = chance(5);
+      pe_gap_seq[s] = crn_pkg::PayloadBits'($urandom);
+    end
+    if (!pe_msg_waits) begin
+      pe_msg_valid = chance(PeMsgPercent);
+      pe_msg = crn_pkg::crn_ctl_msg_t'({$urandom, $urandom});
+    end
+    pe_engine_pulse = 2'($urandom);
+    pe_engine_free = {chance(40), chance(40)};
+    pe_engine_entries = {5'($urandom_range(0, 18)), 5'($urandom_range(0, 18))};
+    pe_fence_rise = chance(1);
+    pe_clear_start = chance(10);
+    pe_clear_end = chance(20);
+
+    // control links: the three sources hold a message for a known node until it is taken
+    for (int a = 0; a < AcqLinks; a++) begin
+      ctl_resp_valid[a] = chance(10);
+      ctl_resp_msg[a] = crn_pkg::crn_ctl_msg_t'({$urandom, $urandom});
+      for (int k = 0; k < 3; k++) begin
+        ctl_event_valid[a][k] = chance(10);
+        ctl_event_msg[a][k] = crn_pkg::crn_ctl_msg_t'({$urandom, $urandom});
+      end
+      ctl_pace_req[a] = 4'($urandom);
+      ctl_module_pulse[a] = chance(50);
+      ctl_module_free[a] = chance(40);
+      ctl_module_entries[a] = 8'(chance(90) ? $urandom_range(0, 12) : $urandom);
+      ctl_fence_rise[a] = chance(1);
+      ctl_clear_start[a] = chance(10);
+      ctl_clear_end[a] = chance(20);
+    end
+    for (int x = 0; x < 3; x++) begin
+      if (!ctl_in_waits[x]) begin
+        ctl_in_valid[x] = chance(40);
+        ctl_in_msg[x] = crn_pkg::crn_ctl_msg_t'({$urandom, $urandom});
+        ctl_in_msg[x].dst = crn_pkg::NodeBits'($urandom_range(0, 9));
+      end
+    end
+    ctl_pe_ready = 2'($urandom);
+    ctl_host_event_ready = chance(70);
+    ctl_trig_valid = chance(3);
+    ctl_trig_event = crn_pkg::MsgBits'({$urandom, $urandom});
+    ctl_pe_fence = {chance(2), chance(2)};
   endtask
+
+  // the opcode of a class, and now and then a wrong one
+  function automatic logic [5:0] acq_opcode(crn_pkg::crn_ctl_class_e cls);
+    if (chance(10)) return 6'($urandom);
+    case (cls)
+      crn_pkg::ClsResp: return chance(50) ? crn_pkg::OpRegReadResp : crn_pkg::OpRegWriteResp;
+      crn_pkg::ClsBarrier: return chance(50) ? crn_pkg::OpStop : crn_pkg::OpFlush;
+      default: return crn_pkg::OpEvent;
+    endcase
+  endfunction
+
+  // a message not taken at an edge is held into the next cycle
+  always @(negedge clk) begin
+    pe_msg_waits <= pe_msg_valid && !u_pe_contain.dut.msg_ready_o;
+    ctl_in_waits <= ctl_in_valid & ~{u_ctl_contain.dut.contain_ready_o,
+                                     u_ctl_contain.dut.order_ready_o,
+                                     u_ctl_contain.dut.host_req_ready_o};
+  end
+
+  // containments that the harnesses went through, and cycles after one with the full count back
+  int acq_bring_ups;
+  int acq_full_after;
+  int pe_bring_ups;
+  int pe_full_after;
+  int ctl_bring_ups;
+  int ctl_full_after;
+
+  always @(posedge clk) begin
+    if (u_acq_contain.rst_ni) begin
+      acq_bring_ups += int'(u_acq_contain.clear && acq_clear_end);
+      for (int index = 0; index < 5; index++) begin
+        acq_full_after += int'((acq_bring_ups != 0) && !u_acq_contain.fence &&
+                               !u_acq_contain.taken_q[index] &&
+                               (u_acq_contain.stored[index] == 0) &&
+                               (u_acq_contain.owed[index] == 0));
+      end
+      pe_bring_ups += int'(u_pe_contain.clear && pe_clear_end);
+      for (int lane = 0; lane < 2; lane++) begin
+        pe_full_after += int'((pe_bring_ups != 0) && !u_pe_contain.fence &&
+                              !u_pe_contain.arrive[lane] && (u_pe_contain.entries_q[lane] == 0) &&
+                              (u_pe_contain.owed_q[lane] == 0) &&
+                              (u_pe_contain.advertised[lane] != 0));
+      end
+      for (int a = 0; a < AcqLinks; a++) begin
+        ctl_bring_ups += int'(u_ctl_contain.clear[a] && ctl_clear_end[a]);
+        ctl_full_after += int'((ctl_bring_ups != 0) && !u_ctl_contain.fence[a] &&
+                               !u_ctl_contain.arrive[a] && (u_ctl_contain.entries_q[a] == 0) &&
+                               (u_ctl_contain.owed_q[a] == 0) &&
+                               (u_ctl_contain.advertised[a] != 0));
+      end
+    end
+  end
 
   // the watched beat of each stream for the next run of the ordering harness
   task automatic pick_order_beats();
@@ -281,6 +550,27 @@ module tb_crn_formal_props;
     rob_marked = 0;
     wcmd_held = 0;
 
+    // the entries of the engine and the modules after the reset, which a proof leaves free
+    for (int lane = 0; lane < 2; lane++) begin
+      u_pe_contain.advertised[lane] = 8'($urandom_range(0, 16));
+    end
+    for (int a = 0; a < AcqLinks; a++) begin
+      u_ctl_contain.advertised[a] = 10'($urandom_range(0, 12));
+    end
+    ctl_sw_cfg = '0;
+    for (int b = 0; b < crn_pkg::BucketSources; b++) begin
+      ctl_sw_cfg.bucket_interval[b] = 8'd2;
+      ctl_sw_cfg.bucket_depth[b] = 4'd4;
+    end
+    pe_msg_waits = 1'b0;
+    ctl_in_waits = '0;
+    acq_bring_ups = 0;
+    acq_full_after = 0;
+    pe_bring_ups = 0;
+    pe_full_after = 0;
+    ctl_bring_ups = 0;
+    ctl_full_after = 0;
+
     // the watched tag and id, which a proof leaves to the solver
     u_tags.watched = 2'($urandom);
     pick_order_beats();
@@ -306,8 +596,14 @@ module tb_crn_formal_props;
     $display("tb_crn_formal_props: %0d beats of a later tracked burst of id %0d", rob_marked,
              u_rob.watched);
     $display("tb_crn_formal_props: %0d cycles a write waited for an overlapping one", wcmd_held);
+    $display("tb_crn_formal_props: %0d, %0d and %0d bring-ups of the acquisition, processing %s",
+             acq_bring_ups, pe_bring_ups, ctl_bring_ups, "and control links");
+    $display("tb_crn_formal_props: %0d, %0d and %0d cycles after one with the full count back",
+             acq_full_after, pe_full_after, ctl_full_after);
     if (order_done < 50 || order_done_error == 0 || tags_freed < 20 || tags_write_done == 0 ||
-        rob_marked == 0 || wcmd_held == 0) begin
+        rob_marked == 0 || wcmd_held == 0 || acq_bring_ups < 20 || pe_bring_ups < 20 ||
+        ctl_bring_ups < 100 || acq_full_after == 0 || pe_full_after == 0 ||
+        ctl_full_after == 0) begin
       $fatal(1, "tb_crn_formal_props: the checked events were not reached");
     end
     $display("TEST PASSED crn_formal_props seed=%0d", seed);
