@@ -3,7 +3,8 @@ Careen-SW formal proofs
 
 The properties of the requirements' verification and sign-off section that simulation misses
 most easily are proved with SymbiYosys at small sizes: credit conservation on the acquisition
-link, the processing link and the acquisition control links, preemption reassembly of bulk beats,
+link, the processing link and the acquisition control links, in normal operation and across a
+containment of the port, preemption reassembly of bulk beats,
 the service bound of the round-robin arbiter, flush ordering, exclusive ownership of memory tags,
 and the read order of one AXI ID in the reorder buffer. Same-ID write ordering is checked to a
 bounded depth. A further proof shows that a statistics counter neither loses nor counts twice an
@@ -22,11 +23,12 @@ harness registers that stand for a solver's choice (the tracked beat's tag, the 
 the receive entries of an engine or a module) are registers without reset that hold their free
 initial value.
 
-The two harnesses of ``crn_acq_in_link`` hold the port's fence and clear low and never take a
-containment barrier, so they prove credit conservation and reassembly outside containment only.
-The clear resets the credits that the module holds, so conservation across a containment is not a
-property of the link alone. The fenced link is checked in simulation by its assertions and the
-unit and top-level containment tests.
+The credit and reassembly harnesses of ``crn_acq_in_link``, and the credit harnesses of
+``crn_xbar_pe`` and ``crn_ctl_net``, hold the port's fence and clear low. Three further harnesses
+take the fence and the clear through the containment sequence and reset the module or engine with
+the clear, so that conservation is proved across a containment as well (see
+`Credit conservation across a containment`_). Reassembly across a containment is checked in
+simulation only, by the link's assertions and the unit and top-level containment tests.
 
 Proofs
 ------
@@ -34,6 +36,9 @@ Proofs
 ======================  =====================  ==================  ==============  =========
 Proof                   Unit                   Size                Mode, engine    Depth
 ======================  =====================  ==================  ==============  =========
+acq_in_contain_bulk     ``crn_acq_in_link``    ``CrnCfgReduced``   prove, abc pdr  unbounded
+acq_in_contain_barrier  ``crn_acq_in_link``    ``CrnCfgReduced``   prove, abc pdr  unbounded
+acq_in_contain_events   ``crn_acq_in_link``    ``CrnCfgReduced``   prove, abc pdr  unbounded
 acq_in_credit           ``crn_acq_in_link``    ``CrnCfgReduced``   prove, abc pdr  unbounded
 acq_in_reassembly       ``crn_acq_in_link``    ``CrnCfgReduced``   prove, smtbmc   unbounded
 ctl_net_arb_count3      ``crn_ctl_net_arb``    3 requesters        prove, abc pdr  unbounded
@@ -41,13 +46,17 @@ ctl_net_arb_count4      ``crn_ctl_net_arb``    4 requesters        prove, abc pd
 ctl_net_arb_count5      ``crn_ctl_net_arb``    5 requesters        prove, abc pdr  unbounded
 ctl_net_arb_count8      ``crn_ctl_net_arb``    8 requesters        prove, abc pdr  unbounded
 ctl_net_arb_count11     ``crn_ctl_net_arb``    11 requesters       prove, abc pdr  unbounded
+ctl_net_contain         ``crn_ctl_net``        ``CrnCfgFull``      prove, smtbmc   unbounded
 ctl_net_credit          ``crn_ctl_net``        ``CrnCfgFull``      prove, smtbmc   unbounded
 stats_counter_wrap      ``crn_stats_counter``  5 bits, wrapping    prove, abc pdr  unbounded
 stats_counter_saturate  ``crn_stats_counter``  5 bits, saturating  prove, abc pdr  unbounded
+xbar_pe_contain         ``crn_xbar_pe``        ``CrnCfgFull``      prove, smtbmc   unbounded
 xbar_pe_credit          ``crn_xbar_pe``        ``CrnCfgFull``      prove, smtbmc   unbounded
 ======================  =====================  ==================  ==============  =========
 
 ``CrnCfgReduced`` gives 8 bulk credits, 2 barrier credits and 2 credits for each event class.
+The three tasks of ``acq_in_contain`` check the bulk lane, the barrier class and the three event
+classes, each task on the whole link.
 The smtbmc proofs are k-inductions of depth 2 with the bitwuzla solver.
 The arbiter is used with 3, 4, 8 and 11 requesters in ``crn_ctl_net`` at full size, and each of
 these counts is proved.
@@ -61,30 +70,36 @@ and increments of 0 to 3 in every cycle. The full-size counters differ only in w
 Results
 -------
 
-The results are those of one ``make formal`` run of the whole set, on a machine that ran other
-jobs at the same time (load average about 40 on 8 cores), so the times are longer than on an idle
-core. The whole run took about 4 minutes.
+The results are those of one ``make formal`` run of the whole set, with every proof passing, on a
+machine that ran other jobs at the same time (load average about 40 on 8 cores), so the times are
+longer than on an idle core. The whole run took 4 minutes 53 seconds, of which the containment
+proofs took 135 s.
 
 ======================  ======  ========
 Proof                   Result  Run time
 ======================  ======  ========
-acq_in_credit           PASS    13 s
-acq_in_reassembly       PASS    60 s
-ctl_net_arb_count3      PASS    1 s
+acq_in_contain_bulk     PASS    38 s
+acq_in_contain_barrier  PASS    11 s
+acq_in_contain_events   PASS    23 s
+acq_in_credit           PASS    8 s
+acq_in_reassembly       PASS    40 s
+ctl_net_arb_count3      PASS    0 s
 ctl_net_arb_count4      PASS    1 s
 ctl_net_arb_count5      PASS    1 s
-ctl_net_arb_count8      PASS    2 s
-ctl_net_arb_count11     PASS    2 s
-ctl_net_credit          PASS    20 s
-order_flush_streams1    PASS    18 s
-order_flush_streams2    PASS    37 s
-req_br_rob              PASS    27 s
-req_br_wcmd             PASS    25 s
+ctl_net_arb_count8      PASS    1 s
+ctl_net_arb_count11     PASS    1 s
+ctl_net_contain         PASS    61 s
+ctl_net_credit          PASS    12 s
+order_flush_streams1    PASS    10 s
+order_flush_streams2    PASS    24 s
+req_br_rob              PASS    19 s
+req_br_wcmd             PASS    12 s
 stats_counter_wrap      PASS    1 s
-stats_counter_saturate  PASS    2 s
-tracker_tags_reqs2      PASS    12 s
-tracker_tags_reqs3      PASS    16 s
-xbar_pe_credit          PASS    3 s
+stats_counter_saturate  PASS    1 s
+tracker_tags_reqs2      PASS    5 s
+tracker_tags_reqs3      PASS    9 s
+xbar_pe_contain         PASS    2 s
+xbar_pe_credit          PASS    2 s
 ======================  ======  ========
 
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
@@ -93,7 +108,8 @@ is set (reassembly proof, at cycle 7), and a round-robin mask that clears only t
 bit (arbiter proofs at 3, 4 and 5 requesters). The counter proofs failed on a copy that captured
 the count without the increment of the capture's cycle and on one that carried that increment
 into the new period after a clear, and the saturating proof on a copy that wrapped. These are
-deliberate test faults, applied to copies and never to the design.
+deliberate test faults, applied to copies and never to the design. The faults of the containment
+proofs are given in the table below.
 
 Deliberate test faults
 ----------------------
@@ -102,8 +118,9 @@ The faults below are deliberate test bugs. ``formal/planted.sh BUILD_DIR`` appli
 copy of the RTL under ``BUILD_DIR/formal/planted``, never to the design, and checks the proof's
 property on the copy as a bounded run of 20 cycles. The run leaves out the invariants that make
 the property inductive (harness parameter ``Strengthen`` cleared), so a failure is a trace from
-reset that breaks the property itself. The script fails unless every copy fails. It is not part
-of ``make formal``.
+reset that breaks the property itself. A proof run with abc pdr is checked with abc bmc3, and for a
+proof with tasks the script names the task. The script fails unless every copy fails. It is not
+part of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -133,10 +150,81 @@ of ``make formal``.
      - ``end else if (link_send[a]) begin``
      - ctl_net_credit
      - fails at step 4, ``credits_conserved``
+   * - ``crn_acq_in_link``
+     - ``paced_advert[index] = run_q && !fence_i && (paced_advert_q[index] != '0);``
+     - ``paced_advert[index] = run_q && !fence_i && !fence_q && (paced_advert_q[index] != '0);``
+     - acq_in_contain_barrier
+     - fails at step 4, ``readvertised_in_full``
+   * - ``crn_acq_in_link``
+     - ``assign bulk_pulse = run_q && !fence_i && (bulk_owed_q != '0);``
+     - ``assign bulk_pulse = run_q && (bulk_owed_q != '0);``
+     - acq_in_contain_bulk
+     - fails at step 3, ``no_credit_while_fenced``
+   * - ``crn_acq_in_link``
+     - ``bulk_owed_q <= BulkCredits;`` in the clear branch
+     - ``bulk_owed_q <= bulk_owed_q + BulkCredits;``
+     - acq_in_contain_bulk
+     - fails at step 4, ``readvertised_in_full``, ``full_count_after_bring_up``,
+       ``owed_only_since_bring_up`` and ``credits_conserved``
+   * - ``crn_acq_in_link``
+     - ``paced_grant_q <= paced_take | (paced_grant_q & {PacedClasses{fence_i}});``
+     - ``paced_grant_q <= paced_take;``
+     - acq_in_contain_events
+     - fails at step 7, ``credits_conserved``
+   * - ``crn_xbar_pe``
+     - ``link_credit_i.bulk && run && !((bulk_credit_q == CreditMax) && !send_bulk);``
+     - ``link_credit_i.bulk && !((bulk_credit_q == CreditMax) && !send_bulk);``
+     - xbar_pe_contain
+     - fails at step 3, ``fenced_pulse_not_counted`` and ``credits_conserved``
+   * - ``crn_xbar_pe``
+     - ``bulk_credit_q <= '0;`` in the clear branch
+     - ``bulk_credit_q <= bulk_credit_q;``
+     - xbar_pe_contain
+     - fails at step 5, ``cleared_to_zero`` and ``credits_conserved``
+   * - ``crn_xbar_pe``
+     - ``CreditMax = CreditBits'(LinkCredits);``
+     - ``CreditMax = CreditBits'(LinkCredits - 1);``
+     - xbar_pe_contain
+     - fails at step 18, ``credits_conserved``
+   * - ``crn_xbar_pe``
+     - ``assign link_valid_o = valid_q && !fence_i;``
+     - ``assign link_valid_o = valid_q;``
+     - xbar_pe_contain
+     - fails at step 4, ``credits_conserved``
+   * - ``crn_ctl_net``
+     - ``credit_q[a]     <= '0;`` in the clear branch
+     - ``credit_q[a]     <= credit_q[a];``
+     - ctl_net_contain
+     - fails at step 4, ``cleared_to_zero`` and ``credits_conserved``
+   * - ``crn_ctl_net``
+     - ``if (credit_q[a] != '1) begin``
+     - ``if (credit_q[a] < CreditBits'(8)) begin``
+     - ctl_net_contain
+     - fails at step 11, ``full_count_after_bring_up`` and ``credits_conserved``
+   * - ``crn_ctl_net``
+     - ``if (acq_ctl_credit_i[a] && !link_send[a]) begin``
+     - ``if (acq_ctl_credit_i[a] && !link_send[a] && !fence_i[a]) begin``
+     - ctl_net_contain
+     - fails at step 3, ``credits_conserved``
 
 The first fault takes a control flit into the bulk lane, the second drops a last beat whose low
 data bit is set, the third sends an abort flit without a bulk credit, and the fourth loses a
 credit pulse that arrives in the cycle of a message word.
+
+The faults of the containment proofs follow, in the order of the table. The link starts the
+advertisement one cycle after the fence falls. It returns the bulk credits of beats taken before
+the fence while fenced. The clear keeps the bulk credits owed before the fence on top of the
+advertisement. A grant taken as the fence rises loses its credit. The processing link counts
+credit pulses while fenced, keeps its bulk credits across the clear, stops counting at 15 credits
+and shows the flit decided before the fence in the fence's first cycle, which the specification
+drops. The control link keeps its credits across the clear, stops counting at 8 credits, and drops
+a credit pulse that arrives while fenced. The last one is not seen outside the switch, because the
+clear discards the count, but it breaks the count that the specification gives. The faults that
+stop the count early are the ones that break the full count after bring-up. On the processing link
+the bounded run ends at the sum, which fails in the same cycle or earlier, so
+``full_count_after_bring_up`` of the processing link is not seen failing here. It fails on that
+copy in simulation (see `Simulation of the harness assertions`_). With a multi-line old text the
+table gives the line that changes.
 
 Credit conservation
 -------------------
@@ -157,7 +245,8 @@ carries the same sums, over its own held counters, as the concurrent assertions
 harness's own form, over the credits seen at the ports, is the concurrent assertion
 ``credits_conserved`` in the harness.
 
-Left out: the response class, which carries no link credit, and a reset after the first cycle.
+Left out: the response class, which carries no link credit, a reset after the first cycle, and
+the fence and clear, held low, which ``acq_in_contain`` adds.
 
 Credit conservation on the processing link
 ------------------------------------------
@@ -178,9 +267,8 @@ credit, or a pulse counted twice or not at all, breaks one of the two. The switc
 read from inside the unit and everything else at its ports. Each count staying within the
 engine's entries (``counts_bounded``) makes the sum inductive.
 
-Left out: the fence and the clear, held low. While fenced the link counts no credit pulse, and
-the clear sets its credits to 0 while the engine is reset and advertises again, so the sum is
-not a property of the link alone across a containment. A pulse above 16 credits, which breaks the
+Left out: the fence and the clear, held low, which ``xbar_pe_contain`` adds (see
+`Credit conservation across a containment`_). A pulse above 16 credits, which breaks the
 engine's rule, is not offered.
 
 Credit conservation on the control links
@@ -204,10 +292,96 @@ credits are read from inside the unit. Each count staying within the module's en
 (``counts_bounded``) makes the sum inductive. The eight links share the trigger pipeline and the
 virtual queues' sources, so they are proved together rather than as one link.
 
-Left out: the fences and clears of the acquisition ports and the engines' fences, held low. The
-clear sets the link's credits to 0 while the module is reset and advertises again, so the sum is not
-a property of the network alone across a containment. The credits that crn_acq_in returns to the
-modules, paced by the token buckets, are proved by acq_in_credit.
+Left out: the fences and clears of the acquisition ports and the engines' fences, held low, which
+``ctl_net_contain`` adds (see `Credit conservation across a containment`_). The credits that
+crn_acq_in returns to the modules, paced by the token buckets, are proved by acq_in_credit.
+
+Credit conservation across a containment
+----------------------------------------
+
+Three harnesses check the credited links through the containment of their port:
+``acq_in_contain`` the acquisition link of ``crn_acq_in_link``, ``xbar_pe_contain`` the processing
+link of ``crn_xbar_pe`` and ``ctl_net_contain`` the eight control links of ``crn_ctl_net``. Each
+keeps the inputs, the device model and the counts of the harness of its unit above, and adds the
+fence, the clear and the reset of the device.
+
+The fence and the clear follow the order of "Containment sequence" in "Errors and containment".
+The harness builds them from three free inputs, so no assumption is needed. The fence rises in
+any cycle, the clear starts in any later cycle of the fence and lasts one cycle or more, and the
+fence falls together with the clear. A fence may last without end, as for a port held out of
+service or a quiet wait that expires, and it may rise again in any cycle of the bring-up, the
+first included. This allows more than the specification, whose clear starts two cycles after the
+fence at the earliest. The port's reset output is low in exactly the cycles of the clear, so the
+device model is reset with the clear. The engine and the modules of the control links return no
+credit in those cycles, while the acquisition module may still send flits there, which the fence
+drops. In every other cycle, fenced or not, the device behaves as in normal operation. On the
+control links every port has a sequence of its own, and the engines' fences are free.
+
+On the acquisition link the module sends any flit in any cycle, also while fenced and also without
+a credit. A flit uses a credit when the module holds one, counting a pulse of the same cycle, and
+any other flit is an overflow that the switch drops. The switch side keeps its own rules: a pace
+grant answers a request and a barrier is freed only once placed. A barrier may leave the link
+whenever one is stored, due or not, which allows more than the stream does. For each class with a
+full count of C credits the harness counts, from the ports, the module's credits, a flit in the
+input register that used one, the credits that the module spent on flits that the fence dropped,
+the part of the advertisement still to come (the first C pulses after the reset or the last clear)
+and the flits that used a credit since then, up to C. The clear writes off the dropped flits'
+credits.
+
+On the processing link and the control links the engine or module model of the harness above
+takes a new number of receive entries at each clear, from a free input, up to 16 for an engine and
+255 for a module. The credits that the processing link writes off are those of the pulses that it
+ignores while fenced and of the flit that the fence drops in its first cycle. The control link
+counts pulses while fenced and sends the word already in its output register, so it writes off
+nothing before the clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Acquisition link
+     - Processing link
+     - Control links
+   * - The full count after bring-up
+     - ``readvertised_in_full``: while the fence is low, a pulse in every cycle from the first
+       after the reset or the clear until C pulses have been sent. ``full_count_after_bring_up``:
+       outside the fence, when the switch holds and owes nothing of the class, the module holds C
+     - ``full_count_after_bring_up``: outside the fence, when the engine holds and owes nothing
+       and no flit is on the link, the switch holds the credit of every entry
+     - ``full_count_after_bring_up``, as for the processing link
+   * - No credit for a flit taken before the fence
+     - ``no_credit_while_fenced``: no pulse while fenced. ``owed_only_since_bring_up``: the
+       credits that the switch holds or owes beyond the advertisement (a flit in the input
+       register, stored entries, owed and granted credits) never exceed the flits that used a
+       credit since the last clear
+     - ``fenced_pulse_not_counted``: the count does not rise in a fenced cycle.
+       ``cleared_to_zero``: no credit in the cycle after a clear cycle
+     - ``cleared_to_zero``: the pulses counted while fenced end with the clear
+   * - No credit lost or counted twice
+     - ``credits_conserved``: the module's credits, a flit in the input register, the stored
+       entries, the owed credits (advertisement and grants included) and the credits written off
+       add up to C
+     - ``credits_conserved``: the switch's credits, a flit on the link or dropped, the engine's
+       entries, its owed credits and the credits written off add up to its entries.
+       ``flit_has_entry`` as above, with the written-off credits
+     - ``credits_conserved`` and ``word_has_entry`` as above
+
+The assertions are immediate ones in the proof and concurrent ones, under the same names, for
+simulation. The acquisition link's proof needs no invariant. Checking every class in one run took
+162 s here, so the proof is split into three tasks, each of which checks the classes it names on
+the whole link. With barriers leaving only when due, one run of every class took 292 s and the
+barrier task alone had not finished after five minutes, because the link's bulk counters then
+enter the proof. The other two proofs are
+k-inductions of depth 2 with bitwuzla, whose ``counts_bounded`` also holds the written-off
+credits within the entries, allows them only while fenced and ties the harness's own registers
+to the sequence.
+
+Left out: a reset after the first cycle other than the clear, the response class of the
+acquisition link, and reassembly across a containment. The proofs take the fence, the clear and
+the device's reset at the unit's ports. How ``crn_contain`` drives them is checked in simulation
+only, by the containment model of the top-level tests, which checks every clear on ``port_clear``
+and ``port_rst_no`` against the fence (see "Containment model" in "Careen-SW top-level
+verification"). The event classes have 2 credits here and 4 at full size.
 
 Preemption reassembly
 ---------------------
@@ -272,11 +446,28 @@ counters.
 Simulation of the harness assertions
 ------------------------------------
 
-The concurrent assertions in the harnesses of the acquisition link, the arbiter and the counters
-are written for simulation, but no testbench drives those harnesses, so they have not run in the
-simulator. The unit's own conservation assertions run in the unit tests of ``crn_acq_in``. The
-harnesses of flush ordering, tag ownership and the reorder buffer are driven with random inputs by
-the unit test ``crn_formal_props`` under ``make test``, so their concurrent assertions run there.
+The concurrent assertions in the normal-operation harnesses of the acquisition link, the arbiter
+and the counters are written for simulation, but no testbench drives those harnesses, so they have
+not run in the simulator. The unit's own conservation assertions run in the unit tests of
+``crn_acq_in``. The harnesses of flush ordering, tag ownership and the reorder buffer, and the
+three containment harnesses, are driven with random inputs by the unit test ``crn_formal_props``
+under ``make test``, so their concurrent assertions run there.
+
+The testbench drives the containment harnesses with a fence rising in 1% of the cycles, a clear
+starting in 10% of the fenced cycles and ending in 20% of its cycles, and the device's entries
+drawn anew at each clear. It keeps the inputs within the units' own rules, which their assertions
+check in simulation: a bulk beat leaves the acquisition link only while no barrier is due and a
+barrier only when due, and a message for the processing link or the control network is held until
+taken, the latter for a known node. The test fails unless each link went through at least 20
+bring-ups (100 over the eight control links) and reached the full count after one. Seeds 1 and 2
+gave 362 and 348 bring-ups of the acquisition link, 377 and 346 of the processing link, and
+2,916 and 2,747 of the control links. The unit's own sums ``bulk_credits_conserved``,
+``barrier_credits_conserved`` and ``event_credits_conserved`` also held across every containment
+there. Each fault of ``acq_in_contain``, ``xbar_pe_contain`` and ``ctl_net_contain`` in the table
+of deliberate test faults above, applied by hand to a copy, made seed 1 of the test fail through
+the harness's assertions, ``full_count_after_bring_up`` of the processing link among them (faults
+pe_credit_kept_by_clear and pe_count_short). This was a run by hand, and the script that applies
+the faults runs the proofs only.
 
 The sums of the processing link and the control links are also asserted in the unit testbenches,
 over their engine and module models: ``bulk_credits_conserved`` and ``ctl_credits_conserved`` in

@@ -1,6 +1,6 @@
 module crn_acq_in_contain_prop #(
     parameter int unsigned First = 0,
-    parameter int unsigned Last = 4
+    parameter int unsigned Last  = 4
 ) (
     input logic clk_i,
 
@@ -120,6 +120,7 @@ module crn_acq_in_contain_prop #(
   logic [CountBits-1:0] owed[Classes];
   logic [CountBits-1:0] total[Classes];
   logic [CountBits-1:0] pending[Classes];
+  logic [CountBits-1:0] full[Classes];
 
   function automatic logic [CountBits-1:0] credits(int unsigned index);
     case (index)
@@ -198,6 +199,7 @@ module crn_acq_in_contain_prop #(
           CountBits'(dut.paced_advert_q[index-1]) + CountBits'(dut.paced_grant_q[index-1]);
     end
     for (int unsigned index = 0; index < Classes; index++) begin
+      full[index] = credits(index);
       total[index] = held_q[index] + CountBits'(taken_q[index]) + stored[index] + owed[index] +
           dropped_q[index];
       pending[index] = CountBits'(taken_q[index]) + stored[index] + owed[index] - advert_q[index];
@@ -212,13 +214,13 @@ module crn_acq_in_contain_prop #(
         // bring-up, and the module holds all of it once the switch holds nothing
         assert (!live_q || fence || (advert_q[index] == '0) || pulse[index]);
         assert (fence || taken_q[index] || (stored[index] != '0) || (owed[index] != '0) ||
-                (held_q[index] == credits(index)));
+                (held_q[index] == full[index]));
         // no credit while fenced, and after the clear the switch owes credits only for flits
         // taken since
         assert (!(fence && pulse[index]));
         assert (pending[index] <= since_q[index]);
         // every credit held, in flight, stored, owed or written off by the fence, exactly once
-        assert (total[index] == credits(index));
+        assert (total[index] == full[index]);
       end
     end
   end
@@ -230,13 +232,13 @@ module crn_acq_in_contain_prop #(
     full_count_after_bring_up :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !fence && !taken_q[index] && stored[index] == '0 && owed[index] == '0 |->
-        held_q[index] == credits(index));
+        held_q[index] == full[index]);
     no_credit_while_fenced :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fence |-> !pulse[index]);
     owed_only_since_bring_up :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pending[index] <= since_q[index]);
     credits_conserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) total[index] == credits(index));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) total[index] == full[index]);
   end
 `endif
 

@@ -166,8 +166,7 @@ module crn_xbar_pe_contain_prop #(
       end else begin
         entries_q[lane] <= entries_q[lane] + CountBits'(arrive[lane]) - CountBits'(free[lane]);
         owed_q[lane] <= owed_q[lane] - CountBits'(pulse[lane]) + CountBits'(free[lane]);
-        lost_q[lane] <= lost_q[lane] + CountBits'(pulse[lane] && fence) +
-            CountBits'(dropped[lane]);
+        lost_q[lane] <= lost_q[lane] + CountBits'(pulse[lane] && fence) + CountBits'(dropped[lane]);
       end
     end
   end

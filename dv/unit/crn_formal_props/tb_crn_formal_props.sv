@@ -379,15 +379,15 @@ module tb_crn_formal_props;
     acq_link_side.ctl = chance(40);
     acq_link_side.mark = chance(5);
     if (acq_link_side.ctl) begin
-      acq_link_side.cls = crn_pkg::crn_ctl_class_e'(chance(90) ? $urandom_range(1, 4) :
-                                                     $urandom_range(0, 7));
+      acq_link_side.cls =
+          crn_pkg::crn_ctl_class_e'(chance(90) ? $urandom_range(1, 4) : $urandom_range(0, 7));
       acq_link_side.first = chance(95);
       acq_link_side.last = chance(95);
       acq_link_data[crn_pkg::MsgBits-1-:6] = acq_opcode(acq_link_side.cls);
     end else begin
-      acq_link_side.cls = crn_pkg::crn_ctl_class_e'(chance(95) ? 0 : $urandom_range(1, 7));
+      acq_link_side.cls   = crn_pkg::crn_ctl_class_e'(chance(95) ? 0 : $urandom_range(1, 7));
       acq_link_side.first = chance(30);
-      acq_link_side.last = chance(30);
+      acq_link_side.last  = chance(30);
     end
     acq_resp_ready = chance(70);
     acq_event_ready = 3'($urandom);
@@ -407,7 +407,7 @@ module tb_crn_formal_props;
       pe_ctx[c].retiring = 1'b0;
     end
     pe_cal_valid = chance(50);
-    pe_cal_ctx = 1'($urandom);
+    pe_cal_ctx   = 1'($urandom);
     for (int s = 0; s < PeStreams; s++) begin
       pe_pkt_ready[s] = chance(50);
       pe_pkt_port[s] = chance(70) ? 1'b0 : 1'b1;
@@ -433,10 +433,10 @@ module tb_crn_formal_props;
     // control links: the three sources hold a message for a known node until it is taken
     for (int a = 0; a < AcqLinks; a++) begin
       ctl_resp_valid[a] = chance(10);
-      ctl_resp_msg[a] = crn_pkg::crn_ctl_msg_t'({$urandom, $urandom});
+      ctl_resp_msg[a]   = crn_pkg::crn_ctl_msg_t'({$urandom, $urandom});
       for (int k = 0; k < 3; k++) begin
         ctl_event_valid[a][k] = chance(10);
-        ctl_event_msg[a][k] = crn_pkg::crn_ctl_msg_t'({$urandom, $urandom});
+        ctl_event_msg[a][k]   = crn_pkg::crn_ctl_msg_t'({$urandom, $urandom});
       end
       ctl_pace_req[a] = 4'($urandom);
       ctl_module_pulse[a] = chance(50);
@@ -562,13 +562,13 @@ module tb_crn_formal_props;
       ctl_sw_cfg.bucket_interval[b] = 8'd2;
       ctl_sw_cfg.bucket_depth[b] = 4'd4;
     end
-    pe_msg_waits = 1'b0;
-    ctl_in_waits = '0;
-    acq_bring_ups = 0;
+    pe_msg_waits   = 1'b0;
+    ctl_in_waits   = '0;
+    acq_bring_ups  = 0;
     acq_full_after = 0;
-    pe_bring_ups = 0;
-    pe_full_after = 0;
-    ctl_bring_ups = 0;
+    pe_bring_ups   = 0;
+    pe_full_after  = 0;
+    ctl_bring_ups  = 0;
     ctl_full_after = 0;
 
     // the watched tag and id, which a proof leaves to the solver
