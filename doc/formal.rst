@@ -72,34 +72,34 @@ Results
 
 The results are those of one ``make formal`` run of the whole set, with every proof passing, on a
 machine that ran other jobs at the same time (load average about 40 on 8 cores), so the times are
-longer than on an idle core. The whole run took 4 minutes 53 seconds, of which the containment
-proofs took 135 s.
+longer than on an idle core. The whole run took 5 minutes 41 seconds, of which the containment
+proofs took 161 s.
 
 ======================  ======  ========
 Proof                   Result  Run time
 ======================  ======  ========
-acq_in_contain_bulk     PASS    38 s
-acq_in_contain_barrier  PASS    11 s
-acq_in_contain_events   PASS    23 s
-acq_in_credit           PASS    8 s
-acq_in_reassembly       PASS    40 s
+acq_in_contain_bulk     PASS    47 s
+acq_in_contain_barrier  PASS    15 s
+acq_in_contain_events   PASS    31 s
+acq_in_credit           PASS    13 s
+acq_in_reassembly       PASS    57 s
 ctl_net_arb_count3      PASS    0 s
 ctl_net_arb_count4      PASS    1 s
 ctl_net_arb_count5      PASS    1 s
 ctl_net_arb_count8      PASS    1 s
 ctl_net_arb_count11     PASS    1 s
-ctl_net_contain         PASS    61 s
+ctl_net_contain         PASS    66 s
 ctl_net_credit          PASS    12 s
-order_flush_streams1    PASS    10 s
-order_flush_streams2    PASS    24 s
-req_br_rob              PASS    19 s
-req_br_wcmd             PASS    12 s
-stats_counter_wrap      PASS    1 s
+order_flush_streams1    PASS    9 s
+order_flush_streams2    PASS    22 s
+req_br_rob              PASS    24 s
+req_br_wcmd             PASS    14 s
+stats_counter_wrap      PASS    0 s
 stats_counter_saturate  PASS    1 s
-tracker_tags_reqs2      PASS    5 s
-tracker_tags_reqs3      PASS    9 s
+tracker_tags_reqs2      PASS    8 s
+tracker_tags_reqs3      PASS    10 s
 xbar_pe_contain         PASS    2 s
-xbar_pe_credit          PASS    2 s
+xbar_pe_credit          PASS    1 s
 ======================  ======  ========
 
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
@@ -369,12 +369,11 @@ nothing before the clear.
 The assertions are immediate ones in the proof and concurrent ones, under the same names, for
 simulation. The acquisition link's proof needs no invariant. Checking every class in one run took
 162 s here, so the proof is split into three tasks, each of which checks the classes it names on
-the whole link. With barriers leaving only when due, one run of every class took 292 s and the
-barrier task alone had not finished after five minutes, because the link's bulk counters then
-enter the proof. The other two proofs are
-k-inductions of depth 2 with bitwuzla, whose ``counts_bounded`` also holds the written-off
-credits within the entries, allows them only while fenced and ties the harness's own registers
-to the sequence.
+the whole link. Barriers that leave only when due bring the link's bulk counters into the proof.
+In that form one run of every class took 292 s, and the barrier task alone was stopped after 290 s
+without a result. The other two proofs are k-inductions of depth 2 with bitwuzla, whose
+``counts_bounded`` also holds the written-off credits within the entries, allows them only while
+fenced and ties the harness's own registers to the sequence.
 
 Left out: a reset after the first cycle other than the clear, the response class of the
 acquisition link, and reassembly across a containment. The proofs take the fence, the clear and
