@@ -331,9 +331,9 @@ credits.
 On the processing link and the control links the engine or module model of the harness above
 takes a new number of receive entries at each clear, from a free input, up to 16 for an engine and
 255 for a module. The credits that the processing link writes off are those of the pulses that it
-ignores while fenced and of the flit that the fence drops in its first cycle. The control link
-counts pulses while fenced and sends the word already in its output register, so it writes off
-nothing before the clear.
+ignores while fenced and of the flit that the fence drops in its first cycle, which the harness
+reads from the unit's output register. The control link counts pulses while fenced and sends the
+word already in its output register, so it writes off nothing before the clear.
 
 .. list-table::
    :header-rows: 1
