@@ -104,24 +104,25 @@ crn_acq_in (parameter ``Stream``)::
   entry_next_i (crn_circ_entry_t), entry_pending_i, entry_apply_o    configuration hand-over (apply is a pulse)
   arm_i, stop_i, flush_i                                             register controls (pulses)
   reg_return_o[1:0]                                                  register barrier slots given back
-  desc_valid_o, desc_o (crn_desc_t)                                  head descriptor
-  issue_i, issue_beats_i[4:0]                                        burst issued from the head (pulse)
-  backlog_o[8:0]                                                     beats stored and not issued
-  wdat_valid_o, wdat_data_o[511:0], wdat_last_o, wdat_port_o[1:0],   beats of issued bursts, in issue order
-  wdat_ready_i
-  port_busy_o[M]                                                     descriptors queued for that port
+  desc_valid_o[M], desc_o[M] (crn_desc_t)                            head descriptor of the ring on each port
+  issue_i[M], issue_beats_i[M][4:0]                                  burst issued from that head (pulse)
+  backlog_o[M][8:0]                                                  beats of the ring stored and not issued
+  wdat_valid_o[M], wdat_data_o[M][511:0], wdat_last_o[M],            beats of the ring's issued bursts, in issue order
+  wdat_ready_i[M]
+  port_busy_o[M]                                                     descriptors or unread beats of the ring
   pe_pkt_ready_o, pe_pkt_port_o, pe_pkt_len_o[4:0], pe_backlog_o[8:0] packet of the processing copy
   pe_pkt_grant_i                                                     packet started on its link (pulse)
   pe_beat_valid_o, pe_beat_data_o[511:0], pe_beat_pop_i              staged beats, in packet order
   pe_abort_o                                                         started packet abandoned (pulse)
   pe_gap_valid_o[P], pe_gap_seq_o[P][43:0], pe_gap_ready_i[P]       waiting gap event per engine
   pe_fence_i[P], pe_busy_o[P]                                        fenced processing ports, work held per port
-  accepted_seq_o[63:0], issued_seq_o[63:0]
+  accepted_seq_o[63:0], issued_seq_o[63:0]                          issued: floor over the rings, see below
   stop_done_i, done_error_i                                          stop barrier completed (pulse)
   state_o (crn_stream_state_e), trig_rec_o (crn_trig_rec_t)
   stat_discard_o[31:0]                                               beats discarded while idle or stopped
   fence_i, clear_i, quiet_o                                          containment of this port
-  teardown_i, mem_fail_i, teardown_ack_i (crn_ack_state_t)           stop and failure of a memory port (pulses)
+  teardown_i                                                         last ring lost, containment stop (pulse)
+  ring_lost_i[M], ring_ack_i[M] (crn_ack_state_t)                    ring lost with its port (pulse), its acknowledge state
   mem_fence_i[M], mem_quiet_i[M]                                     fence and bridge quiet of each memory port
 
 crn_circuit::
@@ -138,9 +139,10 @@ crn_circuit::
   pe_fence_i[P], pe_clear_i[P]                                       containment of engines
   quiet_o[A]                                                         no context, commit or change of the stream
   pe_quiet_o[P]                                                      tied high, contexts wait for the clear
-  mem_stop_o[A], mem_fail_o[A], mem_stop_ack_o[A] (crn_ack_state_t)  teardown output: stop and failure of a
-                                                                     memory port (pulses), merged acknowledge
-                                                                     state of the failed contexts
+  mem_stop_o[A]                                                      teardown output: last ring of the stream lost
+                                                                     (pulse)
+  ring_lost_o[A][M], ring_ack_o[A][M] (crn_ack_state_t)              ring of the stream on a failed port lost
+                                                                     (pulse), acknowledge state of its context
 
 crn_xbar::
 
@@ -164,6 +166,13 @@ crn_xbar::
 A requester pushes every beat of a write burst on ``wdat`` before it pushes the burst's command on
 ``voq``. The bank pairs data and commands in order per requester and port, and a command becomes
 schedulable only when all of its data is stored.
+
+A stream has one memory reader per ring, and ring m is always read for memory port m, so index
+``m`` of the ring arrays of ``crn_acq_in`` connects to ``crn_mem_br`` instance m as index ``s``
+of its stream arrays, and ``desc_o[m].port`` is m. ``issued_seq_o`` is the stream's issue floor:
+every beat below it has been issued on every ring whose set holds it, except on a lost ring. The
+ordering unit compares barriers with that floor and with the acknowledge state of every context of
+the stream, on every port.
 
 crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
 

@@ -143,6 +143,8 @@ completions from node 11 (see `Completion`_) and notices from node 12 (see
 
 .. include:: spec/stream.rst
 
+.. include:: spec/rings.rst
+
 .. include:: spec/barriers.rst
 
 .. include:: spec/processing.rst
@@ -172,7 +174,7 @@ Switch registers:
 Offset   Name             Access  Reset       Fields
 =======  ===============  ======  ==========  ==============================================================
 0x000    ID               RO      43524e53    identification
-0x004    VERSION          RO      00010000    major 31:16, minor 15:0
+0x004    VERSION          RO      00010001    major 31:16, minor 15:0 of the register map
 0x008    PORTS            RO      00003248    3:0 acquisition ports, 7:4 memory ports, 11:8 processing ports, 15:12 requesters
 0x010    MEM_TOP          RW      10000000    28:0 first page (4 KiB) number that gets DECERR
 0x018    WEIGHTS          RW      00010204    7:0 host, 15:8 pe0, 23:16 pe1 DWRR weight (0 acts as 1)
@@ -222,14 +224,14 @@ Stream registers, at ``0x1000 + 0x100 * s``:
 =======  ===============  ======  ==========  ==============================================================
 Offset   Name             Access  Reset       Fields
 =======  ===============  ======  ==========  ==============================================================
-0x00     CFG              RW      00000000    0 enable, 2:1 memory port, 3 processing copy, 4 processing port, 12:8 slots
+0x00     CFG              RW      00000000    0 enable, 2:1 memory port, 3 processing copy, 4 processing port, 5 ring set, 12:8 slots
 0x04     RING_BASE_LO     RW      00000000    port-local ring base bits 31:0 (11:0 must be 0)
 0x08     RING_BASE_HI     RW      00000000    5:0 ring base bits 37:32
 0x0c     RING_SIZE_LO     RW      00000000    ring size in bytes bits 31:0 (11:0 must be 0)
 0x10     RING_SIZE_HI     RW      00000000    5:0 ring size bits 37:32
 0x14     POST_COUNT       RW      00000000    beats written after the trigger beat
-0x18     COMMIT           WO      -           write 1 to bit 0 to commit the five registers above
-0x1c     COMMIT_STATUS    RO      00000000    0 change pending, 1 last commit rejected, 4:2 reject reason (see `Admission`_)
+0x18     COMMIT           WO      -           write 1 to bit 0 to commit the configuration (see below)
+0x1c     COMMIT_STATUS    RO      00000000    0 change pending, 1 last commit rejected, 5:2 reject reason (see `Admission`_)
 0x20     CONTROL          WO      -           0 arm, 1 stop, 2 flush (write 1)
 0x24     STATUS           RO      00000000    2:0 state, 3 trigger record final, 4 trigger beat seen
 0x28     TRIG_TS_LO       RO      00000000    trigger timestamp bits 31:0
@@ -243,14 +245,42 @@ Offset   Name             Access  Reset       Fields
 0x48     ACCEPTED_LO      RO      00000000    accepted sequence number bits 31:0
 0x4c     ACCEPTED_HI      RO      00000000    bits 63:32
 0x50     DISCARD_COUNT    RO      00000000    beats discarded while idle, stopping or stopped
+0x58     RING_MASK        RW      00000000    3:0 a ring on memory port m (bit m), used with ``CFG`` bit 5
+0x5c     RING_STATUS      RO      00000000    3:0 rings in force, 7:4 rings lost since the arm, 11:8 rings
+                                                holding the trigger beat, 15:12 rings of the last covered beat
+0x60     RING0_BASE_LO    RW      00000000    ring on memory port 0: base bits 31:0 (11:0 must be 0)
+0x64     RING0_BASE_HI    RW      00000000    5:0 base bits 37:32
+0x68     RING0_SIZE_LO    RW      00000000    size in bytes bits 31:0 (11:0 must be 0)
+0x6c     RING0_SIZE_HI    RW      00000000    5:0 size bits 37:32
+0x70     RING1_BASE_LO    RW      00000000    ring on memory port 1, as ``RING0_BASE_LO`` to ``RING0_SIZE_HI``
+ to
+0x9c     RING3_SIZE_HI    RW      00000000    ring on memory port 3, ``0x60 + 0x10 * m + 0xc``
+0xa0     RING0_TRIG_LO    RO      00000000    ring on memory port 0: ring address of the trigger beat, bits 31:0
+0xa4     RING0_TRIG_HI    RO      00000000    bits 37:32
+0xa8     RING0_LAST_LO    RO      00000000    ring on memory port 0: ring address of the last covered beat, bits 31:0
+0xac     RING0_LAST_HI    RO      00000000    bits 37:32
+0xb0     RING1_TRIG_LO    RO      00000000    ring on memory port 1, as ``RING0_TRIG_LO`` to ``RING0_LAST_HI``
+ to
+0xdc     RING3_LAST_HI    RO      00000000    ring on memory port 3, ``0xa0 + 0x10 * m + 0xc``
 =======  ===============  ======  ==========  ==============================================================
+
+A commit takes ``CFG``, ``POST_COUNT`` and the rings. With ``CFG`` bit 5 clear the stream has one
+ring, on memory port ``CFG[2:1]``, with ``RING_BASE`` and ``RING_SIZE`` at ``0x04`` to ``0x10``,
+and keeps the rules of a single ring given in `Stream path`_. With bit 5 set the stream has the
+rings of ``RING_MASK``, each with the base and size of its port at ``0x60 + 0x10 * m``, and follows
+`Multicast to several rings`_. ``CFG[2:1]`` and ``0x04`` to ``0x10`` are then not used, and the
+pairs of ports outside the mask are not used in the other mode.
 
 ``COMMIT_STATUS`` bit 0 reads 1 from the write to ``COMMIT`` until admission has decided, and
 then while an accepted change waits for its hand-over, so a read right after a commit never shows
 an undecided commit as finished.
 
 States: 0 Idle, 1 Armed, 2 Triggered, 3 Stopping, 4 Stopped. The trigger record fields are
-defined in "Trigger and trigger record" under `Stream path`_.
+defined in "Trigger and trigger record" under `Stream path`_ and, for every ring, in "Trigger
+record of every ring" under `Multicast to several rings`_. ``TRIG_ADDR`` gives the address in the
+lowest-numbered ring of ``RING_STATUS[11:8]`` and ``LAST_ADDR`` the address in the
+lowest-numbered ring of ``RING_STATUS[15:12]``, each 0 when its mask is empty, so a stream with one
+ring reads them as before.
 
 Ring addresses are port-local. A port-local address ``L`` on memory port ``m`` is the global
 address ``{L[37:12], m, L[11:0]}`` (see "Address map" under

@@ -198,25 +198,33 @@ package crn_pkg;
     logic [MsgBits-1:0] data;
   } crn_acq_ctl_t;
 
-  // stream configuration, one circuit table entry
+  // rings of a stream, at most one on each memory port
+  localparam int unsigned RingsMax = 1 << MemPortBits;
+
+  // stream configuration, one circuit table entry; ring_set clear keeps one ring with the rules of
+  // a single-ring stream, on the one port of ring_mask
   typedef struct packed {
     logic enable;
-    logic [MemPortBits-1:0] mem_port;
+    logic ring_set;
+    logic [RingsMax-1:0] ring_mask;
     logic pe_enable;
     logic pe_port;
-    logic [LocalAddrBits-1:0] ring_base;
-    logic [LocalAddrBits-1:0] ring_size;
+    logic [RingsMax-1:0][LocalAddrBits-1:0] ring_base;
+    logic [RingsMax-1:0][LocalAddrBits-1:0] ring_size;
     logic [31:0] post_count;
     logic [4:0] slots;
   } crn_circ_entry_t;
 
-  typedef enum logic [2:0] {
-    RejNone         = 3'd0,
-    RejSlotRange    = 3'd1,
-    RejPortCircuits = 3'd2,
-    RejPortSlots    = 3'd3,
-    RejRing         = 3'd4,
-    RejBusy         = 3'd5
+  typedef enum logic [3:0] {
+    RejNone         = 4'd0,
+    RejSlotRange    = 4'd1,
+    RejPortCircuits = 4'd2,
+    RejPortSlots    = 4'd3,
+    RejRing         = 4'd4,
+    RejBusy         = 4'd5,
+    RejReadBudget   = 4'd6,
+    RejNoRing       = 4'd7,
+    RejPortDown     = 4'd8
   } crn_reject_e;
 
   // circuit context of a memory port
@@ -281,13 +289,16 @@ package crn_pkg;
     logic error;
   } crn_ack_state_t;
 
-  // trigger record
+  // trigger record, with the addresses of every ring
   typedef struct packed {
     logic done;
     logic marked;
     logic [63:0] timestamp;
-    logic [LocalAddrBits-1:0] trig_addr;
-    logic [LocalAddrBits-1:0] last_addr;
+    logic [RingsMax-1:0] trig_rings;
+    logic [RingsMax-1:0] last_rings;
+    logic [RingsMax-1:0] lost;
+    logic [RingsMax-1:0][LocalAddrBits-1:0] trig_addr;
+    logic [RingsMax-1:0][LocalAddrBits-1:0] last_addr;
     logic [31:0] gap_count;
     logic [31:0] drop_count;
   } crn_trig_rec_t;

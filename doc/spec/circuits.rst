@@ -33,26 +33,36 @@ Admission
 An entry with ``enable`` = 0 takes no port resources and is always accepted. For an enabled entry
 the checks below are made in order, and the first that fails gives the reason.
 
-=====  ===========================================================================  ====================
+=====  ===========================================================================  ======================
 Order  Condition for acceptance                                                     Reason if not met
-=====  ===========================================================================  ====================
+=====  ===========================================================================  ======================
 1      ``slots`` from 1 to ``circ_max_slots`` (27)                                  ``RejSlotRange`` (1)
-2      ``ring_base[11:0]`` and ``ring_size[11:0]`` are 0, ``ring_size`` is not 0,    ``RejRing`` (4)
-       and ``ring_base + ring_size`` is at most 2^38, the size of the port-local
+2      ``ring_mask`` is not 0, and has exactly one bit set when ``ring_set`` is     ``RejNoRing`` (7)
+       clear
+3      for every ring m of ``ring_mask``: ``ring_base[m][11:0]`` and                ``RejRing`` (4)
+       ``ring_size[m][11:0]`` are 0, ``ring_size[m]`` is not 0, and
+       ``ring_base[m] + ring_size[m]`` is at most 2^38, the size of the port-local
        address space
-3      the stream has no retiring context on the target port, and the port is not   ``RejBusy`` (5)
-       fenced by containment
-4      the contexts of other streams on the target port, plus one, are at most      ``RejPortCircuits`` (2)
-       ``port_max_circuits`` (2)
-5      the reserved slots of the other streams' contexts on the target port, plus   ``RejPortSlots`` (3)
-       the stream's own count, are at most ``port_max_slots`` (54)
-6      with ``pe_enable`` set, checks 3, 4 and 5 for the processing port            as for 3, 4 and 5
-       ``pe_port``, in that order
-=====  ===========================================================================  ====================
+4      ``slots`` times the number of rings, plus ``slots`` with ``pe_enable`` set,  ``RejReadBudget`` (6)
+       is at most ``port_max_slots`` (54)
+5      no memory port of ``ring_mask`` is fenced by containment                     ``RejPortDown`` (8)
+6      for every ring m, in port order: the contexts of other streams on port m,    ``RejPortCircuits`` (2)
+       plus one, are at most ``port_max_circuits`` (2)
+7      for every ring m, in port order: the reserved slots of the other streams'    ``RejPortSlots`` (3)
+       contexts on port m, plus the stream's own count, are at most
+       ``port_max_slots`` (54)
+8      with ``pe_enable`` set, for the processing port ``pe_port``: the stream has  ``RejBusy`` (5), then
+       no retiring context there and the port is not fenced, then checks 6 and 7   as for 6 and 7
+=====  ===========================================================================  ======================
 
-The target port of checks 3 to 5 is the memory port ``mem_port``. A processing port has the same
-limits as a memory port, and a stream's circuit on it has the same slot count as on its memory
-port. With ``pe_enable`` clear the entry takes nothing on any processing port.
+Checks 6 and 7 are made for the rings in port order, and within a port check 6 before check 7, so
+the first failing ring of the lowest-numbered port gives the reason. A memory port stays fenced
+from the fence of its containment until it is brought up, so check 5 also rejects a ring on a
+port in its clear (finding M5 of "Design review"). A stream's retiring context on a memory port
+no longer rejects a commit there: the new ring takes the context over (see `Multicast to several
+rings`_). A processing port has the same limits as a memory port, and a stream's circuit on it has
+the same slot count as its rings. With ``pe_enable`` clear the entry takes nothing on any
+processing port.
 
 The stream's own count is the larger of its current and its new slot count when it already has a
 live context on the target port, and the new slot count otherwise. Every context in use counts its

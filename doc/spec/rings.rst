@@ -1,0 +1,129 @@
+Multicast to several rings
+--------------------------
+
+A stream can be written to up to four rings, at most one on each memory port. Each ring is a
+circuit on its port: it takes one of the port's two contexts, counts against the port's 54 slots
+and writes with the stream's circuit ID (``0x80 + s``), as the one ring of a single-ring stream
+does. Every ring of a stream has the stream's slot count. The stream is stored once, in one
+segment buffer with one set of sequence numbers, and its segments are dropped once, so every ring
+holds the same beats and the same gap records at its own addresses.
+
+An entry (``crn_circ_entry_t``) with ``ring_set`` set has the rings of ``ring_mask``, the ring on
+port m with ``ring_base[m]`` and ``ring_size[m]``. An entry with ``ring_set`` clear has exactly one
+bit of ``ring_mask`` set and keeps every rule of `Stream path`_, where the ring settings wait for
+the next arm and a move to another port carries the ring position over. The rest of this section
+applies to entries with ``ring_set`` set. ``CFG`` bit 5 selects the mode (see `Registers`_).
+
+Ring addressing
+~~~~~~~~~~~~~~~
+
+Each ring r has a base B, a size S and an origin O, a sequence number. The beat with sequence
+number n is written in ring r at
+
+  B + 64 * ((n - O) mod (S / 64))
+
+so each ring wraps on its own segment boundaries. An arm takes B and S of every ring of the entry
+in force and sets every O to the first beat accepted after it. A hand-over (see "Configuration
+changes" under `Stream path`_) takes effect at the first beat h of the segment after it:
+
+==========================================  =====================================================
+Ring of port m at a hand-over               From beat h on
+==========================================  =====================================================
+in the old and the new entry, same base     written as before, O unchanged
+and size
+in the old and the new entry, other base    B and S of the new entry, O = h
+or size (re-based)
+in the new entry only (added)               B and S of the new entry, O = h, the ring writes
+                                            beats from h on
+in the old entry only (removed)             writes no beat from h on. Its beats before h are
+                                            still written, and its context retires afterwards
+==========================================  =====================================================
+
+A hand-over between an entry with ``ring_set`` clear and one with it set counts every ring of the
+new entry as added. A hand-over of an idle or stopped stream changes the rings at once, and the
+next arm sets every origin again.
+
+A beat is written to the rings in force when its segment began, a gap record to the rings in
+force when its run began. A segment or run therefore never spans two ring sets, and every
+hand-over ends a run (finding M3 of "Design review").
+
+Gap records
+~~~~~~~~~~~
+
+A run of dropped beats gives one gap record in every ring of its ring set, each at that ring's
+address of the first dropped beat, with ``addr`` giving that address. The other fields are the same
+in every ring. The rules of "Segments and gap records" under `Stream path`_ hold for each ring:
+every ring of a segment's set holds either all of its beats or a gap record covering them, never
+part of the segment (finding M1). A ring writes no beat of the segment still being received unless
+the buffer's free space covers the rest of that segment, so a fast ring never writes beats of a
+segment that is later cut short.
+
+Reading the segment buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The segment buffer is read for every ring separately, one beat per cycle in all. The read goes to
+the ring whose next beat is the oldest in the buffer, in round-robin order among rings at the same
+position, and a ring whose memory bridge cannot take a beat is passed over. The processing copy
+is read in the cycles the rings leave. An entry of the buffer is freed once every live ring whose
+set holds its beat has read it, and a lost ring holds no entry (findings M4 and M1). After a stall
+of one ring's memory port the other rings keep writing, and the stalled ring catches up at up to
+the rate its memory port and the read cycles left over allow.
+
+Admission of rings
+~~~~~~~~~~~~~~~~~~
+
+Admission (see `Admission`_) checks every ring of the entry on its own port, counting each ring
+as one circuit of the stream there, and checks the read budget of the stream: the slot count
+times the number of rings, plus the slot count when the entry has a processing copy, must be at
+most ``port_max_slots`` (54 slots of a 64-slot calendar period), which leaves 10 read cycles in 64
+for catch-up. A stream of 27 slots can therefore have two rings, or one ring and a processing
+copy, and a stream of 13 slots four rings.
+
+A ring added on a port where a removed ring of the same stream still retires takes over that
+context as a change on the same port, counted once with the larger slot count (finding M2). A
+stream never holds two contexts of one port, and its writes on a port share one ID.
+
+Lost rings
+~~~~~~~~~~
+
+When memory port m is fenced while stream s has a ring or a retiring context there, the ring is
+lost. From the cycle after the fence, the stream issues no more writes to port m, the ring holds
+no buffer entry and no descriptor, and the other rings of the stream go on without losing a beat
+to it. The circuit table removes m from the stream's entry in force and drops every pending change
+of any stream that places a ring on m, which is reported in ``COMMIT_STATUS`` with
+``RejPortDown`` (finding M5). Until the port is brought up, a commit with a ring on it is rejected
+with ``RejPortDown``. After bring-up the ring can be committed again and is then an added ring.
+
+``RING_STATUS[7:4]`` shows the rings lost since the arm. The last address of a lost ring
+(``RINGm_LAST``) is the ring address of the last beat that the memory acknowledged on that ring
+before the fence, or 0 when none was acknowledged since the arm. Every stop or flush that covers a
+write that the lost ring had not had acknowledged completes with an error, on every stream whose
+ring was lost there. A stream whose last ring is lost places its containment stop and is torn down
+as in `Containment sequence`_. The containment of the stream's acquisition port tears down every
+ring.
+
+Barriers
+~~~~~~~~
+
+A stop or flush covers every ring. It completes when every ring that holds covered writes, on
+every memory port, has had those writes and gap records acknowledged, including a removed ring
+that still retires. It completes with an error when any covered write on any ring got SLVERR or
+DECERR or was lost with a failed memory port.
+
+Trigger record of every ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======================  ===========================================================================
+Field                    Value
+=======================  ===========================================================================
+``RINGm_TRIG``           address of the trigger beat in the ring of port m, when that ring was in
+                         force for the trigger beat's segment (``RING_STATUS`` bit 8 + m), else 0
+``RINGm_LAST``           address in the ring of port m of the last beat accepted before the stop
+                         that entered Stopping, among the beats written to that ring. For a lost
+                         ring, the last acknowledged address as above. 0 when neither exists
+``RING_STATUS[15:12]``   the rings in force for the segment of the last accepted beat, lost rings
+                         included
+=======================  ===========================================================================
+
+Every field is cleared by the arm, like the rest of the record, and the record becomes final when
+the stop that entered Stopping completes.
