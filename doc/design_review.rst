@@ -374,3 +374,63 @@ output, read against the requirements and the specification. Every fix below is 
        on the higher port, failing in one cycle and two cycles apart in either order. Unit test
        crn_acq_in, two failures two cycles apart with the older position first and last. The
        previous design fails both
+
+Multicast review
+----------------
+
+This review covers multicast of one stream to several rings. It read the requirements and the
+plan with its section on multicast and worked cases through it. The covering tests are top-level
+tests of ``make test`` unless a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - M1
+     - A 27-slot stream has rings on mem0 and mem1, and mem1 stops for 1.4 us. The buffer fills 28
+       beats into segment 4, which the mem0 ring has already written. Segment 4 becomes a gap, and
+       the mem0 ring holds a gap record with data of a dropped segment behind it.
+     - critical
+     - A ring writes a beat of the segment still being received only while the free space of the
+       buffer covers the rest of that segment.
+     - mc_long_stall: stalls beyond 1.3 us on one ring's port at several phases of a segment,
+       every ring holding the whole segment or its gap record
+   * - M2
+     - A ring removed while its port stalls is added back with a new base before the old ring
+       has drained. Two contexts of the stream on one port share its ID, so acknowledgements go
+       to the wrong context and a flush completes early.
+     - critical
+     - A ring added where a removed ring of the stream still retires takes that context over as a
+       change on the same port, counted once with the larger slot count.
+     - mc_reconfig: a ring removed and added back on a stalled port, with a flush covering the
+       old ring's last beats. Unit test crn_circuit: takeover of a retiring context
+   * - M3
+     - A stream on mem0 drops segment 4 in a stall, and a commit adds a mem1 ring at segment 5.
+       Segments 5 and 6 are dropped too and merged into the earlier gap, so the mem1 ring gets no
+       gap record and holds stale memory.
+     - major
+     - Gap descriptors merge only within one ring set, and every hand-over opens a new
+       descriptor.
+     - mc_reconfig: a ring added during a long stall that drops segments on both sides of the
+       hand-over
+   * - M4
+     - Both rings of a stream move while their old ports stall. Four readers share the read port
+       in turn, the draining rings fall further behind and the buffer overflows into segments of
+       the new rings.
+     - major
+     - The read port serves the ring whose next beat is oldest first, round robin among equals,
+       and a ring whose bridge cannot take a beat takes no read cycle.
+     - mc_reconfig: both rings of a stream moved during a 1 us stall of their ports, no beat lost
+   * - M5
+     - A re-base of the mem1 ring waits for its hand-over when mem1 is contained, and the
+       hand-over brings the ring back onto a port in reset.
+     - major
+     - Fencing a memory port cancels every pending change that places a ring on it, and
+       admission rejects a ring on a port that is fenced or not yet brought up.
+     - mc_contain: containment of a port while a change onto it is pending, and a commit onto it
+       during its bring-up. Unit test crn_circuit: cancellation and ``RejPortDown``
