@@ -38,16 +38,16 @@ module crn_circuit
     output logic          [Pes-1:0]               pe_cal_ctx_o,
 
     // containment
-    input  logic           [Streams-1:0] stream_fence_i,
-    input  logic           [  Ports-1:0] mem_fence_i,
-    input  logic           [  Ports-1:0] mem_clear_i,
-    input  logic           [    Pes-1:0] pe_fence_i,
-    input  logic           [    Pes-1:0] pe_clear_i,
-    output logic           [Streams-1:0] quiet_o,
-    output logic           [    Pes-1:0] pe_quiet_o,
-    output logic           [Streams-1:0] mem_stop_o,
-    output logic           [Streams-1:0] mem_fail_o,
-    output crn_ack_state_t [Streams-1:0] mem_stop_ack_o
+    input  logic           [Streams-1:0]           stream_fence_i,
+    input  logic           [  Ports-1:0]           mem_fence_i,
+    input  logic           [  Ports-1:0]           mem_clear_i,
+    input  logic           [    Pes-1:0]           pe_fence_i,
+    input  logic           [    Pes-1:0]           pe_clear_i,
+    output logic           [Streams-1:0]           quiet_o,
+    output logic           [    Pes-1:0]           pe_quiet_o,
+    output logic           [Streams-1:0]           mem_stop_o,
+    output logic           [Streams-1:0][Ports-1:0] ring_lost_o,
+    output crn_ack_state_t [Streams-1:0][Ports-1:0] ring_ack_o
 );
 
   // memory ports first, then processing ports, in one context table
@@ -68,8 +68,10 @@ module crn_circuit
     CtxRetiring = 2'd3
   } ctx_state_e;
 
+  // taken: a retiring context that an accepted change brings back as a ring of the same stream
   typedef struct packed {
     ctx_state_e state;
+    logic taken;
     logic [StreamBits-1:0] stream;
     logic [4:0] slots;
     logic [4:0] reserved;
@@ -87,11 +89,10 @@ module crn_circuit
     logic [Contexts-1:0] free_index;
   } port_load_t;
 
-  // commit requests waiting for admission
+  // commit requests waiting for admission, with the checks of the entry alone
   logic [Streams-1:0] request_q;
   crn_circ_entry_t [Streams-1:0] request_entry_q;
-  logic [Streams-1:0] request_range_ok_q;
-  logic [Streams-1:0] request_ring_ok_q;
+  crn_reject_e [Streams-1:0] request_check_q;
 
   logic [Streams-1:0] pending_q;
   crn_circ_entry_t [Streams-1:0] next_q;
@@ -105,12 +106,25 @@ module crn_circuit
   logic [AllPorts-1:0][Contexts-1:0][HoldBits-1:0] hold_q;
   logic [AllPorts-1:0][Contexts-1:0][HoldBits-1:0] hold_d;
 
-  logic [Streams-1:0] range_ok;
-  logic [Streams-1:0] ring_ok;
+  crn_reject_e [Streams-1:0] entry_check;
   logic [Streams-1:0] busy_reject;
 
-  // streams torn down by containment: their acquisition port is fenced, or a memory port holding
-  // one of their contexts failed
+  // contexts of each stream on each memory port
+  logic [Streams-1:0][Ports-1:0] held_live;
+  logic [Streams-1:0][Ports-1:0] held_any;
+  logic [Streams-1:0][Ports-1:0][Contexts-1:0] fail_held;
+
+  // rings lost with their memory port, and streams torn down by containment
+  logic [Streams-1:0][Ports-1:0] lost;
+  logic [Streams-1:0][Ports-1:0] lost_q;
+  logic [Streams-1:0][Ports-1:0] lost_start;
+  logic [Streams-1:0][Ports-1:0] live_lost;
+  logic [Streams-1:0][Ports-1:0] lost_ring_q;
+  logic [Streams-1:0] any_lost;
+  logic [Streams-1:0] live_up;
+  logic [Streams-1:0] last_lost;
+  logic [Streams-1:0] last_lost_q;
+  logic [Streams-1:0] ring_drop;
   logic [Streams-1:0] on_failed_port;
   logic [Streams-1:0] teardown;
   logic [Streams-1:0] teardown_q;
@@ -123,9 +137,10 @@ module crn_circuit
   logic [Streams-1:0][Pes-1:0] failed_pe_of;
   logic [Streams-1:0] refused;
 
-  // streams whose waiting move has its reserved context on a failed memory port lose the change
-  logic [Streams-1:0] on_failed_move;
-  logic [Streams-1:0] move_drop;
+  // pending changes that place a ring on a fenced memory port are cancelled
+  logic [Streams-1:0] cancel;
+  logic [Streams-1:0] handed_update;
+  logic [Streams-1:0] handed_pending;
   crn_circ_entry_t [Streams-1:0] handed;
 
   // admission pipeline: the pick, then its decision in the next cycle
@@ -135,35 +150,69 @@ module crn_circuit
   logic pick_valid_q;
   logic [PickBits-1:0] pick_q;
   crn_circ_entry_t pick_entry_q;
+  crn_reject_e pick_check_q;
 
   logic pick_valid;
   logic [PickBits-1:0] pick;
   crn_circ_entry_t pick_entry;
-  logic [MemPortBits-1:0] pick_port;
   logic pick_pe_on;
 
-  port_load_t mem_load;
+  port_load_t [Ports-1:0] mem_load;
+  logic [Ports-1:0][LoadBits-1:0] mem_slots;
+  crn_reject_e [Ports-1:0] mem_check;
   port_load_t pe_load;
-  logic [LoadBits-1:0] mem_slots;
   logic [LoadBits-1:0] pe_slots;
-  crn_reject_e mem_check;
   crn_reject_e pe_check;
+  crn_reject_e rings_check;
   crn_reject_e decision;
   logic accept;
 
   // entry checks, taken with the commit
   for (genvar s = 0; s < Streams; s++) begin : gen_checks
-    // the low bits of an accepted base and size are zero, so the end is added above them only
-    logic [LocalAddrBits-RingAlignBits:0] ring_end;
-    assign ring_end = {1'b0, commit_entry_i[s].ring_base[LocalAddrBits-1:RingAlignBits]} +
-        {1'b0, commit_entry_i[s].ring_size[LocalAddrBits-1:RingAlignBits]};
-    assign range_ok[s] = (commit_entry_i[s].slots != '0) &&
-        (commit_entry_i[s].slots <= CircMaxSlots);
-    assign ring_ok[s] = (commit_entry_i[s].ring_base[RingAlignBits-1:0] == '0) &&
-        (commit_entry_i[s].ring_size[RingAlignBits-1:0] == '0) &&
-        (commit_entry_i[s].ring_size != '0) &&
-        (!ring_end[LocalAddrBits-RingAlignBits] ||
-         (ring_end[LocalAddrBits-RingAlignBits-1:0] == '0));
+    logic [RingsMax-1:0] ring_ok;
+    logic [2:0] ring_count;
+    logic [2:0] read_count;
+    logic [LoadBits-1:0] read_slots;
+    logic one_ring;
+
+    for (genvar m = 0; m < RingsMax; m++) begin : gen_ring
+      // the low bits of an accepted base and size are zero, so the end is added above them only
+      logic [LocalAddrBits-RingAlignBits:0] ring_end;
+      assign ring_end = {1'b0, commit_entry_i[s].ring_base[m][LocalAddrBits-1:RingAlignBits]} +
+          {1'b0, commit_entry_i[s].ring_size[m][LocalAddrBits-1:RingAlignBits]};
+      assign ring_ok[m] = !commit_entry_i[s].ring_mask[m] ||
+          ((commit_entry_i[s].ring_base[m][RingAlignBits-1:0] == '0) &&
+           (commit_entry_i[s].ring_size[m][RingAlignBits-1:0] == '0) &&
+           (commit_entry_i[s].ring_size[m] != '0) &&
+           (!ring_end[LocalAddrBits-RingAlignBits] ||
+            (ring_end[LocalAddrBits-RingAlignBits-1:0] == '0)));
+    end
+
+    always_comb begin
+      ring_count = '0;
+      for (int unsigned m = 0; m < RingsMax; m++) begin
+        ring_count = ring_count + 3'(commit_entry_i[s].ring_mask[m]);
+      end
+    end
+
+    assign one_ring = ring_count == 3'd1;
+    assign read_count = ring_count + 3'(commit_entry_i[s].pe_enable);
+    assign read_slots = LoadBits'(commit_entry_i[s].slots) * LoadBits'(read_count);
+
+    always_comb begin
+      if ((commit_entry_i[s].slots == '0) || (commit_entry_i[s].slots > CircMaxSlots)) begin
+        entry_check[s] = RejSlotRange;
+      end else if ((ring_count == '0) || (!commit_entry_i[s].ring_set && !one_ring)) begin
+        entry_check[s] = RejNoRing;
+      end else if (ring_ok != '1) begin
+        entry_check[s] = RejRing;
+      end else if (read_slots > MaxSlots) begin
+        entry_check[s] = RejReadBudget;
+      end else begin
+        entry_check[s] = RejNone;
+      end
+    end
+
     assign busy_reject[s] = commit_i[s] && (request_q[s] || pending_q[s] || refused[s]);
   end
 
@@ -194,11 +243,13 @@ module crn_circuit
       pick_valid_q <= 1'b0;
       pick_q <= '0;
       pick_entry_q <= '0;
+      pick_check_q <= RejNone;
       last_pick_q <= PickBits'(Streams - 1);
     end else begin
       pick_valid_q <= pick_valid_d;
       pick_q <= pick_d;
       pick_entry_q <= request_entry_q[pick_d];
+      pick_check_q <= request_check_q[pick_d];
       if (pick_valid_d) begin
         last_pick_q <= pick_d;
       end
@@ -211,7 +262,6 @@ module crn_circuit
   assign pick = pick_q;
   assign pick_valid = pick_valid_q && request_q[pick_q] && !commit_i[pick_q];
   assign pick_entry = pick_entry_q;
-  assign pick_port  = pick_entry.mem_port;
 
   // port load without the picked stream
   function automatic port_load_t load_of(input ctx_entry_t [Contexts-1:0] entries,
@@ -226,12 +276,12 @@ module crn_circuit
         end
       end else if (entries[c].stream == StreamBits'(stream)) begin
         if (entries[c].state == CtxLive) begin
-          load.own_live  = 1'b1;
-          load.own_index = Contexts'(c);
-          load.own_slots = entries[c].slots;
+          load.own_live = 1'b1;
         end else begin
           load.own_retiring = 1'b1;
         end
+        load.own_index = Contexts'(c);
+        load.own_slots = entries[c].slots;
       end else begin
         load.other_circuits = load.other_circuits + 1'b1;
         load.other_slots = load.other_slots + LoadBits'(entries[c].reserved);
@@ -241,19 +291,16 @@ module crn_circuit
   endfunction
 
   // a same-port change counts the larger of its slot counts
-  function automatic logic [LoadBits-1:0] slots_of(input logic own_live, input logic [4:0] own_slots,
+  function automatic logic [LoadBits-1:0] slots_of(input logic own, input logic [4:0] own_slots,
                                                     input logic [4:0] slots);
-    slots_of = (own_live && (own_slots > slots)) ? LoadBits'(own_slots) : LoadBits'(slots);
+    slots_of = (own && (own_slots > slots)) ? LoadBits'(own_slots) : LoadBits'(slots);
   endfunction
 
-  // the admission check of one port
-  function automatic crn_reject_e check_of(input logic own_retiring,
-                                           input logic [LoadBits-1:0] other_circuits,
+  // the limits of one port
+  function automatic crn_reject_e check_of(input logic [LoadBits-1:0] other_circuits,
                                            input logic [LoadBits-1:0] other_slots,
                                            input logic [LoadBits-1:0] slots);
-    if (own_retiring) begin
-      check_of = RejBusy;
-    end else if ((other_circuits + 1'b1) > MaxCircuits) begin
+    if ((other_circuits + 1'b1) > MaxCircuits) begin
       check_of = RejPortCircuits;
     end else if ((other_slots + slots) > MaxSlots) begin
       check_of = RejPortSlots;
@@ -262,33 +309,47 @@ module crn_circuit
     end
   endfunction
 
-  // the processing ports' part of the table, indexed by the entry's one-bit processing port
   ctx_entry_t [Pes-1:0][Contexts-1:0] pe_table;
   ctx_entry_t [Ports-1:0][Contexts-1:0] mem_table;
 
   assign mem_table = ctx_q[Ports-1:0];
   assign pe_table = ctx_q[AllPorts-1:Ports];
+
+  // Every ring is checked on its own port in parallel. A stream's retiring context on a memory
+  // port counts as its own context there, which the new ring takes over.
+  for (genvar m = 0; m < Ports; m++) begin : gen_ring_check
+    assign mem_load[m] = load_of(mem_table[m], pick);
+    assign mem_slots[m] = slots_of(mem_load[m].own_live || mem_load[m].own_retiring,
+                                   mem_load[m].own_slots, pick_entry.slots);
+    assign mem_check[m] = pick_entry.ring_mask[m] ?
+        check_of(mem_load[m].other_circuits, mem_load[m].other_slots, mem_slots[m]) : RejNone;
+  end
+
+  always_comb begin
+    rings_check = RejNone;
+    for (int m = Ports - 1; m >= 0; m--) begin
+      if (mem_check[m] != RejNone) begin
+        rings_check = mem_check[m];
+      end
+    end
+  end
+
   assign pick_pe_on = pick_entry.enable && pick_entry.pe_enable;
-  assign mem_load = load_of(mem_table[pick_port], pick);
   assign pe_load = load_of(pe_table[pick_entry.pe_port], pick);
-  assign mem_slots = slots_of(mem_load.own_live, mem_load.own_slots, pick_entry.slots);
   assign pe_slots = slots_of(pe_load.own_live, pe_load.own_slots, pick_entry.slots);
-  // a port in containment refuses the commit as busy
-  assign mem_check = check_of(mem_load.own_retiring || mem_fence_i[pick_port],
-                              mem_load.other_circuits, mem_load.other_slots, mem_slots);
-  assign pe_check = check_of(pe_load.own_retiring || pe_fence_i[pick_entry.pe_port],
-                             pe_load.other_circuits, pe_load.other_slots, pe_slots);
+  assign pe_check = (pe_load.own_retiring || pe_fence_i[pick_entry.pe_port]) ? RejBusy :
+      check_of(pe_load.other_circuits, pe_load.other_slots, pe_slots);
 
   // admission decision
   always_comb begin
     decision = RejNone;
     if (pick_entry.enable) begin
-      if (!request_range_ok_q[pick]) begin
-        decision = RejSlotRange;
-      end else if (!request_ring_ok_q[pick]) begin
-        decision = RejRing;
-      end else if (mem_check != RejNone) begin
-        decision = mem_check;
+      if (pick_check_q != RejNone) begin
+        decision = pick_check_q;
+      end else if ((pick_entry.ring_mask[Ports-1:0] & mem_fence_i) != '0) begin
+        decision = RejPortDown;
+      end else if (rings_check != RejNone) begin
+        decision = rings_check;
       end else if (pick_pe_on) begin
         decision = pe_check;
       end
@@ -302,7 +363,7 @@ module crn_circuit
   for (genvar s = 0; s < Streams; s++) begin : gen_next_port
     for (genvar m = 0; m < AllPorts; m++) begin : gen_port
       if (m < Ports) begin : gen_mem
-        assign next_on_port[s][m] = next_q[s].enable && (next_q[s].mem_port == MemPortBits'(m));
+        assign next_on_port[s][m] = next_q[s].enable && next_q[s].ring_mask[m];
       end else begin : gen_pe
         assign next_on_port[s][m] = next_q[s].enable && next_q[s].pe_enable &&
             (next_q[s].pe_port == 1'(m - Ports));
@@ -315,6 +376,7 @@ module crn_circuit
     ctx_d  = ctx_q;
     hold_d = hold_q;
 
+    // a taken context waits for the hand-over and counts its quiet cycles afresh if it is dropped
     for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         logic [StreamBits-1:0] stream;
@@ -326,7 +388,7 @@ module crn_circuit
           idle = !pe_port_busy_i[stream][m-Ports];
         end
         hold_d[m][c] = '0;
-        if ((ctx_q[m][c].state == CtxRetiring) && idle) begin
+        if ((ctx_q[m][c].state == CtxRetiring) && !ctx_q[m][c].taken && idle) begin
           if (hold_q[m][c] == HoldBits'(RetireHold - 1)) begin
             ctx_d[m][c].state = CtxFree;
           end else begin
@@ -344,12 +406,16 @@ module crn_circuit
               if (ctx_q[m][c].state == CtxReserved) begin
                 ctx_d[m][c].state = CtxLive;
                 ctx_d[m][c].slots = next_q[s].slots;
-              end else if (ctx_q[m][c].state == CtxLive) begin
+              end else if ((ctx_q[m][c].state == CtxLive) ||
+                           ((ctx_q[m][c].state == CtxRetiring) && ctx_q[m][c].taken)) begin
                 if (next_on_port[s][m]) begin
+                  ctx_d[m][c].state = CtxLive;
+                  ctx_d[m][c].taken = 1'b0;
                   ctx_d[m][c].slots = next_q[s].slots;
                   ctx_d[m][c].reserved = next_q[s].slots;
                 end else begin
                   ctx_d[m][c].state = CtxRetiring;
+                  ctx_d[m][c].taken = 1'b0;
                 end
               end
             end
@@ -358,14 +424,18 @@ module crn_circuit
       end
     end
 
-    if (accept && pick_entry.enable) begin
-      if (mem_load.own_live) begin
-        ctx_d[pick_port][mem_load.own_index].reserved = mem_slots[4:0];
-      end else begin
-        ctx_d[pick_port][mem_load.free_index].state = CtxReserved;
-        ctx_d[pick_port][mem_load.free_index].stream = StreamBits'(pick);
-        ctx_d[pick_port][mem_load.free_index].slots = '0;
-        ctx_d[pick_port][mem_load.free_index].reserved = pick_entry.slots;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      if (accept && pick_entry.enable && pick_entry.ring_mask[m]) begin
+        if (mem_load[m].own_live || mem_load[m].own_retiring) begin
+          ctx_d[m][mem_load[m].own_index].reserved = mem_slots[m][4:0];
+          ctx_d[m][mem_load[m].own_index].taken = mem_load[m].own_retiring;
+        end else begin
+          ctx_d[m][mem_load[m].free_index].state = CtxReserved;
+          ctx_d[m][mem_load[m].free_index].taken = 1'b0;
+          ctx_d[m][mem_load[m].free_index].stream = StreamBits'(pick);
+          ctx_d[m][mem_load[m].free_index].slots = '0;
+          ctx_d[m][mem_load[m].free_index].reserved = pick_entry.slots;
+        end
       end
     end
     for (int unsigned q = 0; q < Pes; q++) begin
@@ -374,6 +444,7 @@ module crn_circuit
           ctx_d[Ports+q][pe_load.own_index].reserved = pe_slots[4:0];
         end else begin
           ctx_d[Ports+q][pe_load.free_index].state = CtxReserved;
+          ctx_d[Ports+q][pe_load.free_index].taken = 1'b0;
           ctx_d[Ports+q][pe_load.free_index].stream = StreamBits'(pick);
           ctx_d[Ports+q][pe_load.free_index].slots = '0;
           ctx_d[Ports+q][pe_load.free_index].reserved = pick_entry.slots;
@@ -381,14 +452,14 @@ module crn_circuit
       end
     end
 
-    // Teardown and a dropped move free the reservation of the waiting change, and the clear of a
-    // failed memory port or engine frees all of its contexts. A stream being torn down is never
-    // admitted, so the stream is taken from the registered table to keep the drop off the
+    // Teardown and a cancelled change free the reservations of the waiting change, and the clear
+    // of a failed memory port or engine frees all of its contexts. A stream being torn down is
+    // never admitted, so the stream is taken from the registered table to keep the drop off the
     // admission path.
     for (int unsigned m = 0; m < AllPorts; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         logic drop;
-        drop = teardown_start[ctx_q[m][c].stream] || move_drop[ctx_q[m][c].stream];
+        drop = teardown_start[ctx_q[m][c].stream] || cancel[ctx_q[m][c].stream];
         if (m >= Ports) begin
           drop = drop || (pe_teardown_start[ctx_q[m][c].stream] && pe_fence_i[m-Ports]);
         end
@@ -399,9 +470,11 @@ module crn_circuit
           end else begin
             ctx_d[m][c].reserved = ctx_d[m][c].slots;
           end
+          ctx_d[m][c].taken = 1'b0;
         end
         if ((m < Ports) ? mem_clear_i[m] : pe_clear_i[m-Ports]) begin
           ctx_d[m][c].state = CtxFree;
+          ctx_d[m][c].taken = 1'b0;
         end
       end
     end
@@ -422,8 +495,7 @@ module crn_circuit
     if (!rst_ni) begin
       request_q <= '0;
       request_entry_q <= '0;
-      request_range_ok_q <= '0;
-      request_ring_ok_q <= '0;
+      request_check_q <= {Streams{RejNone}};
       pending_q <= '0;
       next_q <= '0;
       active_q <= '0;
@@ -438,8 +510,7 @@ module crn_circuit
         end else if (commit_i[s]) begin
           request_q[s] <= 1'b1;
           request_entry_q[s] <= commit_entry_i[s];
-          request_range_ok_q[s] <= range_ok[s];
-          request_ring_ok_q[s] <= ring_ok[s];
+          request_check_q[s] <= entry_check[s];
         end
         if (entry_apply_i[s] && pending_q[s]) begin
           pending_q[s] <= 1'b0;
@@ -456,21 +527,19 @@ module crn_circuit
         end
       end
 
-      // A dropped move leaves the entry in force and reports the change as refused. A torn-down
-      // stream takes a disable of its entry, a stream that loses its processing copy takes the
-      // entry without it, and a waiting commit of either is refused.
+      // A cancelled change is reported as refused for its port. The entry handed by containment
+      // replaces the pending one, and a waiting commit of a stream that loses a ring or its copy
+      // or is torn down is refused.
       for (int unsigned s = 0; s < Streams; s++) begin
-        if (move_drop[s]) begin
-          pending_q[s] <= 1'b0;
-          next_q[s] <= handed[s];
-          done_q[s] <= 1'b1;
-          reject_q[s] <= RejBusy;
+        if (cancel[s]) begin
+          done_q[s]   <= 1'b1;
+          reject_q[s] <= RejPortDown;
         end
-        if (teardown_start[s] || pe_teardown_start[s]) begin
-          pending_q[s] <= 1'b1;
+        if (handed_update[s]) begin
+          pending_q[s] <= handed_pending[s];
           next_q[s] <= handed[s];
         end
-        if ((teardown_start[s] || pe_teardown_start[s]) && request_q[s]) begin
+        if ((teardown_start[s] || pe_teardown_start[s] || ring_drop[s]) && request_q[s]) begin
           request_q[s] <= 1'b0;
           done_q[s] <= 1'b1;
           reject_q[s] <= RejBusy;
@@ -479,20 +548,31 @@ module crn_circuit
     end
   end
 
-  // containment teardown
+  // contexts of each stream on each memory port, and those on a fenced port
   always_comb begin
-    on_failed_port = '0;
-    on_failed_move = '0;
-    failed_pe_of = '0;
+    held_live = '0;
+    held_any  = '0;
+    fail_held = '0;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
-        if (mem_fence_i[m] && (ctx_q[m][c].state == CtxReserved)) begin
-          on_failed_move[ctx_q[m][c].stream] = 1'b1;
-        end else if (mem_fence_i[m] && (ctx_q[m][c].state != CtxFree)) begin
-          on_failed_port[ctx_q[m][c].stream] = 1'b1;
+        for (int unsigned s = 0; s < Streams; s++) begin
+          if (ctx_q[m][c].stream == StreamBits'(s)) begin
+            if (ctx_q[m][c].state == CtxLive) begin
+              held_live[s][m] = 1'b1;
+            end
+            if ((ctx_q[m][c].state == CtxLive) || (ctx_q[m][c].state == CtxRetiring)) begin
+              held_any[s][m] = 1'b1;
+              fail_held[s][m][c] = mem_fence_i[m];
+            end
+          end
         end
       end
     end
+  end
+
+  // engines fenced under a processing context of each stream
+  always_comb begin
+    failed_pe_of = '0;
     for (int unsigned q = 0; q < Pes; q++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         if (pe_fence_i[q] && (ctx_q[Ports+q][c].state != CtxFree)) begin
@@ -500,126 +580,96 @@ module crn_circuit
         end
       end
     end
-    for (int unsigned s = 0; s < Streams; s++) begin
-      on_failed_pe[s] = (failed_pe_of[s] != '0);
-    end
+  end
+
+  // A ring is lost while its port is fenced and the stream holds a live or retiring context there.
+  // A stream with ring_set clear is torn down by any lost context, as a single-ring stream. With
+  // ring_set set it is torn down when a loss leaves it with no live context on an unfenced port,
+  // and stays so until the lost contexts are freed.
+  for (genvar s = 0; s < Streams; s++) begin : gen_lost
+    assign lost[s] = held_any[s] & mem_fence_i;
+    assign lost_start[s] = lost[s] & ~lost_q[s];
+    assign live_lost[s] = held_live[s] & mem_fence_i;
+    assign any_lost[s] = lost[s] != '0;
+    assign live_up[s] = (held_live[s] & ~mem_fence_i) != '0;
+    assign last_lost[s] = any_lost[s] &&
+        (((lost_start[s] != '0) && !live_up[s]) || last_lost_q[s]);
+    assign on_failed_port[s] = active_q[s].ring_set ? last_lost[s] : any_lost[s];
+    assign ring_drop[s] = (live_lost[s] & ~lost_ring_q[s]) != '0;
+    assign on_failed_pe[s] = failed_pe_of[s] != '0;
+    assign cancel[s] = pending_q[s] && !entry_apply_i[s] && next_q[s].enable &&
+        ((next_q[s].ring_mask[Ports-1:0] & mem_fence_i) != '0);
   end
 
   assign teardown = stream_fence_i | on_failed_port;
   assign teardown_start = teardown & ~teardown_q;
   assign pe_teardown_start = on_failed_pe & ~on_failed_pe_q;
-  assign refused = teardown | on_failed_pe;
+  assign refused = teardown | on_failed_pe | ring_drop;
 
-  // A move whose reserved context is on a failed port is dropped unless the stream takes it in
-  // the same cycle, in which case the stream is torn down from the next cycle as for any live
-  // context there. Teardown takes precedence and frees the reservation itself.
-  assign move_drop = on_failed_move & ~entry_apply_i & ~teardown;
-
-  // the entry handed to the stream by containment
+  // The entry handed to the stream by containment. A cancelled change hands the active entry
+  // back. An enabled entry loses the rings of its lost contexts unless the stream is torn down,
+  // which disables it as it is.
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
-      handed[s] = move_drop[s] ? active_q[s] : next_q[s];
+      handed[s] = cancel[s] ? active_q[s] : next_q[s];
+      if (handed[s].enable && !teardown[s]) begin
+        handed[s].ring_mask[Ports-1:0] = handed[s].ring_mask[Ports-1:0] &
+            ~(lost_ring_q[s] | live_lost[s]);
+      end
       if (pe_teardown_start[s] && failed_pe_of[s][handed[s].pe_port]) begin
         handed[s].pe_enable = 1'b0;
       end
       if (teardown_start[s]) begin
         handed[s].enable = 1'b0;
       end
+      handed_update[s] = cancel[s] || ring_drop[s] || teardown_start[s] || pe_teardown_start[s];
+      handed_pending[s] = !cancel[s] || ring_drop[s] || teardown_start[s] ||
+          pe_teardown_start[s] || (lost_ring_q[s] != '0);
     end
   end
 
-  // The failed contexts of a stream are merged so that the oldest unacknowledged beat wins
-  // whatever its port number. The acknowledge state arrives late in the cycle, so every pair of
-  // contexts is compared once, in parallel and for all streams, and each stream only selects.
-  localparam int unsigned FailContexts = Ports * Contexts;
-
-  crn_ack_state_t [FailContexts-1:0] fail_ack;
-  logic [FailContexts-1:0][FailContexts-1:0] fail_before;
-  logic [Streams-1:0][FailContexts-1:0] fail_held;
-  crn_ack_state_t [Streams-1:0] failed_ack;
-
-  assign fail_ack = ack_i;
-
-  // live or retiring contexts of each stream on a fenced memory port
-  always_comb begin
-    for (int unsigned s = 0; s < Streams; s++) begin
-      for (int unsigned i = 0; i < FailContexts; i++) begin
-        fail_held[s][i] = mem_fence_i[i/Contexts] &&
-            ((ctx_q[i/Contexts][i%Contexts].state == CtxLive) ||
-             (ctx_q[i/Contexts][i%Contexts].state == CtxRetiring)) &&
-            (ctx_q[i/Contexts][i%Contexts].stream == StreamBits'(s));
-      end
-    end
-  end
-
-  // fail_before[i][j]: context i is older than j, ties to the lower index
-  for (genvar i = 0; i < FailContexts; i++) begin : gen_fail_row
-    for (genvar j = 0; j < FailContexts; j++) begin : gen_fail_col
-      if (i < j) begin : gen_compare
-        assign fail_before[i][j] = fail_ack[i].oldest <= fail_ack[j].oldest;
-      end else if (i > j) begin : gen_mirror
-        assign fail_before[i][j] = !fail_before[j][i];
-      end else begin : gen_self
-        assign fail_before[i][j] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < Streams; s++) begin
-      logic [FailContexts-1:0] pending;
-      logic [FailContexts-1:0] wins;
-
-      for (int unsigned i = 0; i < FailContexts; i++) begin
-        pending[i] = fail_held[s][i] && fail_ack[i].pending;
-      end
-      for (int unsigned i = 0; i < FailContexts; i++) begin
-        wins[i] = pending[i] && ((~pending | fail_before[i]) == '1);
-      end
-
-      failed_ack[s] = '0;
-      failed_ack[s].pending = pending != '0;
-      for (int unsigned i = 0; i < FailContexts; i++) begin
-        if (wins[i]) failed_ack[s].oldest |= fail_ack[i].oldest;
-        if (fail_held[s][i]) begin
-          failed_ack[s].timeout |= fail_ack[i].timeout;
-          failed_ack[s].error |= fail_ack[i].error;
-        end
-      end
-    end
-  end
-
-  // A failure is shown for every memory port that fails under a live or retiring context of the
-  // stream, also when the stream is already torn down and gets no stop, because the stream takes
-  // its last acknowledged position from it.
-  logic [Streams-1:0][Ports-1:0] failed_ctx;
-  logic [Streams-1:0][Ports-1:0] failed_ctx_q;
-  logic [Streams-1:0] mem_fail;
-
-  always_comb begin
-    for (int unsigned s = 0; s < Streams; s++) begin
-      for (int unsigned m = 0; m < Ports; m++) begin
-        failed_ctx[s][m] = fail_held[s][m*Contexts+:Contexts] != '0;
-      end
-      mem_fail[s] = (failed_ctx[s] & ~failed_ctx_q[s]) != '0;
-    end
-  end
+  // the teardown outputs, and the rings lost since the stream last took an entry
+  crn_ack_state_t [Ports-1:0][Contexts-1:0] ack_q;
+  logic [Streams-1:0][Ports-1:0][Contexts-1:0] fail_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       teardown_q     <= '0;
       on_failed_pe_q <= '0;
-      failed_ctx_q   <= '0;
+      lost_q         <= '0;
+      lost_ring_q    <= '0;
+      last_lost_q    <= '0;
       mem_stop_o     <= '0;
-      mem_fail_o     <= '0;
-      mem_stop_ack_o <= '0;
+      ring_lost_o    <= '0;
+      fail_held_q    <= '0;
+      ack_q          <= '0;
     end else begin
       teardown_q     <= teardown;
       on_failed_pe_q <= on_failed_pe;
-      failed_ctx_q   <= failed_ctx;
+      lost_q         <= lost;
+      last_lost_q    <= last_lost;
       mem_stop_o     <= on_failed_port & ~teardown_q;
-      mem_fail_o     <= mem_fail;
-      mem_stop_ack_o <= failed_ack;
+      ring_lost_o    <= lost_start;
+      fail_held_q    <= fail_held;
+      ack_q          <= ack_i;
+      for (int unsigned s = 0; s < Streams; s++) begin
+        lost_ring_q[s] <= (entry_apply_i[s] && pending_q[s]) ? '0 : (lost_ring_q[s] | live_lost[s]);
+      end
+    end
+  end
+
+  // The acknowledge state of a cycle is registered once per context, and each stream's output
+  // selects the context it held on the fenced port in that cycle.
+  always_comb begin
+    ring_ack_o = '0;
+    for (int unsigned s = 0; s < Streams; s++) begin
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          if (fail_held_q[s][m][c]) begin
+            ring_ack_o[s][m] |= ack_q[m][c];
+          end
+        end
+      end
     end
   end
 
@@ -700,15 +750,15 @@ module crn_circuit
     else $fatal(1, "two circuit contexts per memory port expected");
     assert (Streams <= (1 << StreamBits))
     else $fatal(1, "stream number too narrow");
+    assert (Ports == RingsMax)
+    else $fatal(1, "one ring per memory port expected");
   end
 
   logic [AllPorts-1:0][LoadBits-1:0] port_reserved;
-  logic [Streams-1:0][3:0] stream_live;
   logic [Streams-1:0][3:0] stream_pe_live;
   logic [Streams-1:0][3:0] stream_reserved;
   always_comb begin
     port_reserved = '0;
-    stream_live = '0;
     stream_pe_live = '0;
     stream_reserved = '0;
     for (int unsigned m = 0; m < AllPorts; m++) begin
@@ -716,13 +766,10 @@ module crn_circuit
         if (ctx_q[m][c].state != CtxFree) begin
           port_reserved[m] = port_reserved[m] + LoadBits'(ctx_q[m][c].reserved);
         end
-        if ((ctx_q[m][c].state == CtxLive) && (m < Ports)) begin
-          stream_live[ctx_q[m][c].stream] = stream_live[ctx_q[m][c].stream] + 1'b1;
-        end
         if ((ctx_q[m][c].state == CtxLive) && (m >= Ports)) begin
           stream_pe_live[ctx_q[m][c].stream] = stream_pe_live[ctx_q[m][c].stream] + 1'b1;
         end
-        if (ctx_q[m][c].state == CtxReserved) begin
+        if ((ctx_q[m][c].state == CtxReserved) || ctx_q[m][c].taken) begin
           stream_reserved[ctx_q[m][c].stream] = stream_reserved[ctx_q[m][c].stream] + 1'b1;
         end
       end
@@ -736,6 +783,18 @@ module crn_circuit
                        (ctx_q[m][c].state != CtxFree) |-> (ctx_q[m][c].slots <= ctx_q[m][c].reserved));
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        (ctx_q[m][c].state != CtxFree) |-> (ctx_q[m][c].reserved <= CircMaxSlots));
+      // only a retiring context of a memory port is taken over, by a change that places a ring there
+      if (m < Ports) begin : gen_mem
+        taken_by_pending_ring :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (ctx_q[m][c].state != CtxFree) && ctx_q[m][c].taken |->
+            (ctx_q[m][c].state == CtxRetiring) && pending_q[ctx_q[m][c].stream] &&
+            next_on_port[ctx_q[m][c].stream][m]);
+      end else begin : gen_pe
+        never_taken :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (ctx_q[m][c].state != CtxFree) |-> !ctx_q[m][c].taken);
+      end
     end
     // a stream holds at most one context on a port
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -744,26 +803,38 @@ module crn_circuit
   end
 
   for (genvar s = 0; s < Streams; s++) begin : gen_stream_sva
-    assert property (@(posedge clk_i) disable iff (!rst_ni) stream_live[s] <= 4'd1);
     assert property (@(posedge clk_i) disable iff (!rst_ni) stream_pe_live[s] <= 4'd1);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (stream_reserved[s] != '0) |-> pending_q[s]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_q[s] && pending_q[s]));
     assert property (@(posedge clk_i) disable iff (!rst_ni) entry_apply_i[s] |-> pending_q[s]);
+    // rings are lost only from a change that waits for the stream
+    lost_ring_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (lost_ring_q[s] != '0) |-> pending_q[s]);
+    // a cancelled change leaves no reservation and nothing on a fenced port
+    cancel_keeps_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cancel[s] && !teardown[s] && !pe_teardown_start[s] && !ring_drop[s] |=>
+        (next_q[s] == $past(handed[s])) && (stream_reserved[s] == '0));
+    stop_with_lost_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mem_stop_o[s] |-> (ring_lost_o[s] != '0) || $past(last_lost_q[s] || !active_q[s].ring_set));
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   accept && pick_entry.enable && !mem_load.own_live |-> mem_load.free_found);
+  for (genvar m = 0; m < Ports; m++) begin : gen_accept_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept && pick_entry.enable && pick_entry.ring_mask[m] && !mem_load[m].own_live &&
+        !mem_load[m].own_retiring |-> mem_load[m].free_found);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept && pick_pe_on && !pe_load.own_live |-> pe_load.free_found);
 
-  // a stream being torn down is picked only as its teardown starts, a failed memory port's
+  // a stream being refused is picked only as its refusal starts, a failed memory port's
   // contexts are gone after its clear, and no processing context is made on a fenced engine
   pick_in_teardown_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pick_valid && refused[pick] |-> teardown_start[pick] || pe_teardown_start[pick]);
-  stop_with_failure :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (mem_stop_o & ~mem_fail_o) == '0);
+      pick_valid && refused[pick] |-> teardown_start[pick] || pe_teardown_start[pick] ||
+      ring_drop[pick]);
   for (genvar m = 0; m < Ports; m++) begin : gen_clear_sva
     failed_port_freed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -786,23 +857,16 @@ module crn_circuit
     assert property (@(posedge clk_i) disable iff (!rst_ni) pe_fence_i[q] |-> pe_quiet_o[q]);
   end
 
-  // a reservation on a failed memory port lasts one cycle, and the dropped change leaves the
-  // stream with its entry in force
-  for (genvar m = 0; m < Ports; m++) begin : gen_move_sva
+  // a reservation or takeover on a failed memory port lasts one cycle
+  for (genvar m = 0; m < Ports; m++) begin : gen_cancel_sva
     for (genvar c = 0; c < Contexts; c++) begin : gen_ctx
       no_reservation_on_failed_port :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          mem_fence_i[m] && (ctx_q[m][c].state == CtxReserved) |=>
-          (ctx_q[m][c].state != CtxReserved));
+          mem_fence_i[m] && ((ctx_q[m][c].state == CtxReserved) || ctx_q[m][c].taken) |=>
+          (ctx_q[m][c].state != CtxReserved) && !ctx_q[m][c].taken);
     end
     failed_port_off_calendar :
     assert property (@(posedge clk_i) disable iff (!rst_ni) mem_fence_i[m] |-> !cal_valid_o[m]);
-  end
-  for (genvar s = 0; s < Streams; s++) begin : gen_drop_sva
-    dropped_move_keeps_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        move_drop[s] && !pe_teardown_start[s] |=>
-        !pending_q[s] && (next_q[s] == $past(active_q[s])) && (stream_reserved[s] == '0));
   end
 `endif
 
