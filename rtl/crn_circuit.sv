@@ -429,6 +429,10 @@ module crn_circuit
         if (mem_load[m].own_live || mem_load[m].own_retiring) begin
           ctx_d[m][mem_load[m].own_index].reserved = mem_slots[m][4:0];
           ctx_d[m][mem_load[m].own_index].taken = mem_load[m].own_retiring;
+          // a takeover keeps a retiring context that would be freed in this cycle
+          if (mem_load[m].own_retiring) begin
+            ctx_d[m][mem_load[m].own_index].state = CtxRetiring;
+          end
         end else begin
           ctx_d[m][mem_load[m].free_index].state = CtxReserved;
           ctx_d[m][mem_load[m].free_index].taken = 1'b0;
@@ -769,7 +773,8 @@ module crn_circuit
         if ((ctx_q[m][c].state == CtxLive) && (m >= Ports)) begin
           stream_pe_live[ctx_q[m][c].stream] = stream_pe_live[ctx_q[m][c].stream] + 1'b1;
         end
-        if ((ctx_q[m][c].state == CtxReserved) || ctx_q[m][c].taken) begin
+        if ((ctx_q[m][c].state == CtxReserved) ||
+            ((ctx_q[m][c].state != CtxFree) && ctx_q[m][c].taken)) begin
           stream_reserved[ctx_q[m][c].stream] = stream_reserved[ctx_q[m][c].stream] + 1'b1;
         end
       end

@@ -23,6 +23,7 @@ module tb_crn_circuit_case
   localparam int unsigned RetireCycles = 4;
   localparam int unsigned DecideLimit = Streams + 2;
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned Reasons = 16;
   localparam longint unsigned LocalSpace = 64'd1 << LocalAddrBits;
 
   typedef enum int {
@@ -65,8 +66,8 @@ module tb_crn_circuit_case
   logic [Streams-1:0] stream_quiet;
   logic [Pes-1:0] pe_quiet;
   logic [Streams-1:0] mem_stop;
-  logic [Streams-1:0] mem_fail;
-  crn_ack_state_t [Streams-1:0] mem_stop_ack;
+  logic [Streams-1:0][MemPorts-1:0] ring_lost;
+  crn_ack_state_t [Streams-1:0][MemPorts-1:0] ring_ack;
 
   crn_circuit #(
       .Cfg(Cfg)
@@ -98,12 +99,13 @@ module tb_crn_circuit_case
       .quiet_o        (stream_quiet),
       .pe_quiet_o     (pe_quiet),
       .mem_stop_o     (mem_stop),
-      .mem_fail_o     (mem_fail),
-      .mem_stop_ack_o (mem_stop_ack)
+      .ring_lost_o    (ring_lost),
+      .ring_ack_o     (ring_ack)
   );
 
   // reference model, cycle by cycle
   model_state_e m_state[Ports][Contexts];
+  bit m_taken[Ports][Contexts];
   int unsigned m_stream[Ports][Contexts];
   int unsigned m_slots[Ports][Contexts];
   int unsigned m_reserved[Ports][Contexts];
@@ -126,23 +128,28 @@ module tb_crn_circuit_case
   int unsigned m_active_first[Ports];
   int unsigned m_active_second[Ports];
 
-  // containment: streams torn down, the stop and acknowledge state handed to the stream
+  // containment: streams torn down, rings lost, and what the streams are told
   bit m_teardown_q[Streams];
   bit m_pe_teardown_q[Streams];
+  bit m_lost_q[Streams][MemPorts];
+  bit m_lost_ring_q[Streams][MemPorts];
+  bit m_last_lost_q[Streams];
   int unsigned pe_fence_wait[Pes];
   int unsigned pe_teardowns;
   int unsigned pe_failures;
   bit m_mem_stop[Streams];
-  bit m_mem_fail[Streams];
-  bit m_failed_q[Streams][Ports];
-  int unsigned fail_only;
+  bit m_ring_lost[Streams][MemPorts];
+  crn_ack_state_t m_ring_ack[Streams][MemPorts];
+  int unsigned lost_only;
   int unsigned pair_failures;
-  crn_ack_state_t m_mem_stop_ack[Streams];
   int unsigned fence_permille;
   bit release_fences;
   int unsigned teardowns;
   int unsigned mem_failures;
-  int unsigned move_drops;
+  int unsigned cancels;
+  int unsigned ring_drops;
+  int unsigned takeovers;
+  int unsigned multi_applied;
 
   // stimulus settings and requests from the directed steps
   bit random_commits;
@@ -163,10 +170,13 @@ module tb_crn_circuit_case
   // results seen
   int unsigned results[Streams];
   crn_reject_e result_reason[Streams];
-  int unsigned reason_count[8];
+  int unsigned reason_count[Reasons];
   int unsigned retirements;
   int unsigned swaps;
   int unsigned moves;
+  int unsigned lost_pulses[Streams][MemPorts];
+  int unsigned stop_pulses[Streams];
+  crn_ack_state_t lost_ack[Streams][MemPorts];
 
   function automatic void fail(input string what);
     errors_o++;
@@ -174,27 +184,48 @@ module tb_crn_circuit_case
     if (errors_o >= MaxErrors) $fatal(1, "crn_circuit: stopped after %0d errors", errors_o);
   endfunction
 
+  function automatic int unsigned ring_count(input crn_circ_entry_t entry);
+    int unsigned count;
+    count = 0;
+    for (int unsigned m = 0; m < RingsMax; m++) count += entry.ring_mask[m];
+    return count;
+  endfunction
+
   function automatic bit range_ok(input crn_circ_entry_t entry);
     return (entry.slots >= 1) && (entry.slots <= Cfg.circ_max_slots);
   endfunction
 
-  function automatic bit ring_ok(input crn_circ_entry_t entry);
+  function automatic bit ring_ok(input crn_circ_entry_t entry, input int unsigned m);
     longint unsigned base;
     longint unsigned size;
-    base = longint'(entry.ring_base);
-    size = longint'(entry.ring_size);
+    base = longint'(entry.ring_base[m]);
+    size = longint'(entry.ring_size[m]);
     return (base % 4096 == 0) && (size % 4096 == 0) && (size != 0) && (base + size <= LocalSpace);
   endfunction
 
-  // admission as the specification states it: the memory port, then the processing port
+  // admission as the specification states it: the entry alone, the fences, every ring in port
+  // order, then the processing port
   function automatic crn_reject_e admit(input int unsigned s, input crn_circ_entry_t entry);
     crn_reject_e reason;
+    int unsigned rings;
     if (!entry.enable) return RejNone;
     if (!range_ok(entry)) return RejSlotRange;
-    if (!ring_ok(entry)) return RejRing;
-    reason = admit_port(s, entry, entry.mem_port);
-    if ((reason == RejNone) && entry.pe_enable) reason = admit_port(s, entry, MemPorts + entry.pe_port);
-    return reason;
+    rings = ring_count(entry);
+    if ((rings == 0) || (!entry.ring_set && (rings != 1))) return RejNoRing;
+    for (int unsigned m = 0; m < MemPorts; m++) begin
+      if (entry.ring_mask[m] && !ring_ok(entry, m)) return RejRing;
+    end
+    if (entry.slots * (rings + entry.pe_enable) > Cfg.port_max_slots) return RejReadBudget;
+    for (int unsigned m = 0; m < MemPorts; m++) begin
+      if (entry.ring_mask[m] && mem_fence[m]) return RejPortDown;
+    end
+    for (int unsigned m = 0; m < MemPorts; m++) begin
+      if (!entry.ring_mask[m]) continue;
+      reason = admit_port(s, entry, m);
+      if (reason != RejNone) return reason;
+    end
+    if (entry.pe_enable) return admit_port(s, entry, MemPorts + entry.pe_port);
+    return RejNone;
   endfunction
 
   function automatic crn_reject_e admit_port(input int unsigned s, input crn_circ_entry_t entry,
@@ -202,19 +233,20 @@ module tb_crn_circuit_case
     int unsigned others;
     int unsigned other_slots;
     int unsigned own;
-    bit own_live;
+    bit own_found;
     bit own_retiring;
     others = 0;
     other_slots = 0;
     own = 0;
-    own_live = 0;
+    own_found = 0;
     own_retiring = 0;
     for (int unsigned c = 0; c < Contexts; c++) begin
       if (m_state[p][c] == MFree) continue;
       if (m_stream[p][c] == s) begin
-        if (m_state[p][c] == MRetiring) own_retiring = 1;
-        if (m_state[p][c] == MLive) begin
-          own_live = 1;
+        // a memory port's retiring context is taken over, an engine's refuses the commit
+        if ((m_state[p][c] == MRetiring) && (p >= MemPorts)) own_retiring = 1;
+        else begin
+          own_found = 1;
           own = m_slots[p][c];
         end
       end else begin
@@ -222,9 +254,9 @@ module tb_crn_circuit_case
         other_slots += m_reserved[p][c];
       end
     end
-    if (own_retiring || mem_fence[p]) return RejBusy;
+    if ((p >= MemPorts) && (own_retiring || mem_fence[p])) return RejBusy;
     if (others + 1 > Cfg.port_max_circuits) return RejPortCircuits;
-    if (other_slots + (own_live && own > entry.slots ? own : entry.slots) > Cfg.port_max_slots) begin
+    if (other_slots + (own_found && own > entry.slots ? own : entry.slots) > Cfg.port_max_slots) begin
       return RejPortSlots;
     end
     return RejNone;
@@ -254,6 +286,7 @@ module tb_crn_circuit_case
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         m_state[m][c] = MFree;
+        m_taken[m][c] = 0;
         m_stream[m][c] = 0;
         m_slots[m][c] = 0;
         m_reserved[m][c] = 0;
@@ -281,10 +314,14 @@ module tb_crn_circuit_case
     for (int unsigned s = 0; s < Streams; s++) begin
       m_teardown_q[s] = 0;
       m_pe_teardown_q[s] = 0;
+      m_last_lost_q[s] = 0;
       m_mem_stop[s] = 0;
-      m_mem_fail[s] = 0;
-      m_mem_stop_ack[s] = '0;
-      for (int unsigned m = 0; m < Ports; m++) m_failed_q[s][m] = 0;
+      for (int unsigned m = 0; m < MemPorts; m++) begin
+        m_lost_q[s][m] = 0;
+        m_lost_ring_q[s][m] = 0;
+        m_ring_lost[s][m] = 0;
+        m_ring_ack[s][m] = '0;
+      end
     end
   endfunction
 
@@ -321,20 +358,31 @@ module tb_crn_circuit_case
       end
       if (mem_stop[s] != m_mem_stop[s]) begin
         fail($sformatf("stream %0d: teardown stop %0b, model %0b", s, mem_stop[s], m_mem_stop[s]));
-      end else if (mem_fail[s] != m_mem_fail[s]) begin
-        fail($sformatf("stream %0d: memory port failure %0b, model %0b", s, mem_fail[s],
-                       m_mem_fail[s]));
-      end else if ((m_mem_stop[s] || m_mem_fail[s]) && (mem_stop_ack[s] != m_mem_stop_ack[s])) begin
-        fail($sformatf("stream %0d: acknowledge state with the teardown differs", s));
       end
-      if (m_mem_fail[s] && !m_mem_stop[s]) fail_only++;
+      if (mem_stop[s]) stop_pulses[s]++;
+      for (int unsigned m = 0; m < MemPorts; m++) begin
+        if (ring_lost[s][m] != m_ring_lost[s][m]) begin
+          fail($sformatf("stream %0d: ring %0d lost %0b, model %0b", s, m, ring_lost[s][m],
+                         m_ring_lost[s][m]));
+        end
+        if (ring_ack[s][m] != m_ring_ack[s][m]) begin
+          fail($sformatf("stream %0d: acknowledge state of ring %0d differs", s, m));
+        end
+        if (ring_lost[s][m]) begin
+          lost_pulses[s][m]++;
+          lost_ack[s][m] = ring_ack[s][m];
+          if (!mem_stop[s]) lost_only++;
+        end
+      end
       if (stream_quiet[s] != m_quiet(s)) begin
         fail($sformatf("stream %0d: quiet %0b, model %0b", s, stream_quiet[s], m_quiet(s)));
       end
       if (entry_pending[s] != m_pending[s]) begin
         fail($sformatf("stream %0d: pending %0b", s, entry_pending[s]));
       end else if (entry_next[s] != m_next[s]) begin
-        fail($sformatf("stream %0d: next entry differs", s));
+        fail($sformatf("stream %0d: next entry differs (mask %b enable %0b, model mask %b enable %0b)",
+                       s, entry_next[s].ring_mask, entry_next[s].enable, m_next[s].ring_mask,
+                       m_next[s].enable));
       end
     end
     for (int unsigned q = 0; q < Pes; q++) begin
@@ -397,100 +445,132 @@ module tb_crn_circuit_case
     end
   endtask
 
+  // drop the reservations of a stream's waiting change on one port
+  task automatic drop_reservations(input int unsigned s, input int unsigned m,
+                                   inout model_state_e next_state[Ports][Contexts],
+                                   inout int unsigned next_slots[Ports][Contexts],
+                                   inout int unsigned next_reserved[Ports][Contexts],
+                                   inout int unsigned next_stream[Ports][Contexts],
+                                   inout bit next_taken[Ports][Contexts]);
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if ((m_state[m][c] != MFree) && (m_stream[m][c] == s) && (next_state[m][c] != MFree) &&
+          (next_stream[m][c] == s)) begin
+        if (next_state[m][c] == MReserved) next_state[m][c] = MFree;
+        else next_reserved[m][c] = next_slots[m][c];
+        next_taken[m][c] = 0;
+      end
+    end
+  endtask
+
   // the model's next cycle from this cycle's inputs
   task automatic model_step();
     model_state_e next_state[Ports][Contexts];
+    bit next_taken[Ports][Contexts];
     bit busy_now[Streams];
     bit pending_now[Streams];
     int unsigned next_slots[Ports][Contexts];
     int unsigned next_reserved[Ports][Contexts];
     int unsigned next_stream[Ports][Contexts];
+    crn_circ_entry_t next_before[Streams];
+    crn_circ_entry_t active_before[Streams];
     int pick;
     int next_pick;
+    bit held_live[Streams][MemPorts];
+    bit held_any[Streams][MemPorts];
+    bit lost[Streams][MemPorts];
+    bit lost_start[Streams][MemPorts];
+    bit live_lost[Streams][MemPorts];
+    bit any_lost[Streams];
+    bit any_start[Streams];
+    bit live_up[Streams];
+    bit last_lost[Streams];
     bit on_failed[Streams];
+    bit ring_drop[Streams];
+    bit cancel[Streams];
     bit teardown[Streams];
     bit teardown_start[Streams];
-    crn_ack_state_t failed_ack[Streams];
     bit failed_pe[Streams][Pes];
     bit on_failed_pe[Streams];
     bit pe_start[Streams];
-    bit on_failed_move[Streams];
-    bit move_drop[Streams];
-    bit failed_now[Streams][Ports];
+    bit applied[Streams];
 
-    // teardown of streams whose acquisition port is fenced or whose memory port failed, and of
-    // the processing copies to a fenced engine
+    // rings lost with their memory port, streams torn down, and processing copies lost
     for (int unsigned s = 0; s < Streams; s++) begin
-      on_failed[s] = 0;
-      on_failed_move[s] = 0;
       on_failed_pe[s] = 0;
-      failed_ack[s] = '0;
       for (int unsigned q = 0; q < Pes; q++) failed_pe[s][q] = 0;
-      for (int unsigned m = 0; m < Ports; m++) failed_now[s][m] = 0;
+      for (int unsigned m = 0; m < MemPorts; m++) begin
+        held_live[s][m] = 0;
+        held_any[s][m] = 0;
+        m_ring_ack[s][m] = '0;
+      end
+      next_before[s] = m_next[s];
+      active_before[s] = m_active[s];
+      applied[s] = entry_apply[s] && m_pending[s];
     end
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
-        if (mem_fence[m] && (m_state[m][c] != MFree)) begin
-          if ((m < MemPorts) && (m_state[m][c] == MReserved)) begin
-            on_failed_move[m_stream[m][c]] = 1;
-          end else if (m < MemPorts) begin
-            on_failed[m_stream[m][c]] = 1;
-            failed_now[m_stream[m][c]][m] = 1;
-            // the oldest unacknowledged beat over every failed port of the stream
-            if (ack[m][c].pending && (!failed_ack[m_stream[m][c]].pending ||
-                                      ack[m][c].oldest < failed_ack[m_stream[m][c]].oldest)) begin
-              failed_ack[m_stream[m][c]].oldest = ack[m][c].oldest;
-            end
-            failed_ack[m_stream[m][c]].pending |= ack[m][c].pending;
-            failed_ack[m_stream[m][c]].timeout |= ack[m][c].timeout;
-            failed_ack[m_stream[m][c]].error |= ack[m][c].error;
-          end else begin
-            failed_pe[m_stream[m][c]][m-MemPorts] = 1;
-            on_failed_pe[m_stream[m][c]] = 1;
+        if (m_state[m][c] == MFree) continue;
+        if (m < MemPorts) begin
+          if (m_state[m][c] == MLive) held_live[m_stream[m][c]][m] = 1;
+          if ((m_state[m][c] == MLive) || (m_state[m][c] == MRetiring)) begin
+            held_any[m_stream[m][c]][m] = 1;
+            if (mem_fence[m]) m_ring_ack[m_stream[m][c]][m] = ack[m][c];
           end
+        end else if (mem_fence[m]) begin
+          failed_pe[m_stream[m][c]][m-MemPorts] = 1;
+          on_failed_pe[m_stream[m][c]] = 1;
         end
       end
     end
     for (int unsigned s = 0; s < Streams; s++) begin
+      any_lost[s] = 0;
+      any_start[s] = 0;
+      live_up[s] = 0;
+      ring_drop[s] = 0;
+      for (int unsigned m = 0; m < MemPorts; m++) begin
+        lost[s][m] = held_any[s][m] && mem_fence[m];
+        lost_start[s][m] = lost[s][m] && !m_lost_q[s][m];
+        live_lost[s][m] = held_live[s][m] && mem_fence[m];
+        any_lost[s] |= lost[s][m];
+        any_start[s] |= lost_start[s][m];
+        live_up[s] |= held_live[s][m] && !mem_fence[m];
+        ring_drop[s] |= live_lost[s][m] && !m_lost_ring_q[s][m];
+      end
+      last_lost[s] = any_lost[s] && ((any_start[s] && !live_up[s]) || m_last_lost_q[s]);
+      on_failed[s] = m_active[s].ring_set ? last_lost[s] : any_lost[s];
+      cancel[s] = m_pending[s] && !entry_apply[s] && m_next[s].enable &&
+          ((m_next[s].ring_mask & mem_fence[MemPorts-1:0]) != '0);
       teardown[s] = stream_fence[s] || on_failed[s];
       teardown_start[s] = teardown[s] && !m_teardown_q[s];
-      if (teardown_start[s]) teardowns++;
-      m_mem_stop[s] = on_failed[s] && !m_teardown_q[s];
-      // every memory port that fails under a context of the stream, torn down already or not
-      m_mem_fail[s] = 0;
-      for (int unsigned m = 0; m < MemPorts; m++) begin
-        if (failed_now[s][m] && !m_failed_q[s][m]) m_mem_fail[s] = 1;
-        m_failed_q[s][m] = failed_now[s][m];
-      end
-      m_mem_stop_ack[s] = failed_ack[s];
-      m_teardown_q[s] = teardown[s];
       pe_start[s] = on_failed_pe[s] && !m_pe_teardown_q[s];
+      if (teardown_start[s]) teardowns++;
       if (pe_start[s]) pe_teardowns++;
-      m_pe_teardown_q[s] = on_failed_pe[s];
-      // a move reserved on a failed port is dropped unless the stream takes it in this cycle
-      move_drop[s] = on_failed_move[s] && !entry_apply[s] && !teardown[s];
-      if (move_drop[s]) move_drops++;
+      if (cancel[s]) cancels++;
+      if (ring_drop[s] && !teardown[s]) ring_drops++;
+      m_mem_stop[s] = on_failed[s] && !m_teardown_q[s];
+      for (int unsigned m = 0; m < MemPorts; m++) m_ring_lost[s][m] = lost_start[s][m];
     end
 
     for (int unsigned s = 0; s < Streams; s++) begin
-      busy_now[s] = m_request[s] || m_pending[s] || teardown[s] || on_failed_pe[s];
+      busy_now[s] = m_request[s] || m_pending[s] || teardown[s] || on_failed_pe[s] || ring_drop[s];
       pending_now[s] = m_pending[s];
     end
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         next_state[m][c] = m_state[m][c];
+        next_taken[m][c] = m_taken[m][c];
         next_slots[m][c] = m_slots[m][c];
         next_reserved[m][c] = m_reserved[m][c];
         next_stream[m][c] = m_stream[m][c];
       end
     end
 
-    // retirement after four quiet cycles
+    // retirement after four quiet cycles; a context taken over waits and counts afresh
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         bit quiet;
         quiet = !port_busy[m_stream[m][c]][m] && ((m >= MemPorts) || !ack[m][c].pending);
-        if ((m_state[m][c] == MRetiring) && quiet) begin
+        if ((m_state[m][c] == MRetiring) && !m_taken[m][c] && quiet) begin
           if (m_hold[m][c] == RetireCycles - 1) begin
             next_state[m][c] = MFree;
             m_hold[m][c] = 0;
@@ -506,19 +586,24 @@ module tb_crn_circuit_case
 
     // hand-over
     for (int unsigned s = 0; s < Streams; s++) begin
-      if (!(entry_apply[s] && pending_now[s])) continue;
+      if (!applied[s]) continue;
+      if (m_next[s].enable && (ring_count(m_next[s]) > 1)) multi_applied++;
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned c = 0; c < Contexts; c++) begin
-          if (m_stream[m][c] != s) continue;
+          if ((m_state[m][c] == MFree) || (m_stream[m][c] != s)) continue;
           if (m_state[m][c] == MReserved) begin
             next_state[m][c] = MLive;
             next_slots[m][c] = m_next[s].slots;
-          end else if (m_state[m][c] == MLive) begin
+          end else if ((m_state[m][c] == MLive) || m_taken[m][c]) begin
             if (on_port(m_next[s], m)) begin
+              if (m_taken[m][c]) takeovers++;
+              next_state[m][c] = MLive;
+              next_taken[m][c] = 0;
               next_slots[m][c] = m_next[s].slots;
               next_reserved[m][c] = m_next[s].slots;
             end else begin
               next_state[m][c] = MRetiring;
+              next_taken[m][c] = 0;
               moves++;
             end
           end
@@ -551,8 +636,9 @@ module tb_crn_circuit_case
       crn_circ_entry_t entry;
       crn_reject_e reason;
       entry = m_request_entry[pick];
-      // a stream picked as its teardown starts is refused and takes nothing
-      reason = (teardown[pick] || on_failed_pe[pick]) ? RejBusy : admit(pick, entry);
+      // a stream picked as its teardown or the loss of a ring starts is refused and takes nothing
+      reason = (teardown[pick] || on_failed_pe[pick] || ring_drop[pick]) ? RejBusy :
+          admit(pick, entry);
       m_done[pick] = 1;
       m_reason[pick] = reason;
       if (reason == RejNone) begin
@@ -563,9 +649,13 @@ module tb_crn_circuit_case
           if (!on_port(entry, p)) continue;
           own_found = 0;
           for (int unsigned c = 0; c < Contexts; c++) begin
-            if ((m_state[p][c] == MLive) && (m_stream[p][c] == pick)) begin
+            if ((m_stream[p][c] == pick) &&
+                ((m_state[p][c] == MLive) || ((p < MemPorts) && (m_state[p][c] == MRetiring)))) begin
               own_found = 1;
               next_reserved[p][c] = (m_slots[p][c] > entry.slots) ? m_slots[p][c] : entry.slots;
+              next_taken[p][c] = (m_state[p][c] == MRetiring);
+              // taken over in the cycle it would have been freed
+              if (m_state[p][c] == MRetiring) next_state[p][c] = MRetiring;
             end
           end
           if (!own_found) begin
@@ -578,6 +668,7 @@ module tb_crn_circuit_case
               fail("model found no free context after admission");
             end else begin
               next_state[p][free_context] = MReserved;
+              next_taken[p][free_context] = 0;
               next_stream[p][free_context] = pick;
               next_slots[p][free_context] = 0;
               next_reserved[p][free_context] = entry.slots;
@@ -593,7 +684,7 @@ module tb_crn_circuit_case
         if (m_request_age[s] > DecideLimit) fail($sformatf("stream %0d: commit not decided", s));
       end
       if (pick == s) m_request[s] = 0;
-      if (entry_apply[s] && pending_now[s]) begin
+      if (applied[s]) begin
         m_pending[s] = 0;
         m_active[s]  = m_next[s];
       end
@@ -611,54 +702,67 @@ module tb_crn_circuit_case
       end
     end
 
-    // A torn-down stream takes a disable, its waiting commit is refused and a reservation dropped.
-    // A stream that loses its processing copy takes its entry without the copy to the fenced
-    // engine, and only its reservation there is dropped.
+    // A cancelled change hands the active entry back. An enabled entry loses the rings lost with
+    // their port unless the stream is torn down, which disables it. A stream that loses its
+    // processing copy takes its entry without it. A waiting commit of such a stream is refused.
     for (int unsigned s = 0; s < Streams; s++) begin
-      if (move_drop[s]) begin
-        m_pending[s] = 0;
-        m_next[s] = m_active[s];
+      crn_circ_entry_t handed;
+      bit lost_before;
+      if (cancel[s]) begin
         m_done[s] = 1;
-        m_reason[s] = RejBusy;
-        for (int unsigned m = 0; m < Ports; m++) begin
-          for (int unsigned c = 0; c < Contexts; c++) begin
-            if ((next_state[m][c] != MFree) && (next_stream[m][c] == s)) begin
-              if (next_state[m][c] == MReserved) next_state[m][c] = MFree;
-              else next_reserved[m][c] = next_slots[m][c];
-            end
+        m_reason[s] = RejPortDown;
+      end
+      lost_before = 0;
+      for (int unsigned m = 0; m < MemPorts; m++) lost_before |= m_lost_ring_q[s][m];
+      if (cancel[s] || ring_drop[s] || teardown_start[s] || pe_start[s]) begin
+        handed = cancel[s] ? active_before[s] : next_before[s];
+        if (handed.enable && !teardown[s]) begin
+          for (int unsigned m = 0; m < MemPorts; m++) begin
+            if (m_lost_ring_q[s][m] || live_lost[s][m]) handed.ring_mask[m] = 1'b0;
           end
         end
+        if (pe_start[s] && failed_pe[s][handed.pe_port]) handed.pe_enable = 1'b0;
+        if (teardown_start[s]) handed.enable = 1'b0;
+        m_next[s] = handed;
+        m_pending[s] = !cancel[s] || ring_drop[s] || teardown_start[s] || pe_start[s] ||
+            lost_before;
       end
-      if (!teardown_start[s] && !pe_start[s]) continue;
-      if (m_request[s]) begin
+      if ((teardown_start[s] || pe_start[s] || ring_drop[s]) && m_request[s]) begin
         m_request[s] = 0;
         m_done[s] = 1;
         m_reason[s] = RejBusy;
       end
-      m_pending[s] = 1;
-      if (pe_start[s] && failed_pe[s][m_next[s].pe_port]) m_next[s].pe_enable = 1'b0;
-      if (teardown_start[s]) m_next[s].enable = 1'b0;
       for (int unsigned m = 0; m < Ports; m++) begin
         bit drop;
-        drop = teardown_start[s] || (pe_start[s] && (m >= MemPorts) && mem_fence[m]);
-        if (!drop) continue;
-        for (int unsigned c = 0; c < Contexts; c++) begin
-          if ((next_state[m][c] != MFree) && (next_stream[m][c] == s)) begin
-            if (next_state[m][c] == MReserved) next_state[m][c] = MFree;
-            else next_reserved[m][c] = next_slots[m][c];
-          end
-        end
+        drop = teardown_start[s] || cancel[s] || (pe_start[s] && (m >= MemPorts) && mem_fence[m]);
+        if (drop) drop_reservations(s, m, next_state, next_slots, next_reserved, next_stream,
+                                    next_taken);
       end
     end
     for (int unsigned m = 0; m < Ports; m++) begin
       if (mem_clear[m]) begin
-        for (int unsigned c = 0; c < Contexts; c++) next_state[m][c] = MFree;
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          next_state[m][c] = MFree;
+          next_taken[m][c] = 0;
+        end
+      end
+    end
+
+    // registered containment state
+    for (int unsigned s = 0; s < Streams; s++) begin
+      m_teardown_q[s] = teardown[s];
+      m_pe_teardown_q[s] = on_failed_pe[s];
+      m_last_lost_q[s] = last_lost[s];
+      for (int unsigned m = 0; m < MemPorts; m++) begin
+        m_lost_q[s][m] = lost[s][m];
+        m_lost_ring_q[s][m] = applied[s] ? 0 : (m_lost_ring_q[s][m] || live_lost[s][m]);
       end
     end
 
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         m_state[m][c] = next_state[m][c];
+        m_taken[m][c] = next_taken[m][c];
         m_slots[m][c] = next_slots[m][c];
         m_reserved[m][c] = next_reserved[m][c];
         m_stream[m][c] = next_stream[m][c];
@@ -697,37 +801,61 @@ module tb_crn_circuit_case
   endtask
 
   function automatic bit on_port(input crn_circ_entry_t entry, input int unsigned m);
-    if (m < MemPorts) return entry.enable && (entry.mem_port == m);
+    if (m < MemPorts) return entry.enable && entry.ring_mask[m];
     return entry.enable && entry.pe_enable && (entry.pe_port == m - MemPorts);
   endfunction
 
+  // Random entries: single rings and ring sets, slot counts around the read budget, and bad
+  // rings on a ring of the mask or outside it.
   function automatic crn_circ_entry_t random_entry(input int unsigned s);
     crn_circ_entry_t entry;
     int unsigned kind;
+    int unsigned reads;
+    int unsigned ring;
     entry = '0;
     entry.enable = $urandom_range(0, 9) != 0;
-    entry.mem_port = MemPortBits'($urandom_range(0, MemPorts - 1));
+    entry.ring_set = $urandom_range(0, 1);
+    case ($urandom_range(0, 29))
+      0: entry.ring_mask = '0;
+      1: entry.ring_mask = RingsMax'($urandom());
+      default:
+      if (entry.ring_set && ($urandom_range(0, 1) == 0)) begin
+        entry.ring_mask = RingsMax'($urandom());
+      end else begin
+        entry.ring_mask = RingsMax'(1) << $urandom_range(0, MemPorts - 1);
+      end
+    endcase
     entry.pe_enable = $urandom_range(0, 2) == 0;
     entry.pe_port = 1'($urandom_range(0, 1));
     entry.post_count = $urandom();
+    reads = ring_count(entry) + entry.pe_enable;
+    if (reads == 0) reads = 1;
     kind = $urandom_range(0, 19);
-    entry.slots = (kind == 0) ? 5'd0 : (kind == 1) ? 5'($urandom_range(28, 31)) : (kind < 8) ?
-        5'($urandom_range(20, 27)) : 5'($urandom_range(1, 27));
-    entry.ring_base = LocalAddrBits'({$urandom(), $urandom()}) & ~LocalAddrBits'(12'hfff);
-    entry.ring_size = LocalAddrBits'($urandom_range(1, 4096)) << 12;
-    case ($urandom_range(
-        0, 24
-    ))
-      0: entry.ring_base[$urandom_range(0, 11)] = 1'b1;
-      1: entry.ring_size[$urandom_range(0, 11)] = 1'b1;
-      2: entry.ring_size = '0;
+    if (kind == 0) entry.slots = 5'd0;
+    else if (kind == 1) entry.slots = 5'($urandom_range(Cfg.circ_max_slots + 1, 31));
+    else if (kind < 6) begin
+      // at the read budget or just over it
+      entry.slots = 5'(Cfg.port_max_slots / reads + $urandom_range(0, 1));
+      if (entry.slots > Cfg.circ_max_slots) entry.slots = 5'(Cfg.circ_max_slots);
+      if (entry.slots == 0) entry.slots = 5'd1;
+    end else if (kind < 10) entry.slots = 5'($urandom_range(20, Cfg.circ_max_slots));
+    else entry.slots = 5'($urandom_range(1, Cfg.circ_max_slots));
+    for (int unsigned m = 0; m < RingsMax; m++) begin
+      entry.ring_base[m] = LocalAddrBits'({$urandom(), $urandom()}) & ~LocalAddrBits'(12'hfff);
+      entry.ring_size[m] = LocalAddrBits'($urandom_range(1, 4096)) << 12;
+    end
+    ring = $urandom_range(0, RingsMax - 1);
+    case ($urandom_range(0, 24))
+      0: entry.ring_base[ring][$urandom_range(0, 11)] = 1'b1;
+      1: entry.ring_size[ring][$urandom_range(0, 11)] = 1'b1;
+      2: entry.ring_size[ring] = '0;
       3: begin
-        entry.ring_base = ~LocalAddrBits'(12'hfff);
-        entry.ring_size = LocalAddrBits'(2) << 12;
+        entry.ring_base[ring] = ~LocalAddrBits'(12'hfff);
+        entry.ring_size[ring] = LocalAddrBits'(2) << 12;
       end
       4: begin
-        entry.ring_base = ~LocalAddrBits'(12'hfff);
-        entry.ring_size = LocalAddrBits'(1) << 12;
+        entry.ring_base[ring] = ~LocalAddrBits'(12'hfff);
+        entry.ring_size[ring] = LocalAddrBits'(1) << 12;
       end
       default: ;
     endcase
@@ -848,11 +976,29 @@ module tb_crn_circuit_case
     crn_circ_entry_t entry;
     entry = '0;
     entry.enable = enable;
-    entry.mem_port = MemPortBits'(port);
+    entry.ring_mask = RingsMax'(1) << port;
     entry.slots = 5'(slots);
-    entry.ring_base = LocalAddrBits'(base);
-    entry.ring_size = LocalAddrBits'(64'h10_0000);
+    entry.ring_base[port] = LocalAddrBits'(base);
+    entry.ring_size[port] = LocalAddrBits'(64'h10_0000);
     entry.post_count = 32'd1000;
+    return entry;
+  endfunction
+
+  // a ring set, ring m at 16 MiB * m plus the offset
+  function automatic crn_circ_entry_t make_rings(input bit enable, input logic [RingsMax-1:0] mask,
+                                                 input int unsigned slots,
+                                                 input longint unsigned offset);
+    crn_circ_entry_t entry;
+    entry = '0;
+    entry.enable = enable;
+    entry.ring_set = 1'b1;
+    entry.ring_mask = mask;
+    entry.slots = 5'(slots);
+    for (int unsigned m = 0; m < RingsMax; m++) begin
+      entry.ring_base[m] = LocalAddrBits'(64'h100_0000 * m + offset);
+      entry.ring_size[m] = LocalAddrBits'(64'h10_0000);
+    end
+    entry.post_count = 32'd500;
     return entry;
   endfunction
 
@@ -919,21 +1065,47 @@ module tb_crn_circuit_case
     @(posedge clk_i);
   endtask
 
+  task automatic fail_port(input int unsigned m);
+    mem_fence[m] <= 1'b1;
+    mem_failures++;
+  endtask
+
+  task automatic clear_port(input int unsigned m);
+    mem_clear[m] <= 1'b1;
+    repeat (3) @(posedge clk_i);
+    mem_clear[m] <= 1'b0;
+    mem_fence[m] <= 1'b0;
+    @(posedge clk_i);
+  endtask
+
   bit ctx_found;
   task automatic find_ctx(input int unsigned s, input int unsigned m, output int unsigned c);
+    int unsigned count;
     ctx_found = 0;
     c = 0;
+    count = 0;
     for (int unsigned k = 0; k < Contexts; k++) begin
       if ((m_state[m][k] != MFree) && (m_stream[m][k] == s)) begin
         ctx_found = 1;
         c = k;
+        count++;
       end
     end
+    if (count > 1) fail($sformatf("stream %0d holds %0d contexts of port %0d", s, count, m));
   endtask
 
+  // the design's own view of a stream's context on a port, live or retiring
+  function automatic int dut_ctx(input int unsigned s, input int unsigned m);
+    for (int unsigned k = 0; k < Contexts; k++) begin
+      if (ctx[m][k].valid && (ctx[m][k].stream == StreamBits'(s))) return k;
+    end
+    return -1;
+  endfunction
+
   // Stream 2 moves from the retiring port, which keeps older beats unacknowledged, to the live
-  // port. The live port fails gap cycles after the retiring port (before it when negative). The
-  // last failure must show the retiring context's oldest beat, whichever port is higher.
+  // port. The live port fails gap cycles after the retiring port (before it when negative). Each
+  // lost ring shows its own context's acknowledge state, and the single-ring stream is stopped at
+  // the first failure as any stream with a failed context.
   localparam logic [SeqBits-1:0] RetireOldest = SeqBits'(1000);
   localparam logic [SeqBits-1:0] LiveOldest = SeqBits'(1150);
 
@@ -941,8 +1113,8 @@ module tb_crn_circuit_case
                            input int gap, input bit live_pending);
     int unsigned c_old;
     int unsigned c_new;
-    int unsigned pulses;
-    crn_ack_state_t last_ack;
+    int unsigned lost_before[2];
+    int unsigned stops_before;
     int unsigned first_port;
     int unsigned second_port;
 
@@ -975,35 +1147,33 @@ module tb_crn_circuit_case
     oldest_set[live_port][c_new] = LiveOldest;
     repeat (3) @(posedge clk_i);
 
-    // the fences, then the failure pulses of the stream
+    // the fences, then the lost rings and the one stop of the stream
     first_port = (gap < 0) ? live_port : retire_port;
     second_port = (gap < 0) ? retire_port : live_port;
-    pulses = 0;
-    last_ack = '0;
+    lost_before[0] = lost_pulses[2][retire_port];
+    lost_before[1] = lost_pulses[2][live_port];
+    stops_before = stop_pulses[2];
     mem_fence[first_port] <= 1'b1;
     if (gap == 0) mem_fence[second_port] <= 1'b1;
     for (int unsigned k = 0; k < 8; k++) begin
       @(posedge clk_i);
       if ((gap != 0) && (k == 1)) mem_fence[second_port] <= 1'b1;
-      if (mem_fail[2]) begin
-        pulses++;
-        last_ack = mem_stop_ack[2];
-      end
     end
-    if (pulses != ((gap == 0) ? 1 : 2)) begin
-      fail($sformatf("pair %0d/%0d gap %0d: %0d failure pulses", retire_port, live_port, gap, pulses
-           ));
+    if ((lost_pulses[2][retire_port] != lost_before[0] + 1) ||
+        (lost_pulses[2][live_port] != lost_before[1] + 1) || (stop_pulses[2] != stops_before + 1)) begin
+      fail($sformatf("pair %0d/%0d gap %0d: lost %0d/%0d, %0d stops", retire_port, live_port, gap,
+                     lost_pulses[2][retire_port] - lost_before[0],
+                     lost_pulses[2][live_port] - lost_before[1], stop_pulses[2] - stops_before));
     end
-    if (!last_ack.pending || (last_ack.oldest != RetireOldest)) begin
-      fail($sformatf(
-           "pair %0d/%0d gap %0d: last failure shows oldest %0d pending %0b, expected %0d",
-           retire_port,
-           live_port,
-           gap,
-           last_ack.oldest,
-           last_ack.pending,
-           RetireOldest
-           ));
+    if (!lost_ack[2][retire_port].pending || (lost_ack[2][retire_port].oldest != RetireOldest)) begin
+      fail($sformatf("pair %0d/%0d gap %0d: retiring ring shows oldest %0d pending %0b", retire_port,
+                     live_port, gap, lost_ack[2][retire_port].oldest,
+                     lost_ack[2][retire_port].pending));
+    end
+    if ((lost_ack[2][live_port].pending != live_pending) ||
+        (live_pending && (lost_ack[2][live_port].oldest != LiveOldest))) begin
+      fail($sformatf("pair %0d/%0d gap %0d: live ring shows oldest %0d pending %0b", retire_port,
+                     live_port, gap, lost_ack[2][live_port].oldest, lost_ack[2][live_port].pending));
     end
 
     // clear both ports and release the stream
@@ -1078,7 +1248,8 @@ module tb_crn_circuit_case
       wait_applied(5);
     end
 
-    // a move keeps the old context until the stream's writes there are done
+    // a move keeps the old context until the stream's writes there are done, and still counts
+    // as a circuit of the port
     hold_busy[0][0] = 1'b1;
     commit_expect(0, make_entry(1, 3, 12, 64'h0), RejNone);
     wait_applied(0);
@@ -1086,7 +1257,6 @@ module tb_crn_circuit_case
     find_ctx(0, 0, c);
     if (!ctx_found || (m_state[0][c] != MRetiring)) fail("moved stream has no retiring context");
     hold_ack[0][c] = 1'b1;
-    commit_expect(0, make_entry(1, 0, 12, 64'h0), RejBusy);
     commit_expect(6, make_entry(1, 0, 3, 64'h0), RejPortCircuits);
     hold_busy[0][0] = 1'b0;
     repeat (20) @(posedge clk_i);
@@ -1135,7 +1305,7 @@ module tb_crn_circuit_case
       wait_applied(2);
 
       // a failed memory port: the stream there is stopped, the calendar empties, commits to the
-      // port are refused, and the clear frees the contexts
+      // port are refused until it is up, also during its clear, and the clear frees the contexts
       repeat (RebuildCycles + 70) @(posedge clk_i);
       hold_ack[1][0] = 1'b1;
       hold_ack[1][1] = 1'b1;
@@ -1143,12 +1313,13 @@ module tb_crn_circuit_case
       mem_fence[1] <= 1'b1;
       @(posedge clk_i);
       @(posedge clk_i);
-      if (!mem_stop[2]) fail("stream on a failed port not stopped");
+      if (!mem_stop[2] || !ring_lost[2][1]) fail("stream on a failed port not stopped");
       repeat (70) @(posedge clk_i);
       if (cal_valid[1]) fail("failed port still has calendar slots");
-      commit_expect(5, make_entry(1, 1, 4, 64'h0), RejBusy);
+      commit_expect(5, make_entry(1, 1, 4, 64'h0), RejPortDown);
       mem_clear[1] <= 1'b1;
-      repeat (3) @(posedge clk_i);
+      repeat (2) @(posedge clk_i);
+      commit_expect(5, make_entry(1, 1, 4, 64'h0), RejPortDown);
       mem_clear[1] <= 1'b0;
       mem_fence[1] <= 1'b0;
       hold_ack[1][0] = 1'b0;
@@ -1161,26 +1332,26 @@ module tb_crn_circuit_case
       mem_failures++;
       repeat (RebuildCycles + 70) @(posedge clk_i);
 
-      // A move whose target port fails before the hand-over is dropped. The stream keeps its
-      // entry in force and its circuit on the old port, the change is reported as refused, and
-      // the stream live on the failed port is torn down.
+      // A move whose target port fails before the hand-over is cancelled. The stream keeps its
+      // entry in force and its circuit on the old port, the change is reported as refused for
+      // its port, and the stream live on the failed port is torn down.
       apply_hold[2] = 1'b1;
       commit_expect(2, make_entry(1, 3, 4, 64'h0), RejNone);
       seen = results[2];
       @(posedge clk_i);
       mem_fence[3] <= 1'b1;
       repeat (3) @(posedge clk_i);
-      if (entry_pending[2] || !entry_next[2].enable || (entry_next[2].mem_port != 2'd1)) begin
+      if (entry_pending[2] || !entry_next[2].enable || (entry_next[2].ring_mask != 4'b0010)) begin
         fail("a move to a failed port did not leave the entry in force");
       end
-      if ((results[2] != seen + 1) || (result_reason[2] != RejBusy)) begin
-        fail("a move dropped at the fence of its target port was not reported as refused");
+      if ((results[2] != seen + 1) || (result_reason[2] != RejPortDown)) begin
+        fail("a move cancelled at the fence of its target port was not reported as refused");
       end
       find_ctx(2, 3, c);
-      if (ctx_found) fail("a dropped move kept its reserved context");
+      if (ctx_found) fail("a cancelled move kept its reserved context");
       find_ctx(2, 1, c);
       if (!ctx_found || (m_state[1][c] != MLive) || !ctx[1][c].valid || ctx[1][c].retiring) begin
-        fail("a dropped move lost the circuit on the old port");
+        fail("a cancelled move lost the circuit on the old port");
       end
       apply_hold[2] = 1'b0;
       repeat (70) @(posedge clk_i);
@@ -1212,6 +1383,9 @@ module tb_crn_circuit_case
     for (int unsigned s = 0; s < Streams; s++) wait_applied(s);
     repeat (RebuildCycles + 70) @(posedge clk_i);
     directed_pe();
+    directed_rings();
+    directed_takeover();
+    directed_lost_rings();
   endtask
 
   function automatic crn_circ_entry_t make_pe_entry(input int unsigned port, input int unsigned pe,
@@ -1229,9 +1403,14 @@ module tb_crn_circuit_case
     int unsigned slots;
     int unsigned second;
     crn_circ_entry_t entry;
-    slots  = Cfg.circ_max_slots;
+    // a copied stream reads twice, so the read budget bounds its slot count
+    slots  = (2 * Cfg.circ_max_slots > Cfg.port_max_slots) ? Cfg.port_max_slots / 2 :
+        Cfg.circ_max_slots;
     second = (Cfg.port_max_slots - slots < slots) ? Cfg.port_max_slots - slots : slots;
     local_reset();
+    if (slots < Cfg.circ_max_slots) begin
+      commit_expect(0, make_pe_entry(0, 0, slots + 1), RejReadBudget);
+    end
 
     // a full processing port takes no third circuit, whatever the memory port has left
     commit_expect(0, make_pe_entry(0, 0, slots), RejNone);
@@ -1241,7 +1420,7 @@ module tb_crn_circuit_case
     commit_expect(2, make_pe_entry(2, 0, 1), RejPortCircuits);
     commit_expect(2, make_pe_entry(2, 1, slots), RejNone);
     wait_applied(2);
-    if (2 * Cfg.circ_max_slots > Cfg.port_max_slots) begin
+    if (2 * slots > Cfg.port_max_slots) begin
       commit_expect(3, make_pe_entry(3, 1, Cfg.port_max_slots - slots + 1), RejPortSlots);
     end
 
@@ -1332,6 +1511,376 @@ module tb_crn_circuit_case
     repeat (RebuildCycles + 70) @(posedge clk_i);
   endtask
 
+  // Admission of ring sets: the entry checks in their order, the read budget at and one slot over
+  // the limit, a fenced port, and the per-port checks of every ring in port order.
+  task automatic directed_rings();
+    int unsigned c;
+    int unsigned limit;
+    int unsigned over_slots;
+    int unsigned over_reads;
+    int unsigned at_slots;
+    int unsigned at_reads;
+    crn_circ_entry_t entry;
+    limit = Cfg.port_max_slots;
+    local_reset();
+
+    // an empty mask, and a single ring without exactly one port
+    commit_expect(0, make_rings(1, 4'b0000, 4, 0), RejNoRing);
+    entry = make_rings(1, 4'b0110, 4, 0);
+    entry.ring_set = 1'b0;
+    commit_expect(0, entry, RejNoRing);
+    entry.ring_mask = '0;
+    commit_expect(0, entry, RejNoRing);
+    commit_expect(0, make_rings(1, 4'b0000, 0, 0), RejSlotRange);
+    entry = make_rings(0, 4'b0000, 0, 0);
+    commit_expect(0, entry, RejNone);
+    wait_applied(0);
+
+    // a bad ring is checked on the rings of the mask only, before the read budget
+    entry = make_rings(1, 4'b0101, 27, 0);
+    entry.pe_enable = 1'b1;
+    entry.ring_base[2][5] = 1'b1;
+    commit_expect(0, entry, RejRing);
+    entry = make_rings(1, 4'b0101, 10, 0);
+    entry.ring_size[3] = '0;
+    entry.ring_base[1] = LocalAddrBits'(1);
+    commit_expect(0, entry, RejNone);
+    wait_applied(0);
+    commit_expect(0, make_rings(0, 4'b0000, 0, 0), RejNone);
+    wait_applied(0);
+    repeat (RetireCycles + 2) @(posedge clk_i);
+
+    // The read budget: exactly the limit is accepted, one slot more rejected. With 54 slots the
+    // limit is two rings of 27 and one slot over is 11 slots for four rings and a copy.
+    at_slots = 0;
+    at_reads = 0;
+    over_slots = 0;
+    over_reads = 0;
+    for (int unsigned reads = 2; reads <= RingsMax + 1; reads++) begin
+      if ((at_slots == 0) && (limit % reads == 0) && (limit / reads <= Cfg.circ_max_slots)) begin
+        at_slots = limit / reads;
+        at_reads = reads;
+      end
+      if ((over_slots == 0) && ((limit + 1) % reads == 0) &&
+          ((limit + 1) / reads <= Cfg.circ_max_slots)) begin
+        over_slots = (limit + 1) / reads;
+        over_reads = reads;
+      end
+    end
+    if (Cfg.port_max_slots == 54) begin
+      if ((at_slots * at_reads != 54) || (over_slots * over_reads != 55)) begin
+        fail("no entry found at 54 and 55 slots of the read budget");
+      end
+    end
+    if (over_slots != 0) begin
+      if (over_reads > RingsMax) begin
+        entry = make_rings(1, 4'b1111, over_slots, 0);
+        entry.pe_enable = 1'b1;
+      end else begin
+        entry = make_rings(1, 4'b1111 >> (RingsMax - over_reads), over_slots, 0);
+      end
+      commit_expect(1, entry, RejReadBudget);
+      entry.slots = 5'(over_slots - 1);
+      commit_expect(1, entry, RejNone);
+      wait_applied(1);
+      commit_expect(1, make_rings(0, 4'b0000, 0, 0), RejNone);
+      wait_applied(1);
+    end
+    if (at_slots != 0) begin
+      entry = make_rings(1, 4'b1111 >> (RingsMax - at_reads), at_slots, 0);
+      commit_expect(1, entry, RejNone);
+      wait_applied(1);
+      entry.slots = 5'(at_slots + 1);
+      commit_expect(1, entry, (at_slots + 1 > Cfg.circ_max_slots) ? RejSlotRange : RejReadBudget);
+      // one ring and a copy count as two reads
+      entry = make_rings(1, 4'b0100, at_slots, 0);
+      entry.pe_enable = (at_reads == 2);
+      commit_expect(2, entry, RejNone);
+      wait_applied(2);
+      entry.slots = 5'(at_slots + 1);
+      commit_expect(2, entry, (at_slots + 1 > Cfg.circ_max_slots) ? RejSlotRange :
+                    (at_reads == 2) ? RejReadBudget : RejNone);
+      wait_applied(2);
+      commit_expect(1, make_rings(0, 4'b0000, 0, 0), RejNone);
+      commit_expect(2, make_rings(0, 4'b0000, 0, 0), RejNone);
+      wait_applied(1);
+      wait_applied(2);
+    end
+    repeat (RetireCycles + 2) @(posedge clk_i);
+
+    // a fenced port refuses every ring on it, after the entry checks
+    fail_port(2);
+    @(posedge clk_i);
+    commit_expect(3, make_rings(1, 4'b0110, 5, 0), RejPortDown);
+    entry = make_rings(1, 4'b0110, 5, 0);
+    entry.ring_size[1] = '0;
+    commit_expect(3, entry, RejRing);
+    commit_expect(3, make_rings(1, 4'b0110, 27, 0), (2 * 27 > limit) ? RejReadBudget : RejPortDown);
+    commit_expect(3, make_rings(1, 4'b0011, 5, 0), RejNone);
+    wait_applied(3);
+    find_ctx(3, 2, c);
+    if (ctx_found) fail("a ring set took a context on a fenced port");
+    mem_clear[2] <= 1'b1;
+    repeat (2) @(posedge clk_i);
+    commit_expect(4, make_entry(1, 2, 5, 0), RejPortDown);
+    mem_clear[2] <= 1'b0;
+    mem_fence[2] <= 1'b0;
+    @(posedge clk_i);
+    commit_expect(4, make_entry(1, 2, 5, 0), RejNone);
+    wait_applied(4);
+
+    // per-port checks in port order: port 3 full of circuits, port 1 short of slots where the
+    // configuration allows it; a refused ring set reserves nothing on its other ports
+    commit_expect(5, make_entry(1, 3, 20, 0), RejNone);
+    commit_expect(6, make_entry(1, 3, 20, 0), RejNone);
+    wait_applied(5);
+    wait_applied(6);
+    commit_expect(7, make_rings(1, 4'b1001, 4, 0), RejPortCircuits);
+    find_ctx(7, 0, c);
+    if (ctx_found) fail("a refused ring set kept a context on its other port");
+    if (2 * Cfg.circ_max_slots > limit) begin
+      commit_expect(0, make_entry(1, 1, Cfg.circ_max_slots, 0), RejNone);
+      wait_applied(0);
+      // port 1 holds streams 3 and 0, so take stream 3 off it first
+      commit_expect(3, make_rings(1, 4'b0001, 5, 0), RejNone);
+      wait_applied(3);
+      repeat (RetireCycles + 2) @(posedge clk_i);
+      commit_expect(7, make_rings(1, 4'b1010, limit - Cfg.circ_max_slots + 1, 0), RejPortSlots);
+      commit_expect(7, make_rings(1, 4'b0110, limit - Cfg.circ_max_slots + 1, 0), RejPortSlots);
+      commit_expect(7, make_rings(1, 4'b0110, limit - Cfg.circ_max_slots, 0), RejNone);
+      wait_applied(7);
+    end else begin
+      commit_expect(0, make_entry(1, 1, 1, 0), RejNone);
+      wait_applied(0);
+      commit_expect(7, make_rings(1, 4'b1010, 2, 0), RejPortCircuits);
+    end
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+  endtask
+
+  // A ring added on a port where the stream's removed ring still retires takes over that context,
+  // counted once with the larger slot count, and a dropped takeover lets the context retire.
+  task automatic directed_takeover();
+    int unsigned c;
+    int unsigned other;
+    crn_circ_entry_t entry;
+    local_reset();
+
+    apply_hold[0] = 1'b1;
+    commit_expect(0, make_rings(1, 4'b0111, 13, 0), RejNone);
+    if ((m_state[0][0] != MReserved) || (dut_ctx(0, 0) >= 0)) begin
+      fail("an added ring reserved no context or showed it before the hand-over");
+    end
+    apply_hold[0] = 1'b0;
+    wait_applied(0);
+    for (int unsigned m = 0; m < 3; m++) begin
+      find_ctx(0, m, c);
+      if (!ctx_found || (m_state[m][c] != MLive) || (dut_ctx(0, m) < 0)) begin
+        fail($sformatf("ring %0d of a ring set not live", m));
+      end
+    end
+    repeat (RebuildCycles + 4) @(posedge clk_i);
+
+    // remove ring 0 while the stream still writes there, add ring 3, change the slot count
+    hold_busy[0][0] = 1'b1;
+    commit_expect(0, make_rings(1, 4'b1110, 10, 0), RejNone);
+    wait_applied(0);
+    @(posedge clk_i);
+    find_ctx(0, 0, c);
+    if (!ctx_found || (m_state[0][c] != MRetiring) || (m_slots[0][c] != 13)) begin
+      fail("removed ring has no retiring context with its slot count");
+    end
+    for (int unsigned m = 1; m < 4; m++) begin
+      find_ctx(0, m, c);
+      if (!ctx_found || (m_state[m][c] != MLive) || (m_slots[m][c] != 10)) begin
+        fail($sformatf("ring %0d not live with the new slot count", m));
+      end
+    end
+
+    // Another stream fills port 0 where the configuration leaves it room for the retiring ring
+    // only. The ring added back is counted once, with the larger of 13 and its new count.
+    other = Cfg.port_max_slots - 13;
+    if (other > Cfg.circ_max_slots) other = Cfg.circ_max_slots;
+    commit_expect(1, make_entry(1, 0, other, 0), RejNone);
+    wait_applied(1);
+    if (other + 13 == Cfg.port_max_slots) begin
+      commit_expect(0, make_rings(1, 4'b0001, 14, 0), RejPortSlots);
+    end
+    apply_hold[0] = 1'b1;
+    commit_expect(0, make_rings(1, 4'b1111, 10, 64'h1000), RejNone);
+    find_ctx(0, 0, c);
+    if (!ctx_found || !m_taken[0][c] || (dut_ctx(0, 0) != int'(c)) || !ctx[0][c].retiring) begin
+      fail("a ring added on its retiring context did not take it over");
+    end
+    hold_busy[0][0] = 1'b0;
+    repeat (RetireCycles + 6) @(posedge clk_i);
+    find_ctx(0, 0, c);
+    if (!ctx_found || (m_state[0][c] != MRetiring)) fail("a taken-over context was freed");
+    apply_hold[0] = 1'b0;
+    wait_applied(0);
+    @(posedge clk_i);
+    find_ctx(0, 0, c);
+    if (!ctx_found || (m_state[0][c] != MLive) || (m_slots[0][c] != 10)) begin
+      fail("a taken-over context is not live with the new slot count");
+    end
+    repeat (RebuildCycles + 4) @(posedge clk_i);
+
+    // a takeover dropped by a cancel: the context retires after its four quiet cycles
+    hold_busy[0][1] = 1'b1;
+    commit_expect(0, make_rings(1, 4'b1101, 12, 0), RejNone);
+    wait_applied(0);
+    apply_hold[0] = 1'b1;
+    commit_expect(0, make_rings(1, 4'b1111, 10, 0), RejNone);
+    find_ctx(0, 1, c);
+    if (!ctx_found || !m_taken[1][c]) fail("ring 1 not taken over");
+    hold_busy[0][1] = 1'b0;
+    fail_port(3);
+    repeat (3) @(posedge clk_i);
+    if (result_reason[0] != RejPortDown) fail("a takeover cancelled by a fence not reported");
+    if (!entry_pending[0] || (entry_next[0].ring_mask != 4'b0101)) begin
+      fail("the stream did not keep its rings in force without the lost one");
+    end
+    apply_hold[0] = 1'b0;
+    wait_applied(0);
+    repeat (RetireCycles + 2) @(posedge clk_i);
+    find_ctx(0, 1, c);
+    if (ctx_found) fail("a context whose takeover was cancelled did not retire");
+    clear_port(3);
+
+    // a single ring moved back to its retiring port takes its old context over
+    commit_expect(2, make_entry(1, 2, 6, 0), RejNone);
+    wait_applied(2);
+    find_ctx(2, 2, other);
+    hold_busy[2][2] = 1'b1;
+    commit_expect(2, make_entry(1, 3, 6, 0), RejNone);
+    wait_applied(2);
+    repeat (2) @(posedge clk_i);
+    commit_expect(2, make_entry(1, 2, 7, 64'h5000), RejNone);
+    wait_applied(2);
+    @(posedge clk_i);
+    find_ctx(2, 2, c);
+    if (!ctx_found || (c != other) || (m_state[2][c] != MLive) || (m_slots[2][c] != 7)) begin
+      fail("a single ring moved back did not take over its retiring context");
+    end
+    find_ctx(2, 3, c);
+    if (!ctx_found || (m_state[3][c] != MRetiring)) fail("the ring moved away is not retiring");
+    hold_busy[2][2] = 1'b0;
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+  endtask
+
+  // Rings lost with their port: a ring set keeps its other rings, a pending change onto the port
+  // of any stream is cancelled, and the last ring lost stops the stream.
+  task automatic directed_lost_rings();
+    int unsigned c;
+    int unsigned seen;
+    int unsigned stops;
+    int unsigned stops_2;
+    int unsigned lost_0;
+    int unsigned lost_2;
+    crn_circ_entry_t entry;
+    local_reset();
+    stops_2 = stop_pulses[2];
+    lost_0 = lost_pulses[0][1];
+    lost_2 = lost_pulses[2][0];
+
+    commit_expect(0, make_rings(1, 4'b0011, 8, 0), RejNone);
+    commit_expect(1, make_rings(1, 4'b0100, 8, 0), RejNone);
+    commit_expect(2, make_rings(1, 4'b0101, 8, 0), RejNone);
+    wait_applied(0);
+    wait_applied(1);
+    wait_applied(2);
+    repeat (RebuildCycles + 4) @(posedge clk_i);
+
+    // a re-base of ring 1 waits, a change of stream 1 adds ring 1, stream 2 waits on a copy
+    apply_hold[0] = 1'b1;
+    apply_hold[1] = 1'b1;
+    commit_expect(0, make_rings(1, 4'b0011, 8, 64'h2000), RejNone);
+    commit_expect(1, make_rings(1, 4'b0110, 8, 0), RejNone);
+    find_ctx(0, 1, c);
+    hold_ack[1][c] = 1'b1;
+    oldest_hold[1][c] = 1'b1;
+    oldest_set[1][c] = SeqBits'(777);
+    repeat (2) @(posedge clk_i);
+    seen = results[0];
+    stops = stop_pulses[0];
+    fail_port(1);
+    repeat (3) @(posedge clk_i);
+    if ((results[0] != seen + 1) || (result_reason[0] != RejPortDown)) begin
+      fail("a re-base of a ring on a failed port was not cancelled");
+    end
+    if (result_reason[1] != RejPortDown) fail("an added ring on a failed port was not cancelled");
+    if (entry_pending[1] || (entry_next[1].ring_mask != 4'b0100) ||
+        (entry_next[1] != m_active[1])) begin
+      fail("a cancelled change did not leave the entry in force");
+    end
+    if ((lost_pulses[0][1] != lost_0 + 1) || !lost_ack[0][1].pending || (lost_ack[0][1].oldest != 777)) begin
+      fail("a lost ring did not show its acknowledge state");
+    end
+    if (stop_pulses[0] != stops) fail("a stream with a ring left was stopped");
+    if (!entry_pending[0] || (entry_next[0].ring_mask != 4'b0001) ||
+        (entry_next[0].ring_base[0] != m_active[0].ring_base[0])) begin
+      fail("the lost ring was not removed from the entry in force");
+    end
+    commit_expect(0, make_rings(1, 4'b0001, 8, 0), RejBusy);
+    hold_ack[1][c] = 1'b0;
+    oldest_hold[1][c] = 1'b0;
+    apply_hold[0] = 1'b0;
+    apply_hold[1] = 1'b0;
+    wait_applied(0);
+    repeat (4) @(posedge clk_i);
+    commit_expect(0, make_rings(1, 4'b0011, 8, 0), RejPortDown);
+    commit_expect(0, make_rings(1, 4'b0001, 9, 0), RejNone);
+    wait_applied(0);
+
+    // the last ring lost stops the stream and disables its entry
+    apply_hold[0] = 1'b1;
+    apply_hold[2] = 1'b1;
+    fail_port(0);
+    repeat (3) @(posedge clk_i);
+    if (stop_pulses[0] != stops + 1) fail("a stream that lost its last ring was not stopped");
+    if (!entry_pending[0] || entry_next[0].enable) fail("a stream without rings not disabled");
+    if (stop_pulses[2] != stops_2) fail("a stream with a ring on a healthy port was stopped");
+    if (!entry_pending[2] || (entry_next[2].ring_mask != 4'b0100)) begin
+      fail("stream 2 did not lose its ring on port 0");
+    end
+    commit_expect(2, make_rings(1, 4'b0100, 8, 0), RejBusy);
+    apply_hold[0] = 1'b0;
+    apply_hold[2] = 1'b0;
+    wait_applied(0);
+    wait_applied(2);
+    clear_port(0);
+    clear_port(1);
+    commit_expect(2, make_rings(1, 4'b0111, 8, 0), RejNone);
+    wait_applied(2);
+    commit_expect(0, make_rings(1, 4'b0011, 8, 0), RejNone);
+    wait_applied(0);
+
+    // a single-ring stream moving from a port that fails while the old ring retires is stopped
+    commit_expect(1, make_rings(0, 4'b0000, 0, 0), RejNone);
+    wait_applied(1);
+    repeat (RetireCycles + 2) @(posedge clk_i);
+    hold_busy[2][0] = 1'b1;
+    commit_expect(2, make_rings(1, 4'b0110, 8, 0), RejNone);
+    wait_applied(2);
+    commit_expect(3, make_entry(1, 3, 4, 0), RejNone);
+    wait_applied(3);
+    hold_busy[3][3] = 1'b1;
+    commit_expect(3, make_entry(1, 2, 4, 0), RejNone);
+    wait_applied(3);
+    stops = stop_pulses[3];
+    fail_port(3);
+    repeat (3) @(posedge clk_i);
+    if (stop_pulses[3] != stops + 1) fail("a single ring whose retiring context failed did not stop");
+    fail_port(0);
+    repeat (3) @(posedge clk_i);
+    if (stop_pulses[2] != stops_2) fail("a ring set whose retiring ring failed was stopped");
+    if (lost_pulses[2][0] != lost_2 + 2) fail("a retiring ring lost with its port was not shown");
+    hold_busy[2][0] = 1'b0;
+    hold_busy[3][3] = 1'b0;
+    clear_port(0);
+    clear_port(3);
+    repeat (RebuildCycles + 70) @(posedge clk_i);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1341,20 +1890,28 @@ module tb_crn_circuit_case
     retirements = 0;
     swaps = 0;
     moves = 0;
-    for (int unsigned i = 0; i < 8; i++) reason_count[i] = 0;
+    for (int unsigned i = 0; i < Reasons; i++) reason_count[i] = 0;
     fence_permille = 0;
     release_fences = 0;
     teardowns = 0;
     mem_failures = 0;
-    fail_only = 0;
+    lost_only = 0;
     pair_failures = 0;
-    move_drops = 0;
+    cancels = 0;
+    ring_drops = 0;
+    takeovers = 0;
+    multi_applied = 0;
     pe_teardowns = 0;
     pe_failures = 0;
     for (int unsigned q = 0; q < Pes; q++) pe_fence_wait[q] = 0;
     for (int unsigned s = 0; s < Streams; s++) begin
       results[s] = 0;
       want_commit[s] = 1'b0;
+      stop_pulses[s] = 0;
+      for (int unsigned m = 0; m < MemPorts; m++) begin
+        lost_pulses[s][m] = 0;
+        lost_ack[s][m] = '0;
+      end
     end
     release_with_commit = 1'b0;
     commit_permille = 0;
@@ -1383,8 +1940,9 @@ module tb_crn_circuit_case
     release_fences = 0;
     if (teardowns == 0 || mem_failures == 0) fail("no stream torn down or memory port failed");
     if (pe_teardowns == 0 || pe_failures == 0) fail("no processing copy torn down");
-    if (fail_only == 0) fail("no memory port failed under a stream already torn down");
-    if (Directed && (move_drops == 0)) fail("no move dropped at the fence of its target port");
+    if (lost_only == 0) fail("no ring lost without a stop");
+    if (cancels == 0 || ring_drops == 0) fail("no change cancelled or ring lost from a ring set");
+    if (takeovers == 0 || multi_applied == 0) fail("no takeover or ring set taken by a stream");
     if (Directed && (Ports >= 4) && (pair_failures != 6)) fail("not every failed pair was run");
 
     // a commit in the first cycle after a reset
@@ -1398,7 +1956,7 @@ module tb_crn_circuit_case
     if (result_reason[Streams-1] != RejNone) fail("commit after reset was rejected");
 
     // every reason the configuration can give
-    for (int unsigned i = 0; i < 6; i++) begin
+    for (int unsigned i = 0; i <= RejPortDown; i++) begin
       bit possible;
       possible = 1'b1;
       if ((i == RejPortSlots) && (2 * Cfg.circ_max_slots <= Cfg.port_max_slots)) possible = 0;
@@ -1410,10 +1968,11 @@ module tb_crn_circuit_case
     end
     if (retirements == 0 || swaps == 0 || moves == 0) fail("no retirement, swap or move seen");
     $display(
-        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d failures without a stop, %0d copy teardowns, %0d dropped moves",
+        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d rings lost without a stop, %0d copy teardowns, %0d cancelled changes, %0d rings dropped from a set, %0d takeovers, %0d ring sets taken",
         CaseId, reason_count[0], reason_count[1], reason_count[2], reason_count[3],
-        reason_count[4], reason_count[5], moves, retirements, swaps, teardowns, fail_only,
-        pe_teardowns, move_drops);
+        reason_count[4], reason_count[5], reason_count[6], reason_count[7], reason_count[8],
+        moves, retirements, swaps, teardowns, lost_only, pe_teardowns, cancels, ring_drops,
+        takeovers, multi_applied);
     done_o = 1'b1;
   end
 
