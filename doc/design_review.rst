@@ -259,9 +259,10 @@ against the requirements and the specification. Every fix below is in the design
        on the failed port and so tore the stream down (stopped, although its old port was
        healthy). The reserved context now drops the waiting change at the fence, the stream keeps
        its entry in force and its circuit on the old port, and the change is reported with
-       ``RejBusy``. A stream that takes the change in the first cycle of the fence is torn down.
+       ``RejPortDown`` (``RejBusy`` before multicast). A stream that takes the change in the
+       first cycle of the fence is torn down.
      - ``dv/unit/crn_circuit`` directed step "a move whose target port fails" (seeds 1 to 3),
-       and the assertions ``no_reservation_on_failed_port`` and ``dropped_move_keeps_entry``
+       and the assertions ``no_reservation_on_failed_port`` and ``cancel_keeps_entry``
    * - T8
      - Stream 0 moves from port 0 to port 1, and a timeout on port 1 stops it with an error while
        port 0 still owes a write. After port 1's bring-up the stream is committed to port 2 and

@@ -4,9 +4,10 @@ Circuit configuration and admission
 The circuit table (``crn_circuit``) holds the configuration of every stream's circuit and the two
 circuit contexts of every memory port and every processing port. A stream's entry
 (``crn_circ_entry_t``) is committed by the register block, checked by admission against the
-resources of its memory port and, with ``pe_enable`` set, of its processing port, and handed to the
-stream unit, which takes it at its next segment boundary. The contexts follow the hand-over, and
-each port's calendar follows its contexts.
+resources of the memory port of every ring in ``ring_mask`` and, with ``pe_enable`` set, of its
+processing port, and handed to the stream unit, which takes it at its next segment boundary. Each
+ring is one circuit context on its port. The contexts follow the hand-over, and each port's
+calendar follows its contexts.
 
 Commits
 ~~~~~~~
@@ -52,58 +53,70 @@ Order  Condition for acceptance                                                 
        contexts on port m, plus the stream's own count, are at most
        ``port_max_slots`` (54)
 8      with ``pe_enable`` set, for the processing port ``pe_port``: the stream has  ``RejBusy`` (5), then
-       no retiring context there and the port is not fenced, then checks 6 and 7   as for 6 and 7
+       no retiring context there and the port is not fenced, then checks 6 and      as for 6 and 7
+       7
 =====  ===========================================================================  ======================
 
 Checks 6 and 7 are made for the rings in port order, and within a port check 6 before check 7, so
-the first failing ring of the lowest-numbered port gives the reason. A memory port stays fenced
-from the fence of its containment until it is brought up, so check 5 also rejects a ring on a
-port in its clear (finding M5 of "Design review"). A stream's retiring context on a memory port
-no longer rejects a commit there: the new ring takes the context over (see `Multicast to several
-rings`_). A processing port has the same limits as a memory port, and a stream's circuit on it has
-the same slot count as its rings. With ``pe_enable`` clear the entry takes nothing on any
-processing port.
+the first failing ring of the lowest-numbered port gives the reason. Every check of an entry is
+made in the decision cycle against the table and the fences of that cycle. A memory port stays
+fenced from the fence of its containment until it is brought up, so check 5 also rejects a ring on
+a port in its clear (finding M5 of "Design review"). A stream's retiring context on a memory port
+does not reject a commit there, because the new ring takes the context over (see `Retirement`_).
+A processing port has the same limits as a memory port, and a stream's circuit on it has the same
+slot count as its rings. With ``pe_enable`` clear the entry takes nothing on any processing port.
+A rejected commit reserves nothing on any port.
 
-The stream's own count is the larger of its current and its new slot count when it already has a
-live context on the target port, and the new slot count otherwise. Every context in use counts its
-reserved slots: a live context its slot count, or the larger of the old and new counts while a
-change on the same port waits for hand-over, a retiring context its slot count until it is freed,
-and a context reserved for an accepted move or enable its new slot count. A change that keeps a
-stream on a full port is therefore accepted (finding R6 of "Design review"). With ``CrnCfgFull``
-two circuits of at most 27 slots always fit in 54, so ``RejPortSlots`` cannot occur. It occurs
-with configurations that give a port fewer slots.
+The stream's own count on a port is the larger of its current and its new slot count when it
+already has a live or retiring context there, and the new slot count otherwise. Every context in
+use counts its reserved slots: a live context its slot count, or the larger of the old and new
+counts while a change on the same port waits for hand-over, a retiring context its slot count
+until it is freed, or the larger of its slot count and the new one while a change that takes it
+over waits, and a context reserved for an added ring or an enable its new slot count. A change
+that keeps a stream on a full port is therefore accepted (finding R6 of "Design review"). With
+``CrnCfgFull`` two circuits of at most 27 slots always fit in 54, so ``RejPortSlots`` cannot
+occur. It occurs with configurations that give a port fewer slots.
+
+The read budget bounds the slot count of every entry, also of a single ring. With ``CrnCfgFull``
+a single ring with a processing copy needs at most 2 * 27 = 54 slots, so it never fails check 4.
+With fewer slots per port, a copied stream is limited to half of ``port_max_slots``.
 
 Hand-over
 ~~~~~~~~~
 
 From the cycle ``commit_done_o[s]`` shows an acceptance, ``entry_pending_o[s]`` is high and
-``entry_next_o[s]`` holds the entry. The rules below apply to the memory port and, separately, to
-the processing port, where an entry with ``pe_enable`` clear counts as a disabled one. An enabled
-entry that moves the stream to another port, or enables it, reserves at once the lowest-numbered
-free context of the target port, which admission counts but ``ctx_o`` (``pe_ctx_o``) does not
-show yet. An entry that keeps the stream on its port raises the reserved count of the stream's
-context to the larger of the two slot counts.
+``entry_next_o[s]`` holds the entry. The rules below apply to each memory port, where the entry has
+a ring on port m when it is enabled and ``ring_mask[m]`` is set, and separately to the processing
+port, where an entry with ``pe_enable`` clear counts as a disabled one. At its acceptance an entry
+reserves at once the lowest-numbered free context of every port where it adds a ring (or a copy),
+which admission counts but ``ctx_o`` (``pe_ctx_o``) does not show yet. On a port where the stream
+keeps its ring, the reserved count of its context rises to the larger of the two slot counts. On a
+memory port where the stream's context retires, the context is taken over and its reserved count
+rises in the same way.
 
 The stream unit takes the entry with a pulse on ``entry_apply_i[s]`` at its next segment boundary,
 or at once when the stream is idle. In the next cycle ``entry_pending_o[s]`` and
-``commit_busy_o[s]`` are low and the contexts have changed:
+``commit_busy_o[s]`` are low and the contexts of every port have changed:
 
-==============================================  =================================================
-Change                                          Contexts in the cycle after the hand-over
-==============================================  =================================================
-same port, new slot count                       the live context has the new slot count
-move to another port                            the reserved context is live, the old context is
-                                                retiring
-enable                                          the reserved context is live
-disable                                         the old context is retiring
-==============================================  =================================================
+========================================  =====================================================
+Ring on port m, old entry to new entry    Context of port m in the cycle after the hand-over
+========================================  =====================================================
+in both entries                           live, with the new slot count
+added, no context of the stream there     the reserved context is live, with the new slot count
+added, the stream's context retiring      the same context is live, with the new slot count
+there (takeover)
+removed                                   the live context is retiring
+in neither entry                          unchanged, a retiring context goes on retiring
+========================================  =====================================================
+
+A move of a single ring from port a to port b is the removal of the ring on a and the addition of
+one on b, and an enable or a disable adds or removes every ring of the entry. The processing port
+follows the same rows, without the takeover. A stream never holds two contexts of one port.
 
 ``entry_next_o[s]`` keeps the entry after the hand-over, so it shows the stream's active entry
-until the next acceptance. A move whose reserved context is on a memory port that fails before the
-hand-over is dropped, as "Containment sequence" states, and ``entry_next_o[s]`` then shows the
-active entry again. After reset no stream holds a context, nothing is pending and
-``entry_next_o`` is all zero, a disabled entry. A pulse on ``entry_apply_i[s]`` while nothing is
-pending is not allowed.
+until the next acceptance, or until containment hands the stream another entry (see `Teardown
+output`_). After reset no stream holds a context, nothing is pending and ``entry_next_o`` is all
+zero, a disabled entry. A pulse on ``entry_apply_i[s]`` while nothing is pending is not allowed.
 
 Retirement
 ~~~~~~~~~~
@@ -120,50 +133,92 @@ stream unit removing a descriptor and the memory bridge showing its burst as pen
 "Memory manager ports" gives as two cycles. A unit that drives these inputs must show a burst
 still in flight as pending no later than three cycles after the stream's port busy flag falls.
 
-While its context on a port is retiring, a stream cannot be committed to that port again
-(``RejBusy``), but it can be committed to any other port or disabled. A stream never holds two
-contexts of one port. Software tears a circuit down by committing a disabled entry. Containment
-tears circuits down as "Containment sequence" states, and the clear of a failed memory port or a
-fenced engine frees that port's contexts.
+A ring added on a memory port where the stream's removed ring still retires takes that context
+over (finding M2 of "Design review"). The ring is counted once, as a change on the same port, and
+its writes keep the stream's one circuit ID on the port. From the acceptance to the hand-over the
+context stays retiring in ``ctx_o``, with its old slot count and calendar slots, and it is not
+freed, also when the acceptance falls in the cycle in which it would have been. At the hand-over
+it is live. If the change is cancelled or replaced by containment before the hand-over, the
+context retires again and counts its four quiet cycles from the cycle after.
+
+While its context on a processing port is retiring, a stream cannot be committed to that port
+again (``RejBusy``), but it can be committed to the other engine or lose its copy. Software tears
+a circuit down by committing a disabled entry. Containment tears circuits down as "Containment
+sequence" states, and the clear of a failed memory port or a fenced engine frees that port's
+contexts.
 
 Teardown output
 ~~~~~~~~~~~~~~~
 
 The table tells each stream unit when a memory port fails under one of the stream's contexts.
-Port m fails under a context of stream s in cycle t when, in cycle t, ``mem_fence_i[m]`` is high
-and port m holds a live or retiring context of s, and this was not the case in cycle t-1. The
-outputs are registered and show cycle t in cycle t+1.
+Ring m of stream s is lost in cycle t when, in cycle t, ``mem_fence_i[m]`` is high and port m
+holds a live or retiring context of s, and this was not the case in cycle t-1. The outputs are
+registered and show cycle t in cycle t+1.
 
 Stream s is torn down in cycle t when its acquisition port is fenced in cycle t
-(``stream_fence_i[s]``) or a fenced memory port holds a live or retiring context of s in cycle t.
-This is a condition of each cycle. It holds for as long as such a fence lasts and ends with it, or
-with the clear that frees the context. The teardown of "Containment sequence" (entry disabled,
-change dropped, barriers ended with an error) starts once, in the first cycle of the condition,
-and commits of s are rejected in every cycle in which it holds.
+(``stream_fence_i[s]``) or its last ring is lost. For an active entry with ``ring_set`` clear,
+the last ring is lost in every cycle in which a fenced memory port holds a live or retiring context
+of s, as for a single-ring stream of release 1.0. With ``ring_set`` set, it is lost from a cycle
+in which a ring of s is lost and s has no live context on an unfenced memory port, and for as long
+as a fenced port then still holds a context of s. The teardown is a condition of each cycle. It
+holds for as long as such a fence lasts and ends with it, or with the clear that frees the
+contexts. The teardown of "Containment sequence" (entry disabled, change dropped, barriers ended
+with an error) starts once, in the first cycle of the condition, and commits of s are rejected
+with ``RejBusy`` in every cycle in which it holds.
 
-======================  ===========================================================================
-Output                  Meaning in cycle t+1
-======================  ===========================================================================
-``mem_stop_o[s]``       a memory port failed under a context of stream s in cycle t, and stream s
-                        was not torn down in cycle t-1. The stream places its containment stop
-``mem_fail_o[s]``       some memory port failed under a context of stream s in cycle t, whether
-                        stream s was torn down in cycle t-1 or not. Every ``mem_stop_o[s]`` pulse
-                        comes with one
-``mem_stop_ack_o[s]``   the acknowledge state (``ack_i``) in cycle t of the live and retiring
-                        contexts of stream s on fenced memory ports, merged as below. All zero when
-                        there is none
-======================  ===========================================================================
+========================  =========================================================================
+Output                    Meaning in cycle t+1
+========================  =========================================================================
+``mem_stop_o[s]``         stream s was torn down for a lost ring in cycle t and was not torn down in
+                          cycle t-1. The stream places its containment stop
+``ring_lost_o[s][m]``     ring m of stream s was lost in cycle t, whether stream s was torn down
+                          before or not. A ``mem_stop_o[s]`` pulse comes with at least one, except
+                          when the active entry changes ``ring_set`` in the cycle of the pulse
+``ring_ack_o[s][m]``      the acknowledge state ``ack_i[m][c]`` in cycle t of the live or retiring
+                          context c of stream s on port m, when ``mem_fence_i[m]`` was high in cycle
+                          t, and all zero otherwise
+========================  =========================================================================
 
-The merged acknowledge state has ``pending`` high when any of these contexts has writes
-outstanding, and ``oldest`` is then the lowest ``oldest`` among the contexts with writes
-outstanding. It is 0 when ``pending`` is low. ``timeout`` and ``error`` are each high when they
-are high for any of these contexts. A context that holds older unacknowledged beats therefore
-decides ``oldest`` whatever its port number, and a port that fails in the same cycle as another,
-or after it while the earlier port is still fenced, never hides the older beats.
+A removed ring that still retires is lost with its port like a ring in force, so the stream can
+end the barriers that cover its writes, but with ``ring_set`` set it stops the stream only when
+no ring in force is left. The stream takes the last acknowledged position of every lost ring from
+``ring_lost_o`` and ``ring_ack_o`` (see "Containment sequence"), so a memory port that fails after
+the stream's own acquisition port was fenced, or after another memory port of the stream failed,
+still sets it.
 
-The stream takes the last acknowledged position of its trigger record from ``mem_fail_o`` and
-``mem_stop_ack_o`` (see "Containment sequence"), so a memory port that fails after the stream's
-own acquisition port was fenced, or after another memory port of the stream failed, still sets it.
+Lost rings and cancelled changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Containment hands a stream a new entry, with ``entry_pending_o[s]`` high, in these cases, taken
+in the first cycle of each and shown from the next:
+
+======================================  =============================================================
+Case in cycle t                         ``entry_next_o[s]`` from cycle t+1
+======================================  =============================================================
+teardown starts                         the entry below, with ``enable`` cleared
+a live context of s is on a fenced      the entry below, with ``ring_mask[m]`` cleared for every
+memory port m, and s is not torn        such port and for every port that lost a live context of s
+down                                    since s last took an entry
+the copy of s goes to a fenced          the entry below, with ``pe_enable`` cleared
+engine
+======================================  =============================================================
+
+The entry below is the pending entry, or the active entry when the pending change is cancelled in
+the same cycle. A pending change is cancelled in cycle t when it places a ring on a memory port
+whose ``mem_fence_i`` is high in cycle t and the stream does not take it in that cycle
+(finding M5). This holds for a change of any stream, including one that keeps, re-bases or adds
+the ring, and a takeover. Its reservations are freed and the raised reserved counts are back at the
+slot counts from cycle t+1. ``commit_done_o[s]`` is high in cycle t+1 with ``commit_reject_o[s]``
+= ``RejPortDown``, which ``COMMIT_STATUS`` reports as the result of the last commit. When none of
+the cases of the table applies as well, ``entry_pending_o[s]`` is low from cycle t+1 and
+``entry_next_o[s]`` shows the active entry. A commit made in cycle t is rejected as busy, and its
+result is the one ``RejPortDown`` pulse. A change that the stream takes in the first cycle of the
+fence is not cancelled, and its ring on the failed port is lost in the next cycle.
+
+In the first cycle of any case of the table, and in the first cycle in which a live context of s
+is on a fenced memory port, a commit of s that waits for admission is rejected with ``RejBusy``,
+and so is a commit made in that cycle. A commit whose ring is on a port fenced when it is decided is rejected with
+``RejPortDown`` by admission, as ``commit_done_o`` shows in the usual cycle.
 
 Contexts
 ~~~~~~~~
@@ -414,11 +469,18 @@ been repeated.
 
 The unit test of the circuit table (``dv/unit/crn_circuit``, seeds 1 and 2, and seed 3 from a random
 initial state) compares the table cycle by cycle with a reference model of the rules above,
-including every context field and every calendar slot, in ``CrnCfgFull``, ``CrnCfgReduced`` and a
-configuration with 40 slots per port, with random commits, hand-overs, stream busy flags and
-acknowledge states, resets under traffic and a commit in the first cycle after reset. Directed
+including every context field, every calendar slot, the handed entry and every teardown output, in
+``CrnCfgFull``, ``CrnCfgReduced`` and a configuration with 40 slots per port, with random commits
+of single rings and ring sets, hand-overs, stream busy flags and acknowledge states, fences and
+clears of streams, memory ports and engines, resets under traffic and a commit in the first cycle
+after reset. Every reject reason must occur in every configuration that can give it. Directed
 steps hold a stream copied to an engine short of its segment boundary while the engine is fenced,
 and check that the engine is quiet and off its calendar at once and that its clear frees the
 contexts (finding T2 of "Design review"). They fence the target port of a move that waits for
 hand-over, and check that the stream keeps its entry and its circuit on the old port and that the
-change is reported with ``RejBusy`` (finding T7).
+change is reported with ``RejPortDown`` (findings T7 and M5). For ring sets they check each entry
+check in its order, a read budget of exactly 54 slots accepted and 55 rejected in ``CrnCfgFull``,
+a ring on a fenced port and on a port in its clear, the per-port checks in port order, a removed
+ring taken over while it retires and counted once, a takeover dropped by a cancel, a re-base and
+an added ring cancelled at the fence of their port, a ring set that keeps its other rings when one
+is lost, and a stream stopped when its last ring is lost.

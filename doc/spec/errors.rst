@@ -331,17 +331,20 @@ memory m            The bridge starts no new request or W burst. A request or W 
                     are taken and dropped until the clear, during which the manager port shows no
                     valid and no ready. Requester bursts routed to port m, open or arriving
                     during the fence, complete with SLVERR. Their tags stay held until the memory
-                    answers or the clear. Every stream with a live or retiring circuit context on
-                    port m is torn down. A move to port m that waits for hand-over is dropped
-                    (see below). The clear resets the bridge and frees the port's held tags
+                    answers or the clear. The ring on port m of every stream with a live or
+                    retiring circuit context there is lost, and a stream that loses its last ring
+                    is torn down (see "Teardown output"). Every change that waits for hand-over
+                    and places a ring on port m is cancelled (see below). The clear resets the
+                    bridge and frees the port's held tags
 ==================  =============================================================================
 
 An acquisition stream that is torn down is handled as follows:
 
 * Its entry in force is disabled. A commit of the stream waiting for admission is rejected with
-  ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved context
-  freed, and commits made while the stream is torn down, or that target a fenced memory port,
-  are rejected with ``RejBusy``. A live context on a healthy port becomes retiring and leaves the
+  ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved contexts
+  freed, and commits made while the stream is torn down are rejected with ``RejBusy``. A commit
+  of any stream with a ring on a fenced memory port is rejected with ``RejPortDown``. A live
+  context on a healthy port becomes retiring and leaves the
   calendar once its writes are acknowledged, as for a disable. A context on a failed memory port
   leaves the calendar at the fence and is freed by the port's clear.
 * Its barriers complete with an error (see "Stop and flush barriers"). While its acquisition port
@@ -352,13 +355,16 @@ An acquisition stream that is torn down is handled as follows:
   every containment stop, it completes with an error and sends no message.
 * The stream stays disabled until software commits an enabled entry again, and must then be armed.
 
-A stream whose accepted change waits for hand-over with its reserved context on a failed memory
-port is not torn down. In the cycle after the fence rises, the change is dropped, its reserved
-contexts are free, a raised reserved count is back at the slot count, the pending flag is low and
-``commit_done_o[s]`` shows ``RejBusy``, so ``COMMIT_STATUS`` reports the change as refused. The
-stream keeps its entry in force and its circuit on the old port. If the stream takes the change in
-the first cycle of the fence, its context on the failed port is live from the next cycle and the
-stream is torn down.
+An accepted change that waits for hand-over and places a ring on a failed memory port is
+cancelled, whatever the stream (finding M5 of "Design review"). In the cycle after the fence
+rises, its reserved contexts are free, a taken-over context retires again, a raised reserved count
+is back at the slot count and ``commit_done_o[s]`` shows ``RejPortDown``, so ``COMMIT_STATUS``
+reports the change as refused for its port. A stream that is not torn down keeps its entry in
+force and its circuits, without the rings it lost (see "Lost rings and cancelled changes"). If the
+stream takes the change in the first cycle of the fence, its context on the failed port is live
+from the next cycle and its ring there is lost. A stream with ``ring_set`` set that loses a ring
+and keeps another ring in force on a healthy port is not torn down. It takes its entry without the
+lost ring at its next segment boundary and goes on writing its other rings.
 
 Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the memory
 port that holds them, unless that port failed. The writes queued for a failed memory port are
@@ -375,7 +381,8 @@ beats count as issued, so the stream's issued count reaches its accepted count.
 
 A stream that is armed, triggered or stopping when a memory port holding one of its
 contexts fails reports the last acknowledged ring position in ``LAST_ADDR`` instead of the last
-accepted beat. Each failure under the stream (``mem_fail_o[s]``, see "Teardown output") gives a
+accepted beat. Each failure under the stream (a pulse of ``ring_lost_o[s][m]`` for any m, with
+``ring_ack_o[s]``, see "Teardown output") gives a
 position, taken in the cycle in which the fence of the memory port rises: the lowest oldest
 unacknowledged sequence number among the stream's live and retiring contexts on fenced memory
 ports that have writes outstanding, and the stream's issued count when none has. Ports that fail
