@@ -89,12 +89,12 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - 30
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
-     - 27,651
-     - 5,625
-     - 42
-     - 13
-     - ``commit_entry_i[757]`` to ``request_ring_ok_q[6]``
-     - 16
+     - 45,546
+     - 11,555
+     - 30
+     - 28
+     - ``commit_entry_i[2492]`` to ``request_check_q[29]``
+     - 7
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
      - 168,245
@@ -419,6 +419,9 @@ where it is below zero.
      - 225
      - ``make pnr UNIT=crn_stats``
 
+The ``crn_circuit`` row is of the table before multicast. Its layout was not repeated after the
+table grew to ring sets, which took its synthesis from 27,651 cells to the 45,546 of the row above.
+
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
 reports the miss, because the repairs of layout can close such a path.
 
@@ -559,7 +562,8 @@ compared their slot counts, and wrote the admitted context into the table in the
 of the merged design differed by up to 150 ps on the paths into the context table. The pick is now
 registered with the picked entry and decided in the next cycle, so the path into the table starts
 at the registered entry. In the unit's held-back build the latest path now runs from the port
-``commit_entry_i`` to the ring check taken with the commit.
+``commit_entry_i`` to the entry checks taken with the commit, which since multicast check the ring
+of every port and the read budget in parallel and register one reason.
 
 Earlier, the whole design missed 2222 ps by 93 ps on two kinds of path. One was the
 64-bit difference of a descriptor's end and start sequence numbers in ``crn_mem_br``, loaded into
