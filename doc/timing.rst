@@ -420,7 +420,7 @@ where it is below zero.
      - ``make pnr UNIT=crn_stats``
 
 The ``crn_circuit`` row is of the table before multicast. Its layout was not repeated after the
-table grew to ring sets, which took its synthesis from 27,651 cells to the 45,546 of the row above.
+table grew to ring sets, which took its synthesis from 27,651 cells to 45,546.
 
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
 reports the miss, because the repairs of layout can close such a path.
