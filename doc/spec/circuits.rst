@@ -173,7 +173,8 @@ Output                    Meaning in cycle t+1
                           cycle t-1. The stream places its containment stop
 ``ring_lost_o[s][m]``     ring m of stream s was lost in cycle t, whether stream s was torn down
                           before or not. A ``mem_stop_o[s]`` pulse comes with at least one, except
-                          when the active entry changes ``ring_set`` in the cycle of the pulse
+                          when stream s takes an entry with ``ring_set`` clear in cycle t-1 while
+                          a fenced port holds a context of s that it lost earlier
 ``ring_ack_o[s][m]``      the acknowledge state ``ack_i[m][c]`` in cycle t of the live or retiring
                           context c of stream s on port m, when ``mem_fence_i[m]`` was high in cycle
                           t, and all zero otherwise
