@@ -485,3 +485,21 @@ a ring on a fenced port and on a port in its clear, the per-port checks in port 
 ring taken over while it retires and counted once, a takeover dropped by a cancel, a re-base and
 an added ring cancelled at the fence of their port, a ring set that keeps its other rings when one
 is lost, and a stream stopped when its last ring is lost.
+
+The test was checked against the faults below. These are deliberate test bugs, each applied by
+hand to a copy of the table and run with seed 1, and every run failed with the first error shown.
+
+=====================================================  ==========================================
+Fault                                                  Seen
+=====================================================  ==========================================
+a cancelled change reported with ``RejBusy``           reason differs
+a takeover in the cycle of the retirement frees the    context differs
+context
+a read budget of exactly ``port_max_slots`` refused    reason differs
+the ring just lost kept in the handed entry            next entry differs
+every lost ring stops a ring set                       teardown stop differs
+a taken-over context retires                           context differs
+no ``RejPortDown`` at admission                        reason differs
+the per-port checks in descending port order           reason differs
+``ring_ack_o`` taken from context 0 of the port        acknowledge state differs
+=====================================================  ==========================================
