@@ -2,7 +2,8 @@ module crn_acq_in #(
     parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
     parameter int unsigned Stream = 0,
     localparam int unsigned EventClasses = 3,
-    localparam int unsigned PacedClasses = 4
+    localparam int unsigned PacedClasses = 4,
+    localparam int unsigned Rings = Cfg.mem_ports
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,34 +40,33 @@ module crn_acq_in #(
     input  logic       flush_i,
     output logic [1:0] reg_return_o,
 
-    output logic                     desc_valid_o,
-    output crn_pkg::crn_desc_t       desc_o,
-    input  logic                     issue_i,
-    input  logic               [4:0] issue_beats_i,
-    output logic               [8:0] backlog_o,
+    output logic               [Rings-1:0]      desc_valid_o,
+    output crn_pkg::crn_desc_t [Rings-1:0]      desc_o,
+    input  logic               [Rings-1:0]      issue_i,
+    input  logic               [Rings-1:0][4:0] issue_beats_i,
+    output logic               [Rings-1:0][8:0] backlog_o,
 
-    output logic                            wdat_valid_o,
-    output logic [   crn_pkg::DataBits-1:0] wdat_data_o,
-    output logic                            wdat_last_o,
-    output logic [crn_pkg::MemPortBits-1:0] wdat_port_o,
-    input  logic                            wdat_ready_i,
+    output logic [Rings-1:0]                        wdat_valid_o,
+    output logic [Rings-1:0][crn_pkg::DataBits-1:0] wdat_data_o,
+    output logic [Rings-1:0]                        wdat_last_o,
+    input  logic [Rings-1:0]                        wdat_ready_i,
 
-    output logic [Cfg.mem_ports-1:0] port_busy_o,
+    output logic [Rings-1:0] port_busy_o,
 
-    output logic                                pe_pkt_ready_o,
-    output logic                                pe_pkt_port_o,
-    output logic [                         4:0] pe_pkt_len_o,
-    output logic [                         8:0] pe_backlog_o,
-    input  logic                                pe_pkt_grant_i,
-    output logic                                pe_beat_valid_o,
-    output logic [       crn_pkg::DataBits-1:0] pe_beat_data_o,
-    input  logic                                pe_beat_pop_i,
-    output logic                                pe_abort_o,
-    output logic [            Cfg.pe_ports-1:0] pe_gap_valid_o,
-    output logic [            Cfg.pe_ports-1:0][crn_pkg::PayloadBits-1:0] pe_gap_seq_o,
-    input  logic [            Cfg.pe_ports-1:0] pe_gap_ready_i,
-    input  logic [            Cfg.pe_ports-1:0] pe_fence_i,
-    output logic [            Cfg.pe_ports-1:0] pe_busy_o,
+    output logic                                                   pe_pkt_ready_o,
+    output logic                                                   pe_pkt_port_o,
+    output logic [                  4:0]                           pe_pkt_len_o,
+    output logic [                  8:0]                           pe_backlog_o,
+    input  logic                                                   pe_pkt_grant_i,
+    output logic                                                   pe_beat_valid_o,
+    output logic [crn_pkg::DataBits-1:0]                           pe_beat_data_o,
+    input  logic                                                   pe_beat_pop_i,
+    output logic                                                   pe_abort_o,
+    output logic [     Cfg.pe_ports-1:0]                           pe_gap_valid_o,
+    output logic [     Cfg.pe_ports-1:0][crn_pkg::PayloadBits-1:0] pe_gap_seq_o,
+    input  logic [     Cfg.pe_ports-1:0]                           pe_gap_ready_i,
+    input  logic [     Cfg.pe_ports-1:0]                           pe_fence_i,
+    output logic [     Cfg.pe_ports-1:0]                           pe_busy_o,
 
     output logic [crn_pkg::SeqBits-1:0] accepted_seq_o,
     output logic [crn_pkg::SeqBits-1:0] issued_seq_o,
@@ -80,19 +80,20 @@ module crn_acq_in #(
 
     output crn_pkg::crn_acq_stat_t stat_o,
 
-    input  logic fence_i,
-    input  logic clear_i,
-    output logic quiet_o,
-    input  logic teardown_i,
-    input  logic mem_fail_i,
-    input  crn_pkg::crn_ack_state_t teardown_ack_i,
-    input  logic [Cfg.mem_ports-1:0] mem_fence_i,
-    input  logic [Cfg.mem_ports-1:0] mem_quiet_i
+    input  logic                                fence_i,
+    input  logic                                clear_i,
+    output logic                                quiet_o,
+    input  logic                                teardown_i,
+    input  logic                    [Rings-1:0] ring_lost_i,
+    input  crn_pkg::crn_ack_state_t [Rings-1:0] ring_ack_i,
+    input  logic                    [Rings-1:0] mem_fence_i,
+    input  logic                    [Rings-1:0] mem_quiet_i
 );
 
   import crn_pkg::*;
 
-  localparam int unsigned BeatAddrBits = LocalAddrBits - 6;
+  localparam int unsigned SegBeatBits = $clog2(SegmentBeats);
+  localparam int unsigned SegAddrBits = LocalAddrBits - SegBeatBits - 6;
   localparam int unsigned PtrBits = $clog2(Cfg.seg_buf_beats) + 1;
 
   // a stop ends the same way with an error, which crn_regs reports
@@ -173,15 +174,18 @@ module crn_acq_in #(
   logic wr;
   logic wr_first;
   logic [DataBits-1:0] wr_data;
-  logic [MemPortBits-1:0] wr_port;
   logic rollback;
   logic seg_drop;
   logic space;
   logic push;
   logic push_gap;
   logic [SeqBits-1:0] push_seq;
-  logic [MemPortBits-1:0] push_port;
-  logic [BeatAddrBits-1:0] push_addr;
+  logic [Rings-1:0] push_set;
+  logic push_ordered;
+  logic [Rings-1:0][SegAddrBits-1:0] push_seg;
+  logic [SegBeatBits-1:0] push_beat;
+  logic ring_set;
+  logic [Rings-1:0][SeqBits-1:0] ring_issued;
   logic to_gap;
   logic to_gap_merge;
   logic close_tail;
@@ -189,7 +193,6 @@ module crn_acq_in #(
   logic desc_full;
   logic tail_open_gap;
   logic tail_open_data;
-  logic data_issue;
 
   crn_acq_in_stream #(
       .Cfg(Cfg)
@@ -229,15 +232,17 @@ module crn_acq_in #(
       .wr_o            (wr),
       .wr_first_o      (wr_first),
       .wr_data_o       (wr_data),
-      .wr_port_o       (wr_port),
       .rollback_o      (rollback),
       .seg_drop_o      (seg_drop),
       .space_i         (space),
       .push_o          (push),
       .push_gap_o      (push_gap),
       .push_seq_o      (push_seq),
-      .push_port_o     (push_port),
-      .push_addr_o     (push_addr),
+      .push_set_o      (push_set),
+      .push_ordered_o  (push_ordered),
+      .push_seg_o      (push_seg),
+      .push_beat_o     (push_beat),
+      .ring_set_o      (ring_set),
       .to_gap_o        (to_gap),
       .to_gap_merge_i  (to_gap_merge),
       .close_tail_o    (close_tail),
@@ -250,35 +255,27 @@ module crn_acq_in #(
       .contain_due_i   (contain_due),
       .contain_pop_o   (contain_pop),
       .barriers_idle_o (barriers_idle),
-      .teardown_i      (teardown_i),
-      .teardown_ack_i  (teardown_ack_i),
-      .mem_fail_i      (mem_fail_i),
-      .issued_seq_i    (issued_seq_o)
+      .ring_lost_i     (ring_lost_i),
+      .ring_ack_i      (ring_ack_i),
+      .ring_issued_i   (ring_issued)
   );
 
-  // A fenced memory port is lost to the stream from the cycle after its bridge reports quiet, when
-  // the bridge can issue no more bursts, until the next entry is applied. A burst offered before
-  // the fence can still be granted and issued until then. Beats that the stream takes for the port
-  // before its containment stop are dropped too, even after a short fence has ended.
-  logic [Cfg.mem_ports-1:0] port_gone_q;
-  logic [Cfg.mem_ports-1:0] port_lost_q;
-  logic [Cfg.mem_ports-1:0] port_lost;
-  logic drop_beat;
-  logic [4:0] segbuf_beats;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_gone_q <= '0;
-      port_lost_q <= '0;
-    end else begin
-      port_gone_q <= mem_fence_i & mem_quiet_i;
-      port_lost_q <= port_lost;
-    end
-  end
-
-  assign port_lost = (entry_apply_o ? '0 : port_lost_q) | port_gone_q;
-
-  assign segbuf_beats = drop_beat ? 5'd1 : issue_beats_i;
+  // descriptor queue with one reader per ring, and the segment buffer they read
+  logic [Rings-1:0] hold;
+  logic [Rings-1:0] take;
+  logic [Rings-1:0][PtrBits-1:0] take_ptr;
+  logic [Rings-1:0] data_issue;
+  logic [Rings-1:0][4:0] data_beats;
+  logic [Rings-1:0][PtrBits-1:0] issue_ptr;
+  logic [Rings-1:0] unread;
+  logic [Rings-1:0] read_busy;
+  logic seg_room;
+  logic pe_free;
+  logic pe_read;
+  logic [PtrBits-2:0] pe_addr;
+  logic [DataBits-1:0] pe_data;
+  logic [PtrBits-1:0] write_ptr;
+  logic [PtrBits-1:0] read_ptr;
 
   crn_acq_in_desc #(
       .Cfg(Cfg)
@@ -288,8 +285,11 @@ module crn_acq_in #(
       .push_i          (push),
       .push_gap_i      (push_gap),
       .push_seq_i      (push_seq),
-      .push_port_i     (push_port),
-      .push_addr_i     (push_addr),
+      .push_set_i      (push_set),
+      .push_ordered_i  (push_ordered),
+      .push_seg_i      (push_seg),
+      .push_beat_i     (push_beat),
+      .ring_set_i      (ring_set),
       .to_gap_i        (to_gap),
       .to_gap_merge_o  (to_gap_merge),
       .close_tail_i    (close_tail),
@@ -302,19 +302,20 @@ module crn_acq_in #(
       .desc_o          (desc_o),
       .issue_i         (issue_i),
       .issue_beats_i   (issue_beats_i),
-      .data_issue_o    (data_issue),
+      .backlog_o       (backlog_o),
+      .ring_issued_o   (ring_issued),
       .issued_seq_o    (issued_seq_o),
-      .port_busy_o     (port_busy_o),
-      .port_gone_i     (port_lost),
-      .drop_beat_o     (drop_beat)
+      .hold_o          (hold),
+      .lost_i          (ring_lost_i),
+      .write_ptr_i     (write_ptr),
+      .seg_room_i      (seg_room),
+      .issue_ptr_i     (issue_ptr),
+      .unread_i        (unread),
+      .data_issue_o    (data_issue),
+      .data_beats_o    (data_beats),
+      .take_o          (take),
+      .take_ptr_o      (take_ptr)
   );
-
-  logic pe_free;
-  logic pe_read;
-  logic [PtrBits-2:0] pe_addr;
-  logic [DataBits-1:0] pe_data;
-  logic [PtrBits-1:0] write_ptr;
-  logic [PtrBits-1:0] read_ptr;
 
   crn_acq_in_segbuf #(
       .Cfg(Cfg)
@@ -324,61 +325,72 @@ module crn_acq_in #(
       .wr_i         (wr),
       .wr_first_i   (wr_first),
       .wr_data_i    (wr_data),
-      .wr_port_i    (wr_port),
       .rollback_i   (rollback),
       .space_o      (space),
+      .seg_room_o   (seg_room),
+      .write_ptr_o  (write_ptr),
       .issue_i      (data_issue),
-      .issue_drop_i (drop_beat),
-      .issue_beats_i(segbuf_beats),
-      .backlog_o    (backlog_o),
+      .issue_beats_i(data_beats),
+      .take_i       (take),
+      .take_ptr_i   (take_ptr),
+      .hold_i       (hold),
+      .lost_i       (ring_lost_i),
+      .issue_ptr_o  (issue_ptr),
+      .unread_o     (unread),
+      .busy_o       (read_busy),
       .wdat_valid_o (wdat_valid_o),
       .wdat_data_o  (wdat_data_o),
       .wdat_last_o  (wdat_last_o),
-      .wdat_port_o  (wdat_port_o),
       .wdat_ready_i (wdat_ready_i),
       .pe_free_o    (pe_free),
       .pe_read_i    (pe_read),
       .pe_addr_i    (pe_addr),
       .pe_data_o    (pe_data),
-      .write_ptr_o  (write_ptr),
       .read_ptr_o   (read_ptr)
   );
+
+  assign port_busy_o = hold | read_busy;
+
+  // The bridges fence and drain their own ports. A ring leaves the stream with the loss reported
+  // by the circuit table, so the fence and quiet of the memory ports are not used here.
+  logic unused_mem;
+  assign unused_mem = ^{mem_fence_i, mem_quiet_i};
 
   // processing copy
   crn_acq_in_pe #(
       .Cfg(Cfg)
   ) u_pe (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .copy_i       (entry_next_i.enable && entry_next_i.pe_enable),
-      .copy_port_i  (entry_next_i.pe_port),
-      .apply_i      (entry_apply_o),
-      .admit_i      (wr_first),
-      .drop_i       (seg_drop),
-      .cut_i        (rollback),
-      .close_i      (close_tail),
-      .seq_i        (accepted_seq_o[PayloadBits-1:0]),
-      .free_i       (pe_free),
-      .read_o       (pe_read),
-      .addr_o       (pe_addr),
-      .data_i       (pe_data),
-      .write_ptr_i  (write_ptr),
-      .read_ptr_i   (read_ptr),
-      .pkt_ready_o  (pe_pkt_ready_o),
-      .pkt_port_o   (pe_pkt_port_o),
-      .pkt_len_o    (pe_pkt_len_o),
-      .backlog_o    (pe_backlog_o),
-      .pkt_grant_i  (pe_pkt_grant_i),
-      .beat_valid_o (pe_beat_valid_o),
-      .beat_data_o  (pe_beat_data_o),
-      .beat_pop_i   (pe_beat_pop_i),
-      .abort_o      (pe_abort_o),
-      .gap_valid_o  (pe_gap_valid_o),
-      .gap_seq_o    (pe_gap_seq_o),
-      .gap_ready_i  (pe_gap_ready_i),
-      .stop_i       (fence_i),
-      .fence_i      (pe_fence_i),
-      .busy_o       (pe_busy_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .copy_i      (entry_next_i.enable && entry_next_i.pe_enable),
+      .copy_port_i (entry_next_i.pe_port),
+      .apply_i     (entry_apply_o),
+      .admit_i     (wr_first),
+      .drop_i      (seg_drop),
+      .cut_i       (rollback),
+      .close_i     (close_tail),
+      .seq_i       (accepted_seq_o[PayloadBits-1:0]),
+      .free_i      (pe_free),
+      .read_o      (pe_read),
+      .addr_o      (pe_addr),
+      .data_i      (pe_data),
+      .write_ptr_i (write_ptr),
+      .read_ptr_i  (read_ptr),
+      .pkt_ready_o (pe_pkt_ready_o),
+      .pkt_port_o  (pe_pkt_port_o),
+      .pkt_len_o   (pe_pkt_len_o),
+      .backlog_o   (pe_backlog_o),
+      .pkt_grant_i (pe_pkt_grant_i),
+      .beat_valid_o(pe_beat_valid_o),
+      .beat_data_o (pe_beat_data_o),
+      .beat_pop_i  (pe_beat_pop_i),
+      .abort_o     (pe_abort_o),
+      .gap_valid_o (pe_gap_valid_o),
+      .gap_seq_o   (pe_gap_seq_o),
+      .gap_ready_i (pe_gap_ready_i),
+      .stop_i      (fence_i),
+      .fence_i     (pe_fence_i),
+      .busy_o      (pe_busy_o)
   );
 
   // a failed memory port stops the stream where it stands
@@ -409,19 +421,14 @@ module crn_acq_in #(
     end
   end
 
-  assign quiet_o = fence_i && contain_placed_q && barriers_idle && !desc_valid_o &&
+  assign quiet_o = fence_i && contain_placed_q && barriers_idle && (desc_valid_o == '0) &&
       !tail_open_gap && !tail_open_data && (port_busy_o == '0);
 
 `ifndef SYNTHESIS
   stream_in_range :
   assert property (@(posedge clk_i) Stream < Cfg.acq_ports);
-  backlog_matches_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_valid_o && !desc_o.gap |-> 64'(desc_o.end_seq - desc_o.seq) <= 64'(backlog_o));
-  no_issue_when_lost :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !port_lost[desc_o.port]);
-  lost_port_not_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_o |-> !port_lost[desc_o.port]);
+  rings_match_ports :
+  assert property (@(posedge clk_i) Rings == RingsMax);
   quiet_only_when_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> fence_i);
   contain_pop_only_when_due :

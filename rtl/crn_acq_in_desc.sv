@@ -1,137 +1,287 @@
 module crn_acq_in_desc #(
     parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
-    localparam int unsigned BeatAddrBits = crn_pkg::LocalAddrBits - 6,
-    localparam int unsigned IssueBits = 5
+    localparam int unsigned Rings = Cfg.mem_ports,
+    localparam int unsigned SegBeatBits = $clog2(crn_pkg::SegmentBeats),
+    localparam int unsigned SegAddrBits = crn_pkg::LocalAddrBits - SegBeatBits - 6,
+    localparam int unsigned PtrBits = $clog2(Cfg.seg_buf_beats) + 1,
+    localparam int unsigned IssueBits = 5,
+    localparam int unsigned BacklogBits = 9
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                            push_i,
-    input  logic                            push_gap_i,
-    input  logic [    crn_pkg::SeqBits-1:0] push_seq_i,
-    input  logic [crn_pkg::MemPortBits-1:0] push_port_i,
-    input  logic [        BeatAddrBits-1:0] push_addr_i,
-    input  logic                            to_gap_i,
-    output logic                            to_gap_merge_o,
-    input  logic                            close_tail_i,
-    input  logic                            close_gap_i,
-    input  logic [    crn_pkg::SeqBits-1:0] accepted_i,
-    output logic                            full_o,
-    output logic                            tail_open_gap_o,
-    output logic                            tail_open_data_o,
+    input  logic                                         push_i,
+    input  logic                                         push_gap_i,
+    input  logic [crn_pkg::SeqBits-1:0]                  push_seq_i,
+    input  logic [           Rings-1:0]                  push_set_i,
+    input  logic                                         push_ordered_i,
+    input  logic [           Rings-1:0][SegAddrBits-1:0] push_seg_i,
+    input  logic [     SegBeatBits-1:0]                  push_beat_i,
+    input  logic                                         ring_set_i,
+    input  logic                                         to_gap_i,
+    output logic                                         to_gap_merge_o,
+    input  logic                                         close_tail_i,
+    input  logic                                         close_gap_i,
+    input  logic [crn_pkg::SeqBits-1:0]                  accepted_i,
+    output logic                                         full_o,
+    output logic                                         tail_open_gap_o,
+    output logic                                         tail_open_data_o,
 
-    output logic                                      desc_valid_o,
-    output crn_pkg::crn_desc_t                        desc_o,
-    input  logic                                      issue_i,
-    input  logic               [       IssueBits-1:0] issue_beats_i,
-    output logic                                      data_issue_o,
-    output logic               [crn_pkg::SeqBits-1:0] issued_seq_o,
-    output logic               [   Cfg.mem_ports-1:0] port_busy_o,
+    output logic               [           Rings-1:0]                       desc_valid_o,
+    output crn_pkg::crn_desc_t [           Rings-1:0]                       desc_o,
+    input  logic               [           Rings-1:0]                       issue_i,
+    input  logic               [           Rings-1:0][       IssueBits-1:0] issue_beats_i,
+    output logic               [           Rings-1:0][     BacklogBits-1:0] backlog_o,
+    output logic               [           Rings-1:0][crn_pkg::SeqBits-1:0] ring_issued_o,
+    output logic               [crn_pkg::SeqBits-1:0]                       issued_seq_o,
+    output logic               [           Rings-1:0]                       hold_o,
+    input  logic               [           Rings-1:0]                       lost_i,
 
-    input  logic [Cfg.mem_ports-1:0] port_gone_i,
-    output logic                     drop_beat_o
+    input  logic [PtrBits-1:0]                write_ptr_i,
+    input  logic                              seg_room_i,
+    input  logic [  Rings-1:0][  PtrBits-1:0] issue_ptr_i,
+    input  logic [  Rings-1:0]                unread_i,
+    output logic [  Rings-1:0]                data_issue_o,
+    output logic [  Rings-1:0][IssueBits-1:0] data_beats_o,
+    output logic [  Rings-1:0]                take_o,
+    output logic [  Rings-1:0][  PtrBits-1:0] take_ptr_o
 );
 
   import crn_pkg::*;
 
-  // ring order queue whose tail entry stays open while its segment or gap grows
-  localparam int unsigned Depth = 16;
-  localparam int unsigned PtrBits = $clog2(Depth);
+  // One entry more than the 16 segments and runs of a single ring, for the run that a hand-over
+  // opens. A single-ring stream keeps the limit of 16.
+  localparam int unsigned Depth = 17;
+  localparam int unsigned IndexBits = $clog2(Depth);
   localparam int unsigned CountBits = $clog2(Depth + 1);
-  localparam int unsigned SegBeatBits = $clog2(SegmentBeats);
   localparam int unsigned RemainBits = SegBeatBits + 1;
 
-  logic [Depth-1:0] valid_q;
+  function automatic logic [IndexBits-1:0] wrap_add(logic [IndexBits-1:0] base,
+                                                    logic [CountBits-1:0] offset);
+    logic [IndexBits:0] sum;
+    sum = (IndexBits + 1)'(base) + (IndexBits + 1)'(offset);
+    return (sum >= (IndexBits + 1)'(Depth)) ? IndexBits'(sum - (IndexBits + 1)'(Depth)) :
+        IndexBits'(sum);
+  endfunction
+
+  function automatic logic [IndexBits-1:0] wrap_inc(logic [IndexBits-1:0] index);
+    return (index == IndexBits'(Depth - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic logic [IndexBits-1:0] wrap_dec(logic [IndexBits-1:0] index);
+    return (index == '0) ? IndexBits'(Depth - 1) : index - 1'b1;
+  endfunction
+
+  // entries in ring order, the tail staying open while its segment or run grows
   logic [Depth-1:0] gap_q;
-  logic [Depth-1:0] drop_q;
-  logic [MemPortBits-1:0] port_q[Depth];
+  logic [Depth-1:0] ordered_q;
+  logic [Depth-1:0] taken_q;
+  logic [Depth-1:0][Rings-1:0] set_q;
+  logic [Depth-1:0][Rings-1:0] pend_q;
   logic [SeqBits-1:0] seq_q[Depth];
-  logic [BeatAddrBits-1:0] addr_q[Depth];
-  logic [PtrBits-1:0] head_q;
+  logic [PtrBits-1:0] ptr_q[Depth];
+  logic [SegBeatBits-1:0] beat_q[Depth];
+  logic [Rings-1:0][SegAddrBits-1:0] seg_q[Depth];
+  logic [IndexBits-1:0] head_q;
   logic [CountBits-1:0] count_q;
   logic tail_closed_q;
   logic tail_barrier_q;
   logic merge_ok_q;
-  logic [SeqBits-1:0] issued_q;
 
-  logic [PtrBits-1:0] tail;
-  logic [PtrBits-1:0] next_slot;
-  logic [PtrBits-1:0] head_next;
   logic empty;
-  logic head_is_tail;
-  logic head_gap;
-  logic head_closed;
-  logic [SeqBits-1:0] head_end;
-  logic [RemainBits-1:0] head_remain;
-  logic [SegBeatBits-1:0] head_offset;
-  logic retire;
-  logic gap_issue;
-  logic pop;
-  logic head_drop;
-  logic drop_gap;
+  logic [IndexBits-1:0] tail;
+  logic [IndexBits-1:0] prev;
+  logic [IndexBits-1:0] next_slot;
 
   assign empty = (count_q == '0);
-  assign tail = head_q + PtrBits'(count_q - 1'b1);
-  assign next_slot = head_q + PtrBits'(count_q);
-  assign head_next = head_q + 1'b1;
-  assign head_is_tail = (count_q == CountBits'(1));
-  assign full_o = (count_q == CountBits'(Depth));
+  assign tail = wrap_add(head_q, count_q - 1'b1);
+  assign prev = wrap_dec(tail);
+  assign next_slot = wrap_add(head_q, count_q);
+  assign full_o = count_q >= (ring_set_i ? CountBits'(Depth) : CountBits'(Depth - 1));
   assign tail_open_gap_o = !empty && gap_q[tail] && !tail_closed_q;
   assign tail_open_data_o = !empty && !gap_q[tail] && !tail_closed_q;
 
-  // head view, where the next descriptor's start is this one's end
-  assign head_gap = gap_q[head_q];
-  assign head_closed = !head_is_tail || tail_closed_q;
-  assign head_end = head_is_tail ? accepted_i : seq_q[head_next];
-  assign head_remain = head_end[RemainBits-1:0] - issued_q[RemainBits-1:0];
-  assign head_offset = issued_q[SegBeatBits-1:0] - seq_q[head_q][SegBeatBits-1:0];
+  // one reader per ring: its head entry and the sequence number it issues next
+  logic [Rings-1:0] has_q;
+  logic [Rings-1:0][IndexBits-1:0] rhead_q;
+  logic [Rings-1:0][SeqBits-1:0] issued_q;
 
-  // a closed data descriptor with nothing left leaves without an issue
-  assign retire = !empty && !head_gap && head_closed && (head_remain == '0);
+  logic [Rings-1:0] head_gap;
+  logic [Rings-1:0] head_tail;
+  logic [Rings-1:0] head_closed;
+  logic [Rings-1:0][SeqBits-1:0] head_end;
+  logic [Rings-1:0][RemainBits-1:0] head_remain;
+  logic [Rings-1:0][SegBeatBits-1:0] head_offset;
+  logic [Rings-1:0] head_held;
+  logic [Rings-1:0] retire;
+  logic [Rings-1:0] turn;
+  logic [Rings-1:0] issue;
+  logic [Rings-1:0] gap_issue;
+  logic [Rings-1:0] finish;
 
-  // A descriptor of a failed memory port is hidden from the bridges and drained here once it is
-  // closed, a gap at once and data one beat a cycle, so that the segment buffer throws its beats
-  // away in order. The open tail waits, because its segment can still be cut short.
-  assign head_drop = !empty && (drop_q[head_q] || port_gone_i[port_q[head_q]]);
-  assign drop_gap = head_drop && head_gap && head_closed;
-  assign drop_beat_o = head_drop && !head_gap && head_closed && (head_remain != '0);
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      head_gap[ring] = gap_q[rhead_q[ring]];
+      head_tail[ring] = (rhead_q[ring] == tail);
+      head_closed[ring] = !head_tail[ring] || tail_closed_q;
+      head_end[ring] = head_tail[ring] ? accepted_i : seq_q[wrap_inc(rhead_q[ring])];
+      head_remain[ring] = head_end[ring][RemainBits-1:0] - issued_q[ring][RemainBits-1:0];
+      head_offset[ring] = issued_q[ring][SegBeatBits-1:0] - seq_q[rhead_q[ring]][SegBeatBits-1:0];
 
-  assign desc_valid_o = !empty && !retire && !head_drop;
-  assign desc_o.gap = head_gap;
-  assign desc_o.closed = head_closed;
-  assign desc_o.port = port_q[head_q];
-  assign desc_o.seq = issued_q;
-  assign desc_o.end_seq = head_end;
-  assign desc_o.addr = head_gap ? {addr_q[head_q], 6'b0} :
-      {addr_q[head_q][BeatAddrBits-1:SegBeatBits], head_offset, 6'b0};
+      // a ring takes beats of the segment still being filled only while it cannot be cut short
+      head_held[ring] = head_tail[ring] && !tail_closed_q && !head_gap[ring] && !seg_room_i;
 
-  // a segment cut short joins the gap its admission closed, while that gap is still queued
-  logic merge;
+      // a closed data entry with nothing left is left without an issue
+      retire[ring] = has_q[ring] && !head_gap[ring] && head_closed[ring] &&
+          (head_remain[ring] == '0);
 
-  assign to_gap_merge_o = merge_ok_q && (count_q >= CountBits'(2)) &&
-      !(gap_issue && (count_q == CountBits'(2)));
-  assign merge = to_gap_i && to_gap_merge_o;
+      // an entry of a single-ring stream waits until it is the oldest, so the ring order holds
+      // across a move
+      turn[ring] = !ordered_q[rhead_q[ring]] || (rhead_q[ring] == head_q);
 
-  // issue
-  logic [IssueBits-1:0] take_beats;
-
-  assign gap_issue = (issue_i && head_gap) || drop_gap;
-  assign data_issue_o = (issue_i && !head_gap) || drop_beat_o;
-  assign take_beats = drop_beat_o ? IssueBits'(1) : issue_beats_i;
-  assign pop = retire || gap_issue ||
-      (data_issue_o && head_closed && (head_remain == RemainBits'(take_beats)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_q <= '0;
-    end else if (gap_issue) begin
-      issued_q <= head_end;
-    end else if (data_issue_o) begin
-      issued_q <= issued_q + SeqBits'(take_beats);
+      issue[ring] = issue_i[ring] && !lost_i[ring];
+      gap_issue[ring] = issue[ring] && head_gap[ring];
+      data_issue_o[ring] = issue[ring] && !head_gap[ring];
+      data_beats_o[ring] = issue_beats_i[ring];
+      finish[ring] = retire[ring] || gap_issue[ring] || (data_issue_o[ring] &&
+          head_closed[ring] && (head_remain[ring] == RemainBits'(issue_beats_i[ring])));
     end
   end
 
-  assign issued_seq_o = issued_q;
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      desc_valid_o[ring] = has_q[ring] && !retire[ring] && turn[ring];
+      desc_o[ring].gap = head_gap[ring];
+      desc_o[ring].closed = head_closed[ring];
+      desc_o[ring].port = MemPortBits'(ring);
+      desc_o[ring].seq = issued_q[ring];
+      desc_o[ring].end_seq = head_held[ring] ? issued_q[ring] : head_end[ring];
+      desc_o[ring].addr = head_gap[ring] ?
+          {seg_q[rhead_q[ring]][ring], beat_q[rhead_q[ring]], 6'b0} :
+          {seg_q[rhead_q[ring]][ring], head_offset[ring], 6'b0};
+      backlog_o[ring] = (has_q[ring] && turn[ring]) ?
+          BacklogBits'(PtrBits'(write_ptr_i - issue_ptr_i[ring])) : '0;
+    end
+  end
+
+  assign ring_issued_o = issued_q;
+
+  // The next head of a ring is its oldest pending entry other than the current head. A ring moves
+  // on to an entry whose beats do not follow its issued beats only once it has read them all.
+  logic [Rings-1:0] cand_any;
+  logic [Rings-1:0][IndexBits-1:0] cand;
+  logic [Rings-1:0] take_cand;
+  logic [Rings-1:0] take_push;
+  logic [Rings-1:0][PtrBits-1:0] issue_after;
+  logic [Rings-1:0] clean;
+  logic [Depth-1:0] at_or_after_head;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      at_or_after_head[index] = (IndexBits'(index) >= head_q);
+    end
+  end
+
+  logic [Rings-1:0][Depth-1:0] column;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      logic found_late;
+      logic found_early;
+      logic [IndexBits-1:0] late;
+      logic [IndexBits-1:0] early;
+      for (int unsigned index = 0; index < Depth; index++) begin
+        column[ring][index] = pend_q[index][ring] && !(has_q[ring] && (rhead_q[ring] ==
+            IndexBits'(index)));
+      end
+      found_late = 1'b0;
+      found_early = 1'b0;
+      late = '0;
+      early = '0;
+      for (int unsigned index = Depth; index > 0; index--) begin
+        if (column[ring][index-1] && at_or_after_head[index-1]) begin
+          found_late = 1'b1;
+          late = IndexBits'(index - 1);
+        end
+        if (column[ring][index-1]) begin
+          found_early = 1'b1;
+          early = IndexBits'(index - 1);
+        end
+      end
+      cand_any[ring] = found_late || found_early;
+      cand[ring] = found_late ? late : early;
+      hold_o[ring] = has_q[ring] || (column[ring] != '0);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      issue_after[ring] = issue_ptr_i[ring] +
+          (data_issue_o[ring] ? PtrBits'(issue_beats_i[ring]) : '0);
+      clean[ring] = !unread_i[ring] && !data_issue_o[ring];
+      take_cand[ring] = (!has_q[ring] || finish[ring]) && cand_any[ring] && !lost_i[ring] &&
+          ((ptr_q[cand[ring]] == issue_after[ring]) || clean[ring]);
+      take_push[ring] = (!has_q[ring] || finish[ring]) && !cand_any[ring] && !lost_i[ring] &&
+          push_i && push_set_i[ring] && ((write_ptr_i == issue_after[ring]) || clean[ring]);
+      take_o[ring] = take_cand[ring] || take_push[ring];
+      take_ptr_o[ring] = take_cand[ring] ? ptr_q[cand[ring]] : write_ptr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_q <= '0;
+      rhead_q <= '0;
+      issued_q <= '0;
+    end else begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (lost_i[ring]) begin
+          has_q[ring] <= 1'b0;
+        end else if (take_o[ring]) begin
+          has_q[ring] <= 1'b1;
+          rhead_q[ring] <= take_cand[ring] ? cand[ring] : next_slot;
+          issued_q[ring] <= take_cand[ring] ? seq_q[cand[ring]] : push_seq_i;
+        end else begin
+          if (finish[ring]) begin
+            has_q[ring] <= 1'b0;
+          end
+          if (gap_issue[ring]) begin
+            issued_q[ring] <= head_end[ring];
+          end else if (data_issue_o[ring]) begin
+            issued_q[ring] <= issued_q[ring] + SeqBits'(issue_beats_i[ring]);
+          end
+        end
+      end
+    end
+  end
+
+  // the oldest entry leaves once no live ring owes it anything
+  logic [Rings-1:0] head_finish;
+  logic [Rings-1:0] head_pend_next;
+  logic head_done;
+  logic pop;
+  logic merge;
+  logic prev_taking;
+
+  always_comb begin
+    prev_taking = 1'b0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      head_finish[ring] = has_q[ring] && finish[ring] && (rhead_q[ring] == head_q);
+      if (gap_issue[ring] && (rhead_q[ring] == prev)) begin
+        prev_taking = 1'b1;
+      end
+    end
+  end
+
+  assign head_pend_next = pend_q[head_q] & ~head_finish & ~lost_i;
+  assign head_done = (head_q != tail) || tail_closed_q;
+  assign pop = !empty && (head_pend_next == '0) && head_done;
+
+  // a segment cut short joins the gap its admission closed, while no ring has issued that gap
+  assign to_gap_merge_o = merge_ok_q && (count_q >= CountBits'(2)) && gap_q[prev] &&
+      (set_q[prev] == set_q[tail]) && !taken_q[prev] && !prev_taking &&
+      !(pop && (head_q == prev));
+  assign merge = to_gap_i && to_gap_merge_o;
 
   // a barrier inside the open segment ends its gap run at a later cut, so the barrier can complete
   logic tail_close;
@@ -139,32 +289,46 @@ module crn_acq_in_desc #(
   assign tail_close = close_tail_i || (close_gap_i && tail_open_gap_o) ||
       (to_gap_i && tail_barrier_q);
 
-  // queue pointers and flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
       count_q <= '0;
-      valid_q <= '0;
       gap_q <= '0;
-      drop_q <= '0;
+      ordered_q <= '0;
+      taken_q <= '0;
+      set_q <= '0;
+      pend_q <= '0;
       tail_closed_q <= 1'b0;
       tail_barrier_q <= 1'b0;
       merge_ok_q <= 1'b0;
     end else begin
       count_q <= count_q + CountBits'(push_i) - CountBits'(pop) - CountBits'(merge);
       if (pop) begin
-        head_q <= head_next;
-        valid_q[head_q] <= 1'b0;
+        head_q <= wrap_inc(head_q);
       end
-      for (int unsigned index = 0; index < Depth; index++) begin
-        if (valid_q[index] && port_gone_i[port_q[index]]) begin
-          drop_q[index] <= 1'b1;
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (lost_i[ring]) begin
+          for (int unsigned index = 0; index < Depth; index++) begin
+            pend_q[index][ring] <= 1'b0;
+          end
+        end else if (has_q[ring] && finish[ring]) begin
+          pend_q[rhead_q[ring]][ring] <= 1'b0;
+        end
+        if (gap_issue[ring]) begin
+          taken_q[rhead_q[ring]] <= 1'b1;
         end
       end
+      if (merge) begin
+        pend_q[tail] <= '0;
+      end else if (to_gap_i) begin
+        gap_q[tail] <= 1'b1;
+      end
       if (push_i) begin
-        valid_q[next_slot] <= 1'b1;
         gap_q[next_slot] <= push_gap_i;
-        drop_q[next_slot] <= port_gone_i[push_port_i];
+        ordered_q[next_slot] <= push_ordered_i;
+        taken_q[next_slot] <= 1'b0;
+        set_q[next_slot] <= push_set_i;
+        pend_q[next_slot] <= push_set_i & ~lost_i;
         tail_closed_q <= 1'b0;
       end else if (tail_close) begin
         tail_closed_q <= 1'b1;
@@ -174,16 +338,11 @@ module crn_acq_in_desc #(
       end else if (close_gap_i && tail_open_data_o) begin
         tail_barrier_q <= 1'b1;
       end
-      if (merge) begin
-        valid_q[tail] <= 1'b0;
-      end else if (to_gap_i) begin
-        gap_q[tail] <= 1'b1;
-      end
 
       // mergeable only right after an admission closed an open gap
       if (push_i) begin
         merge_ok_q <= !push_gap_i && tail_open_gap_o;
-      end else if (to_gap_i || close_tail_i || close_gap_i || (pop && count_q == CountBits'(2))) begin
+      end else if (to_gap_i || close_tail_i || close_gap_i || (pop && (head_q == prev))) begin
         merge_ok_q <= 1'b0;
       end
     end
@@ -191,25 +350,53 @@ module crn_acq_in_desc #(
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      port_q[next_slot] <= push_port_i;
       seq_q[next_slot]  <= push_seq_i;
-      addr_q[next_slot] <= push_addr_i;
+      ptr_q[next_slot]  <= write_ptr_i;
+      beat_q[next_slot] <= push_beat_i;
+      seg_q[next_slot]  <= push_seg_i;
     end
   end
 
-  // ports with queued descriptors
+  // Issue floor: the oldest entry that a live ring still owes, at the lowest position reached in
+  // it. Positions inside one entry differ in the low bits only, so only those are compared, and
+  // the floor is registered.
+  logic [Rings-1:0] floor_ring;
+  logic [RemainBits-1:0] floor_offset;
+  logic [SeqBits-1:0] floor_end;
+  logic [SeqBits-1:0] floor;
+
   always_comb begin
-    port_busy_o = '0;
-    for (int unsigned index = 0; index < Depth; index++) begin
-      if (valid_q[index]) begin
-        port_busy_o[port_q[index]] = 1'b1;
+    floor_offset = '1;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      logic [RemainBits-1:0] offset;
+      floor_ring[ring] = pend_q[head_q][ring];
+      offset = (has_q[ring] && (rhead_q[ring] == head_q)) ?
+          issued_q[ring][RemainBits-1:0] - seq_q[head_q][RemainBits-1:0] : '0;
+      if (floor_ring[ring] && (offset < floor_offset)) begin
+        floor_offset = offset;
       end
+    end
+    floor_end = (head_q == tail) ? accepted_i : seq_q[wrap_inc(head_q)];
+    if (empty) begin
+      floor = accepted_i;
+    end else if (floor_ring == '0) begin
+      floor = floor_end;
+    end else begin
+      floor = seq_q[head_q] + SeqBits'(floor_offset);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_seq_o <= '0;
+    end else begin
+      issued_seq_o <= floor;
     end
   end
 
 `ifndef SYNTHESIS
   no_push_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> count_q < CountBits'(Depth));
   push_starts_at_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> push_seq_i == accepted_i);
   one_command :
@@ -218,41 +405,47 @@ module crn_acq_in_desc #(
   ) && !(push_i && close_gap_i));
   merge_behind_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge |-> gap_q[tail-1'b1] && valid_q[tail-1'b1] && !(pop && count_q == CountBits'(2)));
+      merge |-> gap_q[prev] && (count_q >= CountBits'(2)));
   to_gap_needs_open_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) to_gap_i |-> tail_open_data_o);
   no_merge_past_barrier :
   assert property (@(posedge clk_i) disable iff (!rst_ni) to_gap_i && tail_barrier_q |-> !merge);
+  floor_not_past_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issued_seq_o <= accepted_i);
+  count_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
 
-  // the beats of a segment given up part way were never issued
-  dropped_segment_not_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      to_gap_i |-> issued_q <= seq_q[tail] && !(data_issue_o && head_is_tail));
-
-  issue_only_when_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> desc_valid_o);
-  gap_issue_only_when_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gap_issue |-> head_closed);
-  data_issue_within_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      data_issue_o |-> take_beats != '0 &&
-      32'(take_beats) <= MaxBurstBeats && RemainBits'(take_beats) <= head_remain);
-  drop_not_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_drop |-> !issue_i);
-  dropped_stays_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_drop && !pop |=> head_drop);
-  head_starts_at_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !empty && head_gap |-> seq_q[head_q] == issued_q);
-  data_head_within_segment :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !empty && !head_gap |-> head_remain <= RemainBits'(SegmentBeats) &&
-      issued_q >= seq_q[head_q]);
-  count_matches_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) == 32'($countones(valid_q)));
-  issue_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(issue_i));
+  for (genvar ring = 0; ring < Rings; ring++) begin : g_ring_checks
+    // the beats of a segment given up part way were never issued on any ring
+    cut_segment_not_issued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        to_gap_i && has_q[ring] && (rhead_q[ring] == tail) |-> issued_q[ring] == seq_q[tail] &&
+        !data_issue_o[ring]);
+    merged_entry_not_a_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        merge |-> !(has_q[ring] && (rhead_q[ring] == tail)));
+    issue_only_when_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue[ring] |-> desc_valid_o[ring]);
+    gap_issue_only_when_closed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gap_issue[ring] |-> head_closed[ring]);
+    data_issue_within_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        data_issue_o[ring] |-> issue_beats_i[ring] != '0 &&
+        32'(issue_beats_i[ring]) <= MaxBurstBeats &&
+        64'(issue_beats_i[ring]) <= 64'(desc_o[ring].end_seq - desc_o[ring].seq));
+    head_is_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        has_q[ring] |-> pend_q[rhead_q[ring]][ring]);
+    gap_head_starts_at_issued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        has_q[ring] && head_gap[ring] |-> seq_q[rhead_q[ring]] == issued_q[ring]);
+    data_head_within_segment :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        has_q[ring] && !head_gap[ring] |-> head_remain[ring] <= RemainBits'(SegmentBeats) &&
+        issued_q[ring] >= seq_q[rhead_q[ring]]);
+    issue_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(issue_i[ring]));
+  end
 `endif
 
 endmodule

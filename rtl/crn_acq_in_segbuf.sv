@@ -1,37 +1,42 @@
 module crn_acq_in_segbuf #(
     parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
+    localparam int unsigned Rings = Cfg.mem_ports,
     localparam int unsigned IssueBits = 5,
-    localparam int unsigned BacklogBits = 9,
     localparam int unsigned PtrBits = $clog2(Cfg.seg_buf_beats) + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                            wr_i,
-    input  logic                            wr_first_i,
-    input  logic [   crn_pkg::DataBits-1:0] wr_data_i,
-    input  logic [crn_pkg::MemPortBits-1:0] wr_port_i,
-    input  logic                            rollback_i,
-    output logic                            space_o,
+    input  logic                         wr_i,
+    input  logic                         wr_first_i,
+    input  logic [crn_pkg::DataBits-1:0] wr_data_i,
+    input  logic                         rollback_i,
+    output logic                         space_o,
+    output logic                         seg_room_o,
+    output logic [          PtrBits-1:0] write_ptr_o,
 
-    input  logic                   issue_i,
-    input  logic                   issue_drop_i,
-    input  logic [  IssueBits-1:0] issue_beats_i,
-    output logic [BacklogBits-1:0] backlog_o,
+    // every ring's issue and read positions
+    input  logic [Rings-1:0]                issue_i,
+    input  logic [Rings-1:0][IssueBits-1:0] issue_beats_i,
+    input  logic [Rings-1:0]                take_i,
+    input  logic [Rings-1:0][  PtrBits-1:0] take_ptr_i,
+    input  logic [Rings-1:0]                hold_i,
+    input  logic [Rings-1:0]                lost_i,
+    output logic [Rings-1:0][  PtrBits-1:0] issue_ptr_o,
+    output logic [Rings-1:0]                unread_o,
+    output logic [Rings-1:0]                busy_o,
 
-    output logic                            wdat_valid_o,
-    output logic [   crn_pkg::DataBits-1:0] wdat_data_o,
-    output logic                            wdat_last_o,
-    output logic [crn_pkg::MemPortBits-1:0] wdat_port_o,
-    input  logic                            wdat_ready_i,
+    output logic [Rings-1:0]                        wdat_valid_o,
+    output logic [Rings-1:0][crn_pkg::DataBits-1:0] wdat_data_o,
+    output logic [Rings-1:0]                        wdat_last_o,
+    input  logic [Rings-1:0]                        wdat_ready_i,
 
-    // processing reader, on the cycles the memory reader leaves
+    // processing reader, on the cycles the rings leave
     output logic                         pe_free_o,
     input  logic                         pe_read_i,
-    input  logic [PtrBits-2:0]           pe_addr_i,
+    input  logic [          PtrBits-2:0] pe_addr_i,
     output logic [crn_pkg::DataBits-1:0] pe_data_o,
-    output logic [PtrBits-1:0]           write_ptr_o,
-    output logic [PtrBits-1:0]           read_ptr_o
+    output logic [          PtrBits-1:0] read_ptr_o
 );
 
   import crn_pkg::*;
@@ -39,81 +44,143 @@ module crn_acq_in_segbuf #(
   localparam int unsigned Beats = Cfg.seg_buf_beats;
   localparam int unsigned IndexBits = $clog2(Beats);
   localparam logic [PtrBits-1:0] Full = PtrBits'(Beats);
+  localparam int unsigned RoomBits = PtrBits + 1;
 
-  // read latency hidden by a skid fifo, a read starting only when its beat has room
-  localparam int unsigned SkidDepth = 3;
-  localparam int unsigned SkidCountBits = $clog2(SkidDepth + 1);
-  localparam int unsigned SkidWidth = DataBits + 2 + MemPortBits;
+  // read latency hidden by two staging entries per ring, a read starting only when its beat has
+  // room
+  localparam int unsigned StageDepth = 2;
+  localparam int unsigned StageCountBits = $clog2(StageDepth + 1);
+  localparam int unsigned StageWidth = DataBits + 1;
 
-  // positions: write, issue, read (read frees the entry)
-  logic [  PtrBits-1:0] write_ptr_q;
-  logic [  PtrBits-1:0] issue_ptr_q;
-  logic [  PtrBits-1:0] read_ptr_q;
-  logic [  PtrBits-1:0] segment_ptr_q;
-  logic [  PtrBits-1:0] occupancy;
-  logic [IndexBits-1:0] issue_last;
+  logic [PtrBits-1:0] write_ptr_q;
+  logic [PtrBits-1:0] segment_ptr_q;
+  logic [Rings-1:0][PtrBits-1:0] issue_ptr_q;
+  logic [Rings-1:0][PtrBits-1:0] read_ptr_q;
 
-  assign occupancy = write_ptr_q - read_ptr_q;
+  assign write_ptr_o = write_ptr_q;
+  assign issue_ptr_o = issue_ptr_q;
+
+  // The oldest position that a live ring still owes is the free position. A ring owes the beats
+  // it has issued and not read, and every beat from its read position on while it holds entries.
+  logic [Rings-1:0] owing;
+  logic [Rings-1:0][PtrBits-1:0] age;
+  logic [PtrBits-1:0] occupancy;
+
+  always_comb begin
+    occupancy = '0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      unread_o[ring] = (read_ptr_q[ring] != issue_ptr_q[ring]);
+      owing[ring] = hold_i[ring] || unread_o[ring];
+      age[ring] = write_ptr_q - read_ptr_q[ring];
+      if (owing[ring] && (age[ring] > occupancy)) begin
+        occupancy = age[ring];
+      end
+    end
+  end
+
   assign space_o = (occupancy != Full);
-  assign issue_last = issue_ptr_q[IndexBits-1:0] + IndexBits'(issue_beats_i) - 1'b1;
+  assign read_ptr_o = write_ptr_q - occupancy;
 
-  logic [BacklogBits-1:0] backlog;
+  // the free space covers the rest of the segment being written
+  logic [PtrBits-1:0] seg_stored;
 
-  assign backlog   = BacklogBits'(PtrBits'(write_ptr_q - issue_ptr_q));
-  assign backlog_o = backlog;
+  assign seg_stored = write_ptr_q - segment_ptr_q;
+  assign seg_room_o = (RoomBits'(occupancy) + RoomBits'(SegmentBeats)) <=
+      (RoomBits'(Beats) + RoomBits'(seg_stored));
 
-  // per-beat memory port, burst end and drop, a dropped beat being issued alone
-  logic [MemPortBits-1:0] beat_port_q[Beats];
-  logic [Beats-1:0] beat_last_q;
-  logic [Beats-1:0] beat_drop_q;
+  // burst ends of every ring, marked at the issue
+  logic [Rings-1:0][Beats-1:0] last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_last_q <= '0;
-      beat_drop_q <= '0;
+      last_q <= '0;
     end else begin
-      if (wr_i) begin
-        beat_last_q[write_ptr_q[IndexBits-1:0]] <= 1'b0;
-        beat_drop_q[write_ptr_q[IndexBits-1:0]] <= 1'b0;
-      end
-      if (issue_i) begin
-        beat_last_q[issue_last] <= 1'b1;
-        beat_drop_q[issue_last] <= issue_drop_i;
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (wr_i) begin
+          last_q[ring][write_ptr_q[IndexBits-1:0]] <= 1'b0;
+        end
+        if (issue_i[ring]) begin
+          last_q[ring][IndexBits'(issue_ptr_q[ring][IndexBits-1:0] +
+                                  IndexBits'(issue_beats_i[ring]) - 1'b1)] <= 1'b1;
+        end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (wr_i) begin
-      beat_port_q[write_ptr_q[IndexBits-1:0]] <= wr_port_i;
-    end
-  end
-
-  // reader
+  // read port: oldest position first, round robin among equals, processing reader last
+  logic [Rings-1:0] stage_pop;
+  logic [Rings-1:0][StageCountBits-1:0] stage_count;
+  logic [Rings-1:0] stage_ready;
+  logic [Rings-1:0] pending_q;
+  logic [Rings-1:0] want;
+  logic [Rings-1:0] tie;
+  logic [Rings-1:0] grant;
+  logic [PtrBits-1:0] best_age;
+  logic [$clog2(Rings)-1:0] rr_q;
   logic read;
-  logic read_pending_q;
-  logic read_last_q;
-  logic read_drop_q;
-  logic [MemPortBits-1:0] read_port_q;
-  logic [DataBits-1:0] read_data;
-  logic [SkidCountBits-1:0] skid_count;
-  logic skid_ready;
-  logic skid_valid;
-  logic skid_pop;
-  logic skid_drop;
+  logic [IndexBits-1:0] read_index;
 
-  assign read = (read_ptr_q != issue_ptr_q) && (32'(skid_count) + 32'(read_pending_q) < SkidDepth);
+  always_comb begin
+    best_age = '0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      stage_pop[ring] = wdat_valid_o[ring] && wdat_ready_i[ring];
+      want[ring] = unread_o[ring] && !lost_i[ring] &&
+          ((32'(stage_count[ring]) + 32'(pending_q[ring]) - 32'(stage_pop[ring])) < StageDepth);
+      if (want[ring] && (age[ring] > best_age)) begin
+        best_age = age[ring];
+      end
+    end
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      tie[ring] = want[ring] && (age[ring] == best_age);
+    end
+    grant = '0;
+    for (int unsigned step = Rings; step > 0; step--) begin
+      logic [$clog2(Rings)-1:0] ring;
+      ring = rr_q + ($clog2(Rings))'(step - 1);
+      if (tie[ring]) begin
+        grant = '0;
+        grant[ring] = 1'b1;
+      end
+    end
+    read = (grant != '0);
+    read_index = '0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (grant[ring]) begin
+        read_index = read_ptr_q[ring][IndexBits-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (grant[ring]) begin
+          rr_q <= ($clog2(Rings))'(ring + 1);
+        end
+      end
+    end
+  end
+
+  // positions: a ring moving to an entry that does not follow its issued beats has read them all
+  logic [Rings-1:0][PtrBits-1:0] issue_next;
+  logic [Rings-1:0] read_last_q;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      issue_next[ring] = issue_ptr_q[ring] + (issue_i[ring] ? PtrBits'(issue_beats_i[ring]) : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
+      segment_ptr_q <= '0;
       issue_ptr_q <= '0;
       read_ptr_q <= '0;
-      segment_ptr_q <= '0;
-      read_pending_q <= 1'b0;
-      read_last_q <= 1'b0;
-      read_drop_q <= 1'b0;
-      read_port_q <= '0;
+      pending_q <= '0;
+      read_last_q <= '0;
     end else begin
       if (rollback_i) begin
         write_ptr_q <= segment_ptr_q;
@@ -123,20 +190,26 @@ module crn_acq_in_segbuf #(
       if (wr_first_i) begin
         segment_ptr_q <= write_ptr_q;
       end
-      if (issue_i) begin
-        issue_ptr_q <= issue_ptr_q + PtrBits'(issue_beats_i);
-      end
-      if (read) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
-      end
-      read_pending_q <= read;
-      if (read) begin
-        read_last_q <= beat_last_q[read_ptr_q[IndexBits-1:0]];
-        read_drop_q <= beat_drop_q[read_ptr_q[IndexBits-1:0]];
-        read_port_q <= beat_port_q[read_ptr_q[IndexBits-1:0]];
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        pending_q[ring] <= grant[ring];
+        if (grant[ring]) begin
+          read_last_q[ring] <= last_q[ring][read_index];
+        end
+        if (lost_i[ring]) begin
+          issue_ptr_q[ring] <= issue_ptr_q[ring];
+          read_ptr_q[ring]  <= issue_ptr_q[ring];
+        end else if (take_i[ring] && (take_ptr_i[ring] != issue_next[ring])) begin
+          issue_ptr_q[ring] <= take_ptr_i[ring];
+          read_ptr_q[ring]  <= take_ptr_i[ring];
+        end else begin
+          issue_ptr_q[ring] <= issue_next[ring];
+          read_ptr_q[ring]  <= read_ptr_q[ring] + PtrBits'(grant[ring]);
+        end
       end
     end
   end
+
+  logic [DataBits-1:0] read_data;
 
   crn_ram_1r1w #(
       .Depth(Beats),
@@ -148,70 +221,81 @@ module crn_acq_in_segbuf #(
       .waddr_i(write_ptr_q[IndexBits-1:0]),
       .wdata_i(wr_data_i),
       .re_i   (read || pe_read_i),
-      .raddr_i(read ? read_ptr_q[IndexBits-1:0] : pe_addr_i),
+      .raddr_i(read ? read_index : pe_addr_i),
       .rdata_o(read_data)
   );
 
   assign pe_free_o = !read;
   assign pe_data_o = read_data;
-  assign write_ptr_o = write_ptr_q;
-  assign read_ptr_o = read_ptr_q;
 
-  crn_fifo #(
-      .Width(SkidWidth),
-      .Depth(SkidDepth),
-      .Ram  (1'b0)
-  ) u_skid (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(read_pending_q),
-      .push_ready_o(skid_ready),
-      .push_data_i ({read_data, read_drop_q, read_last_q, read_port_q}),
-      .pop_valid_o (skid_valid),
-      .pop_ready_i (skid_pop),
-      .pop_data_o  ({wdat_data_o, skid_drop, wdat_last_o, wdat_port_o}),
-      .count_o     (skid_count)
-  );
+  // staging of every ring; a lost ring's staged beats are thrown away
+  for (genvar ring = 0; ring < Rings; ring++) begin : g_stage
+    crn_fifo #(
+        .Width(StageWidth),
+        .Depth(StageDepth),
+        .Ram  (1'b0)
+    ) u_stage (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (lost_i[ring]),
+        .push_valid_i(pending_q[ring] && !lost_i[ring]),
+        .push_ready_o(stage_ready[ring]),
+        .push_data_i ({read_data, read_last_q[ring]}),
+        .pop_valid_o (wdat_valid_o[ring]),
+        .pop_ready_i (wdat_ready_i[ring]),
+        .pop_data_o  ({wdat_data_o[ring], wdat_last_o[ring]}),
+        .count_o     (stage_count[ring])
+    );
 
-  // dropped beats leave the skid fifo without being offered
-  assign wdat_valid_o = skid_valid && !skid_drop;
-  assign skid_pop = (skid_valid && skid_drop) || wdat_ready_i;
+    assign busy_o[ring] = unread_o[ring] || pending_q[ring] || wdat_valid_o[ring];
+  end
 
 `ifndef SYNTHESIS
   occupancy_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= Full);
   write_needs_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_i |-> space_o);
-  issue_behind_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      PtrBits'(issue_ptr_q - read_ptr_q) <= occupancy);
-  issue_within_backlog :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_i |-> issue_beats_i != '0 && BacklogBits'(issue_beats_i) <= backlog);
-  drop_issued_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_i && issue_drop_i |-> issue_beats_i == IssueBits'(1));
-  rollback_not_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rollback_i |-> !wr_i && (PtrBits'(segment_ptr_q - read_ptr_q) >=
-      PtrBits'(issue_ptr_q - read_ptr_q) + (issue_i ? PtrBits'(issue_beats_i) : '0)));
   pe_read_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pe_read_i |-> !read);
   pe_read_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pe_read_i && wr_i |-> pe_addr_i != write_ptr_q[IndexBits-1:0]);
-  skid_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pending_q |-> skid_ready);
-  wdat_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wdat_valid_o && !wdat_ready_i |=> wdat_valid_o && $stable(
-      {wdat_data_o, wdat_last_o, wdat_port_o}
-  ));
-  ptrs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {wr_i, rollback_i, issue_i, wdat_ready_i}
-  ));
+  one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+
+  for (genvar ring = 0; ring < Rings; ring++) begin : g_ring_checks
+    issue_behind_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owing[ring] |-> PtrBits'(issue_ptr_q[ring] - read_ptr_q[ring]) <= age[ring]);
+    issue_within_buffer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_i[ring] |-> issue_beats_i[ring] != '0 &&
+        PtrBits'(issue_beats_i[ring]) <= PtrBits'(write_ptr_q - issue_ptr_q[ring]));
+    rollback_not_issued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rollback_i && owing[ring] |-> !wr_i &&
+        PtrBits'(segment_ptr_q - read_ptr_q[ring]) >= PtrBits'(issue_next[ring] - read_ptr_q[ring]));
+    jump_only_when_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        take_i[ring] && !lost_i[ring] && (take_ptr_i[ring] != issue_next[ring]) |->
+        !unread_o[ring] && !issue_i[ring]);
+    stage_has_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_q[ring] && !lost_i[ring] |-> stage_ready[ring]);
+    read_not_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        grant[ring] && wr_i |-> read_index != write_ptr_q[IndexBits-1:0]);
+    wdat_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wdat_valid_o[ring] && !wdat_ready_i[ring] && !lost_i[ring] |=> wdat_valid_o[ring] &&
+        $stable(
+        {wdat_data_o[ring], wdat_last_o[ring]}
+    ));
+    ptrs_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        {issue_i[ring], take_i[ring], wdat_ready_i[ring]}
+    ));
+  end
 `endif
 
 endmodule

@@ -1,6 +1,8 @@
 module crn_acq_in_stream #(
     parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
-    localparam int unsigned BeatAddrBits = crn_pkg::LocalAddrBits - 6
+    localparam int unsigned Rings = Cfg.mem_ports,
+    localparam int unsigned SegBeatBits = $clog2(crn_pkg::SegmentBeats),
+    localparam int unsigned SegAddrBits = crn_pkg::LocalAddrBits - SegBeatBits - 6
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,26 +41,28 @@ module crn_acq_in_stream #(
     output logic                       [                31:0] stat_discard_o,
     output logic                       [crn_pkg::SeqBits-1:0] accepted_seq_o,
 
-    output logic                            wr_o,
-    output logic                            wr_first_o,
-    output logic [   crn_pkg::DataBits-1:0] wr_data_o,
-    output logic [crn_pkg::MemPortBits-1:0] wr_port_o,
-    output logic                            rollback_o,
-    output logic                            seg_drop_o,
-    input  logic                            space_i,
+    output logic                         wr_o,
+    output logic                         wr_first_o,
+    output logic [crn_pkg::DataBits-1:0] wr_data_o,
+    output logic                         rollback_o,
+    output logic                         seg_drop_o,
+    input  logic                         space_i,
 
-    output logic                            push_o,
-    output logic                            push_gap_o,
-    output logic [    crn_pkg::SeqBits-1:0] push_seq_o,
-    output logic [crn_pkg::MemPortBits-1:0] push_port_o,
-    output logic [        BeatAddrBits-1:0] push_addr_o,
-    output logic                            to_gap_o,
-    input  logic                            to_gap_merge_i,
-    output logic                            close_tail_o,
-    output logic                            close_gap_o,
-    input  logic                            desc_full_i,
-    input  logic                            tail_open_gap_i,
-    input  logic                            tail_open_data_i,
+    output logic                                         push_o,
+    output logic                                         push_gap_o,
+    output logic [crn_pkg::SeqBits-1:0]                  push_seq_o,
+    output logic [           Rings-1:0]                  push_set_o,
+    output logic                                         push_ordered_o,
+    output logic [           Rings-1:0][SegAddrBits-1:0] push_seg_o,
+    output logic [     SegBeatBits-1:0]                  push_beat_o,
+    output logic                                         ring_set_o,
+    output logic                                         to_gap_o,
+    input  logic                                         to_gap_merge_i,
+    output logic                                         close_tail_o,
+    output logic                                         close_gap_o,
+    input  logic                                         desc_full_i,
+    input  logic                                         tail_open_gap_i,
+    input  logic                                         tail_open_data_i,
 
     output logic                            stat_seg_drop_o,
     output logic                            stat_gap_o,
@@ -70,16 +74,13 @@ module crn_acq_in_stream #(
     output logic contain_pop_o,
     output logic barriers_idle_o,
 
-    input logic                          teardown_i,
-    input crn_pkg::crn_ack_state_t       teardown_ack_i,
-    input logic                          mem_fail_i,
-    input logic [crn_pkg::SeqBits-1:0]   issued_seq_i
+    input logic                    [Rings-1:0]                       ring_lost_i,
+    input crn_pkg::crn_ack_state_t [Rings-1:0]                       ring_ack_i,
+    input logic                    [Rings-1:0][crn_pkg::SeqBits-1:0] ring_issued_i
 );
 
   import crn_pkg::*;
 
-  localparam int unsigned SegBeatBits = $clog2(SegmentBeats);
-  localparam int unsigned SegAddrBits = LocalAddrBits - SegBeatBits - 6;
   localparam int unsigned TrigSlots = 1 << TrigIdBits;
   localparam int unsigned BarrierBits = $bits(crn_barrier_t);
   // every module barrier holds a credit until it leaves, so only register barriers need a limit
@@ -100,32 +101,41 @@ module crn_acq_in_stream #(
   assign running = (state_q == StArmed) || (state_q == StTriggered);
   assign idle_or_stopped = (state_q == StIdle) || (state_q == StStopped);
 
-  // configuration in force and the ring taken at arming
+  // configuration in force, and the rings as they write: base, last segment, origin, position
   logic enable_q;
-  logic [MemPortBits-1:0] mem_port_q;
-  logic [SegAddrBits-1:0] base_q;
-  logic [SegAddrBits-1:0] size_q;
+  logic ring_set_q;
+  logic [Rings-1:0] force_q;
+  logic [Rings-1:0] live_q;
+  logic [Rings-1:0] seg_force_q;
+  logic [Rings-1:0][SegAddrBits-1:0] base_q;
+  logic [Rings-1:0][SegAddrBits-1:0] size_q;
   logic [31:0] post_q;
-  logic [SegAddrBits-1:0] next_base;
-  logic [SegAddrBits-1:0] next_size;
+  logic [Rings-1:0][SegAddrBits-1:0] next_base;
+  logic [Rings-1:0][SegAddrBits-1:0] next_size;
   logic enable_eff;
-  logic [SegAddrBits-1:0] base_eff;
-  logic [SegAddrBits-1:0] size_eff;
+  logic [Rings-1:0][SegAddrBits-1:0] base_eff;
+  logic [Rings-1:0][SegAddrBits-1:0] size_eff;
   logic [31:0] post_eff;
   logic apply_hold_q;
-  logic [SegAddrBits-1:0] ring_base_q;
-  logic [SegAddrBits-1:0] ring_last_q;
+  logic [Rings-1:0][SegAddrBits-1:0] ring_base_q;
+  logic [Rings-1:0][SegAddrBits-1:0] ring_last_q;
+  logic [Rings-1:0][SeqBits-1:0] origin_q;
   logic [31:0] post_count_q;
 
-  // ring position of the next beat: segment within the ring, beat within the segment
-  logic [SegAddrBits-1:0] seg_index_q;
-  logic [SegAddrBits-1:0] seg_addr_q;
+  // ring position of the next beat: segment within each ring, beat within the segment
+  logic [Rings-1:0][SegAddrBits-1:0] seg_index_q;
+  logic [Rings-1:0][SegAddrBits-1:0] seg_addr_q;
   logic [SegBeatBits-1:0] beat_q;
   logic at_boundary;
-  logic [BeatAddrBits-1:0] beat_addr;
+  logic [Rings-1:0][LocalAddrBits-1:0] beat_addr;
 
   assign at_boundary = (beat_q == '0);
-  assign beat_addr   = {seg_addr_q, beat_q};
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      beat_addr[ring] = {seg_addr_q[ring], beat_q, 6'b0};
+    end
+  end
 
   // register pulses wait here while their slots are taken
   logic stop_pending_q;
@@ -233,17 +243,27 @@ module crn_acq_in_stream #(
   assign apply = entry_pending_i && !apply_hold_q && (idle_or_stopped || at_boundary);
   assign entry_apply_o = apply;
   assign enable_eff = apply ? entry_next_i.enable : enable_q;
-  assign next_base = entry_next_i.ring_base[LocalAddrBits-1-:SegAddrBits];
-  assign next_size = entry_next_i.ring_size[LocalAddrBits-1-:SegAddrBits];
+  assign post_eff = apply ? entry_next_i.post_count : post_q;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      next_base[ring] = entry_next_i.ring_base[ring][LocalAddrBits-1-:SegAddrBits];
+      next_size[ring] = entry_next_i.ring_size[ring][LocalAddrBits-1-:SegAddrBits];
+    end
+  end
+
   assign base_eff = apply ? next_base : base_q;
   assign size_eff = apply ? next_size : size_q;
-  assign post_eff = apply ? entry_next_i.post_count : post_q;
 
   // slots and the processing copy belong to other units, ring bits below 4 KiB are zero
   logic unused_entry;
-  assign unused_entry = ^{entry_next_i.pe_enable, entry_next_i.pe_port, entry_next_i.slots,
-                          entry_next_i.ring_base[LocalAddrBits-SegAddrBits-1:0],
-                          entry_next_i.ring_size[LocalAddrBits-SegAddrBits-1:0]};
+  always_comb begin
+    unused_entry = ^{entry_next_i.pe_enable, entry_next_i.pe_port, entry_next_i.slots};
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      unused_entry ^= ^{entry_next_i.ring_base[ring][LocalAddrBits-SegAddrBits-1:0],
+                        entry_next_i.ring_size[ring][LocalAddrBits-SegAddrBits-1:0]};
+    end
+  end
 
   // an arm waits behind barriers seen with it
   assign arm_take = arm_want && !bar_any && idle_or_stopped && enable_eff;
@@ -277,15 +297,18 @@ module crn_acq_in_stream #(
   assign wr_o = store;
   assign wr_first_o = admit;
   assign wr_data_o = bulk_data_i;
-  assign wr_port_o = mem_port_q;
   assign rollback_o = mid_drop;
   assign seg_drop_o = accept && first && !space_i;
 
+  // a run or segment goes to the live rings in force when it begins
   assign push_o = admit || new_gap;
   assign push_gap_o = new_gap;
   assign push_seq_o = accepted_seq_o;
-  assign push_port_o = mem_port_q;
-  assign push_addr_o = beat_addr;
+  assign push_set_o = live_q & ~ring_lost_i;
+  assign push_ordered_o = !ring_set_q;
+  assign push_seg_o = seg_addr_q;
+  assign push_beat_o = beat_q;
+  assign ring_set_o = ring_set_q;
   assign to_gap_o = mid_drop;
   assign close_tail_o = stop_enter || (store && (beat_q == SegLastBeat));
   assign close_gap_o = bar_push || apply;
@@ -366,30 +389,57 @@ module crn_acq_in_stream #(
     end
   end
 
-  // configuration registers
+  // A hand-over between two single-ring entries moves the ring position to the new port, and the
+  // new settings wait for the next arm. Otherwise a ring of the new entry keeps writing only when
+  // it was in the old one with the same base and size, and every other ring starts at the
+  // hand-over segment.
+  logic [MemPortBits-1:0] old_port;
+  logic [Rings-1:0] keep;
+  logic single_move;
+
+  always_comb begin
+    old_port = '0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (force_q[ring]) begin
+        old_port = MemPortBits'(ring);
+      end
+    end
+  end
+
+  assign single_move = !ring_set_q && !entry_next_i.ring_set;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      keep[ring] = ring_set_q && entry_next_i.ring_set && force_q[ring] &&
+          (next_base[ring] == base_q[ring]) && (next_size[ring] == size_q[ring]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
-      mem_port_q <= '0;
+      ring_set_q <= 1'b0;
+      force_q <= '0;
+      live_q <= '0;
       base_q <= '0;
       size_q <= '0;
       post_q <= '0;
       apply_hold_q <= 1'b0;
-      ring_base_q <= '0;
-      ring_last_q <= '0;
       post_count_q <= '0;
     end else begin
       apply_hold_q <= apply;
       if (apply) begin
         enable_q <= entry_next_i.enable;
-        mem_port_q <= entry_next_i.mem_port;
+        ring_set_q <= entry_next_i.ring_set;
+        force_q <= entry_next_i.ring_mask;
+        live_q <= entry_next_i.ring_mask & ~ring_lost_i;
         base_q <= next_base;
         size_q <= next_size;
         post_q <= entry_next_i.post_count;
+      end else begin
+        live_q <= live_q & ~ring_lost_i;
       end
       if (arm_take) begin
-        ring_base_q  <= base_eff;
-        ring_last_q  <= size_eff - 1'b1;
         post_count_q <= post_eff;
       end
     end
@@ -398,25 +448,55 @@ module crn_acq_in_stream #(
   // ring position and segment state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ring_base_q <= '0;
+      ring_last_q <= '0;
+      origin_q <= '0;
       seg_index_q <= '0;
       seg_addr_q <= '0;
       beat_q <= '0;
       seg_store_q <= 1'b0;
+      seg_force_q <= '0;
     end else if (arm_take) begin
-      seg_index_q <= '0;
-      seg_addr_q <= base_eff;
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        ring_base_q[ring] <= base_eff[ring];
+        ring_last_q[ring] <= size_eff[ring] - 1'b1;
+        origin_q[ring] <= accepted_seq_o;
+        seg_index_q[ring] <= '0;
+        seg_addr_q[ring] <= base_eff[ring];
+      end
       beat_q <= '0;
       seg_store_q <= 1'b0;
+    end else if (apply) begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (single_move) begin
+          ring_base_q[ring] <= ring_base_q[old_port];
+          ring_last_q[ring] <= ring_last_q[old_port];
+          origin_q[ring] <= origin_q[old_port];
+          seg_index_q[ring] <= seg_index_q[old_port];
+          seg_addr_q[ring] <= seg_addr_q[old_port];
+        end else if (!keep[ring]) begin
+          ring_base_q[ring] <= next_base[ring];
+          ring_last_q[ring] <= next_size[ring] - 1'b1;
+          origin_q[ring] <= accepted_seq_o;
+          seg_index_q[ring] <= '0;
+          seg_addr_q[ring] <= next_base[ring];
+        end
+      end
     end else if (accept) begin
       beat_q <= beat_q + 1'b1;
       seg_store_q <= store;
+      if (first) begin
+        seg_force_q <= force_q;
+      end
       if (beat_q == SegLastBeat) begin
-        if (seg_index_q == ring_last_q) begin
-          seg_index_q <= '0;
-          seg_addr_q  <= ring_base_q;
-        end else begin
-          seg_index_q <= seg_index_q + 1'b1;
-          seg_addr_q  <= seg_addr_q + 1'b1;
+        for (int unsigned ring = 0; ring < Rings; ring++) begin
+          if (seg_index_q[ring] == ring_last_q[ring]) begin
+            seg_index_q[ring] <= '0;
+            seg_addr_q[ring]  <= ring_base_q[ring];
+          end else begin
+            seg_index_q[ring] <= seg_index_q[ring] + 1'b1;
+            seg_addr_q[ring]  <= seg_addr_q[ring] + 1'b1;
+          end
         end
       end
     end
@@ -443,22 +523,19 @@ module crn_acq_in_stream #(
     end
   end
 
-  // The failure of the memory port loses its unacknowledged writes, so the record reports the
-  // last acknowledged ring position. Its segment within the ring is found by a shift-subtract
-  // remainder over the segment count, one bit a cycle, and the record is final only after it.
-  // The lowest position since the arm is kept, because beats lost on a port that failed earlier
-  // stay lost when another port fails later.
+  // A lost ring keeps only its acknowledged writes, so the record reports the ring address of the
+  // last acknowledged beat. Its segment within the ring is found by a shift-subtract remainder
+  // over the ring's segment count, one bit a cycle and one ring at a time, and the record is final
+  // only after every lost ring has had its turn.
   localparam int unsigned SegCountBits = SeqBits - SegBeatBits;
   localparam int unsigned StepBits = $clog2(SegCountBits + 1);
 
-  logic [SeqBits-1:0] arm_seq_q;
-  logic fail_take;
-  logic fail_take_q;
-  logic [SeqBits-1:0] fail_pos_new;
-  logic [SeqBits-1:0] fail_pos_q;
-  logic fail_calc_q;
-  logic [SeqBits-1:0] fail_last_q;
-  logic fail_none_q;
+  logic [Rings-1:0] fail_take;
+  logic [Rings-1:0] fail_want_q;
+  logic [Rings-1:0] fail_none_q;
+  logic [Rings-1:0][SeqBits-1:0] fail_last_q;
+  logic [Rings-1:0] fail_pick;
+  logic [MemPortBits-1:0] fail_ring_q;
   logic fail_busy_q;
   logic [StepBits-1:0] fail_step_q;
   logic [SegCountBits-1:0] fail_div_q;
@@ -467,54 +544,79 @@ module crn_acq_in_stream #(
   logic [SegAddrBits:0] fail_count_q;
   logic [SegBeatBits-1:0] fail_beat_q;
   logic fail_done;
+  logic fail_start;
   logic fail_zero;
   logic done_wait_q;
   logic fail_pending;
+  logic [Rings-1:0] fail_take_q;
 
-  assign fail_take = (teardown_i || mem_fail_i) && !idle_or_stopped && !arm_take;
-  assign fail_pos_new = teardown_ack_i.pending ? teardown_ack_i.oldest : issued_seq_i;
-  assign fail_pending = fail_take || fail_take_q || (fail_calc_q && !fail_none_q) || fail_busy_q;
-  assign fail_zero = fail_calc_q && fail_none_q;
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      fail_take[ring] = ring_lost_i[ring] && !idle_or_stopped && !arm_take;
+    end
+  end
+
+  // lowest lost ring first, once its distance from the origin is known
+  always_comb begin
+    fail_pick = '0;
+    for (int unsigned ring = Rings; ring > 0; ring--) begin
+      if (fail_want_q[ring-1] && !fail_take_q[ring-1]) begin
+        fail_pick = '0;
+        fail_pick[ring-1] = 1'b1;
+      end
+    end
+  end
+
+  assign fail_start = !fail_busy_q && (fail_pick != '0);
+  assign fail_zero = fail_start && ((fail_pick & fail_none_q) != '0);
+  assign fail_pending = (fail_want_q != '0) || fail_busy_q;
   assign fail_rem_shift = {fail_rem_q[SegAddrBits-1:0], fail_div_q[SegCountBits-1]};
   assign fail_done = fail_busy_q && (fail_step_q == StepBits'(1));
 
-  // position, then distance from the arm, then one remainder bit a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arm_seq_q <= '0;
-      fail_take_q <= 1'b0;
-      fail_pos_q <= '1;
-      fail_calc_q <= 1'b0;
-      fail_last_q <= '0;
-      fail_none_q <= 1'b0;
-      fail_busy_q <= 1'b0;
-      fail_step_q <= '0;
-      fail_div_q <= '0;
-      fail_rem_q <= '0;
-      fail_beat_q <= '0;
+      fail_want_q  <= '0;
+      fail_take_q  <= '0;
+      fail_none_q  <= '0;
+      fail_last_q  <= '0;
+      fail_ring_q  <= '0;
+      fail_busy_q  <= 1'b0;
+      fail_step_q  <= '0;
+      fail_div_q   <= '0;
+      fail_rem_q   <= '0;
+      fail_beat_q  <= '0;
       fail_count_q <= '0;
+    end else if (arm_take) begin
+      fail_want_q <= '0;
+      fail_take_q <= '0;
+      fail_busy_q <= 1'b0;
     end else begin
       fail_take_q <= fail_take;
-      fail_calc_q <= fail_take_q && !arm_take;
-      if (arm_take) begin
-        fail_pos_q <= '1;
-      end else if (fail_take && (fail_pos_new < fail_pos_q)) begin
-        fail_pos_q <= fail_pos_new;
+      // position of the first unacknowledged beat, then distance of the beat before it
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (fail_take[ring]) begin
+          fail_want_q[ring] <= 1'b1;
+          fail_last_q[ring] <= ring_ack_i[ring].pending ? ring_ack_i[ring].oldest :
+              ring_issued_i[ring];
+        end else if (fail_take_q[ring]) begin
+          fail_none_q[ring] <= (fail_last_q[ring] <= origin_q[ring]);
+          fail_last_q[ring] <= fail_last_q[ring] + ~origin_q[ring];
+        end else if (fail_start && fail_pick[ring]) begin
+          fail_want_q[ring] <= 1'b0;
+        end
       end
-      if (fail_take_q) begin
-        fail_last_q <= fail_pos_q + ~arm_seq_q;
-        fail_none_q <= (fail_pos_q <= arm_seq_q);
-      end
-      if (arm_take) begin
-        arm_seq_q <= accepted_seq_o;
-        fail_busy_q <= 1'b0;
-      end else if (fail_calc_q && !fail_none_q) begin
-        fail_busy_q <= 1'b1;
+      if (fail_start) begin
+        for (int unsigned ring = 0; ring < Rings; ring++) begin
+          if (fail_pick[ring]) begin
+            fail_ring_q  <= MemPortBits'(ring);
+            fail_div_q   <= fail_last_q[ring][SeqBits-1:SegBeatBits];
+            fail_beat_q  <= fail_last_q[ring][SegBeatBits-1:0];
+            fail_count_q <= {1'b0, ring_last_q[ring]} + 1'b1;
+          end
+        end
+        fail_busy_q <= !fail_zero;
         fail_step_q <= StepBits'(SegCountBits);
-        fail_div_q <= fail_last_q[SeqBits-1:SegBeatBits];
-        fail_rem_q <= '0;
-        fail_beat_q <= fail_last_q[SegBeatBits-1:0];
-        fail_count_q <= {1'b0, ring_last_q} + 1'b1;
+        fail_rem_q  <= '0;
       end else if (fail_busy_q) begin
         fail_step_q <= fail_step_q - 1'b1;
         fail_div_q <= fail_div_q << 1;
@@ -523,6 +625,17 @@ module crn_acq_in_stream #(
         if (fail_done) begin
           fail_busy_q <= 1'b0;
         end
+      end
+    end
+  end
+
+  logic [MemPortBits-1:0] fail_zero_ring;
+
+  always_comb begin
+    fail_zero_ring = '0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (fail_pick[ring]) begin
+        fail_zero_ring = MemPortBits'(ring);
       end
     end
   end
@@ -538,21 +651,28 @@ module crn_acq_in_stream #(
   end
 
   // the last step's remainder, written with the ring base
-  logic [SegAddrBits:0] fail_rem_last;
+  logic [  SegAddrBits:0] fail_rem_last;
   logic [SegAddrBits-1:0] fail_seg_addr;
 
   assign fail_rem_last = (fail_rem_shift >= fail_count_q) ? fail_rem_shift - fail_count_q :
       fail_rem_shift;
-  assign fail_seg_addr = ring_base_q + fail_rem_last[SegAddrBits-1:0];
+  assign fail_seg_addr = ring_base_q[fail_ring_q] + fail_rem_last[SegAddrBits-1:0];
 
   // the remainder is below the segment count, so its top bit is clear
   logic unused_fail;
-  assign unused_fail = ^{teardown_ack_i.timeout, teardown_ack_i.error, fail_rem_last[SegAddrBits]};
+  always_comb begin
+    unused_fail = fail_rem_last[SegAddrBits];
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      unused_fail ^= ^{ring_ack_i[ring].timeout, ring_ack_i[ring].error};
+    end
+  end
 
   // trigger record
   logic [DropStepBits-1:0] drop_step;
+  logic [Rings-1:0] beat_rings;
 
   assign drop_step = mid_drop ? DropStepBits'(beat_q) + 1'b1 : DropStepBits'(drop);
+  assign beat_rings = first ? force_q : seg_force_q;
 
   // statistics: a segment counts once, when its first beat or the cut drops it
   assign stat_seg_drop_o = (drop && first) || mid_drop;
@@ -568,11 +688,20 @@ module crn_acq_in_stream #(
       if (mark_hit) begin
         trig_rec_o.marked <= 1'b1;
         trig_rec_o.timestamp <= trig_ts_q[bulk_trig_id_i];
-        trig_rec_o.trig_addr <= {beat_addr, 6'b0};
+        trig_rec_o.trig_rings <= beat_rings;
+        for (int unsigned ring = 0; ring < Rings; ring++) begin
+          trig_rec_o.trig_addr[ring] <= beat_rings[ring] ? beat_addr[ring] : '0;
+        end
       end
       if (accept) begin
-        trig_rec_o.last_addr <= {beat_addr, 6'b0};
+        trig_rec_o.last_rings <= beat_rings;
+        for (int unsigned ring = 0; ring < Rings; ring++) begin
+          if (live_q[ring] && beat_rings[ring]) begin
+            trig_rec_o.last_addr[ring] <= beat_addr[ring];
+          end
+        end
       end
+      trig_rec_o.lost <= trig_rec_o.lost | ring_lost_i;
       if ((mid_drop && !to_gap_merge_i) || new_gap) begin
         trig_rec_o.gap_count <= trig_rec_o.gap_count + 1'b1;
       end
@@ -580,9 +709,9 @@ module crn_acq_in_stream #(
         trig_rec_o.drop_count <= trig_rec_o.drop_count + 32'(drop_step);
       end
       if (fail_zero) begin
-        trig_rec_o.last_addr <= '0;
+        trig_rec_o.last_addr[fail_zero_ring] <= '0;
       end else if (fail_done) begin
-        trig_rec_o.last_addr <= {fail_seg_addr, fail_beat_q, 6'b0};
+        trig_rec_o.last_addr[fail_ring_q] <= {fail_seg_addr, fail_beat_q, 6'b0};
       end
       if ((stop_final || done_wait_q) && !fail_pending) begin
         trig_rec_o.done <= 1'b1;
@@ -606,6 +735,10 @@ module crn_acq_in_stream #(
   remainder_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fail_busy_q |-> fail_rem_q < fail_count_q);
+  ring_change_at_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply && running |-> at_boundary);
+  pushed_rings_in_force :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_o |-> (push_set_o & ~force_q) == '0);
   stop_done_has_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_done_i |-> stops_out_q != '0);
   stops_bounded :

@@ -13,6 +13,7 @@ module tb_crn_acq_in;
   localparam int unsigned PhaseWatchdog = 200_000;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned MaxOutstanding = 48;
+  localparam int unsigned Rings = Cfg.mem_ports;
 
   int unsigned paced_depth[PacedClasses] = '{
       Cfg.barrier_credits,
@@ -48,16 +49,15 @@ module tb_crn_acq_in;
   logic stop;
   logic flush;
   logic [1:0] reg_return;
-  logic desc_valid;
-  crn_desc_t desc;
-  logic issue;
-  logic [4:0] issue_beats;
-  logic [8:0] backlog;
-  logic wdat_valid;
-  logic [DataBits-1:0] wdat_data;
-  logic wdat_last;
-  logic [MemPortBits-1:0] wdat_port;
-  logic wdat_ready;
+  logic [Rings-1:0] desc_valid;
+  crn_desc_t [Rings-1:0] desc;
+  logic [Rings-1:0] issue;
+  logic [Rings-1:0][4:0] issue_beats;
+  logic [Rings-1:0][8:0] backlog;
+  logic [Rings-1:0] wdat_valid;
+  logic [Rings-1:0][DataBits-1:0] wdat_data;
+  logic [Rings-1:0] wdat_last;
+  logic [Rings-1:0] wdat_ready;
   logic [Cfg.mem_ports-1:0] port_busy;
   logic [SeqBits-1:0] accepted_seq;
   logic [SeqBits-1:0] issued_seq;
@@ -72,10 +72,10 @@ module tb_crn_acq_in;
   logic fence = 1'b0;
   logic clear = 1'b0;
   logic teardown = 1'b0;
-  crn_ack_state_t teardown_ack = '0;
+  logic [Rings-1:0] ring_lost = '0;
+  crn_ack_state_t [Rings-1:0] ring_ack = '0;
   logic [Cfg.mem_ports-1:0] mem_fence = '0;
   logic [Cfg.mem_ports-1:0] mem_quiet = '0;
-  logic mem_fail = 1'b0;
   logic quiet;
   // a processing copy taken at random keeps the read port shared with the memory reader
   logic pe_pkt_ready;
@@ -133,7 +133,6 @@ module tb_crn_acq_in;
       .wdat_valid_o   (wdat_valid),
       .wdat_data_o    (wdat_data),
       .wdat_last_o    (wdat_last),
-      .wdat_port_o    (wdat_port),
       .wdat_ready_i   (wdat_ready),
       .port_busy_o    (port_busy),
       .pe_pkt_ready_o (pe_pkt_ready),
@@ -162,8 +161,8 @@ module tb_crn_acq_in;
       .clear_i        (clear),
       .quiet_o        (quiet),
       .teardown_i     (teardown),
-      .mem_fail_i     (mem_fail),
-      .teardown_ack_i (teardown_ack),
+      .ring_lost_i    (ring_lost),
+      .ring_ack_i     (ring_ack),
       .mem_fence_i    (mem_fence),
       .mem_quiet_i    (mem_quiet)
   );
@@ -256,16 +255,14 @@ module tb_crn_acq_in;
     bit contain;
     bit teardown;
     logic [LocalAddrBits-1:0] last_addr;
+    logic [MemPortBits-1:0] ring;
   } mod_bar_t;
 
   typedef struct {
     int unsigned pos;
     longint unsigned cyc;
     bit enable;
-    logic [MemPortBits-1:0] port;
-    logic [LocalAddrBits-1:0] base;
-    logic [LocalAddrBits-1:0] size;
-    logic [31:0] post;
+    crn_circ_entry_t entry;
   } arm_rec_t;
 
   typedef struct {
@@ -276,12 +273,21 @@ module tb_crn_acq_in;
   } reg_bar_t;
 
   typedef struct {
-    logic [MemPortBits-1:0] port;
+    crn_circ_entry_t entry;
     int unsigned lo;
     int unsigned hi;
+    longint unsigned seq;
   } apply_rec_t;
 
+  // a ring lost with its memory port, at a link position, with the record's address expected
+  typedef struct {
+    int unsigned pos;
+    logic [MemPortBits-1:0] ring;
+    logic [LocalAddrBits-1:0] last_addr;
+  } loss_t;
+
   sent_beat_t sent[$];
+  loss_t losses[$];
   mod_bar_t mod_bars[$];
   arm_rec_t arms[$];
   reg_bar_t reg_bars[$];
@@ -311,8 +317,9 @@ module tb_crn_acq_in;
     int unsigned to_count;
   } drop_event_t;
 
-  write_t writes[longint unsigned];
+  write_t writes[Rings][longint unsigned];
   gap_t obs_gaps[$];
+  gap_t obs_gaps_ring[Rings][$];
   longint unsigned obs_gap_issue[longint unsigned];
   crn_barrier_t obs_bars[$];
   crn_barrier_t obs_reg_bars[$];
@@ -437,7 +444,7 @@ module tb_crn_acq_in;
       msg.tag = bar_plan[0].tag;
       paced_cr[0]--;
       mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: bar_plan[0].stop,
-                         tag: bar_plan[0].tag, contain: 1'b0, teardown: 1'b0, last_addr: '0});
+                         tag: bar_plan[0].tag, contain: 1'b0, teardown: 1'b0, last_addr: '0, ring: '0});
       void'(bar_plan.pop_front());
     end else begin
       msg = make_msg(OpEvent);
@@ -721,63 +728,106 @@ module tb_crn_acq_in;
     bit last;
   } out_beat_t;
 
-  out_beat_t out_q[$];
+  // one reader per ring; in a single-ring phase the rings issue in ring order, so one count of
+  // issued beats covers them all
+  out_beat_t out_q[Rings][$];
   longint unsigned tb_issued;
-  int unsigned stall_left;
+  longint unsigned tb_issued_start;
+  longint unsigned tb_issued_before;
+  longint unsigned ring_issued[Rings];
+  int unsigned stall_left[Rings];
   int unsigned wdat_count;
+  int unsigned wdat_ring[Rings];
   int unsigned long_stalls;
   int unsigned bursts_issued;
   int unsigned gaps_issued;
   int unsigned gaps_total;
+  bit k_multi;
+  logic [Rings-1:0] k_stall_rings;
+  logic [Rings-1:0] k_rings_used;
+  int unsigned k_wready_ring[Rings];
+  int unsigned k_issue_ring[Rings];
+
+  function automatic int unsigned out_total();
+    int unsigned total;
+    total = 0;
+    for (int unsigned ring = 0; ring < Rings; ring++) total += out_q[ring].size();
+    return total;
+  endfunction
+
+  function automatic int unsigned wdat_floor();
+    int unsigned least;
+    least = ~0;
+    for (int unsigned ring = 0; ring < Rings; ring++)
+    if (k_rings_used[ring] && wdat_ring[ring] < least) least = wdat_ring[ring];
+    return (least == ~0) ? wdat_count : least;
+  endfunction
+
+  bit ring_dead[Rings];
 
   // issue_i describes the head shown in the same cycle, so it is decided mid-cycle
   always @(negedge clk) begin
-    issue <= 1'b0;
+    tb_issued_start = tb_issued;
+    issue <= '0;
     issue_beats <= '0;
-    if (rst_n && cycle != 0 && stall_left == 0 && desc_valid && out_q.size() < MaxOutstanding &&
-        chance(
-            k_issue_percent
-        )) begin
-      if (desc.seq != tb_issued)
-        fail($sformatf("head descriptor seq %0d, issued so far %0d", desc.seq, tb_issued));
-      if (desc.gap) begin
-        if (desc.closed && desc.seq < issue_limit) begin
-          issue <= 1'b1;
-          issue_beats <= 5'd1;
-          obs_gaps.push_back('{seq: desc.seq, end_seq: desc.end_seq, addr: desc.addr,
-                             port: desc.port});
-          obs_gap_issue[desc.seq] = cycle + 1;
-          if (desc.end_seq <= desc.seq) fail("empty gap descriptor");
-          tb_issued = desc.end_seq;
-          gaps_issued++;
-        end
-      end else begin
-        longint unsigned avail;
-        int unsigned to_boundary;
-        int unsigned len_max;
-        int unsigned len;
-        avail = desc.end_seq - desc.seq;
-        to_boundary = 64 - int'(desc.addr[11:6]);
-        len_max = MaxBurstBeats;
-        if (avail < len_max) len_max = int'(avail);
-        if (to_boundary < len_max) len_max = to_boundary;
-        if (desc.seq >= issue_limit) len_max = 0;
-        else if (issue_limit - desc.seq < len_max) len_max = int'(issue_limit - desc.seq);
-        if (desc.addr[5:0] != '0) fail("descriptor address not beat aligned");
-        if (len_max != 0 &&
-            !(k_wait_bursts && len_max < MaxBurstBeats && !desc.closed && avail < to_boundary &&
-              chance(
-                80
-            ))) begin
-          len = chance(70) ? len_max : pick(1, len_max);
-          issue <= 1'b1;
-          issue_beats <= 5'(len);
-          for (int unsigned beat = 0; beat < len; beat++) begin
-            out_q.push_back('{seq: desc.seq + beat, addr: desc.addr + LocalAddrBits'(64 * beat),
-                            port: desc.port, last: (beat == len - 1)});
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (rst_n && cycle != 0 && stall_left[ring] == 0 && desc_valid[ring] && !ring_dead[ring] &&
+          out_q[ring].size() < MaxOutstanding && chance(
+              k_issue_ring[ring] == 0 ? k_issue_percent : k_issue_ring[ring]
+          )) begin
+        if (desc[ring].port != MemPortBits'(ring))
+          fail($sformatf("ring %0d shows a descriptor of port %0d", ring, desc[ring].port));
+        if (!k_multi && desc[ring].seq != tb_issued)
+          fail($sformatf("head descriptor seq %0d, issued so far %0d", desc[ring].seq, tb_issued));
+        if (k_multi && desc[ring].seq < ring_issued[ring])
+          fail($sformatf("ring %0d head at seq %0d, issued up to %0d", ring, desc[ring].seq,
+                         ring_issued[ring]));
+        if (desc[ring].gap) begin
+          if (desc[ring].closed && desc[ring].seq < issue_limit) begin
+            gap_t record;
+            record = '{seq: desc[ring].seq, end_seq: desc[ring].end_seq, addr: desc[ring].addr,
+                       port: MemPortBits'(ring)};
+            issue[ring] <= 1'b1;
+            issue_beats[ring] <= 5'd1;
+            obs_gaps.push_back(record);
+            obs_gaps_ring[ring].push_back(record);
+            if (!obs_gap_issue.exists(desc[ring].seq)) obs_gap_issue[desc[ring].seq] = cycle + 1;
+            if (desc[ring].end_seq <= desc[ring].seq) fail("empty gap descriptor");
+            tb_issued = desc[ring].end_seq;
+            ring_issued[ring] = desc[ring].end_seq;
+            gaps_issued++;
           end
-          tb_issued += len;
-          bursts_issued++;
+        end else begin
+          longint unsigned avail;
+          int unsigned to_boundary;
+          int unsigned len_max;
+          int unsigned len;
+          avail = desc[ring].end_seq - desc[ring].seq;
+          to_boundary = 64 - int'(desc[ring].addr[11:6]);
+          len_max = MaxBurstBeats;
+          if (avail < len_max) len_max = int'(avail);
+          if (to_boundary < len_max) len_max = to_boundary;
+          if (desc[ring].seq >= issue_limit) len_max = 0;
+          else if (issue_limit - desc[ring].seq < len_max)
+            len_max = int'(issue_limit - desc[ring].seq);
+          if (desc[ring].addr[5:0] != '0) fail("descriptor address not beat aligned");
+          if (len_max != 0 &&
+              !(k_wait_bursts && len_max < MaxBurstBeats && !desc[ring].closed &&
+                avail < to_boundary && chance(
+                  80
+              ))) begin
+            len = chance(70) ? len_max : pick(1, len_max);
+            issue[ring] <= 1'b1;
+            issue_beats[ring] <= 5'(len);
+            for (int unsigned beat = 0; beat < len; beat++) begin
+              out_q[ring].push_back('{seq: desc[ring].seq + beat,
+                                      addr: desc[ring].addr + LocalAddrBits'(64 * beat),
+                                      port: MemPortBits'(ring), last: (beat == len - 1)});
+            end
+            tb_issued = desc[ring].seq + len;
+            ring_issued[ring] = desc[ring].seq + len;
+            bursts_issued++;
+          end
         end
       end
     end
@@ -785,23 +835,26 @@ module tb_crn_acq_in;
 
   function automatic void check_wdat();
     out_beat_t expect_beat;
-    if (!(wdat_valid && wdat_ready)) return;
-    wdat_count++;
-    if (out_q.size() == 0) begin
-      fail("write data beat that was never issued");
-      return;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (!(wdat_valid[ring] && wdat_ready[ring])) continue;
+      wdat_count++;
+      wdat_ring[ring]++;
+      if (out_q[ring].size() == 0) begin
+        fail($sformatf("write data beat on ring %0d that was never issued", ring));
+        continue;
+      end
+      expect_beat = out_q[ring].pop_front();
+      if (wdat_last[ring] !== expect_beat.last) fail("wdat_last does not mark the burst end");
+      if (wdat_data[ring] !== beat_pattern(wdat_data[ring][63:0]))
+        fail($sformatf("write data of seq %0d corrupted on ring %0d", expect_beat.seq, ring));
+      if (writes[ring].exists(expect_beat.seq))
+        fail($sformatf("seq %0d written twice on ring %0d", expect_beat.seq, ring));
+      writes[ring][expect_beat.seq] = '{
+          addr: expect_beat.addr,
+          uid: wdat_data[ring][63:0],
+          port: expect_beat.port
+      };
     end
-    expect_beat = out_q.pop_front();
-    if (wdat_last !== expect_beat.last) fail("wdat_last does not mark the burst end");
-    if (wdat_port !== expect_beat.port) fail("wdat_port differs from the descriptor port");
-    if (wdat_data !== beat_pattern(wdat_data[63:0]))
-      fail($sformatf("write data of seq %0d corrupted", expect_beat.seq));
-    if (writes.exists(expect_beat.seq)) fail($sformatf("seq %0d written twice", expect_beat.seq));
-    writes[expect_beat.seq] = '{
-        addr: expect_beat.addr,
-        uid: wdat_data[63:0],
-        port: expect_beat.port
-    };
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -811,8 +864,14 @@ module tb_crn_acq_in;
   int unsigned ord_delay;
   int unsigned flushes_done;
 
+  // every beat below the stream's issue floor and not waiting in a ring's write data counts as
+  // acknowledged, so completions follow the floor the ordering unit sees
   function automatic longint unsigned acked_position();
-    return (out_q.size() != 0) ? out_q[0].seq : tb_issued;
+    longint unsigned least;
+    least = k_multi ? issued_seq : tb_issued;
+    for (int unsigned ring = 0; ring < Rings; ring++)
+    if (out_q[ring].size() != 0 && out_q[ring][0].seq < least) least = out_q[ring][0].seq;
+    return least;
   endfunction
 
   function automatic void check_barrier_out();
@@ -838,6 +897,7 @@ module tb_crn_acq_in;
   longint unsigned apply_seen_cycle;
   crn_circ_entry_t entry_in_force;
   int unsigned applies_seen;
+  longint unsigned issued_last;
 
   function automatic int unsigned processed_floor();
     int floor_value;
@@ -863,12 +923,13 @@ module tb_crn_acq_in;
       trig_table.delete();
     end
     sent_hist.push_back(sent.size());
-    wdat_hist.push_back(wdat_count);
+    wdat_hist.push_back(wdat_floor());
 
     if (!rst_n) begin
+      issued_last = 0;
       if (link_credit != '0) fail("credit returned in reset");
-      if (resp_valid || event_valid != '0 || barrier_valid || desc_valid || wdat_valid ||
-          pace_req != '0)
+      if (resp_valid || event_valid != '0 || barrier_valid || desc_valid != '0 ||
+          wdat_valid != '0 || pace_req != '0)
         fail("valid output in reset");
     end else begin
       check_credits();
@@ -889,18 +950,29 @@ module tb_crn_acq_in;
         drop_period_now++;
       end
 
-      if (desc_valid && !port_busy[desc.port]) fail("port_busy clear for the head's port");
-      if (desc_valid && desc.end_seq < desc.seq) fail("head descriptor ends before it starts");
-      if (issued_seq != tb_issued && !issue && !port_lost)
-        fail($sformatf("issued_seq %0d, testbench issued %0d", issued_seq, tb_issued));
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (desc_valid[ring] && !port_busy[ring]) fail("port_busy clear for a ring with a head");
+        if (desc_valid[ring] && desc[ring].end_seq < desc[ring].seq)
+          fail("head descriptor ends before it starts");
+        if (wdat_valid[ring] && !port_busy[ring]) fail("port_busy clear with write data offered");
+      end
+      // the floor is registered, so it shows what was issued before the previous cycle
+      if (!k_multi && issued_seq != tb_issued_before && !port_lost)
+        fail($sformatf("issued_seq %0d, testbench issued %0d", issued_seq, tb_issued_before));
+      if (issued_seq > accepted_seq) fail("issue floor beyond the accepted beats");
+      if (issued_seq < issued_last && !clear) fail("issue floor went backwards");
+      issued_last = issued_seq;
+      tb_issued_before = tb_issued_start;
 
       if (entry_apply) begin
         if (!entry_pending) fail("entry applied with nothing pending");
         apply_seen_cycle = cycle;
         applies_seen++;
         entry_in_force = entry_next;
-        if (entry_running && run_applies.size() != 0)
-          run_applies[run_applies.size()-1].hi = sent.size();
+        if (entry_running && run_applies.size() != 0) begin
+          run_applies[run_applies.size()-1].hi  = sent.size();
+          run_applies[run_applies.size()-1].seq = accepted_seq;
+        end
       end
       if (trig_valid) trig_table.push_back(trig_ts);
     end
@@ -935,16 +1007,20 @@ module tb_crn_acq_in;
       pace_grant[index] <= pace_req[index] && !take_prev[index] && !fence_soon && !fence &&
           chance(k_grant_percent);
 
-      // memory stalls
-      if (stall_left != 0) begin
-        stall_left--;
-      end else if (k_long_stall_percent != 0 && chance(k_long_stall_percent)) begin
-        stall_left = pick(k_long_stall_min, k_long_stall_max);
-        long_stalls++;
-      end else if (k_short_stall_percent != 0 && chance(k_short_stall_percent)) begin
-        stall_left = pick(1, 40);
+      // memory stalls, of every ring on its own
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (stall_left[ring] != 0) begin
+          stall_left[ring]--;
+        end else if (k_stall_rings[ring] && k_long_stall_percent != 0 &&
+                     chance(k_long_stall_percent)) begin
+          stall_left[ring] = pick(k_long_stall_min, k_long_stall_max);
+          long_stalls++;
+        end else if (k_short_stall_percent != 0 && chance(k_short_stall_percent)) begin
+          stall_left[ring] = pick(1, 40);
+        end
+        wdat_ready[ring] <= (stall_left[ring] == 0) &&
+            chance(k_wready_ring[ring] == 0 ? k_wready_percent : k_wready_ring[ring]);
       end
-      wdat_ready <= (stall_left == 0) && chance(k_wready_percent);
 
       // completions in barrier order, at once while a memory port of the stream is lost
       stop_done  <= 1'b0;
@@ -982,8 +1058,7 @@ module tb_crn_acq_in;
         arm <= 1'b1;
         req_arm = 1'b0;
         arms.push_back('{pos: sent.size(), cyc: cycle, enable: entry_in_force.enable,
-                       port: entry_in_force.mem_port, base: entry_in_force.ring_base,
-                       size: entry_in_force.ring_size, post: entry_in_force.post_count});
+                       entry: entry_in_force});
       end
       if (req_stop || req_flush) begin
         stop  <= req_stop;
@@ -1009,7 +1084,7 @@ module tb_crn_acq_in;
       pending_cycle = cycle;
       req_entry = 1'b0;
       if (entry_running)
-        run_applies.push_back('{port: req_entry_value.mem_port, lo: processed_floor(), hi: ~0});
+        run_applies.push_back('{entry: req_entry_value, lo: processed_floor(), hi: ~0, seq: ~0});
     end
   end
 
@@ -1029,16 +1104,31 @@ module tb_crn_acq_in;
   int unsigned m_mod_index;
   int unsigned m_reg_index;
   int unsigned m_apply_index;
+  int unsigned m_loss_index;
   int unsigned m_period;
-  logic [MemPortBits-1:0] m_port;
-  logic [LocalAddrBits-1:0] m_base;
-  logic [LocalAddrBits-1:0] m_size;
+  // rings in force, with every ring's base, size and beat offset from its origin
+  logic [Rings-1:0] m_set;
+  logic [Rings-1:0] m_force;
+  logic [Rings-1:0] m_lost;
+  bit m_single;
+  crn_circ_entry_t m_cfg;
+  logic [LocalAddrBits-1:0] m_base[Rings];
+  logic [LocalAddrBits-1:0] m_size[Rings];
+  longint unsigned m_roff[Rings];
+  longint unsigned m_lost_from[Rings];
   logic [31:0] m_post;
   longint unsigned m_offset;
   longint unsigned m_post_left;
   fate_e m_seg_fate;
+  typedef struct {
+    longint unsigned seq;
+    longint unsigned end_seq;
+    logic [Rings-1:0] rings;
+    logic [LocalAddrBits-1:0] addr[Rings];
+  } run_t;
+
   bit m_have_gap;
-  gap_t m_gap;
+  run_t m_gap;
   crn_trig_rec_t m_rec;
   longint unsigned m_discard;
   bit m_stopping;
@@ -1047,14 +1137,14 @@ module tb_crn_acq_in;
   int unsigned m_drop_period[$];
   longint unsigned m_drop_seqs[$];
   crn_barrier_t exp_bars[$];
-  gap_t exp_gaps[$];
+  run_t exp_gaps[$];
   bit m_prev_pending;
-  gap_t m_prev_gap;
+  run_t m_prev_gap;
   bit m_cut_seg;
   longint unsigned m_cut_at;
   longint unsigned m_cut_cycle;
   longint unsigned m_seg_start_seq;
-  logic [LocalAddrBits-1:0] m_seg_start_addr;
+  logic [LocalAddrBits-1:0] m_seg_start_addr[Rings];
   int unsigned merged_cuts;
   bit m_seg_bar;
   int unsigned barrier_cuts;
@@ -1066,11 +1156,13 @@ module tb_crn_acq_in;
 
   function automatic void find_cuts();
     longint unsigned dropped[$];
+    bit seen[longint unsigned];
     cut_seq.delete();
     cut_cycle.delete();
     foreach (obs_gaps[index])
     for (longint unsigned seq = obs_gaps[index].seq; seq < obs_gaps[index].end_seq; seq++)
-    dropped.push_back(seq);
+    seen[seq] = 1'b1;
+    foreach (seen[seq]) dropped.push_back(seq);
     foreach (drop_events[index]) begin
       drop_event_t drop_event;
       drop_event = drop_events[index];
@@ -1095,10 +1187,19 @@ module tb_crn_acq_in;
     m_mod_index = 0;
     m_reg_index = 0;
     m_apply_index = 0;
+    m_loss_index = 0;
     m_period = 0;
-    m_port = '0;
-    m_base = '0;
-    m_size = '0;
+    m_set = '0;
+    m_force = '0;
+    m_lost = '0;
+    m_single = 1'b1;
+    m_cfg = '0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      m_base[ring] = '0;
+      m_size[ring] = '0;
+      m_roff[ring] = 0;
+      m_lost_from[ring] = ~64'd0;
+    end
     m_post = '0;
     m_offset = 0;
     m_post_left = 0;
@@ -1122,20 +1223,59 @@ module tb_crn_acq_in;
     return (m_state == StArmed) || (m_state == StTriggered);
   endfunction
 
-  function automatic logic [LocalAddrBits-1:0] m_addr();
-    return m_base + LocalAddrBits'(m_offset * 64);
+  function automatic logic [LocalAddrBits-1:0] m_addr(int unsigned ring);
+    return m_base[ring] + LocalAddrBits'(m_roff[ring] * 64);
+  endfunction
+
+  function automatic int unsigned entry_port(crn_circ_entry_t entry);
+    for (int unsigned ring = 0; ring < Rings; ring++) if (entry.ring_mask[ring]) return ring;
+    return 0;
+  endfunction
+
+  // a hand-over: between two single-ring entries the ring position moves to the new port, else
+  // a ring keeps writing only when it stays with the same base and size
+  function automatic void m_hand_over(crn_circ_entry_t entry);
+    if (m_single && !entry.ring_set) begin
+      int unsigned from;
+      int unsigned to;
+      from = entry_port(m_cfg);
+      to = entry_port(entry);
+      m_base[to] = m_base[from];
+      m_size[to] = m_size[from];
+      m_roff[to] = m_roff[from];
+    end else begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (!entry.ring_mask[ring]) continue;
+        if (!m_single && entry.ring_set && m_cfg.ring_mask[ring] &&
+            m_cfg.ring_base[ring] == entry.ring_base[ring] &&
+            m_cfg.ring_size[ring] == entry.ring_size[ring])
+          continue;
+        m_base[ring] = entry.ring_base[ring];
+        m_size[ring] = entry.ring_size[ring];
+        m_roff[ring] = 0;
+      end
+    end
+    m_set = entry.ring_mask & ~m_lost;
+    m_force = entry.ring_mask;
+    m_single = !entry.ring_set;
+    m_cfg = entry;
+  endfunction
+
+  // a gap record of a run in every ring of its set, except where the ring was lost first
+  function automatic void m_push_run(run_t run);
+    exp_gaps.push_back(run);
   endfunction
 
   // a gap closed by the admission of the next segment stays open to a merge until that segment
   // completes, a barrier or change intervenes, or the gap is issued
   function automatic void m_finish_prev();
-    if (m_prev_pending) exp_gaps.push_back(m_prev_gap);
+    if (m_prev_pending) m_push_run(m_prev_gap);
     m_prev_pending = 1'b0;
   endfunction
 
   function automatic void m_close_gap();
     m_finish_prev();
-    if (m_have_gap) exp_gaps.push_back(m_gap);
+    if (m_have_gap) m_push_run(m_gap);
     m_have_gap = 1'b0;
   endfunction
 
@@ -1157,7 +1297,9 @@ module tb_crn_acq_in;
       merged_cuts++;
     end else begin
       m_finish_prev();
-      m_gap = '{seq: m_seg_start_seq, end_seq: 0, addr: m_seg_start_addr, port: m_port};
+      m_gap.seq = m_seg_start_seq;
+      m_gap.rings = m_set;
+      m_gap.addr = m_seg_start_addr;
       m_rec.gap_count++;
     end
     m_gap.end_seq = m_acc + 1;
@@ -1189,11 +1331,20 @@ module tb_crn_acq_in;
   function automatic void m_arm(arm_rec_t rec);
     if (!(m_state inside {StIdle, StStopped}) || !rec.enable) return;
     m_state = StArmed;
-    m_port = rec.port;
-    m_base = rec.base;
-    m_size = rec.size;
-    m_post = rec.post;
+    m_cfg = rec.entry;
+    m_single = !rec.entry.ring_set;
+    m_lost = '0;
+    m_set = rec.entry.ring_mask;
+    m_force = rec.entry.ring_mask;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      m_base[ring] = rec.entry.ring_base[ring];
+      m_size[ring] = rec.entry.ring_size[ring];
+      m_roff[ring] = 0;
+    end
+    m_post = rec.entry.post_count;
     m_offset = 0;
+    while (m_apply_index < run_applies.size() && run_applies[m_apply_index].seq < m_acc)
+      m_apply_index++;
     m_rec = '0;
     m_stopping = 1'b0;
     m_seg_bar = 1'b0;
@@ -1204,6 +1355,15 @@ module tb_crn_acq_in;
   // events at link position pos, before the beat at pos: the post-trigger stop first, the
   // rest in the order they reached the stream
   function automatic void m_events(int unsigned pos);
+    while (m_loss_index < losses.size() && losses[m_loss_index].pos <= pos) begin
+      int unsigned ring;
+      ring = losses[m_loss_index].ring;
+      m_rec.last_addr[ring] = losses[m_loss_index].last_addr;
+      m_rec.lost[ring] = 1'b1;
+      m_lost[ring] = 1'b1;
+      m_set[ring] = 1'b0;
+      m_loss_index++;
+    end
     forever begin
       longint unsigned best_cycle;
       int unsigned best;
@@ -1249,7 +1409,7 @@ module tb_crn_acq_in;
         m_emit(mod_bars[m_mod_index].stop,
                mod_bars[m_mod_index].contain ? BarContain : BarModule,
                mod_bars[m_mod_index].tag);
-        if (mod_bars[m_mod_index].teardown) m_rec.last_addr = mod_bars[m_mod_index].last_addr;
+
         m_mod_index++;
       end else if (best == 2) begin
         m_arm(arms[m_arm_index]);
@@ -1273,7 +1433,7 @@ module tb_crn_acq_in;
   function automatic void m_beat(int unsigned pos);
     sent_beat_t beat;
     fate_e fate;
-    logic [LocalAddrBits-1:0] addr;
+    bit seen_fate;
     bit seg_start;
     beat = sent[pos];
     if (!m_running()) begin
@@ -1281,44 +1441,45 @@ module tb_crn_acq_in;
       m_fate.push_back(FateDiscarded);
       return;
     end
-    addr = m_addr();
     seg_start = (m_offset % 64) == 0;
 
-    // a change while running lands on a segment boundary: where the port changed, or at the
-    // latest on the first boundary after it was applied
-    if (seg_start && m_apply_index < run_applies.size() &&
-        pos >= run_applies[m_apply_index].lo) begin
-      bit observed_new;
-      observed_new = writes.exists(m_acc) &&
-          (writes[m_acc].port == run_applies[m_apply_index].port);
-      if (observed_new || pos >= run_applies[m_apply_index].hi) begin
-        if (observed_new && pos > run_applies[m_apply_index].hi)
-          fail($sformatf(
-               "port change placed at link position %0d, after it was applied (%0d)",
-               pos,
-               run_applies[m_apply_index].hi
-               ));
-        m_port = run_applies[m_apply_index].port;
-        m_close_gap();
-        m_apply_index++;
-      end
+    // a change while running lands on the segment boundary at which the stream applied it
+    if (m_apply_index < run_applies.size() && run_applies[m_apply_index].seq == m_acc) begin
+      if (!seg_start)
+        fail($sformatf("hand-over at seq %0d, inside a segment", m_acc));
+      if (pos < run_applies[m_apply_index].lo)
+        fail($sformatf("hand-over at link position %0d, before it was committed (%0d)", pos,
+                       run_applies[m_apply_index].lo));
+      m_hand_over(run_applies[m_apply_index].entry);
+      m_close_gap();
+      m_apply_index++;
     end
 
-    // the fate is read from the outputs and checked against the rules
-    if (writes.exists(m_acc)) begin
-      fate = FateStored;
-      if (writes[m_acc].uid != beat.uid)
-        fail($sformatf(
-             "seq %0d carries beat %0d, expected beat %0d", m_acc, writes[m_acc].uid, beat.uid));
-      if (writes[m_acc].addr != addr)
-        fail($sformatf("seq %0d written at %h, ring address %h", m_acc, writes[m_acc].addr, addr));
-      if (writes[m_acc].port != m_port)
-        fail($sformatf(
-             "seq %0d written to port %0d, expected %0d", m_acc, writes[m_acc].port, m_port));
-      writes.delete(m_acc);
-    end else begin
-      fate = FateDropped;
+    // the fate is read from the outputs of every live ring and checked against the rules
+    seen_fate = 1'b0;
+    fate = FateStored;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      fate_e ring_fate;
+      if (!m_set[ring] || m_acc >= m_lost_from[ring]) continue;
+      if (writes[ring].exists(m_acc)) begin
+        ring_fate = FateStored;
+        if (writes[ring][m_acc].uid != beat.uid)
+          fail($sformatf("seq %0d carries beat %0d on ring %0d, expected beat %0d", m_acc,
+                         writes[ring][m_acc].uid, ring, beat.uid));
+        if (writes[ring][m_acc].addr != m_addr(ring))
+          fail($sformatf("seq %0d written at %h on ring %0d, ring address %h", m_acc,
+                         writes[ring][m_acc].addr, ring, m_addr(ring)));
+        writes[ring].delete(m_acc);
+      end else begin
+        ring_fate = FateDropped;
+      end
+      if (seen_fate && ring_fate != fate)
+        fail($sformatf("seq %0d written to some rings of its set only", m_acc));
+      fate = ring_fate;
+      seen_fate = 1'b1;
     end
+    // with no live ring the fate is that of its segment, or stored at a segment start
+    if (!seen_fate) fate = seg_start ? FateStored : m_seg_fate;
     if (!seg_start && fate != m_seg_fate)
       fail($sformatf(
            "segment split: seq %0d %s, earlier beats of its segment %s",
@@ -1336,7 +1497,7 @@ module tb_crn_acq_in;
         m_cut_at = cut_seq[m_acc];
         m_cut_cycle = cut_cycle[m_acc];
         m_seg_start_seq = m_acc;
-        m_seg_start_addr = addr;
+        for (int unsigned ring = 0; ring < Rings; ring++) m_seg_start_addr[ring] = m_addr(ring);
       end
     end else if (cut_seq.exists(m_acc)) begin
       fail($sformatf("segment cut short from seq %0d, which is not a segment start", m_acc));
@@ -1349,7 +1510,10 @@ module tb_crn_acq_in;
     end else begin
       m_finish_prev();
       if (!m_have_gap) begin
-        m_gap = '{seq: m_acc, end_seq: m_acc + 1, addr: addr, port: m_port};
+        m_gap.seq = m_acc;
+        m_gap.end_seq = m_acc + 1;
+        m_gap.rings = m_set;
+        for (int unsigned ring = 0; ring < Rings; ring++) m_gap.addr[ring] = m_addr(ring);
         m_have_gap = 1'b1;
         m_rec.gap_count++;
       end else begin
@@ -1367,16 +1531,24 @@ module tb_crn_acq_in;
       m_state = StTriggered;
       m_rec.marked = 1'b1;
       m_rec.timestamp = beat.ts;
-      m_rec.trig_addr = addr;
+      m_rec.trig_rings = m_force;
+      for (int unsigned ring = 0; ring < Rings; ring++)
+      m_rec.trig_addr[ring] = m_force[ring] ? m_addr(ring) : '0;
       m_post_left = m_post;
     end else if (m_state == StTriggered) begin
       m_post_left--;
     end
-    m_rec.last_addr = addr;
+    m_rec.last_rings = m_force;
+    for (int unsigned ring = 0; ring < Rings; ring++)
+    if (m_set[ring]) m_rec.last_addr[ring] = m_addr(ring);
     m_fate.push_back(fate);
     m_acc++;
     m_offset++;
-    if (m_offset * 64 == m_size) m_offset = 0;
+    if (m_offset == 64) m_offset = 0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      m_roff[ring]++;
+      if (m_roff[ring] * 64 == m_size[ring]) m_roff[ring] = 0;
+    end
   endfunction
 
   function automatic void m_walk();
@@ -1474,12 +1646,14 @@ module tb_crn_acq_in;
            ));
     if (m_mod_index != mod_bars.size())
       fail($sformatf("%s: %0d module barriers never placed", name, mod_bars.size() - m_mod_index));
-    if (writes.size() != 0) begin
-      longint unsigned first_seq;
-      void'(writes.first(first_seq));
-      fail($sformatf(
-           "%s: %0d writes of no accepted beat, first seq %0d", name, writes.size(), first_seq));
-      writes.delete();
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (writes[ring].size() != 0) begin
+        longint unsigned first_seq;
+        void'(writes[ring].first(first_seq));
+        fail($sformatf("%s: %0d writes on ring %0d of no beat of its set, first seq %0d", name,
+                       writes[ring].size(), ring, first_seq));
+        writes[ring].delete();
+      end
     end
 
     // barriers
@@ -1520,12 +1694,23 @@ module tb_crn_acq_in;
       stat_checks++;
     end
 
-    // gap records
-    if (obs_gaps.size() != exp_gaps.size())
-      fail($sformatf("%s: %0d gap records, model %0d", name, obs_gaps.size(), exp_gaps.size()));
-    for (int unsigned index = 0; index < obs_gaps.size() && index < exp_gaps.size(); index++)
-    if (obs_gaps[index] != exp_gaps[index])
-      fail($sformatf("%s: gap record %p, model %p", name, obs_gaps[index], exp_gaps[index]));
+    // gap records of every ring, in ring order, each at the ring's own address
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      gap_t want_gaps[$];
+      foreach (exp_gaps[index])
+      if (exp_gaps[index].rings[ring] && exp_gaps[index].seq < m_lost_from[ring])
+        want_gaps.push_back('{seq: exp_gaps[index].seq, end_seq: exp_gaps[index].end_seq,
+                              addr: exp_gaps[index].addr[ring], port: MemPortBits'(ring)});
+      if (obs_gaps_ring[ring].size() != want_gaps.size())
+        fail($sformatf("%s: %0d gap records on ring %0d, model %0d", name,
+                       obs_gaps_ring[ring].size(), ring, want_gaps.size()));
+      for (int unsigned index = 0;
+           index < obs_gaps_ring[ring].size() && index < want_gaps.size(); index++)
+      if (obs_gaps_ring[ring][index] != want_gaps[index])
+        fail($sformatf("%s: gap record %p, model %p", name, obs_gaps_ring[ring][index],
+                       want_gaps[index]));
+      obs_gaps_ring[ring].delete();
+    end
     if (expect_drops && obs_gaps.size() == 0) fail($sformatf("%s: stalls forced no drop", name));
     foreach (obs_gaps[index]) if (obs_gaps[index].end_seq - obs_gaps[index].seq > 64) merged_gaps++;
     if (expect_no_drops && obs_gaps.size() != 0)
@@ -1550,7 +1735,8 @@ module tb_crn_acq_in;
     m_rec.done = m_stopping;
     if (trig_rec !== m_rec)
       fail($sformatf("%s: trigger record %p, model %p", name, trig_rec, m_rec));
-    if (backlog != 0) fail($sformatf("%s: backlog %0d at rest", name, backlog));
+    if (backlog != '0) fail($sformatf("%s: backlog %h at rest", name, backlog));
+    foreach (m_lost_from[ring]) m_lost_from[ring] = ~64'd0;
     if (port_busy != '0) fail($sformatf("%s: port_busy %b at rest", name, port_busy));
     m_state = want_state;
   endfunction
@@ -1596,9 +1782,9 @@ module tb_crn_acq_in;
     crn_circ_entry_t value;
     value = '0;
     value.enable = 1'b1;
-    value.mem_port = MemPortBits'(port);
-    value.ring_base = LocalAddrBits'(base);
-    value.ring_size = LocalAddrBits'(size);
+    value.ring_mask[port] = 1'b1;
+    value.ring_base[port] = LocalAddrBits'(base);
+    value.ring_size[port] = LocalAddrBits'(size);
     value.post_count = post;
     value.slots = 5'd27;
     return value;
@@ -1675,7 +1861,7 @@ module tb_crn_acq_in;
       @(posedge clk);
     end
     k_ctl_on = 1'b0;
-    while (!(ord_q.size() == 0 && !barrier_valid && !desc_valid && out_q.size() == 0 &&
+    while (!(ord_q.size() == 0 && !barrier_valid && desc_valid == '0 && out_total() == 0 &&
              exp_resp.size() == 0 && exp_event[0].size() == 0 && exp_event[1].size() == 0 &&
              exp_event[2].size() == 0 && state != StStopping)) begin
       @(posedge clk);
@@ -1693,6 +1879,13 @@ module tb_crn_acq_in;
   endtask
 
   task automatic default_knobs();
+    // after a lost ring or a phase of several rings the testbench takes the floor as it stands
+    if (port_lost || k_multi) begin
+      tb_issued = accepted_seq;
+      tb_issued_start = accepted_seq;
+      tb_issued_before = accepted_seq;
+      port_lost = 1'b0;
+    end
     k_bulk_percent = 100;
     k_ctl_percent = 15;
     k_max_packet = 64;
@@ -1715,6 +1908,12 @@ module tb_crn_acq_in;
     k_wait_bursts = 1'b1;
     k_hold_done = 1'b0;
     k_done_delay_min = 0;
+    k_multi = 1'b0;
+    k_stall_rings = '1;
+    k_rings_used = '0;
+    foreach (k_wready_ring[ring]) k_wready_ring[ring] = 0;
+    foreach (k_issue_ring[ring]) k_issue_ring[ring] = 0;
+    foreach (ring_dead[ring]) ring_dead[ring] = 1'b0;
     bulk_stop_at = '1;
     issue_limit = '1;
   endtask
@@ -1749,10 +1948,21 @@ module tb_crn_acq_in;
     rx_open_after_drop = 1'b0;
     foreach (ctl_taken[index]) ctl_taken[index] = 0;
     mod_bars.delete();
+    losses.delete();
     arms.delete();
     reg_bars.delete();
     run_applies.delete();
-    writes.delete();
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      writes[ring].delete();
+      obs_gaps_ring[ring].delete();
+      out_q[ring].delete();
+      stall_left[ring] = 0;
+      ring_issued[ring] = 0;
+      wdat_ring[ring] = 0;
+    end
+    issued_last = 0;
+    tb_issued_start = 0;
+    tb_issued_before = 0;
     obs_gaps.delete();
     obs_gap_issue.delete();
     obs_bars.delete();
@@ -1778,9 +1988,7 @@ module tb_crn_acq_in;
     exp_resp_cycle.delete();
     foreach (exp_event[index]) exp_event[index].delete();
     trig_table.delete();
-    out_q.delete();
     tb_issued  = 0;
-    stall_left = 0;
     wdat_count = 0;
     ord_q.delete();
     ord_delay = 0;
@@ -1804,9 +2012,7 @@ module tb_crn_acq_in;
     arm <= 1'b1;
     trig_valid <= 1'b1;
     trig_ts <= {rand32(), rand32()};
-    arms.push_back('{pos: 0, cyc: cycle, enable: first_entry.enable, port: first_entry.mem_port,
-                   base: first_entry.ring_base, size: first_entry.ring_size,
-                   post: first_entry.post_count});
+    arms.push_back('{pos: 0, cyc: cycle, enable: first_entry.enable, entry: first_entry});
     @(posedge clk);
     @(negedge clk);
     if (applies_seen == 0 || apply_seen_cycle != epoch_start + 1)
@@ -1897,7 +2103,7 @@ module tb_crn_acq_in;
     begin
       longint unsigned start;
       start = cycle;
-      while (tb_issued < base + 10 || out_q.size() != 0) begin
+      while (tb_issued < base + 10 || out_total() != 0) begin
         @(posedge clk);
         if (cycle - start > 1000) $fatal(1, "tb_crn_acq_in: %s: reader did not write", name);
       end
@@ -2012,12 +2218,12 @@ module tb_crn_acq_in;
     base = m_acc;
     do_arm();
     arm_pos = arms[arms.size()-1].pos;
-    stall_left = 8000;
+    foreach (stall_left[ring]) stall_left[ring] = 8000;
     beats_to(arm_pos + beats);
     flushes_before = flushes_done;
     register_barrier(1'b0);
     flush_bar = obs_reg_bars[obs_reg_bars.size()-1];
-    if (stall_left == 0) fail($sformatf("%s: the stall ended before the flush", name));
+    if (stall_left[0] == 0) fail($sformatf("%s: the stall ended before the flush", name));
     if (flush_bar.covered != base + beats)
       fail($sformatf("%s: flush covers %0d, expected %0d", name, flush_bar.covered, base + beats));
     if (trig_rec.drop_count != beats - BufBeats || trig_rec.gap_count != 1)
@@ -2051,6 +2257,19 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
+  // the record's addresses as the legacy registers show them: the lowest ring of each mask
+  function automatic logic [LocalAddrBits-1:0] rec_trig_addr();
+    for (int unsigned ring = 0; ring < Rings; ring++)
+    if (trig_rec.trig_rings[ring]) return trig_rec.trig_addr[ring];
+    return '0;
+  endfunction
+
+  function automatic logic [LocalAddrBits-1:0] rec_last_addr();
+    for (int unsigned ring = 0; ring < Rings; ring++)
+    if (trig_rec.last_rings[ring]) return trig_rec.last_addr[ring];
+    return '0;
+  endfunction
+
   // S4: the mark names a trigger that is not the latest one, also across an arm
   task automatic check_record(string name, int unsigned trigger, logic [LocalAddrBits-1:0] addr);
     if (!trig_rec.marked) fail($sformatf("%s: no trigger beat recorded", name));
@@ -2062,8 +2281,8 @@ module tb_crn_acq_in;
            trigger,
            trig_table[trigger]
            ));
-    if (trig_rec.trig_addr != addr)
-      fail($sformatf("%s: trigger beat at %h, expected %h", name, trig_rec.trig_addr, addr));
+    if (rec_trig_addr() != addr)
+      fail($sformatf("%s: trigger beat at %h, expected %h", name, rec_trig_addr(), addr));
   endtask
 
   task automatic directed_trigger_pairing();
@@ -2214,7 +2433,7 @@ module tb_crn_acq_in;
     fence = 1'b1;
     fence_soon = 1'b0;
     mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
-                       teardown: 1'b0, last_addr: '0});
+                       teardown: 1'b0, last_addr: '0, ring: '0});
     k_junk = 1'b1;
     start = cycle;
     @(posedge clk);
@@ -2253,13 +2472,57 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
-  // teardown for a failed memory port: a containment stop at the current position, and the
-  // record's last address is the ring address of the last acknowledged beat, computed here from
-  // the ring geometry
+  // ring address of the beat before the first unacknowledged one, from the ring geometry
+  function automatic logic [LocalAddrBits-1:0] acked_addr(longint unsigned oldest,
+                                                        longint unsigned origin,
+                                                        longint unsigned base,
+                                                        longint unsigned ring_beats);
+    if (oldest <= origin) return '0;
+    return LocalAddrBits'(base + ((oldest - 1 - origin) % ring_beats) * 64);
+  endfunction
+
+  // A ring is lost with its memory port: the reader stops issuing a cycle before the circuit
+  // table's pulse, the beats staged for it are thrown away with the pulse, and the model skips
+  // the ring from its first beat not written. With teardown set it is the stream's last ring.
+  task automatic lose_ring(int unsigned ring, longint unsigned oldest,
+                           logic [LocalAddrBits-1:0] want, bit last_ring);
+    @(negedge clk);
+    ring_dead[ring] = 1'b1;
+    @(negedge clk);
+    // the floor passes the lost ring's beats, which the testbench never issued
+    if (!k_multi) port_lost = 1'b1;
+    ring_lost[ring] = 1'b1;
+    ring_ack[ring] = '{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0};
+    teardown = last_ring;
+    losses.push_back('{pos: sent.size(), ring: MemPortBits'(ring), last_addr: want});
+    if (last_ring)
+      mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
+                         teardown: 1'b1, last_addr: want, ring: MemPortBits'(ring)});
+    @(negedge clk);
+    ring_lost[ring] = 1'b0;
+    ring_ack[ring] = '0;
+    teardown = 1'b0;
+    m_lost_from[ring] = (out_q[ring].size() != 0) ? out_q[ring][0].seq :
+        k_multi ? ring_issued[ring] : tb_issued;
+    out_q[ring].delete();
+    if (desc_valid[ring]) fail($sformatf("ring %0d still shows a descriptor after its loss", ring));
+  endtask
+
+  task automatic wait_record(string name);
+    longint unsigned start;
+    start = cycle;
+    while (!trig_rec.done) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: record never final", name);
+    end
+  endtask
+
+  // teardown for the failed memory port of the one ring: a containment stop at the current
+  // position, and the record's last address is the ring address of the last acknowledged beat,
+  // computed here from the ring geometry
   task automatic directed_teardown(bit none_acked);
     string name;
     int unsigned errors_before;
-    longint unsigned start;
     longint unsigned arm_acc;
     longint unsigned acked;
     longint unsigned ring_beats;
@@ -2276,108 +2539,84 @@ module tb_crn_acq_in;
     traffic(pick(300, 600));
     quiet_link();
     acked = none_acked ? arm_acc : arm_acc + longint'(pick(1, int'(accepted_seq - arm_acc)));
-    want = none_acked ? '0 : LocalAddrBits'(base + ((acked - 1 - arm_acc) % ring_beats) * 64);
-    @(negedge clk);
-    teardown = 1'b1;
-    teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0, error: 1'b0};
-    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
-                       teardown: 1'b1, last_addr: want});
-    @(negedge clk);
-    teardown = 1'b0;
-    teardown_ack = '0;
-    start = cycle;
-    while (!trig_rec.done) begin
-      @(posedge clk);
-      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: record never final", name);
-    end
-    if (trig_rec.last_addr != want)
-      fail($sformatf("%s: last address %h when final, expected %h (acknowledged %0d, arm %0d)",
-                     name, trig_rec.last_addr, want, acked, arm_acc));
+    want = acked_addr(acked, arm_acc, base, ring_beats);
+    lose_ring(2, acked, want, 1'b1);
+    wait_record(name);
+    if (rec_last_addr() != want || trig_rec.lost != 4'b0100)
+      fail($sformatf("%s: last address %h, lost %b when final, expected %h (acknowledged %0d, arm %0d)",
+                     name, rec_last_addr(), trig_rec.lost, want, acked, arm_acc));
     settle(name);
     check_phase(name, 1'b0, 1'b0);
     directed_result(name, errors_before);
   endtask
 
-
-
-  // Two memory ports of the stream fail two cycles apart, before the record is final. The record
-  // keeps the older unacknowledged position whichever failure brings it, so the later failure
-  // lowers the position (older_first low) or leaves it alone (older_first high).
-  task automatic directed_two_failures(bit older_first);
+  // Two rings of different sizes are lost two cycles apart, before the record is final. Each
+  // ring's last address is found from its own geometry, one ring after the other, and the
+  // record becomes final only after both.
+  task automatic directed_two_rings_lost(bit lower_first);
     string name;
     int unsigned errors_before;
-    longint unsigned start;
     longint unsigned arm_acc;
     longint unsigned span;
-    longint unsigned older;
-    longint unsigned newer;
-    longint unsigned ring_beats;
-    longint unsigned base;
-    logic [LocalAddrBits-1:0] want;
-    name = older_first ? "two failures, older first" : "two failures, older last";
+    longint unsigned oldest[2];
+    longint unsigned ring_beats[2];
+    longint unsigned base[2];
+    int unsigned port[2];
+    logic [LocalAddrBits-1:0] want[2];
+    crn_circ_entry_t entry;
+    name = lower_first ? "two rings lost, lower port first" : "two rings lost, higher port first";
     errors_before = errors;
     default_knobs();
-    base = 64'ha0_0000 + 64'h1000 * longint'(pick(0, 15));
-    ring_beats = 64 * longint'(pick(1, 3));
-    set_entry(make_entry(pick(0, Cfg.mem_ports - 1), base, ring_beats * 64, 100000), 1'b0);
+    k_multi = 1'b1;
+    // two rings take two read cycles a beat, so the link runs below half rate
+    k_bulk_percent = 40;
+    port[0] = pick(0, 2);
+    port[1] = pick(port[0] + 1, 3);
+    k_rings_used = '0;
+    entry = '0;
+    entry.enable = 1'b1;
+    entry.ring_set = 1'b1;
+    entry.post_count = 100000;
+    entry.slots = 5'd13;
+    for (int unsigned index = 0; index < 2; index++) begin
+      base[index] = 64'ha0_0000 + 64'h10_0000 * index + 64'h1000 * longint'(pick(0, 15));
+      ring_beats[index] = 64 * longint'(pick(1, 5));
+      entry.ring_mask[port[index]] = 1'b1;
+      entry.ring_base[port[index]] = LocalAddrBits'(base[index]);
+      entry.ring_size[port[index]] = LocalAddrBits'(ring_beats[index] * 64);
+      k_rings_used[port[index]] = 1'b1;
+    end
+    set_entry(entry, 1'b0);
     do_arm();
     arm_acc = accepted_seq;
     traffic(pick(300, 600));
     quiet_link();
-    span  = accepted_seq - arm_acc;
-    older = arm_acc + longint'(pick(1, int'(span / 2)));
-    newer = arm_acc + longint'(pick(int'(span / 2) + 1, int'(span)));
-    want  = LocalAddrBits'(base + ((older - 1 - arm_acc) % ring_beats) * 64);
-
-    // the first failure tears the stream down, the second only fails
-    @(negedge clk);
-    teardown = 1'b1;
-    mem_fail = 1'b1;
-    teardown_ack = '{
-        pending: 1'b1,
-        oldest: older_first ? older : newer,
-        timeout: 1'b0,
-        error: 1'b0
-    };
-    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
-                       teardown: 1'b1, last_addr: want});
-    @(negedge clk);
-    teardown = 1'b0;
-    mem_fail = 1'b0;
-    teardown_ack = '0;
-    @(negedge clk);
-    if (trig_rec.done) fail($sformatf("%s: record final before the second failure", name));
-    mem_fail = 1'b1;
-    teardown_ack = '{
-        pending: 1'b1,
-        oldest: older_first ? newer : older,
-        timeout: 1'b0,
-        error: 1'b0
-    };
-    @(negedge clk);
-    mem_fail = 1'b0;
-    teardown_ack = '0;
-    start = cycle;
-    while (!trig_rec.done) begin
-      @(posedge clk);
-      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: record never final", name);
+    span = accepted_seq - arm_acc;
+    for (int unsigned index = 0; index < 2; index++) begin
+      oldest[index] = arm_acc + longint'(pick(0, int'(span)));
+      want[index] = acked_addr(oldest[index], arm_acc, base[index], ring_beats[index]);
     end
-    if (trig_rec.last_addr != want)
-      fail($sformatf(
-           "%s: last address %h when final, expected %h (oldest %0d and %0d, arm %0d)",
-           name,
-           trig_rec.last_addr,
-           want,
-           older,
-           newer,
-           arm_acc
-           ));
+    // the first loss leaves the other ring, the second is the stream's last ring
+    if (lower_first) begin
+      lose_ring(port[0], oldest[0], want[0], 1'b0);
+      if (trig_rec.done) fail($sformatf("%s: record final after one loss", name));
+      lose_ring(port[1], oldest[1], want[1], 1'b1);
+    end else begin
+      lose_ring(port[1], oldest[1], want[1], 1'b0);
+      lose_ring(port[0], oldest[0], want[0], 1'b1);
+    end
+    wait_record(name);
+    for (int unsigned index = 0; index < 2; index++)
+    if (trig_rec.last_addr[port[index]] != want[index] || !trig_rec.lost[port[index]])
+      fail($sformatf("%s: ring %0d last address %h when final, expected %h (oldest %0d, arm %0d)",
+                     name, port[index], trig_rec.last_addr[port[index]], want[index],
+                     oldest[index], arm_acc));
     settle(name);
     check_phase(name, 1'b0, 1'b0);
     directed_result(name, errors_before);
   endtask
 
-  // a memory port holding the stream's context fails while the stream is stopping under its
+  // the memory port of the stream's ring fails while the stream is stopping under its
   // acquisition port's containment stop, so no teardown reaches the stream, and the record still
   // reports the last acknowledged beat
   task automatic directed_mem_fail_while_stopping();
@@ -2416,11 +2655,11 @@ module tb_crn_acq_in;
     fence_soon = 1'b1;
     @(negedge clk);
     acked = arm_acc + longint'(pick(1, int'(accepted_seq - arm_acc)));
-    want = LocalAddrBits'(base + ((acked - 1 - arm_acc) % ring_beats) * 64);
+    want = acked_addr(acked, arm_acc, base, ring_beats);
     fence = 1'b1;
     fence_soon = 1'b0;
     mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
-                       teardown: 1'b1, last_addr: want});
+                       teardown: 1'b1, last_addr: want, ring: MemPortBits'(port)});
     k_junk = 1'b1;
     start = cycle;
     while (state != StStopping) begin
@@ -2431,22 +2670,14 @@ module tb_crn_acq_in;
     // the memory port fails with the stop still open
     repeat (pick(1, 8)) @(negedge clk);
     if (trig_rec.done) fail($sformatf("%s: record final with the stop held", name));
-    teardown_ack = '{pending: 1'b1, oldest: acked, timeout: 1'b0, error: 1'b0};
-    // the circuit table shows the failure one cycle after the fence
-    @(negedge clk);
-    mem_fail = 1'b1;
-    @(negedge clk);
-    mem_fail = 1'b0;
+    lose_ring(port, acked, want, 1'b0);
     repeat (pick(2, 6) - 2) @(negedge clk);
     k_hold_done = 1'b0;
-    start = cycle;
-    while (!trig_rec.done) begin
-      @(posedge clk);
-      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: record never final", name);
-    end
-    if (trig_rec.last_addr != want)
+    wait_record(name);
+    if (rec_last_addr() != want)
       fail($sformatf("%s: last address %h when final, expected %h (acknowledged %0d, arm %0d)",
-                     name, trig_rec.last_addr, want, acked, arm_acc));
+                     name, rec_last_addr(), want, acked, arm_acc));
+    start = cycle;
     while (!quiet) begin
       @(posedge clk);
       if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: port never quiet", name);
@@ -2457,24 +2688,23 @@ module tb_crn_acq_in;
     repeat (pick(1, 6)) @(negedge clk);
     clear = 1'b0;
     fence = 1'b0;
-    teardown_ack = '0;
     @(negedge clk);
     settle(name);
     check_phase(name, 1'b0, 1'b0);
+    foreach (ring_dead[ring]) ring_dead[ring] = 1'b0;
+    port_lost = 1'b0;
     directed_result(name, errors_before);
   endtask
 
-  // a failed memory port: the descriptors and beats queued for it are dropped by the stream, the
-  // beats already issued still go out in order, and the port is quiet under its own fence without
-  // any issue for the failed port
+  // the ring of a single-ring stream is lost with descriptors and beats queued for it: it leaves
+  // the descriptor queue and the buffer at once, the issue floor reaches every accepted beat, and
+  // the port is quiet under its own fence once the containment stop has completed
   task automatic directed_mem_port_lost();
     string name;
     int unsigned errors_before;
     longint unsigned start;
-    longint unsigned issued_at_fence;
-    longint unsigned accepted_at_fence;
+    longint unsigned accepted_at_loss;
     int unsigned port;
-    int unsigned gaps_queued;
     name = "memory port lost with descriptors queued";
     errors_before = errors;
     port = pick(0, Cfg.mem_ports - 1);
@@ -2499,40 +2729,26 @@ module tb_crn_acq_in;
     while (link_valid) @(negedge clk);
     // beats still in the bulk fifo reach the stream
     repeat (20) @(negedge clk);
-    issued_at_fence = issued_seq;
-    accepted_at_fence = accepted_seq;
-    if (accepted_at_fence == issued_at_fence)
-      fail($sformatf("%s: no beat queued at the fence", name));
+    accepted_at_loss = accepted_seq;
+    if (accepted_at_loss == issued_seq) fail($sformatf("%s: no beat queued at the loss", name));
+    if (!desc_valid[port]) fail($sformatf("%s: no descriptor shown before the loss", name));
 
-    // the queue stays shown under the fence until the bridge is quiet, because the bridge can
-    // still issue a burst that it offered before the fence
-    k_issue_percent = 0;
-    repeat (2) @(negedge clk);
-    if (!desc_valid) fail($sformatf("%s: no descriptor shown before the fence", name));
-    mem_fence[port] = 1'b1;
-    repeat (pick(3, 8)) begin
-      @(negedge clk);
-      if (!desc_valid) fail($sformatf("%s: descriptor hidden before the bridge was quiet", name));
-    end
-
-    // bursts offered before the fence can still be issued until the bridge is quiet
-    k_wait_bursts = 1'b0;
-    k_issue_percent = pick(50, 100);
-    repeat (pick(1, 4)) @(negedge clk);
-    k_issue_percent = 0;
-    @(negedge clk);
-    $display("tb_crn_acq_in: %s: %0d beats issued after the fence", name,
-             issued_seq - issued_at_fence);
-    issued_at_fence = issued_seq;
     port_lost = 1'b1;
-    mem_quiet[port] = 1'b1;
+    lose_ring(port, tb_issued, '0, 1'b1);
+    losses[losses.size()-1].last_addr = '0;
     start = cycle;
-    gaps_queued = 0;
-    for (int unsigned index = 0; index < 16; index++)
-      if (dut.u_desc.valid_q[index] && dut.u_desc.gap_q[index]) gaps_queued++;
+    repeat (3) begin
+      @(negedge clk);
+      if (desc_valid != '0) fail($sformatf("%s: descriptor of the lost ring offered", name));
+      if (port_busy[port]) fail($sformatf("%s: lost ring still holds entries", name));
+    end
+    // the entries it leaves behind are removed one a cycle from the oldest
+    repeat (16) @(negedge clk);
+    if (issued_seq != accepted_at_loss)
+      fail($sformatf("%s: issue floor %0d after the loss, %0d accepted", name, issued_seq,
+                     accepted_at_loss));
 
-    // the containment stop of the acquisition port closes the open tail, and the port is quiet
-    // once the stream has drained the queue of the failed memory port
+    // the containment stop of the acquisition port, and the port is quiet once it completed
     @(negedge clk);
     fence_soon = 1'b1;
     @(negedge clk);
@@ -2540,33 +2756,23 @@ module tb_crn_acq_in;
     fence_soon = 1'b0;
     while (!quiet) begin
       @(posedge clk);
-      if (cycle - start > 2 && desc_valid)
-        fail($sformatf("%s: descriptor of the failed port offered", name));
+      if (desc_valid != '0) fail($sformatf("%s: descriptor of the lost ring offered", name));
       if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: port never quiet", name);
     end
-    if (issued_seq != accepted_at_fence || accepted_seq != accepted_at_fence)
-      fail($sformatf("%s: issued %0d, accepted %0d, %0d accepted at the fence", name, issued_seq,
-                     accepted_seq, accepted_at_fence));
-    if (backlog != 0) fail($sformatf("%s: quiet with %0d beats not issued", name, backlog));
-    // the beats issued before the fence still leave, in order, through the write data path
-    repeat (200) begin
-      if (out_q.size() == 0) break;
-      @(posedge clk);
-    end
-    if (out_q.size() != 0) fail($sformatf("%s: %0d issued beats never sent", name, out_q.size()));
-    $display("tb_crn_acq_in: %s: %0d beats dropped, %0d gap records queued, quiet after %0d cycles",
-             name, accepted_at_fence - issued_at_fence, gaps_queued, cycle - start);
-    tb_issued = accepted_at_fence;
-    port_lost = 1'b0;
+    if (issued_seq != accepted_at_loss || accepted_seq != accepted_at_loss)
+      fail($sformatf("%s: issued %0d, accepted %0d, %0d accepted at the loss", name, issued_seq,
+                     accepted_seq, accepted_at_loss));
+    if (backlog != '0) fail($sformatf("%s: quiet with beats not issued", name));
+    $display("tb_crn_acq_in: %s: %0d beats never written, quiet after %0d cycles", name,
+             accepted_at_loss - m_lost_from[port], cycle - start);
     if (state != StStopped) fail($sformatf("%s: quiet with the stream %s", name, state.name()));
     if (port_busy != '0) fail($sformatf("%s: quiet with descriptors queued", name));
     @(negedge clk);
     clear = 1'b1;
-    mem_fence[port] = 1'b0;
-    mem_quiet[port] = 1'b0;
     repeat (pick(1, 6)) @(negedge clk);
     clear = 1'b0;
     fence = 1'b0;
+    foreach (ring_dead[ring]) ring_dead[ring] = 1'b0;
 
     // a fresh run on the same port
     default_knobs();
@@ -2727,7 +2933,7 @@ module tb_crn_acq_in;
     traffic(2500);
     settle("segment drops and ring wrap");
     check_phase("segment drops and ring wrap", 1'b1, 1'b0);
-    if (trig_rec.trig_addr != 38'h100_0000 + 127 * 64)
+    if (rec_trig_addr() != 38'h100_0000 + 127 * 64)
       fail("trigger beat not on the ring's last beat");
 
     // phase 3b: reader held from arming; four segments fill the buffer exactly, the rest of the
@@ -2877,8 +3083,8 @@ module tb_crn_acq_in;
     directed_teardown(1'b0);
     directed_teardown(1'b1);
     directed_mem_fail_while_stopping();
-    directed_two_failures(1'b1);
-    directed_two_failures(1'b0);
+    directed_two_rings_lost(1'b1);
+    directed_two_rings_lost(1'b0);
 
     // phase 7: a packet of 65 beats, then reset in mid-traffic and a short acquisition
     default_knobs();
@@ -2892,7 +3098,7 @@ module tb_crn_acq_in;
     quiet_link();
     k_wait_bursts = 1'b0;
     wait_cycles(100);
-    if (backlog != 0) fail("reader left beats unissued");
+    if (backlog != '0) fail("reader left beats unissued");
     register_barrier(1'b1);
     settle("packet of 65 beats");
     check_phase("packet of 65 beats", 1'b0, 1'b1);
