@@ -279,7 +279,7 @@ module crn_acq_in_desc #(
 
   // a segment cut short joins the gap its admission closed, while no ring has issued that gap
   assign to_gap_merge_o = merge_ok_q && (count_q >= CountBits'(2)) && gap_q[prev] &&
-      (set_q[prev] == set_q[tail]) && !taken_q[prev] && !prev_taking &&
+      !taken_q[prev] && !prev_taking &&
       !(pop && (head_q == prev));
   assign merge = to_gap_i && to_gap_merge_o;
 
@@ -403,9 +403,10 @@ module crn_acq_in_desc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {push_i, to_gap_i, close_tail_i}
   ) && !(push_i && close_gap_i));
+  // every hand-over ends the run, so a merge never joins two ring sets
   merge_behind_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge |-> gap_q[prev] && (count_q >= CountBits'(2)));
+      merge |-> gap_q[prev] && (count_q >= CountBits'(2)) && (set_q[prev] == set_q[tail]));
   to_gap_needs_open_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) to_gap_i |-> tail_open_data_o);
   no_merge_past_barrier :

@@ -1105,6 +1105,10 @@ module tb_crn_acq_in;
   int unsigned m_reg_index;
   int unsigned m_apply_index;
   int unsigned m_loss_index;
+  bit m_handed_gap;
+  bit m_after_hand_over;
+  int unsigned gaps_across_hand_over;
+  int unsigned held_cycles;
   int unsigned m_period;
   // rings in force, with every ring's base, size and beat offset from its origin
   logic [Rings-1:0] m_set;
@@ -1450,9 +1454,11 @@ module tb_crn_acq_in;
       if (pos < run_applies[m_apply_index].lo)
         fail($sformatf("hand-over at link position %0d, before it was committed (%0d)", pos,
                        run_applies[m_apply_index].lo));
+      m_handed_gap = m_have_gap;
       m_hand_over(run_applies[m_apply_index].entry);
       m_close_gap();
       m_apply_index++;
+      m_after_hand_over = 1'b1;
     end
 
     // the fate is read from the outputs of every live ring and checked against the rules
@@ -1488,6 +1494,8 @@ module tb_crn_acq_in;
            m_seg_fate.name()
            ));
     m_seg_fate = fate;
+    if (m_after_hand_over && m_handed_gap && fate == FateDropped) gaps_across_hand_over++;
+    m_after_hand_over = 1'b0;
 
     // gap descriptors as the stream builds them: a segment cut short was stored up to its cut
     if (seg_start) begin
@@ -2785,6 +2793,255 @@ module tb_crn_acq_in;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // several rings
+
+  // An entry with the rings of mask, ring m at base + 16 MiB * m with segments[m] segments (one
+  // where that is 0). The pairs of ports outside the mask are filled too, as the registers hold
+  // them, so that a ring added with the pair it had while unused still starts at the hand-over.
+  function automatic crn_circ_entry_t ring_entry(logic [Rings-1:0] mask, longint unsigned base,
+                                                 int unsigned segments[Rings], int unsigned post);
+    crn_circ_entry_t value;
+    value = '0;
+    value.enable = 1'b1;
+    value.ring_set = 1'b1;
+    value.ring_mask = mask;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      value.ring_base[ring] = LocalAddrBits'(base + 64'h100_0000 * ring);
+      value.ring_size[ring] = LocalAddrBits'(((segments[ring] == 0) ? 1 : segments[ring]) * 4096);
+    end
+    value.post_count = post;
+    value.slots = 5'd13;
+    return value;
+  endfunction
+
+  // ring 0 stalls until segments are being dropped, and stays stalled past the next hand-over
+  task automatic stall_until_drops();
+    int unsigned drops_before;
+    longint unsigned start;
+    drops_before = trig_rec.drop_count;
+    start = cycle;
+    stall_left[0] = 2500;
+    while (trig_rec.drop_count == drops_before) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: stall dropped nothing");
+    end
+  endtask
+
+  // a change while running, waited for until the stream has applied it
+  task automatic hand_over(crn_circ_entry_t value);
+    int unsigned applied;
+    longint unsigned start;
+    applied = applies_seen;
+    start = cycle;
+    set_entry(value, 1'b1);
+    while (applies_seen == applied) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: hand-over never applied");
+    end
+    k_rings_used |= value.ring_mask;
+  endtask
+
+  // The read port serves the wanting ring whose next beat is the oldest in the buffer, in
+  // round-robin order among rings at the same position, and the processing reader only in a
+  // cycle that no ring takes. The rule is recomputed here from the rings' positions.
+  logic [$clog2(Rings)-1:0] rr_model;
+  int unsigned oldest_checks;
+  int unsigned oldest_ties;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_model = '0;
+    end else begin
+      logic [Rings-1:0] wanting;
+      logic [Rings-1:0] granted;
+      logic [Rings-1:0] expect_grant;
+      int unsigned best;
+      int unsigned ties;
+      wanting = dut.u_segbuf.want;
+      granted = dut.u_segbuf.grant;
+      best = 0;
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        int unsigned age;
+        age = int'(9'(dut.u_segbuf.write_ptr_q - dut.u_segbuf.read_ptr_q[ring]));
+        if (wanting[ring] && age > best) best = age;
+      end
+      ties = 0;
+      expect_grant = '0;
+      for (int unsigned step = 0; step < Rings; step++) begin
+        logic [$clog2(Rings)-1:0] ring;
+        ring = rr_model + ($clog2(Rings))'(step);
+        if (wanting[ring] &&
+            int'(9'(dut.u_segbuf.write_ptr_q - dut.u_segbuf.read_ptr_q[ring])) == best) begin
+          if (expect_grant == '0) expect_grant[ring] = 1'b1;
+          ties++;
+        end
+      end
+      if (granted != expect_grant)
+        fail($sformatf("read port granted %b, oldest first gives %b (wanting %b)", granted,
+                       expect_grant, wanting));
+      if (wanting != '0 && $countones(wanting) > 1) oldest_checks++;
+      if (ties > 1) oldest_ties++;
+      for (int unsigned ring = 0; ring < Rings; ring++)
+      if (expect_grant[ring]) rr_model = ($clog2(Rings))'(ring + 1);
+      if (dut.u_segbuf.pe_read_i && granted != '0) fail("processing read in a ring's read cycle");
+      if ((dut.u_desc.head_held & dut.u_desc.has_q) != '0) held_cycles++;
+    end
+  end
+
+  task automatic phase_rings_of_sizes();
+    string name;
+    crn_circ_entry_t entry;
+    name = "three rings of different sizes";
+    default_knobs();
+    k_multi = 1'b1;
+    k_bulk_percent = 28;
+    k_short_stall_percent = 2;
+    k_wready_ring = '{95, 60, 80, 75};
+    entry = ring_entry(4'b1011, 64'h800_0000, '{2, 5, 0, 3}, 1500);
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    for (int unsigned index = 0; index < 4; index++)
+      bar_plan.push_back('{default: '0, pos: sent.size() + 100 + index * 300, cyc: 0, stop: 1'b0,
+                         tag: MsgTagBits'(index + 50)});
+    traffic(700);
+    plan_mark(150);
+    traffic(2200);
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    if (trig_rec.trig_rings != entry.ring_mask) fail($sformatf("%s: trigger rings %b", name,
+                                                               trig_rec.trig_rings));
+  endtask
+
+  // M1: one ring's memory port stalls long enough to drop segments while the other ring keeps
+  // writing; every ring holds each segment whole or its gap record
+  task automatic phase_one_ring_stalled();
+    string name;
+    crn_circ_entry_t entry;
+    name = "one ring stalled past the buffer";
+    default_knobs();
+    k_multi = 1'b1;
+    k_bulk_percent = 40;
+    k_long_stall_percent = 1;
+    k_long_stall_min = 700;
+    k_long_stall_max = 1500;
+    k_stall_rings = 4'b0100;
+    k_wait_bursts = 1'b0;
+    entry = ring_entry(4'b0110, 64'h900_0000, '{0, 3, 7, 0}, 100000);
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    for (int unsigned index = 0; index < 8; index++)
+      bar_plan.push_back('{default: '0, pos: sent.size() + 200 + index * 500, cyc: 0, stop: 1'b0,
+                         tag: MsgTagBits'(index + 8)});
+    traffic(5000);
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b1, 1'b0);
+  endtask
+
+  // M3: hand-overs add, remove and re-base rings while one ring's long stalls drop segments on
+  // both sides, and change between one ring and a ring set in both directions
+  task automatic phase_hand_overs();
+    string name;
+    crn_circ_entry_t entry;
+    name = "hand-overs with gaps on both sides";
+    default_knobs();
+    k_multi = 1'b1;
+    k_bulk_percent = 30;
+    k_long_stall_percent = 1;
+    k_long_stall_min = 800;
+    k_long_stall_max = 1600;
+    k_stall_rings = 4'b0001;
+    entry = ring_entry(4'b0011, 64'ha00_0000, '{4, 2, 3, 0}, 100000);
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    traffic(pick(500, 900));
+    // ring 1 re-based, ring 2 added, ring 0 kept
+    entry = ring_entry(4'b0111, 64'ha00_0000, '{4, 2, 3, 0}, 100000);
+    entry.ring_base[1] = LocalAddrBits'(64'ha80_0000 + 64'h1000 * longint'(pick(0, 7)));
+    stall_until_drops();
+    hand_over(entry);
+    traffic(pick(500, 900));
+    // ring 1 removed, ring 3 added
+    entry.ring_mask = 4'b1101;
+    entry.ring_base[3] = LocalAddrBits'(64'ha90_0000);
+    entry.ring_size[3] = LocalAddrBits'(5 * 4096);
+    stall_until_drops();
+    hand_over(entry);
+    traffic(pick(500, 900));
+    // one ring on port 2, every ring of the new entry counts as added
+    hand_over(make_entry(2, 64'hac0_0000, 2 * 4096, 100000));
+    traffic(pick(300, 600));
+    // and back to a ring set
+    hand_over(ring_entry(4'b0011, 64'had0_0000, '{1, 3, 0, 0}, 100000));
+    traffic(pick(500, 900));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b1, 1'b0);
+  endtask
+
+  // a ring is lost in traffic, the others go on without losing a beat to it
+  task automatic phase_ring_lost();
+    string name;
+    crn_circ_entry_t entry;
+    longint unsigned arm_acc;
+    longint unsigned oldest;
+    logic [LocalAddrBits-1:0] want;
+    int unsigned lost_ring;
+    name = "ring lost in traffic";
+    default_knobs();
+    k_multi = 1'b1;
+    k_bulk_percent = 28;
+    entry = ring_entry(4'b1101, 64'hb00_0000, '{3, 0, 2, 4}, 100000);
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(300, 700));
+    lost_ring = chance(50) ? 2 : 3;
+    oldest = arm_acc + longint'(pick(0, int'(ring_issued[lost_ring] - arm_acc)));
+    want = acked_addr(oldest, arm_acc, 64'hb00_0000 + 64'h100_0000 * lost_ring,
+                      64 * ((lost_ring == 2) ? 2 : 4));
+    lose_ring(lost_ring, oldest, want, 1'b0);
+    k_rings_used[lost_ring] = 1'b0;
+    traffic(pick(600, 1200));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    if (trig_rec.lost != (4'b0001 << lost_ring))
+      fail($sformatf("%s: lost rings %b", name, trig_rec.lost));
+    port_lost = 1'b0;
+  endtask
+
+  // M4: both rings of a stream move to two other ports while their own ports stall; the moved
+  // rings drain first, oldest beats first, and no beat of any ring is lost
+  task automatic phase_move_during_stall();
+    string name;
+    crn_circ_entry_t entry;
+    name = "both rings moved during a stall";
+    default_knobs();
+    k_multi = 1'b1;
+    k_bulk_percent = 40;
+    k_wready_percent = 95;
+    k_issue_percent = 95;
+    k_wait_bursts = 1'b0;
+    entry = ring_entry(4'b0011, 64'hc00_0000, '{4, 4, 0, 0}, 100000);
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    traffic(pick(300, 600));
+    stall_left[0] = 300;
+    stall_left[1] = 300;
+    hand_over(ring_entry(4'b1100, 64'hc00_0000, '{0, 0, 3, 5}, 100000));
+    traffic(1500);
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b0, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // the run
 
   initial begin
@@ -2832,6 +3089,14 @@ module tb_crn_acq_in;
         "tb_crn_acq_in: %0d cut segments merged into the gap before them, %0d ended by a barrier inside them",
         merged_cuts, barrier_cuts);
     if (merged_cuts == 0) fail("no cut segment merged into the gap before it");
+    $display("tb_crn_acq_in: read port: %0d cycles with several rings wanting, %0d ties",
+             oldest_checks, oldest_ties);
+    if (oldest_checks == 0) fail("no read cycle with several rings wanting");
+    if (oldest_ties == 0) fail("no read cycle with rings tied on the oldest position");
+    $display("tb_crn_acq_in: %0d hand-overs with dropped beats on both sides, %0d cycles a ring waited for room in its open segment",
+             gaps_across_hand_over, held_cycles);
+    if (gaps_across_hand_over == 0) fail("no hand-over with dropped beats on both sides");
+    if (held_cycles == 0) fail("no ring waited for room in the segment being filled");
     if (errors == 0) $display("TEST PASSED crn_acq_in seed=%0d", seed);
     else $fatal(1, "tb_crn_acq_in: %0d errors", errors);
     $finish;
@@ -3116,6 +3381,13 @@ module tb_crn_acq_in;
     check_phase("after reset in traffic", 1'b0, 1'b1);
     directed_trigger_wrap();
     directed_mem_port_lost();
+
+    // several rings
+    phase_rings_of_sizes();
+    phase_one_ring_stalled();
+    phase_hand_overs();
+    phase_ring_lost();
+    phase_move_during_stall();
   endtask
 
 endmodule
