@@ -193,7 +193,7 @@ module crn_acq_in_segbuf #(
       for (int unsigned ring = 0; ring < Rings; ring++) begin
         pending_q[ring] <= grant[ring];
         if (grant[ring]) begin
-          read_last_q[ring] <= last_q[ring][read_index];
+          read_last_q[ring] <= last_q[ring][read_ptr_q[ring][IndexBits-1:0]];
         end
         if (lost_i[ring]) begin
           issue_ptr_q[ring] <= issue_ptr_q[ring];

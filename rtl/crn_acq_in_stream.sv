@@ -549,6 +549,9 @@ module crn_acq_in_stream #(
   logic done_wait_q;
   logic fail_pending;
   logic [Rings-1:0] fail_take_q;
+  logic [Rings-1:0] fail_high_q;
+  logic [Rings-1:0] fail_carry_q;
+  localparam int unsigned HalfBits = SeqBits / 2;
 
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
@@ -560,7 +563,7 @@ module crn_acq_in_stream #(
   always_comb begin
     fail_pick = '0;
     for (int unsigned ring = Rings; ring > 0; ring--) begin
-      if (fail_want_q[ring-1] && !fail_take_q[ring-1]) begin
+      if (fail_want_q[ring-1] && !fail_take_q[ring-1] && !fail_high_q[ring-1]) begin
         fail_pick = '0;
         fail_pick[ring-1] = 1'b1;
       end
@@ -577,6 +580,8 @@ module crn_acq_in_stream #(
     if (!rst_ni) begin
       fail_want_q  <= '0;
       fail_take_q  <= '0;
+      fail_high_q  <= '0;
+      fail_carry_q <= '0;
       fail_none_q  <= '0;
       fail_last_q  <= '0;
       fail_ring_q  <= '0;
@@ -589,9 +594,11 @@ module crn_acq_in_stream #(
     end else if (arm_take) begin
       fail_want_q <= '0;
       fail_take_q <= '0;
+      fail_high_q <= '0;
       fail_busy_q <= 1'b0;
     end else begin
       fail_take_q <= fail_take;
+      fail_high_q <= fail_take_q;
       // position of the first unacknowledged beat, then distance of the beat before it
       for (int unsigned ring = 0; ring < Rings; ring++) begin
         if (fail_take[ring]) begin
@@ -599,8 +606,15 @@ module crn_acq_in_stream #(
           fail_last_q[ring] <= ring_ack_i[ring].pending ? ring_ack_i[ring].oldest :
               ring_issued_i[ring];
         end else if (fail_take_q[ring]) begin
-          fail_none_q[ring] <= (fail_last_q[ring] <= origin_q[ring]);
-          fail_last_q[ring] <= fail_last_q[ring] + ~origin_q[ring];
+          {fail_carry_q[ring], fail_last_q[ring][HalfBits-1:0]} <=
+              (HalfBits + 1)'(fail_last_q[ring][HalfBits-1:0]) +
+              (HalfBits + 1)'(~origin_q[ring][HalfBits-1:0]);
+        end else if (fail_high_q[ring]) begin
+          // no carry out of the whole sum means the position is at or before the origin
+          {fail_none_q[ring], fail_last_q[ring][SeqBits-1:HalfBits]} <=
+              {1'b1, fail_last_q[ring][SeqBits-1:HalfBits]} +
+              (HalfBits + 1)'(~origin_q[ring][SeqBits-1:HalfBits]) +
+              (HalfBits + 1)'(fail_carry_q[ring]);
         end else if (fail_start && fail_pick[ring]) begin
           fail_want_q[ring] <= 1'b0;
         end
