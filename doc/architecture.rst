@@ -16,8 +16,9 @@ Unit                    Instances  Contents
 ======================  =========  ==========================================================
 crn_acq_in              8          link FIFOs per lane and control class, credit return,
                                    preemption reassembly, 256-beat segment buffer, descriptor
-                                   queue, ring addressing, trigger capture, barrier capture,
-                                   processing reader with a 32-beat staging buffer
+                                   queue with one reader per ring, ring addressing per ring,
+                                   trigger capture, barrier capture, processing reader with a
+                                   32-beat staging buffer
 crn_circuit             1          circuit table with active and pending entries, admission,
                                    four 64-slot memory-port and two processing-port calendars
 crn_xbar                1          four memory-port schedulers (circuit credit buckets, DWRR
@@ -318,6 +319,49 @@ crn_contain::
   contain_valid_o, contain_msg_o (crn_ctl_msg_t), contain_ready_i    OpPortUp to crn_ctl_net
   contain_start_o[15]                                                sequence started, with its fence (pulse)
 
+Acquisition input
+-----------------
+
+``crn_acq_in`` is built from ``crn_acq_in_link`` (link FIFOs, checks, credits),
+``crn_acq_in_stream`` (stream state, barriers, segment decisions, ring addressing, trigger record),
+``crn_acq_in_desc`` (descriptor queue and the rings' readers), ``crn_acq_in_segbuf`` (segment
+buffer, read port, staging) and ``crn_acq_in_pe`` (processing copy).
+
+The stream stage keeps, for every memory port, the ring's base and last segment taken at the arm
+or at the hand-over that added or re-based it, its origin, and the segment address of the next
+beat, which advances at the end of each segment and wraps at the ring's last segment. All rings
+share the beat within the segment, because every origin is the first beat of a segment. A ring
+address is therefore formed without a divide. A hand-over between two single-ring entries copies
+these registers from the old port to the new one. The stream pushes every admitted segment and
+every new run into the descriptor queue with the live rings in force, the segment address of
+each ring, the beat within the segment, the sequence number and the write position in the
+buffer.
+
+The descriptor queue holds 17 entries in ring order. An entry keeps its ring set and, per ring, a
+bit that stays set until that ring has issued it. Each ring has a head register, the index of its
+oldest entry with that bit set, and its next sequence number. When a ring finishes its head, the
+next head is found by a priority search over the 17 bits of the ring from the oldest entry on, in
+registers only, or is the entry pushed in the same cycle. A ring moves to an entry whose beats do
+not follow its issued beats in the buffer only once it has read all of them, and then moves its
+buffer positions with it. The oldest entry leaves in the cycle in which its last live ring
+finishes it, one entry per cycle. An entry pushed while ``ring_set`` is clear is shown only once
+it is the oldest, which keeps a single-ring stream in ring order across a move. The issue floor
+is formed from the oldest entry, comparing the low seven bits of the rings' positions inside it,
+and registered. A lost ring clears its bits in every entry and drops its head with the pulse of
+the circuit table.
+
+``crn_acq_in_segbuf`` keeps the write position, the start of the segment being written, and an
+issue and a read position per ring, all buffer pointers one bit wider than the index. A ring's
+burst ends are marked in a bit per buffer entry of its own, set at the issue and read with the
+beat. The free position is the oldest read position of a live ring that holds entries, found by
+comparing the four 9-bit distances behind the write position. The read port arbiter compares the
+same distances for the rings that want a read and picks the largest, with a round-robin pointer
+among equals, and the read of one cycle returns in the next into the ring's two-entry staging
+FIFO. The M1 rule compares the occupancy with the beats of the open segment in 10 bits. No
+sequence number is compared in full: the queue and the floor compare their low seven bits, and the
+last acknowledged address of a lost ring takes its distance from the origin in two 32-bit halves,
+one a cycle.
+
 Processing egress
 -----------------
 
@@ -329,13 +373,13 @@ one per run of dropped segments, each with its start sequence number, buffer pos
 and processing port. It is told of admissions, whole-segment drops, cuts and closes by the stream
 stage, and takes the copy setting at each configuration hand-over. The head record is the one
 being sent. The reader reads the head segment, and the next one when it is copied and closed,
-into a 32-beat staging FIFO (``crn_fifo`` with its RAM) in cycles in which the segment buffer's
-memory reader does not read. It offers a packet once all its beats are staged, so the link never
+into a 32-beat staging FIFO (``crn_fifo`` with its RAM) in cycles in which no ring's reader reads
+the segment buffer. It offers a packet once all its beats are staged, so the link never
 waits on the segment buffer within a packet. The reader's positions (read, oldest undelivered)
 are buffer pointers one bit wider than the buffer index, like those of the segment buffer, and
 the writer is never held back by them. The abandonment test compares the oldest undelivered
-position with the write and memory-read positions in registers only, so it adds no path from the
-stream stage. One gap event waits per stream and engine, with the sequence number of its run,
+position with the write position and the free position of the rings, both formed from registers
+only, so it adds no path from the stream stage. One gap event waits per stream and engine, with the sequence number of its run,
 so the packets for one engine never wait for the other's event. While the acquisition port is
 fenced (``fence_i`` of ``crn_acq_in``), the head is abandoned in every cycle, and the waiting gap
 events no longer count in ``pe_busy_o``, so the stream's processing contexts can retire.

@@ -62,10 +62,11 @@ loads by fan-out alone, before buffers are added. Its slack is not used here.
 Synthesis results
 -----------------
 
-Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). The rows of
-``crn_acq_in`` and ``crn_switch`` are of the committed design. Each other row is of a run made
-after the last change of that unit's own RTL described in this document, and was not repeated
-for the release.
+Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). The row of
+``crn_switch`` is of release 1.0. The row of ``crn_acq_in`` is of its design with one reader per
+ring, read from its own sources alone, because the other units did not yet match its ports. Each
+other row is of a run made after the last change of that unit's own RTL described in this
+document, and was not repeated for the release.
 The run time is that of the build at 2222 ps, on a machine shared with other jobs.
 
 .. list-table::
@@ -81,12 +82,12 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 53,263
-     - 14,191
-     - 37
-     - 43
-     - ``entry_pending_i`` to ``u_stream.ring_last_q[25]``
-     - 30
+     - 84,665
+     - 19,724
+     - 56
+     - 57
+     - ``u_desc.count_q[0]`` to ``quiet_o``
+     - 40
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 27,651
@@ -260,8 +261,8 @@ passes that extra arc by at the fast corner, so hold there is timed on the unate
 Layout results
 --------------
 
-Runs of ``make pnr UNIT=<module>`` on the committed design, with each corner in a mode of its
-own, on a machine shared with other jobs that kept it loaded well beyond its cores. ``crn_tracker``,
+Runs of ``make pnr UNIT=<module>`` on the design of release 1.0, with each corner in a mode of its
+own (the layout of ``crn_acq_in`` with one reader per ring was not run), on a machine shared with other jobs that kept it loaded well beyond its cores. ``crn_tracker``,
 ``crn_order``, ``crn_mem_br``, ``crn_contain``, ``crn_req_br`` and ``crn_xbar`` were run with four
 threads, the others with three, up to four units at a time. Every unit passes: every net routed,
 no violation from the router, no negative setup or hold slack at either corner, and the routed

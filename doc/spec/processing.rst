@@ -62,7 +62,7 @@ context that has nothing to send are not kept, apart from what its bucket holds.
 
 The reader reads the beats of its current segment ahead of the packets, and of the next segment
 when that one is copied and completely stored, into a staging buffer of 32 beats, in cycles in
-which the memory reader does not read the segment buffer. A packet is ready once all its beats
+which no ring's reader reads the segment buffer. A packet is ready once all its beats
 are read, so its flits follow at one per cycle from the cycle after it starts, except where
 control flits preempt it or a bulk credit is missing. A link sends at most one flit per cycle.
 
@@ -95,7 +95,7 @@ The reader works on one segment at a time, its oldest copied segment that is not
 full. It abandons that segment while it still has undelivered beats:
 
 #. in a cycle in which the oldest undelivered beat of the segment is a full segment buffer
-   (256 beats) behind the next write position and the memory reader has already read it, so
+   (256 beats) behind the next write position and every live ring has already read it, so
    that the writer's next beat takes its entry;
 #. in a cycle in which the reader holds 8 segments and dropped runs, to make room for the next;
 #. in every cycle in which its processing port is fenced;

@@ -61,13 +61,58 @@ segment that is later cut short.
 Reading the segment buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The segment buffer is read for every ring separately, one beat per cycle in all. The read goes to
-the ring whose next beat is the oldest in the buffer, in round-robin order among rings at the same
-position, and a ring whose memory bridge cannot take a beat is passed over. The processing copy
-is read in the cycles the rings leave. An entry of the buffer is freed once every live ring whose
-set holds its beat has read it, and a lost ring holds no entry (findings M4 and M1). After a stall
-of one ring's memory port the other rings keep writing, and the stalled ring catches up at up to
-the rate its memory port and the read cycles left over allow.
+Each ring has its own reader. It shows its memory bridge the head of its own part of the
+descriptor queue, the oldest segment or run whose set holds the ring and that the ring has not
+issued in full, and it issues bursts from that head. A queued segment or run leaves the queue once
+every live ring of its set has issued it. A segment or run queued while ``ring_set`` is clear is
+shown only once it is the oldest in the queue, so a single-ring stream keeps the order of
+`Stream path`_ across a change of memory port.
+
+The segment buffer has one read port, one beat per cycle in all. Every ring reads the beats it has
+issued, in issue order, into a staging buffer of two beats from which its bridge takes them. The
+rules of the read port are:
+
+#. A ring wants a read while it has an issued beat not yet read and its staging buffer, counting
+   the beat read in the last cycle and less the beat its bridge takes in this cycle, holds fewer
+   than two beats. A ring whose bridge cannot take a beat therefore takes no read cycle.
+#. Among the rings that want a read, the read goes to the one whose next beat is the oldest, that
+   is the furthest behind the write position in the buffer (finding M4).
+#. Rings at the same position are served in round-robin order by port, starting with the port
+   after the one served last.
+#. The processing copy reads only in a cycle that no ring takes.
+
+A live ring holds the buffer from its read position on while it has issued beats not yet read or
+segments and runs still queued for it. The occupancy is the largest distance of such a position
+behind the write position, and the buffer is full at an occupancy of 256 beats, which is the rule
+of "Segments and gap records" under `Stream path`_ with the slowest live ring in place of the one
+memory reader. After a stall of one ring's memory port the other rings keep writing, and the
+stalled ring catches up at up to the rate its memory port and the read cycles left over allow.
+
+A ring issues a beat of the segment still being received only while
+
+  256 - occupancy >= 64 - b
+
+where b is the number of that segment's beats stored so far (finding M1). The writer's next beats
+lower both sides alike and reads raise only the left side, so a segment of which any ring has
+issued a beat is never cut short. While the rule holds a ring back, its descriptor of the segment
+shows an end equal to its start.
+
+Issue floor
+~~~~~~~~~~~
+
+``issued_seq_o`` of ``crn_acq_in`` is the stream's issue floor, registered. In each cycle it gives
+the value for the queue as it was in the cycle before:
+
+* the accepted count when no segment or run is queued;
+* else, for the oldest queued segment or run, its first sequence number plus the fewest of its
+  beats that a live ring of its set still issuing it has issued, a run counting as none;
+* or that segment's or run's end when every live ring of its set has issued it.
+
+Every beat below the floor has been issued on every live ring whose set holds it. The oldest
+segment or run leaves the queue in the cycle its last ring issues it, and at most one leaves per
+cycle, so after a lost ring the floor can take up to 17 cycles to pass the segments and runs that
+only the lost ring still owed. For a stream with one ring the floor is the release 1.0 issued
+count one cycle later.
 
 Admission of rings
 ~~~~~~~~~~~~~~~~~~
@@ -89,14 +134,23 @@ Lost rings
 When memory port m is fenced while stream s has a ring or a retiring context there, the ring is
 lost. From the cycle after the fence, the stream issues no more writes to port m, the ring holds
 no buffer entry and no descriptor, and the other rings of the stream go on without losing a beat
-to it. The circuit table removes m from the stream's entry in force and drops every pending change
+to it. The stream takes the loss from the circuit table's pulse (``ring_lost_i[m]``): from the
+cycle after the pulse the ring shows no descriptor, holds no buffer entry and no queued segment or
+run, and its beats issued but not yet read or still in its staging buffer are not offered on its
+write data channel. An issue from the ring in the cycle of the pulse is ignored. The circuit table removes m from the stream's entry in force and drops every pending change
 of any stream that places a ring on m, which is reported in ``COMMIT_STATUS`` with
 ``RejPortDown`` (finding M5). Until the port is brought up, a commit with a ring on it is rejected
 with ``RejPortDown``. After bring-up the ring can be committed again and is then an added ring.
 
 ``RING_STATUS[7:4]`` shows the rings lost since the arm. The last address of a lost ring
 (``RINGm_LAST``) is the ring address of the last beat that the memory acknowledged on that ring
-before the fence, or 0 when none was acknowledged since the arm. Every stop or flush that covers a
+before the fence, or 0 when none was acknowledged since the arm. It is found from the ring's
+acknowledge state at the pulse (``ring_ack_i[m]``): with writes pending, the beat before the
+oldest unacknowledged one, else the beat before the ring's next issue, at its address from the
+ring's origin. A ring whose first unacknowledged beat is at or before its origin reports 0, which
+includes a ring re-based after the arm whose writes of the old base were not all acknowledged.
+The lost rings are worked out one at a time, the lowest port first, in about 60 cycles each, and
+the record becomes final only after the last of them. Every stop or flush that covers a
 write that the lost ring had not had acknowledged completes with an error, on every stream whose
 ring was lost there. A stream whose last ring is lost places its containment stop and is torn down
 as in `Containment sequence`_. The containment of the stream's acquisition port tears down every

@@ -127,7 +127,7 @@ Segments and gap records
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Accepted beats are held in the port's segment buffer of 256 beats until they are written to
-memory, and each entry is freed as its beat is read out for its memory write. A segment is
+memory, and each entry is freed once its beat is read out for its memory write. A segment is
 admitted when its first beat finds one free entry. If the buffer is full when a later beat of an
 admitted segment arrives, the segment is cut short: its stored beats are given up, and this beat
 and the rest of the segment are dropped. None of its beats has been written by then, because at
@@ -164,9 +164,12 @@ the barrier. While a run is open, its gap record is not written, so a barrier pl
 dropped beats completes once the run has ended and its record is acknowledged. A run and each
 data segment belong to the memory port in force when they began.
 
-The port holds up to 16 queued segments and runs. A beat that would begin a new one while the
+The port holds up to 16 queued segments and runs, and 17 while the entry in force has
+``ring_set`` set (see `Multicast to several rings`_). A beat that would begin a new one while the
 queue is full waits in the bulk FIFO, and the link is held back by its credits until the memory
-writes catch up.
+writes catch up. A segment or run queued for a single ring is issued only after every older one
+has been issued on every ring, so the beats are written in sequence order also across a change
+of memory port.
 
 Trigger and trigger record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
