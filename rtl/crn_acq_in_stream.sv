@@ -391,7 +391,7 @@ module crn_acq_in_stream #(
 
   // A hand-over between two single-ring entries moves the ring position to the new port, and the
   // new settings wait for the next arm. Otherwise a ring of the new entry keeps writing only when
-  // it was in the old one with the same base and size, and every other ring starts at the
+  // it was live in the old one with the same base and size, and every other ring starts at the
   // hand-over segment.
   logic [MemPortBits-1:0] old_port;
   logic [Rings-1:0] keep;
@@ -410,7 +410,7 @@ module crn_acq_in_stream #(
 
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
-      keep[ring] = ring_set_q && entry_next_i.ring_set && force_q[ring] &&
+      keep[ring] = ring_set_q && entry_next_i.ring_set && live_q[ring] &&
           (next_base[ring] == base_q[ring]) && (next_size[ring] == size_q[ring]);
     end
   end
@@ -436,6 +436,10 @@ module crn_acq_in_stream #(
         base_q <= next_base;
         size_q <= next_size;
         post_q <= entry_next_i.post_count;
+      end else if (arm_take) begin
+        // a ring lost before the arm is no longer in force
+        force_q <= force_q & live_q & ~ring_lost_i;
+        live_q  <= live_q & ~ring_lost_i;
       end else begin
         live_q <= live_q & ~ring_lost_i;
       end

@@ -29,8 +29,8 @@ changes" under `Stream path`_) takes effect at the first beat h of the segment a
 ==========================================  =====================================================
 Ring of port m at a hand-over               From beat h on
 ==========================================  =====================================================
-in the old and the new entry, same base     written as before, O unchanged
-and size
+in the old and the new entry, same base     written as before, O unchanged (a ring lost
+and size                                    since counts as added)
 in the old and the new entry, other base    B and S of the new entry, O = h
 or size (re-based)
 in the new entry only (added)               B and S of the new entry, O = h, the ring writes
@@ -178,6 +178,11 @@ Field                    Value
 ``RING_STATUS[15:12]``   the rings in force for the segment of the last accepted beat, lost rings
                          included
 =======================  ===========================================================================
+
+A ring lost during the acquisition counts here as in force until the next hand-over or arm, so
+that ``RING_STATUS[15:12]`` and ``LAST_ADDR`` of a stream whose one ring was lost show that ring.
+A lost ring that a hand-over adds again is a live ring from then on, and its ``RINGm_LAST`` is
+that of the beats written to it after the hand-over once there are any.
 
 Every field is cleared by the arm, like the rest of the record, and the record becomes final when
 the stop that entered Stopping completes.

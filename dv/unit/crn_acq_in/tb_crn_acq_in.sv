@@ -263,6 +263,7 @@ module tb_crn_acq_in;
     longint unsigned cyc;
     bit enable;
     crn_circ_entry_t entry;
+    logic [Rings-1:0] live;
   } arm_rec_t;
 
   typedef struct {
@@ -898,6 +899,8 @@ module tb_crn_acq_in;
   crn_circ_entry_t entry_in_force;
   int unsigned applies_seen;
   longint unsigned issued_last;
+  // rings lost and not added again since, as the stream sees them
+  logic [Rings-1:0] tb_lost;
 
   function automatic int unsigned processed_floor();
     int floor_value;
@@ -969,6 +972,7 @@ module tb_crn_acq_in;
         apply_seen_cycle = cycle;
         applies_seen++;
         entry_in_force = entry_next;
+        tb_lost &= ~entry_next.ring_mask;
         if (entry_running && run_applies.size() != 0) begin
           run_applies[run_applies.size()-1].hi  = sent.size();
           run_applies[run_applies.size()-1].seq = accepted_seq;
@@ -1058,7 +1062,7 @@ module tb_crn_acq_in;
         arm <= 1'b1;
         req_arm = 1'b0;
         arms.push_back('{pos: sent.size(), cyc: cycle, enable: entry_in_force.enable,
-                       entry: entry_in_force});
+                       entry: entry_in_force, live: entry_in_force.ring_mask & ~tb_lost});
       end
       if (req_stop || req_flush) begin
         stop  <= req_stop;
@@ -1120,6 +1124,7 @@ module tb_crn_acq_in;
   logic [LocalAddrBits-1:0] m_size[Rings];
   longint unsigned m_roff[Rings];
   longint unsigned m_lost_from[Rings];
+  longint unsigned m_lost_to[Rings];
   logic [31:0] m_post;
   longint unsigned m_offset;
   longint unsigned m_post_left;
@@ -1203,6 +1208,7 @@ module tb_crn_acq_in;
       m_size[ring] = '0;
       m_roff[ring] = 0;
       m_lost_from[ring] = ~64'd0;
+      m_lost_to[ring] = ~64'd0;
     end
     m_post = '0;
     m_offset = 0;
@@ -1250,7 +1256,7 @@ module tb_crn_acq_in;
     end else begin
       for (int unsigned ring = 0; ring < Rings; ring++) begin
         if (!entry.ring_mask[ring]) continue;
-        if (!m_single && entry.ring_set && m_cfg.ring_mask[ring] &&
+        if (!m_single && entry.ring_set && m_cfg.ring_mask[ring] && !m_lost[ring] &&
             m_cfg.ring_base[ring] == entry.ring_base[ring] &&
             m_cfg.ring_size[ring] == entry.ring_size[ring])
           continue;
@@ -1259,7 +1265,11 @@ module tb_crn_acq_in;
         m_roff[ring] = 0;
       end
     end
-    m_set = entry.ring_mask & ~m_lost;
+    // a lost ring in the new entry is added again, and written from the hand-over on
+    for (int unsigned ring = 0; ring < Rings; ring++)
+    if (entry.ring_mask[ring] && m_lost[ring]) m_lost_to[ring] = m_acc;
+    m_lost &= ~entry.ring_mask;
+    m_set = entry.ring_mask;
     m_force = entry.ring_mask;
     m_single = !entry.ring_set;
     m_cfg = entry;
@@ -1337,9 +1347,9 @@ module tb_crn_acq_in;
     m_state = StArmed;
     m_cfg = rec.entry;
     m_single = !rec.entry.ring_set;
-    m_lost = '0;
-    m_set = rec.entry.ring_mask;
-    m_force = rec.entry.ring_mask;
+    m_lost = rec.entry.ring_mask & ~rec.live;
+    m_set = rec.live;
+    m_force = rec.live;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       m_base[ring] = rec.entry.ring_base[ring];
       m_size[ring] = rec.entry.ring_size[ring];
@@ -1466,7 +1476,7 @@ module tb_crn_acq_in;
     fate = FateStored;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       fate_e ring_fate;
-      if (!m_set[ring] || m_acc >= m_lost_from[ring]) continue;
+      if (!m_set[ring] || (m_acc >= m_lost_from[ring] && m_acc < m_lost_to[ring])) continue;
       if (writes[ring].exists(m_acc)) begin
         ring_fate = FateStored;
         if (writes[ring][m_acc].uid != beat.uid)
@@ -1706,7 +1716,8 @@ module tb_crn_acq_in;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       gap_t want_gaps[$];
       foreach (exp_gaps[index])
-      if (exp_gaps[index].rings[ring] && exp_gaps[index].seq < m_lost_from[ring])
+      if (exp_gaps[index].rings[ring] &&
+          (exp_gaps[index].seq < m_lost_from[ring] || exp_gaps[index].seq >= m_lost_to[ring]))
         want_gaps.push_back('{seq: exp_gaps[index].seq, end_seq: exp_gaps[index].end_seq,
                               addr: exp_gaps[index].addr[ring], port: MemPortBits'(ring)});
       if (obs_gaps_ring[ring].size() != want_gaps.size())
@@ -1745,6 +1756,7 @@ module tb_crn_acq_in;
       fail($sformatf("%s: trigger record %p, model %p", name, trig_rec, m_rec));
     if (backlog != '0) fail($sformatf("%s: backlog %h at rest", name, backlog));
     foreach (m_lost_from[ring]) m_lost_from[ring] = ~64'd0;
+    foreach (m_lost_to[ring]) m_lost_to[ring] = ~64'd0;
     if (port_busy != '0) fail($sformatf("%s: port_busy %b at rest", name, port_busy));
     m_state = want_state;
   endfunction
@@ -2008,6 +2020,7 @@ module tb_crn_acq_in;
     dir_resp.delete();
     dir_resp_kept.delete();
     entry_in_force = '0;
+    tb_lost = '0;
     m_reset();
     @(negedge clk);
     epoch_start = cycle;
@@ -2020,7 +2033,8 @@ module tb_crn_acq_in;
     arm <= 1'b1;
     trig_valid <= 1'b1;
     trig_ts <= {rand32(), rand32()};
-    arms.push_back('{pos: 0, cyc: cycle, enable: first_entry.enable, entry: first_entry});
+    arms.push_back('{pos: 0, cyc: cycle, enable: first_entry.enable, entry: first_entry,
+                   live: first_entry.ring_mask});
     @(posedge clk);
     @(negedge clk);
     if (applies_seen == 0 || apply_seen_cycle != epoch_start + 1)
@@ -2500,6 +2514,7 @@ module tb_crn_acq_in;
     // the floor passes the lost ring's beats, which the testbench never issued
     if (!k_multi) port_lost = 1'b1;
     ring_lost[ring] = 1'b1;
+    tb_lost[ring] = 1'b1;
     ring_ack[ring] = '{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0};
     teardown = last_ring;
     losses.push_back('{pos: sent.size(), ring: MemPortBits'(ring), last_addr: want});
@@ -3007,12 +3022,20 @@ module tb_crn_acq_in;
     lose_ring(lost_ring, oldest, want, 1'b0);
     k_rings_used[lost_ring] = 1'b0;
     traffic(pick(600, 1200));
+    // After bring-up the ring is committed again with the same base and size, and is added. The
+    // commit is made in the ring's first segment, so that the hand-over falls where a ring kept
+    // since the arm would not be at its base.
+    ring_dead[lost_ring] = 1'b0;
+    while (((accepted_seq - arm_acc) / 64) % ((lost_ring == 2) ? 2 : 4) != 0 ||
+           (accepted_seq - arm_acc) % 64 == 0 || (accepted_seq - arm_acc) % 64 > 32)
+      @(posedge clk);
+    hand_over(entry);
+    traffic(pick(400, 800));
     register_barrier(1'b1);
     settle(name);
     check_phase(name, 1'b0, 1'b0);
     if (trig_rec.lost != (4'b0001 << lost_ring))
       fail($sformatf("%s: lost rings %b", name, trig_rec.lost));
-    port_lost = 1'b0;
   endtask
 
   // M4: both rings of a stream move to two other ports while their own ports stall; the moved
