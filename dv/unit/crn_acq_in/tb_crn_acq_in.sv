@@ -1113,6 +1113,7 @@ module tb_crn_acq_in;
   bit m_after_hand_over;
   int unsigned gaps_across_hand_over;
   int unsigned held_cycles;
+  int unsigned held_single;
   int unsigned m_period;
   // rings in force, with every ring's base, size and beat offset from its origin
   logic [Rings-1:0] m_set;
@@ -2899,7 +2900,15 @@ module tb_crn_acq_in;
       for (int unsigned ring = 0; ring < Rings; ring++)
       if (expect_grant[ring]) rr_model = ($clog2(Rings))'(ring + 1);
       if (dut.u_segbuf.pe_read_i && granted != '0) fail("processing read in a ring's read cycle");
-      if ((dut.u_desc.head_held & dut.u_desc.has_q) != '0) held_cycles++;
+      if ((dut.u_desc.head_held & dut.u_desc.has_q) != '0) begin
+        held_cycles++;
+        // with one ring at most 48 issued beats wait unread, far below the 192 that let the
+        // rule act, so a single-ring stream issues exactly as without it
+        if (!k_multi) begin
+          held_single++;
+          fail("the ring of a single-ring stream held back from its open segment");
+        end
+      end
     end
   end
 
@@ -3120,6 +3129,7 @@ module tb_crn_acq_in;
              gaps_across_hand_over, held_cycles);
     if (gaps_across_hand_over == 0) fail("no hand-over with dropped beats on both sides");
     if (held_cycles == 0) fail("no ring waited for room in the segment being filled");
+    $display("tb_crn_acq_in: %0d of them with one ring", held_single);
     if (errors == 0) $display("TEST PASSED crn_acq_in seed=%0d", seed);
     else $fatal(1, "tb_crn_acq_in: %0d errors", errors);
     $finish;
