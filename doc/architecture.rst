@@ -346,8 +346,9 @@ not follow its issued beats in the buffer only once it has read all of them, and
 buffer positions with it. The oldest entry leaves in the cycle in which its last live ring
 finishes it, one entry per cycle. An entry pushed while ``ring_set`` is clear is shown only once
 it is the oldest, which keeps a single-ring stream in ring order across a move. The issue floor
-is formed from the oldest entry, comparing the low seven bits of the rings' positions inside it,
-and registered. A lost ring clears its bits in every entry and drops its head with the pulse of
+is formed from the oldest entry, comparing the low seven bits of the rings' positions inside it
+and selecting one of the registered positions, with no adder, and ``crn_order`` registers it at
+its input. A lost ring clears its bits in every entry and drops its head with the pulse of
 the circuit table.
 
 ``crn_acq_in_segbuf`` keeps the write position, the start of the segment being written, and an

@@ -82,12 +82,12 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 84,665
-     - 19,724
-     - 56
+     - 84,254
+     - 19,661
      - 57
-     - ``u_desc.count_q[0]`` to ``quiet_o``
-     - 40
+     - 28
+     - ``u_desc.head_q[2]`` to ``issued_seq_o[4]``
+     - 28
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 27,651

@@ -359,38 +359,42 @@ module crn_acq_in_desc #(
 
   // Issue floor: the oldest entry that a live ring still owes, at the lowest position reached in
   // it. Positions inside one entry differ in the low bits only, so only those are compared, and
-  // the floor is registered.
-  logic [Rings-1:0] floor_ring;
-  logic [RemainBits-1:0] floor_offset;
+  // the floor is one of the registered positions, chosen without an adder. The ordering unit
+  // registers it at its input.
+  logic [  Rings-1:0] floor_ring;
+  logic [  Rings-1:0] floor_started;
+  logic [  Rings-1:0] floor_pick;
   logic [SeqBits-1:0] floor_end;
-  logic [SeqBits-1:0] floor;
+  logic [SeqBits-1:0] floor_issued;
 
   always_comb begin
-    floor_offset = '1;
+    logic [RemainBits-1:0] least;
+    least = '1;
+    floor_pick = '0;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       logic [RemainBits-1:0] offset;
       floor_ring[ring] = pend_q[head_q][ring];
-      offset = (has_q[ring] && (rhead_q[ring] == head_q)) ?
-          issued_q[ring][RemainBits-1:0] - seq_q[head_q][RemainBits-1:0] : '0;
-      if (floor_ring[ring] && (offset < floor_offset)) begin
-        floor_offset = offset;
+      floor_started[ring] = floor_ring[ring] && has_q[ring] && (rhead_q[ring] == head_q);
+      offset = issued_q[ring][RemainBits-1:0] - seq_q[head_q][RemainBits-1:0];
+      if (floor_started[ring] && ((floor_pick == '0) || (offset < least))) begin
+        least = offset;
+        floor_pick = '0;
+        floor_pick[ring] = 1'b1;
       end
+    end
+    floor_issued = '0;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      floor_issued |= issued_q[ring] & {SeqBits{floor_pick[ring]}};
     end
     floor_end = (head_q == tail) ? accepted_i : seq_q[wrap_inc(head_q)];
     if (empty) begin
-      floor = accepted_i;
+      issued_seq_o = accepted_i;
     end else if (floor_ring == '0) begin
-      floor = floor_end;
+      issued_seq_o = floor_end;
+    end else if ((floor_ring & ~floor_started) != '0) begin
+      issued_seq_o = seq_q[head_q];
     end else begin
-      floor = seq_q[head_q] + SeqBits'(floor_offset);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_seq_o <= '0;
-    end else begin
-      issued_seq_o <= floor;
+      issued_seq_o = floor_issued;
     end
   end
 

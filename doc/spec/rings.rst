@@ -100,8 +100,8 @@ shows an end equal to its start.
 Issue floor
 ~~~~~~~~~~~
 
-``issued_seq_o`` of ``crn_acq_in`` is the stream's issue floor, registered. In each cycle it gives
-the value for the queue as it was in the cycle before:
+``issued_seq_o`` of ``crn_acq_in`` is the stream's issue floor. In each cycle it gives the value
+for the queue as it stands at the start of the cycle:
 
 * the accepted count when no segment or run is queued;
 * else, for the oldest queued segment or run, its first sequence number plus the fewest of its
@@ -111,8 +111,8 @@ the value for the queue as it was in the cycle before:
 Every beat below the floor has been issued on every live ring whose set holds it. The oldest
 segment or run leaves the queue in the cycle its last ring issues it, and at most one leaves per
 cycle, so after a lost ring the floor can take up to 17 cycles to pass the segments and runs that
-only the lost ring still owed. For a stream with one ring the floor is the release 1.0 issued
-count one cycle later.
+only the lost ring still owed. For a stream with one ring the floor is the issued count of release
+1.0 in every cycle.
 
 Admission of rings
 ~~~~~~~~~~~~~~~~~~

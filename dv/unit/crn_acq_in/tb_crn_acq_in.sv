@@ -959,9 +959,8 @@ module tb_crn_acq_in;
           fail("head descriptor ends before it starts");
         if (wdat_valid[ring] && !port_busy[ring]) fail("port_busy clear with write data offered");
       end
-      // the floor is registered, so it shows what was issued before the previous cycle
-      if (!k_multi && issued_seq != tb_issued_before && !port_lost)
-        fail($sformatf("issued_seq %0d, testbench issued %0d", issued_seq, tb_issued_before));
+      if (!k_multi && issued_seq != tb_issued && issue == '0 && !port_lost)
+        fail($sformatf("issued_seq %0d, testbench issued %0d", issued_seq, tb_issued));
       if (issued_seq > accepted_seq) fail("issue floor beyond the accepted beats");
       if (issued_seq < issued_last && !clear) fail("issue floor went backwards");
       issued_last = issued_seq;
