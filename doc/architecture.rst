@@ -324,8 +324,9 @@ Acquisition input
 
 ``crn_acq_in`` is built from ``crn_acq_in_link`` (link FIFOs, checks, credits),
 ``crn_acq_in_stream`` (stream state, barriers, segment decisions, ring addressing, trigger record),
-``crn_acq_in_desc`` (descriptor queue and the rings' readers), ``crn_acq_in_segbuf`` (segment
-buffer, read port, staging) and ``crn_acq_in_pe`` (processing copy).
+``crn_acq_in_lost`` (last acknowledged address of lost rings), ``crn_acq_in_desc`` (descriptor
+queue and the rings' readers), ``crn_acq_in_segbuf`` (segment buffer, read port, staging) and
+``crn_acq_in_pe`` (processing copy).
 
 The stream stage keeps, for every memory port, the ring's base and last segment taken at the arm
 or at the hand-over that added or re-based it, its origin, and the segment address of the next

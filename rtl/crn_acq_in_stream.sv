@@ -527,136 +527,31 @@ module crn_acq_in_stream #(
     end
   end
 
-  // A lost ring keeps only its acknowledged writes, so the record reports the ring address of the
-  // last acknowledged beat. Its segment within the ring is found by a shift-subtract remainder
-  // over the ring's segment count, one bit a cycle and one ring at a time, and the record is final
-  // only after every lost ring has had its turn.
-  localparam int unsigned SegCountBits = SeqBits - SegBeatBits;
-  localparam int unsigned StepBits = $clog2(SegCountBits + 1);
-
-  logic [Rings-1:0] fail_take;
-  logic [Rings-1:0] fail_want_q;
-  logic [Rings-1:0] fail_none_q;
-  logic [Rings-1:0][SeqBits-1:0] fail_last_q;
-  logic [Rings-1:0] fail_pick;
-  logic [MemPortBits-1:0] fail_ring_q;
-  logic fail_busy_q;
-  logic [StepBits-1:0] fail_step_q;
-  logic [SegCountBits-1:0] fail_div_q;
-  logic [SegAddrBits:0] fail_rem_q;
-  logic [SegAddrBits:0] fail_rem_shift;
-  logic [SegAddrBits:0] fail_count_q;
-  logic [SegBeatBits-1:0] fail_beat_q;
-  logic fail_done;
-  logic fail_start;
-  logic fail_zero;
-  logic done_wait_q;
+  // last acknowledged address of every lost ring
   logic fail_pending;
-  logic [Rings-1:0] fail_take_q;
-  logic [Rings-1:0] fail_high_q;
-  logic [Rings-1:0] fail_carry_q;
-  localparam int unsigned HalfBits = SeqBits / 2;
+  logic fail_write;
+  logic [MemPortBits-1:0] fail_ring;
+  logic [LocalAddrBits-1:0] fail_addr;
+  logic done_wait_q;
 
-  always_comb begin
-    for (int unsigned ring = 0; ring < Rings; ring++) begin
-      fail_take[ring] = ring_lost_i[ring] && !idle_or_stopped && !arm_take;
-    end
-  end
-
-  // lowest lost ring first, once its distance from the origin is known
-  always_comb begin
-    fail_pick = '0;
-    for (int unsigned ring = Rings; ring > 0; ring--) begin
-      if (fail_want_q[ring-1] && !fail_take_q[ring-1] && !fail_high_q[ring-1]) begin
-        fail_pick = '0;
-        fail_pick[ring-1] = 1'b1;
-      end
-    end
-  end
-
-  assign fail_start = !fail_busy_q && (fail_pick != '0);
-  assign fail_zero = fail_start && ((fail_pick & fail_none_q) != '0);
-  assign fail_pending = (fail_want_q != '0) || fail_busy_q;
-  assign fail_rem_shift = {fail_rem_q[SegAddrBits-1:0], fail_div_q[SegCountBits-1]};
-  assign fail_done = fail_busy_q && (fail_step_q == StepBits'(1));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fail_want_q  <= '0;
-      fail_take_q  <= '0;
-      fail_high_q  <= '0;
-      fail_carry_q <= '0;
-      fail_none_q  <= '0;
-      fail_last_q  <= '0;
-      fail_ring_q  <= '0;
-      fail_busy_q  <= 1'b0;
-      fail_step_q  <= '0;
-      fail_div_q   <= '0;
-      fail_rem_q   <= '0;
-      fail_beat_q  <= '0;
-      fail_count_q <= '0;
-    end else if (arm_take) begin
-      fail_want_q <= '0;
-      fail_take_q <= '0;
-      fail_high_q <= '0;
-      fail_busy_q <= 1'b0;
-    end else begin
-      fail_take_q <= fail_take;
-      fail_high_q <= fail_take_q;
-      // position of the first unacknowledged beat, then distance of the beat before it
-      for (int unsigned ring = 0; ring < Rings; ring++) begin
-        if (fail_take[ring]) begin
-          fail_want_q[ring] <= 1'b1;
-          fail_last_q[ring] <= ring_ack_i[ring].pending ? ring_ack_i[ring].oldest :
-              ring_issued_i[ring];
-        end else if (fail_take_q[ring]) begin
-          {fail_carry_q[ring], fail_last_q[ring][HalfBits-1:0]} <=
-              (HalfBits + 1)'(fail_last_q[ring][HalfBits-1:0]) +
-              (HalfBits + 1)'(~origin_q[ring][HalfBits-1:0]);
-        end else if (fail_high_q[ring]) begin
-          // no carry out of the whole sum means the position is at or before the origin
-          {fail_none_q[ring], fail_last_q[ring][SeqBits-1:HalfBits]} <=
-              {1'b1, fail_last_q[ring][SeqBits-1:HalfBits]} +
-              (HalfBits + 1)'(~origin_q[ring][SeqBits-1:HalfBits]) +
-              (HalfBits + 1)'(fail_carry_q[ring]);
-        end else if (fail_start && fail_pick[ring]) begin
-          fail_want_q[ring] <= 1'b0;
-        end
-      end
-      if (fail_start) begin
-        for (int unsigned ring = 0; ring < Rings; ring++) begin
-          if (fail_pick[ring]) begin
-            fail_ring_q  <= MemPortBits'(ring);
-            fail_div_q   <= fail_last_q[ring][SeqBits-1:SegBeatBits];
-            fail_beat_q  <= fail_last_q[ring][SegBeatBits-1:0];
-            fail_count_q <= {1'b0, ring_last_q[ring]} + 1'b1;
-          end
-        end
-        fail_busy_q <= !fail_zero;
-        fail_step_q <= StepBits'(SegCountBits);
-        fail_rem_q  <= '0;
-      end else if (fail_busy_q) begin
-        fail_step_q <= fail_step_q - 1'b1;
-        fail_div_q <= fail_div_q << 1;
-        fail_rem_q <= (fail_rem_shift >= fail_count_q) ? fail_rem_shift - fail_count_q :
-            fail_rem_shift;
-        if (fail_done) begin
-          fail_busy_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  logic [MemPortBits-1:0] fail_zero_ring;
-
-  always_comb begin
-    fail_zero_ring = '0;
-    for (int unsigned ring = 0; ring < Rings; ring++) begin
-      if (fail_pick[ring]) begin
-        fail_zero_ring = MemPortBits'(ring);
-      end
-    end
-  end
+  crn_acq_in_lost #(
+      .Cfg(Cfg)
+  ) u_lost (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .arm_i        (arm_take),
+      .running_i    (!idle_or_stopped),
+      .ring_lost_i  (ring_lost_i),
+      .ring_ack_i   (ring_ack_i),
+      .ring_issued_i(ring_issued_i),
+      .origin_i     (origin_q),
+      .ring_base_i  (ring_base_q),
+      .ring_last_i  (ring_last_q),
+      .pending_o    (fail_pending),
+      .write_o      (fail_write),
+      .write_ring_o (fail_ring),
+      .write_addr_o (fail_addr)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -665,23 +560,6 @@ module crn_acq_in_stream #(
       done_wait_q <= 1'b0;
     end else begin
       done_wait_q <= (stop_final || done_wait_q) && fail_pending;
-    end
-  end
-
-  // the last step's remainder, written with the ring base
-  logic [  SegAddrBits:0] fail_rem_last;
-  logic [SegAddrBits-1:0] fail_seg_addr;
-
-  assign fail_rem_last = (fail_rem_shift >= fail_count_q) ? fail_rem_shift - fail_count_q :
-      fail_rem_shift;
-  assign fail_seg_addr = ring_base_q[fail_ring_q] + fail_rem_last[SegAddrBits-1:0];
-
-  // the remainder is below the segment count, so its top bit is clear
-  logic unused_fail;
-  always_comb begin
-    unused_fail = fail_rem_last[SegAddrBits];
-    for (int unsigned ring = 0; ring < Rings; ring++) begin
-      unused_fail ^= ^{ring_ack_i[ring].timeout, ring_ack_i[ring].error};
     end
   end
 
@@ -726,10 +604,8 @@ module crn_acq_in_stream #(
       if (drop) begin
         trig_rec_o.drop_count <= trig_rec_o.drop_count + 32'(drop_step);
       end
-      if (fail_zero) begin
-        trig_rec_o.last_addr[fail_zero_ring] <= '0;
-      end else if (fail_done) begin
-        trig_rec_o.last_addr[fail_ring_q] <= {fail_seg_addr, fail_beat_q, 6'b0};
+      if (fail_write) begin
+        trig_rec_o.last_addr[fail_ring] <= fail_addr;
       end
       if ((stop_final || done_wait_q) && !fail_pending) begin
         trig_rec_o.done <= 1'b1;
@@ -750,9 +626,6 @@ module crn_acq_in_stream #(
   post_count_not_passed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && (state_q == StTriggered) |-> post_left_q != '0);
-  remainder_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fail_busy_q |-> fail_rem_q < fail_count_q);
   ring_change_at_boundary :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply && running |-> at_boundary);
   pushed_rings_in_force :

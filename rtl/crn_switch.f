@@ -5,6 +5,7 @@ rtl/crn_acq_in_link.sv
 rtl/crn_acq_in_desc.sv
 rtl/crn_acq_in_segbuf.sv
 rtl/crn_acq_in_pe.sv
+rtl/crn_acq_in_lost.sv
 rtl/crn_acq_in_stream.sv
 rtl/crn_acq_in.sv
 rtl/crn_circuit_cal.sv
