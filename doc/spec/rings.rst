@@ -10,7 +10,8 @@ holds the same beats and the same gap records at its own addresses.
 
 An entry (``crn_circ_entry_t``) with ``ring_set`` set has the rings of ``ring_mask``, the ring on
 port m with ``ring_base[m]`` and ``ring_size[m]``. An entry with ``ring_set`` clear has exactly one
-bit of ``ring_mask`` set and keeps every rule of `Stream path`_, where the ring settings wait for
+bit of ``ring_mask`` set, with the ring's base and size in ``ring_base[m]`` and ``ring_size[m]`` of
+that port m, and keeps every rule of `Stream path`_, where the ring settings wait for
 the next arm and a move to another port carries the ring position over. The rest of this section
 applies to entries with ``ring_set`` set. ``CFG`` bit 5 selects the mode (see `Registers`_).
 
