@@ -134,8 +134,13 @@ module tb_crn_xbar_pe;
       logic wdat_valid;
       logic [DataBits-1:0] wdat_data;
       logic wdat_last;
-      logic [1:0] wdat_port;
       logic wdat_ready;
+      // the stream writes one ring, on memory port 0
+      logic [Cfg.mem_ports-1:0][4:0] ring_beats;
+      logic [Cfg.mem_ports-1:0][PtrBits-1:0] issue_ptrs;
+      logic [Cfg.mem_ports-1:0] wdat_valids;
+      logic [Cfg.mem_ports-1:0][DataBits-1:0] wdat_datas;
+      logic [Cfg.mem_ports-1:0] wdat_lasts;
       logic [8:0] mem_backlog;
       logic pe_free;
       logic pe_read;
@@ -251,6 +256,16 @@ module tb_crn_xbar_pe;
         end
       end
 
+      always_comb begin
+        ring_beats = '0;
+        ring_beats[0] = issue_beats;
+      end
+
+      assign mem_backlog = 9'(PtrBits'(write_ptr - issue_ptrs[0]));
+      assign wdat_valid = wdat_valids[0];
+      assign wdat_data = wdat_datas[0];
+      assign wdat_last = wdat_lasts[0];
+
       crn_acq_in_segbuf #(
           .Cfg(Cfg)
       ) u_segbuf (
@@ -259,23 +274,27 @@ module tb_crn_xbar_pe;
           .wr_i         (wr),
           .wr_first_i   (admit),
           .wr_data_i    (beat_of(s, longint'(seq_q))),
-          .wr_port_i    ('0),
           .rollback_i   (cut),
           .space_o      (space),
-          .issue_i      (issue),
-          .issue_drop_i (1'b0),
-          .issue_beats_i(issue_beats),
-          .backlog_o    (mem_backlog),
-          .wdat_valid_o (wdat_valid),
-          .wdat_data_o  (wdat_data),
-          .wdat_last_o  (wdat_last),
-          .wdat_port_o  (wdat_port),
-          .wdat_ready_i (wdat_ready),
+          .seg_room_o   (),
+          .write_ptr_o  (write_ptr),
+          .issue_i      ((Cfg.mem_ports)'(issue)),
+          .issue_beats_i(ring_beats),
+          .take_i       ('0),
+          .take_ptr_i   ('0),
+          .hold_i       ((Cfg.mem_ports)'(1)),
+          .lost_i       ('0),
+          .issue_ptr_o  (issue_ptrs),
+          .unread_o     (),
+          .busy_o       (),
+          .wdat_valid_o (wdat_valids),
+          .wdat_data_o  (wdat_datas),
+          .wdat_last_o  (wdat_lasts),
+          .wdat_ready_i ((Cfg.mem_ports)'(wdat_ready)),
           .pe_free_o    (pe_free),
           .pe_read_i    (pe_read),
           .pe_addr_i    (pe_addr),
           .pe_data_o    (pe_data),
-          .write_ptr_o  (write_ptr),
           .read_ptr_o   (read_ptr)
       );
 
@@ -316,7 +335,7 @@ module tb_crn_xbar_pe;
       );
 
       logic unused;
-      assign unused = ^{mem_backlog, wdat_last, wdat_port};
+      assign unused = ^{mem_backlog, wdat_last};
     end else begin : gen_off
       assign pkt_ready[s] = 1'b0;
       assign pkt_port[s] = 1'b0;
