@@ -31,6 +31,7 @@ module crn_acq_in_lost #(
   // only after every lost ring has had its turn.
   localparam int unsigned SegCountBits = SeqBits - SegBeatBits;
   localparam int unsigned StepBits = $clog2(SegCountBits + 1);
+  localparam int unsigned HalfBits = SeqBits / 2;
 
   logic [Rings-1:0] fail_take;
   logic [Rings-1:0] fail_want_q;
@@ -51,7 +52,6 @@ module crn_acq_in_lost #(
   logic [Rings-1:0] fail_take_q;
   logic [Rings-1:0] fail_high_q;
   logic [Rings-1:0] fail_carry_q;
-  localparam int unsigned HalfBits = SeqBits / 2;
 
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
