@@ -82,11 +82,11 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 84,254
+     - 84,333
      - 19,661
-     - 57
-     - 28
-     - ``u_desc.head_q[2]`` to ``issued_seq_o[4]``
+     - 76
+     - 36
+     - ``ring_lost_i[1]`` to ``u_desc.issued_q[121]``
      - 28
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
