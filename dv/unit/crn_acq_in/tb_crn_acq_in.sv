@@ -733,8 +733,6 @@ module tb_crn_acq_in;
   // issued beats covers them all
   out_beat_t out_q[Rings][$];
   longint unsigned tb_issued;
-  longint unsigned tb_issued_start;
-  longint unsigned tb_issued_before;
   longint unsigned ring_issued[Rings];
   int unsigned stall_left[Rings];
   int unsigned wdat_count;
@@ -768,7 +766,6 @@ module tb_crn_acq_in;
 
   // issue_i describes the head shown in the same cycle, so it is decided mid-cycle
   always @(negedge clk) begin
-    tb_issued_start = tb_issued;
     issue <= '0;
     issue_beats <= '0;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
@@ -964,7 +961,6 @@ module tb_crn_acq_in;
       if (issued_seq > accepted_seq) fail("issue floor beyond the accepted beats");
       if (issued_seq < issued_last && !clear) fail("issue floor went backwards");
       issued_last = issued_seq;
-      tb_issued_before = tb_issued_start;
 
       if (entry_apply) begin
         if (!entry_pending) fail("entry applied with nothing pending");
@@ -1902,8 +1898,6 @@ module tb_crn_acq_in;
     // after a lost ring or a phase of several rings the testbench takes the floor as it stands
     if (port_lost || k_multi) begin
       tb_issued = accepted_seq;
-      tb_issued_start = accepted_seq;
-      tb_issued_before = accepted_seq;
       port_lost = 1'b0;
     end
     k_bulk_percent = 100;
@@ -1981,8 +1975,6 @@ module tb_crn_acq_in;
       wdat_ring[ring] = 0;
     end
     issued_last = 0;
-    tb_issued_start = 0;
-    tb_issued_before = 0;
     obs_gaps.delete();
     obs_gap_issue.delete();
     obs_bars.delete();
