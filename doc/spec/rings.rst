@@ -133,29 +133,29 @@ Lost rings
 ~~~~~~~~~~
 
 When memory port m is fenced while stream s has a ring or a retiring context there, the ring is
-lost. From the cycle after the fence, the stream issues no more writes to port m, the ring holds
-no buffer entry and no descriptor, and the other rings of the stream go on without losing a beat
-to it. The stream takes the loss from the circuit table's pulse (``ring_lost_i[m]``): from the
-cycle after the pulse the ring shows no descriptor, holds no buffer entry and no queued segment or
-run, and its beats issued but not yet read or still in its staging buffer are not offered on its
-write data channel. An issue from the ring in the cycle of the pulse is ignored. The circuit table removes m from the stream's entry in force and drops every pending change
-of any stream that places a ring on m, which is reported in ``COMMIT_STATUS`` with
-``RejPortDown`` (finding M5). Until the port is brought up, a commit with a ring on it is rejected
-with ``RejPortDown``. After bring-up the ring can be committed again and is then an added ring.
+lost. From the cycle after the fence, the stream issues no more writes to port m, the ring holds no
+buffer entry and no descriptor, and the other rings of the stream go on without losing a beat to it.
+The stream takes the loss from the circuit table's pulse (``ring_lost_i[m]``): from the cycle after
+the pulse the ring shows no descriptor, holds no buffer entry and no queued segment or run, and its
+beats issued but not yet read or still in its staging buffer are not offered on its write data
+channel. An issue from the ring in the cycle of the pulse is ignored. The circuit table removes m
+from the stream's entry in force and drops every pending change of any stream that places a ring on
+m, which is reported in ``COMMIT_STATUS`` with ``RejPortDown`` (finding M5). Until the port is
+brought up, a commit with a ring on it is rejected with ``RejPortDown``. After bring-up the ring can
+be committed again and is then an added ring.
 
 ``RING_STATUS[7:4]`` shows the rings lost since the arm. The last address of a lost ring
 (``RINGm_LAST``) is the ring address of the last beat that the memory acknowledged on that ring
 before the fence, or 0 when none was acknowledged since the arm. It is found from the ring's
-acknowledge state at the pulse (``ring_ack_i[m]``): with writes pending, the beat before the
-oldest unacknowledged one, else the beat before the ring's next issue, at its address from the
-ring's origin. A ring whose first unacknowledged beat is at or before its origin reports 0, which
-includes a ring re-based after the arm whose writes of the old base were not all acknowledged.
-The lost rings are worked out one at a time, the lowest port first, in about 60 cycles each, and
-the record becomes final only after the last of them. Every stop or flush that covers a
-write that the lost ring had not had acknowledged completes with an error, on every stream whose
-ring was lost there. A stream whose last ring is lost places its containment stop and is torn down
-as in `Containment sequence`_. The containment of the stream's acquisition port tears down every
-ring.
+acknowledge state at the pulse (``ring_ack_i[m]``): with writes pending, the beat before the oldest
+unacknowledged one, else the beat before the ring's next issue, at its address from the ring's
+origin. A ring whose first unacknowledged beat is at or before its origin reports 0, which includes
+a ring re-based after the arm whose writes of the old base were not all acknowledged. The lost rings
+are worked out one at a time, the lowest port first, in about 60 cycles each, and the record becomes
+final only after the last of them. Every stop or flush that covers a write that the lost ring had
+not had acknowledged completes with an error, on every stream whose ring was lost there. A stream
+whose last ring is lost places its containment stop and is torn down as in `Containment sequence`_.
+The containment of the stream's acquisition port tears down every ring.
 
 Barriers
 ~~~~~~~~
