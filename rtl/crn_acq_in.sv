@@ -257,7 +257,8 @@ module crn_acq_in #(
       .barriers_idle_o (barriers_idle),
       .ring_lost_i     (ring_lost_i),
       .ring_ack_i      (ring_ack_i),
-      .ring_issued_i   (ring_issued)
+      .ring_issued_i   (ring_issued),
+      .issued_seq_i    (issued_seq_o)
   );
 
   // descriptor queue with one reader per ring, and the segment buffer they read

@@ -74,9 +74,10 @@ module crn_acq_in_stream #(
     output logic contain_pop_o,
     output logic barriers_idle_o,
 
-    input logic                    [Rings-1:0]                       ring_lost_i,
-    input crn_pkg::crn_ack_state_t [Rings-1:0]                       ring_ack_i,
-    input logic                    [Rings-1:0][crn_pkg::SeqBits-1:0] ring_issued_i
+    input logic                    [           Rings-1:0]                       ring_lost_i,
+    input crn_pkg::crn_ack_state_t [           Rings-1:0]                       ring_ack_i,
+    input logic                    [           Rings-1:0][crn_pkg::SeqBits-1:0] ring_issued_i,
+    input logic                    [crn_pkg::SeqBits-1:0]                       issued_seq_i
 );
 
   import crn_pkg::*;
@@ -541,6 +542,9 @@ module crn_acq_in_stream #(
       .rst_ni       (rst_ni),
       .arm_i        (arm_take),
       .running_i    (!idle_or_stopped),
+      .single_i     (!ring_set_q),
+      .single_ring_i(old_port),
+      .issued_seq_i (issued_seq_i),
       .ring_lost_i  (ring_lost_i),
       .ring_ack_i   (ring_ack_i),
       .ring_issued_i(ring_issued_i),

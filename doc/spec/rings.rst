@@ -152,7 +152,11 @@ unacknowledged one, else the beat before the ring's next issue, at its address f
 origin. A ring whose first unacknowledged beat is at or before its origin reports 0, which includes
 a ring re-based after the arm whose writes of the old base were not all acknowledged. The lost rings
 are worked out one at a time, the lowest port first, in about 60 cycles each, and the record becomes
-final only after the last of them. Every stop or flush that covers a write that the lost ring had
+final only after the last of them. A stream with ``ring_set`` clear keeps the rule of release 1.0
+given in `Containment sequence`_ instead: every loss since the arm, of its ring or of a retiring
+one, gives a position (the ring's oldest unacknowledged beat, or the issue floor when none is
+pending), and ``LAST_ADDR`` is the address in the ring in force of the beat before the lowest of
+them. Every stop or flush that covers a write that the lost ring had
 not had acknowledged completes with an error, on every stream whose ring was lost there. A stream
 whose last ring is lost places its containment stop and is torn down as in `Containment sequence`_.
 The containment of the stream's acquisition port tears down every ring.

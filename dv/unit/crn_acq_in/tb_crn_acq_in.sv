@@ -284,6 +284,7 @@ module tb_crn_acq_in;
   typedef struct {
     int unsigned pos;
     logic [MemPortBits-1:0] ring;
+    logic [MemPortBits-1:0] addr_ring;
     logic [LocalAddrBits-1:0] last_addr;
   } loss_t;
 
@@ -1368,7 +1369,7 @@ module tb_crn_acq_in;
     while (m_loss_index < losses.size() && losses[m_loss_index].pos <= pos) begin
       int unsigned ring;
       ring = losses[m_loss_index].ring;
-      m_rec.last_addr[ring] = losses[m_loss_index].last_addr;
+      m_rec.last_addr[losses[m_loss_index].addr_ring] = losses[m_loss_index].last_addr;
       m_rec.lost[ring] = 1'b1;
       m_lost[ring] = 1'b1;
       m_set[ring] = 1'b0;
@@ -2498,8 +2499,11 @@ module tb_crn_acq_in;
   // A ring is lost with its memory port: the reader stops issuing a cycle before the circuit
   // table's pulse, the beats staged for it are thrown away with the pulse, and the model skips
   // the ring from its first beat not written. With teardown set it is the stream's last ring.
-  task automatic lose_ring(int unsigned ring, longint unsigned oldest,
-                           logic [LocalAddrBits-1:0] want, bit last_ring);
+  // The record's address is expected in the ring of addr_ring, the ring in force of a single-ring
+  // stream, which also reports the losses of its retiring rings.
+  task automatic lose_ring_into(int unsigned ring, longint unsigned oldest,
+                                logic [LocalAddrBits-1:0] want, bit last_ring,
+                                int unsigned addr_ring);
     @(negedge clk);
     ring_dead[ring] = 1'b1;
     @(negedge clk);
@@ -2509,7 +2513,8 @@ module tb_crn_acq_in;
     tb_lost[ring] = 1'b1;
     ring_ack[ring] = '{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0};
     teardown = last_ring;
-    losses.push_back('{pos: sent.size(), ring: MemPortBits'(ring), last_addr: want});
+    losses.push_back('{pos: sent.size(), ring: MemPortBits'(ring),
+                       addr_ring: MemPortBits'(addr_ring), last_addr: want});
     if (last_ring)
       mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
                          teardown: 1'b1, last_addr: want, ring: MemPortBits'(ring)});
@@ -2521,6 +2526,11 @@ module tb_crn_acq_in;
         k_multi ? ring_issued[ring] : tb_issued;
     out_q[ring].delete();
     if (desc_valid[ring]) fail($sformatf("ring %0d still shows a descriptor after its loss", ring));
+  endtask
+
+  task automatic lose_ring(int unsigned ring, longint unsigned oldest,
+                           logic [LocalAddrBits-1:0] want, bit last_ring);
+    lose_ring_into(ring, oldest, want, last_ring, ring);
   endtask
 
   task automatic wait_record(string name);
@@ -2560,6 +2570,51 @@ module tb_crn_acq_in;
     if (rec_last_addr() != want || trig_rec.lost != 4'b0100)
       fail($sformatf("%s: last address %h, lost %b when final, expected %h (acknowledged %0d, arm %0d)",
                      name, rec_last_addr(), trig_rec.lost, want, acked, arm_acc));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // U4: a single-ring stream loses its ring and, two cycles apart, a retiring ring of an older
+  // port. The record keeps the lowest unacknowledged position of both, so the later loss lowers
+  // it (older last) or leaves it alone (older first), and LAST_ADDR is in the live ring.
+  task automatic directed_two_failures(bit older_first);
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned span;
+    longint unsigned older;
+    longint unsigned newer;
+    longint unsigned ring_beats;
+    longint unsigned base;
+    int unsigned port;
+    int unsigned retiring;
+    logic [LocalAddrBits-1:0] want_first;
+    logic [LocalAddrBits-1:0] want;
+    name = older_first ? "two failures, older first" : "two failures, older last";
+    errors_before = errors;
+    default_knobs();
+    base = 64'ha0_0000 + 64'h1000 * longint'(pick(0, 15));
+    ring_beats = 64 * longint'(pick(1, 3));
+    port = pick(0, Cfg.mem_ports - 1);
+    retiring = (port + pick(1, Cfg.mem_ports - 1)) % Cfg.mem_ports;
+    set_entry(make_entry(port, base, ring_beats * 64, 100000), 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(300, 600));
+    quiet_link();
+    span  = accepted_seq - arm_acc;
+    older = arm_acc + longint'(pick(1, int'(span / 2)));
+    newer = arm_acc + longint'(pick(int'(span / 2) + 1, int'(span)));
+    want  = acked_addr(older, arm_acc, base, ring_beats);
+    want_first = older_first ? want : acked_addr(newer, arm_acc, base, ring_beats);
+    lose_ring_into(port, older_first ? older : newer, want_first, 1'b1, port);
+    if (trig_rec.done) fail($sformatf("%s: record final before the second failure", name));
+    lose_ring_into(retiring, older_first ? newer : older, want, 1'b0, port);
+    wait_record(name);
+    if (rec_last_addr() != want)
+      fail($sformatf("%s: last address %h when final, expected %h (oldest %0d and %0d, arm %0d)",
+                     name, rec_last_addr(), want, older, newer, arm_acc));
     settle(name);
     check_phase(name, 1'b0, 1'b0);
     directed_result(name, errors_before);
@@ -3372,6 +3427,8 @@ module tb_crn_acq_in;
     directed_teardown(1'b0);
     directed_teardown(1'b1);
     directed_mem_fail_while_stopping();
+    directed_two_failures(1'b1);
+    directed_two_failures(1'b0);
     directed_two_rings_lost(1'b1);
     directed_two_rings_lost(1'b0);
 
