@@ -359,7 +359,10 @@ beat. The free position is the oldest read position of a live ring that holds en
 comparing the four 9-bit distances behind the write position. The read port arbiter compares the
 same distances for the rings that want a read and picks the largest, with a round-robin pointer
 among equals, and the read of one cycle returns in the next into the ring's two-entry staging
-FIFO. The M1 rule compares the occupancy with the beats of the open segment in 10 bits. No
+FIFO. A lost ring stops holding entries with the pulse and sends the rest of its issued beats as
+filler, without a read cycle, keeping their burst-end bits until they are sent, so the fenced
+bridge can drain its bursts. The M1 rule compares the occupancy with the beats of the open segment
+in 10 bits. No
 sequence number is compared in full: the queue and the floor compare their low seven bits, and the
 last acknowledged address of a lost ring takes its distance from the origin in two 32-bit halves,
 one a cycle.

@@ -117,6 +117,7 @@ module crn_acq_in_desc #(
   logic [Rings-1:0] turn;
   logic [Rings-1:0] issue;
   logic [Rings-1:0] gap_issue;
+  logic [Rings-1:0] data_issue;
   logic [Rings-1:0] finish;
 
   always_comb begin
@@ -139,11 +140,14 @@ module crn_acq_in_desc #(
       // across a move
       turn[ring] = !ordered_q[rhead_q[ring]] || (rhead_q[ring] == head_q);
 
-      issue[ring] = issue_i[ring] && !lost_i[ring];
+      // A burst issued in the cycle of a loss still takes its beats from the buffer, which the
+      // lost ring sends to its bridge, but the queue no longer counts it.
+      issue[ring] = issue_i[ring] && has_q[ring] && !lost_i[ring];
       gap_issue[ring] = issue[ring] && head_gap[ring];
-      data_issue_o[ring] = issue[ring] && !head_gap[ring];
+      data_issue[ring] = issue[ring] && !head_gap[ring];
+      data_issue_o[ring] = issue_i[ring] && !head_gap[ring];
       data_beats_o[ring] = issue_beats_i[ring];
-      finish[ring] = retire[ring] || gap_issue[ring] || (data_issue_o[ring] &&
+      finish[ring] = retire[ring] || gap_issue[ring] || (data_issue[ring] &&
           head_closed[ring] && (head_remain[ring] == RemainBits'(issue_beats_i[ring])));
     end
   end
@@ -247,7 +251,7 @@ module crn_acq_in_desc #(
           end
           if (gap_issue[ring]) begin
             issued_q[ring] <= head_end[ring];
-          end else if (data_issue_o[ring]) begin
+          end else if (data_issue[ring]) begin
             issued_q[ring] <= issued_q[ring] + SeqBits'(issue_beats_i[ring]);
           end
         end
@@ -431,11 +435,14 @@ module crn_acq_in_desc #(
         merge |-> !(has_q[ring] && (rhead_q[ring] == tail)));
     issue_only_when_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue[ring] |-> desc_valid_o[ring]);
+    // an issue in the cycle of a loss still finds the head it was made from
+    issue_has_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i[ring] |-> has_q[ring]);
     gap_issue_only_when_closed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) gap_issue[ring] |-> head_closed[ring]);
     data_issue_within_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        data_issue_o[ring] |-> issue_beats_i[ring] != '0 &&
+        data_issue[ring] |-> issue_beats_i[ring] != '0 &&
         32'(issue_beats_i[ring]) <= MaxBurstBeats &&
         64'(issue_beats_i[ring]) <= 64'(desc_o[ring].end_seq - desc_o[ring].seq));
     head_is_pending :

@@ -60,6 +60,19 @@ module crn_acq_in_segbuf #(
   assign write_ptr_o = write_ptr_q;
   assign issue_ptr_o = issue_ptr_q;
 
+  // A lost ring still sends the beats it issued, because its bridge takes and drops them before it
+  // reports quiet, but it holds no entry: its beats may be written over, and it sends them without
+  // reading the buffer, as filler, until it is added again.
+  logic [Rings-1:0] gone_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gone_q <= '0;
+    end else begin
+      gone_q <= (gone_q | lost_i) & ~take_i;
+    end
+  end
+
   // The oldest position that a live ring still owes is the free position. A ring owes the beats
   // it has issued and not read, and every beat from its read position on while it holds entries.
   logic [Rings-1:0] owing;
@@ -70,7 +83,7 @@ module crn_acq_in_segbuf #(
     occupancy = '0;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       unread_o[ring] = (read_ptr_q[ring] != issue_ptr_q[ring]);
-      owing[ring] = hold_i[ring] || unread_o[ring];
+      owing[ring] = (hold_i[ring] || unread_o[ring]) && !gone_q[ring] && !lost_i[ring];
       age[ring] = write_ptr_q - read_ptr_q[ring];
       if (owing[ring] && (age[ring] > occupancy)) begin
         occupancy = age[ring];
@@ -96,7 +109,8 @@ module crn_acq_in_segbuf #(
       last_q <= '0;
     end else begin
       for (int unsigned ring = 0; ring < Rings; ring++) begin
-        if (wr_i) begin
+        // the burst ends of beats a lost ring still sends survive the writes over them
+        if (wr_i && !(gone_q[ring] && unread_o[ring])) begin
           last_q[ring][write_ptr_q[IndexBits-1:0]] <= 1'b0;
         end
         if (issue_i[ring]) begin
@@ -113,6 +127,9 @@ module crn_acq_in_segbuf #(
   logic [Rings-1:0] stage_ready;
   logic [Rings-1:0] pending_q;
   logic [Rings-1:0] want;
+  logic [Rings-1:0] room;
+  logic [Rings-1:0] fill;
+  logic [Rings-1:0] fill_q;
   logic [Rings-1:0] tie;
   logic [Rings-1:0] grant;
   logic [PtrBits-1:0] best_age;
@@ -124,8 +141,10 @@ module crn_acq_in_segbuf #(
     best_age = '0;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       stage_pop[ring] = wdat_valid_o[ring] && wdat_ready_i[ring];
-      want[ring] = unread_o[ring] && !lost_i[ring] &&
-          ((32'(stage_count[ring]) + 32'(pending_q[ring]) - 32'(stage_pop[ring])) < StageDepth);
+      room[ring] = (32'(stage_count[ring]) + 32'(pending_q[ring]) - 32'(stage_pop[ring])) <
+          StageDepth;
+      want[ring] = unread_o[ring] && room[ring] && !gone_q[ring] && !lost_i[ring];
+      fill[ring] = unread_o[ring] && room[ring] && (gone_q[ring] || lost_i[ring]);
       if (want[ring] && (age[ring] > best_age)) begin
         best_age = age[ring];
       end
@@ -180,6 +199,7 @@ module crn_acq_in_segbuf #(
       issue_ptr_q <= '0;
       read_ptr_q <= '0;
       pending_q <= '0;
+      fill_q <= '0;
       read_last_q <= '0;
     end else begin
       if (rollback_i) begin
@@ -191,19 +211,17 @@ module crn_acq_in_segbuf #(
         segment_ptr_q <= write_ptr_q;
       end
       for (int unsigned ring = 0; ring < Rings; ring++) begin
-        pending_q[ring] <= grant[ring];
-        if (grant[ring]) begin
+        pending_q[ring] <= grant[ring] || fill[ring];
+        fill_q[ring] <= fill[ring];
+        if (grant[ring] || fill[ring]) begin
           read_last_q[ring] <= last_q[ring][read_ptr_q[ring][IndexBits-1:0]];
         end
-        if (lost_i[ring]) begin
-          issue_ptr_q[ring] <= issue_ptr_q[ring];
-          read_ptr_q[ring]  <= issue_ptr_q[ring];
-        end else if (take_i[ring] && (take_ptr_i[ring] != issue_next[ring])) begin
+        if (take_i[ring] && (take_ptr_i[ring] != issue_next[ring])) begin
           issue_ptr_q[ring] <= take_ptr_i[ring];
           read_ptr_q[ring]  <= take_ptr_i[ring];
         end else begin
           issue_ptr_q[ring] <= issue_next[ring];
-          read_ptr_q[ring]  <= read_ptr_q[ring] + PtrBits'(grant[ring]);
+          read_ptr_q[ring]  <= read_ptr_q[ring] + PtrBits'(grant[ring] || fill[ring]);
         end
       end
     end
@@ -237,10 +255,10 @@ module crn_acq_in_segbuf #(
     ) u_stage (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .clear_i     (lost_i[ring]),
-        .push_valid_i(pending_q[ring] && !lost_i[ring]),
+        .clear_i     (1'b0),
+        .push_valid_i(pending_q[ring]),
         .push_ready_o(stage_ready[ring]),
-        .push_data_i ({read_data, read_last_q[ring]}),
+        .push_data_i ({fill_q[ring] ? '0 : read_data, read_last_q[ring]}),
         .pop_valid_o (wdat_valid_o[ring]),
         .pop_ready_i (wdat_ready_i[ring]),
         .pop_data_o  ({wdat_data_o[ring], wdat_last_o[ring]}),
@@ -277,17 +295,16 @@ module crn_acq_in_segbuf #(
         PtrBits'(segment_ptr_q - read_ptr_q[ring]) >= PtrBits'(issue_next[ring] - read_ptr_q[ring]));
     jump_only_when_read :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        take_i[ring] && !lost_i[ring] && (take_ptr_i[ring] != issue_next[ring]) |->
+        take_i[ring] && (take_ptr_i[ring] != issue_next[ring]) |->
         !unread_o[ring] && !issue_i[ring]);
     stage_has_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pending_q[ring] && !lost_i[ring] |-> stage_ready[ring]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[ring] |-> stage_ready[ring]);
     read_not_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant[ring] && wr_i |-> read_index != write_ptr_q[IndexBits-1:0]);
     wdat_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        wdat_valid_o[ring] && !wdat_ready_i[ring] && !lost_i[ring] |=> wdat_valid_o[ring] &&
+        wdat_valid_o[ring] && !wdat_ready_i[ring] |=> wdat_valid_o[ring] &&
         $stable(
         {wdat_data_o[ring], wdat_last_o[ring]}
     ));

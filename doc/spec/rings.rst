@@ -136,13 +136,14 @@ When memory port m is fenced while stream s has a ring or a retiring context the
 lost. From the cycle after the fence, the stream issues no more writes to port m, the ring holds no
 buffer entry and no descriptor, and the other rings of the stream go on without losing a beat to it.
 The stream takes the loss from the circuit table's pulse (``ring_lost_i[m]``): from the cycle after
-the pulse the ring shows no descriptor, holds no buffer entry and no queued segment or run, and its
-beats issued but not yet read or still in its staging buffer are not offered on its write data
-channel. An issue from the ring in the cycle of the pulse is ignored. The circuit table removes m
-from the stream's entry in force and drops every pending change of any stream that places a ring on
-m, which is reported in ``COMMIT_STATUS`` with ``RejPortDown`` (finding M5). Until the port is
-brought up, a commit with a ring on it is rejected with ``RejPortDown``. After bring-up the ring can
-be committed again and is then an added ring.
+the pulse the ring shows no descriptor and holds no buffer entry and no queued segment or run. The
+bursts it issued up to and including the cycle of the pulse are still sent on its write data
+channel, in order and with their ``wdat_last``, because the fenced bridge takes and drops them
+before it reports quiet, but their data is undefined, because the buffer entries may already hold
+newer beats. The circuit table removes m from the stream's entry in force and drops every pending
+change of any stream that places a ring on m, which is reported in ``COMMIT_STATUS`` with
+``RejPortDown`` (finding M5). Until the port is brought up, a commit with a ring on it is rejected
+with ``RejPortDown``. After bring-up the ring can be committed again and is then an added ring.
 
 ``RING_STATUS[7:4]`` shows the rings lost since the arm. The last address of a lost ring
 (``RINGm_LAST``) is the ring address of the last beat that the memory acknowledged on that ring

@@ -844,6 +844,8 @@ module tb_crn_acq_in;
       end
       expect_beat = out_q[ring].pop_front();
       if (wdat_last[ring] !== expect_beat.last) fail("wdat_last does not mark the burst end");
+      // a lost ring sends the beats it issued as filler, for its bridge to drop
+      if (ring_dead[ring] && expect_beat.seq >= m_lost_from[ring]) continue;
       if (wdat_data[ring] !== beat_pattern(wdat_data[ring][63:0]))
         fail($sformatf("write data of seq %0d corrupted on ring %0d", expect_beat.seq, ring));
       if (writes[ring].exists(expect_beat.seq))
@@ -2524,7 +2526,6 @@ module tb_crn_acq_in;
     teardown = 1'b0;
     m_lost_from[ring] = (out_q[ring].size() != 0) ? out_q[ring][0].seq :
         k_multi ? ring_issued[ring] : tb_issued;
-    out_q[ring].delete();
     if (desc_valid[ring]) fail($sformatf("ring %0d still shows a descriptor after its loss", ring));
   endtask
 
@@ -2807,6 +2808,14 @@ module tb_crn_acq_in;
     lose_ring(port, tb_issued, '0, 1'b1);
     losses[losses.size()-1].last_addr = '0;
     start = cycle;
+    // the beats issued before the loss still leave, as filler for the fenced bridge, and then the
+    // ring holds nothing
+    repeat (200) begin
+      if (out_q[port].size() == 0) break;
+      @(negedge clk);
+    end
+    if (out_q[port].size() != 0)
+      fail($sformatf("%s: %0d issued beats never sent", name, out_q[port].size()));
     repeat (3) begin
       @(negedge clk);
       if (desc_valid != '0) fail($sformatf("%s: descriptor of the lost ring offered", name));
@@ -3080,6 +3089,7 @@ module tb_crn_acq_in;
     // After bring-up the ring is committed again with the same base and size, and is added. The
     // commit is made in the ring's first segment, so that the hand-over falls where a ring kept
     // since the arm would not be at its base.
+    while (out_q[lost_ring].size() != 0) @(posedge clk);
     ring_dead[lost_ring] = 1'b0;
     while (((accepted_seq - arm_acc) / 64) % ((lost_ring == 2) ? 2 : 4) != 0 ||
            (accepted_seq - arm_acc) % 64 == 0 || (accepted_seq - arm_acc) % 64 > 32)
