@@ -82,12 +82,12 @@ The run time is that of the build at 2222 ps, on a machine shared with other job
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 84,333
-     - 19,661
-     - 76
-     - 36
-     - ``ring_lost_i[1]`` to ``u_desc.issued_q[121]``
-     - 28
+     - 87,748
+     - 20,062
+     - 79
+     - 46
+     - ``wdat_ready_i[0]`` to the read enable of the segment buffer's macros
+     - 29
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 27,651
