@@ -3080,6 +3080,10 @@ module tb_crn_acq_in;
     arm_acc = accepted_seq;
     traffic(pick(300, 700));
     lost_ring = chance(50) ? 2 : 3;
+    // the lost ring's bridge stalls across the loss, so the writer passes over the beats that the
+    // ring still owes it and their burst ends must survive
+    k_wready_ring[lost_ring] = 1;
+    while (out_q[lost_ring].size() < 16) @(posedge clk);
     oldest = arm_acc + longint'(pick(0, int'(ring_issued[lost_ring] - arm_acc)));
     want = acked_addr(oldest, arm_acc, 64'hb00_0000 + 64'h100_0000 * lost_ring,
                       64 * ((lost_ring == 2) ? 2 : 4));
@@ -3090,6 +3094,7 @@ module tb_crn_acq_in;
     // commit is made in the ring's first segment, so that the hand-over falls where a ring kept
     // since the arm would not be at its base.
     while (out_q[lost_ring].size() != 0) @(posedge clk);
+    k_wready_ring[lost_ring] = 0;
     ring_dead[lost_ring] = 1'b0;
     while (((accepted_seq - arm_acc) / 64) % ((lost_ring == 2) ? 2 : 4) != 0 ||
            (accepted_seq - arm_acc) % 64 == 0 || (accepted_seq - arm_acc) % 64 > 32)
