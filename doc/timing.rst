@@ -62,12 +62,11 @@ loads by fan-out alone, before buffers are added. Its slack is not used here.
 Synthesis results
 -----------------
 
-Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). Every row is of the
-committed design. The rows of ``crn_acq_in`` and ``crn_switch`` were run for the release. The other
-units were synthesized again on the same text after the release, two builds at a time. Each gave
-the cells, registers, slack and latest path at 2222 ps and the slack with 100 ps held back of its
-earlier row, so only their run times changed. The run time is that of the build at 2222 ps, on
-a machine shared with other jobs.
+Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). The rows of
+``crn_acq_in`` and ``crn_circuit`` are of their designs with rings on several memory ports, each
+read from its own sources alone. The other units were synthesized again after release 1.0 on the
+text of that release, two builds at a time, and each gave the figures of its earlier row. The run
+time is that of the build at 2222 ps, on a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -82,12 +81,12 @@ a machine shared with other jobs.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 53,263
-     - 14,191
-     - 37
-     - 43
-     - ``entry_pending_i`` to ``u_stream.ring_last_q[25]``
-     - 30
+     - 87,748
+     - 20,062
+     - 79
+     - 46
+     - ``wdat_ready_i[0]`` to the read enable of the segment buffer's macros
+     - 29
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 45,546
@@ -261,8 +260,8 @@ passes that extra arc by at the fast corner, so hold there is timed on the unate
 Layout results
 --------------
 
-Runs of ``make pnr UNIT=<module>`` on the committed design, with each corner in a mode of its
-own, on a machine shared with other jobs that kept it loaded well beyond its cores. ``crn_tracker``,
+Runs of ``make pnr UNIT=<module>`` on the design of release 1.0, with each corner in a mode of its
+own (the layout of ``crn_acq_in`` with one reader per ring was not run), on a machine shared with other jobs that kept it loaded well beyond its cores. ``crn_tracker``,
 ``crn_order``, ``crn_mem_br``, ``crn_contain``, ``crn_req_br`` and ``crn_xbar`` were run with four
 threads, the others with three, up to four units at a time. Every unit passes: every net routed,
 no violation from the router, no negative setup or hold slack at either corner, and the routed
