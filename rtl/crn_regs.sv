@@ -34,6 +34,10 @@ module crn_regs
     input crn_trig_rec_t     [Acq-1:0]              trig_rec_i,
     input logic              [Acq-1:0][SeqBits-1:0] accepted_seq_i,
     input logic              [Acq-1:0][       31:0] stat_discard_i,
+    // only the enable and the rings of the entry in force are shown
+    // verilator lint_off UNUSEDSIGNAL
+    input crn_circ_entry_t   [Acq-1:0]              entry_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     input logic [Acq-1:0] stop_done_i,
     input logic [Acq-1:0] flush_done_i,
@@ -124,7 +128,7 @@ module crn_regs
 
   // fixed values and reset values
   localparam logic [WordBits-1:0] IdValue = 32'h4352_4e53;
-  localparam logic [WordBits-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [WordBits-1:0] VersionValue = 32'h0001_0001;
   localparam logic [WordBits-1:0] PortsValue = {
     16'h0, 4'(Cfg.req_ports), 4'(Cfg.pe_ports), 4'(Cfg.mem_ports), 4'(Cfg.acq_ports)
   };
@@ -663,7 +667,8 @@ module crn_regs
         .state_i        (state_i[s]),
         .trig_rec_i     (trig_rec_i[s]),
         .accepted_seq_i (accepted_seq_i[s]),
-        .stat_discard_i (stat_discard_i[s])
+        .stat_discard_i (stat_discard_i[s]),
+        .rings_i        (entry_i[s].enable ? entry_i[s].ring_mask : '0)
     );
   end
 

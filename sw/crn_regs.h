@@ -29,7 +29,7 @@
 #define CRN_REG_BUCKET_ACQ(a) (0x080u + 4u * (uint32_t)(a))
 
 #define CRN_ID_VALUE 0x43524e53u
-#define CRN_VERSION_VALUE 0x00010000u
+#define CRN_VERSION_VALUE 0x00010001u
 
 /* stream registers, offsets within a stream block */
 #define CRN_STREAM_BASE(s) (0x1000u + 0x100u * (uint32_t)(s))
@@ -54,6 +54,20 @@
 #define CRN_STREAM_ACCEPTED_LO 0x48u
 #define CRN_STREAM_ACCEPTED_HI 0x4cu
 #define CRN_STREAM_DISCARD_COUNT 0x50u
+#define CRN_STREAM_RING_MASK 0x58u
+#define CRN_STREAM_RING_STATUS 0x5cu
+
+/* ring of memory port m, used with CRN_CFG_RING_SET */
+#define CRN_STREAM_RINGM_BASE_LO(m) (0x60u + 0x10u * (uint32_t)(m))
+#define CRN_STREAM_RINGM_BASE_HI(m) (0x64u + 0x10u * (uint32_t)(m))
+#define CRN_STREAM_RINGM_SIZE_LO(m) (0x68u + 0x10u * (uint32_t)(m))
+#define CRN_STREAM_RINGM_SIZE_HI(m) (0x6cu + 0x10u * (uint32_t)(m))
+
+/* trigger record of the ring of memory port m */
+#define CRN_STREAM_RINGM_TRIG_LO(m) (0xa0u + 0x10u * (uint32_t)(m))
+#define CRN_STREAM_RINGM_TRIG_HI(m) (0xa4u + 0x10u * (uint32_t)(m))
+#define CRN_STREAM_RINGM_LAST_LO(m) (0xa8u + 0x10u * (uint32_t)(m))
+#define CRN_STREAM_RINGM_LAST_HI(m) (0xacu + 0x10u * (uint32_t)(m))
 
 /* module register windows, one 32-bit register per index */
 #define CRN_MODULE_WINDOW(p) (0x10000u + 0x1000u * (uint32_t)(p))
@@ -141,6 +155,7 @@ static inline uint32_t crn_module_reg(uint32_t port, uint32_t index)
 #define CRN_CFG_MEM_PORT_MASK 0x3u
 #define CRN_CFG_PE_COPY (1u << 3)
 #define CRN_CFG_PE_PORT (1u << 4)
+#define CRN_CFG_RING_SET (1u << 5)
 #define CRN_CFG_SLOTS_SHIFT 8u
 #define CRN_CFG_SLOTS_MASK 0x1fu
 
@@ -153,7 +168,15 @@ static inline uint32_t crn_module_reg(uint32_t port, uint32_t index)
 #define CRN_COMMIT_STATUS_PENDING (1u << 0)
 #define CRN_COMMIT_STATUS_REJECTED (1u << 1)
 #define CRN_COMMIT_STATUS_REASON_SHIFT 2u
-#define CRN_COMMIT_STATUS_REASON_MASK 0x7u
+#define CRN_COMMIT_STATUS_REASON_MASK 0xfu
+
+/* RING_MASK, and the ring fields of RING_STATUS, one bit per memory port */
+#define CRN_RING_MASK_ALL 0xfu
+#define CRN_RING_STATUS_IN_FORCE_SHIFT 0u
+#define CRN_RING_STATUS_LOST_SHIFT 4u
+#define CRN_RING_STATUS_TRIG_SHIFT 8u
+#define CRN_RING_STATUS_LAST_SHIFT 12u
+#define CRN_RING_STATUS_FIELD_MASK 0xfu
 
 /* CONTROL */
 #define CRN_CONTROL_ARM (1u << 0)
@@ -183,6 +206,9 @@ static inline uint32_t crn_module_reg(uint32_t port, uint32_t index)
 #define CRN_REJECT_PORT_SLOTS 3u
 #define CRN_REJECT_RING 4u
 #define CRN_REJECT_BUSY 5u
+#define CRN_REJECT_READ_BUDGET 6u
+#define CRN_REJECT_NO_RING 7u
+#define CRN_REJECT_PORT_DOWN 8u
 
 /* error causes in the error log */
 #define CRN_ERR_CREDIT_OVERFLOW 1u

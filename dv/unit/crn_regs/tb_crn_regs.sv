@@ -99,7 +99,7 @@ module tb_crn_regs;
   function automatic void build_map();
     switch_regs = '{
         '{"ID", 32'h000, Ro, 32'h4352_4e53, 32'h0},
-        '{"VERSION", 32'h004, Ro, 32'h0001_0000, 32'h0},
+        '{"VERSION", 32'h004, Ro, 32'h0001_0001, 32'h0},
         '{"PORTS", 32'h008, Ro, 32'h0000_3248, 32'h0},
         '{"MEM_TOP", 32'h010, Rw, 32'h1000_0000, 32'h1fff_ffff},
         '{"WEIGHTS", 32'h018, Rw, 32'h0001_0204, 32'h00ff_ffff},
@@ -127,7 +127,7 @@ module tb_crn_regs;
     end
     build_stats_map();
     stream_regs = '{
-        '{"CFG", 32'h00, Rw, 32'h0, 32'h0000_1f1f},
+        '{"CFG", 32'h00, Rw, 32'h0, 32'h0000_1f3f},
         '{"RING_BASE_LO", 32'h04, Rw, 32'h0, 32'hffff_ffff},
         '{"RING_BASE_HI", 32'h08, Rw, 32'h0, 32'h0000_003f},
         '{"RING_SIZE_LO", 32'h0c, Rw, 32'h0, 32'hffff_ffff},
@@ -147,8 +147,28 @@ module tb_crn_regs;
         '{"DROP_COUNT", 32'h44, Ro, 32'h0, 32'h0},
         '{"ACCEPTED_LO", 32'h48, Ro, 32'h0, 32'h0},
         '{"ACCEPTED_HI", 32'h4c, Ro, 32'h0, 32'h0},
-        '{"DISCARD_COUNT", 32'h50, Ro, 32'h0, 32'h0}
+        '{"DISCARD_COUNT", 32'h50, Ro, 32'h0, 32'h0},
+        '{"RING_MASK", 32'h58, Rw, 32'h0, 32'h0000_000f},
+        '{"RING_STATUS", 32'h5c, Ro, 32'h0, 32'h0}
     };
+    for (int m = 0; m < int'(Mem); m++) begin
+      stream_regs.push_back('{$sformatf("RING%0d_BASE_LO", m), 32'h60 + 32'(16 * m), Rw, 32'h0,
+                              32'hffff_ffff});
+      stream_regs.push_back('{$sformatf("RING%0d_BASE_HI", m), 32'h64 + 32'(16 * m), Rw, 32'h0,
+                              32'h0000_003f});
+      stream_regs.push_back('{$sformatf("RING%0d_SIZE_LO", m), 32'h68 + 32'(16 * m), Rw, 32'h0,
+                              32'hffff_ffff});
+      stream_regs.push_back('{$sformatf("RING%0d_SIZE_HI", m), 32'h6c + 32'(16 * m), Rw, 32'h0,
+                              32'h0000_003f});
+      stream_regs.push_back('{$sformatf("RING%0d_TRIG_LO", m), 32'ha0 + 32'(16 * m), Ro, 32'h0,
+                              32'h0});
+      stream_regs.push_back('{$sformatf("RING%0d_TRIG_HI", m), 32'ha4 + 32'(16 * m), Ro, 32'h0,
+                              32'h0});
+      stream_regs.push_back('{$sformatf("RING%0d_LAST_LO", m), 32'ha8 + 32'(16 * m), Ro, 32'h0,
+                              32'h0});
+      stream_regs.push_back('{$sformatf("RING%0d_LAST_HI", m), 32'hac + 32'(16 * m), Ro, 32'h0,
+                              32'h0});
+    end
   endfunction
 
   logic clk;
@@ -167,6 +187,7 @@ module tb_crn_regs;
   logic [Acq-1:0][1:0] reg_return;
   crn_stream_state_e [Acq-1:0] state;
   crn_trig_rec_t [Acq-1:0] trig_rec;
+  crn_circ_entry_t [Acq-1:0] entry_in_force;
   logic [Acq-1:0][63:0] accepted_seq;
   logic [Acq-1:0][31:0] stat_discard;
   logic [Acq-1:0] stop_done;
@@ -285,6 +306,7 @@ module tb_crn_regs;
       .trig_rec_i        (trig_rec),
       .accepted_seq_i    (accepted_seq),
       .stat_discard_i    (stat_discard),
+      .entry_i           (entry_in_force),
       .stop_done_i       (stop_done),
       .flush_done_i      (flush_done),
       .done_error_i      (done_error),
@@ -1234,6 +1256,7 @@ module tb_crn_regs;
       state[s] = StIdle;
     end
     trig_rec = '0;
+    entry_in_force = '0;
     accepted_seq = '0;
     stat_discard = '0;
     stop_done = '0;
@@ -1401,6 +1424,8 @@ module tb_crn_regs;
         32'h0a0,
         32'hffc,
         stream_addr(0, 32'h54),
+        stream_addr(Acq - 1, 32'he0),
+        stream_addr(0, 32'hf0),
         stream_addr(Acq - 1, 32'hfc),
         StreamBase + StreamStride * Acq,
         32'h3000,
@@ -1425,19 +1450,68 @@ module tb_crn_regs;
     end
   endtask
 
+  // entry of a commit, from the register values as the register map defines them
+  function automatic crn_circ_entry_t expected_entry(
+      logic [31:0] cfg_word, logic [63:0] base, logic [63:0] size, logic [31:0] post,
+      logic [3:0] mask, logic [3:0][63:0] pair_base, logic [3:0][63:0] pair_size);
+    crn_circ_entry_t entry;
+    entry = '0;
+    entry.enable = cfg_word[0];
+    entry.ring_set = cfg_word[5];
+    entry.pe_enable = cfg_word[3];
+    entry.pe_port = cfg_word[4];
+    entry.slots = cfg_word[12:8];
+    entry.post_count = post;
+    if (cfg_word[5]) begin
+      entry.ring_mask = mask;
+      for (int m = 0; m < 4; m++) begin
+        if (mask[m]) begin
+          entry.ring_base[m] = pair_base[m][37:0];
+          entry.ring_size[m] = pair_size[m][37:0];
+        end
+      end
+    end else begin
+      entry.ring_mask[cfg_word[2:1]] = 1'b1;
+      entry.ring_base[cfg_word[2:1]] = base[37:0];
+      entry.ring_size[cfg_word[2:1]] = size[37:0];
+    end
+    return entry;
+  endfunction
+
   task automatic test_streams();
     logic [31:0] cfg_word;
     logic [63:0] base;
     logic [63:0] size;
     logic [31:0] post;
+    logic [3:0] mask;
+    logic [3:0][63:0] pair_base;
+    logic [3:0][63:0] pair_size;
     crn_circ_entry_t got;
+    crn_circ_entry_t want;
     int s;
-    for (int n = 0; n < 2 * int'(Acq); n++) begin
+    for (int n = 0; n < 4 * int'(Acq); n++) begin
       s = (n < int'(Acq)) ? n : $urandom_range(0, Acq - 1);
       cfg_word = $urandom;
+      // every stream is committed once in each mode, the rest at random
+      if (n < 2 * int'(Acq)) cfg_word[5] = (n >= int'(Acq));
       base = {$urandom, $urandom};
       size = {$urandom, $urandom};
       post = $urandom;
+      mask = 4'($urandom);
+      for (int m = 0; m < 4; m++) begin
+        pair_base[m] = {$urandom, $urandom};
+        pair_size[m] = {$urandom, $urandom};
+        expect_write(stream_addr(s, 32'h60 + 32'(16 * m)), pair_base[m][31:0], 4'hf, RespOkay,
+                     "RING_BASE_LO of a port");
+        expect_write(stream_addr(s, 32'h64 + 32'(16 * m)), pair_base[m][63:32], 4'hf, RespOkay,
+                     "RING_BASE_HI of a port");
+        expect_write(stream_addr(s, 32'h68 + 32'(16 * m)), pair_size[m][31:0], 4'hf, RespOkay,
+                     "RING_SIZE_LO of a port");
+        expect_write(stream_addr(s, 32'h6c + 32'(16 * m)), pair_size[m][63:32], 4'hf, RespOkay,
+                     "RING_SIZE_HI of a port");
+      end
+      expect_write(stream_addr(s, 32'h58), {$urandom_range(0, 15) << 4, mask}, 4'hf, RespOkay,
+                   "RING_MASK");
       expect_write(stream_addr(s, 32'h00), cfg_word, 4'hf, RespOkay, "CFG");
       expect_write(stream_addr(s, 32'h04), base[31:0], 4'hf, RespOkay, "RING_BASE_LO");
       expect_write(stream_addr(s, 32'h08), base[63:32], 4'hf, RespOkay, "RING_BASE_HI");
@@ -1450,12 +1524,10 @@ module tb_crn_regs;
       if (commit_seen.size() != 1 || commit_seen[0] != s) begin
         fail($sformatf("stream %0d: commit pulse missing or on another stream", s));
       end else begin
-        got = commit_entry_seen[0];
-        if (got.enable != cfg_word[0] || got.mem_port != cfg_word[2:1] ||
-            got.pe_enable != cfg_word[3] || got.pe_port != cfg_word[4] ||
-            got.slots != cfg_word[12:8] || got.ring_base != {base[37:32], base[31:0]} ||
-            got.ring_size != {size[37:32], size[31:0]} || got.post_count != post) begin
-          fail($sformatf("stream %0d: committed entry differs from the staging registers", s));
+        got  = commit_entry_seen[0];
+        want = expected_entry(cfg_word, base, size, post, mask, pair_base, pair_size);
+        if (got != want) begin
+          fail($sformatf("stream %0d: committed entry %h, expected %h", s, got, want));
         end
       end
       commit_seen.delete();
@@ -1470,7 +1542,7 @@ module tb_crn_regs;
     for (int n = 0; n < 6; n++) begin
       crn_reject_e reason;
       s = $urandom_range(0, Acq - 1);
-      reason = crn_reject_e'($urandom_range(0, 5));
+      reason = crn_reject_e'($urandom_range(0, 8));
       @(negedge clk);
       commit_busy[s] = 1'b1;
       expect_read(stream_addr(s, 32'h1c), 32'h1 | (reason_bits(s) << 2) | (rejected_bit(s) << 1),
@@ -1483,7 +1555,7 @@ module tb_crn_regs;
       commit_done[s]   = 1'b0;
       commit_reject[s] = RejNone;
       last_reason[s]   = reason;
-      expect_read(stream_addr(s, 32'h1c), {27'b0, 3'(reason), reason != RejNone, 1'b0}, RespOkay,
+      expect_read(stream_addr(s, 32'h1c), {26'b0, 4'(reason), reason != RejNone, 1'b0}, RespOkay,
                   "COMMIT_STATUS done");
     end
 
@@ -1503,10 +1575,13 @@ module tb_crn_regs;
     end
 
     // status and counters
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < 6; n++) begin
       for (int t = 0; t < Acq; t++) begin
         state[t] = crn_stream_state_e'($urandom_range(0, 4));
-        trig_rec[t] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        trig_rec[t] = random_record(n);
+        entry_in_force[t] = '0;
+        entry_in_force[t].enable = coin();
+        entry_in_force[t].ring_mask = 4'($urandom);
         accepted_seq[t] = {$urandom, $urandom};
         stat_discard[t] = $urandom;
       end
@@ -1515,12 +1590,28 @@ module tb_crn_regs;
                   }, RespOkay, "STATUS");
       expect_read(stream_addr(s, 32'h28), trig_rec[s].timestamp[31:0], RespOkay, "TRIG_TS_LO");
       expect_read(stream_addr(s, 32'h2c), trig_rec[s].timestamp[63:32], RespOkay, "TRIG_TS_HI");
-      expect_read(stream_addr(s, 32'h30), trig_rec[s].trig_addr[31:0], RespOkay, "TRIG_ADDR_LO");
-      expect_read(stream_addr(s, 32'h34), 32'(trig_rec[s].trig_addr[37:32]), RespOkay,
-                  "TRIG_ADDR_HI");
-      expect_read(stream_addr(s, 32'h38), trig_rec[s].last_addr[31:0], RespOkay, "LAST_ADDR_LO");
-      expect_read(stream_addr(s, 32'h3c), 32'(trig_rec[s].last_addr[37:32]), RespOkay,
-                  "LAST_ADDR_HI");
+      expect_read(stream_addr(s, 32'h30), first_addr(trig_rec[s].trig_rings, trig_rec[s].trig_addr
+                  ) & 32'hffff_ffff, RespOkay, "TRIG_ADDR_LO");
+      expect_read(stream_addr(s, 32'h34), 32'(first_addr(trig_rec[s].trig_rings, trig_rec[s].trig_addr
+                  ) >> 32), RespOkay, "TRIG_ADDR_HI");
+      expect_read(stream_addr(s, 32'h38), first_addr(trig_rec[s].last_rings, trig_rec[s].last_addr
+                  ) & 32'hffff_ffff, RespOkay, "LAST_ADDR_LO");
+      expect_read(stream_addr(s, 32'h3c), 32'(first_addr(trig_rec[s].last_rings, trig_rec[s].last_addr
+                  ) >> 32), RespOkay, "LAST_ADDR_HI");
+      expect_read(stream_addr(s, 32'h5c), {16'b0, trig_rec[s].last_rings, trig_rec[s].trig_rings,
+                                           trig_rec[s].lost, entry_in_force[s].enable ?
+                                           entry_in_force[s].ring_mask : 4'b0}, RespOkay,
+                  "RING_STATUS");
+      for (int m = 0; m < int'(Mem); m++) begin
+        expect_read(stream_addr(s, 32'ha0 + 32'(16 * m)), trig_rec[s].trig_addr[m][31:0], RespOkay,
+                    "RING_TRIG_LO");
+        expect_read(stream_addr(s, 32'ha4 + 32'(16 * m)), 32'(trig_rec[s].trig_addr[m][37:32]),
+                    RespOkay, "RING_TRIG_HI");
+        expect_read(stream_addr(s, 32'ha8 + 32'(16 * m)), trig_rec[s].last_addr[m][31:0], RespOkay,
+                    "RING_LAST_LO");
+        expect_read(stream_addr(s, 32'hac + 32'(16 * m)), 32'(trig_rec[s].last_addr[m][37:32]),
+                    RespOkay, "RING_LAST_HI");
+      end
       expect_read(stream_addr(s, 32'h40), trig_rec[s].gap_count, RespOkay, "GAP_COUNT");
       expect_read(stream_addr(s, 32'h44), trig_rec[s].drop_count, RespOkay, "DROP_COUNT");
       expect_read(stream_addr(s, 32'h48), accepted_seq[s][31:0], RespOkay, "ACCEPTED_LO");
@@ -1530,6 +1621,40 @@ module tb_crn_regs;
     drive_inputs_idle();
   endtask
 
+
+  // a record with random fields; the first passes have one ring or none in each mask, so that
+  // the single-ring reading of TRIG_ADDR and LAST_ADDR is seen as well as the lowest of several
+  function automatic crn_trig_rec_t random_record(int pass);
+    crn_trig_rec_t rec;
+    rec.done = coin();
+    rec.marked = coin();
+    rec.timestamp = {$urandom, $urandom};
+    rec.lost = 4'($urandom);
+    if (pass == 0) begin
+      rec.trig_rings = 4'(1 << $urandom_range(0, 3));
+      rec.last_rings = 4'(1 << $urandom_range(0, 3));
+    end else if (pass == 1) begin
+      rec.trig_rings = '0;
+      rec.last_rings = '0;
+    end else begin
+      rec.trig_rings = 4'($urandom);
+      rec.last_rings = 4'($urandom);
+    end
+    for (int m = 0; m < 4; m++) begin
+      rec.trig_addr[m] = 38'({$urandom, $urandom});
+      rec.last_addr[m] = 38'({$urandom, $urandom});
+    end
+    rec.gap_count = $urandom;
+    rec.drop_count = $urandom;
+    return rec;
+  endfunction
+
+  function automatic logic [63:0] first_addr(logic [3:0] rings, logic [3:0][37:0] addr);
+    for (int m = 0; m < 4; m++) begin
+      if (rings[m]) return 64'(addr[m]);
+    end
+    return '0;
+  endfunction
 
   function automatic logic [31:0] reason_bits(int s);
     return 32'(last_reason[s]);
