@@ -16,6 +16,7 @@ module crn_order #(
     input crn_pkg::crn_ack_state_t [  Ports-1:0][            Ctxs-1:0] ack_i,
     input logic                    [Streams-1:0]                       arm_i,
     input logic                    [Streams-1:0][crn_pkg::SeqBits-1:0] accepted_seq_i,
+    input logic                    [Streams-1:0]                       ring_set_i,
 
     output logic [Streams-1:0] stop_done_o,
     output logic [Streams-1:0] flush_done_o,
@@ -53,9 +54,11 @@ module crn_order #(
   logic [Slots-1:0][SeqBits-1:0] slot_oldest_q;
   logic [Slots-1:0] slot_timeout_q;
   logic [Slots-1:0] slot_error_q;
+  logic [Streams-1:0] ring_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ring_set_q <= '0;
       issued_q <= '0;
       slot_valid_q <= '0;
       slot_stream_q <= '0;
@@ -64,7 +67,8 @@ module crn_order #(
       slot_timeout_q <= '0;
       slot_error_q <= '0;
     end else begin
-      issued_q <= issued_seq_i;
+      ring_set_q <= ring_set_i;
+      issued_q   <= issued_seq_i;
       for (int unsigned port = 0; port < Ports; port++) begin
         for (int unsigned ctx = 0; ctx < Ctxs; ctx++) begin
           slot_valid_q[port*Ctxs+ctx]   <= ctx_i[port][ctx].valid;
@@ -126,6 +130,28 @@ module crn_order #(
     end
   end
 
+  // a failed memory port loses the writes of every stream with a context on it
+  logic [Ports-1:0] mem_fence_q;
+  logic [Slots-1:0] slot_lost;
+  logic [Slots-1:0] slot_ring_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_fence_q <= '0;
+    end else begin
+      mem_fence_q <= mem_fence_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      slot_lost[slot] = slot_valid_q[slot] && (slot_timeout_q[slot] || mem_fence_q[slot/Ctxs]);
+      slot_ring_set[slot] = ring_set_q[slot_stream_q[slot]];
+    end
+  end
+
+  // A lost ring of a stream with a ring set no longer holds its barriers, whose error then comes
+  // from the lost mark below. A stream without one completes them at once, as the lost flag says.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_ok_q <= '0;
@@ -137,21 +163,90 @@ module crn_order #(
         issued_ok_q[stream] <= (issued_q[stream] >= head_covered_q[stream]);
       end
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        slot_ok_q[slot] <= !slot_pending_q[slot] || slot_reached[slot][slot_stream_q[slot]];
+        slot_ok_q[slot] <= !slot_pending_q[slot] || slot_reached[slot][slot_stream_q[slot]] ||
+            (slot_lost[slot] && slot_ring_set[slot]);
       end
       slot_valid_d_q  <= slot_valid_q;
       slot_stream_d_q <= slot_stream_q;
     end
   end
 
-  // a failed memory port loses the writes of every stream with a context on it
-  logic [Ports-1:0] mem_fence_q;
+  // Lost rings. A ring of a stream with a ring set that is lost, by the fence of its port or by
+  // a response timeout of its context, marks the stream at its first write not acknowledged: the
+  // oldest outstanding burst, or the stream's issue floor when none is outstanding, which is at or
+  // below the ring's own issue position. Each loss waits in its slot until the stream takes it,
+  // one slot a cycle, and the stream keeps the lowest position until it is armed again. Unlike a
+  // write error, a loss below the arm position is kept, because every beat from there on is lost
+  // on that ring too.
+  logic [Slots-1:0] slot_lost_q;
+  logic [Slots-1:0] loss_valid_q;
+  logic [Slots-1:0][StreamBits-1:0] loss_stream_q;
+  logic [Slots-1:0][SeqBits-1:0] loss_seq_q;
+  logic [Slots-1:0] loss_take;
+  logic [Streams-1:0] loss_merge;
+  logic [Streams-1:0][SeqBits-1:0] loss_merge_seq;
+  logic [Streams-1:0] loss_merged_q;
+  logic [Streams-1:0] loss_busy;
+  logic [Streams-1:0] lost_mark_q;
+  logic [Streams-1:0][SeqBits-1:0] lost_seq_q;
+  logic [Streams-1:0] lost_cover_q;
+
+  always_comb begin
+    loss_take = '0;
+    loss_merge = '0;
+    loss_merge_seq = '0;
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (!loss_merge[stream] && loss_valid_q[slot] &&
+            (loss_stream_q[slot] == StreamBits'(stream))) begin
+          loss_merge[stream] = 1'b1;
+          loss_merge_seq[stream] = loss_seq_q[slot];
+          loss_take[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      loss_busy[stream] = loss_merge[stream] || loss_merged_q[stream];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_fence_q <= '0;
+      slot_lost_q <= '0;
+      loss_valid_q <= '0;
+      loss_stream_q <= '0;
+      loss_seq_q <= '0;
+      loss_merged_q <= '0;
+      lost_mark_q <= '0;
+      lost_seq_q <= '0;
+      lost_cover_q <= '0;
     end else begin
-      mem_fence_q <= mem_fence_i;
+      slot_lost_q <= slot_lost;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (slot_lost[slot] && !slot_lost_q[slot] && slot_ring_set[slot]) begin
+          loss_valid_q[slot] <= 1'b1;
+          loss_stream_q[slot] <= slot_stream_q[slot];
+          loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :
+              issued_q[slot_stream_q[slot]];
+        end else if (loss_take[slot]) begin
+          loss_valid_q[slot] <= 1'b0;
+        end
+      end
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        if (loss_merge[stream] && (!lost_mark_q[stream] || arm_i[stream] ||
+                                   (loss_merge_seq[stream] < lost_seq_q[stream]))) begin
+          lost_mark_q[stream] <= 1'b1;
+          lost_seq_q[stream]  <= loss_merge_seq[stream];
+        end else if (arm_i[stream]) begin
+          lost_mark_q[stream] <= 1'b0;
+        end
+        loss_merged_q[stream] <= loss_merge[stream];
+        lost_cover_q[stream]  <= lost_mark_q[stream] &&
+            (lost_seq_q[stream] < head_covered_q[stream]);
+      end
     end
   end
 
@@ -288,7 +383,8 @@ module crn_order #(
 
   always_comb begin
     for (int unsigned stream = 0; stream < Streams; stream++) begin
-      floor_ok[stream] = issued_ok_q[stream] && !head_fresh_q[stream] && !error_busy[stream];
+      floor_ok[stream] = issued_ok_q[stream] && !head_fresh_q[stream] && !error_busy[stream] &&
+          !loss_busy[stream];
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (slot_valid_d_q[slot] && (slot_stream_d_q[slot] == StreamBits'(stream)) &&
             !slot_ok_q[slot]) begin
@@ -297,7 +393,8 @@ module crn_order #(
       end
       complete_error[stream] = lost_q[stream] || (contain_q[stream] != '0);
       complete[stream] = (waiting_q[stream] != '0) && (complete_error[stream] || floor_ok[stream]);
-      done_error[stream] = complete_error[stream] || write_error_cover_q[stream];
+      done_error[stream] = complete_error[stream] || write_error_cover_q[stream] ||
+          lost_cover_q[stream];
     end
   end
 
@@ -412,7 +509,7 @@ module crn_order #(
                        (entry_q[stream][eval_q[stream]].source == BarContain));
 
         // a timeout of a port holding writes loses them until the stream is armed again
-        if (timeout_seen[stream]) begin
+        if (timeout_seen[stream] && !ring_set_q[stream]) begin
           lost_q[stream] <= 1'b1;
         end else if (arm_i[stream]) begin
           lost_q[stream] <= 1'b0;

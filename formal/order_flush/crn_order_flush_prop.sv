@@ -211,6 +211,7 @@ module crn_order_flush_prop #(
       .ack_i          (ack_state),
       .arm_i          (arm),
       .accepted_seq_i (accepted_seq),
+      .ring_set_i     ('0),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),

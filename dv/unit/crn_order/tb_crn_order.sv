@@ -57,6 +57,7 @@ module tb_crn_order;
   logic msg_ready;
   logic [Streams-1:0] msg_room;
   logic [Streams-1:0][SeqBits-1:0] accepted_seq;
+  logic [Streams-1:0] ring_set_in;
 
   // containment hooks
   logic [Streams-1:0] stream_fence = '0;
@@ -76,6 +77,7 @@ module tb_crn_order;
       .ack_i          (ack),
       .arm_i          (arm),
       .accepted_seq_i (accepted_seq),
+      .ring_set_i     (ring_set_in),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),
@@ -109,6 +111,14 @@ module tb_crn_order;
   msg_s expected[Streams][$];
   int held[Streams];
   bit lost[Streams];
+  // streams with a ring set: a lost context marks the stream at its oldest unacknowledged write
+  bit ring_set[Streams];
+  bit lost_mark[Streams];
+  seq_t lost_seq[Streams];
+  bit slot_lost_seen[Slots];
+  bit lost_mark_old[Streams];
+  seq_t lost_seq_old[Streams];
+  longint any_arm_cycle[Streams];
   longint lost_cycle[Streams];
   longint arm_cycle[Streams];
   longint timeout_cycle[Streams];
@@ -156,6 +166,9 @@ module tb_crn_order;
   int unsigned n_write_errors;
   int unsigned n_error_covered;
   int unsigned n_error_clean;
+  int unsigned n_ring_losses;
+  int unsigned n_lost_covered;
+  int unsigned n_lost_clean;
 
   task automatic fail(string what);
     errors++;
@@ -167,12 +180,18 @@ module tb_crn_order;
     return {$urandom, $urandom};
   endfunction
 
-  // the acknowledged floor as the specification defines it
+  // a context whose writes are lost, by a timeout or the fence of its port
+  function automatic bit slot_lost(int slot);
+    return slot_valid[slot] && (slot_timeout[slot] || mem_fence[slot/Ctxs]);
+  endfunction
+
+  // the acknowledged floor as the specification defines it; a lost ring of a stream with a ring
+  // set holds no barrier
   function automatic seq_t floor_of(int stream);
     seq_t floor = issued[stream];
     for (int slot = 0; slot < Slots; slot++) begin
       if (slot_valid[slot] && slot_stream[slot] == stream && burst_start[slot].size() != 0 &&
-          burst_start[slot][0] < floor) begin
+          !(ring_set[stream] && slot_lost(slot)) && burst_start[slot][0] < floor) begin
         floor = burst_start[slot][0];
       end
     end
@@ -241,6 +260,13 @@ module tb_crn_order;
       held[stream] = 0;
       lost[stream] = 0;
       lost_cycle[stream] = 0;
+      // streams 0 and 1 keep one ring for the containment hooks and the directed cases
+      ring_set[stream] = (stream == 2 || stream == 3) ? 1 : (stream > 3 && $urandom_range(0, 1));
+      lost_mark[stream] = 0;
+      lost_seq[stream] = 0;
+      lost_mark_old[stream] = 0;
+      lost_seq_old[stream] = 0;
+      any_arm_cycle[stream] = -1000;
       arm_cycle[stream] = -1000;
       timeout_cycle[stream] = -1000;
       write_error[stream] = 0;
@@ -263,6 +289,7 @@ module tb_crn_order;
       burst_due[slot].delete();
       burst_error[slot].delete();
       error_shown[slot] = 0;
+      slot_lost_seen[slot] = 0;
     end
     // one context per active stream, the rest are free for moves
     for (int stream = 0; stream < active_streams; stream++) begin
@@ -284,6 +311,7 @@ module tb_crn_order;
   task automatic drive();
     for (int stream = 0; stream < Streams; stream++) begin
       issued_seq[stream] = issued[stream];
+      ring_set_in[stream] = ring_set[stream];
       accepted_seq[stream] = accepted[stream];
       msg_room[stream] = !room_block[stream] && $urandom_range(0, 99) < ready_percent;
       barrier_valid[stream] = offer[stream];
@@ -505,7 +533,12 @@ module tb_crn_order;
           bar_s head = queue[stream][0];
           bit   contained = contain_waiting(stream, cycle - 1);
           bit   lost_now = lost[stream] || (cycle - arm_cycle[stream] <= SeeCycles);
-          bit   covered_error = write_error[stream] && write_error_seq[stream] < head.covered;
+          bit   lost_cover = ring_set[stream] && lost_mark[stream] && lost_seq[stream] < head.covered;
+          // a barrier completing just after an arm may still see the mark of the acquisition before
+          bit   lost_cover_old = ring_set[stream] && lost_mark_old[stream] &&
+              lost_seq_old[stream] < head.covered && cycle - any_arm_cycle[stream] <= SeeCycles;
+          bit   covered_error = (write_error[stream] && write_error_seq[stream] < head.covered) ||
+              lost_cover;
           if (flush_done[stream] != head.flush) begin
             fail($sformatf(
                  "stream %0d: %s completion for a %s",
@@ -514,6 +547,9 @@ module tb_crn_order;
                  head.flush ? "flush" : "stop"
                  ));
           end
+          if (lost_cover && done_error[stream]) n_lost_covered++;
+          if (ring_set[stream] && lost_mark[stream] && !lost_cover && !done_error[stream])
+            n_lost_clean++;
           if (covered_error && done_error[stream]) n_error_covered++;
           if (write_error[stream] && !covered_error && !done_error[stream]) n_error_clean++;
           if (covered_error && !done_error[stream]) begin
@@ -525,7 +561,7 @@ module tb_crn_order;
                  ));
           end
           if (done_error[stream]) begin
-            if (!contained && !lost_now && !covered_error) begin
+            if (!contained && !lost_now && !covered_error && !lost_cover_old) begin
               fail($sformatf(
                    "stream %0d: error completion of barrier %0h, floor %0h",
                    stream,
@@ -637,7 +673,17 @@ module tb_crn_order;
 
     // lost writes as the unit sees them
     for (int slot = 0; slot < Slots; slot++) begin
-      if (slot_valid[slot] && slot_timeout[slot] && !lost[slot_stream[slot]]) begin
+      int stream = slot_stream[slot];
+      if (ring_set[stream] && slot_lost(slot) && !slot_lost_seen[slot]) begin
+        seq_t at = burst_start[slot].size() != 0 ? burst_start[slot][0] : issued[stream];
+        if (!lost_mark[stream] || at < lost_seq[stream]) begin
+          lost_mark[stream] = 1;
+          lost_seq[stream]  = at;
+        end
+        n_ring_losses++;
+      end
+      slot_lost_seen[slot] = slot_lost(slot);
+      if (!ring_set[stream] && slot_valid[slot] && slot_timeout[slot] && !lost[slot_stream[slot]]) begin
         lost[slot_stream[slot]] = 1;
         lost_cycle[slot_stream[slot]] = cycle;
       end
@@ -652,6 +698,10 @@ module tb_crn_order;
         arm_cycle[stream] = cycle;
       end
       if (arm[stream]) begin
+        lost_mark_old[stream] = lost_mark[stream];
+        lost_seq_old[stream] = lost_seq[stream];
+        any_arm_cycle[stream] = cycle;
+        lost_mark[stream] = 0;
         write_error[stream] = 0;
         arm_seq[stream] = accepted[stream];
       end
@@ -1214,6 +1264,226 @@ module tb_crn_order;
     step(4);
   endtask
 
+  // stream s gives up every context and starts a new acquisition with or without a ring set
+  task automatic fresh_stream(int s, bit with_ring_set);
+    @(negedge clk);
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && slot_stream[slot] == s) begin
+        slot_valid[slot] = 0;
+        slot_timeout[slot] = 0;
+        burst_start[slot].delete();
+        burst_due[slot].delete();
+        burst_error[slot].delete();
+      end
+    end
+    home[s] = -1;
+    ring_set[s] = with_ring_set;
+    arm[s] = 1;
+    step(8);
+  endtask
+
+  // a burst of the stream's newest beats written to one ring, answered at cycle due
+  task automatic ring_write(int slot, seq_t first, longint due);
+    burst_start[slot].push_back(first);
+    burst_due[slot].push_back(due);
+    burst_error[slot].push_back(0);
+  endtask
+
+  // the oldest write of a ring is acknowledged
+  task automatic ring_ack(int slot);
+    void'(burst_start[slot].pop_front());
+    void'(burst_due[slot].pop_front());
+    void'(burst_error[slot].pop_front());
+  endtask
+
+  // Stream 1 has a ring set with rings on two ports, and every beat is written to both. The
+  // rings acknowledge independently, and a flush completes only once the later of the two has
+  // acknowledged its covered writes, with success.
+  task automatic directed_two_rings();
+    int s = 1;
+    int ring_a;
+    int ring_b;
+    seq_t first;
+    ready_percent = 100;
+    fresh_stream(s, 1);
+    ring_a = free_slot(s, 0, -1);
+    ring_b = (ring_a >= 0) ? free_slot(s, 1, ring_a / Ctxs) : -1;
+    if (ring_a < 0 || ring_b < 0) begin
+      fail("two rings: no two free contexts on different ports");
+      return;
+    end
+    slot_valid[ring_a] = 1;
+    slot_stream[ring_a] = s;
+    slot_valid[ring_b] = 1;
+    slot_stream[ring_b] = s;
+    home[s] = ring_a;
+
+    for (int round = 0; round < 4; round++) begin
+      bit a_first = round[0];
+      first = issued[s];
+      accepted[s] += 16;
+      ring_write(ring_a, first, 0);
+      ring_write(ring_b, first, 0);
+      issued[s] += 16;
+      offer[s] = 1;
+      offer_bar[s] = '{flush: 1, source: BarModule, tag: MsgTagBits'(40 + round),
+                       covered: issued[s], push_cycle: 0};
+      dir_done[s]  = 0;
+      dir_error[s] = 0;
+      step(20);
+      if (dir_done[s] != 0) fail("two rings: flush completed with both rings owing its writes");
+
+      // one ring answers, the other keeps its write outstanding
+      ring_ack(a_first ? ring_a : ring_b);
+      step(40);
+      if (dir_done[s] != 0) begin
+        fail($sformatf("two rings: flush completed with the ring on port %0d owing its write",
+                       (a_first ? ring_b : ring_a) / Ctxs));
+      end
+
+      ring_ack(a_first ? ring_b : ring_a);
+      step(20);
+      if (dir_done[s] != 1 || dir_error[s] != 0) begin
+        fail($sformatf("two rings: %0d completions, %0d with error, after both rings answered",
+                       dir_done[s], dir_error[s]));
+      end
+    end
+    fresh_stream(s, 0);
+  endtask
+
+  // Stream 1 has rings on two ports. The ring on the second port is lost by the fence of its port
+  // with a write outstanding, while the first ring keeps writing. A flush below the lost write
+  // completes with success, and every flush above it waits for the first ring and completes
+  // with an error, until the stream is armed again.
+  task automatic directed_ring_lost();
+    int s = 1;
+    int ring_a;
+    int ring_b;
+    int port_b;
+    seq_t lost_at;
+    ready_percent = 100;
+    fresh_stream(s, 1);
+    ring_a = free_slot(s, 0, -1);
+    ring_b = (ring_a >= 0) ? free_slot(s, 1, ring_a / Ctxs) : -1;
+    if (ring_a < 0 || ring_b < 0) begin
+      fail("ring lost: no two free contexts on different ports");
+      return;
+    end
+    // The lost ring goes on a port that holds no other stream, so that the fence marks no other
+    // stream. The traffic has drained, and the idle streams there other than stream 0 give up
+    // their contexts.
+    port_b = -1;
+    for (int port = Ports - 1; port >= 0 && port_b < 0; port--) begin
+      bit idle_port = (port != ring_a / Ctxs) && !port_held(0, port);
+      for (int c = 0; c < Ctxs; c++) begin
+        if (slot_valid[port*Ctxs+c] && burst_start[port*Ctxs+c].size() != 0) idle_port = 0;
+      end
+      if (idle_port) port_b = port;
+    end
+    if (port_b < 0) begin
+      fail("ring lost: no port for the lost ring");
+      return;
+    end
+    for (int slot = port_b * Ctxs; slot < port_b * Ctxs + Ctxs; slot++) begin
+      if (slot_valid[slot] && home[slot_stream[slot]] == slot) home[slot_stream[slot]] = -1;
+      slot_valid[slot] = 0;
+    end
+    ring_b = port_b * Ctxs;
+    slot_valid[ring_a] = 1;
+    slot_stream[ring_a] = s;
+    slot_valid[ring_b] = 1;
+    slot_stream[ring_b] = s;
+    home[s] = ring_a;
+
+    // beats 0 to 15 on both rings, acknowledged by the first only, and a flush over them
+    accepted[s] += 16;
+    ring_write(ring_a, issued[s], 0);
+    ring_write(ring_b, issued[s], 0);
+    issued[s] += 16;
+    ring_ack(ring_a);
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+
+    // beats 16 to 31, acknowledged by both
+    lost_at = issued[s];
+    accepted[s] += 16;
+    issued[s] += 16;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h30, covered: lost_at, push_cycle: 0};
+    step(20);
+    if (dir_done[s] != 0) fail("ring lost: flush completed with the second ring owing its write");
+
+    // the second ring's oldest write is acknowledged, the next one stays outstanding there
+    ring_write(ring_b, lost_at, 0);
+    ring_ack(ring_b);
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    step(20);
+    if (dir_done[s] != 1 || dir_error[s] != 0) begin
+      fail($sformatf("ring lost: first flush gave %0d completions, %0d with error",
+                     dir_done[s], dir_error[s]));
+    end
+
+    // the second port fails with beats 16 to 31 outstanding there
+    mem_fence[port_b] = 1'b1;
+    step(2);
+
+    // beats 32 to 47 go to the first ring only and stay outstanding, and a flush covers them
+    accepted[s] += 16;
+    ring_write(ring_a, issued[s], 0);
+    issued[s] += 16;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h31, covered: issued[s], push_cycle: 0};
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    step(40);
+    if (dir_done[s] != 0) fail("ring lost: flush completed while the live ring owed its write");
+    ring_ack(ring_a);
+    step(20);
+    if (dir_done[s] != 1 || dir_error[s] != 1) begin
+      fail($sformatf("ring lost: flush over the lost write gave %0d completions, %0d with error",
+                     dir_done[s], dir_error[s]));
+    end
+
+    // the lost ring's context is freed by the clear of its port, and the mark stays
+    mem_fence[port_b] = 1'b0;
+    slot_valid[ring_b] = 0;
+    burst_start[ring_b].delete();
+    burst_due[ring_b].delete();
+    burst_error[ring_b].delete();
+    accepted[s] += 8;
+    ring_write(ring_a, issued[s], 0);
+    issued[s] += 8;
+    ring_ack(ring_a);
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 0, source: BarModule, tag: 6'h32, covered: issued[s], push_cycle: 0};
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    step(20);
+    if (dir_done[s] != 1 || dir_error[s] != 1) begin
+      fail($sformatf("ring lost: later stop gave %0d completions, %0d with error", dir_done[s],
+                     dir_error[s]));
+    end
+
+    // an arm clears the mark
+    arm[s] = 1;
+    step(4);
+    accepted[s] += 8;
+    ring_write(ring_a, issued[s], 0);
+    issued[s] += 8;
+    ring_ack(ring_a);
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h33, covered: issued[s], push_cycle: 0};
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    step(20);
+    if (dir_done[s] != 1 || dir_error[s] != 0) begin
+      fail($sformatf("ring lost: flush after the arm gave %0d completions, %0d with error",
+                     dir_done[s], dir_error[s]));
+    end
+    fresh_stream(s, 0);
+  endtask
+
   function automatic bit drained();
     for (int stream = 0; stream < Streams; stream++) begin
       if (queue[stream].size() != 0 || expected[stream].size() != 0 || offer[stream]) return 0;
@@ -1359,11 +1629,21 @@ module tb_crn_order;
       cycle++;
       check();
     end
+    // A stream left without a context by the traffic still holds accepted beats that were never
+    // issued. They are written and acknowledged at once, so that every directed case starts from
+    // a stream whose barriers can complete.
+    @(negedge clk);
+    for (int stream = 0; stream < Streams; stream++) begin
+      if (issued[stream] < accepted[stream]) issued[stream] = accepted[stream];
+    end
+    step(8);
     directed_withheld_credits();
     directed_rearm_error();
     directed_rearm_error_held();
     directed_later_error();
     directed_handover_error();
+    directed_two_rings();
+    directed_ring_lost();
     contain_hooks();
 
     $display(
@@ -1373,10 +1653,17 @@ module tb_crn_order;
     $display(
         "tb_crn_order: %0d write error responses, %0d completions covering one, %0d clean completions after one",
         n_write_errors, n_error_covered, n_error_clean);
+    $display(
+        "tb_crn_order: %0d rings lost, %0d completions covering a lost write, %0d clean completions after a loss",
+        n_ring_losses, n_lost_covered, n_lost_clean);
     if (!directed && (n_done < 500 || n_error == 0 || n_moves == 0 || n_timeouts == 0 || n_full == 0 ||
         n_jumps == 0 || n_long_waits == 0 || n_resets == 0 || n_error_covered == 0 ||
         n_error_clean == 0)) begin
       fail("traffic did not reach every case");
+    end
+    if (!directed && active_streams > 3 &&
+        (n_ring_losses == 0 || n_lost_covered == 0 || n_lost_clean == 0)) begin
+      fail("traffic did not reach every case of a lost ring");
     end
     if (errors != 0) $fatal(1, "tb_crn_order: %0d errors", errors);
     $display("TEST PASSED crn_order seed=%0d", seed);
