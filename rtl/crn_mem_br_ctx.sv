@@ -60,8 +60,11 @@ module crn_mem_br_ctx #(
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned SettleBits = 2;
 
-  // Formed beats not yet handed to W stay in the segment buffer. Each port keeps its share of
-  // the buffer less one segment, so that a segment cut short has never been issued.
+  // Formed beats not yet handed to W stay in the segment buffer, and a segment cut short must
+  // hold none of them, so a stream may have at most the buffer less one segment formed and unsent.
+  // Each port keeps a quarter of that. The stream's contexts on all ports then stay within it
+  // together, whether they are the old and new port of a move or the rings of a ring set, where
+  // each ring forms its own bursts from the same stored beats.
   localparam int unsigned UnsentLimit = (Cfg.seg_buf_beats - SegmentBeats) / Cfg.mem_ports;
   localparam int unsigned UnsentBits = FormBits;
 

@@ -18,7 +18,8 @@ holds writes while the two differ. The acknowledged floor of a stream is
   floor = min(issued count of the stream, acknowledged position of every context that holds writes)
 
 where the issued count is the number of beats of the stream, data or dropped, that have been
-formed into bursts. A barrier with covered count C completes when floor >= C. The comparison is
+formed into bursts. For a stream with several rings it is the issue floor over its rings, every
+beat below it having been formed on every ring that writes it, except on a lost ring. A barrier with covered count C completes when floor >= C. The comparison is
 made on the 64-bit sequence numbers, which never wrap.
 
 A burst counts as issued, and its context holds it, from the cycle in which it is formed from the
@@ -94,12 +95,16 @@ Completion
 ===========================================  ==============================================
 Condition at the head barrier                Completion
 ===========================================  ==============================================
-floor >= covered count, no write error       success
-marked below the covered count
+floor >= covered count, no write error or    success
+lost-ring mark below the covered count
 floor >= covered count, write error marked   error
 below the covered count
 memory response timeout on a context of      error, at once, and so for every later
-the stream                                   barrier until the stream is armed again
+the stream, or fence of its memory port      barrier until the stream is armed again
+(entry without a ring set)
+floor of the other contexts >= covered       error
+count, lost-ring mark below the covered
+count (entry with a ring set)
 containment barrier of the acquisition       error, at once, for every barrier queued
 port queued at or behind it                  before it and for the containment barrier
 ===========================================  ==============================================
@@ -108,6 +113,21 @@ A barrier never completes with success while a covered write or gap record is un
 memory response timeout seen on any context of the stream marks the stream's writes as lost. The
 mark stays after the port is cleared, because the floor would otherwise pass the lost writes, and
 it is removed by the next arm of the stream taken while no context of the stream shows a timeout.
+
+A stream whose entry in force has ``ring_set`` set is not marked in this way, because its other
+rings go on (see "Lost rings" under `Multicast to several rings`_). A lost context of such a
+stream, by a response timeout or by the fence of its memory port, leaves the floor, and the stream
+is marked at the first write that the context had not had acknowledged: its oldest outstanding
+write, or the stream's issued count when it has none outstanding. The issued count is the floor
+over the rings, so it can lie below the lost ring's own issue position while another ring lags,
+and a barrier between the two then completes with an error although the lost ring had its writes
+acknowledged. The stream keeps the lowest mark of its lost contexts until it is next armed. A
+barrier whose covered count is above the mark waits for the floor of the other contexts and
+completes with an error, and a barrier at or below it completes with success. Unlike a write
+error, a mark below the stream's accepted count at the last arm is kept, because the ring has lost
+the later beats too. A barrier of a stream that has just lost a context completes two cycles later
+than it would otherwise, and one cycle more for every other lost context of the stream taken in
+the same cycles.
 
 The head barrier is checked against the floor in every cycle. A barrier whose covered writes are
 all acknowledged completes within 16 cycles of the write response of the last of them, once every
@@ -135,13 +155,14 @@ stop completion also ends the stream's Stopping state and makes its trigger reco
 Containment
 ~~~~~~~~~~~
 
-A memory response timeout on a port tears down every stream that holds writes on it. Writes
-already sent on another port are still acknowledged there, but the stream accepts no further
-beats. The containment of an acquisition port acts as a stop at the fence. The beats already in
+A memory response timeout on a port tears down every stream that holds writes on it, except a
+stream with a ring set that keeps a ring on another port, which loses only its ring there. Writes
+already sent on another port are still acknowledged there, but a stream that is torn down accepts
+no further beats. The containment of an acquisition port acts as a stop at the fence. The beats already in
 the bulk FIFO are taken by the stream, the descriptors already queued are written, an open gap
 run is closed with its gap record, and the barriers of the stream complete with an error. The
 fence of a failed memory port marks every stream with a circuit context on it like a memory
-response timeout. Both sequences are part of containment (see `Containment sequence`_).
+response timeout, as lost or, with a ring set, at its lost ring's first unacknowledged write. Both sequences are part of containment (see `Containment sequence`_).
 
 Decisions from model checking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -332,8 +332,11 @@ memory m            The bridge starts no new request or W burst. A request or W 
                     valid and no ready. Requester bursts routed to port m, open or arriving
                     during the fence, complete with SLVERR. Their tags stay held until the memory
                     answers or the clear. Every stream with a live or retiring circuit context on
-                    port m is torn down. A move to port m that waits for hand-over is dropped
-                    (see below). The clear resets the bridge and frees the port's held tags
+                    port m loses its ring there. A stream without a ring set, and a stream whose
+                    last ring that was, is torn down, and a stream with rings on other ports
+                    keeps writing them (see "Lost rings" under `Multicast to several rings`_). A
+                    move to port m that waits for hand-over is dropped (see below). The clear
+                    resets the bridge and frees the port's held tags
 ==================  =============================================================================
 
 An acquisition stream that is torn down is handled as follows:
@@ -373,9 +376,19 @@ lost to the stream after its fence ends, until the stream next applies an entry,
 before the containment stop reaches the stream are dropped even when the fence is short. The dropped
 beats count as issued, so the stream's issued count reaches its accepted count.
 
+A stream with a ring set that keeps a ring on a healthy port is not torn down when memory port m
+fails, and loses only its ring on m. That ring leaves the descriptor sets and holds no buffer
+entry from the cycle after the fence, so the other rings lose no beat to it. The bursts that
+bridge m issued for the ring before the fence, and a burst it had on offer then, still owe their
+beats, and the stream's reader of that ring delivers them from the segment buffer while the
+stream keeps writing its other rings. The fenced bridge writes nothing with them, so their content
+does not matter once their buffer entries have been freed. The quiet of port m therefore waits
+for at most the bursts in the bridge's queues, whose beats arrive at the read rate left to the
+ring, and never for the descriptors or the barriers of the stream.
+
 A stream that is armed, triggered or stopping when a memory port holding one of its
 contexts fails reports the last acknowledged ring position in ``LAST_ADDR`` instead of the last
-accepted beat. Each failure under the stream (``mem_fail_o[s]``, see "Teardown output") gives a
+accepted beat. Each failure under the stream (``ring_lost_o[s][m]``, see "Teardown output") gives a
 position, taken in the cycle in which the fence of the memory port rises: the lowest oldest
 unacknowledged sequence number among the stream's live and retiring contexts on fenced memory
 ports that have writes outstanding, and the stream's issued count when none has. Ports that fail
@@ -408,7 +421,8 @@ acquisition a  The containment barrier, which completes with acknowledgements of
                traffic at the fence
 memory m       The write bursts that the bridge queued before the fence, whose beats come from
                the segment buffers, which neither the fence nor the clear of an acquisition port
-               stops, and from the shared write buffer
+               stops, and from the shared write buffer. A stream that keeps writing its other
+               rings delivers the beats of its lost ring's bursts as above
 processing q   The engine's control queues, emptied at the fence, and the requester's bursts as
                for the host. Not its circuit contexts, which leave the calendar at the fence and
                are freed by its clear
