@@ -77,16 +77,15 @@ module crn_switch
   logic            [NumAcq-1:0]                              stop;
   logic            [NumAcq-1:0]                              flush;
   logic            [NumAcq-1:0][1:0]                         reg_return;
-  logic            [NumAcq-1:0]                              desc_valid;
-  crn_desc_t       [NumAcq-1:0]                              desc;
-  logic            [NumAcq-1:0]                              issue;
-  logic            [NumAcq-1:0][4:0]                         issue_beats;
-  logic            [NumAcq-1:0][8:0]                         backlog;
-  logic            [NumAcq-1:0]                              wdat_valid;
-  logic            [NumAcq-1:0][DataBits-1:0]                wdat_data;
-  logic            [NumAcq-1:0]                              wdat_last;
-  logic            [NumAcq-1:0][MemPortBits-1:0]             wdat_port;
-  logic            [NumAcq-1:0]                              wdat_ready;
+  logic            [NumAcq-1:0][NumMem-1:0]                  desc_valid;
+  crn_desc_t       [NumAcq-1:0][NumMem-1:0]                  desc;
+  logic            [NumAcq-1:0][NumMem-1:0]                  issue;
+  logic            [NumAcq-1:0][NumMem-1:0][4:0]             issue_beats;
+  logic            [NumAcq-1:0][NumMem-1:0][8:0]             backlog;
+  logic            [NumAcq-1:0][NumMem-1:0]                  wdat_valid;
+  logic            [NumAcq-1:0][NumMem-1:0][DataBits-1:0]    wdat_data;
+  logic            [NumAcq-1:0][NumMem-1:0]                  wdat_last;
+  logic            [NumAcq-1:0][NumMem-1:0]                  wdat_ready;
   logic            [NumAcq-1:0][NumMem-1:0]                  port_busy;
   logic            [NumAcq-1:0][SeqBits-1:0]                 accepted_seq;
   logic            [NumAcq-1:0][SeqBits-1:0]                 issued_seq;
@@ -121,6 +120,15 @@ module crn_switch
   logic            [NumMem-1:0][NumAcq-1:0]                  mem_issue;
   logic            [NumMem-1:0][NumAcq-1:0][4:0]             mem_issue_beats;
   logic            [NumMem-1:0][NumAcq-1:0]                  cdat_ready;
+
+  // the ring arrays of the streams, seen from each memory port
+  logic            [NumMem-1:0][NumAcq-1:0]                  ring_desc_valid;
+  crn_desc_t       [NumMem-1:0][NumAcq-1:0]                  ring_desc;
+  logic            [NumMem-1:0][NumAcq-1:0][8:0]             ring_backlog;
+  logic            [NumMem-1:0][NumAcq-1:0]                  ring_wdat_valid;
+  logic            [NumMem-1:0][NumAcq-1:0][DataBits-1:0]    ring_wdat_data;
+  logic            [NumMem-1:0][NumAcq-1:0]                  ring_wdat_last;
+  logic            [NumMem-1:0][NumAcq-1:0][MemPortBits-1:0] ring_wdat_port;
   logic            [NumMem-1:0]                              rd_valid;
   crn_mem_r_t      [NumMem-1:0]                              rd;
   logic            [NumMem-1:0]                              wr_rsp_valid;
@@ -205,8 +213,9 @@ module crn_switch
   logic            [ContainPorts-1:0]                        quiet_ctl;
   logic            [ContainPorts-1:0]                        quiet_regs;
   logic            [NumAcq-1:0]                              mem_stop;
-  logic            [NumAcq-1:0]                              mem_fail;
-  crn_ack_state_t  [NumAcq-1:0]                              mem_stop_ack;
+  logic            [NumAcq-1:0][NumMem-1:0]                  ring_lost;
+  crn_ack_state_t  [NumAcq-1:0][NumMem-1:0]                  ring_ack;
+  logic            [NumAcq-1:0]                              ring_set;
 
   // containment of memory ports and requesters
   logic            [ContainPorts-1:0]                        quiet_mem_req;
@@ -293,26 +302,22 @@ module crn_switch
   end
   assign quiet_regs[ContainPorts-1:NumAcq] = '1;
 
-  // acquisition ports
+  // acquisition ports, with ring m of every stream on memory port m
   for (genvar s = 0; s < NumAcq; s++) begin : gen_acq
-    logic [NumMem-1:0] issue_by_port;
-    logic [NumMem-1:0][4:0] beats_by_port;
-    logic [NumMem-1:0] ready_by_port;
-
-    for (genvar m = 0; m < NumMem; m++) begin : gen_port
-      assign issue_by_port[m] = mem_issue[m][s];
-      assign beats_by_port[m] = mem_issue[m][s] ? mem_issue_beats[m][s] : '0;
-      assign ready_by_port[m] = cdat_ready[m][s];
+    for (genvar m = 0; m < NumMem; m++) begin : gen_ring
+      assign issue[s][m]           = mem_issue[m][s];
+      assign issue_beats[s][m]     = mem_issue_beats[m][s];
+      assign wdat_ready[s][m]      = cdat_ready[m][s];
+      assign ring_desc_valid[m][s] = desc_valid[s][m];
+      assign ring_desc[m][s]       = desc[s][m];
+      assign ring_backlog[m][s]    = backlog[s][m];
+      assign ring_wdat_valid[m][s] = wdat_valid[s][m];
+      assign ring_wdat_data[m][s]  = wdat_data[s][m];
+      assign ring_wdat_last[m][s]  = wdat_last[s][m];
+      assign ring_wdat_port[m][s]  = MemPortBits'(m);
     end
 
-    // only the port of the head descriptor issues, so the or is a select
-    always_comb begin
-      issue[s] = |issue_by_port;
-      issue_beats[s] = '0;
-      for (int m = 0; m < NumMem; m++) issue_beats[s] |= beats_by_port[m];
-    end
-
-    assign wdat_ready[s]  = |ready_by_port;
+    assign ring_set[s]    = entry_next[s].ring_set;
     assign acq_msg_tap[s] = acq_data_i[s][MsgBits-1:0];
 
     crn_acq_in #(
@@ -353,7 +358,6 @@ module crn_switch
         .wdat_valid_o   (wdat_valid[s]),
         .wdat_data_o    (wdat_data[s]),
         .wdat_last_o    (wdat_last[s]),
-        .wdat_port_o    (wdat_port[s]),
         .wdat_ready_i   (wdat_ready[s]),
         .port_busy_o    (port_busy[s]),
         .pe_pkt_ready_o (pe_pkt_ready[s]),
@@ -382,8 +386,8 @@ module crn_switch
         .clear_i        (port_clear[PortAcq0+s]),
         .quiet_o        (quiet_acq[s]),
         .teardown_i     (mem_stop[s]),
-        .mem_fail_i     (mem_fail[s]),
-        .teardown_ack_i (mem_stop_ack[s]),
+        .ring_lost_i    (ring_lost[s]),
+        .ring_ack_i     (ring_ack[s]),
         .mem_fence_i    (fence[PortMem0+:NumMem]),
         .mem_quiet_i    (mem_br_quiet)
     );
@@ -420,8 +424,8 @@ module crn_switch
       .quiet_o        (quiet_circuit[NumAcq-1:0]),
       .pe_quiet_o     (quiet_circuit[PortPe0+:NumPe]),
       .mem_stop_o     (mem_stop),
-      .mem_fail_o     (mem_fail),
-      .mem_stop_ack_o (mem_stop_ack)
+      .ring_lost_o    (ring_lost),
+      .ring_ack_o     (ring_ack)
   );
 
   // egress scheduling, queues and write buffer
@@ -499,9 +503,9 @@ module crn_switch
         .rst_ni        (rst_ni),
         .mem_req_o     (mem_req_o[m]),
         .mem_rsp_i     (mem_rsp_i[m]),
-        .desc_valid_i  (desc_valid),
-        .desc_i        (desc),
-        .backlog_i     (backlog),
+        .desc_valid_i  (ring_desc_valid[m]),
+        .desc_i        (ring_desc[m]),
+        .backlog_i     (ring_backlog[m]),
         .issue_o       (mem_issue[m]),
         .issue_beats_o (mem_issue_beats[m]),
         .ctx_i         (ctx[m]),
@@ -511,10 +515,10 @@ module crn_switch
         .grant_valid_i (grant_valid[m]),
         .grant_i       (grant[m]),
         .grant_ready_o (grant_ready[m]),
-        .cdat_valid_i  (wdat_valid),
-        .cdat_data_i   (wdat_data),
-        .cdat_last_i   (wdat_last),
-        .cdat_port_i   (wdat_port),
+        .cdat_valid_i  (ring_wdat_valid[m]),
+        .cdat_data_i   (ring_wdat_data[m]),
+        .cdat_last_i   (ring_wdat_last[m]),
+        .cdat_port_i   (ring_wdat_port[m]),
         .cdat_ready_o  (cdat_ready[m]),
         .wb_valid_i    (wb_valid[m]),
         .wb_i          (wb[m]),
@@ -698,6 +702,7 @@ module crn_switch
       .ack_i          (ack),
       .arm_i          (arm),
       .accepted_seq_i (accepted_seq),
+      .ring_set_i     (ring_set),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),
@@ -734,6 +739,7 @@ module crn_switch
       .trig_rec_i        (trig_rec),
       .accepted_seq_i    (accepted_seq),
       .stat_discard_i    (stat_discard),
+      .entry_i           (entry_next),
       .stop_done_i       (stop_done),
       .flush_done_i      (flush_done),
       .done_error_i      (done_error),
