@@ -407,7 +407,9 @@ module crn_order_flush_prop #(
       watched_place[s] = ahead_q[s] - QueueCountBits'(done[s]);
       queue_ok[s] = (QueueCountBits'(dut.waiting_q[s]) + QueueCountBits'(done[s]) == open_q[s]) &&
           (dut.waiting_q[s] <= dut.held_q[s]) && (32'(dut.held_q[s]) <= Depth) &&
-          (dut.contain_q[s] == '0) && !dut.lost_q[s] &&
+          (dut.contain_q[s] == '0) && !dut.lost_q[s] && !dut.ring_set_q[s] &&
+          !dut.lost_mark_q[s] && !dut.lost_cover_q[s] && !dut.loss_merged_q[s] &&
+          (dut.loss_valid_q == '0) &&
           (PtrBits'(dut.tail_q[s] - dut.eval_q[s]) == PtrBits'(dut.waiting_q[s])) &&
           (PtrBits'(dut.tail_q[s] - dut.send_q[s]) == PtrBits'(dut.held_q[s])) &&
           (dut.arm_seq_q[s] == SeqBits'(arm_seq_q[s]));
