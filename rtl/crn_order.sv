@@ -17,6 +17,7 @@ module crn_order #(
     input logic                    [Streams-1:0]                       arm_i,
     input logic                    [Streams-1:0][crn_pkg::SeqBits-1:0] accepted_seq_i,
     input logic                    [Streams-1:0]                       ring_set_i,
+    input logic                    [Streams-1:0]                       entry_pending_i,
 
     output logic [Streams-1:0] stop_done_o,
     output logic [Streams-1:0] flush_done_o,
@@ -67,7 +68,10 @@ module crn_order #(
       slot_timeout_q <= '0;
       slot_error_q <= '0;
     end else begin
-      ring_set_q <= ring_set_i;
+      // an accepted change shows its ring set before its hand-over, which the sample waits for
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        if (!entry_pending_i[stream]) ring_set_q[stream] <= ring_set_i[stream];
+      end
       issued_q   <= issued_seq_i;
       for (int unsigned port = 0; port < Ports; port++) begin
         for (int unsigned ctx = 0; ctx < Ctxs; ctx++) begin

@@ -34,10 +34,11 @@ module crn_regs
     input crn_trig_rec_t     [Acq-1:0]              trig_rec_i,
     input logic              [Acq-1:0][SeqBits-1:0] accepted_seq_i,
     input logic              [Acq-1:0][       31:0] stat_discard_i,
-    // only the enable and the rings of the entry in force are shown
+    // only the enable and the rings of the entry are shown
     // verilator lint_off UNUSEDSIGNAL
     input crn_circ_entry_t   [Acq-1:0]              entry_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic              [Acq-1:0]              entry_pending_i,
 
     input logic [Acq-1:0] stop_done_i,
     input logic [Acq-1:0] flush_done_i,
@@ -639,6 +640,29 @@ module crn_regs
       .count_o     (event_count)
   );
 
+  // The circuit table shows an accepted change in entry_i before its hand-over, so the rings in
+  // force are held from the last cycle with nothing pending.
+  logic [Acq-1:0][RingsMax-1:0] rings_in_force;
+  logic [Acq-1:0][RingsMax-1:0] rings_held_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Acq; s++) begin
+      if (entry_pending_i[s]) begin
+        rings_in_force[s] = rings_held_q[s];
+      end else begin
+        rings_in_force[s] = entry_i[s].enable ? entry_i[s].ring_mask : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rings_held_q <= '0;
+    end else begin
+      rings_held_q <= rings_in_force;
+    end
+  end
+
   // stream registers
   for (genvar s = 0; s < Acq; s++) begin : gen_stream
     assign stream_write[s] = write_start && (write_region == RegionStream) &&
@@ -668,7 +692,7 @@ module crn_regs
         .trig_rec_i     (trig_rec_i[s]),
         .accepted_seq_i (accepted_seq_i[s]),
         .stat_discard_i (stat_discard_i[s]),
-        .rings_i        (entry_i[s].enable ? entry_i[s].ring_mask : '0)
+        .rings_i        (rings_in_force[s])
     );
   end
 

@@ -26,7 +26,7 @@ module crn_regs_stream
     output logic arm_o,
     output logic stop_o,
     output logic flush_o,
-    input  logic [1:0] reg_return_i,
+    input logic [1:0] reg_return_i,
 
     input crn_stream_state_e                state_i,
     input crn_trig_rec_t                    trig_rec_i,
@@ -113,15 +113,13 @@ module crn_regs_stream
         (({word, 2'b00} >= OffRingMask) && ({word, 2'b00} <= OffLastRecord));
   endfunction
 
-  function automatic logic [LocalAddrBits-1:0] merge_lo(logic [LocalAddrBits-1:0] old,
-                                                        logic [WordBits-1:0] data,
-                                                        logic [WordBits-1:0] mask);
+  function automatic logic [LocalAddrBits-1:0] merge_lo(
+      logic [LocalAddrBits-1:0] old, logic [WordBits-1:0] data, logic [WordBits-1:0] mask);
     merge_lo = {old[LocalAddrBits-1:32], (old[31:0] & ~mask) | (data & mask)};
   endfunction
 
-  function automatic logic [LocalAddrBits-1:0] merge_hi(logic [LocalAddrBits-1:0] old,
-                                                        logic [WordBits-1:0] data,
-                                                        logic [WordBits-1:0] mask);
+  function automatic logic [LocalAddrBits-1:0] merge_hi(
+      logic [LocalAddrBits-1:0] old, logic [WordBits-1:0] data, logic [WordBits-1:0] mask);
     merge_hi = {HiBits'(merge(WordBits'(old[LocalAddrBits-1:32]), data, mask)), old[31:0]};
   endfunction
 
@@ -192,7 +190,8 @@ module crn_regs_stream
               WordBits'(ring_size_q[LocalAddrBits-1:32]), wr_data_i, wr_mask_i
           ));
           OffPostCount: post_count_q <= merge(post_count_q, wr_data_i, wr_mask_i);
-          OffRingMask: ring_mask_q <= RingsMax'(merge(WordBits'(ring_mask_q), wr_data_i, wr_mask_i));
+          OffRingMask:
+          ring_mask_q <= RingsMax'(merge(WordBits'(ring_mask_q), wr_data_i, wr_mask_i));
           OffCommit: commit_q <= strobed[0];
           OffControl: begin
             arm_q   <= strobed[CtlArm] && !control_refused;
@@ -296,8 +295,9 @@ module crn_regs_stream
   assign read_word = {rd_word_i, 2'b00};
   assign read_ring = read_word[RingStrideBits+:MemPortBits] -
       OffRingPairs[RingStrideBits+:MemPortBits];
-  assign ring_status = WordBits'({trig_rec_i.last_rings, trig_rec_i.trig_rings, trig_rec_i.lost,
-                                  rings_i});
+  assign ring_status = WordBits'({
+    trig_rec_i.last_rings, trig_rec_i.trig_rings, trig_rec_i.lost, rings_i
+  });
 
   always_comb begin
     ring_read_data = '0;
@@ -306,8 +306,7 @@ module crn_regs_stream
         RingTrigLo: ring_read_data = trig_rec_i.trig_addr[read_ring][31:0];
         RingTrigHi: ring_read_data = WordBits'(trig_rec_i.trig_addr[read_ring][LocalAddrBits-1:32]);
         RingLastLo: ring_read_data = trig_rec_i.last_addr[read_ring][31:0];
-        RingLastHi:
-        ring_read_data = WordBits'(trig_rec_i.last_addr[read_ring][LocalAddrBits-1:32]);
+        RingLastHi: ring_read_data = WordBits'(trig_rec_i.last_addr[read_ring][LocalAddrBits-1:32]);
         default: ;
       endcase
     end else begin

@@ -212,6 +212,7 @@ module crn_order_flush_prop #(
       .arm_i          (arm),
       .accepted_seq_i (accepted_seq),
       .ring_set_i     ('0),
+      .entry_pending_i('0),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),

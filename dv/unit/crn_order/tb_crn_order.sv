@@ -58,6 +58,10 @@ module tb_crn_order;
   logic [Streams-1:0] msg_room;
   logic [Streams-1:0][SeqBits-1:0] accepted_seq;
   logic [Streams-1:0] ring_set_in;
+  logic [Streams-1:0] entry_pending;
+  // an accepted change waiting for its hand-over shows its own ring set
+  bit pending_change[Streams];
+  bit pending_ring_set[Streams];
 
   // containment hooks
   logic [Streams-1:0] stream_fence = '0;
@@ -78,6 +82,7 @@ module tb_crn_order;
       .arm_i          (arm),
       .accepted_seq_i (accepted_seq),
       .ring_set_i     (ring_set_in),
+      .entry_pending_i(entry_pending),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),
@@ -266,6 +271,8 @@ module tb_crn_order;
       lost_seq[stream] = 0;
       lost_mark_old[stream] = 0;
       lost_seq_old[stream] = 0;
+      pending_change[stream] = 0;
+      pending_ring_set[stream] = 0;
       any_arm_cycle[stream] = -1000;
       arm_cycle[stream] = -1000;
       timeout_cycle[stream] = -1000;
@@ -311,7 +318,8 @@ module tb_crn_order;
   task automatic drive();
     for (int stream = 0; stream < Streams; stream++) begin
       issued_seq[stream] = issued[stream];
-      ring_set_in[stream] = ring_set[stream];
+      ring_set_in[stream] = pending_change[stream] ? pending_ring_set[stream] : ring_set[stream];
+      entry_pending[stream] = pending_change[stream];
       accepted_seq[stream] = accepted[stream];
       msg_room[stream] = !room_block[stream] && $urandom_range(0, 99) < ready_percent;
       barrier_valid[stream] = offer[stream];
@@ -1424,7 +1432,11 @@ module tb_crn_order;
                      dir_done[s], dir_error[s]));
     end
 
-    // the second port fails with beats 16 to 31 outstanding there
+    // The second port fails with beats 16 to 31 outstanding there, while a change to a single
+    // ring waits for its hand-over. The stream keeps its ring set until then.
+    pending_change[s] = 1;
+    pending_ring_set[s] = 0;
+    step(2);
     mem_fence[port_b] = 1'b1;
     step(2);
 
@@ -1445,7 +1457,9 @@ module tb_crn_order;
                      dir_done[s], dir_error[s]));
     end
 
-    // the lost ring's context is freed by the clear of its port, and the mark stays
+    // the change is dropped, and the lost ring's context is freed by the clear of its port, and the
+    // mark stays
+    pending_change[s] = 0;
     mem_fence[port_b] = 1'b0;
     slot_valid[ring_b] = 0;
     burst_start[ring_b].delete();

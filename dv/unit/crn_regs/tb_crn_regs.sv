@@ -188,6 +188,9 @@ module tb_crn_regs;
   crn_stream_state_e [Acq-1:0] state;
   crn_trig_rec_t [Acq-1:0] trig_rec;
   crn_circ_entry_t [Acq-1:0] entry_in_force;
+  logic [Acq-1:0] entry_pending;
+  // rings of the entry in force, as the circuit table's entry shows them while nothing is pending
+  logic [Acq-1:0][3:0] rings_expected;
   logic [Acq-1:0][63:0] accepted_seq;
   logic [Acq-1:0][31:0] stat_discard;
   logic [Acq-1:0] stop_done;
@@ -307,6 +310,7 @@ module tb_crn_regs;
       .accepted_seq_i    (accepted_seq),
       .stat_discard_i    (stat_discard),
       .entry_i           (entry_in_force),
+      .entry_pending_i   (entry_pending),
       .stop_done_i       (stop_done),
       .flush_done_i      (flush_done),
       .done_error_i      (done_error),
@@ -1257,6 +1261,8 @@ module tb_crn_regs;
     end
     trig_rec = '0;
     entry_in_force = '0;
+    entry_pending = '0;
+    rings_expected = '0;
     accepted_seq = '0;
     stat_discard = '0;
     stop_done = '0;
@@ -1575,13 +1581,19 @@ module tb_crn_regs;
     end
 
     // status and counters
-    for (int n = 0; n < 6; n++) begin
+    for (int n = 0; n < 12; n++) begin
       for (int t = 0; t < Acq; t++) begin
         state[t] = crn_stream_state_e'($urandom_range(0, 4));
         trig_rec[t] = random_record(n);
+        // a pending change shows the next entry, and the rings in force are those seen last
+        // with nothing pending
         entry_in_force[t] = '0;
-        entry_in_force[t].enable = coin();
+        entry_in_force[t].enable = 1'($urandom_range(0, 1));
         entry_in_force[t].ring_mask = 4'($urandom);
+        entry_pending[t] = (n > 0) && ($urandom_range(0, 1) == 1);
+        if (!entry_pending[t]) begin
+          rings_expected[t] = entry_in_force[t].enable ? entry_in_force[t].ring_mask : 4'b0;
+        end
         accepted_seq[t] = {$urandom, $urandom};
         stat_discard[t] = $urandom;
       end
@@ -1599,8 +1611,7 @@ module tb_crn_regs;
       expect_read(stream_addr(s, 32'h3c), 32'(first_addr(trig_rec[s].last_rings, trig_rec[s].last_addr
                   ) >> 32), RespOkay, "LAST_ADDR_HI");
       expect_read(stream_addr(s, 32'h5c), {16'b0, trig_rec[s].last_rings, trig_rec[s].trig_rings,
-                                           trig_rec[s].lost, entry_in_force[s].enable ?
-                                           entry_in_force[s].ring_mask : 4'b0}, RespOkay,
+                                           trig_rec[s].lost, rings_expected[s]}, RespOkay,
                   "RING_STATUS");
       for (int m = 0; m < int'(Mem); m++) begin
         expect_read(stream_addr(s, 32'ha0 + 32'(16 * m)), trig_rec[s].trig_addr[m][31:0], RespOkay,
@@ -1626,8 +1637,8 @@ module tb_crn_regs;
   // the single-ring reading of TRIG_ADDR and LAST_ADDR is seen as well as the lowest of several
   function automatic crn_trig_rec_t random_record(int pass);
     crn_trig_rec_t rec;
-    rec.done = coin();
-    rec.marked = coin();
+    rec.done = 1'($urandom_range(0, 1));
+    rec.marked = 1'($urandom_range(0, 1));
     rec.timestamp = {$urandom, $urandom};
     rec.lost = 4'($urandom);
     if (pass == 0) begin
