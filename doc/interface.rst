@@ -275,6 +275,10 @@ pairs of ports outside the mask are not used in the other mode.
 then while an accepted change waits for its hand-over, so a read right after a commit never shows
 an undecided commit as finished.
 
+``RING_STATUS[3:0]`` shows the rings of the entry in force, and reads 0 while that entry is
+disabled. An accepted change that waits for its hand-over does not show there until it has been
+taken, and a lost ring leaves the field when the circuit table removes it from the entry.
+
 States: 0 Idle, 1 Armed, 2 Triggered, 3 Stopping, 4 Stopped. The trigger record fields are
 defined in "Trigger and trigger record" under `Stream path`_ and, for every ring, in "Trigger
 record of every ring" under `Multicast to several rings`_. ``TRIG_ADDR`` gives the address in the
