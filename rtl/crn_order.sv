@@ -592,6 +592,12 @@ module crn_order #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(stop_done_o[stream] && flush_done_o[stream]) &&
         (!done_error_o[stream] || stop_done_o[stream] || flush_done_o[stream]));
+
+    // a barrier over the first write of a lost ring never completes with success
+    no_success_over_lost_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        complete[stream] && !loss_busy[stream] && lost_mark_q[stream] &&
+        (lost_seq_q[stream] < head_covered_q[stream]) |-> done_error[stream]);
   end
 
   for (genvar port = 0; port < Ports; port++) begin : gen_port_sva
