@@ -194,6 +194,10 @@ crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
   acq_fence_i[A]                                                     circuit write timer bound during containment
   sw_cfg_i
 
+Instance m of crn_mem_br takes ring m of every stream, so its ``cdat_port_i[s]`` is tied to m and
+every beat it is offered belongs to its own port. Its circuit bursts, AXI IDs, acknowledge state
+and age timers are those of a single-ring stream, one context per stream and ring.
+
 crn_req_br (parameter ``Requester``, types ``sub_req_t``, ``sub_rsp_t``)::
 
   sub_req_i, sub_rsp_o                                               AXI4 subordinate
