@@ -28,13 +28,55 @@ enum {
   QArmSeq = 12,
   QTrigSeq = 13,
   QTotalGaps = 14,
-  QStaleLines = 15
+  QStaleLines = 15,
+  QRingsInForce = 16,
+  QRingsLost = 17,
+  QRingsTrig = 18,
+  QRingsLast = 19,
+  QPending = 20,
+  QHandOver = 21
 };
+
+/* per-ring queries */
+enum { RqTrigAddr = 0, RqLastAddr = 1, RqWritten = 2, RqTrigWrap = 3, RqAckedAddr = 4, RqNext = 5 };
+
+/* how a ring fares at a hand-over */
+enum { RingNone = 0, RingSame, RingAdded, RingRemoved, RingRebased, RingCarried };
+
+/* a change that waits for its hand-over: none, one that the first write of an added or re-based
+   ring places, or one that only removes rings and is placed at the next segment start */
+enum { PendNone = 0, PendRevealed = 1, PendRemoval = 2 };
+
+/* cover counts of multicast */
+enum {
+  McRingCount = 0,
+  McAddedRunning = 4,
+  McRemovedRunning = 5,
+  McLostRunning = 6,
+  McGapMulticast = 7,
+  McReaderOldest = 12,
+  McReaderLevel = 13,
+  McCoverCount = 14
+};
+
+/* beats a commit may precede its hand-over by and still miss the first segment start after it */
+#define CRN_HANDOVER_SLACK 32
+
+typedef struct {
+  uint8_t mask;
+  uint64_t base[CRN_MEM_PORTS];
+  uint64_t size[CRN_MEM_PORTS];
+  uint64_t origin[CRN_MEM_PORTS];
+} ring_set_t;
 
 typedef struct {
   uint64_t tx;
-  uint64_t addr;
-  int port;
+  uint32_t set;
+  uint8_t wmask;
+  uint8_t amask;
+  uint8_t skip;
+  uint8_t full_written;
+  uint8_t full_acked;
   int seg_off;
   int dropped;
 } beat_t;
@@ -50,15 +92,29 @@ typedef struct {
 
 typedef struct {
   int cfg_valid;
-  int port;
-  uint64_t cfg_base;
-  uint64_t cfg_size;
+  int cfg_multi;
+  int cfg_port;
+  uint8_t cfg_mask;
+  uint64_t cfg_base[CRN_MEM_PORTS];
+  uint64_t cfg_size[CRN_MEM_PORTS];
   uint32_t cfg_post;
-  int move_pending;
-  int move_port;
+  int multi;
+  int port;
+  uint32_t cur;
+  ring_set_t *sets;
+  uint32_t set_count;
+  uint32_t set_cap;
+  int pend;
+  int pend_multi;
+  ring_set_t pend_rs;
+  int kind[CRN_MEM_PORTS];
   uint64_t move_seq;
-  uint64_t base;
-  uint64_t size;
+  uint64_t hand_h;
+  uint32_t pend_set;
+  int late_ok;
+  int amb[CRN_MEM_PORTS];
+  uint64_t amb_h[CRN_MEM_PORTS];
+  uint64_t hand_overs;
   uint32_t post;
   int state;
   uint64_t seq;
@@ -76,11 +132,13 @@ typedef struct {
   int torn;
   int write_error;
   uint64_t write_error_seq;
+  uint8_t lost;
   int last_was_gap[CRN_MEM_PORTS];
   beat_t *beats;
   uint64_t beat_cap;
   uint64_t wr_ptr[CRN_MEM_PORTS];
   uint64_t ack_ptr[CRN_MEM_PORTS];
+  uint64_t ring_written[CRN_MEM_PORTS];
   uint64_t written;
   uint64_t acked;
   barrier_t *bars;
@@ -186,6 +244,11 @@ static uint64_t word64(const uint8_t *bytes, int index) {
 
 void crn_model_init(int seed) {
   model_seed = crn_mix((uint64_t)(uint32_t)seed);
+  for (int s = 0; s < CRN_STREAMS; s++) {
+    free(streams[s].beats);
+    free(streams[s].bars);
+    free(streams[s].sets);
+  }
   memset(streams, 0, sizeof streams);
   memset(trig_hist_valid, 0, sizeof trig_hist_valid);
   stale_lines = 0;
@@ -238,26 +301,98 @@ static void describe(const uint8_t *bytes, char *out, size_t len) {
 
 /* stream model */
 
-static uint64_t ring_addr(const stream_t *st, uint64_t seq) {
-  uint64_t lines = st->size / CRN_LINE_BYTES;
-  return st->base + ((seq - st->arm_seq) % lines) * CRN_LINE_BYTES;
+static long long mc_cover[McCoverCount];
+
+static int popcount4(uint8_t mask) { return (mask & 1) + ((mask >> 1) & 1) + ((mask >> 2) & 1) + ((mask >> 3) & 1); }
+
+static int lowest_ring(uint8_t mask) {
+  for (int m = 0; m < CRN_MEM_PORTS; m++)
+    if ((mask >> m) & 1) return m;
+  return -1;
+}
+
+static uint32_t push_set(stream_t *st, const ring_set_t *rs) {
+  if (st->set_count == st->set_cap) {
+    st->set_cap = st->set_cap ? 2 * st->set_cap : 16;
+    st->sets = (ring_set_t *)realloc(st->sets, (size_t)st->set_cap * sizeof(ring_set_t));
+  }
+  st->sets[st->set_count] = *rs;
+  return st->set_count++;
+}
+
+/* the ring set of the first stream state: no ring */
+static void init_sets(stream_t *st) {
+  ring_set_t none;
+  memset(&none, 0, sizeof none);
+  if (st->set_count == 0) st->cur = push_set(st, &none);
+}
+
+static const ring_set_t *set_of(const stream_t *st, uint64_t seq) { return &st->sets[st->beats[seq].set]; }
+
+static uint64_t set_addr(const ring_set_t *rs, int m, uint64_t seq) {
+  uint64_t lines = rs->size[m] / CRN_LINE_BYTES;
+  if (lines == 0) return rs->base[m];
+  return rs->base[m] + ((seq - rs->origin[m]) % lines) * CRN_LINE_BYTES;
+}
+
+static uint64_t beat_addr(const stream_t *st, uint64_t seq, int m) { return set_addr(set_of(st, seq), m, seq); }
+
+static int in_ring(const stream_t *st, uint64_t seq, int m) { return (set_of(st, seq)->mask >> m) & 1; }
+
+/* rings that must still write or acknowledge a beat: those of its set that were not lost before */
+static uint8_t need_of(const stream_t *st, uint64_t seq) { return set_of(st, seq)->mask & (uint8_t)~st->beats[seq].skip; }
+
+static void settle(stream_t *st, uint64_t seq) {
+  beat_t *b = &st->beats[seq];
+  uint8_t need = need_of(st, seq);
+  int w = (b->wmask & need) == need;
+  int a = (b->amask & need) == need;
+  if (w != b->full_written) {
+    if (w) st->written++;
+    else st->written--;
+    b->full_written = (uint8_t)w;
+  }
+  if (a != b->full_acked) {
+    if (a) st->acked++;
+    else st->acked--;
+    b->full_acked = (uint8_t)a;
+  }
+}
+
+static void settle_range(stream_t *st, uint64_t from, uint64_t to) {
+  for (uint64_t k = from; k < to && k < st->seq; k++) settle(st, k);
+}
+
+static int segment_start(const stream_t *st, uint64_t seq) { return ((seq - st->arm_seq) % CRN_SEG_BEATS) == 0; }
+
+static uint64_t next_segment_start(const stream_t *st, uint64_t seq) {
+  uint64_t off = (seq - st->arm_seq) % CRN_SEG_BEATS;
+  return off == 0 ? seq : seq + (CRN_SEG_BEATS - off);
 }
 
 /* a commit the switch accepted: ring settings wait for the next arm, a new port for the next segment */
+static void configure_entry(int s, int multi, int port, uint8_t mask, const uint64_t *base, const uint64_t *size,
+                            uint32_t post);
+
 void crn_model_configure(int s, int port, long long base, long long size, int post) {
-  stream_t *st = &streams[s];
-  int running = st->state == StArmed || st->state == StTriggered;
-  st->cfg_base = (uint64_t)base;
-  st->cfg_size = (uint64_t)size;
-  st->cfg_post = (uint32_t)post;
-  if (st->cfg_valid && running && port != st->port) {
-    st->move_pending = 1;
-    st->move_port = port;
-    st->move_seq = st->seq;
-  } else {
-    st->port = port;
-  }
-  st->cfg_valid = 1;
+  uint64_t b[CRN_MEM_PORTS] = {0};
+  uint64_t z[CRN_MEM_PORTS] = {0};
+  b[port & 3] = (uint64_t)base;
+  z[port & 3] = (uint64_t)size;
+  configure_entry(s, 0, port & 3, (uint8_t)(1u << (port & 3)), b, z, (uint32_t)post);
+}
+
+/* the rings of an entry with the ring set on, given ring by ring before the commit */
+static uint64_t staged_base[CRN_STREAMS][CRN_MEM_PORTS];
+static uint64_t staged_size[CRN_STREAMS][CRN_MEM_PORTS];
+
+void crn_model_stage_ring(int s, int m, long long base, long long size) {
+  staged_base[s][m & 3] = (uint64_t)base;
+  staged_size[s][m & 3] = (uint64_t)size;
+}
+
+void crn_model_configure_rings(int s, int mask, int post) {
+  configure_entry(s, 1, lowest_ring((uint8_t)mask), (uint8_t)mask, staged_base[s], staged_size[s], (uint32_t)post);
 }
 
 void crn_model_allow_gaps(int s, int allow) { streams[s].allow_gaps = allow; }
@@ -269,6 +404,7 @@ void crn_model_reset(void) {
   for (int s = 0; s < CRN_STREAMS; s++) {
     free(streams[s].beats);
     free(streams[s].bars);
+    free(streams[s].sets);
   }
   memset(streams, 0, sizeof streams);
 }
@@ -280,14 +416,158 @@ void crn_ref_stale(int port, long long local) {
   l->stale = 1;
 }
 
+/* the change in force from beat h on: every beat from h takes the new set */
+static uint32_t handed_set(stream_t *st, uint64_t h) {
+  ring_set_t rs = st->pend_rs;
+  const ring_set_t *old = &st->sets[st->cur];
+  for (int m = 0; m < CRN_MEM_PORTS; m++) {
+    if (!((rs.mask >> m) & 1)) continue;
+    switch (st->kind[m]) {
+      case RingSame: rs.origin[m] = old->origin[m]; break;
+      case RingCarried: break;
+      default: rs.origin[m] = h; break;
+    }
+  }
+  return push_set(st, &rs);
+}
+
+static void end_pending(stream_t *st, uint32_t set) {
+  st->cur = set;
+  st->multi = st->pend_multi;
+  st->port = lowest_ring(st->sets[set].mask);
+  st->pend = PendNone;
+  st->hand_overs++;
+  for (int m = 0; m < CRN_MEM_PORTS; m++) st->amb[m] = 0;
+}
+
+/* a change that can no longer wait: a removal keeps the place it has, an unplaced change is taken
+   as if the stream was idle, which holds for a stream that stopped before its hand-over */
+static void settle_pending(stream_t *st) {
+  if (st->pend == PendRemoval) end_pending(st, st->pend_set);
+  else if (st->pend == PendRevealed) end_pending(st, handed_set(st, st->seq));
+}
+
+static void configure_entry(int s, int multi, int port, uint8_t mask, const uint64_t *base, const uint64_t *size,
+                            uint32_t post) {
+  stream_t *st = &streams[s];
+  int running = st->state == StArmed || st->state == StTriggered;
+  init_sets(st);
+  settle_pending(st);
+  st->cfg_multi = multi;
+  st->cfg_port = port;
+  st->cfg_mask = mask;
+  for (int m = 0; m < CRN_MEM_PORTS; m++) {
+    st->cfg_base[m] = base[m];
+    st->cfg_size[m] = size[m];
+  }
+  st->cfg_post = post;
+  const ring_set_t *old = &st->sets[st->cur];
+  if (!st->cfg_valid || !running) {
+    /* idle or stopped: the rings change at once, and the next arm places them */
+    ring_set_t rs = *old;
+    if (!st->cfg_valid || !multi || !st->multi) {
+      rs.mask = mask;
+      if (!multi && st->cfg_valid && !st->multi && old->mask != 0) {
+        int from = lowest_ring(old->mask);
+        rs.base[port] = old->base[from];
+        rs.size[port] = old->size[from];
+        rs.origin[port] = old->origin[from];
+      }
+    } else {
+      rs.mask = mask;
+    }
+    st->cur = push_set(st, &rs);
+    st->multi = multi;
+    st->port = port;
+    st->cfg_valid = 1;
+    return;
+  }
+  st->cfg_valid = 1;
+  /* a single ring that stays a single ring: settings wait for the arm, a move carries the position */
+  if (!multi && !st->multi) {
+    if (port == st->port) return;
+    int from = st->port;
+    memset(st->kind, 0, sizeof st->kind);
+    st->pend_rs = *old;
+    st->pend_rs.mask = (uint8_t)(1u << port);
+    st->pend_rs.base[port] = old->base[from];
+    st->pend_rs.size[port] = old->size[from];
+    st->pend_rs.origin[port] = old->origin[from];
+    st->kind[port] = RingCarried;
+    st->kind[from] = RingRemoved;
+    st->pend_multi = 0;
+    st->pend = PendRevealed;
+    st->move_seq = st->seq;
+    return;
+  }
+  /* every ring of the new entry against the entry in force */
+  int revealing = 0;
+  int removing = 0;
+  memset(&st->pend_rs, 0, sizeof st->pend_rs);
+  st->pend_rs.mask = mask;
+  for (int m = 0; m < CRN_MEM_PORTS; m++) {
+    int was = (old->mask >> m) & 1;
+    int now = (mask >> m) & 1;
+    st->kind[m] = RingNone;
+    st->amb[m] = 0;
+    if (now) {
+      st->pend_rs.base[m] = base[m];
+      st->pend_rs.size[m] = size[m];
+    }
+    if (was && now && multi && st->multi && old->base[m] == base[m] && old->size[m] == size[m]) {
+      st->kind[m] = RingSame;
+      st->pend_rs.origin[m] = old->origin[m];
+    } else if (was && now) {
+      st->kind[m] = RingRebased;
+      revealing = 1;
+    } else if (now) {
+      st->kind[m] = RingAdded;
+      revealing = 1;
+    } else if (was) {
+      st->kind[m] = RingRemoved;
+      removing = 1;
+    }
+  }
+  st->pend_multi = multi;
+  st->move_seq = st->seq;
+  if (revealing) {
+    st->pend = PendRevealed;
+  } else if (removing) {
+    st->pend = PendRemoval;
+    st->hand_h = next_segment_start(st, st->seq);
+    st->late_ok = st->hand_h - st->move_seq < CRN_HANDOVER_SLACK;
+    ring_set_t rs = *old;
+    rs.mask = mask;
+    st->pend_set = push_set(st, &rs);
+  } else {
+    st->multi = multi;
+  }
+}
+
 void crn_model_arm(int s) {
   stream_t *st = &streams[s];
-  if (st->move_pending) {
-    st->port = st->move_port;
-    st->move_pending = 0;
+  ring_set_t rs;
+  init_sets(st);
+  settle_pending(st);
+  memset(&rs, 0, sizeof rs);
+  if (st->cfg_multi) {
+    rs.mask = st->cfg_mask;
+    for (int m = 0; m < CRN_MEM_PORTS; m++) {
+      if (!((rs.mask >> m) & 1)) continue;
+      rs.base[m] = st->cfg_base[m];
+      rs.size[m] = st->cfg_size[m];
+      rs.origin[m] = st->seq;
+    }
+  } else {
+    int p = st->cfg_port;
+    rs.mask = (uint8_t)(1u << p);
+    rs.base[p] = st->cfg_base[p];
+    rs.size[p] = st->cfg_size[p];
+    rs.origin[p] = st->seq;
   }
-  st->base = st->cfg_base;
-  st->size = st->cfg_size;
+  st->cur = push_set(st, &rs);
+  st->multi = st->cfg_multi;
+  st->port = lowest_ring(rs.mask);
   st->post = st->cfg_post;
   st->state = StArmed;
   st->arm_seq = st->seq;
@@ -295,6 +575,7 @@ void crn_model_arm(int s) {
   st->gap_count = 0;
   st->drop_count = 0;
   st->write_error = 0;
+  st->lost = 0;
 }
 
 static void add_barrier(stream_t *st, int flush, int source, int tag, uint64_t covered) {
@@ -323,12 +604,20 @@ int crn_model_bulk(int s, long long tx, int mark, int trig_num) {
     st->beats = (beat_t *)realloc(st->beats, st->beat_cap * sizeof(beat_t));
   }
   beat_t *b = &st->beats[st->seq];
+  memset(b, 0, sizeof *b);
   b->tx = (uint64_t)tx;
-  b->addr = ring_addr(st, st->seq);
-  b->port = st->port;
+  b->set = st->cur;
+  if (st->pend == PendRemoval && st->seq >= st->hand_h) {
+    b->set = st->pend_set;
+    if (st->seq == st->hand_h) mc_cover[McRemovedRunning]++;
+  }
   b->seg_off = (int)((st->seq - st->arm_seq) % CRN_SEG_BEATS);
-  b->dropped = 0;
+  if (b->seg_off == 0) {
+    int rings = popcount4(st->sets[b->set].mask);
+    if (rings >= 1 && rings <= 4) mc_cover[McRingCount + rings - 1]++;
+  }
   st->seq++;
+  settle(st, st->seq - 1);
   if (mark && !st->trig_seen) {
     st->trig_seen = 1;
     st->trig_seq = st->seq - 1;
@@ -421,31 +710,137 @@ long long crn_model_gap_path(int start, int end) {
 
 long long crn_model_gap_runs_long(void) { return gap_runs_long; }
 
-/* the trigger beat took the ring's last line, so the next beat wraps to the base */
-int crn_model_trig_wrap(int s) {
-  const stream_t *st = &streams[s];
-  return st->trig_seen && st->size != 0 && st->beats[st->trig_seq].addr == st->base + st->size - CRN_LINE_BYTES;
+/* the trigger beat took the last line of ring m, so the next beat there wraps to its base */
+static int trig_wrap_ring(const stream_t *st, int m) {
+  if (!st->trig_seen || st->trig_seq >= st->seq || !in_ring(st, st->trig_seq, m)) return 0;
+  const ring_set_t *rs = set_of(st, st->trig_seq);
+  return rs->size[m] != 0 && beat_addr(st, st->trig_seq, m) == rs->base[m] + rs->size[m] - CRN_LINE_BYTES;
 }
 
-/* next beat that port `port` must write, or st->seq if none is left */
-static uint64_t next_on_port(stream_t *st, int port, uint64_t from) {
-  while (from < st->seq && st->beats[from].port != port) from++;
+int crn_model_trig_wrap(int s) {
+  const stream_t *st = &streams[s];
+  if (!st->trig_seen || st->trig_seq >= st->seq) return 0;
+  int m = lowest_ring(set_of(st, st->trig_seq)->mask);
+  return m >= 0 && trig_wrap_ring(st, m);
+}
+
+/* next beat that ring m must write, or st->seq if none is left */
+static uint64_t next_on_port(const stream_t *st, int m, uint64_t from) {
+  while (from < st->seq && (!in_ring(st, from, m) || ((st->beats[from].wmask >> m) & 1))) from++;
   return from;
 }
 
-/* a pending move becomes real when the new port writes its first beat: that beat starts the segment at
-   which the stream took the change, and every beat from it on belongs to the new port */
-static int place_move(stream_t *st, int s, int port, uint64_t seq) {
-  if (seq < st->move_seq || seq >= st->seq || st->beats[seq].seg_off != 0)
-    return fail("stream %d first write on port %d after a move is sequence %llu, not a segment start after the "
-                "commit at %llu",
-                s, port, (unsigned long long)seq, (unsigned long long)st->move_seq);
-  for (uint64_t k = seq; k < st->seq; k++) st->beats[k].port = port;
-  st->wr_ptr[port] = seq;
-  st->ack_ptr[port] = seq;
-  st->port = port;
-  st->move_pending = 0;
+/* next beat that ring m still owes an acknowledgement for, lost beats passed over */
+static uint64_t next_unacked(const stream_t *st, int m, uint64_t from) {
+  while (from < st->seq && (!((need_of(st, from) >> m) & 1) || ((st->beats[from].amask >> m) & 1))) from++;
+  return from;
+}
+
+/* next beat ring m still has to write, lost beats passed over */
+static uint64_t next_needed(const stream_t *st, int m, uint64_t from) {
+  while (from < st->seq && (!((need_of(st, from) >> m) & 1) || ((st->beats[from].wmask >> m) & 1))) from++;
+  return from;
+}
+
+/* sequence number of a circuit write from its contents, searched from `from` on */
+static uint64_t seq_of_write(const stream_t *st, const uint8_t *bytes, int is_gap, uint64_t from) {
+  if (is_gap) return word64(bytes, 1);
+  uint64_t tx = word64(bytes, 0);
+  for (uint64_t k = from; k < st->seq; k++)
+    if (st->beats[k].tx == tx) return k;
+  return st->seq;
+}
+
+/* the write is the one ring m owes next under the sets the beats hold now */
+static int write_fits(const stream_t *st, int s, int m, uint64_t addr, const uint8_t *bytes, int is_gap) {
+  uint64_t pos = next_on_port(st, m, st->wr_ptr[m]);
+  if (pos >= st->seq) return 0;
+  if (addr != beat_addr(st, pos, m)) return 0;
+  if (is_gap) return word64(bytes, 1) == pos;
+  uint8_t want[64];
+  beat_bytes(s, st->beats[pos].tx, want);
+  return memcmp(bytes, want, 64) == 0;
+}
+
+/* beats from h on take the set `set`; a ring that leaves them or writes them elsewhere must not have
+   written them yet */
+static int apply_set(stream_t *st, int s, uint64_t h, uint32_t set) {
+  const ring_set_t *rn = &st->sets[set];
+  for (uint64_t k = h; k < st->seq; k++) {
+    const ring_set_t *ro = set_of(st, k);
+    for (int m = 0; m < CRN_MEM_PORTS; m++) {
+      if (!((st->beats[k].wmask >> m) & 1)) continue;
+      if (!((rn->mask >> m) & 1))
+        return fail("stream %d ring %d wrote sequence %llu, which the hand-over at %llu took from it", s, m,
+                    (unsigned long long)k, (unsigned long long)h);
+      if (set_addr(ro, m, k) != set_addr(rn, m, k))
+        return fail("stream %d ring %d wrote sequence %llu at %llx before the hand-over at %llu moved it to %llx", s,
+                    m, (unsigned long long)k, (unsigned long long)set_addr(ro, m, k), (unsigned long long)h,
+                    (unsigned long long)set_addr(rn, m, k));
+    }
+    st->beats[k].set = set;
+  }
+  settle_range(st, h, st->seq);
   return 0;
+}
+
+/* the first write of an added or re-based ring places a waiting change at the segment start h */
+static int place_change(stream_t *st, int s, int m, uint64_t h) {
+  if (h < st->move_seq || h >= st->seq || !segment_start(st, h))
+    return fail("stream %d first write on ring %d after a change is sequence %llu, not a segment start after the "
+                "commit at %llu",
+                s, m, (unsigned long long)h, (unsigned long long)st->move_seq);
+  uint32_t set = handed_set(st, h);
+  if (apply_set(st, s, h, set)) return 1;
+  for (int r = 0; r < CRN_MEM_PORTS; r++) {
+    if (st->kind[r] != RingAdded && st->kind[r] != RingCarried) continue;
+    uint64_t older = next_needed(st, r, st->wr_ptr[r]);
+    if (older < h)
+      return fail("stream %d ring %d begins at sequence %llu with sequence %llu still unwritten there", s, r,
+                  (unsigned long long)h, (unsigned long long)older);
+    st->wr_ptr[r] = h;
+    if (st->kind[r] == RingAdded) mc_cover[McAddedRunning]++;
+  }
+  for (int r = 0; r < CRN_MEM_PORTS; r++)
+    if (st->kind[r] == RingRemoved) mc_cover[McRemovedRunning]++;
+  end_pending(st, set);
+  return 0;
+}
+
+/* a removal placed one segment late: the removed rings write the segment after all */
+static int place_removal_late(stream_t *st, int s) {
+  uint64_t end = st->hand_h + CRN_SEG_BEATS;
+  for (uint64_t k = st->hand_h; k < end && k < st->seq; k++) st->beats[k].set = st->cur;
+  settle_range(st, st->hand_h, end);
+  st->hand_h = end;
+  st->late_ok = 0;
+  (void)s;
+  return 0;
+}
+
+/* a write of ring m while a change waits: it either belongs to the rings in force or places the change */
+static int check_pending(stream_t *st, int s, int m, uint64_t addr, const uint8_t *bytes, int is_gap) {
+  if (st->pend == PendRemoval) {
+    if (st->kind[m] == RingRemoved && st->late_ok && !write_fits(st, s, m, addr, bytes, is_gap) &&
+        next_on_port(st, m, st->wr_ptr[m]) >= st->hand_h)
+      return place_removal_late(st, s);
+    return 0;
+  }
+  if (st->pend != PendRevealed) return 0;
+  if (st->kind[m] != RingAdded && st->kind[m] != RingRebased && st->kind[m] != RingCarried) return 0;
+  if (write_fits(st, s, m, addr, bytes, is_gap)) {
+    /* a re-based ring whose old and new address agree on a segment start may have taken the change there */
+    uint64_t pos = next_on_port(st, m, st->wr_ptr[m]);
+    if (st->kind[m] == RingRebased && !st->amb[m] && pos >= st->move_seq && segment_start(st, pos) &&
+        st->pend_rs.base[m] == addr) {
+      st->amb[m] = 1;
+      st->amb_h[m] = pos;
+    }
+    return 0;
+  }
+  uint64_t k = seq_of_write(st, bytes, is_gap, st->move_seq);
+  if (k < st->seq && !segment_start(st, k) && st->amb[m] && k > st->amb_h[m]) k = st->amb_h[m];
+  return place_change(st, s, m, k);
 }
 
 /* a circuit write beat seen at memory port `port` with memory ID `id` */
@@ -454,6 +849,7 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
   uint8_t bytes[64];
   char seen[160];
   int s = id & 7;
+  int m = port;
   stream_t *st = &streams[s];
   *covered = 0;
   to_bytes(data, bytes);
@@ -465,48 +861,53 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
                 (unsigned long long)strb_mask(strb));
   uint64_t w0 = word64(bytes, 0);
   int is_gap = (uint32_t)(w0 >> 32) == CRN_GAP_MAGIC && (w0 & 0xffffffffull) == (uint64_t)s;
-  if (st->move_pending && port == st->move_port) {
-    uint64_t seq = st->seq;
-    if (is_gap) {
-      seq = word64(bytes, 1);
-    } else {
-      uint64_t tx = word64(bytes, 0);
-      for (uint64_t k = st->move_seq; k < st->seq; k++)
-        if (st->beats[k].tx == tx) {
-          seq = k;
-          break;
-        }
-    }
-    if (place_move(st, s, port, seq)) return 1;
-  }
-  uint64_t pos = next_on_port(st, port, st->wr_ptr[port]);
-  st->wr_ptr[port] = pos;
+  if (check_pending(st, s, m, (uint64_t)addr, bytes, is_gap)) return 1;
+  uint64_t pos = next_on_port(st, m, st->wr_ptr[m]);
+  st->wr_ptr[m] = pos;
   if (pos >= st->seq)
     return fail("circuit write of stream %d at port %d address %llx with no accepted beat left to write there (%llu "
                 "accepted): %s",
                 s, port, addr, (unsigned long long)st->seq, seen);
   beat_t *exp = &st->beats[pos];
+  uint64_t exp_addr = beat_addr(st, pos, m);
+  /* reader order: a ring behind another ring of the stream, or level with one */
+  if (popcount4(set_of(st, pos)->mask) > 1) {
+    int behind = 0;
+    int level = 0;
+    for (int r = 0; r < CRN_MEM_PORTS; r++) {
+      if (r == m || !in_ring(st, pos, r)) continue;
+      uint64_t other = next_on_port(st, r, st->wr_ptr[r]);
+      if (other > pos) behind = 1;
+      if (other == pos) level = 1;
+    }
+    if (behind) mc_cover[McReaderOldest]++;
+    if (level) mc_cover[McReaderLevel]++;
+  }
   if (is_gap) {
     uint64_t first = word64(bytes, 1);
     uint64_t beats = word64(bytes, 2);
     uint64_t gaddr = word64(bytes, 3);
     if (first != pos)
-      return fail("stream %d gap record first sequence %llu, expected %llu", s, (unsigned long long)first,
+      return fail("stream %d ring %d gap record first sequence %llu, expected %llu", s, m, (unsigned long long)first,
                   (unsigned long long)pos);
-    if ((uint64_t)addr != exp->addr || gaddr != exp->addr)
+    if ((uint64_t)addr != exp_addr || gaddr != exp_addr)
       return fail("stream %d gap record written at port %d address %llx with address field %llx, expected address "
                   "%llx",
-                  s, port, addr, (unsigned long long)gaddr, (unsigned long long)exp->addr);
+                  s, port, addr, (unsigned long long)gaddr, (unsigned long long)exp_addr);
     if (beats == 0 || pos + beats > st->seq)
       return fail("stream %d gap record of %llu beats from %llu, only %llu accepted", s, (unsigned long long)beats,
                   (unsigned long long)first, (unsigned long long)st->seq);
     for (uint64_t k = pos; k < pos + beats; k++)
-      if (st->beats[k].port != port)
-        return fail("stream %d gap record on port %d covers sequence %llu of port %d", s, port,
-                    (unsigned long long)k, st->beats[k].port);
+      if (!in_ring(st, k, m))
+        return fail("stream %d gap record on ring %d covers sequence %llu of rings %x", s, m, (unsigned long long)k,
+                    set_of(st, k)->mask);
+    for (uint64_t k = pos; k < pos + beats; k++)
+      if (st->beats[k].set != exp->set)
+        return fail("stream %d gap record on ring %d from %llu spans the hand-over at %llu", s, m,
+                    (unsigned long long)first, (unsigned long long)k);
     uint64_t end = pos + beats;
     /* a dropped segment splits into several records only around a barrier placed inside it */
-    if (exp->seg_off != 0 && !(st->last_was_gap[port] && barrier_in_segment(st, first, exp->seg_off)))
+    if (exp->seg_off != 0 && !(st->last_was_gap[m] && barrier_in_segment(st, first, exp->seg_off)))
       return fail("stream %d gap record from %llu starts inside a segment (beat %d) that holds no barrier", s,
                   (unsigned long long)first, exp->seg_off);
     if (!(end < st->seq && st->beats[end].seg_off == 0) && !is_barrier_place(st, end) &&
@@ -516,19 +917,30 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
                   (unsigned long long)first, (unsigned long long)beats);
     for (int w = 4; w < 8; w++)
       if (word64(bytes, w) != 0) return fail("stream %d gap record reserved word %d not zero", s, w);
-    uint64_t lines = st->size / CRN_LINE_BYTES;
+    uint64_t lines = set_of(st, pos)->size[m] / CRN_LINE_BYTES;
     uint64_t marks = beats < lines ? beats : lines;
     ref_store(port, (uint64_t)addr / 64, bytes);
-    for (uint64_t k = 1; k < marks; k++) ref_stale(port, st->beats[pos + k].addr / 64);
-    for (uint64_t k = pos; k < end; k++) st->beats[k].dropped = 1;
-    st->wr_ptr[port] = end;
-    st->written += beats;
-    gap_paths[exp->seg_off == 0 ? GapFromSegment : GapFromBarrier][gap_end(st, end)]++;
-    if (beats > CRN_SEG_BEATS) gap_runs_long++;
-    st->last_was_gap[port] = 1;
-    st->gap_count++;
-    st->drop_count += beats;
-    st->total_gaps++;
+    for (uint64_t k = 1; k < marks; k++) ref_stale(port, beat_addr(st, pos + k, m) / 64);
+    /* every ring writes the same records, so the stream counts each one once, at its first ring */
+    int first_ring = 1;
+    for (int r = 0; r < CRN_MEM_PORTS; r++)
+      if (r != m && in_ring(st, pos, r) && ((st->beats[pos].wmask >> r) & 1)) first_ring = 0;
+    for (uint64_t k = pos; k < end; k++) {
+      st->beats[k].dropped = 1;
+      st->beats[k].wmask |= (uint8_t)(1u << m);
+      settle(st, k);
+    }
+    st->wr_ptr[m] = end;
+    st->ring_written[m] += beats;
+    if (first_ring) {
+      gap_paths[exp->seg_off == 0 ? GapFromSegment : GapFromBarrier][gap_end(st, end)]++;
+      if (beats > CRN_SEG_BEATS) gap_runs_long++;
+      st->gap_count++;
+      st->drop_count += beats;
+      st->total_gaps++;
+      if (popcount4(set_of(st, pos)->mask) > 1) mc_cover[McGapMulticast]++;
+    }
+    st->last_was_gap[m] = 1;
     *covered = (int)beats;
     /* a record that should not exist is still taken, so that checking goes on behind it */
     if (!st->allow_gaps)
@@ -538,48 +950,95 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
   }
   uint8_t want[64];
   beat_bytes(s, exp->tx, want);
-  if (st->last_was_gap[port] && exp->seg_off != 0)
+  if (st->last_was_gap[m] && exp->seg_off != 0)
     return fail("stream %d sequence %llu written after a gap record inside the same segment", s,
                 (unsigned long long)pos);
-  if ((uint64_t)addr != exp->addr || memcmp(bytes, want, 64) != 0)
+  if ((uint64_t)addr != exp_addr || memcmp(bytes, want, 64) != 0)
     return fail("stream %d sequence %llu: expected send number %llu at port %d address %llx, seen %s at port %d "
                 "address %llx",
-                s, (unsigned long long)pos, (unsigned long long)exp->tx, exp->port, (unsigned long long)exp->addr,
-                seen, port, addr);
+                s, (unsigned long long)pos, (unsigned long long)exp->tx, m, (unsigned long long)exp_addr, seen, port,
+                addr);
   ref_store(port, (uint64_t)addr / 64, bytes);
-  st->wr_ptr[port] = pos + 1;
-  st->written++;
-  st->last_was_gap[port] = 0;
+  st->wr_ptr[m] = pos + 1;
+  exp->wmask |= (uint8_t)(1u << m);
+  settle(st, pos);
+  st->ring_written[m]++;
+  st->last_was_gap[m] = 0;
   *covered = 1;
   return 0;
 }
 
-/* the write responses of one port come in order: move that port's acknowledged pointer on */
+/* the write responses of one port come in order: move that ring's acknowledged pointer on */
 void crn_model_circuit_ack(int port, int s, int covered) {
   stream_t *st = &streams[s];
   uint64_t k = st->ack_ptr[port];
   for (int n = 0; n < covered; n++) {
-    k = next_on_port(st, port, k);
-    if (k < st->seq) k++;
+    k = next_unacked(st, port, k);
+    if (k < st->seq) {
+      st->beats[k].amask |= (uint8_t)(1u << port);
+      settle(st, k);
+      k++;
+    }
   }
   st->ack_ptr[port] = k;
-  st->acked += (uint64_t)covered;
 }
 
 /* an error response to the oldest unacknowledged write of the stream on this port: every barrier
    covering its first beat completes with an error until the stream is armed again */
 void crn_model_circuit_error(int port, int s) {
   stream_t *st = &streams[s];
-  uint64_t first = next_on_port(st, port, st->ack_ptr[port]);
+  uint64_t first = next_unacked(st, port, st->ack_ptr[port]);
   if (!st->write_error || first < st->write_error_seq) st->write_error_seq = first;
   st->write_error = 1;
 }
 
-/* every beat below `covered` acknowledged, whichever port holds it */
+/* ring m of stream s lost with its memory port: it owes no more writes, and a barrier that covers a write
+   it had not had acknowledged completes with an error */
+void crn_model_ring_lost(int s, int m) {
+  stream_t *st = &streams[s];
+  init_sets(st);
+  uint64_t first = next_unacked(st, m, st->ack_ptr[m]);
+  if (first < st->seq && (!st->write_error || first < st->write_error_seq)) {
+    st->write_error_seq = first;
+    st->write_error = 1;
+  }
+  for (uint64_t k = first; k < st->seq; k++) {
+    if (!in_ring(st, k, m)) continue;
+    st->beats[k].skip |= (uint8_t)(1u << m);
+    settle(st, k);
+  }
+  if (st->state == StArmed || st->state == StTriggered) mc_cover[McLostRunning]++;
+  st->lost |= (uint8_t)(1u << m);
+  st->cfg_mask &= (uint8_t)~(1u << m);
+  if ((st->sets[st->cur].mask >> m) & 1) {
+    ring_set_t rs = st->sets[st->cur];
+    rs.mask &= (uint8_t)~(1u << m);
+    st->cur = push_set(st, &rs);
+    st->port = lowest_ring(rs.mask);
+  }
+  if (st->pend == PendRemoval) {
+    ring_set_t rs = st->sets[st->pend_set];
+    rs.mask &= (uint8_t)~(1u << m);
+    st->pend_set = push_set(st, &rs);
+    for (uint64_t k = st->hand_h; k < st->seq; k++) st->beats[k].set = st->pend_set;
+  }
+}
+
+/* a change dropped by the circuit table before its hand-over, as when a port of it failed */
+void crn_model_change_dropped(int s) {
+  stream_t *st = &streams[s];
+  if (st->pend == PendRemoval) {
+    for (uint64_t k = st->hand_h; k < st->seq; k++) st->beats[k].set = st->cur;
+    settle_range(st, st->hand_h, st->seq);
+  }
+  st->pend = PendNone;
+  for (int m = 0; m < CRN_MEM_PORTS; m++) st->amb[m] = 0;
+}
+
+/* every beat below `covered` acknowledged on every ring that still owes it */
 static int all_acked_below(stream_t *st, uint64_t covered) {
   for (int p = 0; p < CRN_MEM_PORTS; p++) {
-    uint64_t k = next_on_port(st, p, st->ack_ptr[p]);
-    st->ack_ptr[p] = k;
+    uint64_t k = next_unacked(st, p, st->ack_ptr[p]);
     if (k < covered && k < st->seq) return 0;
   }
   return 1;
@@ -628,7 +1087,8 @@ int crn_model_completion(int s, int flush, int tag, int error, int path) {
   if (!flush) st->state = StStopped;
   int write_error = st->write_error && st->write_error_seq < b->covered;
   if (!error && write_error)
-    return fail("stream %d %s covering %llu completed without error, the write of sequence %llu got an error response",
+    return fail("stream %d %s covering %llu completed without error, the write of sequence %llu got an error response "
+                "or was lost",
                 s, kind, (unsigned long long)b->covered, (unsigned long long)st->write_error_seq);
   if (error && !write_error && st->expect_error) return 0;
   if (error && !write_error) return fail("stream %d %s completed with error", s, kind);
@@ -649,7 +1109,7 @@ long long crn_model_acked_addr(int s, int port) {
   uint64_t k = st->ack_ptr[port];
   while (k > st->arm_seq) {
     k--;
-    if (st->beats[k].port == port) return (long long)st->beats[k].addr;
+    if (in_ring(st, k, port) && ((st->beats[k].amask >> port) & 1)) return (long long)beat_addr(st, k, port);
   }
   return -1;
 }
@@ -670,16 +1130,42 @@ static int open_barriers(const stream_t *st) {
   return n;
 }
 
+/* rings in force for the next accepted beat */
+static uint8_t rings_in_force(const stream_t *st) {
+  if (st->set_count == 0) return 0;
+  if (st->pend == PendRemoval && st->seq > st->hand_h) return st->sets[st->pend_set].mask;
+  return st->sets[st->cur].mask;
+}
+
+/* last beat since the arm with ring m in its set, -1 if none */
+static long long last_in_ring(const stream_t *st, int m) {
+  uint64_t k = st->seq;
+  while (k > st->arm_seq) {
+    k--;
+    if (in_ring(st, k, m)) return (long long)k;
+  }
+  return -1;
+}
+
 long long crn_model_query(int s, int what) {
   stream_t *st = &streams[s];
+  int last = st->seq > st->arm_seq;
   switch (what) {
     case QAccepted: return (long long)st->seq;
     case QWritten: return (long long)st->written;
     case QAcked: return (long long)st->acked;
     case QState: return st->state;
     case QTrigSeen: return st->trig_seen;
-    case QTrigAddr: return st->trig_seen ? (long long)st->beats[st->trig_seq].addr : 0;
-    case QLastAddr: return st->seq > st->arm_seq ? (long long)st->beats[st->seq - 1].addr : 0;
+    case QTrigAddr: {
+      if (!st->trig_seen) return 0;
+      int m = lowest_ring(set_of(st, st->trig_seq)->mask);
+      return m < 0 ? 0 : (long long)beat_addr(st, st->trig_seq, m);
+    }
+    case QLastAddr: {
+      if (!last) return 0;
+      int m = lowest_ring(set_of(st, st->seq - 1)->mask);
+      return m < 0 ? 0 : (long long)beat_addr(st, st->seq - 1, m);
+    }
     case QGapCount: return (long long)st->gap_count;
     case QDropCount: return (long long)st->drop_count;
     case QDiscard: return (long long)st->discard;
@@ -689,8 +1175,45 @@ long long crn_model_query(int s, int what) {
     case QTrigSeq: return (long long)st->trig_seq;
     case QTotalGaps: return (long long)st->total_gaps;
     case QStaleLines: return (long long)stale_lines;
+    case QRingsInForce: return rings_in_force(st);
+    case QRingsLost: return st->lost;
+    case QRingsTrig: return st->trig_seen ? set_of(st, st->trig_seq)->mask : 0;
+    case QRingsLast: return last ? set_of(st, st->seq - 1)->mask : 0;
+    case QPending: return st->pend;
+    case QHandOver: return (long long)st->hand_overs;
     default: return -1;
   }
+}
+
+/* the record and pointers of ring m of stream s */
+long long crn_model_ring_query(int s, int m, int what) {
+  stream_t *st = &streams[s];
+  if (m < 0 || m >= CRN_MEM_PORTS) return -1;
+  switch (what) {
+    case RqTrigAddr:
+      return st->trig_seen && in_ring(st, st->trig_seq, m) ? (long long)beat_addr(st, st->trig_seq, m) : 0;
+    case RqLastAddr: {
+      long long k = last_in_ring(st, m);
+      return k < 0 ? 0 : (long long)beat_addr(st, (uint64_t)k, m);
+    }
+    case RqWritten: return (long long)st->ring_written[m];
+    case RqTrigWrap: return trig_wrap_ring(st, m);
+    case RqAckedAddr: return crn_model_acked_addr(s, m);
+    case RqNext: return (long long)next_needed(st, m, st->wr_ptr[m]);
+    default: return -1;
+  }
+}
+
+/* ring m of stream s: local base and size of the set of beat seq, for reading the ring back */
+long long crn_model_ring_base(int s, int m, long long seq) {
+  stream_t *st = &streams[s];
+  if ((uint64_t)seq >= st->seq) return (long long)st->sets[st->cur].base[m & 3];
+  return (long long)set_of(st, (uint64_t)seq)->base[m & 3];
+}
+
+long long crn_model_mc_cover(int what) {
+  if (what < 0 || what >= McCoverCount) return 0;
+  return mc_cover[what];
 }
 
 /* one accepted beat of a stream for the processing model, 0 when seq is not accepted yet */
@@ -733,10 +1256,14 @@ void crn_mem_read(int port, long long line, svBitVecVal *data) {
 int crn_model_requester_write(int port, long long addr) {
   for (int s = 0; s < CRN_STREAMS; s++) {
     stream_t *st = &streams[s];
-    if (!st->cfg_valid) continue;
-    if ((st->port == port || (st->move_pending && st->move_port == port)) && (uint64_t)addr >= st->base &&
-        (uint64_t)addr < st->base + st->size)
-      return fail("requester write at port %d address %llx lands in the ring of stream %d", port, addr, s);
+    if (!st->cfg_valid || st->set_count == 0) continue;
+    const ring_set_t *sets[2] = {&st->sets[st->cur], st->pend == PendRevealed ? &st->pend_rs : NULL};
+    for (int i = 0; i < 2; i++) {
+      const ring_set_t *rs = sets[i];
+      if (rs && ((rs->mask >> port) & 1) && (uint64_t)addr >= rs->base[port] &&
+          (uint64_t)addr < rs->base[port] + rs->size[port])
+        return fail("requester write at port %d address %llx lands in ring %d of stream %d", port, addr, port, s);
+    }
   }
   return 0;
 }

@@ -206,6 +206,33 @@ package crn_tb_pkg;
   import "DPI-C" function longint crn_model_gap_runs_long();
   import "DPI-C" function int crn_model_trig_wrap(input int s);
   import "DPI-C" function void crn_model_teardown(input int s);
+  import "DPI-C" function void crn_model_stage_ring(
+    input int s,
+    input int m,
+    input longint base,
+    input longint size
+  );
+  import "DPI-C" function void crn_model_configure_rings(
+    input int s,
+    input int mask,
+    input int post
+  );
+  import "DPI-C" function void crn_model_ring_lost(
+    input int s,
+    input int m
+  );
+  import "DPI-C" function void crn_model_change_dropped(input int s);
+  import "DPI-C" function longint crn_model_ring_query(
+    input int s,
+    input int m,
+    input int what
+  );
+  import "DPI-C" function longint crn_model_ring_base(
+    input int s,
+    input int m,
+    input longint seq
+  );
+  import "DPI-C" function longint crn_model_mc_cover(input int what);
 
   bit contain_track = 0;
 
@@ -226,6 +253,29 @@ package crn_tb_pkg;
   localparam int QTrigSeq = 13;
   localparam int QTotalGaps = 14;
   localparam int QStaleLines = 15;
+  localparam int QRingsInForce = 16;
+  localparam int QRingsLost = 17;
+  localparam int QRingsTrig = 18;
+  localparam int QRingsLast = 19;
+  localparam int QPending = 20;
+  localparam int QHandOver = 21;
+
+  // per-ring model queries
+  localparam int RqTrigAddr = 0;
+  localparam int RqLastAddr = 1;
+  localparam int RqWritten = 2;
+  localparam int RqTrigWrap = 3;
+  localparam int RqAckedAddr = 4;
+  localparam int RqNext = 5;
+
+  // multicast cover counts of the model
+  localparam int McRingCount = 0;
+  localparam int McAddedRunning = 4;
+  localparam int McRemovedRunning = 5;
+  localparam int McLostRunning = 6;
+  localparam int McGapMulticast = 7;
+  localparam int McReaderOldest = 12;
+  localparam int McReaderLevel = 13;
 
   localparam int BarSrcModule = 0;
   localparam int BarSrcRegister = 1;

@@ -18,7 +18,7 @@ endtask
 
 task automatic check_reset_values();
   reg_expect(ra(RegId), 32'h4352_4e53, "ID");
-  reg_expect(ra(RegVersion), 32'h0001_0000, "VERSION");
+  reg_expect(ra(RegVersion), 32'h0001_0001, "VERSION");
   reg_expect(ra(RegPorts), 32'h0000_3248, "PORTS");
   reg_expect(ra(RegMemTop), 32'h1000_0000, "MEM_TOP");
   reg_expect(ra(RegWeights), 32'h0001_0204, "WEIGHTS");
@@ -2306,7 +2306,7 @@ task automatic test_regs();
   reg_write(ra(RegId), 32'h1234_5678);
   reg_expect(ra(RegId), 32'h4352_4e53, "ID after a write");
   reg_write(ra(RegVersion), 32'h0);
-  reg_expect(ra(RegVersion), 32'h0001_0000, "VERSION after a write");
+  reg_expect(ra(RegVersion), 32'h0001_0001, "VERSION after a write");
   reg_expect(stream_reg(RegStrCommit, 1), 32'h0, "COMMIT");
   reg_expect(stream_reg(RegStrControl, 1), 32'h0, "CONTROL");
   u_lite.read(32'h0000_000c, value, resp);
