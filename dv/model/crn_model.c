@@ -34,7 +34,8 @@ enum {
   QRingsTrig = 18,
   QRingsLast = 19,
   QPending = 20,
-  QHandOver = 21
+  QHandOver = 21,
+  QErrorFrom = 22
 };
 
 /* per-ring queries */
@@ -1133,6 +1134,9 @@ static int open_barriers(const stream_t *st) {
 /* rings in force for the next accepted beat */
 static uint8_t rings_in_force(const stream_t *st) {
   if (st->set_count == 0) return 0;
+  /* a stopped stream takes a waiting change at once */
+  if (st->state == StStopped && st->pend == PendRemoval) return st->sets[st->pend_set].mask;
+  if (st->state == StStopped && st->pend == PendRevealed) return st->pend_rs.mask;
   if (st->pend == PendRemoval && st->seq > st->hand_h) return st->sets[st->pend_set].mask;
   return st->sets[st->cur].mask;
 }
@@ -1181,6 +1185,7 @@ long long crn_model_query(int s, int what) {
     case QRingsLast: return last ? set_of(st, st->seq - 1)->mask : 0;
     case QPending: return st->pend;
     case QHandOver: return (long long)st->hand_overs;
+    case QErrorFrom: return st->write_error ? (long long)st->write_error_seq : -1;
     default: return -1;
   }
 }

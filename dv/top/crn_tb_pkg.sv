@@ -259,6 +259,7 @@ package crn_tb_pkg;
   localparam int QRingsLast = 19;
   localparam int QPending = 20;
   localparam int QHandOver = 21;
+  localparam int QErrorFrom = 22;
 
   // per-ring model queries
   localparam int RqTrigAddr = 0;

@@ -291,6 +291,7 @@ module tb_top;
   `include "crn_tb_tests_pe.svh"
   `include "crn_tb_tests_cover.svh"
   `include "crn_tb_tests_vfail.svh"
+  `include "crn_tb_tests_rings.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -308,7 +309,8 @@ module tb_top;
     begin
       bit contain_test;
       bit known;
-      run_contain(test_name, contain_test);
+      run_rings_test(test_name, contain_test);
+      if (!contain_test) run_contain(test_name, contain_test);
       if (!contain_test) run_contain_more(test_name, contain_test);
       if (!contain_test) run_host_test(test_name, contain_test);
       if (!contain_test) run_vfail_test(test_name, contain_test);
