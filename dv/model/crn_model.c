@@ -55,10 +55,13 @@ enum {
   McRemovedRunning = 5,
   McLostRunning = 6,
   McGapMulticast = 7,
-  McReaderOldest = 12,
-  McReaderLevel = 13,
-  McCoverCount = 14
+  McReaderOldest = 8,
+  McReaderLevel = 9,
+  McCoverCount = 10
 };
+
+/* gap records kept per stream, to check that none spans a hand-over placed after it was written */
+#define CRN_GAP_NOTES 64
 
 /* beats a commit may precede its hand-over by and still miss the first segment start after it */
 #define CRN_HANDOVER_SLACK 32
@@ -142,6 +145,9 @@ typedef struct {
   uint64_t ring_written[CRN_MEM_PORTS];
   uint64_t written;
   uint64_t acked;
+  uint64_t note_first[CRN_GAP_NOTES];
+  uint64_t note_end[CRN_GAP_NOTES];
+  uint64_t notes;
   barrier_t *bars;
   int bar_count;
   int bar_cap;
@@ -304,6 +310,9 @@ static void describe(const uint8_t *bytes, char *out, size_t len) {
 
 static long long mc_cover[McCoverCount];
 
+/* a failure found where no caller can report it, given with the next circuit write */
+static int deferred_fail;
+
 static int popcount4(uint8_t mask) { return (mask & 1) + ((mask >> 1) & 1) + ((mask >> 2) & 1) + ((mask >> 3) & 1); }
 
 static int lowest_ring(uint8_t mask) {
@@ -372,15 +381,15 @@ static uint64_t next_segment_start(const stream_t *st, uint64_t seq) {
 }
 
 /* a commit the switch accepted: ring settings wait for the next arm, a new port for the next segment */
-static void configure_entry(int s, int multi, int port, uint8_t mask, const uint64_t *base, const uint64_t *size,
-                            uint32_t post);
+static int configure_entry(int s, int multi, int port, uint8_t mask, const uint64_t *base, const uint64_t *size,
+                           uint32_t post);
 
 void crn_model_configure(int s, int port, long long base, long long size, int post) {
   uint64_t b[CRN_MEM_PORTS] = {0};
   uint64_t z[CRN_MEM_PORTS] = {0};
   b[port & 3] = (uint64_t)base;
   z[port & 3] = (uint64_t)size;
-  configure_entry(s, 0, port & 3, (uint8_t)(1u << (port & 3)), b, z, (uint32_t)post);
+  if (configure_entry(s, 0, port & 3, (uint8_t)(1u << (port & 3)), b, z, (uint32_t)post)) deferred_fail = 1;
 }
 
 /* the rings of an entry with the ring set on, given ring by ring before the commit */
@@ -392,8 +401,9 @@ void crn_model_stage_ring(int s, int m, long long base, long long size) {
   staged_size[s][m & 3] = (uint64_t)size;
 }
 
-void crn_model_configure_rings(int s, int mask, int post) {
-  configure_entry(s, 1, lowest_ring((uint8_t)mask), (uint8_t)mask, staged_base[s], staged_size[s], (uint32_t)post);
+int crn_model_configure_rings(int s, int mask, int post) {
+  return configure_entry(s, 1, lowest_ring((uint8_t)mask), (uint8_t)mask, staged_base[s], staged_size[s],
+                         (uint32_t)post);
 }
 
 void crn_model_allow_gaps(int s, int allow) { streams[s].allow_gaps = allow; }
@@ -441,19 +451,37 @@ static void end_pending(stream_t *st, uint32_t set) {
   for (int m = 0; m < CRN_MEM_PORTS; m++) st->amb[m] = 0;
 }
 
-/* a change that can no longer wait: a removal keeps the place it has, an unplaced change is taken
-   as if the stream was idle, which holds for a stream that stopped before its hand-over */
-static void settle_pending(stream_t *st) {
-  if (st->pend == PendRemoval) end_pending(st, st->pend_set);
-  else if (st->pend == PendRevealed) end_pending(st, handed_set(st, st->seq));
+static int apply_set(stream_t *st, int s, uint64_t h, uint32_t set);
+
+/* a change that can no longer wait, because the switch took a newer commit or an arm: a removal keeps
+   the place it has, and a change no ring has placed yet took the first segment start after its
+   commit, or none when the stream took no beat since */
+static int settle_pending(stream_t *st, int s) {
+  if (st->pend == PendRemoval) {
+    end_pending(st, st->pend_set);
+    return 0;
+  }
+  if (st->pend != PendRevealed) return 0;
+  uint64_t h = next_segment_start(st, st->move_seq);
+  if (h > st->seq) h = st->seq;
+  uint32_t set = handed_set(st, h);
+  int err = apply_set(st, s, h, set);
+  for (int r = 0; r < CRN_MEM_PORTS; r++)
+    if ((st->kind[r] == RingAdded || st->kind[r] == RingCarried) && st->wr_ptr[r] < h) st->wr_ptr[r] = h;
+  end_pending(st, set);
+  return err;
 }
 
-static void configure_entry(int s, int multi, int port, uint8_t mask, const uint64_t *base, const uint64_t *size,
-                            uint32_t post) {
+static int configure_entry(int s, int multi, int port, uint8_t mask, const uint64_t *base, const uint64_t *size,
+                           uint32_t post) {
   stream_t *st = &streams[s];
   int running = st->state == StArmed || st->state == StTriggered;
+  int err = 0;
   init_sets(st);
-  settle_pending(st);
+  /* a single ring moved again before its first move was seen keeps waiting, as in release 1.0 */
+  int single_move = !multi && !st->multi && st->pend == PendRevealed && !st->pend_multi;
+  if (single_move && running) st->pend = PendNone;
+  else err = settle_pending(st, s);
   st->cfg_multi = multi;
   st->cfg_port = port;
   st->cfg_mask = mask;
@@ -481,12 +509,12 @@ static void configure_entry(int s, int multi, int port, uint8_t mask, const uint
     st->multi = multi;
     st->port = port;
     st->cfg_valid = 1;
-    return;
+    return err;
   }
   st->cfg_valid = 1;
   /* a single ring that stays a single ring: settings wait for the arm, a move carries the position */
   if (!multi && !st->multi) {
-    if (port == st->port) return;
+    if (port == st->port) return err;
     int from = st->port;
     memset(st->kind, 0, sizeof st->kind);
     st->pend_rs = *old;
@@ -499,7 +527,7 @@ static void configure_entry(int s, int multi, int port, uint8_t mask, const uint
     st->pend_multi = 0;
     st->pend = PendRevealed;
     st->move_seq = st->seq;
-    return;
+    return err;
   }
   /* every ring of the new entry against the entry in force */
   int revealing = 0;
@@ -543,13 +571,14 @@ static void configure_entry(int s, int multi, int port, uint8_t mask, const uint
   } else {
     st->multi = multi;
   }
+  return err;
 }
 
 void crn_model_arm(int s) {
   stream_t *st = &streams[s];
   ring_set_t rs;
   init_sets(st);
-  settle_pending(st);
+  if (settle_pending(st, s)) deferred_fail = 1;
   memset(&rs, 0, sizeof rs);
   if (st->cfg_multi) {
     rs.mask = st->cfg_mask;
@@ -791,6 +820,11 @@ static int place_change(stream_t *st, int s, int m, uint64_t h) {
     return fail("stream %d first write on ring %d after a change is sequence %llu, not a segment start after the "
                 "commit at %llu",
                 s, m, (unsigned long long)h, (unsigned long long)st->move_seq);
+  for (uint64_t i = st->notes > CRN_GAP_NOTES ? st->notes - CRN_GAP_NOTES : 0; i < st->notes; i++)
+    if (st->note_first[i % CRN_GAP_NOTES] < h && st->note_end[i % CRN_GAP_NOTES] > h)
+      return fail("stream %d gap record from %llu to %llu spans the hand-over at %llu", s,
+                  (unsigned long long)st->note_first[i % CRN_GAP_NOTES],
+                  (unsigned long long)st->note_end[i % CRN_GAP_NOTES] - 1, (unsigned long long)h);
   uint32_t set = handed_set(st, h);
   if (apply_set(st, s, h, set)) return 1;
   for (int r = 0; r < CRN_MEM_PORTS; r++) {
@@ -855,6 +889,10 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
   *covered = 0;
   to_bytes(data, bytes);
   describe(bytes, seen, sizeof seen);
+  if (deferred_fail) {
+    deferred_fail = 0;
+    return 1;
+  }
   if ((id & 0x78) != 0) return fail("circuit write with memory ID %02x has bits 6:3 set", id);
   if (!st->cfg_valid) return fail("circuit write of unconfigured stream %d at %llx: %s", s, addr, seen);
   if (strb_mask(strb) != ~0ull)
@@ -933,6 +971,9 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
     }
     st->wr_ptr[m] = end;
     st->ring_written[m] += beats;
+    st->note_first[st->notes % CRN_GAP_NOTES] = pos;
+    st->note_end[st->notes % CRN_GAP_NOTES] = end;
+    st->notes++;
     if (first_ring) {
       gap_paths[exp->seg_off == 0 ? GapFromSegment : GapFromBarrier][gap_end(st, end)]++;
       if (beats > CRN_SEG_BEATS) gap_runs_long++;

@@ -125,6 +125,39 @@ module crn_tb_cover #(
     cx_requester_outcome: cross cp_requester, cp_outcome;
   endgroup
 
+  // multicast: rings of a segment, ring changes while running, gap records of several rings, a
+  // trigger beat on the last line of each ring and the order in which lagging rings are served
+  int ring_count;
+  int ring_change;
+  int wrap_ring;
+  int reader_order;
+
+  covergroup cg_ring_count;
+    cp_rings: coverpoint ring_count {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+    }
+  endgroup
+
+  covergroup cg_ring_change;
+    cp_change: coverpoint ring_change {
+      bins added = {0};
+      bins removed = {1};
+      bins lost = {2};
+      bins gap_multicast = {3};
+    }
+  endgroup
+
+  covergroup cg_ring_wrap;
+    cp_ring: coverpoint wrap_ring {bins rings[] = {[0 : 3]};}
+  endgroup
+
+  covergroup cg_ring_reader;
+    cp_order: coverpoint reader_order {bins oldest_first = {0}; bins round_robin = {1};}
+  endgroup
+
   cg_ctl_position ctl_position_cg = new();
   cg_preempt preempt_cg = new();
   cg_axi axi_cg = new();
@@ -133,6 +166,10 @@ module crn_tb_cover #(
   cg_contain contain_cg = new();
   cg_contain_reads contain_reads_cg = new();
   cg_gap gap_cg = new();
+  cg_ring_count ring_count_cg = new();
+  cg_ring_change ring_change_cg = new();
+  cg_ring_wrap ring_wrap_cg = new();
+  cg_ring_reader ring_reader_cg = new();
   cg_dwrr dwrr_cg = new();
 
   bit [A-1:0] open_packet;
@@ -249,6 +286,8 @@ module crn_tb_cover #(
   int bursts_open[P+1];
   longint gap_seen[2][4];
   longint gap_long_seen;
+  longint ring_seen[10];
+  bit ring_wrap_seen[A][M];
   int pe_last_seen[P];
 
   initial for (int s = 0; s < A; s++) commit_addr[s] = LiteAddrBits'(crn_reg_addr(int'(RegStrCommit), s));
@@ -256,6 +295,7 @@ module crn_tb_cover #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrap_seen <= '0;
+      for (int s = 0; s < A; s++) for (int m = 0; m < M; m++) ring_wrap_seen[s][m] <= 1'b0;
       clears_seen = 0;
       for (int s = 0; s < A; s++) last_beat[s] = 0;
       for (int m = 0; m < M; m++) reads_open[m] = 0;
@@ -351,6 +391,37 @@ module crn_tb_cover #(
         gap_long = 1;
         gap_cg.sample();
       end
+
+      // multicast events as the model placed them
+      for (int k = 0; k < 10; k++) begin
+        longint count;
+        count = crn_model_mc_cover(k);
+        if (count < ring_seen[k]) ring_seen[k] = count;
+        if (count > ring_seen[k]) begin
+          ring_seen[k] = count;
+          if (k < McAddedRunning) begin
+            ring_count = k + 1;
+            ring_count_cg.sample();
+          end else if (k < McReaderOldest) begin
+            ring_change = k - McAddedRunning;
+            ring_change_cg.sample();
+          end else begin
+            reader_order = k - McReaderOldest;
+            ring_reader_cg.sample();
+          end
+        end
+      end
+      for (int s = 0; s < A; s++)
+        for (int m = 0; m < M; m++) begin
+          int rings;
+          rings = 0;
+          for (int r = 0; r < M; r++) rings += int'(crn_model_query(s, QRingsTrig) >> r) & 1;
+          if (!ring_wrap_seen[s][m] && rings > 1 && crn_model_ring_query(s, m, RqTrigWrap) != 0) begin
+            ring_wrap_seen[s][m] <= 1'b1;
+            wrap_ring = m;
+            ring_wrap_cg.sample();
+          end
+        end
 
       // requester bursts accepted and not yet issued to memory
       for (int r = 0; r <= P; r++) begin

@@ -212,7 +212,7 @@ package crn_tb_pkg;
     input longint base,
     input longint size
   );
-  import "DPI-C" function void crn_model_configure_rings(
+  import "DPI-C" function int crn_model_configure_rings(
     input int s,
     input int mask,
     input int post
@@ -275,8 +275,8 @@ package crn_tb_pkg;
   localparam int McRemovedRunning = 5;
   localparam int McLostRunning = 6;
   localparam int McGapMulticast = 7;
-  localparam int McReaderOldest = 12;
-  localparam int McReaderLevel = 13;
+  localparam int McReaderOldest = 8;
+  localparam int McReaderLevel = 9;
 
   localparam int BarSrcModule = 0;
   localparam int BarSrcRegister = 1;

@@ -98,7 +98,7 @@ task automatic mc_commit(int s, mc_entry_t e, int expect_reject = ReasonNone, in
   mc_write_entry(s, e, pe);
   if (expect_reject == ReasonNone) begin
     for (int m = 0; m < M; m++) if (e.mask[m]) crn_model_stage_ring(s, m, e.base[m], e.size[m]);
-    crn_model_configure_rings(s, e.mask, e.post);
+    if (crn_model_configure_rings(s, e.mask, e.post) != 0) tb_fail(crn_model_error());
     crn_model_pe_copy(s, pe, crn_model_query(s, QAccepted));
   end
   reg_read(stream_reg(RegStrCommitStatus, s), status);
