@@ -115,6 +115,30 @@ response with SLVERR or DECERR also marks the stream at the first beat of its bu
 then expects the error bit on every completion whose covered count is above the lowest mark since
 the stream was armed, and on no other.
 
+A stream with several rings is followed ring by ring. Each accepted beat holds the ring set in
+force when its segment began, and each ring of the set has its own base, size and origin, so the
+beat's address differs from ring to ring. The writes of memory port m are compared with the next
+beat that ring m owes, and every ring of a beat's set must write it or a gap record that covers it,
+once and in order. A gap record must appear in every ring of its run's set, at that ring's address
+of the first dropped beat, with the same first beat and length, and the stream's gap counts take
+each record once. A change of the ring set is placed as a move is: an added ring, or a ring with a
+new base or size, places the hand-over with its first write, which must start a segment accepted
+after the commit. From that beat on the beats take the new set, and a ring that the change took
+them from, or moved to another address, must not have written them. A change that only removes
+rings is placed at the first segment start after the commit, or one segment later when the commit
+came less than 32 beats before that start and a removed ring writes the next segment. A gap record
+that spans a hand-over is an error, whichever ring shows it. When a newer commit or an arm arrives
+before any ring placed a change, the change is taken at the first segment start after its commit.
+
+A ring lost with its memory port owes no write from the fence on. The tests tell the model at the
+fence, and from then the beats that the ring had not written are no longer required there, the
+writes of bursts begun before the fence are still compared in order, and the first beat the ring
+had not had acknowledged marks the stream like an error response, so every barrier that covers it
+must complete with an error. The trigger record of every ring, ``RING_STATUS`` and the legacy
+``TRIG_ADDR`` and ``LAST_ADDR`` are predicted from the ring sets of the trigger beat and of the last
+accepted beat. The last address of a lost ring is checked against the acknowledgements of its port
+in the two cycles before the fence, as for a stream torn down with its memory port.
+
 The invariants below are checked in every test.
 
 =====================================================  ==============================================
@@ -717,6 +741,67 @@ cover_pe_gap_position      Two copies on each engine, which free entries slowly 
                            with the model and have lost beats.
 =========================  ===================================================================  ============================
 
+Multicast tests
+~~~~~~~~~~~~~~~
+
+The tests of multicast to several rings (``dv/top/crn_tb_tests_rings.svh``) run in the containment
+mode of the testbench, so that each can reset one memory port alone. Each runs with seed 1, with
+seed 2 from a random initial state, and, except mc_contain, which resets ports throughout, with
+seed 3 and ``+port_reset``. With ``+port_reset`` a memory port that holds one ring of a multicast
+stream is contained in mid-traffic by a write response of an unknown ID, the ring is lost and the
+stream goes on with its other rings, and the host offers a read of that port in the first cycle
+after its clear ends. Every run ends with the trigger record of every ring, ``RING_STATUS``, the
+legacy addresses and the counts of each stream, every ring written beat for beat, and a host
+readback of the rings of each stream's last entry.
+
+=====================  ===========================================================================  =========================
+Test                   Stimulus and checks                                                          Covers
+=====================  ===========================================================================  =========================
+mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s, a stream of 13    multicast under the
+                       slots to all four rings at 0.167 beats a cycle, and single-ring streams on   stream target's load;
+                       ports 2 and 3, under the memory stall profile of the specification with      ring counts 2 and 4,
+                       each port's schedule 900 cycles after the port below it, so two rings of     lagging rings served
+                       the first stream lag together. The host and both engines keep 32 reads and   oldest first
+                       32 writes outstanding over every port, every module sends flushes and host
+                       events at its cap, and the host keeps six module register accesses
+                       outstanding. No gap record is accepted, the module backlog stays under 64
+                       beats, and every stream stops on its post-trigger count.
+mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
+                       trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring
+                       every ring, and ``RINGm_TRIG`` must be that line in each ring.
+mc_long_stall          Two rings at 96 Gb/s. Port 1 stalls for 700 to 1,300 cycles, begun at beats  M1; gap records in a
+                       0, 1, 17, 40 and 63 of a segment. Each stall must drop segments, and each    multicast stream
+                       ring must hold each segment whole or its gap record, at its own address. A
+                       single-ring stream beside it loses nothing.
+mc_reconfig            A stream of 13 slots, running: a ring added, one removed, one re-based, one  M2, M3, M4; rings added,
+                       added with a flush placed while the change waits, a ring removed and added   removed and re-based
+                       again on a port stalled for 1,200 cycles (M2), both rings of a 27- slot      while running; a stop and
+                       stream moved to ports 2 and 3 during a 450-cycle stall of ports 0 and 1      a flush while a change
+                       (M4), and a ring added during a 3,600-cycle stall that drops segments on     waits
+                       both sides of the hand-over (M3). Last, a stop while a change waits, the
+                       record with the change taken in Stopped, and an arm with the new rings.
+mc_contain             Memory port 1 contained while its writes are unanswered and reads of all     M5; lost rings; memory
+                       three requesters are held on every port. The streams with a ring there keep  and acquisition port
+                       writing their other rings without loss, a flush of each completes with an    contained under a
+                       error, and ``RING_STATUS`` names ring 1 lost. The stream stops, its record   multicast stream
+                       is checked, and the lost ring takes no write after the port is back. Then
+                       port 1 fails while a change onto it waits (``COMMIT_STATUS`` shows
+                       ``RejPortDown``), a commit onto it during its clear is rejected with
+                       ``RejPortDown``, and after bring-up the ring is added again. Last, the
+                       acquisition port of the four-ring stream is contained.
+mc_admission           Exactly 54 read slots accepted (27 slots to two rings, 18 to three), 55, 56  admission of rings
+                       and 57 rejected with ``RejReadBudget``, the order of the checks (slot
+                       range, ``RejNoRing``, ``RejRing`` for a base, a size and the end of the
+                       address space, read budget, ``RejPortDown`` ahead of ``RejPortCircuits``),
+                       the circuit limit of memory ports in port order and of a processing port,
+                       and a memory port held through ``PORT_ENABLE``: commits onto it rejected
+                       with ``RejPortDown``, the ring of a stream there lost, and after its enable
+                       rises a host read of the port and commits onto it accepted.
+=====================  ===========================================================================  =========================
+
+These tests were written before the design implemented multicast, against the specification, and
+had not been run when they were added.
+
 Measured figures
 ----------------
 
@@ -965,6 +1050,15 @@ processing link           Position of a control flit inside a bulk packet (betwe
                           ends (16 beats, short after a stop, aborted), a short packet with a
                           control flit inside it, and a gap event after an aborted packet of its
                           stream or for beats that were never sent
+multicast                 The number of rings (1 to 4) in the set of each segment the reference
+                          model numbered. A ring added, removed and lost while the stream is Armed
+                          or Triggered. A gap record in a set of more than one ring. A trigger
+                          beat on the last line of ring 0, 1, 2 and 3, where its set holds more
+                          than one ring. The service order of the segment buffer's reader, seen
+                          in the circuit writes: a ring writes a beat older than the next beat of
+                          another ring of the set (a lagging ring served oldest first), and a ring
+                          writes a beat that another ring of the set owes next as well (rings at
+                          the same position, which share the reads in round robin)
 ========================  ======================================================================
 
 The deficit of the arbitration is internal, so the arbitration bins are taken at the memory ports.
@@ -1061,6 +1155,21 @@ The tests take these readings where the specification leaves room.
   with a window of the same length in which both engines keep up and no module sends events. A
   slow engine frees one bulk entry every four cycles, below the two copies it receives, so its
   copies are abandoned in part.
+* A change of the ring set is placed at the first segment start after the commit, and the tests
+  commit at beats 16 to 24 of a segment where only a removal places the hand-over, so the commit's
+  decision cannot miss that start. The next commit of the same stream waits until a ring has
+  written the first beat of the new set.
+* The registers of the trigger record of every ring and ``RING_STATUS`` are checked on streams
+  with ``CFG`` bit 5 set. A stream with one ring is checked through ``TRIG_ADDR`` and ``LAST_ADDR``
+  as before.
+* A stream torn down by the containment of its acquisition port has its entry disabled, so its
+  ``RING_STATUS[3:0]`` is not compared.
+* ``RINGm_TRIG`` and ``RING_STATUS[11:8]`` take the rings of the set in force for the trigger
+  beat's segment, a ring lost later included.
+* A lost ring's last address is read before the ring is committed again.
+* The barriers that a lost ring makes complete with an error are those covering a beat of the ring
+  that the memory had not acknowledged at the fence, written or not.
+
 
 One-line mutants
 ----------------
