@@ -1168,7 +1168,10 @@ The tests take these readings where the specification leaves room.
   beat's segment, a ring lost later included.
 * A lost ring's last address is read before the ring is committed again.
 * The barriers that a lost ring makes complete with an error are those covering a beat of the ring
-  that the memory had not acknowledged at the fence, written or not.
+  that the memory had not acknowledged at the fence, written or not. A barrier that covers less
+  than that but more than the lowest beat that some ring of the stream had not written at the fence
+  may complete either way, because the stream can mark a lost ring that has nothing outstanding at
+  the issue floor over all its rings.
 
 
 One-line mutants

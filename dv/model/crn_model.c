@@ -137,6 +137,8 @@ typedef struct {
   int write_error;
   uint64_t write_error_seq;
   uint8_t lost;
+  int lost_either;
+  uint64_t lost_either_from;
   int last_was_gap[CRN_MEM_PORTS];
   beat_t *beats;
   uint64_t beat_cap;
@@ -606,6 +608,7 @@ void crn_model_arm(int s) {
   st->drop_count = 0;
   st->write_error = 0;
   st->lost = 0;
+  st->lost_either = 0;
 }
 
 static void add_barrier(stream_t *st, int flush, int source, int tag, uint64_t covered) {
@@ -1044,6 +1047,19 @@ void crn_model_ring_lost(int s, int m) {
     st->write_error_seq = first;
     st->write_error = 1;
   }
+  /* a lost ring with nothing outstanding may be marked at the issue floor of all the rings, which
+     can lie below its own next beat while another ring lags, so a barrier between the lowest beat
+     some ring still owes and the lost ring's first unacknowledged beat may complete either way */
+  uint64_t low = first;
+  for (int r = 0; r < CRN_MEM_PORTS; r++) {
+    if (!((st->sets[st->cur].mask >> r) & 1)) continue;
+    uint64_t owed = next_needed(st, r, st->wr_ptr[r]);
+    if (owed < low) low = owed;
+  }
+  if (low < st->seq && (!st->lost_either || low < st->lost_either_from)) {
+    st->lost_either_from = low;
+    st->lost_either = 1;
+  }
   for (uint64_t k = first; k < st->seq; k++) {
     if (!in_ring(st, k, m)) continue;
     st->beats[k].skip |= (uint8_t)(1u << m);
@@ -1133,6 +1149,7 @@ int crn_model_completion(int s, int flush, int tag, int error, int path) {
                 "or was lost",
                 s, kind, (unsigned long long)b->covered, (unsigned long long)st->write_error_seq);
   if (error && !write_error && st->expect_error) return 0;
+  if (error && !write_error && st->lost_either && st->lost_either_from < b->covered) return 0;
   if (error && !write_error) return fail("stream %d %s completed with error", s, kind);
   if (!all_acked_below(st, b->covered))
     return fail("stream %d %s completed with %llu beats acknowledged, %llu covered", s, kind,
