@@ -37,12 +37,6 @@ function automatic int mc_lowest(int mask);
   return -1;
 endfunction
 
-function automatic int mc_count(int mask);
-  int n = 0;
-  for (int m = 0; m < M; m++) n += mask[m];
-  return n;
-endfunction
-
 function automatic mc_entry_t mc_entry(int mask, longint unsigned base, longint unsigned size,
                                        int slots, int post = 0);
   mc_entry_t e;
@@ -854,9 +848,13 @@ task automatic test_mc_admission();
     repeat (2000) @(posedge clk);
     mc_reset_memory(1);
     repeat (1000) @(posedge clk);
+    mc_stop(0);
+    wait_quiet();
+    mc_check_record(0, 0);
     // back in service, the ring can be committed again and is an added ring
     mc_commit(0, mc_entry(4'b0011, 64'h0e00_0000, 16 * 1024, 27));
-    mc_wait_placed(0);
+    stream_arm(0);
+    stream_start(0);
     repeat (2000) @(posedge clk);
     mc_finish(8'b0000_0001);
   end
