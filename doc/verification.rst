@@ -759,13 +759,15 @@ Test                   Stimulus and checks                                      
 =====================  ===========================================================================  =========================
 mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s, a stream of 13    multicast under the
                        slots to all four rings at 0.167 beats a cycle, and single-ring streams on   stream target's load;
-                       ports 2 and 3, under the memory stall profile of the specification with      ring counts 2 and 4,
-                       each port's schedule 900 cycles after the port below it, so two rings of     lagging rings served
-                       the first stream lag together. The host and both engines keep 32 reads and   oldest first
-                       32 writes outstanding over every port, every module sends flushes and host
-                       events at its cap, and the host keeps six module register accesses
-                       outstanding. No gap record is accepted, the module backlog stays under 64
-                       beats, and every stream stops on its post-trigger count.
+                       ports 2 and 3, under the memory stall profile of the specification on each   ring counts 2 and 4,
+                       port, shifted by 0, 4,500, 2,250 and 6,750 cycles for ports 0 to 3. The 1    lagging rings served
+                       us stalls of ports 0 and 1 then come at least 2,700 cycles apart, and a      oldest first
+                       refresh stall of one of them can fall while the other's ring catches up, so
+                       both rings of the first stream lag at once. The host and both engines keep
+                       32 reads and 32 writes outstanding over every port, every module sends
+                       flushes and host events at its cap, and the host keeps six module register
+                       accesses outstanding. No gap record is accepted, the module backlog stays
+                       under 64 beats, and every stream stops on its post-trigger count.
 mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
                        trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring
                        every ring, and ``RINGm_TRIG`` must be that line in each ring.

@@ -350,6 +350,7 @@ endtask
 
 // the end of a test: stop the streams, check every record and ring
 task automatic mc_finish(int mask, bit expect_trigger = 0);
+  for (int s = 0; s < A; s++) if (mask[s]) stop_bulk(s);
   for (int s = 0; s < A; s++) begin
     if (!mask[s] || !rings[s].used) continue;
     if (mc_torn[s]) begin
@@ -375,6 +376,7 @@ endtask
 task automatic test_mc_load();
   longint unsigned run = 30000;
   longint unsigned start;
+  longint unsigned stall_offset[M] = '{0, 4500, 2250, 6750};
   mc_entry_t wide;
   mc_entry_t four;
   void'($value$plusargs("run=%d", run));
@@ -398,8 +400,10 @@ task automatic test_mc_load();
   // 13 slots carry 0.203 beats a cycle, so that stream runs at 0.167
   acq_h[1].rate_num = 2;
   start = cycle;
-  // each port stalls on its own, 900 cycles after the port below it
-  for (int m = 0; m < M; m++) target_stalls(m, start + 900 * longint'(m), run + 20000);
+  // each port stalls on its own. The 1 us stalls of ports 0 and 1, which hold the two rings of
+  // stream 0, come at least 2,700 cycles apart, which leaves a lagging ring of 27 slots the 1,200
+  // cycles it needs to catch up, or twice that when a refresh stall of the other port falls in them
+  for (int m = 0; m < M; m++) target_stalls(m, start + stall_offset[m], run + 20000);
   for (int r = 0; r < 3; r++) begin
     axi_h[r].max_rd = 32;
     axi_h[r].max_wr = 32;
