@@ -377,6 +377,9 @@ task automatic test_mc_load();
   longint unsigned run = 30000;
   longint unsigned start;
   longint unsigned stall_offset[M] = '{0, 4500, 2250, 6750};
+  longint unsigned busy0[M];
+  longint unsigned stall0[M];
+  longint unsigned measured;
   mc_entry_t wide;
   mc_entry_t four;
   void'($value$plusargs("run=%d", run));
@@ -415,12 +418,36 @@ task automatic test_mc_load();
   end
   start_event_drain();
   host_cap_stop = 0;
+  stall_count_stop = 0;
   fork
     host_control_at_cap();
+    count_stalls();
   join_none
-  repeat (run / 2) @(posedge clk);
+  repeat (3000) @(posedge clk);
+  for (int m = 0; m < M; m++) begin
+    busy0[m]  = mem_h[m].circuit_beats + mem_h[m].requester_write_beats + mem_h[m].read_beats;
+    stall0[m] = mem_h[m].stall_cycles;
+  end
+  measured = cycle;
+  repeat (run / 2 - 3000) @(posedge clk);
   if (mc_port_reset) mc_reset_memory(1);
   repeat (run / 2) @(posedge clk);
+  // every port moved a beat in nearly every cycle it was not stalled, up to a port reset
+  if (!mc_port_reset)
+    for (int m = 0; m < M; m++) begin
+      longint unsigned busy = mem_h[m].circuit_beats + mem_h[m].requester_write_beats +
+          mem_h[m].read_beats - busy0[m];
+      longint unsigned open = (cycle - measured) - (mem_h[m].stall_cycles - stall0[m]);
+      $display("mc_load: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle", m,
+               busy, open, real'(busy) / real'(open));
+      tb_check(real'(busy) >= 0.95 * real'(open), $sformatf(
+               "memory port %0d moved %0d beats in %0d unstalled cycles, not saturated", m, busy,
+               open));
+    end
+  stall_count_stop = 1;
+  tb_check(stalls_applied >= 4 * M, $sformatf(
+           "%0d memory stalls applied, the profile gives at least %0d", stalls_applied, 4 * M));
+  $display("mc_load: %0d memory stalls applied in %0d cycles", stalls_applied, cycle - start);
   for (int s = 0; s < 4; s++) acq_h[s].flush_left = 0;
   u_trig.fire(1);
   for (int s = 0; s < 4; s++)
