@@ -411,17 +411,21 @@ module crn_tb_cover #(
           end
         end
       end
-      for (int s = 0; s < A; s++)
-        for (int m = 0; m < M; m++) begin
-          int rings;
-          rings = 0;
-          for (int r = 0; r < M; r++) rings += int'(crn_model_query(s, QRingsTrig) >> r) & 1;
-          if (!ring_wrap_seen[s][m] && rings > 1 && crn_model_ring_query(s, m, RqTrigWrap) != 0) begin
+      for (int s = 0; s < A; s++) begin
+        longint trig_rings;
+        int rings;
+        if (crn_model_query(s, QTrigSeen) == 0) continue;
+        trig_rings = crn_model_query(s, QRingsTrig);
+        rings = 0;
+        for (int r = 0; r < M; r++) rings += int'(trig_rings >> r) & 1;
+        if (rings < 2) continue;
+        for (int m = 0; m < M; m++)
+          if (!ring_wrap_seen[s][m] && crn_model_ring_query(s, m, RqTrigWrap) != 0) begin
             ring_wrap_seen[s][m] <= 1'b1;
             wrap_ring = m;
             ring_wrap_cg.sample();
           end
-        end
+      end
 
       // requester bursts accepted and not yet issued to memory
       for (int r = 0; r <= P; r++) begin
