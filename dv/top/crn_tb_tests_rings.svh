@@ -415,6 +415,10 @@ task automatic test_mc_load();
     axi_h[r].w_valid_pct = 100;
     requester_traffic(r, -1, 0, 50, 64'h100_0000);
     axi_h[r].sequential = 1;
+    // the circuits here take less of each port than eight streams do, so the requesters keep
+    // reads and writes queued on every port in full bursts to fill the rest
+    axi_h[r].saturate = 1;
+    axi_h[r].fixed_len = 15;
   end
   start_event_drain();
   host_cap_stop = 0;
