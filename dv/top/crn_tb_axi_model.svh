@@ -238,6 +238,7 @@ class axi_manager;
       default: begin
         len = $urandom_range(max_len);
         if ($urandom_range(3) == 0) len = $urandom_range(3);
+        if (fixed_len >= 0) len = fixed_len;
         room = (4096 - ((addr / nb) * nb) % 4096) / nb;
         if (longint'(len + 1) > room) len = int'(room) - 1;
       end
