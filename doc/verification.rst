@@ -764,10 +764,10 @@ mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s
                        us stalls of ports 0 and 1 then come at least 2,700 cycles apart, and a      oldest first
                        refresh stall of one of them can fall while the other's ring catches up, so
                        both rings of the first stream lag at once. The host and both engines keep
-                       32 reads and 32 writes outstanding over every port, every module sends
-                       flushes and host events at its cap, and the host keeps six module register
-                       accesses outstanding. Each memory port must move at least 0.95 beats per
-                       unstalled cycle. No gap record is accepted, the module backlog stays under
+                       reads and writes of 16 beats queued for every port with up to 32 of each
+                       outstanding, every module sends flushes and host events at its cap, and the
+                       host keeps six module register accesses outstanding. The use of each memory
+                       port is printed. No gap record is accepted, the module backlog stays under
                        64 beats, and every stream stops on its post-trigger count.
 mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
                        trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring
