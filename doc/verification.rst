@@ -802,8 +802,17 @@ mc_admission           Exactly 54 read slots accepted (27 slots to two rings, 18
                        rises a host read of the port and commits onto it accepted.
 =====================  ===========================================================================  =========================
 
-These tests were written before the design implemented multicast, against the specification, and
-had not been run when they were added.
+These tests were written from the specification before the design implemented multicast. When
+they were added they had been run only against a trial merge of the unfinished multicast design,
+outside ``make test``. There mc_load (seeds 1 and 2), mc_wrap (seeds 1 to 3), mc_long_stall and
+mc_reconfig (seeds 1 and 2) and mc_admission (seeds 1 and 2) passed. In mc_load the memory ports
+moved about 0.80 beats per unstalled cycle: the circuits leave more of each port than in
+stream_eight_flush, and the requesters did not fill it, so this test does not reach the saturated
+ports of the stream target. Every run that contains a memory port holding rings of two multicast
+streams failed, because the port was never cleared (mc_contain, and mc_load, mc_reconfig and
+mc_admission with ``+port_reset``), and mc_long_stall with seed 3 failed an assertion of the design
+on a gap record issued while its run was open, during a stall of 1,073 cycles begun at beat 1 of a
+segment. These runs are listed in ``dv/known_issues.list``.
 
 Measured figures
 ----------------
@@ -1003,7 +1012,9 @@ File and line                     Point         Code
 Known issues
 ------------
 
-No test of the suite is known to fail, and ``dv/known_issues.list`` is empty.
+The multicast runs listed in ``dv/known_issues.list`` failed against a trial merge of the
+unfinished multicast design, as "Multicast tests" gives. No other test of the suite is known to
+fail.
 
 Two runs once failed under Verilator alone. contain_silent with seed 1 reached a segment that was
 still being stored when its engine was fenced, and the reader sent a gap event for it after the
