@@ -808,11 +808,11 @@ outside ``make test``. There mc_load (seeds 1 and 2), mc_wrap (seeds 1 to 3), mc
 mc_reconfig (seeds 1 and 2) and mc_admission (seeds 1 and 2) passed. In mc_load the memory ports
 moved about 0.80 beats per unstalled cycle: the circuits leave more of each port than in
 stream_eight_flush, and the requesters did not fill it, so this test does not reach the saturated
-ports of the stream target. Every run that contains a memory port holding rings of two multicast
-streams failed, because the port was never cleared (mc_contain, and mc_load, mc_reconfig and
-mc_admission with ``+port_reset``), and mc_long_stall with seed 3 failed an assertion of the design
-on a gap record issued while its run was open, during a stall of 1,073 cycles begun at beat 1 of a
-segment. These runs are listed in ``dv/known_issues.list``.
+ports of the stream target. mc_contain, and mc_load, mc_reconfig and mc_admission with
+``+port_reset``, failed because the contained memory port was never cleared, which
+contain_mem_reads and contain_reset_each showed in the same trial merge with single rings.
+mc_long_stall with seed 3 failed an assertion of the design on a gap record issued while its run
+was open, during a stall of 1,073 cycles begun at beat 1 of a segment.
 
 Measured figures
 ----------------
@@ -1012,9 +1012,9 @@ File and line                     Point         Code
 Known issues
 ------------
 
-The multicast runs listed in ``dv/known_issues.list`` failed against a trial merge of the
-unfinished multicast design, as "Multicast tests" gives. No other test of the suite is known to
-fail.
+No test of the suite is known to fail on the committed design, and ``dv/known_issues.list`` is
+empty. The multicast tests had not been run on a committed design when they were added (see
+"Multicast tests").
 
 Two runs once failed under Verilator alone. contain_silent with seed 1 reached a segment that was
 still being stored when its engine was fenced, and the reader sent a gap event for it after the
