@@ -1012,9 +1012,8 @@ File and line                     Point         Code
 Known issues
 ------------
 
-No test of the suite is known to fail on the committed design, and ``dv/known_issues.list`` is
-empty. The multicast tests had not been run on a committed design when they were added (see
-"Multicast tests").
+No test of release 1.0 is known to fail, and ``dv/known_issues.list`` is empty. The multicast
+tests had not been run on a committed design when they were added (see "Multicast tests").
 
 Two runs once failed under Verilator alone. contain_silent with seed 1 reached a segment that was
 still being stored when its engine was fenced, and the reader sent a gap event for it after the
