@@ -5,12 +5,15 @@ rtl/crn_ram_1r1w.sv
 -v rtl/macro/fakeregfile_64x64.sv
 -v rtl/macro/fakeregfile_32x46.sv
 rtl/crn_order.sv
+rtl/crn_acq_in_segbuf.sv
 rtl/crn_tracker_grant.sv
 rtl/crn_tracker_mod.sv
 rtl/crn_tracker.sv
 rtl/crn_req_br_rob.sv
 rtl/crn_req_br_wcmd.sv
 formal/order_flush/crn_order_flush_prop.sv
+formal/order_flush/crn_order_rings_prop.sv
+formal/acq_in_segbuf/crn_acq_in_segbuf_prop.sv
 formal/tracker_tags/crn_tracker_tags_prop.sv
 formal/req_br_rob/crn_req_br_rob_prop.sv
 formal/req_br_wcmd/crn_req_br_wcmd_prop.sv

@@ -8,6 +8,9 @@ module tb_crn_formal_props;
   // sequence bits of the ordering harness, and the cycles of one run from its reset
   localparam int BeatBits = 8;
   localparam int OrderRunCycles = 1500;
+  // buffer size of the segment buffer harness
+  localparam int SegBeats = 16;
+  localparam int SegPtrBits = $clog2(SegBeats) + 1;
 
   logic clk = 1'b0;
   int unsigned seed;
@@ -64,6 +67,42 @@ module tb_crn_formal_props;
   logic [Ports-1:0][4:0] rob_beat_slot;
   logic rob_r_ready;
 
+  logic rings_accept;
+  logic rings_bar_new;
+  logic rings_bar_flush;
+  logic [1:0] rings_bar_source;
+  logic [5:0] rings_bar_tag;
+  logic [BeatBits-1:0] rings_bar_covered;
+  logic rings_arm;
+  logic [1:0] rings_form;
+  logic [1:0] rings_form_long;
+  logic [1:0] rings_ack;
+  logic [1:0] rings_ack_error;
+  logic [1:0] rings_remove;
+  logic [1:0][BeatBits-1:0] rings_remove_end;
+  logic [1:0] rings_lose;
+  logic [1:0] rings_lose_fence;
+  logic [1:0] rings_free;
+  logic rings_msg_ready;
+  logic rings_msg_room;
+  logic rings_stream_fence;
+  logic rings_watch;
+
+  logic seg_wr;
+  logic seg_wr_first;
+  logic seg_rollback;
+  logic [1:0] seg_issue;
+  logic [1:0][4:0] seg_issue_beats;
+  logic [1:0] seg_take;
+  logic [1:0][SegPtrBits-1:0] seg_take_ptr;
+  logic [1:0] seg_hold;
+  logic [1:0] seg_lost;
+  logic [1:0] seg_wdat_ready;
+  logic seg_pe_read;
+  logic [SegPtrBits-2:0] seg_pe_addr;
+  logic seg_watch;
+  logic [4:0] seg_watch_offset;
+
   logic wcmd_chunk_new;
   logic wcmd_chunk_id;
   logic [1:0] wcmd_chunk_port;
@@ -103,6 +142,52 @@ module tb_crn_formal_props;
       .msg_room_i    (order_msg_room),
       .stream_fence_i(order_stream_fence),
       .watch_i       (order_watch)
+  );
+
+  crn_order_rings_prop #(
+      .BeatBits(BeatBits)
+  ) u_rings (
+      .clk_i         (clk),
+      .accept_i      (rings_accept),
+      .bar_new_i     (rings_bar_new),
+      .bar_flush_i   (rings_bar_flush),
+      .bar_source_i  (rings_bar_source),
+      .bar_tag_i     (rings_bar_tag),
+      .bar_covered_i (rings_bar_covered),
+      .arm_i         (rings_arm),
+      .form_i        (rings_form),
+      .form_long_i   (rings_form_long),
+      .ack_i         (rings_ack),
+      .ack_error_i   (rings_ack_error),
+      .remove_i      (rings_remove),
+      .remove_end_i  (rings_remove_end),
+      .lose_i        (rings_lose),
+      .lose_fence_i  (rings_lose_fence),
+      .free_i        (rings_free),
+      .msg_ready_i   (rings_msg_ready),
+      .msg_room_i    (rings_msg_room),
+      .stream_fence_i(rings_stream_fence),
+      .watch_i       (rings_watch)
+  );
+
+  crn_acq_in_segbuf_prop #(
+      .Beats(SegBeats)
+  ) u_segbuf (
+      .clk_i         (clk),
+      .wr_i          (seg_wr),
+      .wr_first_i    (seg_wr_first),
+      .rollback_i    (seg_rollback),
+      .issue_i       (seg_issue),
+      .issue_beats_i (seg_issue_beats),
+      .take_i        (seg_take),
+      .take_ptr_i    (seg_take_ptr),
+      .hold_i        (seg_hold),
+      .lost_i        (seg_lost),
+      .wdat_ready_i  (seg_wdat_ready),
+      .pe_read_i     (seg_pe_read),
+      .pe_addr_i     (seg_pe_addr),
+      .watch_i       (seg_watch),
+      .watch_offset_i(seg_watch_offset)
   );
 
   crn_tracker_tags_prop #(
@@ -189,6 +274,47 @@ module tb_crn_formal_props;
     end
     order_msg_ready = chance(80);
 
+    rings_accept = chance(20);
+    rings_bar_new = chance(20);
+    rings_bar_flush = chance(50);
+    rings_bar_source = 2'($urandom);
+    rings_bar_tag = 6'($urandom);
+    rings_bar_covered = u_rings.accepted_q - BeatBits'($urandom_range(0, 3));
+    rings_arm = chance(2);
+    rings_msg_ready = chance(80);
+    rings_msg_room = chance(80);
+    rings_stream_fence = chance(2);
+    rings_watch = chance(30);
+    for (int r = 0; r < 2; r++) begin
+      rings_form[r] = chance(40);
+      rings_form_long[r] = chance(50);
+      rings_ack[r] = chance(30);
+      rings_ack_error[r] = chance(10);
+      rings_remove[r] = chance(1);
+      rings_remove_end[r] = u_rings.ring_issued_q[r] + BeatBits'($urandom_range(0, 4));
+      rings_lose[r] = chance(1);
+      rings_lose_fence[r] = chance(50);
+      rings_free[r] = chance(5);
+    end
+
+    seg_wr = chance(60);
+    seg_wr_first = chance(15);
+    seg_rollback = chance(3);
+    seg_pe_read = chance(20);
+    seg_pe_addr = (SegPtrBits - 1)'($urandom);
+    seg_watch = chance(30);
+    seg_watch_offset = 5'($urandom_range(0, 3));
+    for (int r = 0; r < 2; r++) begin
+      seg_issue[r] = chance(40);
+      seg_issue_beats[r] = 5'($urandom_range(1, 4));
+      seg_take[r] = chance(10);
+      seg_take_ptr[r] = chance(50) ? u_segbuf.write_q :
+          SegPtrBits'(u_segbuf.issue_q[r] + SegPtrBits'($urandom_range(0, 6)));
+      seg_hold[r] = chance(90);
+      seg_lost[r] = chance(1);
+      seg_wdat_ready[r] = chance(r == 0 ? 70 : 30);
+    end
+
     for (int r = 0; r < Reqs; r++) begin
       tags_req_new[r]   = chance(40);
       tags_req_write[r] = chance(50);
@@ -248,6 +374,7 @@ module tb_crn_formal_props;
     for (int s = 0; s < Streams; s++) begin
       u_order.watched_beat[s] = BeatBits'($urandom_range(0, 40));
     end
+    u_rings.watched_beat = BeatBits'($urandom_range(0, 40));
   endtask
 
   // events that the harness checks, so that a run that checked nothing fails
@@ -257,8 +384,21 @@ module tb_crn_formal_props;
   int tags_write_done;
   int rob_marked;
   int wcmd_held;
+  int rings_done;
+  int rings_lost_error;
+  int seg_watched;
+  int seg_full;
 
   always @(posedge clk) begin
+    if (u_rings.rst_ni) begin
+      rings_done += int'(u_rings.watched_done);
+      rings_lost_error += int'(u_rings.watched_done && (u_rings.covered_lost != '0) &&
+                               u_rings.done_error);
+    end
+    if (u_segbuf.rst_ni) begin
+      seg_watched += int'(u_segbuf.watched_here);
+      seg_full += int'(seg_wr && !u_segbuf.space);
+    end
     if (u_order.rst_ni) begin
       for (int s = 0; s < Streams; s++) begin
         order_done += int'(u_order.watched_done[s]);
@@ -280,6 +420,11 @@ module tb_crn_formal_props;
     tags_write_done = 0;
     rob_marked = 0;
     wcmd_held = 0;
+    rings_done = 0;
+    rings_lost_error = 0;
+    seg_watched = 0;
+    seg_full = 0;
+    u_segbuf.watched_ring = 1'($urandom);
 
     // the watched tag and id, which a proof leaves to the solver
     u_tags.watched = 2'($urandom);
@@ -293,9 +438,11 @@ module tb_crn_formal_props;
       if (cycle % OrderRunCycles == OrderRunCycles - 1) begin
         @(negedge clk);
         force u_order.rst_ni = 1'b0;
+        force u_rings.rst_ni = 1'b0;
         pick_order_beats();
         @(negedge clk);
         release u_order.rst_ni;
+        release u_rings.rst_ni;
       end
     end
 
@@ -306,8 +453,13 @@ module tb_crn_formal_props;
     $display("tb_crn_formal_props: %0d beats of a later tracked burst of id %0d", rob_marked,
              u_rob.watched);
     $display("tb_crn_formal_props: %0d cycles a write waited for an overlapping one", wcmd_held);
+    $display("tb_crn_formal_props: %0d watched completions with two rings (%0d after a lost write)",
+             rings_done, rings_lost_error);
+    $display("tb_crn_formal_props: %0d watched beats of ring %0d delivered, %0d writes held back",
+             seg_watched, u_segbuf.watched_ring, seg_full);
     if (order_done < 50 || order_done_error == 0 || tags_freed < 20 || tags_write_done == 0 ||
-        rob_marked == 0 || wcmd_held == 0) begin
+        rob_marked == 0 || wcmd_held == 0 || rings_done < 50 || rings_lost_error == 0 ||
+        seg_watched < 50 || seg_full == 0) begin
       $fatal(1, "tb_crn_formal_props: the checked events were not reached");
     end
     $display("TEST PASSED crn_formal_props seed=%0d", seed);
