@@ -2,6 +2,7 @@
 # deliberate test faults: each is applied to a copy of the rtl under the build folder, and the
 # proof's property checked on it to a bounded depth must fail
 # usage: formal/planted.sh BUILD_DIR
+# a fault may name one task of its proof, which is then the only one run
 set -u
 build=$(realpath -m "${1:-build}/formal/planted")
 depth=20
@@ -13,6 +14,7 @@ plant() {
   file=$3
   old=$4
   new=$5
+  task=${6:-}
   copy=$build/$name
   rm -rf "$copy"
   mkdir -p "$copy/formal"
@@ -31,8 +33,8 @@ plant() {
   # so that a failure comes with a trace from reset
   sby_file=$(ls "$copy/formal/$proof"/*.sby)
   sed -i -e '/^depth /d' -e "s/^mode .*/mode bmc\ndepth $depth/" \
-    -e 's/^read_slang /read_slang -G Strengthen=0 /' "$sby_file"
-  (cd "$copy/formal/$proof" && sby -f -d run "$(basename "$sby_file")" > ../../run.log 2>&1)
+    -e 's/^\([a-z0-9_]*: \)\{0,1\}read_slang /\1read_slang -G Strengthen=0 /' "$sby_file"
+  (cd "$copy/formal/$proof" && sby -f -d run "$(basename "$sby_file")" $task > ../../run.log 2>&1)
   result=$(cut -d' ' -f1 "$copy/formal/$proof/run/status" 2>/dev/null)
   [ -n "$result" ] || result=ERROR
   pattern='s/.*failed assertion.* at \([^:]*\):\([0-9]*\)\.[^ ]* step \([0-9]*\)$/\1:\2 (step \3)/p'
@@ -57,6 +59,15 @@ plant pe_abort_without_credit xbar_pe_credit rtl/crn_xbar_pe.sv \
 plant ctl_pulse_lost_on_send ctl_net_credit rtl/crn_ctl_net.sv \
   'end else if (!acq_ctl_credit_i[a] && link_send[a]) begin' \
   'end else if (link_send[a]) begin'
+plant rings_mark_at_floor order_flush rtl/crn_order.sv \
+  'loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :' \
+  'loss_seq_q[slot] <= 1'"'"'b0 ? slot_oldest_q[slot] :' rings2
+plant segbuf_hold_ignored acq_in_segbuf rtl/crn_acq_in_segbuf.sv \
+  'owing[ring] = hold_i[ring] || unread_o[ring];' \
+  'owing[ring] = unread_o[ring];' beats8
+plant segbuf_lost_stage_kept acq_in_segbuf rtl/crn_acq_in_segbuf.sv \
+  '.clear_i     (lost_i[ring]),' \
+  '.clear_i     (1'"'"'b0),' beats8
 
 if [ $status != 0 ]; then echo "planted: FAILED"; else echo "planted: every fault caught"; fi
 exit $status
