@@ -305,7 +305,8 @@ module tb_crn_formal_props;
     seg_watch = chance(30);
     seg_watch_offset = 5'($urandom_range(0, 3));
     for (int r = 0; r < 2; r++) begin
-      seg_issue[r] = chance(40);
+      // each ring in turn holds its descriptors for a while with few issues
+      seg_issue[r] = chance(((cycle / 300) % 2 == r) ? 3 : 40);
       seg_issue_beats[r] = 5'($urandom_range(1, 4));
       seg_take[r] = chance(10);
       seg_take_ptr[r] = chance(50) ? u_segbuf.write_q :
