@@ -4,8 +4,9 @@ Careen-SW formal proofs
 The properties of the requirements' verification and sign-off section that simulation misses
 most easily are proved with SymbiYosys at small sizes: credit conservation on the acquisition
 link, the processing link and the acquisition control links, preemption reassembly of bulk beats,
-the service bound of the round-robin arbiter, flush ordering, exclusive ownership of memory tags,
-and the read order of one AXI ID in the reorder buffer. Same-ID write ordering is checked to a
+the service bound of the round-robin arbiter, flush ordering, also of a stream written to two
+rings, the reads and frees of the segment buffer with two rings, exclusive ownership of memory
+tags, and the read order of one AXI ID in the reorder buffer. Same-ID write ordering is checked to a
 bounded depth. A further proof shows that a statistics counter neither loses nor counts twice an
 event across its snapshots and clears. Each proof is a small harness in ``formal/<name>/`` that
 instantiates one unit, constrains its inputs with ``assume`` and checks the property with
@@ -62,29 +63,32 @@ Results
 -------
 
 The results are those of one ``make formal`` run of the whole set, on a machine that ran other
-jobs at the same time (load average about 40 on 8 cores), so the times are longer than on an idle
-core. The whole run took about 4 minutes.
+jobs at the same time (load average about 35 on 8 cores), so the times are longer than on an idle
+core. The whole run took about 4.5 minutes.
 
 ======================  ======  ========
 Proof                   Result  Run time
 ======================  ======  ========
-acq_in_credit           PASS    13 s
-acq_in_reassembly       PASS    60 s
+acq_in_credit           PASS    9 s
+acq_in_reassembly       PASS    37 s
+acq_in_segbuf_beats8    PASS    24 s
+acq_in_segbuf_beats16   PASS    86 s
 ctl_net_arb_count3      PASS    1 s
 ctl_net_arb_count4      PASS    1 s
 ctl_net_arb_count5      PASS    1 s
-ctl_net_arb_count8      PASS    2 s
-ctl_net_arb_count11     PASS    2 s
-ctl_net_credit          PASS    20 s
-order_flush_streams1    PASS    18 s
-order_flush_streams2    PASS    37 s
-req_br_rob              PASS    27 s
-req_br_wcmd             PASS    25 s
-stats_counter_wrap      PASS    1 s
-stats_counter_saturate  PASS    2 s
-tracker_tags_reqs2      PASS    12 s
-tracker_tags_reqs3      PASS    16 s
-xbar_pe_credit          PASS    3 s
+ctl_net_arb_count8      PASS    1 s
+ctl_net_arb_count11     PASS    1 s
+ctl_net_credit          PASS    11 s
+order_flush_streams1    PASS    8 s
+order_flush_streams2    PASS    22 s
+order_flush_rings2      PASS    13 s
+req_br_rob              PASS    19 s
+req_br_wcmd             PASS    10 s
+stats_counter_wrap      PASS    0 s
+stats_counter_saturate  PASS    1 s
+tracker_tags_reqs2      PASS    5 s
+tracker_tags_reqs3      PASS    9 s
+xbar_pe_credit          PASS    1 s
 ======================  ======  ========
 
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
@@ -133,10 +137,29 @@ of ``make formal``.
      - ``end else if (link_send[a]) begin``
      - ctl_net_credit
      - fails at step 4, ``credits_conserved``
+   * - ``crn_order``
+     - ``loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :``
+     - ``loss_seq_q[slot] <= 1'b0 ? slot_oldest_q[slot] :``
+     - order_flush_rings2
+     - fails at step 9, ``lost_write_completes_with_error`` and ``rings_error_by_rule``
+   * - ``crn_acq_in_segbuf``
+     - ``owing[ring] = hold_i[ring] || unread_o[ring];``
+     - ``owing[ring] = unread_o[ring];``
+     - acq_in_segbuf_beats8
+     - fails at step 10, ``write_after_live_reads``
+   * - ``crn_acq_in_segbuf``
+     - ``.clear_i     (lost_i[ring]),``
+     - ``.clear_i     (1'b0),``
+     - acq_in_segbuf_beats8
+     - fails at step 7, ``delivers_issued_only``
 
 The first fault takes a control flit into the bulk lane, the second drops a last beat whose low
 data bit is set, the third sends an abort flit without a bulk credit, and the fourth loses a
-credit pulse that arrives in the cycle of a message word.
+credit pulse that arrives in the cycle of a message word. The fifth marks a lost ring always at
+the stream's issued count, even where the ring still waits for an older write. The sixth lets the
+writer pass a ring that holds descriptors but has nothing issued, and the seventh keeps the staged
+beats of a lost ring. A fault names the task of its proof where the proof has several
+(``rings2``, ``beats8``), and only that task is run.
 
 Credit conservation
 -------------------
@@ -424,12 +447,15 @@ pages.
 Simulation of these harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit test ``crn_formal_props`` (``make test``, seeds 1 and 2) drives the four harnesses
-with random inputs for 40,000 cycles, so their concurrent assertions and invariants run in the
-simulator together with the units' own assertions. The ordering harness runs with two streams and
-8-bit beat numbers there, and it is reset every 1,500 cycles because its beat numbers stop at the
-top. The test fails if the watched completions, the frees of the watched tag, the beats of a later
-tracked burst or a write held back by an overlapping one were not reached.
+The unit test ``crn_formal_props`` (``make test``, seeds 1 and 2) drives these four harnesses and
+the two of `Two rings`_ below with random inputs for 40,000 cycles, so their concurrent assertions
+and invariants run in the simulator together with the units' own assertions. The ordering
+harnesses run with 8-bit beat numbers there, the single-ring one with two streams, and both are
+reset every 1,500 cycles because their beat numbers stop at the top. The segment buffer harness
+runs with 16 beats. The test fails if the watched completions, the frees of the watched tag, the
+beats of a later tracked burst, a write held back by an overlapping one, the watched completions
+with two rings and one of them after a lost write, the watched beats of the segment buffer or a
+write held back by a full buffer were not reached.
 
 Deliberate test faults
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -480,3 +506,123 @@ seed. Whether the memory bridge can answer a context's errors back to back for t
 hand-over and a new stream's first write was not shown at the top level. The unit now holds the
 errors per stream and memory port, the harness hands contexts over freely, and both
 ``order_flush`` proofs pass (19 s and 46 s, each run on its own after the results above).
+
+Two rings
+---------
+
+Two harnesses check the rules of "Multicast to several rings" that belong to one unit each: the
+barriers of a stream with two rings in ``crn_order``, and the reads and frees of the segment
+buffer in ``crn_acq_in_segbuf``, which holds the read position of every ring and the free
+position. Both are k-induction proofs with invariants, like the ordering proofs above.
+
+=====================  =====================  ===================================  ==================  =========
+Proof                  Unit                   Size                                 Mode, engine        Depth
+=====================  =====================  ===================================  ==================  =========
+order_flush_rings2     ``crn_order``          1 stream, 2 rings on 2 ports,        prove, k-induction  unbounded
+                                              3-bit beats
+acq_in_segbuf_beats8   ``crn_acq_in_segbuf``  8 beats, 2 rings                     prove, k-induction  unbounded
+acq_in_segbuf_beats16  ``crn_acq_in_segbuf``  16 beats, 2 rings                    prove, k-induction  unbounded
+=====================  =====================  ===================================  ==================  =========
+
+The induction depth is 6 cycles for ``crn_order`` and 3 for the segment buffer, with bitwuzla.
+abc pdr on the segment buffer harness, before its invariants were written, had not converged
+after about ten minutes, so that proof is a k-induction too.
+The segment buffer takes its size from ``seg_buf_beats`` and its rings from ``mem_ports``, so it is
+proved at 8 and 16 beats with two rings and otherwise at its own widths, 512 data bits included.
+The segment length of the specification (64 beats) enters only the room output, which the proof
+does not use.
+
+Flush ordering with two rings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness plays the acquisition port and one stream with ``ring_set`` set and a ring on each of
+two memory ports, each with one context that holds up to two bursts of one or two beats and
+answers them in order with OKAY, SLVERR or DECERR. Each ring forms its own bursts of the accepted
+beats, so the two contexts are acknowledged independently, and the issued count that the unit
+sees is the lowest issue position of the rings that still write. Barriers, arms, the messages'
+room and the stream fence are driven as in `Flush ordering`_. At most one ring changes, in one of
+these ways, at any cycle:
+
+- it is removed at a beat chosen by the solver between its issue position and the accepted count,
+  forms no beat from there on, still retires its bursts, and its context may then be freed,
+- it is lost with its port, shown as the fence of the memory port or as a response timeout of its
+  context, and forms and is answered no more. Its context may be freed afterwards,
+- a removed ring is lost while it retires.
+
+The other ring keeps writing. In the first cycle in which a loss is shown, the issued count still
+counts the lost ring, because the unit takes the ring's mark from that cycle's inputs. In the
+switch the ring leaves the issue floor of ``crn_acq_in`` three cycles after the fence reaches the
+ordering unit (read from the RTL of ``crn_circuit`` and ``crn_acq_in_desc``, not proved). An arm
+waits three cycles after a loss is shown.
+
+One beat and one barrier are watched as in `Flush ordering`_. When the watched barrier completes,
+it must be its turn and of its kind, and on every ring that writes the watched beat and is not
+lost, the burst holding the beat must have been acknowledged if the beat is covered. If the beat
+is covered and a ring lost since the last arm writes it without having had it acknowledged, the
+error flag must be set. The error flag must also equal the rule of "Completion" under "Stop and
+flush barriers": a write error since the arm below the covered count, or a lost-ring mark below
+it, where the mark is the lost ring's oldest burst not acknowledged or, without one, the issued
+count, both as the unit's inputs show them in the first cycle of the loss. The concurrent
+assertions ``completes_after_ring_writes``, ``lost_write_completes_with_error``,
+``rings_error_by_rule``, ``rings_completes_in_order``, ``rings_completes_open_barrier`` and the
+four ``rings_*_inductive`` invariants in the harness state the same.
+
+Left out: a ring added at a hand-over, and so the takeover of a retiring context by an added ring,
+a lost ring brought up and committed again, the loss of both rings (the teardown under
+"Containment" in "Stop and flush barriers"), more than one stream, an arm in the three cycles
+after a loss, a lost ring counted in the issued count for longer than the first cycle of the
+loss, and everything left out of `Flush ordering`_.
+
+Segment buffer with two rings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The writer, the segment starts and cuts, the issue pulses and their lengths, the takes, the
+bridges' readiness, the lost-ring pulses and the processing reader are free, within the rules
+that the unit states in its assertions and that ``crn_acq_in_desc`` keeps:
+
+- a beat is written only while ``space_o`` is set, and not in the cycle of a cut,
+- a ring issues at most the beats written past its issue position, and only while it holds
+  descriptors, and it holds them only from a take on, as long as it has not gone a cycle without
+  descriptors and without beats to read,
+- a take to a position other than the end of the issued beats comes only when the ring has no
+  beat left to read and issues nothing, and a take to a beat already written only while the ring
+  holds descriptors or has beats to read. Otherwise a take is to the write position,
+- a cut goes back at most one buffer, and only past beats that no ring has issued or taken,
+- the processing reader reads only in the cycles the rings leave, and never the entry being
+  written.
+
+Each beat carries in its low data bits a count of the writes that only grows. One issued beat of a
+ring chosen by the solver is watched, the beat at a chosen offset of a burst, with the number of
+beats of the ring issued ahead of it and not yet taken by the bridge. The checks are:
+
+- no entry is written while a ring that holds descriptors or has beats to read has not read the
+  beat in it, that is, the write position stays less than a buffer ahead of the read position of
+  every such ring (``write_after_live_reads``),
+- each read of the buffer for a ring is of the next beat that the ring issued and has not read
+  (``reads_issued_in_order``),
+- the bridge of a ring gets no beat that the ring has not issued (``delivers_issued_only``),
+- the watched beat reaches the bridge right after the beats issued ahead of it, with its own count
+  and with the burst's last flag exactly on the burst's last beat (``watched_beat_in_place``).
+
+A beat overwritten before its read, read twice, skipped or read out of order breaks one of the
+four. The read position and the read grant are taken from inside the unit, everything else at
+its ports. The invariants (``segbuf_positions_agree``, ``segbuf_state_inductive``) tie the
+unit's positions, staging FIFOs, burst-end marks and buffer contents to the harness's record.
+
+Left out: ``crn_acq_in_desc`` itself, whose behaviour the rules above stand for, a segment cut
+after more than one buffer of beats, the room output and the processing reader's data.
+
+The three faults of these proofs in the first table of deliberate test faults were also run in
+the random test ``crn_formal_props`` (seed 1) on copies of the RTL, and each copy failed it. The
+ordering copy failed through the invariant ``rings_loss_inductive`` and not through a completion
+check. The copy that passes a holding ring failed through ``write_after_live_reads`` and the
+unit's ``occupancy_bounded``, and the copy that keeps a lost ring's staged beats through
+``delivers_issued_only``.
+
+An early form of the harness without the rule that a ring holds descriptors only from a take on
+gave a trace from reset that shows that the unit relies on it: a ring that starts to hold with a
+read position more than a
+buffer behind the write position raises the occupancy above the buffer size, and ``space_o``,
+which compares the occupancy with the buffer size for equality, is then set again. The descriptor
+queue never does so, as the rules above state, and the unit's assertion ``occupancy_bounded``
+checks it in every simulation.
