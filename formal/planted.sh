@@ -33,8 +33,12 @@ plant() {
   # the proof's own files, run as a bounded check of the property alone, without the invariants,
   # so that a failure comes with a trace from reset, and with abc bmc3 where the proof uses pdr
   sby_file=$(ls "$copy/formal/$proof"/*.sby)
-  sed -i -e '/^depth /d' -e "s/^mode .*/mode bmc\ndepth $depth/" \
-    -e 's/^read_slang /read_slang -G Strengthen=0 /' -e 's/^abc pdr$/abc bmc3/' "$sby_file"
+  strengthen=
+  if grep -q 'Strengthen' "$copy/formal/$proof"/*.sv; then
+    strengthen='s/^\([a-z0-9_]*: \)\{0,1\}read_slang /\1read_slang -G Strengthen=0 /'
+  fi
+  sed -i -e '/^depth /d' -e "s/^mode .*/mode bmc\ndepth $depth/" -e "$strengthen" \
+    -e 's/^abc pdr$/abc bmc3/' "$sby_file"
   (cd "$copy/formal/$proof" && sby -f -d run "$(basename "$sby_file")" $task > ../../run.log 2>&1)
   result=$(cut -d' ' -f1 "$copy/formal/$proof/run/status" 2>/dev/null)
   [ -n "$result" ] || result=ERROR
@@ -60,6 +64,15 @@ plant pe_abort_without_credit xbar_pe_credit rtl/crn_xbar_pe.sv \
 plant ctl_pulse_lost_on_send ctl_net_credit rtl/crn_ctl_net.sv \
   'end else if (!acq_ctl_credit_i[a] && link_send[a]) begin' \
   'end else if (link_send[a]) begin'
+plant rings_mark_at_floor order_flush rtl/crn_order.sv \
+  'loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :' \
+  'loss_seq_q[slot] <= 1'"'"'b0 ? slot_oldest_q[slot] :' rings2
+plant segbuf_hold_ignored acq_in_segbuf rtl/crn_acq_in_segbuf.sv \
+  'owing[ring] = hold_i[ring] || unread_o[ring];' \
+  'owing[ring] = unread_o[ring];' beats8
+plant segbuf_lost_stage_kept acq_in_segbuf rtl/crn_acq_in_segbuf.sv \
+  '.clear_i     (lost_i[ring]),' \
+  '.clear_i     (1'"'"'b0),' beats8
 
 plant advert_late_after_clear acq_in_contain rtl/crn_acq_in_link.sv \
   "paced_advert[index] = run_q && !fence_i && (paced_advert_q[index] != '0);" \
