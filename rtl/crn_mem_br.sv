@@ -240,6 +240,15 @@ module crn_mem_br #(
   assign tag_issue_len_o = grant_i.cmd.len;
   assign tag_issue_drop_o = grant_drop;
 
+  // A circuit grant taken after the first fence cycle is dropped: it is not issued to the stream
+  // and queues no W burst. The stream withdraws the ring the cycle after its loss pulse, which
+  // comes in the second fence cycle, so it honours only the issue of a first-cycle grant.
+  logic circ_drop;
+  logic grant_take;
+
+  assign circ_drop = grant_fire && grant_i.circuit && fence_q;
+  assign grant_take = grant_fire && !circ_drop;
+
   // circuit contexts
   logic [CtxBits-1:0] grant_ctx;
   logic [Ctxs-1:0] circ_offer_q;
@@ -256,7 +265,7 @@ module crn_mem_br #(
   logic [Ctxs-1:0][LocalAddrBits-1:0] ctx_addr;
 
   for (genvar c = 0; c < Ctxs; c++) begin : gen_ctx
-    assign ctx_grant[c] = grant_fire && grant_i.circuit && (grant_i.ctx == 1'(c));
+    assign ctx_grant[c] = grant_take && grant_i.circuit && (grant_i.ctx == 1'(c));
     assign ctx_issue[c] = issue_valid_q && issue_circuit_q && (issue_ctx_q == CtxBits'(c));
 
     crn_mem_br_ctx #(
@@ -300,7 +309,7 @@ module crn_mem_br #(
     assign circ_ready_o[c] = ctx_ready[c] && (!fence_q || circ_offer_q[c]);
   end
 
-  // a circuit burst on offer stays shown through the fence until its grant is taken
+  // a circuit burst on offer stays shown through the fence until its grant is taken and dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       circ_offer_q <= '0;
@@ -337,8 +346,8 @@ module crn_mem_br #(
       issue_stream_q <= '0;
       issue_tag_q <= '0;
     end else begin
-      issue_valid_q <= grant_fire;
-      if (grant_fire) begin
+      issue_valid_q <= grant_take;
+      if (grant_take) begin
         issue_circuit_q <= grant_i.circuit;
         issue_ctx_q <= grant_ctx;
         if (grant_i.circuit) begin
@@ -361,7 +370,7 @@ module crn_mem_br #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_fire) begin
+    if (grant_take) begin
       if (grant_i.circuit) begin
         issue_seq_q   <= ctx_seq[grant_ctx];
         issue_beats_q <= ctx_beats[grant_ctx];
@@ -636,8 +645,8 @@ module crn_mem_br #(
   end
 
   // Every W burst queued before the fence, and every circuit burst, still owes its beats. A
-  // circuit burst granted in the first fence cycle or taken from an offer is counted as it is
-  // queued, so that the streams are not left with issued beats after the clear.
+  // circuit burst granted in the first fence cycle is counted as it is queued, so that the streams
+  // are not left with issued beats after the clear.
   logic [WCountBits-1:0] owed_q;
   logic owed_push;
   logic owed_pop;
@@ -827,6 +836,8 @@ module crn_mem_br #(
       !rd_valid_o && !wr_rsp_valid_o && !ack_valid);
   no_circuit_burst_while_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q |-> (circ_ready_o & ~circ_offer_q) == '0);
+  no_circuit_issue_after_first_fence_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_o != '0) |-> !$past(fence_q));
   quiet_only_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> fence_i);
   clear_only_fenced :

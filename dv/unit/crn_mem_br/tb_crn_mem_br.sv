@@ -1555,6 +1555,8 @@ module tb_crn_mem_br;
   // applied at the start of the next cycle
   bit next_fence = 1'b0;
   bit fence_past_first = 1'b0;
+  // fenced cycles before the current one, 0 in the first fence cycle
+  int fence_age = 0;
   bit next_clear = 1'b0;
   logic [Cfg.req_ports-1:0] next_req_fence = '0;
 
@@ -1564,13 +1566,19 @@ module tb_crn_mem_br;
   task automatic fence_cycle_body(bit port_fenced, int grant_requester, bit check_circuits,
                                   crn_ack_state_t [Ctxs-1:0] frozen, bit check_frozen);
     logic [Ctxs-1:0] offered;
+    bit fence_was;
+    bit dropped;
     @(negedge clk);
     cycle++;
+    fence_was = mem_fence;
     mem_fence = next_fence;
     mem_clear = next_clear;
     req_fence = next_req_fence;
-    // descriptors stay shown, so that a burst granted on offer through the fence is issued
+    fence_age = (mem_fence && fence_was) ? fence_age + 1 : 0;
+    // The streams lose their rings on the port in the second fence cycle and withdraw their
+    // descriptors from the third, so a burst still on offer then has no descriptor behind it.
     drive_streams();
+    if (fence_age >= 2) desc_valid = '0;
     cdat_valid = '0;
     for (int s = 0; s < Streams; s++) begin
       stream_c st = streams[s];
@@ -1612,7 +1620,8 @@ module tb_crn_mem_br;
     grant = offer ? offer_grant : crn_grant_t'({$bits(crn_grant_t) {1'b0}});
     #1;
     port_monitor();
-    // a circuit burst on offer stays shown, and its grant is issued to the stream as usual
+    // A circuit burst on offer stays shown. Its grant is issued to the stream only in the first
+    // fence cycle, and dropped from the second on.
     offered = '0;
     if (offer && offer_grant.circuit) begin
       offered[offer_grant.ctx] = 1'b1;
@@ -1634,7 +1643,8 @@ module tb_crn_mem_br;
         end
       end
     end
-    grant_prev = offer && grant_ready;
+    dropped = offer && grant_ready && offer_grant.circuit && fence_was;
+    grant_prev = offer && grant_ready && !dropped;
     grant_prev_g = offer_grant;
     grant_prev_len = offer_len;
     if (port_fenced && !mem_clear && (!mem_req.r_ready || !mem_req.b_ready)) fail("response not taken while fenced");
@@ -1649,7 +1659,9 @@ module tb_crn_mem_br;
     if (offer && grant_ready) begin
       if (port_fenced) n_fence_grants++;
       else n_req_fence_grants++;
-      if (offer_grant.circuit) begin
+      if (dropped) begin
+        tally("fence_circuit_offer_dropped");
+      end else if (offer_grant.circuit) begin
         tally("fence_circuit_offer_taken");
       end else if (offer_grant.cmd.write) begin
         for (int k = 0; k < int'(offer_len); k++) begin
@@ -2245,6 +2257,7 @@ module tb_crn_mem_br;
           "fence_data_beat",
           "fence_fill_beat",
           "fence_circuit_offer_held",
+          "fence_circuit_offer_dropped",
           "fence_circuit_issue",
           "fence_first_grant_0",
           "fence_first_grant_1",
