@@ -327,14 +327,18 @@ host                The AXI4 subordinate takes no transfer, and open bursts comp
 memory m            The bridge starts no new request or W burst. A request or W beat already
                     shown is held until it is taken, and a W burst that the memory has begun or
                     whose AW it has taken is finished with beats that write nothing (Memory
-                    manager ports, Fence and clear). The responses that the memory still owes
-                    are taken and dropped until the clear, during which the manager port shows no
-                    valid and no ready. Requester bursts routed to port m, open or arriving
-                    during the fence, complete with SLVERR. Their tags stay held until the memory
-                    answers or the clear. The ring on port m of every stream with a live or
-                    retiring circuit context there is lost. A stream without a ring set, and a
-                    stream whose last ring that was, is torn down (see "Teardown output"), and a
-                    stream with rings on other ports keeps writing them (see "Lost rings" under
+                    manager ports, Fence and clear). A circuit burst granted in the first fence
+                    cycle is issued to its stream in the second, and a grant taken later, of a
+                    burst that was on offer, is dropped without an issue, so the bridge issues
+                    nothing to a stream after the cycle in which the stream loses its ring on
+                    port m. The responses that the memory still owes are taken and dropped until
+                    the clear, during which the manager port shows no valid and no ready.
+                    Requester bursts routed to port m, open or arriving during the fence,
+                    complete with SLVERR. Their tags stay held until the memory answers or the
+                    clear. The ring on port m of every stream with a live or retiring circuit
+                    context there is lost. A stream without a ring set, and a stream whose last
+                    ring that was, is torn down (see "Teardown output"), and a stream with rings
+                    on other ports keeps writing them (see "Lost rings" under
                     `Multicast to several rings`_). Every change that waits for hand-over and
                     places a ring on port m is cancelled (see below). The clear resets the bridge
                     and frees the port's held tags
@@ -370,23 +374,26 @@ lost ring at its next segment boundary and goes on writing its other rings.
 
 Accepted beats of a torn-down stream are written, or covered by a closing gap record, by the memory
 port that holds them, unless that port failed. The writes queued for a failed memory port are
-dropped by the stream itself. A burst that the bridge offered before the fence can still be issued
-until the bridge reports quiet, and it takes its beats from the segment buffer. From the cycle after
-that report, every descriptor of the stream's queue that names the port, and every descriptor that
-the stream queues for it later, is no longer shown to the bridges. The stream removes a hidden
-descriptor from the head of the queue once it is closed, a gap record at once and a data descriptor
-one beat a cycle, and its beats leave the segment buffer in their turn without being offered on the
-write data path. The open descriptor at the tail is closed by the containment stop. A port stays
-lost to the stream after its fence ends, until the stream next applies an entry, so that beats taken
-before the containment stop reaches the stream are dropped even when the fence is short. The dropped
-beats count as issued, so the stream's issued count reaches its accepted count.
+dropped by the stream itself, as for every lost ring (see "Lost rings" under
+`Multicast to several rings`_). With the fence rising in cycle f, the stream takes the loss in
+cycle f + 1, and from cycle f + 2 it shows no descriptor for the port, neither of its queue nor of
+the segments and runs that it queues later. The bridge issues no burst to the stream after cycle f + 1, because it drops
+a grant taken from cycle f + 1 on. The bursts issued up to cycle f + 1 are still sent on the ring's
+write data channel, with undefined data. The stream removes an entry that no ring still owes from
+the head of its queue once it is closed, one entry a cycle, and its beats leave the segment buffer
+without being offered on the write data path. The open entry at the tail is closed by the
+containment stop. A port stays lost to the stream after its fence ends, until the stream next
+applies an entry, so that beats taken before the containment stop reaches the stream are dropped
+even when the fence is short. The dropped beats count as issued, so the stream's issued count
+reaches its accepted count.
 
 A stream with a ring set that keeps a ring on a healthy port is not torn down when memory port m
-fails, and loses only its ring on m. That ring leaves the descriptor sets and holds no buffer
-entry from the cycle after the fence, so the other rings lose no beat to it. The bursts that
-bridge m issued for the ring before the fence, and a burst it had on offer then, still owe their
+fails, and loses only its ring on m. That ring holds no buffer entry from the cycle of the loss
+and leaves the descriptor sets in the cycle after it, as above, so the other rings lose no beat
+to it. The bursts that bridge m issued for the ring up to the cycle of the loss still owe their
 beats, and the stream's reader of that ring delivers them from the segment buffer while the
-stream keeps writing its other rings. The fenced bridge writes nothing with them, so their content
+stream keeps writing its other rings. A burst that bridge m had on offer at the fence owes none,
+because its grant is dropped. The fenced bridge writes nothing with them, so their content
 does not matter once their buffer entries have been freed. The quiet of port m therefore waits
 for at most the bursts in the bridge's queues, whose beats arrive at the read rate left to the
 ring, and never for the descriptors or the barriers of the stream.
@@ -422,13 +429,15 @@ Port           What its quiet waits for
 acquisition a  The containment barrier, which completes with acknowledgements of healthy memory
                ports or with an error once a memory port of the stream is fenced. The descriptor
                queue, drained by the healthy ports' bridges and, for a failed memory port, by the
-               stream once that port's bridge is quiet. The stream's contexts on healthy memory
-               ports. The register block and the control network, which end or drop the module's
-               traffic at the fence
-memory m       The write bursts that the bridge queued before the fence, whose beats come from
-               the segment buffers, which neither the fence nor the clear of an acquisition port
-               stops, and from the shared write buffer. A stream that keeps writing its other
-               rings delivers the beats of its lost ring's bursts as above
+               stream from the cycle after it lost its ring there. The beats of the bursts issued
+               to a lost ring, which the fenced bridge takes. The stream's contexts on healthy
+               memory ports. The register block and the control network, which end or drop the
+               module's traffic at the fence
+memory m       The write bursts that the bridge queued before the fence or for a circuit grant of
+               the first fence cycle, whose beats come from the segment buffers, which neither the
+               fence nor the clear of an acquisition port stops, and from the shared write buffer.
+               A stream that keeps writing its other rings delivers the beats of its lost ring's
+               bursts as above
 processing q   The engine's control queues, emptied at the fence, and the requester's bursts as
                for the host. Not its circuit contexts, which leave the calendar at the fence and
                are freed by its clear

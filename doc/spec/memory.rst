@@ -224,11 +224,14 @@ R and B channels                ``RREADY`` and ``BREADY`` stay high, and every R
                                 ``wr_rsp_valid_o`` or acknowledge)
 grants                          still taken. ``grant_ready_o`` waits only for room in the W queue,
                                 since no request is queued. A requester burst is dropped and
-                                reported to the tracker. A circuit grant taken during the fence is
-                                issued as usual and never sent
+                                reported to the tracker. A circuit grant taken in cycle f is
+                                issued as usual in cycle f+1 and never sent. A circuit grant taken
+                                from cycle f+1 on is dropped: it is not issued to the stream and
+                                queues no W burst
 circuit bursts                  ``circ_ready_o`` is low from cycle f+1, except for a context whose
                                 burst was offered by the scheduler in the cycle before and not yet
-                                taken. That burst stays shown until its grant is taken
+                                taken. That burst stays shown until its grant is taken, and the
+                                grant is then dropped
 write data                      the W queue keeps taking the beats of every queued burst from
                                 ``cdat`` or ``wb`` in order and drops them, so the stream units and
                                 the write buffer see their data taken as usual
@@ -263,11 +266,14 @@ it with error.
 
 ``quiet_o`` is high while ``fence_i`` has been high since the cycle before, every W burst queued
 before the fence and every circuit burst granted since has had all its beats taken, and no circuit
-burst is on offer or waiting to be issued. A circuit burst granted in the first fence cycle, or
-taken from an offer later, therefore holds ``quiet_o`` low until its stream has delivered its beats,
-so the clear never leaves issued beats in a stream unit. A requester burst dropped by an earlier
-fence and still queued is not waited for. A stream unit must keep presenting every beat issued to
-it.
+burst is on offer or waiting to be issued. A circuit burst granted in the first fence cycle
+therefore holds ``quiet_o`` low until its stream has delivered its beats, so the clear never leaves
+issued beats in a stream unit. A stream unit must keep presenting every beat issued to it. A
+burst on offer is waited for only until its grant is taken, because that grant is dropped: the
+stream loses its ring on the port in cycle f+1 and shows no descriptor there from cycle f+2 (see
+"Lost rings" under `Multicast to several rings`_), so it takes an issue from the bridge at the
+latest in cycle f+1. A requester burst dropped by an earlier fence and still queued is not waited
+for.
 
 ``clear_i`` returns the circuit contexts to their reset state: ``ack_o`` shows nothing pending and
 no timeout from the cycle after the first clear cycle, and the contexts show no burst while the
@@ -298,7 +304,8 @@ high. After the clear it checks that nothing is pending, then runs circuit and r
 with every check of the unit test. A fenced requester's grants on a working port are checked the
 same way. Before each fence that follows a stall, a circuit burst is left on offer behind a full W
 queue, and the test checks that it stays shown through the fence and that its grant, once taken,
-is issued to its stream. Directed cases grant a circuit burst with nothing else queued in the cycle
+is dropped without an issue to its stream. The stream models withdraw their descriptors from the
+third fence cycle, as the stream units do. Directed cases grant a circuit burst with nothing else queued in the cycle
 before the fence and in its first cycle, and offer none in the second, where the test checks that
 no burst is shown. In each case it checks that ``quiet_o`` stays low while the burst is granted or
 queued, that every beat issued for it is taken before ``quiet_o`` rises and none while it is high,

@@ -133,15 +133,18 @@ Lost rings
 ~~~~~~~~~~
 
 When memory port m is fenced while stream s has a ring or a retiring context there, the ring is
-lost. From the cycle after the fence, the stream issues no more writes to port m, the ring holds no
-buffer entry and no descriptor, and the other rings of the stream go on without losing a beat to it.
-The stream takes the loss from the circuit table's pulse (``ring_lost_i[m]``): from the cycle after
-the pulse the ring shows no descriptor and holds no buffer entry and no queued segment or run. The
-bursts it issued up to and including the cycle of the pulse are still sent on its write data
-channel, in order and with their ``wdat_last``, because the fenced bridge takes and drops them
-before it reports quiet, but their data is undefined, because the buffer entries may already hold
-newer beats. The circuit table removes m from the stream's entry in force and drops every pending
-change of any stream that places a ring on m, which is reported in ``COMMIT_STATUS`` with
+lost, and the other rings of the stream go on without losing a beat to it. The stream takes the loss
+from the circuit table's pulse (``ring_lost_i[m]``), which comes in the cycle after the fence rises.
+From the cycle of the pulse the ring holds no buffer entry, and from the cycle after it the ring
+shows no descriptor and holds no queued segment or run. For the bursts in flight, bridge m issues a
+circuit burst to the stream at the latest in the cycle of the pulse, from a grant taken in the first
+fence cycle, and drops without an issue a grant that it takes later of a burst still on offer
+(Memory manager ports, Fence and clear). The bursts issued up to and including the cycle of the
+pulse are still sent on the ring's write data channel, in order and with their ``wdat_last``,
+because the fenced bridge takes and drops them before it reports quiet, but their data is undefined,
+because the buffer entries may already hold newer beats. A stream with ``ring_set`` clear loses its
+ring in the same way. The circuit table removes m from the stream's entry in force and drops every
+pending change of any stream that places a ring on m, which is reported in ``COMMIT_STATUS`` with
 ``RejPortDown`` (finding M5). Until the port is brought up, a commit with a ring on it is rejected
 with ``RejPortDown``. After bring-up the ring can be committed again and is then an added ring.
 
