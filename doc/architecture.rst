@@ -364,7 +364,10 @@ registers only, or is the entry pushed in the same cycle. A ring moves to an ent
 not follow its issued beats in the buffer only once it has read all of them, and then moves its
 buffer positions with it. The oldest entry leaves in the cycle in which its last live ring
 finishes it, one entry per cycle. An entry pushed while ``ring_set`` is clear is shown only once
-it is the oldest, which keeps a single-ring stream in ring order across a move. The issue floor
+it is the oldest, which keeps a single-ring stream in ring order across a move. A run that only
+the admission of the next segment ended is shown to a ring as open while the M1 rule would hold
+that segment's beats back, because the segment rejoins the run if it is cut short and the bridge
+issues a burst some cycles after it has seen its descriptor. The issue floor
 is formed from the oldest entry, comparing the low seven bits of the rings' positions inside it
 and selecting one of the registered positions, with no adder, and ``crn_order`` registers it at
 its input. A lost ring clears its bits in every entry and drops its head with the pulse of

@@ -120,11 +120,20 @@ module crn_acq_in_desc #(
   logic [Rings-1:0] data_issue;
   logic [Rings-1:0] finish;
 
+  // A run that only the admission of the next segment closed rejoins that segment if it is cut
+  // short. A ring takes such a run as closed only once the segment can no longer be cut, by the
+  // rule that holds back the beats of the open segment, because a burst formed from a closed head
+  // is issued some cycles later.
+  logic run_reopenable;
+
+  assign run_reopenable = merge_ok_q && !seg_room_i;
+
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       head_gap[ring] = gap_q[rhead_q[ring]];
       head_tail[ring] = (rhead_q[ring] == tail);
-      head_closed[ring] = !head_tail[ring] || tail_closed_q;
+      head_closed[ring] = (!head_tail[ring] || tail_closed_q) &&
+          !(run_reopenable && head_gap[ring] && (rhead_q[ring] == prev));
       head_end[ring] = head_tail[ring] ? accepted_i : seq_q[wrap_inc(rhead_q[ring])];
       head_remain[ring] = head_end[ring][RemainBits-1:0] - issued_q[ring][RemainBits-1:0];
       head_offset[ring] = issued_q[ring][SegBeatBits-1:0] - seq_q[rhead_q[ring]][SegBeatBits-1:0];
@@ -440,6 +449,10 @@ module crn_acq_in_desc #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i[ring] |-> has_q[ring]);
     gap_issue_only_when_closed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) gap_issue[ring] |-> head_closed[ring]);
+    // a run issued by a ring is never rejoined by the segment after it
+    issued_run_not_rejoined :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gap_issue[ring] && (rhead_q[ring] == prev) && merge_ok_q |-> seg_room_i);
     data_issue_within_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         data_issue[ring] |-> issue_beats_i[ring] != '0 &&

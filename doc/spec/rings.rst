@@ -57,7 +57,10 @@ in every ring. The rules of "Segments and gap records" under `Stream path`_ hold
 every ring of a segment's set holds either all of its beats or a gap record covering them, never
 part of the segment (finding M1). A ring writes no beat of the segment still being received unless
 the buffer's free space covers the rest of that segment, so a fast ring never writes beats of a
-segment that is later cut short.
+segment that is later cut short. For the same reason a ring does not issue the gap record of a
+run that only the admission of the segment still being received has ended until that rule would
+let it write the segment's beats: a segment cut short joins such a run (see "Segments and gap
+records" under `Stream path`_), so the run is still open while the segment can be cut.
 
 Reading the segment buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
