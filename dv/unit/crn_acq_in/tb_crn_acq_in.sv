@@ -765,6 +765,10 @@ module tb_crn_acq_in;
 
   bit ring_dead[Rings];
 
+  bit gap_seen[Rings];
+  logic [SeqBits-1:0] gap_seen_seq[Rings];
+  int unsigned gap_defer[Rings];
+
   // issue_i describes the head shown in the same cycle, so it is decided mid-cycle
   always @(negedge clk) begin
     issue <= '0;
@@ -781,7 +785,18 @@ module tb_crn_acq_in;
         if (k_multi && desc[ring].seq < ring_issued[ring])
           fail($sformatf("ring %0d head at seq %0d, issued up to %0d", ring, desc[ring].seq,
                          ring_issued[ring]));
-        if (desc[ring].gap) begin
+        // like a memory bridge, which forms a burst two cycles after the descriptor and may then
+        // wait for its grant, a multicast ring sometimes issues a closed gap a few cycles after it
+        // first saw it
+        if (desc[ring].gap && desc[ring].closed && k_multi &&
+            !(gap_seen[ring] && gap_seen_seq[ring] == desc[ring].seq)) begin
+          gap_seen[ring] = 1'b1;
+          gap_seen_seq[ring] = desc[ring].seq;
+          gap_defer[ring] = chance(50) ? pick(1, 3) : 0;
+        end
+        if (desc[ring].gap && gap_defer[ring] != 0) begin
+          gap_defer[ring]--;
+        end else if (desc[ring].gap) begin
           if (desc[ring].closed && desc[ring].seq < issue_limit) begin
             gap_t record;
             record = '{seq: desc[ring].seq, end_seq: desc[ring].end_seq, addr: desc[ring].addr,
@@ -829,6 +844,25 @@ module tb_crn_acq_in;
           end
         end
       end
+    end
+  end
+
+  // A gap descriptor shown closed stays valid, closed and unchanged until its ring issues it,
+  // because a memory bridge issues a burst some cycles after it has seen the descriptor.
+  logic [Rings-1:0] seen_closed_gap = '0;
+  logic [Rings-1:0][SeqBits-1:0] seen_gap_seq;
+  logic [Rings-1:0][SeqBits-1:0] seen_gap_end;
+
+  always @(negedge clk) begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (rst_n && seen_closed_gap[ring] && !issue[ring] && !ring_dead[ring] && !ring_lost[ring] &&
+          !(desc_valid[ring] && desc[ring].gap && desc[ring].closed &&
+            desc[ring].seq == seen_gap_seq[ring] && desc[ring].end_seq == seen_gap_end[ring]))
+        fail($sformatf("ring %0d showed the gap from seq %0d to %0d closed and withdrew it unissued",
+                       ring, seen_gap_seq[ring], seen_gap_end[ring]));
+      seen_closed_gap[ring] = rst_n && desc_valid[ring] && desc[ring].gap && desc[ring].closed;
+      seen_gap_seq[ring] = desc[ring].seq;
+      seen_gap_end[ring] = desc[ring].end_seq;
     end
   end
 
