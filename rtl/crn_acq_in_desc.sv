@@ -449,10 +449,17 @@ module crn_acq_in_desc #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i[ring] |-> has_q[ring]);
     gap_issue_only_when_closed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) gap_issue[ring] |-> head_closed[ring]);
-    // a run issued by a ring is never rejoined by the segment after it
-    issued_run_not_rejoined :
+    // a bridge issues a gap some cycles after it has seen it closed, so it stays closed and
+    // unchanged until it is issued
+    closed_gap_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        gap_issue[ring] && (rhead_q[ring] == prev) && merge_ok_q |-> seg_room_i);
+        desc_valid_o[ring] && desc_o[ring].gap && desc_o[ring].closed && !issue_i[ring] &&
+        !lost_i[ring] |=> desc_valid_o[ring] && desc_o[ring].gap && desc_o[ring].closed &&
+        $stable(
+        desc_o[ring].seq
+    ) && $stable(
+        desc_o[ring].end_seq
+    ));
     data_issue_within_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         data_issue[ring] |-> issue_beats_i[ring] != '0 &&
