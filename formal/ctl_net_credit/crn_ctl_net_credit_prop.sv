@@ -46,6 +46,7 @@ module crn_ctl_net_credit_prop #(
 
   logic [Links-1:0] acq_ctl_valid;
   crn_acq_ctl_t [Links-1:0] acq_ctl;
+  logic [Links-1:0] pulse;
 
   crn_ctl_net #(
       .Cfg(Cfg)
@@ -72,7 +73,7 @@ module crn_ctl_net_credit_prop #(
       .contain_ready_o   (),
       .acq_ctl_valid_o   (acq_ctl_valid),
       .acq_ctl_o         (acq_ctl),
-      .acq_ctl_credit_i  (module_pulse_i),
+      .acq_ctl_credit_i  (pulse),
       .pe_ctl_valid_o    (),
       .pe_ctl_msg_o      (),
       .pe_ctl_ready_i    (pe_ctl_ready_i),
@@ -112,12 +113,20 @@ module crn_ctl_net_credit_prop #(
       .MaxCredits(MaxCredits),
       .Strengthen(Strengthen)
   ) u_module (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .arrive_i(arrive),
-      .pulse_i (module_pulse_i),
-      .free_i  (module_free_i),
-      .held_i  (switch_held)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .arrive_i     (arrive),
+      .pulse_i      (module_pulse_i),
+      .free_i       (module_free_i),
+      .held_i       (switch_held),
+      .clear_i      ('0),
+      .entries_i    ('0),
+      .written_off_i('0),
+      .invariant_i  ('1),
+      .pulse_o      (pulse),
+      .advertised_o (),
+      .entries_o    (),
+      .owed_o       ()
   );
 
 endmodule

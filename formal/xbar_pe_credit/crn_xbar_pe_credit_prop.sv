@@ -52,9 +52,10 @@ module crn_xbar_pe_credit_prop #(
   logic [DataBits-1:0] link_data;
   crn_pe_side_t link_side;
   crn_pe_credit_t link_credit;
+  logic [Lanes-1:0] pulse;
 
-  assign link_credit.bulk = engine_pulse_i[LaneBulk];
-  assign link_credit.ctl  = engine_pulse_i[LaneCtl];
+  assign link_credit.bulk = pulse[LaneBulk];
+  assign link_credit.ctl  = pulse[LaneCtl];
 
   crn_xbar_pe #(
       .Cfg (Cfg),
@@ -105,12 +106,20 @@ module crn_xbar_pe_credit_prop #(
       .MaxCredits(MaxCredits),
       .Strengthen(Strengthen)
   ) u_engine (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .arrive_i(arrive),
-      .pulse_i (engine_pulse_i),
-      .free_i  (engine_free_i),
-      .held_i  (switch_held)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .arrive_i     (arrive),
+      .pulse_i      (engine_pulse_i),
+      .free_i       (engine_free_i),
+      .held_i       (switch_held),
+      .clear_i      ('0),
+      .entries_i    ('0),
+      .written_off_i('0),
+      .invariant_i  ('1),
+      .pulse_o      (pulse),
+      .advertised_o (),
+      .entries_o    (),
+      .owed_o       ()
   );
 
 endmodule
