@@ -38,26 +38,22 @@ module crn_acq_in_contain_prop #(
 
   assign rst_ni = started_q;
 
-  // Containment in the order of the specification: the fence rises in any cycle, the clear
-  // starts in any later cycle of the fence and lasts one cycle or more, and the fence falls
-  // with the clear. A fence may rise again in any cycle of the bring-up.
   logic fence;
   logic clear;
-  logic fence_q;
-  logic clear_q;
 
-  assign fence = fence_q || fence_rise_i;
-  assign clear = clear_q || (fence_q && clear_start_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_q <= 1'b0;
-      clear_q <= 1'b0;
-    end else begin
-      fence_q <= fence && !(clear && clear_end_i);
-      clear_q <= clear && !clear_end_i;
-    end
-  end
+  crn_containment_driver u_containment (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fence_rise_i (fence_rise_i),
+      .clear_start_i(clear_start_i),
+      .clear_end_i  (clear_end_i),
+      .fence_o      (fence),
+      .clear_o      (clear),
+      .fence_q_o    (),
+      .clear_q_o    (),
+      .fenced_q_o   (),
+      .cleared_q_o  ()
+  );
 
   // switch side within its own rules
   crn_acq_credit_t link_credit;

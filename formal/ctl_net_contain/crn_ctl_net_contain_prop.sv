@@ -37,6 +37,7 @@ module crn_ctl_net_contain_prop #(
 
   localparam crn_cfg_t Cfg = CrnCfgFull;
   localparam int unsigned Links = Cfg.acq_ports;
+  localparam int unsigned MaxCredits = 255;
   localparam int unsigned CountBits = 10;
 
   // reset in the first cycle only
@@ -49,32 +50,33 @@ module crn_ctl_net_contain_prop #(
 
   assign rst_ni = started_q;
 
-  // Containment of each acquisition port in the order of the specification: the fence rises in
-  // any cycle, the clear starts in any later cycle of the fence and lasts one cycle or more, and
-  // the fence falls with the clear. A fence may rise again in any cycle of the bring-up. The
-  // engines' fences are free.
+  // Each acquisition port has a containment sequence of its own, and the engines' fences are
+  // free.
   logic [Links-1:0] fence;
   logic [Links-1:0] clear;
   logic [Links-1:0] fence_q;
   logic [Links-1:0] clear_q;
+  logic [Links-1:0] cleared_q;
 
-  assign fence = fence_q | fence_rise_i;
-  assign clear = clear_q | (fence_q & clear_start_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_q <= '0;
-      clear_q <= '0;
-    end else begin
-      fence_q <= fence & ~(clear & clear_end_i);
-      clear_q <= clear & ~clear_end_i;
-    end
-  end
+  crn_containment_driver #(
+      .Ports(Links)
+  ) u_containment (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fence_rise_i (fence_rise_i),
+      .clear_start_i(clear_start_i),
+      .clear_end_i  (clear_end_i),
+      .fence_o      (fence),
+      .clear_o      (clear),
+      .fence_q_o    (fence_q),
+      .clear_q_o    (clear_q),
+      .fenced_q_o   (),
+      .cleared_q_o  (cleared_q)
+  );
 
   logic [Links-1:0] acq_ctl_valid;
   crn_acq_ctl_t [Links-1:0] acq_ctl;
   logic [Links-1:0] pulse;
-  logic [Links-1:0] free;
 
   crn_ctl_net #(
       .Cfg(Cfg)
@@ -123,107 +125,58 @@ module crn_ctl_net_contain_prop #(
       .pe_quiet_o        ()
   );
 
-  // The receive entries of each module are held in a register without reset, free at start and
-  // chosen again from module_entries_i by each clear, up to the 255 that the switch's count
-  // holds. The module is in reset while its clear lasts. Otherwise it returns a credit that it
-  // owes and frees a held entry in any cycle, fence or not. Trigger words take no entry.
-  logic [CountBits-1:0] advertised[Links];
+  // Each module is a receiver with one credited lane, which takes a new number of entries at
+  // each clear, up to the 255 that the switch's count holds. A message word takes an entry, a
+  // trigger word does not.
   logic [Links-1:0] arrive;
-  logic [CountBits-1:0] switch_held[Links];
-  logic [CountBits-1:0] entries_q[Links];
-  logic [CountBits-1:0] owed_q[Links];
-  logic [CountBits-1:0] total[Links];
+  logic [Links-1:0][CountBits-1:0] switch_held;
+  logic [Links-1:0][CountBits-1:0] entries_next;
+  logic [Links-1:0] sequence_kept;
+  logic [Links-1:0][CountBits-1:0] advertised;
+  logic [Links-1:0][CountBits-1:0] entries;
+  logic [Links-1:0][CountBits-1:0] owed;
 
   always_comb begin
     for (int unsigned link = 0; link < Links; link++) begin
-      pulse[link] = module_pulse_i[link] && (owed_q[link] != '0) && !clear[link];
-      free[link] = module_free_i[link] && (entries_q[link] != '0) && !clear[link];
       arrive[link] = acq_ctl_valid[link] && !acq_ctl[link].trig;
       switch_held[link] = CountBits'(dut.credit_q[link]);
+      entries_next[link] = CountBits'(module_entries_i[link]);
+      sequence_kept[link] = !clear_q[link] || (cleared_q[link] && fence_q[link]);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      if (rst_ni && clear[link]) begin
-        advertised[link] <= CountBits'(module_entries_i[link]);
-      end
-    end
-  end
-
-  // the reset advertisement is the initial owed count
-  always_ff @(posedge clk_i) begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      if (!rst_ni) begin
-        entries_q[link] <= '0;
-        owed_q[link] <= advertised[link];
-      end else if (clear[link]) begin
-        entries_q[link] <= '0;
-        owed_q[link] <= CountBits'(module_entries_i[link]);
-      end else begin
-        entries_q[link] <= entries_q[link] + CountBits'(arrive[link]) - CountBits'(free[link]);
-        owed_q[link] <= owed_q[link] - CountBits'(pulse[link]) + CountBits'(free[link]);
-      end
-    end
-  end
-
-  // switch credits, the word on the link, module entries and credits not yet returned
-  always_comb begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      total[link] = switch_held[link] + CountBits'(arrive[link]) + entries_q[link] + owed_q[link];
-    end
-  end
-
-  logic [Links-1:0] cleared_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cleared_q <= '0;
-    end else begin
-      cleared_q <= clear;
-    end
-  end
-
-  // every count within the advertisement makes the sum inductive
-  logic [Links-1:0] bounded;
-
-  always_comb begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      bounded[link] = (switch_held[link] <= advertised[link]) &&
-          (entries_q[link] <= advertised[link]) && (owed_q[link] <= advertised[link]) &&
-          (!clear_q[link] || (cleared_q[link] && fence_q[link]));
-    end
-  end
+  crn_credit_receiver #(
+      .Lanes     (Links),
+      .CountBits (CountBits),
+      .MaxCredits(MaxCredits),
+      .Strengthen(Strengthen)
+  ) u_module (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .arrive_i     (arrive),
+      .pulse_i      (module_pulse_i),
+      .free_i       (module_free_i),
+      .held_i       (switch_held),
+      .clear_i      (clear),
+      .entries_i    (entries_next),
+      .written_off_i('0),
+      .invariant_i  (sequence_kept),
+      .pulse_o      (pulse),
+      .advertised_o (advertised),
+      .entries_o    (entries),
+      .owed_o       (owed)
+  );
 
 `ifdef FORMAL
-  always_comb begin
-    for (int unsigned link = 0; link < Links; link++) begin
-      assume (advertised[link] <= CountBits'(8'hff));
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       for (int unsigned link = 0; link < Links; link++) begin
         // outside the fence the switch holds every credit that the module does not hold, owe
         // or have on the link
-        assert (fence[link] || arrive[link] || (entries_q[link] != '0) ||
-                (owed_q[link] != '0) || (switch_held[link] == advertised[link]));
+        assert (fence[link] || arrive[link] || (entries[link] != '0) || (owed[link] != '0) ||
+                (switch_held[link] == advertised[link]));
         // the credits of words taken before the fence, counted while fenced, end with the clear
         assert (!cleared_q[link] || (switch_held[link] == '0));
-        // every message word finds an entry whose credit the module returned, and no credit is
-        // lost or counted twice
-        assert (!arrive[link] || (entries_q[link] + owed_q[link] < advertised[link]));
-        assert (total[link] == advertised[link]);
-      end
-    end
-  end
-
-  // the invariant, which a bounded run leaves out to check the property alone
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && Strengthen) begin
-      for (int unsigned link = 0; link < Links; link++) begin
-        assert (bounded[link]);
       end
     end
   end
@@ -238,18 +191,11 @@ module crn_ctl_net_contain_prop #(
   for (genvar link = 0; link < Links; link++) begin : gen_sva
     full_count_after_bring_up :
     assert property (@(posedge clk_i) disable iff (!checked_q)
-        !fence[link] && !arrive[link] && entries_q[link] == '0 && owed_q[link] == '0 |->
+        !fence[link] && !arrive[link] && entries[link] == '0 && owed[link] == '0 |->
         switch_held[link] == advertised[link]);
     cleared_to_zero :
     assert property (@(posedge clk_i) disable iff (!checked_q)
         cleared_q[link] |-> switch_held[link] == '0);
-    word_has_entry :
-    assert property (@(posedge clk_i) disable iff (!checked_q)
-        arrive[link] |-> entries_q[link] + owed_q[link] < advertised[link]);
-    credits_conserved :
-    assert property (@(posedge clk_i) disable iff (!checked_q) total[link] == advertised[link]);
-    counts_bounded :
-    assert property (@(posedge clk_i) disable iff (!checked_q) bounded[link]);
   end
 `endif
 

@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top crn_ctl_net_contain_prop crn_pkg.sv crn_fifo.sv crn_ctl_net_arb.sv crn_ctl_net_bucket.sv crn_ctl_net.sv crn_ctl_net_contain_prop.sv
+read_slang -D SYNTHESIS -D FORMAL --top crn_ctl_net_contain_prop crn_pkg.sv crn_fifo.sv crn_ctl_net_arb.sv crn_ctl_net_bucket.sv crn_ctl_net.sv crn_containment_driver.sv crn_credit_receiver.sv crn_ctl_net_contain_prop.sv
 prep -top crn_ctl_net_contain_prop
 
 [files]
@@ -15,4 +15,6 @@ prep -top crn_ctl_net_contain_prop
 ../../rtl/crn_ctl_net_arb.sv
 ../../rtl/crn_ctl_net_bucket.sv
 ../../rtl/crn_ctl_net.sv
+../common/crn_containment_driver.sv
+../common/crn_credit_receiver.sv
 crn_ctl_net_contain_prop.sv

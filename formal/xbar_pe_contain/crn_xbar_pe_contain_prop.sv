@@ -49,32 +49,31 @@ module crn_xbar_pe_contain_prop #(
 
   assign rst_ni = started_q;
 
-  // Containment in the order of the specification: the fence rises in any cycle, the clear
-  // starts in any later cycle of the fence and lasts one cycle or more, and the fence falls
-  // with the clear. A fence may rise again in any cycle of the bring-up.
   logic fence;
   logic clear;
   logic fence_q;
   logic clear_q;
+  logic fenced_q;
+  logic cleared_q;
 
-  assign fence = fence_q || fence_rise_i;
-  assign clear = clear_q || (fence_q && clear_start_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_q <= 1'b0;
-      clear_q <= 1'b0;
-    end else begin
-      fence_q <= fence && !(clear && clear_end_i);
-      clear_q <= clear && !clear_end_i;
-    end
-  end
+  crn_containment_driver u_containment (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fence_rise_i (fence_rise_i),
+      .clear_start_i(clear_start_i),
+      .clear_end_i  (clear_end_i),
+      .fence_o      (fence),
+      .clear_o      (clear),
+      .fence_q_o    (fence_q),
+      .clear_q_o    (clear_q),
+      .fenced_q_o   (fenced_q),
+      .cleared_q_o  (cleared_q)
+  );
 
   logic link_valid;
   crn_pe_side_t link_side;
   crn_pe_credit_t link_credit;
   logic [Lanes-1:0] pulse;
-  logic [Lanes-1:0] free;
 
   assign link_credit.bulk = pulse[LaneBulk];
   assign link_credit.ctl  = pulse[LaneCtl];
@@ -112,38 +111,22 @@ module crn_xbar_pe_contain_prop #(
       .quiet_o      ()
   );
 
-  // The engine's receive entries per lane are held in a register without reset, free at start
-  // and chosen again from engine_entries_i by each clear, up to the 16 of the specification.
-  // The engine is in reset while the clear lasts. Otherwise it returns a credit that it owes and
-  // frees a held entry in any cycle, fence or not.
-  logic [CountBits-1:0] advertised[Lanes];
-  logic [CountBits-1:0] entries_next[Lanes];
+  // The engine is a receiver with a bulk and a control lane, which takes a new number of
+  // entries at each clear, up to the 16 of the specification. Every flit on the link takes an
+  // entry of its lane, and a flit decided in the cycle before the fence rose is dropped at the
+  // link.
   logic [Lanes-1:0] arrive;
   logic [Lanes-1:0] dropped;
-  logic [CountBits-1:0] switch_held[Lanes];
-  logic [CountBits-1:0] entries_q[Lanes];
-  logic [CountBits-1:0] owed_q[Lanes];
+  logic [Lanes-1:0][CountBits-1:0] switch_held;
+  logic [Lanes-1:0][CountBits-1:0] entries_next;
+  logic [Lanes-1:0][CountBits-1:0] written_off;
+  logic [Lanes-1:0] own_invariant;
+  logic [Lanes-1:0][CountBits-1:0] advertised;
+  logic [Lanes-1:0][CountBits-1:0] entries;
+  logic [Lanes-1:0][CountBits-1:0] owed;
   logic [CountBits-1:0] lost_q[Lanes];
-  logic [CountBits-1:0] total[Lanes];
+  logic [CountBits-1:0] held_before_q[Lanes];
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      entries_next[lane] = (engine_entries_i[lane] > 5'(MaxCredits)) ? CountBits'(MaxCredits) :
-          CountBits'(engine_entries_i[lane]);
-      pulse[lane] = engine_pulse_i[lane] && (owed_q[lane] != '0) && !clear;
-      free[lane] = engine_free_i[lane] && (entries_q[lane] != '0) && !clear;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (rst_ni && clear) begin
-        advertised[lane] <= entries_next[lane];
-      end
-    end
-  end
-
-  // a flit decided in the cycle before the fence rose is dropped at the link
   assign arrive[LaneBulk] = link_valid && !link_side.ctl;
   assign arrive[LaneCtl] = link_valid && link_side.ctl;
   assign dropped[LaneBulk] = dut.valid_q && fence && !dut.side_q.ctl;
@@ -151,100 +134,82 @@ module crn_xbar_pe_contain_prop #(
   assign switch_held[LaneBulk] = CountBits'(dut.bulk_credit_q);
   assign switch_held[LaneCtl] = CountBits'(dut.ctl_credit_q);
 
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      entries_next[lane] = (engine_entries_i[lane] > 5'(MaxCredits)) ? CountBits'(MaxCredits) :
+          CountBits'(engine_entries_i[lane]);
+      written_off[lane] = CountBits'(dropped[lane]) + lost_q[lane];
+    end
+  end
+
   // The credits written off by the fence are those of the pulses that it ignores and of the
-  // dropped flits. The reset advertisement is the initial owed count.
+  // dropped flits.
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (!rst_ni) begin
-        entries_q[lane] <= '0;
-        owed_q[lane] <= advertised[lane];
-        lost_q[lane] <= '0;
-      end else if (clear) begin
-        entries_q[lane] <= '0;
-        owed_q[lane] <= entries_next[lane];
+      if (!rst_ni || clear) begin
         lost_q[lane] <= '0;
       end else begin
-        entries_q[lane] <= entries_q[lane] + CountBits'(arrive[lane]) - CountBits'(free[lane]);
-        owed_q[lane] <= owed_q[lane] - CountBits'(pulse[lane]) + CountBits'(free[lane]);
         lost_q[lane] <= lost_q[lane] + CountBits'(pulse[lane] && fence) + CountBits'(dropped[lane]);
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      total[lane] = switch_held[lane] + CountBits'(arrive[lane]) + CountBits'(dropped[lane]) +
-          entries_q[lane] + owed_q[lane] + lost_q[lane];
-    end
-  end
-
   // the switch's credits of the cycle before, to see what a fenced cycle counted
-  logic fenced_q;
-  logic cleared_q;
-  logic [CountBits-1:0] held_before_q[Lanes];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fenced_q  <= 1'b0;
-      cleared_q <= 1'b0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         held_before_q[lane] <= '0;
       end
     end else begin
-      fenced_q  <= fence;
-      cleared_q <= clear;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         held_before_q[lane] <= switch_held[lane];
       end
     end
   end
 
-  // every count within the advertisement, and a loss only under the fence, make the sums
-  // inductive
-  logic [Lanes-1:0] bounded;
-
+  // a loss only under the fence, and the harness's registers tied to the sequence
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      bounded[lane] = (advertised[lane] <= CountBits'(MaxCredits)) &&
-          (switch_held[lane] <= advertised[lane]) && (entries_q[lane] <= advertised[lane]) &&
-          (owed_q[lane] <= advertised[lane]) && (lost_q[lane] <= advertised[lane]) &&
-          ((lost_q[lane] == '0) || fence_q) && (fenced_q == (fence_q || cleared_q)) &&
-          (!clear_q || (cleared_q && fence_q)) &&
+      own_invariant[lane] = (advertised[lane] <= CountBits'(MaxCredits)) &&
+          (lost_q[lane] <= advertised[lane]) && ((lost_q[lane] == '0) || fence_q) &&
+          (fenced_q == (fence_q || cleared_q)) && (!clear_q || (cleared_q && fence_q)) &&
           (held_before_q[lane] <= CountBits'(MaxCredits));
     end
   end
 
-`ifdef FORMAL
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      assume (advertised[lane] <= CountBits'(MaxCredits));
-    end
-  end
+  crn_credit_receiver #(
+      .Lanes     (Lanes),
+      .CountBits (CountBits),
+      .MaxCredits(MaxCredits),
+      .Strengthen(Strengthen)
+  ) u_engine (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .arrive_i     (arrive),
+      .pulse_i      (engine_pulse_i),
+      .free_i       (engine_free_i),
+      .held_i       (switch_held),
+      .clear_i      ({Lanes{clear}}),
+      .entries_i    (entries_next),
+      .written_off_i(written_off),
+      .invariant_i  (own_invariant),
+      .pulse_o      (pulse),
+      .advertised_o (advertised),
+      .entries_o    (entries),
+      .owed_o       (owed)
+  );
 
+`ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         // outside the fence the switch holds every credit that the engine does not hold, owe
         // or have on the link
-        assert (fence || arrive[lane] || (entries_q[lane] != '0) || (owed_q[lane] != '0) ||
+        assert (fence || arrive[lane] || (entries[lane] != '0) || (owed[lane] != '0) ||
                 (switch_held[lane] == advertised[lane]));
         // a pulse that meets the fence is not counted, and the clear leaves no credit
         assert (!fenced_q || cleared_q || (switch_held[lane] <= held_before_q[lane]));
         assert (!cleared_q || (switch_held[lane] == '0));
-        // every flit finds an entry whose credit the engine returned, and no credit is lost or
-        // counted twice
-        assert (!arrive[lane] || (entries_q[lane] + owed_q[lane] + lost_q[lane] <
-                                  advertised[lane]));
-        assert (total[lane] == advertised[lane]);
-      end
-    end
-  end
-
-  // the invariant, which a bounded run leaves out to check the property alone
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && Strengthen) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        assert (bounded[lane]);
       end
     end
   end
@@ -259,7 +224,7 @@ module crn_xbar_pe_contain_prop #(
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_sva
     full_count_after_bring_up :
     assert property (@(posedge clk_i) disable iff (!checked_q)
-        !fence && !arrive[lane] && entries_q[lane] == '0 && owed_q[lane] == '0 |->
+        !fence && !arrive[lane] && entries[lane] == '0 && owed[lane] == '0 |->
         switch_held[lane] == advertised[lane]);
     fenced_pulse_not_counted :
     assert property (@(posedge clk_i) disable iff (!checked_q)
@@ -267,13 +232,6 @@ module crn_xbar_pe_contain_prop #(
     cleared_to_zero :
     assert property (@(posedge clk_i) disable iff (!checked_q)
         cleared_q |-> switch_held[lane] == '0);
-    flit_has_entry :
-    assert property (@(posedge clk_i) disable iff (!checked_q)
-        arrive[lane] |-> entries_q[lane] + owed_q[lane] + lost_q[lane] < advertised[lane]);
-    credits_conserved :
-    assert property (@(posedge clk_i) disable iff (!checked_q) total[lane] == advertised[lane]);
-    counts_bounded :
-    assert property (@(posedge clk_i) disable iff (!checked_q) bounded[lane]);
   end
 `endif
 

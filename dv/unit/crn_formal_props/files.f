@@ -19,6 +19,8 @@ formal/order_flush/crn_order_flush_prop.sv
 formal/tracker_tags/crn_tracker_tags_prop.sv
 formal/req_br_rob/crn_req_br_rob_prop.sv
 formal/req_br_wcmd/crn_req_br_wcmd_prop.sv
+formal/common/crn_containment_driver.sv
+formal/common/crn_credit_receiver.sv
 formal/acq_in_contain/crn_acq_in_contain_prop.sv
 formal/xbar_pe_contain/crn_xbar_pe_contain_prop.sv
 formal/ctl_net_contain/crn_ctl_net_contain_prop.sv

@@ -498,15 +498,15 @@ module tb_crn_formal_props;
       pe_bring_ups += int'(u_pe_contain.clear && pe_clear_end);
       for (int lane = 0; lane < 2; lane++) begin
         pe_full_after += int'((pe_bring_ups != 0) && !u_pe_contain.fence &&
-                              !u_pe_contain.arrive[lane] && (u_pe_contain.entries_q[lane] == 0) &&
-                              (u_pe_contain.owed_q[lane] == 0) &&
+                              !u_pe_contain.arrive[lane] && (u_pe_contain.entries[lane] == 0) &&
+                              (u_pe_contain.owed[lane] == 0) &&
                               (u_pe_contain.advertised[lane] != 0));
       end
       for (int a = 0; a < AcqLinks; a++) begin
         ctl_bring_ups += int'(u_ctl_contain.clear[a] && ctl_clear_end[a]);
         ctl_full_after += int'((ctl_bring_ups != 0) && !u_ctl_contain.fence[a] &&
-                               !u_ctl_contain.arrive[a] && (u_ctl_contain.entries_q[a] == 0) &&
-                               (u_ctl_contain.owed_q[a] == 0) &&
+                               !u_ctl_contain.arrive[a] && (u_ctl_contain.entries[a] == 0) &&
+                               (u_ctl_contain.owed[a] == 0) &&
                                (u_ctl_contain.advertised[a] != 0));
       end
     end
@@ -552,10 +552,10 @@ module tb_crn_formal_props;
 
     // the entries of the engine and the modules after the reset, which a proof leaves free
     for (int lane = 0; lane < 2; lane++) begin
-      u_pe_contain.advertised[lane] = 8'($urandom_range(0, 16));
+      u_pe_contain.u_engine.advertised[lane] = 8'($urandom_range(0, 16));
     end
     for (int a = 0; a < AcqLinks; a++) begin
-      u_ctl_contain.advertised[a] = 10'($urandom_range(0, 12));
+      u_ctl_contain.u_module.advertised[a] = 10'($urandom_range(0, 12));
     end
     ctl_sw_cfg = '0;
     for (int b = 0; b < crn_pkg::BucketSources; b++) begin
