@@ -2,7 +2,8 @@ module crn_credit_receiver #(
     parameter int unsigned Lanes = 1,
     parameter int unsigned CountBits = 8,
     parameter int unsigned MaxCredits = 16,
-    parameter bit Strengthen = 1'b1
+    parameter bit Strengthen = 1'b1,
+    parameter bit Contained = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,6 +17,8 @@ module crn_credit_receiver #(
     input logic [Lanes-1:0][CountBits-1:0] entries_i,
     input logic [Lanes-1:0][CountBits-1:0] written_off_i,
     input logic [Lanes-1:0]                invariant_i,
+    input logic [Lanes-1:0]                fence_i,
+    input logic [Lanes-1:0]                cleared_i,
 
     output logic [Lanes-1:0]                pulse_o,
     output logic [Lanes-1:0][CountBits-1:0] advertised_o,
@@ -107,6 +110,18 @@ module crn_credit_receiver #(
     end
   end
 
+  // Once the fence is down, the switch holds every credit that the receiver does not hold, owe
+  // or have on the link, and in the cycle after a clear it holds none.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && Contained) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        assert (fence_i[lane] || arrive_i[lane] || (entries_q[lane] != '0) ||
+                (owed_q[lane] != '0) || (held_i[lane] == advertised[lane]));
+        assert (!cleared_i[lane] || (held_i[lane] == '0));
+      end
+    end
+  end
+
   // the invariant, which a bounded run leaves out to check the property alone
   always_ff @(posedge clk_i) begin
     if (rst_ni && Strengthen) begin
@@ -131,6 +146,16 @@ module crn_credit_receiver #(
     assert property (@(posedge clk_i) disable iff (!checked_q) total[lane] == advertised[lane]);
     counts_bounded :
     assert property (@(posedge clk_i) disable iff (!checked_q) bounded[lane]);
+
+    if (Contained) begin : gen_contained
+      full_count_after_bring_up :
+      assert property (@(posedge clk_i) disable iff (!checked_q)
+          !fence_i[lane] && !arrive_i[lane] && entries_q[lane] == '0 && owed_q[lane] == '0 |->
+          held_i[lane] == advertised[lane]);
+      cleared_to_zero :
+      assert property (@(posedge clk_i) disable iff (!checked_q)
+          cleared_i[lane] |-> held_i[lane] == '0);
+    end
   end
 `endif
 

@@ -149,7 +149,8 @@ module crn_ctl_net_contain_prop #(
       .Lanes     (Links),
       .CountBits (CountBits),
       .MaxCredits(MaxCredits),
-      .Strengthen(Strengthen)
+      .Strengthen(Strengthen),
+      .Contained (1'b1)
   ) u_module (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -161,42 +162,12 @@ module crn_ctl_net_contain_prop #(
       .entries_i    (entries_next),
       .written_off_i('0),
       .invariant_i  (sequence_kept),
+      .fence_i      (fence),
+      .cleared_i    (cleared_q),
       .pulse_o      (pulse),
       .advertised_o (advertised),
       .entries_o    (entries),
       .owed_o       (owed)
   );
-
-`ifdef FORMAL
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      for (int unsigned link = 0; link < Links; link++) begin
-        // outside the fence the switch holds every credit that the module does not hold, owe
-        // or have on the link
-        assert (fence[link] || arrive[link] || (entries[link] != '0) || (owed[link] != '0) ||
-                (switch_held[link] == advertised[link]));
-        // the credits of words taken before the fence, counted while fenced, end with the clear
-        assert (!cleared_q[link] || (switch_held[link] == '0));
-      end
-    end
-  end
-`else
-  // the model takes its reset at the first edge, so the checks start one edge later
-  logic checked_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    checked_q <= rst_ni;
-  end
-
-  for (genvar link = 0; link < Links; link++) begin : gen_sva
-    full_count_after_bring_up :
-    assert property (@(posedge clk_i) disable iff (!checked_q)
-        !fence[link] && !arrive[link] && entries[link] == '0 && owed[link] == '0 |->
-        switch_held[link] == advertised[link]);
-    cleared_to_zero :
-    assert property (@(posedge clk_i) disable iff (!checked_q)
-        cleared_q[link] |-> switch_held[link] == '0);
-  end
-`endif
 
 endmodule

@@ -123,6 +123,8 @@ module crn_ctl_net_credit_prop #(
       .entries_i    ('0),
       .written_off_i('0),
       .invariant_i  ('1),
+      .fence_i      ('0),
+      .cleared_i    ('0),
       .pulse_o      (pulse),
       .advertised_o (),
       .entries_o    (),

@@ -181,7 +181,8 @@ module crn_xbar_pe_contain_prop #(
       .Lanes     (Lanes),
       .CountBits (CountBits),
       .MaxCredits(MaxCredits),
-      .Strengthen(Strengthen)
+      .Strengthen(Strengthen),
+      .Contained (1'b1)
   ) u_engine (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -193,6 +194,8 @@ module crn_xbar_pe_contain_prop #(
       .entries_i    (entries_next),
       .written_off_i(written_off),
       .invariant_i  (own_invariant),
+      .fence_i      ({Lanes{fence}}),
+      .cleared_i    ({Lanes{cleared_q}}),
       .pulse_o      (pulse),
       .advertised_o (advertised),
       .entries_o    (entries),
@@ -203,13 +206,8 @@ module crn_xbar_pe_contain_prop #(
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        // outside the fence the switch holds every credit that the engine does not hold, owe
-        // or have on the link
-        assert (fence || arrive[lane] || (entries[lane] != '0) || (owed[lane] != '0) ||
-                (switch_held[lane] == advertised[lane]));
-        // a pulse that meets the fence is not counted, and the clear leaves no credit
+        // a pulse that meets the fence is not counted
         assert (!fenced_q || cleared_q || (switch_held[lane] <= held_before_q[lane]));
-        assert (!cleared_q || (switch_held[lane] == '0));
       end
     end
   end
@@ -222,16 +220,9 @@ module crn_xbar_pe_contain_prop #(
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_sva
-    full_count_after_bring_up :
-    assert property (@(posedge clk_i) disable iff (!checked_q)
-        !fence && !arrive[lane] && entries[lane] == '0 && owed[lane] == '0 |->
-        switch_held[lane] == advertised[lane]);
     fenced_pulse_not_counted :
     assert property (@(posedge clk_i) disable iff (!checked_q)
         fenced_q && !cleared_q |-> switch_held[lane] <= held_before_q[lane]);
-    cleared_to_zero :
-    assert property (@(posedge clk_i) disable iff (!checked_q)
-        cleared_q |-> switch_held[lane] == '0);
   end
 `endif
 
