@@ -12,7 +12,8 @@ event across its snapshots and clears. Each proof is a small harness in ``formal
 instantiates one unit, constrains its inputs with ``assume`` and checks the property with
 immediate assertions, because the formal front end takes no implication or sequence operators.
 The same property is written as concurrent SVA, in the unit or in the harness outside
-``FORMAL``, for simulation.
+``FORMAL``, for simulation. Models that several harnesses share, with their assertions, are
+placed in ``formal/common``.
 
 ``make formal`` runs every ``formal/*/*.sby`` file and every task in it, prints one line per proof
 with its result, mode, engine, depth and run time, and fails when any proof fails, errors or ends
@@ -72,34 +73,34 @@ Results
 
 The results are those of one ``make formal`` run of the whole set, with every proof passing, on a
 machine that ran other jobs at the same time (load average about 40 on 8 cores), so the times are
-longer than on an idle core. The whole run took 5 minutes 41 seconds, of which the containment
-proofs took 161 s.
+longer than on an idle core. The whole run took 4 minutes 11 seconds, of which the containment
+proofs took 110 s.
 
 ======================  ======  ========
 Proof                   Result  Run time
 ======================  ======  ========
-acq_in_contain_bulk     PASS    47 s
-acq_in_contain_barrier  PASS    15 s
-acq_in_contain_events   PASS    31 s
-acq_in_credit           PASS    13 s
-acq_in_reassembly       PASS    57 s
-ctl_net_arb_count3      PASS    0 s
-ctl_net_arb_count4      PASS    1 s
-ctl_net_arb_count5      PASS    1 s
+acq_in_contain_bulk     PASS    24 s
+acq_in_contain_barrier  PASS    6 s
+acq_in_contain_events   PASS    17 s
+acq_in_credit           PASS    11 s
+acq_in_reassembly       PASS    32 s
+ctl_net_arb_count3      PASS    1 s
+ctl_net_arb_count4      PASS    0 s
+ctl_net_arb_count5      PASS    0 s
 ctl_net_arb_count8      PASS    1 s
 ctl_net_arb_count11     PASS    1 s
-ctl_net_contain         PASS    66 s
-ctl_net_credit          PASS    12 s
+ctl_net_contain         PASS    60 s
+ctl_net_credit          PASS    9 s
 order_flush_streams1    PASS    9 s
-order_flush_streams2    PASS    22 s
-req_br_rob              PASS    24 s
-req_br_wcmd             PASS    14 s
+order_flush_streams2    PASS    20 s
+req_br_rob              PASS    17 s
+req_br_wcmd             PASS    9 s
 stats_counter_wrap      PASS    0 s
 stats_counter_saturate  PASS    1 s
-tracker_tags_reqs2      PASS    8 s
-tracker_tags_reqs3      PASS    10 s
-xbar_pe_contain         PASS    2 s
-xbar_pe_credit          PASS    1 s
+tracker_tags_reqs2      PASS    7 s
+tracker_tags_reqs3      PASS    14 s
+xbar_pe_contain         PASS    3 s
+xbar_pe_credit          PASS    2 s
 ======================  ======  ========
 
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
@@ -190,7 +191,7 @@ part of ``make formal``.
      - ``assign link_valid_o = valid_q && !fence_i;``
      - ``assign link_valid_o = valid_q;``
      - xbar_pe_contain
-     - fails at step 4, ``credits_conserved``
+     - fails at step 4, ``arrival_has_entry`` and ``credits_conserved``
    * - ``crn_ctl_net``
      - ``credit_q[a]     <= '0;`` in the clear branch
      - ``credit_q[a]     <= credit_q[a];``
@@ -200,7 +201,7 @@ part of ``make formal``.
      - ``if (credit_q[a] != '1) begin``
      - ``if (credit_q[a] < CreditBits'(8)) begin``
      - ctl_net_contain
-     - fails at step 11, ``full_count_after_bring_up`` and ``credits_conserved``
+     - fails at step 11, ``credits_conserved``
    * - ``crn_ctl_net``
      - ``if (acq_ctl_credit_i[a] && !link_send[a]) begin``
      - ``if (acq_ctl_credit_i[a] && !link_send[a] && !fence_i[a]) begin``
@@ -220,11 +221,11 @@ and shows the flit decided before the fence in the fence's first cycle, which th
 drops. The control link keeps its credits across the clear, stops counting at 8 credits, and drops
 a credit pulse that arrives while fenced. The last one is not seen outside the switch, because the
 clear discards the count, but it breaks the count that the specification gives. The faults that
-stop the count early are the ones that break the full count after bring-up. On the processing link
-the bounded run ends at the sum, which fails in the same cycle or earlier, so
-``full_count_after_bring_up`` of the processing link is not seen failing here. It fails on that
-copy in simulation (see `Simulation of the harness assertions`_). With a multi-line old text the
-table gives the line that changes.
+stop the count early are the ones that break the full count after bring-up. The bounded run ends
+at the sum, which fails in the same cycle or earlier, so ``full_count_after_bring_up`` is not seen
+failing here. On the control links it failed at step 11 on a copy with the short count from which
+``credits_conserved`` was removed, a run by hand, and it fails in simulation (see `Simulation of
+the harness assertions`_). With a multi-line old text the table gives the line that changes.
 
 Credit conservation
 -------------------
@@ -251,14 +252,16 @@ the fence and clear, held low, which ``acq_in_contain`` adds.
 Credit conservation on the processing link
 ------------------------------------------
 
-The harness of ``crn_xbar_pe`` at full size (eight streams, two circuit contexts) models the
-engine with the receiver model in ``formal/common``, which the harness of the control links
-shares. For each lane, bulk and control, the engine has a number of receive entries chosen by the
-solver, from 0 to the 16 that the specification allows, held in a register without reset. The
-engine owes the credit of every entry from reset, returns a credit pulse in any cycle in which it
-owes one, and frees a held entry in any cycle. Every flit on the link takes an entry of its lane,
-the abort flit included. The other inputs (circuit contexts, calendar slots, the readers' packets,
-beats and aborts, gap events and network messages) are free in every cycle.
+The harness of ``crn_xbar_pe`` at full size (eight streams, two circuit contexts) models the engine
+with the receiver model ``formal/common/crn_credit_receiver.sv``, which the harnesses of the control
+links and both containment harnesses of these links share. For each lane, bulk and control, the
+engine has a number of receive entries chosen by the solver, from 0 to the 16 that the specification
+allows, held in a register without reset. The engine owes the credit of every entry from reset,
+returns a credit pulse in any cycle in which it owes one, and frees a held entry in any cycle. The
+model passes a pulse or a free on only when it owes a credit or holds an entry, so no assumption is
+needed for them. Every flit on the link takes an entry of its lane, the abort flit included. The
+other inputs (circuit contexts, calendar slots, the readers' packets, beats and aborts, gap events
+and network messages) are free in every cycle.
 
 At every cycle the switch's credits of the lane, plus a flit of the lane on the link, plus the
 entries that the engine holds, plus the credits that it owes, must equal its entries
@@ -304,7 +307,10 @@ Three harnesses check the credited links through the containment of their port:
 ``acq_in_contain`` the acquisition link of ``crn_acq_in_link``, ``xbar_pe_contain`` the processing
 link of ``crn_xbar_pe`` and ``ctl_net_contain`` the eight control links of ``crn_ctl_net``. Each
 keeps the inputs, the device model and the counts of the harness of its unit above, and adds the
-fence, the clear and the reset of the device.
+fence, the clear and the reset of the device. The sequence of fence and clear comes from one
+module, ``formal/common/crn_containment_driver.sv``, in all three. The processing and control
+link harnesses use the receiver model of their credit harnesses, whose ``Contained`` parameter adds
+the checks of the full count after bring-up and of the count after a clear.
 
 The fence and the clear follow the order of "Containment sequence" in "Errors and containment".
 The harness builds them from three free inputs, so no assumption is needed. The fence rises in
@@ -364,8 +370,8 @@ word already in its output register, so it writes off nothing before the clear.
        add up to C
      - ``credits_conserved``: the switch's credits, a flit on the link or dropped, the engine's
        entries, its owed credits and the credits written off add up to its entries.
-       ``flit_has_entry`` as above, with the written-off credits
-     - ``credits_conserved`` and ``word_has_entry`` as above
+       ``arrival_has_entry`` as above, with the written-off credits
+     - ``credits_conserved`` and ``arrival_has_entry`` as above
 
 The assertions are immediate ones in the proof and concurrent ones, under the same names, for
 simulation. The acquisition link's proof needs no invariant. Checking every class in one run took
@@ -451,7 +457,9 @@ and the counters are written for simulation, but no testbench drives those harne
 not run in the simulator. The unit's own conservation assertions run in the unit tests of
 ``crn_acq_in``. The harnesses of flush ordering, tag ownership and the reorder buffer, and the
 three containment harnesses, are driven with random inputs by the unit test ``crn_formal_props``
-under ``make test``, so their concurrent assertions run there.
+under ``make test``, so their concurrent assertions run there. The credit harnesses of the
+processing and control links are not driven either, but their receiver model and its assertions
+run there inside the containment harnesses.
 
 The testbench drives the containment harnesses with a fence rising in 1% of the cycles, a clear
 starting in 10% of the fenced cycles and ending in 20% of its cycles, and the device's entries
@@ -466,8 +474,12 @@ gave 362 and 348 bring-ups of the acquisition link, 377 and 346 of the processin
 there. Each fault of ``acq_in_contain``, ``xbar_pe_contain`` and ``ctl_net_contain`` in the table
 of deliberate test faults above, applied by hand to a copy, made seed 1 of the test fail through
 the harness's assertions, ``full_count_after_bring_up`` of the processing link among them (faults
-pe_credit_kept_by_clear and pe_count_short). This was a run by hand, and the script that applies
-the faults runs the proofs only.
+pe_credit_kept_by_clear and pe_count_short). Those runs were made before the processing and control
+link harnesses shared the receiver model. With the shared model, the faults
+pe_credit_kept_by_clear and ctl_credit_kept_by_clear were run again, and each made seed 1 fail
+through the model's ``cleared_to_zero``, ``full_count_after_bring_up`` and ``credits_conserved``.
+The other faults were not run again in simulation. These were runs by hand, and the script that
+applies the faults runs the proofs only.
 
 The sums of the processing link and the control links are also asserted in the unit testbenches,
 over their engine and module models: ``bulk_credits_conserved`` and ``ctl_credits_conserved`` in
