@@ -2294,7 +2294,7 @@ task automatic test_regs();
   rw_check(ra(RegIrqEnable), 32'h0000_0007, "IRQ_ENABLE");
   check_settings_and_stats();
   for (int s = 0; s < A; s += 3) begin
-    rw_check(stream_reg(RegStrCfg, s), 32'h0000_1f1f, $sformatf("stream %0d CFG", s));
+    rw_check(stream_reg(RegStrCfg, s), 32'h0000_1f3f, $sformatf("stream %0d CFG", s));
     rw_check(stream_reg(RegStrRingBaseHi, s), 32'h0000_003f, $sformatf("stream %0d RING_BASE_HI", s
              ));
     rw_check(stream_reg(RegStrRingSizeHi, s), 32'h0000_003f, $sformatf("stream %0d RING_SIZE_HI", s
