@@ -40,8 +40,9 @@ in the old entry only (removed)             writes no beat from h on. Its beats 
                                             still written, and its context retires afterwards
 ==========================================  =====================================================
 
-A hand-over between an entry with ``ring_set`` clear and one with it set counts every ring of the
-new entry as added. A hand-over of an idle or stopped stream changes the rings at once, and the
+A hand-over between an entry with ``ring_set`` clear and one with it set, in either direction,
+counts every ring of the new entry as added, and the carrying over of the ring position of
+`Stream path`_ applies only between two entries with ``ring_set`` clear. A hand-over of an idle or stopped stream changes the rings at once, and the
 next arm sets every origin again.
 
 A beat is written to the rings in force when its segment began, a gap record to the rings in
@@ -151,7 +152,7 @@ pending change of any stream that places a ring on m, which is reported in ``COM
 ``RejPortDown`` (finding M5). Until the port is brought up, a commit with a ring on it is rejected
 with ``RejPortDown``. After bring-up the ring can be committed again and is then an added ring.
 
-``RING_STATUS[7:4]`` shows the rings lost since the arm. The last address of a lost ring
+``RING_STATUS[7:4]`` shows the rings lost since the arm, or since reset before the first arm. The last address of a lost ring
 (``RINGm_LAST``) is the ring address of the last beat that the memory acknowledged on that ring
 before the fence, or 0 when none was acknowledged since the arm. It is found from the ring's
 acknowledge state at the pulse (``ring_ack_i[m]``): with writes pending, the beat before the oldest
@@ -197,4 +198,6 @@ A lost ring that a hand-over adds again is a live ring from then on, and its ``R
 that of the beats written to it after the hand-over once there are any.
 
 Every field is cleared by the arm, like the rest of the record, and the record becomes final when
-the stop that entered Stopping completes.
+the stop that entered Stopping completes. For a stream with ``ring_set`` clear, ``RING_STATUS`` and
+the registers of the ring of port m give its one ring by the same rules, with m the port in force
+for the beat in question, so ``TRIG_ADDR`` and ``LAST_ADDR`` read as in release 1.0.
