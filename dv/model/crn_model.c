@@ -757,9 +757,13 @@ int crn_model_trig_wrap(int s) {
   return m >= 0 && trig_wrap_ring(st, m);
 }
 
-/* next beat that ring m must write, or st->seq if none is left */
+/* next beat that ring m must write, or st->seq if none is left. A beat that the ring lost before
+   the last arm is passed over; one lost in this acquisition may still arrive from a burst in flight */
 static uint64_t next_on_port(const stream_t *st, int m, uint64_t from) {
-  while (from < st->seq && (!in_ring(st, from, m) || ((st->beats[from].wmask >> m) & 1))) from++;
+  while (from < st->seq &&
+         (!in_ring(st, from, m) || ((st->beats[from].wmask >> m) & 1) ||
+          (from < st->arm_seq && ((st->beats[from].skip >> m) & 1))))
+    from++;
   return from;
 }
 
