@@ -1214,7 +1214,7 @@ never a kill. A row that survives must be proved equivalent by eqy (the block of
 statement at the unit's sizes, under ``dv/mutants/equiv``) or be waived with a reason, and at most
 two rows may be waived.
 
-Every test of the table runs with seed 1. ``make mutants`` took 95 s with eight jobs, on a machine shared with other jobs.
+Every test of the table runs with seed 1. ``make mutants`` of the first 30 rows took 95 s with eight jobs, on a machine shared with other jobs.
 
 =====  ====================  ========  ====================  =================
 Row    Module                Class     Test                  Result
@@ -1249,6 +1249,18 @@ M32    crn_xbar_pe           data      crn_xbar_pe           proved equivalent
 M33    crn_acq_in_pe         control   crn_acq_in            killed
 M34    crn_contain_seq       control   crn_contain           killed
 M36    crn_stats             data      regs (top)            killed
+M37    crn_acq_in_link       control   crn_acq_in            killed
+M38    crn_acq_in_stream     control   crn_acq_in            killed
+M39    crn_acq_in_desc       data      crn_acq_in            killed
+M40    crn_acq_in_link       data      crn_acq_in            killed
+M41    crn_circuit           control   crn_circuit           killed
+M42    crn_circuit           data      crn_circuit           killed
+M43    crn_order             control   crn_order             killed
+M44    crn_order             data      crn_order             killed
+M45    crn_regs_mod          control   crn_regs              killed
+M46    crn_regs_stream       data      crn_regs              killed
+M47    crn_mem_br_ctx        control   crn_mem_br            proved equivalent
+M48    crn_mem_br_ctx        data      crn_mem_br            killed
 =====  ====================  ========  ====================  =================
 
 M08 changes a comparison in the merge of write responses whose outcome is the same for equal
@@ -1280,6 +1292,15 @@ line is gone. M36 was drawn from the statistics block in its place, naming the c
 statistics test. That test does not read the unused words of the control group and let the
 mutant survive. The register test reads every word of the statistics block and expects SLVERR
 on each unused one, and it catches M36, so the row names it.
+
+Twelve rows (M37 to M48) were drawn by the script from the units changed for rings on several
+memory ports, four from the acquisition input and two from each of the circuit table, the ordering
+unit, the register block and the memory bridge, half from control logic, and committed before any
+run. Each names the unit test of its unit. M47 sets the default of the stream select of a memory
+bridge context, which every stream number overrides at full size (eight streams, a 3-bit stream
+number), and eqy proves it equivalent on the select block taken out at that size. The same proof
+with seven streams fails, so it is not vacuous. The table then has 42 rows: 38 killed, 3 proved
+equivalent and 1 waived.
 
 Deliberately broken copies
 --------------------------
