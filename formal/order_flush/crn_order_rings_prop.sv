@@ -25,6 +25,7 @@ module crn_order_rings_prop #(
     input logic                                         msg_ready_i,
     input logic                                         msg_room_i,
     input logic                                         stream_fence_i,
+    input logic                                         entry_pending_i,
     input logic                                         watch_i
 );
 
@@ -266,6 +267,7 @@ module crn_order_rings_prop #(
       .arm_i          (arm),
       .accepted_seq_i (SeqBits'(accepted_q)),
       .ring_set_i     (1'b1),
+      .entry_pending_i(entry_pending_i),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),
@@ -559,6 +561,13 @@ module crn_order_rings_prop #(
   end
 
 `ifdef FORMAL
+  // The entry in force has a ring set from the first cycle, and a pending change keeps one.
+  always_comb begin
+    if (rst_ni && !second_q) begin
+      assume (!entry_pending_i);
+    end
+  end
+
   // a completion names an open barrier, and the watched one completes in its turn, after every
   // covered write on every ring that is not lost, with an error for a covered write of a lost
   // ring and exactly the error of the rule

@@ -86,6 +86,7 @@ module tb_crn_formal_props;
   logic rings_msg_ready;
   logic rings_msg_room;
   logic rings_stream_fence;
+  logic rings_entry_pending;
   logic rings_watch;
 
   logic seg_wr;
@@ -147,27 +148,28 @@ module tb_crn_formal_props;
   crn_order_rings_prop #(
       .BeatBits(BeatBits)
   ) u_rings (
-      .clk_i         (clk),
-      .accept_i      (rings_accept),
-      .bar_new_i     (rings_bar_new),
-      .bar_flush_i   (rings_bar_flush),
-      .bar_source_i  (rings_bar_source),
-      .bar_tag_i     (rings_bar_tag),
-      .bar_covered_i (rings_bar_covered),
-      .arm_i         (rings_arm),
-      .form_i        (rings_form),
-      .form_long_i   (rings_form_long),
-      .ack_i         (rings_ack),
-      .ack_error_i   (rings_ack_error),
-      .remove_i      (rings_remove),
-      .remove_end_i  (rings_remove_end),
-      .lose_i        (rings_lose),
-      .lose_fence_i  (rings_lose_fence),
-      .free_i        (rings_free),
-      .msg_ready_i   (rings_msg_ready),
-      .msg_room_i    (rings_msg_room),
-      .stream_fence_i(rings_stream_fence),
-      .watch_i       (rings_watch)
+      .clk_i          (clk),
+      .accept_i       (rings_accept),
+      .bar_new_i      (rings_bar_new),
+      .bar_flush_i    (rings_bar_flush),
+      .bar_source_i   (rings_bar_source),
+      .bar_tag_i      (rings_bar_tag),
+      .bar_covered_i  (rings_bar_covered),
+      .arm_i          (rings_arm),
+      .form_i         (rings_form),
+      .form_long_i    (rings_form_long),
+      .ack_i          (rings_ack),
+      .ack_error_i    (rings_ack_error),
+      .remove_i       (rings_remove),
+      .remove_end_i   (rings_remove_end),
+      .lose_i         (rings_lose),
+      .lose_fence_i   (rings_lose_fence),
+      .free_i         (rings_free),
+      .msg_ready_i    (rings_msg_ready),
+      .msg_room_i     (rings_msg_room),
+      .stream_fence_i (rings_stream_fence),
+      .entry_pending_i(rings_entry_pending),
+      .watch_i        (rings_watch)
   );
 
   crn_acq_in_segbuf_prop #(
@@ -415,6 +417,8 @@ module tb_crn_formal_props;
     rings_msg_room = chance(80);
     rings_stream_fence = chance(2);
     rings_watch = chance(30);
+    // a change that keeps the ring set may wait from the second cycle on
+    rings_entry_pending = u_rings.second_q && chance(10);
     for (int r = 0; r < 2; r++) begin
       rings_form[r] = chance(40);
       rings_form_long[r] = chance(50);
@@ -730,6 +734,7 @@ module tb_crn_formal_props;
         @(negedge clk);
         force u_order.rst_ni = 1'b0;
         force u_rings.rst_ni = 1'b0;
+        rings_entry_pending = 1'b0;
         pick_order_beats();
         @(negedge clk);
         release u_order.rst_ni;
