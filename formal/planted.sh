@@ -68,11 +68,11 @@ plant rings_mark_at_floor order_flush rtl/crn_order.sv \
   'loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :' \
   'loss_seq_q[slot] <= 1'"'"'b0 ? slot_oldest_q[slot] :' rings2
 plant segbuf_hold_ignored acq_in_segbuf rtl/crn_acq_in_segbuf.sv \
-  'owing[ring] = hold_i[ring] || unread_o[ring];' \
-  'owing[ring] = unread_o[ring];' beats8
-plant segbuf_lost_stage_kept acq_in_segbuf rtl/crn_acq_in_segbuf.sv \
-  '.clear_i     (lost_i[ring]),' \
-  '.clear_i     (1'"'"'b0),' beats8
+  'owing[ring] = (hold_i[ring] || unread_o[ring]) && !gone_q[ring] && !lost_i[ring];' \
+  'owing[ring] = unread_o[ring] && !gone_q[ring] && !lost_i[ring];' beats8
+plant segbuf_lost_after_add acq_in_segbuf rtl/crn_acq_in_segbuf.sv \
+  'gone_q <= (gone_q | lost_i) & ~take_i;' \
+  'gone_q <= gone_q | lost_i;' beats8
 
 plant advert_late_after_clear acq_in_contain rtl/crn_acq_in_link.sv \
   "paced_advert[index] = run_q && !fence_i && (paced_advert_q[index] != '0);" \

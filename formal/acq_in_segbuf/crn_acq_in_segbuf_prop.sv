@@ -71,6 +71,7 @@ module crn_acq_in_segbuf_prop #(
   logic [Rings-1:0][CountBits-1:0] unread_q;
   logic [Rings-1:0][CountBits:0] owed_q;
   logic [Rings-1:0] claim_q;
+  logic [Rings-1:0] gone_q;
 
   // Each beat is written with a tag, a count of writes that only grows, in its low data bits, and
   // the harness keeps the tag of every entry.
@@ -82,6 +83,9 @@ module crn_acq_in_segbuf_prop #(
   // a ring holds entries and issues, and only such a ring moves to a beat already written, in a
   // cycle in which it owes. Otherwise a take starts at the write position. No take goes past the
   // start of a segment being cut, and that start is at most a buffer behind the write position.
+  // A lost ring (a pulse) gives up its claim at once but still sends the beats it issued, and it
+  // is added again by a take only once it has sent them all, as its bridge drains them before
+  // the port is brought back.
   logic wr;
   logic rollback;
   logic [Rings-1:0] issue;
@@ -91,6 +95,7 @@ module crn_acq_in_segbuf_prop #(
   logic [Rings-1:0] owes;
   logic [Rings-1:0] pop;
   logic [Rings-1:0] read_grant;
+  logic [Rings-1:0] read_step;
   logic rollback_ok;
   logic pe_read;
   logic [Rings-1:0] hold;
@@ -103,7 +108,7 @@ module crn_acq_in_segbuf_prop #(
           (issue_beats_i[ring] != '0) &&
           (CountBits'(issue_beats_i[ring]) <= CountBits'(PtrBits'(write_q - issue_q[ring])));
       issue_next[ring] = issue_q[ring] + (issue[ring] ? PtrBits'(issue_beats_i[ring]) : '0);
-      owes[ring] = claim_q[ring] && (hold[ring] || (unread_q[ring] != '0));
+      owes[ring] = claim_q[ring] && !lost_i[ring] && (hold[ring] || (unread_q[ring] != '0));
       if (claim_q[ring] && (CountBits'(PtrBits'(write_q - issue_next[ring])) <
                             CountBits'(seg_len_q))) begin
         rollback_ok = 1'b0;
@@ -112,11 +117,11 @@ module crn_acq_in_segbuf_prop #(
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       jump[ring] = (take_ptr_i[ring] != issue_next[ring]);
       take[ring] = take_i[ring] && !lost_i[ring] &&
-          (!jump[ring] || (!unread[ring] && !issue[ring])) &&
+          (!jump[ring] || (!unread[ring] && !issue[ring])) && (!gone_q[ring] || !busy[ring]) &&
           ((take_ptr_i[ring] == write_q) ||
            (owes[ring] && (PtrBits'(take_ptr_i[ring] - issue_next[ring]) <=
                               PtrBits'(write_q - issue_next[ring]))));
-      pop[ring] = wdat_valid[ring] && wdat_ready_i[ring] && !lost_i[ring];
+      pop[ring] = wdat_valid[ring] && wdat_ready_i[ring];
       if (take[ring] && (CountBits'(PtrBits'(write_q - take_ptr_i[ring])) <
                          CountBits'(seg_len_q))) begin
         rollback_ok = 1'b0;
@@ -163,8 +168,10 @@ module crn_acq_in_segbuf_prop #(
       .read_ptr_o   (read_ptr)
   );
 
-  // reads of the buffer for each ring, seen where the ring is granted the read port
+  // reads of the buffer for each ring, seen where the ring is granted the read port, and the
+  // filler steps of a lost ring, which take no read cycle
   assign read_grant = dut.grant;
+  assign read_step  = dut.grant | dut.fill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,6 +184,7 @@ module crn_acq_in_segbuf_prop #(
       unread_q <= '0;
       owed_q <= '0;
       claim_q <= '0;
+      gone_q <= '0;
     end else begin
       if (rollback) begin
         write_q   <= segment_q;
@@ -192,26 +200,20 @@ module crn_acq_in_segbuf_prop #(
         end
       end
       for (int unsigned ring = 0; ring < Rings; ring++) begin
-        if (lost_i[ring]) begin
-          read_q[ring]   <= issue_q[ring];
-          unread_q[ring] <= '0;
-          owed_q[ring]   <= '0;
-          claim_q[ring]  <= 1'b0;
+        if (take[ring] && jump[ring]) begin
+          issue_q[ring] <= take_ptr_i[ring];
+          read_q[ring]  <= take_ptr_i[ring];
         end else begin
-          if (take[ring] && jump[ring]) begin
-            issue_q[ring] <= take_ptr_i[ring];
-            read_q[ring]  <= take_ptr_i[ring];
-          end else begin
-            issue_q[ring] <= issue_next[ring];
-            read_q[ring]  <= read_q[ring] + PtrBits'(read_grant[ring]);
-          end
-          unread_q[ring] <= unread_q[ring] +
-              (issue[ring] ? CountBits'(issue_beats_i[ring]) : '0) - CountBits'(read_grant[ring]);
-          owed_q[ring] <= owed_q[ring] +
-              (issue[ring] ? (CountBits + 1)'(issue_beats_i[ring]) : '0) -
-              (CountBits + 1)'(pop[ring]);
-          claim_q[ring] <= take[ring] || owes[ring];
+          issue_q[ring] <= issue_next[ring];
+          read_q[ring]  <= read_q[ring] + PtrBits'(read_step[ring]);
         end
+        unread_q[ring] <= unread_q[ring] +
+            (issue[ring] ? CountBits'(issue_beats_i[ring]) : '0) - CountBits'(read_step[ring]);
+        owed_q[ring] <= owed_q[ring] +
+            (issue[ring] ? (CountBits + 1)'(issue_beats_i[ring]) : '0) -
+            (CountBits + 1)'(pop[ring]);
+        claim_q[ring] <= !lost_i[ring] && (take[ring] || owes[ring]);
+        gone_q[ring] <= (gone_q[ring] || lost_i[ring]) && !take[ring];
       end
     end
   end
@@ -289,6 +291,7 @@ module crn_acq_in_segbuf_prop #(
   logic [Rings-1:0] write_safe;
   logic [Rings-1:0] read_in_order;
   logic [Rings-1:0] pop_owed;
+  logic [Rings-1:0] fill_lost;
   logic watched_ok;
 
   always_comb begin
@@ -299,6 +302,7 @@ module crn_acq_in_segbuf_prop #(
           ((unread_q[ring] != '0) && !lost_i[ring] &&
            (dut.read_index == read_q[ring][IndexBits-1:0]));
       pop_owed[ring] = !pop[ring] || (owed_q[ring] != '0);
+      fill_lost[ring] = !dut.fill[ring] || gone_q[ring] || lost_i[ring];
     end
     watched_ok = !watched_here || ((TagBits'(wdat_data[watched_ring]) == watched_tag_q) &&
                                    (wdat_last[watched_ring] == watched_last_q));
@@ -355,7 +359,7 @@ module crn_acq_in_segbuf_prop #(
         (seg_len_q <= CountBits'(Beats + 1)) &&
         ((seg_len_q > CountBits'(Beats)) ||
          (PtrBits'(write_q - segment_q) == PtrBits'(seg_len_q))) &&
-        (!watched_q || (ahead_q < owed_q[watched_ring]));
+        (!watched_q || ((ahead_q < owed_q[watched_ring]) && !gone_q[watched_ring]));
     for (int unsigned slot = 0; slot < Beats; slot++) begin
       state_all = state_all && (!written_q[slot] ||
                                (TagBits'(dut.u_ram.gen_flops.mem_q[slot]) == entry_tag_q[slot]));
@@ -368,7 +372,8 @@ module crn_acq_in_segbuf_prop #(
                            (CountBits + 1)'(dut.stage_count[ring]) +
                            (CountBits + 1)'(dut.pending_q[ring])) &&
           (dut.read_ptr_q[ring] == read_q[ring]) && (unread_q[ring] <= CountBits'(Beats)) &&
-          ((unread_q[ring] == '0) || claim_q[ring]) && stage_ok[ring] &&
+          ((unread_q[ring] == '0) || claim_q[ring] || gone_q[ring]) && stage_ok[ring] &&
+          (dut.gone_q[ring] == gone_q[ring]) && !(claim_q[ring] && gone_q[ring]) &&
           (!claim_q[ring] ||
            (CountBits'(PtrBits'(write_q - read_q[ring])) <= CountBits'(Beats)) &&
            (CountBits'(PtrBits'(write_q - issue_q[ring])) <=
@@ -393,6 +398,7 @@ module crn_acq_in_segbuf_prop #(
         assert (write_safe[ring]);
         assert (read_in_order[ring]);
         assert (pop_owed[ring]);
+        assert (fill_lost[ring]);
       end
       assert (watched_ok);
     end
@@ -415,6 +421,8 @@ module crn_acq_in_segbuf_prop #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) read_in_order[ring]);
     delivers_issued_only :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pop_owed[ring]);
+    filler_only_when_lost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fill_lost[ring]);
     segbuf_state_inductive :
     assert property (@(posedge clk_i) disable iff (!rst_ni) state_ok[ring]);
   end

@@ -662,6 +662,7 @@ module tb_crn_formal_props;
   int rings_lost_error;
   int seg_watched;
   int seg_full;
+  int seg_filler;
 
   always @(posedge clk) begin
     if (u_rings.rst_ni) begin
@@ -672,6 +673,7 @@ module tb_crn_formal_props;
     if (u_segbuf.rst_ni) begin
       seg_watched += int'(u_segbuf.watched_here);
       seg_full += int'(seg_wr && !u_segbuf.space);
+      seg_filler += int'(u_segbuf.dut.fill != '0);
     end
     if (u_order.rst_ni) begin
       for (int s = 0; s < Streams; s++) begin
@@ -698,6 +700,7 @@ module tb_crn_formal_props;
     rings_lost_error = 0;
     seg_watched = 0;
     seg_full = 0;
+    seg_filler = 0;
     u_segbuf.watched_ring = 1'($urandom);
 
     // the entries of the engine and the modules after the reset, which a proof leaves free
@@ -757,11 +760,12 @@ module tb_crn_formal_props;
              rings_done, rings_lost_error);
     $display("tb_crn_formal_props: %0d watched beats of ring %0d delivered, %0d writes held back",
              seg_watched, u_segbuf.watched_ring, seg_full);
+    $display("tb_crn_formal_props: %0d filler beats of lost rings", seg_filler);
     if (order_done < 50 || order_done_error == 0 || tags_freed < 20 || tags_write_done == 0 ||
         rob_marked == 0 || wcmd_held == 0 || acq_bring_ups < 20 || pe_bring_ups < 20 ||
         ctl_bring_ups < 100 || acq_full_after == 0 || pe_full_after == 0 ||
         ctl_full_after == 0 || rings_done < 50 || rings_lost_error == 0 || seg_watched < 50 ||
-        seg_full == 0) begin
+        seg_full == 0 || seg_filler == 0) begin
       $fatal(1, "tb_crn_formal_props: the checked events were not reached");
     end
     $display("TEST PASSED crn_formal_props seed=%0d", seed);
