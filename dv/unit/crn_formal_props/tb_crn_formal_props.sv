@@ -523,8 +523,9 @@ module tb_crn_formal_props;
     acq_resp_ready = chance(70);
     acq_event_ready = 3'($urandom);
     acq_pace_grant = 4'($urandom);
-    acq_bulk_ready = chance(60) && !u_acq_contain.dut.bar_due_o;
-    acq_bar_pop = chance(50) && u_acq_contain.dut.bar_due_o;
+    // the first draw comes before the reset, while the due flag is still unknown
+    acq_bulk_ready = chance(60) && (u_acq_contain.dut.bar_due_o === 1'b0);
+    acq_bar_pop = chance(50) && (u_acq_contain.dut.bar_due_o === 1'b1);
     acq_bar_free = chance(30);
     acq_contain_pop = chance(50);
     acq_fence_rise = chance(1);
