@@ -73,38 +73,38 @@ Results
 -------
 
 The results are those of one ``make formal`` run of the whole set, with every proof passing, on a
-machine that ran other jobs at the same time (load average about 40 on 8 cores), so the times are
-longer than on an idle core. The whole run took 4 minutes 11 seconds, of which the containment
-proofs took 110 s.
+machine that ran other jobs at the same time (load average about 7 to 9 on 8 cores), so the times
+are longer than on an idle core. The run times of the proofs add up to 7 minutes 11 seconds, of
+which the containment proofs took 102 s.
 
 ======================  ======  ========
 Proof                   Result  Run time
 ======================  ======  ========
-acq_in_contain_bulk     PASS    47 s
-acq_in_contain_barrier  PASS    15 s
-acq_in_contain_events   PASS    31 s
-acq_in_credit           PASS    13 s
-acq_in_reassembly       PASS    57 s
-ctl_net_arb_count3      PASS    0 s
-acq_in_segbuf_beats8    PASS    24 s
-acq_in_segbuf_beats16   PASS    86 s
+acq_in_contain_bulk     PASS    27 s
+acq_in_contain_barrier  PASS    5 s
+acq_in_contain_events   PASS    15 s
+acq_in_credit           PASS    7 s
+acq_in_reassembly       PASS    41 s
+acq_in_segbuf_beats8    PASS    29 s
+acq_in_segbuf_beats16   PASS    145 s
+ctl_net_arb_count3      PASS    1 s
 ctl_net_arb_count4      PASS    1 s
-ctl_net_arb_count5      PASS    1 s
+ctl_net_arb_count5      PASS    0 s
 ctl_net_arb_count8      PASS    1 s
 ctl_net_arb_count11     PASS    1 s
-ctl_net_contain         PASS    60 s
-ctl_net_credit          PASS    9 s
-order_flush_streams1    PASS    9 s
+ctl_net_contain         PASS    53 s
+ctl_net_credit          PASS    8 s
+order_flush_streams1    PASS    7 s
 order_flush_streams2    PASS    20 s
-req_br_rob              PASS    17 s
-req_br_wcmd             PASS    9 s
-stats_counter_wrap      PASS    0 s
+order_flush_rings2      PASS    11 s
+req_br_rob              PASS    20 s
+req_br_wcmd             PASS    13 s
+stats_counter_wrap      PASS    1 s
 stats_counter_saturate  PASS    1 s
 tracker_tags_reqs2      PASS    8 s
-tracker_tags_reqs3      PASS    10 s
+tracker_tags_reqs3      PASS    11 s
 xbar_pe_contain         PASS    2 s
-order_flush_rings2      PASS    13 s
-xbar_pe_credit          PASS    1 s
+xbar_pe_credit          PASS    2 s
 ======================  ======  ========
 
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
@@ -161,15 +161,15 @@ part of ``make formal``.
      - order_flush_rings2
      - fails at step 9, ``lost_write_completes_with_error`` and ``rings_error_by_rule``
    * - ``crn_acq_in_segbuf``
-     - ``owing[ring] = hold_i[ring] || unread_o[ring];``
-     - ``owing[ring] = unread_o[ring];``
+     - ``owing[ring] = (hold_i[ring] || unread_o[ring]) && !gone_q[ring] && !lost_i[ring];``
+     - ``owing[ring] = unread_o[ring] && !gone_q[ring] && !lost_i[ring];``
      - acq_in_segbuf_beats8
      - fails at step 10, ``write_after_live_reads``
    * - ``crn_acq_in_segbuf``
-     - ``.clear_i     (lost_i[ring]),``
-     - ``.clear_i     (1'b0),``
+     - ``gone_q <= (gone_q | lost_i) & ~take_i;``
+     - ``gone_q <= gone_q | lost_i;``
      - acq_in_segbuf_beats8
-     - fails at step 7, ``delivers_issued_only``
+     - fails at step 5, ``filler_only_when_lost``
    * - ``crn_acq_in_link``
      - ``paced_advert[index] = run_q && !fence_i && (paced_advert_q[index] != '0);``
      - ``paced_advert[index] = run_q && !fence_i && !fence_q && (paced_advert_q[index] != '0);``
@@ -657,8 +657,10 @@ harnesses run with 8-bit beat numbers there, the single-ring one with two stream
 reset every 1,500 cycles because their beat numbers stop at the top. The segment buffer harness
 runs with 16 beats. The test fails if the watched completions, the frees of the watched tag, the
 beats of a later tracked burst, a write held back by an overlapping one, the watched completions
-with two rings and one of them after a lost write, the watched beats of the segment buffer or a
-write held back by a full buffer were not reached.
+with two rings and one of them after a lost write, the watched beats of the segment buffer, a
+write held back by a full buffer or a filler beat of a lost ring were not reached. The two-ring
+ordering harness gets a change pending in a tenth of the cycles, never in the first cycle after
+its reset.
 
 Deliberate test faults
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -743,8 +745,10 @@ two memory ports, each with one context that holds up to two bursts of one or tw
 answers them in order with OKAY, SLVERR or DECERR. Each ring forms its own bursts of the accepted
 beats, so the two contexts are acknowledged independently, and the issued count that the unit
 sees is the lowest issue position of the rings that still write. Barriers, arms, the messages'
-room and the stream fence are driven as in `Flush ordering`_. At most one ring changes, in one of
-these ways, at any cycle:
+room and the stream fence are driven as in `Flush ordering`_. The ring set input of the unit is
+held high, and the change-pending input is free except in the first cycle after reset, in which it
+is low, so the unit takes the ring set of the entry in force in that cycle and a pending change
+keeps a ring set. At most one ring changes, in one of these ways, at any cycle:
 
 - it is removed at a beat chosen by the solver between its issue position and the accepted count,
   forms no beat from there on, still retires its bursts, and its context may then be freed,
@@ -770,11 +774,11 @@ assertions ``completes_after_ring_writes``, ``lost_write_completes_with_error``,
 ``rings_error_by_rule``, ``rings_completes_in_order``, ``rings_completes_open_barrier`` and the
 four ``rings_*_inductive`` invariants in the harness state the same.
 
-Left out: a ring added at a hand-over, and so the takeover of a retiring context by an added ring,
-a lost ring brought up and committed again, the loss of both rings (the teardown under
-"Containment" in "Stop and flush barriers"), more than one stream, an arm in the three cycles
-after a loss, a lost ring counted in the issued count for longer than the first cycle of the
-loss, and everything left out of `Flush ordering`_.
+Left out: a pending change that clears ``ring_set``, a ring added at a hand-over, and so the
+takeover of a retiring context by an added ring, a lost ring brought up and committed again, the
+loss of both rings (the teardown under "Containment" in "Stop and flush barriers"), more than one
+stream, an arm in the three cycles after a loss, a lost ring counted in the issued count for
+longer than the first cycle of the loss, and everything left out of `Flush ordering`_.
 
 Segment buffer with two rings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -790,6 +794,10 @@ that the unit states in its assertions and that ``crn_acq_in_desc`` keeps:
 - a take to a position other than the end of the issued beats comes only when the ring has no
   beat left to read and issues nothing, and a take to a beat already written only while the ring
   holds descriptors or has beats to read. Otherwise a take is to the write position,
+- a lost ring (a pulse, in any cycle) holds no descriptors from that cycle on and issues nothing,
+  but still sends the beats it has issued, as filler. It is added again by a take only once it has
+  nothing left to send (``busy_o`` low), because its bridge drains them before the port comes
+  back,
 - a cut goes back at most one buffer, and only past beats that no ring has issued or taken,
 - the processing reader reads only in the cycles the rings leave, and never the entry being
   written.
@@ -798,29 +806,45 @@ Each beat carries in its low data bits a count of the writes that only grows. On
 ring chosen by the solver is watched, the beat at a chosen offset of a burst, with the number of
 beats of the ring issued ahead of it and not yet taken by the bridge. The checks are:
 
-- no entry is written while a ring that holds descriptors or has beats to read has not read the
-  beat in it, that is, the write position stays less than a buffer ahead of the read position of
-  every such ring (``write_after_live_reads``),
+- no entry is written while a ring that is not lost, holds descriptors or has beats to read has
+  not read the beat in it, that is, the write position stays less than a buffer ahead of the read
+  position of every such ring (``write_after_live_reads``). A ring no longer counts from the
+  cycle of its loss pulse,
 - each read of the buffer for a ring is of the next beat that the ring issued and has not read
   (``reads_issued_in_order``),
 - the bridge of a ring gets no beat that the ring has not issued (``delivers_issued_only``),
+- filler goes only to a ring that is lost and not added again (``filler_only_when_lost``),
 - the watched beat reaches the bridge right after the beats issued ahead of it, with its own count
   and with the burst's last flag exactly on the burst's last beat (``watched_beat_in_place``).
 
 A beat overwritten before its read, read twice, skipped or read out of order breaks one of the
-four. The read position and the read grant are taken from inside the unit, everything else at
-its ports. The invariants (``segbuf_positions_agree``, ``segbuf_state_inductive``) tie the
-unit's positions, staging FIFOs, burst-end marks and buffer contents to the harness's record.
+other four. The watched beat is dropped when its ring is lost, because the ring then sends it as
+filler. The read position, the read grant and the filler step are taken from inside the unit,
+everything else at its ports. The invariants (``segbuf_positions_agree``,
+``segbuf_state_inductive``) tie the unit's positions, lost flags, staging FIFOs, burst-end marks
+and buffer contents to the harness's record, and state that a lost ring holds no claim on the
+buffer and that the watched beat is never one of a lost ring.
 
-Left out: ``crn_acq_in_desc`` itself, whose behaviour the rules above stand for, a segment cut
-after more than one buffer of beats, the room output and the processing reader's data.
+Left out: ``crn_acq_in_desc`` itself, whose behaviour the rules above stand for, a lost ring
+added again while it still has beats to send, the data and burst ends of filler beats, a segment
+cut after more than one buffer of beats, the room output and the processing reader's data.
 
 The three faults of these proofs in the first table of deliberate test faults were also run in
 the random test ``crn_formal_props`` (seed 1) on copies of the RTL, and each copy failed it. The
 ordering copy failed through the invariant ``rings_loss_inductive`` and not through a completion
-check. The copy that passes a holding ring failed through ``write_after_live_reads`` and the
-unit's ``occupancy_bounded``, and the copy that keeps a lost ring's staged beats through
-``delivers_issued_only``.
+check. The copy that passes a holding ring failed through ``write_after_live_reads`` and
+``segbuf_state_inductive``, and the copy that keeps a ring lost after it is added again through
+``filler_only_when_lost``, ``write_after_live_reads``, ``delivers_issued_only``,
+``watched_beat_in_place`` and the invariants, and it reached 38 watched beats and no write held
+back by a full buffer.
+
+An earlier form of the segment buffer harness, written before the unit sent a lost ring's beats as
+filler, dropped a lost ring's beats at the pulse and let the ring owe entries in the cycle of the
+pulse. On the current unit its induction failed on ``segbuf_state_inductive``. With the filler
+modelled, an induction trace broke the old ``write_after_live_reads`` with a ring lost while the
+buffer is full and a beat written in the same cycle, which the unit allows because a lost ring
+stops holding entries with the pulse. The harness now follows the unit's documented handling of a
+lost ring, and the property keeps its strength for every ring that is not lost.
 
 An early form of the harness without the rule that a ring holds descriptors only from a take on
 gave a trace from reset that shows that the unit relies on it: a ring that starts to hold with a
