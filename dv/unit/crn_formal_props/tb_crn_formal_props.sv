@@ -86,6 +86,7 @@ module tb_crn_formal_props;
   logic rings_msg_ready;
   logic rings_msg_room;
   logic rings_stream_fence;
+  logic rings_entry_pending;
   logic rings_watch;
 
   logic seg_wr;
@@ -147,27 +148,28 @@ module tb_crn_formal_props;
   crn_order_rings_prop #(
       .BeatBits(BeatBits)
   ) u_rings (
-      .clk_i         (clk),
-      .accept_i      (rings_accept),
-      .bar_new_i     (rings_bar_new),
-      .bar_flush_i   (rings_bar_flush),
-      .bar_source_i  (rings_bar_source),
-      .bar_tag_i     (rings_bar_tag),
-      .bar_covered_i (rings_bar_covered),
-      .arm_i         (rings_arm),
-      .form_i        (rings_form),
-      .form_long_i   (rings_form_long),
-      .ack_i         (rings_ack),
-      .ack_error_i   (rings_ack_error),
-      .remove_i      (rings_remove),
-      .remove_end_i  (rings_remove_end),
-      .lose_i        (rings_lose),
-      .lose_fence_i  (rings_lose_fence),
-      .free_i        (rings_free),
-      .msg_ready_i   (rings_msg_ready),
-      .msg_room_i    (rings_msg_room),
-      .stream_fence_i(rings_stream_fence),
-      .watch_i       (rings_watch)
+      .clk_i          (clk),
+      .accept_i       (rings_accept),
+      .bar_new_i      (rings_bar_new),
+      .bar_flush_i    (rings_bar_flush),
+      .bar_source_i   (rings_bar_source),
+      .bar_tag_i      (rings_bar_tag),
+      .bar_covered_i  (rings_bar_covered),
+      .arm_i          (rings_arm),
+      .form_i         (rings_form),
+      .form_long_i    (rings_form_long),
+      .ack_i          (rings_ack),
+      .ack_error_i    (rings_ack_error),
+      .remove_i       (rings_remove),
+      .remove_end_i   (rings_remove_end),
+      .lose_i         (rings_lose),
+      .lose_fence_i   (rings_lose_fence),
+      .free_i         (rings_free),
+      .msg_ready_i    (rings_msg_ready),
+      .msg_room_i     (rings_msg_room),
+      .stream_fence_i (rings_stream_fence),
+      .entry_pending_i(rings_entry_pending),
+      .watch_i        (rings_watch)
   );
 
   crn_acq_in_segbuf_prop #(
@@ -415,6 +417,8 @@ module tb_crn_formal_props;
     rings_msg_room = chance(80);
     rings_stream_fence = chance(2);
     rings_watch = chance(30);
+    // a change that keeps the ring set may wait from the second cycle on
+    rings_entry_pending = u_rings.second_q && chance(10);
     for (int r = 0; r < 2; r++) begin
       rings_form[r] = chance(40);
       rings_form_long[r] = chance(50);
@@ -519,8 +523,9 @@ module tb_crn_formal_props;
     acq_resp_ready = chance(70);
     acq_event_ready = 3'($urandom);
     acq_pace_grant = 4'($urandom);
-    acq_bulk_ready = chance(60) && !u_acq_contain.dut.bar_due_o;
-    acq_bar_pop = chance(50) && u_acq_contain.dut.bar_due_o;
+    // the first draw comes before the reset, while the due flag is still unknown
+    acq_bulk_ready = chance(60) && (u_acq_contain.dut.bar_due_o === 1'b0);
+    acq_bar_pop = chance(50) && (u_acq_contain.dut.bar_due_o === 1'b1);
     acq_bar_free = chance(30);
     acq_contain_pop = chance(50);
     acq_fence_rise = chance(1);
@@ -658,6 +663,7 @@ module tb_crn_formal_props;
   int rings_lost_error;
   int seg_watched;
   int seg_full;
+  int seg_filler;
 
   always @(posedge clk) begin
     if (u_rings.rst_ni) begin
@@ -668,6 +674,7 @@ module tb_crn_formal_props;
     if (u_segbuf.rst_ni) begin
       seg_watched += int'(u_segbuf.watched_here);
       seg_full += int'(seg_wr && !u_segbuf.space);
+      seg_filler += int'(u_segbuf.dut.fill != '0);
     end
     if (u_order.rst_ni) begin
       for (int s = 0; s < Streams; s++) begin
@@ -694,6 +701,7 @@ module tb_crn_formal_props;
     rings_lost_error = 0;
     seg_watched = 0;
     seg_full = 0;
+    seg_filler = 0;
     u_segbuf.watched_ring = 1'($urandom);
 
     // the entries of the engine and the modules after the reset, which a proof leaves free
@@ -730,6 +738,7 @@ module tb_crn_formal_props;
         @(negedge clk);
         force u_order.rst_ni = 1'b0;
         force u_rings.rst_ni = 1'b0;
+        rings_entry_pending = 1'b0;
         pick_order_beats();
         @(negedge clk);
         release u_order.rst_ni;
@@ -752,11 +761,12 @@ module tb_crn_formal_props;
              rings_done, rings_lost_error);
     $display("tb_crn_formal_props: %0d watched beats of ring %0d delivered, %0d writes held back",
              seg_watched, u_segbuf.watched_ring, seg_full);
+    $display("tb_crn_formal_props: %0d filler beats of lost rings", seg_filler);
     if (order_done < 50 || order_done_error == 0 || tags_freed < 20 || tags_write_done == 0 ||
         rob_marked == 0 || wcmd_held == 0 || acq_bring_ups < 20 || pe_bring_ups < 20 ||
         ctl_bring_ups < 100 || acq_full_after == 0 || pe_full_after == 0 ||
         ctl_full_after == 0 || rings_done < 50 || rings_lost_error == 0 || seg_watched < 50 ||
-        seg_full == 0) begin
+        seg_full == 0 || seg_filler == 0) begin
       $fatal(1, "tb_crn_formal_props: the checked events were not reached");
     end
     $display("TEST PASSED crn_formal_props seed=%0d", seed);
