@@ -1164,14 +1164,27 @@ module tb_crn_order;
     home[s] = -1;
     step(4);
 
-    // the upper context on a port where stream 0 holds none, the lower one on a port below it
-    high_slot = -1;
-    low_slot = -1;
-    for (int slot = Slots - 1; slot >= 0 && high_slot < 0; slot--) begin
-      if (!slot_valid[slot] && !port_held(t, slot / Ctxs) && slot / Ctxs > 0) high_slot = slot;
-    end
-    for (int slot = 0; high_slot >= 0 && slot < (high_slot / Ctxs) * Ctxs && low_slot < 0; slot++) begin
-      if (!slot_valid[slot]) low_slot = slot;
+    // the upper context on a port where stream 0 holds none, the lower one on a port below it;
+    // where the traffic left too few free, the idle contexts of the other streams are freed first
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      high_slot = -1;
+      low_slot = -1;
+      for (int slot = Slots - 1; slot >= 0 && high_slot < 0; slot--) begin
+        if (!slot_valid[slot] && !port_held(t, slot / Ctxs) && slot / Ctxs > 0) high_slot = slot;
+      end
+      for (int slot = 0; high_slot >= 0 && slot < (high_slot / Ctxs) * Ctxs && low_slot < 0;
+           slot++) begin
+        if (!slot_valid[slot]) low_slot = slot;
+      end
+      if ((low_slot >= 0 && high_slot >= 0) || attempt > 0) break;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (slot_valid[slot] && slot_stream[slot] != s && slot_stream[slot] != t &&
+            burst_start[slot].size() == 0 && !slot_timeout[slot]) begin
+          if (home[slot_stream[slot]] == slot) home[slot_stream[slot]] = -1;
+          slot_valid[slot] = 0;
+        end
+      end
+      step(4);
     end
     if (low_slot < 0 || high_slot < 0) begin
       fail("handover: no free contexts on two ports");
