@@ -68,13 +68,13 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | -1.9% to +2.8% per 10,000-cycle window | `make test` (dwrr, dwrr_quantum) |
 | Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.6% to +0.5% | `make test` (dwrr) |
-| One-line RTL mutants | all caught | 30 rows: 27 killed, 2 proved equivalent, 1 waived, 95 s with eight jobs | `make mutants` |
-| Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, memory tag ownership, read order of one AXI ID | proved | 21 proofs by induction or PDR at small sizes, unbounded | `make formal` |
+| One-line RTL mutants | all caught | 42 rows: 38 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings, segment buffer entries freed only after every live ring has read them, memory tag ownership, read order of one AXI ID | proved | 24 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, 103 s, 57 s and 22 s on a loaded machine | `make model` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | met with 55 ps to spare (51 ps with 100 ps held back) | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst hold 5.8 ps (crn_xbar, fast corner), worst setup 104.3 ps (crn_xbar, slow corner) | `make pnr` |
-| Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | stream_one passes on the 1,164,962-cell netlist, every control output known | `make gate` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | misses by 56 ps on the committed text, from one acquisition input's segment buffer to another's processing gap register; release 1.0's text met with 55 ps to spare | `make synth` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | on release 1.0's text all 11 units pass at full size, each corner timed in a mode of its own, worst hold 5.8 ps (crn_xbar, fast corner), worst setup 104.3 ps (crn_xbar, slow corner). The units changed for rings on several memory ports have not been laid out again | `make pnr` |
+| Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | on release 1.0's text, stream_one passes on the 1,164,962-cell netlist, every control output known. Not run on the committed text | `make gate` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,114) and branches (1,174), 211 of 211 cover bins, 1 line and 6 branch points excluded as unreachable | `make coverage` |
 
 ## Build and test
@@ -88,7 +88,7 @@ under Verilator for line, branch and cover point coverage (see `doc/verification
 lays out each unit (`UNIT=<module>` for one) and `make gate` runs the
 synthesized switch in the simulator (see `doc/timing.rst`). `make model` runs the protocol
 models of the stop and flush barriers, two of release 1.0 and one of multicast to several rings,
-which is not built yet, and `make synth UNIT=<module>` synthesizes one unit or the whole design.
+and `make synth UNIT=<module>` synthesizes one unit or the whole design.
 None of these runs in CI. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
@@ -112,8 +112,9 @@ test on the netlist other than stream_one, `make model` (the protocol models), a
 of the units other than `crn_acq_in`. `make model` and the synthesis of those units were run
 after the release on the same text of the design. The two models of release 1.0 pass, and each unit's synthesis gave the figures of its
 earlier row in `doc/timing.rst`, whose rows are therefore all of the committed text. The
-figures of the test plan's table in `doc/verification.rst` come from an earlier text and say so;
-the table above was taken from `make test` on the committed text.
+figures of the test plan's table in `doc/verification.rst` come from an earlier text and say so.
+The rows of the table above measured by `make test` were taken again from `make test` on the
+current text, with rings on several memory ports, and are the same as for the release.
 
 ## Known issues
 
@@ -123,5 +124,7 @@ the table above was taken from `make test` on the committed text.
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is proved for each link alone | The proofs of the acquisition, processing and control links take the fence, the clear and the device's reset at the unit's ports, in every sequence that the specification allows, and are unbounded at small sizes (see `doc/formal.rst`). How the containment unit drives them, and reassembly across a containment, are checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
-| Multicast of one stream to several memory rings is not released | The feature of the next release is not in the design yet. Only its protocol model of the stop and flush barriers (`make model`) is in the repository. |
+| Multicast of one stream to several memory rings is not released | Rings on several memory ports are in the design (circuit table, acquisition input, ordering unit, memory bridge and registers, see "Multicast to several rings" in the specification) and pass their unit tests, the 17 runs of mc_load, mc_wrap, mc_long_stall, mc_reconfig, mc_contain and mc_admission in `make test`, the two-ring proofs of `make formal` and the model of `make model`. Its closure is not done: the whole design misses 2222 ps (row above), the changed units have not been laid out and the netlist has not been run. |
+| The design review's recovery time after a stall is not met with two rings | After a 1 us stall on one ring's port, a 27-slot stream with two rings took 1,825 to 2,669 cycles to bring its buffer back to 20 beats or less, where the architecture expects about 1,200. The oldest-first read rule moves about 80 beats of lag onto the ring that kept up and leaves its memory port idle for about 130 cycles. This was measured by hand with a monitor in mc_load, seeds 1 and 2, and is not measured by `make test`, whose multicast load test spaces its stalls 2,250 cycles or more apart and drops no beat. |
+| A lost ring can make a barrier complete with an error without cause | A ring lost with nothing outstanding is marked at the stream's issue floor over all its rings, which lies below the ring's own position while another ring lags, so a barrier between the two completes with an error although every write of the lost ring was acknowledged (see "Stop and flush barriers" in the specification). The error is never missed. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0 and only stream_one runs on the synthesized switch. |
