@@ -64,9 +64,16 @@ Synthesis results
 
 Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). The rows of
 ``crn_acq_in`` and ``crn_circuit`` are of their designs with rings on several memory ports, each
-read from its own sources alone. The other units were synthesized again after release 1.0 on the
-text of that release, two builds at a time, and each gave the figures of its earlier row. The run
-time is that of the build at 2222 ps, on a machine shared with other jobs.
+read from its own sources alone. The row of ``crn_switch`` and the other units' rows are of the
+text of release 1.0; the other units were synthesized again after the release on that text, two
+builds at a time, and each gave the figures of its earlier row. The run time is that of the build
+at 2222 ps, on a machine shared with other jobs.
+
+The whole design with rings on several memory ports misses 2222 ps by 56 ps (``make synth``,
+1,439,464 cells, 326,468 registers). Its latest path runs from the segment buffer's write position
+of one acquisition input, through the processing packet grant of the crossbar, to the gap sequence
+register of another acquisition input's processing reader. The held-back build was not run on this
+text. The path is not fixed yet, and the units changed for rings have not been laid out.
 
 .. list-table::
    :header-rows: 1
