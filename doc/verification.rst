@@ -1362,6 +1362,13 @@ port fence dropped when its clear starts              crn_contain     fence diff
                                                                       ``fence_falls_with_clear``, ``clear_only_when_fenced``
 ====================================================  ==============  ========================================
 
+These faults were run on the design of release 1.0 and were not run again on the design with
+rings on several memory ports. Two of them now describe intended behaviour and no longer hold as
+faults: a lost ring drops its descriptors from the cycle after the circuit table's pulse, not at
+the bridge's quiet (see "Lost rings" in the specification), so the two rows on where the drop
+starts are of the earlier design only. The row of the teardown output describes the merged
+acknowledge state, which the circuit table no longer has: it gives the state of each ring.
+
 The unit test of the register block with several module accesses outstanding was checked the same
 way. These are deliberate test bugs, each applied to a copy of the register block and run with seed
 1, and every run failed.
