@@ -974,6 +974,26 @@ The code points not hit are written to ``holes.txt`` and an annotated copy of th
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+``make coverage`` within a run of ``.ci/run`` on a clean clone of the design with rings on several
+memory ports (``JOBS=8``) built 28 testbenches in 458 s and passed all 211 runs, the 147 top-level
+runs and the 64 unit runs of ``make test``, in 1,273 s of the 2,199 s of the whole run. It gave
+99.76% of the line points (1,233 of 1,236) and 99.77% of the branch points (1,275 of 1,278), every
+unit at 98% or more, and hit all 225 cover bins of ``dv/coverage/cover_points.list``, the 14 bins
+of the multicast tests among them. The 4 rules of ``dv/coverage/exclusions.list`` leave out 1 line
+and 6 branch points, as below. Six points are not hit and were not examined for reachability:
+
+==================================  ============  ========================================================
+File and line                       Point         Code
+==================================  ============  ========================================================
+``crn_acq_in_lost.sv``, 140 to 141  3 branches    the issued position taken at a loss with no write
+                                                  pending, for one ring and for a single-ring stream
+``crn_regs_stream.sv``, 211         line          ``default: ;`` of a read decode
+``crn_regs_stream.sv``, 310         line          ``default: ;`` of a read decode
+``crn_regs_stream.sv``, 318         line          ``default: ;`` of a read decode
+==================================  ============  ========================================================
+
+The figures and tables below are of the earlier text of release 1.0.
+
 ``make coverage`` on the committed design (``JOBS=3``) built 28 testbenches and passed all 194
 runs, the 130 top-level runs and the 64 unit runs of ``make test``. It took 3,719 s of wall
 clock, 1,731 s of it for the builds, on a machine shared with other jobs at a load of 30 to 50.

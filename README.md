@@ -75,7 +75,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | misses by 56 ps on the committed text, from one acquisition input's segment buffer to another's processing gap register; release 1.0's text met with 55 ps to spare | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | on release 1.0's text all 11 units pass at full size, each corner timed in a mode of its own, worst hold 5.8 ps (crn_xbar, fast corner), worst setup 104.3 ps (crn_xbar, slow corner). The units changed for rings on several memory ports have not been laid out again | `make pnr` |
 | Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | on release 1.0's text, stream_one passes on the 1,164,962-cell netlist, every control output known. Not run on the committed text | `make gate` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,114) and branches (1,174), 211 of 211 cover bins, 1 line and 6 branch points excluded as unreachable | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 99.76% of lines (1,233 of 1,236) and 99.77% of branches (1,275 of 1,278), every unit at 98% or more, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable | `make coverage` |
 
 ## Build and test
 
@@ -125,6 +125,7 @@ current text, with rings on several memory ports, and are the same as for the re
 | Credit conservation across a containment is proved for each link alone | The proofs of the acquisition, processing and control links take the fence, the clear and the device's reset at the unit's ports, in every sequence that the specification allows, and are unbounded at small sizes (see `doc/formal.rst`). How the containment unit drives them, and reassembly across a containment, are checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
 | Multicast of one stream to several memory rings is not released | Rings on several memory ports are in the design (circuit table, acquisition input, ordering unit, memory bridge and registers, see "Multicast to several rings" in the specification) and pass their unit tests, the 17 runs of mc_load, mc_wrap, mc_long_stall, mc_reconfig, mc_contain and mc_admission in `make test`, the two-ring proofs of `make formal` and the model of `make model`. Its closure is not done: the whole design misses 2222 ps (row above), the changed units have not been laid out and the netlist has not been run. |
+| The counterexamples of the multicast model are not each a test | The model's failing cases B7 to B12 ("Stop and flush barriers" in the specification) fall within the scenarios of the multicast tests (a move during a stall, a ring removed and added again, lost rings, a change onto a fenced port), but none has a directed test of its own that builds the model's exact case. |
 | The design review's recovery time after a stall is not met with two rings | After a 1 us stall on one ring's port, a 27-slot stream with two rings took 1,825 to 2,669 cycles to bring its buffer back to 20 beats or less, where the architecture expects about 1,200. The oldest-first read rule moves about 80 beats of lag onto the ring that kept up and leaves its memory port idle for about 130 cycles. This was measured by hand with a monitor in mc_load, seeds 1 and 2, and is not measured by `make test`, whose multicast load test spaces its stalls 2,250 cycles or more apart and drops no beat. |
 | A lost ring can make a barrier complete with an error without cause | A ring lost with nothing outstanding is marked at the stream's issue floor over all its rings, which lies below the ring's own position while another ring lags, so a barrier between the two completes with an error although every write of the lost ring was acknowledged (see "Stop and flush barriers" in the specification). The error is never missed. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0 and only stream_one runs on the synthesized switch. |
