@@ -126,6 +126,6 @@ current text, with rings on several memory ports, and are the same as for the re
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
 | Multicast of one stream to several memory rings is not released | Rings on several memory ports are in the design (circuit table, acquisition input, ordering unit, memory bridge and registers, see "Multicast to several rings" in the specification) and pass their unit tests, the 17 runs of mc_load, mc_wrap, mc_long_stall, mc_reconfig, mc_contain and mc_admission in `make test`, the two-ring proofs of `make formal` and the model of `make model`. Its closure is not done: the whole design misses 2222 ps (row above), the changed units have not been laid out and the netlist has not been run. |
 | The counterexamples of the multicast model are not each a test | The model's failing cases B7 to B12 ("Stop and flush barriers" in the specification) fall within the scenarios of the multicast tests (a move during a stall, a ring removed and added again, lost rings, a change onto a fenced port), but none has a directed test of its own that builds the model's exact case. |
-| The design review's recovery time after a stall is not met with two rings | After a 1 us stall on one ring's port, a 27-slot stream with two rings took 1,825 to 2,669 cycles to bring its buffer back to 20 beats or less, where the architecture expects about 1,200. The oldest-first read rule moves about 80 beats of lag onto the ring that kept up and leaves its memory port idle for about 130 cycles. This was measured by hand with a monitor in mc_load, seeds 1 and 2, and is not measured by `make test`, whose multicast load test spaces its stalls 2,250 cycles or more apart and drops no beat. |
+| Recovery after a stall is slower than budgeted with two rings | After a 1 us stall on one ring's port, a 27-slot stream with two rings took 1,825 to 2,669 cycles to bring its buffer back to 20 beats or less, where about 1,200 are budgeted. The oldest-first read rule moves about 80 beats of lag onto the ring that kept up and leaves its memory port idle for about 130 cycles. This was measured by hand with a monitor in mc_load, seeds 1 and 2, and is not measured by `make test`, whose multicast load test spaces its stalls 2,250 cycles or more apart and drops no beat. |
 | A lost ring can make a barrier complete with an error without cause | A ring lost with nothing outstanding is marked at the stream's issue floor over all its rings, which lies below the ring's own position while another ring lags, so a barrier between the two completes with an error although every write of the lost ring was acknowledged (see "Stop and flush barriers" in the specification). The error is never missed. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0 and only stream_one runs on the synthesized switch. |
