@@ -980,16 +980,16 @@ runs and the 64 unit runs of ``make test``, in 1,273 s of the 2,199 s of the who
 99.76% of the line points (1,233 of 1,236) and 99.77% of the branch points (1,275 of 1,278), every
 unit at 98% or more, and hit all 225 cover bins of ``dv/coverage/cover_points.list``, the 14 bins
 of the multicast tests among them. The 4 rules of ``dv/coverage/exclusions.list`` leave out 1 line
-and 6 branch points, as below. Six points are not hit and were not examined for reachability:
+and 6 branch points, as below. Six points were not hit. Three of them were the ``default`` items
+of the ring register decodes of ``crn_regs_stream``, whose 2-bit selects have an item for every
+value; those items were removed after the run, which changes no behaviour (the register unit test
+and the regs top-level test pass). The other three were not examined for reachability:
 
 ==================================  ============  ========================================================
 File and line                       Point         Code
 ==================================  ============  ========================================================
 ``crn_acq_in_lost.sv``, 140 to 141  3 branches    the issued position taken at a loss with no write
                                                   pending, for one ring and for a single-ring stream
-``crn_regs_stream.sv``, 211         line          ``default: ;`` of a read decode
-``crn_regs_stream.sv``, 310         line          ``default: ;`` of a read decode
-``crn_regs_stream.sv``, 318         line          ``default: ;`` of a read decode
 ==================================  ============  ========================================================
 
 The figures and tables below are of the earlier text of release 1.0.

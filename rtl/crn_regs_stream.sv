@@ -208,7 +208,6 @@ module crn_regs_stream
               RingBaseHi: pair_base_q[m] <= merge_hi(pair_base_q[m], wr_data_i, wr_mask_i);
               RingSizeLo: pair_size_q[m] <= merge_lo(pair_size_q[m], wr_data_i, wr_mask_i);
               RingSizeHi: pair_size_q[m] <= merge_hi(pair_size_q[m], wr_data_i, wr_mask_i);
-              default: ;
             endcase
           end
         end
@@ -307,7 +306,6 @@ module crn_regs_stream
         RingTrigHi: ring_read_data = WordBits'(trig_rec_i.trig_addr[read_ring][LocalAddrBits-1:32]);
         RingLastLo: ring_read_data = trig_rec_i.last_addr[read_ring][31:0];
         RingLastHi: ring_read_data = WordBits'(trig_rec_i.last_addr[read_ring][LocalAddrBits-1:32]);
-        default: ;
       endcase
     end else begin
       case (read_word[RingStrideBits-1:2])
@@ -315,7 +313,6 @@ module crn_regs_stream
         RingBaseHi: ring_read_data = WordBits'(pair_base_q[read_ring][LocalAddrBits-1:32]);
         RingSizeLo: ring_read_data = pair_size_q[read_ring][31:0];
         RingSizeHi: ring_read_data = WordBits'(pair_size_q[read_ring][LocalAddrBits-1:32]);
-        default: ;
       endcase
     end
   end
