@@ -276,7 +276,6 @@ module crn_acq_in #(
   logic [PtrBits-2:0] pe_addr;
   logic [DataBits-1:0] pe_data;
   logic [PtrBits-1:0] write_ptr;
-  logic [PtrBits-1:0] read_ptr;
 
   crn_acq_in_desc #(
       .Cfg(Cfg)
@@ -346,8 +345,7 @@ module crn_acq_in #(
       .pe_free_o    (pe_free),
       .pe_read_i    (pe_read),
       .pe_addr_i    (pe_addr),
-      .pe_data_o    (pe_data),
-      .read_ptr_o   (read_ptr)
+      .pe_data_o    (pe_data)
   );
 
   assign port_busy_o = hold | read_busy;
@@ -376,7 +374,7 @@ module crn_acq_in #(
       .addr_o      (pe_addr),
       .data_i      (pe_data),
       .write_ptr_i (write_ptr),
-      .read_ptr_i  (read_ptr),
+      .space_i     (space),
       .pkt_ready_o (pe_pkt_ready_o),
       .pkt_port_o  (pe_pkt_port_o),
       .pkt_len_o   (pe_pkt_len_o),

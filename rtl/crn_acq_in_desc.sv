@@ -53,6 +53,7 @@ module crn_acq_in_desc #(
   // opens. A single-ring stream keeps the limit of 16.
   localparam int unsigned Depth = 17;
   localparam int unsigned IndexBits = $clog2(Depth);
+  localparam int unsigned Slots = 1 << IndexBits;
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam int unsigned RemainBits = SegBeatBits + 1;
 
@@ -72,16 +73,38 @@ module crn_acq_in_desc #(
     return (index == '0) ? IndexBits'(Depth - 1) : index - 1'b1;
   endfunction
 
-  // entries in ring order, the tail staying open while its segment or run grows
-  logic [Depth-1:0] gap_q;
-  logic [Depth-1:0] ordered_q;
-  logic [Depth-1:0] taken_q;
+  // Entries in ring order, the tail staying open while its segment or run grows. An index covers
+  // more values than the queue has entries. The flags are kept for every index value, and the
+  // wide fields are read through copies that show zero past the last entry, so no read of an
+  // index falls outside its array.
+  logic [Slots-1:0] gap_q;
+  logic [Slots-1:0] ordered_q;
+  logic [Slots-1:0] taken_q;
   logic [Depth-1:0][Rings-1:0] set_q;
-  logic [Depth-1:0][Rings-1:0] pend_q;
+  logic [Slots-1:0][Rings-1:0] pend_q;
   logic [SeqBits-1:0] seq_q[Depth];
   logic [PtrBits-1:0] ptr_q[Depth];
   logic [SegBeatBits-1:0] beat_q[Depth];
   logic [Rings-1:0][SegAddrBits-1:0] seg_q[Depth];
+  logic [SeqBits-1:0] seq_read[Slots];
+  logic [PtrBits-1:0] ptr_read[Slots];
+  logic [SegBeatBits-1:0] beat_read[Slots];
+  logic [Rings-1:0][SegAddrBits-1:0] seg_read[Slots];
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_read
+    if (slot < Depth) begin : gen_entry
+      assign seq_read[slot]  = seq_q[slot];
+      assign ptr_read[slot]  = ptr_q[slot];
+      assign beat_read[slot] = beat_q[slot];
+      assign seg_read[slot]  = seg_q[slot];
+    end else begin : gen_none
+      assign seq_read[slot]  = '0;
+      assign ptr_read[slot]  = '0;
+      assign beat_read[slot] = '0;
+      assign seg_read[slot]  = '0;
+    end
+  end
+
   logic [IndexBits-1:0] head_q;
   logic [CountBits-1:0] count_q;
   logic tail_closed_q;
@@ -134,9 +157,10 @@ module crn_acq_in_desc #(
       head_tail[ring] = (rhead_q[ring] == tail);
       head_closed[ring] = (!head_tail[ring] || tail_closed_q) &&
           !(run_reopenable && head_gap[ring] && (rhead_q[ring] == prev));
-      head_end[ring] = head_tail[ring] ? accepted_i : seq_q[wrap_inc(rhead_q[ring])];
+      head_end[ring] = head_tail[ring] ? accepted_i : seq_read[wrap_inc(rhead_q[ring])];
       head_remain[ring] = head_end[ring][RemainBits-1:0] - issued_q[ring][RemainBits-1:0];
-      head_offset[ring] = issued_q[ring][SegBeatBits-1:0] - seq_q[rhead_q[ring]][SegBeatBits-1:0];
+      head_offset[ring] = issued_q[ring][SegBeatBits-1:0] -
+          seq_read[rhead_q[ring]][SegBeatBits-1:0];
 
       // a ring takes beats of the segment still being filled only while it cannot be cut short
       head_held[ring] = head_tail[ring] && !tail_closed_q && !head_gap[ring] && !seg_room_i;
@@ -170,8 +194,8 @@ module crn_acq_in_desc #(
       desc_o[ring].seq = issued_q[ring];
       desc_o[ring].end_seq = head_held[ring] ? issued_q[ring] : head_end[ring];
       desc_o[ring].addr = head_gap[ring] ?
-          {seg_q[rhead_q[ring]][ring], beat_q[rhead_q[ring]], 6'b0} :
-          {seg_q[rhead_q[ring]][ring], head_offset[ring], 6'b0};
+          {seg_read[rhead_q[ring]][ring], beat_read[rhead_q[ring]], 6'b0} :
+          {seg_read[rhead_q[ring]][ring], head_offset[ring], 6'b0};
       backlog_o[ring] = (has_q[ring] && turn[ring]) ?
           BacklogBits'(PtrBits'(write_ptr_i - issue_ptr_i[ring])) : '0;
     end
@@ -196,6 +220,7 @@ module crn_acq_in_desc #(
   end
 
   logic [Rings-1:0][Depth-1:0] column;
+  logic [Rings-1:0][Depth-1:0] pend_column;
 
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
@@ -204,6 +229,7 @@ module crn_acq_in_desc #(
       logic [IndexBits-1:0] late;
       logic [IndexBits-1:0] early;
       for (int unsigned index = 0; index < Depth; index++) begin
+        pend_column[ring][index] = pend_q[index][ring];
         column[ring][index] = pend_q[index][ring] && !(has_q[ring] && (rhead_q[ring] ==
             IndexBits'(index)));
       end
@@ -223,7 +249,8 @@ module crn_acq_in_desc #(
       end
       cand_any[ring] = found_late || found_early;
       cand[ring] = found_late ? late : early;
-      hold_o[ring] = has_q[ring] || (column[ring] != '0);
+      // a ring with a head holds entries whatever the other bits, so its head is not masked here
+      hold_o[ring] = has_q[ring] || (pend_column[ring] != '0);
     end
   end
 
@@ -233,11 +260,11 @@ module crn_acq_in_desc #(
           (data_issue_o[ring] ? PtrBits'(issue_beats_i[ring]) : '0);
       clean[ring] = !unread_i[ring] && !data_issue_o[ring];
       take_cand[ring] = (!has_q[ring] || finish[ring]) && cand_any[ring] && !lost_i[ring] &&
-          ((ptr_q[cand[ring]] == issue_after[ring]) || clean[ring]);
+          ((ptr_read[cand[ring]] == issue_after[ring]) || clean[ring]);
       take_push[ring] = (!has_q[ring] || finish[ring]) && !cand_any[ring] && !lost_i[ring] &&
           push_i && push_set_i[ring] && ((write_ptr_i == issue_after[ring]) || clean[ring]);
       take_o[ring] = take_cand[ring] || take_push[ring];
-      take_ptr_o[ring] = take_cand[ring] ? ptr_q[cand[ring]] : write_ptr_i;
+      take_ptr_o[ring] = take_cand[ring] ? ptr_read[cand[ring]] : write_ptr_i;
     end
   end
 
@@ -253,7 +280,7 @@ module crn_acq_in_desc #(
         end else if (take_o[ring]) begin
           has_q[ring] <= 1'b1;
           rhead_q[ring] <= take_cand[ring] ? cand[ring] : next_slot;
-          issued_q[ring] <= take_cand[ring] ? seq_q[cand[ring]] : push_seq_i;
+          issued_q[ring] <= take_cand[ring] ? seq_read[cand[ring]] : push_seq_i;
         end else begin
           if (finish[ring]) begin
             has_q[ring] <= 1'b0;
@@ -319,29 +346,34 @@ module crn_acq_in_desc #(
       if (pop) begin
         head_q <= wrap_inc(head_q);
       end
-      for (int unsigned ring = 0; ring < Rings; ring++) begin
-        if (lost_i[ring]) begin
-          for (int unsigned index = 0; index < Depth; index++) begin
+      // flags are written at the entries alone, so those of the other index values stay clear
+      for (int unsigned index = 0; index < Depth; index++) begin
+        for (int unsigned ring = 0; ring < Rings; ring++) begin
+          if (lost_i[ring]) begin
+            pend_q[index][ring] <= 1'b0;
+          end else if (has_q[ring] && finish[ring] && (rhead_q[ring] == IndexBits'(index))) begin
             pend_q[index][ring] <= 1'b0;
           end
-        end else if (has_q[ring] && finish[ring]) begin
-          pend_q[rhead_q[ring]][ring] <= 1'b0;
+          if (gap_issue[ring] && (rhead_q[ring] == IndexBits'(index))) begin
+            taken_q[index] <= 1'b1;
+          end
         end
-        if (gap_issue[ring]) begin
-          taken_q[rhead_q[ring]] <= 1'b1;
+        if (tail == IndexBits'(index)) begin
+          if (merge) begin
+            pend_q[index] <= '0;
+          end else if (to_gap_i) begin
+            gap_q[index] <= 1'b1;
+          end
         end
-      end
-      if (merge) begin
-        pend_q[tail] <= '0;
-      end else if (to_gap_i) begin
-        gap_q[tail] <= 1'b1;
+        if (push_i && (next_slot == IndexBits'(index))) begin
+          gap_q[index] <= push_gap_i;
+          ordered_q[index] <= push_ordered_i;
+          taken_q[index] <= 1'b0;
+          pend_q[index] <= push_set_i & ~lost_i;
+        end
       end
       if (push_i) begin
-        gap_q[next_slot] <= push_gap_i;
-        ordered_q[next_slot] <= push_ordered_i;
-        taken_q[next_slot] <= 1'b0;
         set_q[next_slot] <= push_set_i;
-        pend_q[next_slot] <= push_set_i & ~lost_i;
         tail_closed_q <= 1'b0;
       end else if (tail_close) begin
         tail_closed_q <= 1'b1;
@@ -388,7 +420,7 @@ module crn_acq_in_desc #(
       logic [RemainBits-1:0] offset;
       floor_ring[ring] = pend_q[head_q][ring];
       floor_started[ring] = floor_ring[ring] && has_q[ring] && (rhead_q[ring] == head_q);
-      offset = issued_q[ring][RemainBits-1:0] - seq_q[head_q][RemainBits-1:0];
+      offset = issued_q[ring][RemainBits-1:0] - seq_read[head_q][RemainBits-1:0];
       if (floor_started[ring] && ((floor_pick == '0) || (offset < least))) begin
         least = offset;
         floor_pick = '0;
@@ -399,13 +431,13 @@ module crn_acq_in_desc #(
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       floor_issued |= issued_q[ring] & {SeqBits{floor_pick[ring]}};
     end
-    floor_end = (head_q == tail) ? accepted_i : seq_q[wrap_inc(head_q)];
+    floor_end = (head_q == tail) ? accepted_i : seq_read[wrap_inc(head_q)];
     if (empty) begin
       issued_seq_o = accepted_i;
     end else if (floor_ring == '0) begin
       issued_seq_o = floor_end;
     end else if ((floor_ring & ~floor_started) != '0) begin
-      issued_seq_o = seq_q[head_q];
+      issued_seq_o = seq_read[head_q];
     end else begin
       issued_seq_o = floor_issued;
     end
@@ -437,7 +469,7 @@ module crn_acq_in_desc #(
     // the beats of a segment given up part way were never issued on any ring
     cut_segment_not_issued :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        to_gap_i && has_q[ring] && (rhead_q[ring] == tail) |-> issued_q[ring] == seq_q[tail] &&
+        to_gap_i && has_q[ring] && (rhead_q[ring] == tail) |-> issued_q[ring] == seq_read[tail] &&
         !data_issue_o[ring]);
     merged_entry_not_a_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -470,11 +502,11 @@ module crn_acq_in_desc #(
         has_q[ring] |-> pend_q[rhead_q[ring]][ring]);
     gap_head_starts_at_issued :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        has_q[ring] && head_gap[ring] |-> seq_q[rhead_q[ring]] == issued_q[ring]);
+        has_q[ring] && head_gap[ring] |-> seq_read[rhead_q[ring]] == issued_q[ring]);
     data_head_within_segment :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         has_q[ring] && !head_gap[ring] |-> head_remain[ring] <= RemainBits'(SegmentBeats) &&
-        issued_q[ring] >= seq_q[rhead_q[ring]]);
+        issued_q[ring] >= seq_read[rhead_q[ring]]);
     issue_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(issue_i[ring]));
   end

@@ -25,7 +25,7 @@ module crn_acq_in_pe #(
     output logic [          PtrBits-2:0] addr_o,
     input  logic [crn_pkg::DataBits-1:0] data_i,
     input  logic [          PtrBits-1:0] write_ptr_i,
-    input  logic [          PtrBits-1:0] read_ptr_i,
+    input  logic                         space_i,
 
     // packets to the processing egress
     output logic                         pkt_ready_o,
@@ -121,6 +121,7 @@ module crn_acq_in_pe #(
   logic drain;
   logic skip;
   logic pop;
+  logic gap_lost;
   logic gap_add;
   logic [PayloadBits-1:0] gap_add_seq;
   logic [PtrBits-1:0] to_read;
@@ -145,8 +146,7 @@ module crn_acq_in_pe #(
   assign fetch_end = next_data ? next_end : head_end;
 
   // the writer's next beat takes the entry of the oldest beat not yet delivered
-  assign overwrite = (PtrBits'(write_ptr_i - done_ptr_q) == Full) &&
-      (PtrBits'(write_ptr_i - read_ptr_i) != Full);
+  assign overwrite = (write_ptr_i == PtrBits'(done_ptr_q + Full)) && space_i;
   assign queue_full = (count_q == CountBits'(Depth));
   assign head_data = !empty && !head.gap && head.copy && head_complete;
   assign head_fenced = fence_i[head.port];
@@ -163,14 +163,25 @@ module crn_acq_in_pe #(
   assign skip = !empty && (head.gap || (!head.copy && head_complete));
   assign pop = abandon || drain || skip;
 
-  // a packet that completes as its segment is abandoned is delivered, and the run starts after it
-  logic [PtrBits-1:0] done_next;
+  // A packet that completes as its segment is abandoned is delivered, and the run starts after
+  // it. The event is formed for both outcomes of the beat now on the link, and the pop only
+  // selects one, because the pop comes late from the processing egress.
+  logic [PtrBits-1:0] done_after;
+  logic gap_add_held;
+  logic gap_add_done;
+  logic [PayloadBits-1:0] gap_seq_held;
+  logic [PayloadBits-1:0] gap_seq_done;
 
-  assign done_next = done_ptr_q + (pkt_done ? PtrBits'(pkt_len_q) : '0);
-  assign gap_add = ((skip && head.gap && head.copy) || (abandon && (done_next != head_end))) &&
-      !head_fenced;
-  assign gap_add_seq = head.gap ? head.seq :
-      head.seq + PayloadBits'(PtrBits'(done_next - head.ptr));
+  assign done_after = done_ptr_q + PtrBits'(pkt_len_q);
+  assign gap_lost = skip && head.gap && head.copy;
+  assign gap_add_held = (gap_lost || (abandon && (done_ptr_q != head_end))) && !head_fenced;
+  assign gap_add_done = (gap_lost || (abandon && (done_after != head_end))) && !head_fenced;
+  assign gap_seq_held = head.gap ? head.seq :
+      head.seq + PayloadBits'(PtrBits'(done_ptr_q - head.ptr));
+  assign gap_seq_done = head.gap ? head.seq :
+      head.seq + PayloadBits'(PtrBits'(done_after - head.ptr));
+  assign gap_add = pkt_done ? gap_add_done : gap_add_held;
+  assign gap_add_seq = pkt_done ? gap_seq_done : gap_seq_held;
 
   // a packet is offered once all its beats are read, and waits while a gap event waits
   assign pkt_ready_o = head_data && (to_send != '0) && !abandon && !granted_q &&
@@ -209,7 +220,7 @@ module crn_acq_in_pe #(
           rd_ptr_q <= rd_ptr_q + 1'b1;
         end
         if (pkt_done) begin
-          done_ptr_q <= done_ptr_q + PtrBits'(pkt_len_q);
+          done_ptr_q <= done_after;
         end
       end
       if (abandon) begin

@@ -35,8 +35,7 @@ module crn_acq_in_segbuf #(
     output logic                         pe_free_o,
     input  logic                         pe_read_i,
     input  logic [          PtrBits-2:0] pe_addr_i,
-    output logic [crn_pkg::DataBits-1:0] pe_data_o,
-    output logic [          PtrBits-1:0] read_ptr_o
+    output logic [crn_pkg::DataBits-1:0] pe_data_o
 );
 
   import crn_pkg::*;
@@ -46,9 +45,10 @@ module crn_acq_in_segbuf #(
   localparam logic [PtrBits-1:0] Full = PtrBits'(Beats);
   localparam int unsigned RoomBits = PtrBits + 1;
 
-  // read latency hidden by two staging entries per ring, a read starting only when its beat has
-  // room
-  localparam int unsigned StageDepth = 2;
+  // Two staging entries per ring hide the read latency, and a read starts only when its beat has
+  // room. The other two let a ring read ahead while its bridge sends another stream's burst, so
+  // the read port is not left idle while the rings of a stream catch up together.
+  localparam int unsigned StageDepth = 4;
   localparam int unsigned StageCountBits = $clog2(StageDepth + 1);
   localparam int unsigned StageWidth = DataBits + 1;
 
@@ -91,8 +91,18 @@ module crn_acq_in_segbuf #(
     end
   end
 
-  assign space_o = (occupancy != Full);
-  assign read_ptr_o = write_ptr_q - occupancy;
+  // The writer has space unless a live ring owes every entry. This is the occupancy compared with
+  // a full buffer, taken per ring without the search for the oldest, because the processing
+  // reader and the writer act on it in the same cycle.
+  logic [Rings-1:0] owes_all;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      owes_all[ring] = owing[ring] && (age[ring] == Full);
+    end
+  end
+
+  assign space_o = (owes_all == '0);
 
   // the free space covers the rest of the segment being written
   logic [PtrBits-1:0] seg_stored;
@@ -271,6 +281,8 @@ module crn_acq_in_segbuf #(
 `ifndef SYNTHESIS
   occupancy_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= Full);
+  space_when_not_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) space_o == (occupancy != Full));
   write_needs_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_i |-> space_o);
   pe_read_when_free :

@@ -393,19 +393,22 @@ module crn_acq_in_stream #(
   // A hand-over between two single-ring entries moves the ring position to the new port, and the
   // new settings wait for the next arm. Otherwise a ring of the new entry keeps writing only when
   // it was live in the old one with the same base and size, and every other ring starts at the
-  // hand-over segment.
-  logic [MemPortBits-1:0] old_port;
-  logic [Rings-1:0] keep;
-  logic single_move;
-
-  always_comb begin
-    old_port = '0;
+  // hand-over segment. The ring of a single-ring stream is registered with the rings in force,
+  // because the lost-ring unit takes it at the start of a long path.
+  function automatic logic [MemPortBits-1:0] last_ring(logic [Rings-1:0] rings);
+    logic [MemPortBits-1:0] result;
+    result = '0;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
-      if (force_q[ring]) begin
-        old_port = MemPortBits'(ring);
+      if (rings[ring]) begin
+        result = MemPortBits'(ring);
       end
     end
-  end
+    return result;
+  endfunction
+
+  logic [MemPortBits-1:0] old_port_q;
+  logic [Rings-1:0] keep;
+  logic single_move;
 
   assign single_move = !ring_set_q && !entry_next_i.ring_set;
 
@@ -421,6 +424,7 @@ module crn_acq_in_stream #(
       enable_q <= 1'b0;
       ring_set_q <= 1'b0;
       force_q <= '0;
+      old_port_q <= '0;
       live_q <= '0;
       base_q <= '0;
       size_q <= '0;
@@ -433,6 +437,7 @@ module crn_acq_in_stream #(
         enable_q <= entry_next_i.enable;
         ring_set_q <= entry_next_i.ring_set;
         force_q <= entry_next_i.ring_mask;
+        old_port_q <= last_ring(entry_next_i.ring_mask);
         live_q <= entry_next_i.ring_mask & ~ring_lost_i;
         base_q <= next_base;
         size_q <= next_size;
@@ -440,6 +445,7 @@ module crn_acq_in_stream #(
       end else if (arm_take) begin
         // a ring lost before the arm is no longer in force
         force_q <= force_q & live_q & ~ring_lost_i;
+        old_port_q <= last_ring(force_q & live_q & ~ring_lost_i);
         live_q  <= live_q & ~ring_lost_i;
       end else begin
         live_q <= live_q & ~ring_lost_i;
@@ -474,11 +480,11 @@ module crn_acq_in_stream #(
     end else if (apply) begin
       for (int unsigned ring = 0; ring < Rings; ring++) begin
         if (single_move) begin
-          ring_base_q[ring] <= ring_base_q[old_port];
-          ring_last_q[ring] <= ring_last_q[old_port];
-          origin_q[ring] <= origin_q[old_port];
-          seg_index_q[ring] <= seg_index_q[old_port];
-          seg_addr_q[ring] <= seg_addr_q[old_port];
+          ring_base_q[ring] <= ring_base_q[old_port_q];
+          ring_last_q[ring] <= ring_last_q[old_port_q];
+          origin_q[ring] <= origin_q[old_port_q];
+          seg_index_q[ring] <= seg_index_q[old_port_q];
+          seg_addr_q[ring] <= seg_addr_q[old_port_q];
         end else if (!keep[ring]) begin
           ring_base_q[ring] <= next_base[ring];
           ring_last_q[ring] <= next_size[ring] - 1'b1;
@@ -543,7 +549,7 @@ module crn_acq_in_stream #(
       .arm_i        (arm_take),
       .running_i    (!idle_or_stopped),
       .single_i     (!ring_set_q),
-      .single_ring_i(old_port),
+      .single_ring_i(old_port_q),
       .issued_seq_i (issued_seq_i),
       .ring_lost_i  (ring_lost_i),
       .ring_ack_i   (ring_ack_i),
@@ -632,6 +638,8 @@ module crn_acq_in_stream #(
       accept && (state_q == StTriggered) |-> post_left_q != '0);
   ring_change_at_boundary :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply && running |-> at_boundary);
+  old_port_of_force :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) old_port_q == last_ring(force_q));
   pushed_rings_in_force :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_o |-> (push_set_o & ~force_q) == '0);
   stop_done_has_stop :

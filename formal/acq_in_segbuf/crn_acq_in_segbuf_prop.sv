@@ -38,6 +38,10 @@ module crn_acq_in_segbuf_prop #(
   localparam int unsigned TagBits = PtrBits + 2;
   localparam int unsigned CountBits = PtrBits + 1;
 
+  // staging FIFO of each ring in the unit, a power of two deep
+  localparam int unsigned StageDepth = 4;
+  localparam int unsigned StagePtrBits = $clog2(StageDepth);
+
   // reset in the first cycle only
   logic rst_ni;
   logic started_q = 1'b0;
@@ -59,7 +63,6 @@ module crn_acq_in_segbuf_prop #(
   logic [Rings-1:0] wdat_last;
   logic pe_free;
   logic [DataBits-1:0] pe_data;
-  logic [PtrBits-1:0] read_ptr;
 
   // the harness's own positions: writes, segment start, and per ring the issue position, the
   // next beat to read, the beats issued and not read, and the beats issued and not delivered
@@ -164,8 +167,7 @@ module crn_acq_in_segbuf_prop #(
       .pe_free_o    (pe_free),
       .pe_read_i    (pe_read),
       .pe_addr_i    (pe_addr_i),
-      .pe_data_o    (pe_data),
-      .read_ptr_o   (read_ptr)
+      .pe_data_o    (pe_data)
   );
 
   // reads of the buffer for each ring, seen where the ring is granted the read port, and the
@@ -324,18 +326,19 @@ module crn_acq_in_segbuf_prop #(
 
   for (genvar ring = 0; ring < Rings; ring++) begin : gen_stage_ok
     always_comb begin
-      stage_ok[ring] = (dut.stage_count[ring] <= 2'd2) &&
-          (32'(dut.stage_count[ring]) + 32'(dut.pending_q[ring]) <= 2) &&
+      stage_ok[ring] = (32'(dut.stage_count[ring]) <= StageDepth) &&
+          (32'(dut.stage_count[ring]) + 32'(dut.pending_q[ring]) <= StageDepth) &&
           (dut.g_stage[ring].u_stage.gen_flops.write_ptr_q ==
-           dut.g_stage[ring].u_stage.gen_flops.read_ptr_q + dut.stage_count[ring][0]);
+           dut.g_stage[ring].u_stage.gen_flops.read_ptr_q +
+           StagePtrBits'(dut.stage_count[ring]));
       if (watched_q && (32'(watched_ring) == ring)) begin
         if (ahead_q < (CountBits + 1)'(dut.stage_count[ring])) begin
           stage_ok[ring] = stage_ok[ring] &&
               (TagBits'(dut.g_stage[ring].u_stage.gen_flops.data_q[
-                   dut.g_stage[ring].u_stage.gen_flops.read_ptr_q + ahead_q[0]] >> 1) ==
+                   dut.g_stage[ring].u_stage.gen_flops.read_ptr_q + StagePtrBits'(ahead_q)] >> 1) ==
                watched_tag_q) &&
               (dut.g_stage[ring].u_stage.gen_flops.data_q[
-                   dut.g_stage[ring].u_stage.gen_flops.read_ptr_q + ahead_q[0]][0] ==
+                   dut.g_stage[ring].u_stage.gen_flops.read_ptr_q + StagePtrBits'(ahead_q)][0] ==
                watched_last_q);
         end else if ((ahead_q == (CountBits + 1)'(dut.stage_count[ring])) &&
                      dut.pending_q[ring]) begin

@@ -2540,14 +2540,29 @@ module tb_crn_acq_in;
   task automatic lose_ring_into(int unsigned ring, longint unsigned oldest,
                                 logic [LocalAddrBits-1:0] want, bit last_ring,
                                 int unsigned addr_ring);
+    lose_ring_with('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want,
+                   last_ring, addr_ring, 1'b0, '0);
+  endtask
+
+  // The loss with the ring's acknowledge state as given. With hand_over set, the entry handed is
+  // pending from the cycle of the pulse, as the circuit table hands a ring set without the lost
+  // ring, so that a stream at a segment boundary applies it in that cycle.
+  longint unsigned loss_cycle;
+
+  task automatic lose_ring_with(crn_ack_state_t ack, int unsigned ring,
+                                logic [LocalAddrBits-1:0] want, bit last_ring,
+                                int unsigned addr_ring, bit hand_over,
+                                crn_circ_entry_t handed);
     @(negedge clk);
     ring_dead[ring] = 1'b1;
+    if (hand_over) set_entry(handed, 1'b1);
     @(negedge clk);
     // the floor passes the lost ring's beats, which the testbench never issued
     if (!k_multi) port_lost = 1'b1;
     ring_lost[ring] = 1'b1;
+    loss_cycle = cycle + 1;
     tb_lost[ring] = 1'b1;
-    ring_ack[ring] = '{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0};
+    ring_ack[ring] = ack;
     teardown = last_ring;
     losses.push_back('{pos: sent.size(), ring: MemPortBits'(ring),
                        addr_ring: MemPortBits'(addr_ring), last_addr: want});
@@ -2718,6 +2733,140 @@ module tb_crn_acq_in;
                      oldest[index], arm_acc));
     settle(name);
     check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  function automatic bit all_issued();
+    if (!k_multi) return tb_issued == accepted_seq;
+    for (int unsigned ring = 0; ring < Rings; ring++)
+    if (k_rings_used[ring] && ring_issued[ring] != accepted_seq) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // every accepted beat issued and sent, so that an acknowledge state with nothing pending is
+  // that of a quiet ring
+  task automatic wait_all_issued(string name);
+    longint unsigned start;
+    start = cycle;
+    // the reader issues a short burst of an open segment too
+    k_wait_bursts = 1'b0;
+    while (out_total() != 0 || backlog != '0 || !all_issued()) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog)
+        $fatal(1, "tb_crn_acq_in: %s: beats never issued (%0d beats out, backlog %h)", name,
+               out_total(), backlog);
+    end
+    wait_cycles(4);
+  endtask
+
+  // A single-ring stream loses its ring with no write pending, so the position is the stream's
+  // issue floor and the last address is that of the last beat issued.
+  task automatic directed_teardown_nothing_pending();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned ring_beats;
+    longint unsigned base;
+    int unsigned port;
+    logic [LocalAddrBits-1:0] want;
+    name = "teardown, nothing pending";
+    errors_before = errors;
+    default_knobs();
+    base = 64'h98_0000 + 64'h1000 * longint'(pick(0, 15));
+    ring_beats = 64 * longint'(pick(1, 3));
+    port = pick(0, Cfg.mem_ports - 1);
+    set_entry(make_entry(port, base, ring_beats * 64, 100000), 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(300, 600));
+    quiet_link();
+    wait_all_issued(name);
+    want = acked_addr(tb_issued, arm_acc, base, ring_beats);
+    lose_ring_with('0, port, want, 1'b1, port, 1'b0, '0);
+    wait_record(name);
+    if (rec_last_addr() != want || trig_rec.lost != (4'b0001 << port))
+      fail($sformatf("%s: last address %h, lost %b when final, expected %h (issued %0d, arm %0d)",
+                     name, rec_last_addr(), trig_rec.lost, want, tb_issued, arm_acc));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // One ring of a ring set is lost with no write pending while the stream rests at a segment
+  // boundary, and an entry without it is pending from the cycle of the pulse, so the stream applies
+  // it at once. It is the circuit table's own entry, which keeps the ring's base and size, or with
+  // cleared set a change committed earlier that removes the ring and clears them, so that the
+  // stream starts the lost ring again elsewhere. The last address is still that of the ring's last
+  // issued beat, from the origin and geometry of the arm. The other ring runs on to a stop.
+  task automatic directed_ring_lost_nothing_pending(bit cleared);
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned ring_beats[2];
+    longint unsigned base[2];
+    longint unsigned issued_at_loss;
+    int unsigned port[2];
+    int unsigned into_segment;
+    int unsigned applied;
+    logic [LocalAddrBits-1:0] want;
+    crn_circ_entry_t entry;
+    crn_circ_entry_t handed;
+    name = cleared ? "ring lost with nothing pending at a change that clears it" :
+        "ring lost with nothing pending at a hand-over";
+    errors_before = errors;
+    default_knobs();
+    k_multi = 1'b1;
+    k_bulk_percent = 40;
+    port[0] = pick(0, 3);
+    port[1] = (port[0] + pick(1, 3)) % 4;
+    k_rings_used = '0;
+    entry = '0;
+    entry.enable = 1'b1;
+    entry.ring_set = 1'b1;
+    entry.post_count = 100000;
+    entry.slots = 5'd13;
+    for (int unsigned index = 0; index < 2; index++) begin
+      base[index] = 64'hb8_0000 + 64'h10_0000 * index + 64'h1000 * longint'(pick(0, 15));
+      ring_beats[index] = 64 * longint'(pick(1, 5));
+      entry.ring_mask[port[index]] = 1'b1;
+      entry.ring_base[port[index]] = LocalAddrBits'(base[index]);
+      entry.ring_size[port[index]] = LocalAddrBits'(ring_beats[index] * 64);
+      k_rings_used[port[index]] = 1'b1;
+    end
+    set_entry(entry, 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(64 * pick(3, 8));
+    quiet_link();
+    // the link stops at the next segment boundary, maybe inside a packet
+    into_segment = int'((accepted_seq - arm_acc) % 64);
+    if (into_segment != 0) beats_to(sent.size() + 64 - into_segment);
+    if ((accepted_seq - arm_acc) % 64 != 0)
+      fail($sformatf("%s: %0d beats accepted since the arm, not at a boundary", name,
+                     accepted_seq - arm_acc));
+    wait_all_issued(name);
+    issued_at_loss = ring_issued[port[0]];
+    want = acked_addr(issued_at_loss, arm_acc, base[0], ring_beats[0]);
+    handed = entry;
+    handed.ring_mask[port[0]] = 1'b0;
+    if (cleared) begin
+      handed.ring_base[port[0]] = '0;
+      handed.ring_size[port[0]] = '0;
+    end
+    applied = applies_seen;
+    lose_ring_with('0, port[0], want, 1'b0, port[0], 1'b1, handed);
+    k_rings_used[port[0]] = 1'b0;
+    if (applies_seen == applied || apply_seen_cycle != loss_cycle)
+      fail($sformatf("%s: the hand-over was not applied in the cycle of the pulse", name));
+    bulk_stop_at = '1;
+    traffic(pick(100, 300));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    if (trig_rec.last_addr[port[0]] != want || trig_rec.lost != (4'b0001 << port[0]))
+      fail($sformatf("%s: ring %0d last address %h, lost %b, expected %h (issued %0d, arm %0d)",
+                     name, port[0], trig_rec.last_addr[port[0]], trig_rec.lost, want,
+                     issued_at_loss, arm_acc));
     directed_result(name, errors_before);
   endtask
 
@@ -3480,6 +3629,9 @@ module tb_crn_acq_in;
     directed_two_failures(1'b0);
     directed_two_rings_lost(1'b1);
     directed_two_rings_lost(1'b0);
+    directed_teardown_nothing_pending();
+    directed_ring_lost_nothing_pending(1'b0);
+    directed_ring_lost_nothing_pending(1'b1);
 
     // phase 7: a packet of 65 beats, then reset in mid-traffic and a short acquisition
     default_knobs();
