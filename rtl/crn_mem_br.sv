@@ -33,7 +33,6 @@ module crn_mem_br #(
     input  logic [Cfg.acq_ports-1:0]                           cdat_valid_i,
     input  logic [Cfg.acq_ports-1:0][   crn_pkg::DataBits-1:0] cdat_data_i,
     input  logic [Cfg.acq_ports-1:0]                           cdat_last_i,
-    input  logic [Cfg.acq_ports-1:0][crn_pkg::MemPortBits-1:0] cdat_port_i,
     output logic [Cfg.acq_ports-1:0]                           cdat_ready_o,
 
     input  logic            wb_valid_i,
@@ -216,6 +215,7 @@ module crn_mem_br #(
   logic wq_pop;
   w_entry_t wq_head;
   logic [WCountBits-1:0] wq_count;
+  logic [Streams-1:0] wq_head_data;
 
   // A grant waits for room in every queue, counting the one in the issue stage. The fence pushes
   // no request, so grants then wait only for the W queue.
@@ -372,21 +372,44 @@ module crn_mem_br #(
   always_ff @(posedge clk_i) begin
     if (grant_take) begin
       if (grant_i.circuit) begin
-        issue_seq_q   <= ctx_seq[grant_ctx];
-        issue_beats_q <= ctx_beats[grant_ctx];
-        issue_addr_q  <= ctx_addr[grant_ctx];
+        issue_seq_q  <= ctx_seq[grant_ctx];
+        issue_addr_q <= ctx_addr[grant_ctx];
       end else begin
-        issue_seq_q   <= '0;
-        issue_beats_q <= '0;
-        issue_addr_q  <= grant_i.cmd.addr;
+        issue_seq_q  <= '0;
+        issue_addr_q <= grant_i.cmd.addr;
       end
     end
   end
 
-  for (genvar s = 0; s < Streams; s++) begin : gen_issue
-    assign issue_o[s] = issue_valid_q && issue_circuit_q && (issue_stream_q == StreamBits'(s));
-    assign issue_beats_o[s] = issue_o[s] ? issue_len_q : '0;
+  // Only a gap record reads the beat count, so it is loaded in every cycle and not behind the late
+  // grant. In the cycle after a circuit grant it holds the granted context's count.
+  always_ff @(posedge clk_i) begin
+    issue_beats_q <= ctx_beats[grant_ctx];
   end
+
+  // the issue of each stream leaves from flops of its own
+  logic [Streams-1:0] issue_hot_q;
+  logic [Streams-1:0][LenBits-1:0] issue_hot_beats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_hot_q <= '0;
+      issue_hot_beats_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Streams; s++) begin
+        if (grant_take && grant_i.circuit && (ctx_stream[grant_ctx] == StreamBits'(s))) begin
+          issue_hot_q[s] <= 1'b1;
+          issue_hot_beats_q[s] <= circ_len_o[grant_ctx];
+        end else begin
+          issue_hot_q[s] <= 1'b0;
+          issue_hot_beats_q[s] <= '0;
+        end
+      end
+    end
+  end
+
+  assign issue_o = issue_hot_q;
+  assign issue_beats_o = issue_hot_beats_q;
 
   // queue entries
   logic [MemIdBits-1:0] issue_id;
@@ -448,22 +471,66 @@ module crn_mem_br #(
       .count_o     (ar_count)
   );
 
+  // The burst at the head of the W queue is held in a register ahead of the other seven, with its
+  // stream decoded, so that cdat_ready_o starts at flops. The stream units' read arbitration
+  // depends on that ready in the same cycle. A burst queued while the rest is empty goes straight
+  // to the head register.
+  localparam int unsigned WBehindDepth = WDepth - 1;
+
+  logic wq_load;
+  logic wq_behind_push;
+  logic wq_behind_ready;
+  logic wq_behind_valid;
+  w_entry_t wq_behind_head;
+  w_entry_t wq_next;
+  logic [Streams-1:0] wq_next_data;
+  logic [$clog2(WBehindDepth+1)-1:0] wq_behind_count;
+
+  assign wq_load = wq_pop || !wq_valid;
+  assign wq_behind_push = wq_push && !(wq_load && !wq_behind_valid);
+  assign wq_push_ready = (wq_count != WCountBits'(WDepth));
+  assign wq_next = wq_behind_valid ? wq_behind_head : wq_push_entry;
+
+  for (genvar s = 0; s < Streams; s++) begin : gen_wq_decode
+    assign wq_next_data[s] = (wq_next.kind == WData) && (wq_next.stream == StreamBits'(s));
+  end
+
   crn_fifo #(
       .Width($bits(w_entry_t)),
-      .Depth(WDepth),
+      .Depth(WBehindDepth),
       .Ram  (1'b0)
   ) u_wq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(wq_push),
-      .push_ready_o(wq_push_ready),
+      .push_valid_i(wq_behind_push),
+      .push_ready_o(wq_behind_ready),
       .push_data_i (wq_push_entry),
-      .pop_valid_o (wq_valid),
+      .pop_valid_o (wq_behind_valid),
       .pop_ready_i (wq_pop),
-      .pop_data_o  (wq_head),
-      .count_o     (wq_count)
+      .pop_data_o  (wq_behind_head),
+      .count_o     (wq_behind_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_valid <= 1'b0;
+      wq_head_data <= '0;
+      wq_count <= '0;
+    end else begin
+      if (wq_load) begin
+        wq_valid <= wq_behind_valid || wq_push;
+        wq_head_data <= (wq_behind_valid || wq_push) ? wq_next_data : '0;
+      end
+      wq_count <= wq_count + WCountBits'(wq_push) - WCountBits'(wq_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wq_load) begin
+      wq_head <= wq_next;
+    end
+  end
 
   // write data source of the burst at the head, one beat per cycle
   logic [LenBits-1:0] w_beat_q;
@@ -472,6 +539,8 @@ module crn_mem_br #(
   logic w_push;
   logic w_take;
   logic w_discard;
+  logic w_space;
+  logic w_out_room;
   logic w_out_ready;
   crn_w_t w_push_beat;
   crn_gap_record_t record;
@@ -493,20 +562,49 @@ module crn_mem_br #(
   // beats of a dropped burst, or of any burst while fenced, are taken and thrown away
   assign w_discard = wq_head.drop || fence_i;
 
+  // A stream's ready does not wait for its valid, so it depends on flops and the fence alone. The
+  // clear comes only during the fence, which discards every beat, so the room of the beat queue is
+  // taken from its count without the clear.
+  assign w_out_room = (32'(w_out_count) < OutDepth);
+  assign w_space = wq_valid && (w_out_room || w_discard);
+
+  // The readies without the fence are registered ahead, from the next head of the W queue and the
+  // next count of the beat queue, because the stream units' read choice follows them.
+  logic w_out_push;
+  logic w_out_pop;
+  logic [$clog2(OutDepth+1)-1:0] w_out_count_next;
+  logic [Streams-1:0] wq_head_data_next;
+  logic wq_head_drop_next;
+  logic [Streams-1:0] cdat_ready_q;
+
+  assign w_out_push = w_push && w_out_ready;
+  assign w_out_pop = w_out_valid && mem_rsp_i.w_ready && w_show;
+  assign w_out_count_next = clear_i ? '0 :
+      w_out_count + ($clog2(OutDepth+1))'(w_out_push) - ($clog2(OutDepth+1))'(w_out_pop);
+  assign wq_head_data_next = !wq_load ? wq_head_data :
+      ((wq_behind_valid || wq_push) ? wq_next_data : '0);
+  assign wq_head_drop_next = wq_load ? wq_next.drop : wq_head.drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cdat_ready_q <= '0;
+    end else begin
+      cdat_ready_q <= ((32'(w_out_count_next) < OutDepth) || wq_head_drop_next) ?
+          wq_head_data_next : '0;
+    end
+  end
+
+  assign cdat_ready_o = cdat_ready_q | (fence_i ? wq_head_data : '0);
+
   always_comb begin
     w_source_valid = 1'b0;
     w_push_beat = '{data: '0, strb: '1, last: w_last};
-    cdat_ready_o = '0;
     wb_ready_o = 1'b0;
     unique case (wq_head.kind)
       WData: begin
+        w_source_valid = (cdat_valid_i & wq_head_data) != '0;
         for (int unsigned s = 0; s < Streams; s++) begin
-          if (wq_head.stream == StreamBits'(s)) begin
-            w_source_valid   = cdat_valid_i[s] && (cdat_port_i[s] == MemPortBits'(Port));
-            w_push_beat.data = cdat_data_i[s];
-            cdat_ready_o[s]  = wq_valid && (w_out_ready || w_discard) && cdat_valid_i[s] &&
-                (cdat_port_i[s] == MemPortBits'(Port));
-          end
+          w_push_beat.data |= cdat_data_i[s] & {DataBits{wq_head_data[s]}};
         end
       end
       WGap: begin
@@ -517,12 +615,12 @@ module crn_mem_br #(
         w_source_valid = wb_valid_i;
         w_push_beat.data = wb_i.data;
         w_push_beat.strb = wb_i.strb;
-        wb_ready_o = wq_valid && (w_out_ready || w_discard);
+        wb_ready_o = w_space;
       end
     endcase
   end
 
-  assign w_take = wq_valid && w_source_valid && (w_out_ready || w_discard);
+  assign w_take = w_source_valid && w_space;
   assign w_push = w_take && !w_discard;
   assign wq_pop = w_take && w_last;
 
@@ -666,7 +764,7 @@ module crn_mem_br #(
       !(issue_valid_q && issue_circuit_q);
 
   logic unused_inputs;
-  assign unused_inputs = ^{cdat_last_i, wb_i.last, w_out_count, wlen_count};
+  assign unused_inputs = ^{cdat_last_i, wb_i.last, w_out_ready, wlen_count, wq_behind_count};
 
 `ifndef SYNTHESIS
   initial begin
@@ -722,6 +820,24 @@ module crn_mem_br #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> ar_push_ready);
   wq_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wq_push |-> wq_push_ready);
+  cdat_ready_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cdat_ready_o == (w_space ? wq_head_data : '0));
+  w_out_count_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=>
+      w_out_count == $past(w_out_count_next));
+  w_out_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> w_out_ready);
+  wq_behind_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_behind_push |-> wq_behind_ready);
+  wq_behind_needs_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_behind_valid |-> wq_valid);
+  wq_count_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(wq_count) == 32'(wq_behind_count) + 32'(wq_valid));
+  wq_head_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_valid |->
+      wq_head_data == ((wq_head.kind == WData) ? (Streams'(1) << wq_head.stream) : '0));
 
   // a circuit grant takes the burst on show, and the issue matches the head descriptor
   grant_needs_burst :
@@ -740,6 +856,10 @@ module crn_mem_br #(
       w_take && (wq_head.kind == WData) |-> cdat_last_i[wq_head.stream] == w_last);
 
   for (genvar s = 0; s < Streams; s++) begin : gen_issue_sva
+    issue_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (issue_o[s] == (issue_valid_q && issue_circuit_q && (issue_stream_q == StreamBits'(s)))) &&
+        (issue_beats_o[s] == (issue_o[s] ? issue_len_q : '0)));
     issue_for_this_port :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_o[s] |-> desc_valid_i[s] && (desc_i[s].port == MemPortBits'(Port)) &&

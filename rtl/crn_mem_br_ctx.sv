@@ -91,6 +91,18 @@ module crn_mem_br_ctx #(
     end
   end
 
+  // Each stream's head is checked against this port in parallel and the context's stream picks one
+  // result, because the stream units' head descriptors come late in the cycle.
+  logic [Streams-1:0] stream_hit;
+  logic in_valid;
+
+  for (genvar stream = 0; stream < Streams; stream++) begin : gen_hit
+    assign stream_hit[stream] = desc_valid_i[stream] &&
+        (desc_i[stream].port == MemPortBits'(Port)) && (ctx_i.stream == StreamBits'(stream));
+  end
+
+  assign in_valid = ctx_i.valid && (stream_hit != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q   <= 1'b0;
@@ -101,7 +113,7 @@ module crn_mem_br_ctx #(
       in_stream_q  <= '0;
       in_backlog_q <= '0;
     end else begin
-      in_valid_q   <= ctx_i.valid && select_valid && (select_desc.port == MemPortBits'(Port));
+      in_valid_q   <= in_valid;
       in_stream_q  <= ctx_i.stream;
       in_backlog_q <= select_backlog;
     end
@@ -171,25 +183,30 @@ module crn_mem_br_ctx #(
       .count_o     (queue_count)
   );
 
+  // The first sequence number is zero while nothing is outstanding, as ack_o shows it, so the
+  // port does not wait for a gate behind out_valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid <= 1'b0;
+      out_seq   <= '0;
     end else if (clear_i) begin
       out_valid <= 1'b0;
+      out_seq   <= '0;
     end else if (out_load) begin
       out_valid <= queue_valid || issue_i;
+      if (queue_valid) begin
+        out_seq <= queue_seq;
+      end else if (issue_i) begin
+        out_seq <= issue_seq_i;
+      end else begin
+        out_seq <= '0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (out_load) begin
-      if (queue_valid) begin
-        out_seq  <= queue_seq;
-        out_time <= queue_time;
-      end else begin
-        out_seq  <= issue_seq_i;
-        out_time <= now_q;
-      end
+      out_time <= queue_valid ? queue_time : now_q;
     end
   end
 
@@ -248,19 +265,48 @@ module crn_mem_br_ctx #(
   logic [LenBits-1:0] burst_len_q;
   logic [StreamBits-1:0] burst_stream_q;
   logic [SeqBits-1:0] burst_seq_q;
-  logic [SeqBits-1:0] burst_beats_q;
 
-  // 64-bit difference as two halves, the upper one computed for both borrows
-  localparam int unsigned HalfBits = SeqBits / 2;
-  logic [  HalfBits:0] low_diff;
-  logic [HalfBits-1:0] high_diff;
-  logic [HalfBits-1:0] high_diff_borrow;
-  logic [ SeqBits-1:0] beats_diff;
+  // The 64-bit difference is taken in four parts, each above the lowest both without and with a
+  // borrow, and the borrows pick the parts after the register. Synthesis builds each part as a
+  // ripple chain, which over 64 or even 32 bits takes most of the cycle.
+  localparam int unsigned Parts = 4;
+  localparam int unsigned PartBits = SeqBits / Parts;
 
-  assign low_diff = {1'b0, in_desc_q.end_seq[HalfBits-1:0]} - {1'b0, in_desc_q.seq[HalfBits-1:0]};
-  assign high_diff = in_desc_q.end_seq[SeqBits-1:HalfBits] - in_desc_q.seq[SeqBits-1:HalfBits];
-  assign high_diff_borrow = in_desc_q.end_seq[SeqBits-1:HalfBits] + ~in_desc_q.seq[SeqBits-1:HalfBits];
-  assign beats_diff = {low_diff[HalfBits] ? high_diff_borrow : high_diff, low_diff[HalfBits-1:0]};
+  logic [Parts-1:0][PartBits:0] part_diff;
+  logic [Parts-1:0][PartBits:0] part_diff_borrow;
+  logic [Parts-1:0][PartBits:0] burst_part_q;
+  logic [Parts-1:0][PartBits:0] burst_part_borrow_q;
+  logic [Parts-1:0] part_borrow;
+  logic [SeqBits-1:0] beats;
+
+  for (genvar part = 0; part < Parts; part++) begin : gen_part
+    logic [PartBits-1:0] end_part;
+    logic [PartBits-1:0] seq_part;
+
+    assign end_part = in_desc_q.end_seq[part*PartBits+:PartBits];
+    assign seq_part = in_desc_q.seq[part*PartBits+:PartBits];
+    assign part_diff[part] = {1'b0, end_part} - {1'b0, seq_part};
+    assign part_diff_borrow[part] = {1'b0, end_part} - {1'b0, seq_part} - 1'b1;
+  end
+
+  always_comb begin
+    part_borrow = '0;
+    beats = '0;
+    for (int unsigned part = 0; part < Parts; part++) begin
+      if ((part > 0) && part_borrow[part-1]) begin
+        beats[part*PartBits+:PartBits] = burst_part_borrow_q[part][PartBits-1:0];
+        part_borrow[part] = burst_part_borrow_q[part][PartBits];
+      end else begin
+        beats[part*PartBits+:PartBits] = burst_part_q[part][PartBits-1:0];
+        part_borrow[part] = burst_part_q[part][PartBits];
+      end
+    end
+  end
+
+  // the lowest part has no borrow in, and the highest part's borrow out is dropped
+  logic unused_part_bits;
+  assign unused_part_bits = ^{burst_part_borrow_q[0], part_borrow[Parts-1]};
+
   logic [LocalAddrBits-1:0] burst_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,9 +348,10 @@ module crn_mem_br_ctx #(
 
   always_ff @(posedge clk_i) begin
     if (!hold_i) begin
-      burst_seq_q   <= in_desc_q.seq;
-      burst_beats_q <= beats_diff;
-      burst_addr_q  <= in_desc_q.addr;
+      burst_seq_q         <= in_desc_q.seq;
+      burst_part_q        <= part_diff;
+      burst_part_borrow_q <= part_diff_borrow;
+      burst_addr_q        <= in_desc_q.addr;
     end
   end
 
@@ -314,7 +361,7 @@ module crn_mem_br_ctx #(
   assign gap_o = burst_gap_q;
   assign stream_o = burst_stream_q;
   assign seq_o = burst_seq_q;
-  assign beats_o = burst_beats_q;
+  assign beats_o = beats;
   assign addr_o = burst_addr_q;
 
   // owner of the outstanding bursts, for write responses
@@ -389,7 +436,7 @@ module crn_mem_br_ctx #(
   end
 
   assign ack_o.pending = out_valid;
-  assign ack_o.oldest  = out_valid ? out_seq : '0;
+  assign ack_o.oldest  = out_seq;
   assign ack_o.timeout = timeout_q;
 
   // the oldest burst is shown with its error in the cycle its response is taken
@@ -405,6 +452,11 @@ module crn_mem_br_ctx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> out_push_ready);
   queue_push_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> queue_push_ready);
+  head_hit_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid == (ctx_i.valid && select_valid && (select_desc.port == MemPortBits'(Port))));
+  oldest_zero_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_valid |-> out_seq == '0);
   queue_behind_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid |-> out_valid);
   ack_needs_outstanding :

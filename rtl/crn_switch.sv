@@ -128,7 +128,6 @@ module crn_switch
   logic            [NumMem-1:0][NumAcq-1:0]                  ring_wdat_valid;
   logic            [NumMem-1:0][NumAcq-1:0][DataBits-1:0]    ring_wdat_data;
   logic            [NumMem-1:0][NumAcq-1:0]                  ring_wdat_last;
-  logic            [NumMem-1:0][NumAcq-1:0][MemPortBits-1:0] ring_wdat_port;
   logic            [NumMem-1:0]                              rd_valid;
   crn_mem_r_t      [NumMem-1:0]                              rd;
   logic            [NumMem-1:0]                              wr_rsp_valid;
@@ -314,7 +313,6 @@ module crn_switch
       assign ring_wdat_valid[m][s] = wdat_valid[s][m];
       assign ring_wdat_data[m][s]  = wdat_data[s][m];
       assign ring_wdat_last[m][s]  = wdat_last[s][m];
-      assign ring_wdat_port[m][s]  = MemPortBits'(m);
     end
 
     assign ring_set[s]    = entry_next[s].ring_set;
@@ -518,7 +516,6 @@ module crn_switch
         .cdat_valid_i  (ring_wdat_valid[m]),
         .cdat_data_i   (ring_wdat_data[m]),
         .cdat_last_i   (ring_wdat_last[m]),
-        .cdat_port_i   (ring_wdat_port[m]),
         .cdat_ready_o  (cdat_ready[m]),
         .wb_valid_i    (wb_valid[m]),
         .wb_i          (wb[m]),

@@ -48,7 +48,6 @@ module tb_crn_mem_br;
   logic [Streams-1:0] cdat_valid;
   logic [Streams-1:0][DataBits-1:0] cdat_data;
   logic [Streams-1:0] cdat_last;
-  logic [Streams-1:0][MemPortBits-1:0] cdat_port;
   logic [Streams-1:0] cdat_ready;
   logic wb_valid;
   crn_w_t wb;
@@ -93,7 +92,6 @@ module tb_crn_mem_br;
       .cdat_valid_i  (cdat_valid),
       .cdat_data_i   (cdat_data),
       .cdat_last_i   (cdat_last),
-      .cdat_port_i   (cdat_port),
       .cdat_ready_o  (cdat_ready),
       .wb_valid_i    (wb_valid),
       .wb_i          (wb),
@@ -242,6 +240,7 @@ module tb_crn_mem_br;
     int held;
     int unissued;
     wbeat_t wq[$];
+    wbeat_t other_wq[$];
     int unsent[Ports];
     longint unsigned check_from;
     int seq_port[longint unsigned];
@@ -289,6 +288,7 @@ module tb_crn_mem_br;
     st.held = 0;
     st.unissued = 0;
     st.wq.delete();
+    st.other_wq.delete();
     for (int p = 0; p < Ports; p++) st.unsent[p] = 0;
     st.check_from = 0;
     st.seq_port.delete();
@@ -531,7 +531,6 @@ module tb_crn_mem_br;
       cdat_valid[s] = 1'b0;
       cdat_data[s] = '0;
       cdat_last[s] = 1'b0;
-      cdat_port[s] = MemPortBits'(rnd(Ports));
       if (st.descs.size() > 0) begin
         desc_c d = st.descs[0];
         desc_valid[s] = 1'b1;
@@ -546,7 +545,6 @@ module tb_crn_mem_br;
         cdat_valid[s] = 1'b1;
         cdat_data[s]  = beat_data(s, st.wq[0].seq);
         cdat_last[s]  = st.wq[0].last;
-        cdat_port[s]  = MemPortBits'(st.wq[0].port);
       end
     end
   endfunction
@@ -901,25 +899,18 @@ module tb_crn_mem_br;
     for (int s = 0; s < Streams; s++) begin
       stream_c st = streams[s];
 
-      // write data handshakes, of this bridge or of the bridge of another port
-      if (cdat_valid[s]) begin
-        bit take = 1'b0;
-        if (cdat_ready[s]) begin
-          if (int'(cdat_port[s]) != Port)
-            fail($sformatf("stream %0d: beat of another port taken", s));
-          take = 1'b1;
-          last_progress = cycle;
-        end else if (int'(cdat_port[s]) != Port && chance(p_other)) begin
-          take = 1'b1;
-        end
-        if (take) begin
-          wbeat_t b = st.wq.pop_front();
-          st.unsent[b.port]--;
-          st.held--;
-        end else if (int'(cdat_port[s]) != Port && exp_w.size() > 0 && exp_w[0].circuit &&
-                     exp_w[0].stream == s && !exp_w[0].gap) begin
-          tally("wait_behind_other_port");
-        end
+      // write data handshakes of this bridge; the ring of another port has a channel of its own
+      if (cdat_valid[s] && cdat_ready[s]) begin
+        wbeat_t b = st.wq.pop_front();
+        if (st.other_wq.size() > 0 && st.other_wq[0].seq < b.seq) tally("taken_past_other_port");
+        st.unsent[b.port]--;
+        st.held--;
+        last_progress = cycle;
+      end
+      if (st.other_wq.size() > 0 && st.other_wq[0].avail <= cycle && chance(p_other)) begin
+        wbeat_t b = st.other_wq.pop_front();
+        st.unsent[b.port]--;
+        st.held--;
       end
 
       // the bridge of another port issues that port's descriptors
@@ -945,8 +936,8 @@ module tb_crn_mem_br;
             b.seq   = st.issued + longint'(i);
             b.port  = d.port;
             b.last  = (i == len - 1);
-            b.avail = (st.wq.size() > 0) ? st.wq[$].avail : cycle + 2;
-            st.wq.push_back(b);
+            b.avail = (st.other_wq.size() > 0) ? st.other_wq[$].avail : cycle + 2;
+            st.other_wq.push_back(b);
           end
           st.unsent[OtherPort] += int'(len);
           st.issued += len;
@@ -1198,7 +1189,6 @@ module tb_crn_mem_br;
     cdat_valid = '0;
     cdat_data = '0;
     cdat_last = '0;
-    cdat_port = '0;
     wb_valid = 1'b0;
     wb = '0;
     grant_valid = 1'b0;
@@ -1293,7 +1283,8 @@ module tb_crn_mem_br;
     if (exp_aw.size() > 0 || exp_w.size() > 0 || exp_ar.size() > 0 || reads.size() > 0) return 1;
     if (writes_open > 0) return 1;
     for (int s = 0; s < Streams; s++) begin
-      if (streams[s].descs.size() > 0 || streams[s].wq.size() > 0) return 1;
+      if (streams[s].descs.size() > 0 || streams[s].wq.size() > 0 || streams[s].other_wq.size() > 0)
+        return 1;
     end
     return 0;
   endfunction
@@ -1583,12 +1574,11 @@ module tb_crn_mem_br;
     for (int s = 0; s < Streams; s++) begin
       stream_c st = streams[s];
       // the other port's bridge takes its own beats
-      while (st.wq.size() > 0 && st.wq[0].port != Port) void'(st.wq.pop_front());
+      st.other_wq.delete();
       if (st.wq.size() > 0 && st.wq[0].avail <= cycle) begin
         cdat_valid[s] = 1'b1;
         cdat_data[s]  = beat_data(s, st.wq[0].seq);
         cdat_last[s]  = st.wq[0].last;
-        cdat_port[s]  = MemPortBits'(st.wq[0].port);
       end
     end
     drive_wb();
@@ -1734,22 +1724,36 @@ module tb_crn_mem_br;
       p_w = 0;
       p_ar = 0;
       run(15 + int'(rnd(10)));
-      // A few W beats let the W queue move, and requester writes take its last place while a
-      // context shows a burst, until that burst is offered and waits for the W queue.
+      // A few W beats let the W queue move, a full AR queue gives up a request so that grants go
+      // on, and requester writes fill the W queue but for its last place, which a circuit burst
+      // then takes. The next circuit burst offered waits for the W queue, and the requests left
+      // in the AR queue stay on show.
       p_req_saved = p_req;
       p_write_saved = p_write;
       p_req = 100;
       p_write = 100;
-      req_enable = 1'b1;
-      for (int k = 0; k < 300; k++) begin
+      for (int k = 0; k < 2000; k++) begin
         if (offer && offer_grant.circuit && int'(u_dut.wq_count) == 8 && !grant_prev) break;
+        req_enable = (int'(u_dut.wq_count) < 7);
         p_w = 5;
+        p_ar = (int'(u_dut.ar_count) == 8) ? 5 : 0;
         step();
         p_w = 0;
+        p_ar = 0;
       end
       req_enable = 1'b0;
       p_req = p_req_saved;
       p_write = p_write_saved;
+      // The beats behind those on show come late, so the full W queue moves at most once in the
+      // first fence cycles and the circuit burst stays on offer into the second one.
+      for (int s = 0; s < Streams; s++) begin
+        for (int i = 1; i < streams[s].wq.size(); i++) begin
+          if (streams[s].wq[i].avail < cycle + 6) streams[s].wq[i].avail = cycle + 6;
+        end
+      end
+      for (int i = 1; i < wb_q.size(); i++) begin
+        if (wb_q[i].avail < cycle + 6) wb_q[i].avail = cycle + 6;
+      end
     end
     for (int c = 0; c < Ctxs; c++) if (ack[c].pending) n_fence_pending++;
 
@@ -1919,7 +1923,7 @@ module tb_crn_mem_br;
         quiet_seen = 1'b1;
         if (grant_prev || issue != '0) fail("quiet with a circuit burst granted and not yet issued");
         for (int s = 0; s < Streams; s++) begin
-          if (cdat_valid[s] && cdat_ready[s] && cdat_port[s] == MemPortBits'(Port)) begin
+          if (cdat_valid[s] && cdat_ready[s]) begin
             fail($sformatf("stream %0d beat taken in the cycle quiet rose", s));
           end
           if (streams[s].wq.size() > 0) begin
@@ -2236,7 +2240,7 @@ module tb_crn_mem_br;
           "read_grant",
           "grant_held",
           "offer_waited",
-          "wait_behind_other_port",
+          "taken_past_other_port",
           "circuit_ack",
           "circuit_error_response",
           "circuit_error_shown",
