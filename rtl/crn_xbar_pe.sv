@@ -217,7 +217,8 @@ module crn_xbar_pe
     end
   end
 
-  assign send_ctl = (ctl_grant != '0);
+  // the arbiter grants whenever one asks, so the link decision skips its pick
+  assign send_ctl = (ctl_request != '0);
 
   // bulk flits of the packet in progress, a control flit goes first
   logic beat_here;
@@ -371,6 +372,8 @@ module crn_xbar_pe
   credits_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bulk_credit_q <= CreditMax && ctl_credit_q <= CreditMax);
+  ctl_sent_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_ctl == (ctl_grant != '0));
   one_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(send_bulk && send_ctl));
   nothing_fenced :

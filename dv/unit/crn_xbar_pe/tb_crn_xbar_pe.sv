@@ -147,7 +147,6 @@ module tb_crn_xbar_pe;
       logic [PtrBits-2:0] pe_addr;
       logic [DataBits-1:0] pe_data;
       logic [PtrBits-1:0] write_ptr;
-      logic [PtrBits-1:0] read_ptr;
       int mem_credit;
       int closed_beats;
 
@@ -213,7 +212,7 @@ module tb_crn_xbar_pe;
           if (mem_credit < 256 * 64) mem_credit += Slots;
           issue <= 1'b0;
           begin
-            automatic int occupancy = int'(PtrBits'(write_ptr - read_ptr));
+            automatic int occupancy = int'(u_segbuf.occupancy);
             automatic int ahead = occupancy - int'(mem_backlog) + (issue ? int'(issue_beats) : 0);
             automatic int room = Cfg.seg_buf_beats - SegmentBeats - ahead;
             automatic int left = int'(mem_backlog) - (issue ? int'(issue_beats) : 0);
@@ -294,8 +293,7 @@ module tb_crn_xbar_pe;
           .pe_free_o    (pe_free),
           .pe_read_i    (pe_read),
           .pe_addr_i    (pe_addr),
-          .pe_data_o    (pe_data),
-          .read_ptr_o   (read_ptr)
+          .pe_data_o    (pe_data)
       );
 
       crn_acq_in_pe #(
@@ -316,7 +314,7 @@ module tb_crn_xbar_pe;
           .addr_o      (pe_addr),
           .data_i      (pe_data),
           .write_ptr_i (write_ptr),
-          .read_ptr_i  (read_ptr),
+          .space_i     (space),
           .pkt_ready_o (pkt_ready[s]),
           .pkt_port_o  (pkt_port[s]),
           .pkt_len_o   (pkt_len[s]),
