@@ -157,20 +157,22 @@ module crn_tracker
   logic [Tags-1:0] ended_mask;
 
   // error completions, one engine per memory port
+  logic [Ports-1:0][Tags-1:0] eng_wait;
+  logic [Ports-1:0][Tags-1:0] eng_pick;
   logic [Ports-1:0] eng_valid;
   logic [Ports-1:0][TagBits-1:0] eng_tag;
+  logic [Ports-1:0] eng_full;
+  logic [Tags-1:0] at_len;
   logic [Ports-1:0] eng_write;
   logic [Ports-1:0][ReqBits-1:0] eng_owner;
   logic [Ports-1:0][SlotBits-1:0] eng_slot;
   logic [Ports-1:0][BeatBits-1:0] eng_beat;
   logic [Ports-1:0] eng_emit;
-  logic [Ports-1:0] eng_finish;
   logic [Tags-1:0] eng_step_mask;
   logic [Tags-1:0] eng_finish_mask;
 
   // tags freed after containment, one per cycle
-  logic rel_valid;
-  logic [TagBits-1:0] rel_tag;
+  logic [Tags-1:0] rel_want;
   logic [Tags-1:0] rel_mask;
   logic [Tags-1:0] mark_fence;
   logic [Tags-1:0] mark_issue;
@@ -201,6 +203,16 @@ module crn_tracker
 
   logic err_valid_q;
   crn_err_t err_q;
+
+  // lowest set bit, with a prefix OR of log depth
+  function automatic logic [Tags-1:0] lowest_first(input logic [Tags-1:0] want);
+    logic [Tags-1:0] below;
+    below = want << 1;
+    for (int unsigned span = 1; span < Tags; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return want & ~below;
+  endfunction
 
   // tag grants
   crn_tracker_grant #(
@@ -319,7 +331,12 @@ module crn_tracker
   always_comb begin
     free_mask = rel_mask;
     for (int unsigned r = 0; r < Reqs; r++) begin
-      freed[r] = FreedBits'(rel_valid && (owner_q[rel_tag] == ReqBits'(r)));
+      freed[r] = '0;
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (rel_mask[t] && (owner_q[t] == ReqBits'(r))) begin
+          freed[r] = FreedBits'(1);
+        end
+      end
     end
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned t = 0; t < Tags; t++) begin
@@ -487,31 +504,41 @@ module crn_tracker
   end
 
   // Each port completes its waiting tags lowest first. A lookup of the port's own responses
-  // has the output stage first, which only happens once the fence has fallen.
+  // has the output stage first, which only happens once the fence has fallen. The pick is kept
+  // one-hot and each tag works out its own step and finish, because encoding the tag and reading
+  // the table back through it does not fit in the cycle after a drop report.
   always_comb begin
     eng_step_mask = '0;
     eng_finish_mask = '0;
+    for (int unsigned t = 0; t < Tags; t++) begin
+      at_len[t] = beat_q[t] == len_now[t];
+    end
     for (int unsigned m = 0; m < Ports; m++) begin
-      eng_valid[m] = 1'b0;
-      eng_tag[m] = '0;
-      for (int t = Tags - 1; t >= 0; t--) begin
-        if (errpend_now[t] && (port_q[t] == MemPortBits'(m))) begin
-          eng_valid[m] = 1'b1;
-          eng_tag[m] = TagBits'(t);
-        end
-      end
-      eng_write[m] = write_q[eng_tag[m]];
-      eng_owner[m] = owner_q[eng_tag[m]];
-      eng_slot[m] = slot_q[eng_tag[m]];
-      eng_beat[m] = beat_q[eng_tag[m]];
-      eng_emit[m] = eng_valid[m] &&
-          (eng_write[m] ? !wr_hit[m] : (!rd_hit[m] && !full_q[eng_tag[m]]));
-      eng_finish[m] = eng_valid[m] && (eng_write[m] ? !wr_hit[m] :
-          (!rd_hit[m] && (full_q[eng_tag[m]] || (eng_beat[m] == len_now[eng_tag[m]]))));
       for (int unsigned t = 0; t < Tags; t++) begin
-        if (eng_valid[m] && (eng_tag[m] == TagBits'(t))) begin
-          eng_step_mask[t] = eng_emit[m] && !eng_write[m];
-          eng_finish_mask[t] = eng_finish[m];
+        eng_wait[m][t] = errpend_now[t] && (port_q[t] == MemPortBits'(m));
+      end
+      eng_pick[m] = lowest_first(eng_wait[m]);
+      eng_valid[m] = |eng_wait[m];
+      eng_tag[m] = '0;
+      eng_write[m] = 1'b0;
+      eng_full[m] = 1'b0;
+      eng_owner[m] = '0;
+      eng_slot[m] = '0;
+      eng_beat[m] = '0;
+      for (int unsigned t = 0; t < Tags; t++) begin
+        eng_tag[m] |= {TagBits{eng_pick[m][t]}} & TagBits'(t);
+        eng_write[m] |= eng_pick[m][t] && write_q[t];
+        eng_full[m] |= eng_pick[m][t] && full_q[t];
+        eng_owner[m] |= {ReqBits{eng_pick[m][t]}} & owner_q[t];
+        eng_slot[m] |= {SlotBits{eng_pick[m][t]}} & slot_q[t];
+        eng_beat[m] |= {BeatBits{eng_pick[m][t]}} & beat_q[t];
+      end
+      eng_emit[m] = eng_valid[m] && (eng_write[m] ? !wr_hit[m] : (!rd_hit[m] && !eng_full[m]));
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (eng_pick[m][t]) begin
+          eng_step_mask[t] = !write_q[t] && !rd_hit[m] && !full_q[t];
+          eng_finish_mask[t] = write_q[t] ? !wr_hit[m] :
+              (!rd_hit[m] && (full_q[t] || at_len[t]));
         end
       end
     end
@@ -520,7 +547,7 @@ module crn_tracker
   // The beat at the burst's length has been delivered, or the memory has ended the burst with an
   // early last. Later beats of an ended burst are dropped, as the protocol checker reports them.
   always_comb begin
-    full_mask = '0;
+    full_mask = eng_step_mask & at_len;
     ended_mask = '0;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned t = 0; t < Tags; t++) begin
@@ -530,28 +557,16 @@ module crn_tracker
         if (rd_hit[m] && rd_issued[m] && (rd_beat[m] == rd_len[m]) && (rd_tag[m] == TagBits'(t))) begin
           full_mask[t] = 1'b1;
         end
-        if (eng_emit[m] && !eng_write[m] && (eng_beat[m] == len_now[eng_tag[m]]) &&
-            (eng_tag[m] == TagBits'(t))) begin
-          full_mask[t] = 1'b1;
-        end
       end
     end
   end
 
   // release, lowest tag first
   always_comb begin
-    rel_valid = 1'b0;
-    rel_tag = '0;
-    for (int t = Tags - 1; t >= 0; t--) begin
-      if (release_now[t] && busy_q[t] && !errpend_now[t]) begin
-        rel_valid = 1'b1;
-        rel_tag = TagBits'(t);
-      end
-    end
-    rel_mask = '0;
     for (int unsigned t = 0; t < Tags; t++) begin
-      rel_mask[t] = rel_valid && (rel_tag == TagBits'(t));
+      rel_want[t] = release_now[t] && busy_q[t] && !errpend_now[t];
     end
+    rel_mask = lowest_first(rel_want);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
