@@ -119,5 +119,34 @@ plant ctl_pulse_lost_fenced ctl_net_contain rtl/crn_ctl_net.sv \
   'if (acq_ctl_credit_i[a] && !link_send[a]) begin' \
   'if (acq_ctl_credit_i[a] && !link_send[a] && !fence_i[a]) begin'
 
+plant changes_contain_not_at_once order_flush rtl/crn_order.sv \
+  "complete_error[stream] = lost_q[stream] || (contain_q[stream] != '0);" \
+  'complete_error[stream] = lost_q[stream];' changes2
+plant changes_two_losses_merged order_flush rtl/crn_order.sv \
+  'if (!loss_merge[stream] && loss_valid_q[slot] &&' \
+  'if (loss_valid_q[slot] &&' changes2
+plant changes_second_loss_unseen order_flush rtl/crn_order.sv \
+  'slot_lost_q <= slot_lost;' \
+  'slot_lost_q <= slot_lost | slot_lost_q;' changes2
+plant changes_floor_one_short order_flush rtl/crn_order.sv \
+  'slot_reached[slot][stream] = (slot_oldest_q[slot] >= head_covered_q[stream]);' \
+  'slot_reached[slot][stream] = (slot_oldest_q[slot] + 1 >= head_covered_q[stream]);' changes2
+plant changes_issued_ignored order_flush rtl/crn_order.sv \
+  'issued_ok_q[stream] <= (issued_q[stream] >= head_covered_q[stream]);' \
+  "issued_ok_q[stream] <= 1'b1;" changes2
+plant changes_contain_as_flush order_flush rtl/crn_order.sv \
+  'entry_q[stream][tail_q[stream]].flush <= barrier_i[stream].flush;' \
+  'entry_q[stream][tail_q[stream]].flush <= barrier_i[stream].flush || (barrier_i[stream].source == BarContain);' \
+  changes2
+plant changes_stop_without_barrier order_flush rtl/crn_order.sv \
+  'stop_done_o[stream]  <= complete[stream] && !entry_q[stream][eval_q[stream]].flush;' \
+  'stop_done_o[stream]  <= !entry_q[stream][eval_q[stream]].flush;' changes2
+plant changes_loss_kept_over_arm order_flush rtl/crn_order.sv \
+  '!arm_i[slot_stream_q[slot]]) begin' \
+  "1'b1) begin" changes2
+plant changes_waiting_loss_kept_over_arm order_flush rtl/crn_order.sv \
+  'end else if (loss_take[slot] || (loss_valid_q[slot] && arm_i[loss_stream_q[slot]])) begin' \
+  'end else if (loss_take[slot]) begin' changes2
+
 if [ $status != 0 ]; then echo "planted: FAILED"; else echo "planted: every fault caught"; fi
 exit $status

@@ -182,6 +182,10 @@ module crn_order #(
   // one slot a cycle, and the stream keeps the lowest position until it is armed again. Unlike a
   // write error, a loss below the arm position is kept, because every beat from there on is lost
   // on that ring too.
+  //
+  // An arm drops every loss that the inputs showed before it: those waiting in a slot, the one
+  // merged in the arm's cycle and the one sampled in that cycle. A loss shown in the arm's own
+  // cycle reaches the slots a cycle later and is kept.
   logic [Slots-1:0] slot_lost_q;
   logic [Slots-1:0] loss_valid_q;
   logic [Slots-1:0][StreamBits-1:0] loss_stream_q;
@@ -230,22 +234,23 @@ module crn_order #(
     end else begin
       slot_lost_q <= slot_lost;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (slot_lost[slot] && !slot_lost_q[slot] && slot_ring_set[slot]) begin
+        if (slot_lost[slot] && !slot_lost_q[slot] && slot_ring_set[slot] &&
+            !arm_i[slot_stream_q[slot]]) begin
           loss_valid_q[slot] <= 1'b1;
           loss_stream_q[slot] <= slot_stream_q[slot];
           loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :
               issued_q[slot_stream_q[slot]];
-        end else if (loss_take[slot]) begin
+        end else if (loss_take[slot] || (loss_valid_q[slot] && arm_i[loss_stream_q[slot]])) begin
           loss_valid_q[slot] <= 1'b0;
         end
       end
       for (int unsigned stream = 0; stream < Streams; stream++) begin
-        if (loss_merge[stream] && (!lost_mark_q[stream] || arm_i[stream] ||
-                                   (loss_merge_seq[stream] < lost_seq_q[stream]))) begin
+        if (arm_i[stream]) begin
+          lost_mark_q[stream] <= 1'b0;
+        end else if (loss_merge[stream] && (!lost_mark_q[stream] ||
+                                            (loss_merge_seq[stream] < lost_seq_q[stream]))) begin
           lost_mark_q[stream] <= 1'b1;
           lost_seq_q[stream]  <= loss_merge_seq[stream];
-        end else if (arm_i[stream]) begin
-          lost_mark_q[stream] <= 1'b0;
         end
         loss_merged_q[stream] <= loss_merge[stream];
         lost_cover_q[stream]  <= lost_mark_q[stream] &&

@@ -89,6 +89,33 @@ module tb_crn_formal_props;
   logic rings_entry_pending;
   logic rings_watch;
 
+  logic changes_accept;
+  logic changes_bar_new;
+  logic changes_bar_flush;
+  logic [1:0] changes_bar_source;
+  logic [5:0] changes_bar_tag;
+  logic [BeatBits-1:0] changes_bar_covered;
+  logic changes_arm;
+  logic [1:0] changes_form;
+  logic [1:0] changes_form_long;
+  logic [1:0] changes_ack;
+  logic [1:0] changes_ack_error;
+  logic [1:0] changes_remove;
+  logic [1:0][BeatBits-1:0] changes_remove_end;
+  logic [1:0] changes_add;
+  logic [1:0][BeatBits-1:0] changes_add_start;
+  logic [1:0] changes_add_context;
+  logic [1:0] changes_lose;
+  logic [1:0] changes_lose_fence;
+  logic [1:0] changes_free;
+  logic [1:0] changes_up;
+  logic [1:0] changes_leave;
+  logic changes_msg_ready;
+  logic changes_msg_room;
+  logic changes_stream_fence;
+  logic changes_entry_pending;
+  logic changes_watch;
+
   logic seg_wr;
   logic seg_wr_first;
   logic seg_rollback;
@@ -170,6 +197,39 @@ module tb_crn_formal_props;
       .stream_fence_i (rings_stream_fence),
       .entry_pending_i(rings_entry_pending),
       .watch_i        (rings_watch)
+  );
+
+  crn_order_ring_changes_prop #(
+      .BeatBits(BeatBits),
+      .Contexts(2)
+  ) u_changes (
+      .clk_i          (clk),
+      .accept_i       (changes_accept),
+      .bar_new_i      (changes_bar_new),
+      .bar_flush_i    (changes_bar_flush),
+      .bar_source_i   (changes_bar_source),
+      .bar_tag_i      (changes_bar_tag),
+      .bar_covered_i  (changes_bar_covered),
+      .arm_i          (changes_arm),
+      .form_i         (changes_form),
+      .form_long_i    (changes_form_long),
+      .ack_i          (changes_ack),
+      .ack_error_i    (changes_ack_error),
+      .remove_i       (changes_remove),
+      .remove_end_i   (changes_remove_end),
+      .add_i          (changes_add),
+      .add_start_i    (changes_add_start),
+      .add_context_i  (changes_add_context),
+      .lose_i         (changes_lose),
+      .lose_fence_i   (changes_lose_fence),
+      .free_i         (changes_free),
+      .up_i           (changes_up),
+      .leave_i        (changes_leave),
+      .msg_ready_i    (changes_msg_ready),
+      .msg_room_i     (changes_msg_room),
+      .stream_fence_i (changes_stream_fence),
+      .entry_pending_i(changes_entry_pending),
+      .watch_i        (changes_watch)
   );
 
   crn_acq_in_segbuf_prop #(
@@ -431,6 +491,37 @@ module tb_crn_formal_props;
       rings_free[r] = chance(5);
     end
 
+    // Ring changes: the harness takes a change only where its rules allow it, so the draws aim
+    // near the counts it accepts. A hand-over beat lies up to two below the accepted count.
+    changes_accept = chance(20);
+    changes_bar_new = chance(20);
+    changes_bar_flush = chance(50);
+    changes_bar_source = 2'($urandom);
+    changes_bar_tag = 6'($urandom);
+    changes_bar_covered = u_changes.accepted_q - BeatBits'($urandom_range(0, 3));
+    changes_arm = chance(3);
+    changes_msg_ready = chance(80);
+    changes_msg_room = chance(80);
+    changes_stream_fence = chance(2);
+    changes_watch = chance(30);
+    changes_entry_pending = u_changes.second_q && chance(10);
+    for (int r = 0; r < 2; r++) begin
+      changes_form[r] = chance(40);
+      changes_form_long[r] = chance(50);
+      changes_ack[r] = chance(30);
+      changes_ack_error[r] = chance(10);
+      changes_remove[r] = chance(6);
+      changes_remove_end[r] = u_changes.ring_issued_q[r] + BeatBits'($urandom_range(0, 4));
+      changes_add[r] = chance(5);
+      changes_add_start[r] = u_changes.accepted_q - BeatBits'($urandom_range(0, 2));
+      changes_add_context[r] = chance(50);
+      changes_lose[r] = chance(1);
+      changes_lose_fence[r] = chance(50);
+      changes_free[r] = chance(5);
+      changes_up[r] = chance(5);
+      changes_leave[r] = chance(20);
+    end
+
     seg_wr = chance(60);
     seg_wr_first = chance(15);
     seg_rollback = chance(3);
@@ -649,7 +740,8 @@ module tb_crn_formal_props;
     for (int s = 0; s < Streams; s++) begin
       u_order.watched_beat[s] = BeatBits'($urandom_range(0, 40));
     end
-    u_rings.watched_beat = BeatBits'($urandom_range(0, 40));
+    u_rings.watched_beat   = BeatBits'($urandom_range(0, 40));
+    u_changes.watched_beat = BeatBits'($urandom_range(0, 40));
   endtask
 
   // events that the harness checks, so that a run that checked nothing fails
@@ -664,6 +756,37 @@ module tb_crn_formal_props;
   int seg_watched;
   int seg_full;
   int seg_filler;
+  int changes_done;
+  int changes_lost_error;
+  int changes_takeovers;
+  int changes_readds;
+  int changes_teardowns;
+  int changes_arm_drops;
+  logic [1:0] changes_up_seen;
+
+  // ring changes that the harness took, counted at the edge that takes them
+  always @(posedge clk) begin
+    if (u_changes.rst_ni) begin
+      changes_done += int'(u_changes.watched_done);
+      changes_lost_error += int'(u_changes.watched_done && (u_changes.covered_lost != '0) &&
+                                 u_changes.done_error);
+      changes_teardowns += int'((u_changes.in_force == '0) && (u_changes.lose != '0));
+      changes_arm_drops += int'(u_changes.arm && (u_changes.loss_live_q != '0) &&
+                                (u_changes.merge_wait != '0));
+      for (int r = 0; r < 2; r++) begin
+        changes_takeovers += int'(u_changes.add[r] && u_changes.valid_q[r] &&
+                                  !u_changes.drained[r]);
+        changes_readds += int'(u_changes.add[r] && changes_up_seen[r]);
+        if (u_changes.up[r]) begin
+          changes_up_seen[r] <= 1'b1;
+        end else if (u_changes.add[r]) begin
+          changes_up_seen[r] <= 1'b0;
+        end
+      end
+    end else begin
+      changes_up_seen <= '0;
+    end
+  end
 
   always @(posedge clk) begin
     if (u_rings.rst_ni) begin
@@ -702,6 +825,12 @@ module tb_crn_formal_props;
     seg_watched = 0;
     seg_full = 0;
     seg_filler = 0;
+    changes_done = 0;
+    changes_lost_error = 0;
+    changes_takeovers = 0;
+    changes_readds = 0;
+    changes_teardowns = 0;
+    changes_arm_drops = 0;
     u_segbuf.watched_ring = 1'($urandom);
 
     // the entries of the engine and the modules after the reset, which a proof leaves free
@@ -738,11 +867,19 @@ module tb_crn_formal_props;
         @(negedge clk);
         force u_order.rst_ni = 1'b0;
         force u_rings.rst_ni = 1'b0;
-        rings_entry_pending = 1'b0;
+        force u_changes.rst_ni = 1'b0;
+        rings_entry_pending   = 1'b0;
+        changes_entry_pending = 1'b0;
         pick_order_beats();
+        // the other harnesses keep running, so the reset cycle gets its own draw
+        @(posedge clk);
+        #1 draw();
+        rings_entry_pending   = 1'b0;
+        changes_entry_pending = 1'b0;
         @(negedge clk);
         release u_order.rst_ni;
         release u_rings.rst_ni;
+        release u_changes.rst_ni;
       end
     end
 
@@ -762,11 +899,19 @@ module tb_crn_formal_props;
     $display("tb_crn_formal_props: %0d watched beats of ring %0d delivered, %0d writes held back",
              seg_watched, u_segbuf.watched_ring, seg_full);
     $display("tb_crn_formal_props: %0d filler beats of lost rings", seg_filler);
+    $display(
+        "tb_crn_formal_props: %0d watched completions with ring changes (%0d after a lost write)",
+        changes_done, changes_lost_error);
+    $display("tb_crn_formal_props: %0d takeovers, %0d rings added again, %0d teardowns, %0d %s",
+             changes_takeovers, changes_readds, changes_teardowns, changes_arm_drops,
+             "arms that dropped a loss");
     if (order_done < 50 || order_done_error == 0 || tags_freed < 20 || tags_write_done == 0 ||
         rob_marked == 0 || wcmd_held == 0 || acq_bring_ups < 20 || pe_bring_ups < 20 ||
         ctl_bring_ups < 100 || acq_full_after == 0 || pe_full_after == 0 ||
         ctl_full_after == 0 || rings_done < 50 || rings_lost_error == 0 || seg_watched < 50 ||
-        seg_full == 0 || seg_filler == 0) begin
+        seg_full == 0 || seg_filler == 0 || changes_done < 50 || changes_lost_error == 0 ||
+        changes_takeovers == 0 || changes_readds == 0 || changes_teardowns == 0 ||
+        changes_arm_drops == 0) begin
       $fatal(1, "tb_crn_formal_props: the checked events were not reached");
     end
     $display("TEST PASSED crn_formal_props seed=%0d", seed);

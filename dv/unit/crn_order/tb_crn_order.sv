@@ -122,6 +122,8 @@ module tb_crn_order;
   seq_t lost_seq[Streams];
   bit slot_lost_seen[Slots];
   bit lost_mark_old[Streams];
+  bit new_mark[Streams];
+  seq_t new_seq[Streams];
   seq_t lost_seq_old[Streams];
   longint any_arm_cycle[Streams];
   longint lost_cycle[Streams];
@@ -679,14 +681,15 @@ module tb_crn_order;
       end
     end
 
-    // lost writes as the unit sees them
+    // lost writes as the unit sees them, kept when shown in the cycle of an arm
+    for (int stream = 0; stream < Streams; stream++) new_mark[stream] = 0;
     for (int slot = 0; slot < Slots; slot++) begin
       int stream = slot_stream[slot];
       if (ring_set[stream] && slot_lost(slot) && !slot_lost_seen[slot]) begin
         seq_t at = burst_start[slot].size() != 0 ? burst_start[slot][0] : issued[stream];
-        if (!lost_mark[stream] || at < lost_seq[stream]) begin
-          lost_mark[stream] = 1;
-          lost_seq[stream]  = at;
+        if (!new_mark[stream] || at < new_seq[stream]) begin
+          new_mark[stream] = 1;
+          new_seq[stream]  = at;
         end
         n_ring_losses++;
       end
@@ -712,6 +715,10 @@ module tb_crn_order;
         lost_mark[stream] = 0;
         write_error[stream] = 0;
         arm_seq[stream] = accepted[stream];
+      end
+      if (new_mark[stream] && (!lost_mark[stream] || new_seq[stream] < lost_seq[stream])) begin
+        lost_mark[stream] = 1;
+        lost_seq[stream]  = new_seq[stream];
       end
     end
   endtask
@@ -1511,6 +1518,61 @@ module tb_crn_order;
     fresh_stream(s, 0);
   endtask
 
+  // Stream 1 has rings on two ports, and the context of the first shows a response timeout while
+  // it owes nothing, with two beats accepted and none issued, so the loss marks the stream at the
+  // issued count. An arm in the next cycle drops that mark, and a stop over the two beats, written
+  // and acknowledged on the second ring, completes with success. A loss shown in the cycle of the
+  // arm is kept, and the same stop then completes with an error.
+  task automatic directed_loss_at_arm();
+    int s = 1;
+    int ring_a;
+    int ring_b;
+    seq_t first;
+    ready_percent = 100;
+    for (int same_cycle = 0; same_cycle < 2; same_cycle++) begin
+      fresh_stream(s, 1);
+      ring_a = free_slot(s, 0, -1);
+      ring_b = (ring_a >= 0) ? free_slot(s, 1, ring_a / Ctxs) : -1;
+      if (ring_a < 0 || ring_b < 0) begin
+        fail("loss at arm: no two free contexts on different ports");
+        return;
+      end
+      slot_valid[ring_a] = 1;
+      slot_stream[ring_a] = s;
+      slot_valid[ring_b] = 1;
+      slot_stream[ring_b] = s;
+      home[s] = ring_b;
+      step(4);
+
+      first = issued[s];
+      accepted[s] += 2;
+      slot_timeout[ring_a] = 1;
+      if (same_cycle) arm[s] = 1;
+      step(1);
+      if (!same_cycle) begin
+        arm[s] = 1;
+        step(1);
+      end
+      step(2);
+
+      ring_write(ring_b, first, 0);
+      issued[s] += 2;
+      ring_ack(ring_b);
+      offer[s] = 1;
+      offer_bar[s] = '{flush: 0, source: BarModule, tag: MsgTagBits'(50 + same_cycle),
+                       covered: issued[s], push_cycle: 0};
+      dir_done[s]  = 0;
+      dir_error[s] = 0;
+      step(20);
+      if (dir_done[s] != 1 || dir_error[s] != same_cycle) begin
+        fail($sformatf("loss %s the arm: stop gave %0d completions, %0d with error, expected 1, %0d",
+                       same_cycle ? "in the cycle of" : "before", dir_done[s], dir_error[s],
+                       same_cycle));
+      end
+    end
+    fresh_stream(s, 0);
+  endtask
+
   function automatic bit drained();
     for (int stream = 0; stream < Streams; stream++) begin
       if (queue[stream].size() != 0 || expected[stream].size() != 0 || offer[stream]) return 0;
@@ -1671,6 +1733,7 @@ module tb_crn_order;
     directed_handover_error();
     directed_two_rings();
     directed_ring_lost();
+    directed_loss_at_arm();
     contain_hooks();
 
     $display(
