@@ -35,7 +35,9 @@ enum {
   QRingsLast = 19,
   QPending = 20,
   QHandOver = 21,
-  QErrorFrom = 22
+  QErrorFrom = 22,
+  QHandOverSeq = 23,
+  QHandOverDrops = 24
 };
 
 /* per-ring queries */
@@ -119,6 +121,7 @@ typedef struct {
   int amb[CRN_MEM_PORTS];
   uint64_t amb_h[CRN_MEM_PORTS];
   uint64_t hand_overs;
+  uint64_t hand_seq;
   uint32_t post;
   int state;
   uint64_t seq;
@@ -460,12 +463,14 @@ static int apply_set(stream_t *st, int s, uint64_t h, uint32_t set);
    commit, or none when the stream took no beat since */
 static int settle_pending(stream_t *st, int s) {
   if (st->pend == PendRemoval) {
+    st->hand_seq = st->hand_h;
     end_pending(st, st->pend_set);
     return 0;
   }
   if (st->pend != PendRevealed) return 0;
   uint64_t h = next_segment_start(st, st->move_seq);
   if (h > st->seq) h = st->seq;
+  st->hand_seq = h;
   uint32_t set = handed_set(st, h);
   int err = apply_set(st, s, h, set);
   for (int r = 0; r < CRN_MEM_PORTS; r++)
@@ -834,6 +839,7 @@ static int place_change(stream_t *st, int s, int m, uint64_t h) {
                   (unsigned long long)st->note_end[i % CRN_GAP_NOTES] - 1, (unsigned long long)h);
   uint32_t set = handed_set(st, h);
   if (apply_set(st, s, h, set)) return 1;
+  st->hand_seq = h;
   for (int r = 0; r < CRN_MEM_PORTS; r++) {
     if (st->kind[r] != RingAdded && st->kind[r] != RingCarried) continue;
     uint64_t older = next_needed(st, r, st->wr_ptr[r]);
@@ -951,6 +957,12 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
       if (st->beats[k].set != exp->set)
         return fail("stream %d gap record on ring %d from %llu spans the hand-over at %llu", s, m,
                     (unsigned long long)first, (unsigned long long)k);
+    /* the stream drops a segment once, so no other ring may hold its beats as data */
+    for (uint64_t k = pos; k < pos + beats; k++)
+      if ((st->beats[k].wmask & (uint8_t)~(1u << m)) != 0 && !st->beats[k].dropped)
+        return fail("stream %d gap record on ring %d from %llu covers sequence %llu, which ring(s) %x wrote as data",
+                    s, m, (unsigned long long)first, (unsigned long long)k,
+                    st->beats[k].wmask & (uint8_t)~(1u << m));
     uint64_t end = pos + beats;
     /* a dropped segment splits into several records only around a barrier placed inside it */
     if (exp->seg_off != 0 && !(st->last_was_gap[m] && barrier_in_segment(st, first, exp->seg_off)))
@@ -1002,6 +1014,9 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
   if (st->last_was_gap[m] && exp->seg_off != 0)
     return fail("stream %d sequence %llu written after a gap record inside the same segment", s,
                 (unsigned long long)pos);
+  if (exp->dropped)
+    return fail("stream %d sequence %llu written as data on ring %d, which another ring holds under a gap record", s,
+                (unsigned long long)pos, m);
   if ((uint64_t)addr != exp_addr || memcmp(bytes, want, 64) != 0)
     return fail("stream %d sequence %llu: expected send number %llu at port %d address %llx, seen %s at port %d "
                 "address %llx",
@@ -1047,7 +1062,9 @@ void crn_model_ring_lost(int s, int m) {
   stream_t *st = &streams[s];
   init_sets(st);
   uint64_t first = next_unacked(st, m, st->ack_ptr[m]);
-  if (first < st->seq && (!st->write_error || first < st->write_error_seq)) {
+  /* a ring that owes no write marks the stream at the accepted count, so every later barrier that
+     covers a new beat fails until the next arm */
+  if (!st->write_error || first < st->write_error_seq) {
     st->write_error_seq = first;
     st->write_error = 1;
   }
@@ -1248,6 +1265,15 @@ long long crn_model_query(int s, int what) {
     case QPending: return st->pend;
     case QHandOver: return (long long)st->hand_overs;
     case QErrorFrom: return st->write_error ? (long long)st->write_error_seq : -1;
+    case QHandOverSeq: return (long long)st->hand_seq;
+    case QHandOverDrops: {
+      /* bit 0: the beat before the last hand-over was dropped, bit 1: its first beat was */
+      uint64_t h = st->hand_seq;
+      long long drops = 0;
+      if (h > st->arm_seq && h - 1 < st->seq && st->beats[h - 1].dropped) drops |= 1;
+      if (h < st->seq && st->beats[h].dropped) drops |= 2;
+      return drops;
+    }
     default: return -1;
   }
 }
@@ -1291,6 +1317,14 @@ int crn_model_beat_info(int s, uint64_t seq, uint64_t *tx, int *seg_off, int *dr
   *seg_off = st->beats[seq].seg_off;
   *dropped = st->beats[seq].dropped;
   return 1;
+}
+
+/* 1 when accepted beat seq of stream s was dropped and covered by a gap record, 0 when not, -1 when
+   the beat is not accepted yet */
+int crn_model_beat_dropped(int s, long long seq) {
+  const stream_t *st = &streams[s];
+  if (seq < 0 || (uint64_t)seq >= st->seq) return -1;
+  return st->beats[seq].dropped;
 }
 
 /* memory model storage, one sparse byte memory per port */

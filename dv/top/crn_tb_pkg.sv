@@ -233,6 +233,10 @@ package crn_tb_pkg;
     input longint seq
   );
   import "DPI-C" function longint crn_model_mc_cover(input int what);
+  import "DPI-C" function int crn_model_beat_dropped(
+    input int s,
+    input longint seq
+  );
 
   bit contain_track = 0;
 

@@ -13,6 +13,10 @@ localparam int ReasonReadBudget = 6;
 localparam int ReasonNoRing = 7;
 localparam int ReasonPortDown = 8;
 
+// model queries of the last hand-over: its first beat, and which beats beside it were dropped
+localparam int QHandOverSeq = 23;
+localparam int QHandOverDrops = 24;
+
 typedef struct {
   bit used;
   int mask;
@@ -376,7 +380,7 @@ endtask
 task automatic test_mc_load();
   longint unsigned run = 30000;
   longint unsigned start;
-  longint unsigned stall_offset[M] = '{0, 4500, 2250, 6750};
+  longint unsigned stall_offset[M] = '{0, 3150, 2250, 6750};
   longint unsigned busy0[M];
   longint unsigned stall0[M];
   longint unsigned measured;
@@ -404,8 +408,9 @@ task automatic test_mc_load();
   acq_h[1].rate_num = 2;
   start = cycle;
   // each port stalls on its own. The 1 us stalls of ports 0 and 1, which hold the two rings of
-  // stream 0, come at least 2,700 cycles apart, which leaves a lagging ring of 27 slots the 1,200
-  // cycles it needs to catch up, or twice that when a refresh stall of the other port falls in them
+  // stream 0, begin at least 3,150 cycles apart. That leaves 2,700 cycles after each, more than the
+  // 2,400 that two lagging rings of 27 slots need to catch up, as when a refresh stall of the other
+  // port falls in the recovery.
   for (int m = 0; m < M; m++) target_stalls(m, start + stall_offset[m], run + 20000);
   for (int r = 0; r < 3; r++) begin
     axi_h[r].max_rd = 32;
@@ -445,6 +450,7 @@ task automatic test_mc_load();
     $display("mc_load: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle", m,
              busy, open, real'(busy) / real'(open));
   end
+  host_cap_rate(measured, cycle);
   stall_count_stop = 1;
   tb_check(stalls_applied >= 4 * M, $sformatf(
            "%0d memory stalls applied, the profile gives at least %0d", stalls_applied, 4 * M));
@@ -568,6 +574,7 @@ task automatic test_mc_reconfig();
   mc_entry_t e;
   mc_entry_t moved;
   mc_entry_t wide;
+  longint unsigned stall_end;
   set_max_cycles(400000);
   mc_begin();
   memory_mood(40, 120, 100, 1, 1);
@@ -623,14 +630,39 @@ task automatic test_mc_reconfig();
   mc_wait_placed(0);
   repeat (1000) @(posedge clk);
 
-  // M2: a ring removed and added again on a stalled port, where its context still retires
+  // M2: a ring removed and added again on a stalled port, where its context still retires, with a
+  // flush covering the old ring's last beats. Both commits are made with the link quiet, so that
+  // they fall in the stall without waiting for a phase.
+  stall_end = cycle + 1 + 1200;
   mem_h[2].add_stall(cycle + 1, 1200);
   repeat (20) @(posedge clk);
   e.mask = 4'b0011;
-  mc_commit(0, e, ReasonNone, -1, 1, 16);
-  e.mask = 4'b0111;
-  e.base[2] = 64'h0830_0000;
-  mc_commit(0, e, ReasonNone, -1, 1, 16);
+  mc_quiet(0);
+  mc_commit(0, e, ReasonNone, -1, 0);
+  start_bulk(0, -1, 2, 12);
+  begin
+    logic [31:0] status;
+    mc_commit_wait(0, ReasonNone, status);
+    e.mask = 4'b0111;
+    e.base[2] = 64'h0830_0000;
+    mc_quiet(0);
+    tb_check(mem_h[2].stalled() &&
+                 crn_model_ring_query(0, 2, RqNext) < crn_model_query(0, QAccepted), $sformatf(
+             "M2: ring 2 re-added in cycle %0d with the removed ring drained, the stall ends in cycle %0d",
+             cycle, stall_end));
+    $display("mc_reconfig: ring 2 added again in cycle %0d, with the stall of port 2 ending in cycle %0d",
+             cycle, stall_end);
+    mc_commit(0, e, ReasonNone, -1, 0);
+    reg_write(stream_reg(RegStrControl, 0), 32'h4);
+    crn_model_barrier(0, 1, BarSrcRegister, 0);
+    start_bulk(0, -1, 2, 12);
+    mc_commit_wait(0, ReasonNone, status);
+  end
+  mc_wait_done(0, 1);
+  tb_check(cycle > stall_end, $sformatf(
+           "M2: the flush over the stalled ring's beats completed in cycle %0d, the stall ends in cycle %0d",
+           cycle, stall_end));
+  $display("mc_reconfig: the flush over the stalled ring completed in cycle %0d", cycle);
   mc_wait_placed(0);
   repeat (1500) @(posedge clk);
 
@@ -639,11 +671,17 @@ task automatic test_mc_reconfig();
   moved.mask = 4'b1100;
   moved.base[2] = 64'h0940_0000;
   moved.base[3] = 64'h0980_0000;
+  stall_end = cycle + 1 + 450;
   mem_h[0].add_stall(cycle + 1, 450);
   mem_h[1].add_stall(cycle + 1, 450);
   repeat (60) @(posedge clk);
   mc_commit(1, moved);
   mc_wait_placed(1);
+  tb_check(cycle < stall_end, $sformatf(
+           "M4: the moved rings began writing in cycle %0d, after the stall of their old ports ended in cycle %0d",
+           cycle, stall_end));
+  $display("mc_reconfig: the moved rings began writing in cycle %0d, with the stall ending in cycle %0d",
+           cycle, stall_end);
   repeat (2000) @(posedge clk);
 
   // M3: a ring removed, then added again during a long stall that drops segments on both sides of
@@ -660,6 +698,13 @@ task automatic test_mc_reconfig();
   mc_wait_placed(0);
   repeat (3000) @(posedge clk);
   tb_check(crn_model_query(0, QGapCount) > 0, "the long stall of M3 dropped nothing");
+  tb_check(crn_model_query(0, QHandOverDrops) == 3, $sformatf(
+           "M3: around the hand-over at sequence %0d the stall dropped %s",
+           crn_model_query(0, QHandOverSeq), crn_model_query(0, QHandOverDrops) == 1 ?
+           "the beat before it only" : crn_model_query(0, QHandOverDrops) == 2 ?
+           "its first beat only" : "neither the beat before it nor its first beat"));
+  $display("mc_reconfig: the hand-over during the long stall came at sequence %0d, drops around it %b",
+           crn_model_query(0, QHandOverSeq), 2'(crn_model_query(0, QHandOverDrops)));
   if (mc_port_reset) mc_reset_memory(2);
   repeat (1000) @(posedge clk);
 
@@ -788,9 +833,41 @@ task automatic test_mc_contain();
   mc_wait_placed(0);
   repeat (2000) @(posedge clk);
 
-  // the acquisition port of the four-ring stream
-  contain_break_acq(1, 0, at);
-  contain_place_stop(1, at);
+  // memory port 3 reset alone under the streams: stream 1 loses a second ring and stream 3 its only
+  // one
+  if (mc_port_reset) begin
+    logic [31:0] ring_status;
+    mc_reset_memory(3);
+    repeat (1000) @(posedge clk);
+    reg_read(mc_reg(1, StrRingStatus), ring_status);
+    tb_check(ring_status[7:4] == 4'b1010 && ring_status[3:0] == 4'b0101 &&
+                 ring_status[7:4] == 4'(crn_model_query(1, QRingsLost)), $sformatf(
+             "stream 1 after losing rings 1 and 3: RING_STATUS %h, expected rings 0101 in force and 1010 lost",
+             ring_status));
+  end
+
+  // the acquisition port of the four-ring stream, with a module register read offered in the first
+  // cycle after its clear
+  begin
+    int clears0 = clears_seen[1];
+    longint unsigned first;
+    longint unsigned latency;
+    longint unsigned module_time;
+    contain_break_acq(1, 0, at);
+    contain_place_stop(1, at);
+    while (!dut.port_clear[1] && clears_seen[1] == clears0 && cycle - at < 30000) @(posedge clk);
+    @(posedge clk);
+    first = clear_from[1] + longint'(contain_length);
+    tb_check(cycle < first, $sformatf("acquisition port 1: clear from cycle %0d began too early for the test",
+                                      clear_from[1]));
+    while (cycle + 1 < first) @(posedge clk);
+    module_access(1, 0, 7, 0, latency, module_time);
+    tb_check(acq_h[1].first_credit_at == first, $sformatf(
+             "acquisition port 1: first bulk credit after the clear in cycle %0d, expected %0d, the first cycle after it",
+             acq_h[1].first_credit_at, first));
+    tb_check(clear_done[1] == first, $sformatf("acquisition port 1: clear ended in cycle %0d, expected %0d",
+                                               clear_done[1], first));
+  end
   contain_wait_sequence(1);
   contain_expect_log(1, 2, 2, longint'(at), "control flit of class 6");
   contain_check_credits(1);
@@ -801,6 +878,7 @@ task automatic test_mc_contain();
   expect_errlog_empty("after the containments");
   wait_requesters(20000);
   mc_finish(4'b1101);
+  if (mc_port_reset) contain_check_torn_stream(3, 3);
   mc_readback(0, two);
   if (contain_strict) contain_verify();
 endtask
