@@ -126,7 +126,7 @@ pnr:
 GATE_NETLIST ?= $(BUILD_DIR)/synth/crn_switch-crn_switch/netlist.v
 GATE_DIR := $(BUILD_DIR)/gate
 GATE_CELLS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
-GATE_TEST ?= stream_one
+GATE_TESTS ?= stream_one mc_wrap
 
 gate:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
@@ -137,10 +137,12 @@ gate:
 	echo "gate reset check"; \
 	$(SIM) -f dv/gate/files.f --top tb_gate --seed 1 $(SIM_GATE_FLAGS) \
 	  $(addprefix -v ,$(GATE_CELLS) $(MACRO_MODELS)) $(GATE_DIR)/crn_switch_netlist.v || status=1; \
-	echo "gate $(GATE_TEST)"; \
-	$(SIM) -f dv/gate/files.f --top tb_top --seed 1 $(SIM_GATE_FLAGS) \
-	  $(addprefix -v ,$(GATE_CELLS) $(MACRO_MODELS)) $(GATE_DIR)/crn_switch_netlist.v \
-	  +test=$(GATE_TEST) +seed=1 || status=1; \
+	for test in $(GATE_TESTS); do \
+	  echo "gate $$test"; \
+	  $(SIM) -f dv/gate/files.f --top tb_top --seed 1 $(SIM_GATE_FLAGS) \
+	    $(addprefix -v ,$(GATE_CELLS) $(MACRO_MODELS)) $(GATE_DIR)/crn_switch_netlist.v \
+	    +test=$$test +seed=1 || status=1; \
+	done; \
 	exit $$status
 
 model:

@@ -45,7 +45,7 @@ export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))macro_keepout.tcl
 
 # floorplan, with a larger die where the ports outnumber the pin sites of one at 45%, or the
 # macros take most of it
-ifneq ($(filter $(UNIT),crn_contain crn_stats crn_tracker crn_acq_in crn_req_br crn_xbar),)
+ifneq ($(filter $(UNIT),crn_contain crn_regs crn_stats crn_tracker crn_acq_in crn_req_br crn_xbar),)
 export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 45
