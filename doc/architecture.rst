@@ -183,7 +183,7 @@ crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
   ctx_i[C]
   circ_ready_o[C], circ_len_o[C][4:0], circ_backlog_o[C][8:0]
   grant_valid_i, grant_i (crn_grant_t), grant_ready_o
-  cdat_valid_i[A], cdat_data_i[A][511:0], cdat_last_i[A], cdat_port_i[A][1:0], cdat_ready_o[A]
+  cdat_valid_i[A], cdat_data_i[A][511:0], cdat_last_i[A], cdat_ready_o[A]
   wb_valid_i, wb_i (crn_w_t), wb_ready_o
   rd_valid_o, rd_o (crn_mem_r_t)                                     requester read beats to crn_tracker (pulse)
   wr_rsp_valid_o, wr_rsp_o (crn_mem_b_t)                             requester write responses (pulse)
@@ -195,9 +195,9 @@ crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
   acq_fence_i[A]                                                     circuit write timer bound during containment
   sw_cfg_i
 
-Instance m of crn_mem_br takes ring m of every stream, so its ``cdat_port_i[s]`` is tied to m and
-every beat it is offered belongs to its own port. Its circuit bursts, AXI IDs, acknowledge state
-and age timers are those of a single-ring stream, one context per stream and ring.
+Instance m of crn_mem_br takes ring m of every stream, so every beat it is offered on ``cdat``
+belongs to its own port. Its circuit bursts, AXI IDs, acknowledge state and age timers are those
+of a single-ring stream, one context per stream and ring.
 
 crn_req_br (parameter ``Requester``, types ``sub_req_t``, ``sub_rsp_t``)::
 
@@ -360,33 +360,42 @@ The descriptor queue holds 17 entries in ring order. An entry keeps its ring set
 bit that stays set until that ring has issued it. Each ring has a head register, the index of its
 oldest entry with that bit set, and its next sequence number. When a ring finishes its head, the
 next head is found by a priority search over the 17 bits of the ring from the oldest entry on, in
-registers only, or is the entry pushed in the same cycle. A ring moves to an entry whose beats do
-not follow its issued beats in the buffer only once it has read all of them, and then moves its
-buffer positions with it. The oldest entry leaves in the cycle in which its last live ring
-finishes it, one entry per cycle. An entry pushed while ``ring_set`` is clear is shown only once
-it is the oldest, which keeps a single-ring stream in ring order across a move. A run that only
-the admission of the next segment ended is shown to a ring as open while the M1 rule would hold
-that segment's beats back, because the segment rejoins the run if it is cut short and the bridge
-issues a burst some cycles after it has seen its descriptor. The issue floor
-is formed from the oldest entry, comparing the low seven bits of the rings' positions inside it
-and selecting one of the registered positions, with no adder, and ``crn_order`` registers it at
-its input. A lost ring clears its bits in every entry and drops its head with the pulse of
-the circuit table.
+registers only, or is the entry pushed in the same cycle. The index of an entry is 5 bits wide for
+17 entries. The queue's flags are kept for all 32 index values but written at the 17 entries alone,
+so the others stay clear, and its sequence numbers, buffer positions and addresses are read through
+copies that read zero past the last entry, so no read leaves its array whatever the index holds. A
+ring moves to an entry whose beats do not follow its issued beats in the buffer only once it has
+read all of them, and then moves its buffer positions with it. The oldest entry leaves in the cycle
+in which its last live ring finishes it, one entry per cycle. An entry pushed while ``ring_set`` is
+clear is shown only once it is the oldest, which keeps a single-ring stream in ring order across a
+move. A run that only the admission of the next segment ended is shown to a ring as open while the
+M1 rule would hold that segment's beats back, because the segment rejoins the run if it is cut short
+and the bridge issues a burst some cycles after it has seen its descriptor. The issue floor is
+formed from the oldest entry, comparing the low seven bits of the rings' positions inside it and
+selecting one of the registered positions, with no adder, and ``crn_order`` registers it at its
+input. A lost ring clears its bits in every entry and drops its head with the pulse of the circuit
+table.
 
-``crn_acq_in_segbuf`` keeps the write position, the start of the segment being written, and an
-issue and a read position per ring, all buffer pointers one bit wider than the index. A ring's
-burst ends are marked in a bit per buffer entry of its own, set at the issue and read with the
-beat. The free position is the oldest read position of a live ring that holds entries, found by
-comparing the four 9-bit distances behind the write position. The read port arbiter compares the
-same distances for the rings that want a read and picks the largest, with a round-robin pointer
-among equals, and the read of one cycle returns in the next into the ring's two-entry staging
-FIFO. A lost ring stops holding entries with the pulse and sends the rest of its issued beats as
-filler, without a read cycle, keeping their burst-end bits until they are sent, so the fenced
-bridge can drain its bursts. The M1 rule compares the occupancy with the beats of the open segment
-in 10 bits. No
-sequence number is compared in full: the queue and the floor compare their low seven bits, and the
-last acknowledged address of a lost ring takes its distance from the origin in two 32-bit halves,
-one a cycle.
+``crn_acq_in_segbuf`` keeps the write position, the start of the segment being written, and an issue
+and a read position per ring, all buffer pointers one bit wider than the index. A ring's burst ends
+are marked in a bit per buffer entry of its own, set at the issue and read with the beat. The free
+position is the oldest read position of a live ring that holds entries, found by comparing the four
+9-bit distances behind the write position. The writer has space unless one such ring lies a full
+buffer behind it. That flag is taken from each ring's distance on its own, without the comparison,
+because the writer and the processing reader act on it in the same cycle. The read port arbiter
+compares the same distances for the rings that want a read and picks the largest, with a round-robin
+pointer among equals, and the read of one cycle returns in the next into the ring's four-entry
+staging FIFO. Two entries cover the read latency. The other two let a ring read ahead while its
+bridge sends a burst of another stream, because a bridge takes a ring's beats only when that
+ring's burst is at the head of its write data queue. Without them, the rings of a stream that lag
+together leave the read port idle whenever both of their bridges are sending other bursts, and
+their catch-up after a stall falls well short of the read port's spare cycles. A lost ring stops holding entries with the pulse and sends the rest of its issued
+beats as filler, without a read cycle, keeping their burst-end bits until they are sent, so the
+fenced bridge can drain its bursts. The M1 rule compares the occupancy with the beats of the open
+segment in 10 bits. No sequence number is compared in full: the queue and the floor compare their
+low seven bits, and the last acknowledged address of a lost ring takes its distance from the origin
+in four 16-bit parts, one a cycle, from the origin, base and last segment that the ring had in
+the cycle of its pulse.
 
 Processing egress
 -----------------
@@ -394,27 +403,31 @@ Processing egress
 The processing copy of a stream is read from its segment buffer by ``crn_acq_in_pe``, one per
 acquisition port, and sent by ``crn_xbar_pe``, one per processing link inside ``crn_xbar``.
 
-``crn_acq_in_pe`` keeps a queue of up to 8 records in ring order, one per admitted segment and
-one per run of dropped segments, each with its start sequence number, buffer position, copy flag
-and processing port. It is told of admissions, whole-segment drops, cuts and closes by the stream
-stage, and takes the copy setting at each configuration hand-over. The head record is the one
-being sent. The reader reads the head segment, and the next one when it is copied and closed,
-into a 32-beat staging FIFO (``crn_fifo`` with its RAM) in cycles in which no ring's reader reads
-the segment buffer. It offers a packet once all its beats are staged, so the link never
-waits on the segment buffer within a packet. The reader's positions (read, oldest undelivered)
-are buffer pointers one bit wider than the buffer index, like those of the segment buffer, and
-the writer is never held back by them. The abandonment test compares the oldest undelivered
-position with the write position and the free position of the rings, both formed from registers
-only, so it adds no path from the stream stage. One gap event waits per stream and engine, with the sequence number of its run,
-so the packets for one engine never wait for the other's event. While the acquisition port is
-fenced (``fence_i`` of ``crn_acq_in``), the head is abandoned in every cycle, and the waiting gap
-events no longer count in ``pe_busy_o``, so the stream's processing contexts can retire.
+``crn_acq_in_pe`` keeps a queue of up to 8 records in ring order, one per admitted segment and one
+per run of dropped segments, each with its start sequence number, buffer position, copy flag and
+processing port. It is told of admissions, whole-segment drops, cuts and closes by the stream stage,
+and takes the copy setting at each configuration hand-over. The head record is the one being sent.
+The reader reads the head segment, and the next one when it is copied and closed, into a 32-beat
+staging FIFO (``crn_fifo`` with its RAM) in cycles in which no ring's reader reads the segment
+buffer. It offers a packet once all its beats are staged, so the link never waits on the segment
+buffer within a packet. The reader's positions (read, oldest undelivered) are buffer pointers one
+bit wider than the buffer index, like those of the segment buffer, and the writer is never held back
+by them. The abandonment test compares the oldest undelivered position with the write position and
+takes the writer's space flag of the segment buffer, both formed from registers only, so it adds no
+path from the stream stage. The gap event that an abandonment or a dropped run starts is formed for
+both outcomes of the beat on the link in that cycle, one with the packet in progress delivered and
+one without, and the pop from ``crn_xbar_pe`` only selects between them, because the pop is decided
+late in the cycle. One gap event waits per stream and engine, with the sequence number of its run,
+so the packets for one engine never wait for the other's event. While the acquisition port is fenced
+(``fence_i`` of ``crn_acq_in``), the head is abandoned in every cycle, and the waiting gap events no
+longer count in ``pe_busy_o``, so the stream's processing contexts can retire.
 
-``crn_xbar_pe`` holds the link's two credit buckets, a packet register (stream, length, flits
-sent, abort), the two credit counts of the link, a round-robin arbiter over the gap events of the
-eight streams and the control network's message, and the output register of the link. In each
-cycle it decides one flit: a control flit when one waits, a control credit is held and the
-calendar slot is not owned by a backlogged context, else the next bulk or abort flit of the
-packet in progress when a bulk credit is held. A new packet can be granted in the cycle in which
-the previous one sends its last flit. The beat of the packet's stream is selected by an and-or
-multiplexer over the eight staging FIFOs into the output register.
+``crn_xbar_pe`` holds the link's two credit buckets, a packet register (stream, length, flits sent,
+abort), the two credit counts of the link, a round-robin arbiter over the gap events of the eight
+streams and the control network's message, and the output register of the link. In each cycle it
+decides one flit: a control flit when one waits, a control credit is held and the calendar slot is
+not owned by a backlogged context, else the next bulk or abort flit of the packet in progress when a
+bulk credit is held. The arbiter grants whenever a control flit is asked for, so the choice between
+the lanes is taken from the requests and does not wait for its pick. A new packet can be granted in
+the cycle in which the previous one sends its last flit. The beat of the packet's stream is selected
+by an and-or multiplexer over the eight staging FIFOs into the output register.

@@ -75,7 +75,10 @@ Results
 The results are those of one ``make formal`` run of the whole set, with every proof passing, on a
 machine that ran other jobs at the same time (load average about 7 to 9 on 8 cores), so the times
 are longer than on an idle core. The run times of the proofs add up to 7 minutes 11 seconds, of
-which the containment proofs took 102 s.
+which the containment proofs took 102 s. ``order_flush_changes2`` was added later and widened to
+arms right after a loss. Its time comes from a later ``make formal`` run on the final harness in
+which all 26 proofs passed, on a machine with a load average of about 35 to 60 on 8 cores, where
+the proofs took 509 s in all and ``order_flush_rings2`` took 6 s.
 
 ======================  ======  ========
 Proof                   Result  Run time
@@ -97,6 +100,7 @@ ctl_net_credit          PASS    8 s
 order_flush_streams1    PASS    7 s
 order_flush_streams2    PASS    20 s
 order_flush_rings2      PASS    11 s
+order_flush_changes2    PASS    11 s
 req_br_rob              PASS    20 s
 req_br_wcmd             PASS    13 s
 stats_counter_wrap      PASS    1 s
@@ -226,6 +230,51 @@ part of ``make formal``.
      - ``if (acq_ctl_credit_i[a] && !link_send[a] && !fence_i[a]) begin``
      - ctl_net_contain
      - fails at step 3, ``credits_conserved``
+   * - ``crn_order``
+     - ``complete_error[stream] = lost_q[stream] || (contain_q[stream] != '0);``
+     - ``complete_error[stream] = lost_q[stream];``
+     - order_flush_changes2
+     - fails at step 5, ``contained_barriers_fail_at_once``
+   * - ``crn_order``
+     - ``if (!loss_merge[stream] && loss_valid_q[slot] &&``
+     - ``if (loss_valid_q[slot] &&``
+     - order_flush_changes2
+     - fails at step 9, ``changes_error_by_rule``
+   * - ``crn_order``
+     - ``slot_lost_q <= slot_lost;``
+     - ``slot_lost_q <= slot_lost | slot_lost_q;``
+     - order_flush_changes2
+     - fails at step 13, ``changes_error_by_rule``
+   * - ``crn_order``
+     - ``slot_reached[slot][stream] = (slot_oldest_q[slot] >= head_covered_q[stream]);``
+     - ``slot_reached[slot][stream] = (slot_oldest_q[slot] + 1 >= head_covered_q[stream]);``
+     - order_flush_changes2
+     - fails at step 7, ``changes_complete_after_ring_writes``
+   * - ``crn_order``
+     - ``issued_ok_q[stream] <= (issued_q[stream] >= head_covered_q[stream]);``
+     - ``issued_ok_q[stream] <= 1'b1;``
+     - order_flush_changes2
+     - fails at step 7, ``changes_error_by_rule``
+   * - ``crn_order``
+     - ``entry_q[stream][tail_q[stream]].flush <= barrier_i[stream].flush;``
+     - ``entry_q[stream][tail_q[stream]].flush <= barrier_i[stream].flush || (barrier_i[stream].source == BarContain);``
+     - order_flush_changes2
+     - fails at step 5, ``changes_complete_in_order``
+   * - ``crn_order``
+     - ``stop_done_o[stream]  <= complete[stream] && !entry_q[stream][eval_q[stream]].flush;``
+     - ``stop_done_o[stream]  <= !entry_q[stream][eval_q[stream]].flush;``
+     - order_flush_changes2
+     - fails at step 3, ``changes_complete_open_barrier``
+   * - ``crn_order``
+     - ``!arm_i[slot_stream_q[slot]]) begin``
+     - ``1'b1) begin``
+     - order_flush_changes2
+     - fails at step 9, ``changes_error_by_rule``
+   * - ``crn_order``
+     - ``end else if (loss_take[slot] || (loss_valid_q[slot] && arm_i[loss_stream_q[slot]])) begin``
+     - ``end else if (loss_take[slot]) begin``
+     - order_flush_changes2
+     - fails at step 10, ``changes_error_by_rule``
 
 The first fault takes a control flit into the bulk lane, the second drops a last beat whose low
 data bit is set, the third sends an abort flit without a bulk credit, and the fourth loses a
@@ -249,6 +298,20 @@ at the sum, which fails in the same cycle or earlier, so ``full_count_after_brin
 failing here. On the control links it failed at step 11 on a copy with the short count from which
 ``credits_conserved`` was removed, a run by hand, and it fails in simulation (see `Simulation of
 the harness assertions`_). With a multi-line old text the table gives the line that changes.
+
+The faults of ``order_flush_changes2`` come last. The first leaves a containment stop without
+effect on the barriers ahead of it. The second lets the unit merge the losses of both ports in one
+cycle, so the loss of port 1 overwrites the lower mark of port 0. The third keeps a port marked as
+lost after its context is freed, so a ring added again there and lost a second time is never
+marked. The fourth takes a burst one below the covered count as acknowledged, the fifth ignores
+the issued count, the sixth completes a containment stop as a flush, and the seventh raises the
+stop output without a completion. The last two keep a loss shown before an arm across it, the
+eighth the loss that the unit samples in the arm's cycle and the ninth one that waits in its slot
+behind the loss of port 0. The second and third are reached only by the losses of both
+rings and by a ring added again, which ``order_flush_rings2`` never has. A bounded run stops at the
+first step that fails and names the checks failing there, so the fifth fault is not seen failing
+``changes_complete_after_ring_writes``, which it breaks too. On a copy of the harness with that
+check alone, a run by hand, it failed that check at step 7.
 
 Credit conservation
 -------------------
@@ -651,10 +714,12 @@ Simulation of these harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unit test ``crn_formal_props`` (``make test``, seeds 1 and 2) drives these four harnesses and
-the two of `Two rings`_ below with random inputs for 40,000 cycles, so their concurrent assertions
-and invariants run in the simulator together with the units' own assertions. The ordering
-harnesses run with 8-bit beat numbers there, the single-ring one with two streams, and both are
-reset every 1,500 cycles because their beat numbers stop at the top. The segment buffer harness
+the harnesses of ``order_flush_rings2``, ``order_flush_changes2`` and the segment buffer in `Two
+rings`_ below with random inputs for 40,000 cycles, so their concurrent assertions and invariants
+run in the simulator together with the units' own assertions. The ordering harnesses run with
+8-bit beat numbers there, the single-ring one with two streams and the ring change one with two
+contexts per port, and all three are reset every 1,500 cycles because their beat numbers stop at
+the top. The segment buffer harness
 runs with 16 beats. The test fails if the watched completions, the frees of the watched tag, the
 beats of a later tracked burst, a write held back by an overlapping one, the watched completions
 with two rings and one of them after a lost write, the watched beats of the segment buffer, a
@@ -715,21 +780,25 @@ errors per stream and memory port, the harness hands contexts over freely, and b
 Two rings
 ---------
 
-Two harnesses check the rules of "Multicast to several rings" that belong to one unit each: the
-barriers of a stream with two rings in ``crn_order``, and the reads and frees of the segment
-buffer in ``crn_acq_in_segbuf``, which holds the read position of every ring and the free
-position. Both are k-induction proofs with invariants, like the ordering proofs above.
+Three harnesses check the rules of "Multicast to several rings" that belong to one unit each: the
+barriers of a stream with two rings in ``crn_order``, with its rings fixed and across ring
+changes, and the reads and frees of the segment buffer in ``crn_acq_in_segbuf``, which holds the
+read position of every ring and the free position. All are k-induction proofs with invariants,
+like the ordering proofs above.
 
 =====================  =====================  ===================================  ==================  =========
 Proof                  Unit                   Size                                 Mode, engine        Depth
 =====================  =====================  ===================================  ==================  =========
 order_flush_rings2     ``crn_order``          1 stream, 2 rings on 2 ports,        prove, k-induction  unbounded
                                               3-bit beats
+order_flush_changes2   ``crn_order``          1 stream, 2 rings on 2 ports,        prove, k-induction  unbounded
+                                              2 contexts per port, 3-bit beats
 acq_in_segbuf_beats8   ``crn_acq_in_segbuf``  8 beats, 2 rings                     prove, k-induction  unbounded
 acq_in_segbuf_beats16  ``crn_acq_in_segbuf``  16 beats, 2 rings                    prove, k-induction  unbounded
 =====================  =====================  ===================================  ==================  =========
 
-The induction depth is 6 cycles for ``crn_order`` and 3 for the segment buffer, with bitwuzla.
+The induction depth is 6 cycles for both ``crn_order`` proofs and 3 for the segment buffer, with
+bitwuzla.
 abc pdr on the segment buffer harness, before its invariants were written, had not converged
 after about ten minutes, so that proof is a k-induction too.
 The segment buffer takes its size from ``seg_buf_beats`` and its rings from ``mem_ports``, so it is
@@ -774,11 +843,125 @@ assertions ``completes_after_ring_writes``, ``lost_write_completes_with_error``,
 ``rings_error_by_rule``, ``rings_completes_in_order``, ``rings_completes_open_barrier`` and the
 four ``rings_*_inductive`` invariants in the harness state the same.
 
-Left out: a pending change that clears ``ring_set``, a ring added at a hand-over, and so the
-takeover of a retiring context by an added ring, a lost ring brought up and committed again, the
-loss of both rings (the teardown under "Containment" in "Stop and flush barriers"), more than one
-stream, an arm in the three cycles after a loss, a lost ring counted in the issued count for
-longer than the first cycle of the loss, and everything left out of `Flush ordering`_.
+Left out: a pending change that clears ``ring_set``, more than one stream, an arm in the three
+cycles after a loss, and everything left out of `Flush ordering`_. A ring added at a hand-over,
+the takeover of a retiring context by an added ring, the loss of both rings, a lost ring added
+again and a lost ring counted in the issued count for longer than the first cycle of the loss are
+left out here and proved in `Ring changes with two rings`_.
+
+Ring changes with two rings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness of ``order_flush_changes2`` extends the one above with the changes of "Ring
+addressing", "Admission of rings" and "Lost rings" under "Multicast to several rings". Each port
+has two contexts, of which the stream holds at most one, context 0 from reset and the one that the
+solver picks when a ring is added on a port where the stream holds none. The stream starts with a
+ring on both ports, and the changes below come at any cycle, in any order and on both rings in one
+cycle, within these rules:
+
+- A ring is added at a hand-over beat h chosen by the solver, at or above the issued count, the
+  covered count of every barrier placed so far and the last beat that the port formed for the
+  stream, and at most the accepted count. On a port where the stream holds no context the ring
+  gets a new context. On a port where the stream's removed ring still retires, the added ring
+  takes over that context, as finding M2 of "Design review" requires. The one context then
+  forms the removed ring's bursts up to its end first and the new ring's from h on, holds up to
+  two bursts of either and answers them in order, with one circuit ID and one acknowledge state.
+- A ring in force is removed at a beat e between its issue position and the accepted count, only
+  while the other ring is in force and writes every beat from e on, or is added in the same cycle
+  from e or below (a move). The stream therefore has a ring in force until it loses its last
+  one.
+- Any valid context is lost with its port, shown as the fence of the port or as a response timeout
+  of the context, whether its ring is in force, removed and retiring, or taken over. Both rings can
+  be lost in one cycle or one after the other. When no ring is left in force the stream is torn
+  down.
+- A lost ring's context is freed in any cycle, its port is brought up in any cycle from the fourth
+  after the loss once the context is free and the ring has left the issued count, and the fence
+  then falls. Only then can the ring be added again, as an added ring.
+- A containment stop (``BarContain``) is handed over like any other barrier, at any cycle and
+  always as a stop, which covers the containment stop that a torn-down stream places and the one
+  of the acquisition port's own containment.
+
+The issued count is the lowest issue position of the rings that still write, as in `Flush ordering
+with two rings`_. A taken-over context counts at the removed ring's issue position until its last
+burst there is formed and then at h. A lost ring counts in the first cycle in which its loss is
+shown and leaves the count in any later cycle chosen by the solver, because the issue floor can
+take up to 17 cycles to pass the segments that only the lost ring owed ("Issue floor" under
+"Multicast to several rings"). An arm can come in any cycle in which the stream has no barrier
+queued, also in the cycles right after a loss.
+
+The checks of `Flush ordering with two rings`_ hold with these changes, for every ring whose
+context writes the watched beat: the removed ring below its end, the added ring from h on and a
+taken-over context in both ranges. A ring lost since the last arm while it owed the watched beat
+requires the error flag. The error flag must equal the rule of "Completion" under "Stop and flush
+barriers", where the lost-ring mark is the lowest of every loss shown since the arm, the arm's own
+cycle included, and a containment stop queued at or behind the watched barrier makes it an error. The unit counts a containment stop
+from the cycle after its hand-over, and so does the harness. While a containment stop fails the
+watched barrier, the wait for its covered writes is waived. Also, from the second cycle after a
+containment stop is handed over until it completes, a barrier must complete with an error in every
+cycle, which is "at once" in the sense of the table of "Completion". The concurrent assertions
+``changes_complete_after_ring_writes``, ``changes_lost_write_completes_with_error``,
+``changes_error_by_rule``, ``changes_complete_in_order``, ``changes_complete_open_barrier``,
+``contained_barriers_fail_at_once`` and the five ``changes_*_inductive`` invariants in the harness
+state the same.
+
+The invariants follow those of `Flush ordering with two rings`_ and add a harness copy of the
+unit's loss merge, which takes one loss a cycle and the lower port first, so a loss of port 1
+shown in the same cycle as one of port 0 is merged a cycle later. The copy also follows which
+losses an arm drops: a loss shown before the arm and not yet merged leaves both the unit's slots
+and the harness's mark. They also tie the unit's count of containment stops to the stops in its
+queue and place the last stop owed at once.
+
+An arm in the cycle after a loss is the case that the unit once got wrong. The context of ring 0
+shows a response timeout with no write outstanding and an issued count of 0, so the loss's mark
+is 0. The stream is armed in the next cycle at accepted count 2, and a stop with covered count 2
+follows. The unit merged the loss two cycles after it was shown and kept its mark across the arm,
+so the stop and every later barrier of the acquisition completed with an error. It now drops
+every loss shown before the arm, and the proof fails on a copy of the unit from before the fix
+(the invariant ``changes_loss_inductive`` at step 5, found in 4 s). A directed case of the unit
+test ``crn_order`` runs the same sequence from the stream's counts at the time, and again with the
+loss in the arm's own cycle, where the stop must complete with an error.
+
+The harness has three cover statements: a watched barrier that completes with success over a beat
+that the new ring of a taken-over context wrote and had acknowledged, a watched barrier failed by
+the containment stop of a stream that lost both rings, and a watched barrier over a beat written
+and acknowledged by a ring added again after its loss. ``make formal`` does not run them. A run by
+hand of the task in cover mode, to a depth of 24, reached the first and third at step 11, on
+either ring, and the second at step 5, in 94 s. Also run by hand, the proof passed with 4-bit
+beat numbers in 253 s and with one context per port (harness parameter ``Contexts``) in 146 s.
+These runs were made on the final harness, on a machine with a load average of about 45 to 60 on
+8 cores.
+
+The unit test ``crn_formal_props`` drives the harness with two contexts per port (see `Simulation
+of these harnesses`_). Its inputs are drawn near the counts that the harness accepts: a hand-over
+beat of an added ring 0 to 2 below the accepted count, an end of a removed ring up to 4 above its
+issue position, an add in 5% of the cycles and a removal in 6% for each ring, a loss in 1%, a
+bring-up and a free in 5% and an arm in 3%. The harness drops a change that its rules do not
+allow. The test fails unless it reached 50 watched completions, one over a lost write, a
+takeover, a ring added again after its loss, a teardown and an arm that dropped a loss not yet
+merged. Seeds 1 and 2 gave:
+
+=============================================  ======  ======
+Event                                          Seed 1  Seed 2
+=============================================  ======  ======
+watched completions                            1,166   1,229
+watched completions over a lost write          62      11
+takeovers of a retiring context                13      23
+rings added again after a loss                 392     361
+teardowns (last ring in force lost)            2       3
+arms that dropped a loss not yet merged        13      6
+=============================================  ======  ======
+
+Two deliberate test faults, each on a copy of ``crn_order`` and run by hand, made seed 1 fail
+through the harness's assertions: the unit from before the fix of an arm right after a loss
+failed ``changes_error_by_rule`` and ``changes_loss_inductive``, and the fault
+changes_floor_one_short of the table of deliberate test faults failed ``changes_error_by_rule``,
+besides assertions of the other two ordering harnesses.
+
+Left out: a pending change that clears ``ring_set``, a disable, which removes every ring at once,
+more than one stream, and everything left out of `Flush ordering`_. A re-base is not modelled, because the unit does not see it. No other stream holds
+the second context of a port. The circuit table's timing from the fence to the bring-up is not
+modelled beyond the four cycles above. A torn-down stream keeps accepting beats in the harness,
+which only adds cases.
 
 Segment buffer with two rings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

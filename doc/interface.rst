@@ -273,7 +273,10 @@ pairs of ports outside the mask are not used in the other mode.
 
 ``COMMIT_STATUS`` bit 0 reads 1 from the write to ``COMMIT`` until admission has decided, and
 then while an accepted change waits for its hand-over, so a read right after a commit never shows
-an undecided commit as finished.
+an undecided commit as finished. It also reads 1 after a memory port that holds a ring of the
+stream is fenced, until the stream's next segment boundary, because containment hands the stream
+an entry without that ring, which waits for the hand-over like a change (see "Lost rings and
+cancelled changes" under "Circuit configuration and admission").
 
 ``RING_STATUS[3:0]`` shows the rings of the entry in force, and reads 0 while that entry is
 disabled. An accepted change that waits for its hand-over does not show there until it has been

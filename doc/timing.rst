@@ -62,18 +62,10 @@ loads by fan-out alone, before buffers are added. Its slack is not used here.
 Synthesis results
 -----------------
 
-Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``). The rows of
-``crn_acq_in`` and ``crn_circuit`` are of their designs with rings on several memory ports, each
-read from its own sources alone. The row of ``crn_switch`` and the other units' rows are of the
-text of release 1.0; the other units were synthesized again after the release on that text, two
-builds at a time, and each gave the figures of its earlier row. The run time is that of the build
-at 2222 ps, on a machine shared with other jobs.
-
-The whole design with rings on several memory ports misses 2222 ps by 56 ps (``make synth``,
-1,439,464 cells, 326,468 registers). Its latest path runs from the segment buffer's write position
-of one acquisition input, through the processing packet grant of the crossbar, to the gap sequence
-register of another acquisition input's processing reader. The held-back build was not run on this
-text. The path is not fixed yet, and the units changed for rings have not been laid out.
+Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``), all on the text of
+release 1.1, with rings on several memory ports. Each unit's row is of that unit read from its own
+sources alone. The units were built one or two at a time, on a machine shared with other jobs,
+and the run time is that of the build at 2222 ps.
 
 .. list-table::
    :header-rows: 1
@@ -88,12 +80,12 @@ text. The path is not fixed yet, and the units changed for rings have not been l
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 87,748
-     - 20,062
-     - 79
-     - 46
-     - ``wdat_ready_i[0]`` to the read enable of the segment buffer's macros
-     - 29
+     - 101,697
+     - 24,398
+     - 59
+     - 10
+     - ``u_desc.head_q[1]`` to ``issued_seq_o[7]``
+     - 19
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 45,546
@@ -101,23 +93,23 @@ text. The path is not fixed yet, and the units changed for rings have not been l
      - 30
      - 28
      - ``commit_entry_i[2492]`` to ``request_check_q[29]``
-     - 7
+     - 6
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 168,245
+     - 167,535
      - 40,785
-     - 69
-     - 50
-     - ``pe_clear_i[1]`` to ``pe_pkt_grant_o[2]``
-     - 17
+     - 70
+     - 44
+     - ``pe_ctx_i[36]`` to ``pe_gap_ready_o[13]``
+     - 30
      - ``make synth UNIT=crn_xbar``
    * - crn_mem_br
-     - 40,699
-     - 10,511
-     - 13
-     - 2
-     - ``fence_i`` to ``gen_ctx[0].u_ctx.u_outstanding.gen_flops.data_q[9][72]``
-     - 3
+     - 40,812
+     - 10,679
+     - 43
+     - 24
+     - ``fence_i`` to ``u_wq.gen_flops.data_q[6][155]``
+     - 17
      - ``make synth UNIT=crn_mem_br``
    * - crn_req_br
      - 60,121
@@ -125,15 +117,15 @@ text. The path is not fixed yet, and the units changed for rings have not been l
      - 18
      - 3
      - ``fence_i`` to ``u_rob.wait_q[483]``
-     - 7
+     - 26
      - ``make synth UNIT=crn_req_br``
    * - crn_tracker
-     - 45,655
+     - 45,128
      - 7,824
-     - 2
-     - 10
-     - ``req_clear_i[1]`` to ``beat_q[79]``
-     - 19
+     - 3
+     - 8
+     - ``scan_ptr_q[0]`` to ``expired_q[55]``
+     - 51
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
      - 34,216
@@ -141,15 +133,15 @@ text. The path is not fixed yet, and the units changed for rings have not been l
      - 12
      - 8
      - ``pe_ctl_ready_i[0]`` to ``event_ready_o[13]``
-     - 2
+     - 6
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 42,298
-     - 9,729
-     - 22
+     - 51,726
+     - 10,825
+     - 32
      - 66
-     - ``arm_i[5]`` to ``error_seq_q[1416]``
-     - 5
+     - ``head_covered_q[259]`` to ``slot_ok_q[7]``
+     - 24
      - ``make synth UNIT=crn_order``
    * - crn_contain
      - 40,180
@@ -157,15 +149,15 @@ text. The path is not fixed yet, and the units changed for rings have not been l
      - 33
      - 20
      - ``u_log.slot_valid_q[37]`` to ``u_log.slot_q[1709]``
-     - 6
+     - 21
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 14,002
-     - 3,045
-     - 2
-     - 57
-     - ``fence_i[0]`` to ``u_mod.uses_q[15]``
-     - 2
+     - 29,469
+     - 5,557
+     - 11
+     - 7
+     - ``ar_addr_q[4]`` to ``u_read_order.data_q[56]``
+     - 15
      - ``make synth UNIT=crn_regs``
    * - crn_stats
      - 52,649
@@ -173,36 +165,32 @@ text. The path is not fixed yet, and the units changed for rings have not been l
      - 274
      - 219
      - ``snap_q[7]`` to ``gen_acq[5].gen_counter[1].gen_used.u_counter.count_q[15]``
-     - 3
+     - 11
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,164,962
-     - 278,500
-     - 55
-     - 51
-     - ``gen_mem[2].u_mem_br.gen_ctx[0].u_ctx.in_desc_q[134]`` to ``gen_mem[2].u_mem_br.gen_ctx[0].u_ctx.burst_beats_q[63]``
-     - 159
+     - 1,511,823
+     - 361,543
+     - 115
+     - 76
+     - ``u_regs.gen_stream[2].u_stream.cfg_q[5]`` to ``u_circuit.request_check_q[9]``
+     - 350
      - ``make synth``
 
-Every unit meets 2222 ps, also with 100 ps held back. The whole design meets 2222 ps with 55 ps
-to spare, and with 51 ps to spare with 100 ps held back. Its latest path in both builds is the
-64-bit beat count of a burst in ``crn_mem_br``. A change anywhere in the text moves these figures by
-tens of picoseconds. Before the fix of the processing reader's copy at a fence, which changed only
-``crn_acq_in``, the design met 2222 ps with 34 ps to spare and missed by 23 ps with 100 ps
-held back, on a path from a virtual output queue's read pointer in ``crn_xbar`` to a requester's
-credit in the ledger. The build just before the ledger change of `Fixed paths`_ missed 2222 ps by
-16 ps, between the processing readers of two streams in ``crn_acq_in``. The path from the memory-port
-schedulers to the burst lengths that ``crn_tracker`` keeps, which missed 2222 ps before, is
-described under `Fixed paths`_. The tracker's own held-back build now has its latest path from the
-registered burst reports to the error completion state. Two builds of the whole design at 2222 ps
-from the same text gave the same cells, area, slack and latest path.
+Every unit meets 2222 ps, also with 100 ps held back. The whole design meets 2222 ps with 115 ps
+to spare, and with 76 ps to spare with 100 ps held back (1,513,329 cells in that build). Its latest
+path in both builds runs from a stream's configuration register in ``crn_regs`` to the admission
+checks that ``crn_circuit`` registers. A change anywhere in the text moves these figures by tens of
+picoseconds: builds of texts between the first multicast text and this one gave from -100 ps to
++40 ps at 2222 ps (see `Fixed paths`_). Release 1.0's text met 2222 ps with 55 ps to spare, and
+with 51 ps with 100 ps held back, on the 64-bit beat count of a burst in ``crn_mem_br``, which is
+now taken in four parts (see `Fixed paths`_).
 
 Layout
 ------
 
 ``make pnr`` lays out each unit that ``crn_switch`` instantiates, one after the other, and
 ``make pnr UNIT=<module>`` lays out one. Each unit is laid out whole, with its default parameters,
-as in synthesis. The whole design, at about 1.15 million cells, is not laid out in one piece: the
+as in synthesis. The whole design, at about 1.5 million cells, is not laid out in one piece: the
 layout is taken unit by unit, and the paths between units are those of the whole-design synthesis
 above. Each unit goes through four steps, in ``build/pnr/<unit>/``:
 
@@ -230,9 +218,10 @@ The RAM wrapper places the platform's register-file macros (``fakeregfile_128x64
 ``fakeregfile_32x46`` in the units laid out here), which the configuration reads from the
 platform by the names in the netlist. The macros' Liberty files exist at one corner only, so both
 corners time the macros alike. The die is square, with the cells at 45% of the core and a halo of
-2 um around each macro. Pins sit one routing track apart. ``crn_contain``, ``crn_stats`` and
-``crn_tracker`` have from 9,000 to 11,000 port bits, more than the pin sites at the edge of such a
-die, and are laid out at 25%. In ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar`` the macros take
+2 um around each macro. Pins sit one routing track apart. ``crn_contain``, ``crn_stats``,
+``crn_tracker`` and ``crn_regs`` have from 9,000 to 11,000 port bits, more than the pin sites at
+the edge of such a die, and are laid out at 25%. ``crn_regs`` reached 10,888 port bits with the
+registers of rings on several memory ports, and its floorplan at 45% had 8,472 pin sites. In ``crn_acq_in``, ``crn_req_br`` and ``crn_xbar`` the macros take
 most of the area. These three units are laid out at 25%, with a halo of 10 um across the macros'
 pin side, and their repairs pad hold by 20 ps (``HOLD_SLACK_MARGIN``). In a run of ``crn_req_br``
 without that margin, hold fell by as much as 13 ps from the estimate of global routing to the
@@ -267,10 +256,9 @@ passes that extra arc by at the fast corner, so hold there is timed on the unate
 Layout results
 --------------
 
-Runs of ``make pnr UNIT=<module>`` on the design of release 1.0, with each corner in a mode of its
-own (the layout of ``crn_acq_in`` with one reader per ring was not run), on a machine shared with other jobs that kept it loaded well beyond its cores. ``crn_tracker``,
-``crn_order``, ``crn_mem_br``, ``crn_contain``, ``crn_req_br`` and ``crn_xbar`` were run with four
-threads, the others with three, up to four units at a time. Every unit passes: every net routed,
+Runs of ``make pnr UNIT=<module>`` on the text of release 1.1, with each corner in a mode of its
+own, on a machine shared with other jobs and at times loaded well beyond its cores. ``crn_acq_in``
+and ``crn_xbar`` were run with three threads, the others with two, up to five units at a time. Every unit passes: every net routed,
 no violation from the router, no negative setup or hold slack at either corner, and the routed
 netlist proved equal to the RTL. Cells count the standard cells placed, buffers of the repairs
 included, without taps and fill. Area is that of the cells and macros, and utilisation their
@@ -294,52 +282,52 @@ where it is below zero.
      - Layout (s)
      - Make target
    * - crn_acq_in
-     - 62,294
+     - 122,120
      - 28
-     - 14,747
-     - 26.9%
-     - 181.3 / 673.2
-     - 50.7 / 17.4
+     - 22,888
+     - 27.2%
+     - 113.9 / 484.6
+     - 40.4 / 20.2
      - 0
      - 0
      - equivalent
-     - 969
+     - 677
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
-     - 33,683
+     - 59,027
      - 0
-     - 4,846
-     - 50.6%
-     - 170.6 / 668.0
-     - 47.2 / 33.3
+     - 8,757
+     - 51.4%
+     - 144.1 / 686.7
+     - 13.7 / 21.6
      - 0
      - 0
      - equivalent
-     - 882
+     - 501
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
-     - 210,871
+     - 218,398
      - 160
-     - 74,174
-     - 26.7%
-     - 104.3 / 494.7
-     - 10.3 / 5.8
+     - 74,912
+     - 27.0%
+     - 97.8 / 482.5
+     - 43.6 / 6.6
      - 0
      - 0
      - equivalent
-     - 2,222
+     - 835
      - ``make pnr UNIT=crn_xbar``
    * - crn_mem_br
-     - 51,735
+     - 52,333
      - 0
-     - 6,963
+     - 7,083
      - 52.0%
-     - 295.9 / 701.9
-     - 49.0 / 31.4
+     - 541.0 / 716.2
+     - 48.2 / 30.2
      - 0
      - 0
      - equivalent
-     - 507
+     - 203
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
      - 87,802
@@ -351,19 +339,19 @@ where it is below zero.
      - 0
      - 0
      - equivalent
-     - 1,367
+     - 752
      - ``make pnr UNIT=crn_req_br``
    * - crn_tracker
-     - 53,995
+     - 53,434
      - 0
-     - 6,921
+     - 6,872
      - 28.1%
-     - 275.9 / 610.6
-     - 15.1 / 27.7
+     - 296.2 / 609.8
+     - 30.7 / 19.8
      - 0
      - 0
      - equivalent
-     - 815
+     - 214
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
      - 39,734
@@ -375,19 +363,19 @@ where it is below zero.
      - 0
      - 0
      - equivalent
-     - 177
+     - 117
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
-     - 48,767
+     - 59,566
      - 0
-     - 7,008
-     - 49.1%
-     - 155.5 / 883.4
-     - 16.1 / 22.6
+     - 8,628
+     - 49.4%
+     - 159.2 / 916.3
+     - 13.5 / 18.7
      - 0
      - 0
      - equivalent
-     - 309
+     - 240
      - ``make pnr UNIT=crn_order``
    * - crn_contain
      - 44,978
@@ -399,19 +387,19 @@ where it is below zero.
      - 0
      - 0
      - equivalent
-     - 805
+     - 457
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 19,205
+     - 41,189
      - 0
-     - 2,576
-     - 54.1%
-     - 428.5 / 663.3
-     - 46.6 / 34.6
+     - 5,382
+     - 30.5%
+     - 427.9 / 660.8
+     - 67.3 / 34.4
      - 0
      - 0
      - equivalent
-     - 816
+     - 425
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
      - 57,575
@@ -423,7 +411,7 @@ where it is below zero.
      - 0
      - 0
      - equivalent
-     - 225
+     - 119
      - ``make pnr UNIT=crn_stats``
 
 The ``crn_circuit`` row is of the table before multicast. Its layout was not repeated after the
@@ -485,8 +473,9 @@ Gate-level simulation
 without their timing, and the models of the register-file macros in ``rtl/macro/``. A wrapper in
 ``dv/gate/`` gives the netlist the parameters and ports of ``crn_switch``, so the top-level
 testbench runs on it unchanged. The wrapper holds the two internal vectors that the containment
-tests read at zero, so those tests do not run on the netlist. ``GATE_TEST`` selects the test,
-``stream_one`` by default.
+tests read at zero, so those tests do not run on the netlist. ``GATE_TESTS`` lists the tests,
+by default ``stream_one`` and ``mc_wrap`` (one stream to four rings and one to two, rings of
+different sizes wrapping on the trigger beat), each with seed 1.
 
 ``tb_gate`` starts the netlist from unknown register values with every input idle and known,
 holds reset for 16 cycles and checks every output bit for 64 cycles after reset. It leaves out
@@ -507,13 +496,94 @@ the memory ports' address channels and the R channels' ID, response and last bit
    * - ``tb_gate``
      - every output but the payloads known in the 64 cycles after reset
    * - ``tb_top``, ``stream_one``, seed 1
-     - passes, 46,751 checks in 7,602 cycles
+     - passes, 47,455 checks in 7,645 cycles
+   * - ``tb_top``, ``mc_wrap``, seed 1
+     - passes, 75,376 checks in 7,353 cycles: one stream to four rings and one to two, every
+       ring read back
 
-``make gate`` took 1 minute 43 seconds of wall-clock time for both runs on a shared machine,
-compiling the 1,164,962 cells of the netlist of ``make synth`` on the committed design. No other top-level test was run on the netlist.
+``make gate`` took 7 minutes 26 seconds of wall-clock time for the three runs on a shared machine,
+compiling the 1,511,823 cells of the netlist of ``make synth`` on the text of release 1.1. No other
+top-level test was run on the netlist.
 
 Fixed paths
 -----------
+
+In ``crn_mem_br`` the ready of each stream's write data came from the read select of the W queue,
+through the decode of the head burst's kind and stream and a compare of each beat's port number,
+and a stream unit chooses the read of its segment buffer from that ready in the same cycle. Paths
+from the W queue's read pointer to the read enable of the segment buffer's macros came next after
+the leading path of the whole design. The head burst is now held in a register ahead of a queue of
+seven, with its stream decoded, and the readies are registered a cycle ahead from the next head
+and the next count of the W beat queue. Only the fence is combined with them after the register,
+and they no longer wait for the streams' valids. The W queue still holds eight bursts and shows a
+queued burst in the next cycle. The port number that came with each beat is gone, since every ring
+has a write data channel of its own. The issue pulse and length of each stream now leave from flops
+of their own, the first sequence number of a context's oldest burst is held at zero while nothing
+is outstanding, so that ``ack_o`` shows it straight from the register, and the input register of
+a context checks every stream's head descriptor against the port in parallel before the context's
+stream picks one result.
+
+The beat count that a gap record carries was a 64-bit difference taken in two halves, with the
+upper half picked by the borrow of the lower one before the burst register. Synthesis built each
+half as a ripple chain, and the path from the context's input register took nearly the whole
+cycle. The difference is now taken in four parts of 16 bits, each above the lowest both with and
+without a borrow, and the borrows pick the parts after the burst register. The issue stage loads
+the count in every cycle, since only a gap record reads it, and not behind the grant.
+
+None of these changes moves a port's behaviour by a cycle. The top-level tests of streams, memory
+errors, memory containment, requester arbitration and multicast report the same checks and cycles
+as before. A whole-design build of the text with these changes and without the fix of the
+processing packet grant below (``make synth``) missed 2222 ps by 50 ps, on a path from one
+acquisition input through the processing packet grant of the crossbar to the processing reader of
+another, and none of the latest paths that it listed started or ended in ``crn_mem_br``.
+In its estimate of the bridge's contexts every path left at least 82 ps, and the latest
+register-to-register path, the age of the oldest burst, 485 ps. ``make synth UNIT=crn_mem_br``
+meets 2222 ps with 43 ps to spare, its latest path running from ``fence_i`` into the W queue.
+
+The whole design with rings on several memory ports missed 2222 ps by 100 ps (``make synth``,
+1,436,354 cells, 326,468 registers) on a path through three units. It started at a ring's head
+index in the descriptor queue of one acquisition input and ran through that ring's hold flag and
+the search for the free position in the segment buffer, to the abandonment test and the packet
+offer of the input's processing reader. It went on through the processing packet grant and the
+beat pop of ``crn_xbar_pe``, into another acquisition input, and ended at its processing reader's
+gap sequence register. Earlier builds began the same path at the write position of the segment
+buffer. In the build of ``crn_acq_in`` alone the part from the pop to the gap sequence register
+took about 540 ps. The held-back build of the same text missed by 21 ps with its latest path in
+the lost-ring unit ``crn_acq_in_lost``, and its estimate gave the acquisition input's share of the
+processing path, from the write position to the backlog and the packet offer, as missing its
+budget by up to 97 ps. Four changes broke the chain, none of which moves a port's behaviour by a
+cycle. The top-level tests of the processing copy (each ``pe_`` test, ``contain_pe_copy``,
+``contain_pe_open_segment`` and ``cover_pe_gap_position``, with seed 1) report the same checks and
+cycles as before.
+
+* The processing reader took the free position of the segment buffer to see whether the writer's
+  next beat would overwrite its oldest undelivered beat. It now takes the writer's space flag,
+  which is the same test, and the segment buffer forms that flag from each ring's distance on its
+  own, without the search for the oldest.
+* A ring's hold flag was formed from its pending bits with its own head masked out, and the head
+  added back. It is now formed from the pending bits and the head flag alone.
+* The processing reader formed its gap event from the oldest undelivered position after the pop.
+  It now forms the event for both outcomes of the beat on the link, and the pop selects one.
+* ``crn_xbar_pe`` chose the control lane from the grant of its arbiter. It now chooses it from the
+  requests, because the arbiter grants whenever one is made.
+
+With the four changes the whole design met 2222 ps (``make synth``, slack 0 ps, 1,412,491 cells,
+327,122 registers) and met it with 100 ps held back (slack 37 ps). The latest path of both builds
+ran inside one acquisition input, from the rings in force of the stream stage (``force_q``) to a
+distance register of the lost-ring unit ``crn_acq_in_lost``. The descriptor queue's flags for the
+index values past its 17 entries had added 15 registers a flag in each input, and they went again
+once the flags were written at the entries alone. The stream stage now also registers the ring of
+a single-ring stream with the rings in force, because the lost-ring unit takes it at the start of
+that path. On that text, still without the changes to the lost-ring unit, the memory bridge and
+the staging of the rings, the whole design met 2222 ps with 9 ps to spare (1,401,251 cells,
+326,284 registers) and missed by 12 ps with 100 ps held back. The latest path of both builds
+started at that register and lay in the lost-ring unit, about 2,090 ps of logic after it. No
+path through the processing packet grant was among the paths that the estimate of either build
+listed, and every listed path outside the lost-ring unit had 191 ps or more of slack with 100 ps
+held back. The lost-ring unit now works out a ring's distance in four 16-bit parts, one a cycle,
+and takes the ring's origin, base and last segment in the cycle of its pulse (see the
+architecture's acquisition input), and the text of release 1.1, which has all these changes, meets
+2222 ps with 115 ps to spare (see `Synthesis results`_).
 
 The whole design then missed 2222 ps by less than 1 ps, and by 50 ps with 100 ps held back. The
 reported paths ran from a requester's quantum in the ledger of ``crn_xbar`` to a memory-port

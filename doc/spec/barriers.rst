@@ -119,15 +119,16 @@ rings go on (see "Lost rings" under `Multicast to several rings`_). A lost conte
 stream, by a response timeout or by the fence of its memory port, leaves the floor, and the stream
 is marked at the first write that the context had not had acknowledged: its oldest outstanding
 write, or the stream's issued count when it has none outstanding. The issued count is the floor
-over the rings, so it can lie below the lost ring's own issue position while another ring lags,
-and a barrier between the two then completes with an error although the lost ring had its writes
-acknowledged. The stream keeps the lowest mark of its lost contexts until it is next armed. A
-barrier whose covered count is above the mark waits for the floor of the other contexts and
-completes with an error, and a barrier at or below it completes with success. Unlike a write
-error, a mark below the stream's accepted count at the last arm is kept, because the ring has lost
-the later beats too. A barrier of a stream that has just lost a context completes two cycles later
-than it would otherwise, and one cycle more for every other lost context of the stream taken in
-the same cycles.
+over the rings, so it can lie below the lost ring's own issue position while another ring lags, and
+a barrier between the two then completes with an error although the lost ring had its writes
+acknowledged. The stream keeps the lowest mark of its lost contexts until it is next armed. The arm
+drops the mark of a context whose loss reached the ordering unit in an earlier cycle, and a loss
+that reaches it in the arm's own cycle marks the new acquisition. A barrier whose covered count is
+above the mark waits for the floor of the other contexts and completes with an error, and a barrier
+at or below it completes with success. Unlike a write error, a mark below the stream's accepted
+count at the last arm is kept, because the ring has lost the later beats too. A barrier of a stream
+that has just lost a context completes two cycles later than it would otherwise, and one cycle more
+for every other lost context of the stream taken in the same cycles.
 
 The head barrier is checked against the floor in every cycle. A barrier whose covered writes are
 all acknowledged completes within 16 cycles of the write response of the last of them, once every
@@ -202,12 +203,13 @@ Gap runs ended by barriers (B1 and B2) are not bounded by the segment buffer. Wi
 in flight the message model needs four descriptor entries for five beats. The acquisition port
 holds the link back when its descriptor queue is full (see the stream path section).
 
-Multicast of a stream to up to four rings, one per memory port, is not built yet. Its barrier
-rules were checked with a third model (multicast.m) before the ordering unit is changed, and the
+The barrier rules of multicast, a stream written to up to four rings, one per memory port, were
+checked with a third model (multicast.m) before the ordering unit was changed for it, and the
 rules below were fixed by it. Each ring has its own reader of the descriptor queue and its own
-circuit context on its port, and writes with the stream's AXI ID. None of these counterexamples
-is a test yet. Each is given as the stimulus and the wrong outcome that the model showed without
-the rule, with mem0 and mem1 for memory ports 0 and 1 and beats numbered from the arm.
+circuit context on its port, and writes with the stream's AXI ID. Each counterexample is a
+directed test of the multicast tests. Each is given as the stimulus and the wrong outcome that the
+model showed without the rule, with mem0 and mem1 for memory ports 0 and 1 and beats numbered from
+the arm.
 
 .. list-table::
    :header-rows: 1

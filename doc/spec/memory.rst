@@ -109,9 +109,9 @@ supplies one beat per cycle.
 ==================  ===============================================================================
 Burst               Beats
 ==================  ===============================================================================
-circuit data        the beats of ``cdat_*_i[s]``. A beat is taken with ``cdat_ready_o[s]`` only
-                    while the head burst is one of stream s and ``cdat_port_i[s]`` is this port, so a
-                    beat for another port is left to that port's bridge
+circuit data        the beats of ``cdat_*_i[s]``, the write data channel of the stream's ring on
+                    this port. A beat is taken with ``cdat_ready_o[s]`` only while the head burst
+                    is one of stream s
 gap record          one beat built by the bridge with the fields of "Segments and gap records" in
                     "Stream path": stream s, the magic number, ``first_seq`` = ``desc.seq``,
                     ``beats`` = ``desc.end_seq - desc.seq``, ``addr`` = ``desc.addr``, and zero
@@ -122,6 +122,12 @@ requester write     the beats of ``wb_*_i`` with their strobes. ``wb_ready_o`` i
 
 ``WLAST`` is set on the last beat of each burst as counted from its length. ``cdat_last_i`` and
 ``wb_i.last`` are checked against that count by assertions only.
+
+``cdat_ready_o[s]`` depends on no input of the bridge but ``fence_i``, and in particular not on
+``cdat_valid_i``. It can be high in a cycle in which the stream shows no beat, and a beat is taken
+only when both are high. The stream unit's read of its segment buffer depends on
+this ready in the same cycle (see "Reading the segment buffer" under `Multicast to several
+rings`_).
 
 Responses
 ~~~~~~~~~

@@ -74,12 +74,13 @@ shown only once it is the oldest in the queue, so a single-ring stream keeps the
 `Stream path`_ across a change of memory port.
 
 The segment buffer has one read port, one beat per cycle in all. Every ring reads the beats it has
-issued, in issue order, into a staging buffer of two beats from which its bridge takes them. The
+issued, in issue order, into a staging buffer of four beats from which its bridge takes them. The
 rules of the read port are:
 
 #. A ring wants a read while it has an issued beat not yet read and its staging buffer, counting
    the beat read in the last cycle and less the beat its bridge takes in this cycle, holds fewer
-   than two beats. A ring whose bridge cannot take a beat therefore takes no read cycle.
+   than four beats. A ring whose bridge cannot take a beat therefore takes no read cycle once its
+   staging buffer is full.
 #. Among the rings that want a read, the read goes to the one whose next beat is the oldest, that
    is the furthest behind the write position in the buffer (finding M4).
 #. Rings at the same position are served in round-robin order by port, starting with the port

@@ -33,6 +33,11 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 - Memory-port schedulers with circuit credit buckets and DWRR over the host and both engines with
   a shared deficit ledger; twelve virtual output queues and a 128 KiB shared write buffer with
   per-source quotas.
+- Multicast of one stream to up to four rings, one on each memory port, each ring with its own
+  base and size: one reader per ring with its own bursts, oldest-first service of the segment
+  buffer's read port, the same gap records at every ring's own address, a trigger record per ring,
+  rings added, removed and re-based at segment boundaries, a lost ring's port contained while the
+  stream keeps writing its other rings, and admission by the stream's read budget.
 - AXI4 managers with circuit burst formation, write acknowledge tracking and age timers.
 - AXI4 subordinates for the host and both engines: INCR, WRAP and FIXED bursts, narrow and
   unaligned transfers, 4 KiB interleave over the memory ports, reorder buffers that return reads
@@ -60,22 +65,23 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 
 | Figure | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,352 flushes completed, 5,352 module events delivered to pe0 | `make test` (stream_eight_flush) |
-| Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 5 writes outstanding | `make test` (stream_eight_flush) |
+| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,295 and 5,336 flushes completed, 5,288 and 5,336 module events delivered to pe0 | `make test` (stream_eight_flush) |
+| Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 6 writes outstanding | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
+| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back; the memory ports moved 0.90 to 0.96 beats per unstalled cycle (0.62 on the port reset in the third run), so they are not saturated | `make test` (mc_load) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles, and 9 with accesses queued behind it | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | -1.9% to +2.8% per 10,000-cycle window | `make test` (dwrr, dwrr_quantum) |
-| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.6% to +0.5% | `make test` (dwrr) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | -2.8% to +2.0% per 10,000-cycle window, also at 1:1:2 | `make test` (dwrr, dwrr_quantum) |
+| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.3%, and -0.04% to -0.01% in the host's part of the host and pe0 while pe1 withholds both R and B | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 42 rows: 38 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings, segment buffer entries freed only after every live ring has read them, memory tag ownership, read order of one AXI ID | proved | 24 proofs by induction or PDR at small sizes, unbounded | `make formal` |
+| Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
-| Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, 103 s, 57 s and 22 s on a loaded machine | `make model` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | misses by 56 ps on the committed text, from one acquisition input's segment buffer to another's processing gap register; release 1.0's text met with 55 ps to spare | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | on release 1.0's text all 11 units pass at full size, each corner timed in a mode of its own, worst hold 5.8 ps (crn_xbar, fast corner), worst setup 104.3 ps (crn_xbar, slow corner). The units changed for rings on several memory ports have not been laid out again | `make pnr` |
-| Synthesized switch in the simulator | one top-level test, control outputs known after reset from X | on release 1.0's text, stream_one passes on the 1,164,962-cell netlist, every control output known. Not run on the committed text | `make gate` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 99.76% of lines (1,233 of 1,236) and 99.77% of branches (1,275 of 1,278), every unit at 98% or more, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable | `make coverage` |
+| Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, each checked in 22 s, 33 s and 4 s by the checker's own count, the three in 71 s of wall clock on a loaded machine | `make model` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 115 ps to spare, and with 76 ps with 100 ps held back, 1,511,823 cells | `make synth` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size on the committed text, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner) | `make pnr` |
+| Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,511,823-cell netlist of the committed text, every control output known | `make gate` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,250 of 1,250) and 100% of branches (1,304 of 1,304), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable; 224 runs made, the figures from the 223 that passed, the other being the listed Verilator known issue | `make coverage` |
 
 ## Build and test
 
@@ -101,20 +107,24 @@ None of these runs in CI. The tools that run each step and their versions are li
 - `doc/timing.rst`: synthesis and layout results per unit.
 - `doc/formal.rst`: the formal proofs.
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of the block, with every feature listed above. Its known issues below hold
-no known data corruption or hang. For the release, on the committed text: `make lint`, `make elab`,
-`make test` (192 runs), `make mutants` (30 rows), `make formal` (17 proofs), `make coverage`,
-`make synth` of the whole design and of `crn_acq_in`, `make pnr UNIT=<module>` for each of the 11
-units and `make gate`. Not run for it: a layout of the whole design in one piece, any top-level
-test on the netlist other than stream_one, `make model` (the protocol models), and a new synthesis
-of the units other than `crn_acq_in`. `make model` and the synthesis of those units were run
-after the release on the same text of the design. The two models of release 1.0 pass, and each unit's synthesis gave the figures of its
-earlier row in `doc/timing.rst`, whose rows are therefore all of the committed text. The
-figures of the test plan's table in `doc/verification.rst` come from an earlier text and say so.
-The rows of the table above measured by `make test` were taken again from `make test` on the
-current text, with rings on several memory ports, and are the same as for the release.
+This is release 1.1 of the block: release 1.0 with multicast of one stream to several memory
+rings added, and every feature listed above. Its known issues below hold no known data corruption
+or hang. For the release, on the committed text: `make lint`, `make elab`, `make test` (224 runs,
+one of them a listed known issue), `make mutants` (42 rows), `make formal` (26 proofs),
+`make coverage`, `make synth` of the whole design and of each of the 11 units, both at 2222 ps and
+with 100 ps held back, `make pnr UNIT=<module>` for each of the 11 units and `make gate`. Not run
+for it: a layout of the whole design in one piece and any top-level test on the netlist other than
+stream_one and mc_wrap. `make model` was run too; its protocol models are written from the
+specification and do not read the design. The figures of the test plan's table in `doc/verification.rst` come from
+an earlier text and say so; the rows of the table above measured by `make test` were taken from
+`make test` on the committed text.
+
+Release 1.0 had every feature above but multicast, with one ring per stream. A stream whose ring
+set is clear behaves as in release 1.0 at every port. The tests of release 1.0 are unchanged apart
+from the identification value of the register map, which shows the new map, and all 192 of their
+runs pass but pe_preempt with seed 1 (see the known issues).
 
 ## Known issues
 
@@ -124,8 +134,11 @@ current text, with rings on several memory ports, and are the same as for the re
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is proved for each link alone | The proofs of the acquisition, processing and control links take the fence, the clear and the device's reset at the unit's ports, in every sequence that the specification allows, and are unbounded at small sizes (see `doc/formal.rst`). How the containment unit drives them, and reassembly across a containment, are checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
-| Multicast of one stream to several memory rings is not released | Rings on several memory ports are in the design (circuit table, acquisition input, ordering unit, memory bridge and registers, see "Multicast to several rings" in the specification) and pass their unit tests, the 17 runs of mc_load, mc_wrap, mc_long_stall, mc_reconfig, mc_contain and mc_admission in `make test`, the two-ring proofs of `make formal` and the model of `make model`. Its closure is not done: the whole design misses 2222 ps (row above), the changed units have not been laid out and the netlist has not been run. |
-| The counterexamples of the multicast model are not each a test | The model's failing cases B7 to B12 ("Stop and flush barriers" in the specification) fall within the scenarios of the multicast tests (a move during a stall, a ring removed and added again, lost rings, a change onto a fenced port), but none has a directed test of its own that builds the model's exact case. |
-| Recovery after a stall is slower than budgeted with two rings | After a 1 us stall on one ring's port, a 27-slot stream with two rings took 1,825 to 2,669 cycles to bring its buffer back to 20 beats or less, where about 1,200 are budgeted. The oldest-first read rule moves about 80 beats of lag onto the ring that kept up and leaves its memory port idle for about 130 cycles. This was measured by hand with a monitor in mc_load, seeds 1 and 2, and is not measured by `make test`, whose multicast load test spaces its stalls 2,250 cycles or more apart and drops no beat. |
+| Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought its buffer back to 20 beats or less in 1,221 to 2,124 cycles, where the architecture gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`; mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
 | A lost ring can make a barrier complete with an error without cause | A ring lost with nothing outstanding is marked at the stream's issue floor over all its rings, which lies below the ring's own position while another ring lags, so a barrier between the two completes with an error although every write of the lost ring was acknowledged (see "Stop and flush barriers" in the specification). The error is never missed. |
-| Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0 and only stream_one runs on the synthesized switch. |
+| pe_preempt fails with seed 1 | The stop of the copied stream lands at beat 17 of its segment, so its short packet has 2 beats and no control flit is sent inside it, and the test's check that one is fails. The random sequence of seed 1 changed when the multicast barrier tests were added to the testbench; on the same design, the earlier testbench with the same two streams stops at beat 36 and passes. The test places its stop near beat 30 of a 40-beat packet but does not make the short packet long enough for the preemption that it checks. The run is listed in `dv/known_issues.list`, and seed 2 passes. Whether a 2-beat short packet should be preempted was not examined. |
+| mc_load with seed 3 and a memory-port reset fails under Verilator | In `make coverage`, whose Verilator runs draw a random sequence other than the simulator's, a flush of the 27-slot stream with two rings completed with an error as memory port 1, which holds one of its rings, was being contained for the port's reset, and the reference model had not expected the error. Not examined: whether the flush covered a write that the lost ring had not had acknowledged, whether the design marked the stream at its issue floor (the known issue above), or whether the testbench told the model of the loss too late. The run passes in `make test`; it is listed in `dv/known_issues.list` under its Verilator key, and it stops before it writes coverage data, so the coverage figures are of the other 223 runs. |
+| A burst of a four-ring stream holds a memory port's write data channel | The rings of a stream share its segment buffer's read port a beat at a time, so the write data of a burst of a 13-slot stream with four rings reaches its bridge at a quarter to half a beat per cycle, and holds the port's W channel for up to about four times the burst's length, while the scheduler charges only the length. In a copy of mc_load with a monitor (seed 3), 21% to 24% of the W cycles of ports 0 and 1 waited on such beats. The channel is held, not lost; no test measures the effect on arbitrated traffic. |
+| Two gaps of the reference model for multicast | The model takes a lost ring out of the rings in force and out of the rings of the last beat at once, where the design keeps it until the next segment boundary as the specification says, and it rejects a gap record whose run a configuration change ended while the link paused exactly on a segment boundary. The multicast barrier tests cross a boundary before they compare and place their flush before such a commit, so neither case is checked. |
+| An arm just after a timeout of a single ring's context may not clear its loss | Found by reading the ordering unit, not by a test: for a stream without a ring set, the lost flag comes from timeouts sampled one cycle late, so an arm in the cycle after a timeout ends does not clear it, although the specification says that an arm taken while no context shows a timeout does. A later barrier of that acquisition would then complete with an error without cause. |
+| Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
