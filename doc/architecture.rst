@@ -118,6 +118,7 @@ crn_acq_in (parameter ``Stream``)::
   pe_gap_valid_o[P], pe_gap_seq_o[P][43:0], pe_gap_ready_i[P]       waiting gap event per engine
   pe_fence_i[P], pe_busy_o[P]                                        fenced processing ports, work held per port
   accepted_seq_o[63:0], issued_seq_o[63:0]                          issued: floor over the rings, see below
+  ring_issue_o[M] (crn_ring_issue_t)                                 issue position of each ring, see below
   stop_done_i, done_error_i                                          stop barrier completed (pulse)
   state_o (crn_stream_state_e), trig_rec_o (crn_trig_rec_t)
   stat_discard_o[31:0]                                               beats discarded while idle or stopped
@@ -174,6 +175,18 @@ of its stream arrays, and ``desc_o[m].port`` is m. ``issued_seq_o`` is the strea
 every beat below it has been issued on every ring whose set holds it, except on a lost ring. The
 ordering unit compares barriers with that floor and with the acknowledge state of every context of
 the stream, on every port.
+
+``ring_issue_o[m]`` gives the ring on port m of the stream. ``owes`` is set while the ring still
+has beats to form into bursts, which a live ring always has and a removed ring that retires has
+while it holds a descriptor that it has not issued. ``seq`` is the sequence number of the first
+beat of the ring not yet formed into a burst: the ring's own issued count while it has a head
+descriptor, the first beat of its oldest pending descriptor while it waits to take one, and the
+accepted count when it holds none. It is valid while ``owes`` is set and then lies between
+``issued_seq_o`` and ``accepted_seq_o``. Like ``issued_seq_o``, it counts a burst from the cycle
+in which the burst is formed, so it agrees with the acknowledge state of the ring's context in
+the same cycle, and ``crn_order`` registers it at its input beside the floor. It is selected
+from registered positions without an adder, and the start of a waiting ring's oldest pending
+descriptor is registered a cycle ahead, so the port stays off the floor's path.
 
 crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
 
@@ -255,7 +268,7 @@ crn_ctl_net::
 crn_order::
 
   barrier_valid_i[A], barrier_i[A], barrier_ready_o[A]
-  issued_seq_i[A], ctx_i[M][C], ack_i[M][C]
+  issued_seq_i[A], ring_issue_i[A][M], ctx_i[M][C], ack_i[M][C]
   arm_i[A]                                                           arming clears a lost-write mark (pulse)
   accepted_seq_i[A]                                                  first beat of the acquisition at an arm
   ring_set_i[A], entry_pending_i[A]                                  ring set of the stream's entry, change pending
@@ -269,12 +282,15 @@ crn_circuit, and ``entry_pending_i[s]`` of both from ``entry_pending_o[s]``. ``e
 shows an accepted change before its hand-over, so both units keep the value of the last cycle in
 which nothing was pending, which is the stream's entry in force. A
 context of a stream with ``ring_set_i`` clear that is lost, by a response timeout or by the fence
-of its memory port, completes the stream's barriers at once with an error until the next arm, as
-in a single-ring stream. For a stream with ``ring_set_i`` set the lost context only leaves the
-floor, and the loss marks the stream at the context's oldest outstanding write, or at the issue
-floor when it has none. The barriers then complete on the floor of the other contexts, with an
-error when they cover the mark (see "Barriers" under "Multicast to several rings" of the
-interface specification).
+of its memory port, completes the stream's barriers at once with an error until the next arm
+taken while no context of the stream shows a timeout, as in a single-ring stream. The arm is judged
+by the contexts and fences at the inputs in its own cycle, beside the registered samples that set
+the loss. For a stream with ``ring_set_i`` set the lost context only leaves the floor, and the
+loss marks the stream at the context's oldest outstanding write, or, when it has none, at
+``ring_issue_i[s][m].seq`` of its ring if that ring owes beats. A ring that owes none marks
+nothing. The barriers then complete on the floor of the other contexts, with an error when they
+cover the mark (see "Barriers" under "Multicast to several rings" of the interface
+specification).
 
 crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
 

@@ -289,6 +289,12 @@ package crn_pkg;
     logic error;
   } crn_ack_state_t;
 
+  // issue position of one ring of a stream: whether it still owes beats, and its next beat
+  typedef struct packed {
+    logic owes;
+    logic [SeqBits-1:0] seq;
+  } crn_ring_issue_t;
+
   // trigger record, with the addresses of every ring
   typedef struct packed {
     logic done;
