@@ -70,6 +70,7 @@ module crn_acq_in #(
 
     output logic [crn_pkg::SeqBits-1:0] accepted_seq_o,
     output logic [crn_pkg::SeqBits-1:0] issued_seq_o,
+    output crn_pkg::crn_ring_issue_t [Rings-1:0] ring_issue_o,
 
     input logic stop_done_i,
     input logic done_error_i,
@@ -185,6 +186,7 @@ module crn_acq_in #(
   logic [Rings-1:0][SegAddrBits-1:0] push_seg;
   logic [SegBeatBits-1:0] push_beat;
   logic ring_set;
+  logic [Rings-1:0] live;
   logic [Rings-1:0][SeqBits-1:0] ring_issued;
   logic to_gap;
   logic to_gap_merge;
@@ -243,6 +245,7 @@ module crn_acq_in #(
       .push_seg_o      (push_seg),
       .push_beat_o     (push_beat),
       .ring_set_o      (ring_set),
+      .live_o          (live),
       .to_gap_o        (to_gap),
       .to_gap_merge_i  (to_gap_merge),
       .close_tail_o    (close_tail),
@@ -290,6 +293,7 @@ module crn_acq_in #(
       .push_seg_i      (push_seg),
       .push_beat_i     (push_beat),
       .ring_set_i      (ring_set),
+      .live_i          (live),
       .to_gap_i        (to_gap),
       .to_gap_merge_o  (to_gap_merge),
       .close_tail_i    (close_tail),
@@ -305,6 +309,7 @@ module crn_acq_in #(
       .backlog_o       (backlog_o),
       .ring_issued_o   (ring_issued),
       .issued_seq_o    (issued_seq_o),
+      .ring_issue_o    (ring_issue_o),
       .hold_o          (hold),
       .lost_i          (ring_lost_i),
       .write_ptr_i     (write_ptr),

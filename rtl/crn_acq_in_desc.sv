@@ -18,6 +18,7 @@ module crn_acq_in_desc #(
     input  logic [           Rings-1:0][SegAddrBits-1:0] push_seg_i,
     input  logic [     SegBeatBits-1:0]                  push_beat_i,
     input  logic                                         ring_set_i,
+    input  logic [           Rings-1:0]                  live_i,
     input  logic                                         to_gap_i,
     output logic                                         to_gap_merge_o,
     input  logic                                         close_tail_i,
@@ -34,6 +35,7 @@ module crn_acq_in_desc #(
     output logic               [           Rings-1:0][     BacklogBits-1:0] backlog_o,
     output logic               [           Rings-1:0][crn_pkg::SeqBits-1:0] ring_issued_o,
     output logic               [crn_pkg::SeqBits-1:0]                       issued_seq_o,
+    output crn_pkg::crn_ring_issue_t [     Rings-1:0]                       ring_issue_o,
     output logic               [           Rings-1:0]                       hold_o,
     input  logic               [           Rings-1:0]                       lost_i,
 
@@ -265,6 +267,34 @@ module crn_acq_in_desc #(
           push_i && push_set_i[ring] && ((write_ptr_i == issue_after[ring]) || clean[ring]);
       take_o[ring] = take_cand[ring] || take_push[ring];
       take_ptr_o[ring] = take_cand[ring] ? ptr_read[cand[ring]] : write_ptr_i;
+    end
+  end
+
+  // Issue position of each ring for the ordering unit. A ring between heads owes from the start of
+  // its oldest pending entry, which is registered a cycle ahead because that entry does not change
+  // while the ring waits for it. A live ring with nothing pending owes from the next beat accepted.
+  logic [Rings-1:0][SeqBits-1:0] next_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_seq_q <= '0;
+    end else begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        next_seq_q[ring] <= cand_any[ring] ? seq_read[cand[ring]] : push_seq_i;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      ring_issue_o[ring].owes = live_i[ring] || cand_any[ring] || (has_q[ring] && !retire[ring]);
+      if (has_q[ring]) begin
+        ring_issue_o[ring].seq = issued_q[ring];
+      end else if (cand_any[ring]) begin
+        ring_issue_o[ring].seq = next_seq_q[ring];
+      end else begin
+        ring_issue_o[ring].seq = accepted_i;
+      end
     end
   end
 
@@ -509,6 +539,18 @@ module crn_acq_in_desc #(
         issued_q[ring] >= seq_read[rhead_q[ring]]);
     issue_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(issue_i[ring]));
+    // a ring that owes beats lies between the stream's issue floor and its accepted count
+    ring_issue_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ring_issue_o[ring].owes |-> (ring_issue_o[ring].seq >= issued_seq_o) &&
+        (ring_issue_o[ring].seq <= accepted_i));
+    // every pending entry of a ring lies at or above its issue position
+    for (genvar index = 0; index < Depth; index++) begin : g_pending_above
+      pending_at_or_above_issue :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pend_q[index][ring] && !(has_q[ring] && (rhead_q[ring] == IndexBits'(index))) |->
+          seq_read[index] >= ring_issue_o[ring].seq);
+    end
   end
 `endif
 

@@ -56,6 +56,7 @@ module crn_acq_in_stream #(
     output logic [           Rings-1:0][SegAddrBits-1:0] push_seg_o,
     output logic [     SegBeatBits-1:0]                  push_beat_o,
     output logic                                         ring_set_o,
+    output logic [           Rings-1:0]                  live_o,
     output logic                                         to_gap_o,
     input  logic                                         to_gap_merge_i,
     output logic                                         close_tail_o,
@@ -310,6 +311,7 @@ module crn_acq_in_stream #(
   assign push_seg_o = seg_addr_q;
   assign push_beat_o = beat_q;
   assign ring_set_o = ring_set_q;
+  assign live_o = live_q;
   assign to_gap_o = mid_drop;
   assign close_tail_o = stop_enter || (store && (beat_q == SegLastBeat));
   assign close_gap_o = bar_push || apply;

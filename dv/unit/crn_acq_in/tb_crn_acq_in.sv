@@ -61,6 +61,7 @@ module tb_crn_acq_in;
   logic [Cfg.mem_ports-1:0] port_busy;
   logic [SeqBits-1:0] accepted_seq;
   logic [SeqBits-1:0] issued_seq;
+  crn_ring_issue_t [Rings-1:0] ring_issue;
   logic stop_done;
   logic done_error;
   crn_stream_state_e state;
@@ -151,6 +152,7 @@ module tb_crn_acq_in;
       .pe_busy_o      (),
       .accepted_seq_o (accepted_seq),
       .issued_seq_o   (issued_seq),
+      .ring_issue_o   (ring_issue),
       .stop_done_i    (stop_done),
       .done_error_i   (done_error),
       .state_o        (state),
@@ -735,6 +737,15 @@ module tb_crn_acq_in;
   out_beat_t out_q[Rings][$];
   longint unsigned tb_issued;
   longint unsigned ring_issued[Rings];
+  // the burst each ring forms in this cycle, the end of its last one, and the highest issue
+  // position it has shown since
+  longint unsigned burst_first[Rings];
+  longint unsigned burst_end[Rings];
+  longint unsigned formed_end[Rings];
+  bit shown_since[Rings];
+  longint unsigned shown_max[Rings];
+  int unsigned ring_issue_checked;
+  int unsigned ring_issue_apart;
   int unsigned stall_left[Rings];
   int unsigned wdat_count;
   int unsigned wdat_ring[Rings];
@@ -809,6 +820,8 @@ module tb_crn_acq_in;
             if (desc[ring].end_seq <= desc[ring].seq) fail("empty gap descriptor");
             tb_issued = desc[ring].end_seq;
             ring_issued[ring] = desc[ring].end_seq;
+            burst_first[ring] = desc[ring].seq;
+            burst_end[ring] = desc[ring].end_seq;
             gaps_issued++;
           end
         end else begin
@@ -840,6 +853,8 @@ module tb_crn_acq_in;
             end
             tb_issued = desc[ring].seq + len;
             ring_issued[ring] = desc[ring].seq + len;
+            burst_first[ring] = desc[ring].seq;
+            burst_end[ring] = desc[ring].seq + len;
             bursts_issued++;
           end
         end
@@ -865,6 +880,40 @@ module tb_crn_acq_in;
       seen_gap_end[ring] = desc[ring].end_seq;
     end
   end
+
+  // A ring's issue position lies at or above the end of every burst it has formed and at or below
+  // the first beat of the next one, which it shows in the cycle that burst is formed. A ring in
+  // force that is not lost always owes beats.
+  function automatic void check_ring_issue();
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (ring_issue[ring].owes) begin
+        if (ring_issue[ring].seq > accepted_seq || ring_issue[ring].seq < issued_seq)
+          fail($sformatf("ring %0d issue position %0d outside the floor %0d and accepted count %0d",
+                         ring, ring_issue[ring].seq, issued_seq, accepted_seq));
+        if (ring_issue[ring].seq < formed_end[ring])
+          fail($sformatf("ring %0d issue position %0d below the end %0d of its last burst", ring,
+                         ring_issue[ring].seq, formed_end[ring]));
+        if (!shown_since[ring] || ring_issue[ring].seq > shown_max[ring])
+          shown_max[ring] = ring_issue[ring].seq;
+        shown_since[ring] = 1'b1;
+      end
+      if (issue[ring]) begin
+        if (!ring_issue[ring].owes || ring_issue[ring].seq != burst_first[ring])
+          fail($sformatf("ring %0d forms a burst from %0d and shows owes %0d at %0d", ring,
+                         burst_first[ring], ring_issue[ring].owes, ring_issue[ring].seq));
+        if (shown_since[ring] && shown_max[ring] > burst_first[ring])
+          fail($sformatf("ring %0d showed issue position %0d before its burst from %0d", ring,
+                         shown_max[ring], burst_first[ring]));
+        if (burst_first[ring] > formed_end[ring]) ring_issue_apart++;
+        formed_end[ring] = burst_end[ring];
+        shown_since[ring] = 1'b0;
+        ring_issue_checked++;
+      end
+      if (!fence && !clear && entry_in_force.ring_mask[ring] && !tb_lost[ring] &&
+          !ring_issue[ring].owes)
+        fail($sformatf("ring %0d in force shows no beat owed", ring));
+    end
+  endfunction
 
   function automatic void check_wdat();
     out_beat_t expect_beat;
@@ -962,6 +1011,12 @@ module tb_crn_acq_in;
     sent_hist.push_back(sent.size());
     wdat_hist.push_back(wdat_floor());
 
+    if (!rst_n || clear) begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        formed_end[ring] = 0;
+        shown_since[ring] = 1'b0;
+      end
+    end
     if (!rst_n) begin
       issued_last = 0;
       if (link_credit != '0) fail("credit returned in reset");
@@ -973,6 +1028,7 @@ module tb_crn_acq_in;
       check_ctl_out();
       check_wdat();
       check_barrier_out();
+      if (!clear) check_ring_issue();
 
       // drop count timeline, cleared at each arm
       if (trig_rec.drop_count != drop_last) begin
@@ -3349,6 +3405,9 @@ module tb_crn_acq_in;
         "tb_crn_acq_in: %0d control flits before a packet's last beat, %0d stops inside packets, %0d merged gaps, drops checked: %0d cut short, %0d at a first beat",
         ctl_before_last, stop_in_packet, merged_gaps, mid_drops_checked, first_drops_checked);
     $display("tb_crn_acq_in: statistics events checked at %0d phase ends", stat_checks);
+    $display("tb_crn_acq_in: ring issue positions checked at %0d bursts, %0d of them apart from the ring's previous burst",
+             ring_issue_checked, ring_issue_apart);
+    if (ring_issue_checked == 0) fail("no ring issue position was checked at a burst");
     if (stat_checks == 0) fail("statistics events were never checked");
     // every scenario must have been reached, or the run proves nothing about it
     if (held_bars_checked == 0) fail("placed barriers were never held");
