@@ -11,13 +11,14 @@ module crn_order #(
     input  crn_pkg::crn_barrier_t [Streams-1:0] barrier_i,
     output logic                  [Streams-1:0] barrier_ready_o,
 
-    input logic                    [Streams-1:0][crn_pkg::SeqBits-1:0] issued_seq_i,
-    input crn_pkg::crn_circ_ctx_t  [  Ports-1:0][            Ctxs-1:0] ctx_i,
-    input crn_pkg::crn_ack_state_t [  Ports-1:0][            Ctxs-1:0] ack_i,
-    input logic                    [Streams-1:0]                       arm_i,
-    input logic                    [Streams-1:0][crn_pkg::SeqBits-1:0] accepted_seq_i,
-    input logic                    [Streams-1:0]                       ring_set_i,
-    input logic                    [Streams-1:0]                       entry_pending_i,
+    input logic                     [Streams-1:0][crn_pkg::SeqBits-1:0] issued_seq_i,
+    input crn_pkg::crn_ring_issue_t [Streams-1:0][           Ports-1:0] ring_issue_i,
+    input crn_pkg::crn_circ_ctx_t   [  Ports-1:0][            Ctxs-1:0] ctx_i,
+    input crn_pkg::crn_ack_state_t  [  Ports-1:0][            Ctxs-1:0] ack_i,
+    input logic                     [Streams-1:0]                       arm_i,
+    input logic                     [Streams-1:0][crn_pkg::SeqBits-1:0] accepted_seq_i,
+    input logic                     [Streams-1:0]                       ring_set_i,
+    input logic                     [Streams-1:0]                       entry_pending_i,
 
     output logic [Streams-1:0] stop_done_o,
     output logic [Streams-1:0] flush_done_o,
@@ -49,6 +50,7 @@ module crn_order #(
 
   // input samples, all taken in the same cycle so the floor sees one snapshot
   logic [Streams-1:0][SeqBits-1:0] issued_q;
+  crn_ring_issue_t [Streams-1:0][Ports-1:0] ring_issue_q;
   logic [Slots-1:0] slot_valid_q;
   logic [Slots-1:0][StreamBits-1:0] slot_stream_q;
   logic [Slots-1:0] slot_pending_q;
@@ -61,6 +63,7 @@ module crn_order #(
     if (!rst_ni) begin
       ring_set_q <= '0;
       issued_q <= '0;
+      ring_issue_q <= '0;
       slot_valid_q <= '0;
       slot_stream_q <= '0;
       slot_pending_q <= '0;
@@ -73,6 +76,7 @@ module crn_order #(
         if (!entry_pending_i[stream]) ring_set_q[stream] <= ring_set_i[stream];
       end
       issued_q   <= issued_seq_i;
+      ring_issue_q <= ring_issue_i;
       for (int unsigned port = 0; port < Ports; port++) begin
         for (int unsigned ctx = 0; ctx < Ctxs; ctx++) begin
           slot_valid_q[port*Ctxs+ctx]   <= ctx_i[port][ctx].valid;
@@ -177,11 +181,11 @@ module crn_order #(
 
   // Lost rings. A ring of a stream with a ring set that is lost, by the fence of its port or by
   // a response timeout of its context, marks the stream at its first write not acknowledged: the
-  // oldest outstanding burst, or the stream's issue floor when none is outstanding, which is at or
-  // below the ring's own issue position. Each loss waits in its slot until the stream takes it,
-  // one slot a cycle, and the stream keeps the lowest position until it is armed again. Unlike a
-  // write error, a loss below the arm position is kept, because every beat from there on is lost
-  // on that ring too.
+  // oldest outstanding burst, else the ring's own issue position while it owes beats. A ring that
+  // owes none marks nothing. Each loss waits in its slot until the stream takes it, one slot a
+  // cycle, and the stream keeps the lowest position until it is armed again. Unlike a write error,
+  // a loss below the arm position is kept, because every beat from there on is lost on that ring
+  // too.
   //
   // An arm drops every loss that the inputs showed before it: those waiting in a slot, the one
   // merged in the arm's cycle and the one sampled in that cycle. A loss shown in the arm's own
@@ -198,6 +202,15 @@ module crn_order #(
   logic [Streams-1:0] lost_mark_q;
   logic [Streams-1:0][SeqBits-1:0] lost_seq_q;
   logic [Streams-1:0] lost_cover_q;
+  logic [Slots-1:0] slot_owes;
+  logic [Slots-1:0][SeqBits-1:0] slot_issue_seq;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      slot_owes[slot] = ring_issue_q[slot_stream_q[slot]][slot/Ctxs].owes;
+      slot_issue_seq[slot] = ring_issue_q[slot_stream_q[slot]][slot/Ctxs].seq;
+    end
+  end
 
   always_comb begin
     loss_take = '0;
@@ -235,11 +248,10 @@ module crn_order #(
       slot_lost_q <= slot_lost;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (slot_lost[slot] && !slot_lost_q[slot] && slot_ring_set[slot] &&
-            !arm_i[slot_stream_q[slot]]) begin
+            (slot_pending_q[slot] || slot_owes[slot]) && !arm_i[slot_stream_q[slot]]) begin
           loss_valid_q[slot] <= 1'b1;
           loss_stream_q[slot] <= slot_stream_q[slot];
-          loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :
-              issued_q[slot_stream_q[slot]];
+          loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] : slot_issue_seq[slot];
         end else if (loss_take[slot] || (loss_valid_q[slot] && arm_i[loss_stream_q[slot]])) begin
           loss_valid_q[slot] <= 1'b0;
         end
@@ -259,11 +271,20 @@ module crn_order #(
     end
   end
 
+  // An arm is judged against the timeouts shown in its own cycle, which the samples show a cycle
+  // later, so those are also taken straight from the inputs.
+  logic [Streams-1:0] timeout_now;
+
   always_comb begin
     timeout_seen = '0;
+    timeout_now  = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (slot_valid_q[slot] && (slot_timeout_q[slot] || mem_fence_q[slot/Ctxs])) begin
         timeout_seen[slot_stream_q[slot]] = 1'b1;
+      end
+      if (ctx_i[slot/Ctxs][slot%Ctxs].valid &&
+          (ack_i[slot/Ctxs][slot%Ctxs].timeout || mem_fence_i[slot/Ctxs])) begin
+        timeout_now[ctx_i[slot/Ctxs][slot%Ctxs].stream] = 1'b1;
       end
     end
   end
@@ -518,10 +539,10 @@ module crn_order #(
                        (entry_q[stream][eval_q[stream]].source == BarContain));
 
         // a timeout of a port holding writes loses them until the stream is armed again
-        if (timeout_seen[stream] && !ring_set_q[stream]) begin
+        if (arm_i[stream]) begin
+          lost_q[stream] <= timeout_now[stream] && !ring_set_q[stream];
+        end else if (timeout_seen[stream] && !ring_set_q[stream]) begin
           lost_q[stream] <= 1'b1;
-        end else if (arm_i[stream]) begin
-          lost_q[stream] <= 1'b0;
         end
 
         head_fresh_q[stream] <= complete[stream] || (push[stream] && (waiting_q[stream] == '0));
@@ -597,6 +618,11 @@ module crn_order #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(stop_done_o[stream] && flush_done_o[stream]) &&
         (!done_error_o[stream] || stop_done_o[stream] || flush_done_o[stream]));
+
+    // an arm taken while no context of the stream shows a timeout ends the loss
+    arm_ends_loss :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        arm_i[stream] && !timeout_now[stream] |=> !lost_q[stream]);
 
     // a barrier over the first write of a lost ring never completes with success
     no_success_over_lost_write :

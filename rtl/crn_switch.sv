@@ -89,6 +89,7 @@ module crn_switch
   logic            [NumAcq-1:0][NumMem-1:0]                  port_busy;
   logic            [NumAcq-1:0][SeqBits-1:0]                 accepted_seq;
   logic            [NumAcq-1:0][SeqBits-1:0]                 issued_seq;
+  crn_ring_issue_t [NumAcq-1:0][NumMem-1:0]                  ring_issue;
   logic            [NumAcq-1:0]                              stop_done;
   logic            [NumAcq-1:0]                              flush_done;
   logic            [NumAcq-1:0]                              done_error;
@@ -374,6 +375,7 @@ module crn_switch
         .pe_busy_o      (pe_port_busy[s]),
         .accepted_seq_o (accepted_seq[s]),
         .issued_seq_o   (issued_seq[s]),
+        .ring_issue_o   (ring_issue[s]),
         .stop_done_i    (stop_done[s]),
         .done_error_i   (done_error[s]),
         .state_o        (state[s]),
@@ -695,6 +697,7 @@ module crn_switch
       .barrier_i      (barrier),
       .barrier_ready_o(barrier_ready),
       .issued_seq_i   (issued_seq),
+      .ring_issue_i   (ring_issue),
       .ctx_i          (ctx),
       .ack_i          (ack),
       .arm_i          (arm),

@@ -46,6 +46,7 @@ module tb_crn_order;
   crn_barrier_t [Streams-1:0] barrier;
   logic [Streams-1:0] barrier_ready;
   logic [Streams-1:0][SeqBits-1:0] issued_seq;
+  crn_ring_issue_t [Streams-1:0][Ports-1:0] ring_issue;
   crn_circ_ctx_t [Ports-1:0][Ctxs-1:0] ctx;
   crn_ack_state_t [Ports-1:0][Ctxs-1:0] ack;
   logic [Streams-1:0] arm;
@@ -77,6 +78,7 @@ module tb_crn_order;
       .barrier_i      (barrier),
       .barrier_ready_o(barrier_ready),
       .issued_seq_i   (issued_seq),
+      .ring_issue_i   (ring_issue),
       .ctx_i          (ctx),
       .ack_i          (ack),
       .arm_i          (arm),
@@ -98,6 +100,12 @@ module tb_crn_order;
   // environment: streams, their bursts and the circuit contexts that hold them
   seq_t accepted[Streams];
   seq_t issued[Streams];
+  // Issue position of each ring. The random traffic writes every beat to the ring of its home
+  // context, so each ring owes beats from the stream's issued count on. The directed cases set
+  // rings apart.
+  bit ring_apart[Streams][Ports];
+  bit ring_owes[Streams][Ports];
+  seq_t ring_pos[Streams][Ports];
   int home[Streams];
   bit slot_valid[Slots];
   int slot_stream[Slots];
@@ -187,6 +195,13 @@ module tb_crn_order;
     return {$urandom, $urandom};
   endfunction
 
+  function automatic crn_ring_issue_t ring_issue_of(int stream, int port);
+    crn_ring_issue_t issue;
+    issue.owes = ring_apart[stream][port] ? ring_owes[stream][port] : 1'b1;
+    issue.seq  = ring_apart[stream][port] ? ring_pos[stream][port] : issued[stream];
+    return issue;
+  endfunction
+
   // a context whose writes are lost, by a timeout or the fence of its port
   function automatic bit slot_lost(int slot);
     return slot_valid[slot] && (slot_timeout[slot] || mem_fence[slot/Ctxs]);
@@ -260,6 +275,7 @@ module tb_crn_order;
         default: accepted[stream] = 64'hff00_0000_0000_0000 | seq_t'($urandom);
       endcase
       issued[stream] = accepted[stream];
+      for (int port = 0; port < Ports; port++) ring_apart[stream][port] = 0;
       gap_from[stream].delete();
       gap_to[stream].delete();
       queue[stream].delete();
@@ -320,6 +336,7 @@ module tb_crn_order;
   task automatic drive();
     for (int stream = 0; stream < Streams; stream++) begin
       issued_seq[stream] = issued[stream];
+      for (int port = 0; port < Ports; port++) ring_issue[stream][port] = ring_issue_of(stream, port);
       ring_set_in[stream] = pending_change[stream] ? pending_ring_set[stream] : ring_set[stream];
       entry_pending[stream] = pending_change[stream];
       accepted_seq[stream] = accepted[stream];
@@ -685,9 +702,13 @@ module tb_crn_order;
     for (int stream = 0; stream < Streams; stream++) new_mark[stream] = 0;
     for (int slot = 0; slot < Slots; slot++) begin
       int stream = slot_stream[slot];
+      // a lost ring marks the stream at its oldest outstanding write, else at its own issue
+      // position while it owes beats
       if (ring_set[stream] && slot_lost(slot) && !slot_lost_seen[slot]) begin
-        seq_t at = burst_start[slot].size() != 0 ? burst_start[slot][0] : issued[stream];
-        if (!new_mark[stream] || at < new_seq[stream]) begin
+        crn_ring_issue_t issue = ring_issue_of(stream, slot / Ctxs);
+        bit marks = burst_start[slot].size() != 0 || issue.owes;
+        seq_t at = burst_start[slot].size() != 0 ? burst_start[slot][0] : issue.seq;
+        if (marks && (!new_mark[stream] || at < new_seq[stream])) begin
           new_mark[stream] = 1;
           new_seq[stream]  = at;
         end
@@ -1306,6 +1327,7 @@ module tb_crn_order;
     end
     home[s] = -1;
     ring_set[s] = with_ring_set;
+    for (int port = 0; port < Ports; port++) ring_apart[s][port] = 0;
     arm[s] = 1;
     step(8);
   endtask
@@ -1573,6 +1595,251 @@ module tb_crn_order;
     fresh_stream(s, 0);
   endtask
 
+  // A port for a ring that is to be lost, other than avoid_port, where stream 0 holds no context
+  // and no context owes a write, so that its fence marks no other stream. The idle contexts there
+  // are given up. Returns -1 when there is none.
+  function automatic int lone_port(int avoid_port);
+    for (int port = Ports - 1; port >= 0; port--) begin
+      bit idle_port = (port != avoid_port) && !port_held(0, port);
+      for (int c = 0; c < Ctxs; c++) begin
+        if (slot_valid[port*Ctxs+c] && burst_start[port*Ctxs+c].size() != 0) idle_port = 0;
+      end
+      if (idle_port) begin
+        for (int slot = port * Ctxs; slot < port * Ctxs + Ctxs; slot++) begin
+          if (slot_valid[slot] && home[slot_stream[slot]] == slot) home[slot_stream[slot]] = -1;
+          slot_valid[slot] = 0;
+        end
+        return port;
+      end
+    end
+    return -1;
+  endfunction
+
+  // the ring of stream s on a port, apart from the stream's issued count
+  task automatic set_ring(int s, int port, bit owes, seq_t pos);
+    ring_apart[s][port] = 1;
+    ring_owes[s][port] = owes;
+    ring_pos[s][port] = pos;
+  endtask
+
+  // Stream 1 has rings on two ports. The first lags and has issued none of beats 0 to 15, so the
+  // stream's issued count stays at beat 0, while the second has written all 16 and had them
+  // acknowledged. The second port is fenced with nothing outstanding there, and a flush after
+  // beat 7, which lies between the issued count and the lost ring's own position, must complete
+  // with success once the first ring has written its beats. A flush after beat 23, past the lost
+  // ring's position, completes with an error.
+  task automatic directed_lagging_ring_lost();
+    int s = 1;
+    int ring_a;
+    int ring_b;
+    int port_a;
+    int port_b;
+    seq_t first;
+    ready_percent = 100;
+    fresh_stream(s, 1);
+    ring_a = free_slot(s, 0, -1);
+    port_b = (ring_a >= 0) ? lone_port(ring_a / Ctxs) : -1;
+    if (ring_a < 0 || port_b < 0) begin
+      fail("lagging ring lost: no two ports for the rings");
+      return;
+    end
+    port_a = ring_a / Ctxs;
+    ring_b = port_b * Ctxs;
+    slot_valid[ring_a] = 1;
+    slot_stream[ring_a] = s;
+    slot_valid[ring_b] = 1;
+    slot_stream[ring_b] = s;
+    home[s] = ring_a;
+
+    first = issued[s];
+    accepted[s] += 16;
+    set_ring(s, port_a, 1, first);
+    set_ring(s, port_b, 1, first);
+    step(1);
+    ring_write(ring_b, first, 0);
+    set_ring(s, port_b, 1, first + 16);
+    step(4);
+    ring_ack(ring_b);
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h34, covered: first + 8, push_cycle: 0};
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    step(10);
+    if (dir_done[s] != 0) fail("lagging ring lost: flush completed before the first ring wrote");
+
+    mem_fence[port_b] = 1'b1;
+    step(6);
+    ring_write(ring_a, first, 0);
+    set_ring(s, port_a, 1, first + 16);
+    issued[s] = first + 16;
+    step(4);
+    ring_ack(ring_a);
+    step(20);
+    if (dir_done[s] != 1 || dir_error[s] != 0) begin
+      fail($sformatf("lagging ring lost: flush below the lost ring's position gave %0d completions, %0d with error, expected 1, 0",
+                     dir_done[s], dir_error[s]));
+    end
+
+    // beats 16 to 23 go to the first ring alone, and a flush over them reports the lost ring
+    accepted[s] += 8;
+    ring_write(ring_a, issued[s], 0);
+    issued[s] += 8;
+    set_ring(s, port_a, 1, issued[s]);
+    dir_done[s]  = 0;
+    dir_error[s] = 0;
+    offer[s] = 1;
+    offer_bar[s] = '{flush: 1, source: BarModule, tag: 6'h35, covered: issued[s], push_cycle: 0};
+    step(4);
+    ring_ack(ring_a);
+    step(20);
+    if (dir_done[s] != 1 || dir_error[s] != 1) begin
+      fail($sformatf("lagging ring lost: flush past the lost ring's position gave %0d completions, %0d with error, expected 1, 1",
+                     dir_done[s], dir_error[s]));
+    end
+
+    mem_fence[port_b] = 1'b0;
+    slot_valid[ring_b] = 0;
+    fresh_stream(s, 0);
+  endtask
+
+  // Stream 1 writes beats 0 to 15 to a ring on one port, which lags and has issued none of them,
+  // and has a removed ring that still retires on a second port. The removed ring ends at beat 8
+  // and has written and had acknowledged every one of its beats, or it ends at beat 12 and has
+  // written beats 0 to 7 only. Its port is fenced with nothing outstanding there. Flushes after
+  // beat 3 and after beat 15 complete with success once the live ring has written its beats when
+  // the removed ring owed nothing, and the second completes with an error when it owed beats 8 to
+  // 11.
+  task automatic directed_retiring_ring_lost();
+    int s = 1;
+    int ring_a;
+    int ring_b;
+    int port_a;
+    int port_b;
+    seq_t first;
+    ready_percent = 100;
+    for (int owed = 0; owed < 2; owed++) begin
+      fresh_stream(s, 1);
+      ring_a = free_slot(s, 0, -1);
+      port_b = (ring_a >= 0) ? lone_port(ring_a / Ctxs) : -1;
+      if (ring_a < 0 || port_b < 0) begin
+        fail("retiring ring lost: no two ports for the rings");
+        return;
+      end
+      port_a = ring_a / Ctxs;
+      ring_b = port_b * Ctxs;
+      slot_valid[ring_a] = 1;
+      slot_stream[ring_a] = s;
+      slot_valid[ring_b] = 1;
+      slot_stream[ring_b] = s;
+      home[s] = ring_a;
+
+      first = issued[s];
+      accepted[s] += 16;
+      set_ring(s, port_a, 1, first);
+      set_ring(s, port_b, 1, first);
+      step(1);
+      ring_write(ring_b, first, 0);
+      set_ring(s, port_b, owed, first + 8);
+      step(4);
+      ring_ack(ring_b);
+      offer[s] = 1;
+      offer_bar[s] = '{flush: 1, source: BarModule, tag: MsgTagBits'(54 + 2 * owed),
+                       covered: first + 4, push_cycle: 0};
+      step(2);
+      offer[s] = 1;
+      offer_bar[s] = '{flush: 1, source: BarModule, tag: MsgTagBits'(55 + 2 * owed),
+                       covered: first + 16, push_cycle: 0};
+      dir_done[s]  = 0;
+      dir_error[s] = 0;
+      step(10);
+      if (dir_done[s] != 0) fail("retiring ring lost: flush completed before the live ring wrote");
+
+      mem_fence[port_b] = 1'b1;
+      step(6);
+      ring_write(ring_a, first, 0);
+      set_ring(s, port_a, 1, first + 16);
+      issued[s] = first + 16;
+      step(4);
+      ring_ack(ring_a);
+      step(20);
+      if (dir_done[s] != 2 || dir_error[s] != owed) begin
+        fail($sformatf("retiring ring lost %s: %0d completions, %0d with error, expected 2, %0d",
+                       owed ? "owing beats" : "owing nothing", dir_done[s], dir_error[s], owed));
+      end
+      mem_fence[port_b] = 1'b0;
+      slot_valid[ring_b] = 0;
+    end
+    fresh_stream(s, 0);
+  endtask
+
+  // Stream 1 has one ring and no ring set. Its context shows a response timeout for a few cycles
+  // and is then cleared by the containment of its port. An arm in the first cycle without the
+  // timeout starts a new acquisition without the loss, and a flush over new writes completes
+  // with success. An arm in the last cycle of the timeout keeps the loss, and the flush completes
+  // with an error.
+  task automatic directed_arm_after_timeout();
+    int s = 1;
+    int slot;
+    ready_percent = 100;
+    for (int same_cycle = 0; same_cycle < 2; same_cycle++) begin
+      fresh_stream(s, 0);
+      slot = free_slot(s, 0, -1);
+      if (slot < 0) begin
+        fail("arm after timeout: no free context");
+        return;
+      end
+      slot_valid[slot] = 1;
+      slot_stream[slot] = s;
+      home[s] = slot;
+      accepted[s] += 4;
+      ring_write(slot, issued[s], cycle + 100000);
+      issued[s] += 4;
+      step(4);
+
+      slot_timeout[slot] = 1;
+      step(3);
+      if (same_cycle) begin
+        arm[s] = 1;
+        step(1);
+      end
+      slot_timeout[slot] = 0;
+      slot_valid[slot] = 0;
+      burst_start[slot].delete();
+      burst_due[slot].delete();
+      burst_error[slot].delete();
+      home[s] = -1;
+      if (!same_cycle) arm[s] = 1;
+      step(1);
+      step(4);
+
+      slot = free_slot(s, 0, -1);
+      if (slot < 0) begin
+        fail("arm after timeout: no free context after the clear");
+        return;
+      end
+      slot_valid[slot] = 1;
+      slot_stream[slot] = s;
+      home[s] = slot;
+      accepted[s] += 4;
+      ring_write(slot, issued[s], 0);
+      issued[s] += 4;
+      dir_done[s]  = 0;
+      dir_error[s] = 0;
+      offer[s] = 1;
+      offer_bar[s] = '{flush: 1, source: BarModule, tag: MsgTagBits'(58 + same_cycle),
+                       covered: issued[s], push_cycle: 0};
+      step(4);
+      ring_ack(slot);
+      step(20);
+      if (dir_done[s] != 1 || dir_error[s] != same_cycle) begin
+        fail($sformatf("arm %s: flush gave %0d completions, %0d with error, expected 1, %0d",
+                       same_cycle ? "in the last cycle of a timeout" : "after a timeout ended",
+                       dir_done[s], dir_error[s], same_cycle));
+      end
+    end
+    fresh_stream(s, 0);
+  endtask
+
   function automatic bit drained();
     for (int stream = 0; stream < Streams; stream++) begin
       if (queue[stream].size() != 0 || expected[stream].size() != 0 || offer[stream]) return 0;
@@ -1734,6 +2001,9 @@ module tb_crn_order;
     directed_two_rings();
     directed_ring_lost();
     directed_loss_at_arm();
+    directed_lagging_ring_lost();
+    directed_retiring_ring_lost();
+    directed_arm_after_timeout();
     contain_hooks();
 
     $display(
