@@ -64,7 +64,7 @@ plant pe_abort_without_credit xbar_pe_credit rtl/crn_xbar_pe.sv \
 plant ctl_pulse_lost_on_send ctl_net_credit rtl/crn_ctl_net.sv \
   'end else if (!acq_ctl_credit_i[a] && link_send[a]) begin' \
   'end else if (link_send[a]) begin'
-plant rings_mark_at_floor order_flush rtl/crn_order.sv \
+plant rings_mark_past_oldest order_flush rtl/crn_order.sv \
   'loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :' \
   'loss_seq_q[slot] <= 1'"'"'b0 ? slot_oldest_q[slot] :' rings2
 plant segbuf_hold_ignored acq_in_segbuf rtl/crn_acq_in_segbuf.sv \

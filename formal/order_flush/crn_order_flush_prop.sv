@@ -25,7 +25,9 @@ module crn_order_flush_prop #(
     input logic                                        msg_ready_i,
     input logic [Streams-1:0]                          msg_room_i,
     input logic [Streams-1:0]                          stream_fence_i,
-    input logic [Streams-1:0]                          watch_i
+    input logic [Streams-1:0]                          watch_i,
+    input logic [Streams-1:0][  Ports-1:0]             owes_pick_i,
+    input logic [Streams-1:0][  Ports-1:0][BeatBits-1:0] issue_pick_i
 );
 
   import crn_pkg::*;
@@ -187,10 +189,20 @@ module crn_order_flush_prop #(
   logic [Streams-1:0][SeqBits-1:0] issued_seq;
   logic [Streams-1:0][SeqBits-1:0] accepted_seq;
 
+  // Issue position of each stream's ring on each port, which the unit does not use while the
+  // stream has no ring set: free between the stream's issued and accepted counts.
+  crn_ring_issue_t [Streams-1:0][Ports-1:0] ring_issue;
+
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
       issued_seq[s]   = SeqBits'(issued_q[s]);
       accepted_seq[s] = SeqBits'(accepted_q[s]);
+      for (int unsigned port = 0; port < Ports; port++) begin
+        ring_issue[s][port].owes = owes_pick_i[s][port];
+        ring_issue[s][port].seq = SeqBits'(
+            (issue_pick_i[s][port] < issued_q[s]) ? issued_q[s] :
+            (issue_pick_i[s][port] > accepted_q[s]) ? accepted_q[s] : issue_pick_i[s][port]);
+      end
     end
   end
 
@@ -207,6 +219,7 @@ module crn_order_flush_prop #(
       .barrier_i      (bar_q),
       .barrier_ready_o(barrier_ready),
       .issued_seq_i   (issued_seq),
+      .ring_issue_i   (ring_issue),
       .ctx_i          (ctx),
       .ack_i          (ack_state),
       .arm_i          (arm),

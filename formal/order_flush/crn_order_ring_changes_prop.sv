@@ -28,6 +28,8 @@ module crn_order_ring_changes_prop #(
     input logic [              Rings-1:0]               free_i,
     input logic [              Rings-1:0]               up_i,
     input logic [              Rings-1:0]               leave_i,
+    input logic [              Rings-1:0]               owes_pick_i,
+    input logic [              Rings-1:0][BeatBits-1:0] issue_pick_i,
     input logic                                         msg_ready_i,
     input logic                                         msg_room_i,
     input logic                                         stream_fence_i,
@@ -303,6 +305,32 @@ module crn_order_ring_changes_prop #(
   crn_ack_state_t [Rings-1:0][Contexts-1:0] ack_state;
   logic [Rings-1:0] mem_fence;
 
+  // Issue position of each ring, free within its bounds: at or above the issued count and the
+  // ring's oldest outstanding burst, and at or below its own issued count while it owes beats, or
+  // the accepted count when it owes none. A ring that owes none may still show that it does.
+  logic [Rings-1:0] ring_owes;
+  logic [Rings-1:0][BeatBits-1:0] issue_low;
+  logic [Rings-1:0][BeatBits-1:0] issue_high;
+  logic [Rings-1:0][BeatBits-1:0] issue_pos;
+  crn_ring_issue_t [0:0][Rings-1:0] ring_issue;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      ring_owes[ring] = valid_q[ring] &&
+          (!removed_q[ring] || taken_q[ring] || (ring_issued_q[ring] < ring_end_q[ring]));
+      issue_low[ring] = ((burst_count_q[ring] != '0) && (burst_first_q[ring][0] > issued)) ?
+          burst_first_q[ring][0] : issued;
+      issue_high[ring] = ring_owes[ring] ? ring_issued_q[ring] : accepted_q;
+      issue_pos[ring] = (issue_pick_i[ring] < issue_high[ring]) ? issue_pick_i[ring] :
+          issue_high[ring];
+      if (issue_pos[ring] < issue_low[ring]) begin
+        issue_pos[ring] = issue_low[ring];
+      end
+      ring_issue[0][ring].owes = ring_owes[ring] || owes_pick_i[ring];
+      ring_issue[0][ring].seq = SeqBits'(issue_pos[ring]);
+    end
+  end
+
   always_comb begin
     ctx = '0;
     ack_state = '0;
@@ -335,6 +363,7 @@ module crn_order_ring_changes_prop #(
       .barrier_i      (bar_q),
       .barrier_ready_o(barrier_ready),
       .issued_seq_i   (SeqBits'(issued)),
+      .ring_issue_i   (ring_issue),
       .ctx_i          (ctx),
       .ack_i          (ack_state),
       .arm_i          (arm),
@@ -356,9 +385,9 @@ module crn_order_ring_changes_prop #(
   // One beat is watched, its number chosen by the solver. For each ring the harness keeps whether
   // the ring's context writes it, and follows its burst to the acknowledge. A ring lost while it
   // owes the beat is kept until the next arm. The lowest first beat of an errored burst since the
-  // last arm is kept, and the lowest mark of a lost ring: its oldest burst not acknowledged, or
-  // the stream's issued count when it has none, as the unit's inputs show them in the first cycle
-  // of the loss.
+  // last arm is kept, and the lowest mark of a lost ring: its oldest burst not acknowledged, else
+  // its issue position when it owes beats, as the unit's inputs show them in the first cycle of
+  // the loss. A lost ring with neither marks nothing.
   logic [BeatBits-1:0] watched_beat;
   logic [Rings-1:0] beat_writes_q;
   logic [Rings-1:0] beat_formed_q;
@@ -372,6 +401,7 @@ module crn_order_ring_changes_prop #(
   logic [BeatBits-1:0] lost_first_q;
   logic [Rings-1:0][BeatBits-1:0] ring_mark_q;
   logic [Rings-1:0] lost_shown;
+  logic [Rings-1:0] ring_marks;
   logic [Rings-1:0][BeatBits-1:0] ring_mark;
 
 `ifdef FORMAL
@@ -383,7 +413,8 @@ module crn_order_ring_changes_prop #(
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       lost_shown[ring] = lost_q[ring] && (lost_age_q[ring] == '0);
-      ring_mark[ring]  = (burst_count_q[ring] != '0) ? burst_first_q[ring][0] : issued;
+      ring_marks[ring] = (burst_count_q[ring] != '0) || ring_issue[0][ring].owes;
+      ring_mark[ring]  = (burst_count_q[ring] != '0) ? burst_first_q[ring][0] : issue_pos[ring];
     end
   end
 
@@ -400,7 +431,7 @@ module crn_order_ring_changes_prop #(
       for (int unsigned ring = 0; ring < Rings; ring++) begin
         if (lost_shown[ring]) begin
           ring_mark_q[ring] <= ring_mark[ring];
-          lost_since_arm_q[ring] <= 1'b1;
+          lost_since_arm_q[ring] <= ring_marks[ring];
         end else if (arm || up[ring]) begin
           lost_since_arm_q[ring] <= 1'b0;
         end
@@ -465,7 +496,8 @@ module crn_order_ring_changes_prop #(
     lost_mark_next  = lost_mark_q && !arm;
     lost_first_next = lost_first_q;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
-      if (lost_shown[ring] && (!lost_mark_next || (ring_mark[ring] < lost_first_next))) begin
+      if (lost_shown[ring] && ring_marks[ring] &&
+          (!lost_mark_next || (ring_mark[ring] < lost_first_next))) begin
         lost_mark_next  = 1'b1;
         lost_first_next = ring_mark[ring];
       end
@@ -583,7 +615,8 @@ module crn_order_ring_changes_prop #(
   localparam int unsigned PtrBits = $clog2(Depth);
   localparam int unsigned Slots = Rings * Contexts;
 
-  // the unit merges one loss a cycle, the lower port first
+  // the unit merges one loss a cycle, the lower port first, and a loss that marks nothing is not
+  // merged
   logic [Rings-1:0] merge_now;
   logic [Rings-1:0] merge_wait;
   logic [Rings-1:0] merge_held;
@@ -595,7 +628,7 @@ module crn_order_ring_changes_prop #(
     merge_held[0] = loss_live_q[0] && (lost_age_q[0] == AgeBits'(2));
     merge_held[1] = loss_live_q[1] && ((lost_age_q[1] == AgeBits'(2)) ||
                                        ((lost_age_q[1] == AgeBits'(3)) &&
-                                        (lost_age_q[0] == AgeBits'(3))));
+                                        (lost_age_q[0] == AgeBits'(3)) && loss_live_q[0]));
     merge_now[0] = merge_held[0];
     merge_now[1] = merge_held[1] && !merge_held[0];
     merge_wait[0] = merge_held[0] || (loss_live_q[0] && (lost_age_q[0] == AgeBits'(1)));
@@ -609,7 +642,7 @@ module crn_order_ring_changes_prop #(
     end else begin
       for (int unsigned ring = 0; ring < Rings; ring++) begin
         if (lost_shown[ring]) begin
-          loss_live_q[ring] <= 1'b1;
+          loss_live_q[ring] <= ring_marks[ring];
         end else if (arm) begin
           loss_live_q[ring] <= 1'b0;
         end

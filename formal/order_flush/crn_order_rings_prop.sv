@@ -22,6 +22,8 @@ module crn_order_rings_prop #(
     input logic [              Rings-1:0]               lose_i,
     input logic [              Rings-1:0]               lose_fence_i,
     input logic [              Rings-1:0]               free_i,
+    input logic [              Rings-1:0]               owes_pick_i,
+    input logic [              Rings-1:0][BeatBits-1:0] issue_pick_i,
     input logic                                         msg_ready_i,
     input logic                                         msg_room_i,
     input logic                                         stream_fence_i,
@@ -234,6 +236,32 @@ module crn_order_rings_prop #(
   crn_ack_state_t [Rings-1:0][0:0] ack_state;
   logic [Rings-1:0] mem_fence;
 
+  // Issue position of each ring, free within its bounds: at or above the issued count and the
+  // ring's oldest outstanding burst, and at or below its own issued count while it owes beats, or
+  // the accepted count when it owes none. A ring that owes none may still show that it does.
+  logic [Rings-1:0] ring_owes;
+  logic [Rings-1:0][BeatBits-1:0] issue_low;
+  logic [Rings-1:0][BeatBits-1:0] issue_high;
+  logic [Rings-1:0][BeatBits-1:0] issue_pos;
+  crn_ring_issue_t [0:0][Rings-1:0] ring_issue;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      ring_owes[ring] = valid_q[ring] &&
+          (!removed_q[ring] || (ring_issued_q[ring] < ring_end_q[ring]));
+      issue_low[ring] = ((burst_count_q[ring] != '0) && (burst_first_q[ring][0] > issued)) ?
+          burst_first_q[ring][0] : issued;
+      issue_high[ring] = ring_owes[ring] ? ring_issued_q[ring] : accepted_q;
+      issue_pos[ring] = (issue_pick_i[ring] < issue_high[ring]) ? issue_pick_i[ring] :
+          issue_high[ring];
+      if (issue_pos[ring] < issue_low[ring]) begin
+        issue_pos[ring] = issue_low[ring];
+      end
+      ring_issue[0][ring].owes = ring_owes[ring] || owes_pick_i[ring];
+      ring_issue[0][ring].seq = SeqBits'(issue_pos[ring]);
+    end
+  end
+
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       ctx[ring][0] = '0;
@@ -262,6 +290,7 @@ module crn_order_rings_prop #(
       .barrier_i      (bar_q),
       .barrier_ready_o(barrier_ready),
       .issued_seq_i   (SeqBits'(issued)),
+      .ring_issue_i   (ring_issue),
       .ctx_i          (ctx),
       .ack_i          (ack_state),
       .arm_i          (arm),
@@ -282,8 +311,9 @@ module crn_order_rings_prop #(
 
   // One beat is watched, its number chosen by the solver, and its burst on each ring is followed
   // to its acknowledge. The lowest first beat of an errored burst since the last arm is kept, and
-  // the mark of a lost ring: its oldest burst not acknowledged, or the stream's issued count when
-  // it has none, as the unit's inputs show them in the first cycle of the loss.
+  // the mark of a lost ring: its oldest burst not acknowledged, else its issue position when it
+  // owes beats, as the unit's inputs show them in the first cycle of the loss. A lost ring with
+  // neither marks nothing.
   logic [BeatBits-1:0] watched_beat;
   logic [Rings-1:0] beat_formed_q;
   logic [Rings-1:0] beat_acked_q;
@@ -292,6 +322,7 @@ module crn_order_rings_prop #(
   logic [BeatBits-1:0] errored_first_q;
   logic lost_mark_q;
   logic [BeatBits-1:0] lost_first_q;
+  logic lost_clean_q;
   logic [Rings-1:0] lost_shown;
 
 `ifdef FORMAL
@@ -346,9 +377,10 @@ module crn_order_rings_prop #(
     lost_mark_next  = lost_mark_q && !arm;
     lost_first_next = lost_first_q;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
-      if (lost_shown[ring] && valid_q[ring]) begin
+      if (lost_shown[ring] && valid_q[ring] &&
+          ((burst_count_q[ring] != '0) || ring_issue[0][ring].owes)) begin
         lost_mark_next  = 1'b1;
-        lost_first_next = (burst_count_q[ring] != '0) ? burst_first_q[ring][0] : issued;
+        lost_first_next = (burst_count_q[ring] != '0) ? burst_first_q[ring][0] : issue_pos[ring];
       end
     end
   end
@@ -359,11 +391,15 @@ module crn_order_rings_prop #(
       errored_first_q <= '0;
       lost_mark_q <= '0;
       lost_first_q <= '0;
+      lost_clean_q <= '0;
     end else begin
       errored_q <= errored_next;
       errored_first_q <= errored_first_next;
       lost_mark_q <= lost_mark_next;
       lost_first_q <= lost_first_next;
+      if (lost_shown != '0) begin
+        lost_clean_q <= !lost_mark_next;
+      end
     end
   end
 
@@ -446,7 +482,9 @@ module crn_order_rings_prop #(
         ((lost_q == '0) || (lost_q == 2'b01) || (lost_q == 2'b10)) &&
         (removed_q != 2'b11) && ((lost_q & ~removed_q) == '0 || (removed_q == '0)) &&
         (!lost_mark_q || (lost_q != '0)) && (second_q || (lost_q == '0)) &&
-        ((lost_q == '0) || (lost_age_q == '0) || (lost_age_q >= AgeBits'(4)) || lost_mark_q) &&
+        ((lost_q == '0) || (lost_age_q == '0) || (lost_age_q >= AgeBits'(4)) || lost_mark_q ||
+         lost_clean_q) &&
+        (!lost_clean_q || ((lost_q != '0) && !lost_mark_q && (lost_age_q != '0))) &&
         (!errored_q || (errored_first_q < ring_issued_q[0]) ||
          (errored_first_q < ring_issued_q[1]));
     for (int unsigned ring = 0; ring < Rings; ring++) begin

@@ -37,6 +37,8 @@ module tb_crn_formal_props;
   logic [Streams-1:0] order_msg_room;
   logic [Streams-1:0] order_stream_fence;
   logic [Streams-1:0] order_watch;
+  logic [Streams-1:0][Ports-1:0] order_owes_pick;
+  logic [Streams-1:0][Ports-1:0][BeatBits-1:0] order_issue_pick;
 
   logic [Reqs-1:0] tags_req_new;
   logic [Reqs-1:0] tags_req_write;
@@ -88,6 +90,8 @@ module tb_crn_formal_props;
   logic rings_stream_fence;
   logic rings_entry_pending;
   logic rings_watch;
+  logic [1:0] rings_owes_pick;
+  logic [1:0][BeatBits-1:0] rings_issue_pick;
 
   logic changes_accept;
   logic changes_bar_new;
@@ -115,6 +119,8 @@ module tb_crn_formal_props;
   logic changes_stream_fence;
   logic changes_entry_pending;
   logic changes_watch;
+  logic [1:0] changes_owes_pick;
+  logic [1:0][BeatBits-1:0] changes_issue_pick;
 
   logic seg_wr;
   logic seg_wr_first;
@@ -169,7 +175,9 @@ module tb_crn_formal_props;
       .msg_ready_i   (order_msg_ready),
       .msg_room_i    (order_msg_room),
       .stream_fence_i(order_stream_fence),
-      .watch_i       (order_watch)
+      .watch_i       (order_watch),
+      .owes_pick_i   (order_owes_pick),
+      .issue_pick_i  (order_issue_pick)
   );
 
   crn_order_rings_prop #(
@@ -196,7 +204,9 @@ module tb_crn_formal_props;
       .msg_room_i     (rings_msg_room),
       .stream_fence_i (rings_stream_fence),
       .entry_pending_i(rings_entry_pending),
-      .watch_i        (rings_watch)
+      .watch_i        (rings_watch),
+      .owes_pick_i    (rings_owes_pick),
+      .issue_pick_i   (rings_issue_pick)
   );
 
   crn_order_ring_changes_prop #(
@@ -229,7 +239,9 @@ module tb_crn_formal_props;
       .msg_room_i     (changes_msg_room),
       .stream_fence_i (changes_stream_fence),
       .entry_pending_i(changes_entry_pending),
-      .watch_i        (changes_watch)
+      .watch_i        (changes_watch),
+      .owes_pick_i    (changes_owes_pick),
+      .issue_pick_i   (changes_issue_pick)
   );
 
   crn_acq_in_segbuf_prop #(
@@ -454,6 +466,11 @@ module tb_crn_formal_props;
       order_msg_room[s] = chance(80);
       order_stream_fence[s] = chance(2);
       order_watch[s] = chance(30);
+      // issue positions near the stream's accepted count, which the harness bounds
+      for (int port = 0; port < Ports; port++) begin
+        order_owes_pick[s][port] = chance(50);
+        order_issue_pick[s][port] = u_order.accepted_q[s] - BeatBits'($urandom_range(0, 6));
+      end
     end
     for (int slot = 0; slot < OrderSlots; slot++) begin
       order_slot_set[slot] = chance(5);
@@ -489,6 +506,8 @@ module tb_crn_formal_props;
       rings_lose[r] = chance(1);
       rings_lose_fence[r] = chance(50);
       rings_free[r] = chance(5);
+      rings_owes_pick[r] = chance(30);
+      rings_issue_pick[r] = u_rings.ring_issued_q[r] - BeatBits'($urandom_range(0, 6));
     end
 
     // Ring changes: the harness takes a change only where its rules allow it, so the draws aim
@@ -520,6 +539,8 @@ module tb_crn_formal_props;
       changes_free[r] = chance(5);
       changes_up[r] = chance(5);
       changes_leave[r] = chance(20);
+      changes_owes_pick[r] = chance(30);
+      changes_issue_pick[r] = u_changes.ring_issued_q[r] - BeatBits'($urandom_range(0, 6));
     end
 
     seg_wr = chance(60);
@@ -536,6 +557,8 @@ module tb_crn_formal_props;
       seg_take[r] = chance(10);
       seg_take_ptr[r] = chance(50) ? u_segbuf.write_q :
           SegPtrBits'(u_segbuf.issue_q[r] + SegPtrBits'($urandom_range(0, 6)));
+      // the harness's positions are unknown before its first reset
+      if ($isunknown(seg_take_ptr[r])) seg_take_ptr[r] = '0;
       seg_hold[r] = chance(90);
       seg_lost[r] = chance(1);
       seg_wdat_ready[r] = chance(r == 0 ? 70 : 30);
