@@ -1313,8 +1313,9 @@ The tests take these readings where the specification leaves room.
 * The barriers that a lost ring makes complete with an error are those covering a beat of the ring
   that the memory had not acknowledged at the fence, written or not. A barrier that covers less
   than that but more than the lowest beat that some ring of the stream had not written at the fence
-  may complete either way, because the stream can mark a lost ring that has nothing outstanding at
-  the issue floor over all its rings.
+  is accepted with either outcome. The model does not check that such a barrier completes with
+  success, which "Stop and flush barriers" now requires of a lost ring with nothing outstanding,
+  so that rule is checked by the unit test ``crn_order`` alone.
 
 
 One-line mutants

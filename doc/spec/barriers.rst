@@ -113,22 +113,31 @@ A barrier never completes with success while a covered write or gap record is un
 memory response timeout seen on any context of the stream marks the stream's writes as lost. The
 mark stays after the port is cleared, because the floor would otherwise pass the lost writes, and
 it is removed by the next arm of the stream taken while no context of the stream shows a timeout.
+An arm in the first cycle in which no context of the stream shows a timeout removes it, and an arm
+in a cycle in which one still does keeps it.
 
 A stream whose entry in force has ``ring_set`` set is not marked in this way, because its other
 rings go on (see "Lost rings" under `Multicast to several rings`_). A lost context of such a
 stream, by a response timeout or by the fence of its memory port, leaves the floor, and the stream
-is marked at the first write that the context had not had acknowledged: its oldest outstanding
-write, or the stream's issued count when it has none outstanding. The issued count is the floor
-over the rings, so it can lie below the lost ring's own issue position while another ring lags, and
-a barrier between the two then completes with an error although the lost ring had its writes
-acknowledged. The stream keeps the lowest mark of its lost contexts until it is next armed. The arm
-drops the mark of a context whose loss reached the ordering unit in an earlier cycle, and a loss
-that reaches it in the arm's own cycle marks the new acquisition. A barrier whose covered count is
-above the mark waits for the floor of the other contexts and completes with an error, and a barrier
-at or below it completes with success. Unlike a write error, a mark below the stream's accepted
-count at the last arm is kept, because the ring has lost the later beats too. A barrier of a stream
-that has just lost a context completes two cycles later than it would otherwise, and one cycle more
-for every other lost context of the stream taken in the same cycles.
+is marked at the first beat that the context's ring had not had acknowledged. That is the
+context's oldest outstanding write, or, when it has none outstanding, the ring's own issue
+position, the first beat that the ring had not yet formed into a burst, provided that the ring
+still owes beats. A ring in force always owes beats, and a removed ring that still retires owes
+them while it holds a descriptor that it has not issued. A lost ring that has no write outstanding
+and owes no beat marks nothing. The outstanding writes, the issue position and whether the ring
+owes beats are taken in the same cycle, and a burst counts in all three from the cycle in which it
+is formed. The ring's issue position is never below the stream's issued count and lies above it
+while another ring lags, so a barrier between the two completes with success once the other rings
+have had the covered writes acknowledged.
+
+The stream keeps the lowest mark of its lost contexts until it is next armed. The arm drops the
+mark of a context whose loss reached the ordering unit in an earlier cycle, and a loss that
+reaches it in the arm's own cycle marks the new acquisition. A barrier whose covered count is
+above the mark waits for the floor of the other contexts and completes with an error, and a
+barrier at or below it completes with success. Unlike a write error, a mark below the stream's
+accepted count at the last arm is kept, because the ring has lost the later beats too. A barrier
+of a stream that has just lost a context that marks it completes two cycles later than it would
+otherwise, and one cycle more for every other such context of the stream taken in the same cycles.
 
 The head barrier is checked against the floor in every cycle. A barrier whose covered writes are
 all acknowledged completes within 16 cycles of the write response of the last of them, once every
@@ -163,7 +172,8 @@ no further beats. The containment of an acquisition port acts as a stop at the f
 the bulk FIFO are taken by the stream, the descriptors already queued are written, an open gap
 run is closed with its gap record, and the barriers of the stream complete with an error. The
 fence of a failed memory port marks every stream with a circuit context on it like a memory
-response timeout, as lost or, with a ring set, at its lost ring's first unacknowledged write. Both sequences are part of containment (see `Containment sequence`_).
+response timeout, as lost or, with a ring set, at the first beat that its lost ring had not had
+acknowledged, if the ring has a write outstanding or owes beats. Both sequences are part of containment (see `Containment sequence`_).
 
 Decisions from model checking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -261,8 +271,8 @@ the arm.
        (the model deadlocks).
    * - B12
      - Fencing a memory port marks the stream with an error at the lowest beat that the lost
-       ring owes, or at the accepted count if it owes none, like an error response at that
-       beat. A barrier covering only beats below it completes with success. A later barrier
+       ring owes, written or not yet formed, which for a ring in force that has formed every
+       beat is the accepted count, like an error response at that beat. A barrier covering only beats below it completes with success. A later barrier
        still waits for the floor of the other rings and then completes with an error, so the
        other rings' writes are ordered as before. Only the loss of the last ring tears the
        stream down, with its barriers failed at once.

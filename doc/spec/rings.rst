@@ -166,8 +166,15 @@ given in `Containment sequence`_ instead: every loss since the arm, of its ring 
 one, gives a position (the ring's oldest unacknowledged beat, or the issue floor when none is
 pending), and ``LAST_ADDR`` is the address in the ring in force of the beat before the lowest of
 them. Every stop or flush that covers a write that the lost ring had
-not had acknowledged completes with an error, on every stream whose ring was lost there. A stream
-whose last ring is lost places its containment stop and is torn down as in `Containment sequence`_.
+not had acknowledged completes with an error, on every stream whose ring was lost there. These are
+the ring's writes outstanding at the loss and, while the ring still owes beats, every beat from
+the first one that it had not yet formed into a burst. A ring in force owes beats until it is
+removed, and a removed ring that still retires owes them while it holds a descriptor that it has
+not issued. A removed ring lost with no write outstanding and no descriptor left fails no barrier.
+A barrier that covers only beats that the lost ring had formed and had acknowledged completes with
+success, also while another ring of the stream lags behind it (see "Stop and flush barriers"). A
+stream whose last ring is lost places its containment stop and is torn down as in `Containment
+sequence`_.
 The containment of the stream's acquisition port tears down every ring.
 
 Barriers
