@@ -111,6 +111,14 @@ xbar_pe_contain         PASS    2 s
 xbar_pe_credit          PASS    2 s
 ======================  ======  ========
 
+The table is of the text before the ordering unit took the issue position of each ring
+(``ring_issue_i``) and before the two harnesses of ``order_flush_rings2`` and
+``order_flush_changes2`` became one. On the text with both, the four ``order_flush`` proofs were run
+again on their own, with ``sby``, and passed in 33 s (streams1), 237 s (streams2), 282 s (rings2)
+and 299 s (changes2) of wall clock, on a machine with a load average of about 90 to 110 on 8
+cores, where rings2 took 20 s of process time. The other proofs were not run again. Of the files
+that they read only ``crn_pkg`` changed, by a type that they do not use.
+
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
 credit of a malformed flit not returned (credit proof), a last beat dropped when its low data bit
 is set (reassembly proof, at cycle 7), and a round-robin mask that clears only the winner's own
@@ -163,7 +171,7 @@ part of ``make formal``.
      - ``loss_seq_q[slot] <= slot_pending_q[slot] ? slot_oldest_q[slot] :``
      - ``loss_seq_q[slot] <= 1'b0 ? slot_oldest_q[slot] :``
      - order_flush_rings2
-     - fails at step 9, ``lost_write_completes_with_error`` and ``rings_error_by_rule``
+     - fails at step 9, ``rings_lost_write_completes_with_error`` and ``rings_error_by_rule``
    * - ``crn_acq_in_segbuf``
      - ``owing[ring] = (hold_i[ring] || unread_o[ring]) && !gone_q[ring] && !lost_i[ring];``
      - ``owing[ring] = unread_o[ring] && !gone_q[ring] && !lost_i[ring];``
@@ -239,47 +247,47 @@ part of ``make formal``.
      - ``if (!loss_merge[stream] && loss_valid_q[slot] &&``
      - ``if (loss_valid_q[slot] &&``
      - order_flush_changes2
-     - fails at step 9, ``changes_error_by_rule``
+     - fails at step 9, ``rings_error_by_rule``
    * - ``crn_order``
      - ``slot_lost_q <= slot_lost;``
      - ``slot_lost_q <= slot_lost | slot_lost_q;``
      - order_flush_changes2
-     - fails at step 13, ``changes_error_by_rule``
+     - fails at step 13, ``rings_error_by_rule``
    * - ``crn_order``
      - ``slot_reached[slot][stream] = (slot_oldest_q[slot] >= head_covered_q[stream]);``
      - ``slot_reached[slot][stream] = (slot_oldest_q[slot] + 1 >= head_covered_q[stream]);``
      - order_flush_changes2
-     - fails at step 7, ``changes_complete_after_ring_writes``
+     - fails at step 7, ``rings_complete_after_ring_writes``
    * - ``crn_order``
      - ``issued_ok_q[stream] <= (issued_q[stream] >= head_covered_q[stream]);``
      - ``issued_ok_q[stream] <= 1'b1;``
      - order_flush_changes2
-     - fails at step 7, ``changes_error_by_rule``
+     - fails at step 7, ``rings_lost_write_completes_with_error`` and ``rings_error_by_rule``
    * - ``crn_order``
      - ``entry_q[stream][tail_q[stream]].flush <= barrier_i[stream].flush;``
      - ``entry_q[stream][tail_q[stream]].flush <= barrier_i[stream].flush || (barrier_i[stream].source == BarContain);``
      - order_flush_changes2
-     - fails at step 5, ``changes_complete_in_order``
+     - fails at step 5, ``rings_complete_in_order``
    * - ``crn_order``
      - ``stop_done_o[stream]  <= complete[stream] && !entry_q[stream][eval_q[stream]].flush;``
      - ``stop_done_o[stream]  <= !entry_q[stream][eval_q[stream]].flush;``
      - order_flush_changes2
-     - fails at step 3, ``changes_complete_open_barrier``
+     - fails at step 3, ``rings_complete_open_barrier``
    * - ``crn_order``
      - ``!arm_i[slot_stream_q[slot]]) begin``
      - ``1'b1) begin``
      - order_flush_changes2
-     - fails at step 9, ``changes_error_by_rule``
+     - fails at step 9, ``rings_error_by_rule``
    * - ``crn_order``
      - ``end else if (loss_take[slot] || (loss_valid_q[slot] && arm_i[loss_stream_q[slot]])) begin``
      - ``end else if (loss_take[slot]) begin``
      - order_flush_changes2
-     - fails at step 10, ``changes_error_by_rule``
+     - fails at step 10, ``rings_error_by_rule``
 
 The first fault takes a control flit into the bulk lane, the second drops a last beat whose low
 data bit is set, the third sends an abort flit without a bulk credit, and the fourth loses a
 credit pulse that arrives in the cycle of a message word. The fifth marks a lost ring always at
-the stream's issued count, even where the ring still waits for an older write. The sixth lets the
+its issue position, even where the ring still waits for an older write. The sixth lets the
 writer pass a ring that holds descriptors but has nothing issued, and the seventh keeps the staged
 beats of a lost ring. A fault names the task of its proof where the proof has several
 (``rings2``, ``beats8``), and only that task is run.
@@ -310,7 +318,7 @@ eighth the loss that the unit samples in the arm's cycle and the ninth one that 
 behind the loss of port 0. The second and third are reached only by the losses of both
 rings and by a ring added again, which ``order_flush_rings2`` never has. A bounded run stops at the
 first step that fails and names the checks failing there, so the fifth fault is not seen failing
-``changes_complete_after_ring_writes``, which it breaks too. On a copy of the harness with that
+``rings_complete_after_ring_writes``, which it breaks too. On a copy of the harness with that
 check alone, a run by hand, it failed that check at step 7.
 
 Credit conservation
@@ -615,7 +623,9 @@ last arm. Each memory context belongs to one stream, holds up to two bursts of o
 issue order and answers them in that order with OKAY, SLVERR or DECERR. A burst counts as issued
 in the cycle it is formed, as the unit expects. An arm comes only while the unit holds no barrier
 of the stream and none waits in the port. The completion messages may wait for room, and the
-stream fence is free.
+stream fence is free. The issue position of each stream's ring on each port is free between the
+stream's issued and accepted counts, with a free flag of beats owed, since the unit uses it only
+for a stream with a ring set.
 
 One barrier of each stream is watched, chosen by the solver at its hand-over, and one beat of
 each stream is watched, its number chosen by the solver. Every completion must name a barrier
@@ -780,8 +790,8 @@ errors per stream and memory port, the harness hands contexts over freely, and b
 Two rings
 ---------
 
-Three harnesses check the rules of "Multicast to several rings" that belong to one unit each: the
-barriers of a stream with two rings in ``crn_order``, with its rings fixed and across ring
+Two harnesses check the rules of "Multicast to several rings" that belong to one unit each: the
+barriers of a stream with two rings in ``crn_order``, proved with its rings fixed and across ring
 changes, and the reads and frees of the segment buffer in ``crn_acq_in_segbuf``, which holds the
 read position of every ring and the free position. All are k-induction proofs with invariants,
 like the ordering proofs above.
@@ -790,7 +800,7 @@ like the ordering proofs above.
 Proof                  Unit                   Size                                 Mode, engine        Depth
 =====================  =====================  ===================================  ==================  =========
 order_flush_rings2     ``crn_order``          1 stream, 2 rings on 2 ports,        prove, k-induction  unbounded
-                                              3-bit beats
+                                              3-bit beats, no ring added
 order_flush_changes2   ``crn_order``          1 stream, 2 rings on 2 ports,        prove, k-induction  unbounded
                                               2 contexts per port, 3-bit beats
 acq_in_segbuf_beats8   ``crn_acq_in_segbuf``  8 beats, 2 rings                     prove, k-induction  unbounded
@@ -829,7 +839,21 @@ The other ring keeps writing. In the first cycle in which a loss is shown, the i
 counts the lost ring, because the unit takes the ring's mark from that cycle's inputs. In the
 switch the ring leaves the issue floor of ``crn_acq_in`` three cycles after the fence reaches the
 ordering unit (read from the RTL of ``crn_circuit`` and ``crn_acq_in_desc``, not proved). An arm
-waits three cycles after a loss is shown.
+waits three cycles after a loss is shown, and a containment barrier is handed over as a module
+barrier.
+
+The issue position of each ring (``ring_issue_i``) is free within bounds. A ring in force and a
+removed ring below its end owe beats, and the solver may show any other ring as owing too. The
+position is chosen by the solver at or above the issued count and the ring's oldest outstanding
+burst, and at or below the ring's own issue position while it owes beats, or the accepted count
+when it owes none. The upper bound keeps the position at or below the first beat that the ring
+has not formed, which ``crn_acq_in`` gives exactly, so a proof with the bound holds for the value
+that the switch gives.
+
+The harness is the one of `Ring changes with two rings`_ (``crn_order_rings_prop``) with its
+parameter ``Changes`` cleared, which takes out the changes that this proof leaves out, and one
+context per port. Every trace of this proof is therefore a trace of that harness with one context
+per port, and the checks are the same.
 
 One beat and one barrier are watched as in `Flush ordering`_. When the watched barrier completes,
 it must be its turn and of its kind, and on every ring that writes the watched beat and is not
@@ -837,11 +861,10 @@ lost, the burst holding the beat must have been acknowledged if the beat is cove
 is covered and a ring lost since the last arm writes it without having had it acknowledged, the
 error flag must be set. The error flag must also equal the rule of "Completion" under "Stop and
 flush barriers": a write error since the arm below the covered count, or a lost-ring mark below
-it, where the mark is the lost ring's oldest burst not acknowledged or, without one, the issued
-count, both as the unit's inputs show them in the first cycle of the loss. The concurrent
-assertions ``completes_after_ring_writes``, ``lost_write_completes_with_error``,
-``rings_error_by_rule``, ``rings_completes_in_order``, ``rings_completes_open_barrier`` and the
-four ``rings_*_inductive`` invariants in the harness state the same.
+it, where the mark is the lost ring's oldest burst not acknowledged or, without one, its issue
+position if it owes beats, all as the unit's inputs show them in the first cycle of the loss. A
+lost ring with neither gives no mark. The concurrent assertions of the harness, named in `Ring
+changes with two rings`_, state the same.
 
 Left out: a pending change that clears ``ring_set``, more than one stream, an arm in the three
 cycles after a loss, and everything left out of `Flush ordering`_. A ring added at a hand-over,
@@ -852,7 +875,7 @@ left out here and proved in `Ring changes with two rings`_.
 Ring changes with two rings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness of ``order_flush_changes2`` extends the one above with the changes of "Ring
+The harness of ``order_flush_changes2``, with ``Changes`` set, extends the one above with the changes of "Ring
 addressing", "Admission of rings" and "Lost rings" under "Multicast to several rings". Each port
 has two contexts, of which the stream holds at most one, context 0 from reset and the one that the
 solver picks when a ring is added on a port where the stream holds none. The stream starts with a
@@ -893,31 +916,33 @@ The checks of `Flush ordering with two rings`_ hold with these changes, for ever
 context writes the watched beat: the removed ring below its end, the added ring from h on and a
 taken-over context in both ranges. A ring lost since the last arm while it owed the watched beat
 requires the error flag. The error flag must equal the rule of "Completion" under "Stop and flush
-barriers", where the lost-ring mark is the lowest of every loss shown since the arm, the arm's own
-cycle included, and a containment stop queued at or behind the watched barrier makes it an error. The unit counts a containment stop
+barriers", where the lost-ring mark is the lowest of every loss shown since the arm that gives a
+mark, the arm's own cycle included, and a containment stop queued at or behind the watched barrier makes it an error. The unit counts a containment stop
 from the cycle after its hand-over, and so does the harness. While a containment stop fails the
 watched barrier, the wait for its covered writes is waived. Also, from the second cycle after a
 containment stop is handed over until it completes, a barrier must complete with an error in every
 cycle, which is "at once" in the sense of the table of "Completion". The concurrent assertions
-``changes_complete_after_ring_writes``, ``changes_lost_write_completes_with_error``,
-``changes_error_by_rule``, ``changes_complete_in_order``, ``changes_complete_open_barrier``,
-``contained_barriers_fail_at_once`` and the five ``changes_*_inductive`` invariants in the harness
+``rings_complete_after_ring_writes``, ``rings_lost_write_completes_with_error``,
+``rings_error_by_rule``, ``rings_complete_in_order``, ``rings_complete_open_barrier``,
+``contained_barriers_fail_at_once`` and the five ``rings_*_inductive`` invariants in the harness
 state the same.
 
 The invariants follow those of `Flush ordering with two rings`_ and add a harness copy of the
 unit's loss merge, which takes one loss a cycle and the lower port first, so a loss of port 1
-shown in the same cycle as one of port 0 is merged a cycle later. The copy also follows which
+shown in the same cycle as one of port 0 is merged a cycle later, unless the loss of port 0 gives
+no mark and so is not merged. The copy also follows which
 losses an arm drops: a loss shown before the arm and not yet merged leaves both the unit's slots
 and the harness's mark. They also tie the unit's count of containment stops to the stops in its
 queue and place the last stop owed at once.
 
 An arm in the cycle after a loss is the case that the unit once got wrong. The context of ring 0
-shows a response timeout with no write outstanding and an issued count of 0, so the loss's mark
+shows a response timeout with no write outstanding and an issue position of 0, so the loss's mark
 is 0. The stream is armed in the next cycle at accepted count 2, and a stop with covered count 2
 follows. The unit merged the loss two cycles after it was shown and kept its mark across the arm,
 so the stop and every later barrier of the acquisition completed with an error. It now drops
 every loss shown before the arm, and the proof fails on a copy of the unit from before the fix
-(the invariant ``changes_loss_inductive`` at step 5, found in 4 s). A directed case of the unit
+(the invariant ``rings_loss_inductive``, then named ``changes_loss_inductive``, at step 5, found in
+4 s). A directed case of the unit
 test ``crn_order`` runs the same sequence from the stream's counts at the time, and again with the
 loss in the arm's own cycle, where the stop must complete with an error.
 
@@ -935,26 +960,28 @@ The unit test ``crn_formal_props`` drives the harness with two contexts per port
 of these harnesses`_). Its inputs are drawn near the counts that the harness accepts: a hand-over
 beat of an added ring 0 to 2 below the accepted count, an end of a removed ring up to 4 above its
 issue position, an add in 5% of the cycles and a removal in 6% for each ring, a loss in 1%, a
-bring-up and a free in 5% and an arm in 3%. The harness drops a change that its rules do not
-allow. The test fails unless it reached 50 watched completions, one over a lost write, a
+bring-up and a free in 5% and an arm in 3%, and each ring's issue position 0 to 6 below its own
+issued count, shown as owing beats in 30% of the cycles where the ring owes none. The harness drops
+a change that its rules do not allow and bounds the issue position. The test fails unless it reached 50 watched completions, one over a lost write, a
 takeover, a ring added again after its loss, a teardown and an arm that dropped a loss not yet
 merged. Seeds 1 and 2 gave:
 
 =============================================  ======  ======
 Event                                          Seed 1  Seed 2
 =============================================  ======  ======
-watched completions                            1,166   1,229
-watched completions over a lost write          62      11
-takeovers of a retiring context                13      23
-rings added again after a loss                 392     361
+watched completions                            1,221   1,217
+watched completions over a lost write          31      36
+takeovers of a retiring context                6       7
+rings added again after a loss                 378     377
 teardowns (last ring in force lost)            2       3
-arms that dropped a loss not yet merged        13      6
+arms that dropped a loss not yet merged        12      12
 =============================================  ======  ======
 
 Two deliberate test faults, each on a copy of ``crn_order`` and run by hand, made seed 1 fail
 through the harness's assertions: the unit from before the fix of an arm right after a loss
-failed ``changes_error_by_rule`` and ``changes_loss_inductive``, and the fault
-changes_floor_one_short of the table of deliberate test faults failed ``changes_error_by_rule``,
+failed ``rings_error_by_rule`` and ``rings_loss_inductive``, then named ``changes_error_by_rule``
+and ``changes_loss_inductive``, and the fault
+changes_floor_one_short of the table of deliberate test faults failed that check,
 besides assertions of the other two ordering harnesses.
 
 Left out: a pending change that clears ``ring_set``, a disable, which removes every ring at once,

@@ -18,7 +18,6 @@ rtl/crn_ctl_net.sv
 rtl/crn_xbar_pe.sv
 formal/order_flush/crn_order_flush_prop.sv
 formal/order_flush/crn_order_rings_prop.sv
-formal/order_flush/crn_order_ring_changes_prop.sv
 formal/acq_in_segbuf/crn_acq_in_segbuf_prop.sv
 formal/tracker_tags/crn_tracker_tags_prop.sv
 formal/req_br_rob/crn_req_br_rob_prop.sv

@@ -181,7 +181,8 @@ module tb_crn_formal_props;
   );
 
   crn_order_rings_prop #(
-      .BeatBits(BeatBits)
+      .BeatBits(BeatBits),
+      .Changes (1'b0)
   ) u_rings (
       .clk_i          (clk),
       .accept_i       (rings_accept),
@@ -197,9 +198,14 @@ module tb_crn_formal_props;
       .ack_error_i    (rings_ack_error),
       .remove_i       (rings_remove),
       .remove_end_i   (rings_remove_end),
+      .add_i          ('0),
+      .add_start_i    ('0),
+      .add_context_i  ('0),
       .lose_i         (rings_lose),
       .lose_fence_i   (rings_lose_fence),
       .free_i         (rings_free),
+      .up_i           ('0),
+      .leave_i        ('0),
       .msg_ready_i    (rings_msg_ready),
       .msg_room_i     (rings_msg_room),
       .stream_fence_i (rings_stream_fence),
@@ -209,7 +215,7 @@ module tb_crn_formal_props;
       .issue_pick_i   (rings_issue_pick)
   );
 
-  crn_order_ring_changes_prop #(
+  crn_order_rings_prop #(
       .BeatBits(BeatBits),
       .Contexts(2)
   ) u_changes (
