@@ -114,10 +114,10 @@ xbar_pe_credit          PASS    2 s
 The table is of the text before the ordering unit took the issue position of each ring
 (``ring_issue_i``) and before the two harnesses of ``order_flush_rings2`` and
 ``order_flush_changes2`` became one. On the text with both, the four ``order_flush`` proofs were run
-again on their own, with ``sby``, and passed in 33 s (streams1), 237 s (streams2), 282 s (rings2)
-and 299 s (changes2) of wall clock, on a machine with a load average of about 90 to 110 on 8
-cores, where rings2 took 20 s of process time. The other proofs were not run again. Of the files
-that they read only ``crn_pkg`` changed, by a type that they do not use.
+again on their own, one after another, and passed in 41 s (streams1), 101 s (streams2), 62 s
+(rings2) and 85 s (changes2) of wall clock, on a machine with a load average of about 75 to 90 on
+8 cores. The other proofs were not run again. Of the files that they read only ``crn_pkg``
+changed, by a type that they do not use.
 
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
 credit of a malformed flit not returned (credit proof), a last beat dropped when its low data bit
