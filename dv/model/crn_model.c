@@ -41,7 +41,16 @@ enum {
 };
 
 /* per-ring queries */
-enum { RqTrigAddr = 0, RqLastAddr = 1, RqWritten = 2, RqTrigWrap = 3, RqAckedAddr = 4, RqNext = 5 };
+enum {
+  RqTrigAddr = 0,
+  RqLastAddr = 1,
+  RqWritten = 2,
+  RqTrigWrap = 3,
+  RqAckedAddr = 4,
+  RqNext = 5,
+  RqGapFirst = 6,
+  RqGapEnd = 7
+};
 
 /* how a ring fares at a hand-over */
 enum { RingNone = 0, RingSame, RingAdded, RingRemoved, RingRebased, RingCarried };
@@ -140,6 +149,12 @@ typedef struct {
   int write_error;
   uint64_t write_error_seq;
   uint8_t lost;
+  uint8_t gone;
+  uint64_t gone_h;
+  int change_valid;
+  uint64_t change_seq;
+  uint64_t gap_first[CRN_MEM_PORTS];
+  uint64_t gap_end[CRN_MEM_PORTS];
   int lost_either;
   uint64_t lost_either_from;
   int last_was_gap[CRN_MEM_PORTS];
@@ -385,6 +400,41 @@ static uint64_t next_segment_start(const stream_t *st, uint64_t seq) {
   return off == 0 ? seq : seq + (CRN_SEG_BEATS - off);
 }
 
+/* A lost ring stays in the ring set of the beats accepted until the stream takes the entry that
+   containment hands it, at the next segment boundary or at once while idle or stopped. Those beats
+   do not wait for the lost ring. */
+static int lost_handed(const stream_t *st) {
+  return st->gone && (st->seq >= st->gone_h || st->state == StIdle || st->state == StStopped);
+}
+
+static void take_lost(stream_t *st) {
+  if (!lost_handed(st)) return;
+  ring_set_t rs = st->sets[st->cur];
+  rs.mask &= (uint8_t)~st->gone;
+  st->cur = push_set(st, &rs);
+  st->port = lowest_ring(rs.mask);
+  if (st->pend == PendRemoval) {
+    rs = st->sets[st->pend_set];
+    rs.mask &= (uint8_t)~st->gone;
+    st->pend_set = push_set(st, &rs);
+  }
+  st->gone = 0;
+}
+
+/* an accepted change or a lost ring of a running stream, whose hand-over ends a gap run */
+static void note_change(stream_t *st) {
+  st->change_valid = 1;
+  st->change_seq = st->seq;
+}
+
+/* the hand-over of the last change fell on segment boundary end, the first after it or, for a
+   change that came too close to that one, the next */
+static int change_ends_run(const stream_t *st, uint64_t end) {
+  if (!st->change_valid || st->change_seq > end || !segment_start(st, end)) return 0;
+  uint64_t h = next_segment_start(st, st->change_seq);
+  return end == h || (end == h + CRN_SEG_BEATS && h - st->change_seq < CRN_HANDOVER_SLACK);
+}
+
 /* a commit the switch accepted: ring settings wait for the next arm, a new port for the next segment */
 static int configure_entry(int s, int multi, int port, uint8_t mask, const uint64_t *base, const uint64_t *size,
                            uint32_t post);
@@ -497,7 +547,11 @@ static int configure_entry(int s, int multi, int port, uint8_t mask, const uint6
     st->cfg_size[m] = size[m];
   }
   st->cfg_post = post;
-  const ring_set_t *old = &st->sets[st->cur];
+  take_lost(st);
+  /* a lost ring not yet handed over counts as added again */
+  ring_set_t in_force = st->sets[st->cur];
+  in_force.mask &= (uint8_t)~st->gone;
+  const ring_set_t *old = &in_force;
   if (!st->cfg_valid || !running) {
     /* idle or stopped: the rings change at once, and the next arm places them */
     ring_set_t rs = *old;
@@ -516,9 +570,11 @@ static int configure_entry(int s, int multi, int port, uint8_t mask, const uint6
     st->multi = multi;
     st->port = port;
     st->cfg_valid = 1;
+    st->gone = 0;
     return err;
   }
   st->cfg_valid = 1;
+  note_change(st);
   /* a single ring that stays a single ring: settings wait for the arm, a move carries the position */
   if (!multi && !st->multi) {
     if (port == st->port) return err;
@@ -613,6 +669,8 @@ void crn_model_arm(int s) {
   st->drop_count = 0;
   st->write_error = 0;
   st->lost = 0;
+  st->gone = 0;
+  st->change_valid = 0;
   st->lost_either = 0;
 }
 
@@ -641,6 +699,7 @@ int crn_model_bulk(int s, long long tx, int mark, int trig_num) {
     st->beat_cap = st->beat_cap ? 2 * st->beat_cap : 4096;
     st->beats = (beat_t *)realloc(st->beats, st->beat_cap * sizeof(beat_t));
   }
+  take_lost(st);
   beat_t *b = &st->beats[st->seq];
   memset(b, 0, sizeof *b);
   b->tx = (uint64_t)tx;
@@ -649,6 +708,7 @@ int crn_model_bulk(int s, long long tx, int mark, int trig_num) {
     b->set = st->pend_set;
     if (st->seq == st->hand_h) mc_cover[McRemovedRunning]++;
   }
+  b->skip = st->gone & st->sets[b->set].mask;
   b->seg_off = (int)((st->seq - st->arm_seq) % CRN_SEG_BEATS);
   if (b->seg_off == 0) {
     int rings = popcount4(st->sets[b->set].mask);
@@ -737,6 +797,7 @@ static long long gap_runs_long;
 static int gap_end(const stream_t *st, uint64_t end) {
   if (end == st->seq && (st->state == StStopping || st->state == StStopped)) return GapToStop;
   if (end < st->seq && st->beats[end].seg_off == 0) return GapToSegment;
+  if (end == st->seq && change_ends_run(st, end)) return GapToSegment;
   if (is_barrier_place(st, end)) return GapToBarrier;
   return GapToCut;
 }
@@ -970,6 +1031,7 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
                   (unsigned long long)first, exp->seg_off);
     if (!(end < st->seq && st->beats[end].seg_off == 0) && !is_barrier_place(st, end) &&
         !(end == st->seq && (st->state == StStopping || st->state == StStopped)) &&
+        !(end == st->seq && change_ends_run(st, end)) &&
         !(end < st->seq && barrier_in_segment(st, end, st->beats[end].seg_off)))
       return fail("stream %d gap record from %llu of %llu beats ends inside a segment that holds no barrier", s,
                   (unsigned long long)first, (unsigned long long)beats);
@@ -990,6 +1052,8 @@ int crn_model_circuit_write(int port, int id, long long addr, const svBitVecVal 
     }
     st->wr_ptr[m] = end;
     st->ring_written[m] += beats;
+    st->gap_first[m] = pos;
+    st->gap_end[m] = end;
     st->note_first[st->notes % CRN_GAP_NOTES] = pos;
     st->note_end[st->notes % CRN_GAP_NOTES] = end;
     st->notes++;
@@ -1089,17 +1153,13 @@ void crn_model_ring_lost(int s, int m) {
   if (st->state == StArmed || st->state == StTriggered) mc_cover[McLostRunning]++;
   st->lost |= (uint8_t)(1u << m);
   st->cfg_mask &= (uint8_t)~(1u << m);
-  if ((st->sets[st->cur].mask >> m) & 1) {
-    ring_set_t rs = st->sets[st->cur];
-    rs.mask &= (uint8_t)~(1u << m);
-    st->cur = push_set(st, &rs);
-    st->port = lowest_ring(rs.mask);
-  }
-  if (st->pend == PendRemoval) {
-    ring_set_t rs = st->sets[st->pend_set];
-    rs.mask &= (uint8_t)~(1u << m);
-    st->pend_set = push_set(st, &rs);
-    for (uint64_t k = st->hand_h; k < st->seq; k++) st->beats[k].set = st->pend_set;
+  take_lost(st);
+  if (((st->sets[st->cur].mask >> m) & 1) ||
+      (st->pend == PendRemoval && ((st->sets[st->pend_set].mask >> m) & 1))) {
+    if (!st->gone) st->gone_h = next_segment_start(st, st->seq);
+    st->gone |= (uint8_t)(1u << m);
+    if (st->state == StArmed || st->state == StTriggered) note_change(st);
+    take_lost(st);
   }
 }
 
@@ -1213,11 +1273,12 @@ static int open_barriers(const stream_t *st) {
 /* rings in force for the next accepted beat */
 static uint8_t rings_in_force(const stream_t *st) {
   if (st->set_count == 0) return 0;
+  uint8_t keep = (uint8_t)~(lost_handed(st) ? st->gone : 0);
   /* a stopped stream takes a waiting change at once */
-  if (st->state == StStopped && st->pend == PendRemoval) return st->sets[st->pend_set].mask;
-  if (st->state == StStopped && st->pend == PendRevealed) return st->pend_rs.mask;
-  if (st->pend == PendRemoval && st->seq > st->hand_h) return st->sets[st->pend_set].mask;
-  return st->sets[st->cur].mask;
+  if (st->state == StStopped && st->pend == PendRemoval) return st->sets[st->pend_set].mask & keep;
+  if (st->state == StStopped && st->pend == PendRevealed) return st->pend_rs.mask & keep;
+  if (st->pend == PendRemoval && st->seq > st->hand_h) return st->sets[st->pend_set].mask & keep;
+  return st->sets[st->cur].mask & keep;
 }
 
 /* last beat since the arm with ring m in its set, -1 if none */
@@ -1293,6 +1354,8 @@ long long crn_model_ring_query(int s, int m, int what) {
     case RqTrigWrap: return trig_wrap_ring(st, m);
     case RqAckedAddr: return crn_model_acked_addr(s, m);
     case RqNext: return (long long)next_needed(st, m, st->wr_ptr[m]);
+    case RqGapFirst: return (long long)st->gap_first[m];
+    case RqGapEnd: return (long long)st->gap_end[m];
     default: return -1;
   }
 }
@@ -1361,7 +1424,7 @@ int crn_model_requester_write(int port, long long addr) {
     const ring_set_t *sets[2] = {&st->sets[st->cur], st->pend == PendRevealed ? &st->pend_rs : NULL};
     for (int i = 0; i < 2; i++) {
       const ring_set_t *rs = sets[i];
-      if (rs && ((rs->mask >> port) & 1) && (uint64_t)addr >= rs->base[port] &&
+      if (rs && (((rs->mask & ~st->gone) >> port) & 1) && (uint64_t)addr >= rs->base[port] &&
           (uint64_t)addr < rs->base[port] + rs->size[port])
         return fail("requester write at port %d address %llx lands in ring %d of stream %d", port, addr, port, s);
     }
