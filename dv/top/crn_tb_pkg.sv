@@ -272,6 +272,8 @@ package crn_tb_pkg;
   localparam int RqTrigWrap = 3;
   localparam int RqAckedAddr = 4;
   localparam int RqNext = 5;
+  localparam int RqGapFirst = 6;
+  localparam int RqGapEnd = 7;
 
   // multicast cover counts of the model
   localparam int McRingCount = 0;
