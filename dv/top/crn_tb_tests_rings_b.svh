@@ -172,11 +172,20 @@ task automatic test_mc_b8_take_over();
   no_stalls();
   rings_b_wait_written(0, 0, 64);
 
-  // flush at the end of segment 5, then moved back while those writes are owed; the change is
-  // taken at once with the link paused on the boundary
+  // moved back at the end of segment 5 while those writes are owed; the change is taken at once
+  // with the link paused on the boundary, and port 1 writes the gap record of segments 4 and 5,
+  // which the change ended, before the flush is placed there
   rings_b_send_to(0, 384);
-  rings_b_flush(0);
   mc_commit(0, back, ReasonNone, -1, 0);
+  begin
+    longint unsigned start = cycle;
+    while (crn_model_ring_query(0, 1, RqGapEnd) != 384 && cycle - start < 2000) @(posedge clk);
+    tb_check(crn_model_ring_query(0, 1, RqGapFirst) == 256 &&
+                 crn_model_ring_query(0, 1, RqGapEnd) == 384, $sformatf(
+             "port 1 shows a gap record from %0d up to %0d after the move back, expected 256 up to 384",
+             crn_model_ring_query(0, 1, RqGapFirst), crn_model_ring_query(0, 1, RqGapEnd)));
+  end
+  rings_b_flush(0);
   rings_b_send_to(0, 400);
   mc_commit_wait(0, ReasonNone, status);
   rings_b_wait_written(0, 0, 80);
@@ -333,6 +342,7 @@ task automatic test_mc_b11_fence_cancel();
            status));
   tb_check(crn_model_query(0, QErrorFrom) >= 0,
            "port 1 owed no write at its fence, the case needs one");
+  rings_b_expect_status(0, 4'b0011, 4'b0010, "paused in the segment in which port 1 was fenced");
 
   // two more segments, past where the hand-over would have been, all to port 0
   paused = crn_model_query(0, QAccepted);
@@ -386,8 +396,11 @@ task automatic test_mc_b12_fence_mark();
            "the model marked stream 0 at %0d, the case needs beat 0", crn_model_query(0, QErrorFrom)));
   mc_wait_done(0, 1);
 
-  // a later flush, past the next segment boundary, waits for port 0
+  // a later flush, past the next segment boundary, waits for port 0; the lost ring stays in force
+  // until that boundary
   mem_h[0].add_stall(cycle + 1, 1_000_000);
+  rings_b_send_to(0, 20);
+  rings_b_expect_status(0, 4'b0011, 4'b0010, "in the segment in which port 1 was fenced");
   rings_b_send_to(0, 80);
   rings_b_expect_status(0, 4'b0001, 4'b0010, "in the segment after port 1 was fenced");
   rings_b_flush(0);
