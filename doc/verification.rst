@@ -106,6 +106,11 @@ in its place is checked instead and accepted only when it is consistent:
 * no data beat of a segment follows a gap record inside that segment,
 * the tests whose stall profile allows no loss accept no gap record at all.
 
+A record can arrive before the beat after its run, while the link is paused on a segment
+boundary. It then ends there only at a barrier, at the stop, or where a change committed or a ring
+lost while the stream ran is handed over: the first boundary after it, or the next one for a
+commit less than 32 beats before the first.
+
 Which segments are dropped depends on timing, so the model takes the drops from the gap records
 and checks them as above. A stream moved to another memory port is followed in the same way: its
 first write on the new port must start a segment accepted after the commit, and from that beat on
@@ -134,9 +139,12 @@ A ring lost with its memory port owes no write from the fence on. The tests tell
 fence, and from then the beats that the ring had not written are no longer required there, the
 writes of bursts begun before the fence are still compared in order, and the first beat the ring
 had not had acknowledged marks the stream like an error response, so every barrier that covers it
-must complete with an error. The trigger record of every ring, ``RING_STATUS`` and the legacy
-``TRIG_ADDR`` and ``LAST_ADDR`` are predicted from the ring sets of the trigger beat and of the last
-accepted beat. The last address of a lost ring is checked against the acknowledgements of its port
+must complete with an error. The lost ring stays in the ring set of the beats accepted until the
+stream takes the entry that containment hands it, at the next segment boundary or at once while the
+stream is idle or stopped, and ``RING_STATUS[3:0]`` shows it until then. The trigger record of every
+ring, ``RING_STATUS`` and the legacy ``TRIG_ADDR`` and ``LAST_ADDR`` are predicted from the ring sets
+of the trigger beat and of the last accepted beat, so a trigger beat or a last beat in the segment
+of the loss names the lost ring. The last address of a lost ring is checked against the acknowledgements of its port
 in the two cycles before the fence, as for a stream torn down with its memory port.
 
 The invariants below are checked in every test.
@@ -867,10 +875,11 @@ mc_b7_move_floor       One ring on port 0, which stalls while twelve host reads 
                        success.
 mc_b8_take_over        One ring on port 0, stalled, moved to port 1 inside segment 0. The buffer    B8
                        fills and segments 4 and 5 are dropped. Port 0 then writes segment 0 but
-                       withholds every write response, a flush is placed after beat 383, and the
-                       ring is moved back to port 0 from beat 384 on. The first response, to the
-                       burst of beat 0, is SLVERR: the model's mark is at beat 0 and the flush
-                       must complete with an error.
+                       withholds every write response. With the link paused after beat 383 the
+                       ring is moved back to port 0, which ends the run of segments 4 and 5. Port
+                       1 must write its gap record of beats 256 to 383, and a flush is then placed
+                       after beat 383. The first response, to the burst of beat 0, is SLVERR: the
+                       model's mark is at beat 0 and the flush must complete with an error.
 mc_b9_fast_ring        One ring on port 0, which stalls after its first eight beats, moved to port  B9
                        1 at segment 4. Segment 4 finds only the entries that port 0 had read, is
                        admitted and cut short. Port 1 must have written nothing while the run is
@@ -882,14 +891,16 @@ mc_b10_gap_hand_over   Rings on ports 0 and 1, both stalled after segment 0 unti
                        segment 7.
 mc_b11_fence_cancel    Rings on ports 0 and 1, the link paused inside a segment with writes owed    B11
                        on port 1, and a move to port 1 alone committed. Port 1 is contained. The
-                       move is dropped with ``RejPortDown``, two more segments are written to port
-                       0, and after the boundary ``COMMIT_STATUS`` shows nothing pending and
+                       move is dropped with ``RejPortDown``, and ``RING_STATUS`` still shows both
+                       rings in force while the link is paused. Two more segments are written to
+                       port 0, and after the boundary ``COMMIT_STATUS`` shows nothing pending and
                        ``RING_STATUS`` ring 0 in force and ring 1 lost. A flush and the stop end
                        with an error.
 mc_b12_fence_mark      Rings on ports 0 and 1, port 1 withholding its write responses, beat 0 and   B12
                        a flush. Port 0 answers, port 1 is contained, and the flush must complete
-                       with an error. A later flush waits for port 0 through a stall and ends with
-                       an error. Armed again with both rings, port 1 is contained while it owes no
+                       with an error. ``RING_STATUS`` shows both rings in force at beat 20 and ring
+                       0 alone at beat 80. A later flush waits for port 0 through a stall and ends
+                       with an error. Armed again with both rings, port 1 is contained while it owes no
                        write: a flush at the accepted count succeeds and one after 80 more beats
                        fails.
 =====================  ===========================================================================  =========================
@@ -919,6 +930,42 @@ mc_b12_fence_mark      The model without the mark of a lost ring and without the
                        model marking a lost ring only when it owes a write: the model rejected the
                        error of the flush after the 80 beats.
 =====================  ===========================================================================
+
+Lost rings and gap runs at a hand-over
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two directed tests (``dv/top/crn_tb_tests_rings_gaps.svh``) compare the record and the gap records
+where a ring set changes inside a segment or on a paused boundary, with seed 1 and with seed 2 from
+a random initial state.
+
+=====================  ===========================================================================  =========================
+Test                   Stimulus and checks                                                          Covers
+=====================  ===========================================================================  =========================
+mc_lost_mid_segment    Rings on ports 0 and 1. Memory port 1 is contained with the link paused 20   lost ring in force until
+                       beats into a segment. ``RING_STATUS`` must show both rings in force and      the next hand-over;
+                       ``COMMIT_STATUS`` the entry waiting, also after a trigger beat and 9 more    ``RING_STATUS``,
+                       beats in that segment. The stream is stopped there, and the record must      ``RINGm_TRIG``,
+                       name ring 1 for the trigger beat and the last beat. Armed again, port 1 is   ``RINGm_LAST``,
+                       contained 30 beats into a segment and the link is paused on the next         ``LAST_ADDR`` of a lost
+                       boundary, where ring 1 must have left the rings in force and nothing may     ring
+                       wait, before the trigger beat. Armed a third time, port 0 is contained and
+                       a stop placed at once, so ``LAST_ADDR`` must be the last address that port
+                       0 acknowledged.
+mc_gap_run_change      Rings on ports 0 and 1. The port of one ring stalls until a segment is       gap run ended by a
+                       dropped, the link is paused on the next boundary with the run open, and a    change on a paused
+                       change is committed there: ring 0 re-based, ring 1 removed and ring 2        boundary
+                       added, then a new post-trigger count with the same rings, then ring 2
+                       removed. Each time the ring that does not stall must write the run's gap
+                       record, ending on that boundary, while the link is still paused, and the
+                       stalled ring must write the same record once released. The added ring
+                       writes nothing before the hand-over segment, and the stream must count
+                       three gap records.
+=====================  ===========================================================================  =========================
+
+Each test was run with seed 1 on a copy of the testbench whose reference model lacks the rule it
+checks, and failed: mc_lost_mid_segment when the model takes a lost ring out of the rings in force
+and of the ring set of the next beats at once, and mc_gap_run_change when the model rejects a gap
+record that ends on a boundary before the beat there is accepted.
 
 Measured figures
 ----------------
