@@ -40,13 +40,14 @@ task automatic gaps_send_to_phase(int s, longint unsigned target);
   rings_b_send_to(s, longint'(crn_model_query(s, QArmSeq)) + target);
 endtask
 
-// memory port m fenced with its streams' losses given to the model, then its containment run out
+// memory port m fenced, with the losses of its streams given to the model
 task automatic gaps_fence(int m, output longint unsigned at);
   contain_break_mem(m, 0, at);
   while (cycle < at + 2) @(posedge clk);
   mc_lose_port(m, at + 2);
 endtask
 
+// its containment run out and logged
 task automatic gaps_fence_done(int m, int clears0, longint unsigned at);
   contain_wait_sequences(PortMemNum + m, clears0 + 1);
   contain_expect_log(PortMemNum + m, 5, 16'h17e, longint'(at), "write response of an unknown ID");
