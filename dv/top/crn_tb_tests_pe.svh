@@ -356,22 +356,35 @@ task automatic test_pe_preempt();
   end
   acq_h[s].pkt_min = 40;
   acq_h[s].pkt_max = 40;
+
+  // the other modules send pe0 events while pe0 holds back its control credits, so that events
+  // wait at the link once the switch has spent the credits it holds
+  for (int p = 0; p < A; p++) if (p != s) acq_h[p].event_left[1] = 1 << 30;
+  pe_h[0].withhold_ctl = 1;
   begin
-    // the stop lands near beat 30 of a 40-beat packet, off a multiple of 16 in its segment
+    longint unsigned limit = cycle + 2000;
+    while (pe_h[0].ctl_held > 0 && cycle < limit) @(posedge clk);
+    tb_check(pe_h[0].ctl_held == 0, $sformatf(
+             "pe_preempt: the switch still holds %0d control credits of pe0 before the stop",
+             pe_h[0].ctl_held));
+  end
+  begin
+    // the stop lands 12 beats into a packet of the copy, at beat 24 to 39 of a 40-beat packet,
+    // 10 beats after an event inside the same segment
     longint unsigned limit = cycle + 5000;
     longint unsigned phase;
+    int stop_pos;
     while (!(acq_h[s].in_pkt && acq_h[s].pkt_len == 40 && acq_h[s].pkt_sent < 8) && cycle < limit)
     @(posedge clk);
     phase = (acq_h[s].tx - longint'(acq_h[s].pkt_sent) - acq_h[s].arm_tx) % 64;
-    acq_h[s].ctl_pos = 20;
+    stop_pos = 24 + int'((20 - phase % 16) % 16);
+    acq_h[s].ctl_pos = stop_pos - 10;
     acq_h[s].send_ctl(make_msg(OpEvent, s, NodePe0, 0, 44'hfff), ClsEventPe0);
     while (acq_h[s].ctl_q.size() > 0) @(posedge clk);
-    acq_h[s].ctl_pos = (phase + 30) % 16 == 0 ? 31 : 30;
+    acq_h[s].ctl_pos = stop_pos;
   end
-  // the other modules keep events to pe0 waiting and pe0 drains one beat in four while the short
-  // packet goes out, so the packet waits for bulk credits across free slots of the calendar and an
-  // event takes one of them whatever the calendar phase of the stop
-  for (int p = 0; p < A; p++) if (p != s) acq_h[p].event_left[1] = 1 << 30;
+  // pe0 drains one beat in four, so the short packet waits for bulk credits across free slots of
+  // the calendar, and gets its control credits back once the short packet has begun
   pe_h[0].drain_num = 1;
   pe_h[0].drain_den = 4;
   acq_h[s].send_barrier(0);
@@ -380,6 +393,17 @@ task automatic test_pe_preempt();
   stop_bulk(s);
   begin
     longint unsigned limit = cycle + 5000;
+    longint unsigned copied = crn_model_query(s, QAccepted) - crn_model_query(s, QArmSeq);
+    longint unsigned short_beats = copied % 64 % 16;
+    tb_check(short_beats == 12, $sformatf(
+             "pe_preempt: the stop left a short packet of %0d beats, 12 wanted", short_beats));
+    while (!(pe_h[0].in_pkt && pe_h[0].pkt_stream == s && pe_h[0].beats_of[s] > copied - short_beats) &&
+           cycle < limit)
+    @(posedge clk);
+    tb_check(pe_h[0].in_pkt && pe_h[0].beats_of[s] < copied, $sformatf(
+             "pe_preempt: the short packet of stream %0d was not seen in progress on pe0", s));
+    tb_check(pe_h[0].events_owed() > 0, "pe_preempt: no pe0 event waits as the short packet begins");
+    pe_h[0].withhold_ctl = 0;
     while (pe_h[0].short_split == 0 && cycle < limit) @(posedge clk);
   end
   for (int p = 0; p < A; p++) acq_h[p].event_left[1] = 0;
