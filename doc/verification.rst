@@ -601,12 +601,14 @@ pe_preempt            Two copies to pe0 with every module sending pe0 events at 
                       turn so that packets take every phase of the calendar. A stop from      is split by preemption; the
                       the module of one stream while its packets are preempted, off a         same on the inbound link of a
                       packet boundary. Then control flits at every beat position of inbound   copied stream
-                      packets of 1 to 64 beats of the other stream, and a stop after an
-                      event inside a 40-beat packet, while the other modules send pe0
-                      events and pe0 drains one beat in four, so the short packet waits
-                      for credits across free calendar slots. Both copies must arrive
-                      whole, each ending with a short packet, and a control flit must
-                      fall inside a short packet.
+                      packets of 1 to 64 beats of the other stream, and a stop 12 beats
+                      into a packet of its copy, 10 beats after an event in the same
+                      segment. The other modules send pe0 events while pe0 holds back its
+                      control credits, which it returns once the short packet has begun,
+                      and pe0 drains one beat in four, so events wait at the link while the
+                      short packet waits for credits across free calendar slots. Both
+                      copies must arrive whole, each ending with a short packet, and a
+                      control flit must fall inside a short packet.
 pe_r2                 Four copies, every module sending events to the host, pe0 and pe1 at    R2 with the engines live
                       its cap, and pe0 stalled with its credits withheld. Module register
                       accesses take at most 24 switch cycles plus module time, a flush from
