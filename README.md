@@ -138,6 +138,7 @@ runs pass.
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
 | Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought its buffer back to 20 beats or less in 1,221 to 2,124 cycles, where the architecture gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`; mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
 | A lost ring can make a barrier complete with an error without cause | A ring lost with nothing outstanding is marked at the stream's issue floor over all its rings, which lies below the ring's own position while another ring lags, so a barrier between the two completes with an error although every write of the lost ring was acknowledged (see "Stop and flush barriers" in the specification). The error is never missed. |
+| A static process added to the top-level testbench shifts the random sequence of every test | Each test runs in a process forked from the testbench's initial block and seeded from it, and the simulator seeds that block in turn with the static processes declared ahead of it, so a monitor added in an included file changes the stimulus of every test, as the monitor of the multicast barrier tests did for pe_preempt. Seeding the test's process again from the seed and the test's name removes the dependence, but it changes the sequence of every top-level run once, so every run and the figures measured by `make test` and `make coverage` would have to be taken again. |
 | mc_load with seed 3 and a memory-port reset fails under Verilator | In `make coverage`, whose Verilator runs draw a random sequence other than the simulator's, a flush of the 27-slot stream with two rings completed with an error as memory port 1, which holds one of its rings, was being contained for the port's reset, and the reference model had not expected the error. Not examined: whether the flush covered a write that the lost ring had not had acknowledged, whether the design marked the stream at its issue floor (the known issue above), or whether the testbench told the model of the loss too late. The run passes in `make test`; it is listed in `dv/known_issues.list` under its Verilator key, and it stops before it writes coverage data, so the coverage figures are of the other 223 runs. |
 | A burst of a four-ring stream holds a memory port's write data channel | The rings of a stream share its segment buffer's read port a beat at a time, so the write data of a burst of a 13-slot stream with four rings reaches its bridge at a quarter to half a beat per cycle, and holds the port's W channel for up to about four times the burst's length, while the scheduler charges only the length. In a copy of mc_load with a monitor (seed 3), 21% to 24% of the W cycles of ports 0 and 1 waited on such beats. The channel is held, not lost; no test measures the effect on arbitrated traffic. |
 | Two gaps of the reference model for multicast | The model takes a lost ring out of the rings in force and out of the rings of the last beat at once, where the design keeps it until the next segment boundary as the specification says, and it rejects a gap record whose run a configuration change ended while the link paused exactly on a segment boundary. The multicast barrier tests cross a boundary before they compare and place their flush before such a commit, so neither case is checked. |
