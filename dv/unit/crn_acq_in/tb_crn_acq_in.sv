@@ -776,6 +776,15 @@ module tb_crn_acq_in;
 
   bit ring_dead[Rings];
 
+  // directed control of one ring: no issue, one issue now whatever the knobs, bursts of one beat,
+  // and no write data taken
+  bit issue_block[Rings];
+  bit issue_force[Rings];
+  longint unsigned forced_cycle[Rings];
+  longint unsigned forced_seq[Rings];
+  bit one_beat[Rings];
+  bit wdat_block[Rings];
+
   bit gap_seen[Rings];
   logic [SeqBits-1:0] gap_seen_seq[Rings];
   int unsigned gap_defer[Rings];
@@ -785,10 +794,12 @@ module tb_crn_acq_in;
     issue <= '0;
     issue_beats <= '0;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
-      if (rst_n && cycle != 0 && stall_left[ring] == 0 && desc_valid[ring] && !ring_dead[ring] &&
-          out_q[ring].size() < MaxOutstanding && chance(
+      if (rst_n && cycle != 0 && desc_valid[ring] && out_q[ring].size() < MaxOutstanding &&
+          (issue_force[ring] || (stall_left[ring] == 0 && !ring_dead[ring] &&
+                                 !issue_block[ring] && chance(
               k_issue_ring[ring] == 0 ? k_issue_percent : k_issue_ring[ring]
-          )) begin
+          )))) begin
+        if (issue_force[ring] && desc[ring].gap) fail($sformatf("ring %0d forced onto a gap", ring));
         if (desc[ring].port != MemPortBits'(ring))
           fail($sformatf("ring %0d shows a descriptor of port %0d", ring, desc[ring].port));
         if (!k_multi && desc[ring].seq != tb_issued)
@@ -838,12 +849,19 @@ module tb_crn_acq_in;
           else if (issue_limit - desc[ring].seq < len_max)
             len_max = int'(issue_limit - desc[ring].seq);
           if (desc[ring].addr[5:0] != '0) fail("descriptor address not beat aligned");
-          if (len_max != 0 &&
+          if (one_beat[ring] && len_max > 1) len_max = 1;
+          if (len_max != 0 && (issue_force[ring] ||
               !(k_wait_bursts && len_max < MaxBurstBeats && !desc[ring].closed &&
                 avail < to_boundary && chance(
                   80
-              ))) begin
-            len = chance(70) ? len_max : pick(1, len_max);
+              )))) begin
+            if (issue_force[ring]) begin
+              len = len_max;
+              forced_cycle[ring] = cycle;
+              forced_seq[ring] = desc[ring].seq;
+            end else begin
+              len = chance(70) ? len_max : pick(1, len_max);
+            end
             issue[ring] <= 1'b1;
             issue_beats[ring] <= 5'(len);
             for (int unsigned beat = 0; beat < len; beat++) begin
@@ -859,6 +877,7 @@ module tb_crn_acq_in;
           end
         end
       end
+      issue_force[ring] = 1'b0;
     end
   end
 
@@ -1110,7 +1129,7 @@ module tb_crn_acq_in;
         end else if (k_short_stall_percent != 0 && chance(k_short_stall_percent)) begin
           stall_left[ring] = pick(1, 40);
         end
-        wdat_ready[ring] <= (stall_left[ring] == 0) &&
+        wdat_ready[ring] <= !wdat_block[ring] && (stall_left[ring] == 0) &&
             chance(k_wready_ring[ring] == 0 ? k_wready_percent : k_wready_ring[ring]);
       end
 
@@ -2021,6 +2040,10 @@ module tb_crn_acq_in;
     foreach (k_wready_ring[ring]) k_wready_ring[ring] = 0;
     foreach (k_issue_ring[ring]) k_issue_ring[ring] = 0;
     foreach (ring_dead[ring]) ring_dead[ring] = 1'b0;
+    foreach (issue_block[ring]) issue_block[ring] = 1'b0;
+    foreach (issue_force[ring]) issue_force[ring] = 1'b0;
+    foreach (one_beat[ring]) one_beat[ring] = 1'b0;
+    foreach (wdat_block[ring]) wdat_block[ring] = 1'b0;
     bulk_stop_at = '1;
     issue_limit = '1;
   endtask
@@ -2613,6 +2636,15 @@ module tb_crn_acq_in;
     ring_dead[ring] = 1'b1;
     if (hand_over) set_entry(handed, 1'b1);
     @(negedge clk);
+    loss_start(ack, ring, want, last_ring, addr_ring);
+    @(negedge clk);
+    loss_end(ring);
+  endtask
+
+  // the pulse, driven from a falling edge for the cycle it is in, and its end a cycle later
+  function automatic void loss_start(crn_ack_state_t ack, int unsigned ring,
+                                     logic [LocalAddrBits-1:0] want, bit last_ring,
+                                     int unsigned addr_ring);
     // the floor passes the lost ring's beats, which the testbench never issued
     if (!k_multi) port_lost = 1'b1;
     ring_lost[ring] = 1'b1;
@@ -2625,14 +2657,16 @@ module tb_crn_acq_in;
     if (last_ring)
       mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
                          teardown: 1'b1, last_addr: want, ring: MemPortBits'(ring)});
-    @(negedge clk);
+  endfunction
+
+  function automatic void loss_end(int unsigned ring);
     ring_lost[ring] = 1'b0;
     ring_ack[ring] = '0;
     teardown = 1'b0;
     m_lost_from[ring] = (out_q[ring].size() != 0) ? out_q[ring][0].seq :
         k_multi ? ring_issued[ring] : tb_issued;
     if (desc_valid[ring]) fail($sformatf("ring %0d still shows a descriptor after its loss", ring));
-  endtask
+  endfunction
 
   task automatic lose_ring(int unsigned ring, longint unsigned oldest,
                            logic [LocalAddrBits-1:0] want, bit last_ring);
