@@ -62,8 +62,22 @@ module crn_acq_in_lost #(
   logic [Rings-1:0] fold_pick;
   logic single_fold;
   logic [Slots-1:0] want_q;
+  logic [Rings-1:0][SeqBits-1:0] ring_issued_q;
+  logic [SeqBits-1:0] issued_seq_q;
 
   assign take = ring_lost_i & {Rings{running_i && !arm_i}};
+
+  // The acknowledge state at the pulse is that of the cycle before it, so the issue positions are
+  // taken from that cycle too. A burst issued since then was dropped by the fenced bridge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_issued_q <= '0;
+      issued_seq_q  <= '0;
+    end else begin
+      ring_issued_q <= ring_issued_i;
+      issued_seq_q  <= issued_seq_i;
+    end
+  end
 
   // positions of a single-ring stream are folded into the lowest one, one a cycle
   always_comb begin
@@ -142,7 +156,7 @@ module crn_acq_in_lost #(
       for (int unsigned ring = 0; ring < Rings; ring++) begin
         if (take[ring]) begin
           pos_q[ring] <= ring_ack_i[ring].pending ? ring_ack_i[ring].oldest :
-              (single_i ? issued_seq_i : ring_issued_i[ring]);
+              (single_i ? issued_seq_q : ring_issued_q[ring]);
           loss_origin_q[ring] <= origin_i[ring];
           loss_base_q[ring] <= ring_base_i[ring];
           loss_last_q[ring] <= ring_last_i[ring];

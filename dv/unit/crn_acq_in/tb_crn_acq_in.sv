@@ -3408,6 +3408,175 @@ module tb_crn_acq_in;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // lost rings of a ring set at the edges of the pulse
+
+  // two rings on two random ports, each with its own base and size
+  int unsigned pair_port[2];
+  longint unsigned pair_base[2];
+  longint unsigned pair_beats[2];
+
+  function automatic crn_circ_entry_t pair_entry(longint unsigned region);
+    crn_circ_entry_t entry;
+    pair_port[0] = pick(0, 3);
+    pair_port[1] = (pair_port[0] + pick(1, 3)) % 4;
+    entry = '0;
+    entry.enable = 1'b1;
+    entry.ring_set = 1'b1;
+    entry.post_count = 100000;
+    entry.slots = 5'd13;
+    for (int unsigned index = 0; index < 2; index++) begin
+      pair_base[index] = region + 64'h10_0000 * index + 64'h1000 * longint'(pick(0, 15));
+      pair_beats[index] = 64 * longint'(pick(1, 5));
+      entry.ring_mask[pair_port[index]] = 1'b1;
+      entry.ring_base[pair_port[index]] = LocalAddrBits'(pair_base[index]);
+      entry.ring_size[pair_port[index]] = LocalAddrBits'(pair_beats[index] * 64);
+    end
+    return entry;
+  endfunction
+
+  task automatic pair_start(longint unsigned region, output longint unsigned arm_acc);
+    crn_circ_entry_t entry;
+    default_knobs();
+    k_multi = 1'b1;
+    k_bulk_percent = 40;
+    k_wait_bursts = 1'b0;
+    entry = pair_entry(region);
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+  endtask
+
+  task automatic pair_finish(string name, int unsigned errors_before);
+    k_bulk_percent = 40;
+    traffic(pick(100, 300));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // A burst formed from a grant taken before the fence is issued in the first fence cycle, the
+  // cycle before the pulse, and dropped by the fenced bridge. The acknowledge state at the pulse is
+  // that of the cycle before it, with nothing pending, so the last address is that of the beat
+  // before the burst.
+  task automatic directed_burst_at_fence();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned first_seq;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    name = "ring lost after a burst issued in the first fence cycle";
+    errors_before = errors;
+    pair_start(64'hc8_0000, arm_acc);
+    traffic(pick(200, 500));
+    quiet_link();
+    wait_all_issued(name);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    issue_block[ring] = 1'b1;
+    traffic(pick(20, 120));
+    quiet_link();
+    start = cycle;
+    while (!desc_valid[ring] || desc[ring].gap || desc[ring].end_seq == desc[ring].seq) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: no beat to issue", name);
+    end
+    if (out_q[ring].size() != 0) fail($sformatf("%s: beats outstanding before the burst", name));
+    first_seq = ring_issued[ring];
+    want = acked_addr(first_seq, arm_acc, pair_base[index], pair_beats[index]);
+    wdat_block[ring] = 1'b1;
+    @(posedge clk);
+    issue_force[ring] = 1'b1;
+    @(negedge clk);
+    ring_dead[ring] = 1'b1;
+    @(negedge clk);
+    if (forced_cycle[ring] != cycle - 1 || forced_seq[ring] != first_seq)
+      fail($sformatf("%s: burst from %0d not issued in the cycle before the pulse", name,
+                     first_seq));
+    loss_start('0, ring, want, 1'b0, ring);
+    @(negedge clk);
+    loss_end(ring);
+    wdat_block[ring] = 1'b0;
+    k_rings_used[ring] = 1'b0;
+    wait_record_calc(name);
+    if (trig_rec.last_addr[ring] != want)
+      fail($sformatf("%s: ring %0d last address %h, expected %h (burst from %0d, arm %0d)", name,
+                     ring, trig_rec.last_addr[ring], want, first_seq, arm_acc));
+    pair_finish(name, errors_before);
+  endtask
+
+  // The same for the one ring of a single-ring stream, whose position is the issue floor, and which
+  // is its last ring.
+  task automatic directed_burst_at_fence_single();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned first_seq;
+    longint unsigned ring_beats;
+    longint unsigned base;
+    int unsigned port;
+    logic [LocalAddrBits-1:0] want;
+    name = "single ring lost after a burst issued in the first fence cycle";
+    errors_before = errors;
+    default_knobs();
+    k_wait_bursts = 1'b0;
+    base = 64'hf0_0000 + 64'h1000 * longint'(pick(0, 15));
+    ring_beats = 64 * longint'(pick(1, 3));
+    port = pick(0, Cfg.mem_ports - 1);
+    set_entry(make_entry(port, base, ring_beats * 64, 100000), 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(200, 500));
+    quiet_link();
+    wait_all_issued(name);
+    issue_block[port] = 1'b1;
+    traffic(pick(20, 120));
+    quiet_link();
+    start = cycle;
+    while (!desc_valid[port] || desc[port].gap || desc[port].end_seq == desc[port].seq) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: no beat to issue", name);
+    end
+    first_seq = tb_issued;
+    want = acked_addr(first_seq, arm_acc, base, ring_beats);
+    wdat_block[port] = 1'b1;
+    @(posedge clk);
+    issue_force[port] = 1'b1;
+    @(negedge clk);
+    ring_dead[port] = 1'b1;
+    @(negedge clk);
+    if (forced_cycle[port] != cycle - 1 || forced_seq[port] != first_seq)
+      fail($sformatf("%s: burst from %0d not issued in the cycle before the pulse", name,
+                     first_seq));
+    loss_start('0, port, want, 1'b1, port);
+    @(negedge clk);
+    loss_end(port);
+    wdat_block[port] = 1'b0;
+    wait_record(name);
+    if (rec_last_addr() != want)
+      fail($sformatf("%s: last address %h when final, expected %h (burst from %0d, arm %0d)", name,
+                     rec_last_addr(), want, first_seq, arm_acc));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // the lost-ring calculation of the stream has finished
+  task automatic wait_record_calc(string name);
+    longint unsigned start;
+    start = cycle;
+    while (dut.u_stream.fail_pending) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: loss never worked out", name);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // the run
 
   initial begin
@@ -3763,6 +3932,10 @@ module tb_crn_acq_in;
     phase_hand_overs();
     phase_ring_lost();
     phase_move_during_stall();
+
+    // lost rings of a ring set at the edges of the pulse
+    directed_burst_at_fence();
+    directed_burst_at_fence_single();
   endtask
 
 endmodule
