@@ -487,7 +487,8 @@ module crn_acq_in_stream #(
           origin_q[ring] <= origin_q[old_port_q];
           seg_index_q[ring] <= seg_index_q[old_port_q];
           seg_addr_q[ring] <= seg_addr_q[old_port_q];
-        end else if (!keep[ring]) begin
+        end else if (!keep[ring] && entry_next_i.ring_mask[ring]) begin
+          // a removed ring keeps its origin and geometry while its context retires, for its loss
           ring_base_q[ring] <= next_base[ring];
           ring_last_q[ring] <= next_size[ring] - 1'b1;
           origin_q[ring] <= accepted_seq_o;

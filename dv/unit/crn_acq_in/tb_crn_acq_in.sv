@@ -3576,6 +3576,50 @@ module tb_crn_acq_in;
     end
   endtask
 
+  // A ring removed by a hand-over still owes beats before it and is lost while its context
+  // retires. Its last address is from the origin and geometry it was written with, whatever the
+  // new entry holds for its port.
+  task automatic directed_removed_ring_lost();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned oldest;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    crn_circ_entry_t entry;
+    name = "removed ring lost while it retires";
+    errors_before = errors;
+    pair_start(64'hd0_0000, arm_acc);
+    entry = entry_in_force;
+    traffic(pick(200, 500));
+    index = pick(0, 1);
+    ring = pair_port[index];
+    issue_block[ring] = 1'b1;
+    // the new entry's pair of the removed port is cleared or names another ring
+    entry.ring_mask[ring] = 1'b0;
+    if (chance(50)) begin
+      entry.ring_base[ring] = '0;
+      entry.ring_size[ring] = '0;
+    end else begin
+      entry.ring_base[ring] = LocalAddrBits'(pair_base[index] + 64'h8_0000);
+    end
+    hand_over(entry);
+    quiet_link();
+    while (out_q[ring].size() != 0) @(posedge clk);
+    if (ring_issued[ring] <= arm_acc) fail($sformatf("%s: nothing issued on the ring", name));
+    oldest = arm_acc + longint'(pick(1, int'(ring_issued[ring] - arm_acc)));
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    lose_ring_with('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0,
+                   ring, 1'b0, '0);
+    k_rings_used[ring] = 1'b0;
+    wait_record_calc(name);
+    if (trig_rec.last_addr[ring] != want || !trig_rec.lost[ring])
+      fail($sformatf("%s: ring %0d last address %h, lost %b, expected %h (oldest %0d, arm %0d)",
+                     name, ring, trig_rec.last_addr[ring], trig_rec.lost, want, oldest, arm_acc));
+    pair_finish(name, errors_before);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // the run
 
@@ -3936,6 +3980,7 @@ module tb_crn_acq_in;
     // lost rings of a ring set at the edges of the pulse
     directed_burst_at_fence();
     directed_burst_at_fence_single();
+    directed_removed_ring_lost();
   endtask
 
 endmodule
