@@ -119,8 +119,9 @@ module crn_acq_in_segbuf #(
       last_q <= '0;
     end else begin
       for (int unsigned ring = 0; ring < Rings; ring++) begin
-        // the burst ends of beats a lost ring still sends survive the writes over them
-        if (wr_i && !(gone_q[ring] && unread_o[ring])) begin
+        // the burst ends of beats a lost ring still sends survive the writes over them, from the
+        // pulse on, because the pulse already frees its entries
+        if (wr_i && !((gone_q[ring] || lost_i[ring]) && unread_o[ring])) begin
           last_q[ring][write_ptr_q[IndexBits-1:0]] <= 1'b0;
         end
         if (issue_i[ring]) begin

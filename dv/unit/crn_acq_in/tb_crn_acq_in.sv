@@ -3620,6 +3620,64 @@ module tb_crn_acq_in;
     pair_finish(name, errors_before);
   endtask
 
+  // A ring's port stalls while it holds the buffer with one-beat bursts issued and unread, and it
+  // is lost in a cycle that would have found the buffer full, so that the beat is stored at its
+  // read position. The beats it issued still leave with their burst ends.
+  task automatic directed_write_over_lost_ring();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned oldest;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    logic [7:0] read_index;
+    name = "beat stored over a lost ring's next read";
+    errors_before = errors;
+    pair_start(64'hd8_0000, arm_acc);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    one_beat[ring] = 1'b1;
+    traffic(pick(100, 300));
+    wdat_block[ring] = 1'b1;
+    k_bulk_percent = 100;
+    start = cycle;
+    while (!(dut.u_segbuf.unread_o[ring] && !dut.u_segbuf.pending_q[ring] &&
+             trig_rec.drop_count != 0)) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: buffer never full", name);
+    end
+    ring_dead[ring] = 1'b1;
+    // a beat of an admitted segment, or a segment's first beat, that the ring's hold would drop
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      if (dut.u_segbuf.owes_all == (4'b0001 << ring) && dut.u_stream.accept &&
+          (dut.u_stream.mid_drop || dut.u_stream.first))
+        break;
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: buffer never full", name);
+    end
+    oldest = out_q[ring][0].seq;
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    read_index = dut.u_segbuf.read_ptr_q[ring][7:0];
+    loss_start('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0, ring);
+    @(posedge clk);
+    if (!(dut.u_segbuf.wr_i && dut.u_segbuf.write_ptr_q[7:0] == read_index &&
+          dut.u_segbuf.unread_o[ring]))
+      fail($sformatf("%s: no beat stored at the lost ring's read position in the pulse", name));
+    @(negedge clk);
+    loss_end(ring);
+    wdat_block[ring] = 1'b0;
+    k_rings_used[ring] = 1'b0;
+    start = cycle;
+    while (out_q[ring].size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: beats never sent", name);
+    end
+    pair_finish(name, errors_before);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // the run
 
@@ -3981,6 +4039,7 @@ module tb_crn_acq_in;
     directed_burst_at_fence();
     directed_burst_at_fence_single();
     directed_removed_ring_lost();
+    directed_write_over_lost_ring();
   endtask
 
 endmodule
