@@ -257,7 +257,9 @@ module crn_acq_in_lost #(
 
   assign seg_addr = base_q + rem_q[SegAddrBits-1:0];
 
-  assign pending_o = (want_q != '0) || (fold_q != '0) || (state_q != CalcIdle);
+  // a pulse counts from its own cycle, so a stop completed with it waits for its address
+  assign pending_o = (want_q != '0) || (fold_q != '0) || (state_q != CalcIdle) ||
+      (running_i && (ring_lost_i != '0));
   assign write_o = zero || done;
   assign write_ring_o = ring_q;
   assign write_addr_o = zero ? '0 : {seg_addr, dist_q[SegBeatBits-1:0], 6'b0};

@@ -3678,6 +3678,58 @@ module tb_crn_acq_in;
     pair_finish(name, errors_before);
   endtask
 
+  // The stop that entered Stopping completes in the cycle of a ring's pulse. The record becomes
+  // final only once that ring's last address is in it.
+  task automatic directed_stop_done_at_loss();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned oldest;
+    longint unsigned back;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    name = "stop completed in the cycle of a lost ring's pulse";
+    errors_before = errors;
+    pair_start(64'he0_0000, arm_acc);
+    traffic(pick(200, 500));
+    quiet_link();
+    wait_all_issued(name);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    // written beats the memory has not acknowledged, fewer than the ring holds
+    back = ring_issued[ring] - arm_acc - 1;
+    if (back > 63) back = 63;
+    oldest = ring_issued[ring] - longint'(pick(1, int'(back)));
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    k_hold_done = 1'b1;
+    register_barrier(1'b1);
+    start = cycle;
+    while (ord_q.size() == 0 || state != StStopping) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: stop not placed", name);
+    end
+    if (ord_q.size() != 1 || ord_q[0].flush) fail($sformatf("%s: the stop is not alone", name));
+    @(negedge clk);
+    ord_delay = 0;
+    k_hold_done = 1'b0;
+    @(negedge clk);
+    if (!stop_done) fail($sformatf("%s: the stop did not complete in the cycle of the pulse", name));
+    ring_dead[ring] = 1'b1;
+    loss_start('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0, ring);
+    @(negedge clk);
+    loss_end(ring);
+    k_rings_used[ring] = 1'b0;
+    wait_record(name);
+    if (trig_rec.last_addr[ring] != want)
+      fail($sformatf("%s: record final with ring %0d last address %h, expected %h", name, ring,
+                     trig_rec.last_addr[ring], want));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // the run
 
@@ -4040,6 +4092,7 @@ module tb_crn_acq_in;
     directed_burst_at_fence_single();
     directed_removed_ring_lost();
     directed_write_over_lost_ring();
+    directed_stop_done_at_loss();
   endtask
 
 endmodule
