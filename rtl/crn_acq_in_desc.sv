@@ -482,10 +482,12 @@ module crn_acq_in_desc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {push_i, to_gap_i, close_tail_i}
   ) && !(push_i && close_gap_i));
-  // every hand-over ends the run, so a merge never joins two ring sets
+  // Every hand-over ends the run, so a merge joins entries of one ring set. A ring lost since the
+  // run began is left out of the segment's set and no longer pending on the run.
   merge_behind_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge |-> gap_q[prev] && (count_q >= CountBits'(2)) && (set_q[prev] == set_q[tail]));
+      merge |-> gap_q[prev] && (count_q >= CountBits'(2)) &&
+      (((set_q[prev] ^ set_q[tail]) & (pend_q[prev] | pend_q[tail])) == '0));
   to_gap_needs_open_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) to_gap_i |-> tail_open_data_o);
   no_merge_past_barrier :

@@ -3730,6 +3730,57 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
+  // A gap run of both rings is open while one ring's stalled port holds the buffer, the other ring
+  // is lost, and the next segment, admitted without the lost ring, is cut short and joins the run.
+  int unsigned lost_ring_merges;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_desc.merge &&
+        dut.u_desc.set_q[dut.u_desc.prev] != dut.u_desc.set_q[dut.u_desc.tail])
+      lost_ring_merges++;
+  end
+
+  task automatic directed_merge_after_loss();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned oldest;
+    int unsigned index;
+    int unsigned ring;
+    int unsigned slow;
+    int unsigned merges_before;
+    logic [LocalAddrBits-1:0] want;
+    name = "segment merged into a run after a ring of the run was lost";
+    errors_before = errors;
+    merges_before = lost_ring_merges;
+    pair_start(64'he8_0000, arm_acc);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    slow = pair_port[1-index];
+    traffic(pick(100, 300));
+    wdat_block[slow] = 1'b1;
+    k_bulk_percent = 100;
+    start = cycle;
+    while (!(dut.u_desc.tail_open_gap_o && dut.u_desc.set_q[dut.u_desc.tail][ring] &&
+             trig_rec.drop_count != 0)) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: no gap run", name);
+    end
+    oldest = arm_acc + longint'(pick(0, int'(ring_issued[ring] - arm_acc)));
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    lose_ring_with('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0,
+                   ring, 1'b0, '0);
+    k_rings_used[ring] = 1'b0;
+    // every segment admitted is cut short at the slow ring's hold and joins the run
+    start = cycle;
+    while (lost_ring_merges == merges_before && cycle - start < 20000) @(posedge clk);
+    if (lost_ring_merges == merges_before)
+      fail($sformatf("%s: no segment joined the run of the lost ring", name));
+    wdat_block[slow] = 1'b0;
+    pair_finish(name, errors_before);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // the run
 
@@ -4093,6 +4144,7 @@ module tb_crn_acq_in;
     directed_removed_ring_lost();
     directed_write_over_lost_ring();
     directed_stop_done_at_loss();
+    directed_merge_after_loss();
   endtask
 
 endmodule
