@@ -156,16 +156,21 @@ with ``RejPortDown``. After bring-up the ring can be committed again and is then
 ``RING_STATUS[7:4]`` shows the rings lost since the arm, or since reset before the first arm. The last address of a lost ring
 (``RINGm_LAST``) is the ring address of the last beat that the memory acknowledged on that ring
 before the fence, or 0 when none was acknowledged since the arm. It is found from the ring's
-acknowledge state at the pulse (``ring_ack_i[m]``): with writes pending, the beat before the oldest
-unacknowledged one, else the beat before the ring's next issue, at its address from the ring's
-origin. A ring whose first unacknowledged beat is at or before its origin reports 0, which includes
-a ring re-based after the arm whose writes of the old base were not all acknowledged. The lost rings
-are worked out one at a time, the lowest port first, in about 60 cycles each, and the record becomes
-final only after the last of them. A stream with ``ring_set`` clear keeps the rule of release 1.0
-given in `Containment sequence`_ instead: every loss since the arm, of its ring or of a retiring
-one, gives a position (the ring's oldest unacknowledged beat, or the issue floor when none is
-pending), and ``LAST_ADDR`` is the address in the ring in force of the beat before the lowest of
-them. Every stop or flush that covers a write that the lost ring had
+acknowledge state at the pulse (``ring_ack_i[m]``), which is that of the cycle before the pulse:
+with writes pending, the beat before the oldest unacknowledged one, else the beat before the ring's
+next issue in that same cycle, at its address from the ring's origin. A burst that bridge m issued
+in the first fence cycle or in the cycle of the pulse was dropped, so it never counts as
+acknowledged. A ring whose first unacknowledged beat is at or before its origin reports 0, which
+includes a ring re-based after the arm whose writes of the old base were not all acknowledged. A
+removed ring that still retires keeps the origin, base and size it was written with, whatever the
+entry in force holds for its port. The lost rings are worked out one at a time, the lowest port
+first, in about 60 cycles each, and the record becomes final only after the last of them, also when
+the stop that entered Stopping completes in the cycle of a pulse. A stream with ``ring_set`` clear
+keeps the rule of release 1.0 given in `Containment sequence`_ instead: every loss since the arm, of
+its ring or of a retiring one, gives a position (the ring's oldest unacknowledged beat, or the issue
+floor of the cycle before the pulse when none is pending), and ``LAST_ADDR`` is the address in the
+ring in force of the beat before the lowest of them. Every stop or flush that covers a write that
+the lost ring had
 not had acknowledged completes with an error, on every stream whose ring was lost there. A stream
 whose last ring is lost places its containment stop and is torn down as in `Containment sequence`_.
 The containment of the stream's acquisition port tears down every ring.
@@ -199,6 +204,6 @@ A lost ring that a hand-over adds again is a live ring from then on, and its ``R
 that of the beats written to it after the hand-over once there are any.
 
 Every field is cleared by the arm, like the rest of the record, and the record becomes final when
-the stop that entered Stopping completes. For a stream with ``ring_set`` clear, ``RING_STATUS`` and
+the stop that entered Stopping completes and every lost ring has been worked out. For a stream with ``ring_set`` clear, ``RING_STATUS`` and
 the registers of the ring of port m give its one ring by the same rules, with m the port in force
 for the beat in question, so ``TRIG_ADDR`` and ``LAST_ADDR`` read as in release 1.0.
