@@ -1570,6 +1570,14 @@ error in every cycle, and then fails the second stream's first write there. Both
 must complete with an error. The environment of the testbench keeps a stream to one context per
 memory port, as the circuit table does.
 
+The acquisition input's unit test ends with directed cases of a ring lost at the edges of its
+pulse: a burst issued in the first fence cycle, for a ring of a ring set and for the one ring of a
+single-ring stream, a removed ring lost while it retires, a beat stored at a lost ring's read
+position in the cycle of the pulse, the stop that entered Stopping completed in the cycle of a
+pulse, and a cut segment that joins a gap run after a ring of the run was lost. The testbench
+times these pulses from the state of the stream stage and the segment buffer and checks there that
+each case was reached. The expected addresses come from the ring geometry, as in its other cases.
+
 The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
 ``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period
 and against exact totals at the end only, as `Statistics`_ gives. The lower bound of ``TAG_WAIT``
