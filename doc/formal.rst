@@ -1025,18 +1025,20 @@ beats of the ring issued ahead of it and not yet taken by the bridge. The checks
 - the bridge of a ring gets no beat that the ring has not issued (``delivers_issued_only``),
 - filler goes only to a ring that is lost and not added again (``filler_only_when_lost``),
 - the watched beat reaches the bridge right after the beats issued ahead of it, with its own count
-  and with the burst's last flag exactly on the burst's last beat (``watched_beat_in_place``).
+  and with the burst's last flag exactly on the burst's last beat (``watched_beat_in_place``). Its
+  count is not checked once its ring is lost, because it is then filler.
 
 A beat overwritten before its read, read twice, skipped or read out of order breaks one of the
-other four. The watched beat is dropped when its ring is lost, because the ring then sends it as
-filler. The read position, the read grant and the filler step are taken from inside the unit,
+other four. The watched beat is followed when its ring is lost, because the ring still sends it,
+with its burst end, as filler. The read position, the read grant and the filler step are taken from inside the unit,
 everything else at its ports. The invariants (``segbuf_positions_agree``,
 ``segbuf_state_inductive``) tie the unit's positions, lost flags, staging FIFOs, burst-end marks
 and buffer contents to the harness's record, and state that a lost ring holds no claim on the
-buffer and that the watched beat is never one of a lost ring.
+buffer and that the watched beat's ring is lost only through a pulse that came after the beat was
+issued.
 
 Left out: ``crn_acq_in_desc`` itself, whose behaviour the rules above stand for, a lost ring
-added again while it still has beats to send, the data and burst ends of filler beats, a segment
+added again while it still has beats to send, the data of filler beats, a segment
 cut after more than one buffer of beats, the room output and the processing reader's data.
 
 The three faults of these proofs in the first table of deliberate test faults were also run in

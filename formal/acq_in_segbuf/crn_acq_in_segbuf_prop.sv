@@ -244,6 +244,7 @@ module crn_acq_in_segbuf_prop #(
   logic [CountBits:0] ahead_q;
   logic [TagBits-1:0] watched_tag_q;
   logic watched_last_q;
+  logic watched_gone_q;
   logic [PtrBits-1:0] watched_pos_q;
   logic watch_start;
   logic watched_pop;
@@ -268,23 +269,26 @@ module crn_acq_in_segbuf_prop #(
       ahead_q <= '0;
       watched_tag_q <= '0;
       watched_last_q <= 1'b0;
+      watched_gone_q <= 1'b0;
       watched_pos_q <= '0;
     end else begin
-      if (lost_i[watched_ring]) begin
-        watched_q <= 1'b0;
-      end else if (watch_start) begin
+      if (watch_start) begin
         watched_q <= 1'b1;
         ahead_q <= owed_q[watched_ring] - (CountBits + 1)'(pop[watched_ring]) +
             (CountBits + 1)'(watch_offset_i);
         watched_tag_q <= entry_tag_q[watch_pos[IndexBits-1:0]];
         watched_pos_q <= watch_pos;
         watched_last_q <= (watch_offset_i == issue_beats_i[watched_ring] - 1'b1);
+        watched_gone_q <= 1'b0;
       end else if (watched_pop) begin
         if (ahead_q == '0) begin
           watched_q <= 1'b0;
         end else begin
           ahead_q <= ahead_q - 1'b1;
         end
+      end
+      if (watched_q && lost_i[watched_ring]) begin
+        watched_gone_q <= 1'b1;
       end
     end
   end
@@ -306,8 +310,9 @@ module crn_acq_in_segbuf_prop #(
       pop_owed[ring] = !pop[ring] || (owed_q[ring] != '0);
       fill_lost[ring] = !dut.fill[ring] || gone_q[ring] || lost_i[ring];
     end
-    watched_ok = !watched_here || ((TagBits'(wdat_data[watched_ring]) == watched_tag_q) &&
-                                   (wdat_last[watched_ring] == watched_last_q));
+    watched_ok = !watched_here ||
+        (((TagBits'(wdat_data[watched_ring]) == watched_tag_q) || watched_gone_q) &&
+         (wdat_last[watched_ring] == watched_last_q));
   end
 
   // invariants: the unit's positions agree with the harness's, a claimed ring's beats are within
@@ -334,22 +339,22 @@ module crn_acq_in_segbuf_prop #(
       if (watched_q && (32'(watched_ring) == ring)) begin
         if (ahead_q < (CountBits + 1)'(dut.stage_count[ring])) begin
           stage_ok[ring] = stage_ok[ring] &&
-              (TagBits'(dut.g_stage[ring].u_stage.gen_flops.data_q[
-                   dut.g_stage[ring].u_stage.gen_flops.read_ptr_q + StagePtrBits'(ahead_q)] >> 1) ==
-               watched_tag_q) &&
+              ((TagBits'(dut.g_stage[ring].u_stage.gen_flops.data_q[
+                    dut.g_stage[ring].u_stage.gen_flops.read_ptr_q + StagePtrBits'(ahead_q)] >> 1) ==
+                watched_tag_q) || watched_gone_q) &&
               (dut.g_stage[ring].u_stage.gen_flops.data_q[
                    dut.g_stage[ring].u_stage.gen_flops.read_ptr_q + StagePtrBits'(ahead_q)][0] ==
                watched_last_q);
         end else if ((ahead_q == (CountBits + 1)'(dut.stage_count[ring])) &&
                      dut.pending_q[ring]) begin
           stage_ok[ring] = stage_ok[ring] &&
-              (TagBits'(dut.u_ram.gen_flops.rdata_q) == watched_tag_q) &&
+              ((TagBits'(dut.u_ram.gen_flops.rdata_q) == watched_tag_q) || watched_gone_q) &&
               (dut.read_last_q[ring] == watched_last_q);
         end else begin
           stage_ok[ring] = stage_ok[ring] &&
               (watched_unread < (CountBits + 1)'(unread_q[ring])) &&
               (watched_pos_q == read_q[ring] + PtrBits'(watched_unread)) &&
-              (entry_tag_q[watched_pos_q[IndexBits-1:0]] == watched_tag_q) &&
+              ((entry_tag_q[watched_pos_q[IndexBits-1:0]] == watched_tag_q) || watched_gone_q) &&
               (dut.last_q[ring][watched_pos_q[IndexBits-1:0]] == watched_last_q);
         end
       end
@@ -362,7 +367,8 @@ module crn_acq_in_segbuf_prop #(
         (seg_len_q <= CountBits'(Beats + 1)) &&
         ((seg_len_q > CountBits'(Beats)) ||
          (PtrBits'(write_q - segment_q) == PtrBits'(seg_len_q))) &&
-        (!watched_q || ((ahead_q < owed_q[watched_ring]) && !gone_q[watched_ring]));
+        (!watched_q ||
+         ((ahead_q < owed_q[watched_ring]) && (gone_q[watched_ring] == watched_gone_q)));
     for (int unsigned slot = 0; slot < Beats; slot++) begin
       state_all = state_all && (!written_q[slot] ||
                                (TagBits'(dut.u_ram.gen_flops.mem_q[slot]) == entry_tag_q[slot]));

@@ -785,6 +785,7 @@ module tb_crn_formal_props;
   int seg_watched;
   int seg_full;
   int seg_filler;
+  int seg_watched_lost;
   int changes_done;
   int changes_lost_error;
   int changes_takeovers;
@@ -827,6 +828,7 @@ module tb_crn_formal_props;
       seg_watched += int'(u_segbuf.watched_here);
       seg_full += int'(seg_wr && !u_segbuf.space);
       seg_filler += int'(u_segbuf.dut.fill != '0);
+      seg_watched_lost += int'(u_segbuf.watched_here && u_segbuf.watched_gone_q);
     end
     if (u_order.rst_ni) begin
       for (int s = 0; s < Streams; s++) begin
@@ -854,6 +856,7 @@ module tb_crn_formal_props;
     seg_watched = 0;
     seg_full = 0;
     seg_filler = 0;
+    seg_watched_lost = 0;
     changes_done = 0;
     changes_lost_error = 0;
     changes_takeovers = 0;
@@ -927,7 +930,8 @@ module tb_crn_formal_props;
              rings_done, rings_lost_error);
     $display("tb_crn_formal_props: %0d watched beats of ring %0d delivered, %0d writes held back",
              seg_watched, u_segbuf.watched_ring, seg_full);
-    $display("tb_crn_formal_props: %0d filler beats of lost rings", seg_filler);
+    $display("tb_crn_formal_props: %0d filler beats of lost rings, %0d of them watched", seg_filler,
+             seg_watched_lost);
     $display(
         "tb_crn_formal_props: %0d watched completions with ring changes (%0d after a lost write)",
         changes_done, changes_lost_error);
@@ -938,9 +942,9 @@ module tb_crn_formal_props;
         rob_marked == 0 || wcmd_held == 0 || acq_bring_ups < 20 || pe_bring_ups < 20 ||
         ctl_bring_ups < 100 || acq_full_after == 0 || pe_full_after == 0 ||
         ctl_full_after == 0 || rings_done < 50 || rings_lost_error == 0 || seg_watched < 50 ||
-        seg_full == 0 || seg_filler == 0 || changes_done < 50 || changes_lost_error == 0 ||
-        changes_takeovers == 0 || changes_readds == 0 || changes_teardowns == 0 ||
-        changes_arm_drops == 0) begin
+        seg_full == 0 || seg_filler == 0 || seg_watched_lost == 0 || changes_done < 50 ||
+        changes_lost_error == 0 || changes_takeovers == 0 || changes_readds == 0 ||
+        changes_teardowns == 0 || changes_arm_drops == 0) begin
       $fatal(1, "tb_crn_formal_props: the checked events were not reached");
     end
     $display("TEST PASSED crn_formal_props seed=%0d", seed);
