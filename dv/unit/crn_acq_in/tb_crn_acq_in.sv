@@ -776,6 +776,15 @@ module tb_crn_acq_in;
 
   bit ring_dead[Rings];
 
+  // directed control of one ring: no issue, one issue now whatever the knobs, bursts of one beat,
+  // and no write data taken
+  bit issue_block[Rings];
+  bit issue_force[Rings];
+  longint unsigned forced_cycle[Rings];
+  longint unsigned forced_seq[Rings];
+  bit one_beat[Rings];
+  bit wdat_block[Rings];
+
   bit gap_seen[Rings];
   logic [SeqBits-1:0] gap_seen_seq[Rings];
   int unsigned gap_defer[Rings];
@@ -785,10 +794,12 @@ module tb_crn_acq_in;
     issue <= '0;
     issue_beats <= '0;
     for (int unsigned ring = 0; ring < Rings; ring++) begin
-      if (rst_n && cycle != 0 && stall_left[ring] == 0 && desc_valid[ring] && !ring_dead[ring] &&
-          out_q[ring].size() < MaxOutstanding && chance(
+      if (rst_n && cycle != 0 && desc_valid[ring] && out_q[ring].size() < MaxOutstanding &&
+          (issue_force[ring] || (stall_left[ring] == 0 && !ring_dead[ring] &&
+                                 !issue_block[ring] && chance(
               k_issue_ring[ring] == 0 ? k_issue_percent : k_issue_ring[ring]
-          )) begin
+          )))) begin
+        if (issue_force[ring] && desc[ring].gap) fail($sformatf("ring %0d forced onto a gap", ring));
         if (desc[ring].port != MemPortBits'(ring))
           fail($sformatf("ring %0d shows a descriptor of port %0d", ring, desc[ring].port));
         if (!k_multi && desc[ring].seq != tb_issued)
@@ -838,12 +849,19 @@ module tb_crn_acq_in;
           else if (issue_limit - desc[ring].seq < len_max)
             len_max = int'(issue_limit - desc[ring].seq);
           if (desc[ring].addr[5:0] != '0) fail("descriptor address not beat aligned");
-          if (len_max != 0 &&
+          if (one_beat[ring] && len_max > 1) len_max = 1;
+          if (len_max != 0 && (issue_force[ring] ||
               !(k_wait_bursts && len_max < MaxBurstBeats && !desc[ring].closed &&
                 avail < to_boundary && chance(
                   80
-              ))) begin
-            len = chance(70) ? len_max : pick(1, len_max);
+              )))) begin
+            if (issue_force[ring]) begin
+              len = len_max;
+              forced_cycle[ring] = cycle;
+              forced_seq[ring] = desc[ring].seq;
+            end else begin
+              len = chance(70) ? len_max : pick(1, len_max);
+            end
             issue[ring] <= 1'b1;
             issue_beats[ring] <= 5'(len);
             for (int unsigned beat = 0; beat < len; beat++) begin
@@ -859,6 +877,7 @@ module tb_crn_acq_in;
           end
         end
       end
+      issue_force[ring] = 1'b0;
     end
   end
 
@@ -1110,7 +1129,7 @@ module tb_crn_acq_in;
         end else if (k_short_stall_percent != 0 && chance(k_short_stall_percent)) begin
           stall_left[ring] = pick(1, 40);
         end
-        wdat_ready[ring] <= (stall_left[ring] == 0) &&
+        wdat_ready[ring] <= !wdat_block[ring] && (stall_left[ring] == 0) &&
             chance(k_wready_ring[ring] == 0 ? k_wready_percent : k_wready_ring[ring]);
       end
 
@@ -2021,6 +2040,10 @@ module tb_crn_acq_in;
     foreach (k_wready_ring[ring]) k_wready_ring[ring] = 0;
     foreach (k_issue_ring[ring]) k_issue_ring[ring] = 0;
     foreach (ring_dead[ring]) ring_dead[ring] = 1'b0;
+    foreach (issue_block[ring]) issue_block[ring] = 1'b0;
+    foreach (issue_force[ring]) issue_force[ring] = 1'b0;
+    foreach (one_beat[ring]) one_beat[ring] = 1'b0;
+    foreach (wdat_block[ring]) wdat_block[ring] = 1'b0;
     bulk_stop_at = '1;
     issue_limit = '1;
   endtask
@@ -2613,6 +2636,15 @@ module tb_crn_acq_in;
     ring_dead[ring] = 1'b1;
     if (hand_over) set_entry(handed, 1'b1);
     @(negedge clk);
+    loss_start(ack, ring, want, last_ring, addr_ring);
+    @(negedge clk);
+    loss_end(ring);
+  endtask
+
+  // the pulse, driven from a falling edge for the cycle it is in, and its end a cycle later
+  function automatic void loss_start(crn_ack_state_t ack, int unsigned ring,
+                                     logic [LocalAddrBits-1:0] want, bit last_ring,
+                                     int unsigned addr_ring);
     // the floor passes the lost ring's beats, which the testbench never issued
     if (!k_multi) port_lost = 1'b1;
     ring_lost[ring] = 1'b1;
@@ -2625,14 +2657,16 @@ module tb_crn_acq_in;
     if (last_ring)
       mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
                          teardown: 1'b1, last_addr: want, ring: MemPortBits'(ring)});
-    @(negedge clk);
+  endfunction
+
+  function automatic void loss_end(int unsigned ring);
     ring_lost[ring] = 1'b0;
     ring_ack[ring] = '0;
     teardown = 1'b0;
     m_lost_from[ring] = (out_q[ring].size() != 0) ? out_q[ring][0].seq :
         k_multi ? ring_issued[ring] : tb_issued;
     if (desc_valid[ring]) fail($sformatf("ring %0d still shows a descriptor after its loss", ring));
-  endtask
+  endfunction
 
   task automatic lose_ring(int unsigned ring, longint unsigned oldest,
                            logic [LocalAddrBits-1:0] want, bit last_ring);
@@ -3374,6 +3408,380 @@ module tb_crn_acq_in;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // lost rings of a ring set at the edges of the pulse
+
+  // two rings on two random ports, each with its own base and size
+  int unsigned pair_port[2];
+  longint unsigned pair_base[2];
+  longint unsigned pair_beats[2];
+
+  function automatic crn_circ_entry_t pair_entry(longint unsigned region);
+    crn_circ_entry_t entry;
+    pair_port[0] = pick(0, 3);
+    pair_port[1] = (pair_port[0] + pick(1, 3)) % 4;
+    entry = '0;
+    entry.enable = 1'b1;
+    entry.ring_set = 1'b1;
+    entry.post_count = 100000;
+    entry.slots = 5'd13;
+    for (int unsigned index = 0; index < 2; index++) begin
+      pair_base[index] = region + 64'h10_0000 * index + 64'h1000 * longint'(pick(0, 15));
+      pair_beats[index] = 64 * longint'(pick(1, 5));
+      entry.ring_mask[pair_port[index]] = 1'b1;
+      entry.ring_base[pair_port[index]] = LocalAddrBits'(pair_base[index]);
+      entry.ring_size[pair_port[index]] = LocalAddrBits'(pair_beats[index] * 64);
+    end
+    return entry;
+  endfunction
+
+  task automatic pair_start(longint unsigned region, output longint unsigned arm_acc);
+    crn_circ_entry_t entry;
+    default_knobs();
+    k_multi = 1'b1;
+    k_bulk_percent = 40;
+    k_wait_bursts = 1'b0;
+    entry = pair_entry(region);
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+  endtask
+
+  task automatic pair_finish(string name, int unsigned errors_before);
+    k_bulk_percent = 40;
+    traffic(pick(100, 300));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // A burst formed from a grant taken before the fence is issued in the first fence cycle, the
+  // cycle before the pulse, and dropped by the fenced bridge. The acknowledge state at the pulse is
+  // that of the cycle before it, with nothing pending, so the last address is that of the beat
+  // before the burst.
+  task automatic directed_burst_at_fence();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned first_seq;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    name = "ring lost after a burst issued in the first fence cycle";
+    errors_before = errors;
+    pair_start(64'hc8_0000, arm_acc);
+    traffic(pick(200, 500));
+    quiet_link();
+    wait_all_issued(name);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    issue_block[ring] = 1'b1;
+    traffic(pick(20, 120));
+    quiet_link();
+    start = cycle;
+    while (!desc_valid[ring] || desc[ring].gap || desc[ring].end_seq == desc[ring].seq) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: no beat to issue", name);
+    end
+    if (out_q[ring].size() != 0) fail($sformatf("%s: beats outstanding before the burst", name));
+    first_seq = ring_issued[ring];
+    want = acked_addr(first_seq, arm_acc, pair_base[index], pair_beats[index]);
+    wdat_block[ring] = 1'b1;
+    @(posedge clk);
+    issue_force[ring] = 1'b1;
+    @(negedge clk);
+    ring_dead[ring] = 1'b1;
+    @(negedge clk);
+    if (forced_cycle[ring] != cycle - 1 || forced_seq[ring] != first_seq)
+      fail($sformatf("%s: burst from %0d not issued in the cycle before the pulse", name,
+                     first_seq));
+    loss_start('0, ring, want, 1'b0, ring);
+    @(negedge clk);
+    loss_end(ring);
+    wdat_block[ring] = 1'b0;
+    k_rings_used[ring] = 1'b0;
+    wait_record_calc(name);
+    if (trig_rec.last_addr[ring] != want)
+      fail($sformatf("%s: ring %0d last address %h, expected %h (burst from %0d, arm %0d)", name,
+                     ring, trig_rec.last_addr[ring], want, first_seq, arm_acc));
+    pair_finish(name, errors_before);
+  endtask
+
+  // The same for the one ring of a single-ring stream, whose position is the issue floor, and which
+  // is its last ring.
+  task automatic directed_burst_at_fence_single();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned first_seq;
+    longint unsigned ring_beats;
+    longint unsigned base;
+    int unsigned port;
+    logic [LocalAddrBits-1:0] want;
+    name = "single ring lost after a burst issued in the first fence cycle";
+    errors_before = errors;
+    default_knobs();
+    k_wait_bursts = 1'b0;
+    base = 64'hf0_0000 + 64'h1000 * longint'(pick(0, 15));
+    ring_beats = 64 * longint'(pick(1, 3));
+    port = pick(0, Cfg.mem_ports - 1);
+    set_entry(make_entry(port, base, ring_beats * 64, 100000), 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(200, 500));
+    quiet_link();
+    wait_all_issued(name);
+    issue_block[port] = 1'b1;
+    traffic(pick(20, 120));
+    quiet_link();
+    start = cycle;
+    while (!desc_valid[port] || desc[port].gap || desc[port].end_seq == desc[port].seq) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: no beat to issue", name);
+    end
+    first_seq = tb_issued;
+    want = acked_addr(first_seq, arm_acc, base, ring_beats);
+    wdat_block[port] = 1'b1;
+    @(posedge clk);
+    issue_force[port] = 1'b1;
+    @(negedge clk);
+    ring_dead[port] = 1'b1;
+    @(negedge clk);
+    if (forced_cycle[port] != cycle - 1 || forced_seq[port] != first_seq)
+      fail($sformatf("%s: burst from %0d not issued in the cycle before the pulse", name,
+                     first_seq));
+    loss_start('0, port, want, 1'b1, port);
+    @(negedge clk);
+    loss_end(port);
+    wdat_block[port] = 1'b0;
+    wait_record(name);
+    if (rec_last_addr() != want)
+      fail($sformatf("%s: last address %h when final, expected %h (burst from %0d, arm %0d)", name,
+                     rec_last_addr(), want, first_seq, arm_acc));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // the lost-ring calculation of the stream has finished
+  task automatic wait_record_calc(string name);
+    longint unsigned start;
+    start = cycle;
+    while (dut.u_stream.fail_pending) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: loss never worked out", name);
+    end
+  endtask
+
+  // A ring removed by a hand-over still owes beats before it and is lost while its context
+  // retires. Its last address is from the origin and geometry it was written with, whatever the
+  // new entry holds for its port.
+  task automatic directed_removed_ring_lost();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned oldest;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    crn_circ_entry_t entry;
+    name = "removed ring lost while it retires";
+    errors_before = errors;
+    pair_start(64'hd0_0000, arm_acc);
+    entry = entry_in_force;
+    traffic(pick(200, 500));
+    index = pick(0, 1);
+    ring = pair_port[index];
+    issue_block[ring] = 1'b1;
+    // the new entry's pair of the removed port is cleared or names another ring
+    entry.ring_mask[ring] = 1'b0;
+    if (chance(50)) begin
+      entry.ring_base[ring] = '0;
+      entry.ring_size[ring] = '0;
+    end else begin
+      entry.ring_base[ring] = LocalAddrBits'(pair_base[index] + 64'h8_0000);
+    end
+    hand_over(entry);
+    quiet_link();
+    while (out_q[ring].size() != 0) @(posedge clk);
+    if (ring_issued[ring] <= arm_acc) fail($sformatf("%s: nothing issued on the ring", name));
+    oldest = arm_acc + longint'(pick(1, int'(ring_issued[ring] - arm_acc)));
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    lose_ring_with('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0,
+                   ring, 1'b0, '0);
+    k_rings_used[ring] = 1'b0;
+    wait_record_calc(name);
+    if (trig_rec.last_addr[ring] != want || !trig_rec.lost[ring])
+      fail($sformatf("%s: ring %0d last address %h, lost %b, expected %h (oldest %0d, arm %0d)",
+                     name, ring, trig_rec.last_addr[ring], trig_rec.lost, want, oldest, arm_acc));
+    pair_finish(name, errors_before);
+  endtask
+
+  // A ring's port stalls while it holds the buffer with one-beat bursts issued and unread, and it
+  // is lost in a cycle that would have found the buffer full, so that the beat is stored at its
+  // read position. The beats it issued still leave with their burst ends.
+  task automatic directed_write_over_lost_ring();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned oldest;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    logic [7:0] read_index;
+    name = "beat stored over a lost ring's next read";
+    errors_before = errors;
+    pair_start(64'hd8_0000, arm_acc);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    one_beat[ring] = 1'b1;
+    traffic(pick(100, 300));
+    wdat_block[ring] = 1'b1;
+    k_bulk_percent = 100;
+    start = cycle;
+    while (!(dut.u_segbuf.unread_o[ring] && !dut.u_segbuf.pending_q[ring] &&
+             trig_rec.drop_count != 0)) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: buffer never full", name);
+    end
+    ring_dead[ring] = 1'b1;
+    // a beat of an admitted segment, or a segment's first beat, that the ring's hold would drop
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      if (dut.u_segbuf.owes_all == (4'b0001 << ring) && dut.u_stream.accept &&
+          (dut.u_stream.mid_drop || dut.u_stream.first))
+        break;
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: buffer never full", name);
+    end
+    oldest = out_q[ring][0].seq;
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    read_index = dut.u_segbuf.read_ptr_q[ring][7:0];
+    loss_start('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0, ring);
+    @(posedge clk);
+    if (!(dut.u_segbuf.wr_i && dut.u_segbuf.write_ptr_q[7:0] == read_index &&
+          dut.u_segbuf.unread_o[ring]))
+      fail($sformatf("%s: no beat stored at the lost ring's read position in the pulse", name));
+    @(negedge clk);
+    loss_end(ring);
+    wdat_block[ring] = 1'b0;
+    k_rings_used[ring] = 1'b0;
+    start = cycle;
+    while (out_q[ring].size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: beats never sent", name);
+    end
+    pair_finish(name, errors_before);
+  endtask
+
+  // The stop that entered Stopping completes in the cycle of a ring's pulse. The record becomes
+  // final only once that ring's last address is in it.
+  task automatic directed_stop_done_at_loss();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned oldest;
+    longint unsigned back;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    name = "stop completed in the cycle of a lost ring's pulse";
+    errors_before = errors;
+    pair_start(64'he0_0000, arm_acc);
+    traffic(pick(200, 500));
+    quiet_link();
+    wait_all_issued(name);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    // written beats the memory has not acknowledged, fewer than the ring holds
+    back = ring_issued[ring] - arm_acc - 1;
+    if (back > 63) back = 63;
+    oldest = ring_issued[ring] - longint'(pick(1, int'(back)));
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    k_hold_done = 1'b1;
+    register_barrier(1'b1);
+    start = cycle;
+    while (ord_q.size() == 0 || state != StStopping) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: stop not placed", name);
+    end
+    if (ord_q.size() != 1 || ord_q[0].flush) fail($sformatf("%s: the stop is not alone", name));
+    @(negedge clk);
+    ord_delay = 0;
+    k_hold_done = 1'b0;
+    @(negedge clk);
+    if (!stop_done) fail($sformatf("%s: the stop did not complete in the cycle of the pulse", name));
+    ring_dead[ring] = 1'b1;
+    loss_start('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0, ring);
+    @(negedge clk);
+    loss_end(ring);
+    k_rings_used[ring] = 1'b0;
+    wait_record(name);
+    if (trig_rec.last_addr[ring] != want)
+      fail($sformatf("%s: record final with ring %0d last address %h, expected %h", name, ring,
+                     trig_rec.last_addr[ring], want));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // A gap run of both rings is open while one ring's stalled port holds the buffer, the other ring
+  // is lost, and the next segment, admitted without the lost ring, is cut short and joins the run.
+  int unsigned lost_ring_merges;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_desc.merge &&
+        dut.u_desc.set_q[dut.u_desc.prev] != dut.u_desc.set_q[dut.u_desc.tail])
+      lost_ring_merges++;
+  end
+
+  task automatic directed_merge_after_loss();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned start;
+    longint unsigned oldest;
+    int unsigned index;
+    int unsigned ring;
+    int unsigned slow;
+    int unsigned merges_before;
+    logic [LocalAddrBits-1:0] want;
+    name = "segment merged into a run after a ring of the run was lost";
+    errors_before = errors;
+    merges_before = lost_ring_merges;
+    pair_start(64'he8_0000, arm_acc);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    slow = pair_port[1-index];
+    traffic(pick(100, 300));
+    wdat_block[slow] = 1'b1;
+    k_bulk_percent = 100;
+    start = cycle;
+    while (!(dut.u_desc.tail_open_gap_o && dut.u_desc.set_q[dut.u_desc.tail][ring] &&
+             trig_rec.drop_count != 0)) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: no gap run", name);
+    end
+    oldest = arm_acc + longint'(pick(0, int'(ring_issued[ring] - arm_acc)));
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    lose_ring_with('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0,
+                   ring, 1'b0, '0);
+    k_rings_used[ring] = 1'b0;
+    // every segment admitted is cut short at the slow ring's hold and joins the run
+    start = cycle;
+    while (lost_ring_merges == merges_before && cycle - start < 20000) @(posedge clk);
+    if (lost_ring_merges == merges_before)
+      fail($sformatf("%s: no segment joined the run of the lost ring", name));
+    wdat_block[slow] = 1'b0;
+    pair_finish(name, errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // the run
 
   initial begin
@@ -3729,6 +4137,14 @@ module tb_crn_acq_in;
     phase_hand_overs();
     phase_ring_lost();
     phase_move_during_stall();
+
+    // lost rings of a ring set at the edges of the pulse
+    directed_burst_at_fence();
+    directed_burst_at_fence_single();
+    directed_removed_ring_lost();
+    directed_write_over_lost_ring();
+    directed_stop_done_at_loss();
+    directed_merge_after_loss();
   endtask
 
 endmodule
