@@ -10,11 +10,13 @@ and the model are written from "Careen-SW interface specification" alone. Expect
 come from the design.
 
 One test runs per simulation. It is selected with ``+test=NAME``, and the simulator's seed option
-seeds every random choice of the testbench and the model. A cycle watchdog (``+max_cycles=N``
-overrides each test's own limit) ends a run that hangs. A run ends with the line
-``TEST PASSED <name> seed=<n>`` only when every check passed, at least one check ran and the
-scoreboard is empty. Otherwise it ends with ``$fatal``. The tests of ``dv/top/tests.list`` run
-under ``make test``, some of them a second time from a random initial state of the design.
+seeds every random choice of the testbench and the model. The process that runs the test is seeded
+from that seed and the test's name alone, so a test or a monitor added to the testbench leaves the
+random sequence of every other test as it was. A cycle watchdog (``+max_cycles=N`` overrides each
+test's own limit) ends a run that hangs. A run ends with the line ``TEST PASSED <name> seed=<n>``
+only when every check passed, at least one check ran and the scoreboard is empty. Otherwise it ends
+with ``$fatal``. The tests of ``dv/top/tests.list`` run under ``make test``, some of them a second
+time from a random initial state of the design.
 
 Testbench
 ---------

@@ -29,6 +29,13 @@ longint unsigned quiet_timeout = 40000;
 longint unsigned events_read = 0;
 bit commit_trace = 0;
 
+// seed of a test's process, from the run's seed and the test's name alone (FNV-1a)
+function automatic int unsigned test_seed(int run_seed, string name);
+  int unsigned hash = 32'h811c_9dc5 ^ int unsigned'(run_seed);
+  foreach (name[i]) hash = (hash ^ int unsigned'(name[i])) * 32'h0100_0193;
+  return hash;
+endfunction
+
 function automatic void set_max_cycles(longint unsigned limit);
   if (!max_cycles_forced) max_cycles = limit;
 endfunction

@@ -308,6 +308,11 @@ module tb_top;
     max_cycles_forced = $value$plusargs("max_cycles=%d", max_cycles);
     crn_model_init(seed);
     $display("test %s seed=%0d", test_name, seed);
+
+    // the forked test takes its seed from this process, whose own seed shifts with every static
+    // process declared ahead of it, so seed it again from the seed and the test's name alone
+    process::self().srandom(int'(test_seed(seed, test_name)));
+
     begin
       bit contain_test;
       bit known;
