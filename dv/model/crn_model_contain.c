@@ -11,7 +11,7 @@ extern "C" {
 #endif
 
 #define CRN_PORTS 15
-#define CRN_MAX_BREAKS 64
+#define CRN_MAX_BREAKS 512
 #define CRN_REQUESTERS 3
 
 enum { PortPe0 = 8, PortHost = 10, PortMem0 = 11 };
@@ -40,6 +40,7 @@ typedef struct {
 
 static break_t breaks[CRN_MAX_BREAKS];
 static int break_count;
+static int breaks_dropped;
 static pulse_t pulses[CRN_MAX_BREAKS];
 static int pulse_count;
 static long long reset_len;
@@ -54,6 +55,7 @@ static char contain_err[1024];
 typedef struct {
   long long cycle;
   long long addr;
+  long long arm;
 } ack_note_t;
 static ack_note_t ack_notes[CRN_MEM_PORTS][CRN_STREAMS][CRN_ACK_HISTORY];
 static int ack_note_count[CRN_MEM_PORTS][CRN_STREAMS];
@@ -76,6 +78,7 @@ static uint64_t done_key(int port, unsigned long long line) { return ((uint64_t)
 
 void crn_contain_init(int length) {
   break_count = 0;
+  breaks_dropped = 0;
   pulse_count = 0;
   reset_len = length;
   for (int p = 0; p < CRN_PORTS; p++) {
@@ -93,7 +96,10 @@ void crn_contain_set_length(int length) { reset_len = length; }
 
 /* a break the testbench caused, detected in cycle `cycle` of the testbench count */
 void crn_contain_break(int port, int cause, int detail, long long cycle) {
-  if (break_count == CRN_MAX_BREAKS) return;
+  if (break_count == CRN_MAX_BREAKS) {
+    breaks_dropped++;
+    return;
+  }
   break_t *b = &breaks[break_count++];
   b->port = port;
   b->cause = cause;
@@ -246,12 +252,17 @@ int crn_contain_expect(int requester, int write, long long burst_lo, long long b
 }
 
 extern long long crn_model_acked_addr(int s, int port);
+extern long long crn_model_query(int s, int what);
+
+/* QArmSeq of the model's queries */
+#define CRN_QUERY_ARM_SEQ 12
 
 void crn_contain_ack_note(int port, int s, long long cycle) {
   int n = ack_note_count[port][s];
   ack_note_t *a = &ack_notes[port][s][n % CRN_ACK_HISTORY];
   a->cycle = cycle;
   a->addr = crn_model_acked_addr(s, port);
+  a->arm = crn_model_query(s, CRN_QUERY_ARM_SEQ);
   ack_note_count[port][s] = n + 1;
 }
 
@@ -261,7 +272,8 @@ long long crn_contain_last_acked(int port, int s, long long before) {
   int n = ack_note_count[port][s];
   for (int k = n - 1; k >= 0 && k >= n - CRN_ACK_HISTORY; k--) {
     ack_note_t *a = &ack_notes[port][s][k % CRN_ACK_HISTORY];
-    if (a->cycle < before) return a->addr < 0 ? 0 : a->addr;
+    /* a response of an earlier acquisition is none since the arm */
+    if (a->cycle < before) return a->addr < 0 || a->arm != crn_model_query(s, CRN_QUERY_ARM_SEQ) ? 0 : a->addr;
   }
   return 0;
 }
@@ -334,6 +346,7 @@ int crn_contain_clear(int port, long long start, long long end) {
 
 /* every break was served by exactly one clear */
 int crn_contain_final(void) {
+  if (breaks_dropped) return fail("%d breaks beyond the model's %d were not followed", breaks_dropped, CRN_MAX_BREAKS);
   for (int i = 0; i < break_count; i++) {
     if (breaks[i].cycle < 0 && !breaks[i].held)
       return fail("timeout expected on port %d was never logged", breaks[i].port);
