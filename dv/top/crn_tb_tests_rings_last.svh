@@ -406,6 +406,8 @@ task automatic test_mc_lost_last();
   void'($value$plusargs("offsets=%d", offsets));
   void'($value$plusargs("part=%h", part));
   set_max_cycles(2_000_000);
+  // every containment is a case of its own, so one that fails does not end the sweep
+  max_errors = 400;
   mc_begin(64, 1);
   memory_mood(40, 120, 100, 1, 1);
   for (int s = 0; s < A; s++) crn_model_allow_gaps(s, 0);
