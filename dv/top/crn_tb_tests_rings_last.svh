@@ -319,6 +319,7 @@ task automatic rl_stop_near_loss(bit hold, int delta, string label);
     last_b = release_at + longint'(mem_h[0].b_q['h80].size());
   end
   inject = longint'(last_b) + longint'(delta) - 2;
+  if (inject < 0) inject = 0;
   fork
     begin
       if (!hold) begin
@@ -326,7 +327,7 @@ task automatic rl_stop_near_loss(bit hold, int delta, string label);
         mem_h[0].mute = 0;
       end
     end
-    rl_contain(1, inject < 0 ? 0 : longint unsigned'(inject), at);
+    rl_contain(1, inject, at);
     begin
       fork
         rl_wait_final(0, 1, first[0], final_seen[0]);
