@@ -293,6 +293,7 @@ module tb_top;
   `include "crn_tb_tests_vfail.svh"
   `include "crn_tb_tests_rings.svh"
   `include "crn_tb_tests_rings_b.svh"
+  `include "crn_tb_tests_rings_lost.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -312,6 +313,7 @@ module tb_top;
       bit known;
       run_rings_test(test_name, contain_test);
       if (!contain_test) run_rings_b_test(test_name, contain_test);
+      if (!contain_test) run_rings_lost_test(test_name, contain_test);
       if (!contain_test) run_contain(test_name, contain_test);
       if (!contain_test) run_contain_more(test_name, contain_test);
       if (!contain_test) run_host_test(test_name, contain_test);
