@@ -140,8 +140,6 @@ typedef struct {
   int write_error;
   uint64_t write_error_seq;
   uint8_t lost;
-  int lost_either;
-  uint64_t lost_either_from;
   int last_was_gap[CRN_MEM_PORTS];
   beat_t *beats;
   uint64_t beat_cap;
@@ -613,7 +611,6 @@ void crn_model_arm(int s) {
   st->drop_count = 0;
   st->write_error = 0;
   st->lost = 0;
-  st->lost_either = 0;
 }
 
 static void add_barrier(stream_t *st, int flush, int source, int tag, uint64_t covered) {
@@ -1056,31 +1053,25 @@ void crn_model_circuit_error(int port, int s) {
   st->write_error = 1;
 }
 
+/* a lost ring marks the stream at its first beat not acknowledged, its oldest outstanding write or else
+   its own next issue. A removed ring that retires owing nothing marks nothing */
+static void mark_lost_ring(stream_t *st, int m, uint64_t first) {
+  uint8_t next_set = st->sets[st->cur].mask;
+  if (st->pend == PendRemoval && st->seq > st->hand_h) next_set = st->sets[st->pend_set].mask;
+  if (first >= st->seq && !((next_set >> m) & 1)) return;
+  if (!st->write_error || first < st->write_error_seq) {
+    st->write_error_seq = first;
+    st->write_error = 1;
+  }
+}
+
 /* ring m of stream s lost with its memory port: it owes no more writes, and a barrier that covers a write
    it had not had acknowledged completes with an error */
 void crn_model_ring_lost(int s, int m) {
   stream_t *st = &streams[s];
   init_sets(st);
   uint64_t first = next_unacked(st, m, st->ack_ptr[m]);
-  /* a ring that owes no write marks the stream at the accepted count, so every later barrier that
-     covers a new beat fails until the next arm */
-  if (!st->write_error || first < st->write_error_seq) {
-    st->write_error_seq = first;
-    st->write_error = 1;
-  }
-  /* a lost ring with nothing outstanding may be marked at the issue floor of all the rings, which
-     can lie below its own next beat while another ring lags, so a barrier between the lowest beat
-     some ring still owes and the lost ring's first unacknowledged beat may complete either way */
-  uint64_t low = first;
-  for (int r = 0; r < CRN_MEM_PORTS; r++) {
-    if (!((st->sets[st->cur].mask >> r) & 1)) continue;
-    uint64_t owed = next_needed(st, r, st->wr_ptr[r]);
-    if (owed < low) low = owed;
-  }
-  if (low < st->seq && (!st->lost_either || low < st->lost_either_from)) {
-    st->lost_either_from = low;
-    st->lost_either = 1;
-  }
+  mark_lost_ring(st, m, first);
   for (uint64_t k = first; k < st->seq; k++) {
     if (!in_ring(st, k, m)) continue;
     st->beats[k].skip |= (uint8_t)(1u << m);
@@ -1170,8 +1161,9 @@ int crn_model_completion(int s, int flush, int tag, int error, int path) {
                 "or was lost",
                 s, kind, (unsigned long long)b->covered, (unsigned long long)st->write_error_seq);
   if (error && !write_error && st->expect_error) return 0;
-  if (error && !write_error && st->lost_either && st->lost_either_from < b->covered) return 0;
-  if (error && !write_error) return fail("stream %d %s completed with error", s, kind);
+  if (error && !write_error)
+    return fail("stream %d %s covering %llu completed with error, %s", s, kind, (unsigned long long)b->covered,
+                st->write_error ? "the stream is marked at or above it" : "the stream is not marked");
   if (!all_acked_below(st, b->covered))
     return fail("stream %d %s completed with %llu beats acknowledged, %llu covered", s, kind,
                 (unsigned long long)st->acked, (unsigned long long)b->covered);
