@@ -920,6 +920,40 @@ mc_b12_fence_mark      The model without the mark of a lost ring and without the
                        error of the flush after the 80 beats.
 =====================  ===========================================================================
 
+Lost-ring marks
+~~~~~~~~~~~~~~~
+
+mc_lost_position (``dv/top/crn_tb_tests_rings_lost.svh``) checks where a lost ring marks its
+stream while another ring lags. It runs stream 0 alone with rings on memory ports 0 and 1, with
+seed 1 and with seed 2 from a random initial state, in the containment mode of the testbench.
+Port 0 is held as in mc_b7_move_floor: it stalls while twelve reads of pe0 fill its read queue,
+so its bridge takes no grant, and no circuit request may show on it. Port 1 is contained by a
+write response of an unknown ID. The link is paused at each flush, so the model and the switch
+agree on the beats it covers.
+
+=====  ============================================================================  =====================================
+Case   Stimulus                                                                      Expected
+=====  ============================================================================  =====================================
+1      Both rings write beats 0 to 39. Port 0 is held, port 1 writes and             The model marks beat 140, so the
+       acknowledges beats 40 to 139, and a flush covers all 140. Port 1 is           flush succeeds once port 0 has
+       contained with nothing outstanding, then port 0 is released.                  acknowledged beats 40 to 139.
+                                                                                     ``RING_STATUS`` names ring 1 lost
+                                                                                     and the stop gives ``RING1_LAST`` at
+                                                                                     beat 139
+2      After case 1, beats 140 to 239, written to ring 0 alone, and a flush over     error
+       them
+3      Armed again, both rings write beats 0 to 39 and port 0 is held. Port 1        The model marks beat 100. The flush
+       acknowledges beats up to 99, withholds the responses of beats 100 to 139,     fails once port 0 has acknowledged
+       and is contained under a flush over all 140. Then port 0 is released.         beats 40 to 139, and ``RING1_LAST``
+                                                                                     is at beat 99
+=====  ============================================================================  =====================================
+
+Each flush is checked against the mark that the model gives, and the test also checks that the
+mark is the one the case needs, so a model that marked elsewhere would fail it too. On the design
+of this text case 1 completes with an error in both runs, which is the known issue "A lost ring
+can make a barrier complete with an error without cause" of the README. Both runs are listed in
+``dv/known_issues.list``. Cases 2 and 3 complete with an error as expected.
+
 Measured figures
 ----------------
 
@@ -1311,10 +1345,9 @@ The tests take these readings where the specification leaves room.
   beat's segment, a ring lost later included.
 * A lost ring's last address is read before the ring is committed again.
 * The barriers that a lost ring makes complete with an error are those covering a beat of the ring
-  that the memory had not acknowledged at the fence, written or not. A barrier that covers less
-  than that but more than the lowest beat that some ring of the stream had not written at the fence
-  may complete either way, because the stream can mark a lost ring that has nothing outstanding at
-  the issue floor over all its rings.
+  that the memory had not acknowledged at the fence, written or not: its oldest outstanding write
+  or, with none outstanding, its own next issue. A removed ring that still retires and owes
+  nothing makes none. Every other barrier must complete with success.
 
 
 One-line mutants
