@@ -949,10 +949,10 @@ Case   Stimulus                                                                 
 =====  ============================================================================  =====================================
 
 Each flush is checked against the mark that the model gives, and the test also checks that the
-mark is the one the case needs, so a model that marked elsewhere would fail it too. On the design
-of this text case 1 completes with an error in both runs, which is the known issue "A lost ring
-can make a barrier complete with an error without cause" of the README. Both runs are listed in
-``dv/known_issues.list``. Cases 2 and 3 complete with an error as expected.
+mark is the one the case needs, so a model that marked elsewhere would fail it too. Both runs pass.
+On the earlier design, which marked a lost ring with nothing outstanding at the stream's issue
+floor over all its rings, the flush of case 1 completed with an error in both runs, and cases 2
+and 3 passed.
 
 Measured figures
 ----------------
