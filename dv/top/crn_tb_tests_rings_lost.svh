@@ -63,7 +63,7 @@ task automatic lost_wait_flush(int s, longint unsigned covered, bit want_error, 
            covered, done[16+s] ? "an error" : "success", cycle);
 endtask
 
-// A stream with rings on memory ports 0 and 1, its link paused, port 0 held and port 1 writing
+// a stream with rings on memory ports 0 and 1, its link paused, port 0 held and port 1 writing
 // every beat. Port 1 is then contained and port 0 released. A lost ring with nothing outstanding
 // is marked at its own next issue, not at the lagging ring's, so the flush over every beat
 // succeeds and only a flush over later beats fails. With writes of port 1 outstanding the mark is
