@@ -64,6 +64,9 @@ class mem_model;
   longint unsigned unknown_r_at = 0;
   longint unsigned unknown_b_seen = 0;
   longint unsigned unknown_b_at = 0;
+  // the fence of a break at cycle t rises in t + 2 and drops every response from t + 1, so the
+  // circuit write responses from then on are not shown to the model as acknowledgements
+  longint unsigned acks_dropped_from = 0;
 
   // statistics
   longint unsigned circuit_beats = 0;
@@ -191,6 +194,7 @@ class mem_model;
   endfunction
 
   function void reset();
+    acks_dropped_from = 0;
     rsp_q = '0;
     rsp_hs = '0;
     req_q = '0;
@@ -353,12 +357,14 @@ class mem_model;
         b_injected = 0;
         unknown_b_seen++;
         unknown_b_at = cycle;
+        if (acks_dropped_from == 0) acks_dropped_from = cycle + 1;
       end else if (b_q[id].size() > 0) begin
         burst_t b = b_q[id].pop_front();
+        bit acked = id >= 128 && !(acks_dropped_from != 0 && cycle >= acks_dropped_from);
         if (b_q[id].size() == 0) drop_id(b_ids, id);
-        if (id >= 128 && rsp_q.b.resp != RespOkay) crn_model_circuit_error(port, id & 7);
-        if (id >= 128) crn_model_circuit_ack(port, id & 7, b.covered);
-        if (contain_track && id >= 128) crn_contain_ack_note(port, id & 7, longint'(cycle));
+        if (acked && rsp_q.b.resp != RespOkay) crn_model_circuit_error(port, id & 7);
+        if (acked) crn_model_circuit_ack(port, id & 7, b.covered);
+        if (contain_track && acked) crn_contain_ack_note(port, id & 7, longint'(cycle));
         if (contain_track && id < 128)
           for (int k = 0; k <= b.len; k++)
           crn_contain_mem_done(port, longint'(b.addr >> 6) + k, longint'(cycle));
@@ -397,6 +403,7 @@ class mem_model;
       if (r_q[id].size() == 0) begin
         unknown_r_seen++;
         unknown_r_at = cycle;
+        if (acks_dropped_from == 0) acks_dropped_from = cycle + 1;
       end else begin
         read_beats++;
         beats_by_owner[owner_of(r_q[id][0].addr)]++;
