@@ -1113,9 +1113,8 @@ its last known-issue entry (``JOBS=8``), built 28 testbenches in 459 s and made 
 160 top-level runs and the 64 unit runs of ``make test``, in 1,731 s, on a machine shared with
 layout runs. 223 passed. mc_load with seed 3 and ``+port_reset`` failed under Verilator alone: a
 flush completed with an error that the reference model did not expect, as memory port 1 was
-contained (see the README's known issues). That run is now listed under its Verilator key in
-``dv/known_issues.list``, so it no longer fails the target. It stops before it writes coverage
-data, so the figures are of the other 223 runs.
+contained. The fault was the testbench's (see "Known issues" below). The run stopped before it
+wrote coverage data, so the figures are of the other 223 runs.
 The run of pe_preempt with seed 1, a listed known failure of ``make test``, passed under
 Verilator. The run gave 100% of the line points (1,250 of 1,250) and 100% of the branch points
 (1,304 of 1,304), every unit at 100%, and hit all 225 cover bins of
@@ -1179,7 +1178,19 @@ Known issues
 No test of release 1.0 is known to fail, and ``dv/known_issues.list`` is empty. The multicast
 tests had not been run on a committed design when they were added (see "Multicast tests").
 
-Two runs once failed under Verilator alone. contain_silent with seed 1 reached a segment that was
+mc_load with seed 3 and ``+port_reset`` failed under Verilator alone because of the testbench.
+Memory port 1 was broken by a write response of an unknown ID in cycle 15,324 and fenced in cycle
+15,326, and the memory answered a write of ring 1 of the 27-slot stream in cycle 15,325. The
+fenced bridge drops every response from the cycle before the fence ("Fence and clear" under
+"Memory manager ports" in the specification), so the ring's oldest outstanding write lay below
+beat 6,204 and the flush covering 6,204 beats completed with an error. The memory model had shown
+that response to the reference model as an acknowledgement, and the testbench tells the model of
+the loss two cycles after the break, so the model marked the stream at beat 6,204 and expected
+success. The memory model now shows the reference model no circuit write response from the cycle
+after a break that it injects, and the run passes under Verilator when it is run alone. Its entry
+in ``dv/known_issues.list`` is gone.
+
+Two other runs once failed under Verilator alone. contain_silent with seed 1 reached a segment that was
 still being stored when its engine was fenced, and the reader sent a gap event for it after the
 engine's clear. That was a fault of the reader, which kept the copy of an incomplete segment through
 the fence. The test contain_pe_open_segment builds the case on purpose and failed in the simulator

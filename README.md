@@ -136,7 +136,6 @@ runs pass but pe_preempt with seed 1 (see the known issues).
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
 | Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought its buffer back to 20 beats or less in 1,221 to 2,124 cycles, where the architecture gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`; mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
 | pe_preempt fails with seed 1 | The stop of the copied stream lands at beat 17 of its segment, so its short packet has 2 beats and no control flit is sent inside it, and the test's check that one is fails. The random sequence of seed 1 changed when the multicast barrier tests were added to the testbench; on the same design, the earlier testbench with the same two streams stops at beat 36 and passes. The test places its stop near beat 30 of a 40-beat packet but does not make the short packet long enough for the preemption that it checks. The run is listed in `dv/known_issues.list`, and seed 2 passes. Whether a 2-beat short packet should be preempted was not examined. |
-| mc_load with seed 3 and a memory-port reset fails under Verilator | In `make coverage`, whose Verilator runs draw a random sequence other than the simulator's, a flush of the 27-slot stream with two rings completed with an error as memory port 1, which holds one of its rings, was being contained for the port's reset, and the reference model had not expected the error. Not examined: whether the flush covered a write that the lost ring had not had acknowledged, whether the design marked the stream at its issue floor (the known issue above), or whether the testbench told the model of the loss too late. The run passes in `make test`; it is listed in `dv/known_issues.list` under its Verilator key, and it stops before it writes coverage data, so the coverage figures are of the other 223 runs. |
 | A burst of a four-ring stream holds a memory port's write data channel | The rings of a stream share its segment buffer's read port a beat at a time, so the write data of a burst of a 13-slot stream with four rings reaches its bridge at a quarter to half a beat per cycle, and holds the port's W channel for up to about four times the burst's length, while the scheduler charges only the length. In a copy of mc_load with a monitor (seed 3), 21% to 24% of the W cycles of ports 0 and 1 waited on such beats. The channel is held, not lost; no test measures the effect on arbitrated traffic. |
 | Two gaps of the reference model for multicast | The model takes a lost ring out of the rings in force and out of the rings of the last beat at once, where the design keeps it until the next segment boundary as the specification says, and it rejects a gap record whose run a configuration change ended while the link paused exactly on a segment boundary. The multicast barrier tests cross a boundary before they compare and place their flush before such a commit, so neither case is checked. |
 | An arm just after a timeout of a single ring's context may not clear its loss | Found by reading the ordering unit, not by a test: for a stream without a ring set, the lost flag comes from timeouts sampled one cycle late, so an arm in the cycle after a timeout ends does not clear it, although the specification says that an arm taken while no context shows a timeout does. A later barrier of that acquisition would then complete with an error without cause. |
