@@ -942,7 +942,7 @@ Two directed tests (``dv/top/crn_tb_tests_rings_gaps.svh``) compare the record a
 where a ring set changes inside a segment or on a paused boundary, with seed 1 and with seed 2 from
 a random initial state.
 
-=====================  ===========================================================================  =========================
+=====================  ===========================================================================  ==================
 Test                   Stimulus and checks                                                          Covers
 =====================  ===========================================================================  =========================
 mc_lost_mid_segment    Rings on ports 0 and 1. Memory port 1 is contained with the link paused 20   lost ring in force until
@@ -970,6 +970,40 @@ Each test was run with seed 1 on a copy of the testbench whose reference model l
 checks, and failed: mc_lost_mid_segment when the model takes a lost ring out of the rings in force
 and of the ring set of the next beats at once, and mc_gap_run_change when the model rejects a gap
 record that ends on a boundary before the beat there is accepted.
+=======
+Lost-ring marks
+~~~~~~~~~~~~~~~
+
+mc_lost_position (``dv/top/crn_tb_tests_rings_lost.svh``) checks where a lost ring marks its
+stream while another ring lags. It runs stream 0 alone with rings on memory ports 0 and 1, with
+seed 1 and with seed 2 from a random initial state, in the containment mode of the testbench.
+Port 0 is held as in mc_b7_move_floor: it stalls while twelve reads of pe0 fill its read queue,
+so its bridge takes no grant, and no circuit request may show on it. Port 1 is contained by a
+write response of an unknown ID. The link is paused at each flush, so the model and the switch
+agree on the beats it covers.
+
+=====  ============================================================================  =====================================
+Case   Stimulus                                                                      Expected
+=====  ============================================================================  =====================================
+1      Both rings write beats 0 to 39. Port 0 is held, port 1 writes and             The model marks beat 140, so the
+       acknowledges beats 40 to 139, and a flush covers all 140. Port 1 is           flush succeeds once port 0 has
+       contained with nothing outstanding, then port 0 is released.                  acknowledged beats 40 to 139.
+                                                                                     ``RING_STATUS`` names ring 1 lost
+                                                                                     and the stop gives ``RING1_LAST`` at
+                                                                                     beat 139
+2      After case 1, beats 140 to 239, written to ring 0 alone, and a flush over     error
+       them
+3      Armed again, both rings write beats 0 to 39 and port 0 is held. Port 1        The model marks beat 100. The flush
+       acknowledges beats up to 99, withholds the responses of beats 100 to 139,     fails once port 0 has acknowledged
+       and is contained under a flush over all 140. Then port 0 is released.         beats 40 to 139, and ``RING1_LAST``
+                                                                                     is at beat 99
+=====  ============================================================================  =====================================
+
+Each flush is checked against the mark that the model gives, and the test also checks that the
+mark is the one the case needs, so a model that marked elsewhere would fail it too. Both runs pass.
+On the earlier design, which marked a lost ring with nothing outstanding at the stream's issue
+floor over all its rings, the flush of case 1 completed with an error in both runs, and cases 2
+and 3 passed.
 
 Measured figures
 ----------------
@@ -1130,9 +1164,8 @@ its last known-issue entry (``JOBS=8``), built 28 testbenches in 459 s and made 
 160 top-level runs and the 64 unit runs of ``make test``, in 1,731 s, on a machine shared with
 layout runs. 223 passed. mc_load with seed 3 and ``+port_reset`` failed under Verilator alone: a
 flush completed with an error that the reference model did not expect, as memory port 1 was
-contained (see the README's known issues). That run is now listed under its Verilator key in
-``dv/known_issues.list``, so it no longer fails the target. It stops before it writes coverage
-data, so the figures are of the other 223 runs.
+contained. The fault was the testbench's (see "Known issues" below). The run stopped before it
+wrote coverage data, so the figures are of the other 223 runs.
 The run of pe_preempt with seed 1, a listed known failure of ``make test``, passed under
 Verilator. The run gave 100% of the line points (1,250 of 1,250) and 100% of the branch points
 (1,304 of 1,304), every unit at 100%, and hit all 225 cover bins of
@@ -1196,7 +1229,19 @@ Known issues
 No test of release 1.0 is known to fail, and ``dv/known_issues.list`` is empty. The multicast
 tests had not been run on a committed design when they were added (see "Multicast tests").
 
-Two runs once failed under Verilator alone. contain_silent with seed 1 reached a segment that was
+mc_load with seed 3 and ``+port_reset`` failed under Verilator alone because of the testbench.
+Memory port 1 was broken by a write response of an unknown ID in cycle 15,324 and fenced in cycle
+15,326, and the memory answered a write of ring 1 of the 27-slot stream in cycle 15,325. The
+fenced bridge drops every response from the cycle before the fence ("Fence and clear" under
+"Memory manager ports" in the specification), so the ring's oldest outstanding write lay below
+beat 6,204 and the flush covering 6,204 beats completed with an error. The memory model had shown
+that response to the reference model as an acknowledgement, and the testbench tells the model of
+the loss two cycles after the break, so the model marked the stream at beat 6,204 and expected
+success. The memory model now shows the reference model no circuit write response from the cycle
+after a break that it injects, and the run passes under Verilator when it is run alone. Its entry
+in ``dv/known_issues.list`` is gone.
+
+Two other runs once failed under Verilator alone. contain_silent with seed 1 reached a segment that was
 still being stored when its engine was fenced, and the reader sent a gap event for it after the
 engine's clear. That was a fault of the reader, which kept the copy of an incomplete segment through
 the fence. The test contain_pe_open_segment builds the case on purpose and failed in the simulator
@@ -1362,11 +1407,9 @@ The tests take these readings where the specification leaves room.
   beat's segment, a ring lost later included.
 * A lost ring's last address is read before the ring is committed again.
 * The barriers that a lost ring makes complete with an error are those covering a beat of the ring
-  that the memory had not acknowledged at the fence, written or not. A barrier that covers less
-  than that but more than the lowest beat that some ring of the stream had not written at the fence
-  is accepted with either outcome. The model does not check that such a barrier completes with
-  success, which "Stop and flush barriers" now requires of a lost ring with nothing outstanding,
-  so that rule is checked by the unit test ``crn_order`` alone.
+  that the memory had not acknowledged at the fence, written or not: its oldest outstanding write
+  or, with none outstanding, its own next issue. A removed ring that still retires and owes
+  nothing makes none. Every other barrier must complete with success.
 
 
 One-line mutants
