@@ -438,18 +438,22 @@ task automatic test_mc_load();
     stall0[m] = mem_h[m].stall_cycles;
   end
   measured = cycle;
+  u_load.start();
   repeat (run / 2 - 3000) @(posedge clk);
   if (mc_port_reset) mc_reset_memory(1);
   repeat (run / 2) @(posedge clk);
-  // The requesters do not fill what these circuits leave of a port, so the use of each port is
-  // printed and not checked against the 0.95 of stream_eight_flush.
+  // Ports 0 and 1 lose cycles to circuit bursts whose write data comes slowly, so the use of each
+  // port is printed and not checked against the 0.95 of stream_eight_flush.
   for (int m = 0; m < M; m++) begin
     longint unsigned busy = mem_h[m].circuit_beats + mem_h[m].requester_write_beats +
         mem_h[m].read_beats - busy0[m];
     longint unsigned open = (cycle - measured) - (mem_h[m].stall_cycles - stall0[m]);
-    $display("mc_load: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle", m,
-             busy, open, real'(busy) / real'(open));
+    $display(
+        "mc_load: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle (make test)",
+        m, busy, open, real'(busy) / real'(open));
   end
+  u_load.stop();
+  u_load.report("mc_load");
   host_cap_rate(measured, cycle);
   stall_count_stop = 1;
   tb_check(stalls_applied >= 4 * M, $sformatf(

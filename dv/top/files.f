@@ -9,6 +9,7 @@ dv/top/crn_tb_trig.sv
 dv/top/crn_tb_pe.sv
 dv/top/crn_tb_cover.sv
 dv/top/crn_tb_stats.sv
+dv/top/crn_tb_load.sv
 dv/top/tb_top.sv
 dv/model/crn_model.c
 dv/model/crn_model_regs.c

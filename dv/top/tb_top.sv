@@ -197,6 +197,19 @@ module tb_top;
       .port_rst_ni(port_rst_n)
   );
 
+  crn_tb_load #(
+      .M(M),
+      .R(P + 1)
+  ) u_load (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .sub_req_i({pe_req, host_req}),
+      .sub_rsp_i({pe_rsp, host_rsp}),
+      .mem_req_i(mem_req),
+      .mem_rsp_i(mem_rsp),
+      .mem_rst_ni(port_rst_n[13:10])
+  );
+
   // the clock edge that ends cycle 0 after a global reset
   longint unsigned reset_edge_cycle = 0;
   logic rst_seen = 1'b0;
