@@ -40,6 +40,9 @@ class axi_manager;
   bit sequential = 0;
   // keep reads and writes pending on both channels, so neither waits behind the other
   bit saturate = 0;
+  // with saturate, send each burst to the port where the fewest bursts of its direction are in
+  // flight, so that a port that drains faster is given more of them
+  bit fill_ports = 0;
   longint unsigned next_page = 0;
   longint unsigned next_write_page = 0;
   longint unsigned port_beats[4] = '{0, 0, 0, 0};
@@ -195,6 +198,27 @@ class axi_manager;
     else ar_pend.push_back(c);
   endfunction
 
+  function int port_of(longint unsigned addr);
+    return int'((addr >> 12) % 4);
+  endfunction
+
+  // bursts queued or outstanding per port, the fewest beats so far breaking a tie
+  function int emptiest_port(bit write);
+    int count[4] = '{0, 0, 0, 0};
+    int port = 0;
+    if (write) begin
+      foreach (aw_pend[i]) count[port_of(aw_pend[i].addr)]++;
+      foreach (wr_out[i]) count[port_of(wr_out[i].addr)]++;
+    end else begin
+      foreach (ar_pend[i]) count[port_of(ar_pend[i].addr)]++;
+      foreach (rd_out[i]) count[port_of(rd_out[i].addr)]++;
+    end
+    for (int p = 1; p < 4; p++)
+    if (count[p] < count[port] || (count[p] == count[port] && port_beats[p] < port_beats[port]))
+      port = p;
+    return port;
+  endfunction
+
   // one random burst inside the region, legal for axi4
   function void random_cmd(int write_choice = -1);
     bit write = write_choice < 0 ? $urandom_range(99) < write_pct : write_choice != 0;
@@ -220,7 +244,8 @@ class axi_manager;
     // others' leftover bandwidth.
     if (sequential && saturate) begin
       longint unsigned page = write ? next_write_page : next_page;
-      for (int p = 1; p < 4; p++) if (port_beats[p] < port_beats[port]) port = p;
+      if (fill_ports) port = emptiest_port(write);
+      else for (int p = 1; p < 4; p++) if (port_beats[p] < port_beats[port]) port = p;
       page += longint'((port - int'(page % 4) + 4) % 4);
       addr = region_base + (write ? region_size / 2 : 0) + (page * 4096) % (region_size / 2) +
           longint'($urandom_range(3)) * 1024;

@@ -421,9 +421,12 @@ task automatic test_mc_load();
     requester_traffic(r, -1, 0, 50, 64'h100_0000);
     axi_h[r].sequential = 1;
     // the circuits here take less of each port than eight streams do, so the requesters keep
-    // reads and writes queued on every port in full bursts to fill the rest
+    // reads and writes queued in full bursts to fill the rest, each burst to the port with the
+    // fewest of its kind in flight, so that a port that drains faster is not held to the pace of
+    // the slowest
     axi_h[r].saturate = 1;
     axi_h[r].fixed_len = 15;
+    axi_h[r].fill_ports = 1;
   end
   start_event_drain();
   host_cap_stop = 0;
