@@ -190,10 +190,7 @@ module crn_tb_load #(
     else sub_rd_keys[r][id].push_back(key);
   endfunction
 
-  function automatic void answer(ref longint unsigned keys[$]);
-    longint unsigned key;
-    if (keys.size() == 0) return;
-    key = keys.pop_front();
+  function automatic void answer(longint unsigned key);
     move(key, Answered);
     bursts.delete(key);
   endfunction
@@ -205,10 +202,12 @@ module crn_tb_load #(
         accept(0, sub_req_i[r].ar.addr, r, int'(sub_req_i[r].ar.id));
       if (sub_req_i[r].aw_valid && sub_rsp_i[r].aw_ready)
         accept(1, sub_req_i[r].aw.addr, r, int'(sub_req_i[r].aw.id));
-      if (sub_rsp_i[r].r_valid && sub_req_i[r].r_ready && sub_rsp_i[r].r.last)
-        answer(sub_rd_keys[r][int'(sub_rsp_i[r].r.id)]);
-      if (sub_rsp_i[r].b_valid && sub_req_i[r].b_ready)
-        answer(sub_wr_keys[r][int'(sub_rsp_i[r].b.id)]);
+      if (sub_rsp_i[r].r_valid && sub_req_i[r].r_ready && sub_rsp_i[r].r.last &&
+          sub_rd_keys[r][int'(sub_rsp_i[r].r.id)].size() > 0)
+        answer(sub_rd_keys[r][int'(sub_rsp_i[r].r.id)].pop_front());
+      if (sub_rsp_i[r].b_valid && sub_req_i[r].b_ready &&
+          sub_wr_keys[r][int'(sub_rsp_i[r].b.id)].size() > 0)
+        answer(sub_wr_keys[r][int'(sub_rsp_i[r].b.id)].pop_front());
     end
     for (int m = 0; m < M; m++) begin
       if (!mem_rst_ni[m]) begin
