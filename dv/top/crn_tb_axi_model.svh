@@ -41,8 +41,10 @@ class axi_manager;
   // keep reads and writes pending on both channels, so neither waits behind the other
   bit saturate = 0;
   // with saturate, send each burst to the port where the fewest bursts of its direction are in
-  // flight, so that a port that drains faster is given more of them
+  // flight, so that a port that drains faster is given more of them, and keep at most port_limit
+  // of them on each port (0 for no limit)
   bit fill_ports = 0;
+  int port_limit = 0;
   longint unsigned next_page = 0;
   longint unsigned next_write_page = 0;
   longint unsigned port_beats[4] = '{0, 0, 0, 0};
@@ -202,10 +204,9 @@ class axi_manager;
     return int'((addr >> 12) % 4);
   endfunction
 
-  // bursts queued or outstanding per port, the fewest beats so far breaking a tie
-  function int emptiest_port(bit write);
-    int count[4] = '{0, 0, 0, 0};
-    int port = 0;
+  // bursts queued or outstanding per port
+  function void in_flight(bit write, output int count[4]);
+    count = '{0, 0, 0, 0};
     if (write) begin
       foreach (aw_pend[i]) count[port_of(aw_pend[i].addr)]++;
       foreach (wr_out[i]) count[port_of(wr_out[i].addr)]++;
@@ -213,10 +214,24 @@ class axi_manager;
       foreach (ar_pend[i]) count[port_of(ar_pend[i].addr)]++;
       foreach (rd_out[i]) count[port_of(rd_out[i].addr)]++;
     end
+  endfunction
+
+  // the fewest beats so far break a tie
+  function int emptiest_port(bit write);
+    int count[4];
+    int port = 0;
+    in_flight(write, count);
     for (int p = 1; p < 4; p++)
     if (count[p] < count[port] || (count[p] == count[port] && port_beats[p] < port_beats[port]))
       port = p;
     return port;
+  endfunction
+
+  function bit port_room(bit write);
+    int count[4];
+    if (!fill_ports || port_limit == 0) return 1;
+    in_flight(write, count);
+    return count[emptiest_port(write)] < port_limit;
   endfunction
 
   // one random burst inside the region, legal for axi4
@@ -508,11 +523,11 @@ class axi_manager;
 
     // random stimulus
     if (rand_on && saturate) begin
-      if (rand_budget != 0 && ar_pend.size() < 4) begin
+      if (rand_budget != 0 && ar_pend.size() < 4 && port_room(0)) begin
         random_cmd(0);
         if (rand_budget > 0) rand_budget--;
       end
-      if (rand_budget != 0 && aw_pend.size() < 4) begin
+      if (rand_budget != 0 && aw_pend.size() < 4 && port_room(1)) begin
         random_cmd(1);
         if (rand_budget > 0) rand_budget--;
       end

@@ -415,20 +415,22 @@ task automatic test_mc_load();
   // port falls in the recovery.
   for (int m = 0; m < M; m++) target_stalls(m, start + stall_offset[m], run + 20000);
   for (int r = 0; r < 3; r++) begin
-    axi_h[r].max_rd = 32;
-    axi_h[r].max_wr = 32;
+    axi_h[r].max_rd = 12;
+    axi_h[r].max_wr = 12;
     axi_h[r].b_ready_pct = 100;
     axi_h[r].r_ready_pct = 100;
     axi_h[r].w_valid_pct = 100;
     requester_traffic(r, -1, 0, 50, 64'h100_0000);
     axi_h[r].sequential = 1;
-    // the circuits here take less of each port than eight streams do, so the requesters keep
-    // reads and writes queued in full bursts to fill the rest, each burst to the port with the
-    // fewest of its kind in flight, so that a port that drains faster is not held to the pace of
-    // the slowest
+    // The circuits here take less of each port than eight streams do, so each requester keeps
+    // three reads and three writes of full bursts in flight on every port, each new burst to the
+    // port with the fewest of its kind. The three requesters then still ask for more than the 64
+    // memory tags. More bursts only waited in the requesters' bridges for tags held by the queues
+    // of the slowest ports, and bursts spread evenly held every port to the pace of the slowest.
     axi_h[r].saturate = 1;
     axi_h[r].fixed_len = 15;
     axi_h[r].fill_ports = 1;
+    axi_h[r].port_limit = 3;
   end
   start_event_drain();
   host_cap_stop = 0;
