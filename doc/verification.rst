@@ -134,7 +134,9 @@ A ring lost with its memory port owes no write from the fence on. The tests tell
 fence, and from then the beats that the ring had not written are no longer required there, the
 writes of bursts begun before the fence are still compared in order, and the first beat the ring
 had not had acknowledged marks the stream like an error response, so every barrier that covers it
-must complete with an error. The trigger record of every ring, ``RING_STATUS`` and the legacy
+must complete with an error. The fence drops the write responses taken in the cycle before it and
+in its first cycle, so the tests take those back from the ring's acknowledgements in the model
+before they tell it of the loss. The trigger record of every ring, ``RING_STATUS`` and the legacy
 ``TRIG_ADDR`` and ``LAST_ADDR`` are predicted from the ring sets of the trigger beat and of the last
 accepted beat. The last address of a lost ring is checked against the acknowledgements of its port
 in the two cycles before the fence, as for a stream torn down with its memory port.
@@ -770,12 +772,18 @@ mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s
                        leaves 2,700 cycles after each, more than the 2,400 that two lagging rings
                        of 27 slots need to catch up, and a refresh stall of one of them can fall
                        while the other's ring catches up, so both rings of the first stream lag at
-                       once. The host and both engines keep reads and writes of 16 beats queued
-                       for every port with up to 32 of each outstanding, every module sends
-                       flushes and host events at its cap, and the host keeps six module register
-                       accesses outstanding, which must reach the modules at the rate of the host
-                       bucket. The use of each memory port is printed. No gap record is accepted,
-                       the module backlog stays under 64 beats, and every stream stops on its
+                       once. The host and both engines each keep three reads and three writes of
+                       16 beats in flight on every port, each new burst sent to the port with the
+                       fewest bursts of its kind, so that together they ask for more than the 64
+                       memory tags, every module sends flushes and host events at its cap, and the
+                       host keeps six module register accesses outstanding, which must reach the
+                       modules at the rate of the host bucket. The use of each memory port is
+                       printed, with the cycles in which AW, W, AR and R moved, why W and R stood
+                       idle, and, for the cycles in which the port moved no beat, whether W waited
+                       inside or at the start of a circuit burst, the memory held a request, only
+                       reads were in flight, requester bursts for the port waited in the switch or
+                       at a subordinate, or nothing was asked. No gap record is accepted, the
+                       module backlog stays under 64 beats, and every stream stops on its
                        post-trigger count.
 mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
                        trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring
@@ -1311,7 +1319,8 @@ The tests take these readings where the specification leaves room.
   beat's segment, a ring lost later included.
 * A lost ring's last address is read before the ring is committed again.
 * The barriers that a lost ring makes complete with an error are those covering a beat of the ring
-  that the memory had not acknowledged at the fence, written or not. A barrier that covers less
+  that the memory had not acknowledged by a write response taken before the cycle ahead of the
+  fence, written or not. A barrier that covers less
   than that but more than the lowest beat that some ring of the stream had not written at the fence
   may complete either way, because the stream can mark a lost ring that has nothing outstanding at
   the issue floor over all its rings.

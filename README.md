@@ -68,7 +68,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,295 and 5,336 flushes completed, 5,288 and 5,336 module events delivered to pe0 | `make test` (stream_eight_flush) |
 | Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 6 writes outstanding | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
-| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back; the memory ports moved 0.90 to 0.96 beats per unstalled cycle (0.62 on the port reset in the third run), so they are not saturated | `make test` (mc_load) |
+| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. Ports 2 and 3 moved 0.995 to 1.007 beats per unstalled cycle and ports 0 and 1 0.90 to 0.92, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.97 and port 1 0.90 | `make test` (mc_load) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles, and 9 with accesses queued behind it | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
@@ -119,7 +119,10 @@ for it: a layout of the whole design in one piece and any top-level test on the 
 stream_one and mc_wrap. `make model` was run too; its protocol models are written from the
 specification and do not read the design. The figures of the test plan's table in `doc/verification.rst` come from
 an earlier text and say so; the rows of the table above measured by `make test` were taken from
-`make test` on the committed text.
+`make test` on the text of the release. The mc_load row was measured later, after its requesters
+were changed to keep three reads and three writes in flight on every port. Its figures come from
+its three runs alone. The other multicast runs that lose a ring and stream_one passed after the
+testbench's change to lost rings, and `make test` was not run whole after these changes.
 
 Release 1.0 had every feature above but multicast, with one ring per stream. A stream whose ring
 set is clear behaves as in release 1.0 at every port. The tests of release 1.0 are unchanged apart
@@ -138,7 +141,8 @@ runs pass but pe_preempt with seed 1 (see the known issues).
 | A lost ring can make a barrier complete with an error without cause | A ring lost with nothing outstanding is marked at the stream's issue floor over all its rings, which lies below the ring's own position while another ring lags, so a barrier between the two completes with an error although every write of the lost ring was acknowledged (see "Stop and flush barriers" in the specification). The error is never missed. |
 | pe_preempt fails with seed 1 | The stop of the copied stream lands at beat 17 of its segment, so its short packet has 2 beats and no control flit is sent inside it, and the test's check that one is fails. The random sequence of seed 1 changed when the multicast barrier tests were added to the testbench; on the same design, the earlier testbench with the same two streams stops at beat 36 and passes. The test places its stop near beat 30 of a 40-beat packet but does not make the short packet long enough for the preemption that it checks. The run is listed in `dv/known_issues.list`, and seed 2 passes. Whether a 2-beat short packet should be preempted was not examined. |
 | mc_load with seed 3 and a memory-port reset fails under Verilator | In `make coverage`, whose Verilator runs draw a random sequence other than the simulator's, a flush of the 27-slot stream with two rings completed with an error as memory port 1, which holds one of its rings, was being contained for the port's reset, and the reference model had not expected the error. Not examined: whether the flush covered a write that the lost ring had not had acknowledged, whether the design marked the stream at its issue floor (the known issue above), or whether the testbench told the model of the loss too late. The run passes in `make test`; it is listed in `dv/known_issues.list` under its Verilator key, and it stops before it writes coverage data, so the coverage figures are of the other 223 runs. |
-| A burst of a four-ring stream holds a memory port's write data channel | The rings of a stream share its segment buffer's read port a beat at a time, so the write data of a burst of a 13-slot stream with four rings reaches its bridge at a quarter to half a beat per cycle, and holds the port's W channel for up to about four times the burst's length, while the scheduler charges only the length. In a copy of mc_load with a monitor (seed 3), 21% to 24% of the W cycles of ports 0 and 1 waited on such beats. The channel is held, not lost; no test measures the effect on arbitrated traffic. |
+| Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. In mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,133 to 4,664 of the about 25,000 unstalled cycles of ports 0 and 1, 84% to 87% of them in bursts of the 27-slot stream with two rings, and in 1,826 to 2,197 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,137 to 5,637 cycles, and in 4,355 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,668 to 6,330 cycles of ports 0 and 1 and in 1,014 to 1,206 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1 in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
+| mc_load does not saturate a memory port that has lost its circuits | In the third run of mc_load (`make test`), port 1 carries no circuit after its reset and moved 0.90 beats per unstalled cycle over the run. In 3,500 of the 5,701 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | Two gaps of the reference model for multicast | The model takes a lost ring out of the rings in force and out of the rings of the last beat at once, where the design keeps it until the next segment boundary as the specification says, and it rejects a gap record whose run a configuration change ended while the link paused exactly on a segment boundary. The multicast barrier tests cross a boundary before they compare and place their flush before such a commit, so neither case is checked. |
 | An arm just after a timeout of a single ring's context may not clear its loss | Found by reading the ordering unit, not by a test: for a stream without a ring set, the lost flag comes from timeouts sampled one cycle late, so an arm in the cycle after a timeout ends does not clear it, although the specification says that an arm taken while no context shows a timeout does. A later barrier of that acquisition would then complete with an error without cause. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
