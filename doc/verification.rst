@@ -1087,9 +1087,15 @@ its last known-issue entry (``JOBS=8``), built 28 testbenches in 459 s and made 
 160 top-level runs and the 64 unit runs of ``make test``, in 1,731 s, on a machine shared with
 layout runs. 223 passed. mc_load with seed 3 and ``+port_reset`` failed under Verilator alone: a
 flush completed with an error that the reference model did not expect, as memory port 1 was
-contained (see the README's known issues). That run is now listed under its Verilator key in
-``dv/known_issues.list``, so it no longer fails the target. It stops before it writes coverage
-data, so the figures are of the other 223 runs.
+contained. That run was listed under its Verilator key in ``dv/known_issues.list``, and it
+stopped before it wrote coverage data, so the figures are of the other 223 runs. Later the
+simulator's run of seed 3 met the same symptom once the requesters of mc_load had changed: the
+flush covered beats whose write response on port 1 was taken in the cycle before the fence, which
+the fence drops, and the model had counted them as acknowledged. The tests now take such responses
+back from the model. With that change the three runs of mc_load passed under Verilator, in a run
+of ``make coverage`` limited to them, and the run is no longer listed. Whether the first failure
+under Verilator had the same cause was not seen, because the new requesters changed its random
+sequence.
 The run of pe_preempt with seed 1, a listed known failure of ``make test``, passed under
 Verilator. The run gave 100% of the line points (1,250 of 1,250) and 100% of the branch points
 (1,304 of 1,304), every unit at 100%, and hit all 225 cover bins of

@@ -81,7 +81,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 115 ps to spare, and with 76 ps with 100 ps held back, 1,511,823 cells | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size on the committed text, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner) | `make pnr` |
 | Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,511,823-cell netlist of the committed text, every control output known | `make gate` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,250 of 1,250) and 100% of branches (1,304 of 1,304), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable; 224 runs made, the figures from the 223 that passed, the other being the listed Verilator known issue | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,250 of 1,250) and 100% of branches (1,304 of 1,304), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable; 224 runs made, the figures from the 223 that passed, the other being mc_load with seed 3 and a memory-port reset, which failed under Verilator then and passes with the later testbench (see `doc/verification.rst`) | `make coverage` |
 
 ## Build and test
 
@@ -140,7 +140,6 @@ runs pass but pe_preempt with seed 1 (see the known issues).
 | Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought its buffer back to 20 beats or less in 1,221 to 2,124 cycles, where the architecture gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`; mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
 | A lost ring can make a barrier complete with an error without cause | A ring lost with nothing outstanding is marked at the stream's issue floor over all its rings, which lies below the ring's own position while another ring lags, so a barrier between the two completes with an error although every write of the lost ring was acknowledged (see "Stop and flush barriers" in the specification). The error is never missed. |
 | pe_preempt fails with seed 1 | The stop of the copied stream lands at beat 17 of its segment, so its short packet has 2 beats and no control flit is sent inside it, and the test's check that one is fails. The random sequence of seed 1 changed when the multicast barrier tests were added to the testbench; on the same design, the earlier testbench with the same two streams stops at beat 36 and passes. The test places its stop near beat 30 of a 40-beat packet but does not make the short packet long enough for the preemption that it checks. The run is listed in `dv/known_issues.list`, and seed 2 passes. Whether a 2-beat short packet should be preempted was not examined. |
-| mc_load with seed 3 and a memory-port reset fails under Verilator | In `make coverage`, whose Verilator runs draw a random sequence other than the simulator's, a flush of the 27-slot stream with two rings completed with an error as memory port 1, which holds one of its rings, was being contained for the port's reset, and the reference model had not expected the error. Not examined: whether the flush covered a write that the lost ring had not had acknowledged, whether the design marked the stream at its issue floor (the known issue above), or whether the testbench told the model of the loss too late. The run passes in `make test`; it is listed in `dv/known_issues.list` under its Verilator key, and it stops before it writes coverage data, so the coverage figures are of the other 223 runs. |
 | Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. In mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,133 to 4,664 of the about 25,000 unstalled cycles of ports 0 and 1, 84% to 87% of them in bursts of the 27-slot stream with two rings, and in 1,826 to 2,197 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,137 to 5,637 cycles, and in 4,355 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,668 to 6,330 cycles of ports 0 and 1 and in 1,014 to 1,206 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1 in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
 | mc_load does not saturate a memory port that has lost its circuits | In the third run of mc_load (`make test`), port 1 carries no circuit after its reset and moved 0.90 beats per unstalled cycle over the run. In 3,500 of the 5,701 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | Two gaps of the reference model for multicast | The model takes a lost ring out of the rings in force and out of the rings of the last beat at once, where the design keeps it until the next segment boundary as the specification says, and it rejects a gap record whose run a configuration change ended while the link paused exactly on a segment boundary. The multicast barrier tests cross a boundary before they compare and place their flush before such a commit, so neither case is checked. |
