@@ -1056,21 +1056,6 @@ void crn_model_circuit_error(int port, int s) {
   st->write_error = 1;
 }
 
-/* the last `beats` beats acknowledged on ring m count as unacknowledged again, because the fence of
-   the ring's port dropped the write responses that carried them */
-void crn_model_ring_unack(int s, int m, int beats) {
-  stream_t *st = &streams[s];
-  uint64_t k = st->ack_ptr[m];
-  while (beats > 0 && k > 0) {
-    k--;
-    if (!((need_of(st, k) >> m) & 1) || !((st->beats[k].amask >> m) & 1)) continue;
-    st->beats[k].amask &= (uint8_t)~(1u << m);
-    settle(st, k);
-    st->ack_ptr[m] = k;
-    beats--;
-  }
-}
-
 /* ring m of stream s lost with its memory port: it owes no more writes, and a barrier that covers a write
    it had not had acknowledged completes with an error */
 void crn_model_ring_lost(int s, int m) {

@@ -76,10 +76,6 @@ class mem_model;
   int writes_outstanding = 0;
   longint unsigned circuit_bursts = 0;
   longint unsigned last_b_cycle = 0;
-  // the latest circuit write responses, for the ones a fence drops
-  longint unsigned ack_cycle[$];
-  int ack_stream[$];
-  int ack_beats[$];
   int b_held[256];
   longint unsigned r_bursts_done = 0;
   bit log_ar = 0;
@@ -192,13 +188,6 @@ class mem_model;
 
   function new(int index);
     port = index;
-  endfunction
-
-  // beats of stream s acknowledged by write responses taken in cycle `from` or later
-  function int acked_since(int s, longint unsigned from);
-    int beats = 0;
-    foreach (ack_cycle[i]) if (ack_cycle[i] >= from && ack_stream[i] == s) beats += ack_beats[i];
-    return beats;
   endfunction
 
   function void reset();
@@ -368,17 +357,7 @@ class mem_model;
         burst_t b = b_q[id].pop_front();
         if (b_q[id].size() == 0) drop_id(b_ids, id);
         if (id >= 128 && rsp_q.b.resp != RespOkay) crn_model_circuit_error(port, id & 7);
-        if (id >= 128) begin
-          crn_model_circuit_ack(port, id & 7, b.covered);
-          ack_cycle.push_back(cycle);
-          ack_stream.push_back(id & 7);
-          ack_beats.push_back(b.covered);
-          if (ack_cycle.size() > 16) begin
-            void'(ack_cycle.pop_front());
-            void'(ack_stream.pop_front());
-            void'(ack_beats.pop_front());
-          end
-        end
+        if (id >= 128) crn_model_circuit_ack(port, id & 7, b.covered);
         if (contain_track && id >= 128) crn_contain_ack_note(port, id & 7, longint'(cycle));
         if (contain_track && id < 128)
           for (int k = 0; k <= b.len; k++)

@@ -221,11 +221,6 @@ package crn_tb_pkg;
     input int s,
     input int m
   );
-  import "DPI-C" function void crn_model_ring_unack(
-    input int s,
-    input int m,
-    input int beats
-  );
   import "DPI-C" function void crn_model_change_dropped(input int s);
   import "DPI-C" function longint crn_model_ring_query(
     input int s,

@@ -306,8 +306,6 @@ task automatic mc_lose_port(int m, longint unsigned fence);
   for (int s = 0; s < A; s++) begin
     if (!rings[s].used || mc_torn[s]) continue;
     if (mc[s].used && mc[s].mask[m] && (mc[s].mask & ~(1 << m)) != 0) begin
-      // the fence drops the write responses taken from the cycle before it on
-      crn_model_ring_unack(s, m, mem_h[m].acked_since(s, fence - 1));
       crn_model_ring_lost(s, m);
       mc_fence[s][m] = fence;
       mc[s].mask &= ~(1 << m);
