@@ -782,12 +782,18 @@ mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s
                        leaves 2,700 cycles after each, more than the 2,400 that two lagging rings
                        of 27 slots need to catch up, and a refresh stall of one of them can fall
                        while the other's ring catches up, so both rings of the first stream lag at
-                       once. The host and both engines keep reads and writes of 16 beats queued
-                       for every port with up to 32 of each outstanding, every module sends
-                       flushes and host events at its cap, and the host keeps six module register
-                       accesses outstanding, which must reach the modules at the rate of the host
-                       bucket. The use of each memory port is printed. No gap record is accepted,
-                       the module backlog stays under 64 beats, and every stream stops on its
+                       once. The host and both engines each keep three reads and three writes of
+                       16 beats in flight on every port, each new burst sent to the port with the
+                       fewest bursts of its kind, so that together they ask for more than the 64
+                       memory tags, every module sends flushes and host events at its cap, and the
+                       host keeps six module register accesses outstanding, which must reach the
+                       modules at the rate of the host bucket. The use of each memory port is
+                       printed, with the cycles in which AW, W, AR and R moved, why W and R stood
+                       idle, and, for the cycles in which the port moved no beat, whether W waited
+                       inside or at the start of a circuit burst, the memory held a request, only
+                       reads were in flight, requester bursts for the port waited in the switch or
+                       at a subordinate, or nothing was asked. No gap record is accepted, the
+                       module backlog stays under 64 beats, and every stream stops on its
                        post-trigger count.
 mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
                        trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring

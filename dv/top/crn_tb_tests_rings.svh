@@ -413,17 +413,22 @@ task automatic test_mc_load();
   // port falls in the recovery.
   for (int m = 0; m < M; m++) target_stalls(m, start + stall_offset[m], run + 20000);
   for (int r = 0; r < 3; r++) begin
-    axi_h[r].max_rd = 32;
-    axi_h[r].max_wr = 32;
+    axi_h[r].max_rd = 12;
+    axi_h[r].max_wr = 12;
     axi_h[r].b_ready_pct = 100;
     axi_h[r].r_ready_pct = 100;
     axi_h[r].w_valid_pct = 100;
     requester_traffic(r, -1, 0, 50, 64'h100_0000);
     axi_h[r].sequential = 1;
-    // the circuits here take less of each port than eight streams do, so the requesters keep
-    // reads and writes queued on every port in full bursts to fill the rest
+    // The circuits here take less of each port than eight streams do, so each requester keeps
+    // three reads and three writes of full bursts in flight on every port, each new burst to the
+    // port with the fewest of its kind. The three requesters then still ask for more than the 64
+    // memory tags. More bursts only waited in the requesters' bridges for tags held by the queues
+    // of the slowest ports, and bursts spread evenly held every port to the pace of the slowest.
     axi_h[r].saturate = 1;
     axi_h[r].fixed_len = 15;
+    axi_h[r].fill_ports = 1;
+    axi_h[r].port_limit = 3;
   end
   start_event_drain();
   host_cap_stop = 0;
@@ -438,18 +443,22 @@ task automatic test_mc_load();
     stall0[m] = mem_h[m].stall_cycles;
   end
   measured = cycle;
+  u_load.start();
   repeat (run / 2 - 3000) @(posedge clk);
   if (mc_port_reset) mc_reset_memory(1);
   repeat (run / 2) @(posedge clk);
-  // The requesters do not fill what these circuits leave of a port, so the use of each port is
-  // printed and not checked against the 0.95 of stream_eight_flush.
+  // Ports 0 and 1 lose cycles to circuit bursts whose write data comes slowly, so the use of each
+  // port is printed and not checked against the 0.95 of stream_eight_flush.
   for (int m = 0; m < M; m++) begin
     longint unsigned busy = mem_h[m].circuit_beats + mem_h[m].requester_write_beats +
         mem_h[m].read_beats - busy0[m];
     longint unsigned open = (cycle - measured) - (mem_h[m].stall_cycles - stall0[m]);
-    $display("mc_load: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle", m,
-             busy, open, real'(busy) / real'(open));
+    $display(
+        "mc_load: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle (make test)",
+        m, busy, open, real'(busy) / real'(open));
   end
+  u_load.stop();
+  u_load.report("mc_load");
   host_cap_rate(measured, cycle);
   stall_count_stop = 1;
   tb_check(stalls_applied >= 4 * M, $sformatf(
