@@ -189,14 +189,19 @@ module crn_acq_in_lost #(
   logic [SegAddrBits:0] rem_q;
   logic [SegAddrBits:0] count_q;
   logic [PartBits:0] part_sum;
+  logic [PartBits-1:0] origin_part;
   logic [SegAddrBits:0] rem_shift;
   logic [SegAddrBits:0] rem_next;
   logic zero;
   logic done;
 
+  // The origin part is inverted at its own width before it is widened. Inverted inside the size
+  // cast, it would be widened first and set the carry bit of every part.
+  assign origin_part = ~origin_q[PartBits-1:0];
+
   // the sum is position plus the inverted origin, one less than their difference
-  assign part_sum = (PartBits + 1)'(dist_q[PartBits-1:0]) +
-      (PartBits + 1)'(~origin_q[PartBits-1:0]) + (PartBits + 1)'(carry_q);
+  assign part_sum = (PartBits + 1)'(dist_q[PartBits-1:0]) + (PartBits + 1)'(origin_part) +
+      (PartBits + 1)'(carry_q);
 
   // no carry out of the whole sum means the position is at or before the origin
   assign zero = (state_q == CalcDivide) && !carry_q;

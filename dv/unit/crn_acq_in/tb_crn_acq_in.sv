@@ -3784,6 +3784,53 @@ module tb_crn_acq_in;
   // ---------------------------------------------------------------------------------------------
   // the run
 
+  // A ring of seven segments is lost with its oldest unacknowledged beat past the next multiple
+  // of 2^16 above its origin, so that the distance from the origin carries between the 16-bit
+  // parts of the sequence number, and a segment count other than a power of two takes every bit
+  // of it.
+  task automatic directed_lost_past_part();
+    string name;
+    int unsigned errors_before;
+    longint unsigned arm_acc;
+    longint unsigned boundary;
+    longint unsigned oldest;
+    int unsigned index;
+    int unsigned ring;
+    logic [LocalAddrBits-1:0] want;
+    crn_circ_entry_t entry;
+    name = "ring lost past a 16-bit part of the sequence number from its origin";
+    errors_before = errors;
+    default_knobs();
+    k_multi = 1'b1;
+    k_wait_bursts = 1'b0;
+    entry = pair_entry(64'he8_0000);
+    index = pick(0, 1);
+    ring = pair_port[index];
+    pair_beats[index] = 64 * 7;
+    entry.ring_size[ring] = LocalAddrBits'(pair_beats[index] * 64);
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    boundary = ((arm_acc >> 16) + 1) << 16;
+    traffic(int'(boundary - arm_acc) + pick(200, 600));
+    quiet_link();
+    wait_all_issued(name);
+    if (ring_issued[ring] <= boundary + 1)
+      fail($sformatf("%s: ring %0d issued up to %0d only, the case needs beats past %0d", name,
+                     ring, ring_issued[ring], boundary));
+    oldest = boundary + 1 + longint'(pick(0, int'(ring_issued[ring] - boundary - 2)));
+    want = acked_addr(oldest, arm_acc, pair_base[index], pair_beats[index]);
+    lose_ring_with('{pending: 1'b1, oldest: oldest, timeout: 1'b0, error: 1'b0}, ring, want, 1'b0,
+                   ring, 1'b0, '0);
+    k_rings_used[ring] = 1'b0;
+    wait_record_calc(name);
+    if (trig_rec.last_addr[ring] != want)
+      fail($sformatf("%s: ring %0d last address %h, expected %h (oldest %0d, arm %0d)", name, ring,
+                     trig_rec.last_addr[ring], want, oldest, arm_acc));
+    pair_finish(name, errors_before);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = $get_initial_random_seed();
     rng_state = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15);
@@ -4145,6 +4192,7 @@ module tb_crn_acq_in;
     directed_write_over_lost_ring();
     directed_stop_done_at_loss();
     directed_merge_after_loss();
+    directed_lost_past_part();
   endtask
 
 endmodule
