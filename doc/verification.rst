@@ -1577,6 +1577,10 @@ position in the cycle of the pulse, the stop that entered Stopping completed in 
 pulse, and a cut segment that joins a gap run after a ring of the run was lost. The testbench
 times these pulses from the state of the stream stage and the segment buffer and checks there that
 each case was reached. The expected addresses come from the ring geometry, as in its other cases.
+A last case loses a ring of seven segments with its oldest unacknowledged beat past the next
+multiple of 2^16 above its origin. The lost-ring unit sums the distance from the origin 16 bits at
+a time, so the carry between those parts is used, and a segment count other than a power of two
+makes the remainder depend on every bit of the distance.
 
 The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
 ``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period
