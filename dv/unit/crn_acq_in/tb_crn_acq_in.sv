@@ -3802,6 +3802,7 @@ module tb_crn_acq_in;
     errors_before = errors;
     default_knobs();
     k_multi = 1'b1;
+    k_bulk_percent = 40;
     k_wait_bursts = 1'b0;
     entry = pair_entry(64'he8_0000);
     index = pick(0, 1);
