@@ -104,12 +104,22 @@ module crn_acq_in_segbuf #(
 
   assign space_o = (owes_all == '0);
 
-  // the free space covers the rest of the segment being written
+  // The free space covers the rest of the segment being written. Each ring's distance is
+  // compared on its own and the owing flags only mask the results, which is the same test as
+  // with the occupancy, because the flags come late with the loss pulse.
   logic [PtrBits-1:0] seg_stored;
+  logic [Rings-1:0] ring_room;
 
   assign seg_stored = write_ptr_q - segment_ptr_q;
-  assign seg_room_o = (RoomBits'(occupancy) + RoomBits'(SegmentBeats)) <=
-      (RoomBits'(Beats) + RoomBits'(seg_stored));
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      ring_room[ring] = (RoomBits'(age[ring]) + RoomBits'(SegmentBeats)) <=
+          (RoomBits'(Beats) + RoomBits'(seg_stored));
+    end
+  end
+
+  assign seg_room_o = ((owing & ~ring_room) == '0);
 
   // burst ends of every ring, marked at the issue
   logic [Rings-1:0][Beats-1:0] last_q;
@@ -286,6 +296,10 @@ module crn_acq_in_segbuf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) space_o == (occupancy != Full));
   write_needs_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_i |-> space_o);
+  room_of_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_room_o == ((RoomBits'(occupancy) + RoomBits'(SegmentBeats)) <=
+                     (RoomBits'(Beats) + RoomBits'(seg_stored))));
   pe_read_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pe_read_i |-> !read);
   pe_read_not_written :
