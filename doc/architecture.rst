@@ -407,8 +407,9 @@ ring's burst is at the head of its write data queue. Without them, the rings of 
 together leave the read port idle whenever both of their bridges are sending other bursts, and
 their catch-up after a stall falls well short of the read port's spare cycles. A lost ring stops holding entries with the pulse and sends the rest of its issued
 beats as filler, without a read cycle, keeping their burst-end bits until they are sent, so the
-fenced bridge can drain its bursts. The M1 rule compares the occupancy with the beats of the open
-segment in 10 bits. No sequence number is compared in full: the queue and the floor compare their
+fenced bridge can drain its bursts. The M1 rule compares each ring's distance with the beats of the
+open segment in 10 bits, and the owing flags, which the loss pulse clears, only mask the results.
+No sequence number is compared in full: the queue and the floor compare their
 low seven bits, and the last acknowledged address of a lost ring takes its distance from the origin
 in four 16-bit parts, one a cycle, from the origin, base and last segment that the ring had in
 the cycle of its pulse.

@@ -508,6 +508,16 @@ top-level test was run on the netlist.
 Fixed paths
 -----------
 
+A correction of the lost-ring unit's distance changed the netlist of ``crn_acq_in``, and its build
+with 100 ps held back then missed by 1 ps on a path from ``ring_lost_i`` to ``desc_o``, where the
+text before the correction had 31 ps. The loss pulse cleared a ring's owing flag ahead of the
+segment buffer's search for the oldest owed position, and the room for the rest of the open
+segment, compared from that occupancy, held back the end of every ring's descriptor. The room is
+now compared for each ring's distance on its own, and the owing flags only mask the results,
+which is the same test. The acquisition input's unit test prints the same output for each of its
+four seeds as before. ``make synth UNIT=crn_acq_in`` then met 2222 ps with 83 ps to spare, and
+with 61 ps with 100 ps held back. The whole design was not synthesized again.
+
 In ``crn_mem_br`` the ready of each stream's write data came from the read select of the W queue,
 through the decode of the head burst's kind and stream and a compare of each beat's port number,
 and a stream unit chooses the read of its segment buffer from that ready in the same cycle. Paths
