@@ -72,52 +72,40 @@ and increments of 0 to 3 in every cycle. The full-size counters differ only in w
 Results
 -------
 
-The results are those of one ``make formal`` run of the whole set, with every proof passing, on a
-machine that ran other jobs at the same time (load average about 7 to 9 on 8 cores), so the times
-are longer than on an idle core. The run times of the proofs add up to 7 minutes 11 seconds, of
-which the containment proofs took 102 s. ``order_flush_changes2`` was added later and widened to
-arms right after a loss. Its time comes from a later ``make formal`` run on the final harness in
-which all 26 proofs passed, on a machine with a load average of about 35 to 60 on 8 cores, where
-the proofs took 509 s in all and ``order_flush_rings2`` took 6 s.
+The results are those of the ``make formal`` run of one ``.ci/run`` on a clean clone of the
+committed text, in which all 26 proofs passed, on a machine that ran layout and synthesis jobs at
+the same time, so the times are longer than on an idle core. The run times add up to 762 s.
 
 ======================  ======  ========
 Proof                   Result  Run time
 ======================  ======  ========
-acq_in_contain_bulk     PASS    27 s
-acq_in_contain_barrier  PASS    5 s
-acq_in_contain_events   PASS    15 s
-acq_in_credit           PASS    7 s
-acq_in_reassembly       PASS    41 s
-acq_in_segbuf_beats8    PASS    29 s
-acq_in_segbuf_beats16   PASS    145 s
+acq_in_contain_bulk     PASS    81 s
+acq_in_contain_barrier  PASS    17 s
+acq_in_contain_events   PASS    48 s
+acq_in_credit           PASS    15 s
+acq_in_reassembly       PASS    60 s
+acq_in_segbuf_beats8    PASS    75 s
+acq_in_segbuf_beats16   PASS    174 s
 ctl_net_arb_count3      PASS    1 s
 ctl_net_arb_count4      PASS    1 s
-ctl_net_arb_count5      PASS    0 s
+ctl_net_arb_count5      PASS    1 s
 ctl_net_arb_count8      PASS    1 s
-ctl_net_arb_count11     PASS    1 s
-ctl_net_contain         PASS    53 s
-ctl_net_credit          PASS    8 s
-order_flush_streams1    PASS    7 s
-order_flush_streams2    PASS    20 s
-order_flush_rings2      PASS    11 s
-order_flush_changes2    PASS    11 s
-req_br_rob              PASS    20 s
-req_br_wcmd             PASS    13 s
+ctl_net_arb_count11     PASS    2 s
+ctl_net_contain         PASS    101 s
+ctl_net_credit          PASS    11 s
+order_flush_streams1    PASS    9 s
+order_flush_streams2    PASS    23 s
+order_flush_rings2      PASS    23 s
+order_flush_changes2    PASS    35 s
+req_br_rob              PASS    24 s
+req_br_wcmd             PASS    18 s
 stats_counter_wrap      PASS    1 s
 stats_counter_saturate  PASS    1 s
-tracker_tags_reqs2      PASS    8 s
-tracker_tags_reqs3      PASS    11 s
-xbar_pe_contain         PASS    2 s
-xbar_pe_credit          PASS    2 s
+tracker_tags_reqs2      PASS    13 s
+tracker_tags_reqs3      PASS    20 s
+xbar_pe_contain         PASS    4 s
+xbar_pe_credit          PASS    3 s
 ======================  ======  ========
-
-The table is of the text before the ordering unit took the issue position of each ring
-(``ring_issue_i``) and before the two harnesses of ``order_flush_rings2`` and
-``order_flush_changes2`` became one. On the text with both, the four ``order_flush`` proofs were run
-again on their own, one after another, and passed in 41 s (streams1), 101 s (streams2), 62 s
-(rings2) and 85 s (changes2) of wall clock, on a machine with a load average of about 75 to 90 on
-8 cores. The other proofs were not run again. Of the files that they read only ``crn_pkg``
-changed, by a type that they do not use.
 
 Each proof was also run against a copy of its unit with one planted fault, and each failed: a bulk
 credit of a malformed flit not returned (credit proof), a last beat dropped when its low data bit

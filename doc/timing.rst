@@ -64,8 +64,12 @@ Synthesis results
 
 Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``), all on the text of
 release 1.1, with rings on several memory ports. Each unit's row is of that unit read from its own
-sources alone. The units were built one or two at a time, on a machine shared with other jobs,
-and the run time is that of the build at 2222 ps.
+sources alone. The rows of ``crn_acq_in``, ``crn_order`` and ``crn_switch`` were built on the
+committed text. The other units were built on the text before the ordering unit took each ring's
+issue position and before the lost-ring corrections of the acquisition input; their sources have
+not changed since, but for a type added to ``crn_pkg`` that they do not use. The units were built
+one or two at a time, on a machine shared with other jobs, and the run time is that of the build
+at 2222 ps.
 
 .. list-table::
    :header-rows: 1
@@ -80,12 +84,12 @@ and the run time is that of the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 101,697
-     - 24,398
-     - 59
-     - 10
-     - ``u_desc.head_q[1]`` to ``issued_seq_o[7]``
-     - 19
+     - 102,621
+     - 24,974
+     - 83
+     - 61
+     - ``u_desc.head_q[0]`` to ``ring_issue_o[259]``
+     - 140
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 45,546
@@ -136,12 +140,12 @@ and the run time is that of the build at 2222 ps.
      - 6
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 51,726
-     - 10,825
-     - 32
-     - 66
-     - ``head_covered_q[259]`` to ``slot_ok_q[7]``
-     - 24
+     - 53,319
+     - 12,905
+     - 49
+     - 53
+     - ``head_covered_q[2]`` to ``slot_ok_q[2]``
+     - 45
      - ``make synth UNIT=crn_order``
    * - crn_contain
      - 40,180
@@ -168,16 +172,17 @@ and the run time is that of the build at 2222 ps.
      - 11
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,511,823
-     - 361,543
-     - 115
-     - 76
-     - ``u_regs.gen_stream[2].u_stream.cfg_q[5]`` to ``u_circuit.request_check_q[9]``
-     - 350
+     - 1,530,267
+     - 367,719
+     - 126
+     - 104
+     - ``u_regs.gen_stream[3].u_stream.cfg_q[5]`` to ``u_circuit.request_check_q[13]``
+     - 1,621
      - ``make synth``
 
-Every unit meets 2222 ps, also with 100 ps held back. The whole design meets 2222 ps with 115 ps
-to spare, and with 76 ps to spare with 100 ps held back (1,513,329 cells in that build). Its latest
+Every unit meets 2222 ps, also with 100 ps held back. The whole design meets 2222 ps with 126 ps
+to spare, and with 104 ps to spare with 100 ps held back (1,533,935 cells in that build). Its build
+at 2222 ps took 1,621 s beside layout runs and simulations, where the text before took 350 s. Its latest
 path in both builds runs from a stream's configuration register in ``crn_regs`` to the admission
 checks that ``crn_circuit`` registers. A change anywhere in the text moves these figures by tens of
 picoseconds: builds of texts between the first multicast text and this one gave from -100 ps to
@@ -258,7 +263,12 @@ Layout results
 
 Runs of ``make pnr UNIT=<module>`` on the text of release 1.1, with each corner in a mode of its
 own, on a machine shared with other jobs and at times loaded well beyond its cores. ``crn_acq_in``
-and ``crn_xbar`` were run with three threads, the others with two, up to five units at a time. Every unit passes: every net routed,
+and ``crn_order`` were laid out on the committed text, the other units on the text before the
+ordering unit took each ring's issue position and before the lost-ring corrections of the
+acquisition input, whose sources of those units are the same but for a type added to ``crn_pkg``
+that they do not use. On the earlier text ``crn_acq_in`` and ``crn_xbar`` were run with three
+threads and the others with two, up to five units at a time, and on the committed text
+``crn_acq_in`` and ``crn_order`` with four, beside other jobs. Every unit passes: every net routed,
 no violation from the router, no negative setup or hold slack at either corner, and the routed
 netlist proved equal to the RTL. Cells count the standard cells placed, buffers of the repairs
 included, without taps and fill. Area is that of the cells and macros, and utilisation their
@@ -282,16 +292,16 @@ where it is below zero.
      - Layout (s)
      - Make target
    * - crn_acq_in
-     - 122,120
+     - 120,367
      - 28
-     - 22,888
-     - 27.2%
-     - 113.9 / 484.6
-     - 40.4 / 20.2
+     - 23,041
+     - 27.1%
+     - 147.3 / 572.8
+     - 43.9 / 20.4
      - 0
      - 0
      - equivalent
-     - 677
+     - 1,651
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
      - 59,027
@@ -366,16 +376,16 @@ where it is below zero.
      - 117
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
-     - 59,566
+     - 64,441
      - 0
-     - 8,628
-     - 49.4%
-     - 159.2 / 916.3
-     - 13.5 / 18.7
+     - 9,669
+     - 50.5%
+     - 149.1 / 898.3
+     - 14.1 / 19.4
      - 0
      - 0
      - equivalent
-     - 240
+     - 602
      - ``make pnr UNIT=crn_order``
    * - crn_contain
      - 44,978
@@ -496,13 +506,13 @@ the memory ports' address channels and the R channels' ID, response and last bit
    * - ``tb_gate``
      - every output but the payloads known in the 64 cycles after reset
    * - ``tb_top``, ``stream_one``, seed 1
-     - passes, 47,455 checks in 7,645 cycles
+     - passes, 46,738 checks in 7,576 cycles
    * - ``tb_top``, ``mc_wrap``, seed 1
-     - passes, 75,376 checks in 7,353 cycles: one stream to four rings and one to two, every
+     - passes, 74,443 checks in 7,325 cycles: one stream to four rings and one to two, every
        ring read back
 
-``make gate`` took 7 minutes 26 seconds of wall-clock time for the three runs on a shared machine,
-compiling the 1,511,823 cells of the netlist of ``make synth`` on the text of release 1.1. No other
+``make gate`` took about 6 minutes of wall-clock time for the three runs on a shared machine,
+compiling the 1,530,267 cells of the netlist of ``make synth`` on the committed text. No other
 top-level test was run on the netlist.
 
 Fixed paths
@@ -516,7 +526,8 @@ segment, compared from that occupancy, held back the end of every ring's descrip
 now compared for each ring's distance on its own, and the owing flags only mask the results,
 which is the same test. The acquisition input's unit test prints the same output for each of its
 four seeds as before. ``make synth UNIT=crn_acq_in`` then met 2222 ps with 83 ps to spare, and
-with 61 ps with 100 ps held back. The whole design was not synthesized again.
+with 61 ps with 100 ps held back, and the whole design met it with 126 ps (see
+`Synthesis results`_).
 
 In ``crn_mem_br`` the ready of each stream's write data came from the read select of the W queue,
 through the decode of the head burst's kind and stream and a compare of each beat's port number,
@@ -592,8 +603,8 @@ path through the processing packet grant was among the paths that the estimate o
 listed, and every listed path outside the lost-ring unit had 191 ps or more of slack with 100 ps
 held back. The lost-ring unit now works out a ring's distance in four 16-bit parts, one a cycle,
 and takes the ring's origin, base and last segment in the cycle of its pulse (see the
-architecture's acquisition input), and the text of release 1.1, which has all these changes, meets
-2222 ps with 115 ps to spare (see `Synthesis results`_).
+architecture's acquisition input). The text with all these changes met 2222 ps with 115 ps to
+spare, and the committed text meets it with 126 ps (see `Synthesis results`_).
 
 The whole design then missed 2222 ps by less than 1 ps, and by 50 ps with 100 ps held back. The
 reported paths ran from a requester's quantum in the ledger of ``crn_xbar`` to a memory-port

@@ -1232,8 +1232,18 @@ File and line                     Point         Code                            
 Known issues
 ------------
 
-No test of release 1.0 is known to fail, and ``dv/known_issues.list`` is empty. The multicast
-tests had not been run on a committed design when they were added (see "Multicast tests").
+No test is known to fail, and ``dv/known_issues.list`` is empty. The process that runs a test
+has been seeded from the seed and the test's name since the text of release 1.1 that added the
+lost-ring and load tests, so the random sequence of every top-level run changed once then, and
+every run of ``make test`` passed with its new sequence in the runs named under "Coverage results".
+
+Three runs failed on the way and were mended. pe_preempt with seed 1 failed after a monitor
+added to the testbench shifted its random sequence: the inbound stop left a short packet of one
+beat, which has no beat boundary for a control flit. The test now places the stop 12 beats into
+a packet while pe0 events wait. mc_lost_last failed with both seeds on a carry error of the
+acquisition input's lost-ring unit, which gave 0 as the last address of a ring lost with its
+oldest unacknowledged beat past a multiple of 2^16 above its origin. mc_load with seed 3 and
+``+port_reset`` failed as described below.
 
 mc_load with seed 3 and ``+port_reset`` failed under Verilator alone because of the testbench.
 Memory port 1 was broken by a write response of an unknown ID in cycle 15,324 and fenced in cycle

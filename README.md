@@ -65,22 +65,22 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 
 | Figure | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,295 and 5,336 flushes completed, 5,288 and 5,336 module events delivered to pe0 | `make test` (stream_eight_flush) |
-| Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 6 writes outstanding | `make test` (stream_eight_flush) |
+| Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,296 and 5,352 flushes completed, 5,293 and 5,352 module events delivered to pe0 | `make test` (stream_eight_flush) |
+| Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 5 writes outstanding | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
-| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. Ports 2 and 3 moved 0.995 to 1.007 beats per unstalled cycle and ports 0 and 1 0.90 to 0.92, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.97 and port 1 0.90 | `make test` (mc_load) |
+| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.004 beats per unstalled cycle and ports 0 and 1 0.899 to 0.918, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.96 and port 1 0.88 | `make test` (mc_load) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
-| Switch share of a module register read under full bulk load | at most 24 cycles | 12 cycles, and 9 with accesses queued behind it | `make test` (modreg) |
+| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, and 9 with accesses queued behind it | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | -2.8% to +2.0% per 10,000-cycle window, also at 1:1:2 | `make test` (dwrr, dwrr_quantum) |
-| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.3%, and -0.04% to -0.01% in the host's part of the host and pe0 while pe1 withholds both R and B | `make test` (dwrr) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | -1.7% to +1.4% per 10,000-cycle window, also at 1:1:2 | `make test` (dwrr, dwrr_quantum) |
+| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%, and -0.48% and -0.06% in the host's part of the host and pe0 while pe1 withholds both R and B | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 42 rows: 38 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
+| Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, each checked in 22 s, 33 s and 4 s by the checker's own count, the three in 71 s of wall clock on a loaded machine | `make model` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 115 ps to spare, and with 76 ps with 100 ps held back, 1,511,823 cells | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size on the committed text, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner) | `make pnr` |
-| Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,511,823-cell netlist of the committed text, every control output known | `make gate` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 126 ps to spare, and with 104 ps with 100 ps held back, 1,530,267 cells | `make synth` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner). crn_acq_in and crn_order were laid out on the committed text, the other nine on an earlier text of release 1.1 whose sources of those units differ only by a type added to the package that they do not use | `make pnr` |
+| Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,530,267-cell netlist of the committed text, every control output known | `make gate` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,250 of 1,250) and 100% of branches (1,304 of 1,304), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable; 224 runs made, the figures from the 223 that passed, the other being mc_load with seed 3 and a memory-port reset, which failed under Verilator then and passes with the later testbench (see `doc/verification.rst`) | `make coverage` |
 
 ## Build and test
@@ -111,25 +111,26 @@ None of these runs in CI. The tools that run each step and their versions are li
 
 This is release 1.1 of the block: release 1.0 with multicast of one stream to several memory
 rings added, and every feature listed above. Its known issues below hold no known data corruption
-or hang. For the release, on the committed text: `make lint`, `make elab`, `make test` (224 runs,
-one of them a listed known issue), `make mutants` (42 rows), `make formal` (26 proofs),
-`make coverage`, `make synth` of the whole design and of each of the 11 units, both at 2222 ps and
-with 100 ps held back, `make pnr UNIT=<module>` for each of the 11 units and `make gate`. Not run
-for it: a layout of the whole design in one piece and any top-level test on the netlist other than
-stream_one and mc_wrap. `make model` was run too; its protocol models are written from the
-specification and do not read the design. The figures of the test plan's table in `doc/verification.rst` come from
-an earlier text and say so; the rows of the table above measured by `make test` were taken from
-`make test` on the text of the release. The mc_load row was measured later, after its requesters
-were changed to keep three reads and three writes in flight on every port. Its figures come from
-its three runs alone. The other multicast runs that lose a ring and stream_one passed after the
-testbench's change to lost rings, and `make test` was not run whole after these changes.
+or hang. For the release, on the committed text: `make lint`, `make elab`, `make test` (232 runs),
+`make mutants` (42 rows), `make formal` (26 proofs) and `make coverage`, all in one run of
+`.ci/run` on a clean clone; `make synth` of the whole design, of `crn_acq_in` and of `crn_order`,
+each at 2222 ps and with 100 ps held back; `make pnr UNIT=crn_acq_in`, `make pnr UNIT=crn_order`
+and `make gate`. The other nine units were synthesized and laid out on an earlier text of the
+release whose sources of those units differ only by a type added to the package that they do not
+use. Not run for it: a layout of the whole design in one piece and any top-level test on the
+netlist other than stream_one and mc_wrap. `make model` was run on the earlier text; its protocol
+models are written from the specification, do not read the design and have not changed. The
+figures of the test plan's table in `doc/verification.rst` come from an earlier text and say so;
+the rows of the table above measured by `make test` were taken from the same run of `.ci/run`.
 
 Release 1.0 had every feature above but multicast, with one ring per stream. A stream whose ring
-set is clear behaves as in release 1.0 at every port. The tests of release 1.0 are unchanged apart
-from the identification value of the register map, which shows the new map, and pe_preempt, whose
-inbound stop is now placed 12 beats into a packet of its copy while pe0 events wait. Its random
-place could leave a short packet of one beat, which no control flit can split. All 192 of their
-runs pass.
+set is clear behaves as in release 1.0 at every port. Each top-level test now runs from a random
+sequence seeded by the seed and the test's name, so an added test or monitor leaves the others'
+sequences alone, and every run's sequence changed once with that. The tests of release 1.0 are
+unchanged apart from the identification value of the register map, which shows the new map, and
+pe_preempt, whose inbound stop is now placed 12 beats into a packet of its copy while pe0 events
+wait; its random place could leave a short packet of one beat, which no control flit can split.
+All 192 of their runs pass.
 
 ## Known issues
 
@@ -140,7 +141,6 @@ runs pass.
 | Credit conservation across a containment is proved for each link alone | The proofs of the acquisition, processing and control links take the fence, the clear and the device's reset at the unit's ports, in every sequence that the specification allows, and are unbounded at small sizes (see `doc/formal.rst`). How the containment unit drives them, and reassembly across a containment, are checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
 | Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought its buffer back to 20 beats or less in 1,221 to 2,124 cycles, where the architecture gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`; mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
-| Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. In mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,133 to 4,664 of the about 25,000 unstalled cycles of ports 0 and 1, 84% to 87% of them in bursts of the 27-slot stream with two rings, and in 1,826 to 2,197 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,137 to 5,637 cycles, and in 4,355 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,668 to 6,330 cycles of ports 0 and 1 and in 1,014 to 1,206 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1 in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
-| mc_load does not saturate a memory port that has lost its circuits | In the third run of mc_load (`make test`), port 1 carries no circuit after its reset and moved 0.90 beats per unstalled cycle over the run. In 3,500 of the 5,701 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
-| An arm just after a timeout of a single ring's context may not clear its loss | Found by reading the ordering unit, not by a test: for a stream without a ring set, the lost flag comes from timeouts sampled one cycle late, so an arm in the cycle after a timeout ends does not clear it, although the specification says that an arm taken while no context shows a timeout does. A later barrier of that acquisition would then complete with an error without cause. |
+| Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. In mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,255 to 4,706 of the about 25,000 unstalled cycles of ports 0 and 1, 85% to 89% of them in bursts of the 27-slot stream with two rings, and in 1,867 to 2,046 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,086 to 5,643 cycles, and in 4,308 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,392 to 7,014 cycles of ports 0 and 1 and in 738 to 1,461 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1, on the random sequence before each test was seeded by its name, in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
+| mc_load does not saturate a memory port that has lost its circuits | In the third run of mc_load (`make test`), port 1 carries no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
