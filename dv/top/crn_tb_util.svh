@@ -31,8 +31,8 @@ bit commit_trace = 0;
 
 // seed of a test's process, from the run's seed and the test's name alone (FNV-1a)
 function automatic int unsigned test_seed(int run_seed, string name);
-  int unsigned hash = 32'h811c_9dc5 ^ int unsigned'(run_seed);
-  foreach (name[i]) hash = (hash ^ int unsigned'(name[i])) * 32'h0100_0193;
+  int unsigned hash = 32'h811c_9dc5 ^ $unsigned(run_seed);
+  foreach (name[i]) hash = (hash ^ {24'h0, name[i]}) * 32'h0100_0193;
   return hash;
 endfunction
 
