@@ -81,7 +81,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 126 ps to spare, and with 104 ps with 100 ps held back, 1,530,267 cells | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner). crn_acq_in and crn_order were laid out on the committed text, the other nine on an earlier text of release 1.1 whose sources of those units differ only by a type added to the package that they do not use | `make pnr` |
 | Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,530,267-cell netlist of the committed text, every control output known | `make gate` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,250 of 1,250) and 100% of branches (1,304 of 1,304), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable; 224 runs made, the figures from the 223 that passed, the other being mc_load with seed 3 and a memory-port reset, which failed under Verilator then and passes with the later testbench (see `doc/verification.rst`) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | on the earlier text of release 1.1, before the lost-ring corrections and the new tests: 100% of lines (1,250 of 1,250) and 100% of branches (1,304 of 1,304), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from 223 of its 224 runs. Not yet measured on the committed text | `make coverage` |
 
 ## Build and test
 
@@ -112,8 +112,8 @@ None of these runs in CI. The tools that run each step and their versions are li
 This is release 1.1 of the block: release 1.0 with multicast of one stream to several memory
 rings added, and every feature listed above. Its known issues below hold no known data corruption
 or hang. For the release, on the committed text: `make lint`, `make elab`, `make test` (232 runs),
-`make mutants` (42 rows), `make formal` (26 proofs) and `make coverage`, all in one run of
-`.ci/run` on a clean clone; `make synth` of the whole design, of `crn_acq_in` and of `crn_order`,
+`make mutants` (42 rows) and `make formal` (26 proofs), all in one run of `.ci/run` on a clean
+clone, whose `make coverage` had not finished; `make synth` of the whole design, of `crn_acq_in` and of `crn_order`,
 each at 2222 ps and with 100 ps held back; `make pnr UNIT=crn_acq_in`, `make pnr UNIT=crn_order`
 and `make gate`. The other nine units were synthesized and laid out on an earlier text of the
 release whose sources of those units differ only by a type added to the package that they do not
