@@ -1235,7 +1235,8 @@ Known issues
 No test is known to fail, and ``dv/known_issues.list`` is empty. The process that runs a test
 has been seeded from the seed and the test's name since the text of release 1.1 that added the
 lost-ring and load tests, so the random sequence of every top-level run changed once then, and
-every run of ``make test`` passed with its new sequence in the runs named under "Coverage results".
+all 232 runs of ``make test`` passed with their new sequences in one run of ``.ci/run`` on a clean
+clone of the committed text.
 
 Three runs failed on the way and were mended. pe_preempt with seed 1 failed after a monitor
 added to the testbench shifted its random sequence: the inbound stop left a short packet of one
