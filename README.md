@@ -145,4 +145,5 @@ All 192 of their runs pass.
 | mc_load does not saturate a memory port that has lost its circuits | In the third run of mc_load (`make test`), port 1 carries no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | Two outcomes of a containment's hand-over found by reading the design | Neither has a test. When containment hands a stream a new entry in the cycle of an applied change, `RING_STATUS[3:0]` can show the rings of the entry before that change until the next segment boundary. A second fence cancels an entry that containment handed to the stream and still waits, and `COMMIT_STATUS` then reports `RejPortDown` for a commit that software did not make, as "Lost rings" in the specification reads but not as software would expect. |
 | Three limits of the reference model around lost rings | The model learns of a loss two cycles after the fence, so a loss that falls exactly on a segment boundary while the link runs would move the lost ring out of the rings in force one segment later than the design does. The tests pause the link there. The model keeps accepting a single-ring stream's beats after the containment stop that the design discards, so mc_lost_last compares that stream's accepted count only up to the teardown. No top-level test reaches the rule that a removed ring lost while it owes nothing marks nothing. Only the ordering unit's own test checks it. |
+| mc_lost_last fails under Verilator | Both runs pass in `make test`. Under Verilator, in `make coverage`, the test's own record of the write responses on memory port 1 reads none since the arm in seed 1, and seed 2 waits in vain for a burst on that port, so the test and not the design is suspected. Not examined. Both runs are listed under their Verilator keys in `dv/known_issues.list`, and they write no coverage data. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
