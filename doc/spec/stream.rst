@@ -41,24 +41,10 @@ Checks
 ~~~~~~
 
 A flit on a credited lane or class that holds no credit is a credit overflow. It is dropped and
-uses no credit. A flit that breaks one of the rules below is malformed and is dropped as well.
-If it arrived on a credited lane or class that held a credit, that credit is used and then
-returned like the credit of a freed entry, so the module and the switch keep the same count. A
-control flit whose class is above 4 uses no credit.
-
-====  =======================================================================================
-Rule  Malformed flit
-====  =======================================================================================
-1     control flit with ``cls`` above 4
-2     control flit with ``first`` clear, ``last`` clear or ``mark`` set
-3     bulk beat with ``cls`` other than 0
-4     bulk beat with ``first`` set while a packet is open
-5     bulk beat with ``first`` clear while no packet is open
-6     bulk beat that would be the 65th beat of its packet
-7     barrier-class message whose opcode is not OpStop or OpFlush
-8     response-class message whose opcode is not OpRegReadResp or OpRegWriteResp
-9     event-class message whose opcode is not OpEvent
-====  =======================================================================================
+uses no credit. A flit that breaks one of the rules of `Acquisition link checks`_ is malformed and
+is dropped as well. If it arrived on a credited lane or class that held a credit, that credit is
+used and then returned like the credit of a freed entry, so the module and the switch keep the same
+count. A control flit whose class is above 4 uses no credit.
 
 The port keeps no count of response credits, because the requests that grant them leave on the
 control link, which the port does not see. It takes every well-formed response while the
