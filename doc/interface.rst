@@ -244,7 +244,7 @@ Offset   Name             Access  Reset       Fields
 0x44     DROP_COUNT       RO      00000000    beats dropped in whole segments since arming
 0x48     ACCEPTED_LO      RO      00000000    accepted sequence number bits 31:0
 0x4c     ACCEPTED_HI      RO      00000000    bits 63:32
-0x50     DISCARD_COUNT    RO      00000000    beats discarded while idle, stopping or stopped
+0x50     DISCARD_COUNT    RO      00000000    beats discarded while idle, stopping or stopped, from the global reset. The arm does not clear it
 0x58     RING_MASK        RW      00000000    3:0 a ring on memory port m (bit m), used with ``CFG`` bit 5
 0x5c     RING_STATUS      RO      00000000    3:0 rings in force, 7:4 rings lost since the arm, 11:8 rings
                                                 holding the trigger beat, 15:12 rings of the last covered beat
