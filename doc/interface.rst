@@ -18,7 +18,7 @@ ports, P = 2 processing ports and M = 4 memory ports. Arrays are packed and inde
 Port                      Dir     Type                                  Use
 ========================  ======  ====================================  ===============================================
 clk_i                     in      logic                                 clock
-rst_ni                    in      logic                                 global reset, asynchronous, active low
+rst_ni                    in      logic                                 global reset, active low
 acq_valid_i               in      logic [A-1:0]                         acquisition link flit valid
 acq_data_i                in      logic [A-1:0][511:0]                  flit data
 acq_side_i                in      crn_acq_side_t [A-1:0]                flit sideband
@@ -39,6 +39,9 @@ trig_valid_i              in      logic                                 trigger 
 trig_event_i              in      logic [63:0]                          trigger event (timestamp)
 port_rst_no               out     logic [13:0]                          port resets, active low
 ========================  ======  ====================================  ===============================================
+
+``rst_ni`` may be asserted asynchronously. Its release must be synchronous to ``clk_i``, within
+the input budget (see "Constraints" in "Careen-SW timing"), because no synchronizer follows it.
 
 ``port_rst_no`` bits 7:0 go to acquisition modules 0 to 7, bits 9:8 to processing engines 0 and 1,
 and bits 13:10 to memory controllers 0 to 3. Interrupt ``irq_o[0]`` signals errors, ``irq_o[1]``
