@@ -11,8 +11,48 @@ Top-level ports
 
 The top module is ``crn_switch``. Its parameters are ``Cfg`` (``crn_pkg::crn_cfg_t``, default
 ``CrnCfgFull``) and the AXI types ``sub_req_t``, ``sub_rsp_t``, ``mem_req_t``, ``mem_rsp_t``,
-``lite_req_t`` and ``lite_rsp_t`` (defaults from ``crn_pkg``). In the table, A = 8 acquisition
-ports, P = 2 processing ports and M = 4 memory ports. Arrays are packed and indexed by port.
+``lite_req_t`` and ``lite_rsp_t`` (defaults from ``crn_pkg``). The package holds two
+configurations, and these fields of ``crn_cfg_t`` are seen at the ports:
+
+=================  =======================================================  ==========  =============
+Field              Meaning                                                  CrnCfgFull  CrnCfgReduced
+=================  =======================================================  ==========  =============
+acq_ports          acquisition ports and streams (A)                        8           2
+mem_ports          memory ports (M)                                         4           4
+pe_ports           processing ports (P)                                     2           2
+req_ports          requesters (host, pe0, pe1)                              3           3
+seg_buf_beats      segment buffer of an acquisition port, beats             256         128
+bulk_credits       bulk credits of an acquisition link                      8           8
+barrier_credits    barrier class credits of an acquisition link             2           2
+event_credits      credits of each event class of an acquisition link       4           2
+resp_credits       response class FIFO entries of an acquisition port       4           2
+cal_slots          calendar slots of a memory port                          64          64
+circ_max_slots     slots of one circuit, at most                            27          27
+port_max_slots     slots of the circuits of one memory port, at most        54          54
+port_max_circuits  circuits of one memory port, at most                     2           2
+bucket_beats       largest credit of a circuit credit bucket, beats         256         128
+mem_tags           memory tags, which are the memory IDs below it           64          16
+req_max_tags       memory tags held by one requester, at most               32          8
+rob_slots          reorder slots of a requester                             32          8
+wbuf_bank_beats    shared write buffer bank of a memory port, beats         512         64
+wbuf_cell_beats    write buffer cell, beats                                 4           4
+ctl_queue_depth    messages of a virtual queue of the control network       4           2
+event_fifo_depth   host event store, events                                 16          4
+errlog_depth       error log entries                                        16          4
+trig_stages        trigger latency, cycles                                  8           8
+mod_tags           module register accesses outstanding                     4           2
+=================  =======================================================  ==========  =============
+
+``PORTS`` reads the first four fields. Blocks, windows and counters of absent ports are unmapped.
+The stream registers, module register window, acquisition statistics and control counters of an
+acquisition port at or above ``acq_ports`` answer SLVERR. The error log keeps its port numbers,
+and ``PORT_ENABLE``, ``BUCKET_ACQ0`` to ``BUCKET_ACQ7``, the containment counters and
+``port_rst_no`` keep every bit and register of the full configuration. Figures elsewhere in this
+specification are those of ``CrnCfgFull`` where they do not name the configuration, and the
+measured targets are those of ``CrnCfgFull``.
+
+In the port table, A, P and M are the numbers of acquisition, processing and memory ports of
+``Cfg``. Arrays are packed and indexed by port.
 
 ========================  ======  ====================================  ===============================================
 Port                      Dir     Type                                  Use
