@@ -72,8 +72,11 @@ containment stop in the port   1           hand-over to the ordering unit
 =============================  ==========  ===================================================
 
 A module barrier holds its barrier credit from the flit until its hand-over, and the credit is
-then returned through the token bucket. A module can therefore have at most ten barriers open,
-eight in the ordering unit and two in the port. While the ordering unit holds eight barriers of the
+then returned through the token bucket. A module can therefore have at most 8 + 2 +
+``ctl_queue_depth`` barriers (14, and 12 at the reduced size) whose completions it has not
+received. Eight are in the ordering unit and two in the port, and the completion messages of the
+others wait in the ordering unit's queue for the module in the control network while the module
+withholds its message-lane credits. While the ordering unit holds eight barriers of the
 stream, the module gets no barrier credit back until the message of the oldest of them has left.
 Its bulk lane, responses and events are not held. A barrier flit sent without a credit is a
 credit overflow and is dropped (see `Checks`_).
