@@ -205,7 +205,8 @@ quiet     ``fence[p]`` is high and the sequencer waits for ``port_quiet[p]``
 clear     ``fence[p]``, ``port_clear[p]`` and the port's reset output are asserted for the
           containment reset length
 bring-up  ``fence[p]`` and ``port_clear[p]`` are low. The port advertises its credits as after
-          the global reset, and an acquisition module or engine is sent ``OpPortUp``
+          the global reset, from cycle q + N + 1 (see `Sequencer`_), one pulse a cycle on each
+          credited lane and class, and an acquisition module or engine is sent ``OpPortUp``
 ========  ====================================================================================
 
 Sequencer
@@ -229,7 +230,8 @@ Cycle             Port p
 c                 taken, and no longer waiting. ``fence[p]`` stays high
 c + 1 to q        waits for ``port_quiet[p]``, where q is the first cycle from c + 1 on with
                   ``port_quiet[p]`` high
-q + 1 to q + N    ``port_clear[p]`` and the reset output asserted, ``fence[p]`` high
+q + 1 to q + N    ``port_clear[p]`` and the reset output asserted, ``fence[p]`` high. N is the value
+                  that ``CONTAIN_RESET`` holds in cycle q, and a later write does not change it
 q + N + 1 to u    ``fence[p]`` and ``port_clear[p]`` low. For an acquisition port or an engine,
                   ``OpPortUp`` (source 12, destination p, tag 0, payload 0) is offered to the control
                   network, and u is the cycle in which the network takes it. For the host and a
