@@ -404,9 +404,9 @@ Offset   Name            Kind  Event                                            
 0x1c     PREEMPTIONS     C     control flit counted at 0x08 to 0x18 that arrived while a packet     t+2
                                was open
 0x20     NO_CREDIT       Y     cycle t, from cycle 0 on, in which the bulk credit pulses of cycles   t+2
-                               s to t, less the bulk flits of cycles s to t - 1 that used a credit,
-                               are 0, so the module cannot send a bulk flit. s is the later of
-                               cycle 0 and the first cycle of the port's last clear by
+                               s to t, less the bulk flits of cycles s to t - 1 that used a
+                               credit, are 0, so the module cannot send a bulk flit. s is the
+                               later of cycle 0 and the first cycle of the port's last clear by
                                containment up to t
 0x24     SEG_DROPS       C     segment dropped whole or cut short, once per segment                 below
 0x28     GAP_RECORDS     C     gap record begun (as ``GAP_COUNT``)                                  below
