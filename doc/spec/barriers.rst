@@ -144,7 +144,10 @@ otherwise, and one cycle more for every other such context of the stream taken i
 
 The head barrier is checked against the floor in every cycle. A barrier whose covered writes are
 all acknowledged completes within 16 cycles of the write response of the last of them, once every
-earlier barrier of the stream has completed and the ordering unit has taken it from the port.
+earlier barrier of the stream has completed and the ordering unit has taken it from the port. Its
+``OpStopDone`` or ``OpFlushDone`` is on the module's control link in the fourth cycle after the
+completion when the module holds a message-lane credit and no other message or trigger word is
+ahead of it.
 
 The containment barrier is placed by the acquisition port at the fence of its containment (source
 ``BarContain`` of ``crn_barrier_t``). It completes as a stop with an error, ends Stopping, and sends

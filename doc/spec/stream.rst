@@ -202,6 +202,10 @@ stop or flush from a register     after every beat accepted before the cycle in 
 post-trigger count                after beat M + ``POST_COUNT``
 ================================  ==========================================================
 
+A ``CONTROL`` write reaches the stream in the cycle after its start (see `Register port
+behaviour`_), which is the second cycle after the later of its AW and W handshakes when no access
+waits ahead of it, and the cycle in which its ``BVALID`` rises.
+
 A stop also moves a running stream to Stopping at that place, so every later beat is
 discarded. Barriers leave the stream in the order of their places. Barriers with the same
 covered count may leave in any order. A barrier from the link carries the tag of its message,
