@@ -234,17 +234,23 @@ Step                                                            Cycles
 ==============================================================  ==============
 crn_regs, address handshake to request accepted by crn_ctl_net  2
 crn_ctl_net, request accepted to word on the control link       2
-crn_acq_in, response flit to response class valid               its own figure
+crn_acq_in, response flit to response class valid               2
 crn_ctl_net, response class handshake to ``host_rsp_valid_o``   1
 crn_regs, ``host_rsp_valid_o`` to R valid                       1
+switch share, address handshake to ``RVALID`` less module time  8
 ==============================================================  ==============
 
+Module time is the cycles from the request word on the control link to the response flit on the
+acquisition link.
+
 Waiting can add up to two cycles of link arbitration (one message of each other source ahead),
-one cycle per trigger word, and the time until the module returns a message-lane credit, which
-is module time. A host that sends requests faster than its bucket refills also waits for
-tokens. Accesses that start later never lengthen these steps, because the request queue and the
-response order only hold back younger accesses. Bulk traffic shares no queue, arbiter or credit
-with any of these steps.
+one cycle per trigger word, one cycle per response of another port that crn_ctl_net takes ahead
+of this one, and the time until the module returns a message-lane credit, which is module time.
+A host that sends requests faster than its bucket refills also waits for tokens. The responses
+of the eight ports are taken in round robin, so the response of an access that started later can
+go first when both are valid in one cycle. Apart from that, accesses that start later never
+lengthen these steps, because the request queue and the response order only hold back younger
+accesses. Bulk traffic shares no queue, arbiter or credit with any of these steps.
 
 Register port behaviour
 ~~~~~~~~~~~~~~~~~~~~~~~
