@@ -442,9 +442,10 @@ The tags cases model the closed loop of the top level, where every tag is held a
 requester always waits for one. With ``tag_wait_i`` tied low, as before the tag wait joined the
 charge rule, the same cases missed by up to 11.4% (run by hand, seed 1).
 
-In the stop case a requester that stops sending must not lower another's throughput by 2% or
-more, and the ratio of the two that remain must move by less than 2%, measured over three windows
-before and three after. The host and pe1 each gained about 40% as pe0's share fell free, and the
+In the stop case the data beats granted to the host and to pe1 over three windows after pe0 stops
+must each be no more than 2% below those of three windows before, so a gain from pe0's freed share
+passes, and the host's part of the two must move by less than 2%. The host and pe1 each gained
+about 40% as pe0's share fell free, and the
 host's part of the two moved from 0.8003 to 0.8004 (seed 1). In the debt case pe1 receives about
 21 bursts per window on port 0, so one burst is 4.8% of its share. A copy of the scheduler that
 charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwidth in that case.

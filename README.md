@@ -73,7 +73,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, and 9 with accesses queued behind it, not counting module time. The 11 runs from the AR handshake of a read to its R handshake, and from the cycle before a write's AW and W are offered to its B handshake, with the testbench delaying AW, W and R ready at random. The 9 runs from the AR handshake to RVALID. Both spans hold the waits for tokens and arbitration that the specification adds to its 8 cycles from the address handshake to RVALID (see "Module register access") | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | -1.7% to +1.4% per 10,000-cycle window, also at 1:1:2 | `make test` (dwrr, dwrr_quantum) |
-| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%, and -0.48% and -0.06% in the host's part of the host and pe0 while pe1 withholds both R and B | `make test` (dwrr) |
+| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%. The throughput of each requester other than the withholding port is its data beats per beat of leftover bandwidth (port cycles outside memory stalls less circuit beats, over the four memory ports), over 30,000 cycles of withholding against 30,000 cycles with nothing withheld. While pe1 withholds both R and B its share falls free, so a gain is not counted as a change, only a loss of 2% or more fails, and the host's part of the host and pe0 must move by less than 2%. It moved by -0.48% and -0.06% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 42 rows: 38 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
