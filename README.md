@@ -67,7 +67,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | --- | --- | --- | --- |
 | Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,296 and 5,352 flushes completed, 5,293 and 5,352 module events delivered to pe0 | `make test` (stream_eight_flush) |
 | Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 5 writes outstanding | `make test` (stream_eight_flush) |
-| Beats lost, 1 us and 1.3 us stalls at every phase of a segment with no requester traffic on the port (1 us with saturating requester traffic, first row) | none | none | `make test` (stall_phase) |
+| Beats lost, 1 us and 1.3 us stalls at every phase of a segment with no requester traffic or other circuit on the port (1 us with saturating requester traffic, first row) | none | none | `make test` (stall_phase) |
 | Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.004 beats per unstalled cycle and ports 0 and 1 0.899 to 0.918, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.96 and port 1 0.88 | `make test` (mc_load) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, and 9 with accesses queued behind it, not counting module time. The 11 runs from the AR handshake of a read to its R handshake, and from the cycle before a write's AW and W are offered to its B handshake, with the testbench delaying AW, W and R ready at random. The 9 runs from the AR handshake to RVALID. Both spans hold the waits for tokens and arbitration that the specification adds to its 8 cycles from the address handshake to RVALID (see "Module register access") | `make test` (modreg) |
