@@ -11,14 +11,54 @@ Top-level ports
 
 The top module is ``crn_switch``. Its parameters are ``Cfg`` (``crn_pkg::crn_cfg_t``, default
 ``CrnCfgFull``) and the AXI types ``sub_req_t``, ``sub_rsp_t``, ``mem_req_t``, ``mem_rsp_t``,
-``lite_req_t`` and ``lite_rsp_t`` (defaults from ``crn_pkg``). In the table, A = 8 acquisition
-ports, P = 2 processing ports and M = 4 memory ports. Arrays are packed and indexed by port.
+``lite_req_t`` and ``lite_rsp_t`` (defaults from ``crn_pkg``). The package holds two
+configurations, and these fields of ``crn_cfg_t`` are seen at the ports:
+
+=================  =======================================================  ==========  =============
+Field              Meaning                                                  CrnCfgFull  CrnCfgReduced
+=================  =======================================================  ==========  =============
+acq_ports          acquisition ports and streams (A)                        8           2
+mem_ports          memory ports (M)                                         4           4
+pe_ports           processing ports (P)                                     2           2
+req_ports          requesters (host, pe0, pe1)                              3           3
+seg_buf_beats      segment buffer of an acquisition port, beats             256         128
+bulk_credits       bulk credits of an acquisition link                      8           8
+barrier_credits    barrier class credits of an acquisition link             2           2
+event_credits      credits of each event class of an acquisition link       4           2
+resp_credits       response class FIFO entries of an acquisition port       4           2
+cal_slots          calendar slots of a memory port                          64          64
+circ_max_slots     slots of one circuit, at most                            27          27
+port_max_slots     slots of the circuits of one memory port, at most        54          54
+port_max_circuits  circuits of one memory port, at most                     2           2
+bucket_beats       largest credit of a circuit credit bucket, beats         256         128
+mem_tags           memory tags, which are the memory IDs below it           64          16
+req_max_tags       memory tags held by one requester, at most               32          8
+rob_slots          reorder slots of a requester                             32          8
+wbuf_bank_beats    shared write buffer bank of a memory port, beats         512         64
+wbuf_cell_beats    write buffer cell, beats                                 4           4
+ctl_queue_depth    messages of a virtual queue of the control network       4           2
+event_fifo_depth   host event store, events                                 16          4
+errlog_depth       error log entries                                        16          4
+trig_stages        trigger latency, cycles                                  8           8
+mod_tags           module register accesses outstanding                     4           2
+=================  =======================================================  ==========  =============
+
+``PORTS`` reads the first four fields. Blocks, windows and counters of absent ports are unmapped.
+The stream registers, module register window, acquisition statistics and control counters of an
+acquisition port at or above ``acq_ports`` answer SLVERR. The error log keeps its port numbers,
+and ``PORT_ENABLE``, ``BUCKET_ACQ0`` to ``BUCKET_ACQ7``, the containment counters and
+``port_rst_no`` keep every bit and register of the full configuration. Figures elsewhere in this
+specification are those of ``CrnCfgFull`` where they do not name the configuration, and the
+measured targets are those of ``CrnCfgFull``.
+
+In the port table, A, P and M are the numbers of acquisition, processing and memory ports of
+``Cfg``. Arrays are packed and indexed by port.
 
 ========================  ======  ====================================  ===============================================
 Port                      Dir     Type                                  Use
 ========================  ======  ====================================  ===============================================
 clk_i                     in      logic                                 clock
-rst_ni                    in      logic                                 global reset, asynchronous, active low
+rst_ni                    in      logic                                 global reset, active low
 acq_valid_i               in      logic [A-1:0]                         acquisition link flit valid
 acq_data_i                in      logic [A-1:0][511:0]                  flit data
 acq_side_i                in      crn_acq_side_t [A-1:0]                flit sideband
@@ -39,6 +79,9 @@ trig_valid_i              in      logic                                 trigger 
 trig_event_i              in      logic [63:0]                          trigger event (timestamp)
 port_rst_no               out     logic [13:0]                          port resets, active low
 ========================  ======  ====================================  ===============================================
+
+``rst_ni`` may be asserted asynchronously. Its release must be synchronous to ``clk_i``, within
+the input budget (see "Constraints" in "Careen-SW timing"), because no synchronizer follows it.
 
 ``port_rst_no`` bits 7:0 go to acquisition modules 0 to 7, bits 9:8 to processing engines 0 and 1,
 and bits 13:10 to memory controllers 0 to 3. Interrupt ``irq_o[0]`` signals errors, ``irq_o[1]``
@@ -244,7 +287,7 @@ Offset   Name             Access  Reset       Fields
 0x44     DROP_COUNT       RO      00000000    beats dropped in whole segments since arming
 0x48     ACCEPTED_LO      RO      00000000    accepted sequence number bits 31:0
 0x4c     ACCEPTED_HI      RO      00000000    bits 63:32
-0x50     DISCARD_COUNT    RO      00000000    beats discarded while idle, stopping or stopped
+0x50     DISCARD_COUNT    RO      00000000    beats discarded while idle, stopping or stopped, from the global reset. The arm does not clear it
 0x58     RING_MASK        RW      00000000    3:0 a ring on memory port m (bit m), used with ``CFG`` bit 5
 0x5c     RING_STATUS      RO      00000000    3:0 rings in force, 7:4 rings lost since the arm, 11:8 rings
                                                 holding the trigger beat, 15:12 rings of the last covered beat
@@ -361,8 +404,10 @@ Offset   Name            Kind  Event                                            
 0x1c     PREEMPTIONS     C     control flit counted at 0x08 to 0x18 that arrived while a packet     t+2
                                was open
 0x20     NO_CREDIT       Y     cycle t, from cycle 0 on, in which the bulk credit pulses of cycles   t+2
-                               0 to t, less the bulk flits of cycles before t that used a credit,
-                               are 0, so the module cannot send a bulk flit
+                               s to t, less the bulk flits of cycles s to t - 1 that used a
+                               credit, are 0, so the module cannot send a bulk flit. s is the
+                               later of cycle 0 and the first cycle of the port's last clear by
+                               containment up to t
 0x24     SEG_DROPS       C     segment dropped whole or cut short, once per segment                 below
 0x28     GAP_RECORDS     C     gap record begun (as ``GAP_COUNT``)                                  below
 0x2c     GAP_BEATS       C     beat covered by a gap record (as ``DROP_COUNT``)                     below

@@ -72,8 +72,11 @@ containment stop in the port   1           hand-over to the ordering unit
 =============================  ==========  ===================================================
 
 A module barrier holds its barrier credit from the flit until its hand-over, and the credit is
-then returned through the token bucket. A module can therefore have at most ten barriers open,
-eight in the ordering unit and two in the port. While the ordering unit holds eight barriers of the
+then returned through the token bucket. A module can therefore have at most 8 + 2 +
+``ctl_queue_depth`` barriers (14, and 12 at the reduced size) whose completions it has not
+received. Eight are in the ordering unit and two in the port, and the completion messages of the
+others wait in the ordering unit's queue for the module in the control network while the module
+withholds its message-lane credits. While the ordering unit holds eight barriers of the
 stream, the module gets no barrier credit back until the message of the oldest of them has left.
 Its bulk lane, responses and events are not held. A barrier flit sent without a credit is a
 credit overflow and is dropped (see `Checks`_).
@@ -141,7 +144,10 @@ otherwise, and one cycle more for every other such context of the stream taken i
 
 The head barrier is checked against the floor in every cycle. A barrier whose covered writes are
 all acknowledged completes within 16 cycles of the write response of the last of them, once every
-earlier barrier of the stream has completed and the ordering unit has taken it from the port.
+earlier barrier of the stream has completed and the ordering unit has taken it from the port. Its
+``OpStopDone`` or ``OpFlushDone`` is on the module's control link in the fourth cycle after the
+completion when the module holds a message-lane credit and no other message or trigger word is
+ahead of it.
 
 The containment barrier is placed by the acquisition port at the fence of its containment (source
 ``BarContain`` of ``crn_barrier_t``). It completes as a stop with an error, ends Stopping, and sends

@@ -41,24 +41,10 @@ Checks
 ~~~~~~
 
 A flit on a credited lane or class that holds no credit is a credit overflow. It is dropped and
-uses no credit. A flit that breaks one of the rules below is malformed and is dropped as well.
-If it arrived on a credited lane or class that held a credit, that credit is used and then
-returned like the credit of a freed entry, so the module and the switch keep the same count. A
-control flit whose class is above 4 uses no credit.
-
-====  =======================================================================================
-Rule  Malformed flit
-====  =======================================================================================
-1     control flit with ``cls`` above 4
-2     control flit with ``first`` clear, ``last`` clear or ``mark`` set
-3     bulk beat with ``cls`` other than 0
-4     bulk beat with ``first`` set while a packet is open
-5     bulk beat with ``first`` clear while no packet is open
-6     bulk beat that would be the 65th beat of its packet
-7     barrier-class message whose opcode is not OpStop or OpFlush
-8     response-class message whose opcode is not OpRegReadResp or OpRegWriteResp
-9     event-class message whose opcode is not OpEvent
-====  =======================================================================================
+uses no credit. A flit that breaks one of the rules of `Acquisition link checks`_ is malformed and
+is dropped as well. If it arrived on a credited lane or class that held a credit, that credit is
+used and then returned like the credit of a freed entry, so the module and the switch keep the same
+count. A control flit whose class is above 4 uses no credit.
 
 The port keeps no count of response credits, because the requests that grant them leave on the
 control link, which the port does not see. It takes every well-formed response while the
@@ -136,6 +122,11 @@ free entry is dropped whole. A stream stopped part way through a segment writes 
 accepted. The stream writes every accepted beat exactly once, at its ring address and in
 sequence order, unless the beat is covered by a gap record. The beats of one segment are either
 all written or all covered by gap records.
+
+A stream at 96 Gb/s loses no beat to a memory stall of up to 1.3 us with no other traffic on its
+memory port, and of up to 1 us with a second circuit and saturating requester traffic there,
+because the requester bursts granted before the stall ends are written ahead of the circuit's
+(``make test``, stall_phase and stream_eight_flush).
 
 A gap record describes one run of dropped beats and is written as one beat at the ring address of
 its first beat. Its fields (``crn_gap_record_t``) are:
@@ -215,6 +206,10 @@ stop or flush from a register     after every beat accepted before the cycle in 
                                   control reaches the stream
 post-trigger count                after beat M + ``POST_COUNT``
 ================================  ==========================================================
+
+A ``CONTROL`` write reaches the stream in the cycle after its start (see `Register port
+behaviour`_), which is the second cycle after the later of its AW and W handshakes when no access
+waits ahead of it, and the cycle in which its ``BVALID`` rises.
 
 A stop also moves a running stream to Stopping at that place, so every later beat is
 discarded. Barriers leave the stream in the order of their places. Barriers with the same

@@ -67,13 +67,13 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | --- | --- | --- | --- |
 | Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,296 and 5,352 flushes completed, 5,293 and 5,352 module events delivered to pe0 | `make test` (stream_eight_flush) |
 | Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 5 writes outstanding | `make test` (stream_eight_flush) |
-| Beats lost, 1 us and 1.3 us stalls at every phase of a segment | none | none | `make test` (stall_phase) |
+| Beats lost, 1 us and 1.3 us stalls at every phase of a segment with no requester traffic or other circuit on the port (1 us with saturating requester traffic, first row) | none | none | `make test` (stall_phase) |
 | Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.004 beats per unstalled cycle and ports 0 and 1 0.899 to 0.918, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.96 and port 1 0.88 | `make test` (mc_load) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
-| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, and 9 with accesses queued behind it | `make test` (modreg) |
+| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, and 9 with accesses queued behind it, not counting module time. The 11 runs from the AR handshake of a read to its R handshake, and from the cycle before a write's AW and W are offered to its B handshake, with the testbench delaying AW, W and R ready at random. The 9 runs from the AR handshake to RVALID. Both spans hold the waits for tokens and arbitration that the specification adds to its 8 cycles from the address handshake to RVALID (see "Module register access") | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | -1.7% to +1.4% per 10,000-cycle window, also at 1:1:2 | `make test` (dwrr, dwrr_quantum) |
-| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%, and -0.48% and -0.06% in the host's part of the host and pe0 while pe1 withholds both R and B | `make test` (dwrr) |
+| Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%. The throughput of each requester other than the withholding port is its data beats per beat of leftover bandwidth (port cycles outside memory stalls less circuit beats, over the four memory ports), over 30,000 cycles of withholding against 30,000 cycles with nothing withheld. While pe1 withholds both R and B its share falls free, so a gain is not counted as a change, only a loss of 2% or more fails, and the host's part of the host and pe0 must move by less than 2%. It moved by -0.48% and -0.06% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 42 rows: 38 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
@@ -140,7 +140,7 @@ All 192 of their runs pass.
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is proved for each link alone | The proofs of the acquisition, processing and control links take the fence, the clear and the device's reset at the unit's ports, in every sequence that the specification allows, and are unbounded at small sizes (see `doc/formal.rst`). How the containment unit drives them, and reassembly across a containment, are checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
-| Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought its buffer back to 20 beats or less in 1,221 to 2,124 cycles, where the architecture gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`; mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
+| Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought the occupancy of its segment buffer back to 20 beats or less in 1,221 to 2,124 cycles from the end of the stall, where the architecture gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`; mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
 | Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. In mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,255 to 4,706 of the about 25,000 unstalled cycles of ports 0 and 1, 85% to 89% of them in bursts of the 27-slot stream with two rings, and in 1,867 to 2,046 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,086 to 5,643 cycles, and in 4,308 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,392 to 7,014 cycles of ports 0 and 1 and in 738 to 1,461 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1, on the random sequence before each test was seeded by its name, in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
 | mc_load does not saturate a memory port that has lost its circuits | In the third run of mc_load (`make test`), port 1 carries no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | Two outcomes of a containment's hand-over found by reading the design | Neither has a test. When containment hands a stream a new entry in the cycle of an applied change, `RING_STATUS[3:0]` can show the rings of the entry before that change until the next segment boundary. A second fence cancels an entry that containment handed to the stream and still waits, and `COMMIT_STATUS` then reports `RejPortDown` for a commit that software did not make, as "Lost rings" in the specification reads but not as software would expect. |
