@@ -70,7 +70,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment with no requester traffic or other circuit on the port (1 us with saturating requester traffic, first row) | none | none | `make test` (stall_phase) |
 | Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.004 beats per unstalled cycle and ports 0 and 1 0.899 to 0.918, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.96 and port 1 0.88 | `make test` (mc_load) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
-| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, and 9 with accesses queued behind it, not counting module time. The 11 runs from the AR handshake of a read to its R handshake, and from the cycle before a write's AW and W are offered to its B handshake, with the testbench delaying AW, W and R ready at random. The 9 runs from the AR handshake to RVALID. Both spans hold the waits for tokens and arbitration that the specification adds to its 8 cycles from the address handshake to RVALID (see "Module register access") | `make test` (modreg) |
+| Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, counted from the AR handshake of a read to its R handshake and from the cycle before a write's AW and W are offered to its B handshake, less module time, with the testbench delaying AW, W and R ready at random. The specification's steps give 8 cycles from the address handshake to RVALID without waits for tokens or arbitration (see "Module register access") | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | -1.7% to +1.4% per 10,000-cycle window, also at 1:1:2 | `make test` (dwrr, dwrr_quantum) |
 | Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%. The throughput of each requester other than the withholding port is its data beats per beat of leftover bandwidth (port cycles outside memory stalls less circuit beats, over the four memory ports), over 30,000 cycles of withholding against 30,000 cycles with nothing withheld. While pe1 withholds both R and B its share falls free, so a gain is not counted as a change, only a loss of 2% or more fails, and the host's part of the host and pe0 must move by less than 2%. It moved by -0.48% and -0.06% | `make test` (dwrr) |
