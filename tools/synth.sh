@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: synth.sh --top TOP --sdc FILE --out DIR [--lib FILE..] [--dont-use PATTERN..]
-#                 [--for-check] [+define+NAME..] [-v FILE..] SOURCES | -f LIST
+#                 [--blackbox MODULE..] [--for-check] [+define+NAME..] [-v FILE..] SOURCES | -f LIST
 set -euo pipefail
 
 syn=${SYN_EXE:-gatesyn}
@@ -9,6 +9,7 @@ sdc=""
 out=""
 libs=()
 dont_use=()
+blackboxes=()
 defines=()
 library_files=()
 sources=()
@@ -77,6 +78,10 @@ while [ $# -gt 0 ]; do
       dont_use+=("$2")
       shift 2
       ;;
+    --blackbox)
+      blackboxes+=("$2")
+      shift 2
+      ;;
     --for-check)
       for_check=1
       shift
@@ -112,6 +117,9 @@ script=$out/synth.tcl
   printf 'read_rtl -top %s' "$top"
   for name in "${defines[@]}"; do
     printf ' -define %s' "$name"
+  done
+  for name in "${blackboxes[@]}"; do
+    printf ' -blackbox %s' "$name"
   done
   for file in "${library_files[@]}"; do
     printf ' -library_file {%s}' "$file"

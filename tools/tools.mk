@@ -30,3 +30,8 @@ LAYOUT := tools/layout.sh
 # equivalence of a routed netlist and its RTL:
 # $(EQUIV) --top TOP --synth DIR --netlist FILE --out DIR --clock NAME [--lib FILE..]
 EQUIV := tools/equiv.sh
+
+# the routed units joined by the top's netlist and timed:
+# $(JOIN) --top TOP --units "UNIT.." --pnr DIR --out DIR --sdc FILE --script FILE [--lib FILE..]
+#         [--timing-lib FILE..] [--dont-use PATTERN..] SOURCES
+JOIN := tools/join.sh
