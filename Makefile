@@ -31,7 +31,7 @@ SIM_SOURCES := $(RTL_PKGS) $(RTL_MODULES)
 SYN_SOURCES := $(MACRO_DEFINE) $(RTL_PKGS) $(RTL_MODULES)
 endif
 
-.PHONY: all lint elab test coverage formal mutants synth pnr gate model check-tools clean
+.PHONY: all lint elab test coverage formal mutants synth pnr pnr-join gate model check-tools clean
 
 all: lint elab test
 
@@ -120,6 +120,22 @@ pnr:
 	    $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) || status=1; \
 	done; \
 	syn/pnr/summary.py $(PNR_DIR) $(PNR_RUN) || status=1; \
+	$(if $(filter command line,$(origin UNIT)),,$(PNR_JOIN)) \
+	exit $$status
+
+# the routed units joined by the switch's netlist and timed at the fast corner, the last step of
+# make pnr of every unit
+JOIN_DIR := $(PNR_DIR)/crn_switch
+JOIN_LIBS := $(subst _SS_,_FF_,$(SYN_CELL_LIBS)) $(SYN_MACRO_LIBS)
+PNR_JOIN = $(JOIN) --top crn_switch --units "$(PNR_UNITS)" --pnr $(PNR_DIR) --out $(JOIN_DIR) \
+  --sdc $(PNR_SDC) --script syn/pnr/join.tcl $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+  $(addprefix --timing-lib ,$(JOIN_LIBS)) $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
+  $(SYN_SOURCES) || status=1; \
+  syn/pnr/summary.py --join $(JOIN_DIR) || status=1;
+
+pnr-join:
+	@status=0; \
+	$(PNR_JOIN) \
 	exit $$status
 
 # the synthesized switch in the simulator with the platform's cell models, outside CI
