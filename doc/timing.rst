@@ -13,8 +13,21 @@ Constraints
 synthesis and layout. Every input but the clock has a maximum and a minimum input delay, and every
 output has a maximum and a minimum output delay. Inputs arrive 30% of the period after the clock
 edge and outputs are needed 30% of the period before the next one, so a path from an input port to
-an output port has 40% of the period. The minimum delays are 40 ps on the inputs and -20 ps on the
-outputs. The reset input is timed like any other input, as recovery and removal at the registers.
+an output port has 40% of the period. The reset input is timed like any other input, as recovery
+and removal at the registers.
+
+The minimum delays are 40 ps on the inputs and -40 ps on the outputs. Two neighbouring units split
+the hold of a path between them: the sending unit's outputs must change no sooner than 40 ps after
+the clock edge, and the receiving unit takes its inputs to change no sooner than that, so the two
+budgets add up. With -20 ps on the outputs, as before, a unit could let an output change 20 ps
+after the edge while its neighbour's hold repair counted on 40 ps.
+
+Every input but the clock is driven by the platform's ``BUFx2_ASAP7_75t_R``, the cell that layout
+puts on every port, so an input arrives with the transition of a neighbour's port buffer and not
+as an ideal edge. Every output drives the input pins of four such buffers, 2.3 fF at the fast
+library's pin capacitance, the larger of the two corners. That load stands for a neighbour's port
+buffer and the wire to it. The length of that wire is not known until the units are placed in the
+switch, so the load is an allowance, not a measurement.
 
 The port delays refer to a virtual clock, ``clk_port``, of the same period. A unit's neighbours
 sit on the same clock tree as its own registers, so layout gives ``clk_port`` the arrival of the
@@ -196,8 +209,9 @@ Layout
 ``make pnr`` lays out each unit that ``crn_switch`` instantiates, one after the other, and
 ``make pnr UNIT=<module>`` lays out one. Each unit is laid out whole, with its default parameters,
 as in synthesis. The whole design, at about 1.5 million cells, is not laid out in one piece: the
-layout is taken unit by unit, and the paths between units are those of the whole-design synthesis
-above. Each unit goes through four steps, in ``build/pnr/<unit>/``:
+layout is taken unit by unit. The paths between units are timed at the slow corner only by the
+whole-design synthesis above, and at the fast corner on the routed units joined together (see
+`Paths between units`_). Each unit goes through four steps, in ``build/pnr/<unit>/``:
 
 #. Synthesis as in ``make synth``, which also keeps what equivalence checking needs.
 #. The stock OpenROAD-flow-scripts flow on ASAP7 from the synthesized netlist, with
@@ -258,8 +272,66 @@ The fast library's XOR2x2 and XNOR2x2 cells carry a non-unate arc from ``A`` to 
 the two unate arcs that the slow library has. The timer links these cells to the slow library and
 passes that extra arc by at the fast corner, so hold there is timed on the unate arcs alone.
 
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+A unit's own layout times its ports against the budgets of `Constraints`_, not against its
+neighbours. ``make pnr-join`` times the paths between the routed units, and ``make pnr`` of every
+unit runs it as its last step. It joins the routed netlist of every unit, each with the parasitics
+extracted from its own layout, by the switch's netlist, and times the result at the fast corner.
+Hold is the check that it is for, and setup at the fast corner is reported beside it at no extra
+cost. Setup between units at the slow corner rests on the 30% budgets and the whole-design
+synthesis.
+
+The switch's netlist is built from the RTL. The design is elaborated with its hierarchy, in which
+each set of parameter values of a unit is a module of its own, and the top is synthesized with each
+of these modules as a black box. The netlist then holds the 23 unit instances, the top's 60 gates
+(the terms of the containment quiet report and the handshakes that the statistics count) and the
+wires between them. Every unit is laid out
+once, at its default parameters, and that layout is used for each of its instances: stream 0 of
+``crn_acq_in`` for all eight acquisition inputs, port 0 of ``crn_mem_br`` for the four memory
+bridges and requester 0 of ``crn_req_br`` for the three requester bridges. The other instances
+have the same ports, but their logic differs where those parameters are used, so they are timed on
+a layout that is not their own.
+
+Each unit's clock tree starts at its clock pin and reaches its registers with an insertion delay of
+its own. The switch's tree is taken to balance the units, as a top-level clock tree synthesis would
+when it builds a tree to the units' clock pins. It reaches each pin late enough that the middle of
+the unit's window of arrivals (from the earliest to the latest arrival at the clock pins of its
+registers and macros) falls at the same time in every unit, and the switch's ports are timed
+against the port clock at that time. Each unit is therefore timed on a clock of its own, defined
+at the pins that its clock port drives, propagated through its tree and given as source latency
+that time less the middle of the unit's window. The model leaves out the top-level tree's own skew,
+its derates and any difference between its early and late delay, and the balance is struck at the
+fast corner alone. A layout of the switch must build a tree that matches it, or take the skew that
+remains off the slacks reported here.
+
+The wires between units have no parasitics, because the units are not placed in the switch. A net
+from one unit to another keeps the parasitics of its part inside the sending unit. Its part inside
+the receiving unit, from the port to the input buffer, is left out too, because the timer joins
+the parasitics of a net at its driver. The wire from one unit to the next is thus timed with no
+delay, so data reaches the receiving unit early: on the safe side for hold and on the unsafe side
+for setup. The switch's inputs have the driving cell and its outputs the load of `Constraints`_.
+Only the fast libraries are read here, so, unlike the units' own timing, the non-unate arcs of
+``XOR2x2`` and ``XNOR2x2`` are timed.
+
+The step writes ``build/pnr/crn_switch/join.txt``. It gives each instance's latency and window,
+the worst hold and setup path into each instance from the other units and from the switch's
+inputs, the worst from the units to the switch's outputs, and the worst slack of all paths, those
+inside the units included. ``syn/pnr/summary.py`` prints one line from it. The step fails on
+negative slack, on a unit without a routed netlist or parasitics, on an instance or output that no
+path from another unit reaches, and on a line that it cannot read. A unit without a layout is left
+as an empty box, so the other units are still timed, but the step then fails and names it.
+
 Layout results
 --------------
+
+The table below was measured under the constraints that came before those of `Constraints`_:
+-20 ps of minimum output delay, and no driving cell on the inputs or load on the outputs. It is
+to be replaced by a run of ``make pnr`` of every unit under the present constraints, which also
+gives the first timing of the paths between units (see `Paths between units`_). Until then it
+tells nothing of the paths between units, and the hold slack of its units at their outputs was
+taken against a budget that the present constraints no longer give.
 
 Runs of ``make pnr UNIT=<module>`` on the text of release 1.1, with each corner in a mode of its
 own, on a machine shared with other jobs and at times loaded well beyond its cores. ``crn_acq_in``

@@ -79,7 +79,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, each checked in 22 s, 33 s and 4 s by the checker's own count, the three in 71 s of wall clock on a loaded machine | `make model` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 126 ps to spare, and with 104 ps with 100 ps held back, 1,530,267 cells | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner). crn_acq_in and crn_order were laid out on the committed text, the other nine on an earlier text of release 1.1 whose sources of those units differ only by a type added to the package that they do not use | `make pnr` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner). crn_acq_in and crn_order were laid out on the committed text, the other nine on an earlier text of release 1.1 whose sources of those units differ only by a type added to the package that they do not use. Measured under the former port constraints (-20 ps of minimum output delay against 40 ps on the inputs, no driving cell or load); the paths between units have not yet been timed after layout (`make pnr-join`) | `make pnr` |
 | Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,530,267-cell netlist of the committed text, every control output known | `make gate` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | on the earlier text of release 1.1, before the lost-ring corrections and the new tests: 100% of lines (1,250 of 1,250) and 100% of branches (1,304 of 1,304), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from 223 of its 224 runs. Not yet measured on the committed text | `make coverage` |
 
@@ -91,7 +91,8 @@ make lint elab test mutants formal coverage
 
 This is the command CI runs (`.ci/run`). `make coverage` runs every test of `make test` again
 under Verilator for line, branch and cover point coverage (see `doc/verification.rst`). `make pnr`
-lays out each unit (`UNIT=<module>` for one) and `make gate` runs the
+lays out each unit (`UNIT=<module>` for one) and then times the paths between the routed units
+(`make pnr-join`), and `make gate` runs the
 synthesized switch in the simulator (see `doc/timing.rst`). `make model` runs the protocol
 models of the stop and flush barriers, two of release 1.0 and one of multicast to several rings,
 and `make synth UNIT=<module>` synthesizes one unit or the whole design.
