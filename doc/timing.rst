@@ -502,6 +502,72 @@ table grew to ring sets, which took its synthesis from 27,651 cells to 45,546.
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
 reports the miss, because the repairs of layout can close such a path.
 
+Three units were laid out again on the committed text, once under the former constraints and once
+under the present ones, with two threads each and two units at a time on a machine loaded far
+beyond its cores. Under the former constraints each gave the figures of the table above. The
+present constraints take the fast corner's hold down where a register drives an output port
+straight, since such an output must now change 40 ps after the port clock and not 20 ps: in
+``crn_tracker`` from ``rob_data_q`` to ``rob_data_o``, and in ``crn_mem_br`` to ``rd_o``. All
+three pass both ways. The layout of ``crn_ctl_net`` under the present constraints was deleted
+before it could be joined, so only its summary line remains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 18 18 12 26
+
+   * - Unit
+     - Constraints
+     - Setup WNS, slow / fast (ps)
+     - Hold WNS, slow / fast (ps)
+     - Cells
+     - Make target
+   * - crn_ctl_net
+     - former
+     - 327.7 / 614.0
+     - 20.4 / 21.4
+     - 39,734
+     - ``make pnr UNIT=crn_ctl_net``
+   * - crn_ctl_net
+     - present
+     - 273.0 / 582.3
+     - 25.3 / 21.1
+     - 39,859
+     - ``make pnr UNIT=crn_ctl_net``
+   * - crn_tracker
+     - former
+     - 296.2 / 609.8
+     - 30.7 / 19.8
+     - 53,434
+     - ``make pnr UNIT=crn_tracker``
+   * - crn_tracker
+     - present
+     - 293.1 / 596.2
+     - 19.4 / 6.2
+     - 53,733
+     - ``make pnr UNIT=crn_tracker``
+   * - crn_mem_br
+     - former
+     - 541.0 / 716.2
+     - 48.2 / 30.2
+     - 52,333
+     - ``make pnr UNIT=crn_mem_br``
+   * - crn_mem_br
+     - present
+     - 510.9 / 695.0
+     - 49.8 / 16.4
+     - 52,176
+     - ``make pnr UNIT=crn_mem_br``
+
+``make pnr-join`` was tried on the two neighbours laid out under the present constraints,
+``crn_tracker`` and ``crn_mem_br``, with the other nine units missing, so it timed the tracker and
+the four memory bridge instances and failed, as it must, on the missing units. The tracker's window
+of register arrivals at the fast corner ran from 114.9 ps to 140.5 ps and the bridge's from
+97.6 ps to 116.7 ps, so each bridge took a latency of 20.5 ps. The worst hold path between the
+units, from a bridge's read data register to the tracker's read data register, met by 62.9 ps, and
+the worst hold of all paths was 20.2 ps, from a bridge to the switch's output ``mem_req_o``. The
+same two units under the former constraints gave 61.4 ps between them. The tracker sends nothing
+to the bridges. The step took 17 s and 1.4 GB for the five instances, on the loaded machine.
+
 Before each corner had a mode of its own, hold at the fast corner failed on output ports that
 registers drive directly: on ``rob_data_o`` of ``crn_tracker`` by 73.5 ps (TNS -93,426 ps), on
 ``tag_req_o`` and ``sub_rsp_o`` of ``crn_req_br`` by up to 7.0 ps, and in ``crn_xbar`` by 70.6 ps
