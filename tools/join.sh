@@ -114,6 +114,12 @@ if [ "$status" != 0 ]; then
   echo "join.sh: timing of the joined units exited with $status after $seconds s, see $out/join.log" >&2
   exit 1
 fi
+# with every unit there, a net that is read and has no driver is a fault of the join
+if [ "${#missing[@]}" -eq 0 ] && grep -q 'STA-9702' "$out/join.log"; then
+  grep 'STA-9702' "$out/join.log" >&2
+  echo "join.sh: the joined design has nets without a driver, see $out/join.log" >&2
+  exit 1
+fi
 if [ "${#missing[@]}" -gt 0 ]; then
   echo "join.sh: $top timed in $seconds s without ${missing[*]}, which have no routed netlist or parasitics"
 else
