@@ -508,8 +508,7 @@ beyond its cores. Under the former constraints each gave the figures of the tabl
 present constraints take the fast corner's hold down where a register drives an output port
 straight, since such an output must now change 40 ps after the port clock and not 20 ps: in
 ``crn_tracker`` from ``rob_data_q`` to ``rob_data_o``, and in ``crn_mem_br`` to ``rd_o``. All
-three pass both ways. The layout of ``crn_ctl_net`` under the present constraints was deleted
-before it could be joined, so only its summary line remains.
+three pass both ways.
 
 .. list-table::
    :header-rows: 1
@@ -558,15 +557,17 @@ before it could be joined, so only its summary line remains.
      - 52,176
      - ``make pnr UNIT=crn_mem_br``
 
-``make pnr-join`` was tried on the two neighbours laid out under the present constraints,
-``crn_tracker`` and ``crn_mem_br``, with the other nine units missing, so it timed the tracker and
-the four memory bridge instances and failed, as it must, on the missing units. The tracker's window
-of register arrivals at the fast corner ran from 114.9 ps to 140.5 ps and the bridge's from
-97.6 ps to 116.7 ps, so each bridge took a latency of 20.5 ps. The worst hold path between the
-units, from a bridge's read data register to the tracker's read data register, met by 62.9 ps, and
-the worst hold of all paths was 20.2 ps, from a bridge to the switch's output ``mem_req_o``. The
-same two units under the former constraints gave 61.4 ps between them. The tracker sends nothing
-to the bridges. The step took 17 s and 1.4 GB for the five instances, on the loaded machine.
+``make pnr-join`` was tried on the three units laid out under the present constraints, with the
+other eight missing, so it timed six instances and failed, as it must, on the missing units.
+``crn_tracker`` and ``crn_mem_br`` are neighbours, and ``crn_ctl_net`` exchanges no signal with
+either. At the fast corner the tracker's registers are clocked from 114.9 ps to 140.5 ps after its
+clock pin, the bridge's from 97.6 ps to 116.7 ps and those of ``crn_ctl_net`` from 90.3 ps to
+107.4 ps, so each bridge took a latency of 20.5 ps and ``crn_ctl_net`` one of 28.8 ps. The worst
+hold path between units, from a bridge's read data register to the tracker's read data register,
+met by 62.9 ps, and the worst hold of all paths was 20.2 ps, from a bridge to the switch's output
+``mem_req_o``. The same two units under the former constraints gave 61.4 ps between them. The
+tracker sends nothing to the bridges. The step took 19 s and 1.7 GB for the six instances, on the
+loaded machine.
 
 Before each corner had a mode of its own, hold at the fast corner failed on output ports that
 registers drive directly: on ``rob_data_o`` of ``crn_tracker`` by 73.5 ps (TNS -93,426 ps), on
