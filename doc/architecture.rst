@@ -84,8 +84,10 @@ Unit interfaces
 
 All channels use valid and ready unless marked as pulses. A pulse is a one-cycle strobe that the
 receiver must always take. ``[A]`` is the number of acquisition ports, ``[M]`` memory ports,
-``[R]`` requesters (0 host, 1 pe0, 2 pe1), ``[C]`` circuit contexts per memory port (two). Types
-are those of ``crn_pkg``. Index ``s`` of an acquisition port is also its stream number.
+``[R]`` requesters (0 host, 1 pe0, 2 pe1), ``[C]`` circuit contexts per memory port (two). A
+reorder slot number has ``S`` bits, the base-2 logarithm of ``rob_slots`` (5, and 3 at the
+reduced size), given by ``crn_slot_bits``. Types are those of ``crn_pkg``. Index ``s`` of an
+acquisition port is also its stream number.
 
 Every array in these lists is a packed array with the port index outermost and the element width
 last, for example ``crn_desc_t [A-1:0] desc_i``, ``logic [M-1:0][C-1:0][4:0] circ_len_i`` and
@@ -215,9 +217,9 @@ of a single-ring stream, one context per stream and ring.
 crn_req_br (parameter ``Requester``, types ``sub_req_t``, ``sub_rsp_t``)::
 
   sub_req_i, sub_rsp_o                                               AXI4 subordinate
-  tag_req_o, tag_write_o, tag_port_o[1:0], tag_slot_o[4:0]           tag request and what it maps to
+  tag_req_o, tag_write_o, tag_port_o[1:0], tag_slot_o[S-1:0]         tag request and what it maps to
   tag_gnt_i, tag_id_i[5:0]                                           tag granted (pulse)
-  rob_valid_i[M], rob_slot_i[M][4:0], rob_beat_i[M][3:0],            read beats from crn_tracker (pulses)
+  rob_valid_i[M], rob_slot_i[M][S-1:0], rob_beat_i[M][3:0],          read beats from crn_tracker (pulses)
   rob_data_i[M][511:0], rob_resp_i[M][1:0]
   bresp_valid_i[M], bresp_tag_i[M][5:0], bresp_resp_i[M][1:0]        write responses (pulses)
   voq_valid_o, voq_port_o[1:0], voq_cmd_o (crn_mem_cmd_t), voq_ready_i

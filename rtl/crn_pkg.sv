@@ -18,6 +18,7 @@ package crn_pkg;
   localparam int unsigned TrigIdBits = 4;
   localparam int unsigned NodeBits = 4;
   localparam int unsigned MsgTagBits = 6;
+  localparam int unsigned ModTagBits = 2;
   localparam int unsigned PayloadBits = 44;
   localparam int unsigned SegmentBeats = 64;
   localparam int unsigned MaxBurstBeats = 16;
@@ -112,6 +113,13 @@ package crn_pkg;
       timer_bits: 12,
       mod_tags: 2
   };
+
+  // reorder slot number of a requester
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic int unsigned crn_slot_bits(crn_cfg_t cfg);
+    return $clog2(cfg.rob_slots);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // acquisition link sideband
   typedef enum logic [2:0] {

@@ -5,8 +5,7 @@ module crn_regs
     parameter type lite_req_t = crn_pkg::crn_lite_req_t,
     parameter type lite_rsp_t = crn_pkg::crn_lite_rsp_t,
     localparam int unsigned Acq = Cfg.acq_ports,
-    localparam int unsigned ModTagBits = 2,
-    localparam int unsigned ModPortBits = 3,
+    localparam int unsigned ModPortBits = crn_pkg::StreamBits,
     localparam int unsigned IrqBits = 3
 ) (
     input logic clk_i,

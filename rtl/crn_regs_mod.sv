@@ -5,8 +5,7 @@ module crn_regs_mod
     parameter int unsigned SlotBits = 3,
     localparam int unsigned Acq = Cfg.acq_ports,
     localparam int unsigned Tags = Cfg.mod_tags,
-    localparam int unsigned ModTagBits = 2,
-    localparam int unsigned ModPortBits = 3,
+    localparam int unsigned ModPortBits = StreamBits,
     localparam int unsigned WordBits = LiteDataBits
 ) (
     input logic clk_i,

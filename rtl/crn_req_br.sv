@@ -5,7 +5,7 @@ module crn_req_br #(
     parameter type sub_rsp_t = crn_pkg::crn_sub_rsp_t,
     localparam int unsigned Ports = Cfg.mem_ports,
     localparam int unsigned PortBits = crn_pkg::MemPortBits,
-    localparam int unsigned SlotBits = $clog2(crn_pkg::CrnCfgFull.rob_slots),
+    localparam int unsigned SlotBits = crn_pkg::crn_slot_bits(Cfg),
     localparam int unsigned LenBits = crn_pkg::BurstLenBits,
     localparam int unsigned TagBits = crn_pkg::TagBits,
     localparam int unsigned DataBits = crn_pkg::DataBits

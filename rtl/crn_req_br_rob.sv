@@ -2,7 +2,7 @@ module crn_req_br_rob #(
     parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
     parameter int unsigned IdBits = crn_pkg::SubIdBits,
     localparam int unsigned Ports = Cfg.mem_ports,
-    localparam int unsigned SlotBits = $clog2(crn_pkg::CrnCfgFull.rob_slots),
+    localparam int unsigned SlotBits = crn_pkg::crn_slot_bits(Cfg),
     localparam int unsigned PortBits = crn_pkg::MemPortBits,
     localparam int unsigned LenBits = crn_pkg::BurstLenBits,
     localparam int unsigned DataBits = crn_pkg::DataBits,

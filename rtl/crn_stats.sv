@@ -485,6 +485,12 @@ module crn_stats
     end
   end
 
+  // module sources beyond the acquisition ports stay zero
+  if (Acq < BucketHost) begin : gen_absent
+    logic unused_absent;
+    assign unused_absent = ^{sent_q[BucketHost-1:Acq], hold_q[BucketHost-1:Acq]};
+  end
+
   for (genvar x = 0; x < CtlSlots; x++) begin : gen_ctl
     if (x < Acq || (x >= BucketHost && x < CtlSources)) begin : gen_used
       logic [CountBits-1:0] sent;

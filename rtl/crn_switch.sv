@@ -51,8 +51,7 @@ module crn_switch
   localparam int unsigned NumCtx = Cfg.port_max_circuits;
   localparam int unsigned NumPaced = 4;
   localparam int unsigned NumEvents = 3;
-  localparam int unsigned ModTagBits = $clog2(Cfg.mod_tags);
-  localparam int unsigned SlotBits = $clog2(Cfg.rob_slots);
+  localparam int unsigned SlotBits = crn_slot_bits(Cfg);
   localparam int unsigned NumErr = 2;
 
   // switch settings
@@ -294,6 +293,9 @@ module crn_switch
       quiet_mem_req & quiet_pe;
   assign quiet_acq[ContainPorts-1:NumAcq] = '1;
   assign quiet_circuit[ContainPorts-1:PortHost] = '1;
+  for (genvar p = NumAcq; p < int'(PortPe0); p++) begin : gen_circuit_quiet
+    assign quiet_circuit[p] = 1'b1;
+  end
   assign quiet_order[ContainPorts-1:NumAcq] = '1;
   for (genvar p = NumAcq; p < ContainPorts; p++) begin : gen_ctl_quiet
     if ((p < int'(PortPe0)) || (p >= int'(PortPe0) + NumPe)) begin : gen_tie

@@ -7,10 +7,8 @@ module crn_tracker
     localparam int unsigned Tags = Cfg.mem_tags,
     localparam int unsigned Reqs = Cfg.req_ports,
     localparam int unsigned Ports = Cfg.mem_ports,
-    localparam int unsigned SlotBits = 5,
-    localparam int unsigned BeatBits = BurstLenBits,
-    localparam int unsigned ModTagBits = 2,
-    localparam int unsigned ModPortBits = 3
+    localparam int unsigned SlotBits = crn_slot_bits(Cfg),
+    localparam int unsigned BeatBits = BurstLenBits
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,7 +40,7 @@ module crn_tracker
 
     // module request tags
     input  logic                   mod_open_i,
-    input  logic [ModPortBits-1:0] mod_port_i,
+    input  logic [ StreamBits-1:0] mod_port_i,
     output logic [ ModTagBits-1:0] mod_tag_o,
     output logic                   mod_ready_o,
     input  logic                   mod_close_i,
@@ -708,9 +706,8 @@ module crn_tracker
 
   // module request tags
   crn_tracker_mod #(
-      .Cfg       (Cfg),
-      .ModTagBits(ModTagBits),
-      .LimitBits ($bits(sw_cfg_i.mod_timeout))
+      .Cfg      (Cfg),
+      .LimitBits($bits(sw_cfg_i.mod_timeout))
   ) u_mod (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

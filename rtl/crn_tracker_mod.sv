@@ -2,7 +2,6 @@ module crn_tracker_mod
   import crn_pkg::*;
 #(
     parameter crn_cfg_t Cfg = CrnCfgFull,
-    parameter int unsigned ModTagBits = 2,
     parameter int unsigned LimitBits = 20
 ) (
     input logic clk_i,

@@ -2,7 +2,7 @@ module crn_req_br_rob_prop #(
     parameter int unsigned Slots = 4,
     parameter int unsigned Ports = 2,
     parameter int unsigned IdBits = 2,
-    localparam int unsigned SlotBits = $clog2(crn_pkg::CrnCfgFull.rob_slots),
+    localparam int unsigned SlotBits = $clog2(Slots),
     localparam int unsigned PortBits = crn_pkg::MemPortBits,
     localparam int unsigned LenBits = crn_pkg::BurstLenBits,
     localparam int unsigned XferBits = 9,

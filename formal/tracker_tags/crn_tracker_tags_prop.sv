@@ -2,7 +2,6 @@ module crn_tracker_tags_prop #(
     parameter int unsigned Tags = 4,
     parameter int unsigned Reqs = 2,
     parameter int unsigned Ports = 2,
-    localparam int unsigned SlotBits = 5,
     localparam int unsigned BeatBits = crn_pkg::BurstLenBits,
     localparam int unsigned TagBits = crn_pkg::TagBits,
     localparam int unsigned MemIdBits = crn_pkg::MemIdBits,
@@ -41,6 +40,7 @@ module crn_tracker_tags_prop #(
   endfunction
 
   localparam crn_cfg_t Cfg = harness_cfg();
+  localparam int unsigned SlotBits = crn_slot_bits(Cfg);
   localparam int unsigned TagAw = $clog2(Tags);
   localparam int unsigned ReqIdxBits = $clog2(Reqs);
 

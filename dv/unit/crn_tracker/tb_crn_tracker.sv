@@ -12,7 +12,7 @@ module tb_crn_tracker;
   localparam int Ports = Cfg.mem_ports;
   localparam int Cap = Cfg.req_max_tags;
   localparam int ModTags = Cfg.mod_tags;
-  localparam int SlotBits = 5;
+  localparam int SlotBits = $clog2(Cfg.rob_slots);
   localparam int BeatBits = 4;
   localparam int ModTagBits = 2;
   localparam int MemTimeout = 600;
