@@ -18,7 +18,8 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 MODELS := $(sort $(wildcard model/*.m))
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --quiet $(LINT_WAIVERS)
-SLANG_LINT := $(SLANG) -q -Werror
+# a port bound to a net of another width is an error
+SLANG_LINT := $(SLANG) -q -Werror -Wport-width-expand -Wport-width-trunc
 
 # the whole design once it has a top, else every module on its own
 ifneq ($(wildcard rtl/crn_switch.sv),)
@@ -31,18 +32,28 @@ SIM_SOURCES := $(RTL_PKGS) $(RTL_MODULES)
 SYN_SOURCES := $(MACRO_DEFINE) $(RTL_PKGS) $(RTL_MODULES)
 endif
 
+# lint also runs every other configuration of the switch, each from a top of its own in
+# dv/lint, with that top's own waivers beside it
+LINT_TOP_DIR := dv/lint
+LINT_TOPS := $(TOPS) $(basename $(notdir $(wildcard $(LINT_TOP_DIR)/*.sv)))
+
 .PHONY: all lint elab test coverage formal mutants synth pnr gate model check-tools clean
 
 all: lint elab test
 
 lint:
 	@status=0; \
-	for top in $(TOPS); do \
+	for top in $(LINT_TOPS); do \
+	  top_source=""; top_waivers=""; \
+	  if [ -f $(LINT_TOP_DIR)/$$top.sv ]; then top_source=$(LINT_TOP_DIR)/$$top.sv; fi; \
+	  if [ -f $(LINT_TOP_DIR)/$$top.vlt ]; then top_waivers=$(LINT_TOP_DIR)/$$top.vlt; fi; \
 	  for build in sim syn; do \
 	    if [ $$build = sim ]; then sources="$(SIM_SOURCES)"; else sources="$(SYN_SOURCES)"; fi; \
 	    echo "lint $$top, $$build build"; \
-	    $(VERILATOR_LINT) $$sources $(addprefix -v ,$(MACRO_MODELS)) --top-module $$top || status=1; \
-	    $(SLANG_LINT) $$sources $(addprefix -v ,$(MACRO_MODELS)) --top $$top || status=1; \
+	    $(VERILATOR_LINT) $$top_waivers $$sources $(addprefix -v ,$(MACRO_MODELS)) $$top_source \
+	      --top-module $$top || status=1; \
+	    $(SLANG_LINT) $$sources $(addprefix -v ,$(MACRO_MODELS)) $$top_source \
+	      --top $$top || status=1; \
 	  done; \
 	done; \
 	if [ $$status != 0 ]; then echo "lint: FAILED"; else echo "lint: clean"; fi; \
