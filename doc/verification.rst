@@ -1450,7 +1450,6 @@ Row    Module                Class     Test                  Result
 =====  ====================  ========  ====================  =================
 M01    crn_ctl_net           control   crn_ctl_net           killed
 M02    crn_ctl_net_arb       data      crn_ctl_net           killed
-M03    crn_ctl_net_bucket    data      crn_ctl_net           killed
 M04    crn_regs              control   crn_regs              killed
 M06    crn_req_br_wdata      control   crn_req_br            killed
 M07    crn_req_br            control   crn_req_br            killed
@@ -1528,8 +1527,12 @@ unit, the register block and the memory bridge, half from control logic, and com
 run. Each names the unit test of its unit. M47 sets the default of the stream select of a memory
 bridge context, which every stream number overrides at full size (eight streams, a 3-bit stream
 number), and eqy proves it equivalent on the select block taken out at that size. The same proof
-with seven streams fails, so it is not vacuous. The table then has 42 rows: 38 killed, 3 proved
+with seven streams fails, so it is not vacuous. The table then had 42 rows: 38 killed, 3 proved
 equivalent and 1 waived.
+
+M03 (token test of a control bucket) has left the table since, because its line is gone: the bucket
+now keeps the tokens it holds rather than those spent. The table has 41 rows, and the results above
+are of the runs made before it left.
 
 Deliberately broken copies
 --------------------------

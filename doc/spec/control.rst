@@ -72,9 +72,12 @@ bucket's timer adds one token to it every ``[7:0]`` cycles of its register, and 
 at most ``[11:8]`` tokens. Zero in either field acts as 1. Every bucket is full after reset. Each
 timer counts from the first cycle after reset (cycle 0), so its first token is added at the end of
 the cycle numbered one less than the interval. A write to a bucket register is in force from the
-cycle after its start (see `Register port behaviour`_), and lowering the depth removes the tokens
-above the new depth. With the reset values a source gets
-at most one token every 20 cycles on average, or 5% of a link, after a burst of four.
+cycle after its start (see `Register port behaviour`_). In that cycle a lower depth removes the
+tokens above it, and a higher depth keeps the tokens held, to which the timer then adds one per
+interval up to the new depth. A write does not restart the timer. It adds a token at the end of
+every cycle in which its count plus one is at least the interval in force, and then counts from
+zero. With the reset values a source gets at most one token every 20 cycles on average, or 5% of a
+link, after a burst of four.
 
 A port's bucket paces the credit returns of its barrier class and its three event classes.
 crn_acq_in holds ``pace_req_o[k]`` high while it owes class k a credit (k is 0 for barriers, 1 for

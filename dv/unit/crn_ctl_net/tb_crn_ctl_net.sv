@@ -175,10 +175,13 @@ module tb_crn_ctl_net;
   bit hist_valid[HistSize];
   logic [63:0] hist_data[HistSize];
 
-  // bucket models
+  // bucket models, each timer counting from reset and never restarted by a write
   int tokens[Acq];
   int host_tokens;
+  int timer_count[BucketSources];
   int pace_wait[Acq][PacedClasses];
+  longint host_first_accept;
+  longint first_grant[Acq];
 
   // measurements
   longint triggers_seen;
@@ -260,7 +263,8 @@ module tb_crn_ctl_net;
       switch_credits[s] = 0;
       tokens[s] = src_depth[s];
     end
-    host_tokens = depth;
+    host_tokens = src_depth[BucketHost];
+    for (int x = 0; x < BucketSources; x++) timer_count[x] = 0;
     rsp_pending = 1'b0;
     for (int h = 0; h < HistSize; h++) begin
       hist_valid[h] = 1'b0;
@@ -411,6 +415,7 @@ module tb_crn_ctl_net;
       for (int a = 0; a < Acq; a++) fenced_prev[a] = 1'b0;
       for (int q = 0; q < Pe; q++) pe_fenced_prev[q] = 1'b0;
     end else begin
+      apply_depths();
       check_trigger();
       check_links();
       check_host_rsp();
@@ -587,6 +592,30 @@ module tb_crn_ctl_net;
     end
   endfunction
 
+  // a depth in force this cycle takes the tokens above it
+  function automatic void apply_depths();
+    for (int s = 0; s < Acq; s++) begin
+      if (tokens[s] > int'(src_depth[s])) tokens[s] = src_depth[s];
+    end
+    if (host_tokens > int'(src_depth[BucketHost])) host_tokens = src_depth[BucketHost];
+  endfunction
+
+  // a token at the end of every cycle in which the count plus one is at least the interval
+  function automatic bit timer_tick(int x);
+    bit tick;
+    tick = timer_count[x] + 1 >= int'(src_interval[x]);
+    timer_count[x] = tick ? 0 : timer_count[x] + 1;
+    return tick;
+  endfunction
+
+  // a bucket register write, in force in the cycle being driven
+  function automatic void set_bucket(int x, int new_interval, int new_depth);
+    sw_cfg.bucket_interval[x] = 8'(new_interval);
+    sw_cfg.bucket_depth[x] = 4'(new_depth);
+    src_interval[x] = (new_interval == 0) ? 1 : new_interval;
+    src_depth[x] = (new_depth == 0) ? 1 : new_depth;
+  endfunction
+
   function automatic void check_sources();
     for (int x = 0; x < Sources; x++) begin
       int d;
@@ -600,6 +629,7 @@ module tb_crn_ctl_net;
         if (x == 0) begin
           if (host_tokens == 0) fail("host request taken with an empty bucket");
           host_accepts++;
+          if (host_first_accept < 0) host_first_accept = since_reset;
         end
         src_held[x] = 1'b0;
         // a message for a fenced module is taken and dropped
@@ -621,7 +651,7 @@ module tb_crn_ctl_net;
     for (int s = 0; s < Acq; s++) begin
       int spent;
       spent = 0;
-      tick = (since_reset % src_interval[s]) == longint'(src_interval[s] - 1);
+      tick = timer_tick(s);
       if (!$onehot0(pace_grant[s])) fail($sformatf("port %0d: two paced grants", s));
       if ((pace_grant[s] & ~pace_req[s]) != '0)
         fail($sformatf("port %0d: grant without request", s));
@@ -636,6 +666,7 @@ module tb_crn_ctl_net;
           owed[s][k]--;
           spent = 1;
           pace_grants[s]++;
+          if (first_grant[s] < 0) first_grant[s] = since_reset;
           pace_wait[s][k] = 0;
         end else if (pace_req[s][k] && pace_grant[s] != '0) begin
           pace_wait[s][k]++;
@@ -654,9 +685,9 @@ module tb_crn_ctl_net;
     for (int s = Acq; s < BucketHost; s++) begin
       if (bucket_hold[s]) fail($sformatf("hold of absent port %0d", s));
     end
-    tick = (since_reset % interval) == longint'(interval - 1);
+    tick = timer_tick(BucketHost);
     host_tokens = host_tokens - int'(in_valid[0] && in_ready[0]) + int'(tick);
-    if (host_tokens > int'(depth)) host_tokens = depth;
+    if (host_tokens > int'(src_depth[BucketHost])) host_tokens = src_depth[BucketHost];
   endfunction
 
   function automatic bit drained();
@@ -733,7 +764,11 @@ module tb_crn_ctl_net;
     host_accepts = 0;
     rsp_delivered = 0;
     max_pair_latency = 0;
-    for (int s = 0; s < Acq; s++) pace_grants[s] = 0;
+    host_first_accept = 0;
+    for (int s = 0; s < Acq; s++) begin
+      pace_grants[s] = 0;
+      first_grant[s] = 0;
+    end
     // the reset falls after time 0, so that it is an edge whatever state the design starts in
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -933,6 +968,89 @@ module tb_crn_ctl_net;
         end
       end
       run(20);
+    end
+
+    // Bucket register writes, on the host bucket and on the last port's, with a request waiting
+    // at each in every cycle. From a reset at interval 20 and depth 14 both are empty in cycle
+    // 1,510, ten cycles after a tick. A write of interval 246 and depth 1 in that cycle w leaves
+    // them empty, and their timers, at count w mod 20, add the next token at the end of cycle
+    // w + 245 - w mod 20, so both requests are taken in the cycle after.
+    begin
+      int port;
+      longint write_cycle;
+      longint expect_cycle;
+      longint host_before;
+      longint grants_before;
+
+      port = int'(Acq) - 1;
+      traffic(0, 0, 0, 0, 100, 100, 0);
+      set_bucket(BucketHost, 20, 14);
+      set_bucket(port, 20, 14);
+      reset_now(2);
+      fill_dest[0] = 0;
+      fill_left[0] = 1_000_000;
+      owed[port][0] = 1_000_000;
+      run(1510);
+      if (host_tokens != 0 || tokens[port] != 0) fail("buckets not empty before the depth write");
+      write_cycle = since_reset;
+      expect_cycle = write_cycle + 246 - write_cycle % 20;
+      host_first_accept = -1;
+      first_grant[port] = -1;
+      set_bucket(BucketHost, 246, 1);
+      set_bucket(port, 246, 1);
+      while ((host_first_accept < 0 || first_grant[port] < 0) &&
+             since_reset < write_cycle + 4000) begin
+        step();
+      end
+      if (host_first_accept != expect_cycle) begin
+        fail($sformatf("host request taken %0d cycles after the depth was lowered, expected %0d",
+                       host_first_accept - write_cycle, expect_cycle - write_cycle));
+      end
+      if (first_grant[port] != expect_cycle) begin
+        fail($sformatf("port %0d: grant %0d cycles after the depth was lowered, expected %0d", port,
+                       first_grant[port] - write_cycle, expect_cycle - write_cycle));
+      end
+      $display("tb_crn_ctl_net: depth lowered in cycle %0d, next host request at %0d, grant at %0d",
+               write_cycle, host_first_accept, first_grant[port]);
+
+      // From a reset at interval 20 and depth 2, both hold 2 tokens by cycle 45. A write of depth
+      // 15 in cycle 45, with requests from that cycle on, keeps those 2, so requests are taken in
+      // cycles 45 and 46 and next in cycle 60, after the token of the tick in cycle 59.
+      fill_left[0] = 0;
+      owed[port][0] = 0;
+      set_bucket(BucketHost, 20, 2);
+      set_bucket(port, 20, 2);
+      reset_now(2);
+      while (since_reset < 44) step();
+      fill_left[0] = 1_000_000;
+      owed[port][0] = 1_000_000;
+      host_before = host_accepts;
+      grants_before = pace_grants[port];
+      step();
+      set_bucket(BucketHost, 20, 15);
+      set_bucket(port, 20, 15);
+      while (since_reset < 60) step();
+      if (host_accepts - host_before != 2 || pace_grants[port] - grants_before != 2) begin
+        fail($sformatf("depth raised with 2 tokens: %0d host requests and %0d grants by cycle 59",
+                       host_accepts - host_before, pace_grants[port] - grants_before));
+      end
+      step();
+      if (host_accepts - host_before != 3 || pace_grants[port] - grants_before != 3) begin
+        fail($sformatf("depth raised with 2 tokens: %0d host requests and %0d grants by cycle 60",
+                       host_accepts - host_before, pace_grants[port] - grants_before));
+      end
+      fill_left[0] = 0;
+      owed[port][0] = 0;
+      traffic(0, 0, 0, 0, 100, 100, 0);
+      waited = 0;
+      while (!drained()) begin
+        step();
+        waited++;
+        if (waited > 2000) begin
+          fail("traffic after the bucket writes did not drain");
+          break;
+        end
+      end
     end
 
     $display("tb_crn_ctl_net: %0d triggers, %0d message words, %0d host requests, %0d responses",
