@@ -1039,6 +1039,36 @@ module tb_crn_ctl_net;
         fail($sformatf("depth raised with 2 tokens: %0d host requests and %0d grants by cycle 60",
                        host_accepts - host_before, pace_grants[port] - grants_before));
       end
+
+      // An interval lowered below the count plus one: from a reset at interval 40 and depth 1,
+      // with requests waiting, the count is 30 in cycle 70. A write of interval 20 in that cycle
+      // gives a token at its end, so requests are taken in cycles 71 and 91.
+      fill_left[0] = 0;
+      owed[port][0] = 0;
+      set_bucket(BucketHost, 40, 1);
+      set_bucket(port, 40, 1);
+      reset_now(2);
+      fill_dest[0] = 0;
+      fill_left[0] = 1_000_000;
+      owed[port][0] = 1_000_000;
+      while (since_reset < 70) step();
+      host_first_accept = -1;
+      first_grant[port] = -1;
+      set_bucket(BucketHost, 20, 1);
+      set_bucket(port, 20, 1);
+      while (since_reset < 72) step();
+      if (host_first_accept != 71 || first_grant[port] != 71) begin
+        fail($sformatf("interval lowered in cycle 70: host request in cycle %0d, grant in %0d",
+                       host_first_accept, first_grant[port]));
+      end
+      host_first_accept = -1;
+      first_grant[port] = -1;
+      while (since_reset < 92) step();
+      if (host_first_accept != 91 || first_grant[port] != 91) begin
+        fail($sformatf("interval lowered in cycle 70: next host request in cycle %0d, grant in %0d",
+                       host_first_accept, first_grant[port]));
+      end
+
       fill_left[0] = 0;
       owed[port][0] = 0;
       traffic(0, 0, 0, 0, 100, 100, 0);
