@@ -52,7 +52,8 @@ module crn_ctl_net_bucket #(
   spend_needs_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spend_i |-> ok_o);
   token_only_on_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !tick |=> tokens_q <= $past(held));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_ni && !tick |=> tokens_q <= $past(held));
   never_above_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       $past(rst_ni) |-> tokens_q <= $past(depth));
