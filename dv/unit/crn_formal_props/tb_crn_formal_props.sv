@@ -11,6 +11,9 @@ module tb_crn_formal_props;
   // buffer size of the segment buffer harness
   localparam int SegBeats = 16;
   localparam int SegPtrBits = $clog2(SegBeats) + 1;
+  // reorder slots of the reorder buffer harness
+  localparam int RobSlots = 4;
+  localparam int RobSlotBits = $clog2(RobSlots);
 
   logic clk = 1'b0;
   int unsigned seed;
@@ -66,7 +69,7 @@ module tb_crn_formal_props;
   logic rob_mark;
   logic rob_mark_later;
   logic [Ports-1:0] rob_beat;
-  logic [Ports-1:0][4:0] rob_beat_slot;
+  logic [Ports-1:0][RobSlotBits-1:0] rob_beat_slot;
   logic rob_r_ready;
 
   logic rings_accept;
@@ -292,7 +295,9 @@ module tb_crn_formal_props;
       .req_step_i  (tags_req_step)
   );
 
-  crn_req_br_rob_prop u_rob (
+  crn_req_br_rob_prop #(
+      .Slots(RobSlots)
+  ) u_rob (
       .clk_i       (clk),
       .alloc_i     (rob_alloc),
       .alloc_id_i  (rob_alloc_id),
@@ -601,7 +606,7 @@ module tb_crn_formal_props;
     rob_mark_later = chance(30);
     for (int m = 0; m < Ports; m++) begin
       rob_beat[m] = chance(60);
-      rob_beat_slot[m] = 5'($urandom_range(0, 3));
+      rob_beat_slot[m] = RobSlotBits'($urandom_range(0, RobSlots - 1));
     end
     rob_r_ready = chance(70);
 
