@@ -86,8 +86,10 @@ All channels use valid and ready unless marked as pulses. A pulse is a one-cycle
 receiver must always take. ``[A]`` is the number of acquisition ports, ``[M]`` memory ports,
 ``[R]`` requesters (0 host, 1 pe0, 2 pe1), ``[C]`` circuit contexts per memory port (two). A
 reorder slot number has ``S`` bits, the base-2 logarithm of ``rob_slots`` (5, and 3 at the
-reduced size), given by ``crn_slot_bits``. Types are those of ``crn_pkg``. Index ``s`` of an
-acquisition port is also its stream number.
+reduced size), given by ``crn_slot_bits``. A backlog of segment buffer beats has ``B`` bits, one
+more than the base-2 logarithm of ``seg_buf_beats`` (9, and 8 at the reduced size), given by
+``crn_backlog_bits``. Types are those of ``crn_pkg``. Index ``s`` of an acquisition port is also
+its stream number.
 
 Every array in these lists is a packed array with the port index outermost and the element width
 last, for example ``crn_desc_t [A-1:0] desc_i``, ``logic [M-1:0][C-1:0][4:0] circ_len_i`` and
@@ -109,11 +111,12 @@ crn_acq_in (parameter ``Stream``)::
   reg_return_o[1:0]                                                  register barrier slots given back
   desc_valid_o[M], desc_o[M] (crn_desc_t)                            head descriptor of the ring on each port
   issue_i[M], issue_beats_i[M][4:0]                                  burst issued from that head (pulse)
-  backlog_o[M][8:0]                                                  beats of the ring stored and not issued
+  backlog_o[M][B-1:0]                                                beats of the ring stored and not issued
   wdat_valid_o[M], wdat_data_o[M][511:0], wdat_last_o[M],            beats of the ring's issued bursts, in issue order
   wdat_ready_i[M]
   port_busy_o[M]                                                     descriptors or unread beats of the ring
-  pe_pkt_ready_o, pe_pkt_port_o, pe_pkt_len_o[4:0], pe_backlog_o[8:0] packet of the processing copy
+  pe_pkt_ready_o, pe_pkt_port_o, pe_pkt_len_o[4:0], pe_backlog_o[B-1:0]
+                                                                     packet of the processing copy
   pe_pkt_grant_i                                                     packet started on its link (pulse)
   pe_beat_valid_o, pe_beat_data_o[511:0], pe_beat_pop_i              staged beats, in packet order
   pe_abort_o                                                         started packet abandoned (pulse)
@@ -151,7 +154,7 @@ crn_circuit::
 crn_xbar::
 
   ctx_i[M][C], cal_valid_i[M], cal_ctx_i[M]
-  circ_ready_i[M][C], circ_len_i[M][C][4:0], circ_backlog_i[M][C][8:0]   formed circuit bursts
+  circ_ready_i[M][C], circ_len_i[M][C][4:0], circ_backlog_i[M][C][B-1:0] formed circuit bursts
   grant_valid_o[M], grant_o[M] (crn_grant_t), grant_ready_i[M]       scheduler grant to crn_mem_br
   wb_valid_o[M], wb_o[M] (crn_w_t), wb_ready_i[M]                    requester write data to crn_mem_br
   voq_valid_i[R], voq_port_i[R][1:0], voq_cmd_i[R] (crn_mem_cmd_t), voq_ready_o[R]
@@ -193,10 +196,10 @@ descriptor is registered a cycle ahead, so the port stays off the floor's path.
 crn_mem_br (parameter ``Port``, types ``mem_req_t``, ``mem_rsp_t``)::
 
   mem_req_o, mem_rsp_i                                               AXI4 manager
-  desc_valid_i[A], desc_i[A] (crn_desc_t), backlog_i[A][8:0]
+  desc_valid_i[A], desc_i[A] (crn_desc_t), backlog_i[A][B-1:0]
   issue_o[A], issue_beats_o[A][4:0]                                  burst issued (pulse)
   ctx_i[C]
-  circ_ready_o[C], circ_len_o[C][4:0], circ_backlog_o[C][8:0]
+  circ_ready_o[C], circ_len_o[C][4:0], circ_backlog_o[C][B-1:0]
   grant_valid_i, grant_i (crn_grant_t), grant_ready_o
   cdat_valid_i[A], cdat_data_i[A][511:0], cdat_last_i[A], cdat_ready_o[A]
   wb_valid_i, wb_i (crn_w_t), wb_ready_o

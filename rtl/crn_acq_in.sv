@@ -3,7 +3,8 @@ module crn_acq_in #(
     parameter int unsigned Stream = 0,
     localparam int unsigned EventClasses = 3,
     localparam int unsigned PacedClasses = 4,
-    localparam int unsigned Rings = Cfg.mem_ports
+    localparam int unsigned Rings = Cfg.mem_ports,
+    localparam int unsigned BacklogBits = crn_pkg::crn_backlog_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,11 +41,11 @@ module crn_acq_in #(
     input  logic       flush_i,
     output logic [1:0] reg_return_o,
 
-    output logic               [Rings-1:0]      desc_valid_o,
-    output crn_pkg::crn_desc_t [Rings-1:0]      desc_o,
-    input  logic               [Rings-1:0]      issue_i,
-    input  logic               [Rings-1:0][4:0] issue_beats_i,
-    output logic               [Rings-1:0][8:0] backlog_o,
+    output logic               [Rings-1:0]                  desc_valid_o,
+    output crn_pkg::crn_desc_t [Rings-1:0]                  desc_o,
+    input  logic               [Rings-1:0]                  issue_i,
+    input  logic               [Rings-1:0][            4:0] issue_beats_i,
+    output logic               [Rings-1:0][BacklogBits-1:0] backlog_o,
 
     output logic [Rings-1:0]                        wdat_valid_o,
     output logic [Rings-1:0][crn_pkg::DataBits-1:0] wdat_data_o,
@@ -56,7 +57,7 @@ module crn_acq_in #(
     output logic                                                   pe_pkt_ready_o,
     output logic                                                   pe_pkt_port_o,
     output logic [                  4:0]                           pe_pkt_len_o,
-    output logic [                  8:0]                           pe_backlog_o,
+    output logic [      BacklogBits-1:0]                           pe_backlog_o,
     input  logic                                                   pe_pkt_grant_i,
     output logic                                                   pe_beat_valid_o,
     output logic [crn_pkg::DataBits-1:0]                           pe_beat_data_o,

@@ -5,7 +5,7 @@ module crn_acq_in_desc #(
     localparam int unsigned SegAddrBits = crn_pkg::LocalAddrBits - SegBeatBits - 6,
     localparam int unsigned PtrBits = $clog2(Cfg.seg_buf_beats) + 1,
     localparam int unsigned IssueBits = 5,
-    localparam int unsigned BacklogBits = 9
+    localparam int unsigned BacklogBits = crn_pkg::crn_backlog_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,

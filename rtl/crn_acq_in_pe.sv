@@ -2,7 +2,7 @@ module crn_acq_in_pe #(
     parameter crn_pkg::crn_cfg_t Cfg = crn_pkg::CrnCfgFull,
     localparam int unsigned PtrBits = $clog2(Cfg.seg_buf_beats) + 1,
     localparam int unsigned LenBits = 5,
-    localparam int unsigned BacklogBits = 9
+    localparam int unsigned BacklogBits = crn_pkg::crn_backlog_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,

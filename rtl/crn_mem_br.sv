@@ -5,7 +5,7 @@ module crn_mem_br #(
     parameter type mem_rsp_t = crn_pkg::crn_mem_rsp_t,
     localparam int unsigned Ctxs = Cfg.port_max_circuits,
     localparam int unsigned LenBits = 5,
-    localparam int unsigned BacklogBits = 9
+    localparam int unsigned BacklogBits = crn_pkg::crn_backlog_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,

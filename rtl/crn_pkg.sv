@@ -114,6 +114,13 @@ package crn_pkg;
       mod_tags: 2
   };
 
+  // beats of a segment buffer waiting to be issued
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic int unsigned crn_backlog_bits(crn_cfg_t cfg);
+    return $clog2(cfg.seg_buf_beats) + 1;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // reorder slot number of a requester
   // verilator lint_off UNUSEDSIGNAL
   function automatic int unsigned crn_slot_bits(crn_cfg_t cfg);

@@ -52,6 +52,7 @@ module crn_switch
   localparam int unsigned NumPaced = 4;
   localparam int unsigned NumEvents = 3;
   localparam int unsigned SlotBits = crn_slot_bits(Cfg);
+  localparam int unsigned BacklogBits = crn_backlog_bits(Cfg);
   localparam int unsigned NumErr = 2;
 
   // switch settings
@@ -80,7 +81,7 @@ module crn_switch
   crn_desc_t       [NumAcq-1:0][NumMem-1:0]                  desc;
   logic            [NumAcq-1:0][NumMem-1:0]                  issue;
   logic            [NumAcq-1:0][NumMem-1:0][4:0]             issue_beats;
-  logic            [NumAcq-1:0][NumMem-1:0][8:0]             backlog;
+  logic            [NumAcq-1:0][NumMem-1:0][BacklogBits-1:0] backlog;
   logic            [NumAcq-1:0][NumMem-1:0]                  wdat_valid;
   logic            [NumAcq-1:0][NumMem-1:0][DataBits-1:0]    wdat_data;
   logic            [NumAcq-1:0][NumMem-1:0]                  wdat_last;
@@ -110,7 +111,7 @@ module crn_switch
   crn_ack_state_t  [NumMem-1:0][NumCtx-1:0]                  ack;
   logic            [NumMem-1:0][NumCtx-1:0]                  circ_ready;
   logic            [NumMem-1:0][NumCtx-1:0][4:0]             circ_len;
-  logic            [NumMem-1:0][NumCtx-1:0][8:0]             circ_backlog;
+  logic            [NumMem-1:0][NumCtx-1:0][BacklogBits-1:0] circ_backlog;
   logic            [NumMem-1:0]                              grant_valid;
   crn_grant_t      [NumMem-1:0]                              grant;
   logic            [NumMem-1:0]                              grant_ready;
@@ -124,7 +125,7 @@ module crn_switch
   // the ring arrays of the streams, seen from each memory port
   logic            [NumMem-1:0][NumAcq-1:0]                  ring_desc_valid;
   crn_desc_t       [NumMem-1:0][NumAcq-1:0]                  ring_desc;
-  logic            [NumMem-1:0][NumAcq-1:0][8:0]             ring_backlog;
+  logic            [NumMem-1:0][NumAcq-1:0][BacklogBits-1:0] ring_backlog;
   logic            [NumMem-1:0][NumAcq-1:0]                  ring_wdat_valid;
   logic            [NumMem-1:0][NumAcq-1:0][DataBits-1:0]    ring_wdat_data;
   logic            [NumMem-1:0][NumAcq-1:0]                  ring_wdat_last;
@@ -263,7 +264,7 @@ module crn_switch
   logic            [NumAcq-1:0]                              pe_pkt_ready;
   logic            [NumAcq-1:0]                              pe_pkt_port;
   logic            [NumAcq-1:0][4:0]                         pe_pkt_len;
-  logic            [NumAcq-1:0][8:0]                         pe_backlog;
+  logic            [NumAcq-1:0][BacklogBits-1:0]             pe_backlog;
   logic            [NumAcq-1:0]                              pe_pkt_grant;
   logic            [NumAcq-1:0]                              pe_beat_valid;
   logic            [NumAcq-1:0][DataBits-1:0]                pe_beat_data;

@@ -6,7 +6,8 @@ module crn_xbar
     localparam int unsigned Contexts = Cfg.port_max_circuits,
     localparam int unsigned Reqs = Cfg.req_ports,
     localparam int unsigned Pes = Cfg.pe_ports,
-    localparam int unsigned Streams = Cfg.acq_ports
+    localparam int unsigned Streams = Cfg.acq_ports,
+    localparam int unsigned BacklogBits = crn_backlog_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,7 +18,7 @@ module crn_xbar
     input logic          [Ports-1:0]                    cal_ctx_i,
     input logic          [Ports-1:0][Contexts-1:0]      circ_ready_i,
     input logic          [Ports-1:0][Contexts-1:0][4:0] circ_len_i,
-    input logic          [Ports-1:0][Contexts-1:0][8:0] circ_backlog_i,
+    input logic          [Ports-1:0][Contexts-1:0][BacklogBits-1:0] circ_backlog_i,
 
     // grants and requester write data to the memory bridges
     output logic       [Ports-1:0] grant_valid_o,
@@ -54,7 +55,7 @@ module crn_xbar
     input  logic           [Streams-1:0]                  pe_pkt_ready_i,
     input  logic           [Streams-1:0]                  pe_pkt_port_i,
     input  logic           [Streams-1:0][            4:0] pe_pkt_len_i,
-    input  logic           [Streams-1:0][            8:0] pe_backlog_i,
+    input  logic           [Streams-1:0][BacklogBits-1:0] pe_backlog_i,
     output logic           [Streams-1:0]                  pe_pkt_grant_o,
     input  logic           [Streams-1:0]                  pe_beat_valid_i,
     input  logic           [Streams-1:0][   DataBits-1:0] pe_beat_data_i,

@@ -6,7 +6,7 @@ module crn_xbar_pe
     localparam int unsigned Streams = Cfg.acq_ports,
     localparam int unsigned Contexts = Cfg.port_max_circuits,
     localparam int unsigned LenBits = 5,
-    localparam int unsigned BacklogBits = 9
+    localparam int unsigned BacklogBits = crn_backlog_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -84,7 +84,7 @@ module tb_crn_xbar_pe;
   logic [Streams-1:0] pkt_ready;
   logic [Streams-1:0] pkt_port;
   logic [Streams-1:0][4:0] pkt_len;
-  logic [Streams-1:0][8:0] backlog;
+  logic [Streams-1:0][PtrBits-1:0] backlog;
   logic [Streams-1:0] beat_valid;
   logic [Streams-1:0][DataBits-1:0] beat_data;
   logic [Streams-1:0] abort;
@@ -141,7 +141,7 @@ module tb_crn_xbar_pe;
       logic [Cfg.mem_ports-1:0] wdat_valids;
       logic [Cfg.mem_ports-1:0][DataBits-1:0] wdat_datas;
       logic [Cfg.mem_ports-1:0] wdat_lasts;
-      logic [8:0] mem_backlog;
+      logic [PtrBits-1:0] mem_backlog;
       logic pe_free;
       logic pe_read;
       logic [PtrBits-2:0] pe_addr;
@@ -260,7 +260,7 @@ module tb_crn_xbar_pe;
         ring_beats[0] = issue_beats;
       end
 
-      assign mem_backlog = 9'(PtrBits'(write_ptr - issue_ptrs[0]));
+      assign mem_backlog = PtrBits'(write_ptr - issue_ptrs[0]);
       assign wdat_valid = wdat_valids[0];
       assign wdat_data = wdat_datas[0];
       assign wdat_last = wdat_lasts[0];

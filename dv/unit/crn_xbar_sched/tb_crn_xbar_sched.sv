@@ -16,13 +16,15 @@ module tb_crn_xbar_wrap
   localparam int unsigned Reqs = Cfg.req_ports;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned DrainCycles = 20000;
+  localparam int unsigned BacklogBits = $clog2(Cfg.seg_buf_beats) + 1;
+  localparam int unsigned BacklogMax = (1 << BacklogBits) - 1;
 
   crn_circ_ctx_t [Ports-1:0][Contexts-1:0] ctx;
   logic [Ports-1:0] cal_valid;
   logic [Ports-1:0] cal_ctx;
   logic [Ports-1:0][Contexts-1:0] circ_ready;
   logic [Ports-1:0][Contexts-1:0][4:0] circ_len;
-  logic [Ports-1:0][Contexts-1:0][8:0] circ_backlog;
+  logic [Ports-1:0][Contexts-1:0][BacklogBits-1:0] circ_backlog;
   logic [Ports-1:0] grant_valid;
   crn_grant_t [Ports-1:0] grant;
   logic [Ports-1:0] grant_ready;
@@ -200,7 +202,8 @@ module tb_crn_xbar_wrap
           circ_ready[m][0] <= (len != 0);
           circ_len[m][0]   <= 5'(len);
         end
-        circ_backlog[m][0] <= 9'(circ_backlog_beats[m][0]);
+        circ_backlog[m][0] <= BacklogBits'((circ_backlog_beats[m][0] > BacklogMax) ? BacklogMax :
+                                           circ_backlog_beats[m][0]);
       end
 
       // requesters: the beats of a write, then its command, each held until taken
@@ -323,6 +326,8 @@ module tb_crn_xbar_sched;
   localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned AgeRounds = 16;
+  localparam int unsigned BacklogBits = $clog2(Cfg.seg_buf_beats) + 1;
+  localparam int unsigned BacklogMax = (1 << BacklogBits) - 1;
 
   logic clk;
   logic rst_n;
@@ -336,7 +341,7 @@ module tb_crn_xbar_sched;
   logic [Ports-1:0] cal_ctx;
   logic [Ports-1:0][Contexts-1:0] circ_ready;
   logic [Ports-1:0][Contexts-1:0][LenBits-1:0] circ_len;
-  logic [Ports-1:0][Contexts-1:0][8:0] circ_backlog;
+  logic [Ports-1:0][Contexts-1:0][BacklogBits-1:0] circ_backlog;
   logic [Ports-1:0][Reqs-1:0] head_valid;
   crn_mem_cmd_t [Ports-1:0][Reqs-1:0] head_cmd;
   logic [Ports-1:0][Reqs-1:0] pop;
@@ -834,7 +839,8 @@ module tb_crn_xbar_sched;
       ctx[m][c].retiring <= !ctx_on[m][c];
       ctx[m][c].stream <= StreamBits'(2 * m + c);
       ctx[m][c].slots <= 5'(ctx_slots[m][c]);
-      circ_backlog[m][c] <= 9'((backlog_beats[m][c] > 511) ? 511 : backlog_beats[m][c]);
+      circ_backlog[m][c] <= BacklogBits'((backlog_beats[m][c] > BacklogMax) ? BacklogMax :
+                                         backlog_beats[m][c]);
       if (!held) begin
         len = backlog_beats[m][c];
         if (len > 16) len = 16;
