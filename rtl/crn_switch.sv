@@ -51,8 +51,8 @@ module crn_switch
   localparam int unsigned NumCtx = Cfg.port_max_circuits;
   localparam int unsigned NumPaced = 4;
   localparam int unsigned NumEvents = 3;
-  localparam int unsigned ModTagBits = $clog2(Cfg.mod_tags);
-  localparam int unsigned SlotBits = $clog2(Cfg.rob_slots);
+  localparam int unsigned SlotBits = crn_slot_bits(Cfg);
+  localparam int unsigned BacklogBits = crn_backlog_bits(Cfg);
   localparam int unsigned NumErr = 2;
 
   // switch settings
@@ -81,7 +81,7 @@ module crn_switch
   crn_desc_t       [NumAcq-1:0][NumMem-1:0]                  desc;
   logic            [NumAcq-1:0][NumMem-1:0]                  issue;
   logic            [NumAcq-1:0][NumMem-1:0][4:0]             issue_beats;
-  logic            [NumAcq-1:0][NumMem-1:0][8:0]             backlog;
+  logic            [NumAcq-1:0][NumMem-1:0][BacklogBits-1:0] backlog;
   logic            [NumAcq-1:0][NumMem-1:0]                  wdat_valid;
   logic            [NumAcq-1:0][NumMem-1:0][DataBits-1:0]    wdat_data;
   logic            [NumAcq-1:0][NumMem-1:0]                  wdat_last;
@@ -111,7 +111,7 @@ module crn_switch
   crn_ack_state_t  [NumMem-1:0][NumCtx-1:0]                  ack;
   logic            [NumMem-1:0][NumCtx-1:0]                  circ_ready;
   logic            [NumMem-1:0][NumCtx-1:0][4:0]             circ_len;
-  logic            [NumMem-1:0][NumCtx-1:0][8:0]             circ_backlog;
+  logic            [NumMem-1:0][NumCtx-1:0][BacklogBits-1:0] circ_backlog;
   logic            [NumMem-1:0]                              grant_valid;
   crn_grant_t      [NumMem-1:0]                              grant;
   logic            [NumMem-1:0]                              grant_ready;
@@ -125,7 +125,7 @@ module crn_switch
   // the ring arrays of the streams, seen from each memory port
   logic            [NumMem-1:0][NumAcq-1:0]                  ring_desc_valid;
   crn_desc_t       [NumMem-1:0][NumAcq-1:0]                  ring_desc;
-  logic            [NumMem-1:0][NumAcq-1:0][8:0]             ring_backlog;
+  logic            [NumMem-1:0][NumAcq-1:0][BacklogBits-1:0] ring_backlog;
   logic            [NumMem-1:0][NumAcq-1:0]                  ring_wdat_valid;
   logic            [NumMem-1:0][NumAcq-1:0][DataBits-1:0]    ring_wdat_data;
   logic            [NumMem-1:0][NumAcq-1:0]                  ring_wdat_last;
@@ -264,7 +264,7 @@ module crn_switch
   logic            [NumAcq-1:0]                              pe_pkt_ready;
   logic            [NumAcq-1:0]                              pe_pkt_port;
   logic            [NumAcq-1:0][4:0]                         pe_pkt_len;
-  logic            [NumAcq-1:0][8:0]                         pe_backlog;
+  logic            [NumAcq-1:0][BacklogBits-1:0]             pe_backlog;
   logic            [NumAcq-1:0]                              pe_pkt_grant;
   logic            [NumAcq-1:0]                              pe_beat_valid;
   logic            [NumAcq-1:0][DataBits-1:0]                pe_beat_data;
@@ -294,6 +294,9 @@ module crn_switch
       quiet_mem_req & quiet_pe;
   assign quiet_acq[ContainPorts-1:NumAcq] = '1;
   assign quiet_circuit[ContainPorts-1:PortHost] = '1;
+  for (genvar p = NumAcq; p < int'(PortPe0); p++) begin : gen_circuit_quiet
+    assign quiet_circuit[p] = 1'b1;
+  end
   assign quiet_order[ContainPorts-1:NumAcq] = '1;
   for (genvar p = NumAcq; p < ContainPorts; p++) begin : gen_ctl_quiet
     if ((p < int'(PortPe0)) || (p >= int'(PortPe0) + NumPe)) begin : gen_tie
