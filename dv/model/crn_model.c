@@ -56,8 +56,9 @@ enum {
 enum { RingNone = 0, RingSame, RingAdded, RingRemoved, RingRebased, RingCarried };
 
 /* a change that waits for its hand-over: none, one that the first write of an added or re-based
-   ring places, or one that only removes rings and is placed at the next segment start */
-enum { PendNone = 0, PendRevealed = 1, PendRemoval = 2 };
+   ring places, one that only removes rings and is placed at the next segment start, or a disabled
+   entry, which ends a running stream at the next segment start */
+enum { PendNone = 0, PendRevealed = 1, PendRemoval = 2, PendDisable = 3 };
 
 /* cover counts of multicast */
 enum {
@@ -127,6 +128,7 @@ typedef struct {
   uint64_t hand_h;
   uint32_t pend_set;
   int late_ok;
+  int disabled;
   int amb[CRN_MEM_PORTS];
   uint64_t amb_h[CRN_MEM_PORTS];
   uint64_t hand_overs;
@@ -545,6 +547,7 @@ static int configure_entry(int s, int multi, int port, uint8_t mask, const uint6
     st->cfg_size[m] = size[m];
   }
   st->cfg_post = post;
+  st->disabled = 0;
   take_lost(st);
   /* a lost ring not yet handed over counts as added again */
   ring_set_t in_force = st->sets[st->cur];
@@ -685,6 +688,43 @@ static void add_barrier(stream_t *st, int flush, int source, int tag, uint64_t c
   b->done_reg = 0;
 }
 
+/* a disabled entry taken by a running stream at segment start h: no ring is in force from h on, and
+   a stop barrier with tag 0 covers the beats before h, as the post-trigger stop does */
+static void apply_disable(stream_t *st) {
+  ring_set_t none;
+  memset(&none, 0, sizeof none);
+  st->hand_seq = st->hand_h;
+  st->cur = push_set(st, &none);
+  st->pend = PendNone;
+  st->hand_overs++;
+  st->disabled = 1;
+  if (st->state == StArmed || st->state == StTriggered) {
+    st->state = StStopping;
+    add_barrier(st, 0, BarPostTrigger, 0, st->hand_h);
+  }
+}
+
+/* a commit of an entry with enable clear. A running stream takes it at its next segment start, or at
+   once when the next beat would begin a segment. In any other state it changes no state. Returns
+   the first beat that the stream will not accept, or the accepted count when it is not running */
+long long crn_model_disable(int s) {
+  stream_t *st = &streams[s];
+  init_sets(st);
+  if (settle_pending(st, s)) deferred_fail = 1;
+  take_lost(st);
+  st->cfg_valid = 1;
+  if (st->state != StArmed && st->state != StTriggered) {
+    st->disabled = 1;
+    return (long long)st->seq;
+  }
+  note_change(st);
+  st->pend = PendDisable;
+  st->move_seq = st->seq;
+  st->hand_h = next_segment_start(st, st->seq);
+  if (st->hand_h == st->seq) apply_disable(st);
+  return (long long)st->hand_h;
+}
+
 /* returns 1 when the beat is accepted */
 int crn_model_bulk(int s, long long tx, int mark, int trig_num) {
   stream_t *st = &streams[s];
@@ -724,6 +764,7 @@ int crn_model_bulk(int s, long long tx, int mark, int trig_num) {
     st->state = StStopping;
     add_barrier(st, 0, BarPostTrigger, 0, st->seq);
   }
+  if (st->pend == PendDisable && st->seq == st->hand_h) apply_disable(st);
   return 1;
 }
 
@@ -1264,7 +1305,7 @@ static int open_barriers(const stream_t *st) {
 
 /* rings in force for the next accepted beat */
 static uint8_t rings_in_force(const stream_t *st) {
-  if (st->set_count == 0) return 0;
+  if (st->set_count == 0 || st->disabled) return 0;
   uint8_t keep = (uint8_t)~(lost_handed(st) ? st->gone : 0);
   /* a stopped stream takes a waiting change at once */
   if (st->state == StStopped && st->pend == PendRemoval) return st->sets[st->pend_set].mask & keep;

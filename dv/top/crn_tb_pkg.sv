@@ -222,6 +222,7 @@ package crn_tb_pkg;
     input int m
   );
   import "DPI-C" function void crn_model_change_dropped(input int s);
+  import "DPI-C" function longint crn_model_disable(input int s);
   import "DPI-C" function longint crn_model_ring_query(
     input int s,
     input int m,
