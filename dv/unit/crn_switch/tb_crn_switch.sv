@@ -359,8 +359,11 @@ module tb_crn_switch;
   endfunction
 
   // the oldest due entry, or with reordering any due entry with no older one of its ID
-  function automatic int pick(ref mem_burst_t q[$]);
+  function automatic int pick(int m, bit reads);
+    mem_burst_t q[$];
     int found[$];
+    if (reads) q = read_wait[m];
+    else q = resp_wait[m];
     for (int i = 0; i < q.size(); i++) begin
       bit older = 0;
       if (q[i].due > cycle) begin
@@ -437,7 +440,7 @@ module tb_crn_switch;
         end
 
         if (!read_active[m]) begin
-          i = pick(read_wait[m]);
+          i = pick(m, 1);
           if (i >= 0) begin
             read_cur[m] = read_wait[m][i];
             read_wait[m].delete(i);
@@ -446,7 +449,7 @@ module tb_crn_switch;
           end
         end
         if (!resp_active[m]) begin
-          i = pick(resp_wait[m]);
+          i = pick(m, 0);
           if (i >= 0) begin
             resp_cur[m] = resp_wait[m][i];
             resp_wait[m].delete(i);
