@@ -1011,6 +1011,64 @@ On the earlier design, which marked a lost ring with nothing outstanding at the 
 floor over all its rings, the flush of case 1 completed with an error in both runs, and cases 2
 and 3 passed.
 
+Teardown and token bucket writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four directed tests (``dv/top/crn_tb_tests_teardown.svh``) check a disabled entry taken by a running
+stream and writes of the token buckets, with seed 1 and with seed 2 from a random initial state.
+The reference model takes a committed entry with ``enable`` clear: a running stream takes it at the
+next segment start h, a stop barrier with tag 0 covers the beats before h, every later beat is
+discarded and no ring is in force. The bucket tests work out the expected times from the rule of
+"Token buckets" in the test. Every bucket case starts from the global reset, so a fault of one case
+does not carry over to the next.
+
+=================  ===========================================================================  ======================
+Test               Stimulus and checks                                                          Covers
+=================  ===========================================================================  ======================
+teardown_single    Stream 0 at 27 slots on a random memory port, 16 KiB ring, runs at 5 beats   teardown of a running
+                   every 12 cycles. The disabled entry is committed 12 to 48 beats into a       stream by a disabled
+                   segment after 2 to 6 segments, and the module keeps sending. Every beat      entry
+                   below h must be written once at its ring address and none from h on, the
+                   stop must complete with ``OpStopDone`` of tag 0 to the module and the
+                   ``STREAM_DONE`` stop bit only once those writes are acknowledged, and the
+                   record must be final with ``ACCEPTED`` at h, ``RING_STATUS[3:0]`` 0 and
+                   ``DISCARD_COUNT`` as the model counts. An arm must then be ignored. Two new
+                   streams are committed on the port, must be accepted, and run, stop and are
+                   read back
+teardown_ring_set  The same with a ring set on two random memory ports, and two new ring sets   the same for a ring
+                   on both ports afterwards                                                     set
+bucket_host        The host bucket, with module 0 answering in one cycle. Full at the reset     ``BUCKET`` writes
+                   interval: lowered from depth 4 to 2 and 1 before a burst of reads (2 and 1
+                   requests from the tokens held), and raised from 1 to 4 at once and two
+                   intervals before a burst (1 and 3). Empty, with six reads always queued:
+                   ``0xe14`` to ``0x1f6`` (the next three requests 246 cycles apart, the first
+                   246 cycles after the last one before the write), ``0x114`` to ``0xe14``
+                   (still 20 cycles apart) and ``0x4f6`` to ``0x414`` early in the count (the
+                   next request 20 cycles after the last one before the write)
+bucket_module      The three empty cases for module 6, which always owes event credits to pe0,  ``BUCKET_ACQ`` writes
+                   with the credit pulses of its pe0 event class as the paced events
+=================  ===========================================================================  ======================
+
+Each bucket write must take effect at least 3 cycles after a token and at least 4 cycles before
+the next, or the test fails as a case not placed. In the runs it took effect 5 to 7 cycles after
+one. The four tests fail on the current design and are listed
+in ``dv/known_issues.list``: the rings of a disabled stream go on writing from h on, and a lowered
+bucket that is empty gives no request or credit within a new interval. A raised bucket also gives
+up to four events at once where it held one or none. The steps of the teardown tests after the
+hand-over were run on a copy of the test in which the stream is stopped on a segment boundary by a
+register stop and the disabled entry is committed while it is stopped, and both passed with seed 1.
+
+The switch at CrnCfgReduced has a testbench of its own (``dv/unit/crn_switch``), with the
+acquisition links, trigger, register port and engine links idle. pe0 first reads two lines of
+memory port 0 with one ID in consecutive cycles, answered in order 20 cycles after each AR. The
+three requesters then read and write all four memory ports with four IDs each, in bursts of up to
+64 beats within a page and in pairs of reads of one ID that run from the end of one page into the
+next, on lines that no other burst in flight uses. The memory answers after 10 to 80 cycles, first
+in order and then reordered across IDs. Every read beat is checked against the testbench's own
+copy of memory, which applies the address map of "Host and processing memory access". Seeds 1 and
+2 (from a random initial state) run at CrnCfgReduced and fail on the current design, at the first
+R beat of the two reads. Seed 3 runs the same test at CrnCfgFull and passes.
+
 Measured figures
 ----------------
 
