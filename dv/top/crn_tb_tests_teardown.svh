@@ -24,8 +24,12 @@ task automatic td_commit_decided(int s, string what, output bit accepted);
   end while (status[0] && polls < 200);
   accepted = !status[0] && !status[1];
   tb_check(accepted, $sformatf(
-           "%s: stream %0d commit not accepted, COMMIT_STATUS %h (reason %0d)", what, s, status,
-           status[5:2]));
+           "%s: stream %0d commit not accepted, COMMIT_STATUS %h (reason %0d)",
+           what,
+           s,
+           status,
+           status[5:2]
+           ));
 endtask
 
 task automatic td_commit_single(int s, int port, longint unsigned base, longint unsigned size,
@@ -39,11 +43,11 @@ task automatic td_commit_single(int s, int port, longint unsigned base, longint 
   td_commit_decided(s, $sformatf("a new circuit on memory port %0d", port), accepted);
   if (!accepted) return;
   crn_model_configure(s, port, base, size, 0);
-  rings[s].used = 1;
-  rings[s].port = port;
-  rings[s].base = base;
-  rings[s].size = size;
-  rings[s].post = 0;
+  rings[s].used  = 1;
+  rings[s].port  = port;
+  rings[s].base  = base;
+  rings[s].size  = size;
+  rings[s].post  = 0;
   rings[s].slots = 27;
 endtask
 
@@ -95,8 +99,10 @@ task automatic td_disable_running(logic [31:0] cfg_on, string label, output long
   // the switch takes the commit a few beats after the model, and up to 8 beats before it sits in
   // the bulk FIFO, so both place it in the same segment only away from its ends
   tb_check(offset >= 10 && offset <= 54, $sformatf(
-           "%s: the commit fell %0d beats into a segment, outside the 10 to 54 the case needs", label,
-           offset));
+           "%s: the commit fell %0d beats into a segment, outside the 10 to 54 the case needs",
+           label,
+           offset
+           ));
 
   // the module keeps sending across the hand-over
   repeat (800) @(posedge clk);
@@ -104,12 +110,20 @@ task automatic td_disable_running(logic [31:0] cfg_on, string label, output long
   stop_bulk(0);
   wait_quiet();
   tb_check(crn_model_query(0, QAccepted) == h, $sformatf(
-           "%s: the model accepted %0d beats, its hand-over is at %0d", label,
-           crn_model_query(0, QAccepted), h));
+           "%s: the model accepted %0d beats, its hand-over is at %0d",
+           label,
+           crn_model_query(
+               0, QAccepted
+           ),
+           h
+           ));
   dones = td_stop_dones(0, log_from, with_tag);
   tb_check(dones == 1 && with_tag == 0, $sformatf(
            "%s: module 0 got %0d OpStopDone (%0d with a tag other than 0) since the commit, expected one with tag 0",
-           label, dones, with_tag));
+           label,
+           dones,
+           with_tag
+           ));
   mc_check_record(0, 0);
   check_discards(0);
   tb_check(crn_model_query(0, QDiscard) > 0, $sformatf(
@@ -119,9 +133,10 @@ task automatic td_disable_running(logic [31:0] cfg_on, string label, output long
   reg_write(stream_reg(RegStrControl, 0), 32'd1);
   repeat (10) @(posedge clk);
   stream_state(0, state);
-  tb_check(state == StStopped, $sformatf(
-           "%s: stream 0 state %0d after an arm under the disabled entry, expected Stopped", label,
-           state));
+  tb_check(
+      state == StStopped, $sformatf(
+      "%s: stream 0 state %0d after an arm under the disabled entry, expected Stopped", label, state
+      ));
   reg_read(mc_reg(0, StrRingStatus), status);
   tb_check(status[3:0] == 0, $sformatf(
            "%s: RING_STATUS %h with the disabled entry in force, expected no ring", label, status));
@@ -194,14 +209,15 @@ task automatic test_teardown_ring_set();
   next = mc_entry(mask, 64'h3000_0000, 16 * 1024, 27);
   if (accepted[1]) td_commit_set(2, next, accepted[2]);
   if (accepted[1] && accepted[2]) td_run_new(1, 2, 1, next);
-  $display("teardown_ring_set: rings on memory ports %0d and %0d, %0d beats written before the hand-over",
-           a, b, h - crn_model_query(0, QArmSeq));
+  $display(
+      "teardown_ring_set: rings on memory ports %0d and %0d, %0d beats written before the hand-over",
+      a, b, h - crn_model_query(0, QArmSeq));
 endtask
 
 // module requests on control link 0 and event credits to pe0 returned to module 6, by cycle
 localparam int BucketModule = 6;
 longint unsigned bk_requests[$];
-longint unsigned bk_credits[$];
+longint unsigned bk_credits [$];
 always @(posedge clk) begin
   crn_ctl_msg_t m;
   m = acq_ctl[0].data;
@@ -239,8 +255,8 @@ endtask
 task automatic bk_write(logic [31:0] addr, logic [31:0] value, output longint unsigned in_force);
   int id = u_lite.pipe_post(1, addr, value);
   u_lite.pipe_wait(id);
-  tb_check(u_lite.pipe[id].resp == RespOkay, $sformatf("bucket write %h = %h answered with %0d",
-                                                       addr, value, u_lite.pipe[id].resp));
+  tb_check(u_lite.pipe[id].resp == RespOkay, $sformatf(
+           "bucket write %h = %h answered with %0d", addr, value, u_lite.pipe[id].resp));
   in_force = u_lite.pipe[id].taken + 2;
 endtask
 
@@ -258,7 +274,7 @@ function automatic void bk_after(int source, longint unsigned after, int count,
                                  output longint unsigned seen[$]);
   seen.delete();
   for (int i = 0; i < bk_size(source); i++)
-    if (bk_time(source, i) > after && seen.size() < count) seen.push_back(bk_time(source, i));
+  if (bk_time(source, i) > after && seen.size() < count) seen.push_back(bk_time(source, i));
 endfunction
 
 // the pacing events (requests or credits) of a source whose bucket is empty and always asked,
@@ -274,13 +290,23 @@ task automatic bk_expect_paced(int source, longint unsigned last, int interval, 
   for (int k = 1; k <= count; k++) begin
     longint unsigned want = last + longint'(interval) * longint'(k);
     if (k > seen.size()) begin
-      tb_fail($sformatf("%s: event %0d after the write missing by cycle %0d, expected in cycle %0d",
-                        label, k, cycle, want));
+      tb_fail($sformatf(
+              "%s: event %0d after the write missing by cycle %0d, expected in cycle %0d",
+              label,
+              k,
+              cycle,
+              want
+              ));
       break;
     end
     tb_check(seen[k-1] == want, $sformatf(
              "%s: event %0d after the write in cycle %0d, %0d cycles after the last before it, expected %0d",
-             label, k, seen[k-1], seen[k-1] - last, want - last));
+             label,
+             k,
+             seen[k-1],
+             seen[k-1] - last,
+             want - last
+             ));
   end
   $display("%s: %0d events, the first %0d cycles after the last before the write", label,
            seen.size(), seen.size() > 0 ? seen[0] - last : 0);
@@ -295,13 +321,17 @@ task automatic bk_place(int source, logic [31:0] addr, logic [31:0] value, int l
   longint unsigned token;
   longint unsigned start = cycle;
   while (bk_size(source) == events_before && cycle - start < 2000) @(posedge clk);
-  tb_check(bk_size(source) > events_before, $sformatf("%s: no pacing event within 2000 cycles", label));
-  last = bk_time(source, bk_size(source) - 1);
+  tb_check(bk_size(source) > events_before, $sformatf(
+           "%s: no pacing event within 2000 cycles", label));
+  last  = bk_time(source, bk_size(source) - 1);
   token = last - longint'(latency);
   bk_write(addr, value, in_force);
   tb_check(in_force >= token + 3 && in_force <= token + longint'(old_interval) - 4, $sformatf(
            "%s: the write was in force %0d cycles after the token, outside 3 to %0d, so the case was not placed",
-           label, in_force - token, old_interval - 4));
+           label,
+           in_force - token,
+           old_interval - 4
+           ));
   $display("%s: %h written, in force %0d cycles after the token of the event in cycle %0d", label,
            value, in_force - token, last);
 endtask
@@ -312,9 +342,16 @@ function automatic void bk_expect_steady(int source, int interval, string label)
   tb_check(n >= 5, $sformatf("%s: only %0d pacing events before the write", label, n));
   if (n < 5) return;
   for (int i = n - 4; i < n; i++)
-    tb_check(bk_time(source, i) - bk_time(source, i - 1) == longint'(interval), $sformatf(
-             "%s: events %0d cycles apart before the write, the case needs an empty bucket paced every %0d",
-             label, bk_time(source, i) - bk_time(source, i - 1), interval));
+  tb_check(bk_time(source, i) - bk_time(source, i - 1) == longint'(interval), $sformatf(
+           "%s: events %0d cycles apart before the write, the case needs an empty bucket paced every %0d",
+           label,
+           bk_time(
+               source, i
+           ) - bk_time(
+               source, i - 1
+           ),
+           interval
+           ));
 endfunction
 
 // requests of a burst of module reads posted in cycle `posted`, counted count_to `count_to`
@@ -330,8 +367,13 @@ task automatic bk_burst(longint unsigned posted, longint unsigned count_to, int 
     int count = 0;
     foreach (seen[i]) if (seen[i] <= count_to) count++;
     tb_check(count == want, $sformatf(
-             "%s: %0d requests left from cycle %0d to %0d, expected %0d from the tokens held", label,
-             count, posted, count_to, want));
+             "%s: %0d requests left from cycle %0d to %0d, expected %0d from the tokens held",
+             label,
+             count,
+             posted,
+             count_to,
+             want
+             ));
     $display("%s: %0d requests from the held tokens, posted in cycle %0d, requests in %p", label,
              count, posted, seen);
   end
@@ -350,8 +392,10 @@ task automatic bk_full_case(longint unsigned tick0, logic [31:0] value, int tick
   while ((cycle - tick0) % 20 != 2) @(posedge clk);
   bk_write(ra(RegBucket), value, in_force);
   tb_check((in_force - tick0) % 20 >= 3 && (in_force - tick0) % 20 <= 10, $sformatf(
-           "%s: in force %0d cycles after a tick, outside 3 to 10, so the case was not placed", label,
-           (in_force - tick0) % 20));
+           "%s: in force %0d cycles after a tick, outside 3 to 10, so the case was not placed",
+           label,
+           (in_force - tick0) % 20
+           ));
   next_tick = in_force + (20 - (in_force - tick0) % 20) % 20;
   if (ticks > 0) while (cycle < next_tick + 20 * longint'(ticks - 1) + 5) @(posedge clk);
   posted = cycle;
@@ -375,8 +419,8 @@ task automatic bk_restart(output longint unsigned tick0);
 endtask
 
 // a source paced by a bucket register, run until the last gaps show it empty and always asked
-task automatic bk_flow(int source, logic [31:0] addr, logic [31:0] value, int interval,
-                       int events, string label);
+task automatic bk_flow(int source, logic [31:0] addr, logic [31:0] value, int interval, int events,
+                       string label);
   longint unsigned in_force;
   longint unsigned start = cycle;
   bk_write(addr, value, in_force);
@@ -425,7 +469,8 @@ task automatic test_bucket_host();
   bk_place(0, ra(RegBucket), 32'h414, 3, 246, "host, empty 0x4f6 to 0x414", last, in_force);
   tb_check(in_force - (last - 3) < 16, $sformatf(
            "host, empty 0x4f6 to 0x414: in force %0d cycles after the token, the case needs fewer than 16",
-           in_force - (last - 3)));
+           in_force - (last - 3)
+           ));
   bk_expect_paced(0, last, 20, 4, "host, empty 0x4f6 to 0x414");
   bk_feed_stop();
   u_lite.pipe_stop();
@@ -455,7 +500,8 @@ task automatic test_bucket_module();
   bk_place(1, addr, 32'h414, 2, 246, "module 6, empty 0x4f6 to 0x414", last, in_force);
   tb_check(in_force - (last - 2) < 16, $sformatf(
            "module 6, empty 0x4f6 to 0x414: in force %0d cycles after the token, the case needs fewer than 16",
-           in_force - (last - 2)));
+           in_force - (last - 2)
+           ));
   bk_expect_paced(1, last, 20, 4, "module 6, empty 0x4f6 to 0x414");
   acq_h[BucketModule].event_left[1] = 0;
   u_lite.pipe_stop();

@@ -66,7 +66,8 @@ module tb_crn_switch;
   // write data of beat n of a requester's burst
   function automatic logic [511:0] write_line(int requester, int serial, int n);
     logic [511:0] d;
-    for (int w = 0; w < 8; w++) d[64*w+:64] = mix({8'hd7, 8'(requester), 24'(serial), 8'(n), 16'(w)});
+    for (int w = 0; w < 8; w++)
+    d[64*w+:64] = mix({8'hd7, 8'(requester), 24'(serial), 8'(n), 16'(w)});
     return d;
   endfunction
 
@@ -216,21 +217,34 @@ module tb_crn_switch;
     int n;
     logic [511:0] want;
     if (beat.id >= SubIdBits'(Ids) || read_out[r][beat.id].size() == 0) begin
-      fail($sformatf("requester %0d: R beat of ID %0d with no read of that ID outstanding", r,
-                     beat.id));
+      fail($sformatf(
+           "requester %0d: R beat of ID %0d with no read of that ID outstanding", r, beat.id));
       return;
     end
     b = read_out[r][beat.id][0];
     n = read_beat[r][beat.id];
     want = expected_line(b.addr + 64 * longint'(n));
     check(beat.data == want, $sformatf(
-          "requester %0d: ID %0d read at %h beat %0d of %0d returned %h..., expected %h...", r, b.id,
-          b.addr, n, b.len + 1, beat.data[63:0], want[63:0]));
+          "requester %0d: ID %0d read at %h beat %0d of %0d returned %h..., expected %h...",
+          r,
+          b.id,
+          b.addr,
+          n,
+          b.len + 1,
+          beat.data[63:0],
+          want[63:0]
+          ));
     check(beat.resp == RespOkay, $sformatf(
           "requester %0d: ID %0d read at %h beat %0d RRESP %0d", r, b.id, b.addr, n, beat.resp));
     check(beat.last == (n == b.len), $sformatf(
-          "requester %0d: ID %0d read at %h beat %0d of %0d RLAST %0d", r, b.id, b.addr, n,
-          b.len + 1, beat.last));
+          "requester %0d: ID %0d read at %h beat %0d of %0d RLAST %0d",
+          r,
+          b.id,
+          b.addr,
+          n,
+          b.len + 1,
+          beat.last
+          ));
     beats_checked++;
     if (n == b.len) begin
       void'(read_out[r][beat.id].pop_front());
@@ -252,7 +266,7 @@ module tb_crn_switch;
     check(rsp.resp == RespOkay, $sformatf(
           "requester %0d: ID %0d write at %h BRESP %0d", r, b.id, b.addr, rsp.resp));
     for (int n = 0; n <= b.len; n++)
-      expected_mem[(b.addr>>6)+longint'(n)] = write_line(r, b.serial, n);
+    expected_mem[(b.addr>>6)+longint'(n)] = write_line(r, b.serial, n);
     hold_lines(b.addr, b.len, 0);
     writes_done[r]++;
   endfunction
@@ -274,7 +288,7 @@ module tb_crn_switch;
         if (req.ar_valid && rsp.ar_ready) begin
           b = read_todo[r].pop_front();
           read_out[r][b.id].push_back(b);
-          req.ar_valid = 1'b0;
+          req.ar_valid  = 1'b0;
           last_progress = cycle;
         end
         if (req.aw_valid && rsp.aw_ready) begin
@@ -311,9 +325,9 @@ module tb_crn_switch;
           req.aw_valid = 1'b1;
         end
         if (!req.w_valid && write_data[r].size() > 0 && rnd(100) < valid_pct) begin
-          req.w.data = write_line(r, write_data[r][0].serial, write_beat[r]);
-          req.w.strb = '1;
-          req.w.last = write_beat[r] == write_data[r][0].len;
+          req.w.data  = write_line(r, write_data[r][0].serial, write_beat[r]);
+          req.w.strb  = '1;
+          req.w.last  = write_beat[r] == write_data[r][0].len;
           req.w_valid = 1'b1;
         end
         req.r_ready = rnd(100) < ready_pct;
@@ -380,10 +394,19 @@ module tb_crn_switch;
   endfunction
 
   function automatic void check_ax(int m, crn_mem_ax_t ax, string kind);
-    check(!ax.id[7] && ax.size == 3'd6 && ax.burst == 2'b01 && ax.len <= 8'd15 &&
-              ax.addr[5:0] == 0 && (ax.addr[11:6] + 7'(ax.len)) < 7'd64, $sformatf(
-          "memory port %0d: %s ID %h address %h length %0d size %0d burst %0d", m, kind, ax.id,
-          ax.addr, ax.len + 1, ax.size, ax.burst));
+    check(
+        !ax.id[7] && ax.size == 3'd6 && ax.burst == 2'b01 && ax.len <= 8'd15 &&
+              ax.addr[5:0] == 0 && (ax.addr[11:6] + 7'(ax.len)) < 7'd64,
+        $sformatf(
+        "memory port %0d: %s ID %h address %h length %0d size %0d burst %0d",
+        m,
+        kind,
+        ax.id,
+        ax.addr,
+        ax.len + 1,
+        ax.size,
+        ax.burst
+        ));
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -392,7 +415,7 @@ module tb_crn_switch;
         mem_rsp[m] <= '0;
         read_active[m] = 0;
         resp_active[m] = 0;
-        read_sent[m] = 0;
+        read_sent[m]   = 0;
         aw_wait[m].delete();
         w_wait[m].delete();
         read_wait[m].delete();
@@ -430,8 +453,13 @@ module tb_crn_switch;
             automatic longint unsigned line = (aw.addr >> 6) + longint'(n);
             automatic logic [511:0] data = stored(m, line);
             check(w.last == (n == int'(aw.len)), $sformatf(
-                  "memory port %0d: write ID %h beat %0d of %0d WLAST %0d", m, aw.id, n,
-                  aw.len + 1, w.last));
+                  "memory port %0d: write ID %h beat %0d of %0d WLAST %0d",
+                  m,
+                  aw.id,
+                  n,
+                  aw.len + 1,
+                  w.last
+                  ));
             for (int k = 0; k < 64; k++) if (w.strb[k]) data[8*k+:8] = w.data[8*k+:8];
             store[longint'(m)<<56|line] = data;
           end
@@ -445,7 +473,7 @@ module tb_crn_switch;
             read_cur[m] = read_wait[m][i];
             read_wait[m].delete(i);
             read_active[m] = 1;
-            read_sent[m] = 0;
+            read_sent[m]   = 0;
           end
         end
         if (!resp_active[m]) begin
@@ -460,7 +488,7 @@ module tb_crn_switch;
         rsp = '0;
         rsp.r_valid = read_active[m];
         if (read_active[m]) begin
-          rsp.r.id = read_cur[m].id;
+          rsp.r.id   = read_cur[m].id;
           rsp.r.data = stored(m, (read_cur[m].addr >> 6) + longint'(read_sent[m]));
           rsp.r.resp = RespOkay;
           rsp.r.last = read_sent[m] == read_cur[m].len;
@@ -480,11 +508,11 @@ module tb_crn_switch;
   bit watching = 0;
   always @(posedge clk) begin
     if (rst_n && watching) begin
-      check(port_rst_n == '1, $sformatf("port reset %b asserted, a port was contained",
-                                         ~port_rst_n));
+      check(port_rst_n == '1, $sformatf("port reset %b asserted, a port was contained", ~port_rst_n
+            ));
       for (int m = 0; m < M; m++)
-        if (mem_req[m].aw_valid && mem_req[m].aw.id[7])
-          fail($sformatf("memory port %0d: circuit write with no stream configured", m));
+      if (mem_req[m].aw_valid && mem_req[m].aw.id[7])
+        fail($sformatf("memory port %0d: circuit write with no stream configured", m));
     end
   end
 
@@ -523,7 +551,7 @@ module tb_crn_switch;
       int next_len = rnd(16);
       while (in_flight(r) >= Outstanding) @(posedge clk);
       if (kind >= 8) begin
-        len = rnd(16);
+        len  = rnd(16);
         addr = next - 64 * longint'(len + 1);
         if (!lines_free(addr, len) || !lines_free(next, next_len)) begin
           @(posedge clk);
@@ -563,11 +591,11 @@ module tb_crn_switch;
     if (rng_q == 0) rng_q = 1;
     for (int r = 0; r < Requesters; r++) begin
       serial_next[r] = 0;
-      reads_done[r] = 0;
+      reads_done[r]  = 0;
       writes_done[r] = 0;
     end
     for (int m = 0; m < M; m++) begin
-      mem_reads[m] = 0;
+      mem_reads[m]  = 0;
       mem_writes[m] = 0;
     end
     repeat (8) @(posedge clk);
@@ -591,27 +619,30 @@ module tb_crn_switch;
     ready_pct = 90;
     valid_pct = 70;
     for (int phase = 0; phase < 2; phase++) begin
-      mem_reorder = phase == 1;
+      mem_reorder  = phase == 1;
       reads_before = beats_checked;
       fork
         random_traffic(0, BurstsEach / 2);
         random_traffic(1, BurstsEach / 2);
         random_traffic(2, BurstsEach / 2);
       join
-      wait_idle(mem_reorder ? "random traffic, reordered memory" : "random traffic, in-order memory");
+      wait_idle(
+          mem_reorder ? "random traffic, reordered memory" : "random traffic, in-order memory");
       $display("%s memory: %0d read beats checked", mem_reorder ? "reordering" : "in-order",
                beats_checked - reads_before);
     end
 
     for (int r = 0; r < Requesters; r++)
-      $display("requester %0d: %0d reads and %0d writes completed", r, reads_done[r],
-               writes_done[r]);
+    $display("requester %0d: %0d reads and %0d writes completed", r, reads_done[r], writes_done[r]);
     for (int m = 0; m < M; m++)
-      $display("memory port %0d: %0d read and %0d write bursts", m, mem_reads[m], mem_writes[m]);
+    $display("memory port %0d: %0d read and %0d write bursts", m, mem_reads[m], mem_writes[m]);
     for (int m = 0; m < M; m++)
-      check(mem_reads[m] > 0 && mem_writes[m] > 0, $sformatf(
-            "memory port %0d saw %0d read and %0d write bursts, the test needs both", m,
-            mem_reads[m], mem_writes[m]));
+    check(mem_reads[m] > 0 && mem_writes[m] > 0, $sformatf(
+          "memory port %0d saw %0d read and %0d write bursts, the test needs both",
+          m,
+          mem_reads[m],
+          mem_writes[m]
+          ));
     check(beats_checked > 1000, $sformatf("only %0d read beats checked", beats_checked));
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("%0d checks, %0d read beats, %0d cycles", checks, beats_checked, cycle);
