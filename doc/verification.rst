@@ -976,6 +976,7 @@ Each test was run with seed 1 on a copy of the testbench whose reference model l
 checks, and failed: mc_lost_mid_segment when the model takes a lost ring out of the rings in force
 and of the ring set of the next beats at once, and mc_gap_run_change when the model rejects a gap
 record that ends on a boundary before the beat there is accepted.
+
 Lost-ring marks
 ~~~~~~~~~~~~~~~
 
