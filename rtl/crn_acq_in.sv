@@ -258,6 +258,7 @@ module crn_acq_in #(
       .contain_due_i   (contain_due),
       .contain_pop_o   (contain_pop),
       .barriers_idle_o (barriers_idle),
+      .teardown_i      (teardown_i),
       .ring_lost_i     (ring_lost_i),
       .ring_ack_i      (ring_ack_i),
       .ring_issued_i   (ring_issued),

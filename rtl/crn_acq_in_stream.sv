@@ -74,6 +74,7 @@ module crn_acq_in_stream #(
     input  logic contain_due_i,
     output logic contain_pop_o,
     output logic barriers_idle_o,
+    input  logic teardown_i,
 
     input logic                    [           Rings-1:0]                       ring_lost_i,
     input crn_pkg::crn_ack_state_t [           Rings-1:0]                       ring_ack_i,
@@ -149,6 +150,8 @@ module crn_acq_in_stream #(
   logic arm_want;
   logic auto_due;
   logic bar_any;
+  logic apply;
+  logic disable_stop;
   logic sel_auto;
   logic sel_module;
   logic sel_flush;
@@ -171,12 +174,16 @@ module crn_acq_in_stream #(
   assign auto_due = (state_q == StTriggered) && (post_left_q == '0);
   assign bar_any = auto_due || bar_due_i || flush_want || stop_want || contain_due_i;
 
+  // A disabled entry taken while running stops the stream in the same cycle, in the place of the
+  // post-trigger stop. The other barriers due then follow with the same covered count.
+  assign disable_stop = apply && running && !entry_next_i.enable;
+
   // one barrier per cycle, all due ones share the same covered count
-  assign sel_auto = auto_due;
-  assign sel_module = !auto_due && bar_due_i;
-  assign sel_flush = !auto_due && !bar_due_i && flush_want;
-  assign sel_stop = !auto_due && !bar_due_i && !flush_want && stop_want;
-  assign sel_contain = !auto_due && !bar_due_i && !flush_want && !stop_want && contain_due_i;
+  assign sel_auto = auto_due || disable_stop;
+  assign sel_module = !sel_auto && bar_due_i;
+  assign sel_flush = !sel_auto && !bar_due_i && flush_want;
+  assign sel_stop = !sel_auto && !bar_due_i && !flush_want && stop_want;
+  assign sel_contain = !sel_auto && !bar_due_i && !flush_want && !stop_want && contain_due_i;
 
   assign sel_register = sel_flush || sel_stop;
 
@@ -238,11 +245,17 @@ module crn_acq_in_stream #(
       .count_o     (bar_count)
   );
 
-  // configuration hand-over at a segment boundary, and never twice in a row
-  logic apply;
+  // Configuration hand-over at a segment boundary, and never twice in a row. A disabled entry
+  // waits while containment is about to stop a running stream, so the beats received before the
+  // fence still go to the rings in force.
   logic arm_take;
+  logic disable_held;
+  logic [Rings-1:0] next_rings;
 
-  assign apply = entry_pending_i && !apply_hold_q && (idle_or_stopped || at_boundary);
+  assign disable_held = running && !entry_next_i.enable && (fence_i || teardown_i || contain_due_i);
+  assign apply = entry_pending_i && !apply_hold_q && !disable_held &&
+      (idle_or_stopped || at_boundary);
+  assign next_rings = entry_next_i.enable ? entry_next_i.ring_mask : '0;
   assign entry_apply_o = apply;
   assign enable_eff = apply ? entry_next_i.enable : enable_q;
   assign post_eff = apply ? entry_next_i.post_count : post_q;
@@ -412,7 +425,7 @@ module crn_acq_in_stream #(
   logic [Rings-1:0] keep;
   logic single_move;
 
-  assign single_move = !ring_set_q && !entry_next_i.ring_set;
+  assign single_move = !ring_set_q && !entry_next_i.ring_set && entry_next_i.enable;
 
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
@@ -438,9 +451,12 @@ module crn_acq_in_stream #(
       if (apply) begin
         enable_q <= entry_next_i.enable;
         ring_set_q <= entry_next_i.ring_set;
-        force_q <= entry_next_i.ring_mask;
-        old_port_q <= last_ring(entry_next_i.ring_mask);
-        live_q <= entry_next_i.ring_mask & ~ring_lost_i;
+        force_q <= next_rings;
+        // a disabled entry keeps the last ring, whose loss the record may still report
+        if (entry_next_i.enable) begin
+          old_port_q <= last_ring(entry_next_i.ring_mask);
+        end
+        live_q <= next_rings & ~ring_lost_i;
         base_q <= next_base;
         size_q <= next_size;
         post_q <= entry_next_i.post_count;
@@ -487,7 +503,7 @@ module crn_acq_in_stream #(
           origin_q[ring] <= origin_q[old_port_q];
           seg_index_q[ring] <= seg_index_q[old_port_q];
           seg_addr_q[ring] <= seg_addr_q[old_port_q];
-        end else if (!keep[ring] && entry_next_i.ring_mask[ring]) begin
+        end else if (!keep[ring] && next_rings[ring]) begin
           // a removed ring keeps its origin and geometry while its context retires, for its loss
           ring_base_q[ring] <= next_base[ring];
           ring_last_q[ring] <= next_size[ring] - 1'b1;
@@ -642,7 +658,17 @@ module crn_acq_in_stream #(
   ring_change_at_boundary :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply && running |-> at_boundary);
   old_port_of_force :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) old_port_q == last_ring(force_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_q |-> old_port_q == last_ring(
+      force_q
+  ));
+  no_ring_when_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !enable_q |-> (force_q == '0) && (live_q == '0));
+  running_only_when_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running |-> enable_q);
+  disable_stops_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apply && running && !entry_next_i.enable |-> stop_enter && sel_auto);
   pushed_rings_in_force :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_o |-> (push_set_o & ~force_q) == '0);
   stop_done_has_stop :

@@ -280,6 +280,7 @@ module tb_crn_acq_in;
     int unsigned lo;
     int unsigned hi;
     longint unsigned seq;
+    longint unsigned cyc;
   } apply_rec_t;
 
   // a ring lost with its memory port, at a link position, with the record's address expected
@@ -928,8 +929,8 @@ module tb_crn_acq_in;
         shown_since[ring] = 1'b0;
         ring_issue_checked++;
       end
-      if (!fence && !clear && entry_in_force.ring_mask[ring] && !tb_lost[ring] &&
-          !ring_issue[ring].owes)
+      if (!fence && !clear && entry_in_force.enable && entry_in_force.ring_mask[ring] &&
+          !tb_lost[ring] && !ring_issue[ring].owes)
         fail($sformatf("ring %0d in force shows no beat owed", ring));
     end
   endfunction
@@ -1079,10 +1080,11 @@ module tb_crn_acq_in;
         apply_seen_cycle = cycle;
         applies_seen++;
         entry_in_force = entry_next;
-        tb_lost &= ~entry_next.ring_mask;
+        if (entry_next.enable) tb_lost &= ~entry_next.ring_mask;
         if (entry_running && run_applies.size() != 0) begin
           run_applies[run_applies.size()-1].hi  = sent.size();
           run_applies[run_applies.size()-1].seq = accepted_seq;
+          run_applies[run_applies.size()-1].cyc = cycle;
         end
       end
       if (trig_valid) trig_table.push_back(trig_ts);
@@ -1195,7 +1197,8 @@ module tb_crn_acq_in;
       pending_cycle = cycle;
       req_entry = 1'b0;
       if (entry_running)
-        run_applies.push_back('{entry: req_entry_value, lo: processed_floor(), hi: ~0, seq: ~0});
+        run_applies.push_back('{entry: req_entry_value, lo: processed_floor(), hi: ~0, seq: ~0,
+                                cyc: ~0});
     end
   end
 
@@ -1219,6 +1222,7 @@ module tb_crn_acq_in;
   bit m_handed_gap;
   bit m_after_hand_over;
   int unsigned gaps_across_hand_over;
+  int unsigned disables_running;
   int unsigned held_cycles;
   int unsigned held_single;
   int unsigned m_period;
@@ -1353,6 +1357,14 @@ module tb_crn_acq_in;
   // a hand-over: between two single-ring entries the ring position moves to the new port, else
   // a ring keeps writing only when it stays with the same base and size
   function automatic void m_hand_over(crn_circ_entry_t entry);
+    // a disabled entry has no ring, and the rings keep their geometry for the next arm
+    if (!entry.enable) begin
+      m_set = '0;
+      m_force = '0;
+      m_single = !entry.ring_set;
+      m_cfg = entry;
+      return;
+    end
     if (m_single && !entry.ring_set) begin
       int unsigned from;
       int unsigned to;
@@ -1505,6 +1517,13 @@ module tb_crn_acq_in;
         best = 2;
         best_cycle = arms[m_arm_index].cyc;
       end
+      // a disabled entry taken at this boundary ends a running acquisition with a stop
+      if (m_apply_index < run_applies.size() && !run_applies[m_apply_index].entry.enable &&
+          run_applies[m_apply_index].seq == m_acc && run_applies[m_apply_index].cyc < best_cycle)
+      begin
+        best = 4;
+        best_cycle = run_applies[m_apply_index].cyc;
+      end
       if (m_reg_index < reg_bars.size() && m_reg_index < obs_reg_bars.size() &&
           reg_bars[m_reg_index].cyc < best_cycle) begin
         reg_bar_t rec;
@@ -1536,6 +1555,17 @@ module tb_crn_acq_in;
       end else if (best == 2) begin
         m_arm(arms[m_arm_index]);
         m_arm_index++;
+      end else if (best == 4) begin
+        if (m_running()) begin
+          if (m_offset % 64 != 0)
+            fail($sformatf("disabled entry taken at seq %0d, inside a segment", m_acc));
+          m_hand_over(run_applies[m_apply_index].entry);
+          m_emit(1'b1, BarPostTrigger, '0);
+          disables_running++;
+        end else begin
+          m_hand_over(run_applies[m_apply_index].entry);
+        end
+        m_apply_index++;
       end else begin
         if (pos > reg_bars[m_reg_index].hi)
           fail($sformatf(
@@ -3832,6 +3862,115 @@ module tb_crn_acq_in;
     pair_finish(name, errors_before);
   endtask
 
+  // A disabled entry taken while the stream runs ends the acquisition at its segment boundary as a
+  // stop does. The stop covers the beats accepted before the boundary, every later beat is
+  // discarded, and no ring is in force from the boundary on, so the rings write their older beats
+  // and then owe none. An arm is ignored while the entry is in force.
+  task automatic directed_disable_running(bit multi);
+    string name;
+    int unsigned errors_before;
+    crn_circ_entry_t entry;
+    crn_circ_entry_t disabled;
+    longint unsigned arm_acc;
+    longint unsigned taken_at;
+    int unsigned discard_before;
+    name = multi ? "disable of a running ring set" : "disable of a running stream";
+    errors_before = errors;
+    default_knobs();
+    // about 5 beats in 12 cycles, as a module at the rate of one circuit
+    k_bulk_percent = 42;
+    if (multi) begin
+      k_multi = 1'b1;
+      entry = ring_entry(4'b0101, 64'h1000_0000, '{4, 0, 3, 0}, 100000);
+    end else begin
+      entry = make_entry(2, 64'h1000_0000, 4 * 4096, 100000);
+    end
+    k_rings_used = entry.ring_mask;
+    set_entry(entry, 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    traffic(pick(100, 400));
+    disabled = entry;
+    disabled.enable = 1'b0;
+    hand_over(disabled);
+    taken_at = accepted_seq;
+    discard_before = stat_discard;
+    if ((taken_at - arm_acc) % 64 != 0)
+      fail($sformatf("%s: taken at seq %0d, inside a segment", name, taken_at));
+    if (!(state inside {StStopping, StStopped}))
+      fail($sformatf("%s: stream %s after the hand-over", name, state.name()));
+
+    // the module keeps sending
+    traffic(300);
+    if (accepted_seq != taken_at)
+      fail($sformatf("%s: %0d beats accepted after the hand-over", name, accepted_seq - taken_at));
+    if (stat_discard - discard_before < 290)
+      fail($sformatf("%s: %0d beats discarded of the 300 sent after the hand-over", name,
+                     stat_discard - discard_before));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    for (int unsigned ring = 0; ring < Rings; ring++)
+      if (ring_issue[ring].owes)
+        fail($sformatf("%s: ring %0d still owes beats from %0d", name, ring, ring_issue[ring].seq));
+    if (!trig_rec.done) fail($sformatf("%s: trigger record not final", name));
+
+    do_arm();
+    wait_cycles(20);
+    if (state != StStopped) fail($sformatf("%s: arm taken with the entry disabled", name));
+
+    // enabled again, the stream is armed and writes from the ring bases
+    set_entry(entry, 1'b0);
+    do_arm();
+    traffic(pick(100, 300));
+    register_barrier(1'b1);
+    settle(name);
+    check_phase({name, ", enabled again"}, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
+  // The memory port of the one ring fails while the stream stands at a segment boundary, and the
+  // circuit table hands the disabled entry in the cycle of the pulse. The containment stop ends
+  // the acquisition, and the stream places no stop of its own for the disabled entry.
+  task automatic directed_teardown_disabled();
+    string name;
+    int unsigned errors_before;
+    crn_circ_entry_t entry;
+    crn_circ_entry_t disabled;
+    longint unsigned arm_acc;
+    longint unsigned acked;
+    longint unsigned start;
+    int unsigned applied;
+    logic [LocalAddrBits-1:0] want;
+    name = "teardown with the entry disabled at a boundary";
+    errors_before = errors;
+    default_knobs();
+    entry = make_entry(2, 64'h98_0000, 2 * 4096, 100000);
+    set_entry(entry, 1'b0);
+    do_arm();
+    arm_acc = accepted_seq;
+    beats_to(sent.size() + 64 * pick(2, 5));
+    if ((accepted_seq - arm_acc) % 64 != 0)
+      fail($sformatf("%s: %0d beats accepted, not a segment boundary", name, accepted_seq - arm_acc));
+    acked = arm_acc + longint'(pick(1, int'(accepted_seq - arm_acc)));
+    want = acked_addr(acked, arm_acc, 64'h98_0000, 128);
+    disabled = entry;
+    disabled.enable = 1'b0;
+    applied = applies_seen;
+    lose_ring_with('{pending: 1'b1, oldest: acked, timeout: 1'b0, error: 1'b0}, 2, want, 1'b1, 2,
+                   1'b1, disabled);
+    start = cycle;
+    while (applies_seen == applied) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: entry never taken", name);
+    end
+    wait_record(name);
+    if (rec_last_addr() != want)
+      fail($sformatf("%s: last address %h, expected %h", name, rec_last_addr(), want));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = $get_initial_random_seed();
     rng_state = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15);
@@ -3888,6 +4027,7 @@ module tb_crn_acq_in;
              gaps_across_hand_over, held_cycles);
     if (gaps_across_hand_over == 0) fail("no hand-over with dropped beats on both sides");
     if (held_cycles == 0) fail("no ring waited for room in the segment being filled");
+    if (disables_running < 2) fail("a disabled entry ended fewer than two running acquisitions");
     $display("tb_crn_acq_in: %0d of them with one ring", held_single);
     if (errors == 0) $display("TEST PASSED crn_acq_in seed=%0d", seed);
     else $fatal(1, "tb_crn_acq_in: %0d errors", errors);
@@ -4194,6 +4334,11 @@ module tb_crn_acq_in;
     directed_stop_done_at_loss();
     directed_merge_after_loss();
     directed_lost_past_part();
+
+    // a disabled entry taken while running
+    directed_disable_running(1'b0);
+    directed_disable_running(1'b1);
+    directed_teardown_disabled();
   endtask
 
 endmodule
