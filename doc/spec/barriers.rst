@@ -67,7 +67,7 @@ Barriers of one stream         At most     Held until
 in the ordering unit           8           the completion message has left
 module barriers in the port    2           hand-over to the ordering unit
 register barriers in the port  2           hand-over to the ordering unit
-post-trigger stop in the port  1           hand-over to the ordering unit
+post-trigger or disable stop   1           hand-over to the ordering unit
 containment stop in the port   1           hand-over to the ordering unit
 =============================  ==========  ===================================================
 
@@ -85,7 +85,7 @@ a register barrier is handed over, and for a stop or flush pulse merged with one
 waiting to be placed (``reg_return_o``), and the register port counts it from the next cycle. A
 register stop or flush is therefore placed at once, unless another barrier of the stream is placed
 in the same cycle. A pulse that finds both slots taken, which the register port never sends,
-waits to be placed, and the stream takes no bulk beat while it waits. A post-trigger stop always finds its place, because a stream has at most one. A
+waits to be placed, and the stream takes no bulk beat while it waits. A post-trigger or disable stop always finds its place, because a stream has at most one of them in the port. A
 containment stop is placed when the previous one of the stream has been handed over, and the
 stream takes no bulk beat while it waits (see `Containment sequence`_).
 

@@ -123,6 +123,17 @@ Idle and Stopped. A stream in Stopping applies it only if stopped on a boundary.
 of a change applies to the segments started after it, and the ring settings to the next arm.
 Two changes are never applied in consecutive cycles.
 
+An entry with ``enable`` clear has no ring. Applied in Armed or Triggered, it ends the acquisition
+at that boundary as a stop does. In the cycle of the hand-over the stream places a stop barrier of
+the post-trigger source that covers the beats accepted before the boundary (the disable stop), and
+moves to Stopping, so every later bulk beat is discarded. The rings of the old entry write no beat
+from the boundary on. They write the beats accepted before it, and their contexts then retire and
+are freed (see `Retirement`_). The stop completes like any other stop. Applied in Idle, Stopped or
+Stopping, a disabled entry changes no state. While a running stream waits for its containment stop,
+because its acquisition port is fenced or it is torn down for a failed memory port, a disabled entry
+is not applied before that stop has moved the stream to Stopping. The beats taken before that stop
+therefore still go to the rings in force, and no other stop is placed.
+
 Segments and gap records
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -214,6 +225,8 @@ barrier class of the link         after every bulk beat received on the link bef
 stop or flush from a register     after every beat accepted before the cycle in which the
                                   control reaches the stream
 post-trigger count                after beat M + ``POST_COUNT``
+disable stop                      at the segment boundary at which a disabled entry ends the
+                                  acquisition
 ================================  ==========================================================
 
 A stop also moves a running stream to Stopping at that place, so every later beat is
