@@ -134,6 +134,7 @@ module crn_acq_in #(
   logic link_contain_due;
   logic contain_due;
   logic contain_pop;
+  logic teardown_due;
   logic barriers_idle;
   logic bar_free;
 
@@ -258,7 +259,7 @@ module crn_acq_in #(
       .contain_due_i   (contain_due),
       .contain_pop_o   (contain_pop),
       .barriers_idle_o (barriers_idle),
-      .teardown_i      (teardown_i),
+      .teardown_due_i  (teardown_due),
       .ring_lost_i     (ring_lost_i),
       .ring_ack_i      (ring_ack_i),
       .ring_issued_i   (ring_issued),
@@ -401,6 +402,9 @@ module crn_acq_in #(
   // a failed memory port stops the stream where it stands
   logic teardown_pending_q;
 
+  // from the teardown until its stop is placed
+  assign teardown_due = teardown_i || teardown_pending_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       teardown_pending_q <= 1'b0;
@@ -436,6 +440,9 @@ module crn_acq_in #(
   assert property (@(posedge clk_i) Rings == RingsMax);
   quiet_only_when_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> fence_i);
+  // the stream holds a disabled entry back from the fence, which covers the link's containment stop
+  link_contain_only_when_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_contain_due |-> fence_i);
   contain_pop_only_when_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni) contain_pop |-> contain_due);
   contain_placed_once :

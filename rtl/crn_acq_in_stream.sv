@@ -74,7 +74,7 @@ module crn_acq_in_stream #(
     input  logic contain_due_i,
     output logic contain_pop_o,
     output logic barriers_idle_o,
-    input  logic teardown_i,
+    input  logic teardown_due_i,
 
     input logic                    [           Rings-1:0]                       ring_lost_i,
     input crn_pkg::crn_ack_state_t [           Rings-1:0]                       ring_ack_i,
@@ -252,7 +252,7 @@ module crn_acq_in_stream #(
   logic disable_held;
   logic [Rings-1:0] next_rings;
 
-  assign disable_held = running && !entry_next_i.enable && (fence_i || teardown_i || contain_due_i);
+  assign disable_held = running && !entry_next_i.enable && (fence_i || teardown_due_i);
   assign apply = entry_pending_i && !apply_hold_q && !disable_held &&
       (idle_or_stopped || at_boundary);
   assign next_rings = entry_next_i.enable ? entry_next_i.ring_mask : '0;

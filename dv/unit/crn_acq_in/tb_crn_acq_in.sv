@@ -3928,6 +3928,85 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
+  // The acquisition port is fenced while its bulk FIFO holds beats on both sides of a segment
+  // boundary, and the circuit table hands the disabled entry in the next cycle. The beats received
+  // before the fence still go to the ring in force, and the containment stop alone ends the
+  // acquisition.
+  task automatic directed_fence_disabled();
+    string name;
+    int unsigned errors_before;
+    crn_circ_entry_t entry;
+    crn_circ_entry_t disabled;
+    int unsigned arm_pos;
+    int unsigned target;
+    longint unsigned start;
+    longint unsigned accepted_at_fence;
+    name = "fence with the entry disabled across a boundary";
+    errors_before = errors;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    entry = make_entry(1, 64'h7c0_0000, 4 * 4096, 100000);
+    set_entry(entry, 1'b0);
+    do_arm();
+    arm_pos = sent.size();
+    beats_to(arm_pos + 64 * pick(1, 3) - 3);
+
+    // a third register flush waits for a slot while the placed ones are held, and holds the bulk
+    // lane, so that eight beats wait in the bulk fifo, five of them past the boundary
+    k_bready_percent = 0;
+    for (int unsigned index = 0; index < 3; index++) begin
+      req_flush = 1'b1;
+      wait_cycles(3);
+    end
+    target = sent.size() + BulkCredits;
+    bulk_stop_at = target;
+    k_bulk_on = 1'b1;
+    start = cycle;
+    while (sent.size() < target) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: fifo not filled", name);
+    end
+    k_bulk_on = 1'b0;
+    @(negedge clk);
+    while (link_valid) @(negedge clk);
+    if (bulk_cr != 0) fail($sformatf("%s: %0d bulk credits left with the lane held", name, bulk_cr));
+
+    fence_soon = 1'b1;
+    @(negedge clk);
+    accepted_at_fence = accepted_seq;
+    fence = 1'b1;
+    fence_soon = 1'b0;
+    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
+                       teardown: 1'b0, last_addr: '0, ring: '0});
+    disabled = entry;
+    disabled.enable = 1'b0;
+    set_entry(disabled, 1'b1);
+    k_bready_percent = 70;
+    start = cycle;
+    @(posedge clk);
+    while (!quiet) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: port never quiet", name);
+    end
+    if (accepted_seq != accepted_at_fence + BulkCredits)
+      fail($sformatf("%s: %0d of the %0d beats in the bulk fifo accepted", name,
+                     accepted_seq - accepted_at_fence, BulkCredits));
+    if (state != StStopped) fail($sformatf("%s: quiet with the stream %s", name, state.name()));
+    start = cycle;
+    while (entry_pending || entry_in_force.enable) begin
+      @(posedge clk);
+      if (cycle - start > 20) $fatal(1, "tb_crn_acq_in: %s: entry not taken when stopped", name);
+    end
+    @(negedge clk);
+    clear = 1'b1;
+    repeat (pick(1, 6)) @(negedge clk);
+    clear = 1'b0;
+    fence = 1'b0;
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   // The memory port of the one ring fails while the stream stands at a segment boundary, and the
   // circuit table hands the disabled entry in the cycle of the pulse. The containment stop ends
   // the acquisition, and the stream places no stop of its own for the disabled entry.
@@ -4339,6 +4418,7 @@ module tb_crn_acq_in;
     directed_disable_running(1'b0);
     directed_disable_running(1'b1);
     directed_teardown_disabled();
+    directed_fence_disabled();
   endtask
 
 endmodule
