@@ -126,9 +126,11 @@ Two changes are never applied in consecutive cycles.
 An entry with ``enable`` clear has no ring. Applied in Armed or Triggered, it ends the acquisition
 at that boundary as a stop does. In the cycle of the hand-over the stream places a stop barrier of
 the post-trigger source that covers the beats accepted before the boundary (the disable stop), and
-moves to Stopping, so every later bulk beat is discarded. The rings of the old entry write no beat
-from the boundary on. They write the beats accepted before it, and their contexts then retire and
-are freed (see `Retirement`_). The stop completes like any other stop. Applied in Idle, Stopped or
+moves to Stopping, so every later bulk beat is discarded. A module or register barrier due in the
+same cycle follows the disable stop from the next cycle on, with the same covered count, and a
+post-trigger stop due then is the disable stop itself. The rings of the old entry write no beat from
+the boundary on. They write the beats accepted before it, and their contexts then retire and are
+freed (see `Retirement`_). The stop completes like any other stop. Applied in Idle, Stopped or
 Stopping, a disabled entry changes no state. While a running stream waits for its containment stop,
 because its acquisition port is fenced or it is torn down for a failed memory port, a disabled entry
 is not applied before that stop has moved the stream to Stopping. The beats taken before that stop

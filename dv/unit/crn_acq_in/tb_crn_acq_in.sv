@@ -1084,7 +1084,7 @@ module tb_crn_acq_in;
         if (entry_running && run_applies.size() != 0) begin
           run_applies[run_applies.size()-1].hi  = sent.size();
           run_applies[run_applies.size()-1].seq = accepted_seq;
-          run_applies[run_applies.size()-1].cyc = cycle;
+          run_applies[run_applies.size()-1].cyc = cycle - 1;
         end
       end
       if (trig_valid) trig_table.push_back(trig_ts);
@@ -3928,6 +3928,47 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
+  // A register stop reaches the stream in the cycle in which it takes a disabled entry at a
+  // segment boundary. The disable stop is placed first and moves the stream to Stopping, and the
+  // register stop follows with the same covered count.
+  task automatic directed_disable_with_stop();
+    string name;
+    int unsigned errors_before;
+    crn_circ_entry_t entry;
+    crn_circ_entry_t disabled;
+    int unsigned seen;
+    longint unsigned start;
+    name = "disable and register stop in one cycle";
+    errors_before = errors;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    entry = make_entry(0, 64'h7e0_0000, 2 * 4096, 100000);
+    set_entry(entry, 1'b0);
+    do_arm();
+    beats_to(sent.size() + 64 * pick(1, 3));
+    seen = obs_bars.size();
+    disabled = entry;
+    disabled.enable = 1'b0;
+    @(negedge clk);
+    set_entry(disabled, 1'b1);
+    req_stop = 1'b1;
+    start = cycle;
+    while (obs_bars.size() < seen + 2) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: barriers not placed", name);
+    end
+    if (apply_seen_cycle - 1 != reg_bars[reg_bars.size()-1].cyc)
+      fail($sformatf("%s: entry taken in cycle %0d, stop pulse in cycle %0d", name,
+                     apply_seen_cycle - 1, reg_bars[reg_bars.size()-1].cyc));
+    if (obs_bars[seen].source != BarPostTrigger || obs_bars[seen].flush ||
+        obs_bars[seen+1].source != BarRegister || obs_bars[seen+1].flush ||
+        obs_bars[seen].covered != obs_bars[seen+1].covered)
+      fail($sformatf("%s: barriers %p then %p", name, obs_bars[seen], obs_bars[seen+1]));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   // The acquisition port is fenced while its bulk FIFO holds beats on both sides of a segment
   // boundary, and the circuit table hands the disabled entry in the next cycle. The beats received
   // before the fence still go to the ring in force, and the containment stop alone ends the
@@ -4419,6 +4460,7 @@ module tb_crn_acq_in;
     directed_disable_running(1'b1);
     directed_teardown_disabled();
     directed_fence_disabled();
+    directed_disable_with_stop();
   endtask
 
 endmodule
