@@ -1693,6 +1693,15 @@ multiple of 2^16 above its origin. The lost-ring unit sums the distance from the
 a time, so the carry between those parts is used, and a segment count other than a power of two
 makes the remainder depend on every bit of the distance.
 
+Directed cases then take a disabled entry at a segment boundary of a running stream, with one ring
+and with a ring set. The stream must place a stop of the post-trigger source that covers the beats
+before the boundary, discard every later beat, leave no ring owing beats and ignore an arm until an
+enabled entry is taken again. A register stop that reaches the stream in the cycle of that hand-over
+must leave after the disable stop. Two more cases hand the disabled entry while containment is about
+to stop the stream, in the cycle of a memory teardown at a boundary and in the cycle after a fence
+of the acquisition port with eight beats in the bulk FIFO on both sides of a boundary. The
+containment stop must then be the only stop, and every beat in the FIFO must be accepted.
+
 The statistics counters whose events happen inside the switch (``SEG_DROPS``, ``GAP_RECORDS``,
 ``GAP_BEATS``, ``TAG_WAIT``, ``MESSAGES`` and ``HOLD``) are checked against bounds in each period
 and against exact totals at the end only, as `Statistics`_ gives. The lower bound of ``TAG_WAIT``
