@@ -95,7 +95,8 @@ memory port where the stream's context retires, the context is taken over and it
 rises in the same way.
 
 The stream unit takes the entry with a pulse on ``entry_apply_i[s]`` at its next segment boundary,
-or at once when the stream is idle. In the next cycle ``entry_pending_o[s]`` and
+or at once when the stream is idle. A disabled entry also waits while a containment stop of the
+stream is due (see "Configuration changes" in the stream path section). In the next cycle ``entry_pending_o[s]`` and
 ``commit_busy_o[s]`` are low and the contexts of every port have changed:
 
 ========================================  =====================================================
