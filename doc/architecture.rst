@@ -154,7 +154,7 @@ crn_xbar::
   wb_valid_o[M], wb_o[M] (crn_w_t), wb_ready_i[M]                    requester write data to crn_mem_br
   voq_valid_i[R], voq_port_i[R][1:0], voq_cmd_i[R] (crn_mem_cmd_t), voq_ready_o[R]
   wdat_valid_i[R], wdat_port_i[R][1:0], wdat_i[R] (crn_w_t), wdat_ready_o[R]
-  tag_wait_i[R]                                                      requester held back by the tags
+  held_i[R]                                                          requester held back by its tags or reorder slots
   req_fence_i[R], req_clear_i[R], req_quiet_o[R]                    requester containment
   sw_cfg_i (crn_sw_cfg_t)
   pe_ctx_i[P][C], pe_cal_valid_i[P], pe_cal_ctx_i[P]
@@ -217,6 +217,7 @@ crn_req_br (parameter ``Requester``, types ``sub_req_t``, ``sub_rsp_t``)::
   sub_req_i, sub_rsp_o                                               AXI4 subordinate
   tag_req_o, tag_write_o, tag_port_o[1:0], tag_slot_o[4:0]           tag request and what it maps to
   tag_gnt_i, tag_id_i[5:0]                                           tag granted (pulse)
+  slot_wait_o                                                        read left without a reorder slot last cycle
   rob_valid_i[M], rob_slot_i[M][4:0], rob_beat_i[M][3:0],            read beats from crn_tracker (pulses)
   rob_data_i[M][511:0], rob_resp_i[M][1:0]
   bresp_valid_i[M], bresp_tag_i[M][5:0], bresp_resp_i[M][1:0]        write responses (pulses)

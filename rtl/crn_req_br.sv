@@ -20,6 +20,7 @@ module crn_req_br #(
     output logic                  [SlotBits-1:0]               tag_slot_o,
     input  logic                                               tag_gnt_i,
     input  logic                  [ TagBits-1:0]               tag_id_i,
+    output logic                                               slot_wait_o,
     input  logic                  [   Ports-1:0]               rob_valid_i,
     input  logic                  [   Ports-1:0][SlotBits-1:0] rob_slot_i,
     input  logic                  [   Ports-1:0][ LenBits-1:0] rob_beat_i,
@@ -231,6 +232,19 @@ module crn_req_br #(
       rreq_valid_q <= 1'b0;
     end
   end
+
+  // reads held back by the reorder slots, a cycle late as the tag wait
+  logic slot_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_wait_q <= 1'b0;
+    end else begin
+      slot_wait_q <= rd_chunk_valid && !slot_ready && !block;
+    end
+  end
+
+  assign slot_wait_o = slot_wait_q;
 
   logic r_last;
   logic [DataBits-1:0] r_data;

@@ -143,6 +143,8 @@ module crn_switch
   logic            [NumReq-1:0][SlotBits-1:0]                tag_slot;
   logic            [NumReq-1:0]                              tag_gnt;
   logic            [NumReq-1:0]                              tag_wait;
+  logic            [NumReq-1:0]                              slot_wait;
+  logic            [NumReq-1:0]                              req_held;
   logic            [NumReq-1:0][TagBits-1:0]                 tag_id;
   logic            [NumReq-1:0][NumMem-1:0]                  rob_valid;
   logic            [NumReq-1:0][NumMem-1:0][SlotBits-1:0]    rob_slot;
@@ -454,7 +456,7 @@ module crn_switch
       .wdat_port_i   (req_wdat_port),
       .wdat_i        (req_wdat),
       .wdat_ready_o  (req_wdat_ready),
-      .tag_wait_i    (tag_wait),
+      .held_i        (req_held),
       .req_fence_i   (req_fence),
       .req_clear_i   (req_clear),
       .req_quiet_o   (req_queue_quiet),
@@ -566,6 +568,7 @@ module crn_switch
         .tag_slot_o  (tag_slot[r]),
         .tag_gnt_i   (tag_gnt[r]),
         .tag_id_i    (tag_id[r]),
+        .slot_wait_o (slot_wait[r]),
         .rob_valid_i (rob_valid[r]),
         .rob_slot_i  (rob_slot[r]),
         .rob_beat_i  (rob_beat[r]),
@@ -588,6 +591,9 @@ module crn_switch
         .sw_cfg_i    (sw_cfg)
     );
   end
+
+  // requesters held back by their tags or reorder slots
+  assign req_held = tag_wait | slot_wait;
 
   // tags and completions
   crn_tracker #(

@@ -37,8 +37,8 @@ module crn_xbar
     input  crn_w_t       [Reqs-1:0]                  wdat_i,
     output logic         [Reqs-1:0]                  wdat_ready_o,
 
-    // requesters held back by the tags
-    input logic [Reqs-1:0] tag_wait_i,
+    // requesters held back by their tags or reorder slots
+    input logic [Reqs-1:0] held_i,
 
     // requester containment
     input  logic [Reqs-1:0] req_fence_i,
@@ -132,7 +132,7 @@ module crn_xbar
         .circ_backlog_i (circ_backlog_i[m]),
         .head_valid_i   (head_valid[m]),
         .head_cmd_i     (head_cmd[m]),
-        .tag_wait_i     (tag_wait_i),
+        .held_i         (held_i),
         .pop_o          (pop[m]),
         .grant_valid_o  (grant_valid_o[m]),
         .grant_o        (grant_o[m]),

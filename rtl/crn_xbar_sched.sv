@@ -22,7 +22,7 @@ module crn_xbar_sched
     input  logic         [Reqs-1:0] head_valid_i,
     input  crn_mem_cmd_t [Reqs-1:0] head_cmd_i,
     output logic         [Reqs-1:0] pop_o,
-    input  logic         [Reqs-1:0] tag_wait_i,
+    input  logic         [Reqs-1:0] held_i,
 
     // grant to the memory bridge
     output logic       grant_valid_o,
@@ -204,12 +204,12 @@ module crn_xbar_sched
 
   // A burst is charged when it is first offered, so that its credit cannot be spent again on
   // another port while the offer waits out a stall. It is charged only while another requester
-  // waits at this port. A requester held back by the tags that was backlogged here within the
-  // last RecentCycles also counts as waiting, because its next bursts are kept out of the queue
-  // by the tags that the others hold, not by a lack of demand.
+  // waits at this port. A requester held back by its tags or reorder slots that was backlogged
+  // here within the last RecentCycles also counts as waiting, because its next bursts are kept
+  // out of the queue by the bursts it has in flight, not by a lack of demand.
   always_comb begin
     for (int unsigned r = 0; r < Reqs; r++) begin
-      others[r] = (backlogged[r] || (tag_wait_i[r] && (recent_q[r] != '0))) &&
+      others[r] = (backlogged[r] || (held_i[r] && (recent_q[r] != '0))) &&
           (req_pick != ReqBits'(r));
     end
   end

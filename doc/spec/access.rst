@@ -123,6 +123,10 @@ and its fields stay unchanged until ``tag_gnt_i``. A grant completes the request
 given, with the tag on ``tag_id_i``, and the next request may follow in the next cycle. Reads and
 writes take turns at the request when both wait.
 
+``slot_wait_o`` is high in the cycle after one in which a read memory burst waited for a reorder
+slot. The memory-port schedulers take it as a tag wait (see "Requester arbitration" in the circuits
+chapter).
+
 A read command is pushed on ``voq`` as soon as it has its slot and tag. Every data beat of a write
 memory burst is pushed on ``wdat`` before its command is pushed on ``voq``, with the memory port in
 ``wdat_port_o``. Read and write commands take turns on ``voq`` when both wait. Read beats on

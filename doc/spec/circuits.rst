@@ -343,8 +343,9 @@ When a port offers a requester burst it takes the first of these that exists:
 
 A burst is charged to its requester's credit when it is first offered, and only if another
 requester waits at that port at that time. Another requester waits at a port while it is backlogged
-there, and also while ``tag_wait_i`` shows it held back by the tags and it was backlogged at that
-port within the last 1,023 cycles. A burst of a requester with positive credit is charged in full.
+there, and also while ``held_i`` shows it held back and it was backlogged at that port within the
+last 1,023 cycles. A requester is held back in the cycle after one in which it asked the tracker for
+a tag and got none, or had a read waiting for a reorder slot. A burst of a requester with positive credit is charged in full.
 A burst of a requester without credit is charged down to a debt of ``max(Q, 68)`` beats at most,
 where ``Q`` is the quantum, and not at all when the credit is already below that. A requester served alone on a port that no
 other requester has used recently is therefore never charged there (finding S6 of "Design
@@ -361,6 +362,12 @@ to be queued, and at 4:2:1 with sequential pages this moved the shares by up to 
 quantum, because pe1's quantum of 16 beats (weight 1 at the reset ``QUANTUM``) let it keep about a
 fifth of its beats uncharged after refresh-like stalls.
 
+The reorder slots join the tags in the rule for the same reason. A read keeps its slot until its
+data has gone to the requester in AXI ID order, so with reads reordered across IDs a saturating
+requester often waits for slots while tags are free. Without the slot wait, the bursts served in
+the meantime again went uncharged, and the top-level test share_design missed 5% in 13 of 16 runs
+(see `Measured results`_).
+
 A charge reaches the ledger two cycles after the offer. It is registered at the port and summed
 over the four ports into the credit register in the next cycle. Bursts offered on credit on
 several ports within those two cycles are all charged in full, which can take a credit at most
@@ -376,9 +383,13 @@ the error of a window stays near one burst in total and not one burst per port (
 
 The shares follow the weights alone. ``QUANTUM`` sets how many beats a round moves, which is the
 sum of the three quanta in saturation, and so how long a port stays with one requester and how
-long a head may wait before it is aged. A window keeps the shares to within 5% when it holds about
-60 rounds or more. With circuits on every port and weights 4:2:1 that is a 10,000-cycle window up
-to a ``QUANTUM`` of 16, and a window of ``QUANTUM`` * 625 cycles above it.
+long a head may wait before it is aged. Within a window, a requester receives its quantum per round
+plus its credit at the start less its credit at the end, less what round ends take from a positive
+credit. A window therefore keeps the shares to within 5% when it holds about 60 rounds or more and
+no requester's credit moves by three of its quanta or more across it. With circuits on every port
+and weights 4:2:1, 60 rounds take a 10,000-cycle window up to a ``QUANTUM`` of 16, and a window of
+``QUANTUM`` * 625 cycles above it. The second condition is not assured, because pe1's quantum at the
+reset ``QUANTUM`` is 16 beats and its credit can fall to -68 beats.
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -422,7 +433,7 @@ debt                                two full circuits on every port, host satura
                                     port 0's leftover bandwidth
 tags                                the circuits case with each requester held to 32, 21 and 11   2.05%
                                     tags, its next burst going to the next port when a tag
-                                    returns 40 to 120 cycles after its grant, and ``tag_wait_i``
+                                    returns 40 to 120 cycles after its grant, and ``held_i``
                                     high, 4 windows
 tags, refresh                       the same with the stalls on all ports at once                 2.77%
 ==================================  ============================================================  ============
@@ -439,7 +450,7 @@ aged in steps, when they aged one step per round at any quantum, pe1 got 8% to 1
 share at ``QUANTUM`` 3, about 48% more at 2 and about twice its share at 1 (seed 1, run by hand).
 
 The tags cases model the closed loop of the top level, where every tag is held and each
-requester always waits for one. With ``tag_wait_i`` tied low, as before the tag wait joined the
+requester always waits for one. With ``held_i`` tied low, as before the tag wait joined the
 charge rule, the same cases missed by up to 11.4% (run by hand, seed 1).
 
 In the stop case a requester that stops sending must not lower another's throughput by 2% or
