@@ -553,6 +553,16 @@ dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandw
 dwrr_quantum          ``WEIGHTS`` at 1:1:2 and ``QUANTUM`` at 32 written and read back        register-set weights and
                       before the traffic starts, then the dwrr traffic for two windows,       quantum
                       each share checked against the new weights.
+share_design          Host, pe0 and pe1 each keep 40 reads of 16 beats queued over the        target: 5% share; reads
+                      pages of the four memory ports in turn, with random IDs 0 to 7, under   held back by their reorder
+                      eight 96 Gb/s circuits, two of 27 slots on every port, with a memory    slots
+                      latency of 40 to 120 cycles and responses reordered across IDs. The
+                      share of each of six 10,000-cycle windows after 1,500 cycles of
+                      traffic, counted at the memory AR handshakes, must be within 5% of
+                      4:2:1, and every requester must have a read held back in more than
+                      9,000 cycles of each window. Per window it prints how each scheduler
+                      chose, the bursts charged, the ledger's credits and the cycles of tag
+                      and slot waits. Seeds 3 and 9 (see `Known issues`_).
 stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
                       rate on an idle port, stream 0 copied to pe0 and stream 2 to pe1, pe0   and clear
                       freeing one entry in five cycles for 5,000 cycles so that its reader
@@ -1019,8 +1029,10 @@ both of its runs (seed 1 in four states, seed 2 from a random initial state). Th
 on an earlier text of the design, before the write errors of the ordering unit were held per
 stream, the tracker registered the bridges' burst reports, the memory bridge contexts held their
 oldest burst in a register, the ledger precomputed its refill bounds and the processing reader
-dropped a fenced engine's copy from an open segment. The README's measured results give the
-figures of seed 1 on the committed design for the rows they share.
+dropped a fenced engine's copy from an open segment. The dwrr, dwrr_quantum and share_design rows
+were measured on the design in which reads waiting for reorder slots join the charge rule, with
+seeds 3 and 9 for share_design. The README's measured results give the figures of seed 1 on the
+committed design for the rows they share.
 
 =============================================  ===========================  ===============================  ============
 Figure                                         Target                       Result                           Test
@@ -1043,23 +1055,26 @@ ring readout rate at 200 cycles of latency     not given                    1.00
 read bursts outstanding on one port at 700     32                           32                                readout
 cycles of latency
 frees before a third requester gets a tag      3 (the specification: 1)     1                                 tags
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -0.5% to +0.3%, pe0 -1.0%   dwrr
-10,000-cycle window, with and without                                       to +1.2%, pe1 -1.6% to +1.4%
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -0.6% to +0.7%, pe0 -1.6%   dwrr
+10,000-cycle window, with and without                                       to +1.0%, pe1 -1.3% to +1.0%
 refresh-like stalls
 other requesters' beats per beat of leftover   under 2%                     pe1 withholding R: -0.2% to      dwrr
-while one port withholds ready or credits                                   +0.5%; B: -0.4% to +0.5%; R and
-                                                                            B: host and pe0 +15.5% to
-                                                                            +16.6%, host part of the two
-                                                                            -0.1% and -0.3%; acquisition 0
-                                                                            control credits: -0.2% to
-                                                                            +0.5%; pe1 withholding flit
-                                                                            credits of both lanes: -0.1% to
-                                                                            +0.1%, of the bulk lane: -0.2%
-                                                                            to +0.3%, memory streams at
-                                                                            most 0.10%, pe0's copies at
-                                                                            most 0.14%
-share of the leftover bandwidth at 1:1:2 and   within 5%                    host -1.1% to +0.1%, pe0 -0.2%   dwrr_quantum
-``QUANTUM`` 32 per 10,000-cycle window                                      to +1.0%, pe1 -0.7% to +0.5%
+while one port withholds ready or credits                                   +0.1%; B: -0.2% to +0.2%; R and
+                                                                            B: host and pe0 +15.2% to
+                                                                            +16.9%, host part of the two
+                                                                            -0.1% and -0.5%; acquisition 0
+                                                                            control credits: -0.3% to
+                                                                            +0.2%; pe1 withholding flit
+                                                                            credits of both lanes: -0.7% to
+                                                                            +0.4%, of the bulk lane: -0.3%
+                                                                            to +0.1%, memory streams at
+                                                                            most 0.07%, pe0's copies at
+                                                                            most 0.10%
+share of the leftover bandwidth at 1:1:2 and   within 5%                    host -0.4% to +0.7%, pe0 -1.7%   dwrr_quantum
+``QUANTUM`` 32 per 10,000-cycle window                                      to +1.4%, pe1 -1.0% to +0.5%
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host -2.3% to +0.1%, pe0 +0.1%   share_design
+10,000-cycle window, 16-beat reads with                                     to +4.1%, pe1 -0.7% to +5.25%,
+responses reordered across IDs                                              missed in one window of seed 9
 copy rate at the engine, two copies of 96       not given (the test asks    0.4160 to 0.4164 beats per       pe_full_rate
 Gb/s per engine, memory stall profile          99% of 0.4167 beats per      cycle, no gap event
                                                cycle)
@@ -1232,7 +1247,10 @@ File and line                     Point         Code                            
 Known issues
 ------------
 
-No test is known to fail, and ``dv/known_issues.list`` is empty. The process that runs a test
+``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
+``make test``. share_design with seed 9 misses the share target with pe1 at +5.25% in one window,
+from the swing of its ledger credit across the window (see "Requester arbitration" in the
+specification, Measured results). The process that runs a test
 has been seeded from the seed and the test's name since the text of release 1.1 that added the
 lost-ring and load tests, so the random sequence of every top-level run changed once then, and
 all 232 runs of ``make test`` passed with their new sequences in one run of ``.ci/run`` on a clean

@@ -309,6 +309,7 @@ module tb_top;
   `include "crn_tb_tests_rings_gaps.svh"
   `include "crn_tb_tests_rings_last.svh"
   `include "crn_tb_tests_rings_lost.svh"
+  `include "crn_tb_tests_share_design.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -340,6 +341,7 @@ module tb_top;
       if (!contain_test) run_contain_more(test_name, contain_test);
       if (!contain_test) run_host_test(test_name, contain_test);
       if (!contain_test) run_vfail_test(test_name, contain_test);
+      if (!contain_test) run_share_design_test(test_name, contain_test);
       if (!contain_test) begin
         if (is_stats_test(test_name)) run_stats_test(test_name);
         else begin
