@@ -1,50 +1,50 @@
 // Probes of the schedulers, the ledger, the tracker and the requester bridges, printed per window
 // to show where a share came from. Only the shares at the memory AR handshakes are checked.
-longint unsigned share_ar_beats[3];
-longint unsigned share_r_beats[3];
-longint unsigned share_pick[3][4];
-longint unsigned share_charged[3];
-longint unsigned share_free_beats[3];
-longint unsigned share_tag_wait[3];
-longint unsigned share_held_sum[3];
-longint unsigned share_head_cycles[3];
-longint unsigned share_credit_sum[3];
-longint unsigned share_lost[3];
-longint unsigned share_unpaid[3];
-longint unsigned share_slot_wait[3];
-int share_credit_first[3];
-int share_credit_last[3];
-longint unsigned share_rounds;
-longint unsigned share_cycles;
-bit share_probe_on = 0;
+longint unsigned design_share_ar_beats[3];
+longint unsigned design_share_r_beats[3];
+longint unsigned design_share_pick[3][4];
+longint unsigned design_share_charged[3];
+longint unsigned design_share_free_beats[3];
+longint unsigned design_share_tag_wait[3];
+longint unsigned design_share_held_sum[3];
+longint unsigned design_share_head_cycles[3];
+longint unsigned design_share_credit_sum[3];
+longint unsigned design_share_lost[3];
+longint unsigned design_share_unpaid[3];
+longint unsigned design_share_slot_wait[3];
+int design_share_credit_first[3];
+int design_share_credit_last[3];
+longint unsigned design_share_rounds;
+longint unsigned design_share_cycles;
+bit design_share_probe_on = 0;
 
-function automatic void share_probe_clear();
+function automatic void design_share_probe_clear();
   for (int r = 0; r < 3; r++) begin
-    share_ar_beats[r] = 0;
-    share_r_beats[r] = 0;
-    for (int k = 0; k < 4; k++) share_pick[r][k] = 0;
-    share_charged[r] = 0;
-    share_free_beats[r] = 0;
-    share_tag_wait[r] = 0;
-    share_held_sum[r] = 0;
-    share_head_cycles[r] = 0;
-    share_credit_sum[r] = 0;
-    share_lost[r] = 0;
-    share_unpaid[r] = 0;
-    share_slot_wait[r] = 0;
+    design_share_ar_beats[r] = 0;
+    design_share_r_beats[r] = 0;
+    for (int k = 0; k < 4; k++) design_share_pick[r][k] = 0;
+    design_share_charged[r] = 0;
+    design_share_free_beats[r] = 0;
+    design_share_tag_wait[r] = 0;
+    design_share_held_sum[r] = 0;
+    design_share_head_cycles[r] = 0;
+    design_share_credit_sum[r] = 0;
+    design_share_lost[r] = 0;
+    design_share_unpaid[r] = 0;
+    design_share_slot_wait[r] = 0;
   end
-  share_rounds = 0;
-  share_cycles = 0;
+  design_share_rounds = 0;
+  design_share_cycles = 0;
 endfunction
 
 // memory handshakes, and the rule each scheduler offered a burst by
-for (genvar m = 0; m < M; m++) begin : g_share_port
+for (genvar m = 0; m < M; m++) begin : g_design_share_port
   always @(negedge clk) begin
-    if (rst_n && share_probe_on) begin
+    if (rst_n && design_share_probe_on) begin
       if (mem_req[m].ar_valid && mem_rsp[m].ar_ready && !mem_req[m].ar.id[7])
-        share_ar_beats[int'(mem_req[m].ar.addr[31:30])-1] += longint'(mem_req[m].ar.len) + 1;
+        design_share_ar_beats[int'(mem_req[m].ar.addr[31:30])-1] += longint'(mem_req[m].ar.len) + 1;
       if (mem_rsp[m].r_valid && mem_req[m].r_ready && !mem_rsp[m].r.id[7])
-        share_r_beats[int'(dut.u_tracker.tag_owner_o[mem_rsp[m].r.id[TagBits-1:0]])]++;
+        design_share_r_beats[int'(dut.u_tracker.tag_owner_o[mem_rsp[m].r.id[TagBits-1:0]])]++;
       if (dut.u_xbar.gen_port[m].u_sched.decide_valid &&
           !dut.u_xbar.gen_port[m].u_sched.decide_grant.circuit) begin
         automatic int r = int'(dut.u_xbar.gen_port[m].u_sched.req_pick);
@@ -52,33 +52,33 @@ for (genvar m = 0; m < M; m++) begin : g_share_port
         automatic int path = dut.u_xbar.gen_port[m].u_sched.pick_aged[ReqBits] ? 0 :
             dut.u_xbar.gen_port[m].u_sched.pick_credit[ReqBits] ? 1 :
             dut.u_xbar.gen_port[m].u_sched.pick_positive[ReqBits] ? 2 : 3;
-        share_pick[r][path] += longint'(len);
-        if (dut.u_xbar.gen_port[m].u_sched.others != '0) share_charged[r] += longint'(len);
-        else share_free_beats[r] += longint'(len);
+        design_share_pick[r][path] += longint'(len);
+        if (dut.u_xbar.gen_port[m].u_sched.others != '0) design_share_charged[r] += longint'(len);
+        else design_share_free_beats[r] += longint'(len);
       end
       for (int r = 0; r < 3; r++)
-        if (dut.u_xbar.gen_port[m].u_sched.head_valid_i[r]) share_head_cycles[r]++;
+        if (dut.u_xbar.gen_port[m].u_sched.head_valid_i[r]) design_share_head_cycles[r]++;
     end
   end
 end
 
-for (genvar r = 0; r < 3; r++) begin : g_share_req
+for (genvar r = 0; r < 3; r++) begin : g_design_share_req
   always @(negedge clk)
-    if (rst_n && share_probe_on && dut.gen_req[r].u_req_br.rd_chunk_valid &&
+    if (rst_n && design_share_probe_on && dut.gen_req[r].u_req_br.rd_chunk_valid &&
         !dut.gen_req[r].u_req_br.slot_ready)
-      share_slot_wait[r]++;
+      design_share_slot_wait[r]++;
 end
 
 always @(negedge clk) begin
-  if (rst_n && share_probe_on) begin
-    share_cycles++;
-    if (dut.u_xbar.u_ledger.round_o) share_rounds++;
+  if (rst_n && design_share_probe_on) begin
+    design_share_cycles++;
+    if (dut.u_xbar.u_ledger.round_o) design_share_rounds++;
     for (int r = 0; r < 3; r++) begin
-      if (dut.u_tracker.tag_wait_o[r]) share_tag_wait[r]++;
-      share_held_sum[r] += longint'(dut.u_tracker.u_grant.held_o[r]);
-      share_credit_sum[r] += longint'(signed'(dut.u_xbar.u_ledger.credit_q[r]) + 1000);
-      share_credit_last[r] = int'(signed'(dut.u_xbar.u_ledger.credit_q[r]));
-      if (share_cycles == 1) share_credit_first[r] = share_credit_last[r];
+      if (dut.u_tracker.tag_wait_o[r]) design_share_tag_wait[r]++;
+      design_share_held_sum[r] += longint'(dut.u_tracker.u_grant.held_o[r]);
+      design_share_credit_sum[r] += longint'(signed'(dut.u_xbar.u_ledger.credit_q[r]) + 1000);
+      design_share_credit_last[r] = int'(signed'(dut.u_xbar.u_ledger.credit_q[r]));
+      if (design_share_cycles == 1) design_share_credit_first[r] = design_share_credit_last[r];
       begin
         automatic longint credit = longint'(signed'(dut.u_xbar.u_ledger.credit_q[r]));
         automatic longint quantum = longint'(signed'(dut.u_xbar.u_ledger.quantum_q[r]));
@@ -86,27 +86,27 @@ always @(negedge clk) begin
         automatic longint base = credit;
         automatic longint paid;
         if (dut.u_xbar.u_ledger.refill) begin
-          if (credit > 0) share_lost[r] += longint'(credit);
+          if (credit > 0) design_share_lost[r] += longint'(credit);
           base = credit > 0 ? quantum : credit + quantum;
         end
         paid = base - longint'(dut.u_xbar.u_ledger.sum_all[r]);
-        if (paid < floor_value) share_unpaid[r] += longint'(floor_value - paid);
+        if (paid < floor_value) design_share_unpaid[r] += longint'(floor_value - paid);
       end
     end
   end
 end
 
-bit share_feed_stop = 0;
-longint unsigned share_page[3];
+bit design_share_feed_stop = 0;
+longint unsigned design_share_page[3];
 
-task automatic share_feed();
-  while (!share_feed_stop) begin
+task automatic design_share_feed();
+  while (!design_share_feed_stop) begin
     @(posedge clk);
     for (int r = 0; r < 3; r++)
       while (axi_h[r].ar_pend.size() + axi_h[r].rd_outstanding < 40) begin
-        longint unsigned addr = region_of(r) + (share_page[r] * 4096) % 64'h100_0000 +
+        longint unsigned addr = region_of(r) + (design_share_page[r] * 4096) % 64'h100_0000 +
             longint'($urandom_range(3)) * 1024;
-        share_page[r]++;
+        design_share_page[r]++;
         axi_h[r].push_cmd(0, $urandom_range(7), addr, 15, 6, BurstIncr);
       end
   end
@@ -139,11 +139,11 @@ task automatic test_share_design();
     axi_h[r].max_rd = 40;
     axi_h[r].r_ready_pct = 100;
     axi_h[r].b_ready_pct = 100;
-    share_page[r] = 0;
+    design_share_page[r] = 0;
   end
-  share_feed_stop = 0;
+  design_share_feed_stop = 0;
   fork
-    share_feed();
+    design_share_feed();
   join_none
   repeat (1500) @(posedge clk);
   for (int w = 0; w < windows; w++) begin
@@ -151,38 +151,45 @@ task automatic test_share_design();
     longint unsigned total_r = 0;
     longint unsigned held[3];
     for (int r = 0; r < 3; r++) held[r] = axi_h[r].held_back;
-    share_probe_clear();
-    share_probe_on = 1;
+    design_share_probe_clear();
+    design_share_probe_on = 1;
     repeat (10000) @(posedge clk);
-    share_probe_on = 0;
+    design_share_probe_on = 0;
     $display("share_design window %0d: ledger credits from %0d %0d %0d to %0d %0d %0d", w,
-             share_credit_first[0], share_credit_first[1], share_credit_first[2],
-             share_credit_last[0], share_credit_last[1], share_credit_last[2]);
+             design_share_credit_first[0], design_share_credit_first[1],
+             design_share_credit_first[2], design_share_credit_last[0],
+             design_share_credit_last[1], design_share_credit_last[2]);
     for (int r = 0; r < 3; r++) begin
-      total_ar += share_ar_beats[r];
-      total_r += share_r_beats[r];
+      total_ar += design_share_ar_beats[r];
+      total_r += design_share_r_beats[r];
     end
     $display("share_design window %0d: %0d AR beats, %0d R beats, %0d round ends", w, total_ar,
-             total_r, share_rounds);
+             total_r, design_share_rounds);
     if (total_ar == 0 || total_r == 0) begin
       tb_fail($sformatf("share_design window %0d: no requester beat moved", w));
       break;
     end
     for (int r = 0; r < 3; r++) begin
       real ideal = real'(weight[r]) / real'(weight_sum);
-      real error_ar = 100.0 * (real'(share_ar_beats[r]) / real'(total_ar) - ideal) / ideal;
-      real error_r = 100.0 * (real'(share_r_beats[r]) / real'(total_r) - ideal) / ideal;
+      real error_ar = 100.0 * (real'(design_share_ar_beats[r]) / real'(total_ar) - ideal) / ideal;
+      real error_r = 100.0 * (real'(design_share_r_beats[r]) / real'(total_r) - ideal) / ideal;
+      real cycles = real'(design_share_cycles);
       if (error_ar > worst[r] || -error_ar > worst[r]) worst[r] = error_ar < 0 ? -error_ar : error_ar;
+      $display("share_design window %0d: requester %0d AR %0d (%.2f%%), R %0d (%.2f%%)", w, r,
+               design_share_ar_beats[r], error_ar, design_share_r_beats[r], error_r);
       $display(
-          "share_design window %0d: requester %0d AR %0d (%.2f%%), R %0d (%.2f%%), offered aged %0d credit %0d positive %0d any %0d, charged %0d uncharged %0d, tag wait %0d, mean tags %.1f, head cycles %0d, mean credit %.1f, refill lost %0d, unpaid %0d, slot wait %0d",
-          w, r, share_ar_beats[r], error_ar, share_r_beats[r], error_r, share_pick[r][0],
-          share_pick[r][1], share_pick[r][2], share_pick[r][3], share_charged[r],
-          share_free_beats[r], share_tag_wait[r], real'(share_held_sum[r]) / real'(share_cycles),
-          share_head_cycles[r], real'(share_credit_sum[r]) / real'(share_cycles) - 1000.0,
-          share_lost[r], share_unpaid[r], share_slot_wait[r]);
+          "share_design window %0d: requester %0d offered aged %0d credit %0d positive %0d any %0d, charged %0d uncharged %0d",
+          w, r, design_share_pick[r][0], design_share_pick[r][1], design_share_pick[r][2],
+          design_share_pick[r][3], design_share_charged[r], design_share_free_beats[r]);
+      $display(
+          "share_design window %0d: requester %0d tag wait %0d, slot wait %0d, mean tags %.1f, head cycles %0d, mean credit %.1f, refill lost %0d, unpaid %0d",
+          w, r, design_share_tag_wait[r], design_share_slot_wait[r],
+          real'(design_share_held_sum[r]) / cycles, design_share_head_cycles[r],
+          real'(design_share_credit_sum[r]) / cycles - 1000.0, design_share_lost[r],
+          design_share_unpaid[r]);
       tb_check(error_ar > -5.0 && error_ar < 5.0, $sformatf(
                "share_design window %0d: requester %0d moved %0d of %0d AR beats, %.2f%% from its share",
-               w, r, share_ar_beats[r], total_ar, error_ar));
+               w, r, design_share_ar_beats[r], total_ar, error_ar));
       held[r] = axi_h[r].held_back - held[r];
       tb_check(held[r] > 9000, $sformatf(
                "share_design window %0d: requester %0d did not saturate, %0d cycles held back", w, r,
@@ -191,7 +198,7 @@ task automatic test_share_design();
   end
   $display("share_design worst window: host %.2f%%, pe0 %.2f%%, pe1 %.2f%%", worst[0], worst[1],
            worst[2]);
-  share_feed_stop = 1;
+  design_share_feed_stop = 1;
   for (int s = 0; s < A; s++) stop_bulk(s);
   wait_requesters(40000);
   for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
