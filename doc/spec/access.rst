@@ -124,7 +124,7 @@ given, with the tag on ``tag_id_i``, and the next request may follow in the next
 writes take turns at the request when both wait.
 
 ``slot_wait_o`` is high in the cycle after one in which a read memory burst waited for a reorder
-slot. The memory-port schedulers take it as a tag wait (see "Requester arbitration" in the circuits
+slot and the bridge was neither fenced nor cleared. The memory-port schedulers take it as a tag wait (see "Requester arbitration" in the circuits
 chapter).
 
 A read command is pushed on ``voq`` as soon as it has its slot and tag. Every data beat of a write
