@@ -110,8 +110,24 @@ module crn_circuit_cal #(
     end
   end
 
-  assign cal_ctx_o   = active_ctx_q[pointer_q];
-  assign cal_valid_o = active_own_q[pointer_q] && ctx_valid_i[active_ctx_q[pointer_q]];
+  // A build shows the slot it walks, so that new slot counts take effect in the cycle after a
+  // change. A circuit started or moved then gains credit at once and builds no backlog that only
+  // its small surplus would work off.
+  logic slot_own;
+  logic slot_ctx;
+
+  always_comb begin
+    if (building_q) begin
+      slot_own = own_first || own_second;
+      slot_ctx = own_second;
+    end else begin
+      slot_own = active_own_q[pointer_q];
+      slot_ctx = active_ctx_q[pointer_q];
+    end
+  end
+
+  assign cal_ctx_o   = slot_ctx;
+  assign cal_valid_o = slot_own && ctx_valid_i[slot_ctx];
 
 `ifndef SYNTHESIS
   initial begin

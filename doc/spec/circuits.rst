@@ -248,7 +248,8 @@ Calendars
 ~~~~~~~~~
 
 A memory port's calendar has 64 slots. In the n-th cycle after reset (n = 0 in the cycle that ends
-at the first rising edge with ``rst_ni`` high) every port is at slot n mod 64.
+at the first rising edge with ``rst_ni`` high) every port is at slot n mod 64, except during a build
+(below).
 ``cal_valid_o[m]`` is high when the slot is owned by a context of port m that is valid in that
 cycle, and ``cal_ctx_o[m]`` then names the context. Free slots show ``cal_valid_o[m]`` low.
 
@@ -261,9 +262,19 @@ exactly its slot count, spread evenly. With two circuits of 27 slots, context 0 
 are 2 or 3 apart.
 
 A calendar is built without a divide by two accumulator walks, one slot per cycle, into a shadow
-copy, which then replaces the calendar in use. When ``n0`` or ``n1`` changes in cycle t and both
-then hold through cycle t+64, the new calendar is in use from cycle t+65. A further change during
-the build starts it again, and the previous calendar stays in use until a build completes.
+copy, which then replaces the calendar in use. When ``n0`` or ``n1`` changes in cycle t, the build
+walks slot k of the new calendar in cycle t+1+k, for k from 0 to 63, and the port shows that slot
+in that cycle in place of slot n mod 64. When both counts then hold through cycle t+64, the new
+calendar is in use from cycle t+65. A further change during the build starts the walk again at
+slot 0. New counts therefore take effect in the cycle after the change, and each context owns
+exactly its slot count in the 64 cycles of a build. Where a build starts and where it ends, two
+slots of one context can be nearer or further apart than in the calendar itself.
+
+A circuit that is started, or moved to another port, therefore gains credit from the cycle after
+its hand-over. A calendar that took effect only once built would give it no slot for 65 cycles, in
+which a stream at 96 Gb/s brings about 27 beats. Only the surplus of 27 slots over 96 Gb/s, 0.005
+beats a cycle, would work off that backlog, and for thousands of cycles the segment buffer could not
+absorb a 1.3 us stall.
 
 Circuit credit
 ~~~~~~~~~~~~~~
@@ -474,7 +485,9 @@ including every context field, every calendar slot, the handed entry and every t
 ``CrnCfgFull``, ``CrnCfgReduced`` and a configuration with 40 slots per port, with random commits
 of single rings and ring sets, hand-overs, stream busy flags and acknowledge states, fences and
 clears of streams, memory ports and engines, resets under traffic and a commit in the first cycle
-after reset. Every reject reason must occur in every configuration that can give it. Directed
+after reset. Every reject reason must occur in every configuration that can give it. Apart from
+the model, the test counts the slots that a context owns in the 64 cycles after it becomes valid
+and expects its slot count whenever nothing else on the port changes in that time. Directed
 steps hold a stream copied to an engine short of its segment boundary while the engine is fenced,
 and check that the engine is quiet and off its calendar at once and that its clear frees the
 contexts (finding T2 of "Design review"). They fence the target port of a move that waits for
@@ -502,4 +515,5 @@ a taken-over context retires                           context differs
 no ``RejPortDown`` at admission                        reason differs
 the per-port checks in descending port order           reason differs
 ``ring_ack_o`` taken from context 0 of the port        acknowledge state differs
+the old calendar shown until a build completes         calendar valid differs
 =====================================================  ==========================================

@@ -127,6 +127,11 @@ module tb_crn_circuit_case
   int unsigned m_since[Ports];
   int unsigned m_active_first[Ports];
   int unsigned m_active_second[Ports];
+  bit m_changed[Ports];
+  bit m_walk[Ports];
+  int unsigned m_walk_first[Ports];
+  int unsigned m_walk_second[Ports];
+  int unsigned m_walk_index[Ports];
 
   // containment: streams torn down, rings lost, and what the streams are told
   bit m_teardown_q[Streams];
@@ -297,6 +302,11 @@ module tb_crn_circuit_case
       m_since[m] = 0;
       m_active_first[m] = 0;
       m_active_second[m] = 0;
+      m_changed[m] = 0;
+      m_walk[m] = 0;
+      m_walk_first[m] = 0;
+      m_walk_second[m] = 0;
+      m_walk_index[m] = 0;
     end
     for (int unsigned s = 0; s < Streams; s++) begin
       m_request[s] = 0;
@@ -414,8 +424,14 @@ module tb_crn_circuit_case
                ));
         end
       end
-      slot = m_cycle % CalSlots;
-      expect_owner = owner(m_active_first[m], m_active_second[m], slot);
+      // a build shows the slot it walks, the calendar in use the slot of the cycle
+      if (m_walk[m]) begin
+        slot = m_walk_index[m];
+        expect_owner = owner(m_walk_first[m], m_walk_second[m], slot);
+      end else begin
+        slot = m_cycle % CalSlots;
+        expect_owner = owner(m_active_first[m], m_active_second[m], slot);
+      end
       if (expect_owner >= 0) begin
         if ((m_state[m][expect_owner] != MLive) && (m_state[m][expect_owner] != MRetiring)) begin
           expect_owner = -1;
@@ -772,6 +788,16 @@ module tb_crn_circuit_case
     // calendars follow the live slot counts once they have held for the rebuild time
     m_cycle++;
     for (int unsigned m = 0; m < Ports; m++) begin
+      if (m_changed[m]) begin
+        m_walk[m] = 1;
+        m_walk_first[m] = m_first[m];
+        m_walk_second[m] = m_second[m];
+        m_walk_index[m] = 0;
+      end else if (m_walk[m]) begin
+        if (m_walk_index[m] == CalSlots - 1) m_walk[m] = 0;
+        else m_walk_index[m]++;
+      end
+      m_changed[m] = 0;
       if ((m_cycle - m_since[m] >= RebuildCycles) &&
           ((m_active_first[m] != m_first[m]) || (m_active_second[m] != m_second[m]))) begin
         m_active_first[m]  = m_first[m];
@@ -793,9 +819,10 @@ module tb_crn_circuit_case
         second = 0;
       end
       if ((first != m_first[m]) || (second != m_second[m])) begin
-        m_first[m]  = first;
-        m_second[m] = second;
-        m_since[m]  = m_cycle;
+        m_first[m]   = first;
+        m_second[m]  = second;
+        m_since[m]   = m_cycle;
+        m_changed[m] = 1;
       end
     end
   endtask
@@ -1881,9 +1908,60 @@ module tb_crn_circuit_case
     repeat (RebuildCycles + 70) @(posedge clk_i);
   endtask
 
+  // A context that becomes valid owns its slot count in the 64 cycles that follow, counted
+  // without the model, whenever nothing else on the port changes meanwhile.
+  int unsigned start_windows;
+  int unsigned start_left[Ports][Contexts];
+  int unsigned start_seen[Ports][Contexts];
+  logic [Ports-1:0][Contexts-1:0] valid_q;
+  crn_circ_ctx_t [Ports-1:0][Contexts-1:0][Contexts-1:0] start_ctx;
+
+  always @(posedge clk_i) begin
+    if (!dut_rst_n) begin
+      valid_q = '0;
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) start_left[m][c] = 0;
+      end
+    end else begin
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          if (start_left[m][c] != 0) begin
+            if ((ctx[m] != start_ctx[m][c]) || mem_fence[m]) begin
+              start_left[m][c] = 0;
+            end else begin
+              if (cal_valid[m] && (cal_ctx[m] == 1'(c))) start_seen[m][c]++;
+              start_left[m][c]--;
+              if (start_left[m][c] == 0) begin
+                start_windows++;
+                if (start_seen[m][c] != ctx[m][c].slots) begin
+                  fail($sformatf(
+                       "port %0d context %0d owned %0d slots in the 64 cycles after it became valid with %0d",
+                       m,
+                       c,
+                       start_seen[m][c],
+                       ctx[m][c].slots
+                       ));
+                end
+              end
+            end
+          end
+          if (ctx[m][c].valid && !valid_q[m][c] && !mem_fence[m]) begin
+            start_left[m][c] = CalSlots;
+            start_seen[m][c] = 0;
+            start_ctx[m][c] = ctx[m];
+          end
+        end
+      end
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) valid_q[m][c] = ctx[m][c].valid;
+      end
+    end
+  end
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    start_windows = 0;
     process::self().srandom(seed * 1000 + CaseId);
     errors_o = 0;
     done_o = 1'b0;
@@ -1967,12 +2045,13 @@ module tb_crn_circuit_case
       fail("a port ran short of slots where two circuits always fit");
     end
     if (retirements == 0 || swaps == 0 || moves == 0) fail("no retirement, swap or move seen");
+    if (start_windows == 0) fail("no context seen through the 64 cycles after it became valid");
     $display(
-        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d rings lost without a stop, %0d copy teardowns, %0d cancelled changes, %0d rings dropped from a set, %0d takeovers, %0d ring sets taken",
+        "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d rings lost without a stop, %0d copy teardowns, %0d cancelled changes, %0d rings dropped from a set, %0d takeovers, %0d ring sets taken, %0d start windows",
         CaseId, reason_count[0], reason_count[1], reason_count[2], reason_count[3],
         reason_count[4], reason_count[5], reason_count[6], reason_count[7], reason_count[8],
         moves, retirements, swaps, teardowns, lost_only, pe_teardowns, cancels, ring_drops,
-        takeovers, multi_applied);
+        takeovers, multi_applied, start_windows);
     done_o = 1'b1;
   end
 
