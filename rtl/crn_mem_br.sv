@@ -263,10 +263,16 @@ module crn_mem_br #(
   logic [Ctxs-1:0][SeqBits-1:0] ctx_seq;
   logic [Ctxs-1:0][SeqBits-1:0] ctx_beats;
   logic [Ctxs-1:0][LocalAddrBits-1:0] ctx_addr;
+  logic [Ctxs-1:0] ctx_hold;
 
   for (genvar c = 0; c < Ctxs; c++) begin : gen_ctx
     assign ctx_grant[c] = grant_take && grant_i.circuit && (grant_i.ctx == 1'(c));
     assign ctx_issue[c] = issue_valid_q && issue_circuit_q && (issue_ctx_q == CtxBits'(c));
+
+    // Only the burst on offer is held. The other context goes on forming while the grants are
+    // held back, so that it is ready the moment the port is free again.
+    assign ctx_hold[c] = !grant_ready_o && grant_valid_i && grant_i.circuit &&
+        (grant_ctx == CtxBits'(c));
 
     crn_mem_br_ctx #(
         .Cfg (Cfg),
@@ -278,7 +284,7 @@ module crn_mem_br #(
         .desc_valid_i  (desc_valid_i),
         .desc_i        (desc_i),
         .backlog_i     (backlog_i),
-        .hold_i        (!grant_ready_o),
+        .hold_i        (ctx_hold[c]),
         .ready_o       (ctx_ready[c]),
         .len_o         (circ_len_o[c]),
         .backlog_o     (circ_backlog_o[c]),

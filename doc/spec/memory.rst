@@ -79,11 +79,13 @@ Two conditions of the neighbouring units are relied on. The stream unit shows th
 descriptor that follows an issue in the cycle after the ``issue_o`` pulse, and the circuit table
 never gives one stream both contexts of a port. Assertions check both.
 
-In cycle t the burst shown describes the head descriptor of cycle t-2. While ``grant_ready_o`` is
-low the shown bursts are held, so a burst offered by the scheduler stays ready and keeps its length
-until it is taken. After a grant of context c in cycle g, context c shows no burst in cycles g+1
-to g+3, and the burst shown from cycle g+4 on is formed from the descriptor that followed the
-issue.
+In cycle t the burst shown describes the head descriptor of cycle t-2. A burst of context c is
+held while the scheduler offers it (``grant_valid_i`` with a circuit grant of context c) and
+``grant_ready_o`` is low, so it stays ready and keeps its length until it is taken. The other
+context goes on forming its bursts in those cycles, so that after its own grant it is ready again
+as soon as the port takes grants. After a grant of context c in cycle g, context c shows no burst
+in cycles g+1 to g+3, and the burst shown from cycle g+4 on is formed from the descriptor that
+followed the issue.
 
 Grants and issue
 ~~~~~~~~~~~~~~~~
@@ -340,7 +342,9 @@ of a memory with random latency, reordering across IDs, interleaved reads, long 
 channel, error responses, stray IDs and a response that never comes. It checks every AW, AR and W
 beat against bursts computed from the descriptors and the grants, every routed response, the
 acknowledge state in every cycle, the exact timeout cycle across a sweep of limits, and that every
-accepted beat of the port is written once or covered by exactly one gap record. With
+accepted beat of the port is written once or covered by exactly one gap record. In one directed
+step the scheduler model offers only context 0 while full queues in a stall hold the grants back,
+and the stream of context 1 starts to send. Context 1 must show a burst within 200 cycles. With
 ``MEM_TIMEOUT`` at 0 and one stream's B withheld, it fences another stream's acquisition port for
 2^20 + 200 cycles, where no timeout may rise, and then the stream's own, where the timeout must
 rise in the exact cycle.

@@ -162,6 +162,7 @@ module tb_crn_mem_br;
   int unsigned p_grant = 70;
   int unsigned p_req = 30;
   bit circuit_enable = 1'b1;
+  int offer_only = -1;
   int unsigned p_wb = 80;
   int unsigned p_cdat = 80;
   int unsigned p_other = 50;
@@ -667,7 +668,8 @@ module tb_crn_mem_br;
     if (!offer && sched_wait_left == 0 && chance(p_grant)) begin
       int choice[$];
       for (int c = 0; c < Ctxs; c++) begin
-        if (circuit_enable && ctx_cfg[c].valid && circ_ready[c]) choice.push_back(c);
+        if (circuit_enable && ctx_cfg[c].valid && circ_ready[c] && (offer_only < 0 || offer_only == c))
+          choice.push_back(c);
       end
       if (req_enable && tags_held < Tags - 2 && free_tag() >= 0 && chance(p_req)) begin
         choice.push_back(-1);
@@ -1997,6 +1999,42 @@ module tb_crn_mem_br;
     p_b  = 70;
   endtask
 
+  // A context that is not on offer keeps forming its burst while full queues hold the grants
+  // back, so that it can go as soon as the port takes a grant again.
+  task automatic backpressure_phase();
+    int unsigned p_req_saved = p_req;
+    int unsigned p_write_saved = p_write;
+    int waited = 0;
+    bit shown = 1'b0;
+    $display("phase: held grants with one context off offer, cycle %0d", cycle);
+    set_ctx(0, 1'b1, StreamA);
+    set_ctx(1, 1'b1, StreamB);
+    offer_only = 0;
+    p_req = 100;
+    p_write = 100;
+    arm_stream(streams[StreamA], 60);
+    req_enable = 1'b1;
+    stall_until = cycle + 600;
+    while (grant_ready && stalled()) step();
+    if (grant_ready) fail("grants not held back by full queues in a stall");
+    arm_stream(streams[StreamB], 60);
+    while (!grant_ready && !shown && waited < 200) begin
+      step();
+      waited++;
+      if (circ_ready[1]) shown = 1'b1;
+    end
+    if (shown) tally("formed_while_held");
+    else begin
+      fail($sformatf(
+           "context 1 showed no burst in %0d cycles of held grants while stream %0d arrived",
+           waited, StreamB));
+    end
+    offer_only = -1;
+    p_req = p_req_saved;
+    p_write = p_write_saved;
+    drain();
+  endtask
+
   task automatic move_phase(int cycles);
     $display("phase: stream moved to another port and back, cycle %0d", cycle);
     arm_stream(streams[StreamA], 45);
@@ -2202,6 +2240,7 @@ module tb_crn_mem_br;
 
     basic_phase(3000);
     stall_phase(9000);
+    backpressure_phase();
     move_phase(3000);
     error_phase(3000);
     reassign_phase(3000);
@@ -2240,6 +2279,7 @@ module tb_crn_mem_br;
           "read_grant",
           "grant_held",
           "offer_waited",
+          "formed_while_held",
           "taken_past_other_port",
           "circuit_ack",
           "circuit_error_response",
