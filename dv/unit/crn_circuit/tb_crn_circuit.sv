@@ -1948,7 +1948,7 @@ module tb_crn_circuit_case
           if (ctx[m][c].valid && !valid_q[m][c] && !mem_fence[m]) begin
             start_left[m][c] = CalSlots;
             start_seen[m][c] = 0;
-            start_ctx[m][c] = ctx[m];
+            start_ctx[m][c]  = ctx[m];
           end
         end
       end
@@ -2049,9 +2049,9 @@ module tb_crn_circuit_case
     $display(
         "circuit case %0d: reasons %0d %0d %0d %0d %0d %0d %0d %0d %0d, %0d moves, %0d retirements, %0d calendar swaps, %0d teardowns, %0d rings lost without a stop, %0d copy teardowns, %0d cancelled changes, %0d rings dropped from a set, %0d takeovers, %0d ring sets taken, %0d start windows",
         CaseId, reason_count[0], reason_count[1], reason_count[2], reason_count[3],
-        reason_count[4], reason_count[5], reason_count[6], reason_count[7], reason_count[8],
-        moves, retirements, swaps, teardowns, lost_only, pe_teardowns, cancels, ring_drops,
-        takeovers, multi_applied, start_windows);
+        reason_count[4], reason_count[5], reason_count[6], reason_count[7], reason_count[8], moves,
+        retirements, swaps, teardowns, lost_only, pe_teardowns, cancels, ring_drops, takeovers,
+        multi_applied, start_windows);
     done_o = 1'b1;
   end
 

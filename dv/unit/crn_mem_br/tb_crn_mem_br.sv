@@ -2013,7 +2013,7 @@ module tb_crn_mem_br;
     p_req = 100;
     p_write = 100;
     arm_stream(streams[StreamA], 60);
-    req_enable = 1'b1;
+    req_enable  = 1'b1;
     stall_until = cycle + 600;
     while (grant_ready && stalled()) step();
     if (grant_ready) fail("grants not held back by full queues in a stall");
@@ -2027,7 +2027,9 @@ module tb_crn_mem_br;
     else begin
       fail($sformatf(
            "context 1 showed no burst in %0d cycles of held grants while stream %0d arrived",
-           waited, StreamB));
+           waited,
+           StreamB
+           ));
     end
     offer_only = -1;
     p_req = p_req_saved;
