@@ -51,6 +51,9 @@ module crn_xbar_sched
   localparam logic [BucketBits-1:0] BucketZero = BucketBits'(CreditMargin);
   localparam logic [BucketBits-1:0] BucketMax = BucketBits'(Cfg.bucket_beats + CreditMargin);
   localparam int unsigned WaitBits = LenBits - 1;
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleBits = $clog2(SettleCycles + 1);
+  localparam logic [BacklogBits-1:0] FullBurst = BacklogBits'(MaxBurstBeats);
   localparam int unsigned AgeRounds = 16;
   localparam int unsigned AgeBits = $clog2(AgeRounds + 1);
   localparam int unsigned PopHold = 4;
@@ -99,6 +102,9 @@ module crn_xbar_sched
   logic [Contexts-1:0] circ_eligible;
   logic circ_pick;
   logic circ_tie;
+  logic [Contexts-1:0][SettleBits-1:0] settle_q;
+  logic [Contexts-1:0] circ_settling;
+  logic circ_wait;
   logic [Reqs-1:0] backlogged;
   logic [Reqs-1:0] aged;
   logic [Reqs-1:0] with_credit;
@@ -124,6 +130,32 @@ module crn_xbar_sched
   for (genvar c = 0; c < Contexts; c++) begin : gen_eligible
     assign circ_eligible[c] = ctx_i[c].valid && circ_ready_i[c] && (circ_len_i[c] != '0) &&
         (bucket_q[c] >= BucketBits'(circ_len_i[c]));
+  end
+
+  // The bridge shows no burst of a context for three cycles after its grant. While the context
+  // then has a full burst waiting, more than the other context and the credit for it, the port
+  // waits for it. Otherwise a short burst would hand the larger backlog's turn to the other
+  // circuit, or to a requester, for up to 16 cycles.
+  for (genvar c = 0; c < Contexts; c++) begin : gen_settling
+    assign circ_settling[c] = (settle_q[c] != '0) && ctx_i[c].valid && !circ_ready_i[c] &&
+        (circ_backlog_i[c] >= FullBurst) && (circ_backlog_i[c] > circ_backlog_i[1-c]) &&
+        (bucket_q[c] >= BucketBits'(MaxBurstBeats));
+  end
+
+  assign circ_wait = (circ_settling != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (handshake && grant_o.circuit && (grant_o.ctx == 1'(c))) begin
+          settle_q[c] <= SettleBits'(SettleCycles);
+        end else if (settle_q[c] != '0) begin
+          settle_q[c] <= settle_q[c] - 1'b1;
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -178,7 +210,7 @@ module crn_xbar_sched
   end
 
   // one burst at a time
-  assign can_offer = !offer_q && (wait_q == '0);
+  assign can_offer = !offer_q && (wait_q == '0) && !circ_wait;
 
   always_comb begin
     decide_grant = '0;
@@ -347,6 +379,8 @@ module crn_xbar_sched
                    bucket_q[grant_o.ctx] >= BucketBits'(circ_len_i[grant_o.ctx]));
   pop_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
+  settle_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) circ_wait |-> (settle_q != '0));
   for (genvar c = 0; c < Contexts; c++) begin : gen_bucket_sva
     circuit_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

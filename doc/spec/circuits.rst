@@ -300,7 +300,8 @@ A scheduler offers one burst at a time on ``grant_valid_o`` and ``grant_o``, and
 unchanged until ``grant_ready_i`` is high. After a grant of L beats taken in cycle g the next offer
 comes in cycle g+L at the earliest, so every burst costs the port its length in cycles, read or
 write. A scheduler offers a burst in every cycle in which it is free and has an eligible circuit
-or a requester head, so it never leaves the port idle with work waiting.
+or a requester head, except while it waits for a circuit (below), so the port is idle with work
+waiting only for those cycles.
 
 Eligible circuits go first. When both are eligible, the one with the larger ``circ_backlog_i`` goes
 first, and equal backlogs alternate, starting with context 0 after reset. A circuit grant has
@@ -308,6 +309,15 @@ first, and equal backlogs alternate, starting with context 0 after reset. A circ
 grant has ``grant_o.circuit`` = 0 and the head command in ``grant_o.cmd``, costs ``cmd.len + 1``
 beats, and pops the head with ``pop_o`` in the cycle the grant is taken.
 
+The memory bridge shows no burst of a context in the three cycles after its grant. In cycles g+1
+to g+3 after a grant of context c in cycle g, the scheduler therefore offers nothing while all of
+these hold: context c is valid and ``circ_ready_i[c]`` is low, ``circ_backlog_i[c]`` is at least 16
+beats and larger than that of the other context, and the bucket of c plus the margin is at least
+16 beats. A short burst, such as one that ends a segment or one offered before a stall and held
+through it, then costs the larger backlog its burst length and at most three idle cycles, and not
+a turn of the other circuit or of a requester of up to 16 cycles. Below a backlog of 16 beats a
+context is keeping up with its stream and the port does not wait, so in steady flow the
+requesters lose no cycles to the rule.
 The scheduler relies on two conditions of its neighbours, and assertions check both. The queue
 keeps a head valid and unchanged until it is popped. The memory bridge keeps ``circ_ready_i`` and
 ``circ_len_i`` of an offered context unchanged until the grant is taken, and the circuit table
@@ -438,6 +448,30 @@ tags                                the circuits case with each requester held t
 tags, refresh                       the same with the stalls on all ports at once                 2.77%
 ==================================  ============================================================  ============
 
+Two further cases check circuits after long stalls and no shares. In stall turns, two circuits at
+96 Gb/s on every port and no requesters meet eight stalls of every port, 9,029 cycles apart, so
+that each falls 29 cycles later in a segment than the one before. Each stall lasts as long as a
+stream at 96 Gb/s takes to fill the segment buffer up to 12 beats, 585 cycles (1.3 us) with
+``CrnCfgFull`` and 278 with ``CrnCfgReduced``. In stall turns with requesters, the host and both
+engines also saturate every port at 4:2:1, and the stalls leave 68 beats, 451 cycles (1 us) with
+``CrnCfgFull`` and 144 with ``CrnCfgReduced``. The bridge model of these cases shows a burst as
+soon as a beat is in and none in the three cycles after a grant, as the bridge does. Every
+circuit backlog must stay within the segment buffer, and some port must have waited for a
+circuit.
+
+==========================  =========================  ==========================
+Case                        Backlog peak, seeds 1, 2   Backlog peak, seed 3
+==========================  =========================  ==========================
+stall turns                 252 of 256 beats           123 of 128 beats
+stall turns, requesters     200 of 256 beats           70 of 128 beats
+==========================  =========================  ==========================
+
+The scheduler without the wait for a circuit, run by hand with the same test at seed 1, offered
+the other circuit while the larger backlog formed its next burst after nearly every stall. With
+the requesters and 585-cycle stalls, run by hand at seed 1, the peak was 257 beats. A requester
+burst offered just before a stall is held through it and goes first after it, which a circuit
+can wait out only with more than 12 beats of the buffer left.
+
 The quantum cases also count the round ends of each window. The beats moved per round must be
 within 10% of the sum of the three quanta, computed in the test from the weights and
 ``QUANTUM`` (from 7 to 1,785 beats), and were within 1.3%. In every cycle the test also
@@ -461,8 +495,9 @@ host's part of the two moved from 0.8003 to 0.8004 (seed 1). In the debt case pe
 charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwidth in that case.
 
 The test also checks, in every cycle, that no burst is offered early or withdrawn, that a port
-never idles with work waiting, that circuits go first and only with the credit of a bucket
-reference model, that the backlog rule and the alternation between two eligible circuits hold,
+idles with work waiting only while it waits for a circuit and that it then offers nothing, that
+circuits go first and only with the credit of a bucket reference model, that the backlog rule and
+the alternation between two eligible circuits hold,
 that every grant pops the head it names, and that an aged head is served first, with the age
 steps of a model of the rule above. Beside
 the schedulers it runs ``crn_xbar`` with its queue under random requester bursts, circuit bursts

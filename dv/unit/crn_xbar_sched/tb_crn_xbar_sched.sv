@@ -319,6 +319,10 @@ module tb_crn_xbar_sched;
   localparam int unsigned RefreshPeriod = 3600;
   localparam int unsigned RefreshCycles = 100;
   localparam int unsigned BacklogLimit = 256;
+  // beats of the segment buffer left after a stall of 1.3 us and of 1 us
+  localparam int unsigned MarginLong = 12;
+  localparam int unsigned MarginShort = 68;
+  localparam int unsigned StallTurnPeriod = 9000;
   localparam int unsigned HeadWaitLimit = 20000;
   localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned MaxErrors = 20;
@@ -433,6 +437,7 @@ module tb_crn_xbar_sched;
   int unsigned rate_num[Ports][Contexts];
   int unsigned rate_den[Ports][Contexts];
   bit eager;
+  bit settle;
   bit random_len;
   bit refresh;
   int unsigned random_stall_permille;
@@ -454,6 +459,8 @@ module tb_crn_xbar_sched;
   int unsigned arrive_acc[Ports][Contexts];
   int unsigned burst_pos[Ports][Contexts];
   int unsigned circ_age[Ports][Contexts];
+  int unsigned bridge_settle[Ports][Contexts];
+  int unsigned sched_settle[Ports][Contexts];
   crn_mem_cmd_t voq[Ports][Reqs][$];
   int unsigned gap_left[Ports][Reqs];
   longint unsigned head_since[Ports][Reqs];
@@ -475,6 +482,7 @@ module tb_crn_xbar_sched;
   int unsigned max_backlog;
   int unsigned rounds;
   int unsigned decisions_both;
+  int unsigned circuit_waits;
   int unsigned stall_cycles;
 
   function automatic void fail(input string what);
@@ -550,6 +558,8 @@ module tb_crn_xbar_sched;
         arrive_acc[m][c] = $urandom_range(0, 11);
         burst_pos[m][c] = $urandom_range(0, 63);
         circ_age[m][c] = 0;
+        bridge_settle[m][c] = 0;
+        sched_settle[m][c] = 0;
       end
       for (int unsigned r = 0; r < Reqs; r++) begin
         head_rounds[m][r] = 0;
@@ -652,11 +662,25 @@ module tb_crn_xbar_sched;
     end
   endfunction
 
+  // A context granted in the last three cycles that has no burst yet, a full burst of backlog,
+  // more backlog than the other context and credit for a full burst holds the port.
+  function automatic bit circuit_waiting(input int unsigned m);
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if ((sched_settle[m][c] != 0) && ctx[m][c].valid && !circ_ready[m][c] &&
+          (circ_backlog[m][c] >= 16) && (circ_backlog[m][c] > circ_backlog[m][1-c]) &&
+          (bucket[m][c] + CreditMargin >= 16)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic check_port(input int unsigned m);
     bit handshake;
     bit deciding;
     bit eligible[Contexts];
     bit any_head;
+    bit waiting;
     int unsigned len;
 
     handshake = grant_valid[m] && grant_ready[m];
@@ -664,6 +688,7 @@ module tb_crn_xbar_sched;
     any_head  = 1'b0;
     for (int unsigned r = 0; r < Reqs; r++) any_head |= head_valid[m][r];
     for (int unsigned c = 0; c < Contexts; c++) eligible[c] = circuit_eligible(m, c);
+    waiting = circuit_waiting(m);
 
     // an offer is held until taken
     if (offer_out[m] && (!grant_valid[m] || (grant[m] != last_grant[m]))) begin
@@ -674,9 +699,23 @@ module tb_crn_xbar_sched;
     if (deciding && (wait_left[m] != 0)) begin
       fail($sformatf("port %0d: grant %0d cycles early", m, wait_left[m]));
     end
-    if (!offer_out[m] && (wait_left[m] == 0) && !grant_valid[m] &&
+    if (!offer_out[m] && (wait_left[m] == 0) && !grant_valid[m] && !waiting &&
         (eligible[0] || eligible[1] || any_head)) begin
       fail($sformatf("port %0d: idle with an eligible circuit or a queued burst", m));
+    end
+
+    // the larger backlog keeps its turn while the bridge forms its next burst
+    if (!offer_out[m] && (wait_left[m] == 0) && waiting) begin
+      circuit_waits++;
+      if (grant_valid[m]) begin
+        fail($sformatf(
+             "port %0d: %s offered while a context with backlogs %0d/%0d formed its next burst",
+             m,
+             grant[m].circuit ? "a circuit" : "a requester",
+             circ_backlog[m][0],
+             circ_backlog[m][1]
+             ));
+      end
     end
 
     // a head that waited the fixed number of rounds goes first among the requesters
@@ -769,6 +808,11 @@ module tb_crn_xbar_sched;
       end
     end
 
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (handshake && grant[m].circuit && (grant[m].ctx == 1'(c))) sched_settle[m][c] = 3;
+      else if (sched_settle[m][c] != 0) sched_settle[m][c]--;
+    end
+
     if (handshake) wait_left[m] = len - 1;
     else if (wait_left[m] != 0) wait_left[m]--;
     offer_out[m]  = grant_valid[m] && !grant_ready[m];
@@ -820,6 +864,7 @@ module tb_crn_xbar_sched;
         backlog_beats[m][c] -= circ_len[m][c];
         burst_pos[m][c] = (burst_pos[m][c] + circ_len[m][c]) % 64;
         circ_age[m][c]  = 0;
+        if (settle) bridge_settle[m][c] = 3;
       end
       if (ctx_on[m][c]) begin
         arrive_acc[m][c] += rate_num[m][c];
@@ -840,6 +885,11 @@ module tb_crn_xbar_sched;
         if (len > 16) len = 16;
         if (len > 64 - burst_pos[m][c]) len = 64 - burst_pos[m][c];
         if (!eager && (len < 16) && (len != 64 - burst_pos[m][c]) && (circ_age[m][c] < 40)) begin
+          len = 0;
+        end
+        // the bridge shows no burst of a context in the three cycles after its grant
+        if (bridge_settle[m][c] != 0) begin
+          bridge_settle[m][c]--;
           len = 0;
         end
         circ_ready[m][c] <= (len != 0);
@@ -910,6 +960,7 @@ module tb_crn_xbar_sched;
       end
     end
     eager = 1'b0;
+    settle = 1'b0;
     random_len = 1'b0;
     refresh = 1'b0;
     random_stall_permille = 0;
@@ -1214,6 +1265,49 @@ module tb_crn_xbar_sched;
   endtask
 
   // random traffic, weights, circuits, stalls and resets; protocol checks only
+  // Two circuits at 96 Gb/s on every port, with or without the requesters at 4:2:1, and long
+  // stalls, each 29 cycles later in a segment than the one before. The bridge model shows bursts
+  // as soon as a beat is in and none in the three cycles after a grant. A stall is as long as a
+  // stream at 96 Gb/s takes to fill the segment buffer up to the given margin, 585 cycles (1.3 us)
+  // for 12 beats and 451 cycles (1 us) for 68 beats with the full configuration.
+  task automatic run_stall_turns(input string name, input bit requesters, input int unsigned margin,
+                                 input int unsigned stalls);
+    int unsigned waits_before;
+    int unsigned scaled;
+    scaled = (Cfg.seg_buf_beats - margin) * 12 / 5;
+    base_settings();
+    weight[0] = 4;
+    weight[1] = 2;
+    weight[2] = 1;
+    full_circuits();
+    eager = 1'b1;
+    settle = 1'b1;
+    random_len = 1'b1;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned r = 0; r < Reqs; r++) active[m][r] = requesters;
+    end
+    apply_settings();
+    reset_dut();
+    repeat (Warmup) @(posedge clk);
+    waits_before = circuit_waits;
+    for (int unsigned k = 0; k < stalls; k++) begin
+      for (int unsigned m = 0; m < Ports; m++) stall_left[m] = scaled;
+      repeat (StallTurnPeriod + 29) @(posedge clk);
+    end
+    check_circuits(name);
+    if (max_backlog > Cfg.seg_buf_beats) begin
+      fail($sformatf(
+           "%s: circuit backlog reached %0d beats of a %0d-beat segment buffer",
+           name,
+           max_backlog,
+           Cfg.seg_buf_beats
+           ));
+    end
+    if (circuit_waits == waits_before) fail($sformatf("%s: no port waited for a context", name));
+    $display("%s: %0d stalls of %0d cycles, backlog peak %0d, %0d cycles waited for a context",
+             name, stalls, scaled, max_backlog, circuit_waits - waits_before);
+  endtask
+
   task automatic run_random(input int unsigned phases);
     base_settings();
     for (int unsigned phase = 0; phase < phases; phase++) begin
@@ -1239,6 +1333,7 @@ module tb_crn_xbar_sched;
         end
       end
       eager = 1'($urandom_range(0, 1));
+      settle = 1'($urandom_range(0, 1));
       random_len = 1'b1;
       refresh = 1'($urandom_range(0, 1));
       random_stall_permille = $urandom_range(0, 20);
@@ -1289,6 +1384,8 @@ module tb_crn_xbar_sched;
     run_debt(4);
     run_closed("tags", 1'b0, 4);
     run_closed("tags, refresh", 1'b1, 4);
+    run_stall_turns("stall turns", 1'b0, MarginLong, 8);
+    run_stall_turns("stall turns, requesters", 1'b1, MarginShort, 8);
     run_random(12);
     wait (wrap_done);
     errors += wrap_errors;
