@@ -270,8 +270,8 @@ slot 0. New counts therefore take effect in the cycle after the change, and each
 exactly its slot count in the 64 cycles of a build. Where a build starts and where it ends, two
 slots of one context can be nearer or further apart than in the calendar itself.
 
-A circuit that is started, or moved to another port, therefore gains credit from the cycle after
-its hand-over. A calendar that took effect only once built would give it no slot for 65 cycles, in
+A circuit that is started, or moved to another port, gains credit from the cycle after its
+hand-over. A calendar that took effect only once built would give it no slot for 65 cycles, in
 which a stream at 96 Gb/s brings about 27 beats. Only the surplus of 27 slots over 96 Gb/s, 0.005
 beats a cycle, would work off that backlog, and for thousands of cycles the segment buffer could not
 absorb a 1.3 us stall.
@@ -318,6 +318,7 @@ through it, then costs the larger backlog its burst length and at most three idl
 a turn of the other circuit or of a requester of up to 16 cycles. Below a backlog of 16 beats a
 context is keeping up with its stream and the port does not wait, so in steady flow the
 requesters lose no cycles to the rule.
+
 The scheduler relies on two conditions of its neighbours, and assertions check both. The queue
 keeps a head valid and unchanged until it is popped. The memory bridge keeps ``circ_ready_i`` and
 ``circ_len_i`` of an offered context unchanged until the grant is taken, and the circuit table
