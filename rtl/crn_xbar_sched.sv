@@ -380,7 +380,7 @@ module crn_xbar_sched
   pop_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
   settle_wait_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) circ_wait |-> (settle_q != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) circ_wait [* SettleCycles] |=> !circ_wait);
   for (genvar c = 0; c < Contexts; c++) begin : gen_bucket_sva
     circuit_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
