@@ -249,7 +249,8 @@ Calendars
 ~~~~~~~~~
 
 A memory port's calendar has 64 slots. In the n-th cycle after reset (n = 0 in the cycle that ends
-at the first rising edge with ``rst_ni`` high) every port is at slot n mod 64.
+at the first rising edge with ``rst_ni`` high) every port is at slot n mod 64, except during a build
+(below).
 ``cal_valid_o[m]`` is high when the slot is owned by a context of port m that is valid in that
 cycle, and ``cal_ctx_o[m]`` then names the context. Free slots show ``cal_valid_o[m]`` low.
 
@@ -262,9 +263,19 @@ exactly its slot count, spread evenly. With two circuits of 27 slots, context 0 
 are 2 or 3 apart.
 
 A calendar is built without a divide by two accumulator walks, one slot per cycle, into a shadow
-copy, which then replaces the calendar in use. When ``n0`` or ``n1`` changes in cycle t and both
-then hold through cycle t+64, the new calendar is in use from cycle t+65. A further change during
-the build starts it again, and the previous calendar stays in use until a build completes.
+copy, which then replaces the calendar in use. When ``n0`` or ``n1`` changes in cycle t, the build
+walks slot k of the new calendar in cycle t+1+k, for k from 0 to 63, and the port shows that slot
+in that cycle in place of slot n mod 64. When both counts then hold through cycle t+64, the new
+calendar is in use from cycle t+65. A further change during the build starts the walk again at
+slot 0. New counts therefore take effect in the cycle after the change, and each context owns
+exactly its slot count in the 64 cycles of a build. Where a build starts and where it ends, two
+slots of one context can be nearer or further apart than in the calendar itself.
+
+A circuit that is started, or moved to another port, gains credit from the cycle after its
+hand-over. A calendar that took effect only once built would give it no slot for 65 cycles, in
+which a stream at 96 Gb/s brings about 27 beats. Only the surplus of 27 slots over 96 Gb/s, 0.005
+beats a cycle, would work off that backlog, and for thousands of cycles the segment buffer could not
+absorb a 1.3 us stall.
 
 Circuit credit
 ~~~~~~~~~~~~~~
@@ -290,13 +301,24 @@ A scheduler offers one burst at a time on ``grant_valid_o`` and ``grant_o``, and
 unchanged until ``grant_ready_i`` is high. After a grant of L beats taken in cycle g the next offer
 comes in cycle g+L at the earliest, so every burst costs the port its length in cycles, read or
 write. A scheduler offers a burst in every cycle in which it is free and has an eligible circuit
-or a requester head, so it never leaves the port idle with work waiting.
+or a requester head, except while it waits for a circuit (below), so the port is idle with work
+waiting only for those cycles.
 
 Eligible circuits go first. When both are eligible, the one with the larger ``circ_backlog_i`` goes
 first, and equal backlogs alternate, starting with context 0 after reset. A circuit grant has
 ``grant_o.circuit`` = 1 and ``grant_o.ctx`` = c, and costs ``circ_len_i[c]`` beats. A requester
 grant has ``grant_o.circuit`` = 0 and the head command in ``grant_o.cmd``, costs ``cmd.len + 1``
 beats, and pops the head with ``pop_o`` in the cycle the grant is taken.
+
+The memory bridge shows no burst of a context in the three cycles after its grant. In cycles g+1
+to g+3 after a grant of context c in cycle g, the scheduler therefore offers nothing while all of
+these hold: context c is valid and ``circ_ready_i[c]`` is low, ``circ_backlog_i[c]`` is at least 16
+beats and larger than that of the other context, and the bucket of c plus the margin is at least
+16 beats. A short burst, such as one that ends a segment or one offered before a stall and held
+through it, then costs the larger backlog its burst length and at most three idle cycles, and not
+a turn of the other circuit or of a requester of up to 16 cycles. Below a backlog of 16 beats a
+context is keeping up with its stream and the port does not wait, so in steady flow the
+requesters lose no cycles to the rule.
 
 The scheduler relies on two conditions of its neighbours, and assertions check both. The queue
 keeps a head valid and unchanged until it is popped. The memory bridge keeps ``circ_ready_i`` and
@@ -439,6 +461,30 @@ tags                                the circuits case with each requester held t
 tags, refresh                       the same with the stalls on all ports at once                 2.77%
 ==================================  ============================================================  ============
 
+Two further cases check circuits after long stalls and no shares. In stall turns, two circuits at
+96 Gb/s on every port and no requesters meet eight stalls of every port, 9,029 cycles apart, so
+that each falls 29 cycles later in a segment than the one before. Each stall lasts as long as a
+stream at 96 Gb/s takes to fill the segment buffer up to 12 beats, 585 cycles (1.3 us) with
+``CrnCfgFull`` and 278 with ``CrnCfgReduced``. In stall turns with requesters, the host and both
+engines also saturate every port at 4:2:1, and the stalls leave 68 beats, 451 cycles (1 us) with
+``CrnCfgFull`` and 144 with ``CrnCfgReduced``. The bridge model of these cases shows a burst as
+soon as a beat is in and none in the three cycles after a grant, as the bridge does. Every
+circuit backlog must stay within the segment buffer, and some port must have waited for a
+circuit.
+
+==========================  =========================  ==========================
+Case                        Backlog peak, seeds 1, 2   Backlog peak, seed 3
+==========================  =========================  ==========================
+stall turns                 252 of 256 beats           123 of 128 beats
+stall turns, requesters     200 of 256 beats           70 of 128 beats
+==========================  =========================  ==========================
+
+The scheduler without the wait for a circuit, run by hand with the same test at seed 1, offered
+the other circuit while the larger backlog formed its next burst after nearly every stall. With
+the requesters and 585-cycle stalls, run by hand at seed 1, the peak was 257 beats. A requester
+burst offered just before a stall is held through it and goes first after it, which a circuit
+can wait out only with more than 12 beats of the buffer left.
+
 The quantum cases also count the round ends of each window. The beats moved per round must be
 within 10% of the sum of the three quanta, computed in the test from the weights and
 ``QUANTUM`` (from 7 to 1,785 beats), and were within 1.3%. In every cycle the test also
@@ -463,8 +509,9 @@ host's part of the two moved from 0.8003 to 0.8004 (seed 1). In the debt case pe
 charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwidth in that case.
 
 The test also checks, in every cycle, that no burst is offered early or withdrawn, that a port
-never idles with work waiting, that circuits go first and only with the credit of a bucket
-reference model, that the backlog rule and the alternation between two eligible circuits hold,
+idles with work waiting only while it waits for a circuit and that it then offers nothing, that
+circuits go first and only with the credit of a bucket reference model, that the backlog rule and
+the alternation between two eligible circuits hold,
 that every grant pops the head it names, and that an aged head is served first, with the age
 steps of a model of the rule above. Beside
 the schedulers it runs ``crn_xbar`` with its queue under random requester bursts, circuit bursts
@@ -507,7 +554,9 @@ including every context field, every calendar slot, the handed entry and every t
 ``CrnCfgFull``, ``CrnCfgReduced`` and a configuration with 40 slots per port, with random commits
 of single rings and ring sets, hand-overs, stream busy flags and acknowledge states, fences and
 clears of streams, memory ports and engines, resets under traffic and a commit in the first cycle
-after reset. Every reject reason must occur in every configuration that can give it. Directed
+after reset. Every reject reason must occur in every configuration that can give it. Apart from
+the model, the test counts the slots that a context owns in the 64 cycles after it becomes valid
+and expects its slot count whenever nothing else on the port changes in that time. Directed
 steps hold a stream copied to an engine short of its segment boundary while the engine is fenced,
 and check that the engine is quiet and off its calendar at once and that its clear frees the
 contexts (finding T2 of "Design review"). They fence the target port of a move that waits for
@@ -535,4 +584,5 @@ a taken-over context retires                           context differs
 no ``RejPortDown`` at admission                        reason differs
 the per-port checks in descending port order           reason differs
 ``ring_ack_o`` taken from context 0 of the port        acknowledge state differs
+the old calendar shown until a build completes         calendar valid differs
 =====================================================  ==========================================
