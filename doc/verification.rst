@@ -415,6 +415,27 @@ stall_phase           One circuit per memory port. Stalls of 450 and 585 cycles 
 long_stall            A stall longer than the buffer absorbs. Gap records checked for         gap records
                       consistency, counters and readback, and a second stream on another
                       port unaffected.
+stall_phase_pair      Two circuits of 27 slots at 96 Gb/s on every memory port, stream s on   1.3 us stall with two circuits
+                      port s mod 4, and no requester traffic. Stalls of every channel of a    on a port
+                      port for 450 and 585 cycles, started at every beat of a segment of the
+                      port's first stream and spread over the four ports (seed 1 at the even
+                      beats, seed 2 at the odd ones with ``+phase_first=1``, seed 6 at the
+                      even ones). A port stalls again once five times the stall has passed
+                      since its end and both its streams are back within 24 beats. A gap
+                      record is an error, and ``GAP_COUNT`` and ``DROP_COUNT`` must read 0
+                      on every stream. Prints the peak backlog of every stall and the cycles
+                      its port took to catch up.
+stall_after_commit    One stream of 27 slots with a 64 KiB ring alone on a memory port,       1.3 us stall right after an arm
+                      armed as soon as ``COMMIT_STATUS`` bit 0 reads 0, and a 585-cycle
+                      stall of every channel of its port 1,500 to 1,650 cycles after the
+                      arm. Eight rounds, two on each port and each with its own stream,
+                      whose stalls start at points spread evenly over the 150 cycles. After
+                      each round the stream is stopped, checked with ``GAP_COUNT`` and
+                      ``DROP_COUNT`` at 0 and disabled.
+stall_after_move      As stall_after_commit, in four rounds, with the stream armed 200        1.3 us stall right after a move
+                      cycles after its commit was taken, moved to another memory port by a
+                      commit of a new ``CFG[2:1]`` 2,000 cycles later, and the new port
+                      stalled 1,500 to 1,650 cycles after the hand-over.
 flush_lap             Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
                       the link and from a register.
 flush_backup          One stream at 96 Gb/s whose module sends flushes at its token-bucket    open barriers
@@ -553,6 +574,15 @@ dwrr                  Host, pe0 and pe1 saturating at weights 4:2:1 on the bandw
 dwrr_quantum          ``WEIGHTS`` at 1:1:2 and ``QUANTUM`` at 32 written and read back        register-set weights and
                       before the traffic starts, then the dwrr traffic for two windows,       quantum
                       each share checked against the new weights.
+dwrr_read_windows     Eight circuits of 27 slots at 96 Gb/s, two on every memory port, and    target: 5% share
+                      host, pe0 and pe1 each keeping 40 reads of 16 beats queued over the
+                      pages of the four ports in turn, with random IDs 0 to 7, at the reset
+                      ``WEIGHTS`` and ``QUANTUM``. After 1,500 cycles, three 10,000-cycle
+                      windows count the read beats of the address handshakes at the memory
+                      ports. Each requester's part of a window's beats must be within 5% of
+                      the share of its weight, and each requester must hold a read back in
+                      over 9,000 cycles of every window. Prints every window's beats and
+                      errors, and the errors against the beats that the circuits left.
 stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
                       rate on an idle port, stream 0 copied to pe0 and stream 2 to pe1, pe0   and clear
                       freeing one entry in five cycles for 5,000 cycles so that its reader

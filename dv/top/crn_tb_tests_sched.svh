@@ -229,13 +229,12 @@ endtask
 // cycles after the arm. In the move case it is armed 200 cycles after its commit has been taken,
 // moved to another port after 2,000 cycles, and the new port stalls 1,500 to 1,650 cycles after
 // the hand-over. Each round uses its own stream, which is stopped, checked and disabled after it.
-task automatic sched_round(int s, int from, int to, bit move, string label);
+task automatic sched_round(int s, int from, int to, bit move, int offset, string label);
   longint unsigned base = 64'h0500_0000 + 64'h10_0000 * longint'(s);
   longint unsigned armed_at;
   longint unsigned handed_at;
   longint unsigned stall_at;
   longint unsigned peak = 0;
-  int offset = 1500 + $urandom_range(150);
   crn_model_allow_gaps(s, 0);
   stream_config(s, from, base, 64 * 1024, 0);
   if (move) repeat (200) @(posedge clk);
@@ -257,10 +256,14 @@ task automatic sched_round(int s, int from, int to, bit move, string label);
       label, s, armed_at, from, move ? $sformatf(", handed over to port %0d in cycle %0d", to,
                                                  handed_at) : "", to, stall_at, offset,
       move ? "hand-over" : "arm");
-  while (cycle < stall_at + 585 + 5 * 585 + 500) begin
+  while ((cycle < stall_at + 585 + 1000 || backlog[s] > SchedRecovered) &&
+         cycle < stall_at + 585 + 20000) begin
     @(posedge clk);
     if (backlog[s] > peak) peak = backlog[s];
   end
+  tb_check(backlog[s] <= SchedRecovered, $sformatf(
+           "%s: stream %0d still %0d beats behind 20000 cycles after the stall", label, s,
+           backlog[s]));
   $display("%s: stream %0d peak backlog %0d beats, %0d beats dropped in %0d gap records so far", label,
            s, peak, crn_model_query(s, QDropCount), crn_model_query(s, QGapCount));
   sched_stop_streams(1 << s, label);
@@ -268,34 +271,39 @@ task automatic sched_round(int s, int from, int to, bit move, string label);
   repeat (200) @(posedge clk);
 endtask
 
-task automatic test_stall_arm_after_commit();
-  int rounds = M;
-  int offset = $urandom_range(M - 1);
+// the rounds spread their stalls evenly over the 150 cycles
+function automatic int sched_offset(int round, int rounds);
+  return 1500 + round * 150 / rounds + $urandom_range(150 / rounds);
+endfunction
+
+task automatic test_stall_after_commit();
+  int rounds = 2 * M;
+  int first = $urandom_range(M - 1);
   void'($value$plusargs("rounds=%d", rounds));
-  set_max_cycles(longint'(rounds) * 9000 + 20000);
+  set_max_cycles(longint'(rounds) * 8000 + 20000);
   max_errors = 200;
   reset_dut();
   wait_link_credits();
   memory_mood(40, 120, 100, 1, 1);
   for (int r = 0; r < rounds; r++) begin
-    int port = (r + offset) % M;
-    sched_round(r % A, port, port, 0, "stall_arm_after_commit");
+    int port = (r + first) % M;
+    sched_round(r % A, port, port, 0, sched_offset(r, rounds), "stall_after_commit");
   end
 endtask
 
 task automatic test_stall_after_move();
   int rounds = M;
-  int offset = $urandom_range(M - 1);
+  int first = $urandom_range(M - 1);
   void'($value$plusargs("rounds=%d", rounds));
-  set_max_cycles(longint'(rounds) * 11000 + 20000);
+  set_max_cycles(longint'(rounds) * 10000 + 20000);
   max_errors = 200;
   reset_dut();
   wait_link_credits();
   memory_mood(40, 120, 100, 1, 1);
   for (int r = 0; r < rounds; r++) begin
-    int to = (r + offset) % M;
+    int to = (r + first) % M;
     int from = (to + 1 + $urandom_range(M - 2)) % M;
-    sched_round(r % A, from, to, 1, "stall_after_move");
+    sched_round(r % A, from, to, 1, sched_offset(r, rounds), "stall_after_move");
   end
 endtask
 
@@ -420,9 +428,9 @@ task automatic run_sched_test(string name, output bit found);
     fork
       test_stall_phase_pair();
     join
-    "stall_arm_after_commit":
+    "stall_after_commit":
     fork
-      test_stall_arm_after_commit();
+      test_stall_after_commit();
     join
     "stall_after_move":
     fork
