@@ -128,7 +128,7 @@ task automatic test_stall_phase_pair();
     state[m] = 0;
     ready_at[m] = cycle + longint'(m) * 37;
   end
-  worst = '{0, 0};
+  worst   = '{0, 0};
   slowest = '{0, 0};
 
   // per port: 0 waits to be ready, 1 waits for the phase, 2 stalls and recovers, 3 is done
@@ -261,11 +261,11 @@ task automatic sched_round(int s, int from, int to, bit move, int offset, string
     @(posedge clk);
     if (backlog[s] > peak) peak = backlog[s];
   end
-  tb_check(backlog[s] <= SchedRecovered, $sformatf(
-           "%s: stream %0d still %0d beats behind 20000 cycles after the stall", label, s,
-           backlog[s]));
-  $display("%s: stream %0d peak backlog %0d beats, %0d beats dropped in %0d gap records so far", label,
-           s, peak, crn_model_query(s, QDropCount), crn_model_query(s, QGapCount));
+  tb_check(
+      backlog[s] <= SchedRecovered, $sformatf(
+      "%s: stream %0d still %0d beats behind 20000 cycles after the stall", label, s, backlog[s]));
+  $display("%s: stream %0d peak backlog %0d beats, %0d beats dropped in %0d gap records so far",
+           label, s, peak, crn_model_query(s, QDropCount), crn_model_query(s, QGapCount));
   sched_stop_streams(1 << s, label);
   sched_release(s);
   repeat (200) @(posedge clk);
@@ -381,13 +381,17 @@ task automatic test_dwrr_read_windows();
       held[r] = axi_h[r].held_back - held[r];
       total += got[r];
     end
-    line = $sformatf("dwrr_read_windows window %0d: %0d read beats, %0d beats left by the circuits",
-                     w, total, leftover);
+    line = $sformatf(
+        "dwrr_read_windows window %0d: %0d read beats, %0d beats left by the circuits",
+        w,
+        total,
+        leftover
+    );
     for (int r = 0; r < 3; r++) begin
-      real ideal = real'(weight[r]) / real'(weight_sum);
-      real share = total == 0 ? 0.0 : real'(got[r]) / real'(total);
-      real error = 100.0 * (share - ideal) / ideal;
-      real of_leftover = 100.0 * (real'(got[r]) / real'(leftover) - ideal) / ideal;
+      real   ideal = real'(weight[r]) / real'(weight_sum);
+      real   share = total == 0 ? 0.0 : real'(got[r]) / real'(total);
+      real   error = 100.0 * (share - ideal) / ideal;
+      real   of_leftover = 100.0 * (real'(got[r]) / real'(leftover) - ideal) / ideal;
       string name = r == 0 ? "host" : r == 1 ? "pe0" : "pe1";
       line = {
         line,
@@ -413,8 +417,9 @@ task automatic test_dwrr_read_windows();
     end
     $display("%s", line);
   end
-  $display("dwrr_read_windows: worst share error %.2f%% in %0d windows, %0d shares off by 5%% or more (make test)",
-           worst, windows, failed);
+  $display(
+      "dwrr_read_windows: worst share error %.2f%% in %0d windows, %0d shares off by 5%% or more (make test)",
+      worst, windows, failed);
 
   share_count_on = 0;
   wait_requesters(40000);
