@@ -68,10 +68,7 @@ task automatic sched_release(int s);
            "stream %0d disabled entry: COMMIT_STATUS %h after %0d polls", s, status, polls));
 endtask
 
-// Two 96 Gb/s circuits of 27 slots on every memory port, stream s on port s mod 4, and stalls of
-// 450 and 585 cycles of every channel of a port started at every beat of a segment of its first
-// stream. Each port walks its own part of the phases. A port stalls again only after 5 times the
-// stall has passed since its end and both its streams have caught up.
+// beats a stream may lag and count as caught up after a stall
 localparam int SchedRecovered = 24;
 
 typedef struct {
@@ -79,6 +76,10 @@ typedef struct {
   int length;
 } sched_stall_t;
 
+// Two 96 Gb/s circuits of 27 slots on every memory port, stream s on port s mod 4, and stalls of
+// 450 and 585 cycles of every channel of a port started at every beat of a segment of its first
+// stream. Each port walks its own part of the phases. A port stalls again only after 5 times the
+// stall has passed since its end and both its streams have caught up.
 task automatic test_stall_phase_pair();
   int step = 1;
   int first = 0;
