@@ -73,6 +73,7 @@ class mem_model;
   longint unsigned circuit_errors = 0;
   longint unsigned requester_write_beats = 0;
   longint unsigned read_beats = 0;
+  longint unsigned ar_beats_by_owner[4] = '{0, 0, 0, 0};
   longint unsigned stall_cycles = 0;
   int reads_outstanding = 0;
   int max_reads_outstanding = 0;
@@ -342,6 +343,7 @@ class mem_model;
         for (int k = 0; k <= b.len; k++)
         crn_contain_mem_req(port, longint'(b.addr >> 6) + k, longint'(cycle));
       reads_by_owner[owner_of(b.addr)]++;
+      ar_beats_by_owner[owner_of(b.addr)] += longint'(b.len) + 1;
       if (log_ar) begin
         ar_log_cycle.push_back(cycle);
         ar_log_addr.push_back(b.addr);

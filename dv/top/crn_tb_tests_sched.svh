@@ -1,19 +1,9 @@
-// read beats of each requester at the memory ports, counted at the address handshake
-bit share_count_on = 0;
-longint unsigned share_ar_beats[3] = '{0, 0, 0};
-
-// sampled between the edges, where the handshake of the next edge is already settled
-always @(negedge clk) begin
-  if (rst_n && share_count_on) begin
-    for (int m = 0; m < M; m++) begin
-      if (port_rst_n[10+m] && mem_req[m].ar_valid && mem_rsp[m].ar_ready &&
-          !mem_req[m].ar.id[7]) begin
-        int owner = int'(mem_req[m].ar.addr[31:30]);
-        if (owner >= 1) share_ar_beats[owner-1] += longint'(mem_req[m].ar.len) + 1;
-      end
-    end
-  end
-end
+// read beats of requester r at the address handshakes of every memory port
+function automatic longint unsigned share_ar_beats(int r);
+  longint unsigned beats = 0;
+  for (int m = 0; m < M; m++) beats += mem_h[m].ar_beats_by_owner[r+1];
+  return beats;
+endfunction
 
 // beats the module has sent since the arm, modulo one segment
 function automatic int sched_phase(int s);
@@ -360,7 +350,6 @@ task automatic test_dwrr_read_windows();
     share_next[r] = 0;
   end
   for (int s = 0; s < A; s++) stream_start(s);
-  share_count_on = 1;
   share_cycles(1500);
 
   for (int w = 0; w < windows; w++) begin
@@ -372,13 +361,13 @@ task automatic test_dwrr_read_windows();
     longint unsigned leftover;
     string line;
     for (int r = 0; r < 3; r++) begin
-      start[r] = share_ar_beats[r];
+      start[r] = share_ar_beats(r);
       held[r]  = axi_h[r].held_back;
     end
     share_cycles(10000);
     leftover = longint'(M) * 10000 - (dwrr_circuit_beats() - circuits);
     for (int r = 0; r < 3; r++) begin
-      got[r]  = share_ar_beats[r] - start[r];
+      got[r]  = share_ar_beats(r) - start[r];
       held[r] = axi_h[r].held_back - held[r];
       total += got[r];
     end
@@ -422,7 +411,6 @@ task automatic test_dwrr_read_windows();
       "dwrr_read_windows: worst share error %.2f%% in %0d windows, %0d shares off by 5%% or more (make test)",
       worst, windows, failed);
 
-  share_count_on = 0;
   wait_requesters(40000);
   sched_stop_streams(8'hff, "dwrr_read_windows");
 endtask
