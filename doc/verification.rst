@@ -1268,19 +1268,23 @@ release 1.1 that added the lost-ring and load tests, so the random sequence of e
 changed once then, and all 232 runs of ``make test`` passed with their new sequences in one run of
 ``.ci/run`` on a clean clone of the committed text.
 
-Six runs of the stall and share tests fail on the present design. A 585-cycle stall (1.3 us),
-which the 16 KiB of an acquisition port must absorb at full rate by the requirements, dropped one
-whole segment in each of the cases below, and no 450-cycle stall dropped a beat. With two 96 Gb/s
-circuits on every port (stall_phase_pair), seeds 1 to 6 at the even phases and seeds 1 to 8 at the
-odd ones were run by hand, 64 stalls each, and seed 1 at every phase, 128 stalls. 4 of the 15
-runs dropped one segment of a stream in one stall. Those stalls held 265 to 281 beats, and every
-other 585-cycle stall at most 261. Seed 6 at the even phases is listed. A stream armed as soon as its commit was taken
-(stall_after_commit) dropped a segment in one of eight stalls with seed 1 and in three with seed
-2, and a stream moved to another port (stall_after_move) in each of the four stalls of both runs.
-In dwrr_read_windows, 12 of seeds 1 to 32, run by hand, gave a requester a share of the read
-beats off by 5% or more in at least one of three windows, by up to 11.93% (pe1, seed 14). Seed 6
-is listed, with pe0 at +6.01% and +6.09% in its second and third windows, and the listed seeds 1
-and 2 pass.
+Six runs of the stall and share tests fail on the present design, and one more under Verilator
+alone. A 585-cycle stall (1.3 us), which the 16 KiB of an acquisition port must absorb at full rate
+by the requirements, dropped one whole segment in each of the cases below, and no 450-cycle stall
+dropped a beat. With two 96 Gb/s circuits on every port (stall_phase_pair), seeds 1 to 6 at the even
+phases and seeds 1 to 8 at the odd ones were run by hand, 64 stalls each, and seed 1 at every phase,
+128 stalls. 4 of the 15 runs dropped one segment of a stream in one stall. Those stalls held 265 to
+281 beats, and every other 585-cycle stall at most 261. Seed 6 at the even phases is listed. A
+stream armed as soon as its commit was taken (stall_after_commit) dropped a segment in one of eight
+stalls with seed 1 and in three with seed 2, and a stream moved to another port (stall_after_move)
+in each of the four stalls of both runs. Under Verilator, whose random sequences differ, the three
+runs of stall_phase_pair pass, and both runs of stall_after_commit and of stall_after_move fail as
+in the simulator.
+
+In dwrr_read_windows, 12 of seeds 1 to 32, run by hand, gave a requester a share of the read beats
+off by 5% or more in at least one of three windows, by up to 11.93% (pe1, seed 14). Seed 6 is
+listed, with pe0 at +6.01% and +6.09% in its second and third windows, and the listed seeds 1 and 2
+pass. Under Verilator seed 2 fails (pe1 -7.45%, pe0 -6.44%) and seeds 1 and 6 pass.
 
 Three runs failed on the way and were mended. pe_preempt with seed 1 failed after a monitor
 added to the testbench shifted its random sequence: the inbound stop left a short packet of one
