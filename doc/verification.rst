@@ -415,6 +415,27 @@ stall_phase           One circuit per memory port. Stalls of 450 and 585 cycles 
 long_stall            A stall longer than the buffer absorbs. Gap records checked for         gap records
                       consistency, counters and readback, and a second stream on another
                       port unaffected.
+stall_phase_pair      Two circuits of 27 slots at 96 Gb/s on every memory port, stream s on   1.3 us stall with two circuits
+                      port s mod 4, and no requester traffic. Stalls of every channel of a    on a port
+                      port for 450 and 585 cycles, started at every beat of a segment of the
+                      port's first stream and spread over the four ports (seed 1 at the even
+                      beats, seed 2 at the odd ones with ``+phase_first=1``, seed 6 at the
+                      even ones). A port stalls again once five times the stall has passed
+                      since its end and both its streams are back within 24 beats. A gap
+                      record is an error, and ``GAP_COUNT`` and ``DROP_COUNT`` must read 0
+                      on every stream. Prints the peak backlog of every stall and the cycles
+                      its port took to catch up.
+stall_after_commit    One stream of 27 slots with a 64 KiB ring alone on a memory port,       1.3 us stall right after an arm
+                      armed as soon as ``COMMIT_STATUS`` bit 0 reads 0, and a 585-cycle
+                      stall of every channel of its port 1,500 to 1,650 cycles after the
+                      arm. Eight rounds, two on each port and each with its own stream,
+                      whose stalls start at points spread evenly over the 150 cycles. After
+                      each round the stream is stopped, checked with ``GAP_COUNT`` and
+                      ``DROP_COUNT`` at 0 and disabled.
+stall_after_move      As stall_after_commit, in four rounds, with the stream armed 200        1.3 us stall right after a move
+                      cycles after its commit was taken, moved to another memory port by a
+                      commit of a new ``CFG[2:1]`` 2,000 cycles later, and the new port
+                      stalled 1,500 to 1,650 cycles after the hand-over.
 flush_lap             Flushes on an 8 KiB ring issued after stalls longer than one lap, from  R4
                       the link and from a register.
 flush_backup          One stream at 96 Gb/s whose module sends flushes at its token-bucket    open barriers
@@ -563,6 +584,15 @@ share_design          Host, pe0 and pe1 each keep 40 reads of 16 beats queued ov
                       9,000 cycles of each window. Per window it prints how each scheduler
                       chose, the bursts charged, the ledger's credits and the cycles of tag
                       and slot waits. Seeds 3 and 9 (see `Known issues`_).
+dwrr_read_windows     Eight circuits of 27 slots at 96 Gb/s, two on every memory port, and    target: 5% share
+                      host, pe0 and pe1 each keeping 40 reads of 16 beats queued over the
+                      pages of the four ports in turn, with random IDs 0 to 7, at the reset
+                      ``WEIGHTS`` and ``QUANTUM``. After 1,500 cycles, three 10,000-cycle
+                      windows count the read beats of the address handshakes at the memory
+                      ports. Each requester's part of a window's beats must be within 5% of
+                      the share of its weight, and each requester must hold a read back in
+                      over 9,000 cycles of every window. Prints every window's beats and
+                      errors, and the errors against the beats that the circuits left.
 stats                 Six streams at 96 Gb/s with control flits inside packets, bulk at link  statistics counters, snapshot
                       rate on an idle port, stream 0 copied to pe0 and stream 2 to pe1, pe0   and clear
                       freeing one entry in five cycles for 5,000 cycles so that its reader
@@ -1313,6 +1343,29 @@ has been seeded from the seed and the test's name since the text of release 1.1 
 lost-ring and load tests, so the random sequence of every top-level run changed once then, and
 all 232 runs of ``make test`` passed with their new sequences in one run of ``.ci/run`` on a clean
 clone of the committed text.
+The runs named in ``dv/known_issues.list`` are known to fail, each for the reason given there.
+The process that runs a test has been seeded from the seed and the test's name since the text of
+release 1.1 that added the lost-ring and load tests, so the random sequence of every top-level run
+changed once then, and all 232 runs of ``make test`` passed with their new sequences in one run of
+``.ci/run`` on a clean clone of the committed text.
+
+Six runs of the stall and share tests fail on the present design, and one more under Verilator
+alone. A 585-cycle stall (1.3 us), which the 16 KiB of an acquisition port must absorb at full rate
+by the requirements, dropped one whole segment in each of the cases below, and no 450-cycle stall
+dropped a beat. With two 96 Gb/s circuits on every port (stall_phase_pair), seeds 1 to 6 at the even
+phases and seeds 1 to 8 at the odd ones were run by hand, 64 stalls each, and seed 1 at every phase,
+128 stalls. 4 of the 15 runs dropped one segment of a stream in one stall. Those stalls held 265 to
+281 beats, and every other 585-cycle stall at most 261. Seed 6 at the even phases is listed. A
+stream armed as soon as its commit was taken (stall_after_commit) dropped a segment in one of eight
+stalls with seed 1 and in three with seed 2, and a stream moved to another port (stall_after_move)
+in each of the four stalls of both runs. Under Verilator, whose random sequences differ, the three
+runs of stall_phase_pair pass, and both runs of stall_after_commit and of stall_after_move fail as
+in the simulator.
+
+In dwrr_read_windows, 12 of seeds 1 to 32, run by hand, gave a requester a share of the read beats
+off by 5% or more in at least one of three windows, by up to 11.93% (pe1, seed 14). Seed 6 is
+listed, with pe0 at +6.01% and +6.09% in its second and third windows, and the listed seeds 1 and 2
+pass. Under Verilator seed 2 fails (pe1 -7.45%, pe0 -6.44%) and seeds 1 and 6 pass.
 
 Three runs failed on the way and were mended. pe_preempt with seed 1 failed after a monitor
 added to the testbench shifted its random sequence: the inbound stop left a short packet of one
