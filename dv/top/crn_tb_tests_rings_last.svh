@@ -12,13 +12,15 @@ always @(posedge clk) begin
       for (int s = 0; s < A; s++) rl_aw_last[m][s].delete();
     end else begin
       if (mem_req[m].aw_valid && mem_rsp[m].aw_ready && mem_req[m].aw.id[7]) begin
-        int s = int'(mem_req[m].aw.id[2:0]);
+        int s;
+        s = int'(mem_req[m].aw.id[2:0]);
         rl_aw_last[m][s].push_back(longint'(mem_req[m].aw.addr) + 64 * longint'(mem_req[m].aw.len));
         rl_aw_seen[m][s]++;
         rl_aw_cycle[m][s] = cycle;
       end
       if (mem_rsp[m].b_valid && mem_req[m].b_ready && mem_rsp[m].b.id[7]) begin
-        int s = int'(mem_rsp[m].b.id[2:0]);
+        int s;
+        s = int'(mem_rsp[m].b.id[2:0]);
         if (rl_aw_last[m][s].size() > 0) begin
           rl_b_cycle[m][s].push_back(cycle);
           rl_b_last[m][s].push_back(rl_aw_last[m][s].pop_front());
