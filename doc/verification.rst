@@ -1336,36 +1336,29 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. share_design with seed 9 misses the share target with pe1 at +5.25% in one window,
-from the swing of its ledger credit across the window (see "Requester arbitration" in the
-specification, Measured results). The process that runs a test
-has been seeded from the seed and the test's name since the text of release 1.1 that added the
-lost-ring and load tests, so the random sequence of every top-level run changed once then, and
-all 232 runs of ``make test`` passed with their new sequences in one run of ``.ci/run`` on a clean
-clone of the committed text.
-The runs named in ``dv/known_issues.list`` are known to fail, each for the reason given there.
+``make test``. share_design with seed 9 from a random start misses the share target with pe1 at
++5.25% in one window, from the swing of its ledger credit across the window (see "Requester
+arbitration" in the specification, Measured results). dwrr_read_windows with seed 2 from a random
+start failed under Verilator alone (pe1 -7.45%, pe0 -6.44%) before reads held back by their reorder
+slots counted as waiting, and stays listed under its Verilator key until a run of ``make coverage``
+shows it. mc_lost_last fails under Verilator alone, which sets a variable declared with an initial
+value in an ``always`` block only once; the test's write monitor now assigns it in every pass, and
+both runs stay listed until a run of ``make coverage`` shows them.
+
 The process that runs a test has been seeded from the seed and the test's name since the text of
 release 1.1 that added the lost-ring and load tests, so the random sequence of every top-level run
-changed once then, and all 232 runs of ``make test`` passed with their new sequences in one run of
-``.ci/run`` on a clean clone of the committed text.
+changed once then.
 
-Six runs of the stall and share tests fail on the present design, and one more under Verilator
-alone. A 585-cycle stall (1.3 us), which the 16 KiB of an acquisition port must absorb at full rate
-by the requirements, dropped one whole segment in each of the cases below, and no 450-cycle stall
-dropped a beat. With two 96 Gb/s circuits on every port (stall_phase_pair), seeds 1 to 6 at the even
-phases and seeds 1 to 8 at the odd ones were run by hand, 64 stalls each, and seed 1 at every phase,
-128 stalls. 4 of the 15 runs dropped one segment of a stream in one stall. Those stalls held 265 to
-281 beats, and every other 585-cycle stall at most 261. Seed 6 at the even phases is listed. A
-stream armed as soon as its commit was taken (stall_after_commit) dropped a segment in one of eight
-stalls with seed 1 and in three with seed 2, and a stream moved to another port (stall_after_move)
-in each of the four stalls of both runs. Under Verilator, whose random sequences differ, the three
-runs of stall_phase_pair pass, and both runs of stall_after_commit and of stall_after_move fail as
-in the simulator.
-
-In dwrr_read_windows, 12 of seeds 1 to 32, run by hand, gave a requester a share of the read beats
-off by 5% or more in at least one of three windows, by up to 11.93% (pe1, seed 14). Seed 6 is
-listed, with pe0 at +6.01% and +6.09% in its second and third windows, and the listed seeds 1 and 2
-pass. Under Verilator seed 2 fails (pe1 -7.45%, pe0 -6.44%) and seeds 1 and 6 pass.
+Before the scheduling mends, stall_phase_pair, stall_after_commit, stall_after_move and
+dwrr_read_windows failed as follows, and every listed run of them now passes. A 585-cycle stall
+(1.3 us) dropped one whole segment in each case, and no 450-cycle stall dropped a beat. With two
+96 Gb/s circuits on every port, seeds 1 to 6 at the even phases and seeds 1 to 8 at the odd ones
+were run by hand, 64 stalls each, and seed 1 at every phase, 128 stalls. 4 of the 15 runs dropped
+one segment of a stream in one stall, with 265 to 281 beats held, where every other 585-cycle stall
+held at most 261. A stream armed as soon as its commit was taken dropped a segment in one of eight
+stalls with seed 1 and in three with seed 2, and a stream moved to another port in each of the four
+stalls of both runs. In dwrr_read_windows, 12 of seeds 1 to 32 gave a requester a share of the read
+beats off by 5% or more in at least one of three windows, by up to 11.93% (pe1, seed 14).
 
 Three runs failed on the way and were mended. pe_preempt with seed 1 failed after a monitor
 added to the testbench shifted its random sequence: the inbound stop left a short packet of one
