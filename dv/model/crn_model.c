@@ -512,6 +512,15 @@ static int apply_set(stream_t *st, int s, uint64_t h, uint32_t set);
    the place it has, and a change no ring has placed yet took the first segment start after its
    commit, or none when the stream took no beat since */
 static int settle_pending(stream_t *st, int s) {
+  /* a disabled entry that a stop beat to Stopping off a segment start is taken once the stream has
+     stopped, where it changes no state */
+  if (st->pend == PendDisable) {
+    if (st->state == StArmed || st->state == StTriggered) return 0;
+    st->pend = PendNone;
+    st->hand_overs++;
+    st->disabled = 1;
+    return 0;
+  }
   if (st->pend == PendRemoval) {
     st->hand_seq = st->hand_h;
     end_pending(st, st->pend_set);
