@@ -310,6 +310,7 @@ module tb_top;
   `include "crn_tb_tests_rings_last.svh"
   `include "crn_tb_tests_rings_lost.svh"
   `include "crn_tb_tests_teardown.svh"
+  `include "crn_tb_tests_teardown_more.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -338,6 +339,7 @@ module tb_top;
       if (!contain_test) run_rings_last_test(test_name, contain_test);
       if (!contain_test) run_rings_lost_test(test_name, contain_test);
       if (!contain_test) run_teardown_test(test_name, contain_test);
+      if (!contain_test) run_teardown_more_test(test_name, contain_test);
       if (!contain_test) run_contain(test_name, contain_test);
       if (!contain_test) run_contain_more(test_name, contain_test);
       if (!contain_test) run_host_test(test_name, contain_test);

@@ -1,0 +1,439 @@
+// trigger beat of the post-trigger cases, counted from the arm, and the segment of their hand-over
+localparam int TmTrigBeat = 156;
+localparam int TmHandSegment = 4;
+
+// the disabled entry committed `low` to `high` beats into a segment, its other fields written
+// ahead so that only the commit falls at the phase; returns the model's hand-over
+task automatic tm_commit_disable(int s, logic [31:0] cfg_on, int low, int high, string label,
+                                 output longint unsigned h);
+  longint unsigned arm = crn_model_query(s, QArmSeq);
+  longint unsigned at_commit;
+  longint unsigned offset;
+  reg_write(stream_reg(RegStrCfg, s), cfg_on & ~32'h1);
+  mc_wait_phase(s, low, high);
+  reg_write(stream_reg(RegStrCommit, s), 32'd1);
+  at_commit = crn_model_query(s, QAccepted);
+  h = longint'(crn_model_disable(s));
+  offset = (at_commit - arm) % 64;
+  $display(
+      "%s: stream %0d commit of the disabled entry %0d beats into segment %0d, hand-over at beat %0d",
+      label, s, offset, (at_commit - arm) / 64, h - arm);
+  // the switch takes the commit a few beats after the model, so both place it in the same segment
+  // only away from the segment's ends
+  tb_check(offset >= 10 && offset <= 54, $sformatf(
+           "%s: the commit fell %0d beats into a segment, outside the 10 to 54 the case needs",
+           label,
+           offset
+           ));
+endtask
+
+// stop completions of stream s since `from`, waited for until `want` came or the time ran out
+task automatic tm_wait_stop_dones(int s, int from, int want, longint unsigned timeout,
+                                  output int dones, output int with_tag);
+  longint unsigned start = cycle;
+  do begin
+    @(posedge clk);
+    dones = td_stop_dones(s, from, with_tag);
+  end while (dones < want && cycle - start < timeout);
+  repeat (200) @(posedge clk);
+  dones = td_stop_dones(s, from, with_tag);
+endtask
+
+// the stream's accepted count, its record and its discards against the model
+task automatic tm_check_end(int s, longint unsigned want_accepted, bit trigger, string label);
+  tb_check(crn_model_query(s, QAccepted) == want_accepted, $sformatf(
+           "%s: stream %0d: the model accepted %0d beats, the case expects %0d",
+           label,
+           s,
+           crn_model_query(
+               s, QAccepted
+           ),
+           want_accepted
+           ));
+  check_stream_record(s, trigger);
+  check_discards(s);
+  tb_check(crn_model_query(s, QDiscard) > 0, $sformatf(
+           "%s: stream %0d: no beat was sent after the end, so discarding went unchecked", label, s
+           ));
+endtask
+
+// two new circuits on the port, written ahead and committed in turn: the second gives `reason`
+task automatic tm_commit_pair(int port, int reason, string label, output bit placed);
+  logic [31:0] status;
+  bit accepted;
+  td_commit_decided(1, $sformatf("%s, first new circuit", label), accepted);
+  placed = accepted;
+  if (accepted) begin
+    crn_model_configure(1, port, 64'h2000_0000, 16 * 1024, 0);
+    rings[1].used  = 1;
+    rings[1].port  = port;
+    rings[1].base  = 64'h2000_0000;
+    rings[1].size  = 16 * 1024;
+    rings[1].post  = 0;
+    rings[1].slots = 27;
+  end
+  reg_write(stream_reg(RegStrCommit, 2), 32'd1);
+  mc_commit_wait(2, reason, status);
+endtask
+
+// stream 0 on a stalled port gets the disabled entry with several segments of its writes owed. The
+// stop must wait for them, and the retiring context must keep a second new circuit off the port
+// until they are acknowledged
+task automatic test_teardown_stall();
+  int port = $urandom_range(M - 1);
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'(port) << 1 | 32'd1;
+  longint unsigned arm;
+  longint unsigned h;
+  longint unsigned stall_end;
+  longint unsigned owed;
+  int log_from;
+  int dones;
+  int with_tag;
+  int state;
+  bit placed;
+  logic [31:0] done;
+  mc_entry_t none;
+  set_max_cycles(60000);
+  mc_begin();
+  memory_mood(40, 120, 100, 1, 1);
+  for (int s = 0; s < 3; s++) crn_model_allow_gaps(s, 0);
+  stream_config(0, port, 64'h1000_0000, 16 * 1024, 0);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+
+  // the two new circuits are written ahead, so that only their commits fall in the stall
+  for (int s = 1; s < 3; s++) begin
+    longint unsigned base = 64'h1000_0000 * longint'(s + 1);
+    reg_write(stream_reg(RegStrCfg, s), cfg_on);
+    reg_write(stream_reg(RegStrRingBaseLo, s), base[31:0]);
+    reg_write(stream_reg(RegStrRingBaseHi, s), 32'(base[37:32]));
+    reg_write(stream_reg(RegStrRingSizeLo, s), 32'(16 * 1024));
+    reg_write(stream_reg(RegStrRingSizeHi, s), 32'd0);
+    reg_write(stream_reg(RegStrPostCount, s), 32'd0);
+  end
+
+  start_bulk(0, -1);
+  while (crn_model_query(0, QAccepted) < arm + 128) @(posedge clk);
+  mem_h[port].add_stall(cycle + 1, 520);
+  stall_end = cycle + 521;
+  repeat (230) @(posedge clk);
+  log_from = acq_h[0].rx_log.size();
+  tm_commit_disable(0, cfg_on, 12, 44, "teardown_stall", h);
+
+  // the hand-over comes inside the stall with several segments still owed
+  while (crn_model_query(0, QAccepted) < h && cycle < stall_end) @(posedge clk);
+  owed = h - crn_model_query(0, QAcked);
+  $display(
+      "teardown_stall: hand-over at beat %0d in cycle %0d, %0d cycles before the stall ends, %0d beats owed",
+      h - arm, cycle, stall_end - cycle, owed);
+  tb_check(cycle + 40 < stall_end && owed >= 128, $sformatf(
+           "teardown_stall: the hand-over came %0d cycles before the stall's end with %0d beats owed, the case needs a backlog of two segments",
+           longint'(stall_end) - longint'(cycle),
+           owed
+           ));
+  // the model counts a beat when it is sent, the stream a few cycles later
+  repeat (30) @(posedge clk);
+  stream_state(0, state);
+  tb_check(state == StStopping, $sformatf(
+           "teardown_stall: stream 0 state %0d after the hand-over, expected Stopping", state));
+
+  // the retiring context still counts on the port
+  tm_commit_pair(port, ReasonPortCircuits, "teardown_stall, writes owed", placed);
+  reg_read(ra(RegStreamDone), done);
+  tb_check(!done[0], $sformatf(
+           "teardown_stall: the stop completed with %0d of %0d covered beats acknowledged",
+           crn_model_query(
+               0, QAcked
+           ) - arm,
+           h - arm
+           ));
+  tb_check(crn_model_query(0, QAcked) < h, $sformatf(
+           "teardown_stall: every covered write was acknowledged before the second commit was decided, so the case was not placed"
+           ));
+
+  // the stop completes once the writes are acknowledged, and the context is then freed
+  tm_wait_stop_dones(0, log_from, 1, 20000, dones, with_tag);
+  tb_check(dones == 1 && with_tag == 0, $sformatf(
+           "teardown_stall: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+           dones,
+           with_tag
+           ));
+  mc_wait_done(0, 0);
+  repeat (8) @(posedge clk);
+  reg_write(stream_reg(RegStrCommit, 2), 32'd1);
+  mc_commit_wait(2, ReasonNone, done);
+  crn_model_configure(2, port, 64'h3000_0000, 16 * 1024, 0);
+  rings[2].used  = 1;
+  rings[2].port  = port;
+  rings[2].base  = 64'h3000_0000;
+  rings[2].size  = 16 * 1024;
+  rings[2].post  = 0;
+  rings[2].slots = 27;
+
+  stop_bulk(0);
+  wait_quiet();
+  tm_check_end(0, h, 0, "teardown_stall");
+  readback_ring(0);
+  if (placed) td_run_new(1, 2, 0, none);
+endtask
+
+// one acquisition of the post-trigger cases: the post-trigger stop due `delta` beats from the
+// hand-over, and with `extra` 1 a module stop or with 2 a register stop at the hand-over
+task automatic tm_post_case(int port, int delta, int extra, string label);
+  longint unsigned base = 64'h1000_0000;
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'(port) << 1 | 32'd1;
+  int post = 256 - TmTrigBeat - 1 + delta;
+  longint unsigned arm;
+  longint unsigned h;
+  longint unsigned trig_addr;
+  int log_from;
+  int dones;
+  int with_tag;
+  int want_dones = extra != 0 ? 2 : 1;
+  stream_config(0, port, base, 16 * 1024, post);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  acq_h[0].arm_tx = acq_h[0].tx;
+  acq_h[0].mark_modulo = 1 << 20;
+  acq_h[0].mark_phase = TmTrigBeat;
+  acq_h[0].mark_on_trigger = 1;
+  u_trig.fire(1);
+  repeat (30) @(posedge clk);
+  acq_h[0].mark_on_trigger = 0;
+  tb_check(acq_h[0].mark_pending, $sformatf("%s: the trigger did not reach module 0", label));
+
+  // with a stop at the hand-over the module sends exactly the beats before it, then pauses
+  start_bulk(0, extra != 0 ? 64 * TmHandSegment : -1);
+  while (crn_model_query(0, QAccepted) < arm + 64 * (TmHandSegment - 1)) @(posedge clk);
+  log_from = acq_h[0].rx_log.size();
+  tm_commit_disable(0, cfg_on, 12, 40, label, h);
+  tb_check(h == arm + 64 * TmHandSegment, $sformatf(
+           "%s: hand-over at beat %0d, the case needs it at %0d", label, h - arm, 64 * TmHandSegment
+           ));
+  if (extra == 1) begin
+    int delay = $urandom_range(0, 2);
+    while (acq_h[0].tx - acq_h[0].arm_tx < 64 * TmHandSegment) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    acq_h[0].send_barrier(0);
+    $display("%s: module stop sent %0d cycles after the last beat before the hand-over", label,
+             delay);
+  end else if (extra == 2) begin
+    while (!acq_h[0].idle()) @(posedge clk);
+    reg_write(stream_reg(RegStrControl, 0), 32'h2);
+    crn_model_barrier(0, 0, BarSrcRegister, 0);
+  end
+  if (extra != 0) begin
+    repeat (40) @(posedge clk);
+    start_bulk(0, -1);
+  end
+
+  repeat (600) @(posedge clk);
+  tm_wait_stop_dones(0, log_from, want_dones, 20000, dones, with_tag);
+  tb_check(dones == want_dones && with_tag == (extra == 1 ? 1 : 0), $sformatf(
+           "%s: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected %0d (%0d)",
+           label,
+           dones,
+           with_tag,
+           want_dones,
+           extra == 1 ? 1 : 0
+           ));
+  mc_wait_done(0, 0);
+  stop_bulk(0);
+  wait_quiet();
+
+  // the record is that of this acquisition, whose first beat went to the ring's base
+  tm_check_end(0, delta < 0 ? h + longint'(delta) : h, 1, label);
+  reg_read64(RegStrTrigAddrLo, 0, trig_addr);
+  tb_check(crn_model_query(0, QTrigSeq) == arm + TmTrigBeat && trig_addr == base + 64 * TmTrigBeat,
+           $sformatf(
+           "%s: trigger beat %0d after the arm at ring address %h, expected beat %0d at %h",
+           label,
+           crn_model_query(
+               0, QTrigSeq
+           ) - arm,
+           trig_addr,
+           TmTrigBeat,
+           base + 64 * TmTrigBeat
+           ));
+  readback_ring(0);
+endtask
+
+// stream 0 Triggered when the disabled entry is handed over, with the post-trigger stop due one
+// beat before, at and one beat after the hand-over, then with a module and a register stop there.
+// Every case after the first commits an enabled entry again and arms
+task automatic test_teardown_post();
+  int port = $urandom_range(M - 1);
+  set_max_cycles(90000);
+  mc_begin();
+  memory_mood(40, 120, 100, 1, 1);
+  crn_model_allow_gaps(0, 0);
+  tm_post_case(port, -1, 0, "teardown_post, post-trigger stop one beat before");
+  tm_post_case(port, 0, 0, "teardown_post, post-trigger stop at the hand-over");
+  tm_post_case(port, 1, 0, "teardown_post, post-trigger stop one beat after");
+  tm_post_case(port, 40, 1, "teardown_post, module stop at the hand-over");
+  tm_post_case(port, 40, 2, "teardown_post, register stop at the hand-over");
+  tm_post_case(port, 0, 1, "teardown_post, module and post-trigger stop at the hand-over");
+endtask
+
+// stream 0 with a copy to an engine gets the disabled entry: the copy ends with the last beat
+// before the hand-over in whole packets, and the copy can be committed to that engine again
+task automatic test_teardown_pe();
+  int port = $urandom_range(M - 1);
+  int engine = $urandom_range(P - 1);
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'h8 | 32'(engine) << 4 | 32'(port) << 1 | 32'd1;
+  longint unsigned h;
+  longint unsigned arm;
+  int log_from;
+  int dones;
+  int with_tag;
+  set_max_cycles(80000);
+  mc_begin();
+  pe_live();
+  memory_mood(40, 120, 100, 1, 1);
+  crn_model_allow_gaps(0, 0);
+  pe_stream_config(0, port, engine, 64'h1000_0000, 16 * 1024);
+  pe_stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  start_bulk(0, -1);
+  while (crn_model_query(0, QAccepted) < arm + 64 * $urandom_range(2, 5)) @(posedge clk);
+  log_from = acq_h[0].rx_log.size();
+  tm_commit_disable(0, cfg_on, 12, 44, "teardown_pe", h);
+  repeat (800) @(posedge clk);
+  tm_wait_stop_dones(0, log_from, 1, 20000, dones, with_tag);
+  tb_check(dones == 1 && with_tag == 0, $sformatf(
+           "teardown_pe: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+           dones,
+           with_tag
+           ));
+  mc_wait_done(0, 0);
+  stop_bulk(0);
+  wait_quiet();
+  pe_check_all();
+  tb_check(pe_h[engine].last_tx[0] == longint'(h) - 1, $sformatf(
+           "teardown_pe: the copy to pe%0d ends at beat %0d, the last beat before the hand-over is %0d",
+           engine,
+           pe_h[engine].last_tx[0],
+           h - 1
+           ));
+  pe_expect_whole(0, "teardown_pe");
+  tm_check_end(0, h, 0, "teardown_pe");
+  readback_ring(0);
+
+  // the copy's context is free again, so the same engine takes the stream once more
+  pe_stream_config(0, port, engine, 64'h1100_0000, 16 * 1024);
+  pe_stream_arm(0);
+  start_bulk(0, 300);
+  while (!acq_h[0].idle()) @(posedge clk);
+  mc_stop(0);
+  wait_quiet();
+  check_stream_record(0, 0);
+  readback_ring(0);
+  $display("teardown_pe: memory port %0d, pe%0d, %0d beats before the hand-over", port, engine,
+           h - arm);
+endtask
+
+// eight streams, two on every memory port, under requester traffic and memory stalls; each gets
+// the disabled entry at a random time, and some are enabled and armed again and stopped later
+task automatic test_teardown_random();
+  int order[A];
+  bit again[A];
+  longint unsigned h[A];
+  int log_from[A];
+  int dones;
+  int with_tag;
+  logic [31:0] cfg_on;
+  set_max_cycles(200000);
+  mc_begin();
+  memory_mood(30, 150, 90, 1, 1);
+  for (int s = 0; s < A; s++) begin
+    crn_model_allow_gaps(s, 0);
+    order[s] = s;
+    again[s] = $urandom_range(1);
+  end
+  order.shuffle();
+  for (int s = 0; s < A; s++)
+    stream_config(s, s / 2, 64'h0100_0000 * longint'(s % 2 + 1) + 64'h10_0000 * longint'(s),
+                  16 * 1024, 0);
+  for (int s = 0; s < A; s++) stream_arm(s);
+  for (int r = 0; r < 3; r++) requester_traffic(r, 600, 0);
+  for (int s = 0; s < A; s++) start_bulk(s, -1);
+
+  for (int k = 0; k < A; k++) begin
+    int s = order[k];
+    cfg_on = 32'd27 << 8 | 32'(s / 2) << 1 | 32'd1;
+    repeat ($urandom_range(0, 700)) @(posedge clk);
+    log_from[s] = acq_h[s].rx_log.size();
+    tm_commit_disable(s, cfg_on, 10, 46, "teardown_random", h[s]);
+  end
+
+  for (int k = 0; k < A; k++) begin
+    int s = order[k];
+    tm_wait_stop_dones(s, log_from[s], 1, 30000, dones, with_tag);
+    tb_check(dones == 1 && with_tag == 0, $sformatf(
+             "teardown_random: module %0d got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+             s,
+             dones,
+             with_tag
+             ));
+    mc_wait_done(s, 0);
+    stop_bulk(s);
+    while (!acq_h[s].idle()) @(posedge clk);
+    repeat (30) @(posedge clk);
+    tb_check(crn_model_query(s, QAccepted) == h[s], $sformatf(
+             "teardown_random: stream %0d: the model accepted %0d beats, its hand-over is at %0d",
+             s,
+             crn_model_query(
+                 s, QAccepted
+             ),
+             h[s]
+             ));
+    check_discards(s);
+
+    // enabled and armed again at once, which takes over the context if it still retires
+    if (again[s]) begin
+      repeat (20) @(posedge clk);
+      stream_config(s, s / 2,
+                    64'h0100_0000 * longint'(s % 2 + 1) + 64'h10_0000 * longint'(s) + 64'h8000,
+                    16 * 1024, 0);
+      stream_arm(s);
+      start_bulk(s, 200 + $urandom_range(400));
+    end
+  end
+
+  for (int s = 0; s < A; s++) begin
+    if (!again[s]) continue;
+    while (!acq_h[s].idle()) @(posedge clk);
+    mc_stop(s);
+  end
+  wait_requesters(100000);
+  no_stalls();
+  wait_quiet();
+  for (int s = 0; s < A; s++) begin
+    check_stream_record(s, 0);
+    readback_ring(s);
+  end
+  $display("teardown_random: order %p, enabled again %p", order, again);
+endtask
+
+task automatic run_teardown_more_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "teardown_stall":
+    fork
+      test_teardown_stall();
+    join
+    "teardown_post":
+    fork
+      test_teardown_post();
+    join
+    "teardown_pe":
+    fork
+      test_teardown_pe();
+    join
+    "teardown_random":
+    fork
+      test_teardown_random();
+    join
+    default: found = 0;
+  endcase
+endtask
