@@ -415,6 +415,152 @@ task automatic test_teardown_random();
   $display("teardown_random: order %p, enabled again %p", order, again);
 endtask
 
+// stream 0 with rings on two memory ports loses one of them to its port's containment and goes
+// on writing the other, then gets the disabled entry. Its stop covers the hand-over and completes
+// with the error of the lost ring, and both ports then take two new ring sets
+task automatic test_teardown_lost();
+  int a = $urandom_range(M - 1);
+  int b = (a + 1 + $urandom_range(M - 2)) % M;
+  int mask = 1 << a | 1 << b;
+  mc_entry_t both = mc_entry(mask, 64'h1000_0000, 16 * 1024, 27);
+  mc_entry_t next;
+  longint unsigned arm;
+  longint unsigned lost_at;
+  longint unsigned h;
+  int log_from;
+  int dones;
+  int with_tag;
+  bit accepted[3];
+  set_max_cycles(150000);
+  mc_begin(64, 1);
+  memory_mood(40, 120, 100, 1, 1);
+  for (int s = 0; s < 3; s++) crn_model_allow_gaps(s, 0);
+  mc_commit(0, both);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  start_bulk(0, -1);
+  while (crn_model_query(0, QAccepted) < arm + 64 * $urandom_range(2, 4)) @(posedge clk);
+  mc_reset_memory(b);
+  lost_at = crn_model_query(0, QAccepted);
+  lost_expect_lost(0, 1 << b, "after the containment of its port");
+  while (crn_model_query(0, QAccepted) < lost_at + 64) @(posedge clk);
+
+  log_from = acq_h[0].rx_log.size();
+  tm_commit_disable(0, 32'd27 << 8 | 32'h20 | 32'd1, 12, 44, "teardown_lost", h);
+  repeat (800) @(posedge clk);
+  tm_wait_stop_dones(0, log_from, 1, 20000, dones, with_tag);
+  tb_check(dones == 1 && with_tag == 0, $sformatf(
+           "teardown_lost: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+           dones,
+           with_tag
+           ));
+  tb_check(crn_model_query(0, QErrorFrom) >= 0 && crn_model_query(0, QErrorFrom) < longint'(h),
+           $sformatf(
+           "teardown_lost: the model marks stream 0 at %0d, so the disable stop covering %0d does not fail as the case needs",
+           crn_model_query(
+               0, QErrorFrom
+           ),
+           h
+           ));
+  mc_wait_done(0, 0);
+  stop_bulk(0);
+  wait_quiet();
+  tb_check(crn_model_query(0, QAccepted) == h, $sformatf(
+           "teardown_lost: the model accepted %0d beats, its hand-over is at %0d",
+           crn_model_query(
+               0, QAccepted
+           ),
+           h
+           ));
+  mc_check_record(0, 0);
+  mc_check_rings(0);
+  check_discards(0);
+  mc_readback(0, mc[0]);
+
+  next = mc_entry(mask, 64'h2000_0000, 16 * 1024, 27);
+  td_commit_set(1, next, accepted[1]);
+  next = mc_entry(mask, 64'h3000_0000, 16 * 1024, 27);
+  if (accepted[1]) td_commit_set(2, next, accepted[2]);
+  if (accepted[1] && accepted[2]) td_run_new(1, 2, 1, next);
+  $display(
+      "teardown_lost: rings on memory ports %0d and %0d, port %0d cleared by beat %0d, hand-over at beat %0d",
+      a, b, b, lost_at - arm, h - arm);
+endtask
+
+// stream 0 has an accepted disabled entry waiting for its segment boundary when its only memory
+// port fails. The stream is torn down and stopped by its containment stop, which completes with
+// an error and sends no message, and no disable stop is placed
+task automatic test_teardown_contain_wait();
+  int port = $urandom_range(M - 1);
+  int other = (port + 1 + $urandom_range(M - 2)) % M;
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'(port) << 1 | 32'd1;
+  logic [31:0] status;
+  longint unsigned arm;
+  longint unsigned h;
+  longint unsigned at;
+  longint unsigned at_fence;
+  int log_from;
+  int dones;
+  int with_tag;
+  set_max_cycles(120000);
+  mc_begin(64, 1);
+  memory_mood(40, 120, 100, 1, 1);
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, 64'h1000_0000, 16 * 1024, 0);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  start_bulk(0, -1);
+  while (crn_model_query(0, QAccepted) < arm + 64 * $urandom_range(2, 4)) @(posedge clk);
+  log_from = acq_h[0].rx_log.size();
+  tm_commit_disable(0, cfg_on, 10, 16, "teardown_contain_wait", h);
+  repeat (12) @(posedge clk);
+  reg_read(stream_reg(RegStrCommitStatus, 0), status);
+  tb_check(status[0] && !status[1], $sformatf(
+           "teardown_contain_wait: COMMIT_STATUS %h before the fence, the case needs the disabled entry accepted and waiting",
+           status
+           ));
+
+  contain_break_mem(port, 0, at);
+  while (cycle < at + 2) @(posedge clk);
+  at_fence = crn_model_query(0, QAccepted);
+  mc_lose_port(port, at + 2);
+  tb_check(at_fence + 8 <= h, $sformatf(
+           "teardown_contain_wait: the fence came %0d beats before the hand-over, the case needs 8 or more",
+           longint'(h) - longint'(at_fence)
+           ));
+  contain_wait_sequence(PortMemNum + port);
+  contain_wait_done(0, 0);
+  stop_bulk(0);
+  while (!acq_h[0].idle()) @(posedge clk);
+  repeat (300) @(posedge clk);
+  dones = td_stop_dones(0, log_from, with_tag);
+  tb_check(dones == 0, $sformatf(
+           "teardown_contain_wait: module 0 got %0d OpStopDone (%0d with a tag other than 0) after the fence, expected none",
+           dones,
+           with_tag
+           ));
+  contain_check_torn_stream(0, port);
+  reg_read(stream_reg(RegStrCommitStatus, 0), status);
+  tb_check(!status[0], $sformatf(
+           "teardown_contain_wait: COMMIT_STATUS %h after the containment stop, expected nothing pending",
+           status
+           ));
+
+  // an arm is ignored until an enabled entry is committed again
+  reg_write(stream_reg(RegStrControl, 0), 32'd1);
+  repeat (10) @(posedge clk);
+  reg_read(stream_reg(RegStrStatus, 0), status);
+  tb_check(status[2:0] == StStopped, $sformatf(
+           "teardown_contain_wait: STATUS %h after an arm of the torn-down stream, expected Stopped",
+           status
+           ));
+  stream_config(0, other, 64'h1800_0000, 16 * 1024, 0);
+  mc_torn[0] = 1;
+  $display(
+      "teardown_contain_wait: memory port %0d fenced %0d beats before the hand-over at beat %0d",
+      port, h - at_fence, h - arm);
+endtask
+
 task automatic run_teardown_more_test(string name, output bit found);
   found = 1;
   case (name)
@@ -433,6 +579,14 @@ task automatic run_teardown_more_test(string name, output bit found);
     "teardown_random":
     fork
       test_teardown_random();
+    join
+    "teardown_lost":
+    fork
+      test_teardown_lost();
+    join
+    "teardown_contain_wait":
+    fork
+      test_teardown_contain_wait();
     join
     default: found = 0;
   endcase
