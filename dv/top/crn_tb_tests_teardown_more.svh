@@ -1,6 +1,7 @@
 // trigger beat of the post-trigger cases, counted from the arm, and the segment of their hand-over
 localparam int TmTrigBeat = 156;
 localparam int TmHandSegment = 4;
+localparam int TmReasonBusy = 5;
 
 // the disabled entry committed `low` to `high` beats into a segment, its other fields written
 // ahead so that only the commit falls at the phase; returns the model's hand-over
@@ -561,6 +562,114 @@ task automatic test_teardown_contain_wait();
       port, h - at_fence, h - arm);
 endtask
 
+// the disabled entry committed with the link quiet `sent` beats after the arm, which ends the
+// acquisition at once on a segment start and otherwise when the link resumes
+task automatic tm_quiet_case(int port, int sent, string label);
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'(port) << 1 | 32'd1;
+  logic [31:0] done;
+  longint unsigned arm;
+  longint unsigned h;
+  int log_from;
+  int dones;
+  int with_tag;
+  int state;
+  stream_config(0, port, 64'h1000_0000, 16 * 1024, 0);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  if (sent > 0) begin
+    start_bulk(0, sent);
+    while (!acq_h[0].idle()) @(posedge clk);
+    repeat (30) @(posedge clk);
+  end
+  log_from = acq_h[0].rx_log.size();
+  reg_write(stream_reg(RegStrCfg, 0), cfg_on & ~32'h1);
+  reg_write(stream_reg(RegStrCommit, 0), 32'd1);
+  h = longint'(crn_model_disable(0));
+  tb_check(h == arm + 64 * ((sent + 63) / 64), $sformatf(
+           "%s: the model hands over at beat %0d, expected the next segment start %0d",
+           label,
+           h - arm,
+           64 * ((sent + 63) / 64)
+           ));
+  repeat (400) @(posedge clk);
+  stream_state(0, state);
+  reg_read(ra(RegStreamDone), done);
+  if (sent % 64 != 0) begin
+    tb_check(state == StArmed && !done[0], $sformatf(
+             "%s: state %0d and STREAM_DONE %h with the link quiet %0d beats into a segment, expected Armed and no stop",
+             label,
+             state,
+             done,
+             sent % 64
+             ));
+    start_bulk(0, -1);
+    while (crn_model_query(0, QAccepted) < h) @(posedge clk);
+  end
+  tm_wait_stop_dones(0, log_from, 1, 20000, dones, with_tag);
+  tb_check(dones == 1 && with_tag == 0, $sformatf(
+           "%s: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+           label,
+           dones,
+           with_tag
+           ));
+  mc_wait_done(0, 0);
+  start_bulk(0, 100);
+  while (!acq_h[0].idle()) @(posedge clk);
+  stop_bulk(0);
+  wait_quiet();
+  tm_check_end(0, h, 0, label);
+  readback_ring(0);
+endtask
+
+// the disabled entry committed at once after the arm, with the link quiet on a segment start and
+// mid-segment, and an enabled entry committed while the disabled one waits for its hand-over
+task automatic test_teardown_edges();
+  int port = $urandom_range(M - 1);
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'(port) << 1 | 32'd1;
+  logic [31:0] status;
+  longint unsigned arm;
+  longint unsigned h;
+  int log_from;
+  int dones;
+  int with_tag;
+  set_max_cycles(80000);
+  mc_begin();
+  memory_mood(40, 120, 100, 1, 1);
+  crn_model_allow_gaps(0, 0);
+  tm_quiet_case(port, 0, "teardown_edges, no beat after the arm");
+  tm_quiet_case(port, 128, "teardown_edges, quiet on a segment start");
+  tm_quiet_case(port, 64 + $urandom_range(1, 63), "teardown_edges, quiet mid-segment");
+
+  // a second commit while the disabled entry waits is refused and leaves it in place
+  stream_config(0, port, 64'h1000_0000, 16 * 1024, 0);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  start_bulk(0, -1);
+  while (crn_model_query(0, QAccepted) < arm + 128) @(posedge clk);
+  log_from = acq_h[0].rx_log.size();
+  tm_commit_disable(0, cfg_on, 10, 16, "teardown_edges, commit while waiting", h);
+  reg_write(stream_reg(RegStrCfg, 0), cfg_on);
+  reg_write(stream_reg(RegStrCommit, 0), 32'd1);
+  tb_check(crn_model_query(0, QAccepted) + 8 <= h, $sformatf(
+           "teardown_edges: the second commit came %0d beats before the hand-over, the case needs 8 or more",
+           longint'(h) - longint'(crn_model_query(
+               0, QAccepted
+           ))
+           ));
+  mc_commit_wait(0, TmReasonBusy, status);
+  tm_wait_stop_dones(0, log_from, 1, 20000, dones, with_tag);
+  tb_check(dones == 1 && with_tag == 0, $sformatf(
+           "teardown_edges, commit while waiting: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+           dones,
+           with_tag
+           ));
+  mc_wait_done(0, 0);
+  stop_bulk(0);
+  wait_quiet();
+  tm_check_end(0, h, 0, "teardown_edges, commit while waiting");
+  readback_ring(0);
+endtask
+
 task automatic run_teardown_more_test(string name, output bit found);
   found = 1;
   case (name)
@@ -579,6 +688,10 @@ task automatic run_teardown_more_test(string name, output bit found);
     "teardown_random":
     fork
       test_teardown_random();
+    join
+    "teardown_edges":
+    fork
+      test_teardown_edges();
     join
     "teardown_lost":
     fork
