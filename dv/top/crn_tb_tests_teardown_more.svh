@@ -670,6 +670,121 @@ task automatic test_teardown_edges();
   readback_ring(0);
 endtask
 
+// the model's side of an accepted commit of ring set e, written ahead
+function automatic void tm_set_accepted(int s, mc_entry_t e);
+  for (int m = 0; m < M; m++) if (e.mask[m]) crn_model_stage_ring(s, m, e.base[m], e.size[m]);
+  if (crn_model_configure_rings(s, e.mask, e.post) != 0) tb_fail(crn_model_error());
+  crn_model_pe_copy(s, -1, crn_model_query(s, QAccepted));
+  mc[s] = e;
+  rings[s].used = 1;
+  rings[s].port = mc_lowest(e.mask);
+  rings[s].base = e.base[mc_lowest(e.mask)];
+  rings[s].size = e.size[mc_lowest(e.mask)];
+  rings[s].post = 0;
+  rings[s].slots = e.slots;
+endfunction
+
+// stream 0 with rings on ports a and b drops ring b while port b stalls, so that its context there
+// retires with writes owed, and gets the disabled entry a segment later, so that its context on a
+// retires too. The stop waits for both, and each port keeps a second new ring set off until then
+task automatic test_teardown_retiring();
+  int a = $urandom_range(M - 1);
+  int b = (a + 1 + $urandom_range(M - 2)) % M;
+  int mask = 1 << a | 1 << b;
+  mc_entry_t both = mc_entry(mask, 64'h1000_0000, 16 * 1024, 27);
+  mc_entry_t only_a = mc_entry(1 << a, 64'h1000_0000, 16 * 1024, 27);
+  mc_entry_t first = mc_entry(mask, 64'h2000_0000, 16 * 1024, 27);
+  mc_entry_t second = mc_entry(mask, 64'h3000_0000, 16 * 1024, 27);
+  longint unsigned arm;
+  longint unsigned h;
+  longint unsigned stall_end;
+  logic [31:0] status;
+  logic [31:0] done;
+  int log_from;
+  int dones;
+  int with_tag;
+  bit accepted;
+  set_max_cycles(90000);
+  mc_begin();
+  memory_mood(40, 120, 100, 1, 1);
+  for (int s = 0; s < 3; s++) crn_model_allow_gaps(s, 0);
+  mc_write_entry(1, first);
+  mc_write_entry(2, second);
+  mc_commit(0, both);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  mc_write_entry(0, only_a);
+  start_bulk(0, -1);
+  while (crn_model_query(0, QAccepted) < arm + 64 + 12) @(posedge clk);
+  mem_h[b].add_stall(cycle + 1, 560);
+  stall_end = cycle + 561;
+
+  // ring b removed at the next segment start, then the rest at the one after
+  mc_wait_phase(0, 12, 20);
+  reg_write(stream_reg(RegStrCommit, 0), 32'd1);
+  tm_set_accepted(0, only_a);
+  mc_commit_wait(0, ReasonNone, status);
+  log_from = acq_h[0].rx_log.size();
+  tm_commit_disable(0, 32'd27 << 8 | 32'h20 | 32'd1, 12, 40, "teardown_retiring", h);
+  while (crn_model_query(0, QAccepted) < h && cycle < stall_end) @(posedge clk);
+  repeat (30) @(posedge clk);
+  $display(
+      "teardown_retiring: hand-over at beat %0d, %0d cycles before the stall of port %0d ends, %0d beats acknowledged",
+      h - arm, longint'(stall_end) - longint'(cycle), b, crn_model_query(0, QAcked) - arm);
+  tb_check(crn_model_query(0, QAcked) + 32 < h - 64 && cycle + 60 < stall_end, $sformatf(
+           "teardown_retiring: %0d beats acknowledged at the hand-over at %0d, %0d cycles before the stall ends, so ring b owed too little for the case",
+           crn_model_query(
+               0, QAcked
+           ) - arm,
+           h - arm,
+           longint'(stall_end) - longint'(cycle)
+           ));
+
+  // both retiring contexts still count on their ports
+  td_commit_decided(1, "teardown_retiring, first new ring set", accepted);
+  if (accepted) tm_set_accepted(1, first);
+  reg_write(stream_reg(RegStrCommit, 2), 32'd1);
+  mc_commit_wait(2, ReasonPortCircuits, status);
+  reg_read(ra(RegStreamDone), done);
+  tb_check(!done[0] && crn_model_query(0, QAcked) < h - 64, $sformatf(
+           "teardown_retiring: STREAM_DONE %h with %0d beats acknowledged, the case needs the stop open and ring b owing",
+           done,
+           crn_model_query(
+               0, QAcked
+           ) - arm
+           ));
+
+  tm_wait_stop_dones(0, log_from, 1, 20000, dones, with_tag);
+  tb_check(dones == 1 && with_tag == 0, $sformatf(
+           "teardown_retiring: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+           dones,
+           with_tag
+           ));
+  mc_wait_done(0, 0);
+  repeat (8) @(posedge clk);
+  reg_write(stream_reg(RegStrCommit, 2), 32'd1);
+  mc_commit_wait(2, ReasonNone, status);
+  if (!status[1]) tm_set_accepted(2, second);
+
+  stop_bulk(0);
+  wait_quiet();
+  tb_check(crn_model_query(0, QAccepted) == h, $sformatf(
+           "teardown_retiring: the model accepted %0d beats, its hand-over is at %0d",
+           crn_model_query(
+               0, QAccepted
+           ),
+           h
+           ));
+  mc_check_record(0, 0);
+  mc_check_rings(0);
+  check_discards(0);
+  mc_readback(0, both);
+  if (accepted && !status[1]) td_run_new(1, 2, 1, second);
+  $display(
+      "teardown_retiring: rings on ports %0d and %0d, ring %0d removed a segment before the hand-over at beat %0d",
+      a, b, b, h - arm);
+endtask
+
 task automatic run_teardown_more_test(string name, output bit found);
   found = 1;
   case (name)
@@ -692,6 +807,10 @@ task automatic run_teardown_more_test(string name, output bit found);
     "teardown_edges":
     fork
       test_teardown_edges();
+    join
+    "teardown_retiring":
+    fork
+      test_teardown_retiring();
     join
     "teardown_lost":
     fork
