@@ -785,6 +785,106 @@ task automatic test_teardown_retiring();
       a, b, b, h - arm);
 endtask
 
+// stream 0's module holds back its control-link credits while it sends flushes, until the
+// ordering unit and the port hold every barrier they can, and the disabled entry is then handed
+// over. The disable stop waits in its own place in the port, and once the credits come back every
+// flush completes in order ahead of it
+task automatic test_teardown_barriers();
+  int port = $urandom_range(M - 1);
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'(port) << 1 | 32'd1;
+  logic [31:0] done;
+  longint unsigned arm;
+  longint unsigned h;
+  longint unsigned start;
+  int asked = 24;
+  int flushes;
+  int log_from;
+  int left;
+  int state;
+  int stops;
+  int flush_dones;
+  int last_kind;
+  crn_ctl_msg_t m;
+  set_max_cycles(80000);
+  mc_begin();
+  memory_mood(40, 120, 100, 1, 1);
+  crn_model_allow_gaps(0, 0);
+  stream_config(0, port, 64'h1000_0000, 16 * 1024, 0);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  start_bulk(0, -1);
+  while (crn_model_query(0, QAccepted) < arm + 64) @(posedge clk);
+  log_from = acq_h[0].rx_log.size();
+
+  // flushes until no barrier credit has come back for 600 cycles
+  acq_h[0].ctl_credit_hold = 1;
+  acq_h[0].flush_left = asked;
+  start = cycle;
+  left = asked;
+  while (cycle - start < 600) begin
+    @(posedge clk);
+    if (acq_h[0].flush_left != left) begin
+      left  = acq_h[0].flush_left;
+      start = cycle;
+    end
+  end
+  acq_h[0].flush_left = 0;
+  flushes = asked - left;
+  $display("teardown_barriers: %0d flushes sent before the barrier credits ran out", flushes);
+  tb_check(left > 0 && acq_h[0].barrier_cr == 0, $sformatf(
+           "teardown_barriers: %0d flushes sent and %0d barrier credits held, the case needs the barriers to fill up",
+           flushes,
+           acq_h[0].barrier_cr
+           ));
+
+  tm_commit_disable(0, cfg_on, 12, 44, "teardown_barriers", h);
+  while (crn_model_query(0, QAccepted) < h) @(posedge clk);
+  repeat (600) @(posedge clk);
+  stream_state(0, state);
+  reg_read(ra(RegStreamDone), done);
+  tb_check(state == StStopping && !done[0], $sformatf(
+           "teardown_barriers: state %0d and STREAM_DONE %h with the ordering unit full, expected Stopping and the stop open",
+           state,
+           done
+           ));
+
+  // every completion in the order of the places, the disable stop last
+  acq_h[0].ctl_credit_hold = 0;
+  start = cycle;
+  do begin
+    @(posedge clk);
+    stops = td_stop_dones(0, log_from, left);
+  end while (stops == 0 && cycle - start < 20000);
+  repeat (300) @(posedge clk);
+  flush_dones = 0;
+  stops = 0;
+  last_kind = -1;
+  for (int i = log_from; i < acq_h[0].rx_log.size(); i++) begin
+    m = acq_h[0].rx_log[i].msg;
+    if (m.opcode == OpFlushDone) begin
+      flush_dones++;
+      tb_check(stops == 0, "teardown_barriers: a flush completed after the disable stop");
+    end
+    if (m.opcode == OpStopDone) begin
+      stops++;
+      tb_check(m.tag == 0, $sformatf("teardown_barriers: OpStopDone with tag %0d, expected 0", m.tag
+               ));
+    end
+  end
+  tb_check(flush_dones == flushes && stops == 1, $sformatf(
+           "teardown_barriers: %0d OpFlushDone and %0d OpStopDone, expected %0d and 1",
+           flush_dones,
+           stops,
+           flushes
+           ));
+  mc_wait_done(0, 1);
+  mc_wait_done(0, 0);
+  stop_bulk(0);
+  wait_quiet();
+  tm_check_end(0, h, 0, "teardown_barriers");
+  readback_ring(0);
+endtask
+
 task automatic run_teardown_more_test(string name, output bit found);
   found = 1;
   case (name)
@@ -811,6 +911,10 @@ task automatic run_teardown_more_test(string name, output bit found);
     "teardown_retiring":
     fork
       test_teardown_retiring();
+    join
+    "teardown_barriers":
+    fork
+      test_teardown_barriers();
     join
     "teardown_lost":
     fork
