@@ -1051,12 +1051,78 @@ bucket_module      The three empty cases for module 6, which always owes event c
 
 Each bucket write must take effect at least 3 cycles after a token and at least 4 cycles before
 the next, or the test fails as a case not placed. In the runs it took effect 5 to 7 cycles after
-one. The four tests fail on the current design and are listed
-in ``dv/known_issues.list``: the rings of a disabled stream go on writing from h on, and a lowered
-bucket that is empty gives no request or credit within a new interval. A raised bucket also gives
-up to four events at once where it held one or none. The steps of the teardown tests after the
+one. All eight runs pass on the current design. On the design before the disabled entry ended a
+running acquisition and before the bucket kept its tokens, the four tests failed: the rings of a
+disabled stream went on writing from h on, and a lowered bucket that was empty gave no request or
+credit within a new interval. A raised bucket also gave up to four events at once where it held one
+or none. The steps of the teardown tests after the
 hand-over were run on a copy of the test in which the stream is stopped on a segment boundary by a
 register stop and the disabled entry is committed while it is stopped, and both passed with seed 1.
+
+Nine more tests (``dv/top/crn_tb_tests_teardown_more.svh``) take the same rule through cases the
+two directed tests do not reach, each with seed 1 and with seed 2 from a random initial state. They
+use the checks of teardown_single, with the expected hand-over, covered count, completions, record
+and ring contents from the reference model, and add the checks below, which come from "Configuration
+changes", "Open barriers", "Admission", "Retirement" and "Containment sequence". A disabled entry is
+committed 10 to 54 beats into a segment, or with the link quiet, because the model takes the commit
+when the module sends a beat and the switch a few beats later, so the two agree on the hand-over only
+away from a segment start.
+
+=====================  ======================================================================  ======================
+Test                   Stimulus and checks                                                     Covers
+=====================  ======================================================================  ======================
+teardown_stall         Memory port of stream 0 stalled for 520 cycles, the disabled entry      stop and retirement
+                       committed inside the stall, so at least 128 beats are owed at the       behind a backlog
+                       hand-over. The stream must be Stopping, its stop still open, and a
+                       second new circuit on the port refused with ``RejPortCircuits`` while
+                       the writes are owed. Once the stop completes the same commit must be
+                       accepted, and both new circuits run and are read back
+teardown_post          Stream 0 Triggered at the hand-over, armed again for each case with     post-trigger count at
+                       the ring at the same base: the post-trigger stop due one beat before,   the boundary, stops in
+                       at and one beat after the hand-over, a module stop sent 0 to 2 cycles   the hand-over, arm
+                       after the last beat before it, a register stop with the link quiet      after a teardown
+                       just after it, and a module stop with the post-trigger stop at it. The
+                       number of ``OpStopDone`` (one, or two with the added stop), the
+                       accepted count, and ``TRIG_ADDR`` at base + 64 * 156 for the trigger
+                       beat 156 beats after the arm are checked
+teardown_pe            Stream 0 copied to a random engine. The copy must end with the last     processing copy
+                       beat before the hand-over in whole packets, and the copy to the same
+                       engine must be accepted again and run
+teardown_edges         The disabled entry committed with no beat after the arm, with the link  hand-over at once,
+                       quiet on a segment start, and quiet mid-segment (Armed and no stop      commit while waiting
+                       after 400 cycles, the stop once the link resumes). Then an enabled
+                       entry committed while the disabled one waits, which must be refused
+                       with ``RejBusy`` and leave it in place
+teardown_retiring      Ring set on two ports, the ring on port b removed while port b stalls,  two retiring contexts
+                       the disabled entry a segment later. With both contexts retiring a
+                       second new ring set on the ports must be refused with
+                       ``RejPortCircuits``, and accepted after the stop
+teardown_barriers      Module 0 holds back its control-link credits while it sends flushes,    disable stop behind a
+                       until no barrier credit comes back for 600 cycles (18 flushes), then    full ordering unit
+                       the disabled entry. The stream must be Stopping with its stop open,
+                       and once the credits return every flush must complete ahead of the
+                       one ``OpStopDone`` of tag 0
+teardown_lost          Ring set on two ports, one port contained in mid-traffic, then the      lost ring before the
+                       disabled entry. The stop must complete with the error of the lost       disable
+                       ring, and two new ring sets must be accepted on both ports and run
+teardown_contain_wait  The disabled entry accepted and waiting when the stream's only memory   disable while a
+                       port is contained, at least 8 beats before the hand-over. No            containment stop is
+                       ``OpStopDone`` may reach the module, the stop must complete with an     due
+                       error, the stream be Stopped with its record final, nothing pending,
+                       an arm ignored and an enabled entry on another port accepted
+teardown_random        Eight streams, two on each port, under random requester traffic and     many streams
+                       90% memory ready, each given the disabled entry after a random wait,
+                       about half of them enabled and armed again at once and stopped later
+=====================  ======================================================================  ======================
+
+All eighteen runs pass, and seeds 3 to 8 of every test (even seeds from a random initial state),
+run by hand, passed too. teardown_post first failed in the reference model: the disabled entry of
+the first case, left waiting by the post-trigger stop one beat before the segment start, stayed
+pending in the model and ended the next acquisition at its first segment start. The model now takes
+such an entry when the stream has stopped, where it changes no state. The tests do not reach a
+register stop in the exact cycle of the hand-over, because the register port cannot place one
+there, nor a commit refused with ``RejBusy`` while a processing copy retires, because holding the
+copy's port busy needs an engine that withholds its credits long enough to abandon the copy.
 
 The switch at CrnCfgReduced has a testbench of its own (``dv/unit/crn_switch``), with the
 acquisition links, trigger, register port and engine links idle. pe0 first reads two lines of
