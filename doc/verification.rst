@@ -1059,7 +1059,7 @@ or none. The steps of the teardown tests after the
 hand-over were run on a copy of the test in which the stream is stopped on a segment boundary by a
 register stop and the disabled entry is committed while it is stopped, and both passed with seed 1.
 
-Nine more tests (``dv/top/crn_tb_tests_teardown_more.svh``) take the same rule through cases the
+Ten more tests (``dv/top/crn_tb_tests_teardown_more.svh``) take the same rule through cases the
 two directed tests do not reach, each with seed 1 and with seed 2 from a random initial state. They
 use the checks of teardown_single, with the expected hand-over, covered count, completions, record
 and ring contents from the reference model, and add the checks below, which come from "Configuration
@@ -1088,6 +1088,10 @@ teardown_post          Stream 0 Triggered at the hand-over, armed again for each
 teardown_pe            Stream 0 copied to a random engine. The copy must end with the last     processing copy
                        beat before the hand-over in whole packets, and the copy to the same
                        engine must be accepted again and run
+teardown_pe_hold       The same with the engine withholding its credits from two segments      retiring copy
+                       before the hand-over until after it. A commit of the copy to that
+                       engine must be refused with ``RejBusy`` while the copy's context
+                       retires, and accepted and run after the engine took the copy
 teardown_edges         The disabled entry committed with no beat after the arm, with the link  hand-over at once,
                        quiet on a segment start, and quiet mid-segment (Armed and no stop      commit while waiting
                        after 400 cycles, the stop once the link resumes). Then an enabled
@@ -1115,14 +1119,13 @@ teardown_random        Eight streams, two on each port, under random requester t
                        about half of them enabled and armed again at once and stopped later
 =====================  ======================================================================  ======================
 
-All eighteen runs pass, and seeds 3 to 8 of every test (even seeds from a random initial state),
+All twenty runs pass, and seeds 3 to 8 of every test (even seeds from a random initial state),
 run by hand, passed too. teardown_post first failed in the reference model: the disabled entry of
 the first case, left waiting by the post-trigger stop one beat before the segment start, stayed
 pending in the model and ended the next acquisition at its first segment start. The model now takes
 such an entry when the stream has stopped, where it changes no state. The tests do not reach a
 register stop in the exact cycle of the hand-over, because the register port cannot place one
-there, nor a commit refused with ``RejBusy`` while a processing copy retires, because holding the
-copy's port busy needs an engine that withholds its credits long enough to abandon the copy.
+there.
 
 The switch at CrnCfgReduced has a testbench of its own (``dv/unit/crn_switch``), with the
 acquisition links, trigger, register port and engine links idle. pe0 first reads two lines of

@@ -885,6 +885,65 @@ task automatic test_teardown_barriers();
   readback_ring(0);
 endtask
 
+// stream 0 copied to an engine that withholds its credits across the hand-over, so that the copy's
+// context retires while the engine holds it. A commit of the copy to that engine is refused with
+// RejBusy then, and accepted once the engine has taken the copy
+task automatic test_teardown_pe_hold();
+  int port = $urandom_range(M - 1);
+  int engine = $urandom_range(P - 1);
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'h8 | 32'(engine) << 4 | 32'(port) << 1 | 32'd1;
+  longint unsigned h;
+  longint unsigned arm;
+  int log_from;
+  int dones;
+  int with_tag;
+  set_max_cycles(80000);
+  mc_begin();
+  pe_live();
+  memory_mood(40, 120, 100, 1, 1);
+  crn_model_allow_gaps(0, 0);
+  pe_stream_config(0, port, engine, 64'h1000_0000, 16 * 1024);
+  pe_stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  start_bulk(0, -1);
+  while (crn_model_query(0, QAccepted) < arm + 64 * 2) @(posedge clk);
+  pe_h[engine].withhold = 1;
+  log_from = acq_h[0].rx_log.size();
+  tm_commit_disable(0, cfg_on, 12, 44, "teardown_pe_hold", h);
+  while (crn_model_query(0, QAccepted) < h) @(posedge clk);
+  repeat (30) @(posedge clk);
+  stream_config(0, port, 64'h1100_0000, 16 * 1024, 0, 27, TmReasonBusy, engine);
+  pe_h[engine].withhold = 0;
+
+  tm_wait_stop_dones(0, log_from, 1, 20000, dones, with_tag);
+  tb_check(dones == 1 && with_tag == 0, $sformatf(
+           "teardown_pe_hold: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+           dones,
+           with_tag
+           ));
+  mc_wait_done(0, 0);
+  stop_bulk(0);
+  wait_quiet();
+  pe_check_all();
+  tb_check(pe_h[engine].last_tx[0] == longint'(h) - 1, $sformatf(
+           "teardown_pe_hold: the copy to pe%0d ends at beat %0d, the last beat before the hand-over is %0d",
+           engine,
+           pe_h[engine].last_tx[0],
+           h - 1
+           ));
+  tm_check_end(0, h, 0, "teardown_pe_hold");
+  readback_ring(0);
+
+  pe_stream_config(0, port, engine, 64'h1100_0000, 16 * 1024);
+  pe_stream_arm(0);
+  start_bulk(0, 300);
+  while (!acq_h[0].idle()) @(posedge clk);
+  mc_stop(0);
+  wait_quiet();
+  check_stream_record(0, 0);
+  readback_ring(0);
+endtask
+
 task automatic run_teardown_more_test(string name, output bit found);
   found = 1;
   case (name)
@@ -903,6 +962,10 @@ task automatic run_teardown_more_test(string name, output bit found);
     "teardown_random":
     fork
       test_teardown_random();
+    join
+    "teardown_pe_hold":
+    fork
+      test_teardown_pe_hold();
     join
     "teardown_edges":
     fork
