@@ -1096,7 +1096,11 @@ teardown_edges         The disabled entry committed with no beat after the arm, 
                        quiet on a segment start, and quiet mid-segment (Armed and no stop      commit while waiting
                        after 400 cycles, the stop once the link resumes). Then an enabled
                        entry committed while the disabled one waits, which must be refused
-                       with ``RejBusy`` and leave it in place
+                       with ``RejBusy`` and leave it in place. Last, a register stop with the
+                       link quiet mid-segment and the port stalled, then the disabled entry
+                       and an enabled one: while the stop is open the disabled entry must
+                       still be pending and the enabled one refused with ``RejBusy``, and
+                       after it an arm must be ignored and a new enabled entry taken
 teardown_retiring      Ring set on two ports, the ring on port b removed while port b stalls,  two retiring contexts
                        the disabled entry a segment later. With both contexts retiring a
                        second new ring set on the ports must be refused with

@@ -621,6 +621,82 @@ task automatic tm_quiet_case(int port, int sent, string label);
   readback_ring(0);
 endtask
 
+// a register stop with the link quiet mid-segment and the port stalled, so the stream stays in
+// Stopping off a segment start, then the disabled entry. It must wait for the stop, so an enabled
+// entry committed meanwhile is refused with RejBusy, and once stopped the stream takes it and a
+// new enabled entry is accepted and armed
+task automatic tm_stopping_case(int port, string label);
+  logic [31:0] cfg_on = 32'd27 << 8 | 32'(port) << 1 | 32'd1;
+  logic [31:0] status;
+  logic [31:0] done;
+  longint unsigned arm;
+  longint unsigned stall_end;
+  int log_from;
+  int dones;
+  int with_tag;
+  int state;
+  stream_config(0, port, 64'h1000_0000, 16 * 1024, 0);
+  stream_arm(0);
+  arm = crn_model_query(0, QArmSeq);
+  mem_h[port].add_stall(cycle + 1, 900);
+  stall_end = cycle + 901;
+  start_bulk(0, 64 + $urandom_range(10, 50));
+  while (!acq_h[0].idle()) @(posedge clk);
+  repeat (30) @(posedge clk);
+  log_from = acq_h[0].rx_log.size();
+  reg_write(stream_reg(RegStrControl, 0), 32'h2);
+  crn_model_barrier(0, 0, BarSrcRegister, 0);
+  stream_state(0, state);
+  tb_check(state == StStopping, $sformatf(
+           "%s: state %0d after the register stop, expected Stopping", label, state));
+
+  reg_write(stream_reg(RegStrCfg, 0), cfg_on & ~32'h1);
+  reg_write(stream_reg(RegStrCommit, 0), 32'd1);
+  void'(crn_model_disable(0));
+  reg_write(stream_reg(RegStrCfg, 0), cfg_on);
+  reg_write(stream_reg(RegStrCommit, 0), 32'd1);
+  repeat (100) @(posedge clk);
+  reg_read(stream_reg(RegStrCommitStatus, 0), status);
+  reg_read(ra(RegStreamDone), done);
+  tb_check(cycle + 50 < stall_end && !done[0], $sformatf(
+           "%s: STREAM_DONE %h %0d cycles before the stall ends, the case needs the stop open",
+           label,
+           done,
+           longint'(stall_end) - longint'(cycle)
+           ));
+  tb_check(status[0] && status[1] && status[5:2] == 4'(TmReasonBusy), $sformatf(
+           "%s: COMMIT_STATUS %h while the stop is open off a segment start, expected the disabled entry pending and the second commit refused with RejBusy",
+           label,
+           status
+           ));
+  mc_commit_wait(0, TmReasonBusy, status);
+  tm_wait_stop_dones(0, log_from, 1, 20000, dones, with_tag);
+  tb_check(dones == 1 && with_tag == 0, $sformatf(
+           "%s: module 0 got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+           label,
+           dones,
+           with_tag
+           ));
+  mc_wait_done(0, 0);
+  wait_quiet();
+  check_stream_record(0, 0);
+
+  // an arm is ignored under the disabled entry, and a new enabled entry is taken and armed
+  reg_write(stream_reg(RegStrControl, 0), 32'd1);
+  repeat (10) @(posedge clk);
+  stream_state(0, state);
+  tb_check(state == StStopped, $sformatf(
+           "%s: state %0d after an arm under the disabled entry, expected Stopped", label, state));
+  stream_config(0, port, 64'h1000_0000, 16 * 1024, 0);
+  stream_arm(0);
+  start_bulk(0, 200);
+  while (!acq_h[0].idle()) @(posedge clk);
+  mc_stop(0);
+  wait_quiet();
+  check_stream_record(0, 0);
+  readback_ring(0);
+endtask
+
 // the disabled entry committed at once after the arm, with the link quiet on a segment start and
 // mid-segment, and an enabled entry committed while the disabled one waits for its hand-over
 task automatic test_teardown_edges();
@@ -668,6 +744,7 @@ task automatic test_teardown_edges();
   wait_quiet();
   tm_check_end(0, h, 0, "teardown_edges, commit while waiting");
   readback_ring(0);
+  tm_stopping_case(port, "teardown_edges, disabled while stopping");
 endtask
 
 // the model's side of an accepted commit of ring set e, written ahead
