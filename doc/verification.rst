@@ -1059,7 +1059,7 @@ or none. The steps of the teardown tests after the
 hand-over were run on a copy of the test in which the stream is stopped on a segment boundary by a
 register stop and the disabled entry is committed while it is stopped, and both passed with seed 1.
 
-Ten more tests (``dv/top/crn_tb_tests_teardown_more.svh``) take the same rule through cases the
+Eleven more tests (``dv/top/crn_tb_tests_teardown_more.svh``) take the same rule through cases the
 two directed tests do not reach, each with seed 1 and with seed 2 from a random initial state. They
 use the checks of teardown_single, with the expected hand-over, covered count, completions, record
 and ring contents from the reference model, and add the checks below, which come from "Configuration
@@ -1121,13 +1121,16 @@ teardown_contain_wait  The disabled entry accepted and waiting when the stream's
 teardown_random        Eight streams, two on each port, under random requester traffic and     many streams
                        90% memory ready, each given the disabled entry after a random wait,
                        about half of them enabled and armed again at once and stopped later
+teardown_random_sets   The same with four streams, each with a ring set on two neighbouring    many ring sets
+                       ports, under refresh-like stalls, every record and ring checked at its
+                       stop and again after the stop of a stream armed again
 =====================  ======================================================================  ======================
 
-All twenty runs pass, and seeds 3 to 8 of every test (even seeds from a random initial state),
-run by hand, passed too. teardown_post first failed in the reference model: the disabled entry of
-the first case, left waiting by the post-trigger stop one beat before the segment start, stayed
-pending in the model and ended the next acquisition at its first segment start. The model now takes
-such an entry when the stream has stopped, where it changes no state. The tests do not reach a
+All twenty-two runs pass in the simulator, and seeds 3 to 8 of every test (even seeds from a
+random initial state), run by hand, passed too. teardown_post first failed in the reference model:
+the disabled entry of the first case, left waiting by the post-trigger stop one beat before the
+segment start, stayed pending in the model and ended the next acquisition at its first segment
+start. The model now takes such an entry when the stream has stopped, where it changes no state. The tests do not reach a
 register stop in the exact cycle of the hand-over, because the register port cannot place one
 there.
 

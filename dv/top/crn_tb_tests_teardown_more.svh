@@ -2,6 +2,7 @@
 localparam int TmTrigBeat = 156;
 localparam int TmHandSegment = 4;
 localparam int TmReasonBusy = 5;
+localparam int TmSetStreams = 4;
 
 // the disabled entry committed `low` to `high` beats into a segment, its other fields written
 // ahead so that only the commit falls at the phase; returns the model's hand-over
@@ -1021,6 +1022,95 @@ task automatic test_teardown_pe_hold();
   readback_ring(0);
 endtask
 
+// four streams with ring sets on two neighbouring memory ports each, so that every port holds two
+// contexts, under requester traffic and refresh-like stalls; each gets the disabled entry after a
+// random wait, and some are committed and armed again at once and stopped later
+task automatic test_teardown_random_sets();
+  int order[TmSetStreams];
+  bit again[TmSetStreams];
+  longint unsigned h[TmSetStreams];
+  int log_from[TmSetStreams];
+  int dones;
+  int with_tag;
+  mc_entry_t e;
+  set_max_cycles(200000);
+  mc_begin();
+  memory_mood(30, 150, 90, 1, 1);
+  for (int m = 0; m < M; m++) target_stalls(m, cycle + 2000 + 700 * longint'(m), 30000);
+  for (int s = 0; s < TmSetStreams; s++) begin
+    crn_model_allow_gaps(s, 0);
+    order[s] = s;
+    again[s] = $urandom_range(1);
+  end
+  order.shuffle();
+  for (int s = 0; s < TmSetStreams; s++) begin
+    e = mc_entry(1 << s | 1 << ((s + 1) % M), 64'h0100_0000 + 64'h10_0000 * longint'(s), 16 * 1024,
+                 27);
+    mc_commit(s, e);
+  end
+  for (int s = 0; s < TmSetStreams; s++) stream_arm(s);
+  for (int r = 0; r < 3; r++) requester_traffic(r, 600, 0);
+  for (int s = 0; s < TmSetStreams; s++) start_bulk(s, -1);
+
+  for (int k = 0; k < TmSetStreams; k++) begin
+    int s = order[k];
+    repeat ($urandom_range(0, 1200)) @(posedge clk);
+    log_from[s] = acq_h[s].rx_log.size();
+    tm_commit_disable(s, 32'd27 << 8 | 32'h20 | 32'd1, 10, 46, "teardown_random_sets", h[s]);
+  end
+
+  for (int k = 0; k < TmSetStreams; k++) begin
+    int s = order[k];
+    tm_wait_stop_dones(s, log_from[s], 1, 30000, dones, with_tag);
+    tb_check(dones == 1 && with_tag == 0, $sformatf(
+             "teardown_random_sets: module %0d got %0d OpStopDone (%0d with a tag other than 0), expected one with tag 0",
+             s,
+             dones,
+             with_tag
+             ));
+    mc_wait_done(s, 0);
+    stop_bulk(s);
+    while (!acq_h[s].idle()) @(posedge clk);
+    repeat (30) @(posedge clk);
+    tb_check(crn_model_query(s, QAccepted) == h[s], $sformatf(
+             "teardown_random_sets: stream %0d: the model accepted %0d beats, its hand-over is at %0d",
+             s,
+             crn_model_query(
+                 s, QAccepted
+             ),
+             h[s]
+             ));
+    check_discards(s);
+    mc_check_record(s, 0);
+    mc_check_rings(s);
+    mc_readback(s, mc[s]);
+
+    // committed and armed again at once, which takes over the contexts that still retire
+    if (again[s]) begin
+      e = mc_entry(mc[s].mask, 64'h0100_0000 + 64'h10_0000 * longint'(s) + 64'h8000, 16 * 1024, 27);
+      mc_commit(s, e);
+      stream_arm(s);
+      start_bulk(s, 200 + $urandom_range(400));
+    end
+  end
+
+  for (int s = 0; s < TmSetStreams; s++) begin
+    if (!again[s]) continue;
+    while (!acq_h[s].idle()) @(posedge clk);
+    mc_stop(s);
+  end
+  wait_requesters(100000);
+  no_stalls();
+  wait_quiet();
+  for (int s = 0; s < TmSetStreams; s++) begin
+    if (!again[s]) continue;
+    mc_check_record(s, 0);
+    mc_check_rings(s);
+    mc_readback(s, mc[s]);
+  end
+  $display("teardown_random_sets: order %p, enabled again %p", order, again);
+endtask
+
 task automatic run_teardown_more_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1055,6 +1145,10 @@ task automatic run_teardown_more_test(string name, output bit found);
     "teardown_barriers":
     fork
       test_teardown_barriers();
+    join
+    "teardown_random_sets":
+    fork
+      test_teardown_random_sets();
     join
     "teardown_lost":
     fork
