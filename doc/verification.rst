@@ -1126,8 +1126,9 @@ teardown_random_sets   The same with four streams, each with a ring set on two n
                        stop and again after the stop of a stream armed again
 =====================  ======================================================================  ======================
 
-All twenty-two runs pass in the simulator, and seeds 3 to 8 of every test (even seeds from a
-random initial state), run by hand, passed too. teardown_post first failed in the reference model:
+All twenty-two runs pass in the simulator, and under Verilator built and run as ``make coverage``
+does. Seeds 3 to 8 of every test (even seeds from a random initial state), run by hand in the
+simulator, passed too. teardown_post first failed in the reference model:
 the disabled entry of the first case, left waiting by the post-trigger stop one beat before the
 segment start, stayed pending in the model and ended the next acquisition at its first segment
 start. The model now takes such an entry when the stream has stopped, where it changes no state. The tests do not reach a
