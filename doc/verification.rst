@@ -1329,7 +1329,7 @@ File and line                     Point         Code                            
 ``crn_ctl_net.sv``, 303           branch, else  ``if (credit_q[a] != '1)``                        excluded, needs a module with over 255 entries
 ``crn_regs.sv``, 605              branch, else  ``if (32'(errlog_count_q) < Cfg.errlog_depth)``   excluded, the log never pushes when full
 ``crn_tracker_mod.sv``, 91        branch, else  ``end else if (age_q[k] != AgeMax)``              hit by mod_old_tag
-``crn_xbar_ledger.sv``, 170       branch, if    ``end else if (next_refill[r] > quantum_q[r])``   excluded, a refill never exceeds the quantum
+``crn_xbar_ledger.sv``, 172       branch, if    ``end else if (next_refill[r] > quantum_q[r])``   excluded, a refill never exceeds the quantum
 ================================  ============  ================================================  ====================================================
 
 Known issues

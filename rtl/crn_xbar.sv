@@ -86,6 +86,7 @@ module crn_xbar
   logic [Reqs-1:0] positive;
   logic round;
   logic [Reqs-1:0] age;
+  logic [Reqs-1:0][Reqs-1:0] ahead;
   logic [Ports-1:0] charge_valid;
   logic [Ports-1:0] charge_credit;
   logic [Ports-1:0][ReqBits-1:0] charge_req;
@@ -142,6 +143,7 @@ module crn_xbar
         .positive_i     (positive),
         .round_i        (round),
         .age_i          (age),
+        .ahead_i        (ahead),
         .charge_valid_o (charge_valid[m]),
         .charge_credit_o(charge_credit[m]),
         .charge_req_o   (charge_req[m]),
@@ -229,7 +231,8 @@ module crn_xbar
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round),
-      .age_o          (age)
+      .age_o          (age),
+      .ahead_o        (ahead)
   );
 
 `ifndef SYNTHESIS

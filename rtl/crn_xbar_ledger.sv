@@ -30,7 +30,8 @@ module crn_xbar_ledger
     output logic [Ports-1:0][Reqs-1:0] credit_o,
     output logic [ Reqs-1:0]           positive_o,
     output logic                       round_o,
-    output logic [ Reqs-1:0]           age_o
+    output logic [ Reqs-1:0]           age_o,
+    output logic [ Reqs-1:0][Reqs-1:0] ahead_o
 );
 
   localparam int unsigned WeightBits = 8;
@@ -53,6 +54,7 @@ module crn_xbar_ledger
   logic [Reqs-1:0] last_refill;
   logic [Reqs-1:0] last_burst;
   logic [PortBits-1:0] turn_q;
+  logic [Reqs-1:0][Reqs-1:0] ahead_q;
 
   logic [UnitBits-1:0] unit_q;
   logic [Reqs-1:0][WeightBits-1:0] weight_q;
@@ -229,6 +231,22 @@ module crn_xbar_ledger
     end
   end
   assign round_o = refill;
+
+  // Order of the credits a refill would leave, for a port that serves without credit. It is
+  // registered, so the order is a cycle old, which only shifts which unpaid burst goes first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        for (int unsigned s = 0; s < Reqs; s++) begin
+          ahead_q[r][s] <= (topped[r] > topped[s]);
+        end
+      end
+    end
+  end
+
+  assign ahead_o = ahead_q;
 
   // A requester ages one step per round, but one with a quantum under a burst only once its
   // quanta since the last step reach a burst. Otherwise short rounds would age its heads before

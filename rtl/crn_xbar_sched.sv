@@ -30,17 +30,18 @@ module crn_xbar_sched
     input  logic       grant_ready_i,
 
     // shared ledger
-    input  logic [   Reqs-1:0] credit_i,
-    input  logic [   Reqs-1:0] positive_i,
-    input  logic               round_i,
-    input  logic [   Reqs-1:0] age_i,
-    output logic               charge_valid_o,
-    output logic               charge_credit_o,
-    output logic [ReqBits-1:0] charge_req_o,
-    output logic [LenBits-1:0] charge_len_o,
-    output logic [   Reqs-1:0] backlog_o,
-    output logic               stalled_o,
-    output logic               free_o
+    input  logic [   Reqs-1:0]           credit_i,
+    input  logic [   Reqs-1:0]           positive_i,
+    input  logic                         round_i,
+    input  logic [   Reqs-1:0]           age_i,
+    input  logic [   Reqs-1:0][Reqs-1:0] ahead_i,
+    output logic                         charge_valid_o,
+    output logic                         charge_credit_o,
+    output logic [ReqBits-1:0]           charge_req_o,
+    output logic [LenBits-1:0]           charge_len_o,
+    output logic [   Reqs-1:0]           backlog_o,
+    output logic                         stalled_o,
+    output logic                         free_o
 );
 
   // The bucket is held plus a margin, so that a circuit may go up to CreditMargin beats below
@@ -113,6 +114,7 @@ module crn_xbar_sched
   logic [ReqBits:0] pick_aged;
   logic [ReqBits:0] pick_credit;
   logic [ReqBits:0] pick_positive;
+  logic [Reqs-1:0] leading;
   logic [ReqBits:0] pick_any;
   logic [ReqBits-1:0] req_pick;
   crn_mem_cmd_t pick_cmd;
@@ -182,12 +184,24 @@ module crn_xbar_sched
     assign with_positive[r] = head_valid_i[r] && positive_i[r];
   end
 
+  // without credit, the heads whose credit after a refill no other head exceeds
+  always_comb begin
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      leading[r] = head_valid_i[r];
+      for (int unsigned s = 0; s < Reqs; s++) begin
+        if (head_valid_i[s] && ahead_i[s][r]) begin
+          leading[r] = 1'b0;
+        end
+      end
+    end
+  end
+
   // a new round starts after the requester served last
   assign next_req = (last_req_q == ReqBits'(Reqs - 1)) ? '0 : last_req_q + 1'b1;
   assign pick_aged = first_from(aged, next_req);
   assign pick_credit = first_from(with_credit, round_i ? next_req : last_req_q);
   assign pick_positive = first_from(with_positive, round_i ? next_req : last_req_q);
-  assign pick_any = first_from(head_valid_i, next_req);
+  assign pick_any = first_from(leading, next_req);
 
   always_comb begin
     if (pick_aged[ReqBits]) begin
@@ -379,6 +393,8 @@ module crn_xbar_sched
                    bucket_q[grant_o.ctx] >= BucketBits'(circ_len_i[grant_o.ctx]));
   pop_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
+  any_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_any[ReqBits] == (head_valid_i != '0));
   settle_wait_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) circ_wait [* SettleCycles] |=> !circ_wait);
   for (genvar c = 0; c < Contexts; c++) begin : gen_bucket_sva

@@ -362,7 +362,8 @@ When a port offers a requester burst it takes the first of these that exists:
 #. a requester that shows credit, starting with the one it served last, which keeps the port on
    one requester while its credit lasts (in the cycle a round ends, starting after it);
 #. a requester with positive credit, in the same order;
-#. any backlogged head, starting after the requester it served last.
+#. a head whose credit plus quantum no other head at the port exceeds, starting after the
+   requester it served last.
 
 A burst is charged to its requester's credit when it is first offered, and only if another
 requester waits at that port at that time. Another requester waits at a port while it is backlogged
@@ -384,6 +385,15 @@ to be queued, and at 4:2:1 with sequential pages this moved the shares by up to 
 10,000-cycle window. Bursts without credit are charged down to the ledger's own bound, not to one
 quantum, because pe1's quantum of 16 beats (weight 1 at the reset ``QUANTUM``) let it keep about a
 fifth of its beats uncharged after refresh-like stalls.
+
+The last choice follows the credits because a burst served without credit puts its requester in
+debt, and the same debt is a larger part of a small quantum. The ledger compares every credit plus
+quantum with the others in each cycle and registers the order, so the ports use the order of the
+previous cycle. With these bursts taken in turn, pe1's credit fell from 16 to -32 beats across one
+window of share_design (seed 9 from a random initial state), three of its 16-beat quanta, and pe1
+received 5.25% more than its share, 144 of its 1,008 beats by this choice and none by it for the
+host. Taken by credit, they go mostly to the requester that the next refill leaves furthest ahead,
+which in saturation is the one with the larger quantum.
 
 The reorder slots join the tags in the rule for the same reason. A read keeps its slot until its
 data has gone to the requester in AXI ID order, so with reads reordered across IDs a saturating

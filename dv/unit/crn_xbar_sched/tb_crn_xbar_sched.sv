@@ -356,6 +356,7 @@ module tb_crn_xbar_sched;
   logic [Reqs-1:0] positive;
   logic round;
   logic [Reqs-1:0] age;
+  logic [Reqs-1:0][Reqs-1:0] ahead;
   logic [Ports-1:0] charge_valid;
   logic [Ports-1:0] charge_credit;
   logic [Ports-1:0][ReqBits-1:0] charge_req;
@@ -389,6 +390,7 @@ module tb_crn_xbar_sched;
         .positive_i     (positive),
         .round_i        (round),
         .age_i          (age),
+        .ahead_i        (ahead),
         .charge_valid_o (charge_valid[m]),
         .charge_credit_o(charge_credit[m]),
         .charge_req_o   (charge_req[m]),
@@ -429,7 +431,8 @@ module tb_crn_xbar_sched;
       .credit_o       (credit),
       .positive_o     (positive),
       .round_o        (round),
-      .age_o          (age)
+      .age_o          (age),
+      .ahead_o        (ahead)
   );
 
   // scenario settings
