@@ -948,11 +948,11 @@ mc_b11_fence_cancel    Rings on ports 0 and 1, the link paused inside a segment 
                        with an error.
 mc_b12_fence_mark      Rings on ports 0 and 1, port 1 withholding its write responses, beat 0 and   B12
                        a flush. Port 0 answers, port 1 is contained, and the flush must complete
-                       with an error. ``RING_STATUS`` shows both rings in force at beat 20 and ring
-                       0 alone at beat 80. A later flush waits for port 0 through a stall and ends
-                       with an error. Armed again with both rings, port 1 is contained while it owes no
-                       write: a flush at the accepted count succeeds and one after 80 more beats
-                       fails.
+                       with an error. ``RING_STATUS`` shows both rings in force at beat 20 and
+                       ring 0 alone at beat 80. A later flush waits for port 0 through a stall and
+                       ends with an error. Armed again with both rings, port 1 is contained while
+                       it owes no write: a flush at the accepted count succeeds and one after 80
+                       more beats fails.
 =====================  ===========================================================================  =========================
 
 Each test was shown to fail on a copy of the testbench, never of the design, in which the rule was
@@ -988,7 +988,7 @@ Two directed tests (``dv/top/crn_tb_tests_rings_gaps.svh``) compare the record a
 where a ring set changes inside a segment or on a paused boundary, with seed 1 and with seed 2 from
 a random initial state.
 
-=====================  ===========================================================================  ==================
+=====================  ===========================================================================  =========================
 Test                   Stimulus and checks                                                          Covers
 =====================  ===========================================================================  =========================
 mc_lost_mid_segment    Rings on ports 0 and 1. Memory port 1 is contained with the link paused 20   lost ring in force until
