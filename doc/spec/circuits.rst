@@ -399,7 +399,7 @@ The reorder slots join the tags in the rule for the same reason. A read keeps it
 data has gone to the requester in AXI ID order, so with reads reordered across IDs a saturating
 requester often waits for slots while tags are free. Without the slot wait, the bursts served in
 the meantime again went uncharged, and the top-level test share_design missed 5% in 13 of 16 runs
-(see `Measured results`_).
+(see `Measured results <scheduler measured results_>`_).
 
 A charge reaches the ledger two cycles after the offer. It is registered at the port and summed
 over the four ports into the credit register in the next cycle. Bursts offered on credit on
@@ -423,6 +423,8 @@ no requester's credit moves by three of its quanta or more across it. With circu
 and weights 4:2:1, 60 rounds take a 10,000-cycle window up to a ``QUANTUM`` of 16, and a window of
 ``QUANTUM`` * 625 cycles above it. The second condition is not assured, because pe1's quantum at the
 reset ``QUANTUM`` is 16 beats and its credit can fall to -68 beats.
+
+.. _scheduler measured results:
 
 Measured results
 ~~~~~~~~~~~~~~~~
