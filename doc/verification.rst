@@ -1404,7 +1404,7 @@ File and line                     Point         Code                            
 ================================  ============  ================================================  ====================================================
 ``crn_contain_seq.sv``, 173       line          ``default: state_d = SeqIdle;``                   excluded, every value of the 2-bit state has an item
 ``crn_ctl_net.sv``, 303           branch, else  ``if (credit_q[a] != '1)``                        excluded, needs a module with over 255 entries
-``crn_regs.sv``, 605              branch, else  ``if (32'(errlog_count_q) < Cfg.errlog_depth)``   excluded, the log never pushes when full
+``crn_regs.sv``, 609              branch, else  ``if (32'(errlog_count_q) < Cfg.errlog_depth)``   excluded, the log never pushes when full
 ``crn_tracker_mod.sv``, 91        branch, else  ``end else if (age_q[k] != AgeMax)``              hit by mod_old_tag
 ``crn_xbar_ledger.sv``, 172       branch, if    ``end else if (next_refill[r] > quantum_q[r])``   excluded, a refill never exceeds the quantum
 ================================  ============  ================================================  ====================================================
