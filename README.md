@@ -26,6 +26,9 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
   stop and a trigger record.
 - Circuit table with admission control, configuration hand-over at segment boundaries, moves
   between memory ports and between processing ports, and six 64-slot calendars built in hardware.
+  A disabled entry taken by a running stream ends its acquisition at that boundary with a stop
+  that covers the beats accepted before it. The old rings write those beats, and their circuits
+  then retire.
 - Processing copy of any stream to one of two engines: a reader per segment buffer that takes only
   completely stored segments, packets of up to 16 beats with control flits inserted at any beat
   boundary in unreserved slots, aborted packets and gap events when the copy falls behind, and
@@ -89,15 +92,19 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 make lint elab test mutants formal coverage
 ```
 
-This is the command CI runs (`.ci/run`). `make coverage` runs every test of `make test` again
-under Verilator for line, branch and cover point coverage (see `doc/verification.rst`). `make pnr`
-lays out each unit (`UNIT=<module>` for one) and then times the paths between the routed units
-(`make pnr-join`), and `make gate` runs the
-synthesized switch in the simulator (see `doc/timing.rst`). `make model` runs the protocol
-models of the stop and flush barriers, two of release 1.0 and one of multicast to several rings,
-and `make synth UNIT=<module>` synthesizes one unit or the whole design.
-None of these runs in CI. The tools that run each step and their versions are listed in
-`tools/README.rst`.
+This is the command CI runs (`.ci/run`). `make lint` lints the switch at full size and at the
+reduced size (`CrnCfgReduced`, from the top in `dv/lint/crn_switch_reduced.sv`), each as the
+simulation and the synthesis build, and a port bound to a net of another width is an error.
+`make coverage` runs every test of `make test` again under Verilator for line, branch and cover
+point coverage (see `doc/verification.rst`).
+
+The following targets are not run in CI. `make synth UNIT=<module>` synthesizes one unit or the
+whole design. `make pnr` lays out each unit (`UNIT=<module>` for one), and a run of every unit
+ends with `make pnr-join`. That target joins the routed units by the switch's netlist, each
+with the parasitics of its own layout, and times the paths between them at the fast corner.
+`make gate` runs the synthesized switch in the simulator (see `doc/timing.rst`). `make model` runs
+the protocol models of the stop and flush barriers, two of release 1.0 and one of multicast to
+several rings. The tools that run each step and their versions are listed in `tools/README.rst`.
 
 ## Documents
 
