@@ -117,28 +117,40 @@ several rings. The tools that run each step and their versions are listed in `to
 
 ## Release 1.1
 
-This is release 1.1 of the block: release 1.0 with multicast of one stream to several memory
-rings added, and every feature listed above. Its known issues below hold no known data corruption
-or hang. For the release, on the committed text: `make lint`, `make elab`, `make test` (232 runs),
-`make mutants` (42 rows) and `make formal` (26 proofs), all in one run of `.ci/run` on a clean
-clone, whose `make coverage` had not finished; `make synth` of the whole design, of `crn_acq_in` and of `crn_order`,
-each at 2222 ps and with 100 ps held back; `make pnr UNIT=crn_acq_in`, `make pnr UNIT=crn_order`
-and `make gate`. The other nine units were synthesized and laid out on an earlier text of the
-release whose sources of those units differ only by a type added to the package that they do not
-use. Not run for it: a layout of the whole design in one piece and any top-level test on the
-netlist other than stream_one and mc_wrap. `make model` was run on the earlier text; its protocol
-models are written from the specification, do not read the design and have not changed. The
-figures of the test plan's table in `doc/verification.rst` come from an earlier text and say so;
-the rows of the table above measured by `make test` were taken from the same run of `.ci/run`.
+Release 1.1 is the latest release of the block, release 1.0 with multicast of one stream to several
+memory rings added. Release 1.0 had every feature above but multicast, with one ring per stream.
+For release 1.1, `make lint`, `make elab`, `make test` (232 runs), `make mutants` (42 rows) and
+`make formal` (26 proofs) ran in one run of `.ci/run` on a clean clone, whose `make coverage` had
+not finished. `make synth` of the whole design, `make pnr` of each unit and `make gate` were run on
+texts of the release (see `doc/timing.rst`). Not run for it: a layout of the whole design in one
+piece and any top-level test on the netlist other than stream_one and mc_wrap. The protocol models
+of `make model` are written from the specification and do not read the design.
 
-Release 1.0 had every feature above but multicast, with one ring per stream. A stream whose ring
-set is clear behaves as in release 1.0 at every port. Each top-level test now runs from a random
-sequence seeded by the seed and the test's name, so an added test or monitor leaves the others'
-sequences alone, and every run's sequence changed once with that. The tests of release 1.0 are
-unchanged apart from the identification value of the register map, which shows the new map, and
-pe_preempt, whose inbound stop is now placed 12 beats into a packet of its copy while pe0 events
-wait; its random place could leave a short packet of one beat, which no control flit can split.
-All 192 of their runs pass.
+No new release has been declared since. The committed text carries these mends made after
+release 1.1:
+
+- a disabled entry ends a running acquisition with a stop, and waits while a containment stop of
+  the stream is due
+- the reorder slot width is taken from the configuration in every unit, which corrects the
+  reduced configuration, and so is the width of a segment buffer backlog
+- a control token bucket keeps its tokens across a change of its settings, so a lower depth takes
+  effect at once
+- a port shows the calendar being built while a build runs, so a rebuilt calendar gives new slot
+  counts at once
+- a memory bridge holds only the circuit burst on offer while it takes no grant, and a scheduler
+  waits up to three cycles for the larger circuit backlog after a grant
+- the 4:2:1 shares charge bursts served while another requester waits for reorder slots, and
+  serve a burst without credit by the credit that a refill would leave
+- the port output delays and hold budgets of `syn/crn_switch.sdc` add up between neighbouring
+  units, and every port has a driving cell or a load
+
+The synthesis, layout and gate-level figures above are of the release 1.1 text under the former
+constraints. The units changed since (`crn_acq_in`, `crn_ctl_net`, `crn_xbar`, `crn_mem_br`,
+`crn_circuit`, `crn_req_br`, `crn_tracker`, `crn_stats` and the top, `crn_switch`) have not been
+laid out again on the committed text and under the present constraints. Three of them
+(`crn_ctl_net`, `crn_tracker` and `crn_mem_br`) were laid out under the present constraints on the
+release 1.1 text only. `crn_regs` differs only by two widths now taken from the package, with the
+same values at full size, and `crn_order` and `crn_contain` have not changed since their layouts.
 
 ## Known issues
 
