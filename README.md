@@ -160,10 +160,13 @@ same values at full size, and `crn_order` and `crn_contain` have not changed sin
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is proved for each link alone | The proofs of the acquisition, processing and control links take the fence, the clear and the device's reset at the unit's ports, in every sequence that the specification allows, and are unbounded at small sizes (see `doc/formal.rst`). How the containment unit drives them, and reassembly across a containment, are checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
-| Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought the occupancy of its segment buffer back to 20 beats or less in 1,221 to 2,124 cycles from the end of the stall, where "Careen-SW architecture" (Multicast to several rings) gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`; mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
-| Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. In mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,255 to 4,706 of the about 25,000 unstalled cycles of ports 0 and 1, 85% to 89% of them in bursts of the 27-slot stream with two rings, and in 1,867 to 2,046 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,086 to 5,643 cycles, and in 4,308 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,392 to 7,014 cycles of ports 0 and 1 and in 738 to 1,461 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1, on the random sequence before each test was seeded by its name, in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
-| mc_load does not saturate a memory port that has lost its circuits | In the third run of mc_load (`make test`), port 1 carries no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
+| Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought the occupancy of its segment buffer back to 20 beats or less in 1,221 to 2,124 cycles from the end of the stall, where "Careen-SW architecture" (Multicast to several rings) gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`. They were taken before the bridge and scheduler mends. mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
+| Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. Before the bridge and scheduler mends, in mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,255 to 4,706 of the about 25,000 unstalled cycles of ports 0 and 1, 85% to 89% of them in bursts of the 27-slot stream with two rings, and in 1,867 to 2,046 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,086 to 5,643 cycles, and in 4,308 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,392 to 7,014 cycles of ports 0 and 1 and in 738 to 1,461 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1, on the random sequence before each test was seeded by its name, in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
+| mc_load does not saturate a memory port that has lost its circuits | Before the bridge and scheduler mends, in the third run of mc_load (`make test`), port 1 carried no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | Two outcomes of a containment's hand-over found by reading the design | Neither has a test. When containment hands a stream a new entry in the cycle of an applied change, `RING_STATUS[3:0]` can show the rings of the entry before that change until the next segment boundary. A second fence cancels an entry that containment handed to the stream and still waits, and `COMMIT_STATUS` then reports `RejPortDown` for a commit that software did not make, as "Lost rings" in the specification reads but not as software would expect. |
 | Three limits of the reference model around lost rings | The model learns of a loss two cycles after the fence, so a loss that falls exactly on a segment boundary while the link runs would move the lost ring out of the rings in force one segment later than the design does. The tests pause the link there. The model keeps accepting a single-ring stream's beats after the containment stop that the design discards, so mc_lost_last compares that stream's accepted count only up to the teardown. No top-level test reaches the rule that a removed ring lost while it owes nothing marks nothing. Only the ordering unit's own test checks it. |
-| mc_lost_last fails under Verilator | Both runs pass in `make test`. Under Verilator, in `make coverage`, the test's own record of the write responses on memory port 1 reads none since the arm in seed 1, and seed 2 waits in vain for a burst on that port, so the test and not the design is suspected. Not examined. Both runs are listed under their Verilator keys in `dv/known_issues.list`, and they write no coverage data. |
+| Three runs are listed as failing under Verilator alone | `dv/known_issues.list` lists mc_lost_last with seed 1, mc_lost_last with seed 2 from a random initial state and dwrr_read_windows with seed 2 from a random initial state under their Verilator keys, and all three pass in `make test`. Verilator sets a variable declared with an initial value in an `always` block only once, and the write monitor of mc_lost_last now assigns it in every pass. dwrr_read_windows gave pe1 7.45% and pe0 6.44% less than their shares in one window each, before reads held back by their reorder slots were counted as waiting. The three stay listed until a run of `make coverage` shows them passing. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
+| Layout is not redone on the committed text | The layouts are of the release 1.1 text under the former port constraints, and the units changed since have not been laid out again on the committed text with the port delays, hold budgets, driving cells and loads of `syn/crn_switch.sdc`. The joined timing of all units (`make pnr-join`) has not been run. It was tried only on three units laid out under the present constraints and failed, as it must, on the eight missing ones. `crn_circuit` has not been laid out on the committed text, and its layout is of its text before multicast (see `doc/timing.rst`). |
+| A 1.3 us stall is absorbed only with no requester traffic on the memory port | The 1.3 us stalls of `make test` run with no requester traffic on the port, in stall_phase with no other circuit there and in stall_phase_pair with two circuits. With saturating requester writes on the stalled port, the requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it. A 1.3 us stall leaves 12 beats of the segment buffer, so it can then lose a segment. For that case the specification promises 1 us ("Segments and gap records"), which stream_eight_flush measures. No test runs a 1.3 us stall that must be absorbed with requester traffic on the port. This limit was found by reading the specification and the design, not by a run. |
+| What `COMMIT_STATUS` reads after a teardown with a disabled entry pending is open | When a stream is torn down while a disabled entry that software committed waits for hand-over, "Containment sequence" in the specification drops an accepted change that waits for hand-over, while "Lost rings and cancelled changes" hands the stream the pending entry with `enable` cleared. The two sections can be read two ways, so whether `COMMIT_STATUS` then shows the commit as accepted or as refused is an open question of the specification. teardown_contain_wait (`make test`) checks only that nothing is pending afterwards. |
