@@ -145,12 +145,13 @@ release 1.1:
   units, and every port has a driving cell or a load
 
 The synthesis, layout and gate-level figures above are of the release 1.1 text under the former
-constraints. The units changed since (`crn_acq_in`, `crn_ctl_net`, `crn_xbar`, `crn_mem_br`,
+constraints, but for the older layout of `crn_circuit` (see the known issues). The units changed since (`crn_acq_in`, `crn_ctl_net`, `crn_xbar`, `crn_mem_br`,
 `crn_circuit`, `crn_req_br`, `crn_tracker`, `crn_stats` and the top, `crn_switch`) have not been
 laid out again on the committed text and under the present constraints. Three of them
 (`crn_ctl_net`, `crn_tracker` and `crn_mem_br`) were laid out under the present constraints on the
 release 1.1 text only. `crn_regs` differs only by two widths now taken from the package, with the
-same values at full size, and `crn_order` and `crn_contain` have not changed since their layouts.
+same values at full size, and `crn_order` and `crn_contain` have not changed since their layouts but for additions to the
+package.
 
 ## Known issues
 
