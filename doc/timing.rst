@@ -75,18 +75,19 @@ loads by fan-out alone, before buffers are added. Its slack is not used here.
 Synthesis results
 -----------------
 
-Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``), all on the text of
-release 1.1, with rings on several memory ports. Each unit's row is of that unit read from its own
-sources alone. The rows of ``crn_acq_in``, ``crn_order`` and ``crn_switch`` were built on the
-committed text. The other units were built on the text before the ordering unit took each ring's
-issue position and before the lost-ring corrections of the acquisition input; their sources have
-not changed since, but for a type added to ``crn_pkg`` that they do not use. The units were built
-one or two at a time, on a machine shared with other jobs, and the run time is that of the build
-at 2222 ps.
+Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``), each on the
+text that its row names. Each unit's row is of that unit read from its own sources alone. The rows
+of release 1.1 were built on the text of that release, with rings on several memory ports. Of
+these, the row of ``crn_contain`` was built on the text before the ordering unit took each ring's
+issue position and before the lost-ring corrections of the acquisition input, and the unit's
+sources differ from the release's only by a type added to ``crn_pkg`` that it does not use. The
+other rows were built on the committed text after the release 1.1 mends. The units were built one
+or two at a time, on a machine shared with other jobs, those of the committed text with two
+threads each, and the run time is that of the build at 2222 ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 9 9 8 10 32 6 12
+   :widths: 12 8 8 7 9 26 6 12 12
 
    * - Unit
      - Cells
@@ -96,62 +97,70 @@ at 2222 ps.
      - Latest path
      - Run time (s)
      - Make target
+     - Text
    * - crn_acq_in
-     - 102,621
+     - 103,511
      - 24,974
-     - 83
-     - 61
-     - ``u_desc.head_q[0]`` to ``ring_issue_o[259]``
-     - 140
+     - 91
+     - 75
+     - ``fence_i`` to ``u_stream.ring_last_q[103]``
+     - 14
      - ``make synth UNIT=crn_acq_in``
+     - committed text after the release 1.1 mends
    * - crn_circuit
-     - 45,546
+     - 45,017
      - 11,555
-     - 30
-     - 28
-     - ``commit_entry_i[2492]`` to ``request_check_q[29]``
-     - 6
-     - ``make synth UNIT=crn_circuit``
-   * - crn_xbar
-     - 167,535
-     - 40,785
-     - 70
-     - 44
-     - ``pe_ctx_i[36]`` to ``pe_gap_ready_o[13]``
-     - 30
-     - ``make synth UNIT=crn_xbar``
-   * - crn_mem_br
-     - 40,812
-     - 10,679
-     - 43
-     - 24
-     - ``fence_i`` to ``u_wq.gen_flops.data_q[6][155]``
-     - 17
-     - ``make synth UNIT=crn_mem_br``
-   * - crn_req_br
-     - 60,121
-     - 12,355
-     - 18
-     - 3
-     - ``fence_i`` to ``u_rob.wait_q[483]``
-     - 26
-     - ``make synth UNIT=crn_req_br``
-   * - crn_tracker
-     - 45,128
-     - 7,824
-     - 3
-     - 8
-     - ``scan_ptr_q[0]`` to ``expired_q[55]``
      - 51
-     - ``make synth UNIT=crn_tracker``
-   * - crn_ctl_net
-     - 34,216
-     - 9,464
      - 12
-     - 8
-     - ``pe_ctl_ready_i[0]`` to ``event_ready_o[13]``
+     - ``commit_entry_i[399]`` to ``request_check_q[5]``
+     - 4
+     - ``make synth UNIT=crn_circuit``
+     - committed text after the release 1.1 mends
+   * - crn_xbar
+     - 167,768
+     - 40,807
+     - -80
+     - -151
+     - ``circ_backlog_i[34]`` to ``grant_o[103]``
+     - 18
+     - ``make synth UNIT=crn_xbar``
+     - committed text after the release 1.1 mends
+   * - crn_mem_br
+     - 41,070
+     - 10,679
+     - 13
+     - 57
+     - ``fence_i`` to ``cdat_ready_q[7]``
+     - 4
+     - ``make synth UNIT=crn_mem_br``
+     - committed text after the release 1.1 mends
+   * - crn_req_br
+     - 60,519
+     - 12,356
+     - 23
+     - 1
+     - ``clear_i`` to ``sub_rsp_o[533]``
+     - 7
+     - ``make synth UNIT=crn_req_br``
+     - committed text after the release 1.1 mends
+   * - crn_tracker
+     - 45,139
+     - 7,824
+     - 12
      - 6
+     - ``report_drop_q[1]`` to ``rob_slot_q[14]``
+     - 11
+     - ``make synth UNIT=crn_tracker``
+     - committed text after the release 1.1 mends
+   * - crn_ctl_net
+     - 34,095
+     - 9,464
+     - 3
+     - 1
+     - ``resp_valid_i[5]`` to ``resp_ready_o[7]``
+     - 2
      - ``make synth UNIT=crn_ctl_net``
+     - committed text after the release 1.1 mends
    * - crn_order
      - 53,319
      - 12,905
@@ -160,6 +169,7 @@ at 2222 ps.
      - ``head_covered_q[2]`` to ``slot_ok_q[2]``
      - 45
      - ``make synth UNIT=crn_order``
+     - release 1.1
    * - crn_contain
      - 40,180
      - 9,051
@@ -168,22 +178,25 @@ at 2222 ps.
      - ``u_log.slot_valid_q[37]`` to ``u_log.slot_q[1709]``
      - 21
      - ``make synth UNIT=crn_contain``
+     - release 1.1
    * - crn_regs
-     - 29,469
+     - 29,397
      - 5,557
-     - 11
-     - 7
-     - ``ar_addr_q[4]`` to ``u_read_order.data_q[56]``
-     - 15
+     - 32
+     - 26
+     - ``ar_addr_q[3]`` to ``u_read_order.data_q[160]``
+     - 4
      - ``make synth UNIT=crn_regs``
+     - committed text after the release 1.1 mends
    * - crn_stats
-     - 52,649
+     - 52,552
      - 13,102
-     - 274
-     - 219
-     - ``snap_q[7]`` to ``gen_acq[5].gen_counter[1].gen_used.u_counter.count_q[15]``
-     - 11
+     - 94
+     - 167
+     - ``snap_q[7]`` to ``gen_acq[6].gen_counter[7].gen_used.u_counter.count_q[15]``
+     - 3
      - ``make synth UNIT=crn_stats``
+     - committed text after the release 1.1 mends
    * - crn_switch
      - 1,530,267
      - 367,719
@@ -192,16 +205,32 @@ at 2222 ps.
      - ``u_regs.gen_stream[3].u_stream.cfg_q[5]`` to ``u_circuit.request_check_q[13]``
      - 1,621
      - ``make synth``
+     - release 1.1
 
-Every unit meets 2222 ps, also with 100 ps held back. The whole design meets 2222 ps with 126 ps
-to spare, and with 104 ps to spare with 100 ps held back (1,533,935 cells in that build). Its build
-at 2222 ps took 1,621 s beside layout runs and simulations, where the text before took 350 s. Its latest
-path in both builds runs from a stream's configuration register in ``crn_regs`` to the admission
-checks that ``crn_circuit`` registers. A change anywhere in the text moves these figures by tens of
-picoseconds: builds of texts between the first multicast text and this one gave from -100 ps to
-+40 ps at 2222 ps (see `Fixed paths`_). Release 1.0's text met 2222 ps with 55 ps to spare, and
-with 51 ps with 100 ps held back, on the 64-bit beat count of a burst in ``crn_mem_br``, which is
-now taken in four parts (see `Fixed paths`_).
+On the committed text ``crn_xbar`` misses 2222 ps by 80 ps, and by 151 ps with 100 ps held
+back. The latest path of the build at 2222 ps runs from the input ``circ_backlog_i[34]`` to the
+output ``grant_o[103]``, and that of the held-back build from ``circ_backlog_i[32]`` to
+``grant_o[160]``. Both are paths between two ports, which have 40% of the period, from the circuit
+backlogs to the grants of the memory-port schedulers (``crn_xbar_sched``). The build at 2222 ps
+also lists paths from ``circ_backlog_i`` that miss by up to 47 ps into the count of complete
+bursts in the queue bank of memory port 3 (``u_queue.gen_port[3].u_bank.complete_q``). These
+paths have not been traced further, and the miss is not yet mended. Every other unit measured on
+the committed text meets 2222 ps, also with 100 ps held back, ``crn_req_br`` and ``crn_ctl_net``
+by 1 ps there.
+
+The rows of ``crn_order``, ``crn_contain`` and ``crn_switch`` are still of the release 1.1 text,
+and no unit has been laid out again on the committed text.
+
+On the release 1.1 text the whole design met 2222 ps with 126 ps to spare, and with 104 ps to
+spare with 100 ps held back (1,533,935 cells in that build). Its build at 2222 ps took 1,621 s
+beside layout runs and simulations, where the text before took 350 s. Its latest path in both
+builds ran from a stream's configuration register in ``crn_regs`` to the admission checks that
+``crn_circuit`` registers. The whole design has not been synthesized on the committed text. A
+change anywhere in the text moves these figures by tens of picoseconds: builds of texts between
+the first multicast text and release 1.1 gave from -100 ps to +40 ps at 2222 ps
+(see `Fixed paths`_). Release 1.0's text met 2222 ps with 55 ps to spare, and with 51 ps with
+100 ps held back, on the 64-bit beat count of a burst in ``crn_mem_br``, which is now taken in
+four parts (see `Fixed paths`_).
 
 Layout
 ------
