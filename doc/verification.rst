@@ -1237,9 +1237,9 @@ while one port withholds ready or credits                                   +0.1
                                                                             most 0.10%
 share of the leftover bandwidth at 1:1:2 and   within 5%                    host -0.4% to +0.7%, pe0 -1.7%   dwrr_quantum
 ``QUANTUM`` 32 per 10,000-cycle window                                      to +1.4%, pe1 -1.0% to +0.5%
-share of the leftover bandwidth at 4:2:1 per   within 5%                    host -2.3% to +0.1%, pe0 +0.1%   share_design
-10,000-cycle window, 16-beat reads with                                     to +4.1%, pe1 -0.7% to +5.25%,
-responses reordered across IDs                                              missed in one window of seed 9
+share of the leftover bandwidth at 4:2:1 per   within 5%                    host 1.56%, pe0                  share_design
+10,000-cycle window, 16-beat reads with                                     2.64%, pe1 2.64% at most from
+responses reordered across IDs                                              the share in either sign
 copy rate at the engine, two copies of 96       not given (the test asks    0.4160 to 0.4164 beats per       pe_full_rate
 Gb/s per engine, memory stall profile          99% of 0.4167 beats per      cycle, no gap event
                                                cycle)
@@ -1413,14 +1413,11 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. share_design with seed 9 from a random start misses the share target with pe1 at
-+5.25% in one window, from the swing of its ledger credit across the window (see "Requester
-arbitration" in the specification, Measured results). dwrr_read_windows with seed 2 from a random
-start failed under Verilator alone (pe1 -7.45%, pe0 -6.44%) before reads held back by their reorder
-slots counted as waiting, and stays listed under its Verilator key until a run of ``make coverage``
-shows it. mc_lost_last fails under Verilator alone, which sets a variable declared with an initial
-value in an ``always`` block only once; the test's write monitor now assigns it in every pass, and
-both runs stay listed until a run of ``make coverage`` shows them.
+``make test``. The list is empty on the committed text. share_design with seed 9 from a random
+start, which missed the share target with pe1 at +5.25% in one window, passes since an unpaid
+burst goes to the requester with the most credit after a refill. dwrr_read_windows with seed 2
+from a random start and both runs of mc_lost_last, which failed under Verilator alone, passed in
+the last run of ``make coverage``.
 
 The process that runs a test has been seeded from the seed and the test's name since the text of
 release 1.1 that added the lost-ring and load tests, so the random sequence of every top-level run

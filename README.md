@@ -71,20 +71,21 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,296 and 5,352 flushes completed, 5,293 and 5,352 module events delivered to pe0 | `make test` (stream_eight_flush) |
 | Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 5 writes outstanding | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment with no requester traffic or other circuit on the port (1 us with saturating requester traffic, first row) | none | none | `make test` (stall_phase) |
+| Beats lost with two 96 Gb/s circuits on each memory port, 1 us and 1.3 us stalls stepped over the phases of a segment, and stalls just after a commit or a move of a circuit | none | none in any run. The peak backlog of a stream was 198 to 201 beats at 1 us and 257 to 261 beats at 1.3 us (64 stalls a run), and 249 to 250 beats after a commit or a move | `make test` (stall_phase_pair, stall_after_commit, stall_after_move) |
 | Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.004 beats per unstalled cycle and ports 0 and 1 0.899 to 0.918, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.96 and port 1 0.88 | `make test` (mc_load) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, counted from the AR handshake of a read to its R handshake and from the cycle before a write's AW and W are offered to its B handshake, less module time, with the testbench delaying AW, W and R ready at random. The specification's steps give 8 cycles from the address handshake to RVALID without waits for tokens or arbitration (see "Module register access") | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
-| 4:2:1 shares of the leftover bandwidth | within 5% | -1.7% to +1.4% per 10,000-cycle window, also at 1:1:2 | `make test` (dwrr, dwrr_quantum) |
+| 4:2:1 shares of the leftover bandwidth | within 5% | worst 10,000-cycle window 2.64% with circuits and saturating requesters on every port, and 0.96% to 1.91% for reads alone. The dwrr and dwrr_quantum figures, -1.7% to +1.4% also at 1:1:2, are of release 1.1 | `make test` (share_design, dwrr_read_windows, dwrr, dwrr_quantum) |
 | Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%. The throughput of each requester other than the withholding port is its data beats per beat of leftover bandwidth (port cycles outside memory stalls less circuit beats, over the four memory ports), over 30,000 cycles of withholding against 30,000 cycles with nothing withheld. While pe1 withholds both R and B its share falls free, so a gain is not counted as a change, only a loss of 2% or more fails, and the host's part of the host and pe0 must move by less than 2%. It moved by -0.48% and -0.06% | `make test` (dwrr) |
-| One-line RTL mutants | all caught | 42 rows: 38 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| One-line RTL mutants | all caught | 41 rows: 37 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, each checked in 22 s, 33 s and 4 s by the checker's own count, the three in 71 s of wall clock on a loaded machine | `make model` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 126 ps to spare, and with 104 ps with 100 ps held back, 1,530,267 cells | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner). crn_acq_in and crn_order were laid out on the committed text, the other nine on an earlier text of release 1.1 whose sources of those units differ only by a type added to the package that they do not use. Measured under the former port constraints (-20 ps of minimum output delay against 40 ps on the inputs, no driving cell or load); the paths between units have not yet been timed after layout (`make pnr-join`) | `make pnr` |
 | Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,530,267-cell netlist of the committed text, every control output known | `make gate` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | on the earlier text of release 1.1, before the lost-ring corrections and the new tests: 100% of lines (1,250 of 1,250) and 100% of branches (1,304 of 1,304), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from 223 of its 224 runs. Not yet measured on the committed text | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,276 of 1,276) and 100% of branches (1,328 of 1,328), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from 277 runs. The report was run again on the same data after its rule for the error log was pointed at the line where that branch now stands | `make coverage` |
 
 ## Build and test
 
@@ -166,7 +167,7 @@ package.
 | mc_load does not saturate a memory port that has lost its circuits | Before the bridge and scheduler mends, in the third run of mc_load (`make test`), port 1 carried no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | Two outcomes of a containment's hand-over found by reading the design | Neither has a test. When containment hands a stream a new entry in the cycle of an applied change, `RING_STATUS[3:0]` can show the rings of the entry before that change until the next segment boundary. A second fence cancels an entry that containment handed to the stream and still waits, and `COMMIT_STATUS` then reports `RejPortDown` for a commit that software did not make, as "Lost rings" in the specification reads but not as software would expect. |
 | Three limits of the reference model around lost rings | The model learns of a loss two cycles after the fence, so a loss that falls exactly on a segment boundary while the link runs would move the lost ring out of the rings in force one segment later than the design does. The tests pause the link there. The model keeps accepting a single-ring stream's beats after the containment stop that the design discards, so mc_lost_last compares that stream's accepted count only up to the teardown. No top-level test reaches the rule that a removed ring lost while it owes nothing marks nothing. Only the ordering unit's own test checks it. |
-| Three runs are listed as failing under Verilator alone | `dv/known_issues.list` lists mc_lost_last with seed 1, mc_lost_last with seed 2 from a random initial state and dwrr_read_windows with seed 2 from a random initial state under their Verilator keys, and all three pass in `make test`. Verilator sets a variable declared with an initial value in an `always` block only once, and the write monitor of mc_lost_last now assigns it in every pass. dwrr_read_windows gave pe1 7.45% and pe0 6.44% less than their shares in one window each, before reads held back by their reorder slots were counted as waiting. The three stay listed until a run of `make coverage` shows them passing. |
+| crn_xbar misses 2222 ps in synthesis on the committed text | `make synth UNIT=crn_xbar` gives -80 ps, and -151 ps with 100 ps held back (release 1.1: 70 ps and 44 ps). The latest paths run from the circuit backlog input to the memory-port grant, through the scheduler's wait for the larger backlog added since the release. Not mended. The whole design has not been synthesized on the committed text (`doc/timing.rst`). |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
 | Layout is not redone on the committed text | The layouts are of the release 1.1 text under the former port constraints, and the units changed since have not been laid out again on the committed text with the port delays, hold budgets, driving cells and loads of `syn/crn_switch.sdc`. The joined timing of all units (`make pnr-join`) has not been run. It was tried only on three units laid out under the present constraints and failed, as it must, on the eight missing ones. `crn_circuit` has not been laid out on the committed text, and its layout is of its text before multicast (see `doc/timing.rst`). |
 | A 1.3 us stall is absorbed only with no requester traffic on the memory port | The 1.3 us stalls of `make test` run with no requester traffic on the port, in stall_phase with no other circuit there and in stall_phase_pair with two circuits. With saturating requester writes on the stalled port, the requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it. A 1.3 us stall leaves 12 beats of the segment buffer, so it can then lose a segment. For that case the specification promises 1 us ("Segments and gap records"), which stream_eight_flush measures. No test runs a 1.3 us stall that must be absorbed with requester traffic on the port. This limit was found by reading the specification and the design, not by a run. |
