@@ -457,20 +457,20 @@ quantum 64                          the circuits case at ``QUANTUM`` 64, 3 windo
 quantum 255                         the circuits case at ``QUANTUM`` 255, 2 windows of 160,000    1.35%
                                     cycles
 quantum 3                           the circuits case at ``QUANTUM`` 3, 3 windows                 1.25%
-quantum 1                           the circuits case at ``QUANTUM`` 1, 3 windows                 1.35%
-quantum 2, weights 1:1:2            the circuits case at weights 1:1:2 and ``QUANTUM`` 2,         1.12%
+quantum 1                           the circuits case at ``QUANTUM`` 1, 3 windows                 1.44%
+quantum 2, weights 1:1:2            the circuits case at weights 1:1:2 and ``QUANTUM`` 2,         0.98%
                                     3 windows
-stop                                the circuits case, then pe0 stops, 3 windows of host and      1.31%
+stop                                the circuits case, then pe0 stops, 3 windows of host and      1.81%
                                     pe1 at 4:1
 debt                                two full circuits on every port, host saturates port 0,       3.85%
                                     pe1 alone saturates port 1 for 450,000 cycles (1 ms), then
                                     pe1 also reads port 0, 4 windows of pe1 at one fifth of
                                     port 0's leftover bandwidth
-tags                                the circuits case with each requester held to 32, 21 and 11   2.05%
+tags                                the circuits case with each requester held to 32, 21 and 11   1.45%
                                     tags, its next burst going to the next port when a tag
                                     returns 40 to 120 cycles after its grant, and ``held_i``
                                     high, 4 windows
-tags, refresh                       the same with the stalls on all ports at once                 2.77%
+tags, refresh                       the same with the stalls on all ports at once                 3.34%
 ==================================  ============================================================  ============
 
 Two further cases check circuits after long stalls and no shares. In stall turns, two circuits at
@@ -487,8 +487,8 @@ circuit.
 ==========================  =========================  ==========================
 Case                        Backlog peak, seeds 1, 2   Backlog peak, seed 3
 ==========================  =========================  ==========================
-stall turns                 252 of 256 beats           123 of 128 beats
-stall turns, requesters     200 of 256 beats           70 of 128 beats
+stall turns                 252 of 256 beats           124 of 128 beats
+stall turns, requesters     200 of 256 beats           74 of 128 beats
 ==========================  =========================  ==========================
 
 The scheduler without the wait for a circuit, run by hand with the same test at seed 1, offered
