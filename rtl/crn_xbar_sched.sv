@@ -104,6 +104,9 @@ module crn_xbar_sched
   logic circ_pick;
   logic circ_tie;
   logic [Contexts-1:0][SettleBits-1:0] settle_q;
+  logic [Contexts-1:0] backlog_full_q;
+  logic [Contexts-1:0] backlog_more_q;
+  logic [Contexts-1:0] circ_may_settle;
   logic [Contexts-1:0] circ_settling;
   logic circ_wait;
   logic [Reqs-1:0] backlogged;
@@ -137,11 +140,24 @@ module crn_xbar_sched
   // The bridge shows no burst of a context for three cycles after its grant. While the context
   // then has a full burst waiting, more than the other context and the credit for it, the port
   // waits for it. Otherwise a short burst would hand the larger backlog's turn to the other
-  // circuit, or to a requester, for up to 16 cycles.
+  // circuit, or to a requester, for up to 16 cycles. The backlogs are compared a cycle ahead,
+  // so that the compares are off the path from the backlog inputs to the grant.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_full_q <= '0;
+      backlog_more_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        backlog_full_q[c] <= circ_backlog_i[c] >= FullBurst;
+        backlog_more_q[c] <= circ_backlog_i[c] > circ_backlog_i[1-c];
+      end
+    end
+  end
+
   for (genvar c = 0; c < Contexts; c++) begin : gen_settling
-    assign circ_settling[c] = (settle_q[c] != '0) && ctx_i[c].valid && !circ_ready_i[c] &&
-        (circ_backlog_i[c] >= FullBurst) && (circ_backlog_i[c] > circ_backlog_i[1-c]) &&
+    assign circ_may_settle[c] = (settle_q[c] != '0) && backlog_full_q[c] && backlog_more_q[c] &&
         (bucket_q[c] >= BucketBits'(MaxBurstBeats));
+    assign circ_settling[c] = circ_may_settle[c] && ctx_i[c].valid && !circ_ready_i[c];
   end
 
   assign circ_wait = (circ_settling != '0);
@@ -234,7 +250,7 @@ module crn_xbar_sched
     end else begin
       decide_grant.cmd = pick_cmd;
     end
-    decide_valid = can_offer && ((circ_eligible != '0) || pick_any[ReqBits]);
+    decide_valid = can_offer && ((circ_eligible != '0) || (head_valid_i != '0));
   end
 
   assign grant_valid_o = offer_q || decide_valid;
@@ -366,7 +382,10 @@ module crn_xbar_sched
   end
 
   assign stalled_o = (stall_q == StallBits'(StallCycles));
-  assign free_o = can_offer;
+  // The ledger hears of a free port from registers alone, so that no path runs from one port's
+  // circuit inputs through the ledger to another port's grant. A port that may wait for its
+  // circuit counts as busy, so a port shown free can always offer.
+  assign free_o = !offer_q && (wait_q == '0) && (circ_may_settle == '0);
   assign backlog_o = backlogged;
   assign charge_valid_o = charge_valid_q;
   assign charge_credit_o = charge_credit_q;
@@ -395,6 +414,8 @@ module crn_xbar_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
   any_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_any[ReqBits] == (head_valid_i != '0));
+  free_can_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_o |-> can_offer);
   settle_wait_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) circ_wait [* SettleCycles] |=> !circ_wait);
   for (genvar c = 0; c < Contexts; c++) begin : gen_bucket_sva
