@@ -310,4 +310,34 @@ module crn_xbar_ledger
   end
 `endif
 
+`ifndef SYNTHESIS
+  // order of credit plus quantum a cycle earlier, compared at full width
+  logic [Reqs-1:0][Reqs-1:0] check_ahead;
+  always_comb begin
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      for (int unsigned s = 0; s < Reqs; s++) begin
+        check_ahead[r][s] = (longint'(credit_q[r]) + longint'(quantum_q[r])) >
+            (longint'(credit_q[s]) + longint'(quantum_q[s]));
+      end
+    end
+  end
+
+  for (genvar r = 0; r < Reqs; r++) begin : gen_order_sva
+    ahead_irreflexive :
+    assert property (@(posedge clk_i) !ahead_q[r][r]);
+    for (genvar s = 0; s < Reqs; s++) begin : gen_other
+      ahead_antisymmetric :
+      assert property (@(posedge clk_i) !(ahead_q[r][s] && ahead_q[s][r]));
+      // not in the cycle after one in reset, which loaded zeros
+      ahead_follows_credit :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       $past(rst_ni) |-> (ahead_q[r][s] == $past(check_ahead[r][s])));
+      for (genvar t = 0; t < Reqs; t++) begin : gen_third
+        ahead_transitive :
+        assert property (@(posedge clk_i) ahead_q[r][s] && ahead_q[s][t] |-> ahead_q[r][t]);
+      end
+    end
+  end
+`endif
+
 endmodule
