@@ -330,6 +330,10 @@ module tb_crn_xbar_sched;
   localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned AgeRounds = 16;
+  localparam int unsigned PopHold = 4;
+  localparam int unsigned StallCycles = 16;
+  localparam int unsigned RecentCycles = 1023;
+  localparam int DebtBound = Ports * (MaxBurstBeats + 1);
   localparam int unsigned BacklogBits = $clog2(Cfg.seg_buf_beats) + 1;
   localparam int unsigned BacklogMax = (1 << BacklogBits) - 1;
 
@@ -493,6 +497,24 @@ module tb_crn_xbar_sched;
   int unsigned circuit_waits;
   int unsigned stall_cycles;
 
+  // reference of the shared ledger
+  longint credit_model[Reqs];
+  longint credit_next[Reqs];
+  longint topped_before[Reqs];
+  longint refilled[Reqs];
+  bit round_model;
+  bit charge_due[Ports];
+  int unsigned charge_due_req[Ports];
+  int unsigned charge_due_len[Ports];
+  bit backlogged_model[Ports][Reqs];
+  int unsigned pop_hold[Ports][Reqs];
+  bit backlog_seen[Ports][Reqs];
+  longint unsigned backlog_last[Ports][Reqs];
+  int unsigned ready_low[Ports];
+  bit served_any[Ports];
+  int unsigned served_last[Ports];
+  int unsigned unpaid_grants;
+
   function automatic void fail(input string what);
     errors++;
     $error("tb_crn_xbar_sched cycle %0d: %s", cycle, what);
@@ -589,6 +611,7 @@ module tb_crn_xbar_sched;
     cycle <= cycle + 1;
     if (!rst_n) begin
       reset_models();
+      reset_ledger_model();
       for (int unsigned m = 0; m < Ports; m++) begin
         cal_valid[m] <= 1'b0;
         cal_ctx[m] <= 1'b0;
@@ -608,9 +631,12 @@ module tb_crn_xbar_sched;
     end else begin
       if (round) rounds++;
       step_ages();
+      check_ledger();
       for (int unsigned m = 0; m < Ports; m++) begin
+        check_unpaid(m);
         check_port(m);
       end
+      step_ledger();
       step_tags();
       for (int unsigned m = 0; m < Ports; m++) begin
         step_port(m);
@@ -681,6 +707,157 @@ module tb_crn_xbar_sched;
       end
     end
     return 1'b0;
+  endfunction
+
+  // Reference ledger, from the rules of requester arbitration. It follows the bursts the ports
+  // offer and the queue heads and stalls the testbench drives, and keeps its own credits.
+  function automatic void reset_ledger_model();
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      credit_model[r]  = 0;
+      topped_before[r] = 0;
+    end
+    for (int unsigned m = 0; m < Ports; m++) begin
+      charge_due[m] = 1'b0;
+      ready_low[m]  = 0;
+      served_any[m] = 1'b0;
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        pop_hold[m][r] = 0;
+        backlog_seen[m][r] = 1'b0;
+      end
+    end
+  endfunction
+
+  // round end and credits of this cycle, then the charges that land in it
+  function automatic void check_ledger();
+    bit contended_any;
+    bit blocked;
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      if (longint'(u_ledger.credit_q[r]) != credit_model[r]) begin
+        fail($sformatf("ledger credit of requester %0d is %0d, %0d expected", r,
+                       longint'(u_ledger.credit_q[r]), credit_model[r]));
+      end
+    end
+
+    contended_any = 1'b0;
+    blocked = 1'b0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      int unsigned waiting;
+      waiting = 0;
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        backlogged_model[m][r] = head_valid[m][r] || (pop_hold[m][r] != 0);
+        if (backlogged_model[m][r]) waiting++;
+      end
+      if ((waiting >= 2) && (ready_low[m] < StallCycles)) begin
+        contended_any = 1'b1;
+        for (int unsigned r = 0; r < Reqs; r++) begin
+          if (backlogged_model[m][r] && (credit_model[r] > 0)) blocked = 1'b1;
+        end
+      end
+    end
+    round_model = contended_any && !blocked;
+    if (round != round_model) begin
+      fail($sformatf("ledger round end is %0d, %0d expected", round, round_model));
+    end
+
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      longint quantum;
+      longint floor;
+      longint next;
+      quantum = longint'(ledger_quantum(r));
+      floor = (quantum > DebtBound) ? -quantum : -longint'(DebtBound);
+      refilled[r] = credit_model[r];
+      if (round_model) begin
+        refilled[r] = (credit_model[r] > 0) ? quantum : credit_model[r] + quantum;
+      end
+      next = refilled[r];
+      for (int unsigned m = 0; m < Ports; m++) begin
+        if (charge_due[m] && (charge_due_req[m] == r)) next -= longint'(charge_due_len[m]);
+      end
+      if (next < floor) next = floor;
+      if (next > quantum) next = quantum;
+      credit_next[r] = next;
+    end
+  endfunction
+
+  // A requester burst offered while no head is aged or has positive credit goes to a head whose
+  // credit plus quantum of the cycle before no other head exceeds, the first such head after the
+  // requester served last. Before the first burst after reset only the first part is checked.
+  function automatic void check_unpaid(input int unsigned m);
+    bit deciding;
+    bit leading[Reqs];
+    int unsigned r;
+    int expected;
+    deciding = grant_valid[m] && !offer_out[m] && !grant[m].circuit;
+    charge_due[m] = 1'b0;
+    if (!deciding) return;
+    r = grant[m].cmd.requester;
+
+    // charge of this offer, seen by the ledger in the next cycle
+    for (int unsigned q = 0; q < Reqs; q++) begin
+      bit recent;
+      recent = backlog_seen[m][q] && (cycle - backlog_last[m][q] <= RecentCycles);
+      if ((q != r) && (backlogged_model[m][q] || (tag_wait[q] && recent))) charge_due[m] = 1'b1;
+    end
+    charge_due_req[m] = r;
+    charge_due_len[m] = grant[m].cmd.len + 1;
+
+    for (int unsigned q = 0; q < Reqs; q++) begin
+      if (head_valid[m][q] && ((head_rounds[m][q] >= AgeRounds) || (refilled[q] > 0))) begin
+        served_any[m]  = 1'b1;
+        served_last[m] = r;
+        return;
+      end
+    end
+
+    for (int unsigned q = 0; q < Reqs; q++) begin
+      leading[q] = head_valid[m][q];
+      for (int unsigned other = 0; other < Reqs; other++) begin
+        if (head_valid[m][other] && (topped_before[other] > topped_before[q])) leading[q] = 1'b0;
+      end
+    end
+    expected = -1;
+    for (int unsigned step = 1; step <= Reqs; step++) begin
+      int unsigned q;
+      q = (served_last[m] + step) % Reqs;
+      if ((expected < 0) && leading[q]) expected = q;
+    end
+
+    unpaid_grants++;
+    if ((r >= Reqs) || !leading[r]) begin
+      fail($sformatf(
+           "port %0d: requester %0d granted without credit behind another head's credit plus quantum",
+           m, r));
+    end else if (served_any[m] && (r != expected)) begin
+      fail($sformatf(
+           "port %0d: requester %0d granted without credit, requester %0d expected after requester %0d",
+           m, r, expected, served_last[m]));
+    end
+    served_any[m]  = 1'b1;
+    served_last[m] = r;
+  endfunction
+
+  // credits, pop holds, stalls and recent backlog step to the next cycle
+  function automatic void step_ledger();
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      topped_before[r] = credit_model[r] + longint'(ledger_quantum(r));
+      credit_model[r]  = credit_next[r];
+    end
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        if (backlogged_model[m][r]) begin
+          backlog_seen[m][r] = 1'b1;
+          backlog_last[m][r] = cycle;
+        end
+        if (grant_valid[m] && grant_ready[m] && !grant[m].circuit &&
+            (grant[m].cmd.requester == ReqBits'(r))) begin
+          pop_hold[m][r] = PopHold;
+        end else if (pop_hold[m][r] != 0) begin
+          pop_hold[m][r]--;
+        end
+      end
+      if (grant_ready[m]) ready_low[m] = 0;
+      else if (ready_low[m] < StallCycles) ready_low[m]++;
+    end
   endfunction
 
   task automatic check_port(input int unsigned m);
@@ -1402,8 +1579,10 @@ module tb_crn_xbar_sched;
     $display("refill rounds %0d, decisions between two eligible circuits %0d, aged grants %0d",
              rounds, decisions_both, aged_grants);
     $display("stall cycles %0d", stall_cycles);
+    $display("requester grants without credit checked against the order %0d", unpaid_grants);
     if (decisions_both == 0) fail("no decision between two eligible circuits was seen");
     if (aged_grants == 0) fail("no aged head was seen");
+    if (unpaid_grants == 0) fail("no requester grant without credit was seen");
     if (errors != 0) $fatal(1, "tb_crn_xbar_sched: %0d errors", errors);
     $display("TEST PASSED crn_xbar_sched seed=%0d", seed);
     $finish;
