@@ -469,6 +469,7 @@ module tb_crn_xbar_sched;
   int unsigned circ_age[Ports][Contexts];
   int unsigned bridge_settle[Ports][Contexts];
   int unsigned sched_settle[Ports][Contexts];
+  int unsigned last_backlog[Ports][Contexts];
   crn_mem_cmd_t voq[Ports][Reqs][$];
   int unsigned gap_left[Ports][Reqs];
   longint unsigned head_since[Ports][Reqs];
@@ -568,6 +569,7 @@ module tb_crn_xbar_sched;
         circ_age[m][c] = 0;
         bridge_settle[m][c] = 0;
         sched_settle[m][c] = 0;
+        last_backlog[m][c] = 0;
       end
       for (int unsigned r = 0; r < Reqs; r++) begin
         head_rounds[m][r] = 0;
@@ -675,7 +677,7 @@ module tb_crn_xbar_sched;
   function automatic bit circuit_waiting(input int unsigned m);
     for (int unsigned c = 0; c < Contexts; c++) begin
       if ((sched_settle[m][c] != 0) && ctx[m][c].valid && !circ_ready[m][c] &&
-          (circ_backlog[m][c] >= 16) && (circ_backlog[m][c] > circ_backlog[m][1-c]) &&
+          (last_backlog[m][c] >= 16) && (last_backlog[m][c] > last_backlog[m][1-c]) &&
           (bucket[m][c] + CreditMargin >= 16)) begin
         return 1'b1;
       end
@@ -720,8 +722,8 @@ module tb_crn_xbar_sched;
              "port %0d: %s offered while a context with backlogs %0d/%0d formed its next burst",
              m,
              grant[m].circuit ? "a circuit" : "a requester",
-             circ_backlog[m][0],
-             circ_backlog[m][1]
+             last_backlog[m][0],
+             last_backlog[m][1]
              ));
       end
     end
@@ -819,6 +821,7 @@ module tb_crn_xbar_sched;
     for (int unsigned c = 0; c < Contexts; c++) begin
       if (handshake && grant[m].circuit && (grant[m].ctx == 1'(c))) sched_settle[m][c] = 3;
       else if (sched_settle[m][c] != 0) sched_settle[m][c]--;
+      last_backlog[m][c] = circ_backlog[m][c];
     end
 
     if (handshake) wait_left[m] = len - 1;
