@@ -1,3 +1,4 @@
++define+CRN_GATE
 rtl/crn_pkg.sv
 +incdir+dv/top
 dv/top/crn_tb_pkg.sv

@@ -37,6 +37,8 @@ function automatic void design_share_probe_clear();
   design_share_cycles = 0;
 endfunction
 
+// the netlist keeps none of the probed signals
+`ifndef CRN_GATE
 // memory handshakes, and the rule each scheduler offered a burst by
 for (genvar m = 0; m < M; m++) begin : g_design_share_port
   always @(negedge clk) begin
@@ -95,6 +97,7 @@ always @(negedge clk) begin
     end
   end
 end
+`endif
 
 bit design_share_feed_stop = 0;
 longint unsigned design_share_page[3];
@@ -207,7 +210,11 @@ endtask
 task automatic run_share_design_test(string name, output bit found);
   found = 1;
   case (name)
+`ifdef CRN_GATE
+    "share_design": $fatal(1, "share_design probes the design's internals and does not run on the netlist");
+`else
     "share_design": test_share_design();
+`endif
     default: found = 0;
   endcase
 endtask
