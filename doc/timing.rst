@@ -75,19 +75,15 @@ loads by fan-out alone, before buffers are added. Its slack is not used here.
 Synthesis results
 -----------------
 
-Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``), each on the
-text that its row names. Each unit's row is of that unit read from its own sources alone. The rows
-of release 1.1 were built on the text of that release, with rings on several memory ports. Of
-these, the row of ``crn_contain`` was built on the text before the ordering unit took each ring's
-issue position and before the lost-ring corrections of the acquisition input, and the unit's
-sources differ from the release's only by a type added to ``crn_pkg`` that it does not use. The
-other rows were built on the committed text after the release 1.1 mends. The units were built one
-or two at a time, on a machine shared with other jobs, those of the committed text with two
-threads each, and the run time is that of the build at 2222 ps.
+Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``), on the committed text.
+Each unit's row is of that unit read from its own sources alone, and the last row is of the whole
+design. The units were built one or two at a time with two threads each, and the whole design with
+a thread per core, on a machine shared with layout runs and simulations. The run time is that of
+the build at 2222 ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 8 8 7 9 26 6 12 12
+   :widths: 12 9 9 7 9 34 6 14
 
    * - Unit
      - Cells
@@ -97,7 +93,6 @@ threads each, and the run time is that of the build at 2222 ps.
      - Latest path
      - Run time (s)
      - Make target
-     - Text
    * - crn_acq_in
      - 103,511
      - 24,974
@@ -106,7 +101,6 @@ threads each, and the run time is that of the build at 2222 ps.
      - ``fence_i`` to ``u_stream.ring_last_q[103]``
      - 14
      - ``make synth UNIT=crn_acq_in``
-     - committed text after the release 1.1 mends
    * - crn_circuit
      - 45,017
      - 11,555
@@ -115,16 +109,14 @@ threads each, and the run time is that of the build at 2222 ps.
      - ``commit_entry_i[399]`` to ``request_check_q[5]``
      - 4
      - ``make synth UNIT=crn_circuit``
-     - committed text after the release 1.1 mends
    * - crn_xbar
-     - 167,768
-     - 40,807
-     - -80
-     - -151
-     - ``circ_backlog_i[34]`` to ``grant_o[103]``
-     - 18
+     - 167,600
+     - 40,823
+     - 42
+     - 33
+     - ``u_queue.gen_req[0].gen_voq[0].u_voq.gen_flops.read_ptr_q[3]`` to ``grant_o[124]``
+     - 13
      - ``make synth UNIT=crn_xbar``
-     - committed text after the release 1.1 mends
    * - crn_mem_br
      - 41,070
      - 10,679
@@ -133,7 +125,6 @@ threads each, and the run time is that of the build at 2222 ps.
      - ``fence_i`` to ``cdat_ready_q[7]``
      - 4
      - ``make synth UNIT=crn_mem_br``
-     - committed text after the release 1.1 mends
    * - crn_req_br
      - 60,519
      - 12,356
@@ -142,7 +133,6 @@ threads each, and the run time is that of the build at 2222 ps.
      - ``clear_i`` to ``sub_rsp_o[533]``
      - 7
      - ``make synth UNIT=crn_req_br``
-     - committed text after the release 1.1 mends
    * - crn_tracker
      - 45,139
      - 7,824
@@ -151,7 +141,6 @@ threads each, and the run time is that of the build at 2222 ps.
      - ``report_drop_q[1]`` to ``rob_slot_q[14]``
      - 11
      - ``make synth UNIT=crn_tracker``
-     - committed text after the release 1.1 mends
    * - crn_ctl_net
      - 34,095
      - 9,464
@@ -160,25 +149,22 @@ threads each, and the run time is that of the build at 2222 ps.
      - ``resp_valid_i[5]`` to ``resp_ready_o[7]``
      - 2
      - ``make synth UNIT=crn_ctl_net``
-     - committed text after the release 1.1 mends
    * - crn_order
-     - 53,319
+     - 53,461
      - 12,905
+     - 3
      - 49
-     - 53
-     - ``head_covered_q[2]`` to ``slot_ok_q[2]``
-     - 45
+     - ``head_covered_q[386]`` to ``slot_ok_q[6]``
+     - 7
      - ``make synth UNIT=crn_order``
-     - release 1.1
    * - crn_contain
-     - 40,180
+     - 40,108
      - 9,051
-     - 33
-     - 20
-     - ``u_log.slot_valid_q[37]`` to ``u_log.slot_q[1709]``
-     - 21
+     - 6
+     - 13
+     - ``u_log.slot_valid_q[1]`` to ``u_log.slot_q[1696]``
+     - 12
      - ``make synth UNIT=crn_contain``
-     - release 1.1
    * - crn_regs
      - 29,397
      - 5,557
@@ -187,7 +173,6 @@ threads each, and the run time is that of the build at 2222 ps.
      - ``ar_addr_q[3]`` to ``u_read_order.data_q[160]``
      - 4
      - ``make synth UNIT=crn_regs``
-     - committed text after the release 1.1 mends
    * - crn_stats
      - 52,552
      - 13,102
@@ -196,41 +181,22 @@ threads each, and the run time is that of the build at 2222 ps.
      - ``snap_q[7]`` to ``gen_acq[6].gen_counter[7].gen_used.u_counter.count_q[15]``
      - 3
      - ``make synth UNIT=crn_stats``
-     - committed text after the release 1.1 mends
    * - crn_switch
-     - 1,530,267
-     - 367,719
-     - 126
-     - 104
-     - ``u_regs.gen_stream[3].u_stream.cfg_q[5]`` to ``u_circuit.request_check_q[13]``
-     - 1,621
+     - 1,529,732
+     - 367,781
+     - 109
+     - 90
+     - ``u_regs.gen_stream[0].u_stream.cfg_q[5]`` to ``u_circuit.request_check_q[1]``
+     - 251
      - ``make synth``
-     - release 1.1
 
-On the committed text ``crn_xbar`` misses 2222 ps by 80 ps, and by 151 ps with 100 ps held
-back. The latest path of the build at 2222 ps runs from the input ``circ_backlog_i[34]`` to the
-output ``grant_o[103]``, and that of the held-back build from ``circ_backlog_i[32]`` to
-``grant_o[160]``. Both are paths between two ports, which have 40% of the period, from the circuit
-backlogs to the grants of the memory-port schedulers (``crn_xbar_sched``). The build at 2222 ps
-also lists paths from ``circ_backlog_i`` that miss by up to 47 ps into the count of complete
-bursts in the queue bank of memory port 3 (``u_queue.gen_port[3].u_bank.complete_q``). These
-paths have not been traced further, and the miss is not yet mended. Every other unit measured on
-the committed text meets 2222 ps, also with 100 ps held back, ``crn_req_br`` and ``crn_ctl_net``
-by 1 ps there.
-
-The rows of ``crn_order``, ``crn_contain`` and ``crn_switch`` are still of the release 1.1 text,
-and no unit has been laid out again on the committed text.
-
-On the release 1.1 text the whole design met 2222 ps with 126 ps to spare, and with 104 ps to
-spare with 100 ps held back (1,533,935 cells in that build). Its build at 2222 ps took 1,621 s
-beside layout runs and simulations, where the text before took 350 s. Its latest path in both
-builds ran from a stream's configuration register in ``crn_regs`` to the admission checks that
-``crn_circuit`` registers. The whole design has not been synthesized on the committed text. A
-change anywhere in the text moves these figures by tens of picoseconds: builds of texts between
-the first multicast text and release 1.1 gave from -100 ps to +40 ps at 2222 ps
-(see `Fixed paths`_). Release 1.0's text met 2222 ps with 55 ps to spare, and with 51 ps with
-100 ps held back, on the 64-bit beat count of a burst in ``crn_mem_br``, which is now taken in
-four parts (see `Fixed paths`_).
+Every unit and the whole design meet 2222 ps, also with 100 ps held back, ``crn_req_br`` and
+``crn_ctl_net`` by 1 ps there. The latest paths of ``crn_xbar`` run from a virtual output queue's
+read pointer to a memory-port grant, a path between a register and an output port. The whole
+design's latest path in both builds runs from a stream's configuration register in ``crn_regs`` to
+the admission checks that ``crn_circuit`` registers. A change anywhere in the text moves these
+figures by tens of picoseconds: builds of texts between the first multicast text and release 1.1
+gave from -100 ps to +40 ps at 2222 ps (see `Fixed paths`_).
 
 Layout
 ------
@@ -355,26 +321,12 @@ as an empty box, so the other units are still timed, but the step then fails and
 Layout results
 --------------
 
-The table below was measured under the constraints that came before those of `Constraints`_:
--20 ps of minimum output delay, and no driving cell on the inputs or load on the outputs. It is
-to be replaced by a run of ``make pnr`` of every unit under the present constraints, which also
-gives the first timing of the paths between units (see `Paths between units`_). Until then it
-tells nothing of the paths between units, and the hold slack of its units at their outputs was
-taken against a budget that the present constraints no longer give.
-
-Runs of ``make pnr UNIT=<module>`` on the text of release 1.1, with each corner in a mode of its
-own, on a machine shared with other jobs and at times loaded well beyond its cores. ``crn_acq_in``
-and ``crn_order`` were laid out on the committed text, the other units on the text before the
-ordering unit took each ring's issue position and before the lost-ring corrections of the
-acquisition input, whose sources of those units are the same but for a type added to ``crn_pkg``
-that they do not use. On the earlier text ``crn_acq_in`` and ``crn_xbar`` were run with three
-threads and the others with two, up to five units at a time, and on the committed text
-``crn_acq_in`` and ``crn_order`` with four, beside other jobs. Every unit passes: every net routed,
-no violation from the router, no negative setup or hold slack at either corner, and the routed
-netlist proved equal to the RTL. Cells count the standard cells placed, buffers of the repairs
-included, without taps and fill. Area is that of the cells and macros, and utilisation their
-share of the core. Worst negative slack is given per corner, followed by the total negative slack
-where it is below zero.
+Runs of ``make pnr UNIT=<module>`` of every unit on the committed text, each with four threads and
+two units at a time, then ``make pnr-join`` on the eleven layouts. Every unit passes: every net
+routed, no violation from the router, no negative setup or hold slack at either corner, and the
+routed netlist proved equal to the RTL. Cells count the standard cells placed, buffers of the
+repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
+their share of the core.
 
 .. list-table::
    :header-rows: 1
@@ -393,225 +345,224 @@ where it is below zero.
      - Layout (s)
      - Make target
    * - crn_acq_in
-     - 120,367
+     - 121,361
      - 28
-     - 23,041
+     - 23,004
      - 27.1%
-     - 147.3 / 572.8
-     - 43.9 / 20.4
+     - 145.2 / 548.8
+     - 36.2 / 18.6
      - 0
      - 0
      - equivalent
-     - 1,651
+     - 170
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
-     - 59,027
+     - 58,829
      - 0
-     - 8,757
-     - 51.4%
-     - 144.1 / 686.7
-     - 13.7 / 21.6
+     - 8,785
+     - 51.6%
+     - 152.0 / 680.5
+     - 16.0 / 18.7
      - 0
      - 0
      - equivalent
-     - 501
+     - 94
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
-     - 218,398
+     - 212,686
      - 160
-     - 74,912
-     - 27.0%
-     - 97.8 / 482.5
-     - 43.6 / 6.6
+     - 74,453
+     - 26.8%
+     - 118.6 / 501.8
+     - 26.3 / 11.5
      - 0
      - 0
      - equivalent
-     - 835
+     - 441
      - ``make pnr UNIT=crn_xbar``
    * - crn_mem_br
-     - 52,333
+     - 51,925
      - 0
-     - 7,083
-     - 52.0%
-     - 541.0 / 716.2
-     - 48.2 / 30.2
+     - 7,052
+     - 51.8%
+     - 532.7 / 713.1
+     - 42.6 / 16.0
      - 0
      - 0
      - equivalent
-     - 203
+     - 93
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
-     - 87,802
+     - 88,670
      - 128
-     - 48,141
+     - 48,138
      - 26.8%
-     - 275.1 / 555.2
-     - 38.0 / 16.6
+     - 245.7 / 538.3
+     - 43.0 / 12.4
      - 0
      - 0
      - equivalent
-     - 752
+     - 212
      - ``make pnr UNIT=crn_req_br``
    * - crn_tracker
-     - 53,434
+     - 53,733
      - 0
-     - 6,872
+     - 6,889
      - 28.1%
-     - 296.2 / 609.8
-     - 30.7 / 19.8
+     - 293.1 / 596.2
+     - 19.4 / 6.2
      - 0
      - 0
      - equivalent
-     - 214
+     - 106
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
-     - 39,734
+     - 39,999
      - 0
-     - 5,573
-     - 49.8%
-     - 327.7 / 614.0
-     - 20.4 / 21.4
+     - 5,597
+     - 50.1%
+     - 166.0 / 536.9
+     - 24.0 / 22.0
      - 0
      - 0
      - equivalent
-     - 117
+     - 73
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
-     - 64,441
+     - 64,443
      - 0
-     - 9,669
-     - 50.5%
-     - 149.1 / 898.3
-     - 14.1 / 19.4
+     - 9,603
+     - 50.2%
+     - 125.6 / 882.7
+     - 14.8 / 18.7
      - 0
      - 0
      - equivalent
-     - 602
+     - 115
      - ``make pnr UNIT=crn_order``
    * - crn_contain
-     - 44,978
+     - 45,268
      - 0
-     - 6,499
-     - 27.1%
-     - 578.2 / 1193.4
-     - 14.3 / 22.8
+     - 6,517
+     - 27.2%
+     - 634.9 / 1181.3
+     - 16.0 / 23.9
      - 0
      - 0
      - equivalent
-     - 457
+     - 98
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 41,189
+     - 41,646
      - 0
-     - 5,382
-     - 30.5%
-     - 427.9 / 660.8
-     - 67.3 / 34.4
+     - 5,404
+     - 30.7%
+     - 347.9 / 621.6
+     - 57.2 / 26.4
      - 0
      - 0
      - equivalent
-     - 425
+     - 87
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
-     - 57,575
+     - 57,713
      - 0
-     - 9,119
+     - 9,120
      - 26.6%
-     - 524.0 / 757.6
-     - 18.0 / 23.2
+     - 494.9 / 752.1
+     - 19.3 / 22.8
      - 0
      - 0
      - equivalent
-     - 119
+     - 103
      - ``make pnr UNIT=crn_stats``
 
-The ``crn_circuit`` row is of the table before multicast. Its layout was not repeated after the
-table grew to ring sets, which took its synthesis from 27,651 cells to 45,546.
-
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
-reports the miss, because the repairs of layout can close such a path.
+reports the miss, because the repairs of layout can close such a path. No unit of the committed
+text misses it.
 
-Three units were laid out again on the committed text, once under the former constraints and once
-under the present ones, with two threads each and two units at a time on a machine loaded far
-beyond its cores. Under the former constraints each gave the figures of the table above. The
-present constraints take the fast corner's hold down where a register drives an output port
-straight, since such an output must now change 40 ps after the port clock and not 20 ps: in
-``crn_tracker`` from ``rob_data_q`` to ``rob_data_o``, and in ``crn_mem_br`` to ``rd_o``. All
-three pass both ways.
+Paths between units, measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-join`` on the layouts above timed the 23 instances at the fast corner in 286 s. Every
+path meets hold and setup. The worst hold slack of all paths, those inside the units included, is
+13.7 ps and the worst setup slack 638.9 ps. The table gives the worst hold path into each unit from
+the other units and from the switch's inputs, over the instances of that unit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 18 18 12 26
+   :widths: 12 9 31 9 31
 
-   * - Unit
-     - Constraints
-     - Setup WNS, slow / fast (ps)
-     - Hold WNS, slow / fast (ps)
-     - Cells
-     - Make target
-   * - crn_ctl_net
-     - former
-     - 327.7 / 614.0
-     - 20.4 / 21.4
-     - 39,734
-     - ``make pnr UNIT=crn_ctl_net``
-   * - crn_ctl_net
-     - present
-     - 273.0 / 582.3
-     - 25.3 / 21.1
-     - 39,859
-     - ``make pnr UNIT=crn_ctl_net``
-   * - crn_tracker
-     - former
-     - 296.2 / 609.8
-     - 30.7 / 19.8
-     - 53,434
-     - ``make pnr UNIT=crn_tracker``
-   * - crn_tracker
-     - present
-     - 293.1 / 596.2
-     - 19.4 / 6.2
-     - 53,733
-     - ``make pnr UNIT=crn_tracker``
+   * - Into
+     - From units, hold (ps)
+     - Worst path from a unit
+     - From inputs, hold (ps)
+     - Worst path from an input
+   * - crn_acq_in
+     - 79.8
+     - ``u_circuit/next_q[2743]`` to ``gen_acq[7].u_acq_in/u_stream.base_q[75]``
+     - 53.3
+     - ``acq_data_i[423]`` to ``gen_acq[0].u_acq_in/u_link.in_data_q[423]``
+   * - crn_circuit
+     - 54.1
+     - ``gen_mem[2].u_mem_br/gen_ctx[1].u_ctx.out_seq[9]`` to ``u_circuit/ack_q[346]``
+     - 151.2
+     - ``rst_ni`` to ``u_circuit/next_q[142]``
+   * - crn_xbar
+     - 83.8
+     - ``gen_req[2].u_req_br/u_wdata.u_out_fifo.gen_flops.data_q[0][302]`` to ``u_xbar/u_queue.gen_req[2].u_in.gen_flops.data_q[1][302]``
+     - 97.8
+     - ``pe_credit_i[2]`` to ``u_xbar/gen_pe[1].u_pe.ctl_credit_q[0]``
    * - crn_mem_br
-     - former
-     - 541.0 / 716.2
-     - 48.2 / 30.2
-     - 52,333
-     - ``make pnr UNIT=crn_mem_br``
-   * - crn_mem_br
-     - present
-     - 510.9 / 695.0
-     - 49.8 / 16.4
-     - 52,176
-     - ``make pnr UNIT=crn_mem_br``
+     - 82.8
+     - ``u_xbar/u_queue.gen_port[0].u_bank.u_out.gen_flops.data_q[1][8]`` to ``gen_mem[0].u_mem_br/u_w_out.gen_flops.data_q[0][8]``
+     - 44.9
+     - ``mem_rsp_i[291]`` to ``gen_mem[0].u_mem_br/r_q[290]``
+   * - crn_req_br
+     - 50.0
+     - ``u_tracker/rob_data_q[160]`` to ``gen_req[0].u_req_br/u_rob.gen_bank[0].u_bank.gen_macro.gen_row[2].gen_col[2].gen_128x64.u_macro/wdata_in[32]``
+     - 60.1
+     - ``pe_req_i[1423]`` to ``gen_req[2].u_req_br/u_wr_split.u_ax_fifo.gen_flops.data_q[0][34]``
+   * - crn_tracker
+     - 60.7
+     - ``gen_mem[2].u_mem_br/r_q[471]`` to ``u_tracker/rd_data_q[1492]``
+     - 126.9
+     - ``rst_ni`` to ``u_tracker/start_q[59]``
+   * - crn_ctl_net
+     - 84.6
+     - ``gen_acq[7].u_acq_in/u_link.gen_event[0].u_event.gen_flops.data_q[1][36]`` to ``u_ctl_net/host_event_msg_q[36]``
+     - 34.7
+     - ``trig_event_i[36]`` to ``u_ctl_net/trig_data_q[36]``
+   * - crn_order
+     - 58.8
+     - ``gen_mem[3].u_mem_br/gen_ctx[0].u_ctx.out_seq[47]`` to ``u_order/slot_oldest_q[431]``
+     - 153.6
+     - ``rst_ni`` to ``u_order/write_error_cover_q[7]``
+   * - crn_contain
+     - 65.4
+     - ``u_regs/u_mod.err_q[24]`` to ``u_contain/err_q[56]``
+     - 47.8
+     - ``pe_req_i[1377]`` to ``u_contain/gen_axi_pe[1].u_axi.aw_q[0]``
+   * - crn_regs
+     - 82.4
+     - ``u_circuit/reject_q[15]`` to ``u_regs/gen_stream[3].u_stream.reason_q[3]``
+     - 60.8
+     - ``reg_req_i[9]`` to ``u_regs/ar_addr_q[4]``
+   * - crn_stats
+     - 63.0
+     - ``u_contain/u_seq.start_o[1]`` to ``u_stats/contain_q[1]``
+     - 68.7
+     - ``host_req_i[0]`` to ``u_stats/gen_req[0].gen_used.read_err_q``
 
-``make pnr-join`` was tried on the three units laid out under the present constraints, with the
-other eight missing, so it timed six instances and failed, as it must, on the missing units.
-``crn_tracker`` and ``crn_mem_br`` are neighbours, and ``crn_ctl_net`` exchanges no signal with
-either. At the fast corner the tracker's registers are clocked from 114.9 ps to 140.5 ps after its
-clock pin, the bridge's from 97.6 ps to 116.7 ps and those of ``crn_ctl_net`` from 90.3 ps to
-107.4 ps, so each bridge took a latency of 20.5 ps and ``crn_ctl_net`` one of 28.8 ps. The worst
-hold path between units, from a bridge's read data register to the tracker's read data register,
-met by 62.9 ps, and the worst hold of all paths was 20.2 ps, from a bridge to the switch's output
-``mem_req_o``. The same two units under the former constraints gave 61.4 ps between them. The
-tracker sends nothing to the bridges. The step took 19 s and 1.7 GB for the six instances, on the
-loaded machine.
-
-Before each corner had a mode of its own, hold at the fast corner failed on output ports that
-registers drive directly: on ``rob_data_o`` of ``crn_tracker`` by 73.5 ps (TNS -93,426 ps), on
-``tag_req_o`` and ``sub_rsp_o`` of ``crn_req_br`` by up to 7.0 ps, and in ``crn_xbar`` by 70.6 ps
-at the slow corner and 131.6 ps at the fast one. The port clock then had one latency for both
-corners, the arrival of the slow corner's tree, while the fast tree reaches the registers about
-80 ps sooner, so the check asked the data to change that much later than a neighbour on the same
-tree needs. The hold repair of ``crn_tracker`` stopped at its limit of buffers with the unit at
-77,532 cells, and that of ``crn_xbar`` inserted about 82,000 buffers after global routing. With
-the modes, every unit meets hold at both corners, ``crn_xbar`` by 5.8 ps at the fast corner.
+The worst hold path from the units to the switch's outputs has 19.4 ps, from
+``gen_mem[2].u_mem_br/u_w_out.gen_flops.data_q[0][3]`` to ``mem_req_o[1536]``. The balanced clock
+of the switch reaches each unit's clock pin with a latency from 0 ps (``crn_xbar``, whose registers
+are clocked 244.8 ps to 291.7 ps after its pin) to 171.4 ps (``crn_ctl_net``, 89.9 ps to 103.8 ps).
 
 ``crn_xbar`` (about 170,000 cells before layout and 160 macros of 128 by 64 bits) is the largest
 unit. Its first run, at 45% with a macro halo of 2 um and without the macro scripts below, was
 stopped in detailed routing with 14,592 violations, most of them M4 spacing beside the macros'
-pins. With the present configuration it routes without a violation in 2,222 s of layout.
+pins. With the present configuration it routes without a violation (see the table above).
 
 Without the two macro scripts, ``crn_acq_in`` and ``crn_req_br`` did not route. At 25% with a
 halo of 10 um across the pin side, detailed routing stopped with 1,531 violations in
@@ -651,7 +602,8 @@ Gate-level simulation
 without their timing, and the models of the register-file macros in ``rtl/macro/``. A wrapper in
 ``dv/gate/`` gives the netlist the parameters and ports of ``crn_switch``, so the top-level
 testbench runs on it unchanged. The wrapper holds the two internal vectors that the containment
-tests read at zero, so those tests do not run on the netlist. ``GATE_TESTS`` lists the tests,
+tests read at zero, so those tests do not run on the netlist. ``share_design`` probes the
+schedulers, the ledger and the tracker, and stops at once on the netlist (``CRN_GATE``). ``GATE_TESTS`` lists the tests,
 by default ``stream_one`` and ``mc_wrap`` (one stream to four rings and one to two, rings of
 different sizes wrapping on the trigger beat), each with seed 1.
 
@@ -674,13 +626,13 @@ the memory ports' address channels and the R channels' ID, response and last bit
    * - ``tb_gate``
      - every output but the payloads known in the 64 cycles after reset
    * - ``tb_top``, ``stream_one``, seed 1
-     - passes, 46,738 checks in 7,576 cycles
+     - passes, 48,853 checks in 7,573 cycles
    * - ``tb_top``, ``mc_wrap``, seed 1
-     - passes, 74,443 checks in 7,325 cycles: one stream to four rings and one to two, every
+     - passes, 85,361 checks in 7,327 cycles: one stream to four rings and one to two, every
        ring read back
 
-``make gate`` took about 6 minutes of wall-clock time for the three runs on a shared machine,
-compiling the 1,530,267 cells of the netlist of ``make synth`` on the committed text. No other
+``make gate`` took about 7 minutes of wall-clock time for the three runs on a shared machine,
+compiling the 1,529,732 cells of the netlist of ``make synth`` on the committed text. No other
 top-level test was run on the netlist.
 
 Fixed paths
@@ -772,7 +724,7 @@ listed, and every listed path outside the lost-ring unit had 191 ps or more of s
 held back. The lost-ring unit now works out a ring's distance in four 16-bit parts, one a cycle,
 and takes the ring's origin, base and last segment in the cycle of its pulse (see the
 architecture's acquisition input). The text with all these changes met 2222 ps with 115 ps to
-spare, and the committed text meets it with 126 ps (see `Synthesis results`_).
+spare.
 
 The whole design then missed 2222 ps by less than 1 ps, and by 50 ps with 100 ps held back. The
 reported paths ran from a requester's quantum in the ledger of ``crn_xbar`` to a memory-port
