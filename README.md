@@ -82,9 +82,10 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, each checked in 22 s, 33 s and 4 s by the checker's own count, the three in 71 s of wall clock on a loaded machine | `make model` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | on the release 1.1 text, meets it with 126 ps to spare, and with 104 ps with 100 ps held back, 1,530,267 cells. Not run on the committed text, on which `crn_xbar` alone misses (see the known issues) | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 97.8 ps (crn_xbar, slow corner), worst hold 6.6 ps (crn_xbar, fast corner). crn_acq_in and crn_order were laid out on the release 1.1 text, crn_circuit on its text before multicast, and the other eight on an earlier text of release 1.1 whose sources of those units differ only by a type added to the package that they do not use. Measured under the former port constraints (-20 ps of minimum output delay against 40 ps on the inputs, no driving cell or load); the paths between units have not yet been timed after layout (`make pnr-join`) | `make pnr` |
-| Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,530,267-cell netlist of the release 1.1 text, every control output known | `make gate` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 109 ps to spare, and with 90 ps with 100 ps held back, 1,529,732 cells. Every unit built alone also meets it with 100 ps held back | `make synth` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 118.6 ps (crn_xbar, slow corner), worst hold 6.2 ps (crn_tracker, fast corner) | `make pnr` |
+| Paths between the routed units, fast corner | no negative slack | the 23 instances joined by the switch's netlist meet hold with 13.7 ps and setup with 638.9 ps over all paths, 19.4 ps of hold on the worst path between a unit and a port of the switch | `make pnr-join` |
+| Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,529,732-cell netlist, every control output known | `make gate` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,276 of 1,276) and 100% of branches (1,328 of 1,328), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from 277 runs. The report was run again on the same data after its rule for the error log was pointed at the line where that branch now stands | `make coverage` |
 
 ## Build and test
@@ -144,15 +145,11 @@ release 1.1:
   serve a burst without credit by the credit that a refill would leave
 - the port output delays and hold budgets of `syn/crn_switch.sdc` add up between neighbouring
   units, and every port has a driving cell or a load
+- a scheduler compares the circuit backlogs for its wait a cycle ahead, and the ledger counts a
+  port that may wait for its circuit as busy, which keeps the circuit inputs off the grant paths
 
-The synthesis, layout and gate-level figures above are of the release 1.1 text under the former
-constraints, but for the older layout of `crn_circuit` (see the known issues). The units changed since (`crn_acq_in`, `crn_ctl_net`, `crn_xbar`, `crn_mem_br`,
-`crn_circuit`, `crn_req_br`, `crn_tracker`, `crn_stats` and the top, `crn_switch`) have not been
-laid out again on the committed text and under the present constraints. Three of them
-(`crn_ctl_net`, `crn_tracker` and `crn_mem_br`) were laid out under the present constraints on the
-release 1.1 text only. `crn_regs` differs only by two widths now taken from the package, with the
-same values at full size, and `crn_order` and `crn_contain` have not changed since their layouts but for additions to the
-package.
+The synthesis, layout, joined timing and gate-level figures above are of the committed text, with
+every unit laid out again under the present constraints (see `doc/timing.rst`).
 
 ## Known issues
 
@@ -167,8 +164,6 @@ package.
 | mc_load does not saturate a memory port that has lost its circuits | Before the bridge and scheduler mends, in the third run of mc_load (`make test`), port 1 carried no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | Two outcomes of a containment's hand-over found by reading the design | Neither has a test. When containment hands a stream a new entry in the cycle of an applied change, `RING_STATUS[3:0]` can show the rings of the entry before that change until the next segment boundary. A second fence cancels an entry that containment handed to the stream and still waits, and `COMMIT_STATUS` then reports `RejPortDown` for a commit that software did not make, as "Lost rings" in the specification reads but not as software would expect. |
 | Three limits of the reference model around lost rings | The model learns of a loss two cycles after the fence, so a loss that falls exactly on a segment boundary while the link runs would move the lost ring out of the rings in force one segment later than the design does. The tests pause the link there. The model keeps accepting a single-ring stream's beats after the containment stop that the design discards, so mc_lost_last compares that stream's accepted count only up to the teardown. No top-level test reaches the rule that a removed ring lost while it owes nothing marks nothing. Only the ordering unit's own test checks it. |
-| crn_xbar misses 2222 ps in synthesis on the committed text | `make synth UNIT=crn_xbar` gives -80 ps, and -151 ps with 100 ps held back (release 1.1: 70 ps and 44 ps). The latest paths run from the circuit backlog input to the memory-port grant, through the scheduler's wait for the larger backlog added since the release. Not mended. The whole design has not been synthesized on the committed text (`doc/timing.rst`). |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
-| Layout is not redone on the committed text | The layouts are of the release 1.1 text under the former port constraints, and the units changed since have not been laid out again on the committed text with the port delays, hold budgets, driving cells and loads of `syn/crn_switch.sdc`. The joined timing of all units (`make pnr-join`) has not been run. It was tried only on three units laid out under the present constraints and failed, as it must, on the eight missing ones. `crn_circuit` has not been laid out on the committed text, and its layout is of its text before multicast (see `doc/timing.rst`). |
 | A 1.3 us stall is absorbed only with no requester traffic on the memory port | The 1.3 us stalls of `make test` run with no requester traffic on the port, in stall_phase with no other circuit there and in stall_phase_pair with two circuits. With saturating requester writes on the stalled port, the requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it. A 1.3 us stall leaves 12 beats of the segment buffer, so it can then lose a segment. For that case the specification promises 1 us ("Segments and gap records"), which stream_eight_flush measures. No test runs a 1.3 us stall that must be absorbed with requester traffic on the port. This limit was found by reading the specification and the design, not by a run. |
 | What `COMMIT_STATUS` reads after a teardown with a disabled entry pending is open | When a stream is torn down while a disabled entry that software committed waits for hand-over, "Containment sequence" in the specification drops an accepted change that waits for hand-over, while "Lost rings and cancelled changes" hands the stream the pending entry with `enable` cleared. The two sections can be read two ways, so whether `COMMIT_STATUS` then shows the commit as accepted or as refused is an open question of the specification. teardown_contain_wait (`make test`) checks only that nothing is pending afterwards. |
