@@ -310,15 +310,16 @@ first, and equal backlogs alternate, starting with context 0 after reset. A circ
 grant has ``grant_o.circuit`` = 0 and the head command in ``grant_o.cmd``, costs ``cmd.len + 1``
 beats, and pops the head with ``pop_o`` in the cycle the grant is taken.
 
-The memory bridge shows no burst of a context in the three cycles after its grant. In cycles g+1
-to g+3 after a grant of context c in cycle g, the scheduler therefore offers nothing while all of
-these hold: context c is valid and ``circ_ready_i[c]`` is low, ``circ_backlog_i[c]`` is at least 16
-beats and larger than that of the other context, and the bucket of c plus the margin is at least
-16 beats. A short burst, such as one that ends a segment or one offered before a stall and held
-through it, then costs the larger backlog its burst length and at most three idle cycles, and not
-a turn of the other circuit or of a requester of up to 16 cycles. Below a backlog of 16 beats a
-context is keeping up with its stream and the port does not wait, so in steady flow the
-requesters lose no cycles to the rule.
+The memory bridge shows no burst of a context in the three cycles after its grant. In a cycle t from
+g+1 to g+3 after a grant of context c in cycle g, the scheduler therefore offers nothing while all
+of these hold: context c is valid and ``circ_ready_i[c]`` is low in cycle t, ``circ_backlog_i[c]``
+was at least 16 beats and larger than that of the other context in cycle t-1, and the bucket of c
+plus the margin is at least 16 beats in cycle t. The backlogs are compared a cycle early to keep the
+compares off the path to the grant. A short burst, such as one that ends a segment or one offered
+before a stall and held through it, then costs the larger backlog its burst length and at most three
+idle cycles, and not a turn of the other circuit or of a requester of up to 16 cycles. Below a
+backlog of 16 beats a context is keeping up with its stream and the port does not wait, so in steady
+flow the requesters lose no cycles to the rule.
 
 The scheduler relies on two conditions of its neighbours, and assertions check both. The queue
 keeps a head valid and unchanged until it is popped. The memory bridge keeps ``circ_ready_i`` and
@@ -350,11 +351,15 @@ requester since it became the head, and a head that has taken 16 steps is aged. 
 remainder, a requester with a quantum of a few beats would see its heads aged after 16 short rounds,
 before its credit could pay for them, and aged heads are served in turn and not by weight.
 
-A requester shows credit at a port when its credit is positive. A requester with 16 beats of
-credit or less shows it to one port only, the first port from a pointer that advances by one port
-every cycle among the ports free to offer in that cycle where the requester is backlogged, and to
-no port while a charge on its credit is on its way. Two ports therefore spend the same last burst
-of credit only when one of them has no other choice.
+A requester shows credit at a port when its credit is positive. A requester with 16 beats of credit
+or less shows it to one port only, and to no port while a charge on its credit is on its way. That
+port is the first from a pointer that advances by one port every cycle among the ports that are free
+in that cycle and where the requester is backlogged, or the port at the pointer when there is none.
+A port is free in a cycle when it has no offer waiting from an earlier cycle, at least L cycles have
+passed since its last grant of L beats, and no context of the port meets the conditions of the wait
+for a circuit (see `Grants`_) other than being valid with ``circ_ready_i`` low. A port that may wait
+for a circuit thus counts as busy, also in a cycle in which it offers that circuit instead. Two
+ports spend the same last burst of credit only when one of them has no other choice.
 
 When a port offers a requester burst it takes the first of these that exists:
 
