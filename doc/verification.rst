@@ -1337,8 +1337,13 @@ not hit. A figure or bin named in ``dv/known_issues.list`` (``coverage.UNIT.line
 ``coverage.UNIT.branch`` or ``cover.BIN``) is printed as ``KNOWN`` with its value instead. A run
 that fails under Verilator alone is named there as ``verilator.TEST`` or ``verilator.RUN``, so
 that ``make test`` still fails on it in the simulator.
-Exclusions are kept in ``dv/coverage/exclusions.list``, one rule a line with the text of the
-excluded line, which must still match, and the reason. Reachable logic is never excluded.
+Exclusions are kept in ``dv/coverage/exclusions.list``, one rule a line with the file, the text
+of the excluded line and the reason. The report finds the line by its text, without the blanks
+around it, so an edit elsewhere in the file leaves the rule in place. A text that occurs more than
+once in the file also needs an occurrence number or the text of a unique line before it, such as
+the label of the enclosing block, and a rule can extend to the next line of a given text.
+``make coverage`` fails when a rule's text is not found, when it is found more than once without
+either of these, or when a rule matches no coverage point. Reachable logic is never excluded.
 The code points not hit are written to ``holes.txt`` and an annotated copy of the sources to
 ``annotated/`` in the build folder.
 
@@ -1400,13 +1405,13 @@ the invariant that keeps its point out. An exclusion covers a whole line, so the
 three branch points also leave out the other arm of their line, which is taken.
 
 ================================  ============  ================================================  ====================================================
-File and line                     Point         Code                                              Outcome
+File                              Point         Code                                              Outcome
 ================================  ============  ================================================  ====================================================
-``crn_contain_seq.sv``, 173       line          ``default: state_d = SeqIdle;``                   excluded, every value of the 2-bit state has an item
-``crn_ctl_net.sv``, 303           branch, else  ``if (credit_q[a] != '1)``                        excluded, needs a module with over 255 entries
-``crn_regs.sv``, 609              branch, else  ``if (32'(errlog_count_q) < Cfg.errlog_depth)``   excluded, the log never pushes when full
-``crn_tracker_mod.sv``, 91        branch, else  ``end else if (age_q[k] != AgeMax)``              hit by mod_old_tag
-``crn_xbar_ledger.sv``, 172       branch, if    ``end else if (next_refill[r] > quantum_q[r])``   excluded, a refill never exceeds the quantum
+``crn_contain_seq.sv``            line          ``default: state_d = SeqIdle;``                   excluded, every value of the 2-bit state has an item
+``crn_ctl_net.sv``                branch, else  ``if (credit_q[a] != '1)``                        excluded, needs a module with over 255 entries
+``crn_regs.sv``                   branch, else  ``if (32'(errlog_count_q) < Cfg.errlog_depth)``   excluded, the log never pushes when full
+``crn_tracker_mod.sv``            branch, else  ``end else if (age_q[k] != AgeMax)``              hit by mod_old_tag
+``crn_xbar_ledger.sv``            branch, if    ``end else if (next_refill[r] > quantum_q[r])``   excluded, a refill never exceeds the quantum
 ================================  ============  ================================================  ====================================================
 
 Known issues

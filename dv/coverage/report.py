@@ -52,29 +52,67 @@ def unit_of(path, rtl_files):
     return path.stem
 
 
+def find(lines, text, start=0):
+    return [index for index in range(start, len(lines)) if lines[index].strip() == text]
+
+
 def read_exclusions(path):
-    """Lines: FILE:LINE[-LAST] <tab> text of the first line <tab> reason."""
+    """Lines: FILE <tab> text of the first line <tab> [after TEXT | occurrence N | to TEXT <tab>..]
+    reason."""
     exclusions = []
     for number, line in enumerate(Path(path).read_text(encoding="utf-8").splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        fields = line.split("\t")
-        if len(fields) != 3 or not fields[2].strip():
-            raise Problem(f"{path}:{number}: want location, text and reason separated by tabs")
-        match = re.fullmatch(r"(rtl/[\w/.]+):(\d+)(?:-(\d+))?", fields[0].strip())
-        if not match:
-            raise Problem(f"{path}:{number}: location not understood: {fields[0]}")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        source = Path(match.group(1))
+        where = f"{path}:{number}"
+        fields = [field.strip() for field in line.split("\t")]
+        if len(fields) < 3 or not all(fields):
+            raise Problem(f"{where}: want file, text, any of after, occurrence and to, and reason, "
+                          "separated by tabs")
+        if not re.fullmatch(r"rtl/[\w/.]+", fields[0]):
+            raise Problem(f"{where}: file not understood: {fields[0]}")
+        source, text = Path(fields[0]), fields[1]
+        options = {}
+        for field in fields[2:-1]:
+            match = re.fullmatch(r"(after|to) (.+)|(occurrence) ([1-9]\d*)", field)
+            if not match:
+                raise Problem(f"{where}: '{field}' is not after TEXT, occurrence N or to TEXT")
+            key = match.group(1) or match.group(3)
+            if key in options:
+                raise Problem(f"{where}: {key} is given twice")
+            options[key] = (match.group(2) or match.group(4)).strip()
         if not source.is_file():
-            raise Problem(f"{path}:{number}: {source} does not exist")
+            raise Problem(f"{where}: {source} does not exist")
         lines = source.read_text(encoding="utf-8").splitlines()
-        if last < first or last > len(lines):
-            raise Problem(f"{path}:{number}: lines {first}-{last} are not in {source}")
-        if lines[first - 1].strip() != fields[1].strip():
-            raise Problem(f"{path}:{number}: {source} line {first} no longer reads '{fields[1].strip()}'")
-        exclusions.append((str(source), first, last, fields[2].strip(), number))
+
+        # the anchor narrows the search to the lines after it
+        start, scope = 0, ""
+        if "after" in options:
+            anchors = find(lines, options["after"])
+            if len(anchors) != 1:
+                raise Problem(f"{where}: the anchor '{options['after']}' is found {len(anchors)} "
+                              f"times in {source}, not once")
+            start, scope = anchors[0] + 1, f" after line {anchors[0] + 1}"
+        found = find(lines, text, start)
+        nth = int(options.get("occurrence", 1 if "after" in options else 0))
+        if not found:
+            raise Problem(f"{where}: no line of {source}{scope} reads '{text}'")
+        if nth > len(found):
+            raise Problem(f"{where}: only {len(found)} lines of {source}{scope} read '{text}', "
+                          f"so there is no occurrence {nth}")
+        if nth:
+            found = [found[nth - 1]]
+        if len(found) > 1:
+            numbers = ", ".join(str(index + 1) for index in found)
+            raise Problem(f"{where}: lines {numbers} of {source} all read '{text}', so the rule "
+                          "needs occurrence N or after TEXT")
+        first = last = found[0]
+        if "to" in options:
+            ends = find(lines, options["to"], first + 1)
+            if not ends:
+                raise Problem(f"{where}: no line of {source} after line {first + 1} reads "
+                              f"'{options['to']}'")
+            last = ends[0]
+        exclusions.append((str(source), first + 1, last + 1, fields[-1], number))
     return exclusions
 
 
@@ -147,7 +185,7 @@ def main():
         print("FAIL  coverage report: no line or branch point of rtl/ in the data")
         return 1
 
-    used = set()
+    used = defaultdict(lambda: defaultdict(int))
     totals = defaultdict(lambda: [0, 0])
     units = defaultdict(lambda: defaultdict(lambda: [0, 0]))
     holes = []
@@ -155,7 +193,7 @@ def main():
     for (path, line, _, kind, what), count in sorted(code.items()):
         rule = next((e for e in exclusions if e[0] == path and e[1] <= line <= e[2]), None)
         if rule is not None:
-            used.add(rule[4])
+            used[rule[4]][kind] += 1
             excluded[kind] += 1
             continue
         unit = unit_of(Path(path), rtl_files)
@@ -166,9 +204,6 @@ def main():
             totals[kind][0] += 1
         else:
             holes.append(f"{path}:{line} {kind} {what}")
-    for rule in exclusions:
-        if rule[4] not in used:
-            failures.append(f"exclusion {rule[0]}:{rule[1]} matches no coverage point")
 
     def figure(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
@@ -199,6 +234,14 @@ def main():
     print(f"{'total':<16} {cells[0]:<27} {cells[1]}")
     print(f"excluded: {excluded['line']} line and {excluded['branch']} branch points by "
           f"{len(exclusions)} rules of {args.exclusions}")
+    for rule in exclusions:
+        span = f"{rule[0]}:{rule[1]}" + (f"-{rule[2]}" if rule[2] > rule[1] else "")
+        counts = used.get(rule[4], {})
+        print(f"  rule on line {rule[4]}: {span}, {counts.get('line', 0)} line and "
+              f"{counts.get('branch', 0)} branch points")
+        if not counts:
+            failures.append(f"exclusion {args.exclusions}:{rule[4]} at {span} matches no "
+                            "coverage point")
 
     # cover bins of covergroups and cover properties, summed over instances
     bins = {}
