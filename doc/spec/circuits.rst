@@ -361,14 +361,17 @@ for a circuit (see `Grants`_) other than being valid with ``circ_ready_i`` low. 
 for a circuit thus counts as busy, also in a cycle in which it offers that circuit instead. Two
 ports spend the same last burst of credit only when one of them has no other choice.
 
-When a port offers a requester burst it takes the first of these that exists:
+Each port keeps the requester it served last in a pointer. The pointer is requester 0 after reset,
+takes the requester of every requester burst that the port offers, and moves on by one requester
+at a round end in which the port offers no requester burst, so that a new round starts after it at
+every port. When a port offers a requester burst it takes the first of these that exists:
 
 #. an aged head, starting after the requester it served last;
 #. a requester that shows credit, starting with the one it served last, which keeps the port on
    one requester while its credit lasts (in the cycle a round ends, starting after it);
 #. a requester with positive credit, in the same order;
-#. a head whose credit plus quantum no other head at the port exceeds, starting after the
-   requester it served last.
+#. a head whose credit plus quantum, as they stood in the cycle before, no other head at the port
+   exceeds, starting after the requester it served last.
 
 A burst is charged to its requester's credit when it is first offered, and only if another
 requester waits at that port at that time. Another requester waits at a port while it is backlogged

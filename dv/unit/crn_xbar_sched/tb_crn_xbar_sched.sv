@@ -783,7 +783,8 @@ module tb_crn_xbar_sched;
 
   // A requester burst offered while no head is aged or has positive credit goes to a head whose
   // credit plus quantum of the cycle before no other head exceeds, the first such head after the
-  // requester served last. Before the first burst after reset only the first part is checked.
+  // requester served last, which moves on by one at a round end without a requester burst. Before
+  // the first burst after reset only the first part is checked.
   function automatic void check_unpaid(input int unsigned m);
     bit deciding;
     bit leading[Reqs];
@@ -791,7 +792,10 @@ module tb_crn_xbar_sched;
     int expected;
     deciding = grant_valid[m] && !offer_out[m] && !grant[m].circuit;
     charge_due[m] = 1'b0;
-    if (!deciding) return;
+    if (!deciding) begin
+      if (round_model) served_last[m] = (served_last[m] + 1) % Reqs;
+      return;
+    end
     r = grant[m].cmd.requester;
 
     // charge of this offer, seen by the ledger in the next cycle
