@@ -524,7 +524,7 @@ In the stop case the data beats granted to the host and to pe1 over three window
 must each be no more than 2% below those of three windows before, so a gain from pe0's freed share
 passes, and the host's part of the two must move by less than 2%. The host and pe1 each gained
 about 40% as pe0's share fell free, and the
-host's part of the two moved from 0.8003 to 0.8004 (seed 1). In the debt case pe1 receives about
+host's part of the two moved from 0.8003 to 0.7995 (seed 1). In the debt case pe1 receives about
 21 bursts per window on port 0, so one burst is 4.8% of its share. A copy of the scheduler that
 charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwidth in that case.
 
