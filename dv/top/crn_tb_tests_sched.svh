@@ -66,14 +66,21 @@ typedef struct {
   int length;
 } sched_stall_t;
 
-// Two 96 Gb/s circuits of 27 slots on every memory port, stream s on port s mod 4, and stalls of
-// 450 and 585 cycles of every channel of a port started at every beat of a segment of its first
-// stream. Each port walks its own part of the phases. A port stalls again only after 5 times the
-// stall has passed since its end and both its streams have caught up.
-task automatic test_stall_phase_pair();
-  int step = 1;
-  int first = 0;
-  sched_stall_t stalls[$];
+// peaks and recoveries of a walk, [0] for stalls of up to 450 cycles and [1] for longer ones
+typedef struct {
+  int failed;
+  longint unsigned worst[2];
+  longint unsigned slowest[2];
+} sched_walk_t;
+
+// Stalls of every channel of each memory port that carries a stream of `mask`, each started at the
+// listed beat of a segment of the port's lowest stream. The ports take the stalls in turn, so each
+// walks its own part of the list. A port stalls again only after 5 times the stall has passed since
+// its end and all its streams have caught up. A stall that drops a beat is an error.
+task automatic sched_stall_walk(string label, int mask, sched_stall_t stalls[$],
+                                output sched_walk_t walk);
+  int streams[M][$];
+  int ports[$];
   int next[M];
   int current[M];
   int state[M];
@@ -83,10 +90,124 @@ task automatic test_stall_phase_pair();
   longint unsigned drops_before[A];
   longint unsigned gaps_before[A];
   longint unsigned peak[A];
-  longint unsigned worst[2];
-  longint unsigned slowest[2];
   int finished = 0;
-  int failed = 0;
+
+  for (int s = 0; s < A; s++) if (mask[s] && rings[s].used) streams[rings[s].port].push_back(s);
+  for (int m = 0; m < M; m++) if (streams[m].size() > 0) ports.push_back(m);
+  foreach (ports[k]) begin
+    next[ports[k]] = k;
+    state[ports[k]] = 0;
+    ready_at[ports[k]] = cycle + longint'(k) * 37;
+  end
+  walk.failed  = 0;
+  walk.worst   = '{0, 0};
+  walk.slowest = '{0, 0};
+
+  // per port: 0 waits to be ready, 1 waits for the phase, 2 stalls and recovers, 3 is done
+  while (finished < ports.size()) begin
+    @(posedge clk);
+    foreach (ports[k]) begin
+      int m = ports[k];
+      int s0 = streams[m][0];
+      bit caught_up = 1;
+      for (int i = 0; i < streams[m].size(); i++)
+      if (backlog[streams[m][i]] > SchedRecovered) caught_up = 0;
+      case (state[m])
+        0:
+        if (cycle >= ready_at[m] && caught_up) begin
+          if (next[m] >= stalls.size()) begin
+            state[m] = 3;
+            finished++;
+          end else begin
+            current[m] = next[m];
+            next[m] += ports.size();
+            deadline[m] = cycle + 400;
+            state[m] = 1;
+          end
+        end
+        1: begin
+          sched_stall_t st = stalls[current[m]];
+          if (sched_phase(s0) == st.phase || cycle >= deadline[m]) begin
+            string line = "";
+            tb_check(sched_phase(s0) == st.phase, $sformatf(
+                     "%s: stream %0d did not reach phase %0d within 400 cycles",
+                     label,
+                     s0,
+                     st.phase
+                     ));
+            mem_h[m].add_stall(cycle + 1, st.length);
+            stall_end[m] = cycle + 1 + longint'(st.length);
+            for (int i = 0; i < streams[m].size(); i++) begin
+              int s = streams[m][i];
+              drops_before[s] = crn_model_query(s, QDropCount);
+              gaps_before[s] = crn_model_query(s, QGapCount);
+              peak[s] = backlog[s];
+              line = {line, $sformatf(", stream %0d at phase %0d with backlog %0d", s,
+                                      sched_phase(s), backlog[s])};
+            end
+            $display("%s: port %0d stalls %0d cycles from cycle %0d%s", label, m, st.length,
+                     cycle + 1, line);
+            state[m] = 2;
+          end
+        end
+        2: begin
+          sched_stall_t st = stalls[current[m]];
+          int kind = st.length <= 450 ? 0 : 1;
+          for (int i = 0; i < streams[m].size(); i++) begin
+            int s = streams[m][i];
+            if (backlog[s] > peak[s]) peak[s] = backlog[s];
+          end
+          if (cycle >= stall_end[m] && caught_up) begin
+            longint unsigned recovery = cycle - stall_end[m];
+            for (int i = 0; i < streams[m].size(); i++) begin
+              int s = streams[m][i];
+              longint unsigned drops = crn_model_query(s, QDropCount) - drops_before[s];
+              longint unsigned gaps = crn_model_query(s, QGapCount) - gaps_before[s];
+              $display(
+                  "%s: port %0d %0d-cycle stall from cycle %0d at phase %0d: stream %0d peak backlog %0d, %0d beats dropped in %0d gap records, caught up %0d cycles after its end",
+                  label, m, st.length, stall_end[m] - longint'(st.length), st.phase, s, peak[s],
+                  drops, gaps, recovery);
+              if (drops != 0 || gaps != 0) walk.failed++;
+              tb_check(drops == 0 && gaps == 0, $sformatf(
+                       "%s: the %0d-cycle stall of port %0d from cycle %0d at phase %0d dropped %0d beats of stream %0d in %0d gap records",
+                       label,
+                       st.length,
+                       m,
+                       stall_end[m] - longint'(st.length),
+                       st.phase,
+                       drops,
+                       s,
+                       gaps
+                       ));
+              if (peak[s] > walk.worst[kind]) walk.worst[kind] = peak[s];
+            end
+            if (recovery > walk.slowest[kind]) walk.slowest[kind] = recovery;
+            ready_at[m] = stall_end[m] + 5 * longint'(st.length);
+            state[m] = 0;
+          end else if (cycle > stall_end[m] + 30000) begin
+            string line = "";
+            for (int i = 0; i < streams[m].size(); i++)
+            line = {line, $sformatf(" %0d", backlog[streams[m][i]])};
+            tb_fail($sformatf("%s: port %0d streams still behind by%s beats 30000 cycles after a stall",
+                              label, m, line));
+            state[m] = 3;
+            finished++;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+endtask
+
+// Two 96 Gb/s circuits of 27 slots on every memory port, stream s on port s mod 4, and stalls of
+// 450 and 585 cycles of every channel of a port started at every beat of a segment of its first
+// stream.
+task automatic test_stall_phase_pair();
+  int step = 1;
+  int first = 0;
+  sched_stall_t stalls[$];
+  sched_walk_t walk;
   void'($value$plusargs("phase_step=%d", step));
   void'($value$plusargs("phase_first=%d", first));
   for (int p = first; p < 64; p += step) begin
@@ -114,105 +235,126 @@ task automatic test_stall_phase_pair();
   end
   memory_mood(40, 120, 100, 1, 1);
   repeat (300) @(posedge clk);
-  for (int m = 0; m < M; m++) begin
-    next[m] = m;
-    state[m] = 0;
-    ready_at[m] = cycle + longint'(m) * 37;
-  end
-  worst   = '{0, 0};
-  slowest = '{0, 0};
-
-  // per port: 0 waits to be ready, 1 waits for the phase, 2 stalls and recovers, 3 is done
-  while (finished < M) begin
-    @(posedge clk);
-    for (int m = 0; m < M; m++) begin
-      int s0 = m;
-      int s1 = m + M;
-      case (state[m])
-        0:
-        if (cycle >= ready_at[m] && backlog[s0] <= SchedRecovered &&
-            backlog[s1] <= SchedRecovered) begin
-          if (next[m] >= stalls.size()) begin
-            state[m] = 3;
-            finished++;
-          end else begin
-            current[m] = next[m];
-            next[m] += M;
-            deadline[m] = cycle + 400;
-            state[m] = 1;
-          end
-        end
-        1: begin
-          sched_stall_t st = stalls[current[m]];
-          if (sched_phase(s0) == st.phase || cycle >= deadline[m]) begin
-            tb_check(sched_phase(s0) == st.phase, $sformatf(
-                     "stall_phase_pair: stream %0d did not reach phase %0d within 400 cycles",
-                     s0,
-                     st.phase
-                     ));
-            mem_h[m].add_stall(cycle + 1, st.length);
-            stall_end[m] = cycle + 1 + longint'(st.length);
-            for (int s = s0; s < A; s += M) begin
-              drops_before[s] = crn_model_query(s, QDropCount);
-              gaps_before[s] = crn_model_query(s, QGapCount);
-              peak[s] = backlog[s];
-            end
-            $display(
-                "stall_phase_pair: port %0d stalls %0d cycles from cycle %0d, stream %0d at phase %0d, stream %0d at phase %0d, backlogs %0d %0d",
-                m, st.length, cycle + 1, s0, st.phase, s1, sched_phase(s1), backlog[s0],
-                backlog[s1]);
-            state[m] = 2;
-          end
-        end
-        2: begin
-          sched_stall_t st = stalls[current[m]];
-          int kind = st.length == 450 ? 0 : 1;
-          for (int s = s0; s < A; s += M) if (backlog[s] > peak[s]) peak[s] = backlog[s];
-          if (cycle >= stall_end[m] && backlog[s0] <= SchedRecovered &&
-              backlog[s1] <= SchedRecovered) begin
-            longint unsigned recovery = cycle - stall_end[m];
-            $display(
-                "stall_phase_pair: port %0d %0d-cycle stall at phase %0d: peak backlogs %0d %0d, caught up %0d cycles after its end",
-                m, st.length, st.phase, peak[s0], peak[s1], recovery);
-            for (int s = s0; s < A; s += M) begin
-              longint unsigned drops = crn_model_query(s, QDropCount) - drops_before[s];
-              longint unsigned gaps = crn_model_query(s, QGapCount) - gaps_before[s];
-              if (drops != 0 || gaps != 0) failed++;
-              tb_check(drops == 0 && gaps == 0, $sformatf(
-                       "stall_phase_pair: the %0d-cycle stall of port %0d from cycle %0d at phase %0d dropped %0d beats of stream %0d in %0d gap records",
-                       st.length,
-                       m,
-                       stall_end[m] - longint'(st.length),
-                       st.phase,
-                       drops,
-                       s,
-                       gaps
-                       ));
-              if (peak[s] > worst[kind]) worst[kind] = peak[s];
-            end
-            if (recovery > slowest[kind]) slowest[kind] = recovery;
-            ready_at[m] = stall_end[m] + 5 * longint'(st.length);
-            state[m] = 0;
-          end else if (cycle > stall_end[m] + 30000) begin
-            tb_fail($sformatf(
-                    "stall_phase_pair: port %0d streams still %0d and %0d beats behind 30000 cycles after a stall",
-                    m,
-                    backlog[s0],
-                    backlog[s1]
-                    ));
-            state[m] = 3;
-            finished++;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
+  sched_stall_walk("stall_phase_pair", 8'hff, stalls, walk);
 
   sched_stop_streams(8'hff, "stall_phase_pair");
   $display(
       "stall_phase_pair: %0d stalls, %0d streams dropped beats, peak backlog %0d beats at 450 cycles and %0d at 585 cycles, caught up within %0d and %0d cycles (make test)",
-      stalls.size(), failed, worst[0], worst[1], slowest[0], slowest[1]);
+      stalls.size(), walk.failed, walk.worst[0], walk.worst[1], walk.slowest[0], walk.slowest[1]);
+endtask
+
+// the host and both engines keep four reads and four writes of 16 beats queued, every one to a
+// page of `port`, with reads and writes each walking a region of their own so that none waits on
+// another
+bit port_load_stop = 0;
+
+function automatic longint unsigned port_load_addr(int r, int port, bit write, longint unsigned n);
+  return region_of(r) + (write ? 64'h80_0000 : 0) + ((n % 512) * 4 + longint'(port)) * 4096;
+endfunction
+
+task automatic port_load(int port);
+  longint unsigned reads[3] = '{0, 0, 0};
+  longint unsigned writes[3] = '{0, 0, 0};
+  for (int r = 0; r < 3; r++) begin
+    axi_h[r].max_rd = 32;
+    axi_h[r].max_wr = 32;
+    axi_h[r].b_ready_pct = 100;
+    axi_h[r].r_ready_pct = 100;
+    axi_h[r].w_valid_pct = 100;
+  end
+  while (!port_load_stop) begin
+    for (int r = 0; r < 3; r++) begin
+      while (axi_h[r].ar_pend.size() < 4)
+      axi_h[r].push_cmd(0, $urandom_range(7), port_load_addr(r, port, 0, reads[r]++), 15, 6,
+                        BurstIncr);
+      while (axi_h[r].aw_pend.size() < 4)
+      axi_h[r].push_cmd(1, $urandom_range(7), port_load_addr(r, port, 1, writes[r]++), 15, 6,
+                        BurstIncr);
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Requester beats of a memory port, reads counted at their address handshake because their
+// data still returns during a stall
+function automatic longint unsigned port_requester_beats(int port);
+  longint unsigned beats = mem_h[port].requester_write_beats;
+  for (int r = 0; r < 4; r++) beats += mem_h[port].ar_beats_by_owner[r];
+  return beats;
+endfunction
+
+// One 96 Gb/s circuit of 27 slots on a memory port that the host and both engines saturate with
+// reads and writes, and stalls of every channel of that port started at every beat of a segment
+// (every nth with +phase_step=n). A stall lasts 1.3 us unless +stall_ns gives its length.
+task automatic test_stall_req();
+  int port = $urandom_range(M - 1);
+  int s = port;
+  int step = 1;
+  int stall_ns = 1300;
+  int length;
+  int kind;
+  sched_stall_t stalls[$];
+  sched_walk_t walk;
+  longint unsigned from;
+  longint unsigned busy0;
+  longint unsigned requester0;
+  longint unsigned stall0;
+  longint unsigned busy;
+  longint unsigned requester;
+  longint unsigned open;
+  void'($value$plusargs("phase_step=%d", step));
+  void'($value$plusargs("stall_ns=%d", stall_ns));
+  // 450 cycles a microsecond
+  length = stall_ns * 9 / 20;
+  kind = length <= 450 ? 0 : 1;
+  for (int p = 0; p < 64; p += step) begin
+    sched_stall_t st;
+    st.phase  = p;
+    st.length = length;
+    stalls.push_back(st);
+  end
+  set_max_cycles(longint'(stalls.size()) * longint'(6 * length + 2000) + 60000);
+  max_errors = 200;
+  reset_dut();
+  wait_link_credits();
+  crn_model_allow_gaps(s, 0);
+  stream_config(s, port, 64'h0600_0000, 64 * 1024, 0);
+  stream_arm(s);
+  acq_h[s].backlog_limit = 64;
+  stream_start(s);
+  memory_mood(40, 120, 100, 1, 1);
+  port_load_stop = 0;
+  fork
+    port_load(port);
+  join_none
+  repeat (2000) @(posedge clk);
+
+  // stalls under load
+  from = cycle;
+  requester0 = port_requester_beats(port);
+  busy0 = mem_h[port].circuit_beats + requester0;
+  stall0 = mem_h[port].stall_cycles;
+  sched_stall_walk("stall_req", 1 << s, stalls, walk);
+  requester = port_requester_beats(port) - requester0;
+  busy = mem_h[port].circuit_beats + requester0 + requester - busy0;
+  open = (cycle - from) - (mem_h[port].stall_cycles - stall0);
+  $display(
+      "stall_req: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle, %.3f for the requesters",
+      port, busy, open, real'(busy) / real'(open), real'(requester) / real'(open));
+  tb_check(real'(busy) >= 0.95 * real'(open), $sformatf(
+           "stall_req: memory port %0d moved %0d beats in %0d unstalled cycles, not saturated",
+           port,
+           busy,
+           open
+           ));
+
+  port_load_stop = 1;
+  sched_stop_streams(1 << s, "stall_req");
+  readback_ring(s);
+  $display(
+      "stall_req: port %0d, %0d stalls of %0d cycles, %0d dropped beats, peak backlog %0d beats, caught up within %0d cycles (make test)",
+      port, stalls.size(), length, crn_model_query(s, QDropCount), walk.worst[kind],
+      walk.slowest[kind]);
 endtask
 
 // A stream alone on its memory port takes a 585-cycle stall of every channel of that port. In the
@@ -421,6 +563,10 @@ task automatic run_sched_test(string name, output bit found);
     "stall_phase_pair":
     fork
       test_stall_phase_pair();
+    join
+    "stall_req":
+    fork
+      test_stall_req();
     join
     "stall_after_commit":
     fork
