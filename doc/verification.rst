@@ -425,6 +425,18 @@ stall_phase_pair      Two circuits of 27 slots at 96 Gb/s on every memory port, 
                       record is an error, and ``GAP_COUNT`` and ``DROP_COUNT`` must read 0
                       on every stream. Prints the peak backlog of every stall and the cycles
                       its port took to catch up.
+stall_req             One circuit of 27 slots at 96 Gb/s on a memory port picked from the     1.3 us stall with saturating
+                      seed, and the host and both engines each keeping four reads and four    requester traffic on the port,
+                      writes of 16 beats queued to that port alone. 64 stalls of every        and the 1 us that the
+                      channel of the port, one started at each beat of a segment, of 585      specification promises there
+                      cycles (1.3 us), or of 450 cycles (1 us) with ``+stall_ns=1000``
+                      (seed 1 at both lengths, seed 2 at 585 cycles). The walk of the stalls
+                      is that of stall_phase_pair. The port must move at least 0.95 beats
+                      per unstalled cycle, with reads counted at their address handshake
+                      because their data still returns in a stall. A gap record is an
+                      error, ``GAP_COUNT`` and ``DROP_COUNT`` must read 0, and the ring is
+                      read back. Prints the peak backlog, the beats dropped and the cycles
+                      taken to catch up of every stall.
 stall_after_commit    One stream of 27 slots with a 64 KiB ring alone on a memory port,       1.3 us stall right after an arm
                       armed as soon as ``COMMIT_STATUS`` bit 0 reads 0, and a 585-cycle
                       stall of every channel of its port 1,500 to 1,650 cycles after the
@@ -1413,11 +1425,25 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. The list is empty on the committed text. share_design with seed 9 from a random
+``make test``. It lists one run, stall_req with seed 2 from a random start. share_design with seed 9 from a random
 start, which missed the share target with pe1 at +5.25% in one window, passes since an unpaid
 burst goes to the requester with the most credit after a refill. dwrr_read_windows with seed 2
 from a random start and both runs of mc_lost_last, which failed under Verilator alone, passed in
 the last run of ``make coverage``.
+
+The requirement that a stall of 1.3 us is absorbed at full rate is not met with saturating
+requester traffic on the stalled port. In stall_req with seed 2 from a random start (memory port 1)
+the 585-cycle stall from cycle 207,277, started at beat 58 of a segment with 6 beats held, raised
+the backlog to 262 beats and dropped one whole segment of 64 beats in one gap record. The other 63
+stalls of that run dropped nothing and held at most 262 beats. With seed 1 (port 3) no stall
+dropped a beat and the peak was 261 beats. At 450 cycles (1 us), with seed 1, no stall dropped a
+beat and the peak was 205 beats. These runs were made one at a time with the arguments of their
+lines in ``dv/top/tests.list``, not under ``make test``. Seeds 3 to 8 at 585 cycles and seeds 3
+to 6 and seed 2 from a random start at 450 cycles were run by hand. At 585 cycles seeds 7 and 8
+each dropped one segment of 64 beats, in the stall at beat 14 and at beat 15 of a segment, and
+every run held 258 to 262 beats at its peak. At 450 cycles no stall dropped a beat and the peaks
+were 205 and 206 beats. The backlog counts the beats accepted and not yet written, so it can
+exceed the 256 beats of the segment buffer by the beats still on their way to it.
 
 The process that runs a test has been seeded from the seed and the test's name since the text of
 release 1.1 that added the lost-ring and load tests, so the random sequence of every top-level run
