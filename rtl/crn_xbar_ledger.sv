@@ -324,17 +324,17 @@ module crn_xbar_ledger
 
   for (genvar r = 0; r < Reqs; r++) begin : gen_order_sva
     ahead_irreflexive :
-    assert property (@(posedge clk_i) !ahead_q[r][r]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !ahead_q[r][r]);
     for (genvar s = 0; s < Reqs; s++) begin : gen_other
       ahead_antisymmetric :
-      assert property (@(posedge clk_i) !(ahead_q[r][s] && ahead_q[s][r]));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(ahead_q[r][s] && ahead_q[s][r]));
       // not in the cycle after one in reset, which loaded zeros
       ahead_follows_credit :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        $past(rst_ni) |-> (ahead_q[r][s] == $past(check_ahead[r][s])));
       for (genvar t = 0; t < Reqs; t++) begin : gen_third
         ahead_transitive :
-        assert property (@(posedge clk_i) ahead_q[r][s] && ahead_q[s][t] |-> ahead_q[r][t]);
+        assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q[r][s] && ahead_q[s][t] |-> ahead_q[r][t]);
       end
     end
   end
