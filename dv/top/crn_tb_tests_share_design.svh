@@ -113,17 +113,8 @@ task automatic design_share_feed();
 endtask
 
 // Host, pe0 and pe1 each keep 40 reads of 16 beats queued, over the pages of the four memory
-// ports in turn, under eight 96 Gb/s circuits, and the shares of each 10,000-cycle window are
-// checked against 4:2:1 at the memory AR handshakes.
-task automatic test_share_design();
-  int windows = 6;
-  int weight[3] = '{4, 2, 1};
-  int weight_sum = 7;
-  real worst[3] = '{0.0, 0.0, 0.0};
-  void'($value$plusargs("windows=%d", windows));
-  set_max_cycles(longint'(windows) * 10000 + 80000);
-  reset_dut();
-  wait_link_credits();
+// ports in turn, under eight 96 Gb/s circuits
+task automatic design_share_start();
   for (int s = 0; s < A; s++) begin
     crn_model_allow_gaps(s, 0);
     stream_config(s, s % 4, 64'h0100_0000 * longint'(s / 4 + 1) + 64'h10_0000 * longint'(s),
@@ -145,7 +136,22 @@ task automatic test_share_design();
   fork
     design_share_feed();
   join_none
-  repeat (1500) @(posedge clk);
+endtask
+
+task automatic design_share_stop();
+  design_share_feed_stop = 1;
+  for (int s = 0; s < A; s++) stop_bulk(s);
+  wait_requesters(40000);
+  for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
+endtask
+
+// The shares of each 10,000-cycle window, counted at the memory AR handshakes, are checked
+// against weight / sum of weights, where a weight of 0 acts as 1. The beats of every window are
+// added to total[] and the largest error of each requester is kept in worst[].
+task automatic design_share_windows(string label, int weight[3], int windows, ref real worst[3],
+                                   ref longint unsigned total[3]);
+  int weight_sum = 0;
+  for (int r = 0; r < 3; r++) weight_sum += weight[r] == 0 ? 1 : weight[r];
   for (int w = 0; w < windows; w++) begin
     longint unsigned total_ar = 0;
     longint unsigned total_r = 0;
@@ -155,59 +161,140 @@ task automatic test_share_design();
     design_share_probe_on = 1;
     repeat (10000) @(posedge clk);
     design_share_probe_on = 0;
-    $display("share_design window %0d: ledger credits from %0d %0d %0d to %0d %0d %0d", w,
+    $display("%s window %0d: ledger credits from %0d %0d %0d to %0d %0d %0d", label, w,
              design_share_credit_first[0], design_share_credit_first[1],
              design_share_credit_first[2], design_share_credit_last[0],
              design_share_credit_last[1], design_share_credit_last[2]);
     for (int r = 0; r < 3; r++) begin
       total_ar += design_share_ar_beats[r];
       total_r += design_share_r_beats[r];
+      total[r] += design_share_ar_beats[r];
     end
-    $display("share_design window %0d: %0d AR beats, %0d R beats, %0d round ends", w, total_ar,
+    $display("%s window %0d: %0d AR beats, %0d R beats, %0d round ends", label, w, total_ar,
              total_r, design_share_rounds);
     if (total_ar == 0 || total_r == 0) begin
-      tb_fail($sformatf("share_design window %0d: no requester beat moved", w));
+      tb_fail($sformatf("%s window %0d: no requester beat moved", label, w));
       break;
     end
     for (int r = 0; r < 3; r++) begin
-      real ideal = real'(weight[r]) / real'(weight_sum);
-      real error_ar = 100.0 * (real'(design_share_ar_beats[r]) / real'(total_ar) - ideal) / ideal;
+      real ideal = real'(weight[r] == 0 ? 1 : weight[r]) / real'(weight_sum);
+      real share = real'(design_share_ar_beats[r]) / real'(total_ar);
+      real error_ar = 100.0 * (share - ideal) / ideal;
       real error_r = 100.0 * (real'(design_share_r_beats[r]) / real'(total_r) - ideal) / ideal;
       real cycles = real'(design_share_cycles);
       if (error_ar > worst[r] || -error_ar > worst[r]) worst[r] = error_ar < 0 ? -error_ar : error_ar;
-      $display("share_design window %0d: requester %0d AR %0d (%.2f%%), R %0d (%.2f%%)", w, r,
-               design_share_ar_beats[r], error_ar, design_share_r_beats[r], error_r);
+      $display("%s window %0d: requester %0d AR %0d, share %.4f of %.4f (%.2f%%), R %0d (%.2f%%)",
+               label, w, r, design_share_ar_beats[r], share, ideal, error_ar,
+               design_share_r_beats[r], error_r);
       $display(
-          "share_design window %0d: requester %0d offered aged %0d credit %0d positive %0d any %0d, charged %0d uncharged %0d",
-          w, r, design_share_pick[r][0], design_share_pick[r][1], design_share_pick[r][2],
+          "%s window %0d: requester %0d offered aged %0d credit %0d positive %0d any %0d, charged %0d uncharged %0d",
+          label, w, r, design_share_pick[r][0], design_share_pick[r][1], design_share_pick[r][2],
           design_share_pick[r][3], design_share_charged[r], design_share_free_beats[r]);
       $display(
-          "share_design window %0d: requester %0d tag wait %0d, slot wait %0d, mean tags %.1f, head cycles %0d, mean credit %.1f, refill lost %0d, unpaid %0d",
-          w, r, design_share_tag_wait[r], design_share_slot_wait[r],
+          "%s window %0d: requester %0d tag wait %0d, slot wait %0d, mean tags %.1f, head cycles %0d, mean credit %.1f, refill lost %0d, unpaid %0d",
+          label, w, r, design_share_tag_wait[r], design_share_slot_wait[r],
           real'(design_share_held_sum[r]) / cycles, design_share_head_cycles[r],
           real'(design_share_credit_sum[r]) / cycles - 1000.0, design_share_lost[r],
           design_share_unpaid[r]);
       tb_check(error_ar > -5.0 && error_ar < 5.0, $sformatf(
-               "share_design window %0d: requester %0d moved %0d of %0d AR beats, %.2f%% from its share",
-               w, r, design_share_ar_beats[r], total_ar, error_ar));
+               "%s window %0d: requester %0d moved %0d of %0d AR beats, %.2f%% from its share",
+               label, w, r, design_share_ar_beats[r], total_ar, error_ar));
       held[r] = axi_h[r].held_back - held[r];
       tb_check(held[r] > 9000, $sformatf(
-               "share_design window %0d: requester %0d did not saturate, %0d cycles held back", w, r,
+               "%s window %0d: requester %0d did not saturate, %0d cycles held back", label, w, r,
                held[r]));
     end
   end
+endtask
+
+// the shares at the reset WEIGHTS (4:2:1) and QUANTUM after 1,500 cycles of traffic
+task automatic test_share_design();
+  int windows = 6;
+  int weight[3] = '{4, 2, 1};
+  real worst[3] = '{0.0, 0.0, 0.0};
+  longint unsigned total[3] = '{0, 0, 0};
+  void'($value$plusargs("windows=%d", windows));
+  set_max_cycles(longint'(windows) * 10000 + 80000);
+  reset_dut();
+  wait_link_credits();
+  design_share_start();
+  repeat (1500) @(posedge clk);
+  design_share_windows("share_design", weight, windows, worst, total);
   $display("share_design worst window: host %.2f%%, pe0 %.2f%%, pe1 %.2f%%", worst[0], worst[1],
            worst[2]);
-  design_share_feed_stop = 1;
-  for (int s = 0; s < A; s++) stop_bulk(s);
-  wait_requesters(40000);
-  for (int s = 0; s < A; s++) acq_h[s].send_barrier(0);
+  design_share_stop();
+endtask
+
+// The same load at other weights, set during the traffic. Every setting is followed by 10,000
+// cycles to settle, which is longer than the round of 4,112 beats at 255:1:1 and lets the tags
+// split again by the new weights, and then by its windows. +large runs the 255:1:1 setting alone.
+typedef struct {
+  int weight[3];
+  int quantum;
+} share_setting_t;
+
+task automatic test_share_weights();
+  int windows = 3;
+  share_setting_t settings[$];
+  real worst_all = 0.0;
+  string worst_label = "";
+  if ($test$plusargs("large")) begin
+    settings.push_back('{'{255, 1, 1}, 16});
+  end else begin
+    settings.push_back('{'{1, 1, 1}, 16});
+    settings.push_back('{'{8, 1, 1}, 16});
+    settings.push_back('{'{1, 8, 1}, 16});
+    settings.push_back('{'{1, 1, 8}, 16});
+    settings.push_back('{'{16, 4, 1}, 16});
+    settings.push_back('{'{16, 4, 1}, 4});
+  end
+  void'($value$plusargs("windows=%d", windows));
+  set_max_cycles(longint'(settings.size()) * (longint'(windows) + 1) * 10000 + 80000);
+  reset_dut();
+  wait_link_credits();
+  design_share_start();
+  repeat (1500) @(posedge clk);
+
+  foreach (settings[i]) begin
+    int weight[3] = settings[i].weight;
+    logic [31:0] weights_value = {8'h00, 8'(weight[2]), 8'(weight[1]), 8'(weight[0])};
+    real worst[3] = '{0.0, 0.0, 0.0};
+    longint unsigned total[3] = '{0, 0, 0};
+    longint unsigned total_sum;
+    string label = $sformatf("share_weights %0d:%0d:%0d quantum %0d", weight[0], weight[1],
+                             weight[2], settings[i].quantum);
+    reg_write(ra(RegWeights), weights_value);
+    reg_write(32'(crn_setting_addr(0)), 32'(settings[i].quantum));
+    reg_expect(ra(RegWeights), weights_value, "WEIGHTS");
+    reg_expect(32'(crn_setting_addr(0)), 32'(settings[i].quantum), "QUANTUM");
+    repeat (10000) @(posedge clk);
+    design_share_windows(label, weight, windows, worst, total);
+
+    // over all windows of the setting, printed only
+    total_sum = total[0] + total[1] + total[2];
+    for (int r = 0; r < 3; r++) begin
+      real ideal = real'(weight[r]) / real'(weight[0] + weight[1] + weight[2]);
+      real share = total_sum == 0 ? 0.0 : real'(total[r]) / real'(total_sum);
+      $display("%s, %0d windows together: requester %0d AR %0d, share %.4f of %.4f (%.2f%%)",
+               label, windows, r, total[r], share, ideal, 100.0 * (share - ideal) / ideal);
+    end
+    $display("%s worst window: host %.2f%%, pe0 %.2f%%, pe1 %.2f%%", label, worst[0], worst[1],
+             worst[2]);
+    for (int r = 0; r < 3; r++)
+      if (worst[r] > worst_all) begin
+        worst_all = worst[r];
+        worst_label = label;
+      end
+  end
+  $display("share_weights worst window of every setting: %.2f%% (%s)", worst_all, worst_label);
+  design_share_stop();
 endtask
 
 task automatic run_share_design_test(string name, output bit found);
   found = 1;
   case (name)
     "share_design": test_share_design();
+    "share_weights": test_share_weights();
     default: found = 0;
   endcase
 endtask
