@@ -96,6 +96,38 @@ always @(negedge clk) begin
   end
 end
 
+// cycles from a requester's AR handshake to the memory AR handshake of the same burst, longest
+// per requester, printed only; bursts are matched by requester, port and local address
+longint unsigned design_share_ar_at[3][longint unsigned];
+longint unsigned design_share_wait_max[3];
+longint unsigned design_share_unmatched;
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    for (int r = 0; r < 3; r++) design_share_ar_at[r].delete();
+  end else begin
+    for (int r = 0; r < 3; r++) begin
+      crn_sub_req_t sub_req = r == 0 ? host_req : pe_req[r-1];
+      crn_sub_rsp_t sub_rsp = r == 0 ? host_rsp : pe_rsp[r-1];
+      if (sub_req.ar_valid && sub_rsp.ar_ready)
+        design_share_ar_at[r][longint'({sub_req.ar.addr[13:12], sub_req.ar.addr[23:14],
+                                         sub_req.ar.addr[11:0]})] = cycle;
+    end
+    for (int m = 0; m < M; m++)
+      if (mem_req[m].ar_valid && mem_rsp[m].ar_ready && !mem_req[m].ar.id[7]) begin
+        int r = int'(mem_req[m].ar.addr[31:30]) - 1;
+        longint unsigned offset = longint'({2'(m), mem_req[m].ar.addr[21:0]});
+        if (r >= 0 && r < 3 && design_share_ar_at[r].exists(offset)) begin
+          longint unsigned wait_cycles = cycle - design_share_ar_at[r][offset];
+          if (wait_cycles > design_share_wait_max[r]) design_share_wait_max[r] = wait_cycles;
+          design_share_ar_at[r].delete(offset);
+        end else begin
+          design_share_unmatched++;
+        end
+      end
+  end
+end
+
 bit design_share_feed_stop = 0;
 longint unsigned design_share_page[3];
 
@@ -226,8 +258,9 @@ task automatic test_share_design();
 endtask
 
 // The same load at other weights, set during the traffic. Every setting is followed by 10,000
-// cycles to settle, which is longer than the round of 4,112 beats at 255:1:1 and lets the tags
-// split again by the new weights, and then by its windows. +large runs the 255:1:1 setting alone.
+// cycles to settle, which is longer than a round of 4,112 beats at 255:1:1 and lets the tags
+// split again by the new weights, and then by its windows. +weights=H:P:Q with +quantum=N runs
+// that setting alone.
 typedef struct {
   int weight[3];
   int quantum;
@@ -235,11 +268,17 @@ typedef struct {
 
 task automatic test_share_weights();
   int windows = 3;
+  int mem_timeout;
   share_setting_t settings[$];
   real worst_all = 0.0;
   string worst_label = "";
-  if ($test$plusargs("large")) begin
-    settings.push_back('{'{255, 1, 1}, 16});
+  string text;
+  if ($value$plusargs("weights=%s", text)) begin
+    share_setting_t one = '{'{1, 1, 1}, 16};
+    int count = $sscanf(text, "%d:%d:%d", one.weight[0], one.weight[1], one.weight[2]);
+    void'($value$plusargs("quantum=%d", one.quantum));
+    if (count != 3) tb_fail($sformatf("share_weights: +weights=%s is not three weights", text));
+    settings.push_back(one);
   end else begin
     settings.push_back('{'{1, 1, 1}, 16});
     settings.push_back('{'{8, 1, 1}, 16});
@@ -252,6 +291,14 @@ task automatic test_share_weights();
   set_max_cycles(longint'(settings.size()) * (longint'(windows) + 1) * 10000 + 80000);
   reset_dut();
   wait_link_credits();
+
+  // A read of a low-weight requester can wait in its queue for longer than the reset MEM_TIMEOUT,
+  // and its tag then times out and contains the memory port. +mem_timeout sets a longer limit so
+  // that the shares can be measured.
+  if ($value$plusargs("mem_timeout=%d", mem_timeout)) begin
+    reg_write(ra(RegMemTimeout), 32'(mem_timeout));
+    reg_expect(ra(RegMemTimeout), 32'(mem_timeout), "MEM_TIMEOUT");
+  end
   design_share_start();
   repeat (1500) @(posedge clk);
 
@@ -263,6 +310,8 @@ task automatic test_share_weights();
     longint unsigned total_sum;
     string label = $sformatf("share_weights %0d:%0d:%0d quantum %0d", weight[0], weight[1],
                              weight[2], settings[i].quantum);
+    for (int r = 0; r < 3; r++) design_share_wait_max[r] = 0;
+    design_share_unmatched = 0;
     reg_write(ra(RegWeights), weights_value);
     reg_write(32'(crn_setting_addr(0)), 32'(settings[i].quantum));
     reg_expect(ra(RegWeights), weights_value, "WEIGHTS");
@@ -280,6 +329,10 @@ task automatic test_share_weights();
     end
     $display("%s worst window: host %.2f%%, pe0 %.2f%%, pe1 %.2f%%", label, worst[0], worst[1],
              worst[2]);
+    $display(
+        "%s longest wait from requester AR to memory AR: host %0d, pe0 %0d, pe1 %0d cycles (%0d bursts unmatched)",
+        label, design_share_wait_max[0], design_share_wait_max[1], design_share_wait_max[2],
+        design_share_unmatched);
     for (int r = 0; r < 3; r++)
       if (worst[r] > worst_all) begin
         worst_all = worst[r];
