@@ -101,11 +101,15 @@ end
 longint unsigned design_share_ar_at[3][longint unsigned];
 longint unsigned design_share_wait_max[3];
 longint unsigned design_share_unmatched;
+longint unsigned design_share_tag_at[64];
+longint unsigned design_share_tag_max[3];
 
 always @(negedge clk) begin
   if (!rst_n) begin
     for (int r = 0; r < 3; r++) design_share_ar_at[r].delete();
   end else begin
+    for (int r = 0; r < 3; r++)
+      if (dut.u_tracker.tag_gnt_o[r]) design_share_tag_at[int'(dut.u_tracker.tag_id_o[r])] = cycle;
     for (int r = 0; r < 3; r++) begin
       crn_sub_req_t sub_req = r == 0 ? host_req : pe_req[r-1];
       crn_sub_rsp_t sub_rsp = r == 0 ? host_rsp : pe_rsp[r-1];
@@ -117,6 +121,10 @@ always @(negedge clk) begin
       if (mem_req[m].ar_valid && mem_rsp[m].ar_ready && !mem_req[m].ar.id[7]) begin
         int r = int'(mem_req[m].ar.addr[31:30]) - 1;
         longint unsigned offset = longint'({2'(m), mem_req[m].ar.addr[21:0]});
+        if (r >= 0 && r < 3) begin
+          longint unsigned tag_cycles = cycle - design_share_tag_at[int'(mem_req[m].ar.id[5:0])];
+          if (tag_cycles > design_share_tag_max[r]) design_share_tag_max[r] = tag_cycles;
+        end
         if (r >= 0 && r < 3 && design_share_ar_at[r].exists(offset)) begin
           longint unsigned wait_cycles = cycle - design_share_ar_at[r][offset];
           if (wait_cycles > design_share_wait_max[r]) design_share_wait_max[r] = wait_cycles;
@@ -310,7 +318,10 @@ task automatic test_share_weights();
     longint unsigned total_sum;
     string label = $sformatf("share_weights %0d:%0d:%0d quantum %0d", weight[0], weight[1],
                              weight[2], settings[i].quantum);
-    for (int r = 0; r < 3; r++) design_share_wait_max[r] = 0;
+    for (int r = 0; r < 3; r++) begin
+      design_share_wait_max[r] = 0;
+      design_share_tag_max[r] = 0;
+    end
     design_share_unmatched = 0;
     reg_write(ra(RegWeights), weights_value);
     reg_write(32'(crn_setting_addr(0)), 32'(settings[i].quantum));
@@ -333,6 +344,9 @@ task automatic test_share_weights();
         "%s longest wait from requester AR to memory AR: host %0d, pe0 %0d, pe1 %0d cycles (%0d bursts unmatched)",
         label, design_share_wait_max[0], design_share_wait_max[1], design_share_wait_max[2],
         design_share_unmatched);
+    $display(
+        "%s longest wait from tag grant to memory AR: host %0d, pe0 %0d, pe1 %0d cycles",
+        label, design_share_tag_max[0], design_share_tag_max[1], design_share_tag_max[2]);
     for (int r = 0; r < 3; r++)
       if (worst[r] > worst_all) begin
         worst_all = worst[r];
