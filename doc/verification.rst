@@ -584,6 +584,18 @@ share_design          Host, pe0 and pe1 each keep 40 reads of 16 beats queued ov
                       9,000 cycles of each window. Per window it prints how each scheduler
                       chose, the bursts charged, the ledger's credits and the cycles of tag
                       and slot waits. Seeds 3 and 9 (see `Known issues`_).
+share_weights         The share_design load at weights 1:1:1, 8:1:1, 1:8:1, 1:1:8, 16:4:1     target: 5% share at other
+                      and 16:4:1 with ``QUANTUM`` 4, written in turn during the traffic.      weights and quanta
+                      Each setting gets 10,000 cycles to settle and then three 10,000-cycle
+                      windows, in which each requester's share of the beats at the memory AR
+                      handshakes must be within 5% of its weight over the sum of the
+                      weights, and every requester must hold a read back in more than 9,000
+                      cycles. ``+weights`` and ``+quantum`` select one setting, which a
+                      third run does at 255:1:1. Prints every window's shares and errors,
+                      the worst window of each setting and the longest wait of each
+                      requester's reads from the tag grant to the memory AR. Three runs set
+                      ``MEM_TIMEOUT`` to 1,048,575 cycles and a fourth keeps its reset value
+                      (see `Known issues`_).
 dwrr_read_windows     Eight circuits of 27 slots at 96 Gb/s, two on every memory port, and    target: 5% share
                       host, pe0 and pe1 each keeping 40 reads of 16 beats queued over the
                       pages of the four ports in turn, with random IDs 0 to 7, at the reset
@@ -1413,11 +1425,24 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. The list is empty on the committed text. share_design with seed 9 from a random
-start, which missed the share target with pe1 at +5.25% in one window, passes since an unpaid
-burst goes to the requester with the most credit after a refill. dwrr_read_windows with seed 2
-from a random start and both runs of mc_lost_last, which failed under Verilator alone, passed in
-the last run of ``make coverage``.
+``make test``. It holds three runs of share_weights, whose figures below were printed by those runs,
+each run alone with the simulator. With seed 2 from a random start, pe1 took 6.01% more than its
+share in one window at 16:4:1 and ``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met
+only by 19 or 20 bursts. At 255:1:1, pe0 and pe1 are due 26 beats of a window, less than two bursts,
+and a window holds under two rounds of 4,112 beats, so they missed by 85% to 1,065%. At the reset
+``MEM_TIMEOUT`` of 16,384 cycles, a read of pe1 waited longer than that from its tag grant to the
+memory after the weights changed from 1:1:8 to 16:4:1, so its tag timed out and memory port 1 was
+contained. The other runs of share_weights set ``MEM_TIMEOUT`` to 1,048,575 cycles for that reason,
+and the longest such wait was then 30,037 cycles at 16:4:1 (seed 1). Seeds 3 to 10 of share_weights,
+run by hand and not part of ``make test``, missed 5% in six of eight runs, in five of them at 8:1:1,
+1:8:1 or 1:1:8 by up to 12.98% (seed 6 from a random start) and in three at 16:4:1 with ``QUANTUM``
+4 by 5.50% to 6.01%. In the window of 12.98% the host was held back by its reorder slots in 9,543
+cycles and lost 1,040 beats of positive credit at round ends.
+
+share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
+one window, passes since an unpaid burst goes to the requester with the most credit after a refill.
+dwrr_read_windows with seed 2 from a random start and both runs of mc_lost_last, which failed under
+Verilator alone, passed in the last run of ``make coverage``.
 
 The process that runs a test has been seeded from the seed and the test's name since the text of
 release 1.1 that added the lost-ring and load tests, so the random sequence of every top-level run

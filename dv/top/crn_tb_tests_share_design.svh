@@ -96,8 +96,9 @@ always @(negedge clk) begin
   end
 end
 
-// cycles from a requester's AR handshake to the memory AR handshake of the same burst, longest
-// per requester, printed only; bursts are matched by requester, port and local address
+// Cycles from a requester's AR handshake, and from the tag grant, to the memory AR handshake of
+// the same burst, the longest per requester, printed only. Bursts are matched by requester, port
+// and local address, and by tag.
 longint unsigned design_share_ar_at[3][longint unsigned];
 longint unsigned design_share_wait_max[3];
 longint unsigned design_share_unmatched;
@@ -266,9 +267,9 @@ task automatic test_share_design();
 endtask
 
 // The same load at other weights, set during the traffic. Every setting is followed by 10,000
-// cycles to settle, which is longer than a round of 4,112 beats at 255:1:1 and lets the tags
-// split again by the new weights, and then by its windows. +weights=H:P:Q with +quantum=N runs
-// that setting alone.
+// cycles to settle, longer than a round at 255:1:1 (4,112 beats, about 6,200 cycles), which also
+// lets the tags split again by the new weights. +weights=HOST:PE0:PE1 with +quantum=N runs that
+// setting alone.
 typedef struct {
   int weight[3];
   int quantum;
@@ -285,7 +286,11 @@ task automatic test_share_weights();
     share_setting_t one = '{'{1, 1, 1}, 16};
     int count = $sscanf(text, "%d:%d:%d", one.weight[0], one.weight[1], one.weight[2]);
     void'($value$plusargs("quantum=%d", one.quantum));
-    if (count != 3) tb_fail($sformatf("share_weights: +weights=%s is not three weights", text));
+    if (count != 3 || one.weight[0] > 255 || one.weight[1] > 255 || one.weight[2] > 255 ||
+        one.weight[0] < 0 || one.weight[1] < 0 || one.weight[2] < 0 || one.quantum < 0 ||
+        one.quantum > 255)
+      tb_fail($sformatf("share_weights: +weights=%s +quantum=%0d do not fit the registers", text,
+                        one.quantum));
     settings.push_back(one);
   end else begin
     settings.push_back('{'{1, 1, 1}, 16});
@@ -332,6 +337,7 @@ task automatic test_share_weights();
 
     // over all windows of the setting, printed only
     total_sum = total[0] + total[1] + total[2];
+    for (int r = 0; r < 3; r++) if (weight[r] == 0) weight[r] = 1;
     for (int r = 0; r < 3; r++) begin
       real ideal = real'(weight[r]) / real'(weight[0] + weight[1] + weight[2]);
       real share = total_sum == 0 ? 0.0 : real'(total[r]) / real'(total_sum);
