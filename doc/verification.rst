@@ -1437,7 +1437,9 @@ and the longest such wait was then 30,037 cycles at 16:4:1 (seed 1). Seeds 3 to 
 run by hand and not part of ``make test``, missed 5% in six of eight runs, in five of them at 8:1:1,
 1:8:1 or 1:1:8 by up to 12.98% (seed 6 from a random start) and in three at 16:4:1 with ``QUANTUM``
 4 by 5.50% to 6.01%. In the window of 12.98% the host was held back by its reorder slots in 9,543
-cycles and lost 1,040 beats of positive credit at round ends.
+cycles and lost 1,040 beats of positive credit at round ends. Under Verilator, whose random sequence
+differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
+8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.
