@@ -71,12 +71,14 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,296 and 5,352 flushes completed, 5,293 and 5,352 module events delivered to pe0 | `make test` (stream_eight_flush) |
 | Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 5 writes outstanding | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment with no requester traffic or other circuit on the port (1 us with saturating requester traffic, first row) | none | none | `make test` (stall_phase) |
+| Beats lost, 1 us and 1.3 us stalls at every phase of a segment of one 96 Gb/s circuit, with the host and both engines saturating the stalled port with reads and writes | none | none at 1 us (peak backlog 205 beats). At 1.3 us none with seed 1, and one segment of 64 beats with seed 2 from a random start, so the 1.3 us figure is not met with requester traffic (see the known issues) | `make test` (stall_req) |
 | Beats lost with two 96 Gb/s circuits on each memory port, 1 us and 1.3 us stalls stepped over the phases of a segment, and stalls just after a commit or a move of a circuit | none | none in any run. The peak backlog of a stream was 198 to 201 beats at 1 us and 257 to 261 beats at 1.3 us (64 stalls a run), and 249 to 250 beats after a commit or a move | `make test` (stall_phase_pair, stall_after_commit, stall_after_move) |
 | Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.004 beats per unstalled cycle and ports 0 and 1 0.899 to 0.918, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.96 and port 1 0.88 | `make test` (mc_load) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, counted from the AR handshake of a read to its R handshake and from the cycle before a write's AW and W are offered to its B handshake, less module time, with the testbench delaying AW, W and R ready at random. The specification's steps give 8 cycles from the address handshake to RVALID without waits for tokens or arbitration (see "Module register access") | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | worst 10,000-cycle window 2.64% with circuits and saturating requesters on every port, and 0.96% to 1.91% for reads alone. The dwrr and dwrr_quantum figures, -1.7% to +1.4% also at 1:1:2, are of release 1.1 | `make test` (share_design, dwrr_read_windows, dwrr, dwrr_quantum) |
+| Shares at other weights, the same load as share_design | within 5% | seed 1: 1:1:1, 8:1:1, 1:8:1, 1:1:8 and 16:4:1 within 4.31%. Missed with seed 2 from a random start (6.01% at 16:4:1 and `QUANTUM` 4), at 255:1:1 by 85% to 1,065%, and at the reset `MEM_TIMEOUT` by a containment (see the known issues) | `make test` (share_weights) |
 | Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%. The throughput of each requester other than the withholding port is its data beats per beat of leftover bandwidth (port cycles outside memory stalls less circuit beats, over the four memory ports), over 30,000 cycles of withholding against 30,000 cycles with nothing withheld. While pe1 withholds both R and B its share falls free, so a gain is not counted as a change, only a loss of 2% or more fails, and the host's part of the host and pe0 must move by less than 2%. It moved by -0.48% and -0.06% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 41 rows: 37 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
@@ -165,5 +167,7 @@ every unit laid out again under the present constraints (see `doc/timing.rst`).
 | Two outcomes of a containment's hand-over found by reading the design | Neither has a test. When containment hands a stream a new entry in the cycle of an applied change, `RING_STATUS[3:0]` can show the rings of the entry before that change until the next segment boundary. A second fence cancels an entry that containment handed to the stream and still waits, and `COMMIT_STATUS` then reports `RejPortDown` for a commit that software did not make, as "Lost rings" in the specification reads but not as software would expect. |
 | Three limits of the reference model around lost rings | The model learns of a loss two cycles after the fence, so a loss that falls exactly on a segment boundary while the link runs would move the lost ring out of the rings in force one segment later than the design does. The tests pause the link there. The model keeps accepting a single-ring stream's beats after the containment stop that the design discards, so mc_lost_last compares that stream's accepted count only up to the teardown. No top-level test reaches the rule that a removed ring lost while it owes nothing marks nothing. Only the ordering unit's own test checks it. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
-| A 1.3 us stall is absorbed only with no requester traffic on the memory port | The 1.3 us stalls of `make test` run with no requester traffic on the port, in stall_phase with no other circuit there and in stall_phase_pair with two circuits. With saturating requester writes on the stalled port, the requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it. A 1.3 us stall leaves 12 beats of the segment buffer, so it can then lose a segment. For that case the specification promises 1 us ("Segments and gap records"), which stream_eight_flush measures. No test runs a 1.3 us stall that must be absorbed with requester traffic on the port. This limit was found by reading the specification and the design, not by a run. |
+| A 1.3 us stall is absorbed only with no requester traffic on the memory port | With the host and both engines saturating the stalled port with reads and writes, stall_req (`make test`) lost one segment of 64 beats in one of 64 stalls of 1.3 us with seed 2 from a random start (memory port 1, stall at beat 58 of a segment, peak backlog 262 beats), and in runs by hand with seeds 7 and 8. Seeds 1, 3 to 6 lost none, and every 1 us run lost none. Requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it, while a 1.3 us stall leaves 12 beats of the segment buffer. For that case the specification promises 1 us ("Segments and gap records"), which stall_req and stream_eight_flush meet. The requirement's 1.3 us is not met there. |
+| Shares at weights other than 4:2:1 miss 5% in some windows | share_weights (`make test`) misses with seed 2 from a random start at 16:4:1 and `QUANTUM` 4 (6.01%), where pe1 is due 19.8 bursts of 16 beats a window and 21 bursts give 6.01%. In runs by hand with seeds 3 to 10, six of eight runs missed, by up to 12.98% at 8:1:1, 1:8:1 or 1:1:8, in one window in which the host was held back by its reorder slots in 9,543 of 10,000 cycles and lost 1,040 beats of positive credit at round ends. Under Verilator seed 1 gave 5.26% at 8:1:1. At 255:1:1 the light requesters are due about 26 beats of a 10,000-cycle window, under two bursts, so a window cannot hold their share within 5%. Not located in the design. |
+| A healthy memory port can be contained at the reset `MEM_TIMEOUT` under skewed weights | A memory tag is timed from its grant, which includes the wait in the port queues. At 16:4:1, and at 255:1:1, a saturating light requester's read waited longer than the reset `MEM_TIMEOUT` of 16,384 cycles before it reached the memory (up to 30,037 cycles at 16:4:1 and 38,238 at 255:1:1 with a longer limit), so its tag timed out, the memory port was contained and the other requesters' reads ended with SLVERR (share_weights, seed 1 at the reset `MEM_TIMEOUT`, `make test`). Timing a tag from the memory's address handshake alone would leave a memory that never takes a request undetected, so the specification must either bound a queued burst's wait or state the `MEM_TIMEOUT` that the weights need. Open. |
 | What `COMMIT_STATUS` reads after a teardown with a disabled entry pending is open | When a stream is torn down while a disabled entry that software committed waits for hand-over, "Containment sequence" in the specification drops an accepted change that waits for hand-over, while "Lost rings and cancelled changes" hands the stream the pending entry with `enable` cleared. The two sections can be read two ways, so whether `COMMIT_STATUS` then shows the commit as accepted or as refused is an open question of the specification. teardown_contain_wait (`make test`) checks only that nothing is pending afterwards. |
