@@ -277,16 +277,19 @@ crn_order::
   issued_seq_i[A], ring_issue_i[A][M], ctx_i[M][C], ack_i[M][C]
   arm_i[A]                                                           arming clears a lost-write mark (pulse)
   accepted_seq_i[A]                                                  first beat of the acquisition at an arm
-  ring_set_i[A], entry_pending_i[A]                                  ring set of the stream's entry, change pending
+  ring_set_i[A], entry_pending_i[A], entry_apply_i[A]                ring set of the stream's entry, change pending, hand-over
   stop_done_o[A], flush_done_o[A], done_error_o[A]                  (pulses)
   msg_valid_o, msg_o (crn_ctl_msg_t), msg_ready_i                    completions to modules
   msg_room_i[A]                                                      room in the network's queue of each stream
   stream_fence_i[A], mem_fence_i[M], quiet_o[A]                      containment
 
 ``ring_set_i[s]`` and ``entry_i[s]`` of crn_regs are taken from ``entry_next_o[s]`` of
-crn_circuit, and ``entry_pending_i[s]`` of both from ``entry_pending_o[s]``. ``entry_next_o[s]``
-shows an accepted change before its hand-over, so both units keep the value of the last cycle in
-which nothing was pending, which is the stream's entry in force. A
+crn_circuit, ``entry_pending_i[s]`` of both from ``entry_pending_o[s]``, and ``entry_apply_i[s]``
+of both from ``entry_apply_o[s]`` of the acquisition input. ``entry_next_o[s]`` shows an accepted
+change before its hand-over, so both units keep the value of the last cycle in which nothing was
+pending or the entry was handed over, which is the stream's entry in force. A fence in the cycle
+of a hand-over pends containment's entry at once, so the entry handed over never shows with
+nothing pending. A
 context of a stream with ``ring_set_i`` clear that is lost, by a response timeout or by the fence
 of its memory port, completes the stream's barriers at once with an error until the next arm
 taken while no context of the stream shows a timeout, as in a single-ring stream. The arm is judged
@@ -305,7 +308,7 @@ crn_regs (types ``lite_req_t``, ``lite_rsp_t``)::
   arm_o[A], stop_o[A], flush_o[A]
   reg_return_i[A][1:0]                                               register barrier slots given back
   state_i[A], trig_rec_i[A], accepted_seq_i[A], stat_discard_i[A]
-  entry_i[A] (crn_circ_entry_t), entry_pending_i[A]                  entry and change pending, rings for RING_STATUS
+  entry_i[A] (crn_circ_entry_t), entry_pending_i[A], entry_apply_i[A]  entry, change pending and hand-over, rings for RING_STATUS
   stop_done_i[A], flush_done_i[A], done_error_i[A]
   host_req_valid_o, host_req_msg_o, host_req_ready_i
   host_rsp_valid_i, host_rsp_msg_i

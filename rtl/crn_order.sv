@@ -19,6 +19,7 @@ module crn_order #(
     input logic                     [Streams-1:0][crn_pkg::SeqBits-1:0] accepted_seq_i,
     input logic                     [Streams-1:0]                       ring_set_i,
     input logic                     [Streams-1:0]                       entry_pending_i,
+    input logic                     [Streams-1:0]                       entry_apply_i,
 
     output logic [Streams-1:0] stop_done_o,
     output logic [Streams-1:0] flush_done_o,
@@ -71,9 +72,13 @@ module crn_order #(
       slot_timeout_q <= '0;
       slot_error_q <= '0;
     end else begin
-      // an accepted change shows its ring set before its hand-over, which the sample waits for
+      // An accepted change shows its ring set before its hand-over, which the sample waits for.
+      // The sample also takes the entry handed over, because a fence in that cycle can pend the
+      // next entry at once.
       for (int unsigned stream = 0; stream < Streams; stream++) begin
-        if (!entry_pending_i[stream]) ring_set_q[stream] <= ring_set_i[stream];
+        if (!entry_pending_i[stream] || entry_apply_i[stream]) begin
+          ring_set_q[stream] <= ring_set_i[stream];
+        end
       end
       issued_q   <= issued_seq_i;
       ring_issue_q <= ring_issue_i;

@@ -38,6 +38,7 @@ module crn_regs
     input crn_circ_entry_t   [Acq-1:0]              entry_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic              [Acq-1:0]              entry_pending_i,
+    input logic              [Acq-1:0]              entry_apply_i,
 
     input logic [Acq-1:0] stop_done_i,
     input logic [Acq-1:0] flush_done_i,
@@ -640,13 +641,14 @@ module crn_regs
   );
 
   // The circuit table shows an accepted change in entry_i before its hand-over, so the rings in
-  // force are held from the last cycle with nothing pending.
+  // force are held from the last cycle with nothing pending or with the entry handed over. A fence
+  // in the cycle of a hand-over pends the next entry at once.
   logic [Acq-1:0][RingsMax-1:0] rings_in_force;
   logic [Acq-1:0][RingsMax-1:0] rings_held_q;
 
   always_comb begin
     for (int unsigned s = 0; s < Acq; s++) begin
-      if (entry_pending_i[s]) begin
+      if (entry_pending_i[s] && !entry_apply_i[s]) begin
         rings_in_force[s] = rings_held_q[s];
       end else begin
         rings_in_force[s] = entry_i[s].enable ? entry_i[s].ring_mask : '0;

@@ -226,6 +226,7 @@ module crn_order_flush_prop #(
       .accepted_seq_i (accepted_seq),
       .ring_set_i     ('0),
       .entry_pending_i('0),
+      .entry_apply_i  ('0),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),

@@ -396,6 +396,7 @@ module crn_order_rings_prop #(
       .accepted_seq_i (SeqBits'(accepted_q)),
       .ring_set_i     (1'b1),
       .entry_pending_i(entry_pending_i),
+      .entry_apply_i  (1'b0),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),

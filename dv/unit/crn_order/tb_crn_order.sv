@@ -60,6 +60,8 @@ module tb_crn_order;
   logic [Streams-1:0][SeqBits-1:0] accepted_seq;
   logic [Streams-1:0] ring_set_in;
   logic [Streams-1:0] entry_pending;
+  // no hand-over is modelled, so a change is only ever dropped
+  logic [Streams-1:0] entry_apply = '0;
   // an accepted change waiting for its hand-over shows its own ring set
   bit pending_change[Streams];
   bit pending_ring_set[Streams];
@@ -85,6 +87,7 @@ module tb_crn_order;
       .accepted_seq_i (accepted_seq),
       .ring_set_i     (ring_set_in),
       .entry_pending_i(entry_pending),
+      .entry_apply_i  (entry_apply),
       .stop_done_o    (stop_done),
       .flush_done_o   (flush_done),
       .done_error_o   (done_error),

@@ -189,6 +189,7 @@ module tb_crn_regs;
   crn_trig_rec_t [Acq-1:0] trig_rec;
   crn_circ_entry_t [Acq-1:0] entry_in_force;
   logic [Acq-1:0] entry_pending;
+  logic [Acq-1:0] entry_apply;
   // rings of the entry in force, as the circuit table's entry shows them while nothing is pending
   logic [Acq-1:0][3:0] rings_expected;
   logic [Acq-1:0][63:0] accepted_seq;
@@ -311,6 +312,7 @@ module tb_crn_regs;
       .stat_discard_i    (stat_discard),
       .entry_i           (entry_in_force),
       .entry_pending_i   (entry_pending),
+      .entry_apply_i     (entry_apply),
       .stop_done_i       (stop_done),
       .flush_done_i      (flush_done),
       .done_error_i      (done_error),
@@ -1262,6 +1264,7 @@ module tb_crn_regs;
     trig_rec = '0;
     entry_in_force = '0;
     entry_pending = '0;
+    entry_apply = '0;
     rings_expected = '0;
     accepted_seq = '0;
     stat_discard = '0;
@@ -1586,12 +1589,14 @@ module tb_crn_regs;
         state[t] = crn_stream_state_e'($urandom_range(0, 4));
         trig_rec[t] = random_record(n);
         // a pending change shows the next entry, and the rings in force are those seen last
-        // with nothing pending
+        // with nothing pending or in a hand-over
         entry_in_force[t] = '0;
         entry_in_force[t].enable = 1'($urandom_range(0, 1));
         entry_in_force[t].ring_mask = 4'($urandom);
         entry_pending[t] = (n > 0) && ($urandom_range(0, 1) == 1);
-        if (!entry_pending[t]) begin
+        // a hand-over shows the entry taken, also when the next entry pends at once
+        entry_apply[t] = entry_pending[t] && ($urandom_range(0, 3) == 0);
+        if (!entry_pending[t] || entry_apply[t]) begin
           rings_expected[t] = entry_in_force[t].enable ? entry_in_force[t].ring_mask : 4'b0;
         end
         accepted_seq[t] = {$urandom, $urandom};
