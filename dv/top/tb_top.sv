@@ -313,6 +313,7 @@ module tb_top;
   `include "crn_tb_tests_share_design.svh"
   `include "crn_tb_tests_sched.svh"
   `include "crn_tb_tests_teardown_more.svh"
+  `include "crn_tb_tests_handover.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -343,6 +344,7 @@ module tb_top;
       if (!contain_test) run_teardown_test(test_name, contain_test);
       if (!contain_test) run_sched_test(test_name, contain_test);
       if (!contain_test) run_teardown_more_test(test_name, contain_test);
+      if (!contain_test) run_handover_test(test_name, contain_test);
       if (!contain_test) run_contain(test_name, contain_test);
       if (!contain_test) run_contain_more(test_name, contain_test);
       if (!contain_test) run_host_test(test_name, contain_test);
