@@ -1051,6 +1051,55 @@ On the earlier design, which marked a lost ring with nothing outstanding at the 
 floor over all its rings, the flush of case 1 completed with an error in both runs, and cases 2
 and 3 passed.
 
+Containment's hand-over
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Two directed tests (``dv/top/crn_tb_tests_handover.svh``) check what a stream shows when containment
+hands it a new entry close to a change of its own. Each runs stream 0 alone at 18 slots in the
+containment mode of the testbench, with seed 1 and with seed 2 from a random initial state. Memory
+ports are contained by a write response of an unknown ID, and the expected values come from
+"Lost rings and cancelled changes" and from the register description of ``RING_STATUS`` and
+``COMMIT_STATUS`` in the specification, with the ring contents from the reference model.
+
+=====================  ===========================================================================  =========================
+Test                   Stimulus and checks                                                          Covers
+=====================  ===========================================================================  =========================
+handover_ring_status   Rings on ports 0 and 1, the link paused before the last beat of a segment,   a fence in the cycle of
+                       and a change that adds ring 2 committed there. The link sends that beat      an applied change;
+                       and 20 more at link rate while memory port 1 is broken, one cycle later in   ``RING_STATUS[3:0]``
+                       each of 14 trials. The fence is taken from the switch and the cycle in
+                       which the last beat left the bulk FIFO from its credit. A trial with
+                       ``COMMIT_STATUS`` showing ``RejPortDown`` must read ring 0 alone in force
+                       once the link pauses. A trial in which the change was taken must read rings
+                       0, 1 and 2 in force and ring 1 lost in every poll of ``RING_STATUS`` from
+                       the fourth cycle after the fence until the next boundary. In both cases the
+                       register must read ring 0 (or rings 0 and 2) in force once that boundary is
+                       passed. No trial with a dropped change may have a later fence than one with
+                       the change taken. At least one taken change must have its fence one cycle
+                       after a dropped one, and that trial has its fence in the cycle of the
+                       hand-over. A first run without a fence checks the ordinary hand-over.
+handover_second_fence  Rings on ports 0, 1 and 2, the link paused 20 beats into a segment. Port 1   a second fence under an
+                       is contained, and ``COMMIT_STATUS`` must read 1, the entry of containment    entry of containment;
+                       waiting and the last commit accepted, with rings 0 to 2 in force and ring 1  ``COMMIT_STATUS``
+                       lost. Port 3, which holds no ring, is contained and must change neither
+                       register. Port 2 is contained while the entry waits, which cancels it:
+                       ``COMMIT_STATUS`` must show an entry waiting and the last commit refused
+                       with ``RejPortDown``, ``RING_STATUS`` rings 1 and 2 lost, and the stream
+                       stays Armed. After the next boundary ring 0 alone is in force, nothing
+                       waits and ``RejPortDown`` is still the last result. A flush ends with an
+                       error and the stream is stopped and its record checked. A commit of the
+                       three rings is then accepted and the stream runs with them.
+=====================  ===========================================================================  =========================
+
+handover_ring_status fails with seeds 1 and 2 and is listed in ``dv/known_issues.list``. In the
+trial whose fence comes one cycle after the last beat of the segment left the bulk FIFO, the change is
+taken and ring 2 writes the next segment. Every ``RING_STATUS`` read until the next boundary
+returns ``0x7023``, which is rings 0 and 1 in force, the rings of the entry before the change. With
+the fence one to four cycles before the hand-over the change is dropped, and with it one to nine
+cycles after the hand-over the register is right. handover_second_fence passes with both seeds. The ``RejPortDown``
+that it requires is for an entry that containment made and not for a commit of software, which is
+what "Lost rings and cancelled changes" gives. Neither test was run under the coverage build.
+
 Teardown and token bucket writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
