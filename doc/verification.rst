@@ -1067,7 +1067,7 @@ Test                   Stimulus and checks                                      
 handover_ring_status   Rings on ports 0 and 1, the link paused before the last beat of a segment,   a fence in the cycle of
                        and a change that adds ring 2 committed there. The link sends that beat      an applied change;
                        and 20 more at link rate while memory port 1 is broken, one cycle later in   ``RING_STATUS[3:0]``
-                       each of 14 trials. The fence is taken from the switch and the cycle in
+                       each of 14 trials. The fence is read inside the switch and the cycle in
                        which the last beat left the bulk FIFO from its credit. A trial with
                        ``COMMIT_STATUS`` showing ``RejPortDown`` must read ring 0 alone in force
                        once the link pauses. A trial in which the change was taken must read rings
