@@ -1098,7 +1098,8 @@ returns ``0x7023``, which is rings 0 and 1 in force, the rings of the entry befo
 the fence one to four cycles before the hand-over the change is dropped, and with it one to nine
 cycles after the hand-over the register is right. handover_second_fence passes with both seeds. The ``RejPortDown``
 that it requires is for an entry that containment made and not for a commit of software, which is
-what "Lost rings and cancelled changes" gives. Neither test was run under the coverage build.
+what "Lost rings and cancelled changes" gives. Both runs of each test give the same outcome in
+the coverage build, run one by one outside ``make coverage``, whose report has not been run again.
 
 Teardown and token bucket writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
