@@ -1103,15 +1103,13 @@ handover_second_fence  Rings on ports 0, 1 and 2, the link paused 20 beats into 
                        three rings is then accepted and the stream runs with them.
 =====================  ===========================================================================  =========================
 
-handover_ring_status fails with seeds 1 and 2 and is listed in ``dv/known_issues.list``. In the
-trial whose fence comes one cycle after the last beat of the segment left the bulk FIFO, the change is
-taken and ring 2 writes the next segment. Every ``RING_STATUS`` read until the next boundary
-returns ``0x7023``, which is rings 0 and 1 in force, the rings of the entry before the change. With
-the fence one to four cycles before the hand-over the change is dropped, and with it one to nine
-cycles after the hand-over the register is right. handover_second_fence passes with both seeds. The ``RejPortDown``
-that it requires is for an entry that containment made and not for a commit of software, which is
-what "Lost rings and cancelled changes" gives. Both runs of each test give the same outcome in
-the coverage build, run one by one outside ``make coverage``, whose report has not been run again.
+Both tests pass with both seeds. In handover_ring_status the trial whose fence comes one cycle
+after the last beat of the segment left the bulk FIFO has its fence in the cycle of the hand-over:
+the change is taken, ring 2 writes the next segment, and ``RING_STATUS`` reads rings 0, 1 and 2 in
+force and ring 1 lost until the next boundary. With the fence one to four cycles before the
+hand-over the change is dropped. handover_second_fence requires ``RejPortDown`` for an entry that
+containment made and not for a commit of software, which is what "Lost rings and cancelled
+changes" gives.
 
 Teardown and token bucket writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
