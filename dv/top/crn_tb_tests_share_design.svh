@@ -108,6 +108,7 @@ longint unsigned design_share_unmatched;
 longint unsigned design_share_tag_at[64];
 longint unsigned design_share_tag_max[3];
 
+`ifndef CRN_GATE
 always @(negedge clk) begin
   if (!rst_n) begin
     for (int r = 0; r < 3; r++) design_share_ar_at[r].delete();
@@ -139,6 +140,7 @@ always @(negedge clk) begin
       end
   end
 end
+`endif
 
 bit design_share_feed_stop = 0;
 longint unsigned design_share_page[3];
