@@ -150,12 +150,12 @@ the build at 2222 ps.
      - 2
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
-     - 53,461
+     - 53,908
      - 12,905
-     - 3
-     - 49
-     - ``head_covered_q[386]`` to ``slot_ok_q[6]``
-     - 7
+     - 26
+     - 51
+     - ``slot_oldest_q[66]`` to ``slot_ok_q[1]``
+     - 5
      - ``make synth UNIT=crn_order``
    * - crn_contain
      - 40,108
@@ -166,11 +166,11 @@ the build at 2222 ps.
      - 12
      - ``make synth UNIT=crn_contain``
    * - crn_regs
-     - 29,397
+     - 29,588
      - 5,557
-     - 32
-     - 26
-     - ``ar_addr_q[3]`` to ``u_read_order.data_q[160]``
+     - 42
+     - 1
+     - ``ar_addr_q[2]`` to ``u_read_order.data_q[222]``
      - 4
      - ``make synth UNIT=crn_regs``
    * - crn_stats
@@ -182,19 +182,20 @@ the build at 2222 ps.
      - 3
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,529,732
-     - 367,781
-     - 109
-     - 90
-     - ``u_regs.gen_stream[0].u_stream.cfg_q[5]`` to ``u_circuit.request_check_q[1]``
-     - 251
+     - 1,528,812
+     - 368,377
+     - 105
+     - 98
+     - ``u_contain.u_seq.fence_q[0]`` to ``u_circuit.ctx_q[3]``
+     - 398
      - ``make synth``
 
-Every unit and the whole design meet 2222 ps, also with 100 ps held back, ``crn_req_br`` and
-``crn_ctl_net`` by 1 ps there. The latest paths of ``crn_xbar`` run from a virtual output queue's
-read pointer to a memory-port grant, a path between a register and an output port. The whole
-design's latest path in both builds runs from a stream's configuration register in ``crn_regs`` to
-the admission checks that ``crn_circuit`` registers. A change anywhere in the text moves these
+Every unit and the whole design meet 2222 ps, also with 100 ps held back, ``crn_req_br``,
+``crn_ctl_net`` and ``crn_regs`` by 1 ps there. The latest paths of ``crn_xbar`` run from a virtual
+output queue's read pointer to a memory-port grant, a path between a register and an output port.
+The whole design's latest path runs from the containment sequencer's fence register to the context
+table of ``crn_circuit`` at 2222 ps, and with 100 ps held back from a stream's configuration
+register in ``crn_regs`` to the admission checks that ``crn_circuit`` registers. A change anywhere in the text moves these
 figures by tens of picoseconds: builds of texts between the first multicast text and release 1.1
 gave from -100 ps to +40 ps at 2222 ps (see `Fixed paths`_).
 
@@ -324,9 +325,10 @@ Layout results
 Runs of ``make pnr UNIT=<module>`` of every unit on the committed text, each with four threads and
 two units at a time, then ``make pnr-join`` on the eleven layouts. Every unit passes: every net
 routed, no violation from the router, no negative setup or hold slack at either corner, and the
-routed netlist proved equal to the RTL. Cells count the standard cells placed, buffers of the
-repairs included, without taps and fill. Area is that of the cells and macros, and utilisation
-their share of the core.
+routed netlist proved equal to the RTL. ``crn_regs`` and ``crn_order`` were laid out again, one
+after the other, once the two units took the entry handed over to a stream. Cells count the
+standard cells placed, buffers of the repairs included, without taps and fill. Area is that of the
+cells and macros, and utilisation their share of the core.
 
 .. list-table::
    :header-rows: 1
@@ -429,16 +431,16 @@ their share of the core.
      - 73
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
-     - 64,443
+     - 64,511
      - 0
-     - 9,603
-     - 50.2%
-     - 125.6 / 882.7
-     - 14.8 / 18.7
+     - 9,611
+     - 50.0%
+     - 112.2 / 883.6
+     - 21.1 / 24.0
      - 0
      - 0
      - equivalent
-     - 115
+     - 273
      - ``make pnr UNIT=crn_order``
    * - crn_contain
      - 45,268
@@ -453,16 +455,16 @@ their share of the core.
      - 98
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
-     - 41,646
+     - 41,811
      - 0
-     - 5,404
+     - 5,423
      - 30.7%
-     - 347.9 / 621.6
-     - 57.2 / 26.4
+     - 420.4 / 662.2
+     - 65.6 / 25.5
      - 0
      - 0
      - equivalent
-     - 87
+     - 222
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
      - 57,713
@@ -484,7 +486,7 @@ text misses it.
 Paths between units, measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-join`` on the layouts above timed the 23 instances at the fast corner in 286 s. Every
+``make pnr-join`` on the layouts above timed the 23 instances at the fast corner in 243 s. Every
 path meets hold and setup. The worst hold slack of all paths, those inside the units included, is
 13.7 ps and the worst setup slack 638.9 ps. The table gives the worst hold path into each unit from
 the other units and from the switch's inputs, over the instances of that unit.
@@ -504,9 +506,9 @@ the other units and from the switch's inputs, over the instances of that unit.
      - 53.3
      - ``acq_data_i[423]`` to ``gen_acq[0].u_acq_in/u_link.in_data_q[423]``
    * - crn_circuit
-     - 54.1
+     - 53.5
      - ``gen_mem[2].u_mem_br/gen_ctx[1].u_ctx.out_seq[9]`` to ``u_circuit/ack_q[346]``
-     - 151.2
+     - 149.7
      - ``rst_ni`` to ``u_circuit/next_q[142]``
    * - crn_xbar
      - 83.8
@@ -526,7 +528,7 @@ the other units and from the switch's inputs, over the instances of that unit.
    * - crn_tracker
      - 60.7
      - ``gen_mem[2].u_mem_br/r_q[471]`` to ``u_tracker/rd_data_q[1492]``
-     - 126.9
+     - 125.4
      - ``rst_ni`` to ``u_tracker/start_q[59]``
    * - crn_ctl_net
      - 84.6
@@ -534,20 +536,20 @@ the other units and from the switch's inputs, over the instances of that unit.
      - 34.7
      - ``trig_event_i[36]`` to ``u_ctl_net/trig_data_q[36]``
    * - crn_order
-     - 58.8
-     - ``gen_mem[3].u_mem_br/gen_ctx[0].u_ctx.out_seq[47]`` to ``u_order/slot_oldest_q[431]``
-     - 153.6
-     - ``rst_ni`` to ``u_order/write_error_cover_q[7]``
+     - 63.7
+     - ``gen_mem[0].u_mem_br/gen_ctx[1].u_ctx.out_seq[19]`` to ``u_order/slot_oldest_q[83]``
+     - 139.2
+     - ``rst_ni`` to ``u_order/ring_set_q[2]``
    * - crn_contain
-     - 65.4
-     - ``u_regs/u_mod.err_q[24]`` to ``u_contain/err_q[56]``
+     - 66.9
+     - ``gen_mem[3].u_mem_br/gen_ctx[0].u_ctx.timeout_q`` to ``u_contain/timeout_q[6]``
      - 47.8
      - ``pe_req_i[1377]`` to ``u_contain/gen_axi_pe[1].u_axi.aw_q[0]``
    * - crn_regs
-     - 82.4
-     - ``u_circuit/reject_q[15]`` to ``u_regs/gen_stream[3].u_stream.reason_q[3]``
-     - 60.8
-     - ``reg_req_i[9]`` to ``u_regs/ar_addr_q[4]``
+     - 78.5
+     - ``u_circuit/done_q[4]`` to ``u_regs/gen_stream[4].u_stream.deciding_q``
+     - 60.2
+     - ``reg_req_i[39]`` to ``u_regs/w_strb_q[0]``
    * - crn_stats
      - 63.0
      - ``u_contain/u_seq.start_o[1]`` to ``u_stats/contain_q[1]``
