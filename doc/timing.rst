@@ -634,7 +634,7 @@ the memory ports' address channels and the R channels' ID, response and last bit
        ring read back
 
 ``make gate`` took about 7 minutes of wall-clock time for the three runs on a shared machine,
-compiling the 1,529,732 cells of the netlist of ``make synth`` on the committed text. No other
+compiling the 1,528,812 cells of the netlist of ``make synth`` on the committed text. No other
 top-level test was run on the netlist.
 
 Fixed paths
