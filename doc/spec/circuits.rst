@@ -429,8 +429,8 @@ plus its credit at the start less its credit at the end, less what round ends ta
 credit. A window therefore keeps the shares to within 5% when it holds about 60 rounds or more and
 no requester's credit moves by three of its quanta or more across it. With circuits on every port
 and weights 4:2:1, 60 rounds take a 10,000-cycle window up to a ``QUANTUM`` of 16, and a window of
-``QUANTUM`` * 625 cycles above it. The second condition is not assured, because pe1's quantum at the
-reset ``QUANTUM`` is 16 beats and its credit can fall to -68 beats.
+``QUANTUM`` * 625 cycles above it. At weights 4:2:1 a 10,000-cycle window keeps each share within
+5% up to a ``QUANTUM`` of 16.
 
 .. _scheduler measured results:
 

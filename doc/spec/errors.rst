@@ -349,11 +349,13 @@ memory m            The bridge starts no new request or W burst. A request or W 
 An acquisition stream that is torn down is handled as follows:
 
 * Its entry in force is disabled. A commit of the stream waiting for admission is rejected with
-  ``RejBusy``, an accepted change that waits for hand-over is dropped and its reserved context
-  freed, and commits made while the stream is torn down, or that target a fenced memory port,
-  are rejected with ``RejBusy``. A live context on a healthy port becomes retiring and leaves the
-  calendar once its writes are acknowledged, as for a disable. A context on a failed memory port
-  leaves the calendar at the fence and is freed by the port's clear.
+  ``RejBusy``. An accepted change that waits for hand-over is handed to the stream with ``enable``
+  cleared (see "Lost rings and cancelled changes"), which frees its reserved contexts, and
+  ``COMMIT_STATUS`` shows the commit accepted. Commits made while the stream is torn down, or that
+  target a fenced memory port, are rejected with ``RejBusy``. A live context on a healthy port
+  becomes retiring and leaves the calendar once its writes are acknowledged, as for a disable. A
+  context on a failed memory port leaves the calendar at the fence and is freed by the port's
+  clear.
 * Its barriers complete with an error (see "Stop and flush barriers"). While its acquisition port
   is fenced, no completion message is sent to the module, but the ``STREAM_DONE`` bits are set.
 * After the containment of an acquisition port the stream is Stopped, or Idle if it was idle, with

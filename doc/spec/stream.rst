@@ -136,8 +136,8 @@ accepted. The stream writes every accepted beat exactly once, at its ring addres
 sequence order, unless the beat is covered by a gap record. The beats of one segment are either
 all written or all covered by gap records.
 
-A stream at 96 Gb/s loses no beat to a memory stall of up to 1.3 us with no other traffic on its
-memory port, and of up to 1 us with a second circuit and saturating requester traffic there,
+A stream at 96 Gb/s loses no beat to a memory stall of up to 1.3 us with one or two circuits and
+no requester traffic on its memory port, and of up to 1 us with saturating requester traffic there,
 because the requester bursts granted before the stall ends are written ahead of the circuit's
 (``make test``, stall_phase and stream_eight_flush).
 

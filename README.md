@@ -173,4 +173,3 @@ every unit laid out again under the present constraints (see `doc/timing.rst`).
 | A 1.3 us stall is absorbed only with no requester traffic on the memory port | With the host and both engines saturating the stalled port with reads and writes, stall_req (`make test`) lost one segment of 64 beats in one of 64 stalls of 1.3 us with seed 2 from a random start (memory port 1, stall at beat 58 of a segment, peak backlog 262 beats), and in runs by hand with seeds 7 and 8. Seeds 1, 3 to 6 lost none, and every 1 us run lost none. Requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it, while a 1.3 us stall leaves 12 beats of the segment buffer. For that case the specification promises 1 us ("Segments and gap records"), which stall_req and stream_eight_flush meet. The requirement's 1.3 us is not met there. |
 | Shares at weights other than 4:2:1 miss 5% in some windows | share_weights (`make test`) misses with seed 2 from a random start at 16:4:1 and `QUANTUM` 4 (6.01%), where pe1 is due 19.8 bursts of 16 beats a window and 21 bursts give 6.01%. In runs by hand with seeds 3 to 10, six of eight runs missed, by up to 12.98% at 8:1:1, 1:8:1 or 1:1:8, in one window in which the host was held back by its reorder slots in 9,543 of 10,000 cycles and lost 1,040 beats of positive credit at round ends. Under Verilator seed 1 gave 5.26% at 8:1:1. At 255:1:1 the light requesters are due about 26 beats of a 10,000-cycle window, under two bursts, so a window cannot hold their share within 5%. Not located in the design. |
 | A healthy memory port can be contained at the reset `MEM_TIMEOUT` under skewed weights | A memory tag is timed from its grant, which includes the wait in the port queues. At 16:4:1, and at 255:1:1, a saturating light requester's read waited longer than the reset `MEM_TIMEOUT` of 16,384 cycles before it reached the memory (up to 30,037 cycles at 16:4:1 and 38,238 at 255:1:1 with a longer limit), so its tag timed out, the memory port was contained and the other requesters' reads ended with SLVERR (share_weights, seed 1 at the reset `MEM_TIMEOUT`, `make test`). Timing a tag from the memory's address handshake alone would leave a memory that never takes a request undetected, so the specification must either bound a queued burst's wait or state the `MEM_TIMEOUT` that the weights need. Open. |
-| What `COMMIT_STATUS` reads after a teardown with a disabled entry pending is open | When a stream is torn down while a disabled entry that software committed waits for hand-over, "Containment sequence" in the specification drops an accepted change that waits for hand-over, while "Lost rings and cancelled changes" hands the stream the pending entry with `enable` cleared. The two sections can be read two ways, so whether `COMMIT_STATUS` then shows the commit as accepted or as refused is an open question of the specification. teardown_contain_wait (`make test`) checks only that nothing is pending afterwards. |
