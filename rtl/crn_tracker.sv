@@ -109,6 +109,8 @@ module crn_tracker
   logic [Ports-1:0][Tags-1:0] report_hit_q;
   logic [Ports-1:0] report_drop_q;
   logic [Ports-1:0][BeatBits-1:0] report_len_q;
+  logic [TimeBits-1:0] report_time_q;
+  logic [Tags-1:0] report_any;
   logic [Tags-1:0] issued_now;
   logic [Tags-1:0][BeatBits-1:0] len_now;
   logic [Tags-1:0] errpend_now;
@@ -194,6 +196,8 @@ module crn_tracker
   logic scan_valid_q;
   logic [TagBits-1:0] scan_tag_q;
   logic [TimeBits-1:0] scan_start_q;
+  logic scan_fresh;
+  logic [TimeBits-1:0] scan_stored;
   logic [TimeBits-1:0] scan_age;
   logic scan_hit;
   logic [MemPortBits-1:0] scan_port;
@@ -372,7 +376,6 @@ module crn_tracker
             port_q[t]  <= tag_port_i[r];
             slot_q[t]  <= tag_slot_i[r];
             beat_q[t]  <= '0;
-            start_q[t] <= now_q;
           end
         end
       end
@@ -386,6 +389,9 @@ module crn_tracker
       for (int unsigned t = 0; t < Tags; t++) begin
         if (eng_step_mask[t]) begin
           beat_q[t] <= beat_q[t] + 1'b1;
+        end
+        if (report_any[t]) begin
+          start_q[t] <= report_time_q;
         end
       end
     end
@@ -412,10 +418,21 @@ module crn_tracker
       report_hit_q  <= '0;
       report_drop_q <= '0;
       report_len_q  <= '0;
+      report_time_q <= '0;
     end else begin
       report_hit_q  <= report_hit;
       report_drop_q <= issue_drop_i;
       report_len_q  <= issue_len_i;
+      report_time_q <= now_q;
+    end
+  end
+
+  // A dropped burst is never timed, so its start time may be written too. The drop flag then
+  // stays off the start time's write enable.
+  always_comb begin
+    report_any = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      report_any |= report_hit_q[m];
     end
   end
 
@@ -654,7 +671,21 @@ module crn_tracker
   end
 
   // Tag timers share one time base. A scan pointer visits one tag a cycle and
-  // compares its age with the limit, so an expiry is seen within one pass.
+  // compares its age with the limit, so an expiry is seen within one pass. A tag is timed from
+  // the cycle of its bridge's issue report, because a burst still queued for its port owes the
+  // memory nothing yet. The start time of a report taken into the table in the cycle of the read
+  // is not stored yet, so the read takes it from the report.
+  always_comb begin
+    scan_fresh  = 1'b0;
+    scan_stored = '0;
+    for (int unsigned t = 0; t < Tags; t++) begin
+      if (scan_ptr_q == TagBits'(t)) begin
+        scan_fresh  = report_any[t];
+        scan_stored = start_q[t];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q <= '0;
@@ -669,11 +700,11 @@ module crn_tracker
       scan_tag_q <= scan_ptr_q;
       for (int unsigned t = 0; t < Tags; t++) begin
         if (scan_ptr_q == TagBits'(t)) begin
-          scan_valid_q <= busy_q[t] && !expired_q[t] && !errpend_now[t] && !done_q[t] &&
-              (issued_now[t] || !orphan_q[t]);
-          scan_start_q <= start_q[t];
+          scan_valid_q <= busy_q[t] && issued_now[t] && !expired_q[t] && !errpend_now[t] &&
+              !done_q[t];
         end
       end
+      scan_start_q <= scan_fresh ? report_time_q : scan_stored;
     end
   end
 
@@ -820,6 +851,9 @@ module crn_tracker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (scan_ptr_q == TagBits'(t)) && busy_q[t] && issued_now[t] && !errpend_now[t] && !done_q[t] &&
         !expired_q[t] |=> scan_valid_q);
+    queued_tag_not_timed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (scan_ptr_q == TagBits'(t)) && !issued_now[t] |=> !scan_valid_q);
   end
   for (genvar r = 0; r < Reqs; r++) begin : gen_fence_checks
     nothing_to_fenced_requester :

@@ -483,9 +483,12 @@ processing q   Link packet, gap events and control       The fence. The packet e
 processing q,  Requester bridge, a device that takes no  The bridge's wait limit, L or 2^20 when L is 0,
 host           response or sends no W data               which retires the open bursts (see `Host and
                                                          processing memory access`_)
-processing q,  Queued bursts, a memory port that takes   The memory tag timer, L from the tag's grant.
-host           no AR or AW                               Its timeout fences the memory port, which then
-                                                         grants and drops the queued bursts
+processing q,  Queued bursts, a memory port that takes   The timers of the bursts its bridge has taken,
+host           no AR or AW                               which fill the bridge's queues toward the
+                                                         memory: the memory tag timer, L from each
+                                                         tag's issue report, and the circuit write
+                                                         timer. Their timeout fences the memory port,
+                                                         which then grants and drops the queued bursts
 =============  ========================================  ================================================
 
 With ``MEM_TIMEOUT`` at 0 the memory tag timers are off and the circuit write timers run only for

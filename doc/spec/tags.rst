@@ -5,7 +5,8 @@ Every memory burst of the host and the processing engines carries a memory tag, 
 (``crn_tracker``) owns the tags. A burst's memory ID is ``{2'b00, tag}``. IDs with bit 7 set carry
 circuit writes, which the memory bridges handle themselves, so they never reach the tracker. The
 tracker hands out tags to the three requester bridges, records what each tag stands for, steers
-read beats and write responses back to the requester that owns the tag, and times every busy tag.
+read beats and write responses back to the requester that owns the tag, and times every tag whose
+burst a memory bridge has taken.
 It also hands out the module request tags of the register block.
 
 There are ``mem_tags`` memory tags (64) and a requester holds at most ``req_max_tags`` of them
@@ -93,19 +94,25 @@ until its timer reports it. A tag that was never reported issued follows ``RLAST
 Memory tag timers
 ~~~~~~~~~~~~~~~~~
 
-Every busy tag is timed from its grant. With ``L`` the value of ``sw_cfg_i.mem_timeout`` (register
-``MEM_TIMEOUT``), a tag still busy ``L`` cycles after its grant is reported once as a memory timeout.
-``L`` = 0 disables the timers.
+A tag is timed from its issue report, the cycle in which its memory bridge takes the burst for the
+memory (``issue_valid_i`` without ``issue_drop_i``, see "Containment" below). Only the memory's part
+of the wait is counted. A busy tag that is not issued waits in a requester bridge, a virtual output
+queue or a scheduler, and is not timed however long the weights or the port's other traffic keep it
+there. A memory that takes no request is still found, because the bursts its bridge has taken fill
+the bridge's queues toward the memory and time out. With ``L`` the value of ``sw_cfg_i.mem_timeout``
+(register ``MEM_TIMEOUT``), a tag still busy ``L`` cycles after its issue report is reported once as
+a memory timeout. ``L`` = 0 disables the timers.
 
 The timers share one cycle counter and a scan that reads one tag per cycle in increasing order,
 wrapping after the last tag. In the n-th cycle after reset (n = 0 in the cycle that ends at the
 first rising edge with ``rst_ni`` high) the scan reads tag n mod 64. A tag read in cycle n that is
-busy and not yet reported, still busy in cycle n+1, and was granted in cycle g with n+1-g >= ``L``,
-is reported in cycle n+2. The resolution is therefore one scan of 64 cycles: a tag granted in cycle
-g is reported in a cycle from g+L+1 to g+L+64. A change of ``MEM_TIMEOUT`` applies from the cycle it
-is seen, to the tags already busy as well, so after a change in cycle s a tag that has reached the
-new limit is reported by cycle s+64. Ages are kept in 21 bits, one more than the register, so a tag
-that reaches the limit is always seen before its age wraps.
+busy, issued by a report in cycle i before n and not yet reported, still busy in cycle n+1, and has
+n+1-i >= ``L``, is reported in cycle n+2. The resolution is therefore one scan of 64 cycles: a tag
+reported issued in cycle i is reported as a timeout in a cycle from i+L+1 to i+L+64, or from i+3 to
+i+66 when ``L`` is 1. A change of ``MEM_TIMEOUT`` applies from the cycle it is seen, to the tags
+already issued as well, so after a change in cycle s a tag that has reached the new limit is
+reported by cycle s+64. Ages are kept in 21 bits, one more than the register, so a tag that reaches
+the limit is always seen before its age wraps.
 
 The report is a one-cycle pulse on ``err_valid_o`` with ``err_o`` = {cause 4 (memory timeout), port
 11 + m for the tag's memory port m, detail = the tag, which equals the memory ID}. The tracker
@@ -117,6 +124,10 @@ timeout also contains the memory port, whose clear frees the tags still held for
 ``tag_busy_o[t]`` is high while tag t is busy, from the cycle after its grant up to the cycle in
 which its final response is looked up (c+1 for a response in cycle c). ``tag_owner_o[t]`` gives its
 owner while it is busy.
+
+The unit test of the tracker reports most bursts issued 2 to 22 cycles after their grant, and in
+its random phases 2% of them more than ``L`` + ``mem_tags`` cycles after it. It checks
+``err_valid_o`` in every cycle against a model of the scan.
 
 Module request tags
 ~~~~~~~~~~~~~~~~~~~
@@ -228,8 +239,8 @@ beats. The fence stops the lookup of the port's responses from the cycle in whic
 Tags freed by a clear or after an error completion are freed one per cycle for the whole tracker,
 lowest tag first, from the cycle after they qualify. An orphaned tag that is issued on a port that
 is later cleared is freed by that clear. A tag that waits for an error completion, or is held
-after it, is not timed, nor is an orphaned tag that was never issued. An orphaned tag that was
-issued stays timed, because a memory that never answers it would otherwise hold it busy forever,
+after it, is not timed, nor is a tag that was never issued, orphaned or not. An orphaned tag that
+was issued stays timed, because a memory that never answers it would otherwise hold it busy forever,
 and the queued bursts of other tags for that port would never be granted. Its timeout is reported
 and contains the memory port as for any other tag, and the port's clear frees it.
 
@@ -260,13 +271,17 @@ beat index arrives once and in order, with memory data only for the beats the me
 the fence and SLVERR with zero data for the rest, that each write gets one response, that a tag
 is freed only when its rule allows and is free in the end, that held tags are still busy when
 ``mem_quiet_o`` rises, that a fenced requester sees no beat, response or grant, and that no
-timeout is reported. Two directed cases follow. In the first, a memory port is fenced with six
+timeout is reported. Three directed cases follow. In the first, a memory port is fenced with six
 reads of one requester issued on it, and the requester is fenced in the next cycle while most of
 their error beats still wait. The port must be quiet in the cycle after the requester's fence, and
 the tags must stay busy until its clear. In the second, a requester has bursts issued on a memory
 port that never answers, and more waiting, when it is fenced. Each issued burst must be reported
 once as a memory timeout of that port, no other timeout may be reported, and the port's fence and
-clear must free them.
+clear must free them. In the third, run on memory port 3 and on one at random, four reads and two
+writes wait for three times ``L`` before they are reported issued, one at a time and 0 to 2 ×
+``mem_tags`` cycles apart, and none may time out while it waits. The memory answers every second burst at once. Each
+of the others must be reported in the cycle that the scan gives from its issue report, within
+i+L+1 to i+L+64, and the port's fence and clear must then complete and free them.
 
 Shared write buffer and quotas
 ------------------------------

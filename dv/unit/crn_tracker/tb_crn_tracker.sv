@@ -42,6 +42,11 @@ module tb_crn_tracker;
     longint grant_cycle;
     longint free_cycle;
     bit reported;
+    // bridge side
+    longint issue_plan;
+    bit issue_sent;
+    bit issued;
+    longint issue_cycle;
     // memory side
     int len;
     int sent;
@@ -177,6 +182,7 @@ module tb_crn_tracker;
   int read_percent;
   int write_percent;
   int mod_percent;
+  int long_percent;
   bit req_taken[Reqs];
   int rr_next;
   // held counts and weights of the cycle before, which order the requesters
@@ -184,6 +190,7 @@ module tb_crn_tracker;
   int order_weight[Reqs];
   // timer scan model
   longint since_reset;
+  longint reset_cycle;
   bit scan_valid;
   int scan_tag;
   bit err_expected;
@@ -216,6 +223,7 @@ module tb_crn_tracker;
   int unsigned n_junk;
   int unsigned n_timeouts;
   int unsigned n_late;
+  int unsigned n_long_queued;
   int unsigned n_mod_opens;
   int unsigned n_mod_timeouts;
   int unsigned n_resets;
@@ -295,8 +303,9 @@ module tb_crn_tracker;
     int chosen;
     longint oldest;
     for (int t = 0; t < Tags; t++) begin
-      if (tags[t].busy && tags[t].port == m && tags[t].write == write && !tags[t].final_sent &&
-          cycle >= tags[t].ready_cycle && (!tags[t].stuck || tags[t].release_now) &&
+      if (tags[t].busy && tags[t].issued && tags[t].port == m && tags[t].write == write &&
+          !tags[t].final_sent && cycle >= tags[t].ready_cycle &&
+          (!tags[t].stuck || tags[t].release_now) &&
           (mem_mode == MemNormal || tags[t].release_now)) begin
         candidates.push_back(t);
       end
@@ -406,6 +415,30 @@ module tb_crn_tracker;
     end
   endtask
 
+  // the bridge of each port reports one burst a cycle, the oldest one due
+  task automatic drive_issues();
+    for (int m = 0; m < Ports; m++) begin
+      int pick = -1;
+      issue_valid[m] = 1'b0;
+      issue_tag[m] = TagBits'($urandom);
+      issue_len[m] = BeatBits'($urandom);
+      issue_drop[m] = 1'b0;
+      for (int t = 0; t < Tags; t++) begin
+        if (tags[t].busy && tags[t].port == m && !tags[t].issue_sent &&
+            (cycle >= tags[t].issue_plan || tags[t].release_now) &&
+            (pick < 0 || tags[t].grant_cycle < tags[pick].grant_cycle)) begin
+          pick = t;
+        end
+      end
+      if (pick >= 0) begin
+        issue_valid[m] = 1'b1;
+        issue_tag[m] = TagBits'(pick);
+        issue_len[m] = BeatBits'(tags[pick].len - 1);
+        tags[pick].issue_sent = 1;
+      end
+    end
+  endtask
+
   task automatic drive_module_tags();
     if (mod_taken) mod_open = 1'b0;
     mod_taken = 0;
@@ -432,8 +465,10 @@ module tb_crn_tracker;
       wr_rsp_valid <= '0;
       mod_open <= 1'b0;
       mod_close <= 1'b0;
+      issue_valid <= '0;
     end else if (!contain_mode) begin
       drive_requests();
+      drive_issues();
       drive_memory();
       drive_module_tags();
     end
@@ -612,6 +647,12 @@ module tb_crn_tracker;
         tags[t].len = tag_write[r] ? 1 : $urandom_range(1, 16);
         tags[t].ready_cycle = cycle + 2 + longint'($urandom_range(0, 40));
         tags[t].stuck = $urandom_range(0, 999) < stuck_percent * 10;
+        // now and then a burst waits in its queue for longer than the limit
+        if ($urandom_range(0, 99) < long_percent) begin
+          tags[t].issue_plan = cycle + 1 + longint'($urandom_range(MemTimeout + Tags, 2 * MemTimeout));
+        end else begin
+          tags[t].issue_plan = cycle + 1 + longint'($urandom_range(0, 20));
+        end
         held[r]++;
         req_taken[r] = 1;
         n_grants++;
@@ -620,7 +661,8 @@ module tb_crn_tracker;
   endtask
 
   // The scan reads tag n mod Tags in the n-th cycle after reset, and a tag read in cycle n
-  // whose age is at least the limit in cycle n+1 is reported in cycle n+2.
+  // whose age is at least the limit in cycle n+1 is reported in cycle n+2. The age counts from
+  // the cycle of the issue report, and a tag not reported issued before cycle n is not timed.
   task automatic check_timers();
     int limit = int'(sw_cfg.mem_timeout);
     bit hit;
@@ -642,23 +684,36 @@ module tb_crn_tracker;
       end
     end
     hit = scan_valid && tags[scan_tag].busy && limit != 0 &&
-        cycle - tags[scan_tag].grant_cycle >= longint'(limit);
+        cycle - tags[scan_tag].issue_cycle >= longint'(limit);
     err_expected = hit;
     err_expected_tag = scan_tag;
     if (hit) tags[scan_tag].reported = 1;
     scan_tag   = int'(since_reset % longint'(Tags));
-    scan_valid = tags[scan_tag].busy && !tags[scan_tag].reported;
+    scan_valid = tags[scan_tag].busy && tags[scan_tag].issued && !tags[scan_tag].reported;
     since_reset++;
     // the specified bound follows from the scan
     if (limit != 0) begin
       for (int t = 0; t < Tags; t++) begin
-        longint start = tags[t].grant_cycle + longint'(limit);
+        longint start = tags[t].issue_cycle + longint'(limit);
         if (start < timer_on_cycle) start = timer_on_cycle;
-        if (tags[t].busy && !tags[t].reported && cycle > start + longint'(Tags)) begin
+        if (tags[t].busy && tags[t].issued && !tags[t].reported && cycle > start + longint'(Tags)) begin
           fail($sformatf(
-               "tag %0d busy for %0d cycles without a timeout", t, cycle - tags[t].grant_cycle));
+               "tag %0d issued %0d cycles ago without a timeout", t, cycle - tags[t].issue_cycle));
           tags[t].reported = 1;
         end
+      end
+    end
+  endtask
+
+  // reports of this cycle, seen by the scan from the next cycle on
+  task automatic take_issues();
+    for (int m = 0; m < Ports; m++) begin
+      if (issue_valid[m] === 1'b1) begin
+        int t = int'(issue_tag[m]);
+        tags[t].issued = 1;
+        tags[t].issue_cycle = cycle;
+        if (tags[t].ready_cycle <= cycle) tags[t].ready_cycle = cycle + 1 + longint'($urandom_range(0, 20));
+        if (cycle - tags[t].grant_cycle > longint'(MemTimeout + Tags)) n_long_queued++;
       end
     end
   endtask
@@ -742,6 +797,7 @@ module tb_crn_tracker;
       end
       check_timers();
       apply(frees);
+      take_issues();
       check_module_tags();
       if (rd_valid == '1 && !stale_mode) n_full_rate++;
       seen_rd_valid = rd_valid;
@@ -772,6 +828,7 @@ module tb_crn_tracker;
     // released just after a rising edge, so the next edge is the first one out of reset
     repeat (cycles) @(posedge clk);
     #2 rst_n = 1'b1;
+    reset_cycle = cycle;
   endtask
 
   task automatic release_all();
@@ -942,6 +999,7 @@ module tb_crn_tracker;
     stuck_percent = 2;
     junk_percent = 10;
     mod_percent = 20;
+    long_percent = 2;
     for (int i = 0; i <= resets; i++) begin
       @(negedge clk);
       for (int r = 0; r < Reqs; r++) begin
@@ -999,6 +1057,9 @@ module tb_crn_tracker;
     int n_bresp;
     bit bresp_error;
     bit reported;
+    longint issue_cycle;
+    bit timeout_due;
+    longint report_cycle;
   } ctag_s;
 
   ctag_s ct[Tags];
@@ -1010,7 +1071,10 @@ module tb_crn_tracker;
   int unsigned n_partial;
   int unsigned n_bad_rlast;
   int unsigned n_orphan_timeouts;
+  int unsigned n_issue_timeouts;
+  int unsigned n_queued_untimed;
   int orphan_timeout_port = -1;
+  int issue_timer_port = -1;
   logic [Tags-1:0] busy_seen = '0;
 
   function automatic bit ct_complete(int t);
@@ -1099,8 +1163,19 @@ module tb_crn_tracker;
         end
       end
       busy_seen = tag_busy;
-      // only an issued burst of a fenced requester on the port under test may time out
-      if (err_valid) begin
+      // only an issued burst of a fenced requester on the port under test may time out, or an
+      // issued burst that the memory of the timer round leaves unanswered
+      if (err_valid && issue_timer_port >= 0) begin
+        automatic int t = int'(err.info);
+        if (err.cause != ErrMemTimeout || err.port != PortMem0 + PortIdBits'(issue_timer_port) ||
+            t >= Tags) begin
+          fail("memory timeout of another port in the timer round");
+        end else if (!ct[t].busy || !ct[t].issued || !ct[t].timeout_due || ct[t].reported) begin
+          fail($sformatf("memory timeout for tag %0d, which is not an unanswered issued burst", t));
+        end else begin
+          ct[t].reported = 1;
+        end
+      end else if (err_valid) begin
         automatic int t = int'(err.info);
         if (orphan_timeout_port < 0 || err.cause != ErrMemTimeout ||
             err.port != PortMem0 + PortIdBits'(orphan_timeout_port) || t >= Tags) begin
@@ -1163,6 +1238,7 @@ module tb_crn_tracker;
               n_dropped++;
             end else begin
               ct[t].issued = 1;
+              ct[t].issue_cycle = cycle;
             end
             tags_in.delete(i);
             break;
@@ -1514,6 +1590,101 @@ module tb_crn_tracker;
     if (tag_busy != '0) fail($sformatf("tags still busy after requester %0d was cleared: %h", q, tag_busy));
   endtask
 
+  // the cycle in the middle of which the report is seen
+  always @(negedge clk) begin
+    if (contain_mode && rst_n && err_valid === 1'b1 && int'(err.info) < Tags) begin
+      ct[int'(err.info)].report_cycle = cycle;
+    end
+  end
+
+  // Reads and writes wait on port p for three limits before their bridge reports them, and must
+  // not time out meanwhile. Then they are reported one at a time. The memory answers half of
+  // them at once, and each of the others must be reported in the cycle the scan gives, in the
+  // window of L+1 to L+64 cycles after its report. The port's containment then frees them.
+  task automatic ct_issue_timer_round(int p);
+    int all[$], unanswered[$], answered[$];
+    int t;
+    int waited;
+    int reports;
+    int limit = int'(sw_cfg.mem_timeout);
+    for (int i = 0; i < 6; i++) begin
+      ct_get(i % Reqs, i % 3 == 0, p, $urandom_range(0, 15), t);
+      all.push_back(t);
+      if (i % 2 == 0) unanswered.push_back(t);
+      else answered.push_back(t);
+    end
+    ct_wait(3 * limit);
+    foreach (all[i]) if (!tag_busy[all[i]]) fail($sformatf("queued tag %0d freed", all[i]));
+    n_queued_untimed += all.size();
+
+    issue_timer_port = p;
+    foreach (unanswered[i]) ct[unanswered[i]].timeout_due = 1;
+    foreach (all[i]) begin
+      ct_report('{all[i]}, 0);
+      if (!ct[all[i]].timeout_due) ct_answer('{all[i]}, 16);
+      ct_wait($urandom_range(0, 2 * Tags));
+    end
+    waited = 0;
+    do begin
+      @(negedge clk);
+      reports = 0;
+      foreach (unanswered[i]) reports += ct[unanswered[i]].reported;
+      if (++waited > limit + 2 * Tags + 10) begin
+        fail($sformatf("%0d of %0d unanswered bursts on port %0d timed out", reports, unanswered.size(), p));
+        break;
+      end
+    end while (reports != unanswered.size());
+
+    // the scan reads tag t in the cycles after reset that are t modulo Tags
+    foreach (unanswered[i]) begin
+      longint first;
+      longint since;
+      longint expected;
+      t = unanswered[i];
+      first = ct[t].issue_cycle + ((limit > 2) ? longint'(limit - 1) : 1);
+      since = first - reset_cycle;
+      expected = first + (longint'(t) - since % Tags + Tags) % Tags + 2;
+      if (!ct[t].reported) continue;
+      if (ct[t].report_cycle != expected) begin
+        fail($sformatf("tag %0d issued in cycle %0d reported in cycle %0d, expected %0d", t,
+                       ct[t].issue_cycle, ct[t].report_cycle, expected));
+      end else if (ct[t].report_cycle < ct[t].issue_cycle + limit + 1 ||
+                   ct[t].report_cycle > ct[t].issue_cycle + limit + 64) begin
+        fail($sformatf("tag %0d reported %0d cycles after its issue", t,
+                       ct[t].report_cycle - ct[t].issue_cycle));
+      end else begin
+        n_issue_timeouts++;
+      end
+    end
+    foreach (answered[i]) if (ct[answered[i]].busy) fail($sformatf("answered tag %0d not freed", answered[i]));
+
+    @(negedge clk);
+    mem_fence[p] = 1'b1;
+    foreach (unanswered[i]) ct[unanswered[i]].failed = 1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > 2 * Tags + 40) begin
+        fail($sformatf("port %0d not quiet after its timeouts", p));
+        break;
+      end
+    end while (!mem_quiet[p]);
+    @(negedge clk);
+    mem_clear[p] = 1'b1;
+    foreach (unanswered[i]) ct[unanswered[i]].cleared = 1;
+    ct_wait(2);
+    @(negedge clk);
+    mem_clear[p] = 1'b0;
+    mem_fence[p] = 1'b0;
+    ct_wait(Tags + 10);
+    issue_timer_port = -1;
+    foreach (all[i]) begin
+      t = all[i];
+      if (ct[t].busy || tag_busy[t]) fail($sformatf("tag %0d still busy after port %0d was cleared", t, p));
+      if (!ct_complete(t)) fail($sformatf("tag %0d of port %0d never completed", t, p));
+    end
+  endtask
+
   task automatic contain_phase();
     set_modes(ReqIdle, ReqIdle, ReqIdle);
     drain(3000);
@@ -1535,12 +1706,16 @@ module tb_crn_tracker;
     ct_orphan_pending_round($urandom_range(0, Reqs - 1), $urandom_range(0, Ports - 1));
     ct_orphan_timeout_round(0, 2 % Ports);
     ct_orphan_timeout_round($urandom_range(0, Reqs - 1), $urandom_range(0, Ports - 1));
+    ct_issue_timer_round(3 % Ports);
+    ct_issue_timer_round($urandom_range(0, Ports - 1));
     $display("tb_crn_tracker: containment %0d error beats, %0d error responses, %0d dropped bursts, %0d partial bursts",
              n_error_beats, n_error_bresps, n_dropped, n_partial);
     $display("tb_crn_tracker: containment %0d held tags freed by clears, %0d orphaned or dropped tags freed, %0d bursts with RLAST broken",
              n_held_frees, n_orphan_frees, n_bad_rlast);
     $display("tb_crn_tracker: containment %0d orphaned bursts timed out", n_orphan_timeouts);
-    if (n_orphan_timeouts == 0 || n_error_beats == 0 || n_error_bresps == 0 || n_dropped == 0 || n_partial == 0 || n_held_frees == 0 ||
+    $display("tb_crn_tracker: timer rounds %0d bursts queued past the limit untimed, %0d timed out in their cycle",
+             n_queued_untimed, n_issue_timeouts);
+    if (n_orphan_timeouts == 0 || n_queued_untimed == 0 || n_issue_timeouts == 0 || n_error_beats == 0 || n_error_bresps == 0 || n_dropped == 0 || n_partial == 0 || n_held_frees == 0 ||
         n_bad_rlast == 0)
       fail("a containment case was not reached");
     apply_reset(2);
@@ -1582,6 +1757,7 @@ module tb_crn_tracker;
     stuck_percent = 0;
     junk_percent = 0;
     mod_percent = 0;
+    long_percent = 0;
     read_percent = 70;
     write_percent = 50;
     for (int r = 0; r < Reqs; r++) req_percent[r] = 50;
@@ -1609,6 +1785,8 @@ module tb_crn_tracker;
         n_grants, n_multi_grants, n_beats, n_bresps);
     $display("tb_crn_tracker: %0d stray responses, %0d timeouts, %0d late completions, %0d resets",
              n_junk, n_timeouts, n_late, n_resets);
+    $display("tb_crn_tracker: %0d bursts issued more than %0d cycles after their grant",
+             n_long_queued, MemTimeout + Tags);
     $display(
         "tb_crn_tracker: %0d module opens, %0d module timeouts, third requester served after %0d frees",
         n_mod_opens, n_mod_timeouts, fair_frees);
@@ -1617,7 +1795,7 @@ module tb_crn_tracker;
         "tb_crn_tracker: at weights 4:2:1 the third requester was served after %0d frees, mean held %.2f %.2f %.2f",
         weighted_frees, held_mean[0], held_mean[1], held_mean[2]);
     if (n_timeouts == 0 || n_late == 0 || n_mod_timeouts == 0 || n_multi_grants == 0 || n_junk == 0 ||
-        n_full_rate == 0) begin
+        n_full_rate == 0 || n_long_queued == 0) begin
       fail("a scenario was not reached");
     end
     if (errors != 0) $fatal(1, "tb_crn_tracker: %0d errors", errors);
