@@ -606,8 +606,8 @@ share_weights         The share_design load at weights 1:1:1, 8:1:1, 1:8:1, 1:1:
                       third run does at 255:1:1. Prints every window's shares and errors,
                       the worst window of each setting and the longest wait of each
                       requester's reads from the tag grant to the memory AR. Three runs set
-                      ``MEM_TIMEOUT`` to 1,048,575 cycles and a fourth keeps its reset value
-                      (see `Known issues`_).
+                      ``MEM_TIMEOUT`` to 1,048,575 cycles and a fourth keeps its reset value.
+                      Two of the runs fail (see `Known issues`_).
 dwrr_read_windows     Eight circuits of 27 slots at 96 Gb/s, two on every memory port, and    target: 5% share
                       host, pe0 and pe1 each keeping 40 reads of 16 beats queued over the
                       pages of the four ports in turn, with random IDs 0 to 7, at the reset
@@ -1490,20 +1490,16 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. It holds stall_req with seed 2 from a random start (see below) and three runs of
-share_weights, whose figures below were printed by those runs,
-each run alone with the simulator. With seed 2 from a random start, pe1 took 6.01% more than its
-share in one window at 16:4:1 and ``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met
-only by 19 or 20 bursts. At 255:1:1, pe0 and pe1 are due 26 beats of a window, less than two bursts,
-and a window holds under two rounds of 4,112 beats, so they missed by 85% to 1,065%. At the reset
-``MEM_TIMEOUT`` of 16,384 cycles, a read of pe1 waited longer than that from its tag grant to the
-memory after the weights changed from 1:1:8 to 16:4:1, so its tag timed out and memory port 1 was
-contained. The other runs of share_weights set ``MEM_TIMEOUT`` to 1,048,575 cycles for that reason,
-and the longest such wait was then 30,037 cycles at 16:4:1 (seed 1). Seeds 3 to 10 of share_weights,
-run by hand and not part of ``make test``, missed 5% in six of eight runs, in five of them at 8:1:1,
-1:8:1 or 1:1:8 by up to 12.98% (seed 6 from a random start) and in three at 16:4:1 with ``QUANTUM``
-4 by 5.50% to 6.01%. In the window of 12.98% the host was held back by its reorder slots in 9,543
-cycles and lost 1,040 beats of positive credit at round ends. Under Verilator, whose random sequence
+``make test``. It holds stall_req with seed 2 from a random start (see below) and two runs of
+share_weights, whose figures below were printed by those runs, each run alone with the simulator.
+With seed 2 from a random start, pe1 took 6.01% more than its share in one window at 16:4:1 and
+``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met only by 19 or 20 bursts. At
+255:1:1, pe0 and pe1 are due 26 beats of a window, less than two bursts, and a window holds under
+two rounds of 4,112 beats, so they missed by 85% to 1,065%. Seeds 3 to 10 of share_weights, run by
+hand and not part of ``make test``, missed 5% in six of eight runs, in five of them at 8:1:1, 1:8:1
+or 1:1:8 by up to 12.98% (seed 6 from a random start) and in three at 16:4:1 with ``QUANTUM`` 4 by
+5.50% to 6.01%. In the window of 12.98% the host was held back by its reorder slots in 9,543 cycles
+and lost 1,040 beats of positive credit at round ends. Under Verilator, whose random sequence
 differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
 8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
 

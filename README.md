@@ -78,7 +78,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, counted from the AR handshake of a read to its R handshake and from the cycle before a write's AW and W are offered to its B handshake, less module time, with the testbench delaying AW, W and R ready at random. The specification's steps give 8 cycles from the address handshake to RVALID without waits for tokens or arbitration (see "Module register access") | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | worst 10,000-cycle window 2.64% with circuits and saturating requesters on every port, and 0.96% to 1.91% for reads alone. The dwrr and dwrr_quantum figures, -1.7% to +1.4% also at 1:1:2, are of release 1.1 | `make test` (share_design, dwrr_read_windows, dwrr, dwrr_quantum) |
-| Shares at other weights, the same load as share_design | within 5% | seed 1: 1:1:1, 8:1:1, 1:8:1, 1:1:8 and 16:4:1 within 4.31%. Missed with seed 2 from a random start (6.01% at 16:4:1 and `QUANTUM` 4), at 255:1:1 by 85% to 1,065%, and at the reset `MEM_TIMEOUT` by a containment (see the known issues) | `make test` (share_weights) |
+| Shares at other weights, the same load as share_design | within 5% | seed 1: 1:1:1, 8:1:1, 1:8:1, 1:1:8 and 16:4:1 within 4.31%. Missed with seed 2 from a random start (6.01% at 16:4:1 and `QUANTUM` 4) and at 255:1:1 by 85% to 1,065% (see the known issues) | `make test` (share_weights) |
 | Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%. The throughput of each requester other than the withholding port is its data beats per beat of leftover bandwidth (port cycles outside memory stalls less circuit beats, over the four memory ports), over 30,000 cycles of withholding against 30,000 cycles with nothing withheld. While pe1 withholds both R and B its share falls free, so a gain is not counted as a change, only a loss of 2% or more fails, and the host's part of the host and pe0 must move by less than 2%. It moved by -0.48% and -0.06% | `make test` (dwrr) |
 | One-line RTL mutants | all caught | 41 rows: 37 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
@@ -172,5 +172,4 @@ every unit laid out again under the present constraints (see `doc/timing.rst`).
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
 | A 1.3 us stall is absorbed only with no requester traffic on the memory port | With the host and both engines saturating the stalled port with reads and writes, stall_req (`make test`) lost one segment of 64 beats in one of 64 stalls of 1.3 us with seed 2 from a random start (memory port 1, stall at beat 58 of a segment, peak backlog 262 beats), and in runs by hand with seeds 7 and 8. Seeds 1, 3 to 6 lost none, and every 1 us run lost none. Requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it, while a 1.3 us stall leaves 12 beats of the segment buffer. For that case the specification promises 1 us ("Segments and gap records"), which stall_req and stream_eight_flush meet. The requirement's 1.3 us is not met there. |
 | Shares at weights other than 4:2:1 miss 5% in some windows | share_weights (`make test`) misses with seed 2 from a random start at 16:4:1 and `QUANTUM` 4 (6.01%), where pe1 is due 19.8 bursts of 16 beats a window and 21 bursts give 6.01%. In runs by hand with seeds 3 to 10, six of eight runs missed, by up to 12.98% at 8:1:1, 1:8:1 or 1:1:8, in one window in which the host was held back by its reorder slots in 9,543 of 10,000 cycles and lost 1,040 beats of positive credit at round ends. Under Verilator seed 1 gave 5.26% at 8:1:1. At 255:1:1 the light requesters are due about 26 beats of a 10,000-cycle window, under two bursts, so a window cannot hold their share within 5%. Not located in the design. |
-| A healthy memory port can be contained at the reset `MEM_TIMEOUT` under skewed weights | A memory tag is timed from its grant, which includes the wait in the port queues. At 16:4:1, and at 255:1:1, a saturating light requester's read waited longer than the reset `MEM_TIMEOUT` of 16,384 cycles before it reached the memory (up to 30,037 cycles at 16:4:1 and 38,238 at 255:1:1 with a longer limit), so its tag timed out, the memory port was contained and the other requesters' reads ended with SLVERR (share_weights, seed 1 at the reset `MEM_TIMEOUT`, `make test`). Timing a tag from the memory's address handshake alone would leave a memory that never takes a request undetected, so the specification must either bound a queued burst's wait or state the `MEM_TIMEOUT` that the weights need. Open. |
 | What `COMMIT_STATUS` reads after a teardown with a disabled entry pending is open | When a stream is torn down while a disabled entry that software committed waits for hand-over, "Containment sequence" in the specification drops an accepted change that waits for hand-over, while "Lost rings and cancelled changes" hands the stream the pending entry with `enable` cleared. The two sections can be read two ways, so whether `COMMIT_STATUS` then shows the commit as accepted or as refused is an open question of the specification. teardown_contain_wait (`make test`) checks only that nothing is pending afterwards. |
