@@ -105,7 +105,7 @@ crn_acq_in (parameter ``Stream``)::
   event_valid_o[3], event_msg_o[3], event_ready_i[3]                 event classes host, pe0, pe1
   barrier_valid_o, barrier_o (crn_barrier_t), barrier_ready_i        every barrier to crn_order
   pace_req_o[4], pace_grant_i[4]                                     paced credits: barrier, event host, pe0, pe1
-  trig_valid_i, trig_ts_i[63:0]                                      trigger, same cycle as the link
+  trig_sent_i, trig_ts_i[63:0]                                       trigger word sent on the port's control link
   entry_next_i (crn_circ_entry_t), entry_pending_i, entry_apply_o    configuration hand-over (apply is a pulse)
   arm_i, stop_i, flush_i                                             register controls (pulses)
   reg_return_o[1:0]                                                  register barrier slots given back
@@ -265,7 +265,7 @@ crn_ctl_net::
   host_rsp_valid_o, host_rsp_msg_o                                   responses to crn_regs (pulse)
   host_event_valid_o, host_event_msg_o, host_event_ready_i
   trig_valid_i, trig_event_i[63:0]
-  acq_trig_valid_o, acq_trig_ts_o[63:0]                              to every crn_acq_in
+  acq_trig_sent_o[A], acq_trig_ts_o[63:0]                            trigger word sent on each link, its timestamp
   bucket_hold_o[9]                                                   bucket empty with a request waiting, modules then host
   sw_cfg_i
   fence_i[A], clear_i[A], quiet_o[A]                                 containment of the acquisition links

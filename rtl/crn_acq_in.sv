@@ -29,7 +29,7 @@ module crn_acq_in #(
     output logic [PacedClasses-1:0] pace_req_o,
     input  logic [PacedClasses-1:0] pace_grant_i,
 
-    input logic                        trig_valid_i,
+    input logic                        trig_sent_i,
     input logic [crn_pkg::MsgBits-1:0] trig_ts_i,
 
     input  crn_pkg::crn_circ_entry_t entry_next_i,
@@ -216,7 +216,7 @@ module crn_acq_in #(
       .barrier_valid_o (barrier_valid_o),
       .barrier_o       (barrier_o),
       .barrier_ready_i (barrier_ready_i),
-      .trig_valid_i    (trig_valid_i),
+      .trig_sent_i     (trig_sent_i),
       .trig_ts_i       (trig_ts_i),
       .entry_next_i    (entry_next_i),
       .entry_pending_i (entry_pending_i),

@@ -23,7 +23,7 @@ module crn_acq_in_stream #(
     output crn_pkg::crn_barrier_t barrier_o,
     input  logic                  barrier_ready_i,
 
-    input logic                        trig_valid_i,
+    input logic                        trig_sent_i,
     input logic [crn_pkg::MsgBits-1:0] trig_ts_i,
 
     input  crn_pkg::crn_circ_entry_t entry_next_i,
@@ -339,13 +339,13 @@ module crn_acq_in_stream #(
       trig_count_q <= '0;
     end else if (clear_i) begin
       trig_count_q <= '0;
-    end else if (trig_valid_i && !fence_i) begin
+    end else if (trig_sent_i) begin
       trig_count_q <= trig_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (trig_valid_i && !fence_i) begin
+    if (trig_sent_i) begin
       trig_ts_q[trig_count_q] <= trig_ts_i;
     end
   end
@@ -690,7 +690,7 @@ module crn_acq_in_stream #(
   ));
   controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {arm_i, stop_i, flush_i, stop_done_i, trig_valid_i, entry_pending_i}
+      {arm_i, stop_i, flush_i, stop_done_i, trig_sent_i, entry_pending_i}
   ));
 `endif
 

@@ -52,7 +52,7 @@ module crn_ctl_net
     input logic               trig_valid_i,
     input logic [MsgBits-1:0] trig_event_i,
 
-    output logic               acq_trig_valid_o,
+    output logic [    Acq-1:0] acq_trig_sent_o,
     output logic [MsgBits-1:0] acq_trig_ts_o,
 
     output logic [BucketSources-1:0] bucket_hold_o,
@@ -100,7 +100,6 @@ module crn_ctl_net
   logic [TrigShared-1:0][MsgBits-1:0] trig_data_q;
   logic trig_fire;
   logic [MsgBits-1:0] trig_word;
-  logic acq_trig_valid_q;
   logic [MsgBits-1:0] acq_trig_ts_q;
 
   logic [Acq-1:0] link_send;
@@ -234,21 +233,12 @@ module crn_ctl_net
   assign trig_fire = trig_valid_q[TrigShared-1];
   assign trig_word = trig_data_q[TrigShared-1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acq_trig_valid_q <= 1'b0;
-    end else begin
-      acq_trig_valid_q <= trig_fire;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (trig_fire) begin
       acq_trig_ts_q <= trig_word;
     end
   end
 
-  assign acq_trig_valid_o = acq_trig_valid_q;
   assign acq_trig_ts_o = acq_trig_ts_q;
 
   // acquisition control links
@@ -325,6 +315,9 @@ module crn_ctl_net
     assign acq_ctl_valid_o[a] = link_valid_q[a];
     assign acq_ctl_o[a].trig  = link_trig_q[a];
     assign acq_ctl_o[a].data  = link_data_q[a];
+
+    // the port counts triggers on the same register that sends the word
+    assign acq_trig_sent_o[a] = link_trig_q[a];
   end
 
   // processing egress, events of the eight ports and the queues for the engine
@@ -510,9 +503,12 @@ module crn_ctl_net
         acq_ctl_o[a].data == $past(
         trig_word
     ));
-    trigger_lane_aligned :
+    trigger_only_when_fired :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        link_trig_q[a] == (acq_trig_valid_q && !$past(fence_i[a])));
+        link_trig_q[a] |-> $past(trig_fire && !fence_i[a]));
+    trigger_stamp_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acq_trig_sent_o[a] |-> acq_trig_ts_o == acq_ctl_o[a].data);
     credit_not_saturated :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         acq_ctl_credit_i[a] && !link_send[a] |-> credit_q[a] != '1);

@@ -96,7 +96,7 @@ module crn_switch
   crn_stream_state_e [NumAcq-1:0]                            state;
   crn_trig_rec_t   [NumAcq-1:0]                              trig_rec;
   logic            [NumAcq-1:0][31:0]                        stat_discard;
-  logic                                                      acq_trig_valid;
+  logic            [NumAcq-1:0]                              acq_trig_sent;
   logic            [MsgBits-1:0]                             acq_trig_ts;
 
   // circuits and memory ports
@@ -345,7 +345,7 @@ module crn_switch
         .barrier_ready_i(barrier_ready[s]),
         .pace_req_o     (pace_req[s]),
         .pace_grant_i   (pace_grant[s]),
-        .trig_valid_i   (acq_trig_valid),
+        .trig_sent_i    (acq_trig_sent[s]),
         .trig_ts_i      (acq_trig_ts),
         .entry_next_i   (entry_next[s]),
         .entry_pending_i(entry_pending[s]),
@@ -685,7 +685,7 @@ module crn_switch
       .host_event_ready_i(host_event_ready),
       .trig_valid_i      (trig_valid_i),
       .trig_event_i      (trig_event_i),
-      .acq_trig_valid_o  (acq_trig_valid),
+      .acq_trig_sent_o   (acq_trig_sent),
       .acq_trig_ts_o     (acq_trig_ts),
       .bucket_hold_o     (bucket_hold),
       .sw_cfg_i          (sw_cfg),

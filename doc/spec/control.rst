@@ -92,11 +92,16 @@ Trigger broadcast
 ~~~~~~~~~~~~~~~~~
 
 A trigger sampled on ``trig_valid_i`` in cycle t appears in cycle t+8 on every acquisition control
-link as a word with ``trig`` set and the 64-bit ``trig_event_i`` as its data, and in the same
-cycle on ``acq_trig_valid_o`` and ``acq_trig_ts_o``. Triggers may come in every cycle. The
-pipeline has seven shared register stages, and its eighth stage is the output register of each
-link, which every link loads from the seventh stage. Only the valid bits are reset, to the same
-value at every link, so no state after reset can make the links differ.
+link as a word with ``trig`` set and the 64-bit ``trig_event_i`` as its data. Triggers may come in
+every cycle. The pipeline has seven shared register stages, and its eighth stage is the output
+register of each link, which every link loads from the seventh stage at the end of cycle t+7. A
+link whose fence is high in cycle t+7 loads no word, so the word still goes out when the fence
+rises in cycle t+8 and is not sent when the fence falls in cycle t+8. Only the valid bits are
+reset, to the same value at every link, so no state after reset can make the links differ.
+
+The trigger bit of link a's output register is also ``acq_trig_sent_o[a]``, on which port a counts
+its triggers (see "Trigger and trigger record"), and the word's timestamp is on ``acq_trig_ts_o``
+in the same cycle.
 
 A trigger word has priority over a message. A message that would have been loaded into the
 link's output register in a trigger cycle stays in its queue, keeps its credit and leaves in the

@@ -179,12 +179,14 @@ Trigger and trigger record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Triggers are numbered from 0 at reset, in the order of the trigger words sent to the module, and
-every port keeps the timestamps of the last 16. A marked beat carries in ``trig_id`` the trigger
-number modulo 16 of the trigger it marks. In Armed, the first accepted marked beat becomes the
-trigger beat, whether it is written or dropped with its segment. Marks in any other state are
-ignored. A trigger beat with sequence number M stops the stream after its last covered beat
-M + ``POST_COUNT``, by a stop barrier of the post-trigger source whose covered count is
-M + 1 + ``POST_COUNT``. A post-trigger count of 0 stops the stream right after the trigger beat.
+every port keeps the timestamps of the last 16. The port counts a trigger in each cycle in which
+its control link shows a trigger word, so the numbers hold in the cycles around a fence as well
+(see `Trigger broadcast`_). A marked beat carries in ``trig_id`` the trigger number modulo 16 of
+the trigger it marks. In Armed, the first accepted marked beat becomes the trigger beat, whether it
+is written or dropped with its segment. Marks in any other state are ignored. A trigger beat with
+sequence number M stops the stream after its last covered beat M + ``POST_COUNT``, by a stop
+barrier of the post-trigger source whose covered count is M + 1 + ``POST_COUNT``. A post-trigger
+count of 0 stops the stream right after the trigger beat.
 
 ==============  ========================================================================
 Record field    Value

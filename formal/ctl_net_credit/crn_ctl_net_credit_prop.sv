@@ -84,7 +84,7 @@ module crn_ctl_net_credit_prop #(
       .host_event_ready_i(host_event_ready_i),
       .trig_valid_i      (trig_valid_i),
       .trig_event_i      (trig_event_i),
-      .acq_trig_valid_o  (),
+      .acq_trig_sent_o   (),
       .acq_trig_ts_o     (),
       .bucket_hold_o     (),
       .sw_cfg_i          (sw_cfg_i),

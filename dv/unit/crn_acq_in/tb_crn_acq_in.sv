@@ -41,7 +41,7 @@ module tb_crn_acq_in;
   logic barrier_ready;
   logic [PacedClasses-1:0] pace_req;
   logic [PacedClasses-1:0] pace_grant;
-  logic trig_valid;
+  logic trig_sent;
   logic [63:0] trig_ts;
   crn_circ_entry_t entry_next;
   logic entry_pending;
@@ -118,7 +118,7 @@ module tb_crn_acq_in;
       .barrier_ready_i(barrier_ready),
       .pace_req_o     (pace_req),
       .pace_grant_i   (pace_grant),
-      .trig_valid_i   (trig_valid),
+      .trig_sent_i    (trig_sent),
       .trig_ts_i      (trig_ts),
       .entry_next_i   (entry_next),
       .entry_pending_i(entry_pending),
@@ -1088,7 +1088,7 @@ module tb_crn_acq_in;
           run_applies[run_applies.size()-1].cyc = cycle - 1;
         end
       end
-      if (trig_valid) trig_table.push_back(trig_ts);
+      if (trig_sent) trig_table.push_back(trig_ts);
     end
 
     if (!rst_n) begin
@@ -1103,7 +1103,7 @@ module tb_crn_acq_in;
       arm <= 1'b0;
       stop <= 1'b0;
       flush <= 1'b0;
-      trig_valid <= 1'b0;
+      trig_sent <= 1'b0;
     end else begin
       build_flit();
       link_valid <= next_valid;
@@ -1150,15 +1150,15 @@ module tb_crn_acq_in;
       end
 
       // triggers
-      trig_valid <= 1'b0;
+      trig_sent <= 1'b0;
       if (req_trig) begin
-        trig_valid <= 1'b1;
+        trig_sent <= 1'b1;
         trig_ts <= {rand32(), rand32()};
         req_trig = 1'b0;
       end else if (k_trig_gap != 0) begin
         if (trig_wait != 0) trig_wait--;
         else begin
-          trig_valid <= 1'b1;
+          trig_sent <= 1'b1;
           trig_ts <= {rand32(), rand32()};
           trig_wait = pick(k_trig_gap, 2 * k_trig_gap);
         end
@@ -2170,7 +2170,7 @@ module tb_crn_acq_in;
     pending_cycle = cycle;
     entry_running = 1'b0;
     arm <= 1'b1;
-    trig_valid <= 1'b1;
+    trig_sent <= 1'b1;
     trig_ts <= {rand32(), rand32()};
     arms.push_back('{pos: 0, cyc: cycle, enable: first_entry.enable, entry: first_entry,
                    live: first_entry.ring_mask});

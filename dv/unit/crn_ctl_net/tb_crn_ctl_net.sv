@@ -54,7 +54,7 @@ module tb_crn_ctl_net;
   logic host_event_ready;
   logic trig_valid;
   logic [63:0] trig_event;
-  logic acq_trig_valid;
+  logic [Acq-1:0] acq_trig_sent;
   logic [63:0] acq_trig_ts;
   logic [BucketSources-1:0] bucket_hold;
   crn_sw_cfg_t sw_cfg;
@@ -101,7 +101,7 @@ module tb_crn_ctl_net;
       .host_event_ready_i(host_event_ready),
       .trig_valid_i      (trig_valid),
       .trig_event_i      (trig_event),
-      .acq_trig_valid_o  (acq_trig_valid),
+      .acq_trig_sent_o   (acq_trig_sent),
       .acq_trig_ts_o     (acq_trig_ts),
       .bucket_hold_o     (bucket_hold),
       .sw_cfg_i          (sw_cfg),
@@ -409,7 +409,7 @@ module tb_crn_ctl_net;
   always @(posedge clk) begin
     if (!rst_n) begin
       if (acq_ctl_valid != '0 || pe_ctl_valid != '0 || host_rsp_valid || host_event_valid ||
-          acq_trig_valid) begin
+          acq_trig_sent != '0) begin
         fail("valid output during reset");
       end
       for (int a = 0; a < Acq; a++) fenced_prev[a] = 1'b0;
@@ -473,8 +473,13 @@ module tb_crn_ctl_net;
       end else if (acq_ctl_valid[a] && acq_ctl[a].trig) begin
         fail($sformatf("link %0d: trigger word without a trigger", a));
       end
+      // the port's trigger count steps with exactly the words its link sends
+      if (acq_trig_sent[a] != (expect_valid && !fenced_prev[a])) begin
+        fail($sformatf("link %0d: trigger sent %0b, expected %0b", a, acq_trig_sent[a],
+                       expect_valid && !fenced_prev[a]));
+      end
     end
-    if (acq_trig_valid != expect_valid || (expect_valid && acq_trig_ts != expect_data)) begin
+    if (expect_valid && acq_trig_ts != expect_data) begin
       fail("trigger timestamp output wrong");
     end
     if (expect_valid) triggers_seen++;
