@@ -1016,6 +1016,10 @@ module tb_crn_acq_in;
   // per-cycle testbench: sample what the cycle showed, then drive the next cycle
 
   always @(posedge clk) begin
+    // the port numbers exactly the trigger words the module model took
+    if (rst_n && dut.u_stream.trig_count_q != TrigIdBits'(trig_table.size()))
+      fail($sformatf("trigger count %0d, module took %0d words", dut.u_stream.trig_count_q,
+                     trig_table.size()));
     cycle++;
     // the clear of containment ends like a reset, and the module is reset with it
     since_reset = !rst_n ? -1 : clear ? 0 : since_reset + 1;
@@ -1088,7 +1092,8 @@ module tb_crn_acq_in;
           run_applies[run_applies.size()-1].cyc = cycle - 1;
         end
       end
-      if (trig_sent) trig_table.push_back(trig_ts);
+      // a module held in reset by the clear takes no word
+      if (trig_sent && !clear) trig_table.push_back(trig_ts);
     end
 
     if (!rst_n) begin
@@ -2633,6 +2638,84 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
+  // The trigger count around a containment. Words are sent in the cycle before the fence rises,
+  // in the cycle it rises, while fenced, in the last cycle of the clear and in the first cycle
+  // after it. The module is in reset during the clear and takes no word, so the word after the
+  // clear is trigger 0, and a beat marked with it records that word's timestamp.
+  task automatic directed_trigger_at_fence();
+    string name;
+    int unsigned errors_before;
+    int unsigned number;
+    int unsigned arm_pos;
+    longint unsigned start;
+    name = "trigger count at a fence";
+    errors_before = errors;
+    default_knobs();
+    k_ctl_on = 1'b0;
+    set_entry(make_entry(1, 64'h7e0_0000, 4 * 4096, 100000), 1'b0);
+    do_arm();
+    arm_pos = arms[arms.size()-1].pos;
+    beats_to(arm_pos + 20);
+    trigger_now(number);
+    quiet_link();
+
+    // a word before the fence and one in the cycle the fence rises
+    @(negedge clk);
+    while (link_valid) @(negedge clk);
+    req_trig = 1'b1;
+    @(negedge clk);
+    req_trig = 1'b1;
+    fence_soon = 1'b1;
+    @(negedge clk);
+    fence = 1'b1;
+    fence_soon = 1'b0;
+    mod_bars.push_back('{pos: sent.size(), cyc: cycle, stop: 1'b1, tag: '0, contain: 1'b1,
+                       teardown: 1'b0, last_addr: '0, ring: '0});
+    @(negedge clk);
+    if (trig_table.size() != number + 3)
+      fail($sformatf("%s: %0d words by the fence, expected %0d", name, trig_table.size(),
+                     number + 3));
+
+    // a word while fenced
+    wait_cycles(3);
+    trigger_now(number);
+    start = cycle;
+    while (!quiet) begin
+      @(posedge clk);
+      if (cycle - start > PhaseWatchdog) $fatal(1, "tb_crn_acq_in: %s: port never quiet", name);
+    end
+    if (state != StStopped) fail($sformatf("%s: quiet with the stream %s", name, state.name()));
+
+    // a word in the last cycle of the clear and one in the first cycle after it
+    @(negedge clk);
+    clear = 1'b1;
+    repeat (pick(0, 4)) @(negedge clk);
+    req_trig = 1'b1;
+    @(negedge clk);
+    req_trig = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    fence = 1'b0;
+    @(negedge clk);
+    if (trig_table.size() != 1)
+      fail($sformatf("%s: %0d words after the clear, expected 1", name, trig_table.size()));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+
+    // the next acquisition marks trigger 0
+    set_entry(make_entry(2, 64'h7f0_0000, 4 * 4096, 20), 1'b0);
+    do_arm();
+    arm_pos = arms[arms.size()-1].pos;
+    beats_to(arm_pos + 10);
+    mark_plan.push_back(sent.size());
+    mark_plan_trig.push_back(0);
+    beats_to(arm_pos + 60);
+    check_record(name, 0, LocalAddrBits'(64'h7f0_0000 + 10 * 64));
+    settle(name);
+    check_phase(name, 1'b0, 1'b0);
+    directed_result(name, errors_before);
+  endtask
+
   // ring address of the beat before the first unacknowledged one, from the ring geometry
   function automatic logic [LocalAddrBits-1:0] acked_addr(longint unsigned oldest,
                                                         longint unsigned origin,
@@ -3067,6 +3150,8 @@ module tb_crn_acq_in;
     settle(name);
     check_phase(name, 1'b0, 1'b0);
     foreach (ring_dead[ring]) ring_dead[ring] = 1'b0;
+    // the floor passed the lost ring's beats that were never issued
+    tb_issued = accepted_seq;
     port_lost = 1'b0;
     directed_result(name, errors_before);
   endtask
@@ -4397,6 +4482,7 @@ module tb_crn_acq_in;
     directed_trigger_pairing();
     directed_response_fifo_full();
     directed_containment();
+    directed_trigger_at_fence();
     directed_teardown(1'b0);
     directed_teardown(1'b0);
     directed_teardown(1'b1);

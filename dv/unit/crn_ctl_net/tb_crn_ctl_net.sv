@@ -185,6 +185,8 @@ module tb_crn_ctl_net;
 
   // measurements
   longint triggers_seen;
+  longint link_trig_words[Acq];
+  longint port_trig_count[Acq];
   longint words_delivered;
   longint pace_grants[Acq];
   longint host_accepts;
@@ -478,6 +480,8 @@ module tb_crn_ctl_net;
         fail($sformatf("link %0d: trigger sent %0b, expected %0b", a, acq_trig_sent[a],
                        expect_valid && !fenced_prev[a]));
       end
+      if (acq_ctl_valid[a] && acq_ctl[a].trig) link_trig_words[a]++;
+      if (acq_trig_sent[a]) port_trig_count[a]++;
     end
     if (expect_valid && acq_trig_ts != expect_data) begin
       fail("trigger timestamp output wrong");
@@ -773,6 +777,8 @@ module tb_crn_ctl_net;
     for (int s = 0; s < Acq; s++) begin
       pace_grants[s] = 0;
       first_grant[s] = 0;
+      link_trig_words[s] = 0;
+      port_trig_count[s] = 0;
     end
     // the reset falls after time 0, so that it is an edge whatever state the design starts in
     rst_n = 1'b1;
@@ -940,6 +946,57 @@ module tb_crn_ctl_net;
       run(20);
       $display("tb_crn_ctl_net: link %0d contained, %0d messages for it dropped", a,
                dropped_for_fence);
+    end
+
+    // A trigger with the fence of one link rising, or falling with its clear, one cycle before,
+    // in or one cycle after the cycle in which the trigger word shows. The word is sent when the
+    // link was not fenced in the cycle before it shows, and the port counts exactly that word.
+    begin
+      int a;
+      int expect_words;
+      longint words_before;
+      longint count_before;
+      a = int'((seed + 3) % Acq);
+      traffic(0, 0, 0, 0, 100, 100, 0);
+      run(20);
+      for (int fall = 0; fall < 2; fall++) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          if (fall != 0) begin
+            fence[a] = 1'b1;
+            run(10);
+            clear[a] = 1'b1;
+            run(4);
+          end
+          words_before = link_trig_words[a];
+          count_before = port_trig_count[a];
+          trig_burst_left = 1;
+          step();
+          for (int k = 1; k <= int'(TrigLatency) + 2; k++) begin
+            step();
+            if (k == int'(TrigLatency) + offset) begin
+              fence[a] = (fall == 0);
+              clear[a] = 1'b0;
+            end
+          end
+          run(2);
+          expect_words = (fall != 0) ? int'(offset < 0) : int'(offset >= 0);
+          if (link_trig_words[a] - words_before != expect_words ||
+              port_trig_count[a] - count_before != expect_words) begin
+            fail($sformatf(
+                 "link %0d: fence %s at offset %0d: %0d words sent, %0d counted, expected %0d", a,
+                 (fall != 0) ? "fall" : "rise", offset, link_trig_words[a] - words_before,
+                 port_trig_count[a] - count_before, expect_words));
+          end
+          if (fall == 0) begin
+            clear[a] = 1'b1;
+            run(3);
+            clear[a] = 1'b0;
+            fence[a] = 1'b0;
+          end
+          run(20);
+        end
+      end
+      $display("tb_crn_ctl_net: link %0d: trigger words checked at six fence edges", a);
     end
 
     // containment of an engine that takes nothing: its queues are emptied, so a later port-up
