@@ -105,6 +105,7 @@ module crn_ctl_net
   logic [Acq-1:0] link_send;
   logic [Acq-1:0] link_valid_q;
   logic [Acq-1:0] link_trig_q;
+  logic [Acq-1:0] link_trig_shown;
   logic [Acq-1:0][MsgBits-1:0] link_data_q;
   logic [Acq-1:0][CreditBits-1:0] credit_q;
 
@@ -312,12 +313,14 @@ module crn_ctl_net
       end
     end
 
-    assign acq_ctl_valid_o[a] = link_valid_q[a];
+    // A trigger word loaded in the cycle before the fence rises is withheld in the fence's first
+    // cycle, and the port counts a trigger only on the word shown.
+    assign link_trig_shown[a] = link_trig_q[a] && !fence_i[a];
+
+    assign acq_ctl_valid_o[a] = link_trig_q[a] ? link_trig_shown[a] : link_valid_q[a];
     assign acq_ctl_o[a].trig  = link_trig_q[a];
     assign acq_ctl_o[a].data  = link_data_q[a];
-
-    // the port counts triggers on the same register that sends the word
-    assign acq_trig_sent_o[a] = link_trig_q[a];
+    assign acq_trig_sent_o[a] = link_trig_shown[a];
   end
 
   // processing egress, events of the eight ports and the queues for the engine
@@ -499,13 +502,16 @@ module crn_ctl_net
     assert property (@(posedge clk_i) disable iff (!rst_ni) trig_fire |-> !link_send[a]);
     trigger_on_every_link :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        trig_fire && !fence_i[a] |=> acq_ctl_valid_o[a] && acq_ctl_o[a].trig &&
+        trig_fire && !fence_i[a] ##1 !fence_i[a] |-> acq_ctl_valid_o[a] && acq_ctl_o[a].trig &&
         acq_ctl_o[a].data == $past(
         trig_word
     ));
     trigger_only_when_fired :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         link_trig_q[a] |-> $past(trig_fire && !fence_i[a]));
+    no_trigger_while_fenced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fence_i[a] |-> !(acq_ctl_valid_o[a] && acq_ctl_o[a].trig) && !acq_trig_sent_o[a]);
     trigger_stamp_aligned :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         acq_trig_sent_o[a] |-> acq_trig_ts_o == acq_ctl_o[a].data);

@@ -95,9 +95,10 @@ A trigger sampled on ``trig_valid_i`` in cycle t appears in cycle t+8 on every a
 link as a word with ``trig`` set and the 64-bit ``trig_event_i`` as its data. Triggers may come in
 every cycle. The pipeline has seven shared register stages, and its eighth stage is the output
 register of each link, which every link loads from the seventh stage at the end of cycle t+7. A
-link whose fence is high in cycle t+7 loads no word, so the word still goes out when the fence
-rises in cycle t+8 and is not sent when the fence falls in cycle t+8. Only the valid bits are
-reset, to the same value at every link, so no state after reset can make the links differ.
+link whose fence is high in cycle t+7 loads no word, and a link whose fence rises in cycle t+8
+withholds the word it loaded, so a port is sent the word only when its fence is low in both
+cycles. Only the valid bits are reset, to the same value at every link, so no state after reset
+can make the links differ.
 
 The trigger bit of link a's output register is also ``acq_trig_sent_o[a]``, on which port a counts
 its triggers (see "Trigger and trigger record"), and the word's timestamp is on ``acq_trig_ts_o``

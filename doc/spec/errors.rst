@@ -303,16 +303,16 @@ acquisition a       Flits arriving from the first cycle of the fence are dropped
                     stream. The stream then places the containment barrier (``BarContain``), a
                     stop after every bulk beat received before the fence. The circuit table
                     disables the stream's entry (see below). Module register accesses to window a
-                    complete with SLVERR, messages for node a are dropped by the control network,
-                    and the control link sends no word after the first cycle of the fence. The
-                    port is quiet when the containment barrier has completed, the descriptor
-                    queue is empty (the queue of a failed memory port is drained by the stream,
-                    see below), no circuit context of the stream is in use except on a fenced
-                    memory port or engine, no register access to the module is open and the
-                    control network holds no message for the module. The clear resets the link
-                    receiver with its FIFOs, framing, credits and pacing, the port's trigger
-                    count, and the count of control-link credits held for the module. The stream
-                    keeps its state, its sequence numbers, its counts and its trigger record
+                    complete with SLVERR, messages for node a are dropped by the control network
+                    and no trigger word is sent to the port. The port is quiet when the
+                    containment barrier has completed, the descriptor queue is empty (the queue
+                    of a failed memory port is drained by the stream, see below), no circuit
+                    context of the stream is in use except on a fenced memory port or engine, no
+                    register access to the module is open and the control network holds no
+                    message for the module. The clear resets the link receiver with its FIFOs, framing,
+                    credits and pacing, the port's trigger count, and the count of control-link
+                    credits held for the module. The stream keeps its state, its sequence
+                    numbers, its counts and its trigger record
 processing q        The engine's link sends no flit and its AXI4 subordinate takes no transfer.
                     Open bursts of the subordinate complete with SLVERR. The processing copies to
                     the engine are torn down, so the circuit table disables the copy in the entry

@@ -2638,10 +2638,12 @@ module tb_crn_acq_in;
     directed_result(name, errors_before);
   endtask
 
-  // The trigger count around a containment. Words are sent in the cycle before the fence rises,
-  // in the cycle it rises, while fenced, in the last cycle of the clear and in the first cycle
-  // after it. The module is in reset during the clear and takes no word, so the word after the
-  // clear is trigger 0, and a beat marked with it records that word's timestamp.
+  // The trigger count around a containment. The port counts on trig_sent alone, whatever its
+  // fence, so pulses come in the cycle before the fence rises, in the cycle it rises and while
+  // fenced, although the control network sends no word to a fenced port, then in the last cycle
+  // of the clear and in the first cycle after it. The module is in reset during the clear and
+  // takes no word, so the word after the clear is trigger 0, and a beat marked with it records
+  // that word's timestamp.
   task automatic directed_trigger_at_fence();
     string name;
     int unsigned errors_before;

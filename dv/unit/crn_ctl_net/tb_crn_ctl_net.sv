@@ -465,8 +465,9 @@ module tb_crn_ctl_net;
     slot = int'((since_reset + HistSize - TrigLatency) % HistSize);
     expect_valid = (since_reset >= TrigLatency) && hist_valid[slot];
     expect_data = hist_data[slot];
+    // a word goes out only to a link fenced neither in the cycle it was loaded nor in this one
     for (int a = 0; a < Acq; a++) begin
-      if (expect_valid && fenced_prev[a]) begin
+      if (expect_valid && (fenced_prev[a] || fence[a])) begin
         if (acq_ctl_valid[a]) fail($sformatf("link %0d: word sent to a fenced module", a));
       end else if (expect_valid) begin
         if (!(acq_ctl_valid[a] && acq_ctl[a].trig && acq_ctl[a].data == expect_data)) begin
@@ -476,9 +477,9 @@ module tb_crn_ctl_net;
         fail($sformatf("link %0d: trigger word without a trigger", a));
       end
       // the port's trigger count steps with exactly the words its link sends
-      if (acq_trig_sent[a] != (expect_valid && !fenced_prev[a])) begin
+      if (acq_trig_sent[a] != (expect_valid && !fenced_prev[a] && !fence[a])) begin
         fail($sformatf("link %0d: trigger sent %0b, expected %0b", a, acq_trig_sent[a],
-                       expect_valid && !fenced_prev[a]));
+                       expect_valid && !fenced_prev[a] && !fence[a]));
       end
       if (acq_ctl_valid[a] && acq_ctl[a].trig) link_trig_words[a]++;
       if (acq_trig_sent[a]) port_trig_count[a]++;
@@ -950,7 +951,8 @@ module tb_crn_ctl_net;
 
     // A trigger with the fence of one link rising, or falling with its clear, one cycle before,
     // in or one cycle after the cycle in which the trigger word shows. The word is sent when the
-    // link was not fenced in the cycle before it shows, and the port counts exactly that word.
+    // link is fenced neither in that cycle nor in the cycle before, and the port counts exactly
+    // that word.
     begin
       int a;
       int expect_words;
@@ -979,7 +981,7 @@ module tb_crn_ctl_net;
             end
           end
           run(2);
-          expect_words = (fall != 0) ? int'(offset < 0) : int'(offset >= 0);
+          expect_words = (fall != 0) ? int'(offset < 0) : int'(offset > 0);
           if (link_trig_words[a] - words_before != expect_words ||
               port_trig_count[a] - count_before != expect_words) begin
             fail($sformatf(
