@@ -52,7 +52,7 @@ module crn_ctl_net
     input logic               trig_valid_i,
     input logic [MsgBits-1:0] trig_event_i,
 
-    output logic               acq_trig_valid_o,
+    output logic [    Acq-1:0] acq_trig_sent_o,
     output logic [MsgBits-1:0] acq_trig_ts_o,
 
     output logic [BucketSources-1:0] bucket_hold_o,
@@ -100,12 +100,12 @@ module crn_ctl_net
   logic [TrigShared-1:0][MsgBits-1:0] trig_data_q;
   logic trig_fire;
   logic [MsgBits-1:0] trig_word;
-  logic acq_trig_valid_q;
   logic [MsgBits-1:0] acq_trig_ts_q;
 
   logic [Acq-1:0] link_send;
   logic [Acq-1:0] link_valid_q;
   logic [Acq-1:0] link_trig_q;
+  logic [Acq-1:0] link_trig_shown;
   logic [Acq-1:0][MsgBits-1:0] link_data_q;
   logic [Acq-1:0][CreditBits-1:0] credit_q;
 
@@ -234,21 +234,12 @@ module crn_ctl_net
   assign trig_fire = trig_valid_q[TrigShared-1];
   assign trig_word = trig_data_q[TrigShared-1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acq_trig_valid_q <= 1'b0;
-    end else begin
-      acq_trig_valid_q <= trig_fire;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (trig_fire) begin
       acq_trig_ts_q <= trig_word;
     end
   end
 
-  assign acq_trig_valid_o = acq_trig_valid_q;
   assign acq_trig_ts_o = acq_trig_ts_q;
 
   // acquisition control links
@@ -322,9 +313,14 @@ module crn_ctl_net
       end
     end
 
-    assign acq_ctl_valid_o[a] = link_valid_q[a];
+    // A trigger word loaded in the cycle before the fence rises is withheld in the fence's first
+    // cycle, and the port counts a trigger only on the word shown.
+    assign link_trig_shown[a] = link_trig_q[a] && !fence_i[a];
+
+    assign acq_ctl_valid_o[a] = link_trig_q[a] ? link_trig_shown[a] : link_valid_q[a];
     assign acq_ctl_o[a].trig  = link_trig_q[a];
     assign acq_ctl_o[a].data  = link_data_q[a];
+    assign acq_trig_sent_o[a] = link_trig_shown[a];
   end
 
   // processing egress, events of the eight ports and the queues for the engine
@@ -506,13 +502,19 @@ module crn_ctl_net
     assert property (@(posedge clk_i) disable iff (!rst_ni) trig_fire |-> !link_send[a]);
     trigger_on_every_link :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        trig_fire && !fence_i[a] |=> acq_ctl_valid_o[a] && acq_ctl_o[a].trig &&
+        trig_fire && !fence_i[a] ##1 !fence_i[a] |-> acq_ctl_valid_o[a] && acq_ctl_o[a].trig &&
         acq_ctl_o[a].data == $past(
         trig_word
     ));
-    trigger_lane_aligned :
+    trigger_only_when_fired :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        link_trig_q[a] == (acq_trig_valid_q && !$past(fence_i[a])));
+        link_trig_q[a] |-> $past(trig_fire && !fence_i[a]));
+    no_trigger_while_fenced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fence_i[a] |-> !(acq_ctl_valid_o[a] && acq_ctl_o[a].trig) && !acq_trig_sent_o[a]);
+    trigger_stamp_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acq_trig_sent_o[a] |-> acq_trig_ts_o == acq_ctl_o[a].data);
     credit_not_saturated :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         acq_ctl_credit_i[a] && !link_send[a] |-> credit_q[a] != '1);

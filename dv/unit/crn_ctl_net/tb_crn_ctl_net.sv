@@ -54,7 +54,7 @@ module tb_crn_ctl_net;
   logic host_event_ready;
   logic trig_valid;
   logic [63:0] trig_event;
-  logic acq_trig_valid;
+  logic [Acq-1:0] acq_trig_sent;
   logic [63:0] acq_trig_ts;
   logic [BucketSources-1:0] bucket_hold;
   crn_sw_cfg_t sw_cfg;
@@ -101,7 +101,7 @@ module tb_crn_ctl_net;
       .host_event_ready_i(host_event_ready),
       .trig_valid_i      (trig_valid),
       .trig_event_i      (trig_event),
-      .acq_trig_valid_o  (acq_trig_valid),
+      .acq_trig_sent_o   (acq_trig_sent),
       .acq_trig_ts_o     (acq_trig_ts),
       .bucket_hold_o     (bucket_hold),
       .sw_cfg_i          (sw_cfg),
@@ -185,6 +185,8 @@ module tb_crn_ctl_net;
 
   // measurements
   longint triggers_seen;
+  longint link_trig_words[Acq];
+  longint port_trig_count[Acq];
   longint words_delivered;
   longint pace_grants[Acq];
   longint host_accepts;
@@ -409,7 +411,7 @@ module tb_crn_ctl_net;
   always @(posedge clk) begin
     if (!rst_n) begin
       if (acq_ctl_valid != '0 || pe_ctl_valid != '0 || host_rsp_valid || host_event_valid ||
-          acq_trig_valid) begin
+          acq_trig_sent != '0) begin
         fail("valid output during reset");
       end
       for (int a = 0; a < Acq; a++) fenced_prev[a] = 1'b0;
@@ -463,8 +465,9 @@ module tb_crn_ctl_net;
     slot = int'((since_reset + HistSize - TrigLatency) % HistSize);
     expect_valid = (since_reset >= TrigLatency) && hist_valid[slot];
     expect_data = hist_data[slot];
+    // a word goes out only to a link fenced neither in the cycle it was loaded nor in this one
     for (int a = 0; a < Acq; a++) begin
-      if (expect_valid && fenced_prev[a]) begin
+      if (expect_valid && (fenced_prev[a] || fence[a])) begin
         if (acq_ctl_valid[a]) fail($sformatf("link %0d: word sent to a fenced module", a));
       end else if (expect_valid) begin
         if (!(acq_ctl_valid[a] && acq_ctl[a].trig && acq_ctl[a].data == expect_data)) begin
@@ -473,8 +476,15 @@ module tb_crn_ctl_net;
       end else if (acq_ctl_valid[a] && acq_ctl[a].trig) begin
         fail($sformatf("link %0d: trigger word without a trigger", a));
       end
+      // the port's trigger count steps with exactly the words its link sends
+      if (acq_trig_sent[a] != (expect_valid && !fenced_prev[a] && !fence[a])) begin
+        fail($sformatf("link %0d: trigger sent %0b, expected %0b", a, acq_trig_sent[a],
+                       expect_valid && !fenced_prev[a] && !fence[a]));
+      end
+      if (acq_ctl_valid[a] && acq_ctl[a].trig) link_trig_words[a]++;
+      if (acq_trig_sent[a]) port_trig_count[a]++;
     end
-    if (acq_trig_valid != expect_valid || (expect_valid && acq_trig_ts != expect_data)) begin
+    if (expect_valid && acq_trig_ts != expect_data) begin
       fail("trigger timestamp output wrong");
     end
     if (expect_valid) triggers_seen++;
@@ -768,6 +778,8 @@ module tb_crn_ctl_net;
     for (int s = 0; s < Acq; s++) begin
       pace_grants[s] = 0;
       first_grant[s] = 0;
+      link_trig_words[s] = 0;
+      port_trig_count[s] = 0;
     end
     // the reset falls after time 0, so that it is an edge whatever state the design starts in
     rst_n = 1'b1;
@@ -935,6 +947,58 @@ module tb_crn_ctl_net;
       run(20);
       $display("tb_crn_ctl_net: link %0d contained, %0d messages for it dropped", a,
                dropped_for_fence);
+    end
+
+    // A trigger with the fence of one link rising, or falling with its clear, one cycle before,
+    // in or one cycle after the cycle in which the trigger word shows. The word is sent when the
+    // link is fenced neither in that cycle nor in the cycle before, and the port counts exactly
+    // that word.
+    begin
+      int a;
+      int expect_words;
+      longint words_before;
+      longint count_before;
+      a = int'((seed + 3) % Acq);
+      traffic(0, 0, 0, 0, 100, 100, 0);
+      run(20);
+      for (int fall = 0; fall < 2; fall++) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          if (fall != 0) begin
+            fence[a] = 1'b1;
+            run(10);
+            clear[a] = 1'b1;
+            run(4);
+          end
+          words_before = link_trig_words[a];
+          count_before = port_trig_count[a];
+          trig_burst_left = 1;
+          step();
+          for (int k = 1; k <= int'(TrigLatency) + 2; k++) begin
+            step();
+            if (k == int'(TrigLatency) + offset) begin
+              fence[a] = (fall == 0);
+              clear[a] = 1'b0;
+            end
+          end
+          run(2);
+          expect_words = (fall != 0) ? int'(offset < 0) : int'(offset > 0);
+          if (link_trig_words[a] - words_before != expect_words ||
+              port_trig_count[a] - count_before != expect_words) begin
+            fail($sformatf(
+                 "link %0d: fence %s at offset %0d: %0d words sent, %0d counted, expected %0d", a,
+                 (fall != 0) ? "fall" : "rise", offset, link_trig_words[a] - words_before,
+                 port_trig_count[a] - count_before, expect_words));
+          end
+          if (fall == 0) begin
+            clear[a] = 1'b1;
+            run(3);
+            clear[a] = 1'b0;
+            fence[a] = 1'b0;
+          end
+          run(20);
+        end
+      end
+      $display("tb_crn_ctl_net: link %0d: trigger words checked at six fence edges", a);
     end
 
     // containment of an engine that takes nothing: its queues are emptied, so a later port-up
