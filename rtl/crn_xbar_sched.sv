@@ -107,8 +107,10 @@ module crn_xbar_sched
   logic [Contexts-1:0] backlog_full_q;
   logic [Contexts-1:0] backlog_more_q;
   logic [Contexts-1:0] circ_may_settle;
-  logic [Contexts-1:0] circ_settling;
-  logic circ_wait;
+  logic [Contexts-1:0] settle_last_q;
+  logic [Contexts-1:0] settle_shown_q;
+  logic [Contexts-1:0] circ_hold_req;
+  logic [Contexts-1:0] circ_offerable;
   logic [Reqs-1:0] backlogged;
   logic [Reqs-1:0] aged;
   logic [Reqs-1:0] with_credit;
@@ -138,10 +140,13 @@ module crn_xbar_sched
   end
 
   // The bridge shows no burst of a context for three cycles after its grant. While the context
-  // then has a full burst waiting, more than the other context and the credit for it, the port
-  // waits for it. Otherwise a short burst would hand the larger backlog's turn to the other
-  // circuit, or to a requester, for up to 16 cycles. The backlogs are compared a cycle ahead,
-  // so that the compares are off the path from the backlog inputs to the grant.
+  // then has a full burst waiting, more than the other context and the credit for it, the other
+  // context is not offered, so that a short burst does not hand the larger backlog's turn to the
+  // other circuit for up to 16 cycles. Requester bursts are held back too, but only while the
+  // context showed its burst in the first cycle after its last such wait. A context of a stream
+  // with several rings often has no burst then, because the rings share the segment buffer's read
+  // port, and the port would idle. The rule is formed from registers alone, with the backlogs
+  // compared a cycle ahead, so that the circuit inputs stay off the grant path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlog_full_q <= '0;
@@ -157,10 +162,24 @@ module crn_xbar_sched
   for (genvar c = 0; c < Contexts; c++) begin : gen_settling
     assign circ_may_settle[c] = (settle_q[c] != '0) && backlog_full_q[c] && backlog_more_q[c] &&
         (bucket_q[c] >= BucketBits'(MaxBurstBeats));
-    assign circ_settling[c] = circ_may_settle[c] && ctx_i[c].valid && !circ_ready_i[c];
+    assign circ_hold_req[c] = circ_may_settle[c] && settle_shown_q[c];
+    assign circ_offerable[c] = circ_eligible[c] && !circ_may_settle[1-c];
   end
 
-  assign circ_wait = (circ_settling != '0);
+  // whether each context showed its burst right after the window of its last wait
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_last_q  <= '0;
+      settle_shown_q <= '1;
+    end else begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        settle_last_q[c] <= circ_may_settle[c] && (settle_q[c] == SettleBits'(1));
+        if (settle_last_q[c]) begin
+          settle_shown_q[c] <= circ_ready_i[c];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,8 +197,8 @@ module crn_xbar_sched
 
   always_comb begin
     circ_tie  = 1'b0;
-    circ_pick = circ_eligible[1];
-    if (circ_eligible[0] && circ_eligible[1]) begin
+    circ_pick = circ_offerable[1];
+    if (circ_offerable[0] && circ_offerable[1]) begin
       if (circ_backlog_i[0] > circ_backlog_i[1]) begin
         circ_pick = 1'b0;
       end else if (circ_backlog_i[1] > circ_backlog_i[0]) begin
@@ -240,17 +259,18 @@ module crn_xbar_sched
   end
 
   // one burst at a time
-  assign can_offer = !offer_q && (wait_q == '0) && !circ_wait;
+  assign can_offer = !offer_q && (wait_q == '0);
 
   always_comb begin
     decide_grant = '0;
-    if (circ_eligible != '0) begin
+    if (circ_offerable != '0) begin
       decide_grant.circuit = 1'b1;
       decide_grant.ctx = circ_pick;
     end else begin
       decide_grant.cmd = pick_cmd;
     end
-    decide_valid = can_offer && ((circ_eligible != '0) || (head_valid_i != '0));
+    decide_valid = can_offer &&
+        ((circ_offerable != '0) || ((head_valid_i != '0) && (circ_hold_req == '0)));
   end
 
   assign grant_valid_o = offer_q || decide_valid;
@@ -383,9 +403,9 @@ module crn_xbar_sched
 
   assign stalled_o = (stall_q == StallBits'(StallCycles));
   // The ledger hears of a free port from registers alone, so that no path runs from one port's
-  // circuit inputs through the ledger to another port's grant. A port that may wait for its
-  // circuit counts as busy, so a port shown free can always offer.
-  assign free_o = !offer_q && (wait_q == '0) && (circ_may_settle == '0);
+  // circuit inputs through the ledger to another port's grant. A port with a settling context
+  // counts as busy, so a port shown free offers to a requester head.
+  assign free_o = can_offer && (circ_may_settle == '0);
   assign backlog_o = backlogged;
   assign charge_valid_o = charge_valid_q;
   assign charge_credit_o = charge_credit_q;
@@ -414,11 +434,20 @@ module crn_xbar_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
   any_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_any[ReqBits] == (head_valid_i != '0));
-  free_can_offer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_o |-> can_offer);
-  settle_wait_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) circ_wait [* SettleCycles] |=> !circ_wait);
+  free_offers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_o && (head_valid_i != '0) |->
+                   grant_valid_o);
+  settle_blocks_other :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide_valid && decide_grant.circuit |-> !circ_may_settle[!decide_grant.ctx]);
+  settle_holds_requesters :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide_valid && !decide_grant.circuit |-> (circ_hold_req == '0));
   for (genvar c = 0; c < Contexts; c++) begin : gen_bucket_sva
+    settle_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (circ_may_settle[c] && !(handshake && grant_o.circuit && (grant_o.ctx == 1'(c))))
+                     [* SettleCycles] |=> !circ_may_settle[c]);
     circuit_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      offer_q && grant_o.circuit && (grant_o.ctx == 1'(c)) |->

@@ -310,16 +310,21 @@ first, and equal backlogs alternate, starting with context 0 after reset. A circ
 grant has ``grant_o.circuit`` = 0 and the head command in ``grant_o.cmd``, costs ``cmd.len + 1``
 beats, and pops the head with ``pop_o`` in the cycle the grant is taken.
 
-The memory bridge shows no burst of a context in the three cycles after its grant. In a cycle t from
-g+1 to g+3 after a grant of context c in cycle g, the scheduler therefore offers nothing while all
-of these hold: context c is valid and ``circ_ready_i[c]`` is low in cycle t, ``circ_backlog_i[c]``
-was at least 16 beats and larger than that of the other context in cycle t-1, and the bucket of c
-plus the margin is at least 16 beats in cycle t. The backlogs are compared a cycle early to keep the
-compares off the path to the grant. A short burst, such as one that ends a segment or one offered
-before a stall and held through it, then costs the larger backlog its burst length and at most three
-idle cycles, and not a turn of the other circuit or of a requester of up to 16 cycles. Below a
-backlog of 16 beats a context is keeping up with its stream and the port does not wait, so in steady
-flow the requesters lose no cycles to the rule.
+The memory bridge shows no burst of a context in the three cycles after its grant. A context c
+settles in a cycle t from g+1 to g+3 after its grant in cycle g while ``circ_backlog_i[c]`` was at
+least 16 beats and larger than that of the other context in cycle t-1, and the bucket of c plus the
+margin is at least 16 beats in cycle t. While c settles, the scheduler offers no burst of the other
+context. It also offers no requester burst, unless ``circ_ready_i[c]`` was low in cycle g'+4 after
+the last earlier grant g' of c for which c settled in cycle g'+3. Until such a grant after reset the
+requesters are held back too. The scheduler thus waits for c, and a short burst, such as one that ends a segment or
+one offered before a stall and held through it, costs the larger backlog its burst length and at
+most three idle cycles, and not a turn of the other circuit or of a requester of up to 16 cycles.
+The rings of a stream share the read port of its segment buffer, so a context of a stream with
+several rings often shows no burst in the cycles after the window, and the requesters then go
+while it settles. The backlogs are compared a cycle early, so that the rule is formed from
+registers and its compares stay off the path to the grant. Below a backlog of 16 beats a context
+is keeping up with its stream and does not settle, so in steady flow the requesters lose no cycles
+to the rule.
 
 The scheduler relies on two conditions of its neighbours, and assertions check both. The queue
 keeps a head valid and unchanged until it is popped. The memory bridge keeps ``circ_ready_i`` and
@@ -356,10 +361,11 @@ or less shows it to one port only, and to no port while a charge on its credit i
 port is the first from a pointer that advances by one port every cycle among the ports that are free
 in that cycle and where the requester is backlogged, or the port at the pointer when there is none.
 A port is free in a cycle when it has no offer waiting from an earlier cycle, at least L cycles have
-passed since its last grant of L beats, and no context of the port meets the conditions of the wait
-for a circuit (see `Grants`_) other than being valid with ``circ_ready_i`` low. A port that may wait
-for a circuit thus counts as busy, also in a cycle in which it offers that circuit instead. Two
-ports spend the same last burst of credit only when one of them has no other choice.
+passed since its last grant of L beats, and no context of the port meets the conditions of
+settling (see `Grants`_). A port with a settling context thus counts as busy, also in a cycle in
+which it offers a requester burst or that circuit instead, and a free port with a requester head
+offers a burst. Two ports spend the same last burst of credit only when one of them has no other
+choice.
 
 Each port keeps the requester it served last in a pointer. The pointer is requester 0 after reset,
 takes the requester of every requester burst that the port offers, and moves on by one requester
@@ -489,8 +495,12 @@ stream at 96 Gb/s takes to fill the segment buffer up to 12 beats, 585 cycles (1
 engines also saturate every port at 4:2:1, and the stalls leave 68 beats, 451 cycles (1 us) with
 ``CrnCfgFull`` and 144 with ``CrnCfgReduced``. The bridge model of these cases shows a burst as
 soon as a beat is in and none in the three cycles after a grant, as the bridge does. Every
-circuit backlog must stay within the segment buffer, and some port must have waited for a
-circuit.
+circuit backlog must stay within the segment buffer, and some port must have held a context back.
+In stall turns with sparse bursts, the case with requesters is run again with a bridge model that
+also shows no burst in 30% of cycles at random, as a context of a stream with several rings does.
+There some requester burst must have been offered while a context settled. Its backlogs are held
+to the test's general limit of 256 beats and not to the segment buffer, because the missed cycles
+are the model's and not the scheduler's.
 
 ==========================  =========================  ==========================
 Case                        Backlog peak, seeds 1, 2   Backlog peak, seed 3
@@ -529,7 +539,8 @@ host's part of the two moved from 0.8003 to 0.7995 (seed 1). In the debt case pe
 charged every burst, run by hand, gave pe1 under 2% of port 0's leftover bandwidth in that case.
 
 The test also checks, in every cycle, that no burst is offered early or withdrawn, that a port
-idles with work waiting only while it waits for a circuit and that it then offers nothing, that
+idles with work waiting only while a context settles, that it then offers neither the other
+circuit nor, unless the rule lets them go, a requester burst, that
 circuits go first and only with the credit of a bucket reference model, that the backlog rule and
 the alternation between two eligible circuits hold,
 that every grant pops the head it names, and that an aged head is served first, with the age

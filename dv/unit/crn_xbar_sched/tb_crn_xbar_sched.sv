@@ -453,6 +453,7 @@ module tb_crn_xbar_sched;
   bit random_len;
   bit refresh;
   int unsigned random_stall_permille;
+  int unsigned sparse_permille;
   int unsigned head_gap;
   bit closed;
   int unsigned tags_held[Reqs];
@@ -474,6 +475,8 @@ module tb_crn_xbar_sched;
   int unsigned bridge_settle[Ports][Contexts];
   int unsigned sched_settle[Ports][Contexts];
   int unsigned last_backlog[Ports][Contexts];
+  bit settle_last[Ports][Contexts];
+  bit settle_shown[Ports][Contexts];
   crn_mem_cmd_t voq[Ports][Reqs][$];
   int unsigned gap_left[Ports][Reqs];
   longint unsigned head_since[Ports][Reqs];
@@ -496,6 +499,7 @@ module tb_crn_xbar_sched;
   int unsigned rounds;
   int unsigned decisions_both;
   int unsigned circuit_waits;
+  int unsigned settle_req_grants;
   int unsigned stall_cycles;
 
   // reference of the shared ledger
@@ -591,6 +595,8 @@ module tb_crn_xbar_sched;
         circ_age[m][c] = 0;
         bridge_settle[m][c] = 0;
         sched_settle[m][c] = 0;
+        settle_last[m][c] = 1'b0;
+        settle_shown[m][c] = 1'b1;
         last_backlog[m][c] = 0;
       end
       for (int unsigned r = 0; r < Reqs; r++) begin
@@ -698,17 +704,13 @@ module tb_crn_xbar_sched;
     end
   endfunction
 
-  // A context granted in the last three cycles that has no burst yet, a full burst of backlog,
-  // more backlog than the other context and credit for a full burst holds the port.
-  function automatic bit circuit_waiting(input int unsigned m);
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      if ((sched_settle[m][c] != 0) && ctx[m][c].valid && !circ_ready[m][c] &&
-          (last_backlog[m][c] >= 16) && (last_backlog[m][c] > last_backlog[m][1-c]) &&
-          (bucket[m][c] + CreditMargin >= 16)) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
+  // A context granted in the last three cycles with a full burst of backlog and more than the
+  // other context in the cycle before, and credit for a full burst, keeps the other context from
+  // being offered, and the requesters too if it showed its burst in the first cycle after its
+  // last such wait.
+  function automatic bit circuit_settling(input int unsigned m, input int unsigned c);
+    return (sched_settle[m][c] != 0) && (last_backlog[m][c] >= 16) &&
+        (last_backlog[m][c] > last_backlog[m][1-c]) && (bucket[m][c] + CreditMargin >= 16);
   endfunction
 
   // Reference ledger, from the rules of requester arbitration. It follows the bursts the ports
@@ -870,16 +872,25 @@ module tb_crn_xbar_sched;
     bit handshake;
     bit deciding;
     bit eligible[Contexts];
+    bit settling[Contexts];
+    bit offerable[Contexts];
+    bit hold_req;
     bit any_head;
-    bit waiting;
     int unsigned len;
 
     handshake = grant_valid[m] && grant_ready[m];
     deciding  = grant_valid[m] && !offer_out[m];
     any_head  = 1'b0;
     for (int unsigned r = 0; r < Reqs; r++) any_head |= head_valid[m][r];
-    for (int unsigned c = 0; c < Contexts; c++) eligible[c] = circuit_eligible(m, c);
-    waiting = circuit_waiting(m);
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      eligible[c] = circuit_eligible(m, c);
+      settling[c] = circuit_settling(m, c);
+    end
+    hold_req = 1'b0;
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      offerable[c] = eligible[c] && !settling[1-c];
+      hold_req |= settling[c] && settle_shown[m][c];
+    end
 
     // an offer is held until taken
     if (offer_out[m] && (!grant_valid[m] || (grant[m] != last_grant[m]))) begin
@@ -890,23 +901,26 @@ module tb_crn_xbar_sched;
     if (deciding && (wait_left[m] != 0)) begin
       fail($sformatf("port %0d: grant %0d cycles early", m, wait_left[m]));
     end
-    if (!offer_out[m] && (wait_left[m] == 0) && !grant_valid[m] && !waiting &&
-        (eligible[0] || eligible[1] || any_head)) begin
+    if (!offer_out[m] && (wait_left[m] == 0) && !grant_valid[m] &&
+        (offerable[0] || offerable[1] || (any_head && !hold_req))) begin
       fail($sformatf("port %0d: idle with an eligible circuit or a queued burst", m));
     end
 
-    // the larger backlog keeps its turn while the bridge forms its next burst
-    if (!offer_out[m] && (wait_left[m] == 0) && waiting) begin
-      circuit_waits++;
-      if (grant_valid[m]) begin
-        fail($sformatf(
-             "port %0d: %s offered while a context with backlogs %0d/%0d formed its next burst",
-             m,
-             grant[m].circuit ? "a circuit" : "a requester",
-             last_backlog[m][0],
-             last_backlog[m][1]
-             ));
+    // the larger backlog keeps its turn while the bridge forms its next burst, from the requesters
+    // only where the context showed its burst after its last wait
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (!offer_out[m] && (wait_left[m] == 0) && settling[c] && !eligible[c]) begin
+        if (eligible[1-c] || (any_head && settle_shown[m][c])) circuit_waits++;
+        if (deciding && !grant[m].circuit) settle_req_grants++;
       end
+    end
+    if (deciding && grant[m].circuit && settling[1-grant[m].ctx]) begin
+      fail($sformatf("port %0d: context %0d offered while context %0d with backlogs %0d/%0d formed its next burst",
+                     m, grant[m].ctx, 1 - grant[m].ctx, last_backlog[m][0], last_backlog[m][1]));
+    end
+    if (deciding && !grant[m].circuit && hold_req) begin
+      fail($sformatf("port %0d: a requester offered while a context with backlogs %0d/%0d formed its next burst",
+                     m, last_backlog[m][0], last_backlog[m][1]));
     end
 
     // a head that waited the fixed number of rounds goes first among the requesters
@@ -938,7 +952,7 @@ module tb_crn_xbar_sched;
         c = grant[m].ctx;
         if (!eligible[c]) begin
           fail($sformatf("port %0d: context %0d granted without credit or burst", m, c));
-        end else if (eligible[1-c]) begin
+        end else if (offerable[1-c]) begin
           int unsigned expect_ctx;
           decisions_both++;
           if (circ_backlog[m][0] > circ_backlog[m][1]) expect_ctx = 0;
@@ -951,7 +965,7 @@ module tb_crn_xbar_sched;
             fail($sformatf("port %0d: context %0d granted ahead of context %0d", m, c, expect_ctx));
           end
         end
-      end else if (eligible[0] || eligible[1]) begin
+      end else if (offerable[0] || offerable[1]) begin
         fail($sformatf("port %0d: requester granted while a circuit was eligible", m));
       end
     end
@@ -1000,6 +1014,8 @@ module tb_crn_xbar_sched;
     end
 
     for (int unsigned c = 0; c < Contexts; c++) begin
+      if (settle_last[m][c]) settle_shown[m][c] = circ_ready[m][c];
+      settle_last[m][c] = settling[c] && (sched_settle[m][c] == 1);
       if (handshake && grant[m].circuit && (grant[m].ctx == 1'(c))) sched_settle[m][c] = 3;
       else if (sched_settle[m][c] != 0) sched_settle[m][c]--;
       last_backlog[m][c] = circ_backlog[m][c];
@@ -1080,6 +1096,8 @@ module tb_crn_xbar_sched;
         if (!eager && (len < 16) && (len != 64 - burst_pos[m][c]) && (circ_age[m][c] < 40)) begin
           len = 0;
         end
+        // a context that shares its segment buffer's read port with other rings misses cycles
+        if ((sparse_permille != 0) && ($urandom_range(0, 999) < sparse_permille)) len = 0;
         // the bridge shows no burst of a context in the three cycles after its grant
         if (bridge_settle[m][c] != 0) begin
           bridge_settle[m][c]--;
@@ -1157,6 +1175,7 @@ module tb_crn_xbar_sched;
     random_len = 1'b0;
     refresh = 1'b0;
     random_stall_permille = 0;
+    sparse_permille = 0;
     head_gap = 0;
     closed = 1'b0;
     for (int unsigned r = 0; r < Reqs; r++) begin
@@ -1462,10 +1481,13 @@ module tb_crn_xbar_sched;
   // stalls, each 29 cycles later in a segment than the one before. The bridge model shows bursts
   // as soon as a beat is in and none in the three cycles after a grant. A stall is as long as a
   // stream at 96 Gb/s takes to fill the segment buffer up to the given margin, 585 cycles (1.3 us)
-  // for 12 beats and 451 cycles (1 us) for 68 beats with the full configuration.
+  // for 12 beats and 451 cycles (1 us) for 68 beats with the full configuration. With sparse set,
+  // the bridge model also misses that many cycles in a thousand, as a context of a stream with
+  // several rings does, and the requesters must get bursts while a context settles.
   task automatic run_stall_turns(input string name, input bit requesters, input int unsigned margin,
-                                 input int unsigned stalls);
+                                 input int unsigned stalls, input int unsigned sparse);
     int unsigned waits_before;
+    int unsigned req_grants_before;
     int unsigned scaled;
     scaled = (Cfg.seg_buf_beats - margin) * 12 / 5;
     base_settings();
@@ -1476,6 +1498,7 @@ module tb_crn_xbar_sched;
     eager = 1'b1;
     settle = 1'b1;
     random_len = 1'b1;
+    sparse_permille = sparse;
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned r = 0; r < Reqs; r++) active[m][r] = requesters;
     end
@@ -1483,12 +1506,13 @@ module tb_crn_xbar_sched;
     reset_dut();
     repeat (Warmup) @(posedge clk);
     waits_before = circuit_waits;
+    req_grants_before = settle_req_grants;
     for (int unsigned k = 0; k < stalls; k++) begin
       for (int unsigned m = 0; m < Ports; m++) stall_left[m] = scaled;
       repeat (StallTurnPeriod + 29) @(posedge clk);
     end
     check_circuits(name);
-    if (max_backlog > Cfg.seg_buf_beats) begin
+    if ((sparse == 0) && (max_backlog > Cfg.seg_buf_beats)) begin
       fail($sformatf(
            "%s: circuit backlog reached %0d beats of a %0d-beat segment buffer",
            name,
@@ -1496,9 +1520,15 @@ module tb_crn_xbar_sched;
            Cfg.seg_buf_beats
            ));
     end
-    if (circuit_waits == waits_before) fail($sformatf("%s: no port waited for a context", name));
-    $display("%s: %0d stalls of %0d cycles, backlog peak %0d, %0d cycles waited for a context",
-             name, stalls, scaled, max_backlog, circuit_waits - waits_before);
+    if (circuit_waits == waits_before) fail($sformatf("%s: no port held a context back", name));
+    if (requesters && (sparse != 0) && (settle_req_grants == req_grants_before)) begin
+      fail($sformatf("%s: no requester burst was offered while a context formed its next burst",
+                     name));
+    end
+    $display(
+        "%s: %0d stalls of %0d cycles, backlog peak %0d, %0d cycles a context was held back, %0d requester bursts offered meanwhile",
+        name, stalls, scaled, max_backlog, circuit_waits - waits_before,
+        settle_req_grants - req_grants_before);
   endtask
 
   task automatic run_random(input int unsigned phases);
@@ -1530,6 +1560,7 @@ module tb_crn_xbar_sched;
       random_len = 1'b1;
       refresh = 1'($urandom_range(0, 1));
       random_stall_permille = $urandom_range(0, 20);
+      sparse_permille = $urandom_range(0, 1) ? 0 : $urandom_range(0, 400);
       head_gap = $urandom_range(0, 2);
       @(negedge clk);
       apply_settings();
@@ -1577,8 +1608,9 @@ module tb_crn_xbar_sched;
     run_debt(4);
     run_closed("tags", 1'b0, 4);
     run_closed("tags, refresh", 1'b1, 4);
-    run_stall_turns("stall turns", 1'b0, MarginLong, 8);
-    run_stall_turns("stall turns, requesters", 1'b1, MarginShort, 8);
+    run_stall_turns("stall turns", 1'b0, MarginLong, 8, 0);
+    run_stall_turns("stall turns, requesters", 1'b1, MarginShort, 8, 0);
+    run_stall_turns("stall turns, requesters, sparse bursts", 1'b1, MarginShort, 8, 300);
     run_random(12);
     wait (wrap_done);
     errors += wrap_errors;
