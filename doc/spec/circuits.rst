@@ -496,17 +496,18 @@ engines also saturate every port at 4:2:1, and the stalls leave 68 beats, 451 cy
 ``CrnCfgFull`` and 144 with ``CrnCfgReduced``. The bridge model of these cases shows a burst as
 soon as a beat is in and none in the three cycles after a grant, as the bridge does. Every
 circuit backlog must stay within the segment buffer, and some port must have held a context back.
-In stall turns with sparse bursts, the case with requesters is run again with a bridge model that
-also shows no burst in 30% of cycles at random, as a context of a stream with several rings does.
-There some requester burst must have been offered while a context settled. Its backlogs are held
-to the test's general limit of 256 beats and not to the segment buffer, because the missed cycles
-are the model's and not the scheduler's.
+In stall turns with sparse bursts, the case with requesters is run again with stalls that leave
+half the segment buffer and a bridge model that also shows no burst in 30% of cycles at random, as
+a context of a stream with several rings does. There some requester burst must have been offered
+while a context settled. Its backlogs are held to the test's general limit of 256 beats and not
+to the segment buffer, because the missed cycles are the model's and not the scheduler's.
 
 ==========================  =========================  ==========================
 Case                        Backlog peak, seeds 1, 2   Backlog peak, seed 3
 ==========================  =========================  ==========================
 stall turns                 252 of 256 beats           124 of 128 beats
 stall turns, requesters     200 of 256 beats           74 of 128 beats
+stall turns, sparse bursts  174 beats                  127 beats
 ==========================  =========================  ==========================
 
 The scheduler without the wait for a circuit, run by hand with the same test at seed 1, offered

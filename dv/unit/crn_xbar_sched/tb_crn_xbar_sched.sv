@@ -1610,7 +1610,7 @@ module tb_crn_xbar_sched;
     run_closed("tags, refresh", 1'b1, 4);
     run_stall_turns("stall turns", 1'b0, MarginLong, 8, 0);
     run_stall_turns("stall turns, requesters", 1'b1, MarginShort, 8, 0);
-    run_stall_turns("stall turns, requesters, sparse bursts", 1'b1, MarginShort, 8, 300);
+    run_stall_turns("stall turns, requesters, sparse bursts", 1'b1, Cfg.seg_buf_beats / 2, 8, 300);
     run_random(12);
     wait (wrap_done);
     errors += wrap_errors;
