@@ -446,8 +446,9 @@ module crn_xbar_sched
   for (genvar c = 0; c < Contexts; c++) begin : gen_bucket_sva
     settle_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (circ_may_settle[c] && !(handshake && grant_o.circuit && (grant_o.ctx == 1'(c))))
-                     [* SettleCycles] |=> !circ_may_settle[c]);
+                     (circ_may_settle[c] &&
+                      !(handshake && grant_o.circuit && (grant_o.ctx == 1'(c)))) [* SettleCycles]
+                     |=> !circ_may_settle[c]);
     circuit_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      offer_q && grant_o.circuit && (grant_o.ctx == 1'(c)) |->

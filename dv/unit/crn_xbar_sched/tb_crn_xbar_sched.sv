@@ -915,12 +915,22 @@ module tb_crn_xbar_sched;
       end
     end
     if (deciding && grant[m].circuit && settling[1-grant[m].ctx]) begin
-      fail($sformatf("port %0d: context %0d offered while context %0d with backlogs %0d/%0d formed its next burst",
-                     m, grant[m].ctx, 1 - grant[m].ctx, last_backlog[m][0], last_backlog[m][1]));
+      fail($sformatf(
+           "port %0d: context %0d offered while context %0d settled, backlogs %0d/%0d",
+           m,
+           grant[m].ctx,
+           1 - grant[m].ctx,
+           last_backlog[m][0],
+           last_backlog[m][1]
+           ));
     end
     if (deciding && !grant[m].circuit && hold_req) begin
-      fail($sformatf("port %0d: a requester offered while a context with backlogs %0d/%0d formed its next burst",
-                     m, last_backlog[m][0], last_backlog[m][1]));
+      fail($sformatf(
+           "port %0d: a requester offered while a context settled, backlogs %0d/%0d",
+           m,
+           last_backlog[m][0],
+           last_backlog[m][1]
+           ));
     end
 
     // a head that waited the fixed number of rounds goes first among the requesters
@@ -1525,10 +1535,9 @@ module tb_crn_xbar_sched;
       fail($sformatf("%s: no requester burst was offered while a context formed its next burst",
                      name));
     end
-    $display(
-        "%s: %0d stalls of %0d cycles, backlog peak %0d, %0d cycles a context was held back, %0d requester bursts offered meanwhile",
-        name, stalls, scaled, max_backlog, circuit_waits - waits_before,
-        settle_req_grants - req_grants_before);
+    $display("%s: %0d stalls of %0d cycles, backlog peak %0d, %0d cycles held back, %0d %s",
+             name, stalls, scaled, max_backlog, circuit_waits - waits_before,
+             settle_req_grants - req_grants_before, "requester bursts while a context settled");
   endtask
 
   task automatic run_random(input int unsigned phases);
