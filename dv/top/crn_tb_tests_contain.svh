@@ -35,7 +35,7 @@ longint unsigned contain_resp_checked[3];
 // tests that contain ports without the model
 function automatic bit contain_unmodelled();
   return test_name inside {"errors", "mem_errors", "mod_timeout", "no_bresp", "regs", "contain_stream",
-                           "flush_backup", "stats_contain"};
+                           "flush_backup", "stats_contain", "mem_wait_unready"};
 endfunction
 
 function automatic int rst_bit_of(int p);
