@@ -608,6 +608,32 @@ share_weights         The share_design load at weights 1:1:1, 8:1:1, 1:8:1, 1:1:
                       requester's reads from the tag grant to the memory AR. Three runs set
                       ``MEM_TIMEOUT`` to 1,048,575 cycles and a fourth keeps its reset value
                       (see `Known issues`_).
+mem_wait_skewed       The share_design load at the reset ``MEM_TIMEOUT`` (16,384 cycles) and  memory tag timers, a memory that
+                      ``QUANTUM``, with ``WEIGHTS`` at 1:4:16 (seed 1) or 4:16:1 (seed 2)     answers in time is never
+                      before the traffic, for 45,000 cycles. The error log is read whenever   contained
+                      ``irq_o[0]`` rises and at least every 50 cycles, and must stay empty.
+                      No port reset output may pulse, every read must end with OKAY and the
+                      data of the reference, and every stream beat must be written and
+                      acknowledged (see `Known issues`_).
+mem_wait_slow         Memory port 2 takes AW in 60% and W in 70% of cycles, stalls for 100    as above, with a memory slower
+                      cycles every 3,600 and for 450 cycles every 9,000, and answers 17 to    than its circuits
+                      176 cycles late. Stream 0 has a 64 KiB ring there and stream 1 a ring
+                      there and one on port 3, both at 27 slots and 96 Gb/s, so the port
+                      falls behind and gap records are allowed. The requesters send random
+                      reads and writes of up to 16 beats while ``WEIGHTS`` is set to random
+                      weights of 0 to 8 every 1,000 to 3,000 cycles. A flush of stream 0
+                      4,000 cycles before the end of 26,000 cycles must complete with every
+                      covered write acknowledged. Checks as in mem_wait_skewed (see `Known
+                      issues`_).
+mem_wait_unready      With ``MEM_TIMEOUT`` at 1,000, each memory port in turn holds AR, AW    memory tag timer of a memory
+                      and W ready low while the host sends one read, then one write. The log  that takes no request
+                      must hold cause 4, port 11+m and the ID offered on the port, no
+                      earlier than L+1 cycles after the host's handshake and no later than
+                      L+64 cycles after the first cycle of the offer. That bound holds
+                      whether a tag is timed from its grant or from any later cycle up to
+                      its offer. The port must be contained as in mem_errors, the burst ends
+                      with SLVERR, and a host write and read on the port then complete with
+                      OKAY.
 dwrr_read_windows     Eight circuits of 27 slots at 96 Gb/s, two on every memory port, and    target: 5% share
                       host, pe0 and pe1 each keeping 40 reads of 16 beats queued over the
                       pages of the four ports in turn, with random IDs 0 to 7, at the reset
@@ -1506,6 +1532,13 @@ run by hand and not part of ``make test``, missed 5% in six of eight runs, in fi
 cycles and lost 1,040 beats of positive credit at round ends. Under Verilator, whose random sequence
 differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
 8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
+
+mem_wait_skewed and mem_wait_slow fail in all four of their runs, and the list names both tests.
+Every busy memory tag is timed from its grant, so the cycles a burst waits in the queues of a
+memory port count against the memory. In mem_wait_skewed, tags of bursts queued on memory port 0
+from the start of the load time out in cycles 16,938 and 16,942, and the port is contained. In
+mem_wait_slow, a tag on memory port 2 times out in cycle 16,548 (seed 1) or 16,603 (seed 2). The
+run of share_weights at the reset ``MEM_TIMEOUT`` fails for the same reason.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.
