@@ -273,10 +273,10 @@ task automatic test_mem_wait_unready();
   for (int k = 0; k < 2 * M; k++) begin
     int m = k / 2;
     bit write = k % 2 == 1;
-    string what = $sformatf("%s memory port %0d, which takes no %s", write ? "write to" : "read from",
-                            m, write ? "AW" : "AR");
+    string what = $sformatf("read from memory port %0d, which takes no AR", m);
     longint unsigned addr = region_of(0) + 64'h1000 * longint'(m) + 64'h4000 * longint'(k);
     longint unsigned start;
+    if (write) what = $sformatf("write to memory port %0d, which takes no AW", m);
     contain_mark(11 + m);
     mem_h[m].add_stall(cycle + 1, 64'd1 << 40);
     mem_wait_offer_at[m] = -1;
