@@ -177,8 +177,9 @@ static stream_t streams[CRN_STREAMS];
 static crn_map_t mem_map;
 static crn_map_t ref_map;
 static uint64_t model_seed;
-static uint64_t trig_hist[4096];
-static int trig_hist_valid[4096];
+#define CRN_TRIG_HISTORY 4096
+static uint64_t trig_hist[CRN_STREAMS][CRN_TRIG_HISTORY];
+static long long trig_hist_num[CRN_STREAMS][CRN_TRIG_HISTORY];
 static uint64_t stale_lines;
 static char err_buf[1024];
 
@@ -277,7 +278,7 @@ void crn_model_init(int seed) {
     free(streams[s].sets);
   }
   memset(streams, 0, sizeof streams);
-  memset(trig_hist_valid, 0, sizeof trig_hist_valid);
+  memset(trig_hist_num, 0xff, sizeof trig_hist_num);
   stale_lines = 0;
 }
 
@@ -765,7 +766,9 @@ int crn_model_bulk(int s, long long tx, int mark, int trig_num) {
   if (mark && !st->trig_seen) {
     st->trig_seen = 1;
     st->trig_seq = st->seq - 1;
-    st->trig_ts = (trig_num >= 0 && trig_num < 4096 && trig_hist_valid[trig_num]) ? trig_hist[trig_num] : 0;
+    st->trig_ts = 0;
+    if (trig_num >= 0 && trig_hist_num[s][trig_num % CRN_TRIG_HISTORY] == trig_num)
+      st->trig_ts = trig_hist[s][trig_num % CRN_TRIG_HISTORY];
     st->post_end = st->seq + st->post;
     st->state = StTriggered;
   }
@@ -800,11 +803,11 @@ int crn_model_barrier_void(int s, int flush) {
               flush ? "flush" : "stop");
 }
 
-void crn_model_trigger(int n, long long ts) {
-  if (n >= 0 && n < 4096) {
-    trig_hist[n] = (uint64_t)ts;
-    trig_hist_valid[n] = 1;
-  }
+/* trigger word n that module s took since its last reset, as numbered by the module */
+void crn_model_trigger(int s, int n, long long ts) {
+  if (s < 0 || s >= CRN_STREAMS || n < 0) return;
+  trig_hist[s][n % CRN_TRIG_HISTORY] = (uint64_t)ts;
+  trig_hist_num[s][n % CRN_TRIG_HISTORY] = n;
 }
 
 static void ref_store(int port, uint64_t line, const uint8_t *bytes) {

@@ -344,6 +344,7 @@ class acq_module;
         if (ctl.trig) begin
           trig_cycle.push_back(cycle);
           trig_word.push_back(ctl.data);
+          crn_model_trigger(port, trig_count, ctl.data);
           if (mark_on_trigger) begin
             mark_pending = 1;
             mark_num = trig_count;

@@ -49,6 +49,7 @@ package crn_tb_pkg;
     input int tag
   );
   import "DPI-C" function void crn_model_trigger(
+    input int s,
     input int n,
     input longint ts
   );

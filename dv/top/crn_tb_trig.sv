@@ -34,7 +34,6 @@ module crn_tb_trig (
       ts = ts_base + cycle * 4 + 64'(crn_model_hash(count, 77) & 3);
       trig_valid_o <= 1'b1;
       trig_event_o <= ts;
-      crn_model_trigger(count, ts);
       fired_at.push_back(cycle + 1);
       fired_ts.push_back(ts);
       count++;
