@@ -34,8 +34,10 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   check that the switch never returns more than it advertised.
                                   Receive queue of 4 messages on the control link with credits
                                   returned after reset and per freed entry. Register file of 1024
-                                  words answered after a programmable module time. Counts trigger
-                                  words and marks the next beat with the trigger number modulo 16.
+                                  words answered after a programmable module time. Numbers the
+                                  trigger words it takes from its last reset, gives the model the
+                                  event of each, and marks the next beat with the trigger number
+                                  modulo 16.
                                   Sends events and flushes at its token-bucket cap, or single
                                   barrier messages, when asked. Fault knobs for flits without credit,
                                   every malformed-flit rule and a register request never answered. A flit that breaks the link
@@ -70,7 +72,7 @@ register manager           1      AXI4-Lite accesses one at a time, or several o
                                   header is tested. An access can be held back until an older one
                                   has started, which the manager sees when the older one's channel
                                   is ready again.
-trigger source             1      Timestamped trigger events, single or in runs.
+trigger source             1      Timestamped trigger events, single, in runs or in chosen cycles.
 processing engine          2      Receive queues of 16 entries per lane, whose credits are advertised
                                   after reset and returned per freed entry after a random delay.
                                   Knobs free bulk entries at a fraction of the link rate, stall the
@@ -97,7 +99,9 @@ Reference model and scoreboard
 The model follows each stream through the stream states of the specification from the flits the
 modules send, in link order, and from the register controls. It numbers the accepted beats,
 records the ring address of each, places every barrier with its covered count, and keeps the
-trigger record. The memory models report every write beat. A write with a circuit ID is compared
+trigger record. The timestamp of a trigger beat is the event of the trigger word that its module
+took under the beat's trigger number, counted on the module's control link from its last reset.
+The memory models report every write beat. A write with a circuit ID is compared
 with the model's next beat of that stream: port, ring address and all 512 data bits. A gap record
 in its place is checked instead and accepted only when it is consistent:
 
@@ -792,6 +796,23 @@ contain_repeat             The host is contained twice, an acquisition port twic
                            acquisition port breaks during the first one's second sequence and
                            is cleared after it. Each port gets one clear and one ``OpPortUp``
                            per break.
+trigger_clear              Acquisition port 6 sends a control flit of class 6 with              trigger numbering across a
+                           ``CONTAIN_RESET`` at 600, while triggers come at random intervals    clear
+                           of 1 to 40 cycles and one reaches the ports in the first cycle
+                           after the clear, placed from the fall of ``port_rst_no[6]``, which
+                           must stay low for exactly 600 cycles. Stream 6 is committed and
+                           armed again with a post-trigger count of 5, and its module marks
+                           the next beat with the number of the last trigger word it took.
+                           After three triggers 30 cycles apart with events 0x1000 to 0x1002,
+                           ``TRIG_TS`` must read 0x1002, and in three more records with
+                           random triggers the event of the word that the module numbered.
+trigger_clear_sweep        The same with five containments, one for each offset from -2 to +2   trigger words at the edges
+                           cycles. One trigger word reaches the ports at that offset from the   of the fence
+                           first cycle of the fence, another at that offset from the first
+                           cycle after the clear, and two records follow the clear. A word in
+                           the two cycles before the fence or in the second or third cycle
+                           after the clear must reach the module, and the monitor checks that
+                           none reaches it in the fence or the clear.
 contain_silent             The broken side stays silent for the whole sequence: a module that   bounded quiet waits
                            never answers an open register read with ``MOD_TIMEOUT`` at 0 (the
                            read ends with SLVERR at the fence), an engine that returns no
@@ -1490,9 +1511,9 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. It holds stall_req with seed 2 from a random start (see below) and three runs of
-share_weights, whose figures below were printed by those runs,
-each run alone with the simulator. With seed 2 from a random start, pe1 took 6.01% more than its
+``make test``. It holds stall_req with seed 2 from a random start (see below), the runs of
+trigger_clear and trigger_clear_sweep, and three runs of share_weights, whose figures below were
+printed by those runs, each run alone with the simulator. With seed 2 from a random start, pe1 took 6.01% more than its
 share in one window at 16:4:1 and ``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met
 only by 19 or 20 bursts. At 255:1:1, pe0 and pe1 are due 26 beats of a window, less than two bursts,
 and a window holds under two rounds of 4,112 beats, so they missed by 85% to 1,065%. At the reset
@@ -1506,6 +1527,14 @@ run by hand and not part of ``make test``, missed 5% in six of eight runs, in fi
 cycles and lost 1,040 beats of positive credit at round ends. Under Verilator, whose random sequence
 differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
 8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
+
+Acquisition port 6 counts the trigger that reaches the ports in the first cycle after its clear,
+but sends its module no word for it. The module's numbers then run one behind the port's, so every
+later record of stream 6 gives the event of the trigger before the one marked. In trigger_clear with
+seed 1 the trigger beat names the word of event 0x1002 and ``TRIG_TS`` reads 0x1001, and so does the
+run with seed 2 from a random start. The sweep shows the same at offset 0 from the first cycle after
+the clear, and at offset 0 from the rise of the fence a trigger word reaches the port in the first
+cycle of its fence. At the other offsets the records are right.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.

@@ -60,6 +60,8 @@ class acq_module;
   int mark_phase = 0;
   longint unsigned arm_tx = 0;
   longint unsigned last_raw_cycle = 0;
+  // first cycle in which a queued raw flit may be on the link
+  longint unsigned raw_from = 0;
 
   // faults and device reset
   bit broken = 0;
@@ -410,7 +412,7 @@ class acq_module;
       end
 
       // pick the flit of the next cycle
-      if (raw_q.size() > 0) begin
+      if (raw_q.size() > 0 && cycle + 1 >= raw_from) begin
         f = raw_q.pop_front();
         last_raw_cycle = cycle;
         if (f.breaks && !broken) begin

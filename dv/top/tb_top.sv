@@ -314,6 +314,7 @@ module tb_top;
   `include "crn_tb_tests_sched.svh"
   `include "crn_tb_tests_teardown_more.svh"
   `include "crn_tb_tests_handover.svh"
+  `include "crn_tb_tests_trig_clear.svh"
 
   // the models exist before the reset that starts them
   initial begin
@@ -350,6 +351,7 @@ module tb_top;
       if (!contain_test) run_host_test(test_name, contain_test);
       if (!contain_test) run_vfail_test(test_name, contain_test);
       if (!contain_test) run_share_design_test(test_name, contain_test);
+      if (!contain_test) run_trig_clear_test(test_name, contain_test);
       if (!contain_test) begin
         if (is_stats_test(test_name)) run_stats_test(test_name);
         else begin
