@@ -1533,8 +1533,8 @@ but sends its module no word for it. The module's numbers then run one behind th
 later record of stream 6 gives the event of the trigger before the one marked. In trigger_clear with
 seed 1 the trigger beat names the word of event 0x1002 and ``TRIG_TS`` reads 0x1001, and so does the
 run with seed 2 from a random start. The sweep shows the same at offset 0 from the first cycle after
-the clear, and at offset 0 from the rise of the fence a trigger word reaches the port in the first
-cycle of its fence. At the other offsets the records are right.
+the clear, or wherever a random trigger reaches the ports in that cycle, and at offset 0 from the
+rise of the fence a trigger word reaches the port in the first cycle of its fence.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.
@@ -1685,6 +1685,9 @@ The tests take these readings where the specification leaves room.
   behind a write of the same ID, because the specification gives no order between the others.
 * A trigger's latency is counted from the clock edge that samples ``trig_valid_i`` to the edge at
   which the module samples the trigger word, so eight registers give 8 cycles.
+* A trigger that reaches the ports in the first cycle after an acquisition port's clear may or may
+  not be sent to that port. The tests check it only through the port's trigger numbering, which
+  must follow the words the module took.
 * The switch's share of a module register read is the time from the AR handshake to the R
   handshake, less the time from the module sampling the request to the switch sampling the
   response.
@@ -1989,6 +1992,10 @@ the unit test of the processing egress (``dv/unit/crn_xbar_pe``), described in "
 interface specification" under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
+
+A trigger that an acquisition port counts without sending its word, or sends without counting it,
+around the rise of its fence does not show in a trigger record, because the clear that follows
+resets the count. There only the words at the port are checked.
 
 A register stop or flush that merges into a waiting one of its kind is not visible at the ports.
 reg_barrier_merge counts a merge for every pulse accepted with OKAY that leaves no completion of its
