@@ -34,8 +34,10 @@ acquisition module         8      Bulk packets of 1 to 64 beats at a programmed 
                                   check that the switch never returns more than it advertised.
                                   Receive queue of 4 messages on the control link with credits
                                   returned after reset and per freed entry. Register file of 1024
-                                  words answered after a programmable module time. Counts trigger
-                                  words and marks the next beat with the trigger number modulo 16.
+                                  words answered after a programmable module time. Numbers the
+                                  trigger words it takes from its last reset, gives the model the
+                                  event of each, and marks the next beat with the trigger number
+                                  modulo 16.
                                   Sends events and flushes at its token-bucket cap, or single
                                   barrier messages, when asked. Fault knobs for flits without credit,
                                   every malformed-flit rule and a register request never answered. A flit that breaks the link
@@ -70,7 +72,7 @@ register manager           1      AXI4-Lite accesses one at a time, or several o
                                   header is tested. An access can be held back until an older one
                                   has started, which the manager sees when the older one's channel
                                   is ready again.
-trigger source             1      Timestamped trigger events, single or in runs.
+trigger source             1      Timestamped trigger events, single, in runs or in chosen cycles.
 processing engine          2      Receive queues of 16 entries per lane, whose credits are advertised
                                   after reset and returned per freed entry after a random delay.
                                   Knobs free bulk entries at a fraction of the link rate, stall the
@@ -97,7 +99,9 @@ Reference model and scoreboard
 The model follows each stream through the stream states of the specification from the flits the
 modules send, in link order, and from the register controls. It numbers the accepted beats,
 records the ring address of each, places every barrier with its covered count, and keeps the
-trigger record. The memory models report every write beat. A write with a circuit ID is compared
+trigger record. The timestamp of a trigger beat is the event of the trigger word that its module
+took under the beat's trigger number, counted on the module's control link from its last reset.
+The memory models report every write beat. A write with a circuit ID is compared
 with the model's next beat of that stream: port, ring address and all 512 data bits. A gap record
 in its place is checked instead and accepted only when it is consistent:
 
@@ -817,6 +821,23 @@ contain_repeat             The host is contained twice, an acquisition port twic
                            acquisition port breaks during the first one's second sequence and
                            is cleared after it. Each port gets one clear and one ``OpPortUp``
                            per break.
+trigger_clear              Acquisition port 6 sends a control flit of class 6 with              trigger numbering across a
+                           ``CONTAIN_RESET`` at 600, while triggers come at random intervals    clear
+                           of 1 to 40 cycles and one reaches the ports in the first cycle
+                           after the clear, placed from the fall of ``port_rst_no[6]``, which
+                           must stay low for exactly 600 cycles. Stream 6 is committed and
+                           armed again with a post-trigger count of 5, and its module marks
+                           the next beat with the number of the last trigger word it took.
+                           After three triggers 30 cycles apart with events 0x1000 to 0x1002,
+                           ``TRIG_TS`` must read 0x1002, and in three more records with
+                           random triggers the event of the word that the module numbered.
+trigger_clear_sweep        The same with five containments, one for each offset from -2 to +2   trigger words at the edges
+                           cycles. One trigger word reaches the ports at that offset from the   of the fence
+                           first cycle of the fence, another at that offset from the first
+                           cycle after the clear, and two records follow the clear. A word in
+                           the two cycles before the fence or in the second or third cycle
+                           after the clear must reach the module, and the monitor checks that
+                           none reaches it in the fence or the clear.
 contain_silent             The broken side stays silent for the whole sequence: a module that   bounded quiet waits
                            never answers an open register read with ``MOD_TIMEOUT`` at 0 (the
                            read ends with SLVERR at the fence), an engine that returns no
@@ -1677,6 +1698,9 @@ The tests take these readings where the specification leaves room.
   behind a write of the same ID, because the specification gives no order between the others.
 * A trigger's latency is counted from the clock edge that samples ``trig_valid_i`` to the edge at
   which the module samples the trigger word, so eight registers give 8 cycles.
+* A trigger that reaches the ports in the first cycle after an acquisition port's clear may or may
+  not be sent to that port. The tests check it only through the port's trigger numbering, which
+  must follow the words the module took.
 * The switch's share of a module register read is the time from the AR handshake to the R
   handshake, less the time from the module sampling the request to the switch sampling the
   response.
@@ -1981,6 +2005,10 @@ the unit test of the processing egress (``dv/unit/crn_xbar_pe``), described in "
 interface specification" under "Processing egress". A completion seen in ``STREAM_DONE`` is
 read by polling, so it is checked against the acknowledged writes at the time of the read, and
 only the completion message to the module is checked at the cycle it arrives.
+
+A trigger that an acquisition port counts without sending its word, or sends without counting it,
+around the rise of its fence does not show in a trigger record, because the clear that follows
+resets the count. There only the words at the port are checked.
 
 A register stop or flush that merges into a waiting one of its kind is not visible at the ports.
 reg_barrier_merge counts a merge for every pulse accepted with OKAY that leaves no completion of its
