@@ -285,14 +285,15 @@ task automatic test_modreg_pipe();
 endtask
 
 // host accesses in a loop, keeping `depth` outstanding, until host_cap_stop
-task automatic host_control_at_cap(int depth = 6);
+task automatic host_control_at_cap(int depth = 6, bit reads_only = 0);
   host_cap_running = 1;
   host_begin();
   while (!host_cap_stop) begin
     if (host_ops.size() - host_checked < depth) begin
       int p = $urandom_range(A - 1);
       acq_h[p].mod_time = $urandom_range(24, 4);
-      void'(host_post(p, $urandom_range(1), $urandom_range(1023), $urandom));
+      bit write = reads_only ? 1'b0 : 1'($urandom_range(1));
+      void'(host_post(p, write, $urandom_range(1023), $urandom));
       host_accesses++;
     end
     host_check_done();

@@ -486,6 +486,219 @@ task automatic test_mc_load();
   if (contain_strict) contain_verify();
 endtask
 
+// rings of the stream whose occupancy is measured, one for a single-ring stream
+function automatic int mc_ring_mask(int s);
+  return mc[s].used ? mc[s].mask : 1 << rings[s].port;
+endfunction
+
+// Occupancy of the segment buffer of stream s as its ports show it: the beats accepted on its link
+// less those its slowest ring has written on W. A beat leaves the buffer when it is read for its
+// write, so this exceeds the buffer's own count by the beats in the rings' staging buffers and on
+// their way to W.
+function automatic longint mc_occupancy(int s);
+  int mask = mc_ring_mask(s);
+  longint slowest = -1;
+  for (int m = 0; m < M; m++) begin
+    longint written;
+    if (!mask[m]) continue;
+    written = crn_model_ring_query(s, m, RqWritten);
+    if (slowest < 0 || written < slowest) slowest = written;
+  end
+  return crn_model_query(s, QAccepted) - slowest;
+endfunction
+
+bit turn_monitor_stop = 0;
+bit turn_monitor_running = 0;
+
+// cycles from the end of every stall of one of the stream's rings until the occupancy is back at
+// `level`, checked against `bound` for the streams of `check_mask`
+task automatic mc_turn_monitor(longint unsigned stall_end[$], int stall_port[$],
+                               longint unsigned start, int check_mask, longint level,
+                               longint unsigned bound);
+  int next = 0;
+  bit open[4] = '{0, 0, 0, 0};
+  bit late[4] = '{0, 0, 0, 0};
+  int port[4];
+  longint unsigned from[4];
+  longint worst[4] = '{0, 0, 0, 0};
+  turn_monitor_running = 1;
+  while (!turn_monitor_stop) begin
+    @(posedge clk);
+    for (int s = 0; s < 4; s++) begin
+      longint occupancy = mc_occupancy(s);
+      if (occupancy > worst[s]) worst[s] = occupancy;
+      if (!open[s]) continue;
+      if (occupancy <= level) begin
+        $display("mc_stall_turn: stream %0d back to %0d beats %0d cycles after the stall of port %0d ended in cycle %0d (load cycle %0d)",
+                 s, level, cycle - from[s], port[s], from[s], from[s] - start);
+        if (check_mask[s])
+          tb_check(cycle - from[s] <= bound, $sformatf(
+                   "stream %0d took %0d cycles to come back to %0d beats after the stall of port %0d ended in cycle %0d, bound %0d",
+                   s, cycle - from[s], level, port[s], from[s], bound));
+        open[s] = 0;
+      end else if (check_mask[s] && !late[s] && cycle - from[s] > bound) begin
+        $display("mc_stall_turn: stream %0d occupancy %0d beats in cycle %0d, %0d cycles after the stall of port %0d ended",
+                 s, occupancy, cycle, cycle - from[s], port[s]);
+        late[s] = 1;
+      end
+    end
+    while (next < stall_end.size() && cycle >= stall_end[next]) begin
+      for (int s = 0; s < 4; s++) begin
+        int mask = mc_ring_mask(s);
+        if (!mask[stall_port[next]]) continue;
+        if (open[s]) begin
+          $display("mc_stall_turn: stream %0d not back to %0d beats %0d cycles after the stall of port %0d ended in cycle %0d, when the stall of port %0d ended",
+                   s, level, cycle - from[s], port[s], from[s], stall_port[next]);
+          if (check_mask[s])
+            tb_check(cycle - from[s] <= bound, $sformatf(
+                     "stream %0d not back to %0d beats %0d cycles after the stall of port %0d ended in cycle %0d, bound %0d",
+                     s, level, cycle - from[s], port[s], from[s], bound));
+        end
+        open[s] = 1;
+        late[s] = 0;
+        from[s] = stall_end[next];
+        port[s] = stall_port[next];
+      end
+      next++;
+    end
+  end
+  for (int s = 0; s < 4; s++) begin
+    $display("mc_stall_turn: stream %0d, largest occupancy %0d beats", s, worst[s]);
+    if (open[s] && check_mask[s])
+      tb_fail($sformatf(
+              "stream %0d not back to %0d beats %0d cycles after the stall of port %0d ended in cycle %0d, when the measurement stopped",
+              s, level, cycle - from[s], port[s], from[s]));
+  end
+  tb_check(next == stall_end.size(), $sformatf(
+           "mc_stall_turn: %0d of %0d stalls ended while the occupancy was measured", next,
+           stall_end.size()));
+  turn_monitor_running = 0;
+endtask
+
+// The load of mc_load with one memory port stalled at a time: 450 cycles (1 us) every 2,800
+// cycles from cycle 1,000 of the load, the ports in turn. After each stall of one of its rings,
+// the two-ring stream must bring its segment buffer back to 20 beats within 2,400 cycles, twice
+// the architecture's 1,200 for one lagging ring.
+task automatic test_mc_stall_turn();
+  longint unsigned run = 16000;
+  longint unsigned start;
+  longint unsigned stall_end[$];
+  int stall_port[$];
+  int first_port = 0;
+  int stalls = 0;
+  longint unsigned busy0[M];
+  longint unsigned stall0[M];
+  longint unsigned measured;
+  mc_entry_t wide;
+  mc_entry_t four;
+  void'($value$plusargs("run=%d", run));
+  void'($value$plusargs("stall_first=%d", first_port));
+  set_max_cycles(run + 120000);
+  mc_begin();
+  wide = mc_entry(4'b0011, 64'h0100_0000, 32 * 1024, 27, 600);
+  four = mc_entry(4'b1111, 64'h0200_0000, 16 * 1024, 13, 300);
+  for (int s = 0; s < 4; s++) crn_model_allow_gaps(s, 0);
+  mc_commit(0, wide);
+  mc_commit(1, four);
+  stream_config(2, 2, 64'h0300_0000, 32 * 1024, 600);
+  stream_config(3, 3, 64'h0300_0000, 32 * 1024, 600);
+  for (int s = 0; s < 4; s++) begin
+    stream_arm(s);
+    acq_h[s].mark_on_trigger = 1;
+    acq_h[s].backlog_limit = 64;
+    acq_h[s].event_left[0] = 1 << 30;
+    acq_h[s].flush_left = 1 << 30;
+    stream_start(s);
+  end
+  // one beat every 5 cycles, against the 0.203 a cycle of 13 slots
+  acq_h[1].rate_num = 1;
+  acq_h[1].rate_den = 5;
+  start = cycle;
+
+  // memory ports stalled in turn, no refresh
+  for (int m = 0; m < M; m++) begin
+    mem_h[m].refresh_period = 0;
+    mem_h[m].lat_min = 40;
+    mem_h[m].lat_max = 120;
+    mem_h[m].reorder = 1;
+    mem_h[m].aw_ready_pct = 100;
+    mem_h[m].w_ready_pct = 100;
+    mem_h[m].ar_ready_pct = 100;
+  end
+  for (longint unsigned t = 1000; t + 450 <= run; t += 2800) begin
+    int m = (first_port + stalls) % M;
+    mem_h[m].add_stall(start + t, 450);
+    stall_end.push_back(start + t + 450);
+    stall_port.push_back(m);
+    stalls++;
+  end
+
+  for (int r = 0; r < 3; r++) begin
+    axi_h[r].max_rd = 12;
+    axi_h[r].max_wr = 12;
+    axi_h[r].b_ready_pct = 100;
+    axi_h[r].r_ready_pct = 100;
+    axi_h[r].w_valid_pct = 100;
+    requester_traffic(r, -1, 0, 50, 64'h100_0000);
+    axi_h[r].sequential = 1;
+    axi_h[r].saturate = 1;
+    axi_h[r].fixed_len = 15;
+    axi_h[r].fill_ports = 1;
+    axi_h[r].port_limit = 3;
+  end
+  start_event_drain();
+  host_cap_stop = 0;
+  stall_count_stop = 0;
+  turn_monitor_stop = 0;
+  fork
+    host_control_at_cap(2, 1);
+    count_stalls();
+    mc_turn_monitor(stall_end, stall_port, start, 4'b0001, 20, 2400);
+  join_none
+
+  // use of every memory port from the first stall on, printed only
+  repeat (1000) @(posedge clk);
+  for (int m = 0; m < M; m++) begin
+    busy0[m]  = mem_h[m].circuit_beats + mem_h[m].requester_write_beats + mem_h[m].read_beats;
+    stall0[m] = mem_h[m].stall_cycles;
+  end
+  measured = cycle;
+  while (cycle < start + run) @(posedge clk);
+  for (int m = 0; m < M; m++) begin
+    longint unsigned busy = mem_h[m].circuit_beats + mem_h[m].requester_write_beats +
+        mem_h[m].read_beats - busy0[m];
+    longint unsigned open = (cycle - measured) - (mem_h[m].stall_cycles - stall0[m]);
+    $display("mc_stall_turn: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle",
+             m, busy, open, real'(busy) / real'(open));
+  end
+  stall_count_stop = 1;
+  tb_check(stalls_applied == stalls, $sformatf(
+           "%0d memory stalls applied, the profile gives %0d", stalls_applied, stalls));
+
+  // streams stopped by the trigger after their post-trigger beats
+  for (int s = 0; s < 4; s++) acq_h[s].flush_left = 0;
+  u_trig.fire(1);
+  for (int s = 0; s < 4; s++) mc_wait_done(s, 0);
+  turn_monitor_stop = 1;
+  while (turn_monitor_running) @(posedge clk);
+  stop_requesters();
+  host_cap_stop = 1;
+  while (host_cap_running) @(posedge clk);
+  for (int s = 0; s < 4; s++) begin
+    acq_h[s].event_left[0] = 0;
+    stop_bulk(s);
+  end
+  stop_event_drain();
+  mc_finish(4'b1111, 1);
+  for (int s = 0; s < 4; s++)
+    tb_check(crn_model_query(s, QGapCount) == 0 && crn_model_query(s, QDropCount) == 0,
+             $sformatf("stream %0d: %0d gap records, %0d beats dropped", s,
+                       crn_model_query(s, QGapCount), crn_model_query(s, QDropCount)));
+  mc_readback(0, wide);
+  mc_readback(1, four);
+  wait_requesters(40000);
+endtask
+
 // rings of different sizes, the trigger beat on the last line of every ring
 task automatic test_mc_wrap();
   mc_entry_t four;
@@ -987,6 +1200,10 @@ task automatic run_rings_test(string name, output bit found);
     "mc_load":
     fork
       test_mc_load();
+    join
+    "mc_stall_turn":
+    fork
+      test_mc_stall_turn();
     join
     "mc_wrap":
     fork
