@@ -859,6 +859,23 @@ mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s
                        at a subordinate, or nothing was asked. No gap record is accepted, the
                        module backlog stays under 64 beats, and every stream stops on its
                        post-trigger count.
+mc_stall_turn          The streams, requesters and module traffic of mc_load, with the four-ring    recovery of two lagging
+                       stream at one beat every 5 cycles, the host keeping two module register      rings; the circuit wait
+                       reads queued and no refresh stall. From cycle 1,000 of the load one memory   under requester load
+                       port stalls for 450 cycles (1 us) every 2,800 cycles, the ports in turn
+                       from port 0, or from the port that ``+stall_first`` gives. After 16,000
+                       cycles the streams stop on their post-trigger counts. No gap record is
+                       accepted. The occupancy of a stream's segment buffer is taken at the ports
+                       as the beats accepted on its link less those its slowest ring has written
+                       on W, which exceeds the buffer's own count by the beats in the staging
+                       buffers and on their way to W. After every stall of port 0 or 1 the
+                       two-ring stream must be back at 20 beats within 2,400 cycles, the
+                       architecture's figure when both rings lag (twice the 1,200 of "Multicast to
+                       several rings" in "Careen-SW architecture" for one lagging ring). The
+                       recovery of the other streams and the beats each memory port moved per
+                       unstalled cycle are printed only, since the requirements give no figure for
+                       them. The test runs with seeds 1 and 3, seed 2 from a random initial state
+                       and seed 20 with ``+stall_first=1``, never with ``+port_reset``.
 mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
                        trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring
                        every ring, and ``RINGm_TRIG`` must be that line in each ring.
@@ -1490,8 +1507,8 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. It holds stall_req with seed 2 from a random start (see below) and three runs of
-share_weights, whose figures below were printed by those runs,
+``make test``. It holds stall_req with seed 2 from a random start (see below), three runs of
+mc_stall_turn and three runs of share_weights, whose figures below were printed by those runs,
 each run alone with the simulator. With seed 2 from a random start, pe1 took 6.01% more than its
 share in one window at 16:4:1 and ``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met
 only by 19 or 20 bursts. At 255:1:1, pe0 and pe1 are due 26 beats of a window, less than two bursts,
@@ -1506,6 +1523,14 @@ run by hand and not part of ``make test``, missed 5% in six of eight runs, in fi
 cycles and lost 1,040 beats of positive credit at round ends. Under Verilator, whose random sequence
 differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
 8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
+
+mc_stall_turn fails with seed 1, with seed 2 from a random start and with seed 20 and
+``+stall_first=1``. In each, the two-ring stream was not back at 20 beats within 2,400 cycles of a
+stall of port 0 or 1. With seeds 1 and 2 it held 49 and 46 beats 2,401 cycles after the stall of
+port 0 and was still above 20 beats when the stall of port 1 ended 2,800 cycles after it, and with
+seed 20 it took 2,653 cycles after a stall of port 1. No run lost a beat. Of seeds 1 to 24, each
+with port 0 and with port 1 stalled first, run by hand, five of 48 failed on this bound, and ports 0
+and 1 moved 0.851 to 0.939 beats per unstalled cycle. The test has not been run under Verilator.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.
