@@ -291,8 +291,9 @@ task automatic host_control_at_cap(int depth = 6, bit reads_only = 0);
   while (!host_cap_stop) begin
     if (host_ops.size() - host_checked < depth) begin
       int p = $urandom_range(A - 1);
+      bit write;
       acq_h[p].mod_time = $urandom_range(24, 4);
-      bit write = reads_only ? 1'b0 : 1'($urandom_range(1));
+      write = reads_only ? 1'b0 : 1'($urandom_range(1));
       void'(host_post(p, write, $urandom_range(1023), $urandom));
       host_accesses++;
     end
