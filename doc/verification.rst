@@ -874,8 +874,9 @@ mc_stall_turn          The streams, requesters and module traffic of mc_load, wi
                        several rings" in "Careen-SW architecture" for one lagging ring). The
                        recovery of the other streams and the beats each memory port moved per
                        unstalled cycle are printed only, since the requirements give no figure for
-                       them. The test runs with seeds 1 and 3, seed 2 from a random initial state
-                       and seed 20 with ``+stall_first=1``, never with ``+port_reset``.
+                       them. The test runs with seeds 1, 3 and 9, seed 2 from a random initial
+                       state, and seeds 3 and 20 with ``+stall_first=1``, never with
+                       ``+port_reset``.
 mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
                        trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring
                        every ring, and ``RINGm_TRIG`` must be that line in each ring.
@@ -1507,7 +1508,7 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. It holds stall_req with seed 2 from a random start (see below), three runs of
+``make test``. It holds stall_req with seed 2 from a random start (see below), four runs of
 mc_stall_turn and three runs of share_weights, whose figures below were printed by those runs,
 each run alone with the simulator. With seed 2 from a random start, pe1 took 6.01% more than its
 share in one window at 16:4:1 and ``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met
@@ -1524,13 +1525,14 @@ cycles and lost 1,040 beats of positive credit at round ends. Under Verilator, w
 differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
 8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
 
-mc_stall_turn fails with seed 1, with seed 2 from a random start and with seed 20 and
+mc_stall_turn fails with seeds 1 and 9, with seed 2 from a random start and with seed 20 and
 ``+stall_first=1``. In each, the two-ring stream was not back at 20 beats within 2,400 cycles of a
-stall of port 0 or 1. With seeds 1 and 2 it held 49 and 46 beats 2,401 cycles after the stall of
-port 0 and was still above 20 beats when the stall of port 1 ended 2,800 cycles after it, and with
-seed 20 it took 2,653 cycles after a stall of port 1. No run lost a beat. Of seeds 1 to 24, each
-with port 0 and with port 1 stalled first, run by hand, five of 48 failed on this bound, and ports 0
-and 1 moved 0.851 to 0.939 beats per unstalled cycle. The test has not been run under Verilator.
+stall of port 0 or 1. With seeds 1, 2 and 9 it held 49, 46 and 69 beats 2,401 cycles after the stall
+of port 0 and was still above 20 beats when the stall of port 1 ended 2,800 cycles after it, and
+with seed 20 it took 2,653 cycles after a stall of port 1. No run lost a beat. Of seeds 1 to 37,
+each with port 0 and with port 1 stalled first, run by hand, nine of 74 failed on this bound, and in
+seeds 1 to 24 ports 0 and 1 moved 0.851 to 0.939 beats per unstalled cycle. The test has not been
+run under Verilator.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.
