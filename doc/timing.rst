@@ -94,12 +94,12 @@ the build at 2222 ps.
      - Run time (s)
      - Make target
    * - crn_acq_in
-     - 103,511
+     - 102,766
      - 24,974
-     - 91
-     - 75
-     - ``fence_i`` to ``u_stream.ring_last_q[103]``
-     - 14
+     - 18
+     - 61
+     - ``u_segbuf.write_ptr_q[1]`` to ``u_segbuf.u_ram.gen_macro.gen_row[1].gen_col[0].gen_128x64.u_macro/ren_in``
+     - 23
      - ``make synth UNIT=crn_acq_in``
    * - crn_circuit
      - 45,017
@@ -110,12 +110,12 @@ the build at 2222 ps.
      - 4
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 167,600
-     - 40,823
+     - 168,955
+     - 40,839
      - 42
-     - 33
-     - ``u_queue.gen_req[0].gen_voq[0].u_voq.gen_flops.read_ptr_q[3]`` to ``grant_o[124]``
-     - 13
+     - 54
+     - ``pe_ctx_i[16]`` to ``pe_gap_ready_o[6]``
+     - 50
      - ``make synth UNIT=crn_xbar``
    * - crn_mem_br
      - 41,070
@@ -134,20 +134,20 @@ the build at 2222 ps.
      - 7
      - ``make synth UNIT=crn_req_br``
    * - crn_tracker
-     - 45,139
-     - 7,824
-     - 12
-     - 6
-     - ``report_drop_q[1]`` to ``rob_slot_q[14]``
-     - 11
+     - 45,467
+     - 7,839
+     - 1
+     - 10
+     - ``req_fence_i[2]`` to ``tag_id_o[1]``
+     - 21
      - ``make synth UNIT=crn_tracker``
    * - crn_ctl_net
-     - 34,095
-     - 9,464
+     - 34,041
+     - 9,463
      - 3
-     - 1
-     - ``resp_valid_i[5]`` to ``resp_ready_o[7]``
-     - 2
+     - 8
+     - ``resp_valid_i[4]`` to ``resp_ready_o[7]``
+     - 5
      - ``make synth UNIT=crn_ctl_net``
    * - crn_order
      - 53,908
@@ -182,20 +182,21 @@ the build at 2222 ps.
      - 3
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,528,812
-     - 368,377
-     - 105
-     - 98
-     - ``u_contain.u_seq.fence_q[0]`` to ``u_circuit.ctx_q[3]``
-     - 398
+     - 1,528,367
+     - 368,412
+     - 59
+     - 121
+     - ``u_tracker.scan_ptr_q[0]`` to ``u_tracker.err_q[26]``
+     - 506
      - ``make synth``
 
-Every unit and the whole design meet 2222 ps, also with 100 ps held back, ``crn_req_br``,
-``crn_ctl_net`` and ``crn_regs`` by 1 ps there. The latest paths of ``crn_xbar`` run from a virtual
-output queue's read pointer to a memory-port grant, a path between a register and an output port.
-The whole design's latest path runs from the containment sequencer's fence register to the context
-table of ``crn_circuit`` at 2222 ps, and with 100 ps held back from a stream's configuration
-register in ``crn_regs`` to the admission checks that ``crn_circuit`` registers. A change anywhere in the text moves these
+Every unit and the whole design meet 2222 ps, also with 100 ps held back, ``crn_req_br`` and
+``crn_regs`` by 1 ps there, and ``crn_tracker`` meets 2222 ps by 1 ps. The latest paths of
+``crn_xbar`` run from a processing context input to a processing-link output, a path between two
+ports. The whole design's latest path runs from the memory tag timers' scan pointer to the error
+report register of ``crn_tracker`` at 2222 ps, and with 100 ps held back from a stream's
+configuration register in ``crn_regs`` to the admission checks that ``crn_circuit`` registers. A
+change anywhere in the text moves these
 figures by tens of picoseconds: builds of texts between the first multicast text and release 1.1
 gave from -100 ps to +40 ps at 2222 ps (see `Fixed paths`_).
 
@@ -322,11 +323,10 @@ as an empty box, so the other units are still timed, but the step then fails and
 Layout results
 --------------
 
-Runs of ``make pnr UNIT=<module>`` of every unit on the committed text, each with four threads and
-two units at a time, then ``make pnr-join`` on the eleven layouts. Every unit passes: every net
-routed, no violation from the router, no negative setup or hold slack at either corner, and the
-routed netlist proved equal to the RTL. ``crn_regs`` and ``crn_order`` were laid out again, one
-after the other, once the two units took the entry handed over to a stream. Cells count the
+Runs of ``make pnr UNIT=<module>`` of every unit on the committed text, each with three threads
+and up to three runs at a time, then ``make pnr-join`` on the eleven layouts. Every unit passes:
+every net routed, no violation from the router, no negative setup or hold slack at either corner,
+and the routed netlist proved equal to the RTL. Cells count the
 standard cells placed, buffers of the repairs included, without taps and fill. Area is that of the
 cells and macros, and utilisation their share of the core.
 
@@ -347,16 +347,16 @@ cells and macros, and utilisation their share of the core.
      - Layout (s)
      - Make target
    * - crn_acq_in
-     - 121,361
+     - 124,969
      - 28
-     - 23,004
-     - 27.1%
-     - 145.2 / 548.8
-     - 36.2 / 18.6
+     - 23,259
+     - 27.4%
+     - 148.7 / 553.1
+     - 48.3 / 14.5
      - 0
      - 0
      - equivalent
-     - 170
+     - 236
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
      - 58,829
@@ -368,19 +368,19 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 94
+     - 132
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
-     - 212,686
+     - 211,610
      - 160
-     - 74,453
+     - 74,334
      - 26.8%
-     - 118.6 / 501.8
-     - 26.3 / 11.5
+     - 103.7 / 504.4
+     - 40.8 / 11.9
      - 0
      - 0
      - equivalent
-     - 441
+     - 792
      - ``make pnr UNIT=crn_xbar``
    * - crn_mem_br
      - 51,925
@@ -392,7 +392,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 93
+     - 171
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
      - 88,670
@@ -404,31 +404,31 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 212
+     - 342
      - ``make pnr UNIT=crn_req_br``
    * - crn_tracker
-     - 53,733
+     - 54,193
      - 0
-     - 6,889
+     - 6,905
      - 28.1%
-     - 293.1 / 596.2
-     - 19.4 / 6.2
+     - 269.2 / 580.4
+     - 15.4 / 6.2
      - 0
      - 0
      - equivalent
-     - 106
+     - 207
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
-     - 39,999
+     - 40,092
      - 0
-     - 5,597
-     - 50.1%
-     - 166.0 / 536.9
-     - 24.0 / 22.0
+     - 5,605
+     - 50.2%
+     - 198.0 / 552.0
+     - 27.0 / 21.3
      - 0
      - 0
      - equivalent
-     - 73
+     - 110
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
      - 64,511
@@ -440,7 +440,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 273
+     - 215
      - ``make pnr UNIT=crn_order``
    * - crn_contain
      - 45,268
@@ -452,7 +452,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 98
+     - 155
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
      - 41,811
@@ -464,7 +464,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 222
+     - 168
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
      - 57,713
@@ -476,7 +476,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 103
+     - 167
      - ``make pnr UNIT=crn_stats``
 
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
@@ -486,9 +486,9 @@ text misses it.
 Paths between units, measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-join`` on the layouts above timed the 23 instances at the fast corner in 243 s. Every
+``make pnr-join`` on the layouts above timed the 23 instances at the fast corner in 265 s. Every
 path meets hold and setup. The worst hold slack of all paths, those inside the units included, is
-13.7 ps and the worst setup slack 638.9 ps. The table gives the worst hold path into each unit from
+13.5 ps and the worst setup slack 632.9 ps. The table gives the worst hold path into each unit from
 the other units and from the switch's inputs, over the instances of that unit.
 
 .. list-table::
@@ -501,48 +501,48 @@ the other units and from the switch's inputs, over the instances of that unit.
      - From inputs, hold (ps)
      - Worst path from an input
    * - crn_acq_in
-     - 79.8
-     - ``u_circuit/next_q[2743]`` to ``gen_acq[7].u_acq_in/u_stream.base_q[75]``
-     - 53.3
-     - ``acq_data_i[423]`` to ``gen_acq[0].u_acq_in/u_link.in_data_q[423]``
+     - 96.0
+     - ``u_circuit/next_q[2009]`` to ``gen_acq[5].u_acq_in/u_stream.seg_addr_q[51]``
+     - 58.0
+     - ``acq_data_i[193]`` to ``gen_acq[0].u_acq_in/u_link.in_data_q[193]``
    * - crn_circuit
      - 53.5
      - ``gen_mem[2].u_mem_br/gen_ctx[1].u_ctx.out_seq[9]`` to ``u_circuit/ack_q[346]``
-     - 149.7
+     - 155.0
      - ``rst_ni`` to ``u_circuit/next_q[142]``
    * - crn_xbar
-     - 83.8
-     - ``gen_req[2].u_req_br/u_wdata.u_out_fifo.gen_flops.data_q[0][302]`` to ``u_xbar/u_queue.gen_req[2].u_in.gen_flops.data_q[1][302]``
-     - 97.8
+     - 84.6
+     - ``gen_req[2].u_req_br/u_wdata.u_out_fifo.gen_flops.data_q[0][256]`` to ``u_xbar/u_queue.gen_req[2].u_in.gen_flops.data_q[0][256]``
+     - 97.3
      - ``pe_credit_i[2]`` to ``u_xbar/gen_pe[1].u_pe.ctl_credit_q[0]``
    * - crn_mem_br
-     - 82.8
-     - ``u_xbar/u_queue.gen_port[0].u_bank.u_out.gen_flops.data_q[1][8]`` to ``gen_mem[0].u_mem_br/u_w_out.gen_flops.data_q[0][8]``
+     - 73.7
+     - ``u_xbar/u_queue.gen_port[1].u_bank.u_out.gen_flops.data_q[1][98]`` to ``gen_mem[1].u_mem_br/u_w_out.gen_flops.data_q[1][98]``
      - 44.9
      - ``mem_rsp_i[291]`` to ``gen_mem[0].u_mem_br/r_q[290]``
    * - crn_req_br
-     - 50.0
-     - ``u_tracker/rob_data_q[160]`` to ``gen_req[0].u_req_br/u_rob.gen_bank[0].u_bank.gen_macro.gen_row[2].gen_col[2].gen_128x64.u_macro/wdata_in[32]``
+     - 48.6
+     - ``u_tracker/rob_data_q[653]`` to ``gen_req[0].u_req_br/u_rob.gen_bank[1].u_bank.gen_macro.gen_row[0].gen_col[2].gen_128x64.u_macro/wdata_in[13]``
      - 60.1
      - ``pe_req_i[1423]`` to ``gen_req[2].u_req_br/u_wr_split.u_ax_fifo.gen_flops.data_q[0][34]``
    * - crn_tracker
-     - 60.7
-     - ``gen_mem[2].u_mem_br/r_q[471]`` to ``u_tracker/rd_data_q[1492]``
-     - 125.4
-     - ``rst_ni`` to ``u_tracker/start_q[59]``
+     - 55.5
+     - ``gen_mem[2].u_mem_br/r_q[188]`` to ``u_tracker/rd_data_q[1209]``
+     - 150.4
+     - ``rst_ni`` to ``u_tracker/report_hit_q[75]``
    * - crn_ctl_net
-     - 84.6
-     - ``gen_acq[7].u_acq_in/u_link.gen_event[0].u_event.gen_flops.data_q[1][36]`` to ``u_ctl_net/host_event_msg_q[36]``
-     - 34.7
-     - ``trig_event_i[36]`` to ``u_ctl_net/trig_data_q[36]``
+     - 86.2
+     - ``gen_acq[7].u_acq_in/u_link.gen_event[0].u_event.gen_flops.data_q[1][45]`` to ``u_ctl_net/host_event_msg_q[45]``
+     - 34.6
+     - ``trig_event_i[21]`` to ``u_ctl_net/trig_data_q[21]``
    * - crn_order
      - 63.7
      - ``gen_mem[0].u_mem_br/gen_ctx[1].u_ctx.out_seq[19]`` to ``u_order/slot_oldest_q[83]``
-     - 139.2
+     - 144.5
      - ``rst_ni`` to ``u_order/ring_set_q[2]``
    * - crn_contain
-     - 66.9
-     - ``gen_mem[3].u_mem_br/gen_ctx[0].u_ctx.timeout_q`` to ``u_contain/timeout_q[6]``
+     - 58.5
+     - ``u_tracker/err_q[24]`` to ``u_contain/err_q[24]``
      - 47.8
      - ``pe_req_i[1377]`` to ``u_contain/gen_axi_pe[1].u_axi.aw_q[0]``
    * - crn_regs
@@ -551,15 +551,15 @@ the other units and from the switch's inputs, over the instances of that unit.
      - 60.2
      - ``reg_req_i[39]`` to ``u_regs/w_strb_q[0]``
    * - crn_stats
-     - 63.0
-     - ``u_contain/u_seq.start_o[1]`` to ``u_stats/contain_q[1]``
+     - 59.4
+     - ``gen_acq[6].u_acq_in/stat_q[8]`` to ``u_stats/acq_q[116]``
      - 68.7
      - ``host_req_i[0]`` to ``u_stats/gen_req[0].gen_used.read_err_q``
 
-The worst hold path from the units to the switch's outputs has 19.4 ps, from
-``gen_mem[2].u_mem_br/u_w_out.gen_flops.data_q[0][3]`` to ``mem_req_o[1536]``. The balanced clock
+The worst hold path from the units to the switch's outputs has 15.8 ps, from
+``u_xbar/gen_pe[0].u_pe.data_q[318]`` to ``pe_data_o[318]``. The balanced clock
 of the switch reaches each unit's clock pin with a latency from 0 ps (``crn_xbar``, whose registers
-are clocked 244.8 ps to 291.7 ps after its pin) to 171.4 ps (``crn_ctl_net``, 89.9 ps to 103.8 ps).
+are clocked 258.1 ps to 304.8 ps after its pin) to 180.1 ps (``crn_regs``, 92.9 ps to 109.8 ps).
 
 ``crn_xbar`` (about 170,000 cells before layout and 160 macros of 128 by 64 bits) is the largest
 unit. Its first run, at 45% with a macro halo of 2 um and without the macro scripts below, was
@@ -633,8 +633,8 @@ the memory ports' address channels and the R channels' ID, response and last bit
      - passes, 85,361 checks in 7,327 cycles: one stream to four rings and one to two, every
        ring read back
 
-``make gate`` took about 7 minutes of wall-clock time for the three runs on a shared machine,
-compiling the 1,528,812 cells of the netlist of ``make synth`` on the committed text. No other
+``make gate`` took about 4 minutes of wall-clock time for the three runs on a shared machine,
+compiling the 1,528,367 cells of the netlist of ``make synth`` on the committed text. No other
 top-level test was run on the netlist.
 
 Fixed paths

@@ -71,10 +71,11 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Beats lost, eight streams at 96 Gb/s, saturating arbitrated traffic, control at its cap, stall profile | none | none, 130,080 beats checked per run, 64 stalls, 5,296 and 5,352 flushes completed, 5,293 and 5,352 module events delivered to pe0 | `make test` (stream_eight_flush) |
 | Host module register accesses in the same run | at its control cap | 0.0500 per cycle over 33,000 cycles against one token in 20 cycles, up to 7 reads and 5 writes outstanding | `make test` (stream_eight_flush) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment with no requester traffic or other circuit on the port (1 us with saturating requester traffic, first row) | none | none | `make test` (stall_phase) |
-| Beats lost, 1 us and 1.3 us stalls at every phase of a segment of one 96 Gb/s circuit, with the host and both engines saturating the stalled port with reads and writes | none | none at 1 us (peak backlog 205 beats). At 1.3 us none with seed 1, and one segment of 64 beats with seed 2 from a random start, so the 1.3 us figure is not met with requester traffic (see the known issues) | `make test` (stall_req) |
+| Beats lost, 1 us and 1.3 us stalls at every phase of a segment of one 96 Gb/s circuit, with the host and both engines saturating the stalled port with reads and writes | none | none at 1 us (peak backlog 205 beats), and none at 1.3 us with seed 1 and with seed 2 from a random start (peak backlog 262 beats). Seeds 7 and 8, run by hand, each lost one segment of 64 beats at 1.3 us, so the 1.3 us figure is not met with requester traffic (see the known issues) | `make test` (stall_req) |
 | Beats lost with two 96 Gb/s circuits on each memory port, 1 us and 1.3 us stalls stepped over the phases of a segment, and stalls just after a commit or a move of a circuit | none | none in any run. The peak backlog of a stream was 198 to 201 beats at 1 us and 257 to 261 beats at 1.3 us (64 stalls a run), and 249 to 250 beats after a commit or a move | `make test` (stall_phase_pair, stall_after_commit, stall_after_move) |
-| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.004 beats per unstalled cycle and ports 0 and 1 0.899 to 0.918, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.96 and port 1 0.88 | `make test` (mc_load) |
-| Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers | `make test` (trigger) |
+| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.002 beats per unstalled cycle and ports 0 and 1 0.902 to 0.920, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.958 and port 1 0.874 | `make test` (mc_load) |
+| Containment of a memory port that answers every burst within its latency | never | none: 45,000 cycles at weights 1:4:16 and 4:16:1 with eight 96 Gb/s streams and saturating reads at the reset `MEM_TIMEOUT`, and 26,000 cycles of a memory port that takes AW in 60% and W in 70% of cycles with refresh-like stalls, under requester traffic at weights changed among 0 to 8. A memory port that takes no request is still found by its tag timer and contained | `make test` (mem_wait_skewed, mem_wait_slow, mem_wait_unready) |
+| Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers. Across an acquisition port's containment, every trigger record gives the timestamp of the trigger word that its module numbered, with trigger words at -2 to +2 cycles from the fence and from the end of the clear | `make test` (trigger, trigger_clear, trigger_clear_sweep) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, counted from the AR handshake of a read to its R handshake and from the cycle before a write's AW and W are offered to its B handshake, less module time, with the testbench delaying AW, W and R ready at random. The specification's steps give 8 cycles from the address handshake to RVALID without waits for tokens or arbitration (see "Module register access") | `make test` (modreg) |
 | Ring readout from one memory port at 200 cycles of latency | full rate | 1.000 beats per cycle | `make test` (readout) |
 | 4:2:1 shares of the leftover bandwidth | within 5% | worst 10,000-cycle window 2.64% with circuits and saturating requesters on every port, and 0.96% to 1.91% for reads alone. The dwrr and dwrr_quantum figures, -1.7% to +1.4% also at 1:1:2, are of release 1.1 | `make test` (share_design, dwrr_read_windows, dwrr, dwrr_quantum) |
@@ -84,10 +85,10 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, each checked in 22 s, 33 s and 4 s by the checker's own count, the three in 71 s of wall clock on a loaded machine | `make model` |
-| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 105 ps to spare, and with 98 ps with 100 ps held back, 1,528,812 cells. Every unit built alone also meets it with 100 ps held back | `make synth` |
-| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 112.2 ps (crn_order, slow corner), worst hold 6.2 ps (crn_tracker, fast corner) | `make pnr` |
-| Paths between the routed units, fast corner | no negative slack | the 23 instances joined by the switch's netlist meet hold with 13.7 ps and setup with 638.9 ps over all paths, 19.4 ps of hold on the worst path between a unit and a port of the switch | `make pnr-join` |
-| Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,528,812-cell netlist, every control output known | `make gate` |
+| Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 59 ps to spare, and with 121 ps with 100 ps held back, 1,528,367 cells. Every unit built alone also meets it with 100 ps held back | `make synth` |
+| Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 103.7 ps (crn_xbar, slow corner), worst hold 6.2 ps (crn_tracker, fast corner) | `make pnr` |
+| Paths between the routed units, fast corner | no negative slack | the 23 instances joined by the switch's netlist meet hold with 13.5 ps and setup with 632.9 ps over all paths, 15.8 ps of hold on the worst path between a unit and a port of the switch | `make pnr-join` |
+| Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,528,367-cell netlist, every control output known | `make gate` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,281 of 1,281) and 100% of branches (1,330 of 1,330), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from the 288 runs of `make test`, four of them the known failures | `make coverage` |
 
 ## Build and test
@@ -152,6 +153,10 @@ release 1.1:
   port that may wait for its circuit as busy, which keeps the circuit inputs off the grant paths
 - `RING_STATUS` and the ordering unit take the entry that a stream is handed, also when a fence in
   that cycle pends containment's entry at once
+- a memory tag is timed from its bridge's issue report, so the wait of a burst in the port queues
+  is not counted against the memory
+- an acquisition port counts its triggers on the trigger words its link sends, and a link sends
+  no trigger word in the first cycle of its fence
 
 The synthesis, layout, joined timing and gate-level figures above are of the committed text, with
 every unit laid out again under the present constraints (see `doc/timing.rst`).
