@@ -1554,8 +1554,8 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. It holds stall_req with seed 2 from a random start (see below) and two runs of
-share_weights, whose figures below were printed by those runs, each run alone with the simulator.
+``make test``. It holds two runs of mc_stall_turn and two runs of share_weights, whose figures
+below were printed by those runs, each run alone with the simulator.
 With seed 2 from a random start, pe1 took 6.01% more than its share in one window at 16:4:1 and
 ``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met only by 19 or 20 bursts. At
 255:1:1, pe0 and pe1 are due 26 beats of a window, less than two bursts, and a window holds under
@@ -1567,14 +1567,17 @@ and lost 1,040 beats of positive credit at round ends. Under Verilator, whose ra
 differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
 8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
 
-mc_stall_turn fails with seeds 1 and 9, with seed 2 from a random start and with seed 20 and
-``+stall_first=1``. In each, the two-ring stream was not back at 20 beats within 2,400 cycles of a
-stall of port 0 or 1. With seeds 1, 2 and 9 it held 49, 46 and 69 beats 2,401 cycles after the stall
-of port 0 and was still above 20 beats when the stall of port 1 ended 2,800 cycles after it, and
-with seed 20 it took 2,653 cycles after a stall of port 1. No run lost a beat. Of seeds 1 to 37,
-each with port 0 and with port 1 stalled first, run by hand, nine of 74 failed on this bound, and in
-seeds 1 to 24 ports 0 and 1 moved 0.851 to 0.939 beats per unstalled cycle. The test has not been
-run under Verilator.
+mc_stall_turn fails with seed 9 and with seed 3 and ``+stall_first=1``. In each, the two-ring stream
+held 49 and 59 beats 2,401 cycles after a stall of port 0 and was still above 20 beats when the next
+stall ended 2,800 cycles after it, where the bound is 2,400 cycles. No run lost a beat. Of seeds 1
+to 24, each with port 0 and with port 1 stalled first, run by hand, 4 of 48 failed on this bound
+(also seeds 11 and 21 with ``+stall_first=1``, the latter back at 20 beats after 2,543 cycles). Over
+the 165 stalls of ports 0 and 1 in those runs that came back before the next stall, the stream took
+1,601 cycles on average, and ports 0 and 1 moved 0.863 to 0.939 beats per unstalled cycle, 0.899 on
+average. The same 48 runs of the text before the scheduler's wait held back the requesters only for
+a context that showed its burst after its last wait failed in 5 runs, and a copy of the scheduler
+without the wait, run by hand, failed in 2 and lost 51 beats of the two-ring stream in one. The test
+has not been run under Verilator.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.
@@ -1582,17 +1585,13 @@ dwrr_read_windows with seed 2 from a random start and both runs of mc_lost_last,
 Verilator alone, passed in the last run of ``make coverage``.
 
 The requirement that a stall of 1.3 us is absorbed at full rate is not met with saturating
-requester traffic on the stalled port. In stall_req with seed 2 from a random start (memory port 1)
-the 585-cycle stall from cycle 207,277, started at beat 58 of a segment with 6 beats held, raised
-the backlog to 262 beats and dropped one whole segment of 64 beats in one gap record. The other 63
-stalls of that run dropped nothing and held at most 262 beats. With seed 1 (port 3) no stall
-dropped a beat and the peak was 261 beats. At 450 cycles (1 us), with seed 1, no stall dropped a
-beat and the peak was 205 beats. These runs were made one at a time with the arguments of their
-lines in ``dv/top/tests.list``, not under ``make test``. Seeds 3 to 8 at 585 cycles and seeds 3
-to 6 and seed 2 from a random start at 450 cycles were run by hand. At 585 cycles seeds 7 and 8
-each dropped one segment of 64 beats, in the stall at beat 14 and at beat 15 of a segment, and
-every run held 258 to 262 beats at its peak. At 450 cycles no stall dropped a beat and the peaks
-were 205 and 206 beats. The backlog counts the beats accepted and not yet written, so it can
+requester traffic on the stalled port. stall_req with seed 1 (memory port 3) and with seed 2 from a
+random start (port 1) dropped no beat in 64 stalls of 585 cycles, with peaks of 261 and 262 beats,
+and at 450 cycles (1 us), with seed 1, no stall dropped a beat and the peak was 205 beats. Seeds 7
+and 8 at 585 cycles, run by hand, each dropped one whole segment of 64 beats, in the stall of port 2 from cycle 51,725
+and of port 1 from cycle 48,189, with 262 beats held. Before the
+scheduler's wait held back the requesters only for a context that showed its burst after its last
+wait, seed 2 from a random start also dropped one segment, at beat 58. The backlog counts the beats accepted and not yet written, so it can
 exceed the 256 beats of the segment buffer by the beats still on their way to it.
 
 The process that runs a test has been seeded from the seed and the test's name since the text of

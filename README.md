@@ -169,12 +169,12 @@ every unit laid out again under the present constraints (see `doc/timing.rst`).
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is proved for each link alone | The proofs of the acquisition, processing and control links take the fence, the clear and the device's reset at the unit's ports, in every sequence that the specification allows, and are unbounded at small sizes (see `doc/formal.rst`). How the containment unit drives them, and reassembly across a containment, are checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
-| Recovery after a stall takes longer than the architecture's figure for one lagging ring | After a 1 us stall on one ring's port, a 27-slot stream with two rings brought the occupancy of its segment buffer back to 20 beats or less in 1,221 to 2,124 cycles from the end of the stall, where "Careen-SW architecture" (Multicast to several rings) gives about 1,200 for one lagging ring and up to twice that when both lag. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. The figures were measured by hand with a monitor in a copy of mc_load (seeds 1 to 3) and are not measured by `make test`. They were taken before the bridge and scheduler mends. mc_load spaces its stalls for two lagging rings, 2,700 cycles or more, and drops no beat. |
+| Recovery after a stall takes longer than the architecture's figure for one lagging ring | "Careen-SW architecture" (Multicast to several rings) gives about 1,200 cycles for one lagging ring to bring a stream's segment buffer back, and up to twice that when both lag. mc_stall_turn (`make test`) stalls one memory port for 1 us every 2,800 cycles under the multicast load, with requesters on every port, and bounds the recovery of the 27-slot stream with rings on ports 0 and 1 to 20 beats at 2,400 cycles. Of seeds 1 to 24, each with port 0 and with port 1 stalled first, run by hand, 4 of 48 missed the bound, two of them (seed 9, and seed 3 with port 1 first) in `make test`. The stream still held 45 to 59 beats 2,400 cycles after a stall of port 0 in three runs, and took 2,543 cycles in the fourth. Over the other stalls it took 1,601 cycles on average. No run lost a beat. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. A copy of the scheduler without its wait for the larger circuit backlog missed in 2 of the 48 runs and lost 51 beats in one, so the rest of the miss does not come from the wait. Not located further. |
 | Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. Before the bridge and scheduler mends, in mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,255 to 4,706 of the about 25,000 unstalled cycles of ports 0 and 1, 85% to 89% of them in bursts of the 27-slot stream with two rings, and in 1,867 to 2,046 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,086 to 5,643 cycles, and in 4,308 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,392 to 7,014 cycles of ports 0 and 1 and in 738 to 1,461 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1, on the random sequence before each test was seeded by its name, in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
 | mc_load does not saturate a memory port that has lost its circuits | Before the bridge and scheduler mends, in the third run of mc_load (`make test`), port 1 carried no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | The ordering unit's ring set at a hand-over in the cycle of a fence has no test | The ordering unit now samples the ring set of the entry handed over, as the register unit does for `RING_STATUS`, which handover_ring_status checks. A change of the ring set taken in the cycle of a fence would reach the ordering unit's treatment of a lost ring, and no test makes that change there. Its unit test models no hand-over. |
 | A second fence reports `RejPortDown` for an entry that software did not commit | A second fence cancels an entry that containment handed to the stream and still waits, and `COMMIT_STATUS` then reports `RejPortDown` for a commit that software did not make. "Lost rings and cancelled changes" in the specification reads so, and handover_second_fence (`make test`) checks it, but software would not expect it. |
 | Three limits of the reference model around lost rings | The model learns of a loss two cycles after the fence, so a loss that falls exactly on a segment boundary while the link runs would move the lost ring out of the rings in force one segment later than the design does. The tests pause the link there. The model keeps accepting a single-ring stream's beats after the containment stop that the design discards, so mc_lost_last compares that stream's accepted count only up to the teardown. No top-level test reaches the rule that a removed ring lost while it owes nothing marks nothing. Only the ordering unit's own test checks it. |
 | Containment is not run on the netlist | The containment tests read the fence and clear inside the switch, which the netlist does not keep, so the gate-level wrapper ties them to 0, and only stream_one and mc_wrap run on the synthesized switch. |
-| A 1.3 us stall is absorbed only with no requester traffic on the memory port | With the host and both engines saturating the stalled port with reads and writes, stall_req (`make test`) lost one segment of 64 beats in one of 64 stalls of 1.3 us with seed 2 from a random start (memory port 1, stall at beat 58 of a segment, peak backlog 262 beats), and in runs by hand with seeds 7 and 8. Seeds 1, 3 to 6 lost none, and every 1 us run lost none. Requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it, while a 1.3 us stall leaves 12 beats of the segment buffer. For that case the specification promises 1 us ("Segments and gap records"), which stall_req and stream_eight_flush meet. The requirement's 1.3 us is not met there. |
+| A 1.3 us stall is absorbed only with no requester traffic on the memory port | With the host and both engines saturating the stalled port with reads and writes, stall_req lost no beat in 64 stalls of 1.3 us with seed 1 and with seed 2 from a random start (`make test`, peak backlog 262 beats), but in runs by hand with seeds 7 and 8 it lost one segment of 64 beats in one stall each, with 262 beats held. Every 1 us run lost none. Requester bursts granted before the stall ends are written ahead of the circuit's, because AW and W follow the grant order, and a requester burst offered just before the stall goes first after it, while a 1.3 us stall leaves 12 beats of the segment buffer. For that case the specification promises 1 us ("Segments and gap records"), which stall_req and stream_eight_flush meet. The requirement's 1.3 us is not met there. |
 | Shares at weights other than 4:2:1 miss 5% in some windows | share_weights (`make test`) misses with seed 2 from a random start at 16:4:1 and `QUANTUM` 4 (6.01%), where pe1 is due 19.8 bursts of 16 beats a window and 21 bursts give 6.01%. In runs by hand with seeds 3 to 10, six of eight runs missed, by up to 12.98% at 8:1:1, 1:8:1 or 1:1:8, in one window in which the host was held back by its reorder slots in 9,543 of 10,000 cycles and lost 1,040 beats of positive credit at round ends. Under Verilator seed 1 gave 5.26% at 8:1:1. At 255:1:1 the light requesters are due about 26 beats of a 10,000-cycle window, under two bursts, so a window cannot hold their share within 5%. Not located in the design. |
