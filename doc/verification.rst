@@ -1486,6 +1486,16 @@ The code points not hit are written to ``holes.txt`` and an annotated copy of th
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+``make coverage`` on the committed text (``JOBS=8``), on a machine shared with other simulations,
+built 30 testbenches in 640 s and made all 304 runs of ``make test`` in 2,272 s. 301 passed, and the
+three that failed are the share_weights runs that ``dv/known_issues.list`` names. The two listed
+runs of mc_stall_turn passed under Verilator. The run gave 100% of the line points (1,286 of 1,286)
+and 100% of the branch points (1,340 of 1,340), every unit at 100%, and hit all 225 cover bins of
+``dv/coverage/cover_points.list``. The 4 rules of ``dv/coverage/exclusions.list`` leave out 1 line
+and 6 branch points.
+
+The figures below are of earlier texts.
+
 ``make coverage`` within a run of ``.ci/run`` on a clean clone of the text of release 1.1, before
 its last known-issue entry (``JOBS=8``), built 28 testbenches in 459 s and made all 224 runs, the
 160 top-level runs and the 64 unit runs of ``make test``, in 1,731 s, on a machine shared with
