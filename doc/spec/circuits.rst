@@ -163,8 +163,8 @@ of s, as for a single-ring stream of release 1.0. With ``ring_set`` set, it is l
 in which a ring of s is lost and s has no live context on an unfenced memory port, and for as long
 as a fenced port then still holds a context of s. The teardown is a condition of each cycle. It
 holds for as long as such a fence lasts and ends with it, or with the clear that frees the
-contexts. The teardown of "Containment sequence" (entry disabled, change dropped, barriers ended
-with an error) starts once, in the first cycle of the condition, and commits of s are rejected
+contexts. The teardown of "Containment sequence" (entry disabled, a pending change handed over with
+``enable`` cleared, barriers ended with an error) starts once, in the first cycle of the condition, and commits of s are rejected
 with ``RejBusy`` in every cycle in which it holds.
 
 ========================  =========================================================================
