@@ -120,6 +120,34 @@ module crn_xbar
       .sw_cfg_i    (sw_cfg_i)
   );
 
+  // contexts of one stream, on one memory port or several, share its segment buffer's read port
+  logic [Ports-1:0][Contexts-1:0] circ_shared;
+  logic [Ports-1:0][Contexts-1:0] circ_shared_q;
+
+  always_comb begin
+    circ_shared = '0;
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        for (int unsigned n = 0; n < Ports; n++) begin
+          for (int unsigned d = 0; d < Contexts; d++) begin
+            if (((n != m) || (d != c)) && ctx_i[n][d].valid &&
+                (ctx_i[n][d].stream == ctx_i[m][c].stream)) begin
+              circ_shared[m][c] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      circ_shared_q <= '0;
+    end else begin
+      circ_shared_q <= circ_shared;
+    end
+  end
+
   for (genvar m = 0; m < Ports; m++) begin : gen_port
     crn_xbar_sched #(
         .Cfg(Cfg)
@@ -132,6 +160,7 @@ module crn_xbar
         .circ_ready_i   (circ_ready_i[m]),
         .circ_len_i     (circ_len_i[m]),
         .circ_backlog_i (circ_backlog_i[m]),
+        .circ_shared_i  (circ_shared_q[m]),
         .head_valid_i   (head_valid[m]),
         .head_cmd_i     (head_cmd[m]),
         .held_i         (held_i),

@@ -17,6 +17,7 @@ module crn_xbar_sched
     input logic          [Contexts-1:0]                  circ_ready_i,
     input logic          [Contexts-1:0][    LenBits-1:0] circ_len_i,
     input logic          [Contexts-1:0][BacklogBits-1:0] circ_backlog_i,
+    input logic          [Contexts-1:0]                  circ_shared_i,
 
     // requester queue heads
     input  logic         [Reqs-1:0] head_valid_i,
@@ -143,10 +144,11 @@ module crn_xbar_sched
   // then has a full burst waiting, more than the other context and the credit for it, the other
   // context is not offered, so that a short burst does not hand the larger backlog's turn to the
   // other circuit for up to 16 cycles. Requester bursts are held back too, but only while the
-  // context showed its burst in the first cycle after its last such wait. A context of a stream
-  // with several rings often has no burst then, because the rings share the segment buffer's read
-  // port, and the port would idle. The rule is formed from registers alone, with the backlogs
-  // compared a cycle ahead, so that the circuit inputs stay off the grant path.
+  // context showed its burst in the first cycle after its last such wait. A context whose stream
+  // has another context never waits: the contexts of a stream share its segment buffer's read
+  // port, so its next burst often forms late, and the port would idle. The rule is formed from
+  // registers alone, with the backlogs compared a cycle ahead, so that the circuit inputs stay
+  // off the grant path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlog_full_q <= '0;
@@ -160,8 +162,8 @@ module crn_xbar_sched
   end
 
   for (genvar c = 0; c < Contexts; c++) begin : gen_settling
-    assign circ_may_settle[c] = (settle_q[c] != '0) && backlog_full_q[c] && backlog_more_q[c] &&
-        (bucket_q[c] >= BucketBits'(MaxBurstBeats));
+    assign circ_may_settle[c] = (settle_q[c] != '0) && !circ_shared_i[c] && backlog_full_q[c] &&
+        backlog_more_q[c] && (bucket_q[c] >= BucketBits'(MaxBurstBeats));
     assign circ_hold_req[c] = circ_may_settle[c] && settle_shown_q[c];
     assign circ_offerable[c] = circ_eligible[c] && !circ_may_settle[1-c];
   end

@@ -312,19 +312,20 @@ beats, and pops the head with ``pop_o`` in the cycle the grant is taken.
 
 The memory bridge shows no burst of a context in the three cycles after its grant. A context c
 settles in a cycle t from g+1 to g+3 after its grant in cycle g while ``circ_backlog_i[c]`` was at
-least 16 beats and larger than that of the other context in cycle t-1, and the bucket of c plus the
-margin is at least 16 beats in cycle t. While c settles, the scheduler offers no burst of the other
-context. It also offers no requester burst, unless ``circ_ready_i[c]`` was low in cycle g'+4 after
-the last earlier grant g' of c for which c settled in cycle g'+3. Until such a grant after reset the
-requesters are held back too. The scheduler thus waits for c, and a short burst, such as one that ends a segment or
-one offered before a stall and held through it, costs the larger backlog its burst length and at
-most three idle cycles, and not a turn of the other circuit or of a requester of up to 16 cycles.
-The rings of a stream share the read port of its segment buffer, so a context of a stream with
-several rings often shows no burst in the cycles after the window, and the requesters then go
-while it settles. The backlogs are compared a cycle early, so that the rule is formed from
-registers and its compares stay off the path to the grant. Below a backlog of 16 beats a context
-is keeping up with its stream and does not settle, so in steady flow the requesters lose no cycles
-to the rule.
+least 16 beats and larger than that of the other context in cycle t-1, the bucket of c plus the
+margin is at least 16 beats in cycle t, and c was the only valid context of its stream on the four
+memory ports in cycle t-1. While c settles, the scheduler offers no burst of the other context. It
+also offers no requester burst, unless ``circ_ready_i[c]`` was low in cycle g'+4 after the last
+earlier grant g' of c for which c settled in cycle g'+3. Until such a grant after reset the
+requesters are held back too. The scheduler thus waits for c, and a short burst, such as one that
+ends a segment or one offered before a stall and held through it, costs the larger backlog its
+burst length and at most three idle cycles, and not a turn of the other circuit or of a requester
+of up to 16 cycles. The contexts of a stream with several rings, and the live and retiring
+contexts of a stream during a move, share the read port of its segment buffer, so such a context
+often shows no burst right after the window, and it never settles. The backlogs and the contexts
+are compared a cycle early, so that the rule is formed from registers and its compares stay off
+the path to the grant. Below a backlog of 16 beats a context is keeping up with its stream and does
+not settle, so in steady flow the requesters lose no cycles to the rule.
 
 The scheduler relies on two conditions of its neighbours, and assertions check both. The queue
 keeps a head valid and unchanged until it is popped. The memory bridge keeps ``circ_ready_i`` and

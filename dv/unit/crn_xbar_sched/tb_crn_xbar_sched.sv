@@ -369,6 +369,29 @@ module tb_crn_xbar_sched;
   logic [Ports-1:0] stalled;
   logic [Ports-1:0] free;
   logic [Reqs-1:0] tag_wait;
+  logic [Ports-1:0][Contexts-1:0] circ_shared;
+
+  // a context shares its stream's read port with every other context of the stream, a cycle after
+  // the table shows them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      circ_shared <= '0;
+    end else begin
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          bit shared;
+          shared = 1'b0;
+          for (int unsigned n = 0; n < Ports; n++) begin
+            for (int unsigned d = 0; d < Contexts; d++) begin
+              if (((n != m) || (d != c)) && ctx[n][d].valid && (ctx[n][d].stream == ctx[m][c].stream))
+                shared = 1'b1;
+            end
+          end
+          circ_shared[m][c] <= shared;
+        end
+      end
+    end
+  end
   crn_sw_cfg_t sw_cfg;
 
   for (genvar m = 0; m < Ports; m++) begin : gen_dut
@@ -383,6 +406,7 @@ module tb_crn_xbar_sched;
         .circ_ready_i   (circ_ready[m]),
         .circ_len_i     (circ_len[m]),
         .circ_backlog_i (circ_backlog[m]),
+        .circ_shared_i  (circ_shared[m]),
         .head_valid_i   (head_valid[m]),
         .head_cmd_i     (head_cmd[m]),
         .pop_o          (pop[m]),
@@ -709,7 +733,7 @@ module tb_crn_xbar_sched;
   // being offered, and the requesters too if it showed its burst in the first cycle after its
   // last such wait.
   function automatic bit circuit_settling(input int unsigned m, input int unsigned c);
-    return (sched_settle[m][c] != 0) && (last_backlog[m][c] >= 16) &&
+    return (sched_settle[m][c] != 0) && !circ_shared[m][c] && (last_backlog[m][c] >= 16) &&
         (last_backlog[m][c] > last_backlog[m][1-c]) && (bucket[m][c] + CreditMargin >= 16);
   endfunction
 
