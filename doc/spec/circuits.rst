@@ -503,12 +503,25 @@ a context of a stream with several rings does. There some requester burst must h
 while a context settled. Its backlogs are held to the test's general limit of 256 beats and not
 to the segment buffer, because the missed cycles are the model's and not the scheduler's.
 
+In stall turns with shared streams, the sparse case is run again with context 0 of ports 0 and 1
+on one stream and both contexts of port 2 on another. Context 1 of ports 0 and 1 and both contexts
+of port 3 keep a stream of their own, and only the shared contexts miss cycles. The test computes
+the flag of a stream with another valid context from the contexts it drove in the cycle before,
+and its model of the rule lets no such context settle, so the checks above fail when a shared
+context holds back the other context or the requesters, or idles the port. Some burst must also
+have been offered while a shared context would have settled as a single-ring context, and some
+single-ring context beside a shared one must have held work back. Its backlogs are held to the
+general limit of 256 beats too. A copy of the scheduler without the shared term, run by hand with
+seed 1, idled ports 1 and 2 while only a shared context would have settled, and offered requester
+bursts on ports 0 to 2 while a circuit was eligible.
+
 ==========================  =========================  ==========================
 Case                        Backlog peak, seeds 1, 2   Backlog peak, seed 3
 ==========================  =========================  ==========================
 stall turns                 252 of 256 beats           124 of 128 beats
 stall turns, requesters     200 of 256 beats           74 of 128 beats
 stall turns, sparse bursts  174 beats                  127 beats
+stall turns, shared         182 beats                  97 beats
 ==========================  =========================  ==========================
 
 The scheduler without the wait for a circuit, run by hand with the same test at seed 1, offered
@@ -549,7 +562,12 @@ that every grant pops the head it names, and that an aged head is served first, 
 steps of a model of the rule above. Beside
 the schedulers it runs ``crn_xbar`` with its queue under random requester bursts, circuit bursts
 and ready on both sides, and checks that every burst is granted once on its port, in queue order
-per requester, with its write data on ``wb`` in grant order. Circuit
+per requester, with its write data on ``wb`` in grant order. There the streams of both contexts
+of every port are drawn anew every 500 cycles, the second context valid half the time and without
+bursts, and in every cycle each scheduler in the crossbar must see the shared flag that the test
+computes from the contexts of the cycle before. Copies of the crossbar with the stream compare
+inverted and with the flag taken before its register, run by hand with seed 1, failed that check
+in the first two cycles after reset. Circuit
 backlogs stayed at or below 70 beats. The longest wait of a head was about 3,500 cycles at
 ``QUANTUM`` 16 and below, 4,242 cycles at ``QUANTUM`` 64 and 8,409 cycles at ``QUANTUM`` 255. A sweep of seeds 4 to 23 with the
 simulator, run by hand and not part of ``make test``, passed every check, with a worst window of

@@ -98,6 +98,13 @@ module tb_crn_xbar_wrap
       .pe_quiet_o     ()
   );
 
+  // shared flags as the schedulers inside the crossbar see them
+  logic [Ports-1:0][Contexts-1:0] shared_seen;
+
+  for (genvar m = 0; m < Ports; m++) begin : gen_seen
+    assign shared_seen[m] = dut.gen_port[m].u_sched.circ_shared_i;
+  end
+
   typedef struct packed {
     logic write;
     logic [MemPortBits-1:0] port;
@@ -115,6 +122,10 @@ module tb_crn_xbar_wrap
   int unsigned granted[Reqs];
   int unsigned granted_circuit;
   int unsigned data_checked;
+  logic [Ports-1:0][Contexts-1:0] shared_expect;
+  int unsigned shared_same_port;
+  int unsigned shared_other_port;
+  int unsigned alone_seen;
 
   function automatic void fail(input string what);
     errors_o++;
@@ -139,6 +150,7 @@ module tb_crn_xbar_wrap
       circ_ready <= '0;
       circ_len <= '0;
       circ_backlog <= '0;
+      shared_expect <= '0;
       for (int unsigned m = 0; m < Ports; m++) begin
         for (int unsigned c = 0; c < Contexts; c++) begin
           ctx[m][c] <= '0;
@@ -147,6 +159,35 @@ module tb_crn_xbar_wrap
       end
     end else begin
       cycle <= cycle + 1;
+
+      // each scheduler sees whether another valid context had the stream of its context in the
+      // cycle before
+      for (int unsigned m = 0; m < Ports; m++) begin
+        for (int unsigned c = 0; c < Contexts; c++) begin
+          bit same_port;
+          bit other_port;
+          if (shared_seen[m][c] !== shared_expect[m][c]) begin
+            fail($sformatf("port %0d: context %0d seen %s", m, c,
+                           shared_expect[m][c] ? "alone" : "shared"));
+          end
+          same_port  = 1'b0;
+          other_port = 1'b0;
+          for (int unsigned n = 0; n < Ports; n++) begin
+            for (int unsigned d = 0; d < Contexts; d++) begin
+              if (ctx[n][d].valid && (ctx[n][d].stream == ctx[m][c].stream)) begin
+                if ((n == m) && (d != c)) same_port = 1'b1;
+                if (n != m) other_port = 1'b1;
+              end
+            end
+          end
+          shared_expect[m][c] <= same_port || other_port;
+          if (ctx[m][c].valid) begin
+            if (same_port) shared_same_port++;
+            if (other_port) shared_other_port++;
+            if (!same_port && !other_port) alone_seen++;
+          end
+        end
+      end
 
       // grants: circuits with credit, requester heads in queue order, write data in grant order
       for (int unsigned m = 0; m < Ports; m++) begin
@@ -189,10 +230,16 @@ module tb_crn_xbar_wrap
         grant_ready[m] <= $urandom_range(0, 9) != 0;
         wb_ready[m] <= $urandom_range(0, 4) != 0;
 
-        // one circuit per port, with a calendar slot every fourth cycle
+        // one circuit per port, with a calendar slot every fourth cycle, and a second context
+        // without bursts, the streams of both drawn anew every 500 cycles
         ctx[m][0].valid <= 1'b1;
-        ctx[m][0].stream <= StreamBits'(m);
         ctx[m][0].slots <= 5'd16;
+        ctx[m][1].slots <= 5'd4;
+        if (cycle % 500 == 0) begin
+          ctx[m][0].stream <= StreamBits'($urandom());
+          ctx[m][1].stream <= StreamBits'($urandom());
+          ctx[m][1].valid  <= 1'($urandom_range(0, 1));
+        end
         cal_valid[m] <= (cycle % 4 == 0);
         cal_ctx[m] <= 1'b0;
         if (generate_on && ($urandom_range(0, 9) == 0)) circ_backlog_beats[m][0]++;
@@ -258,6 +305,9 @@ module tb_crn_xbar_wrap
     done_o = 1'b0;
     granted_circuit = 0;
     data_checked = 0;
+    shared_same_port = 0;
+    shared_other_port = 0;
+    alone_seen = 0;
     for (int unsigned r = 0; r < Reqs; r++) begin
       next_tag[r] = '0;
       beats_sent[r] = 0;
@@ -286,10 +336,15 @@ module tb_crn_xbar_wrap
     end
     if (!drained) fail("bursts or write data left after the drain");
     if (granted_circuit == 0 || data_checked == 0) fail("no circuit grant or no write data seen");
+    if ((shared_same_port == 0) || (shared_other_port == 0) || (alone_seen == 0)) begin
+      fail("no stream shared on one port, shared across ports, or alone was seen");
+    end
     for (int unsigned r = 0; r < Reqs; r++)
     if (granted[r] == 0) fail("a requester was never granted");
     $display("crossbar: %0d %0d %0d requester bursts, %0d circuit bursts, %0d write beats checked",
              granted[0], granted[1], granted[2], granted_circuit, data_checked);
+    $display("crossbar: context cycles shared on the port %0d, across ports %0d, alone %0d",
+             shared_same_port, shared_other_port, alone_seen);
     done_o = 1'b1;
   end
 
@@ -472,6 +527,8 @@ module tb_crn_xbar_sched;
   int unsigned ctx_slots[Ports][Contexts];
   int unsigned rate_num[Ports][Contexts];
   int unsigned rate_den[Ports][Contexts];
+  int unsigned ctx_stream[Ports][Contexts];
+  bit ctx_sparse[Ports][Contexts];
   bit eager;
   bit settle;
   bit random_len;
@@ -524,6 +581,8 @@ module tb_crn_xbar_sched;
   int unsigned decisions_both;
   int unsigned circuit_waits;
   int unsigned settle_req_grants;
+  int unsigned shared_passes;
+  int unsigned single_waits;
   int unsigned stall_cycles;
 
   // reference of the shared ledger
@@ -737,6 +796,12 @@ module tb_crn_xbar_sched;
         (last_backlog[m][c] > last_backlog[m][1-c]) && (bucket[m][c] + CreditMargin >= 16);
   endfunction
 
+  // the same wait as if the context's stream had no other context
+  function automatic bit circuit_settling_alone(input int unsigned m, input int unsigned c);
+    return (sched_settle[m][c] != 0) && (last_backlog[m][c] >= 16) &&
+        (last_backlog[m][c] > last_backlog[m][1-c]) && (bucket[m][c] + CreditMargin >= 16);
+  endfunction
+
   // Reference ledger, from the rules of requester arbitration. It follows the bursts the ports
   // offer and the queue heads and stalls the testbench drives, and keeps its own credits.
   function automatic void reset_ledger_model();
@@ -900,6 +965,7 @@ module tb_crn_xbar_sched;
     bit offerable[Contexts];
     bit hold_req;
     bit any_head;
+    bit spared;
     int unsigned len;
 
     handshake = grant_valid[m] && grant_ready[m];
@@ -911,9 +977,11 @@ module tb_crn_xbar_sched;
       settling[c] = circuit_settling(m, c);
     end
     hold_req = 1'b0;
+    spared = 1'b0;
     for (int unsigned c = 0; c < Contexts; c++) begin
       offerable[c] = eligible[c] && !settling[1-c];
       hold_req |= settling[c] && settle_shown[m][c];
+      spared |= circ_shared[m][c] && circuit_settling_alone(m, c);
     end
 
     // an offer is held until taken
@@ -927,7 +995,24 @@ module tb_crn_xbar_sched;
     end
     if (!offer_out[m] && (wait_left[m] == 0) && !grant_valid[m] &&
         (offerable[0] || offerable[1] || (any_head && !hold_req))) begin
-      fail($sformatf("port %0d: idle with an eligible circuit or a queued burst", m));
+      if (spared && !settling[0] && !settling[1]) begin
+        fail($sformatf("port %0d: idle with work while only a shared context would wait", m));
+      end else begin
+        fail($sformatf("port %0d: idle with an eligible circuit or a queued burst", m));
+      end
+    end
+
+    // a context whose stream has another context lets the other context and the requesters go,
+    // and a context of a single-ring stream beside it still waits
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (deciding && circ_shared[m][c] && circuit_settling_alone(m, c) && !settling[1-c] &&
+          !(grant[m].circuit && (grant[m].ctx == 1'(c)))) begin
+        shared_passes++;
+      end
+      if (!offer_out[m] && (wait_left[m] == 0) && settling[c] && !eligible[c] &&
+          circ_shared[m][1-c] && (eligible[1-c] || (any_head && settle_shown[m][c]))) begin
+        single_waits++;
+      end
     end
 
     // the larger backlog keeps its turn while the bridge forms its next burst, from the requesters
@@ -1119,7 +1204,7 @@ module tb_crn_xbar_sched;
       if (backlog_beats[m][c] != 0) circ_age[m][c]++;
       ctx[m][c].valid <= ctx_on[m][c] || (backlog_beats[m][c] != 0);
       ctx[m][c].retiring <= !ctx_on[m][c];
-      ctx[m][c].stream <= StreamBits'(2 * m + c);
+      ctx[m][c].stream <= StreamBits'(ctx_stream[m][c]);
       ctx[m][c].slots <= 5'(ctx_slots[m][c]);
       circ_backlog[m][c] <= BacklogBits'((backlog_beats[m][c] > BacklogMax) ? BacklogMax :
                                          backlog_beats[m][c]);
@@ -1131,7 +1216,10 @@ module tb_crn_xbar_sched;
           len = 0;
         end
         // a context that shares its segment buffer's read port with other rings misses cycles
-        if ((sparse_permille != 0) && ($urandom_range(0, 999) < sparse_permille)) len = 0;
+        if ((sparse_permille != 0) && ctx_sparse[m][c] &&
+            ($urandom_range(0, 999) < sparse_permille)) begin
+          len = 0;
+        end
         // the bridge shows no burst of a context in the three cycles after its grant
         if (bridge_settle[m][c] != 0) begin
           bridge_settle[m][c]--;
@@ -1202,6 +1290,8 @@ module tb_crn_xbar_sched;
         ctx_slots[m][c] = 27;
         rate_num[m][c] = 5;
         rate_den[m][c] = 12;
+        ctx_stream[m][c] = 2 * m + c;
+        ctx_sparse[m][c] = 1'b1;
       end
     end
     eager = 1'b0;
@@ -1564,6 +1654,68 @@ module tb_crn_xbar_sched;
              settle_req_grants - req_grants_before, "requester bursts while a context settled");
   endtask
 
+  // The sparse stall turns with streams of several contexts: context 0 of ports 0 and 1 share one
+  // stream, both contexts of port 2 share another, and context 1 of ports 0 and 1 and both of port
+  // 3 keep a stream of their own. Only the shared contexts miss cycles.
+  function automatic bit shared_layout(input int unsigned m, input int unsigned c);
+    return (m == 2) || ((m < 2) && (c == 0));
+  endfunction
+
+  task automatic run_shared_turns(input string name, input int unsigned margin,
+                                  input int unsigned stalls, input int unsigned sparse);
+    int unsigned passes_before;
+    int unsigned single_before;
+    int unsigned scaled;
+    scaled = (Cfg.seg_buf_beats - margin) * 12 / 5;
+    base_settings();
+    weight[0] = 4;
+    weight[1] = 2;
+    weight[2] = 1;
+    full_circuits();
+    eager = 1'b1;
+    settle = 1'b1;
+    random_len = 1'b1;
+    sparse_permille = sparse;
+    ctx_stream[1][0] = ctx_stream[0][0];
+    ctx_stream[2][1] = ctx_stream[2][0];
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) ctx_sparse[m][c] = shared_layout(m, c);
+      for (int unsigned r = 0; r < Reqs; r++) active[m][r] = 1'b1;
+    end
+    apply_settings();
+    reset_dut();
+
+    // the case before leaves its backlogs in the peak until the reset reaches the models
+    max_backlog = 0;
+    repeat (Warmup) @(posedge clk);
+    passes_before = shared_passes;
+    single_before = single_waits;
+    for (int unsigned k = 0; k < stalls; k++) begin
+      for (int unsigned m = 0; m < Ports; m++) stall_left[m] = scaled;
+      repeat (StallTurnPeriod + 29) @(posedge clk);
+    end
+    check_circuits(name);
+    for (int unsigned m = 0; m < Ports; m++) begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (circ_shared[m][c] != shared_layout(m, c)) begin
+          fail($sformatf("%s: context %0d of port %0d not seen as %s", name, c, m,
+                         circ_shared[m][c] ? "alone" : "shared"));
+        end
+      end
+    end
+    if (shared_passes == passes_before) begin
+      fail($sformatf("%s: no burst was offered while a shared context would have waited", name));
+    end
+    if (single_waits == single_before) begin
+      fail($sformatf("%s: no single-ring context waited beside a shared one", name));
+    end
+    $display("%s: %0d stalls of %0d cycles, backlog peak %0d, %0d %s, %0d %s", name, stalls,
+             scaled, max_backlog, shared_passes - passes_before,
+             "bursts offered while a shared context would have waited",
+             single_waits - single_before,
+             "cycles a single-ring context beside a shared one held back");
+  endtask
+
   task automatic run_random(input int unsigned phases);
     base_settings();
     for (int unsigned phase = 0; phase < phases; phase++) begin
@@ -1645,6 +1797,8 @@ module tb_crn_xbar_sched;
     run_stall_turns("stall turns, requesters", 1'b1, MarginShort, 8, 0);
     run_stall_turns("stall turns, requesters, sparse bursts", 1'b1, Cfg.seg_buf_beats / 2, 8, 300);
     run_random(12);
+    run_shared_turns("stall turns, requesters, sparse bursts, shared streams",
+                     Cfg.seg_buf_beats / 2, 8, 300);
     wait (wrap_done);
     errors += wrap_errors;
 
