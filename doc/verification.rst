@@ -1873,6 +1873,7 @@ M45    crn_regs_mod          control   crn_regs              killed
 M46    crn_regs_stream       data      crn_regs              killed
 M47    crn_mem_br_ctx        control   crn_mem_br            proved equivalent
 M48    crn_mem_br_ctx        data      crn_mem_br            killed
+M49    crn_xbar_sched        control   crn_xbar_sched        killed
 =====  ====================  ========  ====================  =================
 
 M08 changes a comparison in the merge of write responses whose outcome is the same for equal
@@ -1917,6 +1918,13 @@ equivalent and 1 waived.
 M03 (token test of a control bucket) has left the table since, because its line is gone: the bucket
 now keeps the tokens it holds rather than those spent. The table has 41 rows, and the results above
 are of the runs made before it left.
+
+M49 was not drawn. It drops the shared term from the scheduler's wait for a settling context, so
+that a context whose stream has another context waits as a single-ring one does. The unit test of
+the schedulers with seed 1 kills it in its case of stall turns with shared streams, where a port
+idled while only a shared context would have waited. It was run alone under the mutant runner, on
+a copy whose table held only this row, after the unmutated run of the test passed. The table now
+has 42 rows.
 
 Deliberately broken copies
 --------------------------
