@@ -906,8 +906,8 @@ mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s
                        module backlog stays under 64 beats, and every stream stops on its
                        post-trigger count.
 mc_stall_turn          The streams, requesters and module traffic of mc_load, with the four-ring    recovery of two lagging
-                       stream at one beat every 5 cycles, the host keeping two module register      rings; the circuit wait
-                       reads queued and no refresh stall. From cycle 1,000 of the load one memory   under requester load
+                       stream at one beat every 5 cycles, the host keeping two module register      rings under requester
+                       reads queued and no refresh stall. From cycle 1,000 of the load one memory   load
                        port stalls for 450 cycles (1 us) every 2,800 cycles, the ports in turn
                        from port 0, or from the port that ``+stall_first`` gives. After 16,000
                        cycles the streams stop on their post-trigger counts. No gap record is
@@ -1586,8 +1586,11 @@ the 165 stalls of ports 0 and 1 in those runs that came back before the next sta
 1,601 cycles on average, and ports 0 and 1 moved 0.863 to 0.939 beats per unstalled cycle, 0.899 on
 average. The same 48 runs of the text before the scheduler's wait held back the requesters only for
 a context that showed its burst after its last wait failed in 5 runs, and a copy of the scheduler
-without the wait, run by hand, failed in 2 and lost 51 beats of the two-ring stream in one. The test
-has not been run under Verilator.
+without the wait, run by hand, failed in 2 and lost 51 beats of the two-ring stream in one. These
+runs were made while every circuit context could wait after its grant and have not been repeated
+since. Both streams with contexts on ports 0 and 1 have several rings, so no context there waits
+now, as none did in that copy. Under Verilator, whose random sequence differs, the two listed runs
+passed in the last ``make coverage``.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.

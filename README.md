@@ -143,8 +143,9 @@ release 1.1:
 - a port shows the calendar being built while a build runs, so a rebuilt calendar gives new slot
   counts at once
 - a memory bridge holds only the circuit burst on offer while it takes no grant, and a scheduler
-  waits up to three cycles for the larger circuit backlog after a grant, holding back the
-  requesters only for a context that showed its burst after its last such wait
+  waits up to three cycles for the larger circuit backlog after a grant, unless that context's
+  stream has another context on a memory port, holding back the requesters only for a context
+  that showed its burst after its last such wait
 - the 4:2:1 shares charge bursts served while another requester waits for reorder slots, and
   serve a burst without credit by the credit that a refill would leave
 - the port output delays and hold budgets of `syn/crn_switch.sdc` add up between neighbouring
