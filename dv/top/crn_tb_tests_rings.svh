@@ -575,10 +575,11 @@ task automatic mc_turn_monitor(longint unsigned stall_end[$], int stall_port[$],
   turn_monitor_running = 0;
 endtask
 
-// The load of mc_load with one memory port stalled at a time: 450 cycles (1 us) every 2,800
-// cycles from cycle 1,000 of the load, the ports in turn. After each stall of one of its rings,
-// the two-ring stream must bring its segment buffer back to 20 beats within 2,400 cycles, twice
-// the architecture's 1,200 for one lagging ring.
+// The load of mc_load with one memory port stalled for 450 cycles (1 us) every 2,800 cycles from
+// cycle 1,000 of the load, the ports in turn. No beat may be lost, and after each stall of port 0
+// or 1 the two-ring stream must be back at 20 beats within +bound cycles, by default 2,400, twice
+// the architecture's 1,200 for one lagging ring. The requirements give no figure for the use of a
+// memory port under this load, so ports 0 and 1 are held to +min_rate only when it is given.
 task automatic test_mc_stall_turn();
   longint unsigned run = 16000;
   longint unsigned start;
@@ -586,6 +587,9 @@ task automatic test_mc_stall_turn();
   int stall_port[$];
   int first_port = 0;
   int stalls = 0;
+  longint unsigned bound = 2400;
+  real min_rate = 0.0;
+  bit rate_checked = 0;
   longint unsigned busy0[M];
   longint unsigned stall0[M];
   longint unsigned measured;
@@ -593,10 +597,12 @@ task automatic test_mc_stall_turn();
   mc_entry_t four;
   void'($value$plusargs("run=%d", run));
   void'($value$plusargs("stall_first=%d", first_port));
+  void'($value$plusargs("bound=%d", bound));
+  rate_checked = $value$plusargs("min_rate=%f", min_rate);
   set_max_cycles(run + 120000);
   mc_begin();
   wide = mc_entry(4'b0011, 64'h0100_0000, 32 * 1024, 27, 600);
-  four = mc_entry(4'b1111, 64'h0200_0000, 16 * 1024, 13, 300);
+  four = mc_entry(4'b1111, 64'h0200_0000, 32 * 1024, 13, 300);
   for (int s = 0; s < 4; s++) crn_model_allow_gaps(s, 0);
   mc_commit(0, wide);
   mc_commit(1, four);
@@ -653,10 +659,10 @@ task automatic test_mc_stall_turn();
   fork
     host_control_at_cap(2, 1);
     count_stalls();
-    mc_turn_monitor(stall_end, stall_port, start, 4'b0001, 20, 2400);
+    mc_turn_monitor(stall_end, stall_port, start, 4'b0001, 20, bound);
   join_none
 
-  // use of every memory port from the first stall on, printed only
+  // use of every memory port from the first stall on
   repeat (1000) @(posedge clk);
   for (int m = 0; m < M; m++) begin
     busy0[m]  = mem_h[m].circuit_beats + mem_h[m].requester_write_beats + mem_h[m].read_beats;
@@ -670,6 +676,10 @@ task automatic test_mc_stall_turn();
     longint unsigned open = (cycle - measured) - (mem_h[m].stall_cycles - stall0[m]);
     $display("mc_stall_turn: memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle",
              m, busy, open, real'(busy) / real'(open));
+    if (rate_checked && m < 2)
+      tb_check(real'(busy) >= min_rate * real'(open), $sformatf(
+               "memory port %0d moved %0d beats in %0d unstalled cycles, %.3f per cycle, below %.3f",
+               m, busy, open, real'(busy) / real'(open), min_rate));
   end
   stall_count_stop = 1;
   tb_check(stalls_applied == stalls, $sformatf(
