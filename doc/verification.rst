@@ -905,23 +905,25 @@ mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s
                        at a subordinate, or nothing was asked. No gap record is accepted, the
                        module backlog stays under 64 beats, and every stream stops on its
                        post-trigger count.
-mc_stall_turn          The streams, requesters and module traffic of mc_load, with the four-ring    recovery of two lagging
-                       stream at one beat every 5 cycles, the host keeping two module register      rings; the circuit wait
-                       reads queued and no refresh stall. From cycle 1,000 of the load one memory   under requester load
-                       port stalls for 450 cycles (1 us) every 2,800 cycles, the ports in turn
-                       from port 0, or from the port that ``+stall_first`` gives. After 16,000
-                       cycles the streams stop on their post-trigger counts. No gap record is
-                       accepted. The occupancy of a stream's segment buffer is taken at the ports
-                       as the beats accepted on its link less those its slowest ring has written
-                       on W, which exceeds the buffer's own count by the beats in the staging
-                       buffers and on their way to W. After every stall of port 0 or 1 the
-                       two-ring stream must be back at 20 beats within 2,400 cycles, the
-                       architecture's figure when both rings lag (twice the 1,200 of "Multicast to
-                       several rings" in "Careen-SW architecture" for one lagging ring). The
-                       recovery of the other streams and the beats each memory port moved per
-                       unstalled cycle are printed only, since the requirements give no figure for
-                       them. The test runs with seeds 1, 3 and 9, seed 2 from a random initial
-                       state, and seeds 3 and 20 with ``+stall_first=1``, never with
+mc_stall_turn          The streams, requesters and module traffic of mc_load, with the rings of     recovery of two lagging
+                       the four-ring stream at 32 KiB and that stream at one beat every 5 cycles,   rings; the circuit wait
+                       the host keeping two module register reads queued and no refresh stall.      under requester load
+                       From cycle 1,000 of the load one memory port stalls for 450 cycles (1 us)
+                       every 2,800 cycles, the ports in turn from port 0, or from the port that
+                       ``+stall_first`` gives. After 16,000 cycles the streams stop on their
+                       post-trigger counts. No gap record or dropped beat is accepted. The
+                       occupancy of a stream's segment buffer is taken at the ports as the beats
+                       accepted on its link less those its slowest ring has written on W, which
+                       exceeds the buffer's own count by the beats in the staging buffers and on
+                       their way to W. After every stall of port 0 or 1 the two-ring stream must
+                       be back at 20 beats within 2,400 cycles, twice the 1,200 of "Multicast to
+                       several rings" in "Careen-SW architecture" for one lagging ring, or within
+                       the cycles that ``+bound`` gives. The beats that each memory port moved per
+                       unstalled cycle over the last 15,000 cycles of the load are printed. The
+                       requirements give no figure for them, so ports 0 and 1 are held to a floor
+                       only when ``+min_rate`` gives one. The recovery of the other streams is
+                       printed only. The test runs with seeds 1, 3 and 9, seed 2 from a random
+                       initial state, and seeds 3 and 20 with ``+stall_first=1``, never with
                        ``+port_reset``.
 mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
                        trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring
