@@ -610,8 +610,8 @@ share_weights         The share_design load at weights 1:1:1, 8:1:1, 1:8:1, 1:1:
                       third run does at 255:1:1. Prints every window's shares and errors,
                       the worst window of each setting and the longest wait of each
                       requester's reads from the tag grant to the memory AR. Three runs set
-                      ``MEM_TIMEOUT`` to 1,048,575 cycles and a fourth keeps its reset value.
-                      Two of the runs fail (see `Known issues`_).
+                      ``MEM_TIMEOUT`` to 1,048,575 cycles and a fourth keeps its reset
+                      value. Two of the runs fail (see `Known issues`_).
 mem_wait_skewed       The share_design load at the reset ``MEM_TIMEOUT`` (16,384 cycles) and  memory tag timers, a memory that
                       ``QUANTUM``, with ``WEIGHTS`` at 1:4:16 (seed 1) or 4:16:1 (seed 2)     answers in time is never
                       before the traffic, for 45,000 cycles. The error log is read whenever   contained
