@@ -1570,7 +1570,7 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. It holds two runs of mc_stall_turn and two runs of share_weights, whose figures
+``make test``. It holds three runs of mc_stall_turn and two runs of share_weights, whose figures
 below were printed by those runs, each run alone with the simulator.
 With seed 2 from a random start, pe1 took 6.01% more than its share in one window at 16:4:1 and
 ``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met only by 19 or 20 bursts. At
@@ -1583,20 +1583,17 @@ and lost 1,040 beats of positive credit at round ends. Under Verilator, whose ra
 differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
 8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
 
-mc_stall_turn fails with seed 9 and with seed 3 and ``+stall_first=1``. In each, the two-ring stream
-held 49 and 59 beats 2,401 cycles after a stall of port 0 and was still above 20 beats when the next
-stall ended 2,800 cycles after it, where the bound is 2,400 cycles. No run lost a beat. Of seeds 1
-to 24, each with port 0 and with port 1 stalled first, run by hand, 4 of 48 failed on this bound
-(also seeds 11 and 21 with ``+stall_first=1``, the latter back at 20 beats after 2,543 cycles). Over
-the 165 stalls of ports 0 and 1 in those runs that came back before the next stall, the stream took
-1,601 cycles on average, and ports 0 and 1 moved 0.863 to 0.939 beats per unstalled cycle, 0.899 on
-average. The same 48 runs of the text before the scheduler's wait held back the requesters only for
-a context that showed its burst after its last wait failed in 5 runs, and a copy of the scheduler
-without the wait, run by hand, failed in 2 and lost 51 beats of the two-ring stream in one. These
-runs were made while every circuit context could wait after its grant and have not been repeated
-since. Both streams with contexts on ports 0 and 1 have several rings, so no context there waits
-now, as none did in that copy. Under Verilator, whose random sequence differs, the two listed runs
-passed in the last ``make coverage``.
+mc_stall_turn fails with seed 8 and with seed 13 and ``+stall_first=1``. In each, the two-ring
+stream held 50 and 59 beats 2,401 cycles after a stall of port 0 and was still above 20 beats when
+the next stall ended 2,800 cycles after it, where the bound is 2,400 cycles. With seed 1,
+``+bound=2124`` and ``+min_rate=0.90``, the stream came back within 1,202 to 1,726 cycles of every
+stall, but ports 0 and 1 moved 0.898 and 0.894 beats per unstalled cycle, below the floor. No run
+lost a beat. Of seeds 1 to 24, each with port 0 and with port 1 stalled first, run by hand with
+``+bound=2124`` and ``+min_rate=0.90``, 25 of 48 failed, 24 of them on the floor. The two above
+also failed on the bound, and seed 22 with ``+stall_first=1`` on one stall of 2,147 cycles. Over the 166 stalls of ports 0 and 1 in those
+runs that came back before the next stall, the stream took 1,555 cycles on average, the buffer
+peaked at 226 beats, and ports 0 and 1 moved 0.870 to 0.937 beats per unstalled cycle, 0.903 on
+average.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.

@@ -73,7 +73,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment with no requester traffic or other circuit on the port (1 us with saturating requester traffic, first row) | none | none | `make test` (stall_phase) |
 | Beats lost, 1 us and 1.3 us stalls at every phase of a segment of one 96 Gb/s circuit, with the host and both engines saturating the stalled port with reads and writes | none | none at 1 us (peak backlog 205 beats), and none at 1.3 us with seed 1 and with seed 2 from a random start (peak backlog 262 beats). Seeds 7 and 8, run by hand, each lost one segment of 64 beats at 1.3 us, so the 1.3 us figure is not met with requester traffic (see the known issues) | `make test` (stall_req) |
 | Beats lost with two 96 Gb/s circuits on each memory port, 1 us and 1.3 us stalls stepped over the phases of a segment, and stalls just after a commit or a move of a circuit | none | none in any run. The peak backlog of a stream was 198 to 201 beats at 1 us and 257 to 261 beats at 1.3 us (64 stalls a run), and 249 to 250 beats after a commit or a move | `make test` (stall_phase_pair, stall_after_commit, stall_after_move) |
-| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.997 to 1.002 beats per unstalled cycle and ports 0 and 1 0.902 to 0.920, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.958 and port 1 0.874 | `make test` (mc_load) |
+| Beats lost with rings on several memory ports: a 27-slot stream to two rings and a 13-slot stream to four rings beside two single-ring streams, arbitrated traffic on every memory port, host control at its cap, 1 us stalls on every port spaced for two lagging rings | none | none in any of the three runs, 44 stalls each, every write of every ring checked and 1,024 beats of each multicast stream read back. Each requester keeps three reads and three writes in flight on every port. In the first two runs ports 2 and 3 moved 0.998 to 1.001 beats per unstalled cycle and ports 0 and 1 0.902 to 0.924, so ports 0 and 1 are not saturated (see the known issues). In the third run, where port 1 is reset and both its rings are lost, port 0 moved 0.965 and port 1 0.855 | `make test` (mc_load) |
 | Containment of a memory port that answers every burst within its latency | never | none: 45,000 cycles at weights 1:4:16 and 4:16:1 with eight 96 Gb/s streams and saturating reads at the reset `MEM_TIMEOUT`, and 26,000 cycles of a memory port that takes AW in 60% and W in 70% of cycles with refresh-like stalls, under requester traffic at weights changed among 0 to 8. A memory port that takes no request is still found by its tag timer and contained | `make test` (mem_wait_skewed, mem_wait_slow, mem_wait_unready) |
 | Trigger latency to all eight ports | 8 cycles, same cycle | 8 cycles, same cycle, 38 triggers. Across an acquisition port's containment, every trigger record gives the timestamp of the trigger word that its module numbered, with trigger words at -2 to +2 cycles from the fence and from the end of the clear | `make test` (trigger, trigger_clear, trigger_clear_sweep) |
 | Switch share of a module register read under full bulk load | at most 24 cycles | 11 cycles, counted from the AR handshake of a read to its R handshake and from the cycle before a write's AW and W are offered to its B handshake, less module time, with the testbench delaying AW, W and R ready at random. The specification's steps give 8 cycles from the address handshake to RVALID without waits for tokens or arbitration (see "Module register access") | `make test` (modreg) |
@@ -170,9 +170,9 @@ every unit laid out again under the present constraints (see `doc/timing.rst`).
 | Same-ID write ordering is checked to depth 12 only | The induction did not converge within the run time; see `doc/formal.rst`. The flush ordering proof covers up to 7 beats per stream and leaves out timeouts, failed memory ports and containment barriers. |
 | Credit conservation across a containment is proved for each link alone | The proofs of the acquisition, processing and control links take the fence, the clear and the device's reset at the unit's ports, in every sequence that the specification allows, and are unbounded at small sizes (see `doc/formal.rst`). How the containment unit drives them, and reassembly across a containment, are checked in simulation only. |
 | A register barrier merge is inferred, not seen | A merge is not visible at the ports, so reg_barrier_merge counts a pulse accepted with OKAY that leaves no completion of its own as merged, and cannot tell it from a pulse that the stream lost. A sweep of offsets reaches stop and flush merges in every run, and two writes at the end show that the slots came back. |
-| Recovery after a stall takes longer than the architecture's figure for one lagging ring | "Careen-SW architecture" (Multicast to several rings) gives about 1,200 cycles for one lagging ring to bring a stream's segment buffer back, and up to twice that when both lag. mc_stall_turn (`make test`) stalls one memory port for 1 us every 2,800 cycles under the multicast load, with requesters on every port, and bounds the recovery of the 27-slot stream with rings on ports 0 and 1 to 20 beats at 2,400 cycles. Of seeds 1 to 24, each with port 0 and with port 1 stalled first, run by hand, 4 of 48 missed the bound, two of them (seed 9, and seed 3 with port 1 first) in `make test`. The stream still held 45 to 59 beats 2,400 cycles after a stall of port 0 in three runs, and took 2,543 cycles in the fourth. Over the other stalls it took 1,601 cycles on average. No run lost a beat. The oldest-first read rule moves the lag onto the ring that kept up, so both rings lag. A copy of the scheduler without its wait for the larger circuit backlog missed in 2 of the 48 runs and lost 51 beats in one, so the rest of the miss does not come from the wait. Not located further. |
-| Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. Before the bridge and scheduler mends, in mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 4,255 to 4,706 of the about 25,000 unstalled cycles of ports 0 and 1, 85% to 89% of them in bursts of the 27-slot stream with two rings, and in 1,867 to 2,046 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,086 to 5,643 cycles, and in 4,308 to 4,842 of them W waited inside or at the start of a circuit burst while requester bursts for the port waited in the switch. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,392 to 7,014 cycles of ports 0 and 1 and in 738 to 1,461 of ports 2 and 3. Ports 0 and 1 moved 0.90 to 0.92 beats per unstalled cycle. In a run by hand with seed 1, on the random sequence before each test was seeded by its name, in which the requesters sent only reads, four per port, the circuit bursts alone left seven or more owed in 5,070 and 4,332 cycles of ports 0 and 1, which moved 0.92 and 0.94, so reads wait behind them too. No beat is lost. |
-| mc_load does not saturate a memory port that has lost its circuits | Before the bridge and scheduler mends, in the third run of mc_load (`make test`), port 1 carried no circuit after its reset and moved 0.88 beats per unstalled cycle over the run. In 4,332 of the 6,320 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on the earlier random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
+| Recovery after a stall misses the expected figures in some runs | "Careen-SW architecture" (Multicast to several rings) gives about 1,200 cycles for one lagging ring to bring a stream's segment buffer back, and up to twice that when both lag. mc_stall_turn (`make test`) stalls one memory port for 1 us every 2,800 cycles under the multicast load, with requesters on every port. The 27-slot stream with rings on ports 0 and 1 is expected back at 20 beats within 2,124 cycles of each stall of port 0 or 1, never past 2,400, with ports 0 and 1 at 0.90 to 0.92 beats per unstalled cycle. Of seeds 1 to 24, each with port 0 and with port 1 stalled first, run by hand, no run lost a beat and the stream's buffer peaked at 226 of its 256 beats. Over the 166 stalls after which the stream came back before the next stall, it took 1,555 cycles on average and 2,147 at most, once past 2,124. In two runs (seed 8, and seed 13 with port 1 first, both in `make test`) it still held 50 and 59 beats 2,400 cycles after a stall of port 0, and came back only after the stall of port 1 that followed. Ports 0 and 1 moved 0.870 to 0.937 beats per unstalled cycle, 0.903 on average, and at least one of them moved less than 0.90 in 24 of the 48 runs, as in seed 1 of `make test`. A trace by hand of one slow recovery, 2,280 cycles after a stall of port 0 with seed 3 and port 1 first on a copy of the scheduler with no wait for any circuit, showed both rings lagging together: the bridges of ports 0 and 1 took no grant in most cycles, their write data queues full of short circuit bursts of both multicast streams, whose rings share their read ports, and the two ports moved about 0.65 beats per cycle, all of circuits, for about 1,200 cycles while the buffer held 58 to 71 beats. The failing runs of the committed text were not traced. The scheduler's wait for a settling circuit is not taken by a context whose stream has several rings, so it plays no part on ports 0 and 1. The rest is not mended. |
+| Circuit bursts of a stream with several rings hold a memory port's write data channel | The rings of a stream share its segment buffer's read port, so the write data of a circuit burst can reach its bridge at less than a beat per cycle, while the scheduler charges only the burst's length. In mc_load with seeds 1 and 2 (`make test`), W was low inside circuit bursts in 3,907 to 4,405 of the about 25,000 unstalled cycles of ports 0 and 1, 86% to 90% of them in bursts of the 27-slot stream with two rings, and in 1,560 to 2,061 cycles of ports 2 and 3, all in bursts of the 13-slot stream with four rings. Ports 0 and 1 moved no beat in 5,152 to 5,614 cycles, in 3,337 to 3,828 of them with W low inside a circuit burst. Seven or more write bursts were owed on W, close to the bridge's W queue of eight bursts, which takes no grant of any kind when full, in 5,317 to 6,341 cycles of ports 0 and 1 and in 848 to 1,378 of ports 2 and 3. Ports 0 and 1 moved 0.902 to 0.924 beats per unstalled cycle. No beat is lost. |
+| mc_load does not saturate a memory port that has lost its circuits | In the third run of mc_load (`make test`), port 1 carried no circuit after its reset and moved 0.855 beats per unstalled cycle over the run. In 4,392 of the 6,637 cycles in which it moved no beat, reads were at the memory and nothing else was asked, because each requester keeps at most three reads and three writes in flight on each port. With more per port, more memory tags waited in the queues of the busy ports: in runs by hand on an earlier text and random sequence, four per port gave port 1 0.86, and up to 32 reads and 32 writes per requester, spread by the same rule, gave 0.70. |
 | The ordering unit's ring set at a hand-over in the cycle of a fence has no test | The ordering unit now samples the ring set of the entry handed over, as the register unit does for `RING_STATUS`, which handover_ring_status checks. A change of the ring set taken in the cycle of a fence would reach the ordering unit's treatment of a lost ring, and no test makes that change there. Its unit test models no hand-over. |
 | A second fence reports `RejPortDown` for an entry that software did not commit | A second fence cancels an entry that containment handed to the stream and still waits, and `COMMIT_STATUS` then reports `RejPortDown` for a commit that software did not make. "Lost rings and cancelled changes" in the specification reads so, and handover_second_fence (`make test`) checks it, but software would not expect it. |
 | Three limits of the reference model around lost rings | The model learns of a loss two cycles after the fence, so a loss that falls exactly on a segment boundary while the link runs would move the lost ring out of the rings in force one segment later than the design does. The tests pause the link there. The model keeps accepting a single-ring stream's beats after the containment stop that the design discards, so mc_lost_last compares that stream's accepted count only up to the teardown. No top-level test reaches the rule that a removed ring lost while it owes nothing marks nothing. Only the ordering unit's own test checks it. |
