@@ -81,7 +81,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | 4:2:1 shares of the leftover bandwidth | within 5% | worst 10,000-cycle window 2.64% with circuits and saturating requesters on every port, and 0.96% to 1.91% for reads alone. The dwrr and dwrr_quantum figures, -1.7% to +1.4% also at 1:1:2, are of release 1.1 | `make test` (share_design, dwrr_read_windows, dwrr, dwrr_quantum) |
 | Shares at other weights, the same load as share_design | within 5% | seed 1: 1:1:1, 8:1:1, 1:8:1, 1:1:8 and 16:4:1 within 4.31%. Missed with seed 2 from a random start (6.01% at 16:4:1 and `QUANTUM` 4) and at 255:1:1 by 85% to 1,065% (see the known issues) | `make test` (share_weights) |
 | Change of the others' throughput while one port withholds ready, control credits or flit credits | under 2% | -0.7% to +0.4%. The throughput of each requester other than the withholding port is its data beats per beat of leftover bandwidth (port cycles outside memory stalls less circuit beats, over the four memory ports), over 30,000 cycles of withholding against 30,000 cycles with nothing withheld. While pe1 withholds both R and B its share falls free, so a gain is not counted as a change, only a loss of 2% or more fails, and the host's part of the host and pe0 must move by less than 2%. It moved by -0.48% and -0.06% | `make test` (dwrr) |
-| One-line RTL mutants | all caught | 41 rows: 37 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| One-line RTL mutants | all caught | 42 rows: 38 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Credit conservation on the acquisition link, the processing link and the acquisition control links, also across a containment (fence, clear and bring-up), round-robin service bound, preemption reassembly, flush ordering, also of a stream with two rings and across ring changes (rings added, a retiring context taken over, both rings lost, a lost ring added again), segment buffer entries freed only after every live ring has read them and a lost ring's issued beats sent with their burst ends, memory tag ownership, read order of one AXI ID | proved | 25 proofs by induction or PDR at small sizes, unbounded | `make formal` |
 | Same-ID write ordering | proved | bounded check to depth 12 passes | `make formal` |
 | Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, each checked in 22 s, 33 s and 4 s by the checker's own count, the three in 71 s of wall clock on a loaded machine | `make model` |
