@@ -77,9 +77,11 @@ Synthesis results
 
 Runs at 2222 ps and with 100 ps held back (``SYN_SDC=syn/crn_margin.sdc``), on the committed text.
 Each unit's row is of that unit read from its own sources alone, and the last row is of the whole
-design. The units were built one or two at a time with two threads each, and the whole design with
-a thread per core, on a machine shared with layout runs and simulations. The run time is that of
-the build at 2222 ps.
+design. The rows of ``crn_xbar`` and ``crn_switch`` were built again after the change to the
+circuit scheduler for streams with several rings, one build at a time with a thread per core. The
+other units' sources did not change with it, and their rows are of the builds before it, one or
+two at a time with two threads each. Every build ran on a machine shared with layout runs and
+simulations. The run time is that of the build at 2222 ps.
 
 .. list-table::
    :header-rows: 1
@@ -110,12 +112,12 @@ the build at 2222 ps.
      - 4
      - ``make synth UNIT=crn_circuit``
    * - crn_xbar
-     - 168,955
-     - 40,839
-     - 42
-     - 54
-     - ``pe_ctx_i[16]`` to ``pe_gap_ready_o[6]``
-     - 50
+     - 168,574
+     - 40,847
+     - 63
+     - 49
+     - ``u_queue.gen_req[1].gen_voq[0].u_voq.gen_flops.read_ptr_q[4]`` to ``grant_o[84]``
+     - 43
      - ``make synth UNIT=crn_xbar``
    * - crn_mem_br
      - 41,070
@@ -182,20 +184,19 @@ the build at 2222 ps.
      - 3
      - ``make synth UNIT=crn_stats``
    * - crn_switch
-     - 1,528,367
-     - 368,412
-     - 59
-     - 121
-     - ``u_tracker.scan_ptr_q[0]`` to ``u_tracker.err_q[26]``
-     - 506
+     - 1,529,229
+     - 368,420
+     - 112
+     - 87
+     - ``u_regs.gen_stream[2].u_stream.cfg_q[5]`` to ``u_circuit.request_check_q[9]``
+     - 613
      - ``make synth``
 
 Every unit and the whole design meet 2222 ps, also with 100 ps held back, ``crn_req_br`` and
 ``crn_regs`` by 1 ps there, and ``crn_tracker`` meets 2222 ps by 1 ps. The latest paths of
-``crn_xbar`` run from a processing context input to a processing-link output, a path between two
-ports. The whole design's latest path runs from the memory tag timers' scan pointer to the error
-report register of ``crn_tracker`` at 2222 ps, and with 100 ps held back from a stream's
-configuration register in ``crn_regs`` to the admission checks that ``crn_circuit`` registers. A
+``crn_xbar`` run from the read pointer of a requester's virtual output queue to the grant of a
+memory port's scheduler. The whole design's latest path runs from a stream's configuration register in ``crn_regs`` to
+the admission checks that ``crn_circuit`` registers, at 2222 ps and with 100 ps held back alike. A
 change anywhere in the text moves these
 figures by tens of picoseconds: builds of texts between the first multicast text and release 1.1
 gave from -100 ps to +40 ps at 2222 ps (see `Fixed paths`_).
@@ -323,8 +324,11 @@ as an empty box, so the other units are still timed, but the step then fails and
 Layout results
 --------------
 
-Runs of ``make pnr UNIT=<module>`` of every unit on the committed text, each with three threads
-and up to three runs at a time, then ``make pnr-join`` on the eleven layouts. Every unit passes:
+Runs of ``make pnr`` of every unit on the committed text, with two to four threads and up to three
+runs at a time on a machine shared with simulations, then ``make pnr-join`` on the eleven layouts.
+The ten units other than ``crn_xbar``, whose sources did not change with the mend of the circuit
+scheduler, gave the same figures as in the runs before it, but for the layout times, which follow
+the load of the machine. Every unit passes:
 every net routed, no violation from the router, no negative setup or hold slack at either corner,
 and the routed netlist proved equal to the RTL. Cells count the
 standard cells placed, buffers of the repairs included, without taps and fill. Area is that of the
@@ -356,7 +360,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 236
+     - 1192
      - ``make pnr UNIT=crn_acq_in``
    * - crn_circuit
      - 58,829
@@ -368,19 +372,19 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 132
+     - 679
      - ``make pnr UNIT=crn_circuit``
    * - crn_xbar
-     - 211,610
+     - 215,494
      - 160
-     - 74,334
-     - 26.8%
-     - 103.7 / 504.4
-     - 40.8 / 11.9
+     - 74,643
+     - 26.9%
+     - 72.3 / 478.3
+     - 38.9 / 4.3
      - 0
      - 0
      - equivalent
-     - 792
+     - 1272
      - ``make pnr UNIT=crn_xbar``
    * - crn_mem_br
      - 51,925
@@ -392,7 +396,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 171
+     - 448
      - ``make pnr UNIT=crn_mem_br``
    * - crn_req_br
      - 88,670
@@ -404,7 +408,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 342
+     - 1987
      - ``make pnr UNIT=crn_req_br``
    * - crn_tracker
      - 54,193
@@ -416,7 +420,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 207
+     - 471
      - ``make pnr UNIT=crn_tracker``
    * - crn_ctl_net
      - 40,092
@@ -428,7 +432,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 110
+     - 355
      - ``make pnr UNIT=crn_ctl_net``
    * - crn_order
      - 64,511
@@ -440,7 +444,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 215
+     - 560
      - ``make pnr UNIT=crn_order``
    * - crn_contain
      - 45,268
@@ -452,7 +456,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 155
+     - 487
      - ``make pnr UNIT=crn_contain``
    * - crn_regs
      - 41,811
@@ -464,7 +468,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 168
+     - 393
      - ``make pnr UNIT=crn_regs``
    * - crn_stats
      - 57,713
@@ -476,7 +480,7 @@ cells and macros, and utilisation their share of the core.
      - 0
      - 0
      - equivalent
-     - 167
+     - 571
      - ``make pnr UNIT=crn_stats``
 
 ``make pnr`` goes on to the layout of a unit whose synthesis estimate misses the clock, and
@@ -633,8 +637,9 @@ the memory ports' address channels and the R channels' ID, response and last bit
      - passes, 85,361 checks in 7,327 cycles: one stream to four rings and one to two, every
        ring read back
 
-``make gate`` took about 4 minutes of wall-clock time for the three runs on a shared machine,
-compiling the 1,528,367 cells of the netlist of ``make synth`` on the committed text. No other
+``make gate`` took about 7 minutes of wall-clock time for the three runs on a shared machine,
+beside a whole-design synthesis and a unit's layout, compiling the 1,529,229 cells of the netlist
+of ``make synth`` on the committed text. No other
 top-level test was run on the netlist.
 
 Fixed paths
