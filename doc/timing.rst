@@ -490,9 +490,9 @@ text misses it.
 Paths between units, measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-join`` on the layouts above timed the 23 instances at the fast corner in 265 s. Every
+``make pnr-join`` on the layouts above timed the 23 instances at the fast corner in 589 s. Every
 path meets hold and setup. The worst hold slack of all paths, those inside the units included, is
-13.5 ps and the worst setup slack 632.9 ps. The table gives the worst hold path into each unit from
+7.0 ps and the worst setup slack 625.2 ps. The table gives the worst hold path into each unit from
 the other units and from the switch's inputs, over the instances of that unit.
 
 .. list-table::
@@ -512,16 +512,16 @@ the other units and from the switch's inputs, over the instances of that unit.
    * - crn_circuit
      - 53.5
      - ``gen_mem[2].u_mem_br/gen_ctx[1].u_ctx.out_seq[9]`` to ``u_circuit/ack_q[346]``
-     - 155.0
+     - 149.0
      - ``rst_ni`` to ``u_circuit/next_q[142]``
    * - crn_xbar
-     - 84.6
-     - ``gen_req[2].u_req_br/u_wdata.u_out_fifo.gen_flops.data_q[0][256]`` to ``u_xbar/u_queue.gen_req[2].u_in.gen_flops.data_q[0][256]``
-     - 97.3
+     - 80.8
+     - ``gen_req[0].u_req_br/u_wdata.u_out_fifo.gen_flops.data_q[0][379]`` to ``u_xbar/u_queue.gen_req[0].u_in.gen_flops.data_q[1][379]``
+     - 100.7
      - ``pe_credit_i[2]`` to ``u_xbar/gen_pe[1].u_pe.ctl_credit_q[0]``
    * - crn_mem_br
-     - 73.7
-     - ``u_xbar/u_queue.gen_port[1].u_bank.u_out.gen_flops.data_q[1][98]`` to ``gen_mem[1].u_mem_br/u_w_out.gen_flops.data_q[1][98]``
+     - 71.6
+     - ``u_xbar/u_queue.gen_port[2].u_bank.u_out.gen_flops.data_q[1][45]`` to ``gen_mem[2].u_mem_br/u_w_out.gen_flops.data_q[1][45]``
      - 44.9
      - ``mem_rsp_i[291]`` to ``gen_mem[0].u_mem_br/r_q[290]``
    * - crn_req_br
@@ -532,7 +532,7 @@ the other units and from the switch's inputs, over the instances of that unit.
    * - crn_tracker
      - 55.5
      - ``gen_mem[2].u_mem_br/r_q[188]`` to ``u_tracker/rd_data_q[1209]``
-     - 150.4
+     - 144.3
      - ``rst_ni`` to ``u_tracker/report_hit_q[75]``
    * - crn_ctl_net
      - 86.2
@@ -542,7 +542,7 @@ the other units and from the switch's inputs, over the instances of that unit.
    * - crn_order
      - 63.7
      - ``gen_mem[0].u_mem_br/gen_ctx[1].u_ctx.out_seq[19]`` to ``u_order/slot_oldest_q[83]``
-     - 144.5
+     - 138.5
      - ``rst_ni`` to ``u_order/ring_set_q[2]``
    * - crn_contain
      - 58.5
@@ -560,10 +560,10 @@ the other units and from the switch's inputs, over the instances of that unit.
      - 68.7
      - ``host_req_i[0]`` to ``u_stats/gen_req[0].gen_used.read_err_q``
 
-The worst hold path from the units to the switch's outputs has 15.8 ps, from
-``u_xbar/gen_pe[0].u_pe.data_q[318]`` to ``pe_data_o[318]``. The balanced clock
+The worst hold path from the units to the switch's outputs has 17.8 ps, from
+``u_xbar/gen_pe[0].u_pe.data_q[503]`` to ``pe_data_o[503]``. The balanced clock
 of the switch reaches each unit's clock pin with a latency from 0 ps (``crn_xbar``, whose registers
-are clocked 258.1 ps to 304.8 ps after its pin) to 180.1 ps (``crn_regs``, 92.9 ps to 109.8 ps).
+are clocked 261.5 ps to 315.5 ps after its pin) to 187.1 ps (``crn_regs``, 92.9 ps to 109.8 ps).
 
 ``crn_xbar`` (about 170,000 cells before layout and 160 macros of 128 by 64 bits) is the largest
 unit. Its first run, at 45% with a macro halo of 2 um and without the macro scripts below, was

@@ -87,7 +87,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Protocol models of the stop and flush barriers (messages, write pipeline, multicast to two rings) | no error, each model under 5 minutes | no error and every cover statement reached, 7,482,887, 252,194 and 1,072,480 states, each checked in 22 s, 33 s and 4 s by the checker's own count, the three in 71 s of wall clock on a loaded machine | `make model` |
 | Whole design at 2222 ps, slow corner, synthesis estimate | no negative slack | meets it with 112 ps to spare, and with 87 ps with 100 ps held back, 1,529,229 cells. Every unit built alone also meets it with 100 ps held back | `make synth` |
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 72.3 ps (crn_xbar, slow corner), worst hold 4.3 ps (crn_xbar, fast corner) | `make pnr` |
-| Paths between the routed units, fast corner | no negative slack | the 23 instances joined by the switch's netlist meet hold with 13.5 ps and setup with 632.9 ps over all paths, 15.8 ps of hold on the worst path between a unit and a port of the switch | `make pnr-join` |
+| Paths between the routed units, fast corner | no negative slack | the 23 instances joined by the switch's netlist meet hold with 7.0 ps and setup with 625.2 ps over all paths, 17.8 ps of hold on the worst path between a unit and a port of the switch | `make pnr-join` |
 | Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,529,229-cell netlist, every control output known | `make gate` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,286 of 1,286) and 100% of branches (1,340 of 1,340), every unit at 100%, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from the 304 runs of `make test` under Verilator, three of them known failures there | `make coverage` |
 
