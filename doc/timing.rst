@@ -195,11 +195,11 @@ simulations. The run time is that of the build at 2222 ps.
 Every unit and the whole design meet 2222 ps, also with 100 ps held back, ``crn_req_br`` and
 ``crn_regs`` by 1 ps there, and ``crn_tracker`` meets 2222 ps by 1 ps. The latest paths of
 ``crn_xbar`` run from the read pointer of a requester's virtual output queue to the grant of a
-memory port's scheduler. The whole design's latest path runs from a stream's configuration register in ``crn_regs`` to
-the admission checks that ``crn_circuit`` registers, at 2222 ps and with 100 ps held back alike. A
-change anywhere in the text moves these
-figures by tens of picoseconds: builds of texts between the first multicast text and release 1.1
-gave from -100 ps to +40 ps at 2222 ps (see `Fixed paths`_).
+memory port's scheduler. The whole design's latest path runs from a stream's configuration
+register in ``crn_regs`` to the admission checks that ``crn_circuit`` registers, at 2222 ps and
+with 100 ps held back alike. A change anywhere in the text moves these figures by tens of
+picoseconds: builds of texts between the first multicast text and release 1.1 gave from -100 ps
+to +40 ps at 2222 ps (see `Fixed paths`_).
 
 Layout
 ------
