@@ -610,8 +610,8 @@ share_weights         The share_design load at weights 1:1:1, 8:1:1, 1:8:1, 1:1:
                       third run does at 255:1:1. Prints every window's shares and errors,
                       the worst window of each setting and the longest wait of each
                       requester's reads from the tag grant to the memory AR. Three runs set
-                      ``MEM_TIMEOUT`` to 1,048,575 cycles and a fourth keeps its reset value.
-                      Two of the runs fail (see `Known issues`_).
+                      ``MEM_TIMEOUT`` to 1,048,575 cycles and a fourth keeps its reset
+                      value. Two of the runs fail (see `Known issues`_).
 mem_wait_skewed       The share_design load at the reset ``MEM_TIMEOUT`` (16,384 cycles) and  memory tag timers, a memory that
                       ``QUANTUM``, with ``WEIGHTS`` at 1:4:16 (seed 1) or 4:16:1 (seed 2)     answers in time is never
                       before the traffic, for 45,000 cycles. The error log is read whenever   contained
@@ -905,24 +905,30 @@ mc_load                A stream of 27 slots to rings on ports 0 and 1 at 96 Gb/s
                        at a subordinate, or nothing was asked. No gap record is accepted, the
                        module backlog stays under 64 beats, and every stream stops on its
                        post-trigger count.
-mc_stall_turn          The streams, requesters and module traffic of mc_load, with the four-ring    recovery of two lagging
-                       stream at one beat every 5 cycles, the host keeping two module register      rings; the circuit wait
-                       reads queued and no refresh stall. From cycle 1,000 of the load one memory   under requester load
-                       port stalls for 450 cycles (1 us) every 2,800 cycles, the ports in turn
-                       from port 0, or from the port that ``+stall_first`` gives. After 16,000
-                       cycles the streams stop on their post-trigger counts. No gap record is
-                       accepted. The occupancy of a stream's segment buffer is taken at the ports
-                       as the beats accepted on its link less those its slowest ring has written
-                       on W, which exceeds the buffer's own count by the beats in the staging
-                       buffers and on their way to W. After every stall of port 0 or 1 the
-                       two-ring stream must be back at 20 beats within 2,400 cycles, the
-                       architecture's figure when both rings lag (twice the 1,200 of "Multicast to
-                       several rings" in "Careen-SW architecture" for one lagging ring). The
-                       recovery of the other streams and the beats each memory port moved per
-                       unstalled cycle are printed only, since the requirements give no figure for
-                       them. The test runs with seeds 1, 3 and 9, seed 2 from a random initial
-                       state, and seeds 3 and 20 with ``+stall_first=1``, never with
-                       ``+port_reset``.
+mc_stall_turn          The streams, requesters and module traffic of mc_load, with the rings of     recovery of two lagging
+                       the four-ring stream at 32 KiB and that stream at one beat every 5 cycles,   rings under requester
+                       the host keeping two module register reads queued and no refresh stall.      load
+                       From cycle 1,000 of the load one memory port stalls for 450 cycles (1 us)
+                       every 2,800 cycles, the ports in turn from port 0, or from the port that
+                       ``+stall_first`` gives. After 16,000 cycles the streams stop on their
+                       post-trigger counts. No gap record or dropped beat is accepted. The
+                       occupancy of a stream's segment buffer is taken at the ports as the beats
+                       accepted on its link less those its slowest ring has written on W, which
+                       exceeds the buffer's own count by the beats in the staging buffers and on
+                       their way to W. After every stall of port 0 or 1 the two-ring stream must
+                       be back at 20 beats within 2,400 cycles, twice the 1,200 of "Multicast to
+                       several rings" in "Careen-SW architecture" for one lagging ring, or within
+                       the cycles that ``+bound`` gives. The beats that each memory port moved per
+                       unstalled cycle over the last 15,000 cycles of the load are printed. The
+                       requirements give no figure for them, so ports 0 and 1 are held to a floor
+                       only when ``+min_rate`` gives one. The recovery of the other streams is
+                       printed only. The test runs with seeds 1, 3, 8 and 9, seed 2 from a random
+                       initial state, and seeds 3, 13 and 20 with ``+stall_first=1``. Seed 9 and
+                       seed 3 with ``+stall_first=1`` run again with ``+bound=2124``, seed 20 with
+                       ``+stall_first=1`` with ``+min_rate=0.90``, and seed 1 with both, 2,124
+                       cycles and 0.90 beats per unstalled cycle being the figures that the block
+                       is expected to meet under this load (see the known issues). It never runs
+                       with ``+port_reset``.
 mc_wrap                Four rings of 4, 8, 16 and 32 KiB and two rings of 8 and 24 KiB. The         wrap on the trigger beat
                        trigger beat is the 512th (383rd) beat after the arm, the last line of       in each ring
                        every ring, and ``RINGm_TRIG`` must be that line in each ring.
@@ -1564,7 +1570,7 @@ Known issues
 ------------
 
 ``dv/known_issues.list`` names the runs known to fail, each with its reason, and they do not fail
-``make test``. It holds two runs of mc_stall_turn and two runs of share_weights, whose figures
+``make test``. It holds three runs of mc_stall_turn and two runs of share_weights, whose figures
 below were printed by those runs, each run alone with the simulator.
 With seed 2 from a random start, pe1 took 6.01% more than its share in one window at 16:4:1 and
 ``QUANTUM`` 4, where its share of 19.8 bursts of 16 beats is met only by 19 or 20 bursts. At
@@ -1577,17 +1583,17 @@ and lost 1,040 beats of positive credit at round ends. Under Verilator, whose ra
 differs, seed 1 at the listed settings gave pe0 and pe1 5.26% above their share in one window at
 8:1:1 (run with the build of ``make coverage``), and the list names that run as well.
 
-mc_stall_turn fails with seed 9 and with seed 3 and ``+stall_first=1``. In each, the two-ring stream
-held 49 and 59 beats 2,401 cycles after a stall of port 0 and was still above 20 beats when the next
-stall ended 2,800 cycles after it, where the bound is 2,400 cycles. No run lost a beat. Of seeds 1
-to 24, each with port 0 and with port 1 stalled first, run by hand, 4 of 48 failed on this bound
-(also seeds 11 and 21 with ``+stall_first=1``, the latter back at 20 beats after 2,543 cycles). Over
-the 165 stalls of ports 0 and 1 in those runs that came back before the next stall, the stream took
-1,601 cycles on average, and ports 0 and 1 moved 0.863 to 0.939 beats per unstalled cycle, 0.899 on
-average. The same 48 runs of the text before the scheduler's wait held back the requesters only for
-a context that showed its burst after its last wait failed in 5 runs, and a copy of the scheduler
-without the wait, run by hand, failed in 2 and lost 51 beats of the two-ring stream in one. The test
-has not been run under Verilator.
+mc_stall_turn fails with seed 8 and with seed 13 and ``+stall_first=1``. In each, the two-ring
+stream held 50 and 59 beats 2,401 cycles after a stall of port 0 and was still above 20 beats when
+the next stall ended 2,800 cycles after it, where the bound is 2,400 cycles. With seed 1,
+``+bound=2124`` and ``+min_rate=0.90``, the stream came back within 1,202 to 1,726 cycles of every
+stall, but ports 0 and 1 moved 0.898 and 0.894 beats per unstalled cycle, below the floor. No run
+lost a beat. Of seeds 1 to 24, each with port 0 and with port 1 stalled first, run by hand with
+``+bound=2124`` and ``+min_rate=0.90``, 25 of 48 failed, 24 of them on the floor. The two above
+also failed on the bound, and seed 22 with ``+stall_first=1`` on one stall of 2,147 cycles. Over the 166 stalls of ports 0 and 1 in those
+runs that came back before the next stall, the stream took 1,555 cycles on average, the buffer
+peaked at 226 beats, and ports 0 and 1 moved 0.870 to 0.937 beats per unstalled cycle, 0.903 on
+average.
 
 share_design with seed 9 from a random start, which missed the share target with pe1 at +5.25% in
 one window, passes since an unpaid burst goes to the requester with the most credit after a refill.
@@ -1873,6 +1879,7 @@ M45    crn_regs_mod          control   crn_regs              killed
 M46    crn_regs_stream       data      crn_regs              killed
 M47    crn_mem_br_ctx        control   crn_mem_br            proved equivalent
 M48    crn_mem_br_ctx        data      crn_mem_br            killed
+M49    crn_xbar_sched        control   crn_xbar_sched        killed
 =====  ====================  ========  ====================  =================
 
 M08 changes a comparison in the merge of write responses whose outcome is the same for equal
@@ -1917,6 +1924,13 @@ equivalent and 1 waived.
 M03 (token test of a control bucket) has left the table since, because its line is gone: the bucket
 now keeps the tokens it holds rather than those spent. The table has 41 rows, and the results above
 are of the runs made before it left.
+
+M49 was not drawn. It drops the shared term from the scheduler's wait for a settling context, so
+that a context whose stream has another context waits as a single-ring one does. The unit test of
+the schedulers with seed 1 kills it in its case of stall turns with shared streams, where a port
+idled while only a shared context would have waited. It was run alone under the mutant runner, on
+a copy whose table held only this row, after the unmutated run of the test passed. The table now
+has 42 rows.
 
 Deliberately broken copies
 --------------------------
