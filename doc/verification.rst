@@ -1492,13 +1492,16 @@ The code points not hit are written to ``holes.txt`` and an annotated copy of th
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` on the committed text (``JOBS=8``), on a machine shared with other simulations,
-built 30 testbenches in 640 s and made all 304 runs of ``make test`` in 2,272 s. 301 passed, and the
-three that failed are the share_weights runs that ``dv/known_issues.list`` names. The two listed
-runs of mc_stall_turn passed under Verilator. The run gave 100% of the line points (1,286 of 1,286)
-and 100% of the branch points (1,340 of 1,340), every unit at 100%, and hit all 225 cover bins of
-``dv/coverage/cover_points.list``. The 4 rules of ``dv/coverage/exclusions.list`` leave out 1 line
-and 6 branch points.
+``make coverage`` on the committed text (``JOBS=8``), on a machine shared with layout runs and
+other simulations, built 30 testbenches in 2,624 s and ran the 310 runs of ``make test`` in 5,599 s.
+305 passed, and the three share_weights runs that ``dv/known_issues.list`` names failed. The three
+listed runs of mc_stall_turn passed under Verilator. Both runs of mod_old_tag were stopped at the
+limit of 1,200 s of wall clock for one run, so ``make coverage`` failed. The other 308 runs gave
+100% of the line points (1,292 of 1,292) and 99.93% of the branch points (1,343 of 1,344), and hit
+all 225 cover bins of ``dv/coverage/cover_points.list``. The branch point not hit is the else of
+``end else if (age_q[k] != AgeMax)`` in ``crn_tracker_mod.sv``, which mod_old_tag alone reaches
+(see the exclusions table). Every other unit is at 100%. The 4 rules of
+``dv/coverage/exclusions.list`` leave out 1 line and 6 branch points.
 
 The figures below are of earlier texts.
 
