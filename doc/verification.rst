@@ -1498,7 +1498,9 @@ other simulations, built 30 testbenches in 2,624 s and ran the 310 runs of ``mak
 listed runs of mc_stall_turn passed under Verilator. Both runs of mod_old_tag were stopped at the
 limit of 1,200 s of wall clock for one run, so ``make coverage`` failed. The other 308 runs gave
 100% of the line points (1,292 of 1,292) and 99.93% of the branch points (1,343 of 1,344), and hit
-all 225 cover bins of ``dv/coverage/cover_points.list``. The branch point not hit is the else of
+all 225 cover bins of ``dv/coverage/cover_points.list``. Both runs of mod_old_tag, of 1,050,055
+cycles each, also hit that limit in the ``make coverage`` of a run of ``.ci/run`` with nothing else
+on the machine, so the limit of one run is now 2,400 s. The branch point not hit is the else of
 ``end else if (age_q[k] != AgeMax)`` in ``crn_tracker_mod.sv``, which mod_old_tag alone reaches
 (see the exclusions table). Every other unit is at 100%. The 4 rules of
 ``dv/coverage/exclusions.list`` leave out 1 line and 6 branch points.

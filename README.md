@@ -89,7 +89,7 @@ access, events, stop, flush and a fixed-latency trigger broadcast. The design ha
 | Layout of every unit at 2222 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to RTL | all 11 units pass at full size, each corner timed in a mode of its own, worst setup 72.3 ps (crn_xbar, slow corner), worst hold 4.3 ps (crn_xbar, fast corner) | `make pnr` |
 | Paths between the routed units, fast corner | no negative slack | the 23 instances joined by the switch's netlist meet hold with 7.0 ps and setup with 625.2 ps over all paths, 17.8 ps of hold on the worst path between a unit and a port of the switch | `make pnr-join` |
 | Synthesized switch in the simulator | top-level tests, control outputs known after reset from X | stream_one and mc_wrap (one stream to four rings, one to two) pass on the 1,529,229-cell netlist, every control output known | `make gate` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,292 of 1,292) and 99.93% of branches (1,343 of 1,344), every unit at 100% of lines and of branches but crn_tracker at 113 of 114 branches, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from 308 of the 310 runs of `make test` under Verilator, three of them known failures there. The two runs of mod_old_tag, the only test that reaches the missing branch point, were stopped at the limit of 1,200 s of wall clock for one run on a machine loaded with layout runs, and the run failed for that | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 100% of lines (1,292 of 1,292) and 99.93% of branches (1,343 of 1,344), every unit at 100% of lines and of branches but crn_tracker at 113 of 114 branches, 225 of 225 cover bins, 1 line and 6 branch points excluded as unreachable, from 308 of the 310 runs of `make test` under Verilator, three of them known failures there. The two runs of mod_old_tag, the only test that reaches the missing branch point, were stopped at the limit of 1,200 s of wall clock for one run on a machine loaded with layout runs, and the run failed for that. The limit is now 2,400 s | `make coverage` |
 
 ## Build and test
 
