@@ -791,15 +791,13 @@ module tb_crn_xbar_sched;
   // other context in the cycle before, and credit for a full burst, keeps the other context from
   // being offered, and the requesters too if it showed its burst in the first cycle after its
   // last such wait.
-  function automatic bit circuit_settling(input int unsigned m, input int unsigned c);
-    return (sched_settle[m][c] != 0) && !circ_shared[m][c] && (last_backlog[m][c] >= 16) &&
-        (last_backlog[m][c] > last_backlog[m][1-c]) && (bucket[m][c] + CreditMargin >= 16);
-  endfunction
-
-  // the same wait as if the context's stream had no other context
   function automatic bit circuit_settling_alone(input int unsigned m, input int unsigned c);
     return (sched_settle[m][c] != 0) && (last_backlog[m][c] >= 16) &&
         (last_backlog[m][c] > last_backlog[m][1-c]) && (bucket[m][c] + CreditMargin >= 16);
+  endfunction
+
+  function automatic bit circuit_settling(input int unsigned m, input int unsigned c);
+    return circuit_settling_alone(m, c) && !circ_shared[m][c];
   endfunction
 
   // Reference ledger, from the rules of requester arbitration. It follows the bursts the ports
@@ -1600,6 +1598,28 @@ module tb_crn_xbar_sched;
              max_backlog, max_head_wait[0], max_head_wait[1], max_head_wait[2]);
   endtask
 
+  // two 96 Gb/s circuits on every port, the requesters at 4:2:1 where active, and the bridge model
+  // that shows bursts at once
+  task automatic stall_turn_settings(input int unsigned sparse);
+    base_settings();
+    weight[0] = 4;
+    weight[1] = 2;
+    weight[2] = 1;
+    full_circuits();
+    eager = 1'b1;
+    settle = 1'b1;
+    random_len = 1'b1;
+    sparse_permille = sparse;
+  endtask
+
+  // every port stalled at once, each stall 29 cycles later in a segment than the one before
+  task automatic stall_turns(input int unsigned stalls, input int unsigned scaled);
+    for (int unsigned k = 0; k < stalls; k++) begin
+      for (int unsigned m = 0; m < Ports; m++) stall_left[m] = scaled;
+      repeat (StallTurnPeriod + 29) @(posedge clk);
+    end
+  endtask
+
   // random traffic, weights, circuits, stalls and resets; protocol checks only
   // Two circuits at 96 Gb/s on every port, with or without the requesters at 4:2:1, and long
   // stalls, each 29 cycles later in a segment than the one before. The bridge model shows bursts
@@ -1614,15 +1634,7 @@ module tb_crn_xbar_sched;
     int unsigned req_grants_before;
     int unsigned scaled;
     scaled = (Cfg.seg_buf_beats - margin) * 12 / 5;
-    base_settings();
-    weight[0] = 4;
-    weight[1] = 2;
-    weight[2] = 1;
-    full_circuits();
-    eager = 1'b1;
-    settle = 1'b1;
-    random_len = 1'b1;
-    sparse_permille = sparse;
+    stall_turn_settings(sparse);
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned r = 0; r < Reqs; r++) active[m][r] = requesters;
     end
@@ -1631,10 +1643,7 @@ module tb_crn_xbar_sched;
     repeat (Warmup) @(posedge clk);
     waits_before = circuit_waits;
     req_grants_before = settle_req_grants;
-    for (int unsigned k = 0; k < stalls; k++) begin
-      for (int unsigned m = 0; m < Ports; m++) stall_left[m] = scaled;
-      repeat (StallTurnPeriod + 29) @(posedge clk);
-    end
+    stall_turns(stalls, scaled);
     check_circuits(name);
     if ((sparse == 0) && (max_backlog > Cfg.seg_buf_beats)) begin
       fail($sformatf(
@@ -1667,15 +1676,7 @@ module tb_crn_xbar_sched;
     int unsigned single_before;
     int unsigned scaled;
     scaled = (Cfg.seg_buf_beats - margin) * 12 / 5;
-    base_settings();
-    weight[0] = 4;
-    weight[1] = 2;
-    weight[2] = 1;
-    full_circuits();
-    eager = 1'b1;
-    settle = 1'b1;
-    random_len = 1'b1;
-    sparse_permille = sparse;
+    stall_turn_settings(sparse);
     ctx_stream[1][0] = ctx_stream[0][0];
     ctx_stream[2][1] = ctx_stream[2][0];
     for (int unsigned m = 0; m < Ports; m++) begin
@@ -1690,10 +1691,7 @@ module tb_crn_xbar_sched;
     repeat (Warmup) @(posedge clk);
     passes_before = shared_passes;
     single_before = single_waits;
-    for (int unsigned k = 0; k < stalls; k++) begin
-      for (int unsigned m = 0; m < Ports; m++) stall_left[m] = scaled;
-      repeat (StallTurnPeriod + 29) @(posedge clk);
-    end
+    stall_turns(stalls, scaled);
     check_circuits(name);
     for (int unsigned m = 0; m < Ports; m++) begin
       for (int unsigned c = 0; c < Contexts; c++) begin
